@@ -1,0 +1,82 @@
+==============================
+Cycle budget of the targets
+==============================
+
+The four zonal-gateway targets of the requirements, counted per job against a memory with a
+50-cycle read latency, a 128-bit bus, q = 4, L = 4 and the AES-256 pipeline latency of
+``jice_aes`` (LA = 57 cycles: one initial AddRoundKey stage and 14 rounds of four stages; the
+unit's header and doc/aes.rst give the built figure). The measured figures are printed by
+``make perf`` (``PERF`` lines) and listed in the README; a missed target stands in
+doc/known-issues.rst.
+
+Resources per job
+=================
+
+"Slot" is one of the 16 outstanding-read slots; a slot is held from AR issue until the burst's
+last beat has left the reorder buffer, about 50 + beats + 4 cycles. Items are the crypto core's
+input slots (one per cycle).
+
+============================  =========================  ==========================
+Per job                       4 KiB text, 32 B AAD       64 B text, 16 B AAD
+============================  =========================  ==========================
+R beats: descriptor           4                          4
+R beats: AAD + text           2 + 256                    1 + 4
+R beats: total                262                        9
+Read bursts                   0.25 (descriptor, 4 per    0.25 + 1 + 1 = 2.25
+                              burst) + 1 + 16 = 17.25
+Slot-cycles held              17.25 x ~66 = 1,139        2.25 x ~56 = 126
+Items (J0, AAD, TEXT, LEN)    1 + 2 + 256 + 1 = 260      1 + 1 + 4 + 1 = 7
+W beats (data, tag, cpl)      256 + 1 + 1 = 258          4 + 1 + 1 = 6
+AW bursts                     16 + 1 + 1 = 18            3
+GHASH blocks                  2 + 256 + 1 = 259          1 + 4 + 1 = 6
+============================  =========================  ==========================
+
+Target 1: 0.92 output beats per cycle (AES-256, 4 KiB jobs, 32 B AAD)
+=====================================================================
+
+The busiest resource is the R channel with 262 beats per job; the crypto core needs 260 item
+cycles and the W channel 258 beats. With jobs overlapped (the formatter issues the next job's
+reads while the current job streams, the GHASH accumulator sets ping-pong, the write DMA tracks
+several jobs) a job costs about 262 cycles for 256 output beats: 256 / 262 = 0.977 beats per
+cycle, above 0.92. Reads in flight: one 16-beat burst per 16 cycles, each held about 66 cycles,
+so about 4 slots and 66 beats of the 128-beat reorder buffer: the bandwidth-delay product
+(50 cycles at one beat per cycle) fits.
+
+Target 2: one 64 B job (16 B AAD) per 10 cycles, key change on every job, eight queues
+===================================================================================
+
+Per job the R channel carries 9 beats and the crypto core 7 items: both fit in 10 cycles. Reads
+in flight: 2.25 bursts per job held about 56 cycles each give 12.6 slots of 16.
+
+Two design decisions come from this budget:
+
+* The IV of up to 16 bytes sits in the descriptor (words 6 and 7). With an IV pointer the job
+  needs 10 R beats (the whole budget) and 3.25 bursts, 3.25 x 56 / 10 = 18 slots: over 16.
+* Descriptors are prefetched four per burst (one 256-byte read). One burst per descriptor gives
+  3 bursts per job, 16.8 slots: over 16.
+
+The key changes on every job at no cost: the context (key and H powers) is read once per job by
+the formatter's request side ahead of the job's data, each AES block carries its own key through
+the pipeline, and the H powers of each hash travel to GHASH beside its first block. Jobs in
+flight: a job tag is held from the formatter's start to the job result, about 7 + 57 + 10 cycles,
+so about 8 tags at one job per 10 cycles (16 built); the write DMA keeps more jobs (data written,
+responses pending) and sizes its tables for MaxJobs. Each queue, served once per 80 cycles with
+weight 1, holds four prefetched descriptors, which cover far more than the 50-cycle fetch.
+
+Target 3: inline, 72 cycles from the first ingress beat to the first egress beat (AES-256)
+========================================================================================
+
+The inline port is not built (doc/known-issues.rst). Its budget: ingress register 1, sideband
+decode and context read (single-port RAM and output register) 3, counter block 1, AES-256
+pipeline 57, XOR and egress register 2: 64 cycles, with the frame's beats waiting in a 64-entry
+buffer meanwhile. In integrity-only mode the first beat needs no keystream and leaves after about
+4 cycles.
+
+Target 4: the ICV within 16 cycles of the last payload beat
+==========================================================
+
+From the cycle the last text block leaves the AES pipeline (t): ciphertext into the GHASH
+pending FIFO t+1, the length block follows at t+2, its product leaves the L = 4 multiplier at
+t+6, the lane accumulators are combined at t+7, XOR with E(K, J0) and truncation at t+8, output
+register t+9: 9 cycles, within 16. The look-aside path adds the write DMA's tag write; the inline
+port (not built) would append the ICV on the egress beat after the last payload beat.

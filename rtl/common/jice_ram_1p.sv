@@ -1,0 +1,65 @@
+// Single-port synchronous RAM wrapper.
+//
+// Read latency one cycle: rdata_o is valid the cycle after req_i && !we_i and holds until the
+// next read. A write returns no data. Arrays over 4,096 bits map to ASAP7 single-port macros
+// when JICE_ASAP7_MACROS is defined (synthesis); otherwise, and in simulation, a behavioural
+// array. The contents are not reset; nothing may rely on them before they are written.
+module jice_ram_1p #(
+  parameter int unsigned Depth = 256,
+  parameter int unsigned Width = 32,
+  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                 clk_i,
+  input  logic                 req_i,
+  input  logic                 we_i,
+  input  logic [AddrWidth-1:0] addr_i,
+  input  logic [Width-1:0]     wdata_i,
+  output logic [Width-1:0]     rdata_o
+);
+
+  `include "jice_assert.svh"
+
+  `JICE_STATIC_ASSERT(DepthCheck_A, Depth >= 2, "Depth must be at least 2")
+
+`ifdef JICE_ASAP7_MACROS
+  localparam bit UseMacro = (Depth * Width > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef JICE_ASAP7_MACROS
+    jice_ram_1p_asap7 #(
+      .Depth(Depth),
+      .Width(Width)
+    ) u_macro (
+      .clk_i  (clk_i),
+      .req_i  (req_i),
+      .we_i   (we_i),
+      .addr_i (addr_i),
+      .wdata_i(wdata_i),
+      .rdata_o(rdata_o)
+    );
+`endif
+  end else begin : g_flops
+    logic [Width-1:0] mem_q [Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
+
+  `JICE_ASSERT(AddrRange_A, !req_i || (32'(addr_i) < Depth), clk_i, 1'b1)
+
+endmodule : jice_ram_1p

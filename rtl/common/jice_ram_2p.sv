@@ -1,0 +1,70 @@
+// Two-port (one write, one read) synchronous RAM wrapper.
+//
+// Read latency one cycle: rd_data_o is valid the cycle after rd_en_i and holds until the next
+// read. A read of the address written in the same cycle returns the old data. Arrays over 4,096
+// bits map to ASAP7 register-file macros when JICE_ASAP7_MACROS is defined (synthesis);
+// otherwise, and in simulation, a behavioural array. The contents are not reset.
+module jice_ram_2p #(
+  parameter int unsigned Depth = 64,
+  parameter int unsigned Width = 32,
+  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                 clk_i,
+  // write port
+  input  logic                 wr_en_i,
+  input  logic [AddrWidth-1:0] wr_addr_i,
+  input  logic [Width-1:0]     wr_data_i,
+  // read port
+  input  logic                 rd_en_i,
+  input  logic [AddrWidth-1:0] rd_addr_i,
+  output logic [Width-1:0]     rd_data_o
+);
+
+  `include "jice_assert.svh"
+
+  `JICE_STATIC_ASSERT(DepthCheck_A, Depth >= 2, "Depth must be at least 2")
+
+`ifdef JICE_ASAP7_MACROS
+  localparam bit UseMacro = (Depth * Width > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef JICE_ASAP7_MACROS
+    jice_ram_2p_asap7 #(
+      .Depth(Depth),
+      .Width(Width)
+    ) u_macro (
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_en_i),
+      .wr_addr_i(wr_addr_i),
+      .wr_data_i(wr_data_i),
+      .rd_en_i  (rd_en_i),
+      .rd_addr_i(rd_addr_i),
+      .rd_data_o(rd_data_o)
+    );
+`endif
+  end else begin : g_flops
+    logic [Width-1:0] mem_q [Depth];
+    logic [Width-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+  end
+
+  `JICE_ASSERT(WrAddrRange_A, !wr_en_i || (32'(wr_addr_i) < Depth), clk_i, 1'b1)
+  `JICE_ASSERT(RdAddrRange_A, !rd_en_i || (32'(rd_addr_i) < Depth), clk_i, 1'b1)
+
+endmodule : jice_ram_2p

@@ -1,0 +1,400 @@
+// Shared definitions of Jerez-ICE: widths, encodings, the descriptor and completion layouts, and
+// the packed structs of every inter-unit stream.
+//
+// The architecture specification (sections "Interfaces between units" and "Programming model")
+// is the reference for every field. Byte order: a "bus-order" word holds stream byte i at bits
+// [8i+7:8i], as on the AXI4 data bus; a "block-order" 128-bit block holds byte 0 at bits
+// [127:120], as the GCM specification writes bit strings. Conversion is a byte reversal.
+package jice_pkg;
+
+  import jice_cfg_pkg::*;
+
+  // ---------------------------------------------------------------------------------------------
+  // Derived widths
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned BlockBits = 128;
+  localparam int unsigned BlockBytes = 16;
+  localparam int unsigned KeyBits = 256;
+  localparam int unsigned DataBytes = DataWidth / 8;
+  localparam int unsigned StrbWidth = DataBytes;
+  localparam int unsigned BeatCntWidth = $clog2(DataBytes + 1);  // byte count of one bus word
+  localparam int unsigned BlkCntWidth = 5;  // byte count of one block, 0..16
+  localparam int unsigned QueueWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+  localparam int unsigned CtxWidth = 8;  // context field of descriptors
+  localparam int unsigned CtxIdxWidth = (NumContexts > 1) ? $clog2(NumContexts) : 1;
+  localparam int unsigned JobTagWidth = $clog2(MaxJobs);
+  localparam int unsigned PowWidth = $clog2(GhashLanes + 1);  // tail power index, 1..q
+  localparam int unsigned LenWidth = 16;  // AAD, text and segment bytes
+  localparam int unsigned IdxWidth = 16;  // ring index
+  localparam int unsigned UserWidth = 8;  // read request user field
+
+  // ---------------------------------------------------------------------------------------------
+  // Specification limits
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned IvMinBytes = 1;
+  localparam int unsigned IvMaxBytes = 64;
+  localparam int unsigned IvInlineBytes = 16;  // IVs up to this length sit in the descriptor
+  localparam int unsigned MaxListEntries = 8;  // entries per gather or scatter list
+  localparam int unsigned ListEntryBytes = 16;
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned CplBytes = 16;
+  localparam int unsigned MinRingLog2 = 2;  // ring of 4 entries
+  localparam int unsigned MaxRingLog2 = 12;  // ring of 4096 entries
+
+  // ---------------------------------------------------------------------------------------------
+  // Encodings
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    KEY_128 = 2'd0,
+    KEY_192 = 2'd1,
+    KEY_256 = 2'd2
+  } jice_key_size_e;
+
+  // Completion status
+  typedef enum logic [7:0] {
+    ST_OK          = 8'h00,  // job done, tag written or tag matched
+    ST_AUTH_FAIL   = 8'h01,  // decryption: computed tag differs from the expected tag
+    ST_RD_ERR      = 8'h02,  // SLVERR or DECERR on an IV, AAD, text, tag or list read
+    ST_WR_ERR      = 8'h03,  // SLVERR or DECERR on an output or tag write
+    ST_MALFORMED   = 8'h04,  // descriptor field outside the specification; detail says which
+    ST_NO_KEY      = 8'h05,  // context holds no installed key
+    ST_DESC_RD_ERR = 8'h06   // SLVERR or DECERR on the descriptor fetch
+  } jice_status_e;
+
+  // Detail code of ST_MALFORMED
+  typedef enum logic [7:0] {
+    MAL_NONE      = 8'h00,
+    MAL_RESERVED  = 8'h01,  // a reserved bit is set
+    MAL_IV_LEN    = 8'h02,  // IV length 0 or over 64 bytes
+    MAL_TAG_LEN   = 8'h03,  // tag length not 4, 8 or 12 to 16 bytes
+    MAL_CTX       = 8'h04,  // context number not below NumContexts
+    MAL_GMAC_TEXT = 8'h05,  // GMAC-only job with a text length
+    MAL_ADDR      = 8'h06,  // pointer bits above AddrWidth set
+    MAL_LIST      = 8'h07   // list over MaxListEntries, zero-length entry or length sum mismatch
+  } jice_mal_e;
+
+  // Read DMA clients
+  typedef enum logic [2:0] {
+    RD_DESC = 3'd0,  // descriptors (scheduler)
+    RD_LIST = 3'd1,  // gather and scatter list entries (scheduler)
+    RD_IV   = 3'd2,  // IV longer than the inline field (formatter)
+    RD_AAD  = 3'd3,  // AAD segments (formatter)
+    RD_TEXT = 3'd4,  // text segments (formatter)
+    RD_TAG  = 3'd5   // expected tag of a decryption (formatter)
+  } jice_rd_client_e;
+
+  // Crypto items, formatter to crypto core
+  typedef enum logic [2:0] {
+    ITEM_J0   = 3'd0,  // E(K, J0) for the tag unit
+    ITEM_AAD  = 3'd1,  // AAD block: GHASH only
+    ITEM_TEXT = 3'd2,  // text block: counter through AES, XOR, GHASH of the ciphertext
+    ITEM_LEN  = 3'd3,  // length block: GHASH only, last block of the data hash
+    ITEM_TAG  = 3'd4,  // expected tag of a decryption: to the tag unit
+    ITEM_END  = 3'd5   // job without crypto work (malformed, no key): status only
+  } jice_item_kind_e;
+
+  // Key-load port
+  typedef enum logic [1:0] {
+    KL_INSTALL  = 2'd0,
+    KL_ZERO_ONE = 2'd1,
+    KL_ZERO_ALL = 2'd2
+  } jice_kl_op_e;
+
+  typedef enum logic [1:0] {
+    KLR_OK       = 2'd0,
+    KLR_BAD_CTX  = 2'd1,  // context number not below NumContexts
+    KLR_BAD_SIZE = 2'd2,  // key size not built in this configuration
+    KLR_BAD_OP   = 2'd3
+  } jice_kl_status_e;
+
+  // AXI4 encodings
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespExOk = 2'b01;
+  localparam logic [1:0] AxiRespSlv = 2'b10;
+  localparam logic [1:0] AxiRespDec = 2'b11;
+  localparam int unsigned AxiMaxBurstBeats = 16;
+  localparam int unsigned AxiPageBytes = 4096;
+
+  // ---------------------------------------------------------------------------------------------
+  // Descriptor (64 bytes, eight little-endian 64-bit words) and completion record (16 bytes)
+  // ---------------------------------------------------------------------------------------------
+  // word 0: control
+  localparam int unsigned DescCtxLsb = 0;  // [7:0]   context
+  localparam int unsigned DescDirBit = 8;  // [8]     0 encrypt, 1 decrypt
+  localparam int unsigned DescGmacBit = 9;  // [9]     GMAC only: authenticate AAD, no text
+  localparam int unsigned DescGatherBit = 10;  // [10]    0 compact, 1 gather and scatter lists
+  localparam int unsigned DescIrqBit = 11;  // [11]    interrupt on completion
+  localparam int unsigned DescTagLenLsb = 16;  // [20:16] tag bytes: 4, 8, 12..16
+  localparam int unsigned DescIvLenLsb = 24;  // [30:24] IV bytes: 1..64
+  localparam int unsigned DescAadLenLsb = 32;  // [47:32] AAD bytes
+  localparam int unsigned DescTextLenLsb = 48;  // [63:48] text bytes
+  localparam logic [63:0] DescW0Reserved = 64'h0000_0000_80E0_F000;
+  // word 1: [31:0] cookie, returned in the completion; [63:32] reserved
+  // word 2: AAD pointer (compact) or AAD gather list pointer (gather)
+  // word 3: text pointer or text gather list pointer
+  // word 4: output pointer or output scatter list pointer
+  // word 5: tag pointer (encrypt and GMAC: written; decrypt: expected tag read)
+  // words 6, 7: IV bytes 0..15 when IV length <= 16, else word 6 is the IV pointer
+  // List entry (16 bytes): [63:0] pointer, [79:64] length in bytes (1..65535), rest reserved
+
+  // Completion record word 0
+  localparam int unsigned CplStatusLsb = 0;  // [7:0]   jice_status_e
+  localparam int unsigned CplDetailLsb = 8;  // [15:8]  jice_mal_e for ST_MALFORMED
+  localparam int unsigned CplQueueLsb = 16;  // [23:16] queue
+  localparam int unsigned CplIdxLsb = 32;  // [47:32] descriptor index
+  // Completion record word 1: [31:0] cookie, [63:32] reserved (zero)
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI4 channels
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [IdWidth-1:0]   id;
+    logic [AddrWidth-1:0] addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+  } jice_axi_ax_t;  // AR and AW
+
+  typedef struct packed {
+    logic [IdWidth-1:0]   id;
+    logic [DataWidth-1:0] data;
+    logic [1:0]           resp;
+    logic                 last;
+  } jice_axi_r_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0] data;
+    logic [StrbWidth-1:0] strb;
+    logic                 last;
+  } jice_axi_w_t;
+
+  typedef struct packed {
+    logic [IdWidth-1:0] id;
+    logic [1:0]         resp;
+  } jice_axi_b_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read DMA streams
+  // ---------------------------------------------------------------------------------------------
+  // One segment of a read stream. Segments with last = 0 are packed with the next segment of
+  // the same client into one contiguous byte stream; last = 1 closes the stream.
+  typedef struct packed {
+    logic [AddrWidth-1:0] addr;
+    logic [LenWidth-1:0]  len;     // bytes, 1..65535
+    jice_rd_client_e      client;
+    logic [UserWidth-1:0] user;    // returned on every word of the stream
+    logic                 last;
+  } jice_rd_req_t;
+
+  // One word of a packed read stream, in request order. Every word but the last of a stream is
+  // full. err marks a word holding bytes of a beat that returned SLVERR or DECERR; the stream
+  // keeps its length, so consumers count bytes as usual and carry the error to the job status.
+  typedef struct packed {
+    logic [DataWidth-1:0]    data;    // bus order
+    logic [BeatCntWidth-1:0] nbytes;  // 1..DataBytes
+    logic                    last;
+    logic                    err;
+    jice_rd_client_e         client;
+    logic [UserWidth-1:0]    user;
+  } jice_rd_data_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Scheduler to formatter and write DMA
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [AddrWidth-1:0] addr;
+    logic [LenWidth-1:0]  len;  // bytes, 1..65535
+  } jice_seg_t;
+
+  typedef struct packed {
+    logic [QueueWidth-1:0]  qid;
+    logic [IdxWidth-1:0]    idx;        // descriptor index in its ring
+    logic [CtxIdxWidth-1:0] ctx;
+    logic                   dir;        // 0 encrypt, 1 decrypt
+    logic                   gmac;       // GMAC only
+    logic [6:0]             iv_len;     // bytes, 1..64
+    logic [127:0]           iv_inline;  // bus order, valid for iv_len <= 16
+    logic [AddrWidth-1:0]   iv_ptr;     // valid for iv_len > 16
+    logic [LenWidth-1:0]    aad_len;
+    logic [LenWidth-1:0]    text_len;
+    logic [4:0]             tag_len;    // bytes
+    logic [AddrWidth-1:0]   tag_ptr;
+    logic [3:0]             aad_segs;   // entries of the read segment stream for the AAD
+    logic [3:0]             text_segs;  // entries of the read segment stream for the text
+    jice_status_e           status;     // ST_OK, ST_MALFORMED or ST_DESC_RD_ERR
+    jice_mal_e              detail;
+  } jice_job_t;
+
+  typedef struct packed {
+    logic [QueueWidth-1:0] qid;
+    logic [IdxWidth-1:0]   idx;
+    logic [31:0]           cookie;
+    logic [AddrWidth-1:0]  cpl_addr;  // completion record address
+    logic [AddrWidth-1:0]  tag_ptr;
+    logic [4:0]            tag_len;
+    logic                  tag_wr;    // write the tag (encryption and GMAC jobs)
+    logic [LenWidth-1:0]   text_len;  // output bytes
+    logic [3:0]            dst_segs;  // entries of the write segment stream
+    logic                  irq;       // interrupt on completion
+  } jice_wjob_t;
+
+  // Completion written and acknowledged (write DMA to scheduler and register file)
+  typedef struct packed {
+    logic [QueueWidth-1:0] qid;
+    logic [IdxWidth-1:0]   idx;
+    jice_status_e          status;
+    logic                  irq;
+    logic                  cpl_err;   // the completion write itself got an error response
+  } jice_cpl_evt_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Formatter to crypto core
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    jice_item_kind_e         kind;
+    logic [127:0]            data;       // block order, zero padded
+    logic [BlkCntWidth-1:0]  nbytes;     // valid bytes of data, 1..16 (text output bytes)
+    logic [PowWidth-1:0]     pow;        // GHASH multiplier H^pow, pow = min(q, blocks left)
+    logic                    hash_first; // first block of the data hash of the job
+    logic                    hash_last;  // last block of the data hash (the length block)
+    logic                    text_last;  // last text block of the job: closes the output
+    logic                    job_last;   // last item of the job
+    logic [JobTagWidth-1:0]  job;
+    logic                    dir;
+    logic [4:0]              tag_len;
+    jice_status_e            status;     // job status so far (read error, no key, malformed)
+    jice_mal_e               detail;
+  } jice_item_t;
+
+  // AES input of an item: the counter block and the job's key travel beside the item
+  typedef struct packed {
+    logic [127:0]   ctr;       // block order: J0 or inc32 counter
+    logic [255:0]   key;       // key bytes from bit 255 down; AES-128 uses [255:128]
+    jice_key_size_e key_size;
+  } jice_aes_op_t;
+
+  // H powers of one data hash: hpow[i] = H^(i+1), block order
+  typedef logic [GhashLanes-1:0][127:0] jice_hpow_t;
+
+  // Lent GHASH multiplier slot: raw product x * h, or a block of an IV hash
+  typedef struct packed {
+    logic [127:0] x;
+    logic [127:0] h;
+    logic         raw;    // 1: return x * h; 0: IV hash block
+    logic         first;  // IV hash: first block
+    logic         last;   // IV hash: last block, returns the hash
+  } jice_ghlend_t;
+
+  // Lent AES slot: E(key, blk) returned to the lender
+  typedef struct packed {
+    logic [127:0]   blk;
+    logic [255:0]   key;
+    jice_key_size_e key_size;
+  } jice_aeslend_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Crypto core to write DMA
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [127:0]           data;    // bus order
+    logic [BlkCntWidth-1:0] nbytes;  // 1..16
+    logic                   last;    // last output block of the job
+  } jice_oblk_t;
+
+  // One job result per job, in job order
+  typedef struct packed {
+    logic [JobTagWidth-1:0] job;
+    jice_status_e           status;
+    jice_mal_e              detail;
+    logic [127:0]           tag;      // bus order, bytes past tag_len zero
+    logic [4:0]             tag_len;
+  } jice_jres_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Context store
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic           installed;
+    jice_key_size_e key_size;
+    logic [255:0]   key;
+    jice_hpow_t     hpow;
+  } jice_ctx_t;
+
+  typedef struct packed {
+    jice_kl_op_e            op;
+    logic [CtxWidth-1:0]    ctx;
+    jice_key_size_e         key_size;
+    logic [255:0]           key;
+  } jice_kl_req_t;
+
+  typedef struct packed {
+    jice_kl_op_e         op;
+    logic [CtxWidth-1:0] ctx;
+    jice_kl_status_e     status;
+  } jice_kl_rsp_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register file to scheduler (core clock domain copies)
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 enable;     // fetch and run descriptors
+    logic [3:0]           weight;     // WRR weight: jobs per round, 0 counts as 1
+    logic [3:0]           ring_log2;  // ring entries = 2^ring_log2, MinRingLog2..MaxRingLog2
+    logic [AddrWidth-1:0] dbase;      // descriptor ring base, 64-byte aligned
+    logic [AddrWidth-1:0] cbase;      // completion ring base, 16-byte aligned
+  } jice_qcfg_t;
+
+  typedef struct packed {
+    logic [IdxWidth-1:0] cons;     // descriptors taken by the engine
+    logic [IdxWidth-1:0] cpl;      // completions written
+    logic                busy;     // jobs of the queue in flight or prefetched
+    logic                flushed;  // a flush finished and the queue is idle
+  } jice_qstat_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Inline stream port (ingress sideband word on the first beat, egress status on the last beat)
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    INL_INTEGRITY = 2'd0,  // integrity only: the whole frame is AAD, ICV appended or checked
+    INL_CONF      = 2'd1,  // confidentiality from the end of the SecTAG
+    INL_CONF_OFS  = 2'd2   // confidentiality after conf_offset bytes of the user data
+  } jice_inl_mode_e;
+
+  typedef struct packed {
+    logic [CtxWidth-1:0] ctx;
+    logic                dir;          // 0 protect (encrypt, append ICV), 1 validate (strip)
+    jice_inl_mode_e      mode;
+    logic [6:0]          conf_offset;  // bytes
+    logic [7:0]          aad_len;      // header bytes authenticated in front of the user data
+    logic [31:0]         pn;           // packet number, IV = SCI || PN
+    logic [11:0]         reserved;
+  } jice_sb_t;  // 64 bits
+
+  typedef struct packed {
+    logic       icv_fail;     // validate: ICV mismatch
+    logic       replay_fail;  // validate: PN outside the replay window
+    logic       no_key;       // context holds no key
+    logic       pn_exhaust;   // protect: PN reached the exhaustion threshold
+  } jice_es_t;
+
+  localparam int unsigned SidebandWidth = $bits(jice_sb_t);
+  localparam int unsigned EgressStatusWidth = $bits(jice_es_t);
+
+  // ---------------------------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------------------------
+  function automatic logic [127:0] jice_bswap128(logic [127:0] x);
+    logic [127:0] y;
+    for (int unsigned i = 0; i < 16; i++) begin
+      y[8*i+:8] = x[8*(15-i)+:8];
+    end
+    return y;
+  endfunction
+
+  // Legal tag lengths of SP 800-38D: 4, 8, 12, 13, 14, 15 and 16 bytes
+  function automatic logic jice_tag_len_ok(logic [4:0] len);
+    return (len == 5'd4) || (len == 5'd8) || ((len >= 5'd12) && (len <= 5'd16));
+  endfunction
+
+endpackage : jice_pkg

@@ -1,0 +1,1 @@
+rtl/top/jice_top.sv
