@@ -90,7 +90,10 @@ module jice_fifo #(
     end
   end
 
-  `JICE_ASSERT(CountRange_A, count_q <= CntWidth'(Depth))
+  // The fill level cannot exceed Depth by construction when Depth + 1 is a power of two
+  if ((2 ** CntWidth) - 1 != Depth) begin : g_count_range
+    `JICE_ASSERT(CountRange_A, count_q <= CntWidth'(Depth))
+  end
   `JICE_ASSERT(NoPushWhenFull_A,
                !(in_valid_i && !in_ready_o && !flush_i) || count_q == CntWidth'(Depth))
   `JICE_ASSERT(OutStable_A, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable

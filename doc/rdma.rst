@@ -1,0 +1,245 @@
+======================================
+Read DMA (jice_rdma) microarchitecture
+======================================
+
+``jice_rdma`` is the AXI4 read engine of Jerez-ICE. It takes read segments (``jice_rd_req_t``:
+address, 1..65535 bytes, client, user, last) from the requester arbiter in ``jice_top``, reads
+them over AR/R with up to ``MaxBursts`` ID-tagged bursts outstanding, puts the beats back in
+request order in a reorder buffer and packs the bytes of each stream into full bus words
+(``jice_rd_data_t``). The port list is the one of the architecture specification, section "Unit
+ports". Sources: ``rtl/dma/jice_rdma*.sv``, file list ``rtl/dma/rdma.f`` (which also carries
+``jice_dma_pkg.sv``, the address helpers shared with the write DMA).
+
+Parameters
+==========
+
+============  =====================================  ================  ===============
+Parameter     Meaning                                zonal-gateway     body-controller
+============  =====================================  ================  ===============
+MaxBursts     outstanding bursts, one ARID each      16                4
+RobDepth      reorder buffer depth in beats          128               64
+DataWidth     bus and word bits (jice_cfg_pkg)       128               64
+============  =====================================  ================  ===============
+
+Elaboration checks: MaxBursts in 1..16 and at most 2^IdWidth; RobDepth a power of two and at
+least one maximum burst (16 beats); DataWidth 64 or 128.
+
+Structure
+=========
+
+The address generator is apart from the data path and joined to it by a command FIFO::
+
+   req_i -> request spill -> jice_rdma_split -> command FIFO -> jice_rdma_rob ------> ar_o
+            (page + 1)        segment registers   (2 bursts)      allocation, AR spill
+                              one burst/cycle                     slot table (MaxBursts)
+   r_i  ------------------------------------------------------>  R register -> ROB RAM write
+                                                                  drain -> ROB RAM read
+                                                                  -> beat FIFO (3 entries)
+   data_o <- jice_rdma_pack (carry register, byte rotate, output register) <-+
+
+=================  ==========================================================================
+Module             Function
+=================  ==========================================================================
+jice_rdma          request spill register, command FIFO, wiring, idle, port assertions
+jice_rdma_split    splits segments into INCR bursts of full beats (16 beats, 4 KiB)
+jice_rdma_rob      slot and credit allocation, AR issue, R write, in-order drain, beat FIFO
+jice_rdma_pack     gather realignment of the beats of a stream into packed words
+jice_rdma_pkg      internal types: registered segment, burst command, slot attributes, beat
+jice_dma_pkg       beat address and offset, bytes to the 4 KiB boundary, burst length, next
+                   address, page-crossing check, byte mask (shared with the write DMA)
+=================  ==========================================================================
+
+Pipeline
+========
+
+Every stage boundary is a register. The cycle numbers are for a request accepted in cycle 0,
+an AR accepted at once and the first R beat ``L`` cycles after the AR handshake::
+
+   cycle  0      req handshake into the request spill register
+   cycle  1      splitter loads the segment (beats, first/last byte, first beat address)
+   cycle  2      splitter emits burst 0 into the command FIFO
+   cycle  3      allocation: slot, buffer positions, ARID; burst into the AR spill register
+   cycle  4      ar_valid_o (AR handshake)
+   cycle  4+L    first R beat on r_i, into the R register
+   cycle  5+L    buffer RAM write at slot base + beats received; slot counter + 1
+   cycle  6+L    head slot has the beat: buffer RAM read
+   cycle  7+L    RAM data and beat attributes into the beat FIFO
+   cycle  8+L    packer merges the beat; word into the output register
+   cycle  9+L    data_valid_o
+
+Request to first word is therefore 9 + L cycles (59 cycles at L = 50 in the smoke run below),
+R beat to its word 5 cycles. A stream whose first word needs bytes of two beats (a start
+address not on a beat boundary) gives its first word one cycle later. The splitter loads the
+next segment in the cycle that emits the last burst of the current one, so segments of one
+burst each still give one burst per cycle.
+
+Splitter
+========
+
+On load, the splitter computes from the segment's address ``A`` and length ``n`` the offset of
+the last byte from the first beat, ``end = A[off] + n - 1`` (a 17-bit add): the segment covers
+``(end >> log2(DataBytes)) + 1`` beats, the first beat's valid bytes start at ``lo = A[off]``
+and the last beat's end at ``hi = end[off]``. No divide or modulo is used.
+
+Each cycle with a segment loaded and room in the command FIFO it emits one burst of
+``min(16, beats to the page end, beats left)`` beats at the current beat address. The beats to
+the page end, minus one, are the complement of the beat index within the page, so the length is
+two small compares. ``lo`` travels only with the first burst of a segment and ``hi`` only with
+the last (other bursts carry 0 and DataBytes - 1); the last burst of a segment with ``last``
+carries ``stream_last``.
+
+The next address is the beat index plus the burst length (an add of 8 or 9 bits within the
+page); its carry selects the precomputed page number plus one (``page_inc_q``) instead of an add
+over the 36 page bits. ``page_inc_q`` is recomputed from the page register every cycle and, on
+load, comes from the request spill register, where the increment of the request's page is
+computed on the way in. It is stale only in the cycle after a page change, and a burst then
+cannot reach the next page (16 beats against a page of 256 or 512 beats); an assertion checks
+it.
+
+ID use and allocation
+=====================
+
+A burst slot is an ARID: slot numbers 0..MaxBursts-1 are taken in circular order. The reorder
+buffer positions of a burst (``len + 1`` consecutive positions, circular, RobDepth a power of
+two) are taken from the allocation pointer at the same time. Both are reserved in the cycle the
+burst enters the AR spill register, and only when
+
+* a slot is free (``out_cnt < MaxBursts``), and
+* the free-beat credit covers the whole burst (``rob_free >= len + 1``).
+
+The head burst always drains first, so slots and positions free in the order they were taken:
+neither needs a free list or a search. A slot is released when its last beat is read from the
+buffer, not when its RLAST arrives, so an ID never carries two bursts at once and the AXI4
+ordering within an ID never matters. The beat credit is returned one beat at a time, one cycle
+after the beat's read (this keeps the drain decision off the credit adder).
+
+The slot table holds per slot: the buffer position of the first beat, the burst attributes
+(length, ``lo``, ``hi``, ``stream_last``, client, user), the count of beats received and a flag
+"expects beats".
+
+R path and reorder buffer
+=========================
+
+``r_ready_o`` is constant 1: every beat of an issued burst has its position reserved. R beats
+in any ID order, interleaved or not, are registered and written at ``base[RID] +
+received[RID]``. An error beat (RRESP SLVERR or DECERR) is written as zeros, with its error flag
+in a second 1-bit RAM at the same position. Beats for an ID with no burst expecting beats are
+dropped (and flagged by an assertion), so that a protocol violation cannot overwrite another
+burst's data.
+
+The buffer is one ``jice_ram_2p`` of RobDepth x DataWidth (128 x 128 bits at zonal-gateway, over
+4,096 bits, so it maps to register-file macros; 64 x 64 at body-controller, flops) plus a
+RobDepth x 1 error RAM. A position is read only in a cycle after its write (the received count
+shows the beat only then) and rewritten only after its read, so the old-data behaviour of a
+same-address read and write never shows. One write and one read per cycle sustain one beat per
+cycle in and out.
+
+The head burst's next beat is read as soon as the head slot has received it (beats of one ID
+arrive in order, so "received count > next beat index" is the presence test); the head does not
+wait for the whole burst. The RAM read has one cycle of latency, so a read is issued only while
+the 3-entry beat FIFO behind the RAM has room for it and for the read in flight. This condition
+does not look at the FIFO's output handshake, and three entries keep one beat per cycle.
+
+Packer
+======
+
+The packer holds a carry register of ``cnt`` bytes (0..DataBytes-1) at byte positions
+``0..cnt-1``. For a beat with valid bytes ``lo..hi`` (``n = hi - lo + 1``):
+
+1. the bytes outside ``lo..hi`` are masked to zero;
+2. the beat is rotated towards higher positions by ``cnt - lo`` bytes (modulo DataBytes, a
+   log-depth byte rotator), so byte ``lo`` lands on position ``cnt``;
+3. positions below ``cnt`` take the carry, positions from ``cnt`` up take the rotated beat;
+4. if ``cnt + n >= DataBytes`` the full word leaves and the rotated beat becomes the carry with
+   ``cnt + n - DataBytes`` bytes (the bytes that wrapped to positions 0 and up); otherwise the
+   merged word becomes the carry.
+
+On the stream's last beat the remaining bytes leave with ``last`` and ``nbytes`` below
+DataBytes. If they do not fit in the word that leaves with that beat, the packer takes one more
+cycle to send them and holds its input meanwhile: at most one cycle per stream. Bytes above
+``nbytes`` are zero (the mask before the rotation leaves zeros there). Segments join at any
+byte: the packer sees only beats with byte ranges and the stream's last beat, not segment
+boundaries. ``client`` and ``user`` of a word are those of the beat that completes it
+(requesters keep them constant within a stream).
+
+Error handling
+==============
+
+A beat with SLVERR or DECERR delivers zeros in place of its bytes and sets ``err`` on every
+output word that holds at least one of its bytes (the word being completed and, through a carry
+error flag, the next word if the beat's bytes wrap into it). The stream keeps its length and
+``last``, so the consumer counts bytes as usual and turns ``err`` into ST_RD_ERR for the job.
+Only the words of the owning stream are marked; the engine takes further requests as before.
+
+Protocol violations are assertion failures and are not recovered: an RID with no burst
+expecting beats, RLAST on a beat other than the burst's last (or missing on it), a zero-length
+request.
+
+Throughput
+==========
+
+One burst per cycle into AR, one R beat per cycle into the buffer, one beat per cycle out of
+the buffer and one word per cycle out of the packer. The credit loop of a beat runs from
+allocation to one cycle after its read: 1 (AR spill) + L + 1 (R register) + 1 (write to read)
++ 1 (credit return) cycles for a burst's first beat, up to 15 more for its last. At L = 50 with
+16-beat bursts a 16-beat allocation comes back after 54 to 69 cycles, so about 70 beats of
+credit and 5 slots are in use at one beat per cycle: the 128-beat buffer and 16 slots of
+zonal-gateway cover it with margin. Bursts shorter than 16 beats (4-beat descriptor reads, short
+segments, page ends) are bounded by the 16 slots: 16 bursts per about L + beats + 4 cycles.
+
+Body-controller (4 slots, 64 beats) is bounded by its parameters: 4 bursts of 16 beats per
+about 70 cycles, 0.91 beats per cycle at L = 50.
+
+Measured in a smoke run outside the repository (fixed 50-cycle latency, AR and data always
+ready): one 65,535-byte aligned stream gave 4,096 words in 4,096 cycles (1.000 words per cycle)
+at zonal-gateway; four 3-segment unaligned gather streams 0.989 words per cycle (one extra
+cycle per stream for the remainder word and one beat more per unaligned segment);
+body-controller 0.915 and 0.897. The unit benchmark in dv/ is the reference measurement.
+
+Timing (500 MHz)
+================
+
+Register boundaries: request spill, splitter segment registers, command FIFO, AR spill, R
+register, buffer RAM (write and read), beat FIFO, packer output register. The deepest logic
+cones, by construction:
+
+* splitter: burst length (compares on the beat index and the 13- or 14-bit beats left), then
+  the in-page add and the beats-left subtract; the page number only selects between two
+  registers;
+* allocation: a compare of the 4-bit length against the 8-bit credit into the AR spill's input
+  valid and the slot table write enables;
+* R write: a MaxBursts:1 mux of the slot base and received count and a 7-bit add into the RAM
+  write address;
+* drain: a MaxBursts:1 mux of the received count and a 5-bit compare into the RAM read enable;
+  the credit adder takes the registered read;
+* packer: a 4-bit subtract into a 4-level byte rotator and a merge mux into the carry and output
+  registers.
+
+The two increments of the 36-bit page number (the request's page on the way into the spill
+register, the page register into ``page_inc_q``) run register to register with nothing in
+series. ``data_ready_i`` reaches the packer's output enable and input ready and the beat FIFO's
+pop; ``ar_ready_i`` and ``req_valid_i`` end in spill registers.
+
+Assertions
+==========
+
+AXI4 (in ``jice_rdma_rob``): AR payload stable while valid and not ready, no 4 KiB crossing,
+ARLEN <= 15, ARSIZE = log2(DataBytes), INCR, beat-aligned ARADDR, ARID below MaxBursts,
+outstanding slots <= MaxBursts, R only for an ID expecting beats, RLAST exactly on the last
+beat. Credits and FIFOs: free-beat credit never above RobDepth, allocation within the credit,
+reads only against used credit, allocation and drain pointers consistent with the credit, slot
+count consistent with the slot pointers, no slot allocated while it expects beats, beat FIFO
+never pushed when full, one-hot slot selects. Splitter: no page crossing, aligned bursts,
+``page_inc_q`` valid when used. Packer: beat ranges, ``nbytes`` in range, every word but a
+stream's last full. Ports: zero-length requests, request and data payload stability, R always
+ready.
+
+Verification status
+===================
+
+Run with the RTL: Verilator ``--lint-only -Wall`` and slang on both configurations, Yosys
+``read_slang; hierarchy; proc; check -assert`` on both configurations, and a smoke bench outside
+the repository (unaligned multi-segment streams, random latency and out-of-order return across
+IDs with beat interleaving, backpressure on AR and data, error beats) on several seeds per
+configuration. The unit testbench and benchmark in dv/ are written separately from the design.
+Not run: synthesis to ASAP7 cells and timing, formal proofs, reset under traffic.
