@@ -193,7 +193,8 @@ Register file to scheduler
 
 AXI4 master
   The read DMA owns AR and R; the write DMA owns AW, W and B. Read IDs are burst slots
-  0..MaxReadBursts-1; the write DMA uses one ID per job tag class (see ``dma.rst``). ARCACHE,
+  0..MaxReadBursts-1; the write DMA uses AWID 0 for every write, so write responses return in
+  issue order (see ``wdma.rst``). ARCACHE,
   AWCACHE = 4'b0011 (normal, non-cacheable, bufferable), ARPROT, AWPROT = 3'b010 (non-secure data,
   unprivileged), no locks, no QoS.
 

@@ -58,9 +58,10 @@ Two design decisions come from this budget:
 The key changes on every job at no cost: the context (key and H powers) is read once per job by
 the formatter's request side ahead of the job's data, each AES block carries its own key through
 the pipeline, and the H powers of each hash travel to GHASH beside its first block. Jobs in
-flight: a job tag is held from the formatter's start to the job result, about 7 + 57 + 10 cycles,
-so about 8 tags at one job per 10 cycles (16 built); the write DMA keeps more jobs (data written,
-responses pending) and sizes its tables for MaxJobs. Each queue, served once per 80 cycles with
+flight: a job tag is held from the formatter's read issue to the job result, through the read
+latency, the items, the AES pipeline and GHASH, about 125 to 135 cycles, so about 13 of the 16
+tags at one job per 10 cycles; the write DMA keeps more jobs (data written,
+responses pending): its job table holds 2 x MaxJobs jobs. Each queue, served once per 80 cycles with
 weight 1, holds four prefetched descriptors, which cover far more than the 50-cycle fetch.
 
 Target 3: inline, 72 cycles from the first ingress beat to the first egress beat (AES-256)

@@ -22,7 +22,8 @@ Word  Bits      Field
 ====  ========  ===============================================================================
 0     7:0       CTX: context number (< NumContexts)
 0     8         DIR: 0 encrypt, 1 decrypt
-0     9         GMAC: authenticate the AAD only; TEXT_LEN must be 0; the tag is written
+0     9         GMAC: authenticate the AAD only; TEXT_LEN must be 0; the tag is written and
+                DIR is ignored (a GMAC check is a decryption with TEXT_LEN 0)
 0     10        GATHER: 0 compact (words 2 to 4 are buffer pointers), 1 lists (words 2 to 4
                 point to gather and scatter lists)
 0     11        IRQ: raise IRQ_STATUS.CPL of the queue on completion

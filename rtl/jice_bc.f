@@ -4,8 +4,7 @@
 -f rtl/ghash/ghash.f
 -f rtl/tag/tag.f
 -f rtl/core/core.f
--f rtl/dma/rdma.f
--f rtl/dma/wdma.f
+-f rtl/dma/dma.f
 -f rtl/regs/regs.f
 -f rtl/sched/sched.f
 -f rtl/fmt/fmt.f

@@ -1,0 +1,334 @@
+=======================================
+Write DMA (jice_wdma) microarchitecture
+=======================================
+
+``jice_wdma`` is the AXI4 write engine of Jerez-ICE. For every job, in the one global job order,
+it writes the job's output bytes across the job's output segments, then the tag (encryption and
+GMAC jobs whose result is ST_OK), then the 16-byte completion record, and pulses a completion
+event after the record's write response. It owns the AW, W and B channels of the AXI4 master.
+The port list is the one of the architecture specification, section "Unit ports". Sources:
+``rtl/dma/jice_wdma*.sv``, file list ``rtl/dma/wdma.f`` (which also carries ``jice_dma_pkg.sv``,
+the address helpers shared with the read DMA).
+
+Inputs
+======
+
+All four input streams are in job order and independent of each other (no stream waits for
+another at the unit boundary):
+
+* ``wjob_i`` (``jice_wjob_t``): one per job, from the scheduler.
+* ``seg_i`` (``jice_seg_t``): ``dst_segs`` output segments per job, from the scheduler.
+* ``oblk_i`` (``jice_oblk_t``): the job's output blocks from the crypto core, bus order, 16 bytes
+  each but the last (``last`` set, 1..16 bytes); exactly ``text_len`` bytes; none when
+  ``text_len`` is 0.
+* ``jres_i`` (``jice_jres_t``): one job result per job, from the crypto core.
+
+Contract that the unit relies on and checks with assertions: ``dst_segs`` is 0 exactly when
+``text_len`` is 0; the segment lengths of a job add up to the bytes of its output blocks (checked
+where the data path ends a job: the job's last beat must use the job's last bus word and no beat
+may reach into the next job's words); every block but the last of a job is full;
+``jres.tag_len`` equals ``wjob.tag_len`` when the tag is written. A job that ends without crypto
+work after its write job was issued (for example a context found without a key) must still
+deliver ``text_len`` bytes of output blocks, or carry ``text_len`` 0 and no segments: the unit
+pairs blocks with jobs by byte count only.
+
+Parameters and sizes
+====================
+
+The unit has no module parameters; its sizes derive from the configuration package in
+``jice_wdma_pkg``:
+
+===============  =============================================  =============  ===============
+Constant         Meaning                                        zonal-gateway  body-controller
+===============  =============================================  =============  ===============
+WdmaJobs         job table slots (jobs from write-job           32             16
+                 acceptance to completion event), 2 x MaxJobs
+SegFifoDepth     output segments buffered ahead of the          16             8
+                 address generator, MaxJobs
+MaxWriteBursts   bursts committed to AW without processed B,    32             16
+                 2 x MaxJobs
+BurstBytes       bytes of a full 16-beat burst                  256            128
+ShortBeats       beats of the 32-byte tag/completion window     2              4
+===============  =============================================  =============  ===============
+
+The job table holds 158 bits per slot (queue, index, cookie, completion address, tag pointer
+and length, tag and interrupt flags, segment count) plus the job result's status and detail and
+four tracking flags: about 5,700 flops at zonal-gateway, the largest storage of the unit. It is
+flop storage with four read ports (address generator, tag stage, completion stage, event), so it
+does not go through the RAM wrappers.
+
+Twice MaxJobs slots are needed because a job holds its slot from the moment the scheduler issues
+it (long before its data) until its completion's write response: with a 50-cycle write response
+latency, 64-byte jobs at one per 10 cycles occupy about 22 slots (read latency and crypto
+pipeline ahead of the data, two write-response round trips after it).
+
+Structure
+=========
+
+::
+
+   wjob_i --> jice_wdma_job: job table (WdmaJobs slots), pointers alloc >= ag >= t >= c >= e
+                |  ag: job headers         T stage: jres_i -> tag request
+                |                          C stage: flags -> completion request
+                v                                  |  request register
+   seg_i --> jice_wdma_agen                        v
+             segment FIFO -> P -> G ---+     jice_wdma_swr: 32-byte window -> R2
+                                       |       |                   |
+                      data AW commands |       | tag/cpl AW        | tag/cpl beats
+                      data-path cmds --+--+    v                   v
+                                          |  jice_wdma_axi: AW commit (tag/cpl first) -> AW spill
+   oblk_i --> jice_wdma_wdata <-----------+    W-order FIFO -> W mux ------------------> W spill
+              block FIFO, downsizer,           B-record FIFO <---------------------------- b_i
+              carry register, funnel shift,        |
+              beat FIFO ---- data beats ---------> |  B records and errors -> jice_wdma_job
+                                                   v
+                                            cpl_evt_o (after the completion's B)
+
+=================  ==========================================================================
+Module             Function
+=================  ==========================================================================
+jice_wdma          wiring, idle, port assertions
+jice_wdma_job      job table, tag stage (T), completion stage (C), B bookkeeping, events
+jice_wdma_agen     address generator: segments to bursts (AW commands and data-path commands)
+jice_wdma_wdata    data path: downsizer and realignment, one W beat per cycle
+jice_wdma_swr      short-write formatter: tag and completion bursts with strobes
+jice_wdma_axi      AW commit, W ordering, B pairing, AXI4 rule assertions
+jice_wdma_pkg      internal types and sizes, completion status rule
+=================  ==========================================================================
+
+Job table and stages
+====================
+
+A write job takes the table slot at ``alloc`` (its job sequence number, ``seq``). Five pointers
+with one wrap bit walk the table in order; each stage works on the job at its pointer:
+
+==========  ===============================================================================
+Pointer     Advances when
+==========  ===============================================================================
+alloc       the write job is accepted (``wjob_ready_o`` is low when alloc is one lap ahead of e)
+ag          the address generator takes the job's header (slot, segment count)
+t           T stage: the job result is taken; the tag write is requested when ``tag_wr`` is
+            set, the result is ST_OK and ``tag_len`` is not 0. A job with data waits until
+            its last data burst has been committed to AW (a credit counter of committed
+            last data bursts), so the tag AW follows the job's data AWs.
+c           C stage: the B responses of the job's last data burst and, when a tag was written,
+            of its last tag burst have been processed; the completion record is requested.
+e           the completion's B response arrived: the completion event pulses, the slot is free
+==========  ===============================================================================
+
+Per slot the unit keeps three flags, cleared when the slot is allocated and set by B responses:
+``err`` (a data or tag write of the job returned SLVERR or DECERR), ``data_bd`` (the B of the
+last data burst was processed), ``tag_bd`` (the B of the last tag burst was processed). The T and
+C stages share one request register towards the short-write formatter; completions take it first
+(a tag request waits at most while older completions are requested, and every completion depends
+only on older tags, so neither starves).
+
+Address generator
+=================
+
+A segment (any address, 1..65535 bytes) is cut into bursts that never cross a BurstBytes-aligned
+boundary: the first burst runs from the segment start to the next boundary, middle bursts are
+full, the last ends at the segment end. A burst of BurstBytes is 16 beats, and BurstBytes divides
+4 KiB, so no burst crosses a page and every AWLEN is at most 15. AW addresses are beat aligned;
+strobes select the bytes. AWSIZE is log2(DataBytes), AWBURST INCR.
+
+Stage P registers the segment with its length minus one (16-bit decrement alone in the cycle).
+Stage G loads, in one cycle, the in-burst offset of the last byte
+(``addr[BurstOffWidth-1:0] + len - 1``, a 17-bit add whose upper bits are the number of further
+bursts), the burst index inside the page, the page number and the page number plus one (a
+36-bit increment alone in front of its register). G then emits one burst per cycle; per burst
+only the bits below BurstBytes take part: first and last byte offsets, beats
+``(last >> log2 DataBytes) - (first >> log2 DataBytes)``, first and last byte lanes and the byte
+counts of the first and last beat. After the last burst of a page the page number takes the
+precomputed value and the increment restarts from it; the next page change is at least
+4096 / BurstBytes cycles away. Every burst enters two FIFOs (four entries each): the AW command
+FIFO and the data-path command FIFO.
+
+Data path and downsizer
+=======================
+
+With DataWidth 128 a bus word is an output block. With DataWidth 64 each block gives one bus word
+(at most eight bytes, the job's last block) or two (bytes 0..7, then 8..15): a half pointer selects
+the half and the block leaves the block FIFO with its last half.
+
+Realignment keeps three registers: ``cur_q`` (the bus word holding the next stream byte, the
+carry register), ``off_q`` (that byte's offset inside its word) and ``have_q`` (cur_q holds it).
+A beat with first lane ``lo`` and ``n`` bytes needs the bytes ``off .. off + n - 1`` counted from
+the start of the word in cur_q (or of the next input word when ``have_q`` is 0, in which case
+``off_q`` is 0). When ``off + n > DataBytes`` the beat also needs the next input word, which it
+pops and which becomes cur_q. One funnel shift produces the beat::
+
+   beat = upper DataWidth bits of ({hi_src, lo_word} << 8 * ((lo - off) mod DataBytes))
+   lo_word = cur_q, or the input word when have_q is 0
+   hi_src  = the input word when lo < off, else lo_word
+
+so lane j below ``(lo - off) mod DataBytes`` takes a byte of lo_word and lane j at or above it a
+byte of the next word (lo < off) or of lo_word (lo >= off). Bytes outside the strobe are driven
+to zero. After the beat, ``off`` becomes ``(off + n) mod DataBytes`` and ``have`` is set when
+that is not 0. The last beat of a job resets both, so every job starts on a fresh word. The beat
+enters a two-entry beat FIFO; the data path produces one beat per cycle whenever the input
+word, the command and FIFO space are there, across burst, segment and job boundaries.
+
+Tag and completion writes
+=========================
+
+The short-write formatter takes a request of 1..16 bytes at any address: the tag (``tag_len``
+bytes of ``jres.tag`` at ``tag_ptr``) or the completion record (16 bytes at ``cpl_addr``). It
+shifts the bytes and their strobes into the 32-byte window that starts at the 16-byte-aligned
+address at or below the request address; the window is ShortBeats bus beats, of which the ones
+with a strobe set are written. A 4 KiB boundary can only fall in the middle of the window; when
+the written bytes straddle it, the request becomes two bursts, the second at the start of the
+next page (page number plus one computed when the window is loaded). The burst's AW command
+enters a command FIFO with the burst's first beat, so its beats are always ready before its AW
+is committed.
+
+The completion record follows the programming model, section "Completion record" (fields
+``Cpl*Lsb`` of ``jice_pkg``): word 0 holds STATUS [7:0], DETAIL [15:8], QUEUE [23:16] and IDX
+[47:32], word 1 COOKIE [31:0]; every other bit is zero. A completion ring slot is 16-byte aligned,
+so the record is one beat (DataWidth 128) or one burst of two beats (DataWidth 64); other
+addresses are written correctly too.
+
+Completion status and error handling
+====================================
+
+The completion status is, in this order of precedence:
+
+1. the job result's status when it is not ST_OK (ST_AUTH_FAIL, ST_RD_ERR, ST_MALFORMED,
+   ST_NO_KEY, ST_DESC_RD_ERR): that error arose earlier in the job; DETAIL is the result's
+   detail;
+2. ST_WR_ERR when any data or tag write of the job returned SLVERR or DECERR (DETAIL 0);
+3. ST_OK.
+
+The output data of a job is written whatever its result (the result arrives after the data);
+the tag is written only when the result is ST_OK, even if a data write of the same job has
+already failed (its B may not be back yet). A write error ends only its job: the job's remaining
+writes still go out, its completion carries the status, and the engine continues with the next
+job. When the completion record's own write fails, the completion event carries ``cpl_err``
+(the record in memory is then not trustworthy) and the status the record would have held.
+EXOKAY counts as OKAY.
+
+ID use and ordering argument
+============================
+
+Every write uses AWID 0. AXI4 returns the write responses of one ID in the order of the AW
+transfers, so a FIFO of burst records (kind data, tag or completion; job slot; last-burst flag),
+pushed when a burst is committed and popped by each B response, pairs every response with its
+burst without a lookup. ``b_ready_o`` is constant 1: a record is processed in the cycle its B
+arrives.
+
+Consequence: responses cannot overtake each other, so a slow write (for example to a slower
+memory holding the completion rings) delays the responses of all later writes, and an
+interconnect that routes one ID to different slaves may hold a write to a second slave until the
+first slave has answered. Both cost latency, not correctness; the write streams of look-aside
+jobs go to memory, where this ordering is the cheapest way to track them. It also makes the
+ordering argument below simple. (The architecture specification, section "Interfaces between
+units", still mentions one ID per job tag class; this document describes what is built.)
+
+Why a completion is written only after all data and tag writes of its job are acknowledged:
+
+* Every data and tag burst of a job gets a record in AW order. The last data burst of the job
+  (``last`` set by the address generator on the last burst of the last segment) is committed
+  after every other data burst of the job, and the last tag burst after the other tag burst,
+  so with in-order responses the B of the flagged burst comes after the Bs of all earlier
+  bursts of the same kind.
+* The C stage requests the completion of job N only when ``data_bd`` (if the job has data) and
+  ``tag_bd`` (if a tag was written) of slot N are set, that is after those Bs were processed;
+  the completion's AW is committed later still.
+* The T stage decides the tag write before the C stage looks at the job (pointer order t > c),
+  so ``tag_bd`` is never needed for a job whose tag is still undecided.
+* Completions are requested in job order (pointer c), committed in request order (one request
+  register, one formatter, one command FIFO) and acknowledged in AW order, so the events leave
+  in job order.
+
+Other jobs' writes interleave freely: job N+1's data bursts are committed while job N waits for
+its responses, and the completion of job N goes out between job N+1's bursts.
+
+Bus side
+========
+
+A burst is committed when it enters the AW spill register; in that cycle its W-order entry
+(source: data path or short-write formatter; length) and its B record are pushed. The W channel
+takes beats from the source named by the oldest W-order entry and moves to the next entry after
+the beat with WLAST, so W follows AW order with no bubble between bursts. W beats never wait for
+AWREADY (a beat may reach the bus before its AW handshake), as AXI4 requires of a master.
+Tag and completion bursts are committed before data bursts (at most three per job, so data is
+never starved). A data burst is committed only once the data path produces its first beat (in
+the same cycle at the earliest), so an AW never waits on the bus for data that has not arrived
+from the crypto core. Limits: four W-order entries (bursts committed ahead of their beats),
+MaxWriteBursts records (bursts without processed B).
+
+Throughput and latency
+======================
+
+* W channel: one beat per cycle across burst, segment and job boundaries, and across data,
+  tag and completion bursts, whenever the inputs deliver and AWREADY/WREADY allow.
+* Address generator: one burst per cycle; data path: one beat per cycle (one block per cycle
+  at DataWidth 128, one per two cycles at 64).
+* Jobs in flight: up to WdmaJobs; the sustainable job rate is WdmaJobs divided by the time a job
+  holds its slot.
+
+Latency with no stalls, in cycles at the named ports (rows one, three and four measured in the
+smoke bench described below; row two counted from the pipeline registers):
+
+=====================================================  ======================================
+From                                                   To
+=====================================================  ======================================
+last output block of a job at ``oblk_i``, cycle t      its last data beat at ``w_o``, t+3
+job result at ``jres_i`` (data already committed), t   tag AW at ``aw_o``, t+5
+B of the job's last data or tag write at ``b_i``, u    completion AW at ``aw_o``, u+5
+B of the completion at ``b_i``, v                      ``cpl_evt_valid_o``, v+1
+=====================================================  ======================================
+
+So from the last output block to the completion AW: 3 + (write response latency of the last data
+or tag burst, counted from its last W beat) + 5 cycles. The tag burst follows the data on W, so
+its B is normally the last one.
+
+Pipelining for 500 MHz
+======================
+
+Every unit output is a register (FIFO, spill register or output register); every input lands in
+a FIFO or a register before arithmetic, except ``b_i``, which only indexes a flag table through a
+registered record. No add is wider than 17 bits except the page increments, which each sit alone
+in front of a register. The widest logic cones are the 32-slot table read multiplexers (five
+2:1 levels) and the 16:1 byte multiplexers of the funnel shifts, each behind at most a 4-bit
+subtraction. The only cross-module combinational path is from the data path's beat issue to the
+data AW commit (a 5-bit add and compare, then the commit enables).
+
+Assertions
+==========
+
+``jice_wdma_axi`` checks the AXI4 write rules: AW and W payload stable while valid and not
+ready, AWLEN at most 15, AWSIZE, INCR, AWID 0, beat-aligned AW, no 4 KiB crossing, W beats per
+burst equal AWLEN + 1 with WLAST on the last, strobes non-zero and contiguous per beat, full on
+inner beats, reaching the top lane on a first beat and lane 0 on a last beat of a multi-beat
+burst, no B without an outstanding AW, a record for every B, the start credit without wrap.
+The other modules check their input contracts (stable payloads, byte counts, segment counts,
+job ends on word boundaries), burst properties at the source (no page crossing, ordered
+offsets), the pointer order ``e <= c <= t <= ag <= alloc`` within one lap, the data-burst
+credit bounds, that data and tag B responses belong to live jobs and completion Bs to the oldest
+job, that a completion is requested only with ``data_bd`` and ``tag_bd`` set, and ``idle_o``.
+
+Verification status
+===================
+
+The unit testbench is written by another engineer from this specification and the architecture
+specification. What the designer ran: Verilator ``-Wall`` lint and slang for both
+configurations, the Yosys structural check (no latch, loop, undriven or multiply driven net),
+and a throwaway smoke bench outside the repository (byte-addressed memory, random AW/W/B stalls
+and write response latencies, random unaligned multi-segment jobs across 4 KiB pages and across
+a page-number carry into address bit 32 and bit 47, tags at page ends, injected SLVERR on data,
+tag and completion writes, jobs without data; it checks every written byte, every completion
+record and event, and that each completion AW appears only after every data and tag burst of its
+job has its B response).
+It measured 0.999 W beats per cycle for 4 KiB jobs and 0.996 for random unaligned scatter
+without stalls, and 64-byte jobs at one per 7 cycles with a 50-cycle write response latency
+(zonal-gateway). These runs are not part of the project's test suite.
+
+Known limitations
+=================
+
+* The unit pairs output blocks with jobs by byte count only (see Inputs).
+* A job holds a table slot from acceptance to its completion event; with write response
+  latencies far above 50 cycles the job table, not the bus, limits the rate of small jobs.
+* AWCACHE, AWPROT, AWLOCK and AWQOS are constants driven by ``jice_top`` (not in
+  ``jice_axi_ax_t``).

@@ -1,0 +1,219 @@
+// AXI4 write DMA: writes each job's output blocks across its output segments, then its tag, then
+// its completion record, and reports the completion after the record's write response.
+//
+// Units: jice_wdma_job (job table, tag and completion stages, B bookkeeping), jice_wdma_agen
+// (segments to bursts: AW commands and data-path commands), jice_wdma_wdata (downsizer and
+// realignment, one W beat per cycle), jice_wdma_swr (tag and completion bursts), jice_wdma_axi
+// (AW commit, W order, B pairing; every write uses AWID 0 so B returns in AW order).
+// Jobs overlap: job N+1's data bursts go out while job N waits for B responses; completions are
+// written in job order, each after every data and tag write of its job is acknowledged.
+// Latency (no stalls): last output block at oblk_i in cycle t -> its W beat at w_o in t+3; the
+// last data or tag B of the job at b_i in cycle u -> completion AW valid in u+5; completion B in
+// cycle v -> cpl_evt_valid_o in v+1.
+// Handshakes: wjob, seg, oblk, jres, AW and W are valid/ready; b_ready_o is constant 1;
+// cpl_evt_valid_o is a one-cycle pulse without ready.
+module jice_wdma
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_wdma_pkg::*;
+(
+  input  logic          clk_i,
+  input  logic          rst_ni,
+  // Write jobs and output segments from the scheduler, in job order
+  input  logic          wjob_valid_i,
+  output logic          wjob_ready_o,
+  input  jice_wjob_t    wjob_i,
+  input  logic          seg_valid_i,
+  output logic          seg_ready_o,
+  input  jice_seg_t     seg_i,
+  // Output blocks and job results from the crypto core, in job order
+  input  logic          oblk_valid_i,
+  output logic          oblk_ready_o,
+  input  jice_oblk_t    oblk_i,
+  input  logic          jres_valid_i,
+  output logic          jres_ready_o,
+  input  jice_jres_t    jres_i,
+  // Completion events to the scheduler
+  output logic          cpl_evt_valid_o,
+  output jice_cpl_evt_t cpl_evt_o,
+  // AXI4 write channels
+  output logic          aw_valid_o,
+  input  logic          aw_ready_i,
+  output jice_axi_ax_t  aw_o,
+  output logic          w_valid_o,
+  input  logic          w_ready_i,
+  output jice_axi_w_t   w_o,
+  input  logic          b_valid_i,
+  output logic          b_ready_o,
+  input  jice_axi_b_t   b_i,
+  // No job in flight, nothing buffered or outstanding
+  output logic          idle_o
+);
+
+  `include "jice_assert.svh"
+
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, (DataWidth == 64) || (DataWidth == 128),
+                      "DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(AddrWidthLegal_A, (AddrWidth >= 32) && (AddrWidth <= 64),
+                      "AddrWidth must be 32..64")
+  `JICE_STATIC_ASSERT(IdWidthLegal_A, IdWidth >= 1, "IdWidth must be at least 1")
+
+  // Job tracker to address generator
+  logic              ag_valid;
+  logic              ag_ready;
+  jice_wdma_seq_t    ag_seq;
+  logic [3:0]        ag_segs;
+  // Address generator to bus side and data path
+  logic              d_aw_valid;
+  logic              d_aw_ready;
+  jice_wdma_aw_cmd_t d_aw;
+  logic              d_cmd_valid;
+  logic              d_cmd_ready;
+  jice_wdma_w_cmd_t  d_cmd;
+  // Data path to bus side
+  logic              d_w_valid;
+  logic              d_w_ready;
+  jice_axi_w_t       d_w;
+  logic              d_start;
+  // Job tracker to short-write formatter
+  logic              swr_valid;
+  logic              swr_ready;
+  jice_wdma_swr_t    swr;
+  // Short-write formatter to bus side
+  logic              s_aw_valid;
+  logic              s_aw_ready;
+  jice_wdma_aw_cmd_t s_aw;
+  logic              s_w_valid;
+  logic              s_w_ready;
+  jice_axi_w_t       s_w;
+  // Bus side to job tracker
+  logic              d_job_done;
+  logic              bdone_valid;
+  jice_wdma_brec_t   bdone;
+  logic              bdone_err;
+  // Idle of the parts
+  logic              job_idle;
+  logic              agen_idle;
+  logic              wdata_idle;
+  logic              swr_idle;
+  logic              axi_idle;
+
+  jice_wdma_job u_job (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .wjob_valid_i   (wjob_valid_i),
+    .wjob_ready_o   (wjob_ready_o),
+    .wjob_i         (wjob_i),
+    .jres_valid_i   (jres_valid_i),
+    .jres_ready_o   (jres_ready_o),
+    .jres_i         (jres_i),
+    .ag_valid_o     (ag_valid),
+    .ag_ready_i     (ag_ready),
+    .ag_seq_o       (ag_seq),
+    .ag_segs_o      (ag_segs),
+    .d_job_done_i   (d_job_done),
+    .swr_valid_o    (swr_valid),
+    .swr_ready_i    (swr_ready),
+    .swr_o          (swr),
+    .bdone_valid_i  (bdone_valid),
+    .bdone_i        (bdone),
+    .bdone_err_i    (bdone_err),
+    .cpl_evt_valid_o(cpl_evt_valid_o),
+    .cpl_evt_o      (cpl_evt_o),
+    .idle_o         (job_idle)
+  );
+
+  jice_wdma_agen u_agen (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_valid_i(ag_valid),
+    .job_ready_o(ag_ready),
+    .job_seq_i  (ag_seq),
+    .job_segs_i (ag_segs),
+    .seg_valid_i(seg_valid_i),
+    .seg_ready_o(seg_ready_o),
+    .seg_i      (seg_i),
+    .aw_valid_o (d_aw_valid),
+    .aw_ready_i (d_aw_ready),
+    .aw_o       (d_aw),
+    .w_valid_o  (d_cmd_valid),
+    .w_ready_i  (d_cmd_ready),
+    .w_o        (d_cmd),
+    .idle_o     (agen_idle)
+  );
+
+  jice_wdma_wdata u_wdata (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .oblk_valid_i (oblk_valid_i),
+    .oblk_ready_o (oblk_ready_o),
+    .oblk_i       (oblk_i),
+    .cmd_valid_i  (d_cmd_valid),
+    .cmd_ready_o  (d_cmd_ready),
+    .cmd_i        (d_cmd),
+    .beat_valid_o (d_w_valid),
+    .beat_ready_i (d_w_ready),
+    .beat_o       (d_w),
+    .burst_start_o(d_start),
+    .idle_o       (wdata_idle)
+  );
+
+  jice_wdma_swr u_swr (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_valid_i (swr_valid),
+    .req_ready_o (swr_ready),
+    .req_i       (swr),
+    .aw_valid_o  (s_aw_valid),
+    .aw_ready_i  (s_aw_ready),
+    .aw_o        (s_aw),
+    .beat_valid_o(s_w_valid),
+    .beat_ready_i(s_w_ready),
+    .beat_o      (s_w),
+    .idle_o      (swr_idle)
+  );
+
+  jice_wdma_axi u_axi (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .d_aw_valid_i (d_aw_valid),
+    .d_aw_ready_o (d_aw_ready),
+    .d_aw_i       (d_aw),
+    .d_start_i    (d_start),
+    .s_aw_valid_i (s_aw_valid),
+    .s_aw_ready_o (s_aw_ready),
+    .s_aw_i       (s_aw),
+    .d_w_valid_i  (d_w_valid),
+    .d_w_ready_o  (d_w_ready),
+    .d_w_i        (d_w),
+    .s_w_valid_i  (s_w_valid),
+    .s_w_ready_o  (s_w_ready),
+    .s_w_i        (s_w),
+    .d_job_done_o (d_job_done),
+    .bdone_valid_o(bdone_valid),
+    .bdone_o      (bdone),
+    .bdone_err_o  (bdone_err),
+    .aw_valid_o   (aw_valid_o),
+    .aw_ready_i   (aw_ready_i),
+    .aw_o         (aw_o),
+    .w_valid_o    (w_valid_o),
+    .w_ready_i    (w_ready_i),
+    .w_o          (w_o),
+    .b_valid_i    (b_valid_i),
+    .b_ready_o    (b_ready_o),
+    .b_i          (b_i),
+    .idle_o       (axi_idle)
+  );
+
+  assign idle_o = job_idle && agen_idle && wdata_idle && swr_idle && axi_idle;
+
+  // -------------------------------------------------------------------------------------------
+  // Assertions on the unit ports (AXI4 rules are checked in jice_wdma_axi)
+  // -------------------------------------------------------------------------------------------
+  `JICE_ASSERT_KNOWN(CplEvtValidKnown_A, cpl_evt_valid_o)
+  `JICE_ASSERT_KNOWN(AwValidKnown_A, aw_valid_o)
+  `JICE_ASSERT_KNOWN(WValidKnown_A, w_valid_o)
+  `JICE_ASSERT(IdleNoEvent_A, idle_o |-> !cpl_evt_valid_o && !aw_valid_o && !w_valid_o)
+  `JICE_ASSERT(BReady_A, b_ready_o)
+
+endmodule : jice_wdma
