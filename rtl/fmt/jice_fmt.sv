@@ -1,0 +1,348 @@
+// Job formatter: turns jobs and their read data into the crypto core's items.
+//
+// Request side: the intake takes a job when a job tag and room in the three FIFOs are free,
+// allocates the tag and pushes the job record (job FIFO), the read-request record (request
+// FIFO) and the context number (context request FIFO). jice_fmt_rdreq issues the job's IV, AAD,
+// text and tag reads; the context store answers the context requests in order. The request side
+// runs up to JobFifoDepth jobs ahead of the data side.
+// Data side: jice_fmt_blk assembles the read stream into blocks; RD_IV blocks go to the IV-hash
+// sequencer (jice_fmt_ivh, J0 of IVs other than 96 bits), the others to the item generator
+// (jice_fmt_item). The tag table (jice_fmt_tags) frees a tag when the job result leaves the
+// crypto core and answers the context store's context-in-use query.
+// Latency: job in to first item (96-bit IV) 2 cycles if its context response is waiting, 4 with
+// the context store's read; then one item per cycle, jobs back to back.
+// Handshakes: valid/ready on every stream; every valid output comes from a register.
+module jice_fmt
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_fmt_pkg::*;
+#(
+  parameter int unsigned JobFifoDepth = MaxJobs,  // jobs between intake and item generator
+  parameter int unsigned ReqFifoDepth = 4         // jobs waiting for their read requests
+) (
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  // jobs and read segments from the scheduler
+  input  logic                   job_valid_i,
+  output logic                   job_ready_o,
+  /* verilator lint_off UNUSEDSIGNAL */  // queue and index are for the completion only
+  input  jice_job_t              job_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                   rseg_valid_i,
+  output logic                   rseg_ready_o,
+  input  jice_seg_t              rseg_i,
+  // read requests and read data (IV, AAD, text, tag)
+  output logic                   rd_req_valid_o,
+  input  logic                   rd_req_ready_i,
+  output jice_rd_req_t           rd_req_o,
+  input  logic                   rd_data_valid_i,
+  output logic                   rd_data_ready_o,
+  input  jice_rd_data_t          rd_data_i,
+  // context store
+  output logic                   ctx_req_valid_o,
+  input  logic                   ctx_req_ready_i,
+  output logic [CtxIdxWidth-1:0] ctx_req_o,
+  input  logic                   ctx_rsp_valid_i,
+  output logic                   ctx_rsp_ready_o,
+  input  jice_ctx_t              ctx_rsp_i,
+  input  logic [CtxIdxWidth-1:0] ctx_busy_query_i,
+  output logic                   ctx_busy_o,
+  // crypto core: items, H powers, lent IV-hash slots
+  output logic                   item_valid_o,
+  input  logic                   item_ready_i,
+  output jice_item_t             item_o,
+  output jice_aes_op_t           aes_op_o,
+  output logic                   hpow_valid_o,
+  input  logic                   hpow_ready_i,
+  output jice_hpow_t             hpow_o,
+  output logic                   ivh_valid_o,
+  input  logic                   ivh_ready_i,
+  output jice_ghlend_t           ivh_o,
+  input  logic                   ivh_res_valid_i,
+  input  logic [127:0]           ivh_res_i,
+  // job result left the crypto core: free its tag
+  input  logic                   jres_done_i,
+  input  logic [JobTagWidth-1:0] jres_job_i,
+  // no job in the formatter or the crypto core
+  output logic                   idle_o
+);
+
+  `include "jice_assert.svh"
+
+  `JICE_STATIC_ASSERT(JobFifoCheck_A, (JobFifoDepth >= 2) && (JobFifoDepth <= MaxJobs),
+                      "JobFifoDepth must be 2..MaxJobs")
+  `JICE_STATIC_ASSERT(ReqFifoCheck_A, ReqFifoDepth >= 1, "ReqFifoDepth must be at least 1")
+  `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 2) && (NumContexts <= 256),
+                      "NumContexts must be 2..256")
+
+  // ---------------------------------------------------------------------------------------------
+  // Intake
+  // ---------------------------------------------------------------------------------------------
+  logic tag_free_any;
+  logic [JobTagWidth-1:0] tag_alloc;
+  logic intake;
+  logic job_ok;
+  logic job_verify;
+  logic job_reads;
+
+  fmt_job_t jq_in;
+  logic jq_in_ready;
+  logic jq_out_valid;
+  fmt_job_t jq_out;
+  logic jq_pop;
+
+  fmt_rdjob_t rq_in;
+  logic rq_in_ready;
+  logic rq_out_valid;
+  logic rq_out_ready;
+  fmt_rdjob_t rq_out;
+
+  logic cq_in_ready;
+  logic [$clog2(JobFifoDepth+1)-1:0] jq_count;
+  logic [1:0] cq_count;
+  logic [127:0] iv_masked;
+
+  assign job_ok     = (job_i.status == ST_OK);
+  // A GMAC job always produces its tag; only a decryption reads and compares one
+  assign job_verify = job_i.dir && !job_i.gmac;
+  assign job_reads  = (job_i.iv_len > IvLenInlineMax) || (job_i.aad_segs != '0) ||
+                      (job_i.text_segs != '0) || job_verify;
+
+  // The intake waits for a free tag and room everywhere, so that no FIFO push can fail
+  assign job_ready_o = tag_free_any && jq_in_ready && rq_in_ready && cq_in_ready;
+  assign intake      = job_valid_i && job_ready_o;
+
+  // Inline IV bytes past iv_len are cleared
+  always_comb begin
+    for (int unsigned i = 0; i < IvInlineBytes; i++) begin
+      iv_masked[8*i+:8] = (7'(i) < job_i.iv_len) ? job_i.iv_inline[8*i+:8] : 8'h00;
+    end
+  end
+
+  always_comb begin
+    jq_in.job       = tag_alloc;
+    jq_in.status    = job_i.status;
+    jq_in.detail    = job_i.detail;
+    jq_in.verify    = job_verify;
+    jq_in.iv_len    = job_i.iv_len;
+    jq_in.iv_blk    = jice_bswap128(iv_masked);
+    jq_in.aad_len   = job_i.aad_len;
+    jq_in.text_len  = job_i.gmac ? '0 : job_i.text_len;
+    jq_in.aad_blks  = fmt_blocks(job_i.aad_len);
+    jq_in.text_blks = job_i.gmac ? '0 : fmt_blocks(job_i.text_len);
+    jq_in.tag_len   = job_i.tag_len;
+  end
+
+  always_comb begin
+    rq_in.job       = tag_alloc;
+    rq_in.iv_rd     = (job_i.iv_len > IvLenInlineMax);
+    rq_in.iv_len    = job_i.iv_len;
+    rq_in.iv_ptr    = job_i.iv_ptr;
+    rq_in.aad_segs  = job_i.aad_segs;
+    rq_in.text_segs = job_i.text_segs;
+    rq_in.tag_rd    = job_verify;
+    rq_in.tag_len   = job_i.tag_len;
+    rq_in.tag_ptr   = job_i.tag_ptr;
+  end
+
+  jice_fifo #(
+    .T    (fmt_job_t),
+    .Depth(JobFifoDepth)
+  ) u_job_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (intake),
+    .in_ready_o (jq_in_ready),
+    .in_data_i  (jq_in),
+    .out_valid_o(jq_out_valid),
+    .out_ready_i(jq_pop),
+    .out_data_o (jq_out),
+    .count_o    (jq_count)
+  );
+
+  jice_fifo #(
+    .T    (fmt_rdjob_t),
+    .Depth(ReqFifoDepth)
+  ) u_req_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (intake && job_ok && job_reads),
+    .in_ready_o (rq_in_ready),
+    .in_data_i  (rq_in),
+    .out_valid_o(rq_out_valid),
+    .out_ready_i(rq_out_ready),
+    .out_data_o (rq_out),
+    /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
+    .count_o    ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  jice_fifo #(
+    .T    (logic [CtxIdxWidth-1:0]),
+    .Depth(2)
+  ) u_ctx_req_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (intake && job_ok),
+    .in_ready_o (cq_in_ready),
+    .in_data_i  (job_i.ctx),
+    .out_valid_o(ctx_req_valid_o),
+    .out_ready_i(ctx_req_ready_i),
+    .out_data_o (ctx_req_o),
+    .count_o    (cq_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Job tags and the context-in-use query
+  // ---------------------------------------------------------------------------------------------
+  logic tag_use;
+  logic [JobTagWidth-1:0] tag_use_job;
+
+  jice_fmt_tags u_tags (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .free_any_o (tag_free_any),
+    .alloc_tag_o(tag_alloc),
+    .alloc_i    (intake),
+    .alloc_ctx_i(job_i.ctx),
+    .use_i      (tag_use),
+    .use_tag_i  (tag_use_job),
+    .rel_i      (jres_done_i),
+    .rel_tag_i  (jres_job_i),
+    .query_i    (ctx_busy_query_i),
+    .busy_o     (ctx_busy_o),
+    .idle_o     (idle_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Read requests
+  // ---------------------------------------------------------------------------------------------
+  jice_fmt_rdreq u_rdreq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .job_valid_i   (rq_out_valid),
+    .job_ready_o   (rq_out_ready),
+    .job_i         (rq_out),
+    .rseg_valid_i  (rseg_valid_i),
+    .rseg_ready_o  (rseg_ready_o),
+    .rseg_i        (rseg_i),
+    .rd_req_valid_o(rd_req_valid_o),
+    .rd_req_ready_i(rd_req_ready_i),
+    .rd_req_o      (rd_req_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Blocks of the read stream, routed by client
+  // ---------------------------------------------------------------------------------------------
+  logic blk_valid;
+  logic blk_ready;
+  fmt_blk_t blk;
+  logic blk_is_iv;
+  logic ivh_blk_ready;
+  logic item_blk_ready;
+
+  jice_fmt_blk u_blk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rd_data_valid_i(rd_data_valid_i),
+    .rd_data_ready_o(rd_data_ready_o),
+    .rd_data_i      (rd_data_i),
+    .blk_valid_o    (blk_valid),
+    .blk_ready_i    (blk_ready),
+    .blk_o          (blk)
+  );
+
+  assign blk_is_iv = (blk.client == RD_IV);
+  assign blk_ready = blk_is_iv ? ivh_blk_ready : item_blk_ready;
+
+  // ---------------------------------------------------------------------------------------------
+  // J0 of IVs other than 96 bits
+  // ---------------------------------------------------------------------------------------------
+  logic iv_done;
+  logic [127:0] iv_j0;
+  logic iv_err;
+
+  jice_fmt_ivh u_ivh (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .head_valid_i   (jq_out_valid),
+    .head_i         (jq_out),
+    .pop_i          (jq_pop),
+    .ctx_valid_i    (ctx_rsp_valid_i),
+    .ctx_i          (ctx_rsp_i),
+    .blk_valid_i    (blk_valid && blk_is_iv),
+    .blk_ready_o    (ivh_blk_ready),
+    .blk_i          (blk),
+    .ivh_valid_o    (ivh_valid_o),
+    .ivh_ready_i    (ivh_ready_i),
+    .ivh_o          (ivh_o),
+    .ivh_res_valid_i(ivh_res_valid_i),
+    .ivh_res_i      (ivh_res_i),
+    .done_o         (iv_done),
+    .j0_o           (iv_j0),
+    .err_o          (iv_err)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Items
+  // ---------------------------------------------------------------------------------------------
+  jice_fmt_item u_item (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .head_valid_i(jq_out_valid),
+    .head_i      (jq_out),
+    .pop_o       (jq_pop),
+    .iv_done_i   (iv_done),
+    .j0_i        (iv_j0),
+    .iv_err_i    (iv_err),
+    .ctx_valid_i (ctx_rsp_valid_i),
+    .ctx_ready_o (ctx_rsp_ready_o),
+    .ctx_i       (ctx_rsp_i),
+    .blk_valid_i (blk_valid && !blk_is_iv),
+    .blk_ready_o (item_blk_ready),
+    .blk_i       (blk),
+    .item_valid_o(item_valid_o),
+    .item_ready_i(item_ready_i),
+    .item_o      (item_o),
+    .aes_op_o    (aes_op_o),
+    .hpow_valid_o(hpow_valid_o),
+    .hpow_ready_i(hpow_ready_i),
+    .hpow_o      (hpow_o),
+    .use_o       (tag_use),
+    .use_tag_o   (tag_use_job)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Interface checks
+  // ---------------------------------------------------------------------------------------------
+  logic job_wait, ctx_rsp_wait, ctx_req_wait;
+  logic job_chk, job_err;
+  logic job_iv_ok, job_aad_ok, job_text_ok, job_err_ok;
+
+  assign job_wait     = job_valid_i && !job_ready_o;
+  assign ctx_rsp_wait = ctx_rsp_valid_i && !ctx_rsp_ready_o;
+  assign ctx_req_wait = ctx_req_valid_o && !ctx_req_ready_i;
+  assign job_chk      = job_valid_i && (job_i.status == ST_OK);
+  assign job_err      = job_valid_i && (job_i.status != ST_OK);
+  assign job_iv_ok    = (job_i.iv_len >= 7'(IvMinBytes)) && (job_i.iv_len <= 7'(IvMaxBytes));
+  assign job_aad_ok   = ((job_i.aad_len == '0) == (job_i.aad_segs == '0));
+  assign job_text_ok  = (((job_i.text_len == '0) || job_i.gmac) == (job_i.text_segs == '0));
+  assign job_err_ok   = (job_i.aad_segs == '0) && (job_i.text_segs == '0);
+
+  `JICE_ASSERT(JobStable_A, job_wait |=> job_valid_i && $stable(job_i))
+  `JICE_ASSERT(CtxRspStable_A, ctx_rsp_wait |=> ctx_rsp_valid_i && $stable(ctx_rsp_i))
+  `JICE_ASSERT(CtxReqStable_A, ctx_req_wait |=> ctx_req_valid_o && $stable(ctx_req_o))
+  // A job's context request leaves before the job leaves the job FIFO (its response is taken
+  // when the job's first item is made)
+  `JICE_ASSERT(CtxReqWithinJobs_A, 32'(cq_count) <= 32'(jq_count))
+  `JICE_ASSERT(JobIvLen_A, job_chk |-> job_iv_ok)
+  `JICE_ASSERT(JobAadSegs_A, job_chk |-> job_aad_ok)
+  `JICE_ASSERT(JobTextSegs_A, job_chk |-> job_text_ok)
+  `JICE_ASSERT(JobNoSegsOnError_A, job_err |-> job_err_ok)
+  `JICE_ASSERT(JobTagLen_A, job_chk |-> jice_tag_len_ok(job_i.tag_len))
+  `JICE_ASSERT(JobCtxRange_A, job_chk |-> (32'(job_i.ctx) < NumContexts))
+
+endmodule : jice_fmt
