@@ -116,7 +116,7 @@ AddrWidth           AXI4 address bits   32..64         48               48
 IdWidth             AXI4 ID bits        >= log2 bursts 4                4
 NumQueues           descriptor rings    1..8           8                2
 NumContexts         key contexts        2..256         256              16
-PrefetchDepth       descriptors/queue   1..4           4                4
+PrefetchDepth       descriptors/queue   1, 2, 4        4                4
 MaxJobs             job tags in flight  4..16, 2^n     16               8
 MaxReadBursts       outstanding reads   1..16          16               4
 RobBeats            ROB beats           >= 16, 2^n     128              64

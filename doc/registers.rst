@@ -9,6 +9,9 @@ must be all ones on writes (else PSLVERR). No register holds or returns key or H
 
 Accesses that need the core domain (ring configuration writes, doorbells, index reads) wait in
 PREADY while the handshake crossing completes; the others finish in the access phase' first cycle.
+In detail, the accesses that wait are writes of CTRL, Q_CTRL, Q_RING_SIZE, Q_DBASE_*, Q_CBASE_*
+and Q_PROD, and reads of STATUS, Q_STATUS, Q_CONS and Q_CPL; when PREADY rises on such a write,
+the core-domain copy already holds the new value. An access that ends with PSLVERR never waits.
 
 Global registers
 ================
@@ -55,3 +58,25 @@ Offset  Name          Type  Fields
 
 Ring registers (RING_SIZE, DBASE, CBASE) accept writes only while Q_CTRL.ENABLE is 0.
 Indices are free-running 16-bit counters; the slot of index i is i mod 2^RING_SIZE.
+
+Access details
+==============
+
+* Reset values: every RW register resets to zero, except Q_RING_SIZE, which resets to 2;
+  IRQ_STATUS, ERR_INFO and ERR_IDX reset to zero.
+* An address with PADDR[1:0] not zero is unmapped (PSLVERR). PPROT is not checked. PSTRB is
+  ignored on reads.
+* Q_CTRL may be written while the queue is enabled (WEIGHT, or disabling it). FLUSH acts only in
+  a write that also writes ENABLE = 0; in a write with ENABLE = 1 it is ignored. A flush drops the
+  queue's prefetched descriptors, waits for its outstanding descriptor reads and for the
+  completions of its jobs already taken, then sets CONS and CPL to PROD and sets FLUSHED;
+  descriptors between the last completion record and PROD were dropped without a completion.
+  FLUSHED clears when the queue is enabled again or another flush starts. Disabling a queue
+  without a flush keeps its prefetched descriptors, which run when it is enabled again; flush a
+  queue before changing its ring registers.
+* Q_RING_SIZE: bits [31:4] are ignored. Q_DBASE_HI and Q_CBASE_HI hold base bits
+  [AddrWidth-1:32]; the bits above read zero and writes to them are ignored.
+* Q_PROD may be written at any time; indices are compared modulo 2^16.
+* IRQ_STATUS: a cause that arrives in the same APB cycle as the W1C write of its bit stays set.
+  ERR_INFO: an error of the completion record write itself is reported with status ST_WR_ERR.
+  ERR_INFO and ERR_IDX keep their last value when VALID is cleared.

@@ -289,6 +289,7 @@ module jice_wdma_job
       evt_d.qid     = tab_q[e_idx].qid;
       evt_d.idx     = tab_q[e_idx].idx;
       evt_d.status  = jice_wdma_cpl_status(res_status_q[e_idx], err_q[e_idx]);
+      evt_d.detail  = (res_status_q[e_idx] != ST_OK) ? res_detail_q[e_idx] : MAL_NONE;
       evt_d.irq     = tab_q[e_idx].irq;
       evt_d.cpl_err = bdone_err_i;
     end

@@ -222,7 +222,7 @@ package jice_pkg;
     logic [AddrWidth-1:0]   tag_ptr;
     logic [3:0]             aad_segs;   // entries of the read segment stream for the AAD
     logic [3:0]             text_segs;  // entries of the read segment stream for the text
-    jice_status_e           status;     // ST_OK, ST_MALFORMED or ST_DESC_RD_ERR
+    jice_status_e           status;     // ST_OK, ST_MALFORMED, ST_DESC_RD_ERR or ST_RD_ERR (list)
     jice_mal_e              detail;
   } jice_job_t;
 
@@ -244,6 +244,7 @@ package jice_pkg;
     logic [QueueWidth-1:0] qid;
     logic [IdxWidth-1:0]   idx;
     jice_status_e          status;
+    jice_mal_e             detail;    // reason of ST_MALFORMED, else MAL_NONE
     logic                  irq;
     logic                  cpl_err;   // the completion write itself got an error response
   } jice_cpl_evt_t;

@@ -1,0 +1,165 @@
+// Register file of Jerez-ICE: APB4 slave in the APB clock domain, configuration copies in the
+// core clock domain.
+//
+// jice_regs_apb decodes the map and stores the APB-domain registers; jice_regs_core holds the
+// core-domain copies and collects interrupt causes. Three jice_hs_cdc crossings join them, each
+// carrying one word at a time: requests (APB to core), responses (core to APB) and interrupt
+// cause messages (core to APB). No other signal crosses.
+// Latency: an access that needs the core domain holds PREADY low for one request crossing, one
+// core cycle and one response crossing (about 8 APB cycles at 100 MHz APB, 500 MHz core); every
+// other access completes in the first cycle of the access phase. irq_o follows IRQ_STATUS and
+// IRQ_ENABLE after one APB cycle.
+module jice_regs
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_regs_pkg::*;
+(
+  // clocks and resets
+  input  logic                    apb_clk_i,
+  input  logic                    apb_rst_ni,
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  // APB4 slave (APB clock domain)
+  input  logic                    psel_i,
+  input  logic                    penable_i,
+  input  logic                    pwrite_i,
+  input  logic [ApbAddrWidth-1:0] paddr_i,
+  input  logic [31:0]             pwdata_i,
+  input  logic [3:0]              pstrb_i,
+  input  logic [2:0]              pprot_i,
+  output logic [31:0]             prdata_o,
+  output logic                    pready_o,
+  output logic                    pslverr_o,
+  // interrupt, level (APB clock domain)
+  output logic                    irq_o,
+  // configuration to the scheduler (core clock domain)
+  output logic                    global_enable_o,
+  output jice_qcfg_t              qcfg_o   [NumQueues],
+  output logic [IdxWidth-1:0]     qprod_o  [NumQueues],
+  output logic                    qflush_o [NumQueues],
+  input  jice_qstat_t             qstat_i  [NumQueues],
+  // completion events and status (core clock domain)
+  input  logic                    cpl_evt_valid_i,
+  input  jice_cpl_evt_t           cpl_evt_i,
+  input  logic                    core_idle_i,
+  input  logic                    kl_busy_i
+);
+
+  `include "jice_assert.svh"
+
+  // request crossing
+  logic           req_src_valid;
+  logic           req_src_ready;
+  jice_regs_req_t req_src_data;
+  logic           req_dst_valid;
+  logic           req_dst_ready;
+  jice_regs_req_t req_dst_data;
+  // response crossing
+  logic           rsp_src_valid;
+  logic           rsp_src_ready;
+  jice_regs_rsp_t rsp_src_data;
+  logic           rsp_dst_valid;
+  logic           rsp_dst_ready;
+  jice_regs_rsp_t rsp_dst_data;
+  // interrupt cause crossing
+  logic           evt_src_valid;
+  logic           evt_src_ready;
+  jice_regs_evt_t evt_src_data;
+  logic           evt_dst_valid;
+  logic           evt_dst_ready;
+  jice_regs_evt_t evt_dst_data;
+
+  jice_regs_apb u_apb (
+    .apb_clk_i  (apb_clk_i),
+    .apb_rst_ni (apb_rst_ni),
+    .psel_i     (psel_i),
+    .penable_i  (penable_i),
+    .pwrite_i   (pwrite_i),
+    .paddr_i    (paddr_i),
+    .pwdata_i   (pwdata_i),
+    .pstrb_i    (pstrb_i),
+    .pprot_i    (pprot_i),
+    .prdata_o   (prdata_o),
+    .pready_o   (pready_o),
+    .pslverr_o  (pslverr_o),
+    .irq_o      (irq_o),
+    .req_valid_o(req_src_valid),
+    .req_ready_i(req_src_ready),
+    .req_o      (req_src_data),
+    .rsp_valid_i(rsp_dst_valid),
+    .rsp_ready_o(rsp_dst_ready),
+    .rsp_i      (rsp_dst_data),
+    .evt_valid_i(evt_dst_valid),
+    .evt_ready_o(evt_dst_ready),
+    .evt_i      (evt_dst_data)
+  );
+
+  jice_hs_cdc #(
+    .T(jice_regs_req_t)
+  ) u_req_cdc (
+    .src_clk_i  (apb_clk_i),
+    .src_rst_ni (apb_rst_ni),
+    .src_valid_i(req_src_valid),
+    .src_ready_o(req_src_ready),
+    .src_data_i (req_src_data),
+    .dst_clk_i  (clk_i),
+    .dst_rst_ni (rst_ni),
+    .dst_valid_o(req_dst_valid),
+    .dst_ready_i(req_dst_ready),
+    .dst_data_o (req_dst_data)
+  );
+
+  jice_hs_cdc #(
+    .T(jice_regs_rsp_t)
+  ) u_rsp_cdc (
+    .src_clk_i  (clk_i),
+    .src_rst_ni (rst_ni),
+    .src_valid_i(rsp_src_valid),
+    .src_ready_o(rsp_src_ready),
+    .src_data_i (rsp_src_data),
+    .dst_clk_i  (apb_clk_i),
+    .dst_rst_ni (apb_rst_ni),
+    .dst_valid_o(rsp_dst_valid),
+    .dst_ready_i(rsp_dst_ready),
+    .dst_data_o (rsp_dst_data)
+  );
+
+  jice_hs_cdc #(
+    .T(jice_regs_evt_t)
+  ) u_evt_cdc (
+    .src_clk_i  (clk_i),
+    .src_rst_ni (rst_ni),
+    .src_valid_i(evt_src_valid),
+    .src_ready_o(evt_src_ready),
+    .src_data_i (evt_src_data),
+    .dst_clk_i  (apb_clk_i),
+    .dst_rst_ni (apb_rst_ni),
+    .dst_valid_o(evt_dst_valid),
+    .dst_ready_i(evt_dst_ready),
+    .dst_data_o (evt_dst_data)
+  );
+
+  jice_regs_core u_core (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .req_valid_i    (req_dst_valid),
+    .req_ready_o    (req_dst_ready),
+    .req_i          (req_dst_data),
+    .rsp_valid_o    (rsp_src_valid),
+    .rsp_ready_i    (rsp_src_ready),
+    .rsp_o          (rsp_src_data),
+    .evt_valid_o    (evt_src_valid),
+    .evt_ready_i    (evt_src_ready),
+    .evt_o          (evt_src_data),
+    .global_enable_o(global_enable_o),
+    .qcfg_o         (qcfg_o),
+    .qprod_o        (qprod_o),
+    .qflush_o       (qflush_o),
+    .qstat_i        (qstat_i),
+    .cpl_evt_valid_i(cpl_evt_valid_i),
+    .cpl_evt_i      (cpl_evt_i),
+    .core_idle_i    (core_idle_i),
+    .kl_busy_i      (kl_busy_i)
+  );
+
+endmodule : jice_regs

@@ -1,0 +1,498 @@
+// APB4 slave of the register file (APB clock domain).
+//
+// Decodes the register map, holds the APB-domain copies of all read-write registers, the
+// interrupt status, enable and error capture, and drives irq_o (registered). Accesses to
+// registers that live in the core domain (CTRL, Q_CTRL, ring registers and Q_PROD writes;
+// STATUS, Q_STATUS, Q_CONS and Q_CPL reads) become one request on the request crossing; PREADY
+// stays low until the core-domain block answers on the response crossing (about 4 APB cycles
+// plus 3 core cycles). Every other access, and every access that ends in PSLVERR, completes in
+// the first cycle of the access phase with nothing sent across.
+// Interrupt cause messages from the core domain are always accepted; a cause that arrives in
+// the same cycle as its W1C clear stays set.
+module jice_regs_apb
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_regs_pkg::*;
+(
+  input  logic                    apb_clk_i,
+  input  logic                    apb_rst_ni,
+  // APB4 slave
+  input  logic                    psel_i,
+  input  logic                    penable_i,
+  input  logic                    pwrite_i,
+  input  logic [ApbAddrWidth-1:0] paddr_i,
+  input  logic [31:0]             pwdata_i,
+  input  logic [3:0]              pstrb_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // protection type is not checked by the register map
+  input  logic [2:0]              pprot_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [31:0]             prdata_o,
+  output logic                    pready_o,
+  output logic                    pslverr_o,
+  // interrupt, level
+  output logic                    irq_o,
+  // requests to the core-domain register block
+  output logic                    req_valid_o,
+  input  logic                    req_ready_i,
+  output jice_regs_req_t          req_o,
+  // responses of the core-domain register block
+  input  logic                    rsp_valid_i,
+  output logic                    rsp_ready_o,
+  input  jice_regs_rsp_t          rsp_i,
+  // interrupt causes from the core domain
+  input  logic                    evt_valid_i,
+  output logic                    evt_ready_o,
+  input  jice_regs_evt_t          evt_i
+);
+
+  `include "jice_assert.svh"
+
+  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= IrqCplBits,
+                      "NumQueues must be 1..8")
+  `JICE_STATIC_ASSERT(AddrWidthRange_A, AddrWidth >= 32 && AddrWidth <= 64,
+                      "AddrWidth must be 32..64")
+
+  localparam logic [5:0] QueueSlot0 = 6'(QueueBase >> QueueStrideLog2);
+  // IRQ bits that exist in this configuration: CPL of the built queues, ERR and AUTH
+  localparam logic [IrqBits-1:0] IrqImplMask = {2'b11, IrqCplBits'((1 << NumQueues) - 1)};
+
+  localparam logic [31:0] ConfigValue = 32'(
+      (NumQueues << CfgQueuesLsb) | ((NumContexts - 1) << CfgCtxLsb) |
+      (GhashLanes << CfgLanesLsb) | (((DataWidth == 128) ? 1 : 0) << CfgData128Bit) |
+      ((AesUnrolled ? 1 : 0) << CfgUnrolledBit) | (int'(AesKeySizes) << CfgKeySizesLsb));
+
+  typedef enum logic [1:0] {
+    APB_IDLE = 2'd0,  // no access, or an access completing in its first cycle
+    APB_WAIT = 2'd1,  // request sent across, waiting for the response
+    APB_DONE = 2'd2   // response held in rdata_q, PREADY high
+  } apb_state_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register storage (APB domain)
+  // ---------------------------------------------------------------------------------------------
+  apb_state_e state_d, state_q;
+  logic [31:0] rdata_d, rdata_q;
+  logic ctrl_en_d, ctrl_en_q;
+  logic [IrqBits-1:0] irq_status_d, irq_status_q;
+  logic [IrqBits-1:0] irq_enable_d, irq_enable_q;
+  logic irq_d, irq_q;
+  logic einfo_valid_d, einfo_valid_q;
+  jice_status_e einfo_status_d, einfo_status_q;
+  jice_mal_e einfo_detail_d, einfo_detail_q;
+  logic [QueueWidth-1:0] einfo_qid_d, einfo_qid_q;
+  logic [IdxWidth-1:0] einfo_idx_d, einfo_idx_q;
+
+  logic                 q_en_d       [NumQueues];
+  logic                 q_en_q       [NumQueues];
+  logic [3:0]           q_weight_d   [NumQueues];
+  logic [3:0]           q_weight_q   [NumQueues];
+  logic [3:0]           q_rsize_d    [NumQueues];
+  logic [3:0]           q_rsize_q    [NumQueues];
+  logic [31:0]          q_dbase_lo_d [NumQueues];
+  logic [31:0]          q_dbase_lo_q [NumQueues];
+  logic [31:0]          q_dbase_hi_d [NumQueues];
+  logic [31:0]          q_dbase_hi_q [NumQueues];
+  logic [31:0]          q_cbase_lo_d [NumQueues];
+  logic [31:0]          q_cbase_lo_q [NumQueues];
+  logic [31:0]          q_cbase_hi_d [NumQueues];
+  logic [31:0]          q_cbase_hi_q [NumQueues];
+  logic [IdxWidth-1:0]  q_prod_d     [NumQueues];
+  logic [IdxWidth-1:0]  q_prod_q     [NumQueues];
+
+  // ---------------------------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------------------------
+  logic                   access;
+  logic [5:0]             qslot;
+  logic                   in_queue;
+  logic [QueueWidth-1:0]  qsel;
+  logic [QueueOffsWidth-1:0] qoffs;
+  logic                   dec_hit;       // mapped register
+  logic                   dec_ro;        // read-only register
+  logic                   dec_ring;      // ring register: writable only while the queue is disabled
+  logic                   dec_rsize;     // Q_RING_SIZE: value checked
+  logic                   dec_core_wr;   // a write crosses to the core domain
+  logic                   dec_core_rd;   // a read crosses to the core domain
+  jice_regs_op_e          dec_op;
+  logic [31:0]            dec_wdata;     // write value masked to the register's fields
+  logic [31:0]            local_rdata;
+  logic                   rsize_legal;
+  logic                   acc_err;
+  logic                   needs_core;
+
+  assign access   = psel_i && penable_i;
+  assign qslot    = paddr_i[ApbAddrWidth-1:QueueStrideLog2];
+  assign in_queue = (qslot >= QueueSlot0) && (qslot < QueueSlot0 + 6'(NumQueues));
+  assign qsel     = QueueWidth'(qslot - QueueSlot0);
+  assign qoffs    = paddr_i[QueueOffsWidth-1:0];
+  assign rsize_legal = (pwdata_i[3:0] >= 4'(MinRingLog2)) && (pwdata_i[3:0] <= 4'(MaxRingLog2));
+
+  // Global registers
+  always_comb begin
+    dec_hit     = 1'b0;
+    dec_ro      = 1'b0;
+    dec_ring    = 1'b0;
+    dec_rsize   = 1'b0;
+    dec_core_wr = 1'b0;
+    dec_core_rd = 1'b0;
+    dec_op      = CDC_CTRL_WR;
+    dec_wdata   = '0;
+    local_rdata = '0;
+    if (paddr_i[1:0] != 2'b00) begin
+      // unaligned: unmapped
+    end else if (paddr_i < QueueBase) begin
+      unique case (paddr_i)
+        RegId: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          local_rdata = IdValue;
+        end
+        RegVersion: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          local_rdata = VersionValue;
+        end
+        RegConfig: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          local_rdata = ConfigValue;
+        end
+        RegCtrl: begin
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_CTRL_WR;
+          dec_wdata   = {31'b0, pwdata_i[0]};
+          local_rdata = {31'b0, ctrl_en_q};
+        end
+        RegStatus: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_STATUS_RD;
+        end
+        RegIrqStatus: begin
+          dec_hit     = 1'b1;
+          local_rdata = 32'(irq_status_q);
+        end
+        RegIrqEnable: begin
+          dec_hit     = 1'b1;
+          local_rdata = 32'(irq_enable_q);
+        end
+        RegErrInfo: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          local_rdata = (32'(einfo_valid_q) << ErrInfoValidBit) |
+                        (32'(einfo_qid_q) << ErrInfoQueueLsb) |
+                        (32'(einfo_detail_q) << ErrInfoDetailLsb) |
+                        (32'(einfo_status_q) << ErrInfoStatusLsb);
+        end
+        RegErrIdx: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          local_rdata = 32'(einfo_idx_q);
+        end
+        RegCoal: begin
+          dec_hit = 1'b1;  // reserved: reads zero, writes ignored
+        end
+        default: ;
+      endcase
+    end else if (in_queue) begin
+      unique case (qoffs)
+        RegQCtrl: begin
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_QCTRL_WR;
+          // FLUSH acts only in a write that leaves ENABLE at 0
+          dec_wdata   = {20'b0, pwdata_i[QCtrlWeightLsb+:4], 6'b0,
+                         pwdata_i[QCtrlFlushBit] && !pwdata_i[QCtrlEnableBit],
+                         pwdata_i[QCtrlEnableBit]};
+          local_rdata = {20'b0, q_weight_q[qsel], 7'b0, q_en_q[qsel]};
+        end
+        RegQStatus: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_QSTATUS_RD;
+        end
+        RegQRingSize: begin
+          dec_hit     = 1'b1;
+          dec_ring    = 1'b1;
+          dec_rsize   = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_RSIZE_WR;
+          dec_wdata   = {28'b0, pwdata_i[3:0]};
+          local_rdata = {28'b0, q_rsize_q[qsel]};
+        end
+        RegQDbaseLo: begin
+          dec_hit     = 1'b1;
+          dec_ring    = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_DBASE_LO_WR;
+          dec_wdata   = pwdata_i & DbaseLoMask;
+          local_rdata = q_dbase_lo_q[qsel];
+        end
+        RegQDbaseHi: begin
+          dec_hit     = 1'b1;
+          dec_ring    = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_DBASE_HI_WR;
+          dec_wdata   = pwdata_i & BaseHiMask;
+          local_rdata = q_dbase_hi_q[qsel];
+        end
+        RegQCbaseLo: begin
+          dec_hit     = 1'b1;
+          dec_ring    = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_CBASE_LO_WR;
+          dec_wdata   = pwdata_i & CbaseLoMask;
+          local_rdata = q_cbase_lo_q[qsel];
+        end
+        RegQCbaseHi: begin
+          dec_hit     = 1'b1;
+          dec_ring    = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_CBASE_HI_WR;
+          dec_wdata   = pwdata_i & BaseHiMask;
+          local_rdata = q_cbase_hi_q[qsel];
+        end
+        RegQProd: begin
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_PROD_WR;
+          dec_wdata   = {16'b0, pwdata_i[IdxWidth-1:0]};
+          local_rdata = 32'(q_prod_q[qsel]);
+        end
+        RegQCons: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_QCONS_RD;
+        end
+        RegQCpl: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_QCPL_RD;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // PSLVERR: unmapped; on writes also read-only, partial strobes, a ring register of an enabled
+  // queue, or an illegal ring size
+  always_comb begin
+    if (pwrite_i) begin
+      acc_err = !dec_hit || dec_ro || (pstrb_i != 4'hF) || (dec_ring && q_en_q[qsel]) ||
+                (dec_rsize && !rsize_legal);
+      needs_core = !acc_err && dec_core_wr;
+    end else begin
+      acc_err    = !dec_hit;
+      needs_core = !acc_err && dec_core_rd;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Access state machine and crossing requests
+  // ---------------------------------------------------------------------------------------------
+  logic start_core;   // request accepted by the crossing
+  logic local_wr;     // write completing in the APB domain only
+  logic core_wr;      // write whose APB copy is updated as its request leaves
+
+  assign req_valid_o = (state_q == APB_IDLE) && access && needs_core;
+  assign req_o.op    = dec_op;
+  assign req_o.qid   = qsel;
+  assign req_o.data  = dec_wdata;
+  assign start_core  = req_valid_o && req_ready_i;
+  assign local_wr    = (state_q == APB_IDLE) && access && pwrite_i && !acc_err && !dec_core_wr;
+  assign core_wr     = start_core && pwrite_i;
+  assign rsp_ready_o = 1'b1;
+  assign evt_ready_o = 1'b1;
+
+  always_comb begin
+    state_d = state_q;
+    rdata_d = rdata_q;
+    unique case (state_q)
+      APB_IDLE: begin
+        if (start_core) begin
+          state_d = APB_WAIT;
+        end
+      end
+      APB_WAIT: begin
+        if (rsp_valid_i) begin
+          state_d = APB_DONE;
+          rdata_d = pwrite_i ? 32'b0 : rsp_i;
+        end
+      end
+      APB_DONE: begin
+        state_d = APB_IDLE;
+      end
+      default: state_d = APB_IDLE;
+    endcase
+  end
+
+  assign pready_o  = ((state_q == APB_IDLE) && access && !needs_core) || (state_q == APB_DONE);
+  assign pslverr_o = (state_q == APB_IDLE) && access && acc_err;
+  assign prdata_o  = (state_q == APB_DONE) ? rdata_q :
+                     ((state_q == APB_IDLE) && access && !pwrite_i && !acc_err) ? local_rdata :
+                     32'b0;
+
+  // ---------------------------------------------------------------------------------------------
+  // APB-domain copies of the core-domain configuration
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    ctrl_en_d = ctrl_en_q;
+    if (core_wr && (dec_op == CDC_CTRL_WR)) begin
+      ctrl_en_d = dec_wdata[0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      q_en_d[q]       = q_en_q[q];
+      q_weight_d[q]   = q_weight_q[q];
+      q_rsize_d[q]    = q_rsize_q[q];
+      q_dbase_lo_d[q] = q_dbase_lo_q[q];
+      q_dbase_hi_d[q] = q_dbase_hi_q[q];
+      q_cbase_lo_d[q] = q_cbase_lo_q[q];
+      q_cbase_hi_d[q] = q_cbase_hi_q[q];
+      q_prod_d[q]     = q_prod_q[q];
+      if (core_wr && (qsel == QueueWidth'(q))) begin
+        unique case (dec_op)
+          CDC_QCTRL_WR: begin
+            q_en_d[q]     = dec_wdata[QCtrlEnableBit];
+            q_weight_d[q] = dec_wdata[QCtrlWeightLsb+:4];
+          end
+          CDC_RSIZE_WR:    q_rsize_d[q]    = dec_wdata[3:0];
+          CDC_DBASE_LO_WR: q_dbase_lo_d[q] = dec_wdata;
+          CDC_DBASE_HI_WR: q_dbase_hi_d[q] = dec_wdata;
+          CDC_CBASE_LO_WR: q_cbase_lo_d[q] = dec_wdata;
+          CDC_CBASE_HI_WR: q_cbase_hi_d[q] = dec_wdata;
+          CDC_PROD_WR:     q_prod_d[q]     = dec_wdata[IdxWidth-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt status, enable and first-error capture
+  // ---------------------------------------------------------------------------------------------
+  logic [IrqBits-1:0] irq_w1c;
+  logic [IrqBits-1:0] irq_set;
+  logic               einfo_keep;
+
+  assign irq_w1c = (local_wr && (paddr_i == RegIrqStatus)) ? pwdata_i[IrqBits-1:0] : '0;
+  always_comb begin
+    irq_set = '0;
+    if (evt_valid_i) begin
+      irq_set[IrqCplLsb+:IrqCplBits] = IrqCplBits'(evt_i.cpl);
+      irq_set[IrqErrBit]             = evt_i.err;
+      irq_set[IrqAuthBit]            = evt_i.auth;
+    end
+  end
+
+  always_comb begin
+    irq_status_d = (irq_status_q & ~irq_w1c) | irq_set;
+    irq_enable_d = irq_enable_q;
+    if (local_wr && (paddr_i == RegIrqEnable)) begin
+      irq_enable_d = pwdata_i[IrqBits-1:0] & IrqImplMask;
+    end
+    irq_d = |(irq_status_q & irq_enable_q);
+  end
+
+  // ERR_INFO holds the first error since IRQ_STATUS.ERR was last cleared
+  assign einfo_keep = einfo_valid_q && !irq_w1c[IrqErrBit];
+
+  always_comb begin
+    einfo_valid_d  = einfo_keep;
+    einfo_status_d = einfo_status_q;
+    einfo_detail_d = einfo_detail_q;
+    einfo_qid_d    = einfo_qid_q;
+    einfo_idx_d    = einfo_idx_q;
+    if (evt_valid_i && evt_i.info_valid && !einfo_keep) begin
+      einfo_valid_d  = 1'b1;
+      einfo_status_d = evt_i.info_status;
+      einfo_detail_d = evt_i.info_detail;
+      einfo_qid_d    = evt_i.info_qid;
+      einfo_idx_d    = evt_i.info_idx;
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
+    if (!apb_rst_ni) begin
+      state_q        <= APB_IDLE;
+      rdata_q        <= '0;
+      ctrl_en_q      <= 1'b0;
+      irq_status_q   <= '0;
+      irq_enable_q   <= '0;
+      irq_q          <= 1'b0;
+      einfo_valid_q  <= 1'b0;
+      einfo_status_q <= ST_OK;
+      einfo_detail_q <= MAL_NONE;
+      einfo_qid_q    <= '0;
+      einfo_idx_q    <= '0;
+    end else begin
+      state_q        <= state_d;
+      rdata_q        <= rdata_d;
+      ctrl_en_q      <= ctrl_en_d;
+      irq_status_q   <= irq_status_d;
+      irq_enable_q   <= irq_enable_d;
+      irq_q          <= irq_d;
+      einfo_valid_q  <= einfo_valid_d;
+      einfo_status_q <= einfo_status_d;
+      einfo_detail_q <= einfo_detail_d;
+      einfo_qid_q    <= einfo_qid_d;
+      einfo_idx_q    <= einfo_idx_d;
+    end
+  end
+
+  always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
+    if (!apb_rst_ni) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        q_en_q[q]       <= 1'b0;
+        q_weight_q[q]   <= '0;
+        q_rsize_q[q]    <= RingSizeReset;
+        q_dbase_lo_q[q] <= '0;
+        q_dbase_hi_q[q] <= '0;
+        q_cbase_lo_q[q] <= '0;
+        q_cbase_hi_q[q] <= '0;
+        q_prod_q[q]     <= '0;
+      end
+    end else begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        q_en_q[q]       <= q_en_d[q];
+        q_weight_q[q]   <= q_weight_d[q];
+        q_rsize_q[q]    <= q_rsize_d[q];
+        q_dbase_lo_q[q] <= q_dbase_lo_d[q];
+        q_dbase_hi_q[q] <= q_dbase_hi_d[q];
+        q_cbase_lo_q[q] <= q_cbase_lo_d[q];
+        q_cbase_hi_q[q] <= q_cbase_hi_d[q];
+        q_prod_q[q]     <= q_prod_d[q];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  // APB4: the master holds the access until PREADY
+  `JICE_ASSERT(ApbHold_A, access && !pready_o |=> access && $stable(paddr_i) && $stable(pwrite_i)
+                          && $stable(pwdata_i), apb_clk_i, apb_rst_ni)
+  `JICE_ASSERT(ApbEnableAfterSetup_A, $rose(penable_i) |-> $past(psel_i) && psel_i, apb_clk_i,
+               apb_rst_ni)
+  // Crossing request held stable until taken
+  `JICE_ASSERT(ReqHold_A, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), apb_clk_i,
+               apb_rst_ni)
+  // A response arrives only for an outstanding request
+  `JICE_ASSERT(RspExpected_A, rsp_valid_i |-> state_q == APB_WAIT, apb_clk_i, apb_rst_ni)
+  `JICE_ASSERT(StateLegal_A, state_q inside {APB_IDLE, APB_WAIT, APB_DONE}, apb_clk_i, apb_rst_ni)
+  `JICE_ASSERT(ErrOnlyWithReady_A, !pslverr_o || pready_o, apb_clk_i, apb_rst_ni)
+  `JICE_ASSERT(IrqBitsBuilt_A, (irq_status_q & ~IrqImplMask) == '0, apb_clk_i, apb_rst_ni)
+
+endmodule : jice_regs_apb

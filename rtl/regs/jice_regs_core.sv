@@ -1,0 +1,276 @@
+// Core-domain register block of the register file.
+//
+// Holds the core-domain copies of the configuration (global enable, per-queue jice_qcfg_t,
+// producer indices) and turns flush requests into one-cycle qflush_o pulses. Each request from
+// the APB domain (destination side of the request crossing) is applied or read in the cycle it
+// is taken and answered with one registered response word on the response crossing; a new
+// request is taken only after the previous response has left (one access at a time, as the APB
+// side waits for each response).
+// Interrupt causes: completion events (always accepted, one per cycle at most) set pending bits
+// and the first pending error's information. When the event message register is empty, the
+// pending bits move into it and are cleared in the same cycle, so every event is either pending
+// or in the message: none is lost, and none is sent twice. The message register is held until
+// the event crossing takes it.
+module jice_regs_core
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_regs_pkg::*;
+(
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // requests from the APB domain
+  input  logic                req_valid_i,
+  output logic                req_ready_o,
+  input  jice_regs_req_t      req_i,
+  // responses to the APB domain
+  output logic                rsp_valid_o,
+  input  logic                rsp_ready_i,
+  output jice_regs_rsp_t      rsp_o,
+  // interrupt causes to the APB domain
+  output logic                evt_valid_o,
+  input  logic                evt_ready_i,
+  output jice_regs_evt_t      evt_o,
+  // configuration copies and status (core clock domain)
+  output logic                global_enable_o,
+  output jice_qcfg_t          qcfg_o   [NumQueues],
+  output logic [IdxWidth-1:0] qprod_o  [NumQueues],
+  output logic                qflush_o [NumQueues],
+  input  jice_qstat_t         qstat_i  [NumQueues],
+  input  logic                cpl_evt_valid_i,
+  input  jice_cpl_evt_t       cpl_evt_i,
+  input  logic                core_idle_i,
+  input  logic                kl_busy_i
+);
+
+  `include "jice_assert.svh"
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------------------------
+  logic gen_d, gen_q;
+  logic                en_d        [NumQueues];
+  logic                en_q        [NumQueues];
+  logic [3:0]          weight_d    [NumQueues];
+  logic [3:0]          weight_q    [NumQueues];
+  logic [3:0]          rsize_d     [NumQueues];
+  logic [3:0]          rsize_q     [NumQueues];
+  logic [31:0]         dbase_lo_d  [NumQueues];
+  logic [31:0]         dbase_lo_q  [NumQueues];
+  logic [31:0]         dbase_hi_d  [NumQueues];
+  logic [31:0]         dbase_hi_q  [NumQueues];
+  logic [31:0]         cbase_lo_d  [NumQueues];
+  logic [31:0]         cbase_lo_q  [NumQueues];
+  logic [31:0]         cbase_hi_d  [NumQueues];
+  logic [31:0]         cbase_hi_q  [NumQueues];
+  logic [IdxWidth-1:0] prod_d      [NumQueues];
+  logic [IdxWidth-1:0] prod_q      [NumQueues];
+  logic                flush_d     [NumQueues];
+  logic                flush_q     [NumQueues];
+
+  logic                take;     // request taken this cycle
+  logic rsp_valid_d, rsp_valid_q;
+  jice_regs_rsp_t rsp_d, rsp_q;
+  jice_qstat_t qstat_sel;
+
+  assign req_ready_o = !rsp_valid_q;
+  assign take        = req_valid_i && req_ready_o;
+  assign qstat_sel   = qstat_i[req_i.qid];
+
+  always_comb begin
+    gen_d = gen_q;
+    if (take && (req_i.op == CDC_CTRL_WR)) begin
+      gen_d = req_i.data[0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      en_d[q]       = en_q[q];
+      weight_d[q]   = weight_q[q];
+      rsize_d[q]    = rsize_q[q];
+      dbase_lo_d[q] = dbase_lo_q[q];
+      dbase_hi_d[q] = dbase_hi_q[q];
+      cbase_lo_d[q] = cbase_lo_q[q];
+      cbase_hi_d[q] = cbase_hi_q[q];
+      prod_d[q]     = prod_q[q];
+      flush_d[q]    = 1'b0;
+      if (take && (req_i.qid == QueueWidth'(q))) begin
+        unique case (req_i.op)
+          CDC_QCTRL_WR: begin
+            en_d[q]     = req_i.data[QCtrlEnableBit];
+            weight_d[q] = req_i.data[QCtrlWeightLsb+:4];
+            flush_d[q]  = req_i.data[QCtrlFlushBit];
+          end
+          CDC_RSIZE_WR:    rsize_d[q]    = req_i.data[3:0];
+          CDC_DBASE_LO_WR: dbase_lo_d[q] = req_i.data;
+          CDC_DBASE_HI_WR: dbase_hi_d[q] = req_i.data;
+          CDC_CBASE_LO_WR: cbase_lo_d[q] = req_i.data;
+          CDC_CBASE_HI_WR: cbase_hi_d[q] = req_i.data;
+          CDC_PROD_WR:     prod_d[q]     = req_i.data[IdxWidth-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Response: read data of the request, zero for writes
+  always_comb begin
+    rsp_valid_d = rsp_valid_q;
+    rsp_d       = rsp_q;
+    if (rsp_valid_q && rsp_ready_i) begin
+      rsp_valid_d = 1'b0;
+    end
+    if (take) begin
+      rsp_valid_d = 1'b1;
+      rsp_d       = '0;
+      unique case (req_i.op)
+        CDC_STATUS_RD: begin
+          rsp_d[StatusIdleBit]   = core_idle_i;
+          rsp_d[StatusKlBusyBit] = kl_busy_i;
+        end
+        CDC_QSTATUS_RD: begin
+          rsp_d[QStatusBusyBit]    = qstat_sel.busy;
+          rsp_d[QStatusFlushedBit] = qstat_sel.flushed;
+        end
+        CDC_QCONS_RD: rsp_d = 32'(qstat_sel.cons);
+        CDC_QCPL_RD:  rsp_d = 32'(qstat_sel.cpl);
+        default: ;
+      endcase
+    end
+  end
+
+  assign rsp_valid_o     = rsp_valid_q;
+  assign rsp_o           = rsp_q;
+  assign global_enable_o = gen_q;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_qcfg
+    assign qcfg_o[q].enable    = en_q[q];
+    assign qcfg_o[q].weight    = weight_q[q];
+    assign qcfg_o[q].ring_log2 = rsize_q[q];
+    assign qcfg_o[q].dbase     = AddrWidth'({dbase_hi_q[q], dbase_lo_q[q]});
+    assign qcfg_o[q].cbase     = AddrWidth'({cbase_hi_q[q], cbase_lo_q[q]});
+    assign qprod_o[q]          = prod_q[q];
+    assign qflush_o[q]         = flush_q[q];
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt causes and first-error capture
+  // ---------------------------------------------------------------------------------------------
+  jice_regs_evt_t pend_d, pend_q;  // causes not yet in the message register
+  jice_regs_evt_t msg_d, msg_q;  // message held for the event crossing
+  logic msg_valid_d, msg_valid_q;
+  logic           pend_any;
+  logic           load_msg;
+  logic           new_err;
+  logic           new_auth;
+  jice_status_e   new_status;
+
+  assign pend_any = (|pend_q.cpl) || pend_q.err || pend_q.auth;
+  assign load_msg = !msg_valid_q && pend_any;
+  assign new_auth = cpl_evt_valid_i && (cpl_evt_i.status == ST_AUTH_FAIL);
+  assign new_err  = cpl_evt_valid_i &&
+      (((cpl_evt_i.status != ST_OK) && (cpl_evt_i.status != ST_AUTH_FAIL)) || cpl_evt_i.cpl_err);
+  // A completion record that could not be written is reported as a write error
+  assign new_status = cpl_evt_i.cpl_err ? ST_WR_ERR : cpl_evt_i.status;
+
+  always_comb begin
+    pend_d = load_msg ? '0 : pend_q;
+    if (cpl_evt_valid_i && cpl_evt_i.irq) begin
+      pend_d.cpl[cpl_evt_i.qid] = 1'b1;
+    end
+    if (new_auth) begin
+      pend_d.auth = 1'b1;
+    end
+    if (new_err) begin
+      pend_d.err = 1'b1;
+      if (!pend_d.info_valid) begin
+        pend_d.info_valid  = 1'b1;
+        pend_d.info_status = new_status;
+        pend_d.info_detail = cpl_evt_i.detail;
+        pend_d.info_qid    = cpl_evt_i.qid;
+        pend_d.info_idx    = cpl_evt_i.idx;
+      end
+    end
+  end
+
+  always_comb begin
+    msg_valid_d = msg_valid_q;
+    msg_d       = msg_q;
+    if (msg_valid_q && evt_ready_i) begin
+      msg_valid_d = 1'b0;
+    end
+    if (load_msg) begin
+      msg_valid_d = 1'b1;
+      msg_d       = pend_q;
+    end
+  end
+
+  assign evt_valid_o = msg_valid_q;
+  assign evt_o       = msg_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q       <= 1'b0;
+      rsp_valid_q <= 1'b0;
+      rsp_q       <= '0;
+      pend_q      <= '0;
+      msg_valid_q <= 1'b0;
+      msg_q       <= '0;
+    end else begin
+      gen_q       <= gen_d;
+      rsp_valid_q <= rsp_valid_d;
+      rsp_q       <= rsp_d;
+      pend_q      <= pend_d;
+      msg_valid_q <= msg_valid_d;
+      msg_q       <= msg_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        en_q[q]       <= 1'b0;
+        weight_q[q]   <= '0;
+        rsize_q[q]    <= RingSizeReset;
+        dbase_lo_q[q] <= '0;
+        dbase_hi_q[q] <= '0;
+        cbase_lo_q[q] <= '0;
+        cbase_hi_q[q] <= '0;
+        prod_q[q]     <= '0;
+        flush_q[q]    <= 1'b0;
+      end
+    end else begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        en_q[q]       <= en_d[q];
+        weight_q[q]   <= weight_d[q];
+        rsize_q[q]    <= rsize_d[q];
+        dbase_lo_q[q] <= dbase_lo_d[q];
+        dbase_hi_q[q] <= dbase_hi_d[q];
+        cbase_lo_q[q] <= cbase_lo_d[q];
+        cbase_hi_q[q] <= cbase_hi_d[q];
+        prod_q[q]     <= prod_d[q];
+        flush_q[q]    <= flush_d[q];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `JICE_ASSERT(RspHold_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+  `JICE_ASSERT(EvtHold_A, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
+  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_QCPL_RD))
+  `JICE_ASSERT(ReqQueueLegal_A, !req_valid_i || (32'(req_i.qid) < NumQueues))
+  `JICE_ASSERT(EvtQueueLegal_A, !cpl_evt_valid_i || (32'(cpl_evt_i.qid) < NumQueues))
+  `JICE_ASSERT(MsgNotEmpty_A, !msg_valid_q || (|msg_q.cpl) || msg_q.err || msg_q.auth)
+  // An error cause always carries its information in the same message
+  `JICE_ASSERT(MsgErrInfo_A, !msg_valid_q || (msg_q.err == msg_q.info_valid))
+  // Flush is requested only for a disabled queue (the APB side masks FLUSH with ENABLE)
+  for (genvar q = 0; q < NumQueues; q++) begin : g_flush_chk
+    `JICE_ASSERT(FlushDisabled_A, !flush_q[q] || !en_q[q])
+  end
+
+endmodule : jice_regs_core

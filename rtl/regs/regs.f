@@ -1,0 +1,4 @@
+rtl/regs/jice_regs_pkg.sv
+rtl/regs/jice_regs_apb.sv
+rtl/regs/jice_regs_core.sv
+rtl/regs/jice_regs.sv
