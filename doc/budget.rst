@@ -4,8 +4,8 @@ Cycle budget of the targets
 
 The four zonal-gateway targets of the requirements, counted per job against a memory with a
 50-cycle read latency, a 128-bit bus, q = 4, L = 4 and the AES-256 pipeline latency of
-``jice_aes`` (LA = 57 cycles: one initial AddRoundKey stage and 14 rounds of four stages; the
-unit's header and doc/aes.rst give the built figure). The measured figures are printed by
+``jice_aes`` (LA = 56 cycles: 14 rounds of four stages, the initial AddRoundKey folded into the
+first stage; doc/aes.rst gives the latency of every key-size set). The measured figures are printed by
 ``make perf`` (``PERF`` lines) and listed in the README; a missed target stands in
 doc/known-issues.rst.
 
@@ -69,7 +69,7 @@ Target 3: inline, 72 cycles from the first ingress beat to the first egress beat
 
 The inline port is not built (doc/known-issues.rst). Its budget: ingress register 1, sideband
 decode and context read (single-port RAM and output register) 3, counter block 1, AES-256
-pipeline 57, XOR and egress register 2: 64 cycles, with the frame's beats waiting in a 64-entry
+pipeline 56, XOR and egress register 2: 63 cycles, with the frame's beats waiting in a 64-entry
 buffer meanwhile. In integrity-only mode the first beat needs no keystream and leaves after about
 4 cycles.
 
