@@ -35,11 +35,12 @@ package jice_aes_pkg;
   // Cycles from the input transfer to the output. Unrolled: the fixed latency of every block.
   // Iterative: the largest latency; a block of Nr rounds takes 4*Nr cycles plus the time it
   // waits in the loop for older blocks to leave, and never more than this value.
+  // The iterative bound equals the unrolled latency (see jice_aes_iter), so the implementation
+  // flag does not change the figure.
   function automatic int unsigned jice_aes_latency(bit unrolled, bit [2:0] key_sizes);
-    int unsigned fixed_lat;
-    fixed_lat = AesStagesPerRound * jice_aes_max_rounds(key_sizes);
-    // the iterative bound equals the unrolled latency: see jice_aes_iter
-    return unrolled ? fixed_lat : fixed_lat;
+    int unsigned unused_impl;
+    unused_impl = 32'(unrolled);
+    return AesStagesPerRound * jice_aes_max_rounds(key_sizes);
   endfunction
 
   // Blocks in flight at most (entries a delay FIFO beside the pipeline needs)
