@@ -81,8 +81,24 @@ Code  Name             Meaning
 0x06  ST_DESC_RD_ERR   SLVERR or DECERR on the descriptor fetch.
 ====  ===============  ==========================================================================
 
-With any status other than ST_OK the output buffer content is undefined, and no tag is written.
+With any status other than ST_OK the output buffer content is undefined, and no tag is written
+(a tag write already issued when a write error returns may have been done).
 A failing job ends alone; the engine takes the next descriptor.
+
+When several errors apply, the completion carries the first in this order:
+
+1. descriptor fetch error (ST_DESC_RD_ERR; the cookie field of the record is then zero);
+2. descriptor fields (ST_MALFORMED), the lowest detail code first: 1 reserved bit, 2 IV length,
+   3 tag length, 4 context number, 5 GMAC with text, 6 a pointer in use with bits at or above
+   AddrWidth (AAD when AAD_LEN > 0, text and output when TEXT_LEN > 0, the tag always, the IV when
+   IV_LEN > 16), 7 a list pointer that is not 16-byte aligned;
+3. lists (gather form), AAD then text then output list, entries in order: a read error gives
+   ST_RD_ERR; a zero length, a ninth entry or a length sum past the field gives detail 7; an entry
+   pointer with bits at or above AddrWidth gives detail 6; reserved bytes of entries are ignored;
+4. a context without a key (ST_NO_KEY);
+5. a read error on the IV, AAD, text or expected tag (ST_RD_ERR);
+6. a write error on the output or the tag (ST_WR_ERR);
+7. a tag mismatch of a decryption (ST_AUTH_FAIL).
 
 Key-load port
 =============

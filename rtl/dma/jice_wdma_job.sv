@@ -9,7 +9,8 @@
 // response of the job's last data burst and of its last tag burst have been processed (B returns
 // in AW order, so every earlier write of the job is then acknowledged too), then requests the
 // completion record. The B response of the completion pulses the completion event.
-// Completion status: the job result's status when not ST_OK, else ST_WR_ERR when a data or tag
+// Completion status: the job result's status when neither ST_OK nor ST_AUTH_FAIL, else ST_WR_ERR
+// when a data or tag
 // write returned SLVERR or DECERR, else ST_OK.
 // Latency: result at jres_i in cycle t -> tag request at swr_o in t+2; last B of the job in
 // cycle u (at bdone_i) -> completion request at swr_o in u+2; completion B at bdone_i in cycle

@@ -97,11 +97,13 @@ package jice_wdma_pkg;
 
   // Completion status: an error of the job result comes first (it arose earlier in the job),
   // then a write error of the job's data or tag writes
+  // Precedence of the programming model: an error of an earlier phase (descriptor, read, no key)
+  // from the job result, then a write error, then an authentication failure
   function automatic jice_status_e jice_wdma_cpl_status(jice_status_e res_status, logic wr_err);
-    if (res_status != ST_OK) begin
+    if ((res_status != ST_OK) && (res_status != ST_AUTH_FAIL)) begin
       return res_status;
     end
-    return wr_err ? ST_WR_ERR : ST_OK;
+    return wr_err ? ST_WR_ERR : res_status;
   endfunction
 
 endpackage : jice_wdma_pkg

@@ -1,0 +1,57 @@
+// Context table as the key-load port leaves it (programming model, "Key-load port"): per context
+// whether a key is installed, its size and its key field. request() applies one key-load request
+// and returns the response status the engine gives: KLR_BAD_OP for an unknown operation,
+// KLR_BAD_CTX for a context number not below NumContexts, KLR_BAD_SIZE for a key size not built
+// (checked for installs only); a failing request changes nothing. Zeroize clears the key.
+class jice_ref_ctx_table;
+
+  jice_ref_cfg            cfg;
+  bit                     installed[256];
+  jice_key_size_e         key_size [256];
+  bit             [255:0] key      [256];
+
+  function new(jice_ref_cfg cfg_i);
+    cfg = cfg_i;
+    zero_all();
+  endfunction
+
+  function void zero_all();
+    foreach (installed[i]) begin
+      installed[i] = 1'b0;
+      key_size[i]  = KEY_128;
+      key[i]       = '0;
+    end
+  endfunction
+
+  function jice_kl_status_e request(bit [1:0] op, bit [7:0] ctx, bit [1:0] size, bit [255:0] key_i);
+    if (op > 2'(KL_ZERO_ALL)) return KLR_BAD_OP;
+    if (op == 2'(KL_ZERO_ALL)) begin
+      zero_all();
+      return KLR_OK;
+    end
+    if (int'(ctx) >= cfg.num_contexts) return KLR_BAD_CTX;
+    if (op == 2'(KL_ZERO_ONE)) begin
+      installed[ctx] = 1'b0;
+      key[ctx]       = '0;
+      return KLR_OK;
+    end
+    if (size > 2'(KEY_256) || !cfg.key_size_built(jice_key_size_e'(size))) return KLR_BAD_SIZE;
+    installed[ctx] = 1'b1;
+    key_size[ctx]  = jice_key_size_e'(size);
+    key[ctx]       = key_i;
+    return KLR_OK;
+  endfunction
+
+  // Install a key directly (test set-up without the port)
+  function void install(bit [7:0] ctx, jice_key_size_e size, bit [255:0] key_i);
+    installed[ctx] = 1'b1;
+    key_size[ctx]  = size;
+    key[ctx]       = key_i;
+  endfunction
+
+  // H powers H^1..H^q the install writes into the context
+  function jice_ref_hpow hpow(bit [7:0] ctx);
+    return jice_ref_hpow::from_key(key[ctx], key_size[ctx], cfg.ghash_lanes);
+  endfunction
+
+endclass : jice_ref_ctx_table

@@ -1,0 +1,92 @@
+// Expected outcome of one job: status and detail, the output bytes and where they go (one
+// address and length per scatter segment), the tag write, and the completion record
+// (programming model, "Completion record"). Output bytes are defined for ST_OK and ST_AUTH_FAIL
+// (decryption writes the unauthenticated plaintext); for every other status the output buffer is
+// undefined and no tag is written. After ST_DESC_RD_ERR the cookie is unknown.
+class jice_ref_result;
+
+  bit [7:0] qid;
+  bit [15:0] idx;
+  longint unsigned cpl_addr;
+  jice_status_e status;
+  jice_mal_e detail;
+  bit [31:0] cookie;
+  bit cookie_known;
+  bit irq;
+  bit cpl_err;  // the completion record write itself fails
+
+  bit out_defined;  // out_bytes must be found at the output segments
+  jice_ref_bytes_t out_bytes;  // ciphertext (encryption) or plaintext (decryption)
+  longint unsigned out_addr[$];  // output segments
+  int unsigned out_len[$];
+
+  bit tag_write;  // the engine writes tag_bytes at tag_addr
+  longint unsigned tag_addr;
+  jice_ref_bytes_t tag_bytes;  // the computed tag, TAG_LEN bytes (also for decryption)
+
+  function new();
+    status       = ST_OK;
+    detail       = MAL_NONE;
+    cookie_known = 1'b1;
+  endfunction
+
+  // The 16-byte completion record
+  function jice_ref_bytes_t cpl_bytes();
+    jice_ref_bytes_t b;
+    bit [63:0]       w0;
+    bit [63:0]       w1;
+    w0 = (64'(status) << CplStatusLsb) | (64'(detail) << CplDetailLsb)
+       | (64'(qid) << CplQueueLsb) | (64'(idx) << CplIdxLsb);
+    w1 = 64'(cookie);
+    for (int unsigned k = 0; k < 8; k++) b.push_back(w0[8*k+:8]);
+    for (int unsigned k = 0; k < 8; k++) b.push_back(w1[8*k+:8]);
+    return b;
+  endfunction
+
+  // Byte mask of the record that is defined (the cookie after a descriptor read error is not)
+  function bit cpl_byte_known(int unsigned i);
+    return cookie_known || i < 8 || i >= 12;
+  endfunction
+
+  // The tag area must keep its old bytes: no tag write is expected and none can have started
+  // (after ST_WR_ERR a tag write may have gone out before the error response came back)
+  function bit tag_unchanged();
+    return !tag_write && status != ST_WR_ERR;
+  endfunction
+
+  // Apply the expected writes of the job to a memory image
+  function void apply(jice_ref_mem mem, bit with_cpl = 1'b1);
+    int unsigned ofs;
+    jice_ref_bytes_t b;
+    if (out_defined) begin
+      ofs = 0;
+      foreach (out_addr[s]) begin
+        for (int unsigned i = 0; i < out_len[s]; i++) begin
+          mem.write_byte(out_addr[s] + 64'(i), out_bytes[ofs+i]);
+        end
+        ofs += out_len[s];
+      end
+    end
+    if (tag_write) mem.write_bytes(tag_addr, tag_bytes);
+    if (with_cpl && !cpl_err) begin
+      b = cpl_bytes();
+      mem.write_bytes(cpl_addr, b);
+    end
+  endfunction
+
+  function string sprint();
+    return $sformatf(
+      "q %0d idx %0d status %s detail %s cookie %h out %0d bytes tag %s",
+      qid,
+      idx,
+      status.name(),
+      detail.name(),
+      cookie,
+      out_bytes.size(),
+      jice_ref_util::to_hex(
+        tag_bytes
+      )
+    );
+  endfunction
+
+endclass : jice_ref_result

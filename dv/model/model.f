@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/jice_ref_pkg.sv

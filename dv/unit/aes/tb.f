@@ -1,0 +1,1 @@
+dv/unit/aes/tb_jice_aes.sv

@@ -1,0 +1,2 @@
++incdir+dv/unit/model
+dv/unit/model/tb_jice_ref_selftest.sv
