@@ -193,11 +193,15 @@ Completion status and error handling
 
 The completion status is, in this order of precedence:
 
-1. the job result's status when it is not ST_OK (ST_AUTH_FAIL, ST_RD_ERR, ST_MALFORMED,
+1. the job result's status when it is neither ST_OK nor ST_AUTH_FAIL (ST_RD_ERR, ST_MALFORMED,
    ST_NO_KEY, ST_DESC_RD_ERR): that error arose earlier in the job; DETAIL is the result's
    detail;
 2. ST_WR_ERR when any data or tag write of the job returned SLVERR or DECERR (DETAIL 0);
-3. ST_OK.
+3. the job result's status, ST_AUTH_FAIL or ST_OK.
+
+This is the precedence of the programming model (``programming.rst``). A completion record that
+crosses a 4 KiB boundary is written as two bursts; the completion event waits for the response
+of the second.
 
 The output data of a job is written whatever its result (the result arrives after the data);
 the tag is written only when the result is ST_OK, even if a data write of the same job has

@@ -118,7 +118,9 @@ module jice_wdma_job
   jice_wdma_swr_t swr_d, swr_q;
 
   // Completion event
-  logic bd_cpl;
+  logic bd_cpl;       // B of a completion record's last burst
+  logic bd_cpl_part;  // B of the first burst of a record split at a 4 KiB boundary
+  logic cpl_err_d, cpl_err_q;  // error response on that first burst
   logic evt_valid_d, evt_valid_q;
   jice_cpl_evt_t evt_d, evt_q;
 
@@ -253,7 +255,18 @@ module jice_wdma_job
   // -------------------------------------------------------------------------------------------
   // Write responses: error and last-burst flags per job, completion events
   // -------------------------------------------------------------------------------------------
-  assign bd_cpl = bdone_valid_i && (bdone_i.kind == WR_CPL);
+  // A record that crosses a 4 KiB boundary is two bursts; the event waits for the second
+  assign bd_cpl      = bdone_valid_i && (bdone_i.kind == WR_CPL) && bdone_i.last;
+  assign bd_cpl_part = bdone_valid_i && (bdone_i.kind == WR_CPL) && !bdone_i.last;
+
+  always_comb begin
+    cpl_err_d = cpl_err_q;
+    if (bd_cpl_part) begin
+      cpl_err_d = cpl_err_q || bdone_err_i;
+    end else if (bd_cpl) begin
+      cpl_err_d = 1'b0;
+    end
+  end
 
   always_comb begin
     err_d      = err_q;
@@ -292,7 +305,7 @@ module jice_wdma_job
       evt_d.status  = jice_wdma_cpl_status(res_status_q[e_idx], err_q[e_idx]);
       evt_d.detail  = (res_status_q[e_idx] != ST_OK) ? res_detail_q[e_idx] : MAL_NONE;
       evt_d.irq     = tab_q[e_idx].irq;
-      evt_d.cpl_err = bdone_err_i;
+      evt_d.cpl_err = cpl_err_q || bdone_err_i;
     end
   end
 
@@ -322,6 +335,7 @@ module jice_wdma_job
       tag_sent_q  <= '0;
       swr_valid_q <= 1'b0;
       evt_valid_q <= 1'b0;
+      cpl_err_q   <= 1'b0;
     end else begin
       alloc_q     <= alloc_q + ptr_t'(accept);
       ag_q        <= ag_q + ptr_t'(ag_valid_o && ag_ready_i);
@@ -335,6 +349,7 @@ module jice_wdma_job
       tag_sent_q  <= tag_sent_d;
       swr_valid_q <= swr_valid_d;
       evt_valid_q <= evt_valid_d;
+      cpl_err_q   <= cpl_err_d;
     end
   end
 
@@ -377,7 +392,7 @@ module jice_wdma_job
   // alloc); a completion B belongs to the oldest job (e)
   `JICE_ASSERT(BdoneJobLive_A, bdone_valid_i && (bdone_i.kind != WR_CPL) |-> (seq_dist(
                                bdone_i.seq, c_idx) < ptr_dist(alloc_q, c_q)))
-  `JICE_ASSERT(BdoneCplOrder_A, bd_cpl |-> (bdone_i.seq == e_idx) && (e_q != c_q))
+  `JICE_ASSERT(BdoneCplOrder_A, bd_cpl || bd_cpl_part |-> (bdone_i.seq == e_idx) && (e_q != c_q))
   `JICE_ASSERT(BdoneNotAlloc_A, accept && bdone_valid_i |-> (bdone_i.seq != alloc_idx))
   `JICE_ASSERT(TNotAlloc_A, accept && t_fire |-> (t_idx != alloc_idx))
   // A completion is requested only after the B responses of the job's writes

@@ -1,0 +1,26 @@
+// Request, data and idle ports of jice_rdma as seen by its unit testbench. The testbench drives
+// req_valid, req and data_ready on the falling clock edge.
+// The test classes drive and read the signals through virtual interfaces, which lint does not
+// follow; the design ports connected to them are checked where they are declared.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+interface jice_tb_rdma_port_if (
+  input logic clk_i
+);
+
+  import jice_pkg::*;
+
+  // read segments to the read DMA
+  logic          req_valid;
+  logic          req_ready;
+  jice_rd_req_t  req;
+  // packed stream words from the read DMA
+  logic          data_valid;
+  logic          data_ready;
+  jice_rd_data_t data;
+  // read DMA idle
+  logic          idle;
+
+endinterface : jice_tb_rdma_port_if
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */

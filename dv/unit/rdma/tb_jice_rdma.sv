@@ -1,0 +1,68 @@
+// Unit testbench of jice_rdma in the configuration it is built with (DataWidth, MaxReadBursts,
+// RobBeats of jice_cfg_pkg). The test (jice_tb_rdma_test) drives read segments and consumes
+// words; jice_tb_axi_rd_slave answers AR with random latency, out-of-order and interleaved
+// beats, stalls and injected error responses over a byte model of memory; jice_tb_axi_rd_checker
+// checks the AXI4 read rules with concurrent assertions. Everything is driven on the falling
+// clock edge. Plusargs: +seed=N and those of jice_tb_rdma_test.
+module tb_jice_rdma;
+
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_tb_rdma_pkg::*;
+
+  logic clk_i;
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  jice_tb_rst_if u_rst_if (.clk_i(clk_i));
+  jice_tb_rdma_port_if u_port_if (.clk_i(clk_i));
+  jice_tb_axi_rd_if u_axi_if (.clk_i(clk_i));
+
+  jice_rdma #(
+    .MaxBursts(MaxReadBursts),
+    .RobDepth (RobBeats)
+  ) u_dut (
+    .clk_i       (clk_i),
+    .rst_ni      (u_rst_if.rst_ni),
+    .req_valid_i (u_port_if.req_valid),
+    .req_ready_o (u_port_if.req_ready),
+    .req_i       (u_port_if.req),
+    .data_valid_o(u_port_if.data_valid),
+    .data_ready_i(u_port_if.data_ready),
+    .data_o      (u_port_if.data),
+    .ar_valid_o  (u_axi_if.ar_valid),
+    .ar_ready_i  (u_axi_if.ar_ready),
+    .ar_o        (u_axi_if.ar),
+    .r_valid_i   (u_axi_if.r_valid),
+    .r_ready_o   (u_axi_if.r_ready),
+    .r_i         (u_axi_if.r),
+    .idle_o      (u_port_if.idle)
+  );
+
+  jice_tb_axi_rd_checker #(
+    .MaxIds(MaxReadBursts)
+  ) u_axi_checker (
+    .clk_i     (clk_i),
+    .rst_ni    (u_rst_if.rst_ni),
+    .ar_valid_i(u_axi_if.ar_valid),
+    .ar_ready_i(u_axi_if.ar_ready),
+    .ar_i      (u_axi_if.ar),
+    .r_valid_i (u_axi_if.r_valid),
+    .r_ready_i (u_axi_if.r_ready),
+    .r_i       (u_axi_if.r)
+  );
+
+  jice_tb_rdma_test test;
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_jice_rdma: seed %0d", seed);
+    test = new(u_rst_if, u_port_if, u_axi_if);
+    test.run();
+    $finish;
+  end
+
+endmodule : tb_jice_rdma

@@ -1,0 +1,609 @@
+// Test of jice_wdma, run in one simulation, phase by phase, each drained before the next:
+//   directed  one segment at every start offset 0..15 with lengths 1..34; 1..8 segments of
+//             1..100 bytes; tags of every legal length straddling 4 KiB boundaries; completion
+//             records unaligned and straddling; jobs without output; every result status; long
+//             jobs up to 65535 bytes; buffers across page-number carries (bit 32, bit 40)
+//   errors    SLVERR/DECERR on data, tag and completion writes at a high rate, then checked that
+//             each kind was hit
+//   random    random jobs under changing AW/W/B backpressure, write response latency 1..150 and
+//             input gaps on all four streams, with occasional write errors
+//   reset     reset asserted in the middle of traffic, three times, then fresh traffic
+//   bench     AW and W always ready, inputs always valid, 50-cycle write responses, long jobs
+//   cpl_page  completion records straddling a 4 KiB boundary (two bursts), with random jobs
+// Other phases place records 16-byte aligned (ring slots) or unaligned within one page.
+// The four input streams are fed independently (random valid gaps), in job order. The write
+// slave checks every written byte and the completion ordering; jice_tb_wdma_sb checks events
+// and memory. Checks in every cycle: idle_o low while an accepted job has no event, watchdog.
+// Plusargs: +seed=N, +max_cycles=N, +bench_min_pm=N (fail the benchmark below N/1000 beats per
+// cycle; 0 reports only), +phases=MASK (bit 0 directed, 1 errors, 2 random, 3 reset, 4 bench,
+// 5 cpl_page: completion records straddling a 4 KiB boundary, not in the default mask), +trace.
+class jice_tb_wdma_test;
+
+  virtual jice_tb_rst_if rst_vif;
+  virtual jice_tb_wdma_port_if vif;
+  jice_tb_byte_mem mem;
+  jice_tb_axi_wr_slave slv;
+  jice_tb_wdma_sb sb;
+  jice_tb_addr_alloc alloc;
+  jice_tb_hs_src #(jice_wjob_t) wjob_src;
+  jice_tb_hs_src #(jice_seg_t) seg_src;
+  jice_tb_hs_src #(jice_oblk_t) oblk_src;
+  jice_tb_hs_src #(jice_jres_t) jres_src;
+
+  int unsigned next_seq = 0;
+  int unsigned n_accepted = 0;  // write jobs taken by the design
+  longint unsigned max_cycles = 4_000_000;
+  int unsigned wd_limit = 20_000;
+  longint unsigned last_progress = 0;
+  bit in_reset = 1'b0;
+  bit shuffle = 1'b0;
+  int unsigned shuffle_period = 900;
+  int unsigned bench_min_pm = 950;
+  bit [5:0] phases = 6'h1f;
+  bit cpl_page = 1'b0;  // completion records may straddle a 4 KiB boundary
+
+  function new(virtual jice_tb_rst_if rst_vif_i, virtual jice_tb_wdma_port_if vif_i,
+               virtual jice_tb_axi_wr_if axi_vif_i);
+    rst_vif = rst_vif_i;
+    vif = vif_i;
+    mem = new();
+    slv = new(axi_vif_i, mem);
+    sb = new(slv, mem);
+    alloc = new(64'h0000_0020_0000);
+    alloc.guard = sb.guard;
+    wjob_src = new();
+    seg_src = new();
+    oblk_src = new();
+    jres_src = new();
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("bench_min_pm=%d", bench_min_pm));
+    void'($value$plusargs("phases=%d", phases));
+    slv.trace = $test$plusargs("trace");
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Cycle loop
+  // ---------------------------------------------------------------------------------------------
+  function void set_errors(int unsigned data_pm, int unsigned tag_pm, int unsigned cpl_pm);
+    slv.err_pm[jice_tb_axi_wr_slave::KindData] = data_pm;
+    slv.err_pm[jice_tb_axi_wr_slave::KindTag] = tag_pm;
+    slv.err_pm[jice_tb_axi_wr_slave::KindCpl] = cpl_pm;
+  endfunction
+
+  function void knobs_random();
+    int unsigned pick[4];
+    pick = '{100, 80, 50, 15};
+    slv.pct_aw_ready = pick[$urandom_range(3, 0)];
+    slv.pct_w_ready = pick[$urandom_range(3, 0)];
+    slv.pct_b_valid = pick[$urandom_range(3, 0)];
+    slv.b_lat_min = $urandom_range(20, 1);
+    slv.b_lat_max = slv.b_lat_min + $urandom_range(130, 0);
+    slv.reorder_b = jice_tb_chance(50);
+    pick = '{100, 70, 30, 5};
+    wjob_src.pct_valid = pick[$urandom_range(3, 0)];
+    seg_src.pct_valid = pick[$urandom_range(3, 0)];
+    oblk_src.pct_valid = pick[$urandom_range(3, 0)];
+    jres_src.pct_valid = pick[$urandom_range(3, 0)];
+  endfunction
+
+  function void knobs_fast();
+    slv.pct_aw_ready = 100;
+    slv.pct_w_ready = 100;
+    slv.pct_b_valid = 100;
+    slv.b_lat_min = 50;
+    slv.b_lat_max = 50;
+    slv.reorder_b = 1'b0;
+    wjob_src.pct_valid = 100;
+    seg_src.pct_valid = 100;
+    oblk_src.pct_valid = 100;
+    jres_src.pct_valid = 100;
+  endfunction
+
+  function bit inputs_empty();
+    return wjob_src.empty() && seg_src.empty() && oblk_src.empty() && jres_src.empty();
+  endfunction
+
+  function void checks_per_cycle();
+    longint unsigned now;
+    now = jice_tb_report::cycle;
+    if (vif.idle && n_accepted > sb.n_evt && now > wjob_src.last_cycle + 2) begin
+      jice_tb_report::fail(
+        $sformatf("idle_o high with %0d accepted jobs not completed", n_accepted - sb.n_evt));
+    end
+    if (sb.pending.size() == 0) last_progress = now;
+    if (now - last_progress > wd_limit) begin
+      jice_tb_report::fail($sformatf(
+                           {
+                             "watchdog: no input transfer or completion for %0d cycles;",
+                             " %0d jobs pending, next %s; inputs left: %0d wjob %0d seg",
+                             " %0d oblk %0d jres"
+                           },
+                           wd_limit,
+                           sb.pending.size(),
+                           sb.pending[0].describe(),
+                           wjob_src.q.size(),
+                           seg_src.q.size(),
+                           oblk_src.q.size(),
+                           jres_src.q.size()
+                           ));
+      jice_tb_report::final_report("wdma");
+      $finish;
+    end
+    if (now > max_cycles) begin
+      jice_tb_report::fail($sformatf("cycle limit %0d reached", max_cycles));
+      jice_tb_report::final_report("wdma");
+      $finish;
+    end
+  endfunction
+
+  task automatic cycle();
+    bit moved;
+    @(negedge rst_vif.clk_i);
+    jice_tb_report::cycle++;
+    if (in_reset) begin
+      vif.wjob_valid = 1'b0;
+      vif.seg_valid = 1'b0;
+      vif.oblk_valid = 1'b0;
+      vif.jres_valid = 1'b0;
+      slv.reset();
+      #1;
+      return;
+    end
+    if (shuffle && jice_tb_report::cycle % shuffle_period == 0) knobs_random();
+    wjob_src.drive();
+    seg_src.drive();
+    oblk_src.drive();
+    jres_src.drive();
+    vif.wjob_valid = wjob_src.valid;
+    vif.wjob = wjob_src.item;
+    vif.seg_valid = seg_src.valid;
+    vif.seg = seg_src.item;
+    vif.oblk_valid = oblk_src.valid;
+    vif.oblk = oblk_src.item;
+    vif.jres_valid = jres_src.valid;
+    vif.jres = jres_src.item;
+    slv.drive();
+    #1;
+    moved = 1'b0;
+    if (wjob_src.sample(vif.wjob_ready)) begin
+      n_accepted++;
+      moved = 1'b1;
+    end
+    if (seg_src.sample(vif.seg_ready)) moved = 1'b1;
+    if (oblk_src.sample(vif.oblk_ready)) moved = 1'b1;
+    if (jres_src.sample(vif.jres_ready)) moved = 1'b1;
+    slv.sample();
+    if (vif.cpl_evt_valid) begin
+      if (slv.trace) begin
+        jice_tb_report::info($sformatf(
+                             "completion event q %0d idx %0d status %s cpl_err %0d",
+                             vif.cpl_evt.qid,
+                             vif.cpl_evt.idx,
+                             vif.cpl_evt.status.name(),
+                             vif.cpl_evt.cpl_err
+                             ));
+      end
+      sb.on_evt(vif.cpl_evt);
+      moved = 1'b1;
+    end
+    if (moved) last_progress = jice_tb_report::cycle;
+    checks_per_cycle();
+  endtask
+
+  task automatic run_cycles(int unsigned n);
+    repeat (n) cycle();
+  endtask
+
+  task automatic drain(string phase);
+    int unsigned k;
+    while (!(sb.pending.size() == 0 && inputs_empty() && slv.quiet())) cycle();
+    k = 0;
+    while (!vif.idle && k < 16) begin
+      cycle();
+      k++;
+    end
+    if (!vif.idle)
+      jice_tb_report::fail($sformatf("%s: idle_o low 16 cycles after the drain", phase));
+  endtask
+
+  task automatic do_reset(int unsigned n);
+    in_reset = 1'b1;
+    rst_vif.rst_ni = 1'b0;
+    wjob_src.reset();
+    seg_src.reset();
+    oblk_src.reset();
+    jres_src.reset();
+    slv.reset();
+    sb.drop_all();
+    n_accepted = sb.n_evt;
+    run_cycles(n);
+    rst_vif.rst_ni = 1'b1;
+    in_reset = 1'b0;
+    last_progress = jice_tb_report::cycle;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------------------------
+  function jice_tb_addr_alloc::place_e place_of(int p);
+    if (p < 0) return alloc.rand_place();
+    return jice_tb_addr_alloc::place_e'(p);
+  endfunction
+
+  // Lengths of nsegs segments (1 <= nsegs <= n) adding up to n
+  function void split(int unsigned n, int unsigned nsegs, ref int unsigned lens[$]);
+    int unsigned cuts[$];
+    int unsigned c;
+    int unsigned prev;
+    bit          dup;
+    while (cuts.size() < nsegs - 1) begin
+      c = $urandom_range(n - 1, 1);
+      dup = 1'b0;
+      foreach (cuts[i]) if (cuts[i] == c) dup = 1'b1;
+      if (!dup) cuts.push_back(c);
+    end
+    cuts.sort();
+    prev = 0;
+    foreach (cuts[i]) begin
+      lens.push_back(cuts[i] - prev);
+      prev = cuts[i];
+    end
+    lens.push_back(n - prev);
+  endfunction
+
+  // A job; placement arguments are jice_tb_addr_alloc::place_e values or -1 for random
+  function jice_tb_wjob make_job(int unsigned text_len, int unsigned nsegs, jice_status_e st,
+                                 jice_mal_e det, bit tag_wr, int seg_place = -1, int tag_place = -1,
+                                 int cpl_place = -1, int seg_off = -1, int tag_len = -1);
+    jice_tb_wjob     j;
+    int unsigned     lens[$];
+    int unsigned     tag_lens[7];
+    jice_seg_t       sg;
+    longint unsigned a;
+    j = new(next_seq++);
+    tag_lens = '{4, 8, 12, 13, 14, 15, 16};
+    j.wj.qid = QueueWidth'($urandom_range(NumQueues - 1, 0));
+    j.wj.idx = IdxWidth'($urandom());
+    j.wj.cookie = $urandom();
+    j.wj.irq = 1'($urandom());
+    j.wj.tag_wr = tag_wr;
+    j.wj.tag_len = 5'((tag_len < 0) ? tag_lens[$urandom_range(6, 0)] : tag_len);
+    j.wj.text_len = LenWidth'(text_len);
+    if (text_len > 0) begin
+      if (nsegs > text_len) nsegs = text_len;
+      if (nsegs > MaxListEntries) nsegs = MaxListEntries;
+      if (nsegs == 0) nsegs = 1;
+      split(text_len, nsegs, lens);
+      foreach (lens[i]) begin
+        if (i > 0 && jice_tb_chance(15)) begin
+          a = longint'(j.segs[i-1].addr) + 32'(j.segs[i-1].len);  // contiguous with the previous
+          alloc.jump(a + lens[i]);
+        end else if (seg_off >= 0) begin
+          a = alloc.take(lens[i] + 16, jice_tb_addr_alloc::PLACE_ALIGNED, 16) + seg_off;
+        end else begin
+          a = alloc.take(lens[i], place_of(seg_place));
+        end
+        sg.addr = AddrWidth'(a);
+        sg.len = LenWidth'(lens[i]);
+        j.segs.push_back(sg);
+      end
+    end
+    j.wj.dst_segs = 4'(j.segs.size());
+    j.wj.tag_ptr = AddrWidth'(alloc.take(32'(j.wj.tag_len), place_of(tag_place)));
+    if (cpl_place < 0) begin
+      a = jice_tb_chance(80) ? alloc.take(CplBytes, jice_tb_addr_alloc::PLACE_ALIGNED, 16) :
+        alloc.take(CplBytes, alloc.rand_place());
+    end else begin
+      a = alloc.take(CplBytes, place_of(cpl_place), 16);
+    end
+    // records across a 4 KiB boundary only in the phase that asks for them
+    if (!cpl_page && (a & 64'hfff) > 64'(4096 - CplBytes)) begin
+      a = alloc.take(CplBytes, jice_tb_addr_alloc::PLACE_PAGE_END);
+    end
+    j.wj.cpl_addr = AddrWidth'(a);
+    j.make_output();
+    j.make_result(st, det);
+    return j;
+  endfunction
+
+  function void rand_status(output jice_status_e st, output jice_mal_e det, output bit no_data);
+    int unsigned r;
+    r = $urandom_range(99, 0);
+    det = MAL_NONE;
+    no_data = 1'b0;
+    if (r < 80) st = ST_OK;
+    else if (r < 84) st = ST_AUTH_FAIL;
+    else if (r < 88) st = ST_RD_ERR;
+    else if (r < 92) st = ST_NO_KEY;
+    else if (r < 96) begin
+      st = ST_MALFORMED;
+      det = jice_mal_e'($urandom_range(7, 1));
+      no_data = 1'b1;
+    end else begin
+      st = ST_DESC_RD_ERR;
+      no_data = 1'b1;
+    end
+  endfunction
+
+  function int unsigned rand_len();
+    int unsigned r;
+    r = $urandom_range(99, 0);
+    if (r < 8) return 0;
+    if (r < 70) return $urandom_range(300, 1);
+    if (r < 95) return $urandom_range(1500, 301);
+    return $urandom_range(5000, 1501);
+  endfunction
+
+  function jice_tb_wjob rand_job();
+    jice_status_e st;
+    jice_mal_e    det;
+    bit           no_data;
+    rand_status(st, det, no_data);
+    return make_job(no_data ? 0 : rand_len(), $urandom_range(8, 1), st, det, jice_tb_chance(70));
+  endfunction
+
+  function void issue(jice_tb_wjob j);
+    sb.add(j);
+    wjob_src.push(j.wj);
+    foreach (j.segs[i]) seg_src.push(j.segs[i]);
+    foreach (j.blks[i]) oblk_src.push(j.blks[i]);
+    jres_src.push(j.jr);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------------------------
+  task automatic phase_directed();
+    jice_tb_wjob j;
+    int unsigned tag_lens[7];
+    jice_status_e sts[6];
+    jice_tb_report::info("phase directed");
+    knobs_random();
+    shuffle = 1'b1;
+    tag_lens = '{4, 8, 12, 13, 14, 15, 16};
+    // every start offset within a 16-byte block against short lengths
+    for (int unsigned off = 0; off < BlockBytes; off++) begin
+      for (int unsigned n = 1; n <= 2 * BlockBytes + 2; n++) begin
+        issue(make_job(n, 1, ST_OK, MAL_NONE, jice_tb_chance(70), -1, -1, -1, off));
+      end
+    end
+    drain("directed, offsets");
+    // one to eight short segments
+    for (int unsigned nseg = 1; nseg <= MaxListEntries; nseg++) begin
+      repeat (40) begin
+        issue(make_job($urandom_range(100, nseg), nseg, ST_OK, MAL_NONE, jice_tb_chance(70)));
+      end
+    end
+    // tags of every length straddling a page boundary, records straddling and unaligned
+    foreach (tag_lens[t]) begin
+      repeat (6) begin
+        j = make_job(
+          $urandom_range(
+            64, 0
+          ),
+          2,
+          ST_OK,
+          MAL_NONE,
+          1'b1,
+          -1,
+          jice_tb_addr_alloc::PLACE_STRADDLE,
+          -1,
+          -1,
+          tag_lens[t]
+        );
+        issue(j);
+      end
+    end
+    repeat (20) begin
+      issue(make_job(
+            $urandom_range(64, 1), 1, ST_OK, MAL_NONE, 1'b1, -1, -1, jice_tb_addr_alloc::PLACE_ANY
+            ));
+      issue(
+        make_job(
+        $urandom_range(64, 1), 1, ST_OK, MAL_NONE, 1'b1, -1, -1, jice_tb_addr_alloc::PLACE_PAGE_END
+        ));
+    end
+    // jobs without output: tag only, nothing but the record
+    repeat (20) begin
+      issue(make_job(0, 0, ST_OK, MAL_NONE, 1'b1));
+      issue(make_job(0, 0, ST_OK, MAL_NONE, 1'b0));
+      issue(make_job($urandom_range(40, 1), 2, ST_OK, MAL_NONE, 1'b0));
+    end
+    // every result status
+    sts = '{ST_AUTH_FAIL, ST_RD_ERR, ST_NO_KEY, ST_MALFORMED, ST_DESC_RD_ERR, ST_OK};
+    foreach (sts[s]) begin
+      repeat (10) begin
+        if (sts[s] == ST_MALFORMED || sts[s] == ST_DESC_RD_ERR) begin
+          issue(make_job(
+                0,
+                0,
+                sts[s],
+                (sts[s] == ST_MALFORMED) ? jice_mal_e'($urandom_range(
+                  7, 1
+                )) : MAL_NONE,
+                1'($urandom())
+                ));
+        end else begin
+          issue(make_job($urandom_range(200, 1), $urandom_range(3, 1), sts[s], MAL_NONE, 1'b1));
+        end
+      end
+    end
+    drain("directed, segments, tags, records, statuses");
+    // long jobs
+    repeat (6) begin
+      issue(make_job($urandom_range(9000, 1000), $urandom_range(8, 1), ST_OK, MAL_NONE, 1'b1));
+    end
+    issue(make_job(65535, 1, ST_OK, MAL_NONE, 1'b1));
+    issue(make_job(65535, 8, ST_OK, MAL_NONE, 1'b1));
+    // page-number carries at bit 32 and bit 40 of the address
+    alloc.jump(64'h0000_ffff_f000);
+    repeat (10)
+      issue(make_job($urandom_range(3000, 1), $urandom_range(8, 1), ST_OK, MAL_NONE, 1'b1));
+    alloc.jump(64'h00ff_ffff_f000);
+    repeat (10)
+      issue(make_job($urandom_range(3000, 1), $urandom_range(8, 1), ST_OK, MAL_NONE, 1'b1));
+    alloc.jump(64'h0001_0002_0000);
+    drain("directed, long jobs");
+    shuffle = 1'b0;
+  endtask
+
+  task automatic phase_errors();
+    int unsigned n0[3];
+    jice_tb_report::info("phase errors");
+    for (int k = 0; k < 3; k++) n0[k] = slv.n_err[k];
+    knobs_random();
+    shuffle = 1'b1;
+    set_errors(150, 250, 250);
+    repeat (300) issue(rand_job());
+    drain("errors");
+    set_errors(0, 0, 0);
+    repeat (50) issue(rand_job());  // the engine goes on after errors
+    drain("after errors");
+    for (int k = 0; k < 3; k++) begin
+      if (slv.n_err[k] == n0[k]) begin
+        jice_tb_report::fail($sformatf("no error response was injected on write kind %0d", k));
+      end
+    end
+    jice_tb_report::info($sformatf(
+                         {
+                           "errors: %0d data, %0d tag, %0d completion bursts; ",
+                           "%0d jobs WR_ERR, %0d cpl_err"
+                         },
+                         slv.n_err[0],
+                         slv.n_err[1],
+                         slv.n_err[2],
+                         sb.n_wr_err,
+                         sb.n_cpl_err
+                         ));
+    shuffle = 1'b0;
+  endtask
+
+  task automatic phase_random();
+    jice_tb_report::info("phase random");
+    knobs_random();
+    shuffle = 1'b1;
+    set_errors(10, 20, 20);
+    repeat (3) begin
+      repeat (400) issue(rand_job());
+      drain("random");
+    end
+    set_errors(0, 0, 0);
+    shuffle = 1'b0;
+  endtask
+
+  task automatic phase_reset();
+    jice_tb_report::info("phase reset");
+    for (int unsigned r = 0; r < 3; r++) begin
+      knobs_random();
+      shuffle = 1'b1;
+      set_errors(20, 20, 20);
+      repeat (150) issue(rand_job());
+      run_cycles($urandom_range(3000, 100));
+      jice_tb_report::info($sformatf("reset with %0d jobs pending", sb.pending.size()));
+      do_reset($urandom_range(10, 2));
+      set_errors(0, 0, 0);
+      repeat (100) issue(rand_job());
+      drain("after reset");
+    end
+    shuffle = 1'b0;
+  endtask
+
+  // Completion records straddling a 4 KiB boundary (written as two bursts; doc/wdma.rst, section
+  // "Tag and completion writes": addresses other than 16-byte aligned are written correctly too)
+  task automatic phase_cpl_page();
+    jice_tb_report::info("phase cpl_page");
+    cpl_page = 1'b1;
+    knobs_random();
+    shuffle = 1'b1;
+    for (int unsigned i = 0; i < 40; i++) begin
+      issue(make_job(
+            $urandom_range(
+              64, 0
+            ),
+            1,
+            ST_OK,
+            MAL_NONE,
+            1'($urandom()),
+            -1,
+            -1,
+            jice_tb_addr_alloc::PLACE_STRADDLE
+            ));
+      issue(rand_job());
+    end
+    drain("cpl_page");
+    shuffle = 1'b0;
+    cpl_page = 1'b0;
+  endtask
+
+  task automatic phase_bench();
+    longint unsigned  w0;
+    longint unsigned  span;
+    int unsigned      beats;
+    real              bpc;
+    string            msg;
+    jice_tb_report::info("phase bench");
+    knobs_fast();
+    set_errors(0, 0, 0);
+    run_cycles(4);
+    w0 = slv.n_w;
+    for (int unsigned i = 0; i < 3; i++) begin
+      issue(make_job(16384, 1, ST_OK, MAL_NONE, 1'b1, jice_tb_addr_alloc::PLACE_PAGE_START));
+    end
+    issue(make_job(65535, 1, ST_OK, MAL_NONE, 1'b1, jice_tb_addr_alloc::PLACE_PAGE_START));
+    // first W beat of the bench: the W count moves past w0
+    while (slv.n_w == w0) cycle();
+    span = jice_tb_report::cycle;
+    drain("bench");
+    beats = 32'(slv.n_w - w0);
+    span = slv.last_w_cyc - span + 1;
+    bpc = real'(beats) / real'(span);
+    msg = $sformatf("BENCH wdma beats_per_cycle=%0.3f (%s: %0d W beats in %0d cycles,", bpc,
+                    ConfigName, beats, span);
+    msg = {msg, " 3 x 16384 + 65535 output bytes with tags and records, AW/W always ready)"};
+    $display("%s", msg);
+    if (bench_min_pm > 0 && bpc < real'(bench_min_pm) / 1000.0) begin
+      jice_tb_report::fail(
+        $sformatf("benchmark: %0.3f beats per cycle, below %0.3f", bpc, real'(bench_min_pm) / 1000.0
+        ));
+    end
+  endtask
+
+  task automatic run();
+    jice_tb_report::info(
+      $sformatf("jice_wdma test: %s, DataBytes %0d, MaxJobs %0d", ConfigName, DataBytes, MaxJobs));
+    rst_vif.rst_ni = 1'b0;
+    vif.wjob_valid = 1'b0;
+    vif.seg_valid = 1'b0;
+    vif.oblk_valid = 1'b0;
+    vif.jres_valid = 1'b0;
+    slv.reset();
+    in_reset = 1'b1;
+    run_cycles(5);
+    rst_vif.rst_ni = 1'b1;
+    in_reset = 1'b0;
+    run_cycles(3);
+    if (!vif.idle) jice_tb_report::fail("idle_o low after reset");
+    if (phases[0]) phase_directed();
+    if (phases[1]) phase_errors();
+    if (phases[2]) phase_random();
+    if (phases[3]) phase_reset();
+    if (phases[4]) phase_bench();
+    if (phases[5]) phase_cpl_page();
+    jice_tb_report::info($sformatf(
+                         {
+                           "%0d jobs completed (%0d tags), %0d AW, %0d W beats, bursts: ",
+                           "%0d data %0d tag %0d completion"
+                         },
+                         sb.n_evt,
+                         sb.n_tags,
+                         slv.n_aw,
+                         slv.n_w,
+                         slv.n_bursts[0],
+                         slv.n_bursts[1],
+                         slv.n_bursts[2]
+                         ));
+    jice_tb_report::info(sb.stats());
+    jice_tb_report::final_report("wdma");
+  endtask
+
+endclass : jice_tb_wdma_test

@@ -1,0 +1,79 @@
+// Unit testbench of jice_wdma in the configuration it is built with (DataWidth, MaxJobs of
+// jice_cfg_pkg). The test (jice_tb_wdma_test) feeds write jobs, output segments, output blocks
+// and job results as four independent streams in job order and checks completion events;
+// jice_tb_axi_wr_slave accepts AW and W with random backpressure, checks every write against the
+// job buffers and the completion ordering, and answers with random latency and injected errors
+// over a byte model of memory; jice_tb_axi_wr_checker checks the AXI4 write rules with concurrent
+// assertions. Everything is driven on the falling clock edge. Plusargs: +seed=N and those of
+// jice_tb_wdma_test.
+module tb_jice_wdma;
+
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_tb_wdma_pkg::*;
+
+  logic clk_i;
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  jice_tb_rst_if u_rst_if (.clk_i(clk_i));
+  jice_tb_wdma_port_if u_port_if (.clk_i(clk_i));
+  jice_tb_axi_wr_if u_axi_if (.clk_i(clk_i));
+
+  jice_wdma u_dut (
+    .clk_i          (clk_i),
+    .rst_ni         (u_rst_if.rst_ni),
+    .wjob_valid_i   (u_port_if.wjob_valid),
+    .wjob_ready_o   (u_port_if.wjob_ready),
+    .wjob_i         (u_port_if.wjob),
+    .seg_valid_i    (u_port_if.seg_valid),
+    .seg_ready_o    (u_port_if.seg_ready),
+    .seg_i          (u_port_if.seg),
+    .oblk_valid_i   (u_port_if.oblk_valid),
+    .oblk_ready_o   (u_port_if.oblk_ready),
+    .oblk_i         (u_port_if.oblk),
+    .jres_valid_i   (u_port_if.jres_valid),
+    .jres_ready_o   (u_port_if.jres_ready),
+    .jres_i         (u_port_if.jres),
+    .cpl_evt_valid_o(u_port_if.cpl_evt_valid),
+    .cpl_evt_o      (u_port_if.cpl_evt),
+    .aw_valid_o     (u_axi_if.aw_valid),
+    .aw_ready_i     (u_axi_if.aw_ready),
+    .aw_o           (u_axi_if.aw),
+    .w_valid_o      (u_axi_if.w_valid),
+    .w_ready_i      (u_axi_if.w_ready),
+    .w_o            (u_axi_if.w),
+    .b_valid_i      (u_axi_if.b_valid),
+    .b_ready_o      (u_axi_if.b_ready),
+    .b_i            (u_axi_if.b),
+    .idle_o         (u_port_if.idle)
+  );
+
+  jice_tb_axi_wr_checker u_axi_checker (
+    .clk_i     (clk_i),
+    .rst_ni    (u_rst_if.rst_ni),
+    .aw_valid_i(u_axi_if.aw_valid),
+    .aw_ready_i(u_axi_if.aw_ready),
+    .aw_i      (u_axi_if.aw),
+    .w_valid_i (u_axi_if.w_valid),
+    .w_ready_i (u_axi_if.w_ready),
+    .w_i       (u_axi_if.w),
+    .b_valid_i (u_axi_if.b_valid),
+    .b_ready_i (u_axi_if.b_ready),
+    .b_i       (u_axi_if.b)
+  );
+
+  jice_tb_wdma_test test;
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_jice_wdma: seed %0d", seed);
+    test = new(u_rst_if, u_port_if, u_axi_if);
+    test.run();
+    $finish;
+  end
+
+endmodule : tb_jice_wdma
