@@ -9,6 +9,7 @@
 // apb_clk_i (100 MHz target) for APB4 and irq_o. Resets are active low, asynchronous, and are
 // released synchronously inside by jice_rst_sync. Configuration: jice_cfg_pkg of the file list.
 module jice_top
+  import jice_cfg_pkg::*;
   import jice_pkg::*;
 (
   // Core clock and reset
@@ -297,7 +298,9 @@ module jice_top
     .qflush_i       (qflush),
     .qstat_o        (qstat),
     .inl_req_i      (1'b0),
+    /* verilator lint_off PINCONNECTEMPTY */  // the inline port is not built
     .inl_gnt_o      (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .rd_req_valid_o (rdq_valid[RdReqSched]),
     .rd_req_ready_i (rdq_ready[RdReqSched]),
     .rd_req_o       (rdq[RdReqSched]),
@@ -341,7 +344,9 @@ module jice_top
     .out_valid_o(rd_req_valid),
     .out_ready_i(rd_req_ready),
     .out_data_o (rd_req),
+    /* verilator lint_off PINCONNECTEMPTY */  // the grant index is not needed
     .out_idx_o  ()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Cuts the arbiter's combinational path from the requesters to the read DMA
