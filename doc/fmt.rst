@@ -125,8 +125,8 @@ LEN        ``data`` = [len(A)]_64 || [len(C)]_64 in bits; ``pow`` = 1; ``hash_la
            ``hash_first`` when the job has neither AAD nor text; ``job_last`` unless ``verify``.
 TAG        ``verify`` only, after LEN: ``data`` = expected tag in block order, zero past
            ``tag_len``; ``job_last``.
-END        The only item of a job with status other than ST_OK (status and detail from the
-           scheduler) or whose context has no key (ST_NO_KEY); ``job_last``.
+END        The only item of a job with status other than ST_OK from the scheduler (status
+           and detail from the scheduler); ``job_last``.
 =========  ==================================================================================
 
 ``pow`` of a hash block (AAD, TEXT, LEN) is min(q, hash blocks left including itself); the

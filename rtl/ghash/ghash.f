@@ -1,0 +1,3 @@
+rtl/ghash/jice_ghash_pkg.sv
+rtl/ghash/jice_gf128_mul.sv
+rtl/ghash/jice_ghash.sv

@@ -1,0 +1,1 @@
+rtl/tag/jice_tag.sv
