@@ -6,6 +6,7 @@
 #   make vectors VECTORS=FILE   JSON Lines vectors through the top level as look-aside jobs
 #   make perf      cycle measurements of the zonal-gateway targets
 #   make regress   the 10,000-job random acceptance run
+#   make formal    SymbiYosys proofs of the small control cells
 #   make synth UNIT=aes|ghash   synthesis and timing of one unit on ASAP7 (syn/)
 #   make format    reformat the SystemVerilog sources in place
 
@@ -17,7 +18,7 @@ VERIBLE_FLAGS := --flagfile=lint/verible_format.flags
 VECTORS  ?= dv/tests/cases/vectors.jsonl
 UNIT     ?= aes
 
-.PHONY: all check lint lint-verilator lint-slang lint-format elab test sim vectors perf regress synth \
+.PHONY: all check formal lint lint-verilator lint-slang lint-format elab test sim vectors perf regress synth \
         format clean
 
 all: check
@@ -69,6 +70,9 @@ vectors:
 
 perf:
 	@dv/bin/run_test dv/top/top_perf; rc=$$?; grep '^PERF' build/tests/top_perf/run.log; exit $$rc
+
+formal:
+	@dv/formal/run_formal
 
 regress:
 	@dv/bin/run_test dv/top/top_random +jobs=10000 +timeout_cycles=400000000

@@ -2,8 +2,10 @@
 //
 // The granted requester keeps the grant for up to max(weight, 1) accepted grants while it
 // requests; then, or when it stops requesting, the grant moves to the next requester in
-// round-robin order. gnt_o is combinational from req_i and the state and is stable until
-// accepted while the granted requester keeps requesting. gnt_accept_i counts one grant.
+// round-robin order. gnt_o is combinational from req_i and the state. A grant that is not
+// accepted can move when another requester raises its request ahead of it in round-robin
+// order (a listed known issue); users sample the grant only with gnt_accept_i.
+// gnt_accept_i counts one grant.
 module jice_wrr_arb #(
   parameter int unsigned N           = 2,
   parameter int unsigned WeightWidth = 4,

@@ -1,0 +1,53 @@
+============
+Known issues
+============
+
+What is not built yet, missed targets and failing tests, one line and a reason each. Figures
+name the make target that measured them.
+
+Features not built
+==================
+
+* Inline stream port (AXI4-Stream ingress and egress, sideband decode, offset bypass, ICV insert
+  and strip, replay window, SCI || PN IVs): not built; ``jice_top`` holds ``s_axis_tready_o`` and
+  ``m_axis_tvalid_o`` low and ties the scheduler's strict-priority inline request off. The
+  scapy MACsec round trip of the requirements therefore does not run.
+* Transmit PN with exhaustion threshold interrupt, receive replay state and the context usage
+  policy: the context word reserves their fields (``ctx.rst``), no logic uses them.
+* Interrupt coalescing: the COAL register is reserved (reads zero).
+* Key rotation under traffic is built (install interlock) but has no top-level test that
+  installs keys while jobs of the same context run.
+
+Targets
+=======
+
+* Inline latency (72 cycles) and ICV latency (16 cycles): not measurable, the inline port is
+  not built; ``make perf`` prints them as MISSED with that reason.
+
+Verification and sign-off not run yet
+=====================================
+
+* ``make coverage`` (90 % line and branch), ``make mutants`` (30 planted faults) and ``make
+  pnr`` (layout of body-controller) do not exist yet.
+* ``make synth`` has timed the AES pipeline and GHASH units alone, not the whole top level.
+
+Weaknesses found by review or by the unit authors
+==================================================
+
+* ``jice_wrr_arb`` moves a grant that is not yet accepted when another requester raises its
+  request ahead of it in round-robin order, so the descriptor pop interface of
+  ``jice_sched_fetch`` can change its payload while valid (``jice_sched_decode`` reads it only on
+  the transfer, so no descriptor is lost). Failing proof ``wrr_arb_n3_w2_stable`` (``make
+  formal``) and failing test ``formal_wrr_arb_stable_sva`` (``make test``), both kept as known
+  failures.
+
+* The scheduler walks the lists of one gather job at a time; compact jobs queued behind a
+  gather job wait for its list reads.
+* The H-power computation after an install is sequential (one product at a time, about 80
+  cycles at zonal-gateway); jobs of that context wait meanwhile.
+* One IV hash is in flight at a time in the formatter: short jobs with IVs other than 96 bits
+  run at about one per 14 to 21 cycles.
+* A decryption writes its plaintext before the tag check finishes (the output of a job with
+  ST_AUTH_FAIL must be discarded by software, see ``programming.rst``).
+* Read DMA at body-controller: 0.915 words per cycle for a long stream at a 50-cycle latency,
+  limited by its four outstanding bursts (unit benchmark of ``dv/unit/rdma_bc``).

@@ -1,0 +1,17 @@
+# Proof of jice_fifo with T = logic [7:0] and Depth 2 (complete: abc pdr, unbounded).
+# Run from this directory (dv/formal/run_formal does): [files] paths are relative to it.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DJICE_NO_ASSERT -G Depth=2 jice_fifo.sv jice_fifo_fv.sv
+prep -top jice_fifo_fv
+memory_map
+
+[files]
+../../../rtl/common/jice_assert.svh
+../../../rtl/common/jice_fifo.sv
+jice_fifo_fv.sv

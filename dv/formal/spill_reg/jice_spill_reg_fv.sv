@@ -1,0 +1,164 @@
+// Formal wrapper of jice_spill_reg (T = logic [7:0]) for SymbiYosys (read_slang frontend).
+//
+// Every input is free. Assumptions: reset in the first cycle; the producer holds in_valid_i and
+// in_data_i from a refused offer to the transfer (valid/ready contract). out_ready_i and later
+// resets are unconstrained. A reference count follows pushes minus pops; a tracked word, chosen by
+// the free input track_i on any push, records its data and the number of entries ahead of it,
+// decremented on every pop. Assertions, one expression each ($past instead of |=> and $stable):
+// the fill level stays within 0..2; out_valid_o and in_ready_o equal functions of the reference
+// count, a register, so neither depends combinationally on the other side (the cell cuts the valid
+// and ready paths) and the cell takes a word whenever it holds fewer than two (full throughput);
+// the tracked word stays inside and leaves after exactly the entries ahead of it, with its data
+// (no loss, duplication or reordering); the output holds while valid and not taken.
+// jice_spill_reg_sva.sv holds the same properties as concurrent SVA for Verilator.
+module jice_spill_reg_fv (
+  input logic       clk_i,
+  input logic       rst_ni,
+  // write side
+  input logic       in_valid_i,
+  input logic [7:0] in_data_i,
+  // read side
+  input logic       out_ready_i,
+  // picks the word to track (free)
+  input logic       track_i
+);
+
+  localparam int unsigned Entries = 2;
+  localparam int unsigned CntWidth = 2;
+
+  typedef logic [7:0] data_t;
+
+  logic                in_ready;
+  logic                out_valid;
+  data_t               out_data;
+
+  jice_spill_reg #(
+    .T(data_t)
+  ) u_dut (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (in_valid_i),
+    .in_ready_o (in_ready),
+    .in_data_i  (in_data_i),
+    .out_valid_o(out_valid),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_data)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------------------------
+  logic in_wait;  // offer refused outside reset: the producer must hold it
+  logic out_wait;  // output not taken outside reset: the cell must hold it
+
+  assign in_wait  = rst_ni && in_valid_i && !in_ready;
+  assign out_wait = rst_ni && out_valid && !out_ready_i;
+
+  // The initializer marks the first cycle of the proof (formal only; no hardware relies on it)
+  /* verilator lint_off PROCASSINIT */  // read_slang takes an initial state only this way
+  logic init_q = 1'b1;
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  // verilog_format: off  (one clause of a property per line)
+  always_comb begin
+    if (init_q) begin
+      ResetFirst_M : assume (!rst_ni);
+    end
+  end
+
+  InHold_M : assume property (@(posedge clk_i)
+    !(rst_ni && $past(in_wait)) || (in_valid_i && in_data_i == $past(in_data_i)));
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference count and tracked word
+  // ---------------------------------------------------------------------------------------------
+  logic                push;
+  logic                pop;
+  logic [CntWidth-1:0] ref_cnt_d;
+  logic [CntWidth-1:0] ref_cnt_q;
+  logic                trk_d;
+  logic                trk_q;
+  logic [CntWidth-1:0] trk_ahead_d;
+  logic [CntWidth-1:0] trk_ahead_q;
+  data_t               trk_data_d;
+  data_t               trk_data_q;
+
+  assign push = in_valid_i && in_ready;
+  assign pop  = out_valid && out_ready_i;
+
+  always_comb begin
+    ref_cnt_d = ref_cnt_q;
+    if (push && !pop) begin
+      ref_cnt_d = ref_cnt_q + 1'b1;
+    end else if (pop && !push) begin
+      ref_cnt_d = ref_cnt_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    trk_d       = trk_q;
+    trk_ahead_d = trk_ahead_q;
+    trk_data_d  = trk_data_q;
+    if (trk_q) begin
+      if (pop && trk_ahead_q == '0) begin
+        trk_d = 1'b0;
+      end else if (pop) begin
+        trk_ahead_d = trk_ahead_q - 1'b1;
+      end
+    end else if (push && track_i) begin
+      trk_d       = 1'b1;
+      trk_data_d  = in_data_i;
+      trk_ahead_d = ref_cnt_q - CntWidth'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_cnt_q   <= '0;
+      trk_q       <= 1'b0;
+      trk_ahead_q <= '0;
+      trk_data_q  <= '0;
+    end else begin
+      ref_cnt_q   <= ref_cnt_d;
+      trk_q       <= trk_d;
+      trk_ahead_q <= trk_ahead_d;
+      trk_data_q  <= trk_data_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------------------------
+  // verilog_format: off  (one clause of a property per line)
+  CountRange_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_cnt_q <= CntWidth'(Entries));
+
+  OutValid_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid == (ref_cnt_q != '0));
+
+  InReady_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_ready == (ref_cnt_q != CntWidth'(Entries)));
+
+  TrackedInside_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !trk_q || (trk_ahead_q < ref_cnt_q));
+
+  TrackedHead_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(trk_q && trk_ahead_q == '0) || (out_valid && out_data == trk_data_q));
+
+  OutStable_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$past(out_wait) || (out_valid && out_data == $past(out_data)));
+
+  // Reachability (cover runs): full, a tracked word behind another, a tracked word leaving
+  Full_C : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_cnt_q == CntWidth'(Entries));
+
+  TrackedLast_C : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_q && trk_ahead_q == CntWidth'(Entries - 1));
+
+  TrackedLeaves_C : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_q && pop && trk_ahead_q == '0);
+  // verilog_format: on
+
+endmodule : jice_spill_reg_fv

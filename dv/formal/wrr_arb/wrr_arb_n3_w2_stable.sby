@@ -1,0 +1,18 @@
+# known-fail: jice_wrr_arb moves an unaccepted grant when another requester raises its request ahead of it
+# Check of a grant that stays until accepted (the header of jice_wrr_arb says it does not) (CheckStable = 1), with
+# N = 3 and WeightWidth = 2, the wrapper's defaults (complete: abc pdr, unbounded).
+# Run from this directory (dv/formal/run_formal does): [files] paths are relative to it.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DJICE_NO_ASSERT -G CheckStable=1 jice_wrr_arb.sv jice_wrr_arb_fv.sv
+prep -top jice_wrr_arb_fv
+
+[files]
+../../../rtl/common/jice_assert.svh
+../../../rtl/common/jice_wrr_arb.sv
+jice_wrr_arb_fv.sv
