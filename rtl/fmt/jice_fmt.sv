@@ -99,7 +99,7 @@ module jice_fmt
 
   logic cq_in_ready;
   logic [$clog2(JobFifoDepth+1)-1:0] jq_count;
-  logic [1:0] cq_count;
+  logic [$clog2(JobFifoDepth+1)-1:0] cq_count;
   logic [127:0] iv_masked;
 
   assign job_ok     = (job_i.status == ST_OK);
@@ -179,9 +179,12 @@ module jice_fmt
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Context requests of every job between intake and item generator: the context store answers
+  // in order and holds its responses until the item generator takes them, so a shallower FIFO
+  // would stop the intake (and with it the read requests of later jobs) behind the context path.
   jice_fifo #(
     .T    (logic [CtxIdxWidth-1:0]),
-    .Depth(2)
+    .Depth(JobFifoDepth)
   ) u_ctx_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
