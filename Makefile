@@ -24,7 +24,7 @@ UNIT     ?= aes
 all: check
 
 # The test command of the README and of CI
-check: lint elab test
+check: lint elab formal test
 
 lint: lint-verilator lint-slang lint-format
 

@@ -63,6 +63,8 @@ Word  Bits      Field
 1     31:0      COOKIE
 ====  ========  ===============================================================================
 
+Bits not listed (word 0 bits 31:24 and 63:48, word 1 bits 63:32) are written as zero.
+
 Status codes
 ============
 

@@ -370,7 +370,7 @@ package jice_pkg;
     logic [7:0]          aad_len;      // header bytes authenticated in front of the user data
     logic [31:0]         pn;           // packet number, IV = SCI || PN
     logic [11:0]         reserved;
-  } jice_sb_t;  // 64 bits
+  } jice_sb_t;  // 70 bits
 
   typedef struct packed {
     logic       icv_fail;     // validate: ICV mismatch

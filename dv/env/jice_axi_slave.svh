@@ -1,0 +1,471 @@
+// AXI4 slave memory agent on the master port of jice_top (core clock domain).
+//
+// Reads: every AR gets a latency drawn from [rd_lat_min, rd_lat_max] cycles; the oldest burst of
+// each ID becomes eligible after its latency and R beats are chosen at random among the eligible
+// IDs (out of order across IDs, in order within an ID; with interleave set, beats of different
+// IDs interleave). Writes: W beats are taken independently of AW (W may lead AW) and paired in
+// AW order; when all beats of a burst are in, its strobed bytes are written (unless the burst
+// gets an error response) and its B is queued after b_lat_min..b_lat_max cycles, B responses
+// leaving out of order across IDs. Every channel has random backpressure: *_ready_pct is the
+// chance of READY (AR, AW, W) or of offering the next beat (R, B) on a cycle.
+class jice_axi_slave;
+
+  localparam int unsigned NumIds = 2 ** IdWidth;
+
+  typedef struct {
+    bit [IdWidth-1:0] id;
+    longint unsigned  addr;
+    int unsigned      len;
+    int unsigned      size;
+    longint unsigned  ready_cycle;
+    int unsigned      beat;
+    bit [1:0]         resp[$];
+  } rd_burst_t;
+
+  typedef struct {
+    bit [IdWidth-1:0] id;
+    longint unsigned  addr;
+    int unsigned      len;
+    int unsigned      size;
+    longint unsigned  cycle;
+  } aw_t;
+
+  typedef struct {
+    bit [DataWidth-1:0] data;
+    bit [StrbWidth-1:0] strb;
+    bit                 last;
+    longint unsigned    cycle;
+  } w_beat_t;
+
+  typedef struct {
+    bit [IdWidth-1:0] id;
+    bit [1:0]         resp;
+    longint unsigned  ready_cycle;
+    jice_axi_wr_rec   rec;
+  } b_t;
+
+  virtual jice_axi_if vif;
+  jice_axi_mem        mem;
+
+  // Configuration
+  int unsigned        rd_lat_min                                       = 1;
+  int unsigned        rd_lat_max                                       = 1;
+  int unsigned        b_lat_min                                        = 1;
+  int unsigned        b_lat_max                                        = 1;
+  int unsigned        ar_ready_pct                                     = 100;
+  int unsigned        aw_ready_pct                                     = 100;
+  int unsigned        w_ready_pct                                      = 100;
+  int unsigned        r_valid_pct                                      = 100;
+  int unsigned        b_valid_pct                                      = 100;
+  bit                 interleave                                       = 1'b0;
+  bit                 out_of_order                                     = 1'b1;
+
+  // State
+  rd_burst_t          rd_q                               [NumIds] [$];
+  aw_t                aw_q                               [     $];
+  w_beat_t            w_q                                [     $];
+  int unsigned        w_lasts;  // complete bursts in w_q
+  b_t                 b_q                                [NumIds] [$];
+  jice_axi_wr_rec     wr_log                             [     $];
+  bit                 log_writes                                       = 1'b1;
+
+  // Statistics
+  longint unsigned    rd_bursts;
+  longint unsigned    rd_beats;
+  longint unsigned    wr_bursts;
+  longint unsigned    wr_beats;
+  longint unsigned    now;
+
+  function new(virtual jice_axi_if vif, jice_axi_mem mem);
+    this.vif = vif;
+    this.mem = mem;
+    clear_state();
+  endfunction
+
+  // Backpressure and latency presets
+  function void set_ideal(int unsigned rd_lat = 1);
+    rd_lat_min   = rd_lat;
+    rd_lat_max   = rd_lat;
+    b_lat_min    = 1;
+    b_lat_max    = 1;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct  = 100;
+    r_valid_pct  = 100;
+    b_valid_pct  = 100;
+    interleave   = 1'b0;
+  endfunction
+
+  function void set_random(int unsigned lat_max = 60, int unsigned ready_pct = 70);
+    rd_lat_min   = 1;
+    rd_lat_max   = lat_max;
+    b_lat_min    = 1;
+    b_lat_max    = lat_max / 2 + 1;
+    ar_ready_pct = ready_pct;
+    aw_ready_pct = ready_pct;
+    w_ready_pct  = ready_pct;
+    r_valid_pct  = ready_pct;
+    b_valid_pct  = ready_pct;
+    interleave   = 1'b1;
+  endfunction
+
+  function void clear_state();
+    foreach (rd_q[i]) rd_q[i].delete();
+    foreach (b_q[i]) b_q[i].delete();
+    aw_q.delete();
+    w_q.delete();
+    w_lasts = 0;
+  endfunction
+
+  function bit idle();
+    foreach (rd_q[i]) if (rd_q[i].size() != 0) return 1'b0;
+    foreach (b_q[i]) if (b_q[i].size() != 0) return 1'b0;
+    return (aw_q.size() == 0) && (w_q.size() == 0);
+  endfunction
+
+  static function longint unsigned beat_addr(longint unsigned addr, int unsigned size,
+                                             int unsigned n);
+    longint unsigned aligned;
+    aligned = addr & ~((64'd1 << size) - 1);
+    return (n == 0) ? addr : aligned + (longint'(n) << size);
+  endfunction
+
+  function int unsigned draw(int unsigned lo, int unsigned hi);
+    return (hi <= lo) ? lo : $urandom_range(hi, lo);
+  endfunction
+
+  function bit chance(int unsigned pct);
+    return (pct >= 100) ? 1'b1 : ($urandom_range(99) < pct);
+  endfunction
+
+  task run();
+    fork
+      clock_loop();
+      ar_loop();
+      r_loop();
+      aw_loop();
+      w_loop();
+      b_loop();
+    join_none
+  endtask
+
+  task clock_loop();
+    forever begin
+      @(vif.slv_cb);
+      now = vif.slv_cb.cycle;
+      if (!vif.slv_cb.rst_n) clear_state();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Read address and data
+  // ---------------------------------------------------------------------------------------------
+  task ar_loop();
+    bit rdy;
+    rdy = 1'b0;
+    vif.slv_cb.arready <= 1'b0;
+    forever begin
+      @(vif.slv_cb);
+      if (!vif.slv_cb.rst_n) begin
+        rdy = 1'b0;
+        vif.slv_cb.arready <= 1'b0;
+        continue;
+      end
+      if (rdy && vif.slv_cb.arvalid) accept_ar();
+      rdy = chance(ar_ready_pct);
+      vif.slv_cb.arready <= rdy;
+    end
+  endtask
+
+  function void accept_ar();
+    rd_burst_t       b;
+    longint unsigned lo[$];
+    longint unsigned hi[$];
+    b.id          = vif.slv_cb.arid;
+    b.addr        = longint'(vif.slv_cb.araddr);
+    b.len         = int'(vif.slv_cb.arlen);
+    b.size        = int'(vif.slv_cb.arsize);
+    b.ready_cycle = vif.slv_cb.cycle + draw(rd_lat_min, rd_lat_max);
+    b.beat        = 0;
+    // a read beat answers for its whole bus word
+    for (int unsigned n = 0; n <= b.len; n++) begin
+      longint unsigned a;
+      a = beat_addr(b.addr, b.size, n) & ~longint'(StrbWidth - 1);
+      lo.push_back(a);
+      hi.push_back(a + StrbWidth);
+    end
+    mem.burst_resp(1'b0, lo, hi, b.resp);
+    rd_q[b.id].push_back(b);
+    rd_bursts++;
+  endfunction
+
+  task r_loop();
+    bit              presenting;
+    int              cur_id;
+    bit [IdWidth-1:0] id;
+    presenting = 1'b0;
+    cur_id     = -1;
+    vif.slv_cb.rvalid <= 1'b0;
+    forever begin
+      @(vif.slv_cb);
+      if (!vif.slv_cb.rst_n) begin
+        presenting = 1'b0;
+        cur_id     = -1;
+        vif.slv_cb.rvalid <= 1'b0;
+        continue;
+      end
+      if (presenting && vif.slv_cb.rready) begin
+        presenting = 1'b0;
+        rd_beats++;
+        id = IdWidth'(cur_id);
+        if (rd_q[id][0].beat == rd_q[id][0].len) begin
+          void'(rd_q[id].pop_front());
+          cur_id = -1;
+        end else begin
+          rd_q[id][0].beat++;
+        end
+      end
+      if (!presenting) begin
+        int next;
+        next = pick_read(cur_id);
+        if (next >= 0 && chance(r_valid_pct)) begin
+          cur_id     = next;
+          presenting = 1'b1;
+          drive_r(IdWidth'(next));
+        end else begin
+          vif.slv_cb.rvalid <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Next ID to send a beat for: -1 if none is ready. Without interleaving a started burst
+  // continues until its last beat.
+  function int pick_read(int cur_id);
+    int cand[$];
+    if (!interleave && cur_id >= 0) return cur_id;
+    for (int i = 0; i < int'(NumIds); i++) begin
+      if (rd_q[i].size() != 0 && rd_q[i][0].ready_cycle <= vif.slv_cb.cycle + 1) begin
+        cand.push_back(i);
+      end
+    end
+    if (cand.size() == 0) return -1;
+    if (!out_of_order) begin
+      // oldest first: smallest ready cycle
+      int best;
+      best = cand[0];
+      foreach (cand[k]) begin
+        if (rd_q[cand[k]][0].ready_cycle < rd_q[best][0].ready_cycle) best = cand[k];
+      end
+      return best;
+    end
+    return cand[$urandom_range(cand.size()-1)];
+  endfunction
+
+  function void drive_r(bit [IdWidth-1:0] id);
+    bit [DataWidth-1:0] data;
+    longint unsigned    base;
+    rd_burst_t          b;
+    b    = rd_q[id][0];
+    base = beat_addr(b.addr, b.size, b.beat) & ~longint'(StrbWidth - 1);
+    for (int unsigned i = 0; i < StrbWidth; i++) data[8*i+:8] = mem.read_byte(base + i);
+    vif.slv_cb.rvalid <= 1'b1;
+    vif.slv_cb.rid    <= id;
+    vif.slv_cb.rdata  <= data;
+    vif.slv_cb.rresp  <= b.resp[b.beat];
+    vif.slv_cb.rlast  <= (b.beat == b.len);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Write address, data and response
+  // ---------------------------------------------------------------------------------------------
+  task aw_loop();
+    bit rdy;
+    rdy = 1'b0;
+    vif.slv_cb.awready <= 1'b0;
+    forever begin
+      @(vif.slv_cb);
+      if (!vif.slv_cb.rst_n) begin
+        rdy = 1'b0;
+        vif.slv_cb.awready <= 1'b0;
+        continue;
+      end
+      if (rdy && vif.slv_cb.awvalid) begin
+        aw_t a;
+        a.id    = vif.slv_cb.awid;
+        a.addr  = longint'(vif.slv_cb.awaddr);
+        a.len   = int'(vif.slv_cb.awlen);
+        a.size  = int'(vif.slv_cb.awsize);
+        a.cycle = vif.slv_cb.cycle;
+        aw_q.push_back(a);
+      end
+      rdy = chance(aw_ready_pct);
+      vif.slv_cb.awready <= rdy;
+    end
+  endtask
+
+  task w_loop();
+    bit rdy;
+    rdy = 1'b0;
+    vif.slv_cb.wready <= 1'b0;
+    forever begin
+      @(vif.slv_cb);
+      if (!vif.slv_cb.rst_n) begin
+        rdy = 1'b0;
+        vif.slv_cb.wready <= 1'b0;
+        continue;
+      end
+      if (rdy && vif.slv_cb.wvalid) begin
+        w_beat_t w;
+        w.data  = vif.slv_cb.wdata;
+        w.strb  = vif.slv_cb.wstrb;
+        w.last  = vif.slv_cb.wlast;
+        w.cycle = vif.slv_cb.cycle;
+        w_q.push_back(w);
+        wr_beats++;
+        if (w.last) w_lasts++;
+      end
+      rdy = chance(w_ready_pct);
+      vif.slv_cb.wready <= rdy;
+    end
+  endtask
+
+  // Write one complete burst into memory and queue its response
+  function void commit_write();
+    aw_t             a;
+    jice_axi_wr_rec  rec;
+    longint unsigned lo[$];
+    longint unsigned hi[$];
+    bit [1:0]        resp[$];
+    w_beat_t         beats[$];
+    b_t              b;
+    a = aw_q.pop_front();
+    do begin
+      beats.push_back(w_q.pop_front());
+    end while (!beats[$].last && w_q.size() != 0);
+    w_lasts--;
+    rec          = new();
+    rec.addr     = a.addr;
+    rec.beats    = beats.size();
+    rec.aw_cycle = a.cycle;
+    rec.w_first  = beats[0].cycle;
+    rec.w_last   = beats[$].cycle;
+    rec.lo       = '1;
+    rec.hi       = 0;
+    rec.nbytes   = 0;
+    // strobed byte range of every beat
+    foreach (beats[n]) begin
+      longint unsigned base;
+      longint unsigned blo;
+      longint unsigned bhi;
+      base = beat_addr(a.addr, a.size, n) & ~longint'(StrbWidth - 1);
+      blo  = '1;
+      bhi  = 0;
+      for (int unsigned i = 0; i < StrbWidth; i++) begin
+        if (beats[n].strb[i]) begin
+          if (base + i < blo) blo = base + i;
+          bhi = base + i + 1;
+        end
+      end
+      if (bhi == 0) blo = 0;
+      lo.push_back(blo);
+      hi.push_back(bhi);
+    end
+    mem.burst_resp(1'b1, lo, hi, resp);
+    rec.resp = AxiRespOkay;
+    foreach (resp[n]) if (resp[n] != AxiRespOkay && rec.resp == AxiRespOkay) rec.resp = resp[n];
+    foreach (beats[n]) begin
+      longint unsigned base;
+      base = beat_addr(a.addr, a.size, n) & ~longint'(StrbWidth - 1);
+      for (int unsigned i = 0; i < StrbWidth; i++) begin
+        if (beats[n].strb[i]) begin
+          longint unsigned ba;
+          ba = base + i;
+          if (ba < rec.lo) rec.lo = ba;
+          if (ba + 1 > rec.hi) rec.hi = ba + 1;
+          rec.nbytes++;
+          if (!mem.wr_allowed(ba)) begin
+            mem.stray_writes++;
+            jice_env_report::error(
+              $sformatf(
+              "AXI write outside every buffer: byte 0x%0h (burst at 0x%0h, beat %0d)", ba, a.addr, n
+              ));
+          end
+          // a burst with an error response leaves memory unchanged
+          if (rec.resp == AxiRespOkay) mem.write_byte(ba, beats[n].data[8*i+:8]);
+        end
+      end
+    end
+    if (rec.nbytes == 0) rec.lo = a.addr;
+    if (log_writes) wr_log.push_back(rec);
+    b.id          = a.id;
+    b.resp        = rec.resp;
+    b.ready_cycle = vif.slv_cb.cycle + draw(b_lat_min, b_lat_max);
+    b.rec         = rec;
+    b_q[a.id].push_back(b);
+    wr_bursts++;
+  endfunction
+
+  task b_loop();
+    bit              presenting;
+    int              cur_id;
+    presenting = 1'b0;
+    cur_id     = -1;
+    vif.slv_cb.bvalid <= 1'b0;
+    forever begin
+      @(vif.slv_cb);
+      if (!vif.slv_cb.rst_n) begin
+        presenting = 1'b0;
+        cur_id     = -1;
+        vif.slv_cb.bvalid <= 1'b0;
+        continue;
+      end
+      // bursts whose data is complete
+      while (aw_q.size() != 0 && w_lasts != 0) commit_write();
+      if (presenting && vif.slv_cb.bready) begin
+        b_t b;
+        b = b_q[cur_id].pop_front();
+        b.rec.b_cycle = vif.slv_cb.cycle;
+        b.rec.b_done  = 1'b1;
+        presenting    = 1'b0;
+      end
+      if (!presenting) begin
+        int cand[$];
+        for (int i = 0; i < int'(NumIds); i++) begin
+          if (b_q[i].size() != 0 && b_q[i][0].ready_cycle <= vif.slv_cb.cycle) cand.push_back(i);
+        end
+        if (cand.size() != 0 && chance(b_valid_pct)) begin
+          cur_id     = out_of_order ? cand[$urandom_range(cand.size() - 1)] : cand[0];
+          presenting = 1'b1;
+          vif.slv_cb.bvalid <= 1'b1;
+          vif.slv_cb.bid    <= IdWidth'(cur_id);
+          vif.slv_cb.bresp  <= b_q[cur_id][0].resp;
+        end else begin
+          vif.slv_cb.bvalid <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Write bursts whose strobed bytes touch [lo, hi); removed from the log
+  function void take_writes(longint unsigned lo, longint unsigned hi, ref jice_axi_wr_rec recs[$]);
+    jice_axi_wr_rec keep[$];
+    foreach (wr_log[i]) begin
+      bit touch;
+      touch = (wr_log[i].nbytes != 0) ? (wr_log[i].lo < hi && lo < wr_log[i].hi) :
+                                        (wr_log[i].addr >= lo && wr_log[i].addr < hi);
+      if (touch) begin
+        recs.push_back(wr_log[i]);
+      end else begin
+        keep.push_back(wr_log[i]);
+      end
+    end
+    wr_log = keep;
+  endfunction
+
+  // Forget logged writes (after a reset dropped the jobs they belonged to)
+  function void clear_log();
+    wr_log.delete();
+  endfunction
+
+endclass : jice_axi_slave

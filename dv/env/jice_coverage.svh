@@ -1,0 +1,140 @@
+// Functional coverage of the test plan's cover points, sampled once per checked job.
+//
+// Cover points: key size x direction x tag length; AAD and text block counts modulo q (q from
+// jice_cfg_pkg) crossed, and the bytes of their partial last blocks; IV length classes (12,
+// below 12, 13 to 16, over 16); segments per list and buffer alignment (compact or gather,
+// aligned or not); completion status, malformed detail and bus error phase. get_inst_coverage()
+// of each group is printed at the end of a test; bins and crosses go to coverage.dat when the
+// testbench is built with --coverage-user.
+class jice_coverage;
+
+  localparam int unsigned Q = GhashLanes;
+
+  // Sampled values
+  int unsigned key_size;
+  int unsigned kind;  // 0 encrypt, 1 decrypt, 2 GMAC
+  int unsigned tag_len;
+  int unsigned aad_res;  // AAD blocks modulo q
+  int unsigned text_res;  // text blocks modulo q
+  int unsigned aad_part;  // bytes of the last AAD block (0: no partial block)
+  int unsigned text_part;
+  int unsigned aad_empty;
+  int unsigned text_empty;
+  int unsigned iv_class;  // 0: 12, 1: below 12, 2: 13..16, 3: over 16
+  int unsigned form;  // 0 compact, 1 gather
+  int unsigned segs;  // most segments of the job's lists
+  int unsigned unaligned;  // a buffer not on a 16-byte boundary
+  int unsigned status;
+  int unsigned detail;
+  int unsigned err_phase;
+  int unsigned queue;
+
+  covergroup cg_crypto;
+    cp_key_size: coverpoint key_size {bins k128 = {0}; bins k192 = {1}; bins k256 = {2};}
+    cp_kind: coverpoint kind {bins enc = {0}; bins dec = {1}; bins gmac = {2};}
+    cp_tag_len: coverpoint tag_len {bins t[] = {4, 8, 12, 13, 14, 15, 16};}
+    x_key_kind_tag: cross cp_key_size, cp_kind, cp_tag_len;
+  endgroup
+
+  covergroup cg_lengths;
+    cp_aad_res: coverpoint aad_res {bins r[] = {[0 : Q - 1]};}
+    cp_text_res: coverpoint text_res {bins r[] = {[0 : Q - 1]};}
+    cp_aad_part: coverpoint aad_part {bins full = {0}; bins part[] = {[1 : 15]};}
+    cp_text_part: coverpoint text_part {bins full = {0}; bins part[] = {[1 : 15]};}
+    cp_aad_empty: coverpoint aad_empty {bins empty = {1}; bins some = {0};}
+    cp_text_empty: coverpoint text_empty {bins empty = {1}; bins some = {0};}
+    x_res: cross cp_aad_res, cp_text_res;
+    x_empty: cross cp_aad_empty, cp_text_empty;
+  endgroup
+
+  covergroup cg_iv;
+    cp_iv_class: coverpoint iv_class {
+      bins iv96 = {0}; bins short_iv = {1}; bins inline_long = {2}; bins pointer = {3};
+    }
+    cp_key_size_iv: coverpoint key_size {bins k[] = {[0 : 2]};}
+    x_iv_key: cross cp_iv_class, cp_key_size_iv;
+  endgroup
+
+  covergroup cg_layout;
+    cp_form: coverpoint form {bins compact = {0}; bins gather = {1};}
+    cp_segs: coverpoint segs {bins s[] = {[1 : 8]};}
+    cp_unaligned: coverpoint unaligned {bins aligned = {0}; bins unaligned = {1};}
+    x_form_align: cross cp_form, cp_unaligned;
+  endgroup
+
+  covergroup cg_status;
+    cp_status: coverpoint status {
+      bins ok = {0};
+      bins auth_fail = {1};
+      bins rd_err = {2};
+      bins wr_err = {3};
+      bins malformed = {4};
+      bins no_key = {5};
+      bins desc_rd_err = {6};
+    }
+    cp_detail: coverpoint detail iff (status == 4) {bins d[] = {[1 : 7]};}
+    cp_err_phase: coverpoint err_phase {bins p[] = {[1 : 9]};}
+    cp_queue: coverpoint queue {bins q[] = {[0 : NumQueues - 1]};}
+  endgroup
+
+  function new();
+    cg_crypto  = new();
+    cg_lengths = new();
+    cg_iv      = new();
+    cg_layout  = new();
+    cg_status  = new();
+  endfunction
+
+  static function int unsigned iv_class_of(int unsigned n);
+    if (n == 12) return 0;
+    if (n < 12) return 1;
+    if (n <= 16) return 2;
+    return 3;
+  endfunction
+
+  function void sample_job(jice_job j, jice_ref_result r);
+    int unsigned ablk;
+    int unsigned tblk;
+    key_size   = int'(j.key_size);
+    kind       = j.gmac ? 2 : (j.dir ? 1 : 0);
+    tag_len    = j.tag_len;
+    ablk       = (j.aad.size() + 15) / 16;
+    tblk       = (j.text.size() + 15) / 16;
+    aad_res    = ablk % Q;
+    text_res   = tblk % Q;
+    aad_part   = j.aad.size() % 16;
+    text_part  = j.text.size() % 16;
+    aad_empty  = (j.aad.size() == 0);
+    text_empty = (j.text.size() == 0);
+    iv_class   = iv_class_of(j.iv.size());
+    form       = j.gather;
+    segs       = 1;
+    foreach (j.list_len[k]) if (j.list_len[k] > segs) segs = j.list_len[k];
+    if (segs > 8) segs = 8;
+    unaligned = 0;
+    foreach (j.bufs[b]) if (j.bufs[b].addr[3:0] != 0 && j.bufs[b].len != 0) unaligned = 1;
+    status     = int'(r.status);
+    detail     = int'(r.detail);
+    err_phase  = int'(j.err_phase);
+    queue      = j.q;
+    // crypto and length points only for jobs that ran the cipher
+    if (r.status == ST_OK || r.status == ST_AUTH_FAIL) begin
+      cg_crypto.sample();
+      cg_lengths.sample();
+      cg_iv.sample();
+    end
+    cg_layout.sample();
+    cg_status.sample();
+  endfunction
+
+  function void report();
+    string msg;
+    msg = $sformatf("coverage: crypto %0.1f%%, lengths %0.1f%%, iv %0.1f%%",
+                    cg_crypto.get_inst_coverage(), cg_lengths.get_inst_coverage(),
+                    cg_iv.get_inst_coverage());
+    msg = {msg, $sformatf(", layout %0.1f%%, status %0.1f%%", cg_layout.get_inst_coverage(),
+                          cg_status.get_inst_coverage())};
+    jice_env_report::info(msg);
+  endfunction
+
+endclass : jice_coverage

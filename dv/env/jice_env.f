@@ -1,0 +1,10 @@
++incdir+dv/env
+dv/env/jice_rst_if.sv
+dv/env/jice_apb_if.sv
+dv/env/jice_axi_if.sv
+dv/env/jice_kl_if.sv
+dv/env/jice_axis_src_if.sv
+dv/env/jice_axis_snk_if.sv
+dv/env/jice_axi_checker.sv
+dv/env/jice_axis_idle_checker.sv
+dv/env/jice_env_pkg.sv

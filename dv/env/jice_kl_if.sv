@@ -1,0 +1,36 @@
+// Key-load port of jice_top (core clock domain): request from the HSM side, response back.
+//
+// The testbench drives the request and the response ready through the clocking block cb. The
+// properties check the valid/ready contract on both directions: a request or response that is
+// offered stays offered, with a stable payload, until it is taken.
+interface jice_kl_if (
+  input logic clk,
+  input logic rst_n
+);
+
+  `include "jice_assert.svh"
+
+  logic         req_valid;
+  logic         req_ready;
+  logic [  1:0] req_op;
+  logic [  7:0] req_ctx;
+  logic [  1:0] req_key_size;
+  logic [255:0] req_key;
+  logic         rsp_valid;
+  logic         rsp_ready;
+  logic [  1:0] rsp_op;
+  logic [  7:0] rsp_ctx;
+  logic [  1:0] rsp_status;
+
+  clocking cb @(posedge clk);
+    default input #1step output #0;
+    output req_valid, req_op, req_ctx, req_key_size, req_key, rsp_ready;
+    input req_ready, rsp_valid, rsp_op, rsp_ctx, rsp_status, rst_n;
+  endclocking
+
+  `JICE_ASSERT(KlReqStable_A, req_valid && !req_ready |=> req_valid && $stable
+                              ({req_op, req_ctx, req_key_size, req_key}), clk, rst_n)
+  `JICE_ASSERT(KlRspStable_A, rsp_valid && !rsp_ready |=> rsp_valid && $stable
+                              ({rsp_op, rsp_ctx, rsp_status}), clk, rst_n)
+
+endinterface : jice_kl_if

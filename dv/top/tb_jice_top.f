@@ -1,0 +1,3 @@
++incdir+dv/top/tests
+dv/top/jice_top_test_pkg.sv
+dv/top/tb_jice_top.sv

@@ -1,0 +1,246 @@
+// Top-level testbench of jice_top.
+//
+// Core clock 500 MHz (2 ns), APB clock 100 MHz (10 ns), unrelated phases. The environment
+// (jice_env_pkg) drives every port through its interfaces; the AXI4 protocol checker and the
+// idle checker of the inline port watch the buses. Plusargs: +test=NAME picks the test,
+// +seed=N seeds the random generators, +max_cycles=N overrides the watchdog of the test,
+// +verbose prints every APB access and job. The test passes with "TEST PASSED"; a check
+// failure, a watchdog expiry or a missing test ends with "TEST FAILED" and a nonzero exit code.
+module tb_jice_top;
+
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_env_pkg::*;
+  import jice_top_test_pkg::*;
+
+  logic clk;
+  logic apb_clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #1ns clk = ~clk;
+  end
+
+  initial begin
+    apb_clk = 1'b0;
+    #3ns;
+    forever #5ns apb_clk = ~apb_clk;
+  end
+
+  jice_rst_if rst_if (
+    .clk    (clk),
+    .apb_clk(apb_clk)
+  );
+
+  jice_apb_if apb_if (
+    .clk  (apb_clk),
+    .rst_n(rst_if.apb_rst_n)
+  );
+
+  jice_axi_if axi_if (
+    .clk  (clk),
+    .rst_n(rst_if.rst_n)
+  );
+
+  jice_kl_if kl_if (
+    .clk  (clk),
+    .rst_n(rst_if.rst_n)
+  );
+
+  jice_axis_src_if #(
+    .DataWidth(DataWidth),
+    .UserWidth(SidebandWidth)
+  ) ingress_if (
+    .clk  (clk),
+    .rst_n(rst_if.rst_n)
+  );
+
+  jice_axis_snk_if #(
+    .DataWidth(DataWidth),
+    .UserWidth(EgressStatusWidth)
+  ) egress_if (
+    .clk  (clk),
+    .rst_n(rst_if.rst_n)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------------------------
+  jice_top u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_if.rst_n),
+    .apb_clk_i        (apb_clk),
+    .apb_rst_ni       (rst_if.apb_rst_n),
+    .test_en_i        (rst_if.test_en),
+    .psel_i           (apb_if.psel),
+    .penable_i        (apb_if.penable),
+    .pwrite_i         (apb_if.pwrite),
+    .paddr_i          (apb_if.paddr),
+    .pwdata_i         (apb_if.pwdata),
+    .pstrb_i          (apb_if.pstrb),
+    .pprot_i          (apb_if.pprot),
+    .prdata_o         (apb_if.prdata),
+    .pready_o         (apb_if.pready),
+    .pslverr_o        (apb_if.pslverr),
+    .irq_o            (apb_if.irq),
+    .m_axi_awid_o     (axi_if.awid),
+    .m_axi_awaddr_o   (axi_if.awaddr),
+    .m_axi_awlen_o    (axi_if.awlen),
+    .m_axi_awsize_o   (axi_if.awsize),
+    .m_axi_awburst_o  (axi_if.awburst),
+    .m_axi_awlock_o   (axi_if.awlock),
+    .m_axi_awcache_o  (axi_if.awcache),
+    .m_axi_awprot_o   (axi_if.awprot),
+    .m_axi_awqos_o    (axi_if.awqos),
+    .m_axi_awvalid_o  (axi_if.awvalid),
+    .m_axi_awready_i  (axi_if.awready),
+    .m_axi_wdata_o    (axi_if.wdata),
+    .m_axi_wstrb_o    (axi_if.wstrb),
+    .m_axi_wlast_o    (axi_if.wlast),
+    .m_axi_wvalid_o   (axi_if.wvalid),
+    .m_axi_wready_i   (axi_if.wready),
+    .m_axi_bid_i      (axi_if.bid),
+    .m_axi_bresp_i    (axi_if.bresp),
+    .m_axi_bvalid_i   (axi_if.bvalid),
+    .m_axi_bready_o   (axi_if.bready),
+    .m_axi_arid_o     (axi_if.arid),
+    .m_axi_araddr_o   (axi_if.araddr),
+    .m_axi_arlen_o    (axi_if.arlen),
+    .m_axi_arsize_o   (axi_if.arsize),
+    .m_axi_arburst_o  (axi_if.arburst),
+    .m_axi_arlock_o   (axi_if.arlock),
+    .m_axi_arcache_o  (axi_if.arcache),
+    .m_axi_arprot_o   (axi_if.arprot),
+    .m_axi_arqos_o    (axi_if.arqos),
+    .m_axi_arvalid_o  (axi_if.arvalid),
+    .m_axi_arready_i  (axi_if.arready),
+    .m_axi_rid_i      (axi_if.rid),
+    .m_axi_rdata_i    (axi_if.rdata),
+    .m_axi_rresp_i    (axi_if.rresp),
+    .m_axi_rlast_i    (axi_if.rlast),
+    .m_axi_rvalid_i   (axi_if.rvalid),
+    .m_axi_rready_o   (axi_if.rready),
+    .s_axis_tvalid_i  (ingress_if.tvalid),
+    .s_axis_tready_o  (ingress_if.tready),
+    .s_axis_tdata_i   (ingress_if.tdata),
+    .s_axis_tkeep_i   (ingress_if.tkeep),
+    .s_axis_tlast_i   (ingress_if.tlast),
+    .s_axis_tuser_i   (ingress_if.tuser),
+    .m_axis_tvalid_o  (egress_if.tvalid),
+    .m_axis_tready_i  (egress_if.tready),
+    .m_axis_tdata_o   (egress_if.tdata),
+    .m_axis_tkeep_o   (egress_if.tkeep),
+    .m_axis_tlast_o   (egress_if.tlast),
+    .m_axis_tuser_o   (egress_if.tuser),
+    .kl_req_valid_i   (kl_if.req_valid),
+    .kl_req_ready_o   (kl_if.req_ready),
+    .kl_req_op_i      (kl_if.req_op),
+    .kl_req_ctx_i     (kl_if.req_ctx),
+    .kl_req_key_size_i(kl_if.req_key_size),
+    .kl_req_key_i     (kl_if.req_key),
+    .kl_rsp_valid_o   (kl_if.rsp_valid),
+    .kl_rsp_ready_i   (kl_if.rsp_ready),
+    .kl_rsp_op_o      (kl_if.rsp_op),
+    .kl_rsp_ctx_o     (kl_if.rsp_ctx),
+    .kl_rsp_status_o  (kl_if.rsp_status)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Bus checkers
+  // ---------------------------------------------------------------------------------------------
+  jice_axi_checker u_axi_checker (
+    .clk_i    (clk),
+    .rst_ni   (rst_if.rst_n),
+    .awid_i   (axi_if.awid),
+    .awaddr_i (axi_if.awaddr),
+    .awlen_i  (axi_if.awlen),
+    .awsize_i (axi_if.awsize),
+    .awburst_i(axi_if.awburst),
+    .awlock_i (axi_if.awlock),
+    .awcache_i(axi_if.awcache),
+    .awprot_i (axi_if.awprot),
+    .awqos_i  (axi_if.awqos),
+    .awvalid_i(axi_if.awvalid),
+    .awready_i(axi_if.awready),
+    .wdata_i  (axi_if.wdata),
+    .wstrb_i  (axi_if.wstrb),
+    .wlast_i  (axi_if.wlast),
+    .wvalid_i (axi_if.wvalid),
+    .wready_i (axi_if.wready),
+    .bid_i    (axi_if.bid),
+    .bresp_i  (axi_if.bresp),
+    .bvalid_i (axi_if.bvalid),
+    .bready_i (axi_if.bready),
+    .arid_i   (axi_if.arid),
+    .araddr_i (axi_if.araddr),
+    .arlen_i  (axi_if.arlen),
+    .arsize_i (axi_if.arsize),
+    .arburst_i(axi_if.arburst),
+    .arlock_i (axi_if.arlock),
+    .arcache_i(axi_if.arcache),
+    .arprot_i (axi_if.arprot),
+    .arqos_i  (axi_if.arqos),
+    .arvalid_i(axi_if.arvalid),
+    .arready_i(axi_if.arready),
+    .rid_i    (axi_if.rid),
+    .rdata_i  (axi_if.rdata),
+    .rresp_i  (axi_if.rresp),
+    .rlast_i  (axi_if.rlast),
+    .rvalid_i (axi_if.rvalid),
+    .rready_i (axi_if.rready)
+  );
+
+  jice_axis_idle_checker u_axis_checker (
+    .clk_i           (clk),
+    .rst_ni          (rst_if.rst_n),
+    .ingress_tready_i(ingress_if.tready),
+    .egress_tvalid_i (egress_if.tvalid)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Test selection, watchdog and verdict
+  // ---------------------------------------------------------------------------------------------
+  longint unsigned max_cycles;
+
+  initial begin
+    automatic string         test_name = "top_smoke";
+    automatic int unsigned   seed = 1;
+    automatic jice_env       env;
+    automatic jice_test_base test;
+    rst_if.rst_n     = 1'b0;
+    rst_if.apb_rst_n = 1'b0;
+    rst_if.test_en   = 1'b0;
+    max_cycles       = 0;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    if ($test$plusargs("verbose")) jice_env_report::verbose = 1'b1;
+    void'($urandom(seed));
+    env  = new(rst_if, apb_if, axi_if, kl_if, ingress_if, egress_if);
+    test = create_test(test_name, env);
+    if (test == null) begin
+      $display("TEST FAILED: no test named %s", test_name);
+      $fatal(1, "unknown test");
+    end
+    max_cycles = test.max_cycles;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    $display("[%0t] running %s with seed %0d (configuration %s)", $time, test_name, seed,
+             ConfigName);
+    test.run();
+    env.report();
+    if (jice_env_report::errors != 0) begin
+      $display("TEST FAILED: %s with %0d errors", test_name, jice_env_report::errors);
+      $fatal(1, "test failed");
+    end
+    $display("[%0t] %s done after %0d core cycles", $time, test_name, axi_if.cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (max_cycles != 0 && axi_if.cycle > max_cycles) begin
+      $display("TEST FAILED: watchdog, %0d core cycles", max_cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule : tb_jice_top
