@@ -2,12 +2,14 @@
 // writes R beats of any ID order into the reorder buffer at the position reserved for them and
 // drains the beats in request order to the packer.
 //
-// Allocation: a command is issued when a burst slot is free and the free-beat credit covers its
-// beats; it takes the next slot (ARID = slot) and the next len+1 buffer positions, both in
-// circular order. Slots and positions free in the same order (the head burst drains first), so
-// neither needs a free list. R is always ready: every beat has its position reserved.
-// Drain: the head burst's next beat is read as soon as the head slot has received it; the slot
-// is freed after its last beat is read, so an ID carries one burst at a time.
+// Allocation: a command is issued when an ARID and a burst slot are free and the free-beat
+// credit covers its beats; it takes the lowest free ARID, the next slot and the next len+1
+// buffer positions, slots and positions in circular order. Slots and positions free in the same
+// order (the head burst drains first), so neither needs a free list. An ARID is free again as soon
+// as its burst's last beat has arrived, so bursts waiting in the buffer for the drain do not hold
+// the bus IDs; there are twice as many slots as IDs. R is always ready: every beat has its
+// position reserved. Drain: the head burst's next beat is read as soon as the head slot has
+// received it; the slot is freed after its last beat is read.
 //
 // Latency: command to AR valid 1 cycle (spill register); R beat to ROB write 1 cycle (input
 // register); write to read 1 cycle; read to beat_o 2 cycles (RAM read, beat FIFO).
@@ -45,8 +47,11 @@ module jice_rdma_rob
 
   `include "jice_assert.svh"
 
-  localparam int unsigned SlotWidth = (MaxBursts > 1) ? $clog2(MaxBursts) : 1;
-  localparam int unsigned SlotCntWidth = $clog2(MaxBursts + 1);
+  // Burst slots: bursts issued and not yet drained (twice the outstanding reads on the bus)
+  localparam int unsigned Slots = 2 * MaxBursts;
+  localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned SlotCntWidth = $clog2(Slots + 1);
+  localparam int unsigned IdxWidthId = (MaxBursts > 1) ? $clog2(MaxBursts) : 1;
   localparam int unsigned RobAddrWidth = $clog2(RobDepth);
   localparam int unsigned RobCntWidth = $clog2(RobDepth + 1);
   localparam int unsigned RecvWidth = $clog2(AxiMaxBurstBeats + 1);
@@ -54,7 +59,7 @@ module jice_rdma_rob
   localparam int unsigned BeatFifoDepth = 3;
   localparam int unsigned BeatCntFWidth = $clog2(BeatFifoDepth + 1);
 
-  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(MaxBursts - 1);
+  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(Slots - 1);
 
   `JICE_STATIC_ASSERT(MaxBurstsRange_A, (MaxBursts >= 1) && (MaxBursts <= 16),
                       "MaxBursts must be 1..16")
@@ -83,19 +88,27 @@ module jice_rdma_rob
   logic [RobAddrWidth-1:0] alloc_ptr_q;
   logic [SlotCntWidth-1:0] out_cnt_d;                // slots allocated and not yet drained
   logic [SlotCntWidth-1:0] out_cnt_q;
+  // Bus IDs
+  logic [MaxBursts-1:0]    id_busy_d;                // ID has a burst with beats to receive
+  logic [MaxBursts-1:0]    id_busy_q;
+  logic [SlotWidth-1:0]    id_slot_q [MaxBursts];    // slot of the ID's burst
+  logic [IdxWidthId-1:0]   id_new;                   // lowest free ID
+  logic                    id_free;
+  logic [IdxWidthId-1:0]   r_id;
+  logic                    r_last_beat;
   logic [RobCntWidth-1:0]  rob_free_d;               // free-beat credit
   logic [RobCntWidth-1:0]  rob_free_q;
   logic [RobCntWidth-1:0]  alloc_beats;
   logic [RobAddrWidth-1:0] rob_used_settled;         // used credit less the returning read
   // Slot table
-  logic [RobAddrWidth-1:0] slot_base_q [MaxBursts];  // position of the slot's first beat
-  jice_rdma_burst_t        slot_burst_q [MaxBursts];
-  logic [RecvWidth-1:0]    recv_d [MaxBursts];       // beats received
-  logic [RecvWidth-1:0]    recv_q [MaxBursts];
-  logic [MaxBursts-1:0]    rx_open_d;                // allocated, beats still to receive
-  logic [MaxBursts-1:0]    rx_open_q;
-  logic [MaxBursts-1:0]    slot_alloc;               // one-hot: slot taken this cycle
-  logic [MaxBursts-1:0]    slot_rx;                  // one-hot: slot receives a beat
+  logic [RobAddrWidth-1:0] slot_base_q [Slots];      // position of the slot's first beat
+  jice_rdma_burst_t        slot_burst_q [Slots];
+  logic [RecvWidth-1:0]    recv_d [Slots];           // beats received
+  logic [RecvWidth-1:0]    recv_q [Slots];
+  logic [Slots-1:0]        rx_open_d;                // allocated, beats still to receive
+  logic [Slots-1:0]        rx_open_q;
+  logic [Slots-1:0]        slot_alloc;               // one-hot: slot taken this cycle
+  logic [Slots-1:0]        slot_rx;                  // one-hot: slot receives a beat
   // R input register and ROB write
   logic                    r_valid_q;
   jice_axi_r_t             r_q;
@@ -130,15 +143,15 @@ module jice_rdma_rob
   // -------------------------------------------------------------------------------------------
   // Allocation and AR issue
   // -------------------------------------------------------------------------------------------
-  assign slot_free   = (out_cnt_q != SlotCntWidth'(MaxBursts));
+  assign slot_free   = (out_cnt_q != SlotCntWidth'(Slots));
   assign rob_fit     = (rob_free_q > RobCntWidth'(cmd_i.burst.len_m1));
-  assign cmd_ready_o = slot_free && rob_fit && ar_in_ready;
+  assign cmd_ready_o = slot_free && id_free && rob_fit && ar_in_ready;
   assign alloc       = cmd_valid_i && cmd_ready_o;
   assign alloc_beats = alloc ? RobCntWidth'(cmd_i.burst.len_m1) + RobCntWidth'(1) : '0;
 
   always_comb begin
     ar_in       = '0;
-    ar_in.id    = IdWidth'(tail_q);
+    ar_in.id    = IdWidth'(id_new);
     ar_in.addr  = cmd_i.addr;
     ar_in.len   = AxiLenWidth'(cmd_i.burst.len_m1);
     ar_in.size  = AxiSizeBeat;
@@ -177,18 +190,58 @@ module jice_rdma_rob
   end
 
   // -------------------------------------------------------------------------------------------
+  // Bus IDs: the lowest free one at allocation, free again when its last beat arrives
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    id_new  = '0;
+    id_free = 1'b0;
+    for (int i = MaxBursts - 1; i >= 0; i--) begin
+      if (!id_busy_q[i]) begin
+        id_new  = IdxWidthId'(i);
+        id_free = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    id_busy_d = id_busy_q;
+    if (r_hit && r_last_beat) begin
+      id_busy_d[r_id] = 1'b0;
+    end
+    if (alloc) begin
+      id_busy_d[id_new] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_busy_q <= '0;
+    end else begin
+      id_busy_q <= id_busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      id_slot_q[id_new] <= tail_q;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
   // R input register and ROB write
   // -------------------------------------------------------------------------------------------
   assign r_ready_o = 1'b1;
-  assign r_slot    = r_q.id[SlotWidth-1:0];
+  assign r_id      = r_q.id[IdxWidthId-1:0];
+  assign r_slot    = id_slot_q[r_id];
   // An ID outside the slot range or of a slot with all beats received is a protocol violation
   // (asserted below); its beat is dropped so that it cannot overwrite another burst's data.
   if (MaxBursts == (1 << IdWidth)) begin : g_id_all
-    assign r_id_ok = 1'b1;
+    assign r_id_ok = id_busy_q[r_id];
   end else begin : g_id_range
-    assign r_id_ok = (r_q.id < IdWidth'(MaxBursts));
+    assign r_id_ok = (r_q.id < IdWidth'(MaxBursts)) && id_busy_q[r_id];
   end
-  assign r_hit     = r_valid_q && r_id_ok && rx_open_q[r_slot];
+  assign r_hit       = r_valid_q && r_id_ok && rx_open_q[r_slot];
+  assign r_last_beat = (recv_q[r_slot] == RecvWidth'(slot_burst_q[r_slot].len_m1));
   assign wr_addr   = slot_base_q[r_slot] + RobAddrWidth'(recv_q[r_slot]);
   // An error beat delivers zeros, so that no other data leaks into the stream
   assign wr_err    = r_q.resp[1];
@@ -211,7 +264,7 @@ module jice_rdma_rob
   // -------------------------------------------------------------------------------------------
   // Slot table
   // -------------------------------------------------------------------------------------------
-  for (genvar s = 0; s < MaxBursts; s++) begin : g_slot
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
     assign slot_alloc[s] = alloc && (tail_q == SlotWidth'(s));
     assign slot_rx[s]    = r_hit && (r_slot == SlotWidth'(s));
 
@@ -382,7 +435,12 @@ module jice_rdma_rob
   if (MaxBursts < (1 << IdWidth)) begin : g_ar_id_range
     `JICE_ASSERT(ArIdRange_A, ar_valid_o |-> (ar_o.id < IdWidth'(MaxBursts)))
   end
-  `JICE_ASSERT(OutstandingMax_A, out_cnt_q <= SlotCntWidth'(MaxBursts))
+  `JICE_ASSERT(SlotsMax_A, out_cnt_q <= SlotCntWidth'(Slots))
+  // An ID in use belongs to an allocated slot that still expects beats
+  for (genvar i = 0; i < MaxBursts; i++) begin : g_id_chk
+    `JICE_ASSERT(IdSlotOpen_A, id_busy_q[i] |-> rx_open_q[id_slot_q[i]])
+  end
+  `JICE_ASSERT(IdAllocFree_A, alloc |-> id_free)
   // R only for an ID with an allocated burst that still expects beats
   `JICE_ASSERT(RIdOutstanding_A, r_valid_q |-> r_id_ok && rx_open_q[r_slot])
   // RLAST exactly on the burst's last beat
@@ -402,7 +460,7 @@ module jice_rdma_rob
                                          RobCntWidth'(rd_pend_q));
   `JICE_ASSERT(RobPtrCredit_A, (alloc_ptr_q - rd_ptr_q) == rob_used_settled)
   `JICE_ASSERT(SlotPtrCount_A,
-               (out_cnt_q == '0) || (out_cnt_q == SlotCntWidth'(MaxBursts)) || (tail_q != head_q))
+               (out_cnt_q == '0) || (out_cnt_q == SlotCntWidth'(Slots)) || (tail_q != head_q))
   `JICE_ASSERT(SlotReleaseCount_A, release_slot |-> (out_cnt_q != '0))
   `JICE_ASSERT(SlotAllocFree_A, alloc |-> !rx_open_q[tail_q])
   `JICE_ASSERT(BeatFifoNoOverflow_A, rd_pend_q |-> fifo_in_ready)
