@@ -99,19 +99,24 @@ it.
 ID use and allocation
 =====================
 
-A burst slot is an ARID: slot numbers 0..MaxBursts-1 are taken in circular order. The reorder
+Bursts take two resources. A burst slot (2 x MaxBursts of them) is an entry of the slot table,
+taken in circular order; an ARID (MaxBursts of them) is the lowest free bus ID. The reorder
 buffer positions of a burst (``len + 1`` consecutive positions, circular, RobDepth a power of
-two) are taken from the allocation pointer at the same time. Both are reserved in the cycle the
-burst enters the AR spill register, and only when
+two) are taken from the allocation pointer at the same time. All three are reserved in the cycle
+the burst enters the AR spill register, and only when
 
-* a slot is free (``out_cnt < MaxBursts``), and
+* a slot is free (``out_cnt < 2 x MaxBursts``),
+* an ARID is free, and
 * the free-beat credit covers the whole burst (``rob_free >= len + 1``).
 
 The head burst always drains first, so slots and positions free in the order they were taken:
 neither needs a free list or a search. A slot is released when its last beat is read from the
-buffer, not when its RLAST arrives, so an ID never carries two bursts at once and the AXI4
-ordering within an ID never matters. The beat credit is returned one beat at a time, one cycle
-after the beat's read (this keeps the drain decision off the credit adder).
+buffer. The ARID is released as soon as the burst's last beat has arrived (an ID table maps each
+ID to its slot), so bursts whose data waits in the buffer for the drain do not hold bus IDs and
+the bus keeps MaxBursts reads outstanding while the consumers catch up; an ID never carries two
+bursts at once, so the AXI4 ordering within an ID never matters. The beat credit is returned one
+beat at a time, one cycle after the beat's read (this keeps the drain decision off the credit
+adder).
 
 The slot table holds per slot: the buffer position of the first beat, the burst attributes
 (length, ``lo``, ``hi``, ``stream_last``, client, user), the count of beats received and a flag
