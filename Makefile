@@ -7,6 +7,7 @@
 #   make perf      cycle measurements of the zonal-gateway targets
 #   make regress   the 10,000-job random acceptance run
 #   make formal    SymbiYosys proofs of the small control cells
+#   make mutants   deliberate test bugs, each on a copy, against the test that should catch it
 #   make synth UNIT=aes|ghash   synthesis and timing of one unit on ASAP7 (syn/)
 #   make format    reformat the SystemVerilog sources in place
 
@@ -18,7 +19,7 @@ VERIBLE_FLAGS := --flagfile=lint/verible_format.flags
 VECTORS  ?= dv/tests/cases/vectors.jsonl
 UNIT     ?= aes
 
-.PHONY: all check formal lint lint-verilator lint-slang lint-format elab test sim vectors perf regress synth \
+.PHONY: all check formal mutants lint lint-verilator lint-slang lint-format elab test sim vectors perf regress synth \
         format clean
 
 all: check
@@ -74,8 +75,11 @@ perf:
 formal:
 	@dv/formal/run_formal
 
+mutants:
+	@dv/mutants/run_mutants
+
 regress:
-	@dv/bin/run_test dv/top/top_random +jobs=10000 +timeout_cycles=400000000
+	@TEST_TIMEOUT=7200 dv/bin/run_test dv/top/top_random +jobs=10000 +max_cycles=400000000
 
 synth:
 	@syn/run_synth $(UNIT)

@@ -117,7 +117,7 @@ IdWidth             AXI4 ID bits        >= log2 bursts 4                4
 NumQueues           descriptor rings    1..8           8                2
 NumContexts         key contexts        2..256         256              16
 PrefetchDepth       descriptors/queue   1, 2, 4        4                4
-MaxJobs             job tags in flight  4..16, 2^n     16               8
+MaxJobs             job tags in flight  4..32, 2^n     32               8
 MaxReadBursts       outstanding reads   1..16          16               4
 RobBeats            ROB beats           >= 16, 2^n     128              64
 AesUnrolled         unrolled/iterative  0, 1           1                0

@@ -55,12 +55,20 @@ Two design decisions come from this budget:
 * Descriptors are prefetched four per burst (one 256-byte read). One burst per descriptor gives
   3 bursts per job, 16.8 slots: over 16.
 
+Three more decisions came from measuring this target (``make perf``, probe of the stream
+handshakes): the read DMA frees a bus ID when the burst's last beat arrives, not when its data
+has drained from the reorder buffer (bursts waiting for the formatter held all 16 IDs); the
+formatter buffers its context requests for every job it holds (a two-entry FIFO stopped its
+intake behind the context path); and it buffers eight read words ahead of the block assembler,
+so the cycles it spends on J0 and LEN items do not stop the shared read stream.
+
 The key changes on every job at no cost: the context (key and H powers) is read once per job by
 the formatter's request side ahead of the job's data, each AES block carries its own key through
 the pipeline, and the H powers of each hash travel to GHASH beside its first block. Jobs in
 flight: a job tag is held from the formatter's read issue to the job result, through the read
-latency, the items, the AES pipeline and GHASH, about 125 to 135 cycles, so about 13 of the 16
-tags at one job per 10 cycles; the write DMA keeps more jobs (data written,
+latency, the items, the AES pipeline and GHASH, about 125 to 135 cycles, so about 13 tags at one
+job per 10 cycles. With 16 tags the queueing around that mean held the rate at 11.8 cycles per
+job (``make perf`` before the change); zonal-gateway therefore has 32 tags (MaxJobs); the write DMA keeps more jobs (data written,
 responses pending): its job table holds 2 x MaxJobs jobs. Each queue, served once per 80 cycles with
 weight 1, holds four prefetched descriptors, which cover far more than the 50-cycle fetch.
 

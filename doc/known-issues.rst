@@ -27,8 +27,9 @@ Targets
 Verification and sign-off not run yet
 =====================================
 
-* ``make coverage`` (90 % line and branch), ``make mutants`` (30 planted faults) and ``make
-  pnr`` (layout of body-controller) do not exist yet.
+* ``make coverage`` (90 % line and branch) and ``make pnr`` (layout of body-controller) do not
+  exist yet; ``make mutants`` runs six hand-chosen faults, not the 30 drawn at random that the
+  requirements ask for, and no survivor analysis with eqy or mcy exists.
 * ``make synth`` has timed the AES pipeline and GHASH units alone, not the whole top level.
 
 Weaknesses found by review or by the unit authors
@@ -49,5 +50,18 @@ Weaknesses found by review or by the unit authors
   run at about one per 14 to 21 cycles.
 * A decryption writes its plaintext before the tag check finishes (the output of a job with
   ST_AUTH_FAIL must be discarded by software, see ``programming.rst``).
+* The write DMA's job table (2 x MaxJobs = 64 entries at zonal-gateway) is flops, its largest
+  storage; a RAM would be smaller.
+* GHASH builds a second data accumulator set that a single in-order pipeline does not need
+  (about 128 x q flops).
+* More than six lent GHASH slots in a row during a saturated item stream proceed only in the
+  stream's gaps.
+* At body-controller, items that need no cipher still take a slot of the iterative AES loop.
+* The write DMA writes the tag even when a data write of the same job has already failed but its
+  response is not yet back (the completion then says ST_WR_ERR).
+* The top-level tests do not cover: scan (``test_en_i``), a reset of one clock domain alone, a
+  key install during another install's H-power computation, zeroize under traffic, the WRR share
+  per queue, write responses out of order (every write uses AWID 0), and the vector and
+  performance tests at body-controller.
 * Read DMA at body-controller: 0.915 words per cycle for a long stream at a 50-cycle latency,
   limited by its four outstanding bursts (unit benchmark of ``dv/unit/rdma_bc``).

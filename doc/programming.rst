@@ -112,3 +112,28 @@ AES slot and H^2..H^q through lent GHASH multiplier slots, writes them into the 
 responds. KL_ZERO_ONE clears one context; KL_ZERO_ALL clears every context. Responses come in
 request order: KLR_OK, KLR_BAD_CTX (context number not below NumContexts), KLR_BAD_SIZE (key size
 not built), KLR_BAD_OP. A job on a cleared context ends with ST_NO_KEY.
+
+Inline stream port (specified; not built yet)
+=============================================
+
+The inline port protects and validates MACsec-style frames between the MAC and the system. Its
+ports are in ``architecture.rst`` (section "Top-level ports"); ``known-issues.rst`` lists it as not
+built, and ``jice_top`` holds its ready and valid outputs low. The interface it is to implement:
+
+* Ingress (AXI4-Stream, ``DataWidth`` bits, ``tkeep`` per byte, ``tlast``): ``tuser`` carries the
+  sideband word ``jice_sb_t`` on the first beat of a frame: CTX (context), DIR (0 protect, 1
+  validate), MODE (integrity only, confidentiality, confidentiality with offset), CONF_OFFSET
+  (bytes of user data sent in clear after the header: 0, 30 or 50 in practice), AAD_LEN (header
+  bytes authenticated in front of the user data: DA, SA, SecTAG and the SCI when sent) and PN.
+* IV: the context's 64-bit SCI followed by the 32-bit PN (a 96-bit IV, so J0 = SCI || PN || 1).
+  The context word holds the SCI beside the key (its reserved policy field).
+* Protect: integrity only authenticates the whole frame as AAD and appends the 16-byte ICV;
+  confidentiality authenticates the header and CONF_OFFSET bytes, encrypts the rest and appends
+  the ICV. The ICV follows the last payload beat within 16 cycles (``budget.rst``).
+* Validate: the last 16 bytes of the frame are the ICV; the egress frame has them stripped and
+  ``tuser`` carries ``jice_es_t`` on its last beat: ICV_FAIL on a mismatch, REPLAY_FAIL when PN
+  is at or below the context's lowest accepted PN (replay window), NO_KEY.
+* Per context: the transmit PN with an exhaustion threshold that raises an interrupt, and the
+  receive replay state (lowest accepted PN and window) updated only by frames that validate.
+* The scheduler gives the inline port strict priority: ``inl_req_i`` stops look-aside job
+  issue at a job boundary and ``inl_gnt_o`` grants the crypto core.

@@ -18,7 +18,8 @@ module jice_fmt
   import jice_fmt_pkg::*;
 #(
   parameter int unsigned JobFifoDepth = MaxJobs,  // jobs between intake and item generator
-  parameter int unsigned ReqFifoDepth = 4         // jobs waiting for their read requests
+  parameter int unsigned ReqFifoDepth = 4,        // jobs waiting for their read requests
+  parameter int unsigned RdFifoDepth  = 8         // read words buffered ahead of the blocks
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
@@ -247,12 +248,37 @@ module jice_fmt
   logic ivh_blk_ready;
   logic item_blk_ready;
 
+  // Read words wait here while the item generator spends cycles on items without data (J0, LEN):
+  // the read stream is shared in order with the scheduler's descriptors, so a stalled head word
+  // would also stop the descriptors behind it.
+  logic          rdq_valid;
+  logic          rdq_ready;
+  jice_rd_data_t rdq_data;
+
+  jice_fifo #(
+    .T    (jice_rd_data_t),
+    .Depth(RdFifoDepth)
+  ) u_rd_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (rd_data_valid_i),
+    .in_ready_o (rd_data_ready_o),
+    .in_data_i  (rd_data_i),
+    .out_valid_o(rdq_valid),
+    .out_ready_i(rdq_ready),
+    .out_data_o (rdq_data),
+    /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
+    .count_o    ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   jice_fmt_blk u_blk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .rd_data_valid_i(rd_data_valid_i),
-    .rd_data_ready_o(rd_data_ready_o),
-    .rd_data_i      (rd_data_i),
+    .rd_data_valid_i(rdq_valid),
+    .rd_data_ready_o(rdq_ready),
+    .rd_data_i      (rdq_data),
     .blk_valid_o    (blk_valid),
     .blk_ready_i    (blk_ready),
     .blk_o          (blk)

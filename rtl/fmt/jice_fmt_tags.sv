@@ -35,8 +35,8 @@ module jice_fmt_tags
   `include "jice_assert.svh"
 
   `JICE_STATIC_ASSERT(MaxJobsCheck_A,
-                      (MaxJobs >= 4) && (MaxJobs <= 16) && ((MaxJobs & (MaxJobs - 1)) == 0),
-                      "MaxJobs must be 4, 8 or 16")
+                      (MaxJobs >= 4) && (MaxJobs <= 32) && ((MaxJobs & (MaxJobs - 1)) == 0),
+                      "MaxJobs must be 4, 8, 16 or 32")
   `JICE_STATIC_ASSERT(UserWidthCheck_A, UserWidth >= JobTagWidth,
                       "the read user field must hold a job tag")
 

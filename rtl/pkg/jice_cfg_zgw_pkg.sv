@@ -20,7 +20,7 @@ package jice_cfg_pkg;
   localparam int unsigned NumQueues = 8;  // descriptor rings
   localparam int unsigned NumContexts = 256;  // key contexts
   localparam int unsigned PrefetchDepth = 4;  // descriptors prefetched per queue
-  localparam int unsigned MaxJobs = 16;  // job tags in flight between formatter and write DMA
+  localparam int unsigned MaxJobs = 32;  // job tags in flight between formatter and write DMA
 
   // Read DMA
   localparam int unsigned MaxReadBursts = 16;  // outstanding read bursts

@@ -74,7 +74,25 @@ picked by its file list (`rtl/jice_zgw.f`, `rtl/jice_bc.f`).
 
 ## Measured results
 
-RESULTS_TABLE
+Zonal-gateway unless noted. Targets are the requirements' figures.
+
+| What | Target | Measured | Make target |
+|------|--------|----------|-------------|
+| AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.954 | `make perf` |
+| 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.81 | `make perf` |
+| Inline: first ingress beat to first egress beat, AES-256 | <= 72 cycles | not measurable, inline port not built (MISSED) | `make perf` |
+| ICV after the last payload beat | <= 16 cycles | not measurable, inline port not built (MISSED); look-aside tag write at most 10 cycles after the last output beat | `make perf` |
+| Read DMA, 50-cycle latency, 16 outstanding bursts | 1 beat/cycle | 1.000 words/cycle | `make test` (`dv/unit/rdma`) |
+| Write DMA, long job | 1 beat/cycle | 0.992 beats/cycle | `make test` (`dv/unit/wdma`) |
+| AES pipeline on ASAP7, slow corner, 2.0 ns | positive slack | +878 ps (worst stage +1,341 ps); 174,319 cells; 24,462 um^2 | `make synth UNIT=aes` |
+| GHASH (q = 4, L = 4) on ASAP7, slow corner, 2.0 ns | positive slack | +522 ps (worst stage +1,417 ps); 38,964 cells; 5,365 um^2 | `make synth UNIT=ghash` |
+| Random look-aside jobs against the reference model | all match | REGRESS_RESULT | `make regress` |
+| Independent vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make vectors` |
+| Proofs of FIFO, spill register, arbiters, handshake CDC | proved | 11 proved; the grant-stability check of the WRR arbiter fails (known issue) | `make formal` |
+| Deliberate test bugs on copies | caught | 6 killed, 0 survived | `make mutants` |
+
+Not run yet: coverage measurement, the 30-fault mutant run, layout (`make pnr`) and synthesis of
+the whole top level; see `doc/known-issues.rst`.
 
 ## Running
 
