@@ -8,6 +8,7 @@
 #   make regress   the 10,000-job random acceptance run
 #   make formal    SymbiYosys proofs of the small control cells
 #   make mutants   deliberate test bugs, each on a copy, against the test that should catch it
+#   make coverage  line, branch and cover-point coverage of the top-level tests (build/cov)
 #   make synth UNIT=aes|ghash   synthesis and timing of one unit on ASAP7 (syn/)
 #   make format    reformat the SystemVerilog sources in place
 
@@ -19,7 +20,7 @@ VERIBLE_FLAGS := --flagfile=lint/verible_format.flags
 VECTORS  ?= dv/tests/cases/vectors.jsonl
 UNIT     ?= aes
 
-.PHONY: all check formal mutants lint lint-verilator lint-slang lint-format elab test sim vectors perf regress synth \
+.PHONY: all check formal mutants coverage lint lint-verilator lint-slang lint-format elab test sim vectors perf regress synth \
         format clean
 
 all: check
@@ -61,6 +62,7 @@ elab:
 	done
 
 test:
+	@python3 dv/vectors/gen_vectors.py --check
 	@dv/bin/run_tests dv
 
 sim:
@@ -77,6 +79,9 @@ formal:
 
 mutants:
 	@dv/mutants/run_mutants
+
+coverage:
+	@dv/bin/run_coverage
 
 regress:
 	@TEST_TIMEOUT=7200 dv/bin/run_test dv/top/top_random +jobs=10000 +max_cycles=400000000

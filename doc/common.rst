@@ -40,10 +40,11 @@ jice_rr_arb        ``#(int unsigned N = 2, type T = logic, bit Lock = 1'b0)``; `
                    out_ready_i, out_data_o, out_idx_o``. Round-robin stream arbiter; with Lock
                    a grant holds until a transfer with ``in_last_i`` set.
 jice_wrr_arb       ``#(int unsigned N = 2, int unsigned WeightWidth = 4)``; ``clk_i, rst_ni,
-                   req_i[N], weight_i[N], gnt_o[N] (one-hot), gnt_valid_o, gnt_accept_i``.
-                   Weighted round robin: the current requester keeps the grant for up to
-                   max(weight, 1) accepted grants, then the next requester in round-robin
-                   order with a request takes it.
+                   req_i[N], weight_i[N], gnt_o[N] (one-hot), gnt_idx_o, gnt_valid_o,
+                   gnt_accept_i``. Weighted round robin: the current requester keeps the
+                   grant for up to max(weight, 1) accepted grants, then the next requester in
+                   round-robin order with a request takes it. A grant not yet accepted stays
+                   while its requester requests.
 =================  ============================================================================
 
 The assertion macros are in ``jice_assert.svh`` (``JICE_ASSERT``, ``JICE_ASSERT_KNOWN``,

@@ -73,18 +73,17 @@ fifo_d1 .. fifo_d4             Depth 1, 2, 3, 4; T 8 bits      abc pdr   PROVED 
 spill_reg                      T 8 bits                        abc pdr   PROVED        < 1 s
 rr_arb_n2_lock0 .. n3_lock1    N 2, 3; Lock 0, 1; T 8 bits     abc pdr   PROVED (4)    0-1 s
 wrr_arb_n3_w2                  N 3, WeightWidth 2              abc pdr   PROVED        1 s
-wrr_arb_n3_w2_stable           as above, CheckStable 1         abc pdr   FAIL          1 s
+wrr_arb_n3_w2_stable           as above, CheckStable 1         abc pdr   PROVED        1 s
 hs_cdc                         T 8 bits, two free clocks       abc pdr   PROVED        2 s
 =============================  ==============================  ========  ============  ======
 
-Closing line: ``11 proved, 1 failed``. The eleven cover runs (FIFO Depth 1 to 4 at depth 16,
+Closing line: ``12 proved, 0 failed``. The eleven cover runs (FIFO Depth 1 to 4 at depth 16,
 spill register 16, rr_arb four configurations 20, wrr_arb 24, hs_cdc 100 solver steps) reached
-every cover point. The failed check is the grant stability of ``jice_wrr_arb`` described below.
+every cover point.
 
 The Verilator runs (``make test``; 200,000 cycles each, seeds fixed in ``test.conf``, resets in
-the middle of traffic) pass for all five cells; ``formal_wrr_arb_stable_sva``, the SVA form of the
-failed check, fails as the proof does and is marked as a known failure. The runs also passed
-seeds 11 to 13 at 300,000 cycles.
+the middle of traffic) pass for all five cells, ``formal_wrr_arb_stable_sva`` (the SVA form of
+``wrr_arb_n3_w2_stable``) included. The runs also passed seeds 11 to 13 at 300,000 cycles.
 
 Properties and assumptions per cell
 ===================================
@@ -123,13 +122,20 @@ jice_wrr_arb (N 3, WeightWidth 2)
   Assumptions: reset first only. Requests, weights (any change on any cycle) and
   ``gnt_accept_i`` are free. W(i) = max(weight(i), 1). Assertions: ``GntOneHot_A``,
   ``GntMatch_A`` (``gnt_o`` agrees with ``gnt_idx_o`` and ``gnt_valid_o``),
-  ``GntNeedsRequest_A``, ``GntWhenRequest_A`` (a grant whenever any request), ``Keep_A`` (the
-  holder of the last accepted grant keeps the grant while it requests and its turn is below W),
-  ``Rotate_A`` (otherwise the grant goes to the next requester in round-robin order after the
-  holder, the holder itself last), ``WaitBound_A`` (a requester that keeps requesting sees at most
+  ``GntNeedsRequest_A``, ``GntWhenRequest_A`` (a grant whenever any request), ``Hold_A`` (a
+  grant that was valid and not accepted in the last cycle stays while its requester requests,
+  whatever the other requests and the weights do), ``Keep_A`` (otherwise the holder of the last
+  accepted grant keeps the grant while it requests and its turn is below W), ``Rotate_A``
+  (otherwise the grant goes to the next requester in round-robin order after the holder, the
+  holder itself last), ``WaitBound_A`` (a requester that keeps requesting sees at most
   (N - 1) x 3 = 6 accepted grants of others before its own; the cover run reaches 6, so the bound
-  is tight). After reset the reference knows no holder, so the first grant is not checked
-  against an order (the specification gives none).
+  is tight). The reference decides the turn accounting of a grant in the cycle it is first given
+  (it continues the holder's turn when ``Keep_A`` applies, else it starts a new turn) and keeps
+  that decision while the grant is held. ``GntStable_A`` (CheckStable 1) states the stability on
+  the outputs alone, without the reference. Cover points: ``WaitMax_C``, ``FullTurn_C`` and
+  ``HeldTurnEnd_C`` (a held grant that starts a new turn of the holder, with all three
+  requesting, is accepted). After reset the reference knows no holder, so the first grant is not
+  checked against an order (the specification gives none).
 
 jice_hs_cdc
   Proved with ``multiclock on``: both clocks are free inputs and the solver chooses every edge of
@@ -165,23 +171,25 @@ property in loop iteration 1 saw the past value of iteration 0); checkers instan
 are not affected, and the per-input properties of the arbiter checkers are written over whole
 vectors.
 
-Finding: grant stability of jice_wrr_arb
-========================================
+Grant stability of jice_wrr_arb
+===============================
 
-The header of ``jice_wrr_arb`` states that ``gnt_o`` "is stable until accepted while the granted
-requester keeps requesting". ``wrr_arb_n3_w2_stable`` (and ``formal_wrr_arb_stable_sva``) check
-this, with the weights unchanged, and fail. Counterexample (``build/formal/wrr_arb_n3_w2_stable``,
-weights 2, 0, 0): after reset requester 0 takes two accepted grants and uses up its turn; with
-requests {0, 2} the grant goes to 2 and is not accepted; in the next cycle requester 1 raises its
-request and the grant moves to 1 while 2 still requests. The grant is computed combinationally
-from the requests whenever the holder does not keep it, so a requester that appears ahead of the
-granted one in round-robin order (or the holder coming back with turn left) takes it. At the one
-user, ``jice_sched_fetch``, the pop payload then changes while ``pop_valid_o`` is high and
-``pop_ready_i`` low, which the valid/ready contract of the architecture specification excludes;
-``jice_sched_decode`` reads the payload only on the transfer, so no job is affected there. The
-fix is in the RTL (hold the granted index while the grant waits, as ``jice_rr_arb`` does) or in
-the header (drop the claim); the contract of ``doc/common.rst`` does not state stability, and the
-other wrr_arb properties hold.
+A grant computed from the requests in every cycle in which the holder does not keep it moves,
+while valid and not accepted, to a requester that raises its request ahead of the granted one in
+round-robin order; at ``jice_sched_fetch`` the pop payload would then change while valid
+(``wrr_arb_n3_w2_stable`` fails on such a cell). The cell therefore registers a valid grant that
+is not accepted together with its turn decision (continue the holder's turn or start a new
+turn), gives that grant again while its requester requests, and applies the decision when the
+grant is accepted. Deciding the turn on acceptance instead breaks the rules and the bound: a
+grant given to continue the holder's turn and accepted after the holder's weight dropped would
+start a new full turn, so the holder overtakes requesters that were waiting; a grant given to
+the holder as a new turn (no other request at that time) and accepted after its weight rose
+would continue the old turn. A copy of the cell with that variant fails ``Keep_A`` in 7 steps
+and, with ``Hold_A``, ``Keep_A`` and ``Rotate_A`` removed, ``WaitBound_A`` in 13 steps. With the
+decision taken at issue, a turn holds at most W <= 2^WeightWidth - 1 accepted grants and the
+turn order is unchanged, so the bound of ``WaitBound_A`` stays (N - 1) x (2^WeightWidth - 1) and
+is proved. A copy of the cell without the hold register fails ``Hold_A`` and ``GntStable_A`` in
+the proof and in the Verilator run.
 
 Not proved
 ==========

@@ -35,13 +35,6 @@ Verification and sign-off not run yet
 Weaknesses found by review or by the unit authors
 ==================================================
 
-* ``jice_wrr_arb`` moves a grant that is not yet accepted when another requester raises its
-  request ahead of it in round-robin order, so the descriptor pop interface of
-  ``jice_sched_fetch`` can change its payload while valid (``jice_sched_decode`` reads it only on
-  the transfer, so no descriptor is lost). Failing proof ``wrr_arb_n3_w2_stable`` (``make
-  formal``) and failing test ``formal_wrr_arb_stable_sva`` (``make test``), both kept as known
-  failures.
-
 * The scheduler walks the lists of one gather job at a time; compact jobs queued behind a
   gather job wait for its list reads.
 * The H-power computation after an install is sequential (one product at a time, about 80

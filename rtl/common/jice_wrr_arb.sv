@@ -2,10 +2,13 @@
 //
 // The granted requester keeps the grant for up to max(weight, 1) accepted grants while it
 // requests; then, or when it stops requesting, the grant moves to the next requester in
-// round-robin order. gnt_o is combinational from req_i and the state. A grant that is not
-// accepted can move when another requester raises its request ahead of it in round-robin
-// order (a listed known issue); users sample the grant only with gnt_accept_i.
-// gnt_accept_i counts one grant.
+// round-robin order. gnt_o is combinational from req_i and the state (no latency). A grant
+// that is valid and not accepted holds on the next cycle while its requester keeps requesting,
+// whatever the other requests and the weights do, so a valid/ready payload selected by it is
+// stable until the transfer; when the requester drops its request the grant is recomputed.
+// The turn accounting of a grant (continue the holder's turn or start a new turn) is decided
+// in the cycle the grant is first given and applied when it is accepted, so a held grant
+// never extends a turn past max(weight, 1). gnt_accept_i counts one grant.
 module jice_wrr_arb #(
   parameter int unsigned N           = 2,
   parameter int unsigned WeightWidth = 4,
@@ -27,14 +30,20 @@ module jice_wrr_arb #(
 
   logic [IdxWidth-1:0] cur_d, cur_q;  // current holder
   logic [WeightWidth-1:0] used_d, used_q;  // grants accepted by the holder in this turn
+  logic [IdxWidth-1:0] held_d, held_q;  // requester of the grant held from the last cycle
+  logic held_cont_d, held_cont_q;  // the held grant continues the holder's turn
+  logic hold_d, hold_q;  // a valid grant was not accepted in the last cycle
   logic [WeightWidth-1:0] cur_weight;
   logic                   keep;
+  logic                   use_held;
+  logic                   cont;
   logic [IdxWidth-1:0]    next;
   logic                   next_valid;
   logic [IdxWidth-1:0]    gnt_idx;
 
   assign cur_weight = (weight_i[cur_q] == '0) ? WeightWidth'(1) : weight_i[cur_q];
   assign keep       = req_i[cur_q] && (used_q < cur_weight);
+  assign use_held   = hold_q && req_i[held_q];
 
   // Next requester after the current holder, in round-robin order (the holder itself last)
   always_comb begin
@@ -53,8 +62,10 @@ module jice_wrr_arb #(
     end
   end
 
-  assign gnt_idx     = keep ? cur_q : next;
-  assign gnt_valid_o = keep || next_valid;
+  // A held grant keeps its requester and the turn decision of the cycle it was first given
+  assign gnt_idx     = use_held ? held_q : (keep ? cur_q : next);
+  assign cont        = use_held ? held_cont_q : keep;
+  assign gnt_valid_o = use_held || keep || next_valid;
   assign gnt_idx_o   = gnt_idx;
 
   always_comb begin
@@ -62,31 +73,53 @@ module jice_wrr_arb #(
     gnt_o[gnt_idx] = gnt_valid_o;
   end
 
+  // Turn accounting on an accepted grant
   always_comb begin
     cur_d  = cur_q;
     used_d = used_q;
     if (gnt_valid_o && gnt_accept_i) begin
-      if (keep) begin
+      if (cont) begin
         used_d = used_q + 1'b1;
       end else begin
-        cur_d  = next;
+        cur_d  = gnt_idx;
         used_d = WeightWidth'(1);
       end
     end
   end
 
+  // Hold a valid grant that is not accepted, with its turn decision
+  always_comb begin
+    hold_d      = gnt_valid_o && !gnt_accept_i;
+    held_d      = held_q;
+    held_cont_d = held_cont_q;
+    if (hold_d) begin
+      held_d      = gnt_idx;
+      held_cont_d = cont;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_q  <= '0;
-      used_q <= '0;
+      cur_q       <= '0;
+      used_q      <= '0;
+      hold_q      <= 1'b0;
+      held_q      <= '0;
+      held_cont_q <= 1'b0;
     end else begin
-      cur_q  <= cur_d;
-      used_q <= used_d;
+      cur_q       <= cur_d;
+      used_q      <= used_d;
+      hold_q      <= hold_d;
+      held_q      <= held_d;
+      held_cont_q <= held_cont_d;
     end
   end
 
   `JICE_ASSERT_ONEHOT0(GntOneHot_A, gnt_o)
   `JICE_ASSERT(AcceptNeedsGrant_A, !gnt_accept_i || gnt_valid_o)
   `JICE_ASSERT(GntToRequester_A, !gnt_valid_o || req_i[gnt_idx])
+  // A continued turn belongs to the current holder
+  `JICE_ASSERT(ContIsHolder_A, !(gnt_valid_o && cont) || gnt_idx == cur_q)
+  // A continued turn was below its weight when the grant was given: used_q cannot wrap
+  `JICE_ASSERT(ContNoWrap_A, !(gnt_valid_o && cont) || used_q != '1)
 
 endmodule : jice_wrr_arb

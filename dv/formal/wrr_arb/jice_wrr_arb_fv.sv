@@ -2,15 +2,17 @@
 //
 // Every input is free, the weights included (they may change on any cycle); the only assumption
 // is reset in the first cycle. W(i) = max(weight_i[i], 1). The reference keeps the requester of
-// the last accepted grant and the accepted grants of its current turn (a turn starts with a grant
-// to another requester than the last one, or to the same one once its turn reached W).
-// Assertions, one expression each ($past instead of |=>): gnt_o is one-hot and matches gnt_idx_o
-// and gnt_valid_o; no grant without a request; a grant whenever any requester requests; the holder
-// keeps the grant while it requests and its turn is below W; otherwise the grant goes to the next
-// requester in round-robin order after the holder (the holder itself last); a requester that
-// keeps requesting sees at most (N - 1) * (2^WeightWidth - 1) accepted grants of others before its
-// own. CheckStable = 1 adds the claim of the cell's header: the grant stays while not accepted,
-// the granted requester keeps requesting and the weights stay.
+// the last accepted grant, the accepted grants of its current turn, and the grant held from the
+// last cycle (valid, not accepted) with its turn decision. A grant continues the holder's turn
+// when it goes to the holder while the turn is below W, decided in the cycle the grant is first
+// given; a held grant keeps that decision. Assertions, one expression each ($past instead of
+// |=>): gnt_o is one-hot and matches gnt_idx_o and gnt_valid_o; no grant without a request; a
+// grant whenever any requester requests; a held grant stays while its requester requests;
+// otherwise the holder keeps the grant while it requests and its turn is below W, or the grant
+// goes to the next requester in round-robin order after the holder (the holder itself last); a
+// requester that keeps requesting sees at most (N - 1) * (2^WeightWidth - 1) accepted grants of
+// others before its own. CheckStable = 1 adds the claim of the cell's header on the outputs
+// alone: the grant stays while not accepted and the granted requester keeps requesting.
 // jice_wrr_arb_sva.sv holds the same properties as concurrent SVA for Verilator.
 module jice_wrr_arb_fv #(
   parameter int unsigned N           = 3,
@@ -70,9 +72,17 @@ module jice_wrr_arb_fv #(
   // verilog_format: on
 
   // ---------------------------------------------------------------------------------------------
-  // Reference: holder of the last accepted grant, grants in its turn, waiting counts
+  // Reference: holder of the last accepted grant, grants in its turn, held grant, waiting counts
   // ---------------------------------------------------------------------------------------------
   logic                   accept;
+  logic                   held_valid_d;
+  logic                   held_valid_q;
+  logic [IdxWidth-1:0]    held_idx_d;
+  logic [IdxWidth-1:0]    held_idx_q;
+  logic                   held_cont_d;
+  logic                   held_cont_q;
+  logic                   held_exp;
+  logic                   cont_exp;
   logic                   last_valid_d;
   logic                   last_valid_q;
   logic [IdxWidth-1:0]    last_d;
@@ -88,6 +98,9 @@ module jice_wrr_arb_fv #(
   assign accept   = gnt_valid && gnt_accept_i;
   assign last_w   = (weight_i[last_q] == '0) ? WeightWidth'(1) : weight_i[last_q];
   assign keep_exp = last_valid_q && req_i[last_q] && (turn_q < last_w);
+  assign held_exp = held_valid_q && req_i[held_idx_q];
+  // Turn decision of the current grant: kept from the cycle a held grant was first given
+  assign cont_exp = held_exp ? held_cont_q : keep_exp;
 
   // First requester after the holder, the holder itself last
   always_comb begin
@@ -111,11 +124,21 @@ module jice_wrr_arb_fv #(
     if (accept) begin
       last_valid_d = 1'b1;
       last_d       = gnt_idx;
-      if (last_valid_q && gnt_idx == last_q && turn_q < last_w) begin
+      if (cont_exp) begin
         turn_d = turn_q + 1'b1;
       end else begin
         turn_d = WeightWidth'(1);
       end
+    end
+  end
+
+  always_comb begin
+    held_valid_d = gnt_valid && !gnt_accept_i;
+    held_idx_d   = held_idx_q;
+    held_cont_d  = held_cont_q;
+    if (held_valid_d) begin
+      held_idx_d  = gnt_idx;
+      held_cont_d = cont_exp;
     end
   end
 
@@ -135,6 +158,9 @@ module jice_wrr_arb_fv #(
       last_valid_q <= 1'b0;
       last_q       <= '0;
       turn_q       <= '0;
+      held_valid_q <= 1'b0;
+      held_idx_q   <= '0;
+      held_cont_q  <= 1'b0;
       for (int unsigned i = 0; i < N; i++) begin
         wait_q[i] <= '0;
       end
@@ -142,6 +168,9 @@ module jice_wrr_arb_fv #(
       last_valid_q <= last_valid_d;
       last_q       <= last_d;
       turn_q       <= turn_d;
+      held_valid_q <= held_valid_d;
+      held_idx_q   <= held_idx_d;
+      held_cont_q  <= held_cont_d;
       for (int unsigned i = 0; i < N; i++) begin
         wait_q[i] <= wait_d[i];
       end
@@ -164,11 +193,14 @@ module jice_wrr_arb_fv #(
   GntWhenRequest_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
     gnt_valid == (req_i != '0));
 
+  Hold_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !held_exp || (gnt_valid && gnt_idx == held_idx_q));
+
   Keep_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !keep_exp || gnt_idx == last_q);
+    !(!held_exp && keep_exp) || gnt_idx == last_q);
 
   Rotate_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(last_valid_q && !keep_exp && req_i != '0) || gnt_idx == rr_next);
+    !(!held_exp && last_valid_q && !keep_exp && req_i != '0) || gnt_idx == rr_next);
 
   for (genvar i = 0; i < N; i++) begin : g_wait
     WaitBound_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -180,8 +212,7 @@ module jice_wrr_arb_fv #(
     assign gnt_wait = rst_ni && gnt_valid && !gnt_accept_i;
 
     GntStable_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !($past(gnt_wait) && req_i[$past(gnt_idx)] && weight_i == $past(weight_i)) ||
-      gnt_idx == $past(gnt_idx));
+      !($past(gnt_wait) && req_i[$past(gnt_idx)]) || gnt_idx == $past(gnt_idx));
   end
 
   // Reachability (cover runs)
@@ -190,6 +221,9 @@ module jice_wrr_arb_fv #(
 
   FullTurn_C : cover property (@(posedge clk_i) disable iff (!rst_ni)
     turn_q == '1 && req_i == '1 && accept);
+
+  HeldTurnEnd_C : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    held_exp && !held_cont_q && gnt_idx == last_q && req_i == '1 && accept);
   // verilog_format: on
 
 endmodule : jice_wrr_arb_fv

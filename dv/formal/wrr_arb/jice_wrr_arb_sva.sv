@@ -1,13 +1,15 @@
 // Concurrent SVA form of the jice_wrr_arb properties of jice_wrr_arb_fv.sv, for Verilator.
 //
-// Checker placed beside one jice_wrr_arb instance: the same reference (holder of the
-// last accepted grant, grants of its turn, per-requester waiting counts) as the formal wrapper
-// and the same properties written with |-> and |=>. check_stable_i enables GntStable_A, the claim
-// of the cell's header (the grant stays while not accepted, the granted requester keeps
-// requesting and the weights stay). AcceptWithGrant_A checks the stimulus. Per-requester
-// properties are written over the whole vector: Verilator 5.052 shares the sampled state of
-// $past and |=> between the iterations of a generate loop. turn_full_o pulses on an accepted
-// grant that fills a turn of the largest weight; wait_max_o is the longest wait (statistics).
+// Checker placed beside one jice_wrr_arb instance: the same reference (holder of the last
+// accepted grant, grants of its turn, the grant held from the last cycle with its turn decision,
+// per-requester waiting counts) as the formal wrapper and the same properties written with |->
+// and |=>. check_stable_i enables GntStable_A, the claim of the cell's header on the outputs
+// alone (the grant stays while not accepted and the granted requester keeps requesting).
+// AcceptWithGrant_A checks the stimulus. Per-requester properties are written over the whole
+// vector: Verilator 5.052 shares the sampled state of $past and |=> between the iterations of a
+// generate loop. turn_full_o pulses on an accepted grant that fills a turn of the largest
+// weight; held_self_o pulses on an accepted held grant that starts a new turn of the holder;
+// wait_max_o is the longest wait (statistics).
 module jice_wrr_arb_sva #(
   parameter int unsigned N           = 3,
   parameter int unsigned WeightWidth = 2,
@@ -26,6 +28,7 @@ module jice_wrr_arb_sva #(
   input  logic                          gnt_accept_i,
   input  logic                          check_stable_i,
   output logic                          turn_full_o,
+  output logic                          held_self_o,
   output logic [WaitWidth-1:0]          wait_max_o
 );
 
@@ -35,6 +38,11 @@ module jice_wrr_arb_sva #(
   logic [WeightWidth-1:0] turn_q;
   logic [WeightWidth-1:0] last_w;
   logic                   keep_exp;
+  logic                   held_valid_q;
+  logic [IdxWidth-1:0]    held_idx_q;
+  logic                   held_cont_q;
+  logic                   held_exp;
+  logic                   cont_exp;
   logic [IdxWidth-1:0]    rr_next;
   logic [WaitWidth-1:0]   wait_q[N];
   logic                   wait_ok;
@@ -42,8 +50,11 @@ module jice_wrr_arb_sva #(
   assign accept      = gnt_valid_i && gnt_accept_i;
   assign last_w      = (weight_i[last_q] == '0) ? WeightWidth'(1) : weight_i[last_q];
   assign keep_exp    = last_valid_q && req_i[last_q] && (turn_q < last_w);
-  assign turn_full_o = accept && keep_exp && gnt_idx_i == last_q &&
-                       turn_q == WeightWidth'(MaxWeight - 1) && 32'(last_w) == MaxWeight;
+  assign held_exp    = held_valid_q && req_i[held_idx_q];
+  // Turn decision of the current grant: kept from the cycle a held grant was first given
+  assign cont_exp    = held_exp ? held_cont_q : keep_exp;
+  assign turn_full_o = accept && cont_exp && turn_q == WeightWidth'(MaxWeight - 1);
+  assign held_self_o = accept && held_exp && !held_cont_q && gnt_idx_i == last_q;
 
   // First requester after the holder, the holder itself last
   always_comb begin
@@ -78,6 +89,9 @@ module jice_wrr_arb_sva #(
       last_valid_q <= 1'b0;
       last_q       <= '0;
       turn_q       <= '0;
+      held_valid_q <= 1'b0;
+      held_idx_q   <= '0;
+      held_cont_q  <= 1'b0;
       for (int unsigned i = 0; i < N; i++) begin
         wait_q[i] <= '0;
       end
@@ -85,11 +99,16 @@ module jice_wrr_arb_sva #(
       if (accept) begin
         last_valid_q <= 1'b1;
         last_q       <= gnt_idx_i;
-        if (last_valid_q && gnt_idx_i == last_q && turn_q < last_w) begin
+        if (cont_exp) begin
           turn_q <= turn_q + 1'b1;
         end else begin
           turn_q <= WeightWidth'(1);
         end
+      end
+      held_valid_q <= gnt_valid_i && !gnt_accept_i;
+      if (gnt_valid_i && !gnt_accept_i) begin
+        held_idx_q  <= gnt_idx_i;
+        held_cont_q <= cont_exp;
       end
       for (int unsigned i = 0; i < N; i++) begin
         if (!req_i[i] || (accept && 32'(gnt_idx_i) == i)) begin
@@ -122,12 +141,17 @@ module jice_wrr_arb_sva #(
     gnt_valid_i == (req_i != '0))
     else $error("%m: requests without a grant");
 
+  Hold_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_exp |-> gnt_valid_i && gnt_idx_i == held_idx_q)
+    else $error("%m: held grant of %0d moved to %0d before it was accepted", held_idx_q,
+                gnt_idx_i);
+
   Keep_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    keep_exp |-> gnt_idx_i == last_q)
+    !held_exp && keep_exp |-> gnt_idx_i == last_q)
     else $error("%m: requester %0d lost the grant after %0d of %0d", last_q, turn_q, last_w);
 
   Rotate_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    last_valid_q && !keep_exp && req_i != '0 |-> gnt_idx_i == rr_next)
+    !held_exp && last_valid_q && !keep_exp && req_i != '0 |-> gnt_idx_i == rr_next)
     else $error("%m: grant %0d, round-robin order after %0d gives %0d", gnt_idx_i, last_q,
                 rr_next);
 
@@ -137,7 +161,7 @@ module jice_wrr_arb_sva #(
 
   GntStable_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_stable_i && gnt_valid_i && !gnt_accept_i |=>
-    !(req_i[$past(gnt_idx_i)] && $stable(weight_i)) || $stable(gnt_idx_i))
+    !req_i[$past(gnt_idx_i)] || $stable(gnt_idx_i))
     else $error("%m: grant moved from %0d to %0d before it was accepted", $past(gnt_idx_i),
                 gnt_idx_i);
   // verilog_format: on

@@ -8,7 +8,8 @@
 // requests see no accepted grant for StallLimit cycles.
 // Plusargs: +seed=N, +cycles=N, +check_stable (adds the header's grant stability claim).
 // Prints TEST PASSED when no assertion failed and the run accepted MinAccepts grants, filled a
-// turn of weight 3 and had a requester wait at least MinLongWait accepted grants of others.
+// turn of weight 3, accepted a held grant that starts a new turn of the holder and had a
+// requester wait at least MinLongWait accepted grants of others.
 module tb_jice_wrr_arb_sva;
 
   localparam int unsigned N = 3;
@@ -41,6 +42,7 @@ module tb_jice_wrr_arb_sva;
   logic                     gnt_accept;
   logic                     accept_en;
   logic                     turn_full;
+  logic                     held_self;
   logic [WaitWidth-1:0]     wait_max;
 
   always_comb begin
@@ -79,6 +81,7 @@ module tb_jice_wrr_arb_sva;
     .gnt_accept_i  (gnt_accept),
     .check_stable_i(check_stable),
     .turn_full_o   (turn_full),
+    .held_self_o   (held_self),
     .wait_max_o    (wait_max)
   );
 
@@ -136,6 +139,7 @@ module tb_jice_wrr_arb_sva;
   // ---------------------------------------------------------------------------------------------
   int unsigned n_accept;
   int unsigned n_turn_full;
+  int unsigned n_held_self;
   int unsigned longest_wait;
   int unsigned stall;
 
@@ -155,10 +159,12 @@ module tb_jice_wrr_arb_sva;
     if (!run) begin
       n_accept     <= 0;
       n_turn_full  <= 0;
+      n_held_self  <= 0;
       longest_wait <= 0;
     end else if (rst_ni) begin
       n_accept    <= n_accept + 32'(gnt_accept);
       n_turn_full <= n_turn_full + 32'(turn_full);
+      n_held_self <= n_held_self + 32'(held_self);
       if (32'(wait_max) > longest_wait) begin
         longest_wait <= 32'(wait_max);
       end
@@ -190,11 +196,14 @@ module tb_jice_wrr_arb_sva;
     end
     $display("%0d cycles, %0d resets in traffic, %0d accepted grants, %0d full turns", cycles,
              n_resets, n_accept, n_turn_full);
+    $display("%0d accepted held grants starting a new turn of the holder", n_held_self);
     $display("longest wait: %0d accepted grants of others", longest_wait);
-    if (n_accept >= MinAccepts && n_turn_full > 0 && longest_wait >= MinLongWait) begin
+    if (n_accept >= MinAccepts && n_turn_full > 0 && n_held_self > 0 &&
+        longest_wait >= MinLongWait) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: the run missed its accept count, a full turn or a long wait");
+      $display("TEST FAILED: the run missed its accept count, a full turn, a held new turn or a",
+               " long wait");
     end
     $finish;
   end

@@ -1,6 +1,6 @@
-# known-fail: jice_wrr_arb moves an unaccepted grant when another requester raises its request ahead of it
-# Check of a grant that stays until accepted (the header of jice_wrr_arb says it does not) (CheckStable = 1), with
-# N = 3 and WeightWidth = 2, the wrapper's defaults (complete: abc pdr, unbounded).
+# Check of the header claim of jice_wrr_arb (CheckStable = 1): a grant that is not accepted stays
+# while its requester keeps requesting, whatever the other requests and the weights do. N = 3 and
+# WeightWidth = 2, the wrapper's defaults (complete: abc pdr, unbounded).
 # Run from this directory (dv/formal/run_formal does): [files] paths are relative to it.
 [options]
 mode prove

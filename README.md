@@ -88,7 +88,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | GHASH (q = 4, L = 4) on ASAP7, slow corner, 2.0 ns | positive slack | +522 ps (worst stage +1,417 ps); 38,964 cells; 5,365 um^2 | `make synth UNIT=ghash` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 jobs match (9,073 ST_OK, 927 ST_AUTH_FAIL by forged tags) | `make regress` |
 | Independent vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make vectors` |
-| Proofs of FIFO, spill register, arbiters, handshake CDC | proved | 11 proved; the grant-stability check of the WRR arbiter fails (known issue) | `make formal` |
+| Proofs of FIFO, spill register, arbiters, handshake CDC | proved | 12 proved, 0 failed | `make formal` |
 | Deliberate test bugs on copies | caught | 6 killed, 0 survived | `make mutants` |
 
 Not run yet: coverage measurement, the 30-fault mutant run, layout (`make pnr`) and synthesis of
