@@ -27,10 +27,13 @@ Targets
 Verification and sign-off not run yet
 =====================================
 
-* ``make coverage`` (90 % line and branch) and ``make pnr`` (layout of body-controller) do not
-  exist yet; ``make mutants`` runs six hand-chosen faults, not the 30 drawn at random that the
+* ``make pnr`` (layout of body-controller) does not exist yet; ``make mutants`` runs six
+  hand-chosen faults, not the 30 drawn at random that the
   requirements ask for, and no survivor analysis with eqy or mcy exists.
 * ``make synth`` has timed the AES pipeline and GHASH units alone, not the whole top level.
+* ``make coverage`` merges both configurations and runs only the top-level tests; the AES
+  package alone is at 72.9 % of its lines (its elaboration-time functions never run in
+  simulation), and toggle, expression and FSM coverage are not measured.
 
 Weaknesses found by review or by the unit authors
 ==================================================

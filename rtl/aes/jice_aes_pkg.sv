@@ -234,11 +234,6 @@ package jice_aes_pkg;
     return jice_mat8_apply(AesInvIsoAffMat, inv) ^ AesAffineConst;
   endfunction
 
-  // Whole S-box, for elaboration-time use and checks only (the pipeline uses the stages)
-  function automatic logic [7:0] jice_aes_sbox(logic [7:0] x);
-    return jice_aes_sbox_s3(jice_aes_sbox_s2(jice_aes_sbox_s1(x)));
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // Round functions on a block-order state: byte 4c+r (row r, column c) at [127-8(4c+r) -: 8]
   // ---------------------------------------------------------------------------------------------

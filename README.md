@@ -90,9 +90,10 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Independent vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make vectors` |
 | Proofs of FIFO, spill register, arbiters, handshake CDC | proved | 12 proved, 0 failed | `make formal` |
 | Deliberate test bugs on copies | caught | 6 killed, 0 survived | `make mutants` |
+| RTL line and branch coverage, top-level tests, both configurations merged | 90 % | line 95.3 %, branch 96.0 %, 206 of 206 cover-point bins | `make coverage` |
 
-Not run yet: coverage measurement, the 30-fault mutant run, layout (`make pnr`) and synthesis of
-the whole top level; see `doc/known-issues.rst`.
+Not run yet: the 30-fault mutant run, layout (`make pnr`) and synthesis of the whole top level;
+see `doc/known-issues.rst`.
 
 ## Running
 
