@@ -30,7 +30,11 @@ Verification and sign-off not run yet
 * ``make pnr`` (layout of body-controller) does not exist yet; ``make mutants`` runs six
   hand-chosen faults, not the 30 drawn at random that the
   requirements ask for, and no survivor analysis with eqy or mcy exists.
-* ``make synth`` has timed the AES pipeline and GHASH units alone, not the whole top level.
+* ``make synth`` has timed the AES pipeline and GHASH units alone. ``syn/run_synth top`` fails
+  at zonal-gateway: flop arrays over the flow's 4,096-bit memory limit that do not go through the
+  RAM wrappers (the write DMA job table, 64 x 158 bits; the formatter job FIFO, 32 x 170; a
+  32 x 220 FIFO; the crypto core's H-power FIFO, 10 x 512). They must move behind
+  ``jice_ram_2p`` (a FIFO variant with RAM storage) before the top level can be synthesized.
 * ``make coverage`` merges both configurations and runs only the top-level tests; the AES
   package alone is at 72.9 % of its lines (its elaboration-time functions never run in
   simulation), and toggle, expression and FSM coverage are not measured.
