@@ -258,7 +258,7 @@ not ready, input held and stable while not ready, latency bound (iterative).
 Verification status
 ===================
 
-Run by the designer as a smoke check (a throwaway bench outside the repository, not the unit
+Run during design as a smoke check (a throwaway bench outside the repository, not the unit
 testbench, which is written separately from this specification):
 
 * All 256 S-box inputs of the three stage functions against an independent S-box (brute-force

@@ -165,7 +165,7 @@ an inactive slot also takes a loop slot).
 What was run
 ============
 
-Throwaway smoke checks by the designer in the build folder (not project tests; the unit and top
+Throwaway smoke checks run during design in the build folder (not project tests; the unit and top
 testbenches are written separately from this specification): ``jice_gcm_core`` with the real
 ``jice_aes`` at both configurations, items built by a Python model of the formatter contract with
 expected outputs and tags from the Python cryptography package's AESGCM (96-bit and other IVs,

@@ -179,7 +179,7 @@ Lanes <= GhashLanes (the port types), 1 <= MulStages <= 8, MulStages <= Lanes.
 What was run
 ============
 
-Throwaway smoke checks by the designer (not project tests; expected values from a Python
+Throwaway smoke checks run during design (not project tests; expected values from a Python
 implementation of NIST SP 800-38D Algorithm 1, never from the RTL): the multiplier against 2,000
 products for every L from 1 to 8; ``jice_ghash`` for (q, L) = (1, 1), (2, 1), (2, 2), (3, 1),
 (3, 2), (3, 3), (4, 1..4), (5, 3), (5, 5), (6, 4), (7, 6), (8, 1), (8, 3), (8, 8) with random

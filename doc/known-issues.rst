@@ -39,8 +39,8 @@ Verification and sign-off not run yet
   package alone is at 72.9 % of its lines (its elaboration-time functions never run in
   simulation), and toggle, expression and FSM coverage are not measured.
 
-Weaknesses found by review or by the unit authors
-==================================================
+Weaknesses found by review and by the unit checks
+=================================================
 
 * The scheduler walks the lists of one gather job at a time; compact jobs queued behind a
   gather job wait for its list reads.

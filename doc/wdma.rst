@@ -315,8 +315,8 @@ job, that a completion is requested only with ``data_bd`` and ``tag_bd`` set, an
 Verification status
 ===================
 
-The unit testbench is written by another engineer from this specification and the architecture
-specification. What the designer ran: Verilator ``-Wall`` lint and slang for both
+The unit testbench (``dv/unit/wdma``) is written from this specification and the architecture
+specification, apart from the RTL. Run during design: Verilator ``-Wall`` lint and slang for both
 configurations, the Yosys structural check (no latch, loop, undriven or multiply driven net),
 and a throwaway smoke bench outside the repository (byte-addressed memory, random AW/W/B stalls
 and write response latencies, random unaligned multi-segment jobs across 4 KiB pages and across
