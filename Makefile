@@ -1,20 +1,27 @@
 # Jerez-ICE build entry points. Run from the repository root.
-#   make lint      Verilator -Wall and slang on each shipped configuration, Verible format check
-#   make elab      Yosys (read_slang): no latch, combinational loop, undriven or multiply driven net
+#   make lint      Verilator -Wall and slang on jice_top (default configuration) and on the
+#                  wrapper with one engine per configuration, Verible format check
+#   make elab      Yosys (read_slang) on the same two tops: no latch, combinational loop, undriven
+#                  or multiply driven net
 #   make test      every unit and top-level test, closing "N passed, N failed" line
 #   make sim       the default top-level simulation at zonal-gateway
 #   make vectors VECTORS=FILE   JSON Lines vectors through the top level as look-aside jobs
-#   make perf      cycle measurements of the zonal-gateway targets
+#   make perf      cycle measurements of the zonal-gateway targets (a MISSED target not in
+#                  doc/known-issues.rst fails), the inline figures at body-controller as INFO
 #   make regress   the 10,000-job random acceptance run
 #   make formal    SymbiYosys proofs of the small control cells
 #   make mutants   deliberate test bugs, each on a copy, against the test that should catch it
 #   make coverage  line, branch and cover-point coverage of the top-level tests (build/cov)
-#   make synth UNIT=aes|ghash   synthesis and timing of one unit on ASAP7 (syn/)
+#   make synth UNIT=aes|ghash|tag|core|top [CONFIG=zgw|bc|mid]   synthesis and timing on ASAP7
 #   make format    reformat the SystemVerilog sources in place
 
 SHELL    := bash
-CONFIGS  ?= zgw bc
 NPROC    := $(shell nproc)
+# One RTL file list for every configuration. Lint and elaboration tops: jice_top with its default
+# configuration (zonal-gateway), and dv/elab/jice_elab_multi.sv with a zonal-gateway, a
+# body-controller and a mid-range engine side by side (each top: name and extra sources).
+RTL_INC   = -Irtl/common -Irtl/pkg
+LINT_TOPS = jice_top: jice_elab_multi:dv/elab/jice_elab_multi.sv
 SV_SRCS   = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 VERIBLE_FLAGS := --flagfile=lint/verible_format.flags
 VECTORS  ?= dv/tests/cases/vectors.jsonl
@@ -31,38 +38,45 @@ check: lint elab formal test
 lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "lint: verilator -Wall, configuration $$c"; \
-	  verilator --lint-only -Wall -Irtl/common lint/verilator.vlt -f rtl/jice_$$c.f \
-	    --top-module jice_top; \
+	@set -e; for t in $(LINT_TOPS); do \
+	  echo "lint: verilator -Wall, top $${t%%:*}"; \
+	  verilator --lint-only -Wall $(RTL_INC) lint/verilator.vlt -f rtl/jice.f $${t#*:} \
+	    --top-module $${t%%:*}; \
 	done
 
 lint-slang:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "lint: slang, configuration $$c"; \
-	  slang -q -Irtl/common -f rtl/jice_$$c.f --top jice_top -Winferred-latch \
+	@set -e; for t in $(LINT_TOPS); do \
+	  echo "lint: slang, top $${t%%:*}"; \
+	  slang -q $(RTL_INC) -f rtl/jice.f $${t#*:} --top $${t%%:*} -Winferred-latch \
 	    -Werror=inferred-latch; \
 	done
 
+# --verify exits 0 on a file that Verible cannot parse (it leaves such a file unchanged), so
+# each file is parsed first: a file the formatter cannot read fails the check.
 lint-format:
 	@echo "lint: verible-verilog-format --verify on $(words $(SV_SRCS)) files"
 	@fail=0; for f in $(SV_SRCS); do \
-	  verible-verilog-format $(VERIBLE_FLAGS) --verify $$f >/dev/null 2>&1 || \
-	    { echo "needs formatting: $$f"; fail=1; }; \
+	  if ! verible-verilog-syntax $$f >/dev/null 2>&1; then \
+	    echo "cannot be parsed by Verible (format not checked): $$f"; fail=1; \
+	  elif ! verible-verilog-format $(VERIBLE_FLAGS) --verify $$f >/dev/null 2>&1; then \
+	    echo "needs formatting: $$f"; fail=1; \
+	  fi; \
 	done; exit $$fail
 
 elab:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "elab: yosys read_slang, hierarchy, proc, check -assert, configuration $$c"; \
-	  mkdir -p build/elab; \
-	  yosys -q -l build/elab/$$c.log -p "read_slang -DJICE_NO_ASSERT -Irtl/common \
-	    -f rtl/jice_$$c.f --top jice_top; hierarchy -check -top jice_top; proc; \
+	@set -e; mkdir -p build/elab; for t in $(LINT_TOPS); do \
+	  top=$${t%%:*}; \
+	  echo "elab: yosys read_slang, hierarchy, proc, check -assert, top $$top"; \
+	  yosys -q -l build/elab/$$top.log -p "read_slang -DJICE_NO_ASSERT $(RTL_INC) \
+	    -f rtl/jice.f $${t#*:} --top $$top; hierarchy -check -top $$top; proc; \
 	    check -assert" >/dev/null; \
-	  echo "elab: configuration $$c clean"; \
+	  echo "elab: top $$top clean"; \
 	done
 
 test:
 	@python3 dv/vectors/gen_vectors.py --check
+	@python3 dv/vectors/gen_macsec.py --check
+	@dv/bin/gen_regs --check
 	@dv/bin/run_tests dv
 
 sim:
@@ -72,7 +86,9 @@ vectors:
 	@dv/bin/vectors $(VECTORS)
 
 perf:
-	@dv/bin/run_test dv/top/top_perf; rc=$$?; grep '^PERF' build/tests/top_perf/run.log; exit $$rc
+	@rc=0; for t in top_perf top_perf_bc; do \
+	  dv/bin/run_test dv/top/$$t || rc=1; grep '^PERF' build/tests/$$t/run.log; \
+	done; exit $$rc
 
 formal:
 	@dv/formal/run_formal
@@ -87,7 +103,7 @@ regress:
 	@TEST_TIMEOUT=7200 dv/bin/run_test dv/top/top_random +jobs=10000 +max_cycles=400000000
 
 synth:
-	@syn/run_synth $(UNIT)
+	@syn/run_synth $(UNIT) $(CONFIG)
 
 format:
 	@for f in $(SV_SRCS); do verible-verilog-format $(VERIBLE_FLAGS) --inplace $$f; done

@@ -1,5 +1,6 @@
 // Shared definitions of Jerez-ICE: widths, encodings, the descriptor and completion layouts, and
-// the packed structs of every inter-unit stream.
+// the packed structs of the inter-unit streams whose layout does not depend on the configuration
+// (the others are declared from the configuration by jice_cfg_types.svh).
 //
 // The architecture specification (sections "Interfaces between units" and "Programming model")
 // is the reference for every field. Byte order: a "bus-order" word holds stream byte i at bits
@@ -7,23 +8,16 @@
 // [127:120], as the GCM specification writes bit strings. Conversion is a byte reversal.
 package jice_pkg;
 
-  import jice_cfg_pkg::*;
-
   // ---------------------------------------------------------------------------------------------
-  // Derived widths
+  // Widths that every configuration shares
   // ---------------------------------------------------------------------------------------------
+  localparam int unsigned AddrWidth = 48;  // AXI4 address bits
+  localparam int unsigned IdWidth = 4;  // AXI4 ID bits: up to 16 outstanding read bursts
   localparam int unsigned BlockBits = 128;
   localparam int unsigned BlockBytes = 16;
   localparam int unsigned KeyBits = 256;
-  localparam int unsigned DataBytes = DataWidth / 8;
-  localparam int unsigned StrbWidth = DataBytes;
-  localparam int unsigned BeatCntWidth = $clog2(DataBytes + 1);  // byte count of one bus word
   localparam int unsigned BlkCntWidth = 5;  // byte count of one block, 0..16
-  localparam int unsigned QueueWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
   localparam int unsigned CtxWidth = 8;  // context field of descriptors
-  localparam int unsigned CtxIdxWidth = (NumContexts > 1) ? $clog2(NumContexts) : 1;
-  localparam int unsigned JobTagWidth = $clog2(MaxJobs);
-  localparam int unsigned PowWidth = $clog2(GhashLanes + 1);  // tail power index, 1..q
   localparam int unsigned LenWidth = 16;  // AAD, text and segment bytes
   localparam int unsigned IdxWidth = 16;  // ring index
   localparam int unsigned UserWidth = 8;  // read request user field
@@ -58,7 +52,8 @@ package jice_pkg;
     ST_WR_ERR      = 8'h03,  // SLVERR or DECERR on an output or tag write
     ST_MALFORMED   = 8'h04,  // descriptor field outside the specification; detail says which
     ST_NO_KEY      = 8'h05,  // context holds no installed key
-    ST_DESC_RD_ERR = 8'h06   // SLVERR or DECERR on the descriptor fetch
+    ST_DESC_RD_ERR = 8'h06,  // SLVERR or DECERR on the descriptor fetch
+    ST_POLICY      = 8'h07   // the context's usage policy forbids the job
   } jice_status_e;
 
   // Detail code of ST_MALFORMED
@@ -157,19 +152,6 @@ package jice_pkg;
   } jice_axi_ax_t;  // AR and AW
 
   typedef struct packed {
-    logic [IdWidth-1:0]   id;
-    logic [DataWidth-1:0] data;
-    logic [1:0]           resp;
-    logic                 last;
-  } jice_axi_r_t;
-
-  typedef struct packed {
-    logic [DataWidth-1:0] data;
-    logic [StrbWidth-1:0] strb;
-    logic                 last;
-  } jice_axi_w_t;
-
-  typedef struct packed {
     logic [IdWidth-1:0] id;
     logic [1:0]         resp;
   } jice_axi_b_t;
@@ -187,18 +169,6 @@ package jice_pkg;
     logic                 last;
   } jice_rd_req_t;
 
-  // One word of a packed read stream, in request order. Every word but the last of a stream is
-  // full. err marks a word holding bytes of a beat that returned SLVERR or DECERR; the stream
-  // keeps its length, so consumers count bytes as usual and carry the error to the job status.
-  typedef struct packed {
-    logic [DataWidth-1:0]    data;    // bus order
-    logic [BeatCntWidth-1:0] nbytes;  // 1..DataBytes
-    logic                    last;
-    logic                    err;
-    jice_rd_client_e         client;
-    logic [UserWidth-1:0]    user;
-  } jice_rd_data_t;
-
   // ---------------------------------------------------------------------------------------------
   // Scheduler to formatter and write DMA
   // ---------------------------------------------------------------------------------------------
@@ -207,76 +177,15 @@ package jice_pkg;
     logic [LenWidth-1:0]  len;  // bytes, 1..65535
   } jice_seg_t;
 
-  typedef struct packed {
-    logic [QueueWidth-1:0]  qid;
-    logic [IdxWidth-1:0]    idx;        // descriptor index in its ring
-    logic [CtxIdxWidth-1:0] ctx;
-    logic                   dir;        // 0 encrypt, 1 decrypt
-    logic                   gmac;       // GMAC only
-    logic [6:0]             iv_len;     // bytes, 1..64
-    logic [127:0]           iv_inline;  // bus order, valid for iv_len <= 16
-    logic [AddrWidth-1:0]   iv_ptr;     // valid for iv_len > 16
-    logic [LenWidth-1:0]    aad_len;
-    logic [LenWidth-1:0]    text_len;
-    logic [4:0]             tag_len;    // bytes
-    logic [AddrWidth-1:0]   tag_ptr;
-    logic [3:0]             aad_segs;   // entries of the read segment stream for the AAD
-    logic [3:0]             text_segs;  // entries of the read segment stream for the text
-    jice_status_e           status;     // ST_OK, ST_MALFORMED, ST_DESC_RD_ERR or ST_RD_ERR (list)
-    jice_mal_e              detail;
-  } jice_job_t;
-
-  typedef struct packed {
-    logic [QueueWidth-1:0] qid;
-    logic [IdxWidth-1:0]   idx;
-    logic [31:0]           cookie;
-    logic [AddrWidth-1:0]  cpl_addr;  // completion record address
-    logic [AddrWidth-1:0]  tag_ptr;
-    logic [4:0]            tag_len;
-    logic                  tag_wr;    // write the tag (encryption and GMAC jobs)
-    logic [LenWidth-1:0]   text_len;  // output bytes
-    logic [3:0]            dst_segs;  // entries of the write segment stream
-    logic                  irq;       // interrupt on completion
-  } jice_wjob_t;
-
-  // Completion written and acknowledged (write DMA to scheduler and register file)
-  typedef struct packed {
-    logic [QueueWidth-1:0] qid;
-    logic [IdxWidth-1:0]   idx;
-    jice_status_e          status;
-    jice_mal_e             detail;    // reason of ST_MALFORMED, else MAL_NONE
-    logic                  irq;
-    logic                  cpl_err;   // the completion write itself got an error response
-  } jice_cpl_evt_t;
-
   // ---------------------------------------------------------------------------------------------
   // Formatter to crypto core
   // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    jice_item_kind_e         kind;
-    logic [127:0]            data;       // block order, zero padded
-    logic [BlkCntWidth-1:0]  nbytes;     // valid bytes of data, 1..16 (text output bytes)
-    logic [PowWidth-1:0]     pow;        // GHASH multiplier H^pow, pow = min(q, blocks left)
-    logic                    hash_first; // first block of the data hash of the job
-    logic                    hash_last;  // last block of the data hash (the length block)
-    logic                    text_last;  // last text block of the job: closes the output
-    logic                    job_last;   // last item of the job
-    logic [JobTagWidth-1:0]  job;
-    logic                    dir;
-    logic [4:0]              tag_len;
-    jice_status_e            status;     // job status so far (read error, no key, malformed)
-    jice_mal_e               detail;
-  } jice_item_t;
-
   // AES input of an item: the counter block and the job's key travel beside the item
   typedef struct packed {
     logic [127:0]   ctr;       // block order: J0 or inc32 counter
     logic [255:0]   key;       // key bytes from bit 255 down; AES-128 uses [255:128]
     jice_key_size_e key_size;
   } jice_aes_op_t;
-
-  // H powers of one data hash: hpow[i] = H^(i+1), block order
-  typedef logic [GhashLanes-1:0][127:0] jice_hpow_t;
 
   // Lent GHASH multiplier slot: raw product x * h, or a block of an IV hash
   typedef struct packed {
@@ -303,30 +212,30 @@ package jice_pkg;
     logic                   last;    // last output block of the job
   } jice_oblk_t;
 
-  // One job result per job, in job order
-  typedef struct packed {
-    logic [JobTagWidth-1:0] job;
-    jice_status_e           status;
-    jice_mal_e              detail;
-    logic [127:0]           tag;      // bus order, bytes past tag_len zero
-    logic [4:0]             tag_len;
-  } jice_jres_t;
-
   // ---------------------------------------------------------------------------------------------
   // Context store
   // ---------------------------------------------------------------------------------------------
+  // Usage policy of a context, set with the key at install (key-load port only)
   typedef struct packed {
-    logic           installed;
-    jice_key_size_e key_size;
-    logic [255:0]   key;
-    jice_hpow_t     hpow;
-  } jice_ctx_t;
+    logic [7:0] queues;           // look-aside queues allowed to use the context, bit per queue
+    logic       gmac_only;        // look-aside: jobs without text only (GMAC, tag checks)
+    logic       allow_inline;     // inline frames may use the context
+    logic       allow_lookaside;  // look-aside jobs may use the context
+    logic       allow_decrypt;    // look-aside decryption, inline validate
+    logic       allow_encrypt;    // look-aside encryption and GMAC, inline protect
+  } jice_policy_t;
 
+  // Key-load request. Install: key, SCI, replay window, initial PN (transmit and receive next
+  // PN after the install; 0 counts as 1) and usage policy; the zeroize operations use op and ctx
   typedef struct packed {
-    jice_kl_op_e            op;
-    logic [CtxWidth-1:0]    ctx;
-    jice_key_size_e         key_size;
-    logic [255:0]           key;
+    jice_kl_op_e         op;
+    logic [CtxWidth-1:0] ctx;
+    jice_key_size_e      key_size;
+    logic [255:0]        key;
+    logic [63:0]         sci;
+    logic [31:0]         replay_window;
+    logic [31:0]         next_pn;
+    jice_policy_t        policy;
   } jice_kl_req_t;
 
   typedef struct packed {
@@ -366,19 +275,25 @@ package jice_pkg;
     logic [CtxWidth-1:0] ctx;
     logic                dir;          // 0 protect (encrypt, append ICV), 1 validate (strip)
     jice_inl_mode_e      mode;
-    logic [6:0]          conf_offset;  // bytes
-    logic [7:0]          aad_len;      // header bytes authenticated in front of the user data
-    logic [31:0]         pn;           // packet number, IV = SCI || PN
-    logic [11:0]         reserved;
+    logic [6:0]          conf_offset;  // bytes of user data in clear (INL_CONF_OFS only)
+    logic [7:0]          aad_len;      // header bytes (DA, SA, SecTAG): 20..64
+    logic [31:0]         pn;           // validate: the frame's PN; protect: ignored
+    logic [11:0]         reserved;     // zero
   } jice_sb_t;  // 70 bits
 
+  // Egress status on the last beat of a frame; zero on every other beat
   typedef struct packed {
-    logic       icv_fail;     // validate: ICV mismatch
-    logic       replay_fail;  // validate: PN outside the replay window
-    logic       no_key;       // context holds no key
-    logic       pn_exhaust;   // protect: PN reached the exhaustion threshold
+    logic reserved;     // zero
+    logic ctx_err;      // uncorrectable error in the context word
+    logic policy_fail;  // the context's usage policy forbids this direction or the inline path
+    logic malformed;    // sideband or frame length outside the specification
+    logic pn_exhaust;   // protect: the context's transmit PN is used up
+    logic no_key;       // context holds no key
+    logic replay_fail;  // validate: PN below the lowest acceptable PN
+    logic icv_fail;     // validate: ICV mismatch
   } jice_es_t;
 
+  localparam int unsigned PolicyWidth = $bits(jice_policy_t);
   localparam int unsigned SidebandWidth = $bits(jice_sb_t);
   localparam int unsigned EgressStatusWidth = $bits(jice_es_t);
 

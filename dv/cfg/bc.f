@@ -1,0 +1,1 @@
+dv/cfg/jice_tb_cfg_bc_pkg.sv

@@ -1,0 +1,37 @@
+// Testbench configuration: body-controller.
+//
+// Compiled in place of the other jice_tb_cfg_*_pkg.sv files (each declares jice_tb_cfg_pkg); the
+// test's CONFIG picks one. TbCfg is the configuration the testbench instantiates. The Spec*
+// constants are typed in from the configuration table of the architecture specification, not
+// taken from the RTL packages: the reference model, the checkers and the agents use them;
+// TbCfgMatchesSpec_A (tb_jice_top) fails the build when the RTL configuration value differs.
+/* verilator lint_off DECLFILENAME */
+package jice_tb_cfg_pkg;
+  /* verilator lint_on DECLFILENAME */
+
+  import jice_cfg_pkg::*;
+
+  localparam string ConfigName = "body-controller";
+  localparam jice_cfg_t TbCfg = JiceCfgBodyController;
+
+  localparam int unsigned SpecDataWidth = 64;
+  localparam int unsigned SpecNumQueues = 2;
+  localparam int unsigned SpecNumContexts = 16;
+  localparam int unsigned SpecPrefetchDepth = 4;
+  localparam int unsigned SpecMaxJobs = 8;
+  localparam int unsigned SpecMaxReadBursts = 4;
+  localparam int unsigned SpecRobBeats = 64;
+  localparam bit SpecAesUnrolled = 1'b0;
+  localparam bit [2:0] SpecAesKeySizes = 3'b101;
+  localparam int unsigned SpecGhashLanes = 2;
+  localparam int unsigned SpecGhashMulStages = 2;
+
+  // 1 when the RTL's configuration value matches the specification's table
+  localparam bit TbCfgMatchesSpec = (TbCfg.DataWidth == SpecDataWidth) &&
+      (TbCfg.NumQueues == SpecNumQueues) && (TbCfg.NumContexts == SpecNumContexts) &&
+      (TbCfg.PrefetchDepth == SpecPrefetchDepth) && (TbCfg.MaxJobs == SpecMaxJobs) &&
+      (TbCfg.MaxReadBursts == SpecMaxReadBursts) && (TbCfg.RobBeats == SpecRobBeats) &&
+      (TbCfg.AesUnrolled == SpecAesUnrolled) && (TbCfg.AesKeySizes == SpecAesKeySizes) &&
+      (TbCfg.GhashLanes == SpecGhashLanes) && (TbCfg.GhashMulStages == SpecGhashMulStages);
+
+endpackage : jice_tb_cfg_pkg

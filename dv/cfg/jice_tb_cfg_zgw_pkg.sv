@@ -1,0 +1,37 @@
+// Testbench configuration: zonal-gateway.
+//
+// Compiled in place of the other jice_tb_cfg_*_pkg.sv files (each declares jice_tb_cfg_pkg); the
+// test's CONFIG picks one. TbCfg is the configuration the testbench instantiates. The Spec*
+// constants are typed in from the configuration table of the architecture specification, not
+// taken from the RTL packages: the reference model, the checkers and the agents use them;
+// TbCfgMatchesSpec_A (tb_jice_top) fails the build when the RTL configuration value differs.
+/* verilator lint_off DECLFILENAME */
+package jice_tb_cfg_pkg;
+  /* verilator lint_on DECLFILENAME */
+
+  import jice_cfg_pkg::*;
+
+  localparam string ConfigName = "zonal-gateway";
+  localparam jice_cfg_t TbCfg = JiceCfgZonalGateway;
+
+  localparam int unsigned SpecDataWidth = 128;
+  localparam int unsigned SpecNumQueues = 8;
+  localparam int unsigned SpecNumContexts = 256;
+  localparam int unsigned SpecPrefetchDepth = 4;
+  localparam int unsigned SpecMaxJobs = 32;
+  localparam int unsigned SpecMaxReadBursts = 16;
+  localparam int unsigned SpecRobBeats = 128;
+  localparam bit SpecAesUnrolled = 1'b1;
+  localparam bit [2:0] SpecAesKeySizes = 3'b111;
+  localparam int unsigned SpecGhashLanes = 4;
+  localparam int unsigned SpecGhashMulStages = 4;
+
+  // 1 when the RTL's configuration value matches the specification's table
+  localparam bit TbCfgMatchesSpec = (TbCfg.DataWidth == SpecDataWidth) &&
+      (TbCfg.NumQueues == SpecNumQueues) && (TbCfg.NumContexts == SpecNumContexts) &&
+      (TbCfg.PrefetchDepth == SpecPrefetchDepth) && (TbCfg.MaxJobs == SpecMaxJobs) &&
+      (TbCfg.MaxReadBursts == SpecMaxReadBursts) && (TbCfg.RobBeats == SpecRobBeats) &&
+      (TbCfg.AesUnrolled == SpecAesUnrolled) && (TbCfg.AesKeySizes == SpecAesKeySizes) &&
+      (TbCfg.GhashLanes == SpecGhashLanes) && (TbCfg.GhashMulStages == SpecGhashMulStages);
+
+endpackage : jice_tb_cfg_pkg

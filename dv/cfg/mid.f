@@ -1,0 +1,1 @@
+dv/cfg/jice_tb_cfg_mid_pkg.sv

@@ -1,12 +1,0 @@
--f rtl/pkg_bc.f
--f rtl/common.f
--f rtl/aes/aes.f
--f rtl/ghash/ghash.f
--f rtl/tag/tag.f
--f rtl/core/core.f
--f rtl/dma/dma.f
--f rtl/regs/regs.f
--f rtl/sched/sched.f
--f rtl/fmt/fmt.f
--f rtl/ctx/ctx.f
--f rtl/top/top.f
