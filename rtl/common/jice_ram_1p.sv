@@ -1,9 +1,11 @@
 // Single-port synchronous RAM wrapper.
 //
 // Read latency one cycle: rdata_o is valid the cycle after req_i && !we_i and holds until the
-// next read. A write returns no data. Arrays over 4,096 bits map to ASAP7 single-port macros
-// when JICE_ASAP7_MACROS is defined (synthesis); otherwise, and in simulation, a behavioural
-// array. The contents are not reset; nothing may rely on them before they are written.
+// next read; a write returns no data and leaves rdata_o unchanged. Every mapping keeps this
+// contract. With JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7
+// single-port macros with a hold register on its output (jice_ram_1p_asap7); otherwise, and for
+// smaller arrays, a flop array. The contents are not reset; nothing may rely on them before
+// they are written.
 module jice_ram_1p #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 32,

@@ -1,9 +1,12 @@
 // Two-port (one write, one read) synchronous RAM wrapper.
 //
 // Read latency one cycle: rd_data_o is valid the cycle after rd_en_i and holds until the next
-// read. A read of the address written in the same cycle returns the old data. Arrays over 4,096
-// bits map to ASAP7 register-file macros when JICE_ASAP7_MACROS is defined (synthesis);
-// otherwise, and in simulation, a behavioural array. The contents are not reset.
+// read, whatever is written meanwhile. A read of the address written in the same cycle is not
+// allowed (the register-file macros leave its data undefined; an assertion checks it); a read in
+// the cycle after a write returns the new data. Every mapping keeps this contract. With
+// JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7 register-file
+// macros with a hold register on its output (jice_ram_2p_asap7); otherwise, and for smaller
+// arrays, a flop array. The contents are not reset.
 module jice_ram_2p #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
@@ -66,5 +69,7 @@ module jice_ram_2p #(
 
   `JICE_ASSERT(WrAddrRange_A, !wr_en_i || (32'(wr_addr_i) < Depth), clk_i, 1'b1)
   `JICE_ASSERT(RdAddrRange_A, !rd_en_i || (32'(rd_addr_i) < Depth), clk_i, 1'b1)
+  // Same-cycle read and write of one address: undefined data from the macros
+  `JICE_ASSERT(RdWrSameAddr_A, !(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)), clk_i, 1'b1)
 
 endmodule : jice_ram_2p

@@ -1,17 +1,26 @@
-// ASAP7 mapping of jice_ram_2p: a grid of one-read one-write fakeregfile macros.
+// ASAP7 mapping of jice_ram_2p: a grid of the platform's register-file macros and a hold register.
 //
-// Used only for synthesis with JICE_ASAP7_MACROS. The macro is chosen at elaboration as the
-// one of the platform's register-file macros whose grid wastes the fewest bits. Read latency one
-// cycle, as the macros; the row of a read is registered to select the output.
+// Used with JICE_ASAP7_MACROS (synthesis, and simulation with the macro models). The macro (one
+// read and one write port, both on clk_i) is chosen at elaboration: the grid that wastes the
+// fewest bits, then the one with the fewest macros. Columns split the width, rows split the
+// depth; only the addressed rows have their read or write enable high; the write mask is all ones.
+// Latency and contract as jice_ram_2p: rd_data_o is valid the cycle after rd_en_i and holds until
+// the next read. A macro's output is undefined after an edge without a read, so the grid output is
+// taken in the cycle after a read only: rd_data_o shows it then and hold_q (loaded in that cycle)
+// afterwards. Cost beside the macros: Width + 1 flops for the hold and the read flag, RowWidth
+// flops for the row of the read. jice_ram_2p forbids a read of the address written in the same
+// cycle, which the macros leave undefined.
 module jice_ram_2p_asap7 #(
   parameter int unsigned Depth = 128,
   parameter int unsigned Width = 128,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
+  // write port
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
   input  logic [Width-1:0]     wr_data_i,
+  // read port
   input  logic                 rd_en_i,
   input  logic [AddrWidth-1:0] rd_addr_i,
   output logic [Width-1:0]     rd_data_o
@@ -19,7 +28,7 @@ module jice_ram_2p_asap7 #(
 
   `include "jice_assert.svh"
 
-  // Candidate macros: {depth, width}
+  // Candidate macros {depth, width}, in the order of the instance selection below
   localparam int unsigned NumMacros = 3;
   localparam int unsigned MacroDepth[NumMacros] = '{128, 64, 32};
   localparam int unsigned MacroWidth[NumMacros] = '{64, 64, 46};
@@ -28,18 +37,22 @@ module jice_ram_2p_asap7 #(
     return (a + b - 1) / b;
   endfunction
 
+  function automatic int unsigned grid_macros(int unsigned macro_depth, int unsigned macro_width);
+    return ceil_div(Depth, macro_depth) * ceil_div(Width, macro_width);
+  endfunction
+
+  // Fewest bits in the grid; among equal grids the fewest macros; then the first in the list
   function automatic int unsigned pick_macro();
-    int unsigned best      = 0;
-    int unsigned best_bits = 32'hFFFF_FFFF;
-    for (int unsigned i = 0; i < NumMacros; i++) begin
-      int unsigned bits = ceil_div(
-        Depth, MacroDepth[i]
-      ) * ceil_div(
-        Width, MacroWidth[i]
-      ) * MacroDepth[i] * MacroWidth[i];
-      if (bits < best_bits) begin
-        best      = i;
-        best_bits = bits;
+    int unsigned best = 0;
+    int unsigned best_macros = grid_macros(MacroDepth[0], MacroWidth[0]);
+    int unsigned best_bits = best_macros * MacroDepth[0] * MacroWidth[0];
+    for (int unsigned i = 1; i < NumMacros; i++) begin
+      int unsigned macros = grid_macros(MacroDepth[i], MacroWidth[i]);
+      int unsigned bits = macros * MacroDepth[i] * MacroWidth[i];
+      if ((bits < best_bits) || ((bits == best_bits) && (macros < best_macros))) begin
+        best        = i;
+        best_macros = macros;
+        best_bits   = bits;
       end
     end
     return best;
@@ -54,11 +67,27 @@ module jice_ram_2p_asap7 #(
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned PadWidth = Cols * MWidth;
 
+  `JICE_STATIC_ASSERT(DepthCheck_A, Depth >= 2, "Depth must be at least 2")
+  `JICE_STATIC_ASSERT(GridCheck_A, (Rows * MDepth >= Depth) && (PadWidth >= Width),
+                      "the macro grid must cover Depth x Width")
+
   logic [PadWidth-1:0] wr_data_pad;
   logic [PadWidth-1:0] rd_data_row [Rows];
-  logic [RowWidth-1:0] wr_row, rd_row, rd_row_q;
+  logic [RowWidth-1:0] wr_row;
+  logic [RowWidth-1:0] rd_row;
+  logic [RowWidth-1:0] rd_row_q;     // row of the last read: selects the grid output
+  logic [MAddr-1:0]    macro_wr_addr;
+  logic [MAddr-1:0]    macro_rd_addr;
+  logic [Rows-1:0]     row_wen;
+  logic [Rows-1:0]     row_ren;
+  logic [Width-1:0]    grid_rd_data;
+  logic                rd_valid_d;
+  logic                rd_valid_q;   // a read took the last edge: the grid output is valid now
+  logic [Width-1:0]    hold_q;       // grid output of the last read, shown after its cycle
 
-  assign wr_data_pad = PadWidth'(wr_data_i);
+  assign wr_data_pad   = PadWidth'(wr_data_i);
+  assign macro_wr_addr = MAddr'(wr_addr_i);
+  assign macro_rd_addr = MAddr'(rd_addr_i);
 
   if (Rows > 1) begin : g_rows
     assign wr_row = RowWidth'(wr_addr_i >> MAddr);
@@ -68,52 +97,48 @@ module jice_ram_2p_asap7 #(
     assign rd_row = '0;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
-      rd_row_q <= rd_row;
-    end
-  end
-
+  // ---------------------------------------------------------------------------------------------
+  // Macro grid
+  // ---------------------------------------------------------------------------------------------
   for (genvar r = 0; r < Rows; r++) begin : g_row
-    logic wen, ren;
-    assign wen = wr_en_i && (wr_row == RowWidth'(r));
-    assign ren = rd_en_i && (rd_row == RowWidth'(r));
+    assign row_wen[r] = wr_en_i && (wr_row == RowWidth'(r));
+    assign row_ren[r] = rd_en_i && (rd_row == RowWidth'(r));
     for (genvar c = 0; c < Cols; c++) begin : g_col
       logic [MWidth-1:0] rd;
       if (Sel == 0) begin : g_m0
         fakeregfile_128x64 u_ram (
-          .wclk(clk_i),
-          .rclk(clk_i),
-          .wen_in(wen),
-          .ren_in(ren),
-          .waddr_in(MAddr'(wr_addr_i)),
-          .raddr_in(MAddr'(rd_addr_i)),
-          .wdata_in(wr_data_pad[c*MWidth+:MWidth]),
-          .wmask_in({MWidth{1'b1}}),
+          .wclk     (clk_i),
+          .rclk     (clk_i),
+          .wen_in   (row_wen[r]),
+          .ren_in   (row_ren[r]),
+          .waddr_in (macro_wr_addr),
+          .raddr_in (macro_rd_addr),
+          .wdata_in (wr_data_pad[c*MWidth+:MWidth]),
+          .wmask_in ({MWidth{1'b1}}),
           .rdata_out(rd)
         );
       end else if (Sel == 1) begin : g_m1
         fakeregfile_64x64 u_ram (
-          .wclk(clk_i),
-          .rclk(clk_i),
-          .wen_in(wen),
-          .ren_in(ren),
-          .waddr_in(MAddr'(wr_addr_i)),
-          .raddr_in(MAddr'(rd_addr_i)),
-          .wdata_in(wr_data_pad[c*MWidth+:MWidth]),
-          .wmask_in({MWidth{1'b1}}),
+          .wclk     (clk_i),
+          .rclk     (clk_i),
+          .wen_in   (row_wen[r]),
+          .ren_in   (row_ren[r]),
+          .waddr_in (macro_wr_addr),
+          .raddr_in (macro_rd_addr),
+          .wdata_in (wr_data_pad[c*MWidth+:MWidth]),
+          .wmask_in ({MWidth{1'b1}}),
           .rdata_out(rd)
         );
       end else begin : g_m2
         fakeregfile_32x46 u_ram (
-          .wclk(clk_i),
-          .rclk(clk_i),
-          .wen_in(wen),
-          .ren_in(ren),
-          .waddr_in(MAddr'(wr_addr_i)),
-          .raddr_in(MAddr'(rd_addr_i)),
-          .wdata_in(wr_data_pad[c*MWidth+:MWidth]),
-          .wmask_in({MWidth{1'b1}}),
+          .wclk     (clk_i),
+          .rclk     (clk_i),
+          .wen_in   (row_wen[r]),
+          .ren_in   (row_ren[r]),
+          .waddr_in (macro_wr_addr),
+          .raddr_in (macro_rd_addr),
+          .wdata_in (wr_data_pad[c*MWidth+:MWidth]),
+          .wmask_in ({MWidth{1'b1}}),
           .rdata_out(rd)
         );
       end
@@ -121,6 +146,36 @@ module jice_ram_2p_asap7 #(
     end
   end
 
-  assign rd_data_o = Width'(rd_data_row[rd_row_q]);
+  assign grid_rd_data = Width'(rd_data_row[rd_row_q]);
+
+  // ---------------------------------------------------------------------------------------------
+  // Read hold: the grid output is valid only in the cycle after its read
+  // ---------------------------------------------------------------------------------------------
+  assign rd_valid_d = rd_en_i;
+
+  // rd_valid_q follows rd_en_i every cycle, so it is known one cycle after rd_en_i is; like the
+  // read data of the flop mapping it needs no reset (nothing may use rd_data_o before a read).
+  always_ff @(posedge clk_i) begin
+    rd_valid_q <= rd_valid_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_d) begin
+      rd_row_q <= rd_row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      hold_q <= grid_rd_data;
+    end
+  end
+
+  assign rd_data_o = rd_valid_q ? grid_rd_data : hold_q;
+
+  `JICE_ASSERT_ONEHOT0(RowWenOneHot_A, row_wen, clk_i, 1'b1)
+  `JICE_ASSERT_ONEHOT0(RowRenOneHot_A, row_ren, clk_i, 1'b1)
+  `JICE_ASSERT(RowRenAddr_A, !rd_en_i || (row_ren != '0), clk_i, 1'b1)
+  `JICE_ASSERT(RowWenAddr_A, !wr_en_i || (row_wen != '0), clk_i, 1'b1)
 
 endmodule : jice_ram_2p_asap7

@@ -1,0 +1,29 @@
+// Simulation model of the ASAP7 macro fakeram7_256x32: 256 words of 32 bits, one port, no
+// write mask. Pins as in the platform's Liberty and LEF views; behaviour in
+// jice_asap7_sram_model.
+module fakeram7_256x32 (
+  input  logic           clk,
+  input  logic           ce_in,       // chip enable
+  input  logic           we_in,       // write (high) or read
+  input  logic [7:0]     addr_in,
+  input  logic [31:0]    wd_in,
+  output logic [31:0]    rd_out
+);
+
+  import jice_asap7_model_pkg::note_instance;
+
+  jice_asap7_sram_model #(
+    .Depth(256),
+    .Width(32)
+  ) u_model (
+    .clk_i  (clk),
+    .ce_i   (ce_in),
+    .we_i   (we_in),
+    .addr_i (addr_in),
+    .wdata_i(wd_in),
+    .rdata_o(rd_out)
+  );
+
+  initial note_instance("fakeram7_256x32", $sformatf("%m"));
+
+endmodule : fakeram7_256x32
