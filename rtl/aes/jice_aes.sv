@@ -1,23 +1,27 @@
 // AES forward cipher with on-the-fly key expansion: out_block_o = E(key, ctr).
 //
-// Unrolled = 1 builds jice_aes_unrolled (four stages per round, Nmax rounds, one block per
-// cycle, fixed latency); Unrolled = 0 builds jice_aes_iter (one round unit, four blocks
-// interleaved, in_ready_o backpressure). KeySizes (bit0 128, bit1 192, bit2 256) sets the sizes
-// built and Nmax. Every block carries its key and key size; both may change on every cycle.
-// Block order: byte 0 at [127:120]; key from bit 255 down (AES-128 key[255:128], AES-192
-// key[255:64]). Blocks leave in the order they entered; the output has no stall.
+// Cfg.AesUnrolled = 1 builds jice_aes_unrolled (four stages per round, Nmax rounds, one block
+// per cycle, fixed latency); 0 builds jice_aes_iter (one round unit, four blocks interleaved,
+// in_ready_o backpressure). Cfg.AesKeySizes (bit0 128, bit1 192, bit2 256) sets the sizes built
+// and Nmax; every nonzero subset is legal for both implementations. Every block carries its key
+// and key size; both may change on every cycle. Block order: byte 0 at [127:120]; key from bit
+// 255 down (AES-128 key[255:128], AES-192 key[255:64]). Blocks leave in the order they entered;
+// the output has no stall.
 // Latency: jice_aes_pkg::jice_aes_latency(Unrolled, KeySizes) cycles from the input transfer
 // (fixed when unrolled, an upper bound when iterative); 56 for the unrolled pipeline with
 // AES-256 built.
 // in_active_i = 0: the slot carries valid and meta only (an item that needs no cipher); no
 // stage data or key register is enabled and out_block_o is undefined for it.
+`include "jice_assert.svh"
 module jice_aes
+  import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_aes_pkg::*;
 #(
-  parameter bit          Unrolled  = jice_cfg_pkg::AesUnrolled,
-  parameter bit [2:0]    KeySizes  = jice_cfg_pkg::AesKeySizes,
-  parameter int unsigned MetaWidth = 1
+  parameter jice_cfg_t   Cfg       = JiceCfgZonalGateway,
+  parameter int unsigned MetaWidth = 1,
+  localparam bit         Unrolled  = Cfg.AesUnrolled,
+  localparam bit [2:0]   KeySizes  = Cfg.AesKeySizes
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
@@ -33,11 +37,9 @@ module jice_aes
   output logic [MetaWidth-1:0] out_meta_o
 );
 
-  `include "jice_assert.svh"
-
   if (Unrolled) begin : g_unrolled
     jice_aes_unrolled #(
-      .KeySizes (KeySizes),
+      .Cfg      (Cfg),
       .MetaWidth(MetaWidth)
     ) u_aes (
       .clk_i      (clk_i),
@@ -55,7 +57,7 @@ module jice_aes
     `JICE_ASSERT(InReadyUnrolled_A, in_ready_o)
   end else begin : g_iterative
     jice_aes_iter #(
-      .KeySizes (KeySizes),
+      .Cfg      (Cfg),
       .MetaWidth(MetaWidth)
     ) u_aes (
       .clk_i      (clk_i),
@@ -71,7 +73,8 @@ module jice_aes
     );
   end
 
-  `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000, "KeySizes must enable a size")
+  `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000,
+                      "Cfg.AesKeySizes must enable a key size")
   `JICE_STATIC_ASSERT(MetaWidth_A, MetaWidth >= 1, "MetaWidth must be at least 1")
 
   `JICE_ASSERT_KNOWN(InValidKnown_A, in_valid_i)

@@ -12,12 +12,15 @@
 // Latency: 4 * Nr of the block plus the wait for older blocks, at most
 // jice_aes_latency(0, KeySizes) = 4 * Nmax. Throughput: four blocks per 4 * Nr cycles.
 // Handshakes: valid/ready input (in_ready_o from registers only); output without stall.
+`include "jice_assert.svh"
 module jice_aes_iter
+  import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_aes_pkg::*;
 #(
-  parameter bit [2:0]    KeySizes  = jice_cfg_pkg::AesKeySizes,
-  parameter int unsigned MetaWidth = 1
+  parameter jice_cfg_t   Cfg       = JiceCfgZonalGateway,
+  parameter int unsigned MetaWidth = 1,
+  localparam bit [2:0]   KeySizes  = Cfg.AesKeySizes
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
@@ -32,8 +35,6 @@ module jice_aes_iter
   output logic [127:0]         out_block_o,
   output logic [MetaWidth-1:0] out_meta_o
 );
-
-  `include "jice_assert.svh"
 
   localparam int unsigned SeqWidth = $clog2(AesIterSlots);
   localparam int unsigned LoopMetaWidth = SeqWidth + MetaWidth;
@@ -102,7 +103,7 @@ module jice_aes_iter
 
   jice_aes_round #(
     .CarryRound(1'b1),
-    .KeySizes  (KeySizes),
+    .Cfg       (Cfg),
     .MetaWidth (LoopMetaWidth)
   ) u_round (
     .clk_i       (clk_i),
@@ -144,7 +145,8 @@ module jice_aes_iter
   // ---------------------------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------------------------
-  `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000, "KeySizes must enable a size")
+  `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000,
+                      "Cfg.AesKeySizes must enable a key size")
   `JICE_STATIC_ASSERT(MetaWidth_A, MetaWidth >= 1, "MetaWidth must be at least 1")
   `JICE_STATIC_ASSERT(SlotsPow2_A, AesIterSlots == (1 << SeqWidth), "slots must be 2^n")
 

@@ -11,13 +11,16 @@
 // number passes unchanged (bypass), so every block sees the same latency.
 // Latency 4 cycles, no stall. Register enables: valid for control and meta; valid and active
 // for data; valid, active and "key still needed" for the key state (clock gating).
+`include "jice_assert.svh"
 module jice_aes_round
+  import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_aes_pkg::*;
 #(
   parameter bit          CarryRound = 1'b0,
-  parameter bit [2:0]    KeySizes  = jice_cfg_pkg::AesKeySizes,
-  parameter int unsigned MetaWidth = 1
+  parameter jice_cfg_t   Cfg        = JiceCfgZonalGateway,
+  parameter int unsigned MetaWidth  = 1,
+  localparam bit [2:0]   KeySizes   = Cfg.AesKeySizes
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
@@ -34,8 +37,6 @@ module jice_aes_round
   output jice_aes_rstate_t         out_state_o,
   output logic [AesRoundWidth-1:0] out_round_o
 );
-
-  `include "jice_assert.svh"
 
   // Simulation build time: Verilator compiles one body for all rounds instead of inlining each
   /* verilator no_inline_module */
@@ -377,7 +378,8 @@ module jice_aes_round
   // ---------------------------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------------------------
-  `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000, "KeySizes must enable a size")
+  `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000,
+                      "Cfg.AesKeySizes must enable a key size")
   `JICE_STATIC_ASSERT(MetaWidth_A, MetaWidth >= 1, "MetaWidth must be at least 1")
   `JICE_STATIC_ASSERT(IsoMap_A, jice_aes_iso_ok(), "S-box isomorphism is not a field map")
   `JICE_STATIC_ASSERT(KeyCtl_A, jice_aes_rctl_ok(), "key schedule look-ahead out of range")

@@ -1,19 +1,22 @@
 // Unrolled AES pipeline: Nmax rounds of four stages, one block per cycle, fixed latency.
 //
-// Nmax follows KeySizes (10, 12 or 14 rounds for 128, 192, 256 as the largest size). The initial
-// AddRoundKey and the right alignment of the key into the key-schedule window are folded into
-// the first S-box stage of round 1. Every block carries its own key-schedule state, so key and
-// key size may change on every cycle; blocks of a shorter key pass the rounds after their last
-// round unchanged, so all blocks take 4 * Nmax cycles and leave in the order they entered.
+// Nmax follows Cfg.AesKeySizes (10, 12 or 14 rounds for 128, 192, 256 as the largest size). The
+// initial AddRoundKey and the right alignment of the key into the key-schedule window are folded
+// into the first S-box stage of round 1. Every block carries its own key-schedule state, so key
+// and key size may change on every cycle; blocks of a shorter key pass the rounds after their
+// last round unchanged, so all blocks take 4 * Nmax cycles and leave in the order they entered.
 // Latency: jice_aes_latency(1, KeySizes) = 4 * Nmax cycles (56 with AES-256 built).
 // Handshakes: in_ready_o is constant 1; out_valid_o has no ready (no output stall).
 // in_active_i = 0: the slot carries valid and meta only; no data or key register is enabled.
+`include "jice_assert.svh"
 module jice_aes_unrolled
+  import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_aes_pkg::*;
 #(
-  parameter bit [2:0]    KeySizes  = jice_cfg_pkg::AesKeySizes,
-  parameter int unsigned MetaWidth = 1
+  parameter jice_cfg_t   Cfg       = JiceCfgZonalGateway,
+  parameter int unsigned MetaWidth = 1,
+  localparam bit [2:0]   KeySizes  = Cfg.AesKeySizes
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
@@ -28,8 +31,6 @@ module jice_aes_unrolled
   output logic [127:0]         out_block_o,
   output logic [MetaWidth-1:0] out_meta_o
 );
-
-  `include "jice_assert.svh"
 
   localparam int unsigned NumRounds = jice_aes_max_rounds(KeySizes);
   localparam int unsigned Latency = jice_aes_latency(1'b1, KeySizes);
@@ -49,7 +50,7 @@ module jice_aes_unrolled
   for (genvar r = 1; r <= NumRounds; r++) begin : g_round
     jice_aes_round #(
       .CarryRound(1'b0),
-      .KeySizes  (KeySizes),
+      .Cfg       (Cfg),
       .MetaWidth (MetaWidth)
     ) u_round (
       .clk_i       (clk_i),
@@ -80,7 +81,8 @@ module jice_aes_unrolled
   assign unused_last = rnd_active[NumRounds] ^ (^rnd_state[NumRounds].win)
                      ^ (^rnd_state[NumRounds].su) ^ (^rnd_state[NumRounds].size);
 
-  `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000, "KeySizes must enable a size")
+  `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000,
+                      "Cfg.AesKeySizes must enable a key size")
   `JICE_STATIC_ASSERT(MetaWidth_A, MetaWidth >= 1, "MetaWidth must be at least 1")
 
   `JICE_ASSERT(InReadyConst_A, in_ready_o)

@@ -45,6 +45,9 @@ module jice_gcm_credit #(
 
   `JICE_ASSERT(TakeAvail_A, take_i |-> avail_o)
   `JICE_ASSERT(GiveRange_A, give_i && !take_i |-> !full_o)
-  `JICE_ASSERT(CountRange_A, cnt_q <= CntWidth'(Depth))
+  // The count cannot exceed Depth by construction when Depth + 1 is a power of two
+  if ((2 ** CntWidth) - 1 != Depth) begin : g_count_range
+    `JICE_ASSERT(CountRange_A, cnt_q <= CntWidth'(Depth))
+  end
 
 endmodule : jice_gcm_credit

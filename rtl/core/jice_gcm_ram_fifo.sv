@@ -1,9 +1,11 @@
 // FIFO of the crypto core: RAM storage behind a three-entry flop output stage.
 //
-// Depth <= FlopMaxDepth builds a flop jice_fifo. Larger depths keep the entries in a
-// jice_ram_2p and prefetch them into a three-entry output FIFO, so that out_data_o comes from a
-// register and the read sustains one entry per cycle. While the RAM and the read in flight are
-// empty and the output stage has room, an input bypasses the RAM straight into the output stage.
+// Depth <= FlopMaxDepth with at most FlopMaxBits of storage builds a flop jice_fifo. Larger FIFOs
+// keep the entries in a jice_ram_2p (arrays over the synthesis flow's 4,096-bit limit for flop
+// arrays go to the register-file macros there) and prefetch them into a three-entry output FIFO,
+// so that out_data_o comes from a register and the read sustains one entry per cycle. While the
+// RAM and the read in flight are empty and the output stage has room, an input bypasses the RAM
+// straight into the output stage.
 // Latency: an entry written on cycle t is at the output on t+1 (bypass or flop build) or t+3
 // (through the RAM). in_ready_o depends on registers only.
 // Handshakes: valid/ready on both sides; count_o is the number of entries held.
@@ -11,6 +13,7 @@ module jice_gcm_ram_fifo #(
   parameter type          T            = logic,
   parameter int unsigned  Depth        = 64,
   parameter int unsigned  FlopMaxDepth = 16,
+  parameter int unsigned  FlopMaxBits  = 4096,
   localparam int unsigned CntWidth     = $clog2(Depth + 4)
 ) (
   input  logic                clk_i,
@@ -31,7 +34,7 @@ module jice_gcm_ram_fifo #(
 
   `JICE_STATIC_ASSERT(DepthRange_A, Depth >= 2, "Depth must be at least 2")
 
-  if (Depth <= FlopMaxDepth) begin : g_flops
+  if ((Depth <= FlopMaxDepth) && (Depth * $bits(T) <= FlopMaxBits)) begin : g_flops
     localparam int unsigned FifoCntWidth = $clog2(Depth + 1);
     logic [FifoCntWidth-1:0] fifo_count;
 

@@ -8,7 +8,9 @@
 // product register is always the last.
 // Latency: MulStages cycles from in_valid_i to out_valid_o; one operand pair per cycle; no stall.
 // Every data register is enabled by the valid of the slot it captures (clock-gating friendly);
-// only the valid bits are reset.
+// only the valid bits are reset. jice_ghash sets MulStages from Cfg.GhashMulStages; the
+// multiplier itself takes no configuration.
+`include "jice_assert.svh"
 module jice_gf128_mul
   import jice_ghash_pkg::*;
 #(
@@ -24,8 +26,6 @@ module jice_gf128_mul
   output logic         out_valid_o,
   output logic [127:0] p_o
 );
-
-  `include "jice_assert.svh"
 
   `JICE_STATIC_ASSERT(MulStagesRange_A, MulStages >= 1 && MulStages <= MaxMulStages,
                       "MulStages must be 1..8")

@@ -1,4 +1,5 @@
-// Definitions of the GHASH unit: multiplier register placement and the slot kinds of jice_ghash.
+// Definitions of the GHASH unit: multiplier register placement, the slot kinds of jice_ghash, the
+// data streams and the data block record.
 //
 // The register table gives, for each multiplier latency, the boundaries of the Karatsuba-Ofman
 // multiplier that hold a pipeline register (besides the product register, always present). It
@@ -42,5 +43,19 @@ package jice_ghash_pkg;
     SLOT_IV   = 2'd1,  // block of a lent IV hash
     SLOT_RAW  = 2'd2   // lent raw product x * h
   } jice_ghash_slot_e;
+
+  // Data streams. Each has its own look-ahead, H powers, lane state and accumulator sets; a block
+  // of the inline stream has priority at the multiplier over lent slots, and lent slots over a
+  // block of the look-aside stream.
+  localparam int unsigned NumStreams = 2;
+  localparam int unsigned StreamLookaside = 0;  // formatter items (look-aside jobs)
+  localparam int unsigned StreamInline = 1;  // inline port items (frames)
+
+  // Data block of a hash: the sender gives the framing, jice_ghash selects the power
+  typedef struct packed {
+    logic [127:0] data;   // block order
+    logic         first;  // first block of its hash
+    logic         last;   // last block of its hash
+  } jice_ghash_blk_t;
 
 endpackage : jice_ghash_pkg

@@ -10,9 +10,16 @@
 // unless the job already carries an error status, which wins. Decryption results carry no tag.
 // Latency: jres_valid_o one cycle after the join (output register); one job per cycle.
 // Handshakes: valid/ready on all ports; the three inputs are taken in the same cycle.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
 module jice_tag
+  import jice_cfg_pkg::*;
   import jice_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_item_t = `JICE_ITEM_T(Cfg),
+  localparam type jice_jres_t = `JICE_JRES_T(Cfg)
+) (
   input  logic         clk_i,
   input  logic         rst_ni,
   // E(K,J0), block order
@@ -32,8 +39,6 @@ module jice_tag
   input  logic         jres_ready_i,
   output jice_jres_t   jres_o
 );
-
-  `include "jice_assert.svh"
 
   logic         has_crypto;
   logic         join_valid;
@@ -103,6 +108,8 @@ module jice_tag
   `JICE_ASSERT(InfoKind_A, info_valid_i |-> info_kind_ok)
   `JICE_ASSERT(EndStatus_A, info_valid_i && (info_i.kind == ITEM_END) |-> (info_i.status != ST_OK))
   `JICE_ASSERT(TagKind_A, info_valid_i && (info_i.kind == ITEM_TAG) |-> info_i.dir)
+  // Every job with crypto work carries a tag length of SP 800-38D: 4, 8 or 12..16 bytes
+  `JICE_ASSERT(TagLenLegal_A, info_valid_i && has_crypto |-> jice_tag_len_ok(info_i.tag_len))
   `JICE_ASSERT(OutStable_A, jres_valid_o && !jres_ready_i |=> jres_valid_o && $stable(jres_o))
 
 endmodule : jice_tag

@@ -1,4 +1,6 @@
-// Unit testbench of jice_aes in the configuration it is built with (AesUnrolled, AesKeySizes).
+// Unit testbench of jice_aes in the configuration of the test (jice_tb_cfg_pkg: the DUT takes
+// TbCfg; the testbench uses the specification's SpecAesUnrolled and SpecAesKeySizes, and the build
+// fails when TbCfg differs from them).
 //
 // Directed: FIPS 197 appendix C for every built key size. Random: a new key and key size on
 // every block (all built sizes; key bits unused by the size are random and must be ignored),
@@ -8,16 +10,15 @@
 // block and, for the unrolled pipeline, must stay constant. For the iterative unit the driver
 // honours in_ready_o (valid and payload held until the transfer). A cycle watchdog ends the test.
 // Plusargs: +seed=N, +blocks=N (random blocks), +max_cycles=N.
+`include "jice_assert.svh"
 module tb_jice_aes;
 
-  `include "jice_assert.svh"
-
   import jice_pkg::*;
-  import jice_cfg_pkg::*;
+  import jice_tb_cfg_pkg::*;
   import jice_ref_pkg::*;
 
-  localparam bit Unrolled = AesUnrolled;
-  localparam bit [2:0] KeySizes = AesKeySizes;
+  localparam bit Unrolled = SpecAesUnrolled;
+  localparam bit [2:0] KeySizes = SpecAesKeySizes;
   localparam int unsigned MetaWidth = 24;
   localparam longint unsigned StallLimit = 2000;  // cycles without output, blocks in flight
 
@@ -40,9 +41,11 @@ module tb_jice_aes;
   logic [127:0]         out_block;
   logic [MetaWidth-1:0] out_meta;
 
+  `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
+                      "jice_tb_cfg_pkg: TbCfg differs from the specification's Spec* values")
+
   jice_aes #(
-    .Unrolled (Unrolled),
-    .KeySizes (KeySizes),
+    .Cfg      (TbCfg),
     .MetaWidth(MetaWidth)
   ) u_dut (
     .clk_i       (clk_i),

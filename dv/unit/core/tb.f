@@ -1,0 +1,3 @@
++incdir+dv/unit/core
+dv/unit/core/jice_core_tb_pkg.sv
+dv/unit/core/tb_jice_gcm_core.sv

@@ -1,0 +1,836 @@
+// Unit testbench of jice_gcm_core in the configuration of the test (jice_tb_cfg_pkg: the DUT takes
+// TbCfg; latencies and sizes come from the specification's Spec* values).
+//
+// Two item streams as their senders give them (doc/core.rst, "Tag unit"; doc/inline.rst,
+// "Interfaces"): look-aside jobs (any IV length through J0, AAD and text, encryption, GMAC and
+// decryption with forged tags, every tag length, read errors, no key, END items) and inline
+// frames (96-bit IV, 16-byte tag, protect and validate). The H powers of each hash go ahead of
+// its first hash item. Lent slots at random: AES slots (hk_aes), raw products (hk_mul) and IV
+// hashes (ivh). Random gaps, random priority collisions, random backpressure on the four outputs,
+// idle periods that close the clock gate. Expected output blocks, results and lent results come
+// from the reference model (jice_ref_gcm, jice_ref_ghash, jice_ref_gf128), never from the
+// design. Sections measure, with the look-aside stream saturating the core: the wait of each
+// inline item (zero at an unrolled AES: it enters in the cycle it is offered), its output-block
+// latency and the frame result latency after the LEN item; and check that a stalled output of
+// one stream does not stop the other. Plusargs: +seed=N, +jobs=N (random section), +verbose.
+`include "jice_assert.svh"
+module tb_jice_gcm_core;
+
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_tb_cfg_pkg::*;
+  import jice_ref_pkg::*;
+  import jice_core_tb_pkg::*;
+
+  localparam int unsigned Lanes = SpecGhashLanes;
+  localparam int unsigned MulStages = SpecGhashMulStages;
+  // AES latency of the specification: four stages per round of the largest key size
+  // (doc/aes.rst); an upper bound for the iterative AES
+  localparam int unsigned AesLatency = 4 * (SpecAesKeySizes[2] ? 14 : (SpecAesKeySizes[1] ? 12 :
+                                                                      10));
+  // Core latencies of doc/core.rst at an unrolled AES with the outputs ready
+  localparam int unsigned OblkLatency = AesLatency + 1;
+  localparam int unsigned InlResLatency = AesLatency + Lanes + MulStages;
+  localparam int unsigned LaResLatency = AesLatency + Lanes + MulStages + 1;
+  localparam longint StallLimit = 20000;
+  localparam int unsigned La = 0;
+  localparam int unsigned Inl = 1;
+
+  `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
+                      "jice_tb_cfg_pkg: TbCfg differs from the specification's Spec* values")
+
+  logic          clk_i;
+  logic          rst_ni;
+  logic          item_valid;
+  logic          item_ready;
+  jice_item_t    item;
+  jice_aes_op_t  aes_op;
+  logic          hpow_valid;
+  logic          hpow_ready;
+  jice_hpow_t    hpow;
+  logic          ivh_valid;
+  logic          ivh_ready;
+  jice_ghlend_t  ivh;
+  logic          ivh_res_valid;
+  logic [127:0]  ivh_res;
+  logic          hk_aes_valid;
+  logic          hk_aes_ready;
+  jice_aeslend_t hk_aes;
+  logic          hk_aes_res_valid;
+  logic [127:0]  hk_aes_res;
+  logic          hk_mul_valid;
+  logic          hk_mul_ready;
+  jice_ghlend_t  hk_mul;
+  logic          hk_mul_res_valid;
+  logic [127:0]  hk_mul_res;
+  logic          oblk_valid;
+  logic          oblk_ready;
+  jice_oblk_t    oblk;
+  logic          jres_valid;
+  logic          jres_ready;
+  jice_jres_t    jres;
+  logic          inl_item_valid;
+  logic          inl_item_ready;
+  jice_item_t    inl_item;
+  jice_aes_op_t  inl_aes_op;
+  logic          inl_hpow_valid;
+  logic          inl_hpow_ready;
+  jice_hpow_t    inl_hpow;
+  logic          inl_oblk_valid;
+  logic          inl_oblk_ready;
+  jice_oblk_t    inl_oblk;
+  logic          inl_res_valid;
+  logic          inl_res_ready;
+  jice_jres_t    inl_res;
+  logic          inl_busy;
+  logic          idle;
+
+  jice_gcm_core #(
+    .Cfg(TbCfg)
+  ) u_dut (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .test_en_i         (1'b0),
+    .item_valid_i      (item_valid),
+    .item_ready_o      (item_ready),
+    .item_i            (item),
+    .aes_op_i          (aes_op),
+    .hpow_valid_i      (hpow_valid),
+    .hpow_ready_o      (hpow_ready),
+    .hpow_i            (hpow),
+    .ivh_valid_i       (ivh_valid),
+    .ivh_ready_o       (ivh_ready),
+    .ivh_i             (ivh),
+    .ivh_res_valid_o   (ivh_res_valid),
+    .ivh_res_o         (ivh_res),
+    .hk_aes_valid_i    (hk_aes_valid),
+    .hk_aes_ready_o    (hk_aes_ready),
+    .hk_aes_i          (hk_aes),
+    .hk_aes_res_valid_o(hk_aes_res_valid),
+    .hk_aes_res_o      (hk_aes_res),
+    .hk_mul_valid_i    (hk_mul_valid),
+    .hk_mul_ready_o    (hk_mul_ready),
+    .hk_mul_i          (hk_mul),
+    .hk_mul_res_valid_o(hk_mul_res_valid),
+    .hk_mul_res_o      (hk_mul_res),
+    .oblk_valid_o      (oblk_valid),
+    .oblk_ready_i      (oblk_ready),
+    .oblk_o            (oblk),
+    .jres_valid_o      (jres_valid),
+    .jres_ready_i      (jres_ready),
+    .jres_o            (jres),
+    .inl_item_valid_i  (inl_item_valid),
+    .inl_item_ready_o  (inl_item_ready),
+    .inl_item_i        (inl_item),
+    .inl_aes_op_i      (inl_aes_op),
+    .inl_hpow_valid_i  (inl_hpow_valid),
+    .inl_hpow_ready_o  (inl_hpow_ready),
+    .inl_hpow_i        (inl_hpow),
+    .inl_oblk_valid_o  (inl_oblk_valid),
+    .inl_oblk_ready_i  (inl_oblk_ready),
+    .inl_oblk_o        (inl_oblk),
+    .inl_res_valid_o   (inl_res_valid),
+    .inl_res_ready_i   (inl_res_ready),
+    .inl_res_o         (inl_res),
+    .inl_busy_i        (inl_busy),
+    .idle_o            (idle)
+  );
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  longint cycle = 0;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // -----------------------------------------------------------------------------------------------
+  // Test state and knobs of the current section
+  // -----------------------------------------------------------------------------------------------
+  jice_core_tb_job todo     [2][$];  // jobs to send per stream
+  jice_core_tb_job hpow_todo[2][$];  // jobs whose H powers are still to be pushed
+  jice_core_tb_job wait_res [2][$];  // jobs sent, result awaited, in order
+  jice_oblk_t      exp_oblk [2][$];  // expected output blocks per stream
+  longint          text_taken[2][$];  // cycle each TEXT item was taken (output-block latency)
+  bit [127:0]      exp_hk_aes[$];
+  bit [127:0]      exp_hk_mul[$];
+  bit [127:0]      exp_ivh[$];
+
+  int unsigned item_gap_pct[2];  // chance of a gap before an item
+  int unsigned job_gap_max[2];   // largest gap before a job (cycles)
+  int unsigned ready_pct[4];     // oblk, jres, inl_oblk, inl_res: chance of ready per cycle
+  bit          stall[4];         // ready held low
+  int unsigned hpow_delay_max;   // random delay of each H-power push
+  bit          lend_on;
+  bit          use_busy;         // raise inl_busy ahead of a frame after a gap
+  bit          measure;          // record inline latencies and require zero waits
+
+  int unsigned errors = 0;
+  longint      last_progress = 0;
+  bit          verbose = 1'b0;
+  int unsigned n_items[2];
+  int unsigned n_res[2];
+  int unsigned n_lend_res = 0;
+  // measurements
+  int unsigned n_inl_meas = 0;
+  int unsigned n_inl_wait = 0;       // inline items that waited a cycle or more
+  int unsigned n_collide = 0;        // cycles with an item of each stream valid
+  int unsigned n_meas_cycles = 0;
+  longint      inl_wait_max = 0;
+  longint      oblk_lat_min[2];
+  longint      oblk_lat_max[2];
+  longint      res_lat_min[2];
+  longint      res_lat_max[2];
+  int unsigned n_res_lat[2];
+  int unsigned n_oblk_lat[2];
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Drivers
+  // -----------------------------------------------------------------------------------------------
+  task automatic drive_item(int unsigned s, jice_item_t it, jice_aes_op_t op);
+    if (s == La) begin
+      item_valid <= 1'b1;
+      item       <= it;
+      aes_op     <= op;
+    end else begin
+      inl_item_valid <= 1'b1;
+      inl_item       <= it;
+      inl_aes_op     <= op;
+    end
+  endtask
+
+  task automatic drop_item(int unsigned s);
+    if (s == La) item_valid <= 1'b0;
+    else inl_item_valid <= 1'b0;
+  endtask
+
+  function automatic bit item_ready_of(int unsigned s);
+    return (s == La) ? item_ready : inl_item_ready;
+  endfunction
+
+  // Items of one stream, job after job; the first hash item waits for the job's H powers
+  task automatic item_driver(int unsigned s);
+    forever begin
+      jice_core_tb_job j;
+      if (todo[s].size() == 0) begin
+        drop_item(s);
+        if (s == Inl) inl_busy <= 1'b0;
+        while (todo[s].size() == 0) @(posedge clk_i);
+      end
+      j = todo[s].pop_front();
+      if (job_gap_max[s] > 0 && $urandom_range(1, 0) != 0) begin
+        drop_item(s);
+        if (s == Inl) inl_busy <= 1'b0;
+        repeat ($urandom_range(job_gap_max[s], 1)) @(posedge clk_i);
+      end
+      // The inline port reports a frame a few cycles before its first item
+      if (s == Inl && use_busy && !inl_busy) begin
+        inl_busy <= 1'b1;
+        repeat (3) @(posedge clk_i);
+      end
+      wait_res[s].push_back(j);
+      foreach (j.exp_oblk[i]) exp_oblk[s].push_back(j.exp_oblk[i]);
+      foreach (j.items[i]) begin
+        longint offered;
+        bit     gap;
+        gap = (item_gap_pct[s] > 0) && ($urandom_range(99, 0) < item_gap_pct[s]);
+        if (gap || (j.has_hash && i == j.first_hash && !j.hpow_done)) begin
+          drop_item(s);
+          if (gap) repeat ($urandom_range(3, 1)) @(posedge clk_i);
+          while (j.has_hash && i == j.first_hash && !j.hpow_done) @(posedge clk_i);
+        end
+        drive_item(s, j.items[i], j.ops[i]);
+        @(posedge clk_i);
+        offered = cycle;
+        while (!item_ready_of(s)) @(posedge clk_i);
+        n_items[s]++;
+        if (i == j.len_idx) j.len_taken = cycle;
+        if (j.items[i].kind == ITEM_TEXT) text_taken[s].push_back(cycle);
+        if (s == Inl && measure) begin
+          n_inl_meas++;
+          if (cycle != offered) n_inl_wait++;
+          if (cycle - offered > inl_wait_max) inl_wait_max = cycle - offered;
+        end
+      end
+    end
+  endtask
+
+  // H powers of one stream in job order, ahead of the items (at most the FIFO depth ahead)
+  task automatic hpow_driver(int unsigned s);
+    forever begin
+      jice_core_tb_job j;
+      if (s == La) hpow_valid <= 1'b0;
+      else inl_hpow_valid <= 1'b0;
+      while (hpow_todo[s].size() == 0) @(posedge clk_i);
+      j = hpow_todo[s].pop_front();
+      if (hpow_delay_max > 0) repeat ($urandom_range(hpow_delay_max, 0)) @(posedge clk_i);
+      if (s == La) begin
+        hpow_valid <= 1'b1;
+        hpow       <= j.hpow;
+      end else begin
+        inl_hpow_valid <= 1'b1;
+        inl_hpow       <= j.hpow;
+      end
+      @(posedge clk_i);
+      while (!((s == La) ? hpow_ready : inl_hpow_ready)) @(posedge clk_i);
+      j.hpow_done = 1'b1;
+    end
+  endtask
+
+  // Output readiness: random per cycle, or held low
+  task automatic ready_driver();
+    forever begin
+      oblk_ready     <= !stall[0] && ($urandom_range(99, 0) < ready_pct[0]);
+      jres_ready     <= !stall[1] && ($urandom_range(99, 0) < ready_pct[1]);
+      inl_oblk_ready <= !stall[2] && ($urandom_range(99, 0) < ready_pct[2]);
+      inl_res_ready  <= !stall[3] && ($urandom_range(99, 0) < ready_pct[3]);
+      @(posedge clk_i);
+    end
+  endtask
+
+  // Lent AES slots: E(key, blk) of a random key of a built size
+  task automatic hk_aes_driver();
+    forever begin
+      jice_aeslend_t l;
+      jice_ref_gcm   g;
+      hk_aes_valid <= 1'b0;
+      repeat ($urandom_range(40, 1)) @(posedge clk_i);
+      while (!lend_on) @(posedge clk_i);
+      l.blk      = {$urandom(), $urandom(), $urandom(), $urandom()};
+      l.key      = jice_core_tb_job::rand_key();
+      l.key_size = jice_core_tb_job::rand_key_size();
+      g          = jice_ref_gcm::get(l.key, l.key_size);
+      hk_aes_valid <= 1'b1;
+      hk_aes       <= l;
+      @(posedge clk_i);
+      while (!hk_aes_ready) @(posedge clk_i);
+      exp_hk_aes.push_back(g.aes.encrypt(l.blk));
+    end
+  endtask
+
+  // Lent raw products x * h
+  task automatic hk_mul_driver();
+    forever begin
+      jice_ghlend_t l;
+      hk_mul_valid <= 1'b0;
+      repeat ($urandom_range(30, 1)) @(posedge clk_i);
+      while (!lend_on) @(posedge clk_i);
+      l       = '0;
+      l.x     = {$urandom(), $urandom(), $urandom(), $urandom()};
+      l.h     = {$urandom(), $urandom(), $urandom(), $urandom()};
+      l.raw   = 1'b1;
+      hk_mul_valid <= 1'b1;
+      hk_mul       <= l;
+      @(posedge clk_i);
+      while (!hk_mul_ready) @(posedge clk_i);
+      exp_hk_mul.push_back(jice_ref_gf128::mul(l.x, l.h));
+    end
+  endtask
+
+  // IV hashes, one at a time: the IV (not 96 bits) zero padded and the length block, block i of
+  // n with H^min(q, n - i) in the slot; the result is awaited before the next
+  task automatic ivh_driver();
+    forever begin
+      jice_ref_bytes_t  iv;
+      jice_ref_blocks_t blks;
+      jice_ref_hpow     hp;
+      jice_ref_ghash    gh;
+      bit [127:0]       h;
+      ivh_valid <= 1'b0;
+      repeat ($urandom_range(60, 1)) @(posedge clk_i);
+      while (!lend_on) @(posedge clk_i);
+      iv = jice_core_tb_job::rand_bytes($urandom_range(1, 0) ? $urandom_range(11, 1) :
+                                        $urandom_range(64, 13));
+      blks = jice_ref_util::to_blocks(iv);
+      blks.push_back({64'h0, 64'(iv.size()) * 64'd8});
+      h  = {$urandom(), $urandom(), $urandom(), $urandom()};
+      hp = new(h, Lanes);
+      gh = new(h);
+      exp_ivh.push_back(gh.hash_blocks(blks));
+      foreach (blks[i]) begin
+        jice_ghlend_t l;
+        l.x     = blks[i];
+        l.h     = hp.pw[hp.pow_of(i, blks.size())-1];
+        l.raw   = 1'b0;
+        l.first = (i == 0);
+        l.last  = (i == blks.size() - 1);
+        ivh_valid <= 1'b1;
+        ivh       <= l;
+        @(posedge clk_i);
+        while (!ivh_ready) @(posedge clk_i);
+      end
+      ivh_valid <= 1'b0;
+      while (exp_ivh.size() != 0) @(posedge clk_i);
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Monitors
+  // -----------------------------------------------------------------------------------------------
+  bit     inl_oblk_seen = 1'b0;  // the current inline output block was valid before
+  longint inl_oblk_first;
+  bit     res_seen[2];
+  bit     oblk_seen[2];
+
+  function automatic void check_oblk(int unsigned s, jice_oblk_t got);
+    jice_oblk_t e;
+    if (exp_oblk[s].size() == 0) begin
+      fail($sformatf("stream %0d: output block without a TEXT item", s));
+      return;
+    end
+    e = exp_oblk[s].pop_front();
+    if (got !== e) begin
+      fail($sformatf(
+           "stream %0d output block: got %h/%0d/%0d expected %h/%0d/%0d",
+           s,
+           got.data,
+           got.nbytes,
+           got.last,
+           e.data,
+           e.nbytes,
+           e.last
+           ));
+    end
+  endfunction
+
+  function automatic void check_res(int unsigned s, jice_jres_t got);
+    jice_core_tb_job j;
+    if (wait_res[s].size() == 0) begin
+      fail($sformatf("stream %0d: result without a job", s));
+      return;
+    end
+    j = wait_res[s].pop_front();
+    if (got !== j.exp_res) begin
+      fail($sformatf(
+           "stream %0d result of %s: got job %0d %s/%s tag %h len %0d",
+           s,
+           j.desc,
+           got.job,
+           got.status.name(),
+           got.detail.name(),
+           got.tag,
+           got.tag_len
+           ));
+      fail($sformatf(
+           "  expected job %0d %s/%s tag %h len %0d",
+           j.exp_res.job,
+           j.exp_res.status.name(),
+           j.exp_res.detail.name(),
+           j.exp_res.tag,
+           j.exp_res.tag_len
+           ));
+    end
+    if (measure && j.has_hash && j.len_taken >= 0 && j.n_hash >= Lanes) begin
+      longint lat;
+      lat = j.res_valid - j.len_taken;
+      if (lat < res_lat_min[s]) res_lat_min[s] = lat;
+      if (lat > res_lat_max[s]) res_lat_max[s] = lat;
+      n_res_lat[s]++;
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (verbose && rst_ni) begin
+      $display("@%0d la %0d/%0d inl %0d/%0d hk %0d/%0d idle %0d", cycle, item_valid, item_ready,
+               inl_item_valid, inl_item_ready, hk_aes_valid, hk_aes_ready, idle);
+      $display("    oblk %0d/%0d jres %0d/%0d inl oblk %0d/%0d inl res %0d/%0d", oblk_valid,
+               oblk_ready, jres_valid, jres_ready, inl_oblk_valid, inl_oblk_ready, inl_res_valid,
+               inl_res_ready);
+    end
+    if (rst_ni && measure) begin
+      n_meas_cycles++;
+      if (item_valid && inl_item_valid) n_collide++;
+    end
+    if (rst_ni) begin
+      // first valid cycle of each output block and result, for the latencies
+      for (int unsigned s = 0; s < 2; s++) begin
+        logic v;
+        logic r;
+        v = (s == La) ? oblk_valid : inl_oblk_valid;
+        r = (s == La) ? oblk_ready : inl_oblk_ready;
+        if (v && !oblk_seen[s]) begin
+          oblk_seen[s] = 1'b1;
+          if (text_taken[s].size() != 0) begin
+            longint lat;
+            lat = cycle - text_taken[s].pop_front();
+            if (measure) begin
+              if (lat < oblk_lat_min[s]) oblk_lat_min[s] = lat;
+              if (lat > oblk_lat_max[s]) oblk_lat_max[s] = lat;
+              n_oblk_lat[s]++;
+            end
+          end
+        end
+        if (v && r) oblk_seen[s] = 1'b0;
+        v = (s == La) ? jres_valid : inl_res_valid;
+        r = (s == La) ? jres_ready : inl_res_ready;
+        if (v && !res_seen[s] && wait_res[s].size() != 0) begin
+          res_seen[s] = 1'b1;
+          wait_res[s][0].res_valid = cycle;
+        end
+        if (v && r) res_seen[s] = 1'b0;
+      end
+      if (oblk_valid && oblk_ready) begin
+        last_progress = cycle;
+        check_oblk(La, oblk);
+      end
+      if (inl_oblk_valid && inl_oblk_ready) begin
+        last_progress = cycle;
+        check_oblk(Inl, inl_oblk);
+      end
+      if (jres_valid && jres_ready) begin
+        last_progress = cycle;
+        n_res[La]++;
+        check_res(La, jres);
+      end
+      if (inl_res_valid && inl_res_ready) begin
+        last_progress = cycle;
+        n_res[Inl]++;
+        check_res(Inl, inl_res);
+      end
+      if (hk_aes_res_valid) begin
+        n_lend_res++;
+        if (exp_hk_aes.size() == 0) fail("hk_aes result without a slot");
+        else if (hk_aes_res !== exp_hk_aes.pop_front()) fail("hk_aes result differs");
+      end
+      if (hk_mul_res_valid) begin
+        n_lend_res++;
+        if (exp_hk_mul.size() == 0) fail("hk_mul result without a slot");
+        else if (hk_mul_res !== exp_hk_mul.pop_front()) fail("hk_mul result differs");
+      end
+      if (ivh_res_valid) begin
+        n_lend_res++;
+        if (exp_ivh.size() == 0) fail("ivh result without an IV hash");
+        else if (ivh_res !== exp_ivh.pop_front()) fail("ivh result differs");
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Sections
+  // -----------------------------------------------------------------------------------------------
+  function automatic bit jobs_done();
+    for (int unsigned s = 0; s < 2; s++) begin
+      if (todo[s].size() != 0 || wait_res[s].size() != 0 || exp_oblk[s].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit lend_done();
+    return (exp_hk_aes.size() == 0) && (exp_hk_mul.size() == 0) && (exp_ivh.size() == 0);
+  endfunction
+
+  // Wait for every job of the section, then stop the lent traffic until its results are back
+  task automatic drain(string name);
+    bit lends;
+    last_progress = cycle;
+    while (!jobs_done()) begin
+      @(posedge clk_i);
+      if (cycle - last_progress > StallLimit) begin
+        $display("ERROR: section %s: %0d cycles without progress; todo %0d/%0d, results %0d/%0d",
+                 name, StallLimit, todo[La].size(), todo[Inl].size(), wait_res[La].size(),
+                 wait_res[Inl].size());
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+    lends   = lend_on;
+    lend_on = 1'b0;
+    repeat (100) @(posedge clk_i);
+    if (!lend_done()) begin
+      fail($sformatf(
+           "section %s: lent results missing: %0d AES, %0d products, %0d IV hashes",
+           name,
+           exp_hk_aes.size(),
+           exp_hk_mul.size(),
+           exp_ivh.size()
+           ));
+      exp_hk_aes.delete();
+      exp_hk_mul.delete();
+      exp_ivh.delete();
+    end
+    lend_on = lends;
+  endtask
+
+  int unsigned job_tag = 0;
+
+  function automatic void add_jobs(int unsigned n, int unsigned max_len, int unsigned pct_err);
+    for (int unsigned i = 0; i < n; i++) begin
+      jice_core_tb_job j;
+      j = jice_core_tb_job::lookaside(job_tag % SpecMaxJobs, max_len, pct_err);
+      job_tag++;
+      todo[La].push_back(j);
+      if (j.has_hash) hpow_todo[La].push_back(j);
+    end
+  endfunction
+
+  function automatic void add_frames(int unsigned n, int unsigned min_len, int unsigned max_len);
+    for (int unsigned i = 0; i < n; i++) begin
+      jice_core_tb_job j;
+      j = jice_core_tb_job::frame(min_len, max_len);
+      todo[Inl].push_back(j);
+      hpow_todo[Inl].push_back(j);
+    end
+  endfunction
+
+  function automatic void knobs(int unsigned gap_la, int unsigned gap_inl, int unsigned jgap_la,
+                                int unsigned jgap_inl, int unsigned rdy, int unsigned hdelay,
+                                bit lends);
+    item_gap_pct[La]  = gap_la;
+    item_gap_pct[Inl] = gap_inl;
+    job_gap_max[La]   = jgap_la;
+    job_gap_max[Inl]  = jgap_inl;
+    foreach (ready_pct[i]) ready_pct[i] = rdy;
+    foreach (stall[i]) stall[i] = 1'b0;
+    hpow_delay_max = hdelay;
+    lend_on        = lends;
+  endfunction
+
+  task automatic report(string name, longint t0);
+    $display("section %-34s done at %0d (%0d cycles), items %0d/%0d, results %0d/%0d", name, cycle,
+             cycle - t0, n_items[La], n_items[Inl], n_res[La], n_res[Inl]);
+  endtask
+
+  function automatic void clear_meas();
+    n_inl_meas   = 0;
+    n_inl_wait   = 0;
+    inl_wait_max = 0;
+    n_collide    = 0;
+    n_meas_cycles = 0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      oblk_lat_min[s] = 1 << 30;
+      oblk_lat_max[s] = 0;
+      res_lat_min[s]  = 1 << 30;
+      res_lat_max[s]  = 0;
+      n_res_lat[s]    = 0;
+      n_oblk_lat[s]   = 0;
+    end
+  endfunction
+
+  // Inline frames while look-aside jobs saturate the core: the latencies of the inline stream
+  task automatic saturation(string name, int unsigned n_frames, int unsigned min_len,
+                            int unsigned max_len);
+    longint t0;
+    t0 = cycle;
+    clear_meas();
+    knobs(0, 0, 0, 40, 100, 0, 1'b0);
+    measure = 1'b1;
+    add_jobs(n_frames * 4, 256, 0);
+    fork
+      begin
+        // frames start once the look-aside stream runs
+        repeat (AesLatency) @(posedge clk_i);
+        add_frames(n_frames, min_len, max_len);
+      end
+    join
+    drain(name);
+    measure = 1'b0;
+    report(name, t0);
+    $display("INFO %s: %0d inline items, %0d waited (longest %0d cycles)", name, n_inl_meas,
+             n_inl_wait, inl_wait_max);
+    $display("INFO %s: both streams valid in %0d of %0d cycles", name, n_collide, n_meas_cycles);
+    $display("INFO %s: inline item -> output block %0d..%0d cycles (%0d blocks)", name,
+             oblk_lat_min[Inl], oblk_lat_max[Inl], n_oblk_lat[Inl]);
+    $display("INFO %s: inline LEN taken at t -> frame result valid at t + %0d..%0d (%0d frames)",
+             name, res_lat_min[Inl], res_lat_max[Inl], n_res_lat[Inl]);
+    $display("INFO %s: look-aside LEN taken at t -> job result valid at t + %0d..%0d", name,
+             res_lat_min[La], res_lat_max[La]);
+    if (SpecAesUnrolled) begin
+      if (n_inl_wait != 0) fail($sformatf("%s: %0d inline items waited", name, n_inl_wait));
+      if (oblk_lat_max[Inl] != OblkLatency || oblk_lat_min[Inl] != OblkLatency) begin
+        fail($sformatf(
+             "%s: inline output-block latency %0d..%0d, expected %0d",
+             name,
+             oblk_lat_min[Inl],
+             oblk_lat_max[Inl],
+             OblkLatency
+             ));
+      end
+      if (res_lat_max[Inl] != InlResLatency || res_lat_min[Inl] != InlResLatency) begin
+        fail($sformatf(
+             "%s: inline result latency %0d..%0d, expected %0d",
+             name,
+             res_lat_min[Inl],
+             res_lat_max[Inl],
+             InlResLatency
+             ));
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned njobs;
+    longint t0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("jobs=%d", njobs)) njobs = 400;
+    void'($urandom(seed));
+    verbose = $test$plusargs("verbose");
+    $display("jice_gcm_core: config %s, AES latency %0d, q %0d, L %0d, seed %0d", ConfigName,
+             AesLatency, Lanes, MulStages, seed);
+    item_valid     = 1'b0;
+    item           = '0;
+    aes_op         = '0;
+    hpow_valid     = 1'b0;
+    hpow           = '0;
+    ivh_valid      = 1'b0;
+    ivh            = '0;
+    hk_aes_valid   = 1'b0;
+    hk_aes         = '0;
+    hk_mul_valid   = 1'b0;
+    hk_mul         = '0;
+    oblk_ready     = 1'b0;
+    jres_ready     = 1'b0;
+    inl_item_valid = 1'b0;
+    inl_item       = '0;
+    inl_aes_op     = '0;
+    inl_hpow_valid = 1'b0;
+    inl_hpow       = '0;
+    inl_oblk_ready = 1'b0;
+    inl_res_ready  = 1'b0;
+    inl_busy       = 1'b0;
+    measure        = 1'b0;
+    use_busy       = 1'b0;
+    knobs(0, 0, 0, 0, 100, 0, 1'b0);
+    for (int unsigned s = 0; s < 2; s++) begin
+      n_items[s]   = 0;
+      n_res[s]     = 0;
+      res_seen[s]  = 1'b0;
+      oblk_seen[s] = 1'b0;
+    end
+    rst_ni = 1'b0;
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    repeat (3) @(posedge clk_i);
+    fork
+      item_driver(La);
+      item_driver(Inl);
+      hpow_driver(La);
+      hpow_driver(Inl);
+      ready_driver();
+      hk_aes_driver();
+      hk_mul_driver();
+      ivh_driver();
+    join_none
+
+    // Each stream alone, then both, no backpressure
+    t0 = cycle;
+    clear_meas();
+    measure = 1'b1;
+    add_jobs(40, 100, 10);
+    drain("look-aside alone");
+    measure = 1'b0;
+    report("look-aside alone", t0);
+    $display("INFO look-aside alone: LEN taken at t -> job result valid at t + %0d..%0d (%0d jobs)",
+             res_lat_min[La], res_lat_max[La], n_res_lat[La]);
+    if (SpecAesUnrolled && (res_lat_min[La] != LaResLatency || res_lat_max[La] != LaResLatency))
+    begin
+      fail($sformatf(
+           "look-aside result latency %0d..%0d, expected %0d",
+           res_lat_min[La],
+           res_lat_max[La],
+           LaResLatency
+           ));
+    end
+    t0 = cycle;
+    add_frames(40, 20, 200);
+    drain("inline alone");
+    report("inline alone", t0);
+    t0 = cycle;
+    add_jobs(40, 100, 10);
+    add_frames(40, 20, 200);
+    drain("both streams");
+    report("both streams", t0);
+
+    // Inline frames of 64 bytes and longer while look-aside jobs saturate the core
+    saturation("saturated, 64-byte frames", 40, 64, 64);
+    saturation("saturated, frames of 64..600 bytes", 30, 64, 600);
+
+    // Idle periods that close the clock gate; the inline port reports each frame ahead
+    t0 = cycle;
+    clear_meas();
+    knobs(0, 0, 30, 30, 100, 0, 1'b0);
+    use_busy = 1'b1;
+    measure  = 1'b1;
+    add_jobs(20, 64, 0);
+    add_frames(20, 64, 200);
+    drain("idle gaps");
+    measure  = 1'b0;
+    use_busy = 1'b0;
+    report("idle gaps, inline busy ahead", t0);
+    if (SpecAesUnrolled && n_inl_wait != 0) begin
+      fail($sformatf("idle gaps: %0d inline items waited", n_inl_wait));
+    end
+
+    // A stalled write DMA does not stop the inline stream, nor a stalled inline egress the
+    // look-aside stream
+    t0 = cycle;
+    knobs(0, 0, 0, 0, 100, 0, 1'b0);
+    stall[0] = 1'b1;
+    stall[1] = 1'b1;
+    add_jobs(60, 200, 0);
+    add_frames(60, 64, 300);
+    while (wait_res[Inl].size() != 0 || todo[Inl].size() != 0) begin
+      @(posedge clk_i);
+      if (cycle - t0 > StallLimit) begin
+        fail("inline frames stopped behind the stalled look-aside outputs");
+        break;
+      end
+    end
+    stall[0] = 1'b0;
+    stall[1] = 1'b0;
+    drain("look-aside stalled");
+    report("look-aside outputs stalled", t0);
+    t0 = cycle;
+    stall[2] = 1'b1;
+    stall[3] = 1'b1;
+    add_frames(60, 64, 300);
+    add_jobs(60, 200, 0);
+    while (wait_res[La].size() != 0 || todo[La].size() != 0) begin
+      @(posedge clk_i);
+      if (cycle - t0 > StallLimit) begin
+        fail("look-aside jobs stopped behind the stalled inline outputs");
+        break;
+      end
+    end
+    stall[2] = 1'b0;
+    stall[3] = 1'b0;
+    drain("inline stalled");
+    report("inline outputs stalled", t0);
+
+    // Random: collisions, gaps, backpressure, lent slots, errors
+    t0 = cycle;
+    knobs(20, 20, 6, 20, 70, 4, 1'b1);
+    add_jobs(njobs, 120, 15);
+    add_frames(njobs / 2, 20, 300);
+    drain("random");
+    report("random", t0);
+    t0 = cycle;
+    knobs(3, 3, 2, 4, 40, 1, 1'b1);
+    add_jobs(njobs / 2, 60, 15);
+    add_frames(njobs / 2, 20, 120);
+    drain("random, heavy backpressure");
+    report("random, heavy backpressure", t0);
+    t0 = cycle;
+    knobs(0, 0, 0, 0, 95, 0, 1'b1);
+    add_jobs(njobs / 2, 40, 10);
+    add_frames(njobs / 4, 20, 80);
+    drain("random, dense");
+    lend_on = 1'b0;
+    report("random, dense, lent slots", t0);
+
+    // Idle at the end: every credit home
+    repeat (20) @(posedge clk_i);
+    if (!idle) fail("idle_o low after every result");
+    if (n_lend_res == 0) fail("no lent result");
+    $display(
+      "jice_gcm_core: %0d look-aside items, %0d inline items, %0d + %0d results, %0d lent results",
+      n_items[La], n_items[Inl], n_res[La], n_res[Inl], n_lend_res);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule : tb_jice_gcm_core
