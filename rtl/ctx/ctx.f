@@ -1,4 +1,5 @@
 rtl/ctx/jice_ctx_pkg.sv
 rtl/ctx/jice_ctx_ram.sv
+rtl/ctx/jice_ctx_pn.sv
 rtl/ctx/jice_ctx_hpow.sv
 rtl/ctx/jice_ctx.sv

@@ -1,27 +1,36 @@
-// Context store: key-load port (install, zeroize one, zeroize all), install interlock and the
-// formatter's context reads, on one single-port RAM (jice_ctx_ram, layout in jice_ctx_pkg),
-// with the H-power unit (jice_ctx_hpow).
+// Context store: key-load port (install, zeroize one, zeroize all), the formatter's context
+// reads, the inline port's frame start and frame end, on two single-port RAMs: key words
+// (jice_ctx_ram) and PN words (jice_ctx_pn), with the H-power unit (jice_ctx_hpow).
 //
-// Key-load requests run one at a time; responses in request order. Install: the request is
-// checked (context below NumContexts, key size built); reads of the context are held; H and its
-// powers are computed through the lent slots while the context's jobs drain (ctx_busy_i low,
-// sampled once no response of the context has been inside the store for BusyLatency - 1
-// cycles, so the formatter's registered answer covers every response it took); one write stores
-// key, powers and the installed flag; the hold ends and KLR_OK is returned. Zeroize one: one
-// zero write. Zeroize all, and the sweep after reset: one zero write per cycle for every
-// context, context reads blocked meanwhile. Key and power working registers are zeroed after use.
-// Latency: install one AES latency + (q-1) multiply latencies + about 2q cycles, or the drain
-// if longer; zeroize one 2 cycles; zeroize all NumContexts + 1 cycles. Context reads: response
-// 2 cycles after the request, one per cycle.
-// Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, hk_aes, hk_mul.
+// Key-load requests run one at a time; responses in request order. No read of any context is
+// ever held. Install: H and its powers are computed in working registers while the context
+// keeps serving its old key; one write stores key word and PN word; then the store waits until
+// every job and inline frame that read the context before the write has finished (a snapshot
+// of the formatter's job tags that read it, each bit cleared when its tag is released, and a
+// count of the inline frames with crypto work open at the write, which finish in order); a RAM
+// read after the write has replaced the RAM output; KLR_OK follows. Zeroize one
+// and zeroize all (one zero write per cycle, reads answered with zero meanwhile) end the same
+// way. Key and power working registers are zeroed after the write.
+// Latency (idle engine, request to response): install LA + ceil(log2 q) LM + q + 5 cycles (LA,
+// LM: lent AES and multiply latency); zeroize one 4; zeroize all NumContexts + 5; under traffic
+// until the jobs and frames that read before the write are done (doc/ctx.rst). Context reads,
+// frame starts and frame ends: response 2 cycles after the request.
+// Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hk_aes, hk_mul.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
 module jice_ctx
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_ctx_pkg::*;
+  import jice_inl_pkg::*;
 #(
-  // Cycles from a context response transfer to the first ctx_busy_i value that covers it
-  // (jice_fmt: 2, its use register and its registered compare)
-  parameter int unsigned BusyLatency = 2
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  // validated inline frames with crypto work between their frame start and frame end
+  parameter int unsigned InlFrames = 32,
+  localparam type jice_hpow_t = `JICE_HPOW_T(Cfg),
+  localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
+  localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg),
+  localparam int unsigned MaxJobs = Cfg.MaxJobs
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
@@ -39,9 +48,26 @@ module jice_ctx
   output logic                   ctx_rsp_valid_o,
   input  logic                   ctx_rsp_ready_i,
   output jice_ctx_t              ctx_rsp_o,
-  // context-in-use query (install interlock)
+  output jice_policy_t           ctx_rsp_policy_o,
+  // job tags of the formatter that read the queried context (all contexts: ctx_busy_all_o)
   output logic [CtxIdxWidth-1:0] ctx_busy_query_o,
-  input  logic                   ctx_busy_i,
+  output logic                   ctx_busy_all_o,
+  input  logic [MaxJobs-1:0]     ctx_busy_tags_i,
+  // inline port: frame start, frame end, and frame results that left the crypto core
+  input  logic                   inl_start_req_valid_i,
+  output logic                   inl_start_req_ready_o,
+  input  jice_inl_start_req_t    inl_start_req_i,
+  output logic                   inl_start_rsp_valid_o,
+  input  logic                   inl_start_rsp_ready_i,
+  output jice_inl_start_rsp_t    inl_start_rsp_o,
+  output jice_ctx_t              inl_start_rsp_ctx_o,
+  input  logic                   inl_end_req_valid_i,
+  output logic                   inl_end_req_ready_o,
+  input  jice_inl_end_req_t      inl_end_req_i,
+  output logic                   inl_end_rsp_valid_o,
+  input  logic                   inl_end_rsp_ready_i,
+  output jice_inl_end_rsp_t      inl_end_rsp_o,
+  input  logic                   inl_res_done_i,
   // lent AES slot
   output logic                   hk_aes_valid_o,
   input  logic                   hk_aes_ready_i,
@@ -58,59 +84,120 @@ module jice_ctx
   output logic                   kl_busy_o
 );
 
-  `include "jice_assert.svh"
+  localparam int unsigned NumContexts = Cfg.NumContexts;
+  localparam bit [2:0] KeySizes = Cfg.AesKeySizes;
+  // Key word layout (jice_ctx_pkg)
+  localparam int unsigned CtxWordWidth = jice_ctx_word_width(Cfg.GhashLanes);
+  localparam int unsigned CtxCtrlLsb = jice_ctx_ctrl_lsb(Cfg.GhashLanes);
+  localparam int unsigned CtxSciLsb = CtxCtrlLsb + CtxSciOfs;
+  localparam int unsigned CtxPolicyLsb = CtxCtrlLsb + CtxPolicyOfs;
+  localparam int unsigned CtxInstalledBit = CtxCtrlLsb + CtxInstalledOfs;
+  localparam int unsigned CtxKeySizeLsb = CtxCtrlLsb + CtxKeySizeOfs;
+  // Sweep steps 0..NumContexts+1: key words at steps 0..N-1, PN words two steps behind
+  localparam int unsigned SweepWidth = $clog2(NumContexts + 2);
+  localparam int unsigned PnSweepLag = 2;
+  // Inline frames with crypto work between frame start and frame result
+  localparam int unsigned OpenWidth = 8;
 
-  `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 2) && (NumContexts <= 256),
-                      "NumContexts must be 2..256")
-  `JICE_STATIC_ASSERT(KeySizesCheck_A, AesKeySizes != 3'b000, "AesKeySizes must not be empty")
+  typedef logic [CtxWordWidth-1:0] ctx_word_t;
 
-  `JICE_STATIC_ASSERT(BusyLatencyCheck_A, (BusyLatency >= 1) && (BusyLatency <= 4),
-                      "BusyLatency must be 1..4")
-
-  // Cycles without a response of the held context inside the store before ctx_busy_i is
-  // sampled: a response that left at t is covered by ctx_busy_i from t + BusyLatency, and the
-  // first sample comes SettleCycles + 1 cycles after t
-  localparam int unsigned SettleCycles = BusyLatency - 1;
+  `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
+                      "Cfg.NumContexts must be 1..256")
+  `JICE_STATIC_ASSERT(KeySizesCheck_A, KeySizes != 3'b000, "Cfg.AesKeySizes must not be empty")
+  `JICE_STATIC_ASSERT(MaxJobsCheck_A, (MaxJobs >= 1) && (MaxJobs <= 32),
+                      "Cfg.MaxJobs must be 1..32")
+  `JICE_STATIC_ASSERT(FramesCheck_A, (InlFrames >= 4) && (InlFrames < 2 ** OpenWidth),
+                      "InlFrames must be 4..255")
 
   typedef enum logic [2:0] {
     CS_INIT,      // zero sweep after reset
     CS_IDLE,
-    CS_INSTALL,   // reads held, powers computed, jobs of the context draining
-    CS_WRITE,     // install write
-    CS_ZERO_ONE,  // one zero write
-    CS_ZERO_ALL   // zero sweep
+    CS_HPOW,      // install: H powers computed, the context still serves its old key
+    CS_WRITE,     // install: key word and PN word written
+    CS_ZERO_ONE,  // zero key word and PN word written
+    CS_SWEEP,     // zeroize all: zero words written, reads answered with zero
+    CS_SNAP,      // snapshot of the jobs and frames that read before the write
+    CS_DRAIN      // waiting for them and for the purge read
   } cs_state_e;
 
-  cs_state_e state_d, state_q;
+  // Key word of an installed context; reserved bits zero
+  function automatic ctx_word_t ctx_pack(jice_key_size_e key_size, logic [KeyBits-1:0] key,
+                                         jice_hpow_t hpow, logic [CtxSciBits-1:0] sci,
+                                         jice_policy_t policy);
+    ctx_word_t w;
+    w = '0;
+    w[CtxKeyLsb+:KeyBits] = key;
+    for (int unsigned i = 0; i < Cfg.GhashLanes; i++) begin
+      w[CtxHpowLsb+BlockBits*i+:BlockBits] = hpow[i];
+    end
+    w[CtxSciLsb+:CtxSciBits]       = sci;
+    w[CtxPolicyLsb+:CtxPolicyBits] = policy;
+    w[CtxInstalledBit]             = 1'b1;
+    w[CtxKeySizeLsb+:2]            = key_size;
+    return w;
+  endfunction
 
-  // Request being served
+  cs_state_e state_d;
+  cs_state_e state_q;
+
+  // Request being served; working registers of an install
   logic [CtxIdxWidth-1:0] ctx_q;
+  logic all_q;  // zeroize all
   jice_key_size_e key_size_q;
-  logic [KeyBits-1:0] key_d, key_q;
+  logic [CtxSciBits-1:0] sci_q;
+  logic [31:0] window_q;
+  logic [31:0] next_pn_q;
+  jice_policy_t policy_q;
+  logic [KeyBits-1:0] key_d;
+  logic [KeyBits-1:0] key_q;
   logic key_load;
 
-  // Sweep address, settle counter and drain flag of the interlock
-  logic [CtxIdxWidth-1:0] sweep_d, sweep_q;
-  logic [1:0] settle_d, settle_q;
-  logic drained_d, drained_q;
+  // Sweep step, snapshots and purge
+  logic [SweepWidth-1:0] sweep_d;
+  logic [SweepWidth-1:0] sweep_q;
+  logic sweeping;
+  logic sweep_last;
+  logic [MaxJobs-1:0] snap_tags_d;
+  logic [MaxJobs-1:0] snap_tags_q;
+  logic [OpenWidth-1:0] open_d;  // inline frames with crypto work not yet finished
+  logic [OpenWidth-1:0] open_q;
+  logic [OpenWidth-1:0] snap_open_d;  // those of them that read before the write
+  logic [OpenWidth-1:0] snap_open_q;
+  logic snap_load;
+  logic drained;
 
   // Response register
-  jice_kl_rsp_t rsp_d, rsp_q;
-  logic rsp_valid_d, rsp_valid_q;
+  jice_kl_rsp_t rsp_d;
+  jice_kl_rsp_t rsp_q;
+  logic rsp_valid_d;
+  logic rsp_valid_q;
 
   // Request checks
   logic req_take;
   logic ctx_ok;
   logic size_ok;
+  logic install_ok;
   logic [KeyBits-1:0] key_masked;
 
-  // RAM port
-  logic pend;
+  // RAM writes and reads
   logic wr_valid;
   logic [CtxIdxWidth-1:0] wr_ctx;
   ctx_word_t wr_data;
-  logic hold_valid;
-  logic block;
+  logic force_zero;
+  logic set_valid;
+  jice_ctx_pn_t set_word;
+  logic [PnStateBits-1:0] first_pn;
+  logic pn_sweep_wr;
+  logic [CtxIdxWidth-1:0] pn_sweep_ctx;
+  logic ram_rd;
+  logic purge_req;
+  logic inl_rd;
+  logic [CtxIdxWidth-1:0] inl_rd_ctx;
+  logic inl_word_valid;
+  jice_ctx_t inl_word_ctx;
+  logic [CtxSciBits-1:0] inl_word_sci;
+  jice_policy_t inl_word_policy;
+  logic crypto_start;
 
   // H-power unit
   logic hp_start;
@@ -121,8 +208,9 @@ module jice_ctx
   assign kl_req_ready_o = (state_q == CS_IDLE) && !rsp_valid_q;
   assign req_take       = kl_req_valid_i && kl_req_ready_o;
 
-  assign ctx_ok  = ({1'b0, kl_req_i.ctx} < (CtxWidth + 1)'(NumContexts));
-  assign size_ok = (kl_req_i.key_size != 2'd3) && AesKeySizes[kl_req_i.key_size];
+  assign ctx_ok     = ({1'b0, kl_req_i.ctx} < (CtxWidth + 1)'(NumContexts));
+  assign size_ok    = (kl_req_i.key_size != 2'd3) && KeySizes[kl_req_i.key_size];
+  assign install_ok = (kl_req_i.op == KL_INSTALL) && ctx_ok && size_ok;
 
   // Key bits that the key size does not use are stored as zero
   always_comb begin
@@ -134,6 +222,10 @@ module jice_ctx
     endcase
   end
 
+  assign sweeping   = (state_q == CS_INIT) || (state_q == CS_SWEEP);
+  assign sweep_last = (32'(sweep_q) == NumContexts + PnSweepLag - 1);
+  assign drained    = (snap_tags_q == '0) && (snap_open_q == '0);
+
   // ---------------------------------------------------------------------------------------------
   // Operation sequence
   // ---------------------------------------------------------------------------------------------
@@ -142,10 +234,9 @@ module jice_ctx
     rsp_d       = rsp_q;  // loaded only with req_take
     rsp_valid_d = rsp_valid_q && !kl_rsp_ready_i;
     hp_start    = 1'b0;
-    hp_clear    = 1'b0;
     unique case (state_q)
       CS_INIT: begin
-        if (32'(sweep_q) == NumContexts - 1) begin
+        if (sweep_last) begin
           state_d = CS_IDLE;
         end
       end
@@ -163,7 +254,7 @@ module jice_ctx
                 rsp_d.status = KLR_BAD_SIZE;
                 rsp_valid_d  = 1'b1;
               end else begin
-                state_d  = CS_INSTALL;
+                state_d  = CS_HPOW;
                 hp_start = 1'b1;
               end
             end
@@ -176,7 +267,7 @@ module jice_ctx
               end
             end
             KL_ZERO_ALL: begin
-              state_d = CS_ZERO_ALL;
+              state_d = CS_SWEEP;
             end
             default: begin
               rsp_d.status = KLR_BAD_OP;
@@ -185,22 +276,24 @@ module jice_ctx
           endcase
         end
       end
-      CS_INSTALL: begin
-        if (hp_done && drained_q) begin
+      CS_HPOW: begin
+        if (hp_done) begin
           state_d = CS_WRITE;
         end
       end
-      CS_WRITE: begin
-        hp_clear    = 1'b1;
-        rsp_valid_d = 1'b1;
-        state_d     = CS_IDLE;
+      CS_WRITE, CS_ZERO_ONE: begin
+        state_d = CS_SNAP;
       end
-      CS_ZERO_ONE: begin
-        rsp_valid_d = 1'b1;
-        state_d     = CS_IDLE;
+      CS_SWEEP: begin
+        if (sweep_last) begin
+          state_d = CS_SNAP;
+        end
       end
-      CS_ZERO_ALL: begin
-        if (32'(sweep_q) == NumContexts - 1) begin
+      CS_SNAP: begin
+        state_d = CS_DRAIN;
+      end
+      CS_DRAIN: begin
+        if (drained) begin
           rsp_valid_d = 1'b1;
           state_d     = CS_IDLE;
         end
@@ -209,67 +302,99 @@ module jice_ctx
     endcase
   end
 
-  // Key working register: loaded for an install, zeroed with the install write
+  // Key working register: loaded for an install, zeroed with the install write and after reset
   always_comb begin
     key_load = 1'b0;
-    key_d    = key_q;
-    if (req_take && (kl_req_i.op == KL_INSTALL) && ctx_ok && size_ok) begin
+    key_d    = '0;
+    if (req_take && install_ok) begin
       key_load = 1'b1;
       key_d    = key_masked;
-    end else if (state_q == CS_WRITE) begin
+    end else if ((state_q == CS_WRITE) || (state_q == CS_INIT)) begin
       key_load = 1'b1;
-      key_d    = '0;
     end
   end
 
-  // Sweep address of the reset sweep and of zeroize all
+  // The powers are zeroed with the install write and after reset
+  assign hp_clear = (state_q == CS_WRITE) || (state_q == CS_INIT);
+
+  // Sweep step of the reset sweep and of zeroize all
   always_comb begin
-    sweep_d = sweep_q;
-    if ((state_q == CS_INIT) || (state_q == CS_ZERO_ALL)) begin
+    sweep_d = '0;
+    if (sweeping && !sweep_last) begin
       sweep_d = sweep_q + 1'b1;
-    end else if (state_q == CS_IDLE) begin
-      sweep_d = '0;
     end
   end
 
-  // Install interlock: the context's jobs have drained once no response of the context has been
-  // inside the store for SettleCycles cycles and the formatter reports the context unused. No
-  // new job can take the context afterwards (its reads are held), so the flag stays set.
+  // ---------------------------------------------------------------------------------------------
+  // Drain: the jobs and frames that read before the write, and the purge of the RAM output
+  // ---------------------------------------------------------------------------------------------
+  // Inline frames with crypto work: counted when their start is answered with the key, finished
+  // when their result leaves the crypto core, in order
   always_comb begin
-    settle_d  = settle_q;
-    drained_d = drained_q;
-    if (state_q != CS_INSTALL) begin
-      settle_d  = '0;
-      drained_d = 1'b0;
-    end else if (pend) begin
-      settle_d = '0;
-    end else if (32'(settle_q) < SettleCycles) begin
-      settle_d = settle_q + 1'b1;
-    end else if (!ctx_busy_i) begin
-      drained_d = 1'b1;
+    open_d = open_q + OpenWidth'(crypto_start) - OpenWidth'(inl_res_done_i);
+  end
+
+  // The snapshot is taken one cycle after the write (zeroize all: after the first sweep write,
+  // while the sweep goes on): the formatter's tag vector then covers every read taken before the
+  // write, and every frame start taken before it has been answered. Later reads return the new
+  // word and do not join it, except, for zeroize all, a read taken in the first sweep cycle
+  // (answered zero). A snapshot tag clears for good once its tag is released; frames finish in
+  // order, so the first snap_open results are those of the frames in the snapshot.
+  assign snap_load = ((state_q == CS_SNAP) && !all_q) ||
+                     ((state_q == CS_SWEEP) && (sweep_q == SweepWidth'(1)));
+
+  always_comb begin
+    snap_tags_d = snap_tags_q & ctx_busy_tags_i;
+    snap_open_d = snap_open_q;
+    if ((snap_open_q != '0) && inl_res_done_i) begin
+      snap_open_d = snap_open_q - 1'b1;
+    end
+    if (snap_load) begin
+      snap_tags_d = ctx_busy_tags_i;
+      snap_open_d = open_q - OpenWidth'(inl_res_done_i);
     end
   end
+
+  // The RAM output holds the last word read: the snapshot cycle writes nothing, so in it a read
+  // takes the port (of a requester, or the purge read, which has the lowest priority) and
+  // replaces the word at the RAM output with one written after the operation's writes
+  assign purge_req = (state_q == CS_SNAP);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= CS_INIT;
       sweep_q     <= '0;
-      settle_q    <= '0;
-      drained_q   <= 1'b0;
+      snap_tags_q <= '0;
+      open_q      <= '0;
+      snap_open_q <= '0;
       rsp_valid_q <= 1'b0;
     end else begin
       state_q     <= state_d;
       sweep_q     <= sweep_d;
-      settle_q    <= settle_d;
-      drained_q   <= drained_d;
+      snap_tags_q <= snap_tags_d;
+      open_q      <= open_d;
+      snap_open_q <= snap_open_d;
       rsp_valid_q <= rsp_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q <= '0;
+      all_q <= 1'b0;
+    end else if (req_take) begin
+      ctx_q <= kl_req_i.ctx[CtxIdxWidth-1:0];
+      all_q <= (kl_req_i.op == KL_ZERO_ALL);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (req_take) begin
-      ctx_q      <= kl_req_i.ctx[CtxIdxWidth-1:0];
       key_size_q <= kl_req_i.key_size;
+      sci_q      <= kl_req_i.sci;
+      window_q   <= kl_req_i.replay_window;
+      next_pn_q  <= kl_req_i.next_pn;
+      policy_q   <= kl_req_i.policy;
     end
   end
 
@@ -286,44 +411,108 @@ module jice_ctx
     end
   end
 
-  assign kl_rsp_valid_o = rsp_valid_q;
-  assign kl_rsp_o       = rsp_q;
-  assign kl_busy_o      = (state_q != CS_IDLE);
-
-  // ---------------------------------------------------------------------------------------------
-  // RAM port
-  // ---------------------------------------------------------------------------------------------
-  assign hold_valid = (state_q == CS_INSTALL) || (state_q == CS_WRITE);
-  assign block      = (state_q == CS_INIT) || (state_q == CS_ZERO_ALL);
-  assign wr_valid   = (state_q == CS_INIT) || (state_q == CS_ZERO_ALL) ||
-                      (state_q == CS_ZERO_ONE) || (state_q == CS_WRITE);
-  assign wr_ctx     = block ? sweep_q : ctx_q;
-  assign wr_data    = (state_q == CS_WRITE) ? ctx_pack(key_size_q, key_q, hp_pow) : '0;
-
+  assign kl_rsp_valid_o   = rsp_valid_q;
+  assign kl_rsp_o         = rsp_q;
+  assign kl_busy_o        = (state_q != CS_IDLE);
   assign ctx_busy_query_o = ctx_q;
+  assign ctx_busy_all_o   = all_q;
 
-  jice_ctx_ram u_ram (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .rd_valid_i  (ctx_req_valid_i),
-    .rd_ready_o  (ctx_req_ready_o),
-    .rd_ctx_i    (ctx_req_i),
-    .hold_valid_i(hold_valid),
-    .hold_ctx_i  (ctx_q),
-    .block_i     (block),
-    .pend_o      (pend),
-    .wr_valid_i  (wr_valid),
-    .wr_ctx_i    (wr_ctx),
-    .wr_data_i   (wr_data),
-    .rsp_valid_o (ctx_rsp_valid_o),
-    .rsp_ready_i (ctx_rsp_ready_i),
-    .rsp_o       (ctx_rsp_o)
+  // ---------------------------------------------------------------------------------------------
+  // Key RAM and PN RAM writes
+  // ---------------------------------------------------------------------------------------------
+  assign force_zero   = sweeping;
+  assign wr_valid     = (state_q == CS_WRITE) || (state_q == CS_ZERO_ONE) ||
+                        (sweeping && (32'(sweep_q) < NumContexts));
+  assign wr_ctx       = sweeping ? CtxIdxWidth'(sweep_q) : ctx_q;
+  assign wr_data      = (state_q == CS_WRITE) ?
+                        ctx_pack(key_size_q, key_q, hp_pow, sci_q, policy_q) : '0;
+
+  // Install: both next PNs start at the initial PN, 0 counting as 1
+  assign first_pn     = (next_pn_q == '0) ? PnOne : PnStateBits'(next_pn_q);
+  assign set_valid    = (state_q == CS_WRITE) || (state_q == CS_ZERO_ONE);
+  assign pn_sweep_wr  = sweeping && (32'(sweep_q) >= PnSweepLag);
+  assign pn_sweep_ctx = CtxIdxWidth'(sweep_q - SweepWidth'(PnSweepLag));
+
+  always_comb begin
+    set_word = '0;
+    if (state_q == CS_WRITE) begin
+      set_word.window  = window_q;
+      set_word.tx_next = first_pn;
+      set_word.rx_next = first_pn;
+    end
+  end
+
+  jice_ctx_ram #(
+    .Cfg(Cfg)
+  ) u_ram (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .wr_valid_i       (wr_valid),
+    .wr_ctx_i         (wr_ctx),
+    .wr_data_i        (wr_data),
+    .force_zero_i     (force_zero),
+    .rsp_clear_i      (state_q == CS_INIT),
+    .inl_rd_i         (inl_rd),
+    .inl_rd_ctx_i     (inl_rd_ctx),
+    .inl_word_valid_o (inl_word_valid),
+    .inl_word_ctx_o   (inl_word_ctx),
+    .inl_word_sci_o   (inl_word_sci),
+    .inl_word_policy_o(inl_word_policy),
+    .fmt_req_valid_i  (ctx_req_valid_i),
+    .fmt_req_ready_o  (ctx_req_ready_o),
+    .fmt_req_ctx_i    (ctx_req_i),
+    .fmt_rsp_valid_o  (ctx_rsp_valid_o),
+    .fmt_rsp_ready_i  (ctx_rsp_ready_i),
+    .fmt_rsp_o        (ctx_rsp_o),
+    .fmt_rsp_policy_o (ctx_rsp_policy_o),
+    .purge_req_i      (purge_req),
+    .purge_ctx_i      (ctx_q),
+    .ram_rd_o         (ram_rd)
+  );
+
+  jice_ctx_pn #(
+    .Cfg      (Cfg),
+    .InlFrames(InlFrames)
+  ) u_pn (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .start_req_valid_i(inl_start_req_valid_i),
+    .start_req_ready_o(inl_start_req_ready_o),
+    .start_req_i      (inl_start_req_i),
+    .start_rsp_valid_o(inl_start_rsp_valid_o),
+    .start_rsp_ready_i(inl_start_rsp_ready_i),
+    .start_rsp_o      (inl_start_rsp_o),
+    .start_rsp_ctx_o  (inl_start_rsp_ctx_o),
+    .end_req_valid_i  (inl_end_req_valid_i),
+    .end_req_ready_o  (inl_end_req_ready_o),
+    .end_req_i        (inl_end_req_i),
+    .end_rsp_valid_o  (inl_end_rsp_valid_o),
+    .end_rsp_ready_i  (inl_end_rsp_ready_i),
+    .end_rsp_o        (inl_end_rsp_o),
+    .key_busy_i       (wr_valid),
+    .force_zero_i     (force_zero),
+    .key_rd_o         (inl_rd),
+    .key_rd_ctx_o     (inl_rd_ctx),
+    .key_word_valid_i (inl_word_valid),
+    .key_word_ctx_i   (inl_word_ctx),
+    .key_word_sci_i   (inl_word_sci),
+    .key_word_policy_i(inl_word_policy),
+    .set_valid_i      (set_valid),
+    .set_ctx_i        (ctx_q),
+    .set_word_i       (set_word),
+    .epoch_flip_all_i ((state_q == CS_SWEEP) && (sweep_q == '0)),
+    .rsp_clear_i      (state_q == CS_INIT),
+    .sweep_wr_i       (pn_sweep_wr),
+    .sweep_ctx_i      (pn_sweep_ctx),
+    .crypto_start_o   (crypto_start)
   );
 
   // ---------------------------------------------------------------------------------------------
   // H powers
   // ---------------------------------------------------------------------------------------------
-  jice_ctx_hpow u_hpow (
+  jice_ctx_hpow #(
+    .Cfg(Cfg)
+  ) u_hpow (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .start_i           (hp_start),
@@ -344,19 +533,36 @@ module jice_ctx
     .hk_mul_res_i      (hk_mul_res_i)
   );
 
-  logic kl_req_wait, kl_rsp_wait, ctx_req_wait;
+  // ---------------------------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------------------------
+  logic kl_req_wait;
+  logic kl_rsp_wait;
+  logic op_running;
+  logic rsp_rise;
 
-  assign kl_req_wait  = kl_req_valid_i && !kl_req_ready_o;
-  assign kl_rsp_wait  = kl_rsp_valid_o && !kl_rsp_ready_i;
-  assign ctx_req_wait = ctx_req_valid_i && !ctx_req_ready_o;
+  assign kl_req_wait = kl_req_valid_i && !kl_req_ready_o;
+  assign kl_rsp_wait = kl_rsp_valid_o && !kl_rsp_ready_i;
+  assign op_running  = (state_q != CS_IDLE) && (state_q != CS_INIT);
+  assign rsp_rise    = rsp_valid_d && !rsp_valid_q;
 
   `JICE_ASSERT(KlReqStable_A, kl_req_wait |=> kl_req_valid_i && $stable(kl_req_i))
   `JICE_ASSERT(KlRspStable_A, kl_rsp_wait |=> kl_rsp_valid_o && $stable(kl_rsp_o))
-  `JICE_ASSERT(CtxReqStable_A, ctx_req_wait |=> ctx_req_valid_i && $stable(ctx_req_i))
-  `JICE_ASSERT(InstallWriteDrained_A, (state_q == CS_WRITE) |-> hp_done && $past(drained_q))
-  `JICE_ASSERT(ReadsNotServedInSweep_A, block |-> !ctx_req_ready_o)
-  `JICE_ASSERT(SweepRange_A, block |-> 32'(sweep_q) < NumContexts)
-  `JICE_ASSERT(QueryStable_A, hold_valid && $past(hold_valid) |-> $stable(ctx_busy_query_o))
   `JICE_ASSERT(OneRequestAtATime_A, kl_busy_o || kl_rsp_valid_o |-> !kl_req_ready_o)
+  // KLR_OK of an operation only once everything that read the old word is done
+  `JICE_ASSERT(ResponseAfterDrain_A, rsp_rise && (state_q == CS_DRAIN) |-> drained)
+  `JICE_ASSERT(PurgeRead_A, (state_q == CS_SNAP) |-> ram_rd && !wr_valid)
+  `JICE_ASSERT(InstallWriteAfterPowers_A, (state_q == CS_WRITE) |-> hp_done)
+  `JICE_ASSERT(QueryStable_A, op_running && $past(op_running) |-> $stable(ctx_busy_query_o)
+                              && $stable(ctx_busy_all_o))
+  // The snapshot only shrinks while the store waits
+  `JICE_ASSERT(SnapshotShrinks_A, (state_q == CS_DRAIN) |-> (snap_tags_d & ~snap_tags_q) == '0)
+  `JICE_ASSERT(OpenNoUnderflow_A, inl_res_done_i |-> (open_q != '0) || crypto_start)
+  `JICE_ASSERT(OpenNoOverflow_A, crypto_start |-> (open_q != '1) || inl_res_done_i)
+  `JICE_ASSERT(SnapWithinOpen_A, snap_open_q <= open_q)
+  // No key or H bits stay in the working registers between operations
+  `JICE_ASSERT(KeyZeroIdle_A, (state_q == CS_IDLE) |-> (key_q == '0) && (hp_pow == '0))
+  `JICE_ASSERT(WriteRange_A, wr_valid |-> 32'(wr_ctx) < NumContexts)
+  `JICE_ASSERT(SweepRange_A, sweeping |-> 32'(sweep_q) < NumContexts + PnSweepLag)
 
 endmodule : jice_ctx

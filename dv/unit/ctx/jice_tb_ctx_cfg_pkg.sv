@@ -1,0 +1,31 @@
+// Configuration of the context store unit testbench. The port types of the design are declared
+// from the configuration the testbench instantiates (TbCfg of jice_tb_cfg_pkg, the test's
+// CONFIG); the sizes the test classes check against are the specification's (Spec* values and
+// doc/ctx.rst: key word layout, latencies), never taken from the RTL packages.
+`include "jice_cfg_types.svh"
+// Each class uses a subset of the types and sizes
+/* verilator lint_off UNUSEDPARAM */
+package jice_tb_ctx_cfg_pkg;
+
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_tb_cfg_pkg::*;
+
+  `JICE_CFG_TYPEDEFS(TbCfg)
+
+  localparam int unsigned NumContexts = SpecNumContexts;
+  localparam int unsigned GhashLanes = SpecGhashLanes;
+  localparam int unsigned MaxJobs = SpecMaxJobs;
+  localparam bit [2:0] KeySizes = SpecAesKeySizes;
+  localparam int unsigned CtxIdxWidth = (SpecNumContexts > 1) ? $clog2(SpecNumContexts) : 1;
+  // Key word (doc/ctx.rst, "Context word layout"): key, q H powers, 80 control bits, rounded up
+  // to whole 256-bit columns
+  localparam int unsigned WordUsedBits = 256 + 128 * SpecGhashLanes + 80;
+  localparam int unsigned WordWidth = ((WordUsedBits + 255) / 256) * 256;
+  // Rounds of independent products of the H-power computation: ceil(log2 q)
+  localparam int unsigned HpowRounds = (SpecGhashLanes > 1) ? $clog2(SpecGhashLanes) : 0;
+  // PN state (doc/inline.rst): 33-bit next PNs, 2^32 exhausted
+  localparam bit [32:0] PnExhausted = 33'h1_0000_0000;
+
+endpackage : jice_tb_ctx_cfg_pkg
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,73 @@
+// Ports of jice_ctx as seen by its unit testbench, and probes of the holding registers that a
+// zeroize must clear (connected by the testbench top from the design hierarchy). The test
+// classes drive the inputs on the falling clock edge and sample on the rising edge.
+// The classes drive and read the signals through a virtual interface, which lint does not
+// follow; the design ports are checked where they are declared.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+interface jice_tb_ctx_if (
+  input logic clk_i
+);
+
+  import jice_pkg::*;
+  import jice_inl_pkg::*;
+  import jice_tb_ctx_cfg_pkg::*;
+
+  logic                   rst_ni;
+  // key-load port
+  logic                   kl_req_valid;
+  logic                   kl_req_ready;
+  jice_kl_req_t           kl_req;
+  logic                   kl_rsp_valid;
+  logic                   kl_rsp_ready;
+  jice_kl_rsp_t           kl_rsp;
+  logic                   kl_busy;
+  // formatter reads and the job-tag vector
+  logic                   ctx_req_valid;
+  logic                   ctx_req_ready;
+  logic [CtxIdxWidth-1:0] ctx_req;
+  logic                   ctx_rsp_valid;
+  logic                   ctx_rsp_ready;
+  jice_ctx_t              ctx_rsp;
+  jice_policy_t           ctx_rsp_policy;
+  logic [CtxIdxWidth-1:0] busy_query;
+  logic                   busy_all;
+  logic [MaxJobs-1:0]     busy_tags;
+  // inline port
+  logic                   start_req_valid;
+  logic                   start_req_ready;
+  jice_inl_start_req_t    start_req;
+  logic                   start_rsp_valid;
+  logic                   start_rsp_ready;
+  jice_inl_start_rsp_t    start_rsp;
+  jice_ctx_t              start_rsp_ctx;
+  logic                   end_req_valid;
+  logic                   end_req_ready;
+  jice_inl_end_req_t      end_req;
+  logic                   end_rsp_valid;
+  logic                   end_rsp_ready;
+  jice_inl_end_rsp_t      end_rsp;
+  logic                   res_done;
+  // lent slots
+  logic                   aes_valid;
+  logic                   aes_ready;
+  jice_aeslend_t          aes;
+  logic                   aes_res_valid;
+  logic [127:0]           aes_res;
+  logic                   mul_valid;
+  logic                   mul_ready;
+  jice_ghlend_t           mul;
+  logic                   mul_res_valid;
+  logic [127:0]           mul_res;
+  // probes of the holding registers (read only)
+  logic [WordWidth-1:0]   probe_ram_out;       // key RAM output
+  logic                   probe_rsp_valid;     // formatter response register
+  jice_ctx_t              probe_rsp;
+  logic                   probe_start_valid;   // inline start response register
+  jice_ctx_t              probe_start_ctx;
+  logic [255:0]           probe_key;           // install working key
+  jice_hpow_t             probe_hpow;          // H-power working registers
+
+endinterface : jice_tb_ctx_if
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */

@@ -1,0 +1,368 @@
+// Inline-port stand-in of the context store test, written from doc/inline.rst ("Transmit PN",
+// "Receive replay state", "Errors", "Interfaces") and doc/ctx.rst: frame starts {ctx, dir},
+// frame results of the frames with crypto work (inl_res_done, in order, after a random delay)
+// and, for validated frames, the frame end {ctx, pn, ok} after the result.
+// Each start response must equal the one the specification gives for one of the versions the
+// model allows for the start's cycle: start errors NO_KEY alone, else POLICY_FAIL and (protect)
+// PN_EXHAUST as they apply; a frame without a start error (crypto work) gets the key record and,
+// when protecting, the version's transmit next PN, which then counts up by one; a frame with a
+// start error gets no key and consumes no PN. A frame end is checked against the receive state
+// of the version its frame used: lowest acceptable PN max(1, rx_next - window), PN 0 never
+// passes, rx_next = max(rx_next, PN + 1) only when ok and the check passes; if the context was
+// installed or zeroized since the frame started, the end must fail and update nothing.
+class jice_tb_ctx_inl;
+
+  typedef struct {
+    int unsigned ctx;
+    bit          dir;  // 0 protect, 1 validate
+    longint      t;
+  } start_t;
+
+  typedef struct {
+    int unsigned        ctx;
+    bit                 dir;
+    jice_tb_ctx_version ver;
+    longint             t_start;
+    longint             due;  // frame result
+  } frame_t;
+
+  typedef struct {
+    int unsigned        ctx;
+    jice_tb_ctx_version ver;
+    bit [31:0]          pn;
+    bit                 ok;
+    longint             t;
+  } end_t;
+
+  typedef struct {
+    bit [31:0] pn;
+    bit        ok;
+  } end_choice_t;
+
+  typedef struct {
+    int unsigned ctx;
+    int unsigned idx;
+    longint      t_start;
+    longint      done;
+  } done_t;
+
+  localparam int unsigned HistoryMax = 4096;
+
+  virtual jice_tb_ctx_if vif;
+  jice_tb_ctx_model model;
+  start_t start_pend[$];
+  start_t start_taken[$];
+  frame_t frames[$];
+  end_t end_pend[$];
+  end_t end_taken[$];
+  done_t history[$];
+  start_t start_script[$];  // directed starts, sent back to back
+  end_choice_t end_script[$];  // directed frame-end PNs, in frame order
+  // Traffic
+  bit enable = 1'b0;
+  int unsigned start_pct = 30;
+  int unsigned validate_pct = 50;
+  int unsigned ready_pct = 80;
+  int unsigned done_max = 80;  // frame result delay
+  int unsigned ok_pct = 85;
+  int unsigned max_open = 24;
+  int unsigned hot[$];
+  // Statistics
+  longint unsigned n_start = 0;
+  longint unsigned n_protect = 0;
+  longint unsigned n_validate = 0;
+  longint unsigned n_no_key = 0;
+  longint unsigned n_policy = 0;
+  longint unsigned n_exhaust = 0;
+  longint unsigned n_end = 0;
+  longint unsigned n_pass = 0;
+  longint unsigned n_fail = 0;
+  longint unsigned n_update = 0;
+  longint unsigned n_stale = 0;
+  longint unsigned n_undecided = 0;
+  bit [31:0] pn_log[$];  // PNs given to protected frames of log_ctx
+  int log_ctx = -1;
+
+  function new(virtual jice_tb_ctx_if vif_i, jice_tb_ctx_model model_i);
+    vif   = vif_i;
+    model = model_i;
+  endfunction
+
+  function void reset();
+    start_pend.delete();
+    start_taken.delete();
+    frames.delete();
+    end_pend.delete();
+    end_taken.delete();
+  endfunction
+
+  function bit idle();
+    return start_pend.size() == 0 && start_taken.size() == 0 && frames.size() == 0 &&
+           end_pend.size() == 0 && end_taken.size() == 0 && start_script.size() == 0;
+  endfunction
+
+  function int unsigned pick_ctx();
+    if (hot.size() == 0) return $urandom_range(NumContexts - 1);
+    return hot[$urandom_range(hot.size()-1)];
+  endfunction
+
+  // The specification's policy check of an inline frame
+  static function bit policy_forbids(jice_policy_t p, bit dir);
+    if (!p.allow_inline) return 1'b1;
+    if (dir == 1'b0 && !p.allow_encrypt) return 1'b1;
+    if (dir == 1'b1 && !p.allow_decrypt) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Rising edge: the handshakes of cycle t
+  function void sample (longint t);
+    if (vif.start_req_valid && vif.start_req_ready) begin
+      start_t s;
+      s   = start_pend.pop_front();
+      s.t = t;
+      if (vif.start_req.ctx != 8'(s.ctx) || vif.start_req.dir != s.dir) begin
+        jice_tb_report::fail("inline stand-in: start request changed while waiting");
+      end
+      start_taken.push_back(s);
+    end
+    if (vif.start_rsp_valid && vif.start_rsp_ready) check_start(t);
+    if (vif.res_done) frame_done(t);
+    if (vif.end_req_valid && vif.end_req_ready) begin
+      end_t e;
+      e   = end_pend.pop_front();
+      e.t = t;
+      end_taken.push_back(e);
+    end
+    if (vif.end_rsp_valid && vif.end_rsp_ready) check_end(t);
+    // New frames
+    if (start_script.size() != 0) begin
+      if (start_pend.size() < 2) start_pend.push_back(start_script.pop_front());
+    end else if (enable && start_pend.size() == 0 && frames.size() < max_open && ($urandom_range(
+        99
+      ) < start_pct)) begin
+      start_t s;
+      s.ctx = pick_ctx();
+      s.dir = ($urandom_range(99) < validate_pct);
+      s.t   = -1;
+      start_pend.push_back(s);
+    end
+  endfunction
+
+  function void check_start(longint t);
+    start_t              s;
+    jice_tb_ctx_version  vs [$];
+    bit                  hit;
+    jice_inl_start_rsp_t exp;
+    jice_ctx_t           exp_ctx;
+    bit                  pf;
+    bit                  ex;
+    bit                  crypto;
+    if (start_taken.size() == 0) begin
+      jice_tb_report::fail("inline stand-in: start response without a request");
+      return;
+    end
+    s = start_taken.pop_front();
+    n_start++;
+    model.allowed(s.ctx, s.t, vs);
+    hit = 1'b0;
+    for (int i = vs.size() - 1; i >= 0 && !hit; i--) begin
+      pf              = vs[i].installed && policy_forbids(vs[i].policy, s.dir);
+      ex              = vs[i].installed && (s.dir == 1'b0) && (vs[i].tx_next >= PnExhausted);
+      crypto          = vs[i].installed && !pf && !ex;
+      exp             = '0;
+      exp.sci         = vs[i].sci;
+      exp.pn          = (crypto && s.dir == 1'b0) ? vs[i].tx_next[31:0] : '0;
+      exp.no_key      = !vs[i].installed;
+      exp.policy_fail = pf;
+      exp.pn_exhaust  = ex;
+      exp_ctx         = '0;
+      exp_ctx.installed = vs[i].installed;
+      if (crypto) exp_ctx = vs[i].record();
+      if (vif.start_rsp == exp && vif.start_rsp_ctx == exp_ctx) begin
+        hit = 1'b1;
+        if (!vs[i].installed) n_no_key++;
+        if (pf) n_policy++;
+        if (ex) n_exhaust++;
+        if (crypto) begin
+          frame_t f;
+          f.ctx     = s.ctx;
+          f.dir     = s.dir;
+          f.ver     = vs[i];
+          f.t_start = s.t;
+          f.due     = t + 1 + $urandom_range(done_max);
+          if (frames.size() != 0 && f.due < frames[$].due) f.due = frames[$].due;
+          frames.push_back(f);
+          if (s.dir == 1'b0) begin
+            if (int'(s.ctx) == log_ctx) pn_log.push_back(vs[i].tx_next[31:0]);
+            vs[i].tx_next = vs[i].tx_next + 1;
+            n_protect++;
+          end else begin
+            n_validate++;
+          end
+        end
+      end
+    end
+    if (!hit) begin
+      jice_tb_report::fail($sformatf(
+                           {
+                             "frame start ctx %0d dir %0d taken in cycle %0d: response (pn %08h ",
+                             "no_key %0d policy %0d exhaust %0d key %064h) matches none of %0d ",
+                             "versions (newest %s, tx_next %09h)"
+                           },
+                           s.ctx,
+                           s.dir,
+                           s.t,
+                           vif.start_rsp.pn,
+                           vif.start_rsp.no_key,
+                           vif.start_rsp.policy_fail,
+                           vif.start_rsp.pn_exhaust,
+                           vif.start_rsp_ctx.key,
+                           vs.size(),
+                           vs[$].name(),
+                           vs[$].tx_next
+                           ));
+    end
+  endfunction
+
+  // The result of the oldest frame with crypto work left the core
+  function void frame_done(longint t);
+    frame_t             f;
+    jice_tb_ctx_version nv;
+    done_t              d;
+    if (frames.size() == 0) begin
+      jice_tb_report::fail("inline stand-in: frame result without a frame");
+      return;
+    end
+    f = frames.pop_front();
+    if (f.ver.idx + 1 < model.versions[f.ctx].size()) begin
+      nv = model.versions[f.ctx][f.ver.idx+1];
+      if (nv.respond >= 0 && nv.respond <= t) begin
+        jice_tb_report::fail($sformatf(
+                             {
+                               "interlock: the operation of %s answered in cycle %0d while a ",
+                               "frame with %s (started in cycle %0d) ran until cycle %0d"
+                             },
+                             nv.name(),
+                             nv.respond,
+                             f.ver.name(),
+                             f.t_start,
+                             t
+                             ));
+      end
+    end
+    d.ctx     = f.ctx;
+    d.idx     = f.ver.idx;
+    d.t_start = f.t_start;
+    d.done    = t;
+    history.push_back(d);
+    if (history.size() > HistoryMax) void'(history.pop_front());
+    if (f.dir == 1'b1) begin
+      end_t     e;
+      longint   rx;
+      int unsigned k;
+      e.ctx = f.ctx;
+      e.ver = f.ver;
+      e.t   = -1;
+      rx    = longint'(f.ver.rx_next);
+      if (end_script.size() != 0) begin
+        end_choice_t c;
+        c    = end_script.pop_front();
+        e.pn = c.pn;
+        e.ok = c.ok;
+      end else begin
+        k = $urandom_range(9);
+        case (k)
+          0, 1:    e.pn = 32'(rx);
+          2, 3:    e.pn = 32'(rx + longint'($urandom_range(1, 4)));
+          4, 5:    e.pn = 32'(rx - longint'($urandom_range(1, f.ver.window + 2)));
+          6:       e.pn = '0;
+          7:       e.pn = 32'hFFFF_FFFF;
+          default: e.pn = $urandom();
+        endcase
+        e.ok = ($urandom_range(99) < ok_pct);
+      end
+      end_pend.push_back(e);
+    end
+  endfunction
+
+  function void check_end(longint t);
+    end_t        e;
+    longint      low;
+    bit          pass;
+    int unsigned st;
+    bit          got;
+    if (end_taken.size() == 0) begin
+      jice_tb_report::fail("inline stand-in: frame end response without a request");
+      return;
+    end
+    e   = end_taken.pop_front();
+    got = vif.end_rsp.replay_ok;
+    n_end++;
+    low = longint'(e.ver.rx_next) - longint'(e.ver.window);
+    if (low < 1) low = 1;
+    pass = (e.pn != 0) && (longint'(e.pn) >= low);
+    st   = model.end_staleness(e.ver, e.t);
+    if (st == 1) n_stale++;
+    if (st == 2) n_undecided++;
+    if (got) n_pass++;
+    else n_fail++;
+    if ((st == 0 && got != pass) || (st == 1 && got) || (st == 2 && got && !pass)) begin
+      jice_tb_report::fail($sformatf(
+                           {
+                             "frame end ctx %0d pn %08h ok %0d (%s, rx_next %09h window %0d, ",
+                             "staleness %0d) taken in cycle %0d: replay_ok %0d, expected %0d"
+                           },
+                           e.ctx,
+                           e.pn,
+                           e.ok,
+                           e.ver.name(),
+                           e.ver.rx_next,
+                           e.ver.window,
+                           st,
+                           e.t,
+                           got,
+                           (st == 0) ? pass : 1'b0
+                           ));
+    end
+    if (got && e.ok && longint'(e.pn) >= longint'(e.ver.rx_next)) begin
+      e.ver.rx_next = 33'(e.pn) + 33'd1;
+      n_update++;
+    end
+  endfunction
+
+  // Latest result of a frame with crypto work (any context) that started in or before cycle
+  // start_by: the store waits for every frame that read before its write
+  function longint last_done(longint start_by);
+    longint r;
+    r = -1;
+    foreach (history[i]) begin
+      if (history[i].t_start <= start_by && history[i].done > r) r = history[i].done;
+    end
+    return r;
+  endfunction
+
+  // Falling edge: requests, readies and the frame result of cycle t
+  function void drive(longint t);
+    jice_inl_start_req_t sr;
+    jice_inl_end_req_t   er;
+    sr = '0;
+    er = '0;
+    if (start_pend.size() != 0) begin
+      sr.ctx = 8'(start_pend[0].ctx);
+      sr.dir = start_pend[0].dir;
+    end
+    if (end_pend.size() != 0) begin
+      er.ctx = 8'(end_pend[0].ctx);
+      er.pn  = end_pend[0].pn;
+      er.ok  = end_pend[0].ok;
+    end
+    vif.start_req_valid <= (start_pend.size() != 0);
+    vif.start_req       <= sr;
+    vif.start_rsp_ready <= ($urandom_range(99) < ready_pct);
+    vif.res_done        <= (frames.size() != 0) && (frames[0].due <= t);
+    vif.end_req_valid   <= (end_pend.size() != 0);
+    vif.end_req         <= er;
+    vif.end_rsp_ready   <= ($urandom_range(99) < ready_pct);
+  endfunction
+
+endclass : jice_tb_ctx_inl

@@ -1,0 +1,60 @@
+// Versions of every context over time, from the key-load operations the test made (doc/ctx.rst,
+// "Key-load operations"). A read taken in cycle t of context c (formatter context read or
+// inline frame start) may return: the newest version whose operation was taken before t, if
+// that operation had responded by t; otherwise that version or the one before it (the write
+// falls between request and response). Never a mix: each read returns one version whole.
+class jice_tb_ctx_model;
+
+  jice_tb_ctx_version versions[NumContexts][$];
+
+  function new();
+    reset();
+  endfunction
+
+  // Reset: every context at its zero version
+  function void reset();
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      jice_tb_ctx_version v;
+      versions[c].delete();
+      v         = new(c, 0, -2);
+      v.respond = -1;
+      versions[c].push_back(v);
+    end
+  endfunction
+
+  function jice_tb_ctx_version current(int unsigned c);
+    return versions[c][$];
+  endfunction
+
+  // A key-load operation taken in cycle t: install or zeroize one context (a new version)
+  function jice_tb_ctx_version add(int unsigned c, longint t);
+    jice_tb_ctx_version v;
+    v = new(c, versions[c].size(), t);
+    versions[c].push_back(v);
+    return v;
+  endfunction
+
+  // The versions a read of context c taken in cycle t may return (one or two, newest last)
+  function void allowed(int unsigned c, longint t, ref jice_tb_ctx_version vs[$]);
+    int i;
+    vs.delete();
+    i = versions[c].size() - 1;
+    while (i > 0 && versions[c][i].accept >= t) i--;
+    if (i > 0 && (versions[c][i].respond < 0 || versions[c][i].respond > t)) begin
+      vs.push_back(versions[c][i-1]);
+    end
+    vs.push_back(versions[c][i]);
+  endfunction
+
+  // Frame end of a frame that used version v, taken in cycle t: 0 the version is current (the
+  // end may update it), 1 a newer version was written for sure (stale), 2 undecided (a newer
+  // operation was taken but has not responded: its write may or may not have happened)
+  function int unsigned end_staleness(jice_tb_ctx_version v, longint t);
+    jice_tb_ctx_version vs[$];
+    allowed(v.ctx, t, vs);
+    if (vs[$].idx == v.idx) return 0;
+    if (vs.size() == 2 && vs[0].idx == v.idx) return 2;
+    return 1;
+  endfunction
+
+endclass : jice_tb_ctx_model

@@ -1,0 +1,110 @@
+// Unit testbench of jice_ctx at the configuration of the test's CONFIG: the design takes TbCfg
+// of jice_tb_cfg_pkg, the test classes the specification's values, and the build fails when the
+// two differ. The test (jice_tb_ctx_test) runs key-load operations with stand-ins of the
+// formatter, the inline port and the crypto core's lent slots, written from their interface
+// contracts in doc/ctx.rst and doc/inline.rst, with the design's concurrent assertions on.
+// The probes read the holding registers that a zeroize must clear. Plusargs: +seed=N and those
+// of jice_tb_ctx_test; +max_cycles=N ends the test as failed.
+`include "jice_assert.svh"
+module tb_jice_ctx;
+
+  import jice_tb_cfg_pkg::*;
+  import jice_tb_ctx_pkg::*;
+
+  `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
+                      "TbCfg differs from the Spec* values of jice_tb_cfg_pkg")
+
+  logic clk_i;
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  jice_tb_ctx_if u_if (.clk_i(clk_i));
+
+  jice_ctx #(
+    .Cfg(TbCfg)
+  ) u_dut (
+    .clk_i                (clk_i),
+    .rst_ni               (u_if.rst_ni),
+    .kl_req_valid_i       (u_if.kl_req_valid),
+    .kl_req_ready_o       (u_if.kl_req_ready),
+    .kl_req_i             (u_if.kl_req),
+    .kl_rsp_valid_o       (u_if.kl_rsp_valid),
+    .kl_rsp_ready_i       (u_if.kl_rsp_ready),
+    .kl_rsp_o             (u_if.kl_rsp),
+    .ctx_req_valid_i      (u_if.ctx_req_valid),
+    .ctx_req_ready_o      (u_if.ctx_req_ready),
+    .ctx_req_i            (u_if.ctx_req),
+    .ctx_rsp_valid_o      (u_if.ctx_rsp_valid),
+    .ctx_rsp_ready_i      (u_if.ctx_rsp_ready),
+    .ctx_rsp_o            (u_if.ctx_rsp),
+    .ctx_rsp_policy_o     (u_if.ctx_rsp_policy),
+    .ctx_busy_query_o     (u_if.busy_query),
+    .ctx_busy_all_o       (u_if.busy_all),
+    .ctx_busy_tags_i      (u_if.busy_tags),
+    .inl_start_req_valid_i(u_if.start_req_valid),
+    .inl_start_req_ready_o(u_if.start_req_ready),
+    .inl_start_req_i      (u_if.start_req),
+    .inl_start_rsp_valid_o(u_if.start_rsp_valid),
+    .inl_start_rsp_ready_i(u_if.start_rsp_ready),
+    .inl_start_rsp_o      (u_if.start_rsp),
+    .inl_start_rsp_ctx_o  (u_if.start_rsp_ctx),
+    .inl_end_req_valid_i  (u_if.end_req_valid),
+    .inl_end_req_ready_o  (u_if.end_req_ready),
+    .inl_end_req_i        (u_if.end_req),
+    .inl_end_rsp_valid_o  (u_if.end_rsp_valid),
+    .inl_end_rsp_ready_i  (u_if.end_rsp_ready),
+    .inl_end_rsp_o        (u_if.end_rsp),
+    .inl_res_done_i       (u_if.res_done),
+    .hk_aes_valid_o       (u_if.aes_valid),
+    .hk_aes_ready_i       (u_if.aes_ready),
+    .hk_aes_o             (u_if.aes),
+    .hk_aes_res_valid_i   (u_if.aes_res_valid),
+    .hk_aes_res_i         (u_if.aes_res),
+    .hk_mul_valid_o       (u_if.mul_valid),
+    .hk_mul_ready_i       (u_if.mul_ready),
+    .hk_mul_o             (u_if.mul),
+    .hk_mul_res_valid_i   (u_if.mul_res_valid),
+    .hk_mul_res_i         (u_if.mul_res),
+    .kl_busy_o            (u_if.kl_busy)
+  );
+
+  // Holding registers that a zeroize must leave without key or H bits
+  assign u_if.probe_ram_out     = u_dut.u_ram.ram_rdata;
+  assign u_if.probe_rsp_valid   = u_dut.u_ram.rsp_valid_q;
+  assign u_if.probe_rsp         = u_dut.u_ram.rsp_q;
+  assign u_if.probe_start_valid = u_dut.u_pn.start_rsp_valid_q;
+  assign u_if.probe_start_ctx   = u_dut.u_pn.start_ctx_q;
+  assign u_if.probe_key         = u_dut.key_q;
+  assign u_if.probe_hpow        = u_dut.u_hpow.hpow_q;
+
+  jice_tb_ctx_test test;
+
+  initial begin
+    int unsigned seed;
+    longint      max_cycles;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    void'($urandom(seed));
+    $display("jice_ctx: config %s, %0d contexts, q %0d, %0d job tags, seed %0d", ConfigName,
+             jice_tb_ctx_cfg_pkg::NumContexts, jice_tb_ctx_cfg_pkg::GhashLanes,
+             jice_tb_ctx_cfg_pkg::MaxJobs, seed);
+    u_if.rst_ni = 1'b0;
+    test = new(u_if);
+    fork
+      test.tick();
+      begin
+        test.run();
+        jice_tb_report::final_report("jice_ctx");
+        $finish;
+      end
+      begin
+        while (test.cycle < max_cycles) @(posedge clk_i);
+        jice_tb_report::fail($sformatf("watchdog: %0d cycles", max_cycles));
+        jice_tb_report::final_report("jice_ctx");
+        $finish;
+      end
+    join_none
+  end
+
+endmodule : tb_jice_ctx
