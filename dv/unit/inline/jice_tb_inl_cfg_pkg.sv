@@ -1,0 +1,43 @@
+// Configuration of the inline port unit testbench. The port types of the design are declared
+// from the configuration the testbench instantiates (TbCfg of jice_tb_cfg_pkg, the test's
+// CONFIG); the records exchanged with the context store and the core come from jice_inl_pkg and
+// jice_pkg, as the port's interface. Every size and limit that the test classes check against
+// is typed in from the specification (doc/inline.rst, doc/architecture.rst, doc/budget.rst) or
+// derived from the Spec* values, never taken from the RTL packages.
+`include "jice_cfg_types.svh"
+// Each class uses a subset of the types and sizes
+/* verilator lint_off UNUSEDPARAM */
+package jice_tb_inl_cfg_pkg;
+
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_tb_cfg_pkg::*;
+
+  `JICE_CFG_TYPEDEFS(TbCfg)
+
+  // Stream word
+  localparam int unsigned DataWidth = SpecDataWidth;
+  localparam int unsigned DataBytes = SpecDataWidth / 8;
+  localparam int unsigned GhashLanes = SpecGhashLanes;
+  localparam int unsigned GhashMulStages = SpecGhashMulStages;
+
+  // Frame format and limits (doc/inline.rst, sections "Frame format", "GCM mapping", "Errors")
+  localparam int unsigned SpecAadLenMin = 20;
+  localparam int unsigned SpecAadLenMax = 64;
+  localparam int unsigned SpecConfOffsetMax = 127;
+  localparam int unsigned SpecFrameMaxBytes = 16383;
+  localparam int unsigned SpecIcvBytes = 16;
+  localparam int unsigned SpecPnOffset = 16;
+  localparam bit [31:0] SpecPnThreshReset = 32'hC000_0000;
+  // Inline latency target at zonal-gateway (requirements): first ingress beat -> first egress
+  // beat of a protected frame with AES-256, and the ICV after the last payload beat
+  localparam int unsigned SpecFirstBeatTarget = 72;
+  localparam int unsigned SpecIcvTarget = 16;
+
+  // Crypto core stand-in: AES latency (the AES-256 pipeline of doc/budget.rst at zonal-gateway;
+  // the testbench lengthens it at body-controller), output block LA + 1 after its item, frame
+  // result LA + q + L + 1 after the LEN item (doc/inline.rst, "Latency and priority")
+  localparam int unsigned SpecAes256Latency = 56;
+
+endpackage : jice_tb_inl_cfg_pkg
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,299 @@
+// Crypto-core stand-in of the inline port test: takes the port's items and H powers, checks the
+// item contract of doc/core.rst and doc/inline.rst ("Interfaces") frame by frame, and returns
+// the text blocks and one result per frame at fixed latencies: an output block oblk_latency
+// cycles after its TEXT item (LA + 1), a result res_latency cycles after the LEN item
+// (LA + q + L + 1), or for a validated frame at least LA + 2 after its TAG item. AES and GHASH
+// come from the reference model classes (jice_ref_gcm: the frame's key, H and E(K, J0)).
+// Input stalls: random item and H-power ready low, a cap of items in flight per AES latency
+// (an iterative AES), and one cycle of ready low for the first item after an idle period (the
+// core's clock gate, kept open while the port reports a frame inside). The expected J0 and key
+// of every frame with crypto work are queued by the test, in frame order.
+class jice_tb_inl_core;
+
+  typedef struct {
+    longint unsigned due;
+    jice_oblk_t      blk;
+  } oblk_e_t;
+
+  typedef struct {
+    longint unsigned due;
+    jice_jres_t      res;
+  } res_e_t;
+
+  typedef enum {
+    CS_IDLE,  // J0 expected
+    CS_HASH,  // AAD, TEXT or LEN expected
+    CS_TAG  // validate: TAG expected
+  } state_e;
+
+  virtual jice_tb_inl_if vif;
+  int unsigned aes_latency;
+  int unsigned oblk_latency;
+  int unsigned res_latency;
+  int unsigned slots = 0;  // items in flight per AES latency, 0: no cap
+  int unsigned pct_item_stall = 0;
+  int unsigned pct_hpow_stall = 0;
+  bit gate = 1'b1;  // one cycle of ready low after an idle period
+  int unsigned gate_idle = 5;
+  longint unsigned accepts[$];
+  longint unsigned last_accept = 0;
+  oblk_e_t oblk_q[$];
+  res_e_t res_q[$];
+  longint unsigned last_res_due = 0;
+  jice_hpow_t hpow_q[$];
+  // expected J0 and key of each frame with crypto work, in order
+  bit [127:0] exp_j0[$];
+  bit [255:0] exp_key[$];
+  jice_key_size_e exp_size[$];
+  // current frame
+  state_e state = CS_IDLE;
+  jice_ref_gcm g;
+  bit [255:0] key;
+  jice_key_size_e key_size;
+  bit [127:0] ctr;
+  bit [127:0] y;
+  bit [127:0] ekj0;
+  bit dir;
+  bit hash_seen;
+  bit text_seen;
+  bit text_last_seen;
+  bit aad_short;  // an AAD block shorter than 16 bytes was taken
+  bit text_short;
+  int unsigned aad_bytes;
+  int unsigned text_bytes;
+  longint unsigned len_due;
+  bit item_ready = 1'b0;
+  bit hpow_ready = 1'b0;
+  int unsigned n_items = 0;
+  int unsigned n_frames = 0;
+
+  function new(virtual jice_tb_inl_if vif_i, int unsigned la);
+    vif          = vif_i;
+    aes_latency  = la;
+    oblk_latency = la + 1;
+    res_latency  = la + GhashLanes + GhashMulStages + 1;
+  endfunction
+
+  function void reset();
+    accepts.delete();
+    oblk_q.delete();
+    res_q.delete();
+    hpow_q.delete();
+    exp_j0.delete();
+    exp_key.delete();
+    exp_size.delete();
+    state = CS_IDLE;
+  endfunction
+
+  function void expect_frame(bit [127:0] j0, bit [255:0] k, jice_key_size_e size);
+    exp_j0.push_back(j0);
+    exp_key.push_back(jice_ref_aes::key_used(k, size));
+    exp_size.push_back(size);
+  endfunction
+
+  function void fail(string msg);
+    jice_tb_inl_util::fail({"core: ", msg});
+  endfunction
+
+  function void drive();
+    longint unsigned now;
+    now = jice_tb_inl_util::cycle;
+    while (accepts.size() != 0 && accepts[0] + aes_latency <= now) void'(accepts.pop_front());
+    item_ready = !jice_tb_inl_util::chance(pct_item_stall);
+    if (slots != 0 && accepts.size() >= slots) item_ready = 1'b0;
+    if (gate && (now > last_accept + gate_idle) && (accepts.size() == 0)) begin
+      // the clock gate is closed: it opens one cycle after an item is offered
+      item_ready = 1'b0;
+    end
+    hpow_ready          = !jice_tb_inl_util::chance(pct_hpow_stall);
+    vif.item_ready      = item_ready;
+    vif.hpow_ready      = hpow_ready;
+    vif.oblk_valid      = (oblk_q.size() != 0) && (oblk_q[0].due <= now);
+    vif.oblk            = (oblk_q.size() != 0) ? oblk_q[0].blk : '0;
+    vif.res_valid       = (res_q.size() != 0) && (res_q[0].due <= now);
+    vif.res             = (res_q.size() != 0) ? res_q[0].res : '0;
+  endfunction
+
+  function void sample ();
+    if (vif.busy) last_accept = jice_tb_inl_util::cycle;
+    if (gate && !item_ready && vif.item_valid) begin
+      // an offered item wakes the core: the gate is open from the next cycle
+      last_accept = jice_tb_inl_util::cycle;
+    end
+    if (vif.hpow_valid && hpow_ready) hpow_q.push_back(vif.hpow);
+    if (vif.item_valid && item_ready) begin
+      accepts.push_back(jice_tb_inl_util::cycle);
+      last_accept = jice_tb_inl_util::cycle;
+      n_items++;
+      on_item(vif.item, vif.aes_op);
+    end
+    if (vif.oblk_valid && vif.oblk_ready) void'(oblk_q.pop_front());
+    if (vif.res_valid && vif.res_ready) void'(res_q.pop_front());
+  endfunction
+
+  // Block-order mask of the first n bytes
+  static function bit [127:0] mask_of(int unsigned n);
+    return (n >= 16) ? '1 : ~({128{1'b1}} >> (8 * n));
+  endfunction
+
+  function void push_res(jice_jres_t r, longint unsigned d);
+    res_e_t e;
+    e.due        = (d < last_res_due) ? last_res_due : d;
+    e.res        = r;
+    last_res_due = e.due;
+    res_q.push_back(e);
+  endfunction
+
+  function void on_item(jice_item_t it, jice_aes_op_t op);
+    longint unsigned now;
+    jice_jres_t      r;
+    now = jice_tb_inl_util::cycle;
+    if (it.tag_len != 5'd16) fail($sformatf("item tag_len %0d, expected 16", it.tag_len));
+    if (it.status != ST_OK) fail($sformatf("item status %s", it.status.name()));
+    if (state == CS_IDLE) begin
+      if (it.kind != ITEM_J0) begin
+        fail($sformatf("first item of a frame is %s, expected J0", it.kind.name()));
+        return;
+      end
+      if (exp_j0.size() == 0) begin
+        fail("J0 of a frame the test did not send with crypto work");
+        return;
+      end
+      if (op.ctr != exp_j0[0]) fail($sformatf("J0 %032h, expected %032h", op.ctr, exp_j0[0]));
+      if (jice_ref_aes::key_used(
+          op.key, op.key_size
+        ) != exp_key[0] || op.key_size != exp_size[0]) begin
+        fail("J0 key differs from the frame's context key");
+      end
+      void'(exp_j0.pop_front());
+      void'(exp_key.pop_front());
+      void'(exp_size.pop_front());
+      key            = jice_ref_aes::key_used(op.key, op.key_size);
+      key_size       = op.key_size;
+      g              = jice_ref_gcm::get(key, key_size);
+      ekj0           = g.aes.encrypt(op.ctr);
+      ctr            = op.ctr;
+      y              = '0;
+      dir            = it.dir;
+      hash_seen      = 1'b0;
+      text_seen      = 1'b0;
+      text_last_seen = 1'b0;
+      aad_short      = 1'b0;
+      text_short     = 1'b0;
+      aad_bytes      = 0;
+      text_bytes     = 0;
+      state          = CS_HASH;
+      if (it.hash_first || it.hash_last || it.job_last || it.text_last) begin
+        fail("J0 item with a hash or frame flag");
+      end
+      return;
+    end
+    if (it.kind != ITEM_J0 && it.kind != ITEM_TAG && (jice_ref_aes::key_used(
+        op.key, op.key_size
+      ) != key || op.key_size != key_size)) begin
+      fail($sformatf("%s item key differs from the frame's J0 key", it.kind.name()));
+    end
+    if (it.dir != dir) fail("item dir changed within a frame");
+    if (state == CS_TAG) begin
+      if (it.kind != ITEM_TAG || !it.job_last) begin
+        fail($sformatf(
+             "%s after LEN of a validated frame, expected TAG with job_last", it.kind.name()));
+      end
+      r        = '0;
+      r.status = ((ekj0 ^ y) == it.data) ? ST_OK : ST_AUTH_FAIL;
+      r.tag_len = 5'd16;
+      push_res(r, (now + aes_latency + 2 > len_due) ? now + aes_latency + 2 : len_due);
+      state = CS_IDLE;
+      n_frames++;
+      return;
+    end
+    // hash items
+    if (it.hash_first == hash_seen) begin
+      fail($sformatf(
+           "%s item hash_first %0d, first hash item %0d", it.kind.name(), it.hash_first, !hash_seen
+           ));
+    end
+    if (!hash_seen) begin
+      if (hpow_q.size() == 0) begin
+        fail("first hash item of a frame before its H powers");
+      end else begin
+        for (int unsigned i = 0; i < GhashLanes; i++) begin
+          if (hpow_q[0][i] != jice_ref_gf128::pow(g.h, i + 1)) begin
+            fail($sformatf("H power %0d of the frame is wrong", i + 1));
+          end
+        end
+        void'(hpow_q.pop_front());
+      end
+    end
+    hash_seen = 1'b1;
+    case (it.kind)
+      ITEM_AAD: begin
+        if (text_seen) fail("AAD item after a TEXT item");
+        if (aad_short) fail("AAD item after a short AAD block");
+        check_block(it);
+        if (it.nbytes < 16) aad_short = 1'b1;
+        aad_bytes += it.nbytes;
+        y = g.gh.mul_h(y ^ it.data);
+        if (it.hash_last || it.job_last || it.text_last) fail("AAD item with a last flag");
+      end
+      ITEM_TEXT: begin
+        bit [127:0] ks;
+        bit [127:0] outb;
+        oblk_e_t    e;
+        if (text_last_seen || text_short) fail("TEXT item after the last text block");
+        check_block(it);
+        ctr = {ctr[127:32], ctr[31:0] + 32'd1};
+        if (op.ctr != ctr) fail($sformatf("TEXT counter %032h, expected %032h", op.ctr, ctr));
+        ks   = g.aes.encrypt(ctr);
+        outb = (it.data ^ ks) & mask_of(it.nbytes);
+        y    = g.gh.mul_h(y ^ (dir ? it.data : outb));
+        if (it.nbytes < 16) text_short = 1'b1;
+        text_seen      = 1'b1;
+        text_last_seen = it.text_last;
+        text_bytes += it.nbytes;
+        e.due        = now + oblk_latency;
+        e.blk.data   = jice_bswap128(outb);
+        e.blk.nbytes = it.nbytes;
+        e.blk.last   = it.text_last;
+        oblk_q.push_back(e);
+        if (it.hash_last || it.job_last) fail("TEXT item with hash_last or job_last");
+      end
+      ITEM_LEN: begin
+        bit [127:0] lb;
+        lb = {64'(aad_bytes) * 64'd8, 64'(text_bytes) * 64'd8};
+        if (it.data != lb) fail($sformatf("LEN block %032h, expected %032h", it.data, lb));
+        if (!it.hash_last) fail("LEN item without hash_last");
+        if (it.job_last != !dir) fail("LEN item job_last must be set for protect only");
+        if (text_seen && !text_last_seen) fail("last TEXT item without text_last");
+        y = g.gh.mul_h(y ^ it.data);
+        if (dir) begin
+          len_due = now + res_latency;
+          state   = CS_TAG;
+        end else begin
+          r         = '0;
+          r.status  = ST_OK;
+          r.tag     = jice_bswap128(ekj0 ^ y);
+          r.tag_len = 5'd16;
+          push_res(r, now + res_latency);
+          state = CS_IDLE;
+          n_frames++;
+        end
+      end
+      default: begin
+        fail($sformatf("%s item inside a frame's hash", it.kind.name()));
+      end
+    endcase
+  endfunction
+
+  function void check_block(jice_item_t it);
+    if (it.nbytes == 0 || it.nbytes > 16) fail($sformatf("block nbytes %0d", it.nbytes));
+    if ((it.data & ~mask_of(it.nbytes)) != '0) begin
+      fail($sformatf("%s block has data past its %0d bytes", it.kind.name(), it.nbytes));
+    end
+  endfunction
+
+  function bit quiet();
+    return (oblk_q.size() == 0) && (res_q.size() == 0) && (state == CS_IDLE);
+  endfunction
+
+endclass : jice_tb_inl_core

@@ -1,0 +1,164 @@
+// Context-store stand-in of the inline port test: a table of contexts (its own copy) behind the
+// frame start and frame end interfaces of doc/inline.rst, section "Interfaces". Frame start: the
+// request {ctx, dir} is answered start_latency cycles later, in order, with the SCI, the PN and the
+// start-error flags (CTX_ERR, NO_KEY, POLICY_FAIL from the policy, PN_EXHAUST), each as it applies
+// without precedence, which the port must apply, beside the key record (installed, key size, key,
+// H^1..H^q). For a protect that can use its PN (key installed, no context error, not exhausted,
+// policy allows inline protect) the next PN is written back as PN + 1 when the request is taken;
+// otherwise nothing is written. Frame end: the request {ctx, pn, ok} is one read-modify-write of
+// the receive state when it is taken (replay check; update only when ok and the check passes),
+// answered end_latency cycles later; every validated frame that passed its start sends exactly one
+// frame end, in order (checked: the store pairs frame ends with frame starts). Optional random
+// stalls of the request ready and extra response delays. Handshakes are driven on the falling edge
+// (drive) and sampled before the rising edge (sample).
+class jice_tb_inl_ctx;
+
+  typedef struct {
+    longint unsigned     due;
+    jice_inl_start_rsp_t rsp;
+    jice_ctx_t           ctx;
+  } start_rsp_t;
+
+  typedef struct {
+    longint unsigned   due;
+    jice_inl_end_rsp_t rsp;
+  } end_rsp_t;
+
+  virtual jice_tb_inl_if vif;
+  jice_tb_inl_sa sa[256];
+  jice_hpow_t hpow[256];
+  int unsigned start_latency = 2;
+  int unsigned end_latency = 2;
+  int unsigned pct_req_stall = 0;  // chance of a request ready low
+  int unsigned max_extra_delay = 0;  // random extra response delay
+  start_rsp_t start_q[$];
+  end_rsp_t end_q[$];
+  int unsigned open_q[$];  // validated frames past their start
+  int unsigned n_start_req = 0;
+  int unsigned n_end_req = 0;
+  bit start_req_ready = 1'b1;
+  bit end_req_ready = 1'b1;
+  longint unsigned last_start_due = 0;
+  longint unsigned last_end_due = 0;
+
+  function new(virtual jice_tb_inl_if vif_i);
+    vif = vif_i;
+    foreach (sa[i]) sa[i] = new();
+    foreach (hpow[i]) hpow[i] = '0;
+  endfunction
+
+  // The reset sweep: every context empty
+  function void reset();
+    foreach (sa[i]) sa[i] = new();
+    foreach (hpow[i]) hpow[i] = '0;
+    start_q.delete();
+    end_q.delete();
+    open_q.delete();
+  endfunction
+
+  function void install(int unsigned ctx, jice_key_size_e size, bit [255:0] key, bit [63:0] sci,
+                        jice_policy_t policy, bit [31:0] window);
+    jice_ref_gcm g;
+    sa[ctx]           = new();
+    sa[ctx].installed = 1'b1;
+    sa[ctx].key_size  = size;
+    sa[ctx].key       = jice_ref_aes::key_used(key, size);
+    sa[ctx].sci       = sci;
+    sa[ctx].policy    = policy;
+    sa[ctx].window    = window;
+    g = jice_ref_gcm::get(sa[ctx].key, size);
+    for (int unsigned i = 0; i < GhashLanes; i++) begin
+      hpow[ctx][i] = jice_ref_gf128::pow(g.h, i + 1);
+    end
+  endfunction
+
+  function longint unsigned due(longint unsigned lat, longint unsigned last);
+    longint unsigned d;
+    d = jice_tb_inl_util::cycle + lat + $urandom_range(max_extra_delay, 0);
+    // responses stay in request order
+    return (d < last) ? last : d;
+  endfunction
+
+  function void drive();
+    start_req_ready = !jice_tb_inl_util::chance(pct_req_stall);
+    end_req_ready   = !jice_tb_inl_util::chance(pct_req_stall);
+    vif.start_req_ready = start_req_ready;
+    vif.end_req_ready   = end_req_ready;
+    vif.start_rsp_valid = (start_q.size() != 0) && (start_q[0].due <= jice_tb_inl_util::cycle);
+    if (start_q.size() != 0) begin
+      vif.start_rsp     = start_q[0].rsp;
+      vif.start_rsp_ctx = start_q[0].ctx;
+    end
+    vif.end_rsp_valid = (end_q.size() != 0) && (end_q[0].due <= jice_tb_inl_util::cycle);
+    if (end_q.size() != 0) vif.end_rsp = end_q[0].rsp;
+  endfunction
+
+  function void sample ();
+    if (vif.start_req_valid && start_req_ready) on_start(vif.start_req);
+    if (vif.end_req_valid && end_req_ready) on_end(vif.end_req);
+    if (vif.start_rsp_valid && vif.start_rsp_ready) void'(start_q.pop_front());
+    if (vif.end_rsp_valid && vif.end_rsp_ready) void'(end_q.pop_front());
+  endfunction
+
+  function void on_start(jice_inl_start_req_t req);
+    start_rsp_t    r;
+    jice_tb_inl_sa s;
+    bit            use_pn;
+    n_start_req++;
+    if (int'(req.ctx) >= SpecNumContexts) begin
+      jice_tb_inl_util::fail($sformatf("frame start request for context %0d out of range", req.ctx
+                             ));
+      return;
+    end
+    s                = sa[req.ctx];
+    r.rsp            = '0;
+    r.rsp.sci        = s.sci;
+    r.rsp.ctx_err    = s.ctx_err;
+    r.rsp.no_key     = !s.installed;
+    // raw flags: the port applies their precedence (a context without a key has no policy)
+    r.rsp.policy_fail = !s.policy.allow_inline || (req.dir == 1'b0 && !s.policy.allow_encrypt) ||
+                        (req.dir == 1'b1 && !s.policy.allow_decrypt);
+    r.rsp.pn_exhaust = (req.dir == 1'b0) && s.tx_next[32];
+    r.rsp.pn         = s.tx_next[31:0];
+    r.ctx.installed  = s.installed;
+    r.ctx.key_size   = s.key_size;
+    r.ctx.key        = s.installed ? s.key : '0;
+    r.ctx.hpow       = s.installed ? hpow[req.ctx] : '0;
+    use_pn = (req.dir == 1'b0) && s.installed && !s.ctx_err && !s.tx_next[32] &&
+             s.policy.allow_inline && s.policy.allow_encrypt;
+    if (use_pn) s.tx_next = s.tx_next + 33'd1;
+    if (req.dir == 1'b1 && s.installed && !s.ctx_err && !r.rsp.policy_fail) begin
+      open_q.push_back(req.ctx);
+    end
+    r.due          = due(start_latency, last_start_due);
+    last_start_due = r.due;
+    start_q.push_back(r);
+  endfunction
+
+  function void on_end(jice_inl_end_req_t req);
+    end_rsp_t      r;
+    jice_tb_inl_sa s;
+    n_end_req++;
+    if (open_q.size() == 0) begin
+      jice_tb_inl_util::fail($sformatf("frame end of context %0d without a validated frame", req.ctx
+                             ));
+    end else begin
+      if (open_q[0] != req.ctx) begin
+        jice_tb_inl_util::fail(
+          $sformatf("frame end of context %0d, next validated frame: %0d", req.ctx, open_q[0]));
+      end
+      void'(open_q.pop_front());
+    end
+    s               = sa[req.ctx];
+    r.rsp.replay_ok = s.replay_ok(req.pn);
+    if (req.ok && r.rsp.replay_ok) s.replay_update(req.pn);
+    r.due        = due(end_latency, last_end_due);
+    last_end_due = r.due;
+    end_q.push_back(r);
+  endfunction
+
+  function bit quiet();
+    return (start_q.size() == 0) && (end_q.size() == 0);
+  endfunction
+
+endclass : jice_tb_inl_ctx

@@ -1,0 +1,72 @@
+// Ports of jice_inl as seen by its unit testbench: the AXI4-Stream ingress and egress, the
+// context store interfaces, the crypto core interfaces, the register-file signals and idle. The
+// test classes drive the inputs on the falling clock edge through a virtual interface.
+// The test classes drive and read the signals through virtual interfaces, which lint does not
+// follow; the design ports connected to them are checked where they are declared.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+interface jice_tb_inl_if (
+  input logic clk_i
+);
+
+  import jice_pkg::*;
+  import jice_inl_pkg::*;
+  import jice_tb_inl_cfg_pkg::*;
+
+  logic                       rst_ni;
+  // AXI4-Stream ingress and egress
+  logic                       s_tvalid;
+  logic                       s_tready;
+  logic [DataWidth-1:0]       s_tdata;
+  logic [DataBytes-1:0]       s_tkeep;
+  logic                       s_tlast;
+  jice_sb_t                   s_tuser;
+  logic                       m_tvalid;
+  logic                       m_tready;
+  logic [DataWidth-1:0]       m_tdata;
+  logic [DataBytes-1:0]       m_tkeep;
+  logic                       m_tlast;
+  jice_es_t                   m_tuser;
+  // context store
+  logic                       start_req_valid;
+  logic                       start_req_ready;
+  jice_inl_start_req_t        start_req;
+  logic                       start_rsp_valid;
+  logic                       start_rsp_ready;
+  jice_inl_start_rsp_t        start_rsp;
+  jice_ctx_t                  start_rsp_ctx;
+  logic                       end_req_valid;
+  logic                       end_req_ready;
+  jice_inl_end_req_t          end_req;
+  logic                       end_rsp_valid;
+  logic                       end_rsp_ready;
+  jice_inl_end_rsp_t          end_rsp;
+  // crypto core
+  logic                       item_valid;
+  logic                       item_ready;
+  jice_item_t                 item;
+  jice_aes_op_t               aes_op;
+  logic                       hpow_valid;
+  logic                       hpow_ready;
+  jice_hpow_t                 hpow;
+  logic                       oblk_valid;
+  logic                       oblk_ready;
+  jice_oblk_t                 oblk;
+  logic                       res_valid;
+  logic                       res_ready;
+  jice_jres_t                 res;
+  logic                       busy;
+  // register file
+  logic [31:0]                pn_thresh;
+  logic                       pn_event;
+  logic [CtxWidth-1:0]        pn_event_ctx;
+  logic [31:0]                cnt_protected;
+  logic [31:0]                cnt_validated;
+  logic [31:0]                cnt_icv_fail;
+  logic [31:0]                cnt_replay_fail;
+  logic [31:0]                cnt_malformed;
+  logic                       idle;
+
+endinterface : jice_tb_inl_if
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */

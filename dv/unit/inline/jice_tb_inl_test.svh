@@ -1,0 +1,775 @@
+// The inline port test: contexts, frame builders and the phases.
+// Phases: isolated frames (latency), a sweep of every mode, direction, offset and AAD length
+// over lengths 1..sweep_len and larger ones, back to back and with gaps; random traffic with
+// ingress gaps, egress backpressure and stalls of the stand-ins; start and end errors; forged
+// and replayed frames and PN exhaustion; back-to-back frames of one context; jumbo frames; long
+// egress backpressure; reset under traffic. After each phase the port drains and its frame
+// counters must equal the model's. Watchdogs: a cycle limit and an egress stall limit (cycles
+// with tready high and no egress beat while frames are expected).
+// Plusargs: +seed=N (top), +frames=N (random phase), +sweep_len=N, +jumbo=N, +max_cycles=N,
+// +stall_limit=N, +core_latency=N, +core_slots=N.
+class jice_tb_inl_test;
+
+  virtual jice_tb_inl_if vif;
+  jice_tb_inl_model model;
+  jice_tb_inl_ctx ctx;
+  jice_tb_inl_core core;
+  jice_tb_inl_src src;
+  jice_tb_inl_sink sink;
+  bit in_reset = 1'b0;
+  int unsigned next_id = 0;
+  bit [31:0] rx_pn[256];  // next PN of validated frames per context
+  jice_key_size_e sizes[$];  // key sizes built
+  int unsigned ctx256;  // a good context with an AES-256 key
+  // knobs
+  int unsigned n_random = 1000;
+  int unsigned sweep_len = 100;
+  int unsigned n_jumbo = 4;
+  longint unsigned max_cycles = 20_000_000;
+  int unsigned stall_limit = 30_000;
+  longint unsigned quiet_cycles = 0;
+  // contexts: 0..7 good, then one of each start error and PN state
+  localparam int unsigned NumGood = 8;
+  localparam int unsigned CtxNoInline = 8;
+  localparam int unsigned CtxNoProtect = 9;
+  localparam int unsigned CtxNoValidate = 10;
+  localparam int unsigned CtxNoKey = 11;
+  localparam int unsigned CtxErr = 12;
+  localparam int unsigned CtxExhaust = 13;
+  localparam int unsigned CtxThresh = 14;
+  localparam int unsigned CtxErrNoKey = 15;  // context error on a context without a key
+
+  function new(virtual jice_tb_inl_if vif_i);
+    int unsigned la;
+    int unsigned slots;
+    vif = vif_i;
+    if (!$value$plusargs("core_latency=%d", la)) la = SpecAes256Latency;
+    if (!$value$plusargs("core_slots=%d", slots)) slots = 0;
+    void'($value$plusargs("frames=%d", n_random));
+    void'($value$plusargs("sweep_len=%d", sweep_len));
+    void'($value$plusargs("jumbo=%d", n_jumbo));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("stall_limit=%d", stall_limit));
+    model      = new(SpecNumContexts);
+    ctx        = new(vif);
+    core       = new(vif, la);
+    core.slots = slots;
+    src        = new(vif);
+    sink       = new(vif);
+    if (SpecAesKeySizes[0]) sizes.push_back(KEY_128);
+    if (SpecAesKeySizes[1]) sizes.push_back(KEY_192);
+    if (SpecAesKeySizes[2]) sizes.push_back(KEY_256);
+    jice_tb_inl_util::info(
+      $sformatf("core stand-in: AES latency %0d, %0d slots, result %0d", la, slots, core.res_latency
+      ));
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Contexts
+  // -----------------------------------------------------------------------------------------------
+  function jice_policy_t policy(bit inl, bit enc, bit dec);
+    jice_policy_t p;
+    p                 = '0;
+    p.queues          = 8'hff;
+    p.allow_lookaside = 1'b1;
+    p.allow_inline    = inl;
+    p.allow_encrypt   = enc;
+    p.allow_decrypt   = dec;
+    return p;
+  endfunction
+
+  function void install(int unsigned c, jice_key_size_e size, jice_policy_t p, bit [31:0] w);
+    bit [255:0] key;
+    bit [63:0]  sci;
+    key = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+           $urandom()};
+    sci = {$urandom(), $urandom()};
+    model.install(c, size, key, sci, p, w);
+    ctx.install(c, size, key, sci, p, w);
+    rx_pn[c] = 32'd1;
+  endfunction
+
+  function void install_all();
+    bit [31:0] windows[NumGood] = '{0, 32, 32'h8000_0000, 5, 1, 100, 0, 7};
+    ctx256 = 0;
+    for (int unsigned c = 0; c < NumGood; c++) begin
+      install(c, sizes[c%sizes.size()], policy(1, 1, 1), windows[c]);
+      if (sizes[c%sizes.size()] == KEY_256) ctx256 = c;
+    end
+    install(CtxNoInline, sizes[0], policy(0, 1, 1), 0);
+    install(CtxNoProtect, sizes[0], policy(1, 0, 1), 0);
+    install(CtxNoValidate, sizes[0], policy(1, 1, 0), 0);
+    install(CtxErr, sizes[0], policy(1, 1, 1), 0);
+    install(CtxExhaust, sizes[0], policy(1, 1, 1), 0);
+    install(CtxThresh, sizes[0], policy(1, 1, 1), 0);
+    // the context error also has an exhausted transmit PN: CTX_ERR must come alone
+    model.sa[CtxErr].ctx_err = 1'b1;
+    ctx.sa[CtxErr].ctx_err   = 1'b1;
+    model.sa[CtxErr].tx_next = 33'h1_0000_0000;
+    ctx.sa[CtxErr].tx_next   = 33'h1_0000_0000;
+    model.sa[CtxErrNoKey].ctx_err = 1'b1;
+    ctx.sa[CtxErrNoKey].ctx_err   = 1'b1;
+    model.sa[CtxExhaust].tx_next = 33'h0_FFFF_FFFE;
+    ctx.sa[CtxExhaust].tx_next   = 33'h0_FFFF_FFFE;
+    model.sa[CtxThresh].tx_next = {1'b0, SpecPnThreshReset - 32'd2};
+    ctx.sa[CtxThresh].tx_next   = {1'b0, SpecPnThreshReset - 32'd2};
+    rx_pn[CtxNoKey] = 32'd1;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Frames
+  // -----------------------------------------------------------------------------------------------
+  // A plain frame: DA, SA, EtherType 88-E5, TCI/AN, SL, PN field, the SCI when AAD_LEN is 28,
+  // then user data; random bytes elsewhere
+  function jice_ref_bytes_t plain(int unsigned len);
+    jice_ref_bytes_t b;
+    for (int unsigned i = 0; i < len; i++) b.push_back(8'($urandom()));
+    if (len > 13) begin
+      b[12] = 8'h88;
+      b[13] = 8'hE5;
+    end
+    return b;
+  endfunction
+
+  function jice_sb_t sideband(int unsigned c, bit dir, jice_inl_mode_e mode, int unsigned ofs,
+                              int unsigned aad);
+    jice_sb_t sb;
+    sb             = '0;
+    sb.ctx         = 8'(c);
+    sb.dir         = dir;
+    sb.mode        = mode;
+    sb.conf_offset = 7'(ofs);
+    sb.aad_len     = 8'(aad);
+    sb.pn          = $urandom();
+    return sb;
+  endfunction
+
+  function jice_tb_inl_frame protect_frame(int unsigned c, jice_inl_mode_e mode, int unsigned ofs,
+                                           int unsigned aad, int unsigned len);
+    jice_tb_inl_frame f;
+    f         = new();
+    f.kind    = "protect";
+    f.sb      = sideband(c, 1'b0, mode, ofs, aad);
+    f.ingress = plain(len);
+    return f;
+  endfunction
+
+  // A validated frame: a plain frame of len bytes sealed with PN pn, or with the context's next
+  // PN unless fixed_pn
+  function jice_tb_inl_frame validate_frame(int unsigned c, jice_inl_mode_e mode, int unsigned ofs,
+                                            int unsigned aad, int unsigned len, bit fixed_pn = 1'b0,
+                                            bit [31:0] pn = 0);
+    jice_tb_inl_frame f;
+    jice_ref_bytes_t  p;
+    f      = new();
+    f.kind = "validate";
+    f.sb   = sideband(c, 1'b1, mode, ofs, aad);
+    if (!fixed_pn) begin
+      pn = rx_pn[c];
+      rx_pn[c]++;
+    end
+    f.sb.pn   = pn;
+    p         = plain(len);
+    f.ingress = model.seal(f.sb, pn, p);
+    return f;
+  endfunction
+
+  function void submit(jice_tb_inl_frame f);
+    jice_ref_bytes_t out;
+    bit              crypto;
+    bit [31:0]       pn;
+    int unsigned     c;
+    f.id = next_id++;
+    c    = f.sb.ctx;
+    pn   = (f.sb.dir == 1'b0) ? model.sa[c].tx_next[31:0] : f.sb.pn;
+    f.expect_flags = model.frame(f.sb, f.ingress, out, crypto);
+    f.expect_bytes = out;
+    f.crypto       = crypto;
+    if (crypto)
+      core.expect_frame({model.sa[c].sci, pn, 32'h1}, model.sa[c].key, model.sa[c].key_size);
+    src.q.push_back(f);
+    sink.exp_q.push_back(f);
+  endfunction
+
+  function jice_inl_mode_e random_mode();
+    return jice_inl_mode_e'($urandom_range(2, 0));
+  endfunction
+
+  // Random frame on a good context: mode, offset, AAD length, direction, length
+  function jice_tb_inl_frame random_frame(int unsigned max_len = 1600);
+    jice_inl_mode_e m;
+    int unsigned    ofs;
+    int unsigned    aad;
+    int unsigned    len;
+    int unsigned    c;
+    m   = random_mode();
+    ofs = 0;
+    if (m == INL_CONF_OFS) begin
+      case ($urandom_range(
+        3, 0
+      ))
+        0: ofs = 0;
+        1: ofs = 30;
+        2: ofs = 50;
+        default: ofs = $urandom_range(SpecConfOffsetMax, 0);
+      endcase
+    end
+    aad = jice_tb_inl_util::chance(50) ? 20 : 28;
+    if (jice_tb_inl_util::chance(10)) aad = $urandom_range(SpecAadLenMax, SpecAadLenMin);
+    case ($urandom_range(
+      9, 0
+    ))
+      0, 1, 2: len = $urandom_range(100, aad + 1);
+      3: len = $urandom_range(aad + SpecIcvBytes + 20, 1);
+      default: len = $urandom_range(max_len, 60);
+    endcase
+    c = $urandom_range(NumGood - 1, 0);
+    if (jice_tb_inl_util::chance(50)) return protect_frame(c, m, ofs, aad, len);
+    return validate_frame(c, m, ofs, aad, len);
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Cycle loop
+  // -----------------------------------------------------------------------------------------------
+  task automatic cycle();
+    longint unsigned now;
+    @(negedge vif.clk_i);
+    jice_tb_inl_util::cycle++;
+    now = jice_tb_inl_util::cycle;
+    if (now > max_cycles) begin
+      jice_tb_inl_util::fail($sformatf("cycle limit %0d reached", max_cycles));
+      jice_tb_inl_util::final_report("inline");
+      $finish;
+    end
+    if (in_reset) begin
+      vif.s_tvalid        = 1'b0;
+      vif.m_tready        = 1'b0;
+      vif.start_req_ready = 1'b0;
+      vif.start_rsp_valid = 1'b0;
+      vif.end_req_ready   = 1'b0;
+      vif.end_rsp_valid   = 1'b0;
+      vif.item_ready      = 1'b0;
+      vif.hpow_ready      = 1'b0;
+      vif.oblk_valid      = 1'b0;
+      vif.res_valid       = 1'b0;
+      #1;
+      return;
+    end
+    src.drive();
+    sink.drive();
+    ctx.drive();
+    core.drive();
+    #1;
+    src.sample();
+    sink.sample();
+    ctx.sample();
+    core.sample();
+    if (vif.pn_event) begin
+      if (model.pn_events.size() == 0) begin
+        jice_tb_inl_util::fail($sformatf(
+                               "PN threshold event of context %0d not expected", vif.pn_event_ctx));
+      end else begin
+        if (vif.pn_event_ctx != model.pn_events[0]) begin
+          jice_tb_inl_util::fail(
+            $sformatf(
+            "PN threshold event of context %0d, expected %0d", vif.pn_event_ctx, model.pn_events[0]
+            ));
+        end
+        void'(model.pn_events.pop_front());
+      end
+    end
+    // egress stall watchdog: frames expected, tready high, no beat
+    if (vif.m_tvalid && sink.ready) begin
+      quiet_cycles = 0;
+    end else if (!sink.idle() && sink.ready) begin
+      quiet_cycles++;
+      if (quiet_cycles > stall_limit) begin
+        jice_tb_inl_util::fail(
+          $sformatf(
+          "no egress beat for %0d cycles with %0d frames expected", stall_limit, sink.exp_q.size()
+          ));
+        jice_tb_inl_util::final_report("inline");
+        $finish;
+      end
+    end
+  endtask
+
+  task automatic run_cycles(int unsigned n);
+    repeat (n) cycle();
+  endtask
+
+  function bit all_quiet();
+    return src.idle() && sink.idle() && ctx.quiet() && core.quiet() && (vif.idle === 1'b1);
+  endfunction
+
+  // Run until every frame has left and the port is idle, then compare the frame counters
+  task automatic drain(string phase);
+    int unsigned wait_idle;
+    wait_idle = 0;
+    while (!all_quiet()) begin
+      cycle();
+      // every frame out and the stand-ins quiet, but the port not idle
+      if (src.idle() && sink.idle() && ctx.quiet() && core.quiet()) begin
+        wait_idle++;
+        if (wait_idle > 1000) begin
+          jice_tb_inl_util::fail($sformatf("%s: the port is not idle after its last frame", phase));
+          jice_tb_inl_util::final_report("inline");
+          $finish;
+        end
+      end
+    end
+    run_cycles(3);
+    check_counters(phase);
+  endtask
+
+  function void check_counters(string phase);
+    if (vif.cnt_protected != model.cnt_protected || vif.cnt_validated != model.cnt_validated ||
+        vif.cnt_icv_fail != model.cnt_icv_fail || vif.cnt_replay_fail != model.cnt_replay_fail ||
+        vif.cnt_malformed != model.cnt_malformed) begin
+      jice_tb_inl_util::fail($sformatf(
+                             {
+                               "%s: counters protected %0d validated %0d icv %0d ",
+                               "replay %0d malformed %0d, expected %0d %0d %0d %0d %0d"
+                             },
+                             phase,
+                             vif.cnt_protected,
+                             vif.cnt_validated,
+                             vif.cnt_icv_fail,
+                             vif.cnt_replay_fail,
+                             vif.cnt_malformed,
+                             model.cnt_protected,
+                             model.cnt_validated,
+                             model.cnt_icv_fail,
+                             model.cnt_replay_fail,
+                             model.cnt_malformed
+                             ));
+    end
+    if (model.pn_events.size() != 0) begin
+      jice_tb_inl_util::fail($sformatf(
+                             "%s: %0d PN threshold events missing", phase, model.pn_events.size()));
+    end
+    if (ctx.open_q.size() != 0) begin
+      jice_tb_inl_util::fail(
+        $sformatf("%s: %0d validated frames without a frame end", phase, ctx.open_q.size()));
+    end
+    jice_tb_inl_util::info(
+      $sformatf(
+      "%s done: %0d frames out, %0d checked for continuity", phase, sink.n_frames, sink.n_continuity
+      ));
+  endfunction
+
+  // Traffic knobs: egress ready chance, stand-in stalls and delays. The fixed hold after J0
+  // (unrolled AES) promises continuity only while the core takes inline items, H powers and the
+  // replay answers at their fixed latency; the whole-frame hold (iterative AES) always does.
+  function void knobs(int unsigned ready_pct, int unsigned stall_pct, int unsigned delay);
+    sink.check_continuity = !SpecAesUnrolled || (stall_pct == 0 && delay == 0);
+    sink.pct_ready       = ready_pct;
+    core.pct_item_stall  = stall_pct;
+    core.pct_hpow_stall  = stall_pct;
+    ctx.pct_req_stall    = stall_pct;
+    ctx.max_extra_delay  = delay;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Phases
+  // -----------------------------------------------------------------------------------------------
+  task automatic do_reset(int unsigned cycles);
+    in_reset   = 1'b1;
+    vif.rst_ni = 1'b0;
+    run_cycles(cycles);
+    src.reset();
+    sink.reset();
+    ctx.reset();
+    core.reset();
+    model.reset();
+    install_all();
+    vif.rst_ni = 1'b1;
+    in_reset   = 1'b0;
+    run_cycles(2);
+  endtask
+
+  // Isolated frames into an empty port: the latency figures
+  task automatic phase_latency();
+    jice_tb_inl_frame f;
+    int unsigned      lens[3] = '{64, 200, 1500};
+    knobs(100, 0, 0);
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        for (int unsigned a = 0; a < 2; a++) begin
+          foreach (lens[i]) begin
+            jice_inl_mode_e mode;
+            int unsigned    ofs;
+            mode = (m == 0) ? INL_INTEGRITY : (m == 1) ? INL_CONF : INL_CONF_OFS;
+            ofs  = (m == 2) ? 30 : (m == 3) ? 50 : 0;
+            if (d == 0) f = protect_frame(ctx256, mode, ofs, a ? 28 : 20, lens[i]);
+            else f = validate_frame(ctx256, mode, ofs, a ? 28 : 20, lens[i]);
+            f.measure    = 1'b1;
+            f.gap_before = 10;
+            submit(f);
+            drain("latency");
+          end
+        end
+      end
+    end
+  endtask
+
+  // Every mode, direction, offset and AAD length over lengths 1..sweep_len and a few larger;
+  // first back to back, then with gaps of 1..5 cycles between frames
+  task automatic phase_sweep(bit gaps);
+    int unsigned extra[12] = '{127, 128, 129, 255, 256, 257, 511, 512, 1000, 1500, 1518, 1600};
+    int unsigned lens[$];
+    int unsigned c;
+    knobs(100, 0, 0);
+    for (int unsigned l = 1; l <= sweep_len; l++) lens.push_back(l);
+    foreach (extra[i]) lens.push_back(extra[i]);
+    c = 0;
+    for (int unsigned m = 0; m < 6; m++) begin
+      jice_inl_mode_e mode;
+      int unsigned    ofs;
+      mode = (m == 0) ? INL_INTEGRITY : (m == 1) ? INL_CONF : INL_CONF_OFS;
+      case (m)
+        2: ofs = 0;
+        3: ofs = 30;
+        4: ofs = 50;
+        5: ofs = $urandom_range(SpecConfOffsetMax, 1);
+        default: ofs = 0;
+      endcase
+      for (int unsigned d = 0; d < 2; d++) begin
+        for (int unsigned a = 0; a < 2; a++) begin
+          foreach (lens[i]) begin
+            jice_tb_inl_frame f;
+            if (d == 0) f = protect_frame(c, mode, ofs, a ? 28 : 20, lens[i]);
+            else f = validate_frame(c, mode, ofs, a ? 28 : 20, lens[i]);
+            f.kind       = gaps ? "sweep with gaps" : "sweep";
+            f.gap_before = gaps ? $urandom_range(5, 1) : 0;
+            submit(f);
+            c = (c + 1) % NumGood;
+            // keep the source queue short so that expectations follow the traffic
+            while (src.q.size() > 32) cycle();
+          end
+        end
+      end
+    end
+    drain(gaps ? "sweep with gaps" : "sweep");
+  endtask
+
+  task automatic phase_random(int unsigned n, string name, int unsigned max_len = 1600);
+    for (int unsigned i = 0; i < n; i++) begin
+      jice_tb_inl_frame f;
+      if (i % 100 == 0) begin
+        // each chunk runs with its own knobs: half of them without stand-in stalls
+        while (!all_quiet()) cycle();
+        if (jice_tb_inl_util::chance(50)) knobs($urandom_range(100, 50), 0, 0);
+        else knobs($urandom_range(100, 50), $urandom_range(20, 1), $urandom_range(3, 0));
+      end
+      f            = random_frame(max_len);
+      f.kind       = name;
+      f.gap_before = jice_tb_inl_util::chance(50) ? 0 : $urandom_range(20, 1);
+      f.pct_gap    = jice_tb_inl_util::chance(20) ? $urandom_range(30, 1) : 0;
+      submit(f);
+      while (src.q.size() > 16) cycle();
+    end
+    drain(name);
+  endtask
+
+  // Start errors and end errors
+  task automatic phase_errors();
+    jice_tb_inl_frame f;
+    knobs(100, 0, 0);
+    // sideband MALFORMED: MODE 3, offset outside INL_CONF_OFS, AAD_LEN 19 and 65, reserved bits
+    for (int unsigned d = 0; d < 2; d++) begin
+      f = protect_frame(0, INL_CONF, 0, 20, 80);
+      f.sb.dir  = d;
+      f.sb.mode = jice_inl_mode_e'(2'd3);
+      f.kind    = "MODE 3";
+      submit(f);
+      f = protect_frame(0, INL_CONF, 0, 20, 80);
+      f.sb.dir         = d;
+      f.sb.conf_offset = 7'd30;
+      f.kind           = "offset in INL_CONF";
+      submit(f);
+      f = protect_frame(0, INL_INTEGRITY, 0, 20, 80);
+      f.sb.dir         = d;
+      f.sb.conf_offset = 7'd1;
+      f.kind           = "offset in INL_INTEGRITY";
+      submit(f);
+      f = protect_frame(0, INL_CONF, 0, 19, 80);
+      f.sb.dir = d;
+      f.kind   = "AAD_LEN 19";
+      submit(f);
+      f = protect_frame(0, INL_CONF, 0, 65, 120);
+      f.sb.dir = d;
+      f.kind   = "AAD_LEN 65";
+      submit(f);
+      f = protect_frame(0, INL_CONF, 0, 20, 60);
+      f.sb.dir      = d;
+      f.sb.reserved = 12'h800;
+      f.kind        = "reserved bit";
+      submit(f);
+      if (SpecNumContexts < 256) begin
+        f = protect_frame(0, INL_CONF, 0, 20, 60);
+        f.sb.dir = d;
+        f.sb.ctx = 8'(SpecNumContexts);
+        f.kind   = "CTX out of range";
+        submit(f);
+      end
+    end
+    // context start errors, both directions
+    for (int unsigned d = 0; d < 2; d++) begin
+      int unsigned cs[6] = '{
+        CtxNoInline,
+        CtxNoProtect,
+        CtxNoValidate,
+        CtxNoKey,
+        CtxErr,
+        CtxErrNoKey
+      };
+      foreach (cs[i]) begin
+        for (int unsigned len = 30; len < 300; len += 97) begin
+          if (d == 0) f = protect_frame(cs[i], INL_CONF, 0, 20, len);
+          else f = validate_frame(cs[i], INL_CONF, 0, 20, len);
+          f.kind = "context start error";
+          submit(f);
+        end
+      end
+    end
+    // PN exhaustion: 0xFFFF_FFFE and 0xFFFF_FFFF are used, then every protect is refused;
+    // validation on the context still works
+    for (int unsigned i = 0; i < 5; i++) begin
+      f = protect_frame(CtxExhaust, INL_CONF, 0, 20, 90);
+      f.kind = "PN exhaustion";
+      submit(f);
+      f = validate_frame(CtxExhaust, INL_CONF, 0, 20, 90);
+      f.kind = "validate on an exhausted context";
+      submit(f);
+    end
+    // the threshold PN: one event
+    for (int unsigned i = 0; i < 4; i++) begin
+      f = protect_frame(CtxThresh, INL_INTEGRITY, 0, 28, 70);
+      f.kind = "PN threshold";
+      submit(f);
+    end
+    // end errors: frames shorter than AAD_LEN (protect) or AAD_LEN + 16 (validate), every
+    // length 1..AAD_LEN + 17 raw, and frames longer than the limit
+    for (int unsigned len = 1; len <= 46; len++) begin
+      f = protect_frame(len % NumGood, INL_CONF, 0, 28, len);
+      f.kind = "short protect";
+      submit(f);
+      f = protect_frame(len % NumGood, INL_CONF_OFS, 0, 28, len);
+      f.sb.dir  = 1'b1;
+      f.sb.conf_offset = 7'(len % 9);
+      f.kind    = "short validate";
+      // PN 0 fails the replay check, which a MALFORMED frame must not report
+      if (len % 3 == 0) f.sb.pn = 32'd0;
+      submit(f);
+      while (src.q.size() > 16) cycle();
+    end
+    drain("errors: short frames");
+    for (int unsigned d = 0; d < 2; d++) begin
+      bit [31:0] p;
+      // context 0 has a window of 0: a MALFORMED frame with a good ICV must not move its state,
+      // so the same PN passes right after it
+      p = rx_pn[0];
+      if (d == 0) f = protect_frame(1, INL_CONF_OFS, 50, 20, SpecFrameMaxBytes + 17);
+      else f = validate_frame(0, INL_CONF_OFS, 50, 20, SpecFrameMaxBytes + 1, 1'b1, p);
+      f.kind = "longer than 16,383 bytes";
+      submit(f);
+      if (d == 1) begin
+        f = validate_frame(0, INL_CONF, 0, 20, 200, 1'b1, p);
+        f.kind = "same PN after a MALFORMED frame";
+        submit(f);
+        rx_pn[0] = p + 1;
+      end
+      if (d == 0) f = protect_frame(2, INL_CONF, 0, 20, SpecFrameMaxBytes);
+      else f = validate_frame(2, INL_CONF, 0, 20, SpecFrameMaxBytes - SpecIcvBytes);
+      f.kind = "16,383 bytes";
+      submit(f);
+    end
+    drain("errors");
+  endtask
+
+  // Forged and replayed frames
+  task automatic phase_forge_replay();
+    jice_tb_inl_frame f;
+    int unsigned      pos;
+    knobs(100, 0, 0);
+    for (int unsigned i = 0; i < 40; i++) begin
+      int unsigned c;
+      c = i % 4;
+      f = validate_frame(c, random_mode(), 0, 20, $urandom_range(300, 40));
+      case (i % 5)
+        0: begin
+          pos = f.ingress.size() - 1 - $urandom_range(15, 0);
+          f.kind = "ICV byte flipped";
+        end
+        1: begin
+          pos = $urandom_range(f.ingress.size() - 17, 20);
+          f.kind = "text byte flipped";
+        end
+        2: begin
+          pos = $urandom_range(15, 0);
+          f.kind = "header byte flipped";
+        end
+        3: begin
+          pos = $urandom_range(19, 16);
+          f.kind = "SecTAG PN byte flipped";
+        end
+        default: begin
+          pos = 0;
+          f.sb.pn = f.sb.pn + 32'd1000;
+          f.kind = "sideband PN differs";
+        end
+      endcase
+      if (i % 5 != 4) f.ingress[pos] = f.ingress[pos] ^ (8'h1 << $urandom_range(7, 0));
+      submit(f);
+    end
+    drain("forged");
+    // replay: the same PN twice, a PN below the window, PN 0, order within the window
+    for (int unsigned c = 0; c < 4; c++) begin
+      bit [31:0] p;
+      p = rx_pn[c];
+      f = validate_frame(c, INL_CONF, 0, 20, 100, 1'b1, p);
+      f.kind = "PN p";
+      submit(f);
+      f = validate_frame(c, INL_CONF, 0, 20, 100, 1'b1, p);
+      f.kind = "PN p again";
+      submit(f);
+      f = validate_frame(c, INL_CONF, 0, 20, 100, 1'b1, p + 10);
+      f.kind = "PN p + 10";
+      submit(f);
+      f = validate_frame(c, INL_CONF, 0, 20, 100, 1'b1, p + 5);
+      f.kind = "PN p + 5 (within the window or not)";
+      submit(f);
+      f = validate_frame(c, INL_CONF, 0, 20, 100, 1'b1, 32'd0);
+      f.kind = "PN 0";
+      submit(f);
+      rx_pn[c] = p + 11;
+    end
+    drain("replayed");
+  endtask
+
+  // Frames of one context back to back: consecutive PNs, replay updates seen by the next frame
+  task automatic phase_one_context();
+    jice_tb_inl_frame f;
+    bit [31:0]        p;
+    knobs(100, 0, 0);
+    for (int unsigned i = 0; i < 60; i++) begin
+      f = protect_frame(3, random_mode(), 0, 20, $urandom_range(120, 21));
+      f.kind = "one context, protect";
+      submit(f);
+    end
+    for (int unsigned i = 0; i < 30; i++) begin
+      p = rx_pn[0];
+      f = validate_frame(0, INL_CONF, 0, 20, $urandom_range(100, 37), 1'b1, p);
+      f.kind = "one context, validate";
+      submit(f);
+      // the same PN right behind it: must see the update of the frame in front
+      f = validate_frame(0, INL_CONF, 0, 20, $urandom_range(100, 37), 1'b1, p);
+      f.kind = "one context, validate replayed";
+      submit(f);
+      rx_pn[0] = p + 1;
+    end
+    drain("one context");
+  endtask
+
+  task automatic phase_jumbo();
+    knobs(100, 0, 0);
+    for (int unsigned i = 0; i < n_jumbo; i++) begin
+      jice_tb_inl_frame f;
+      case (i % 4)
+        0: f = protect_frame(ctx256, INL_CONF, 0, 20, 9216);
+        1: f = validate_frame(ctx256, INL_CONF_OFS, 50, 28, 9216 - SpecIcvBytes);
+        2: f = protect_frame(1, INL_INTEGRITY, 0, 28, 9216);
+        default: f = validate_frame(2, INL_CONF_OFS, 30, 20, 9216 - SpecIcvBytes);
+      endcase
+      f.kind = "jumbo";
+      submit(f);
+    end
+    drain("jumbo");
+  endtask
+
+  // Long egress backpressure in the middle of traffic
+  task automatic phase_backpressure();
+    knobs(90, 5, 1);
+    for (int unsigned i = 0; i < 60; i++) begin
+      jice_tb_inl_frame f;
+      f      = random_frame();
+      f.kind = "long backpressure";
+      submit(f);
+      if (i % 15 == 7) begin
+        run_cycles(50);
+        sink.stall(3000);
+      end
+      while (src.q.size() > 16) cycle();
+    end
+    drain("long backpressure");
+  endtask
+
+  task automatic phase_reset();
+    knobs(80, 5, 1);
+    for (int unsigned i = 0; i < 30; i++) begin
+      jice_tb_inl_frame f;
+      f      = random_frame(400);
+      f.kind = "before reset";
+      submit(f);
+    end
+    run_cycles(400);
+    jice_tb_inl_util::info($sformatf("reset with %0d frames expected", sink.exp_q.size()));
+    do_reset(5);
+    phase_random(100, "after reset", 600);
+  endtask
+
+  task automatic run();
+    vif.pn_thresh = SpecPnThreshReset;
+    do_reset(5);
+    phase_latency();
+    phase_sweep(1'b0);
+    phase_sweep(1'b1);
+    phase_errors();
+    phase_forge_replay();
+    phase_one_context();
+    phase_jumbo();
+    phase_random(n_random, "random");
+    phase_backpressure();
+    phase_reset();
+    report();
+    jice_tb_inl_util::final_report("inline");
+  endtask
+
+  function void report();
+    string dn[2] = '{"protect", "validate"};
+    string mn[3] = '{"integrity", "conf", "conf-offset"};
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned m = 0; m < 3; m++) begin
+        if (sink.lat_n[d][m] != 0) begin
+          $display("PERF inline first ingress beat -> first egress beat, %s %s: %s", dn[d], mn[m],
+                   $sformatf("min %0d max %0d cycles (%0d frames)", sink.lat_min[d][m],
+                             sink.lat_max[d][m], sink.lat_n[d][m]));
+        end
+      end
+    end
+    $display(
+      "PERF inline ICV: egress beat of the last payload byte -> beat of the last ICV byte: %s",
+      $sformatf("min %0d max %0d cycles (%0d frames)", sink.icv_min, sink.icv_max, sink.icv_n));
+    $display("PERF inline ICV: last ingress beat -> last ICV beat, isolated frames: max %0d",
+             sink.icv_in_max);
+    if (SpecAesKeySizes[2] && SpecDataWidth == 128 && SpecAesUnrolled) begin
+      $display("PERF target first beat <= %0d cycles (protect, AES-256): %s (max %0d)",
+               SpecFirstBeatTarget, (sink.lat_max[0][1] <= SpecFirstBeatTarget) ? "met" : "MISSED",
+               sink.lat_max[0][1]);
+      $display("PERF target ICV <= %0d cycles after the last payload beat: %s (max %0d)",
+               SpecIcvTarget, (sink.icv_max <= SpecIcvTarget) ? "met" : "MISSED", sink.icv_max);
+    end
+    jice_tb_inl_util::info(
+      $sformatf("%0d frames, %0d beats in; %0d frames out", src.n_frames, src.n_beats, sink.n_frames
+      ));
+    jice_tb_inl_util::info($sformatf(
+                           "%0d items, %0d core frames; %0d start, %0d end requests",
+                           core.n_items,
+                           core.n_frames,
+                           ctx.n_start_req,
+                           ctx.n_end_req
+                           ));
+  endfunction
+
+endclass : jice_tb_inl_test

@@ -1,0 +1,92 @@
+// Unit testbench of jice_inl at the configuration of the test's CONFIG: the design takes TbCfg
+// of jice_tb_cfg_pkg, the test classes the specification's values, and the build fails when the
+// two differ. The test (jice_tb_inl_test) sends frames through the port with stand-ins of the
+// context store and the crypto core written from their interface contracts, and checks every
+// egress frame against the model of the frame transform (jice_tb_inl_model), with the design's
+// concurrent assertions on. Everything is driven on the falling clock edge. Plusargs: +seed=N
+// and those of jice_tb_inl_test.
+`include "jice_assert.svh"
+module tb_jice_inl;
+
+  import jice_tb_cfg_pkg::*;
+  import jice_tb_inl_pkg::*;
+
+  `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
+                      "TbCfg differs from the Spec* values of jice_tb_cfg_pkg")
+
+  logic clk_i;
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  jice_tb_inl_if u_if (.clk_i(clk_i));
+
+  jice_inl #(
+    .Cfg(TbCfg)
+  ) u_dut (
+    .clk_i                (clk_i),
+    .rst_ni               (u_if.rst_ni),
+    .s_axis_tvalid_i      (u_if.s_tvalid),
+    .s_axis_tready_o      (u_if.s_tready),
+    .s_axis_tdata_i       (u_if.s_tdata),
+    .s_axis_tkeep_i       (u_if.s_tkeep),
+    .s_axis_tlast_i       (u_if.s_tlast),
+    .s_axis_tuser_i       (u_if.s_tuser),
+    .m_axis_tvalid_o      (u_if.m_tvalid),
+    .m_axis_tready_i      (u_if.m_tready),
+    .m_axis_tdata_o       (u_if.m_tdata),
+    .m_axis_tkeep_o       (u_if.m_tkeep),
+    .m_axis_tlast_o       (u_if.m_tlast),
+    .m_axis_tuser_o       (u_if.m_tuser),
+    .ctx_start_req_valid_o(u_if.start_req_valid),
+    .ctx_start_req_ready_i(u_if.start_req_ready),
+    .ctx_start_req_o      (u_if.start_req),
+    .ctx_start_rsp_valid_i(u_if.start_rsp_valid),
+    .ctx_start_rsp_ready_o(u_if.start_rsp_ready),
+    .ctx_start_rsp_i      (u_if.start_rsp),
+    .ctx_start_rsp_ctx_i  (u_if.start_rsp_ctx),
+    .ctx_end_req_valid_o  (u_if.end_req_valid),
+    .ctx_end_req_ready_i  (u_if.end_req_ready),
+    .ctx_end_req_o        (u_if.end_req),
+    .ctx_end_rsp_valid_i  (u_if.end_rsp_valid),
+    .ctx_end_rsp_ready_o  (u_if.end_rsp_ready),
+    .ctx_end_rsp_i        (u_if.end_rsp),
+    .inl_item_valid_o     (u_if.item_valid),
+    .inl_item_ready_i     (u_if.item_ready),
+    .inl_item_o           (u_if.item),
+    .inl_aes_op_o         (u_if.aes_op),
+    .inl_hpow_valid_o     (u_if.hpow_valid),
+    .inl_hpow_ready_i     (u_if.hpow_ready),
+    .inl_hpow_o           (u_if.hpow),
+    .inl_oblk_valid_i     (u_if.oblk_valid),
+    .inl_oblk_ready_o     (u_if.oblk_ready),
+    .inl_oblk_i           (u_if.oblk),
+    .inl_res_valid_i      (u_if.res_valid),
+    .inl_res_ready_o      (u_if.res_ready),
+    .inl_res_i            (u_if.res),
+    .inl_busy_o           (u_if.busy),
+    .pn_thresh_i          (u_if.pn_thresh),
+    .pn_event_o           (u_if.pn_event),
+    .pn_event_ctx_o       (u_if.pn_event_ctx),
+    .cnt_protected_o      (u_if.cnt_protected),
+    .cnt_validated_o      (u_if.cnt_validated),
+    .cnt_icv_fail_o       (u_if.cnt_icv_fail),
+    .cnt_replay_fail_o    (u_if.cnt_replay_fail),
+    .cnt_malformed_o      (u_if.cnt_malformed),
+    .idle_o               (u_if.idle)
+  );
+
+  jice_tb_inl_test test;
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_jice_inl: %s, seed %0d", ConfigName, seed);
+    u_if.rst_ni = 1'b0;
+    test = new(u_if);
+    test.run();
+    $finish;
+  end
+
+endmodule : tb_jice_inl

@@ -1,0 +1,491 @@
+// Block assembler of the inline port: the data beats of a frame with crypto work become the
+// crypto core's items J0, AAD, TEXT, LEN and (validate) TAG, one item per cycle.
+//
+// The beats of one frame enter a window of 16 + DataBytes bytes (newest beat on top); ptr_q is
+// the window position of the frame's next byte. A block is the 16 bytes from ptr_q (a shift by
+// the registered ptr_q), cut to the bytes left in the AAD region (AAD_LEN + CONF_OFFSET, known
+// from the header) or in the frame (known once its last beat is in the window), zero padded and
+// byte reversed into block order. AAD blocks start at frame byte 0, text blocks at the text
+// start; GHASH takes them in that order and selects the tail powers itself (pow = 0). J0 is
+// SCI || PN || 1 with the key of the frame's context response, which is taken with the J0 item;
+// TEXT counters are inc32 from J0; LEN carries the AAD and text bit lengths; TAG the received
+// ICV. The next frame's first beat may enter while the LEN and TAG of the previous one wait.
+// Latency: J0 leaves one cycle after the frame's first beat is offered (when the previous frame
+// is done); a block one cycle after the beat that completes it entered the window.
+// Handshakes: valid/ready on the beats, items and H powers; the item of a hash's first block
+// is offered only after the frame's H powers were taken.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_inl_types.svh"
+module jice_inl_asm
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_inl_pkg::*;
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_item_t = `JICE_ITEM_T(Cfg),
+  localparam type jice_hpow_t = `JICE_HPOW_T(Cfg),
+  localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
+  localparam type jice_inl_beat_t = `JICE_INL_BEAT_T(Cfg),
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg),
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg)
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // data beats of frames with crypto work
+  input  logic                beat_valid_i,
+  output logic                beat_ready_o,
+  input  jice_inl_beat_t      beat_i,
+  input  logic                beat_first_i,  // first data beat of a frame: hdr_i is valid
+  input  jice_inl_hdr_t       hdr_i,
+  input  logic [127:0]        icv_i,  // validate, last data beat: received ICV, bus order
+  // context response of the frame at the store's output: read at J0, taken with it
+  input  logic                rsp_valid_i,
+  input  logic [63:0]         rsp_sci_i,
+  input  jice_ctx_t           ctx_i,
+  output logic                rsp_take_o,
+  // items to the crypto core
+  output logic                item_valid_o,
+  input  logic                item_ready_i,
+  output jice_item_t          item_o,
+  output jice_aes_op_t        aes_op_o,
+  // H powers of each frame, offered with its J0 item
+  output logic                hpow_valid_o,
+  input  logic                hpow_ready_i,
+  output jice_hpow_t          hpow_o,
+  // a J0 item was taken by the core (egress hold)
+  output logic                j0_done_o,
+  output logic                j0_dir_o,
+  // no frame, item or H powers inside
+  output logic                idle_o
+);
+
+  localparam int unsigned WinBytes = BlockBytes + DataBytes;
+  localparam int unsigned WinBits = 8 * WinBytes;
+  localparam int unsigned PtrWidth = $clog2(WinBytes + 1);
+  localparam logic [4:0] TagLen = 5'(InlIcvBytes);
+
+  `JICE_STATIC_ASSERT(DataWidthCheck_A, (Cfg.DataWidth == 64) || (Cfg.DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
+
+  typedef struct packed {
+    jice_item_t   item;
+    jice_aes_op_t aes_op;
+  } asm_out_t;
+
+  // -----------------------------------------------------------------------------------------------
+  // State
+  // -----------------------------------------------------------------------------------------------
+  // Window of the current frame
+  logic [WinBits-1:0]      win_q;
+  logic [WinBits-1:0]      win_d;
+  logic                    win_valid_q;  // a beat of the frame is in the window
+  logic                    win_valid_d;
+  logic [BeatCntWidth-1:0] top_cnt_q;  // valid bytes of the newest beat
+  logic                    top_last_q;  // the newest beat is the frame's last
+  logic [PtrWidth-1:0]     ptr_q;
+  logic [PtrWidth-1:0]     ptr_d;
+  logic [127:0]            icv_q;
+  // Current frame
+  logic                    frm_busy_q;  // the window belongs to a frame whose data is not done
+  logic                    frm_busy_d;
+  logic                    frm_dir_q;
+  logic                    frm_has_text_q;
+  logic [31:0]             frm_pn_q;  // PN of the J0 item
+  logic                    j0_pend_q;  // its J0 has not left
+  logic                    j0_pend_d;
+  logic [7:0]              aad_left_q;  // bytes left in the AAD region (MODE with text)
+  logic [7:0]              aad_left_d;
+  logic                    text_phase_q;
+  logic                    text_phase_d;
+  logic                    first_hash_q;  // no hash item of the frame has left
+  logic                    first_hash_d;
+  logic [InlLenWidth-1:0]  aad_cnt_q;
+  logic [InlLenWidth-1:0]  aad_cnt_d;
+  logic [InlLenWidth-1:0]  text_cnt_q;
+  logic [InlLenWidth-1:0]  text_cnt_d;
+  // Tail of the previous frame: LEN, then TAG when validating
+  logic                    tail_len_q;
+  logic                    tail_len_d;
+  logic                    tail_tag_q;
+  logic                    tail_tag_d;
+  logic                    tail_first_q;
+  logic                    tail_dir_q;
+  logic [127:0]            tail_len_blk_q;
+  logic [127:0]            tail_icv_q;
+  logic                    tail_load;
+  logic                    tail_first_in;
+  logic [127:0]            tail_len_blk_in;
+  // AES operand of the frame
+  logic [255:0]            key_q;
+  jice_key_size_e          key_size_q;
+  logic [127:0]            ctr_q;
+  logic [127:0]            ctr_d;
+  // H powers
+  jice_hpow_t              hpow_q;
+  logic                    hpow_valid_q;
+  logic                    hpow_valid_d;
+
+  // -----------------------------------------------------------------------------------------------
+  // Data blocks from the window
+  // -----------------------------------------------------------------------------------------------
+  logic [PtrWidth-1:0] avail;  // bytes of the frame from ptr_q to the top of the window
+  logic [PtrWidth-1:0] lim;  // bytes a full block may take: 16, or what is left of the AAD
+  logic [PtrWidth-1:0] emit_len;
+  logic                data_full;
+  logic                data_ready;
+  logic                data_empty_end;
+  logic                frame_done;
+  logic [WinBits-1:0]  win_shift;
+  logic [127:0]        blk_bus;
+  logic [127:0]        blk;
+
+  assign avail = win_valid_q ?
+                 (PtrWidth'(WinBytes - DataBytes) + PtrWidth'(top_cnt_q) - ptr_q) : '0;
+
+  always_comb begin : p_lim
+    lim = PtrWidth'(BlockBytes);
+    if (frm_has_text_q && !text_phase_q && (aad_left_q < 8'(BlockBytes))) begin
+      lim = PtrWidth'(aad_left_q);
+    end
+  end
+
+  assign data_full      = (avail >= lim);
+  assign data_ready     = frm_busy_q && !j0_pend_q && win_valid_q &&
+                          (data_full || (top_last_q && (avail != '0)));
+  // A frame without data bytes (a validated frame of exactly 16 bytes) has only LEN and TAG
+  assign data_empty_end = frm_busy_q && !j0_pend_q && win_valid_q && top_last_q &&
+                          (avail == '0);
+  assign emit_len       = data_full ? lim : avail;
+  assign frame_done     = top_last_q && (avail == emit_len);
+
+  // The block: 16 bytes from ptr_q, the bytes past emit_len cleared, in block order
+  always_comb begin : p_blk
+    win_shift = win_q >> (8 * ptr_q);
+    for (int unsigned b = 0; b < BlockBytes; b++) begin
+      blk_bus[8*b+:8] = (PtrWidth'(b) < emit_len) ? win_shift[8*b+:8] : 8'h00;
+    end
+    blk = jice_bswap128(blk_bus);
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Item selection: the previous frame's tail, then J0, then data blocks; one item per cycle
+  // -----------------------------------------------------------------------------------------------
+  logic     spill_in_ready;
+  logic     tail_busy;
+  logic     first_take;
+  logic     sel_len;
+  logic     sel_tag;
+  logic     sel_j0_pend;
+  logic     sel_j0_new;
+  logic     sel_data;
+  logic     emit;
+  logic     emit_j0;
+  logic     emit_data;
+  logic     beat_take;
+  asm_out_t out_d;
+  logic     j0_dir;
+  logic [31:0] j0_pn;
+
+  assign tail_busy   = tail_len_q || tail_tag_q;
+  assign first_take  = beat_valid_i && beat_ready_o && !frm_busy_q;
+  assign sel_len     = tail_len_q;
+  assign sel_tag     = !tail_len_q && tail_tag_q;
+  assign sel_j0_pend = !tail_busy && j0_pend_q && !hpow_valid_q;
+  // J0 of a frame whose first beat is taken now, when nothing is in front of it
+  assign sel_j0_new  = !tail_busy && first_take && !hpow_valid_q;
+  assign sel_data    = !tail_busy && data_ready;
+  assign emit        = spill_in_ready && (sel_len || sel_tag || sel_j0_pend || sel_j0_new ||
+                                          sel_data);
+  assign emit_j0     = spill_in_ready && (sel_j0_pend || sel_j0_new);
+  assign emit_data   = spill_in_ready && sel_data;
+  assign j0_dir      = sel_j0_new ? hdr_i.dir : frm_dir_q;
+  assign j0_pn       = sel_j0_new ? hdr_i.pn : frm_pn_q;
+  assign rsp_take_o  = emit_j0;
+
+  always_comb begin : p_out
+    out_d                 = '0;
+    out_d.item.nbytes     = BlkCntWidth'(BlockBytes);
+    out_d.item.dir        = frm_dir_q;
+    out_d.item.tag_len    = TagLen;
+    out_d.item.status     = ST_OK;
+    out_d.item.detail     = MAL_NONE;
+    out_d.aes_op.ctr      = ctr_q;
+    out_d.aes_op.key      = key_q;
+    out_d.aes_op.key_size = key_size_q;
+    if (sel_len) begin
+      out_d.item.kind       = ITEM_LEN;
+      out_d.item.data       = tail_len_blk_q;
+      out_d.item.hash_first = tail_first_q;
+      out_d.item.hash_last  = 1'b1;
+      out_d.item.job_last   = (tail_dir_q == InlDirProtect);
+      out_d.item.dir        = tail_dir_q;
+    end else if (sel_tag) begin
+      out_d.item.kind     = ITEM_TAG;
+      out_d.item.data     = jice_bswap128(tail_icv_q);
+      out_d.item.job_last = 1'b1;
+      out_d.item.dir      = tail_dir_q;
+    end else if (sel_j0_pend || sel_j0_new) begin
+      out_d.item.kind       = ITEM_J0;
+      out_d.item.dir        = j0_dir;
+      out_d.aes_op.ctr      = {rsp_sci_i, j0_pn, 32'h0000_0001};
+      out_d.aes_op.key      = ctx_i.key;
+      out_d.aes_op.key_size = ctx_i.key_size;
+    end else begin
+      out_d.item.kind       = text_phase_q ? ITEM_TEXT : ITEM_AAD;
+      out_d.item.data       = blk;
+      out_d.item.nbytes     = BlkCntWidth'(emit_len);
+      out_d.item.hash_first = first_hash_q;
+      out_d.item.text_last  = text_phase_q && frame_done;
+      out_d.aes_op.ctr      = ctr_d;
+    end
+  end
+
+  // inc32 on each TEXT item: the low 32 bits wrap, bits 127:32 stay
+  always_comb begin : p_ctr
+    ctr_d = ctr_q;
+    if (emit_j0) begin
+      ctr_d = {rsp_sci_i, j0_pn, 32'h0000_0001};
+    end else if (sel_data && text_phase_q) begin
+      ctr_d = {ctr_q[127:32], ctr_q[31:0] + 32'd1};
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Window: beats enter on top once the bottom beat is consumed
+  // -----------------------------------------------------------------------------------------------
+  logic [PtrWidth-1:0] ptr_used;  // ptr_q after this cycle's block
+  logic                shift_ok;
+
+  assign ptr_used     = emit_data ? (ptr_q + emit_len) : ptr_q;
+  assign shift_ok     = !win_valid_q || (ptr_used >= PtrWidth'(DataBytes));
+  // A free window takes the next frame's first beat; a busy one the frame's next beat
+  assign beat_ready_o = !frm_busy_q || (!top_last_q && shift_ok);
+  assign beat_take    = beat_valid_i && beat_ready_o;
+
+  always_comb begin : p_window
+    win_d       = win_q;
+    win_valid_d = win_valid_q;
+    ptr_d       = ptr_used;
+    if (beat_take) begin
+      win_d       = {beat_i.data, win_q[WinBits-1:8*DataBytes]};
+      win_valid_d = 1'b1;
+      ptr_d       = (frm_busy_q ? ptr_used : PtrWidth'(WinBytes)) - PtrWidth'(DataBytes);
+    end else if ((emit_data && frame_done) || data_empty_end) begin
+      win_valid_d = 1'b0;
+      ptr_d       = PtrWidth'(WinBytes);
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Frame progress and tail
+  // -----------------------------------------------------------------------------------------------
+  logic frame_end;  // the frame's data is done this cycle: its LEN (and TAG) are due
+
+  assign frame_end = (emit_data && frame_done) || data_empty_end;
+
+  always_comb begin : p_frame
+    frm_busy_d   = frm_busy_q;
+    j0_pend_d    = j0_pend_q;
+    aad_left_d   = aad_left_q;
+    text_phase_d = text_phase_q;
+    first_hash_d = first_hash_q;
+    aad_cnt_d    = aad_cnt_q;
+    text_cnt_d   = text_cnt_q;
+    if (first_take) begin
+      frm_busy_d   = 1'b1;
+      j0_pend_d    = !emit_j0;
+      aad_left_d   = hdr_i.text_start;
+      text_phase_d = 1'b0;
+      first_hash_d = 1'b1;
+      aad_cnt_d    = '0;
+      text_cnt_d   = '0;
+    end else begin
+      if (emit_j0) begin
+        j0_pend_d = 1'b0;
+      end
+      if (emit_data) begin
+        first_hash_d = 1'b0;
+        if (text_phase_q) begin
+          text_cnt_d = text_cnt_q + InlLenWidth'(emit_len);
+        end else begin
+          aad_cnt_d = aad_cnt_q + InlLenWidth'(emit_len);
+          if (frm_has_text_q) begin
+            aad_left_d = aad_left_q - 8'(emit_len);
+            if (aad_left_q == 8'(emit_len)) begin
+              text_phase_d = 1'b1;
+            end
+          end
+        end
+      end
+      if (frame_end) begin
+        frm_busy_d = 1'b0;
+      end
+    end
+  end
+
+  assign tail_load       = frame_end;
+  assign tail_first_in   = data_empty_end && first_hash_q;
+  // [len(A)]_64 || [len(C)]_64 in bits, with this cycle's block counted
+  assign tail_len_blk_in = {47'h0, aad_cnt_d, 3'b000, 47'h0, text_cnt_d, 3'b000};
+
+  always_comb begin : p_tail
+    tail_len_d = tail_len_q;
+    tail_tag_d = tail_tag_q;
+    if (tail_load) begin
+      tail_len_d = 1'b1;
+      tail_tag_d = (frm_dir_q == InlDirValidate);
+    end else if (emit && sel_len) begin
+      tail_len_d = 1'b0;
+    end else if (emit && sel_tag) begin
+      tail_tag_d = 1'b0;
+    end
+  end
+
+  always_comb begin : p_hpow
+    hpow_valid_d = hpow_valid_q;
+    if (emit_j0) begin
+      hpow_valid_d = 1'b1;
+    end else if (hpow_ready_i) begin
+      hpow_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q  <= 1'b0;
+      ptr_q        <= PtrWidth'(WinBytes);
+      top_cnt_q    <= '0;
+      top_last_q   <= 1'b0;
+      frm_busy_q   <= 1'b0;
+      j0_pend_q    <= 1'b0;
+      aad_left_q   <= '0;
+      text_phase_q <= 1'b0;
+      first_hash_q <= 1'b0;
+      aad_cnt_q    <= '0;
+      text_cnt_q   <= '0;
+      tail_len_q   <= 1'b0;
+      tail_tag_q   <= 1'b0;
+      hpow_valid_q <= 1'b0;
+    end else begin
+      win_valid_q  <= win_valid_d;
+      ptr_q        <= ptr_d;
+      frm_busy_q   <= frm_busy_d;
+      j0_pend_q    <= j0_pend_d;
+      aad_left_q   <= aad_left_d;
+      text_phase_q <= text_phase_d;
+      first_hash_q <= first_hash_d;
+      aad_cnt_q    <= aad_cnt_d;
+      text_cnt_q   <= text_cnt_d;
+      tail_len_q   <= tail_len_d;
+      tail_tag_q   <= tail_tag_d;
+      hpow_valid_q <= hpow_valid_d;
+      if (beat_take) begin
+        top_cnt_q  <= beat_i.cnt;
+        top_last_q <= beat_i.last;
+      end else if (frame_end) begin
+        top_last_q <= 1'b0;
+      end
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      win_q <= win_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take && beat_i.last) begin
+      icv_q <= icv_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_take) begin
+      frm_dir_q      <= hdr_i.dir;
+      frm_has_text_q <= hdr_i.has_text;
+      frm_pn_q       <= hdr_i.pn;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tail_load) begin
+      tail_first_q   <= tail_first_in;
+      tail_dir_q     <= frm_dir_q;
+      tail_len_blk_q <= tail_len_blk_in;
+      tail_icv_q     <= icv_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_j0) begin
+      key_q      <= ctx_i.key;
+      key_size_q <= ctx_i.key_size;
+      hpow_q     <= ctx_i.hpow;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_j0 || (emit_data && text_phase_q)) begin
+      ctr_q <= ctr_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Output registers: the items through a spill register (ready from a register)
+  // -----------------------------------------------------------------------------------------------
+  logic     spill_out_valid;
+  logic     spill_out_ready;
+  asm_out_t spill_out;
+  logic     hpow_gate;  // a hash's first block waits until the frame's H powers are taken
+
+  jice_spill_reg #(
+    .T(asm_out_t)
+  ) u_out (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (emit),
+    .in_ready_o (spill_in_ready),
+    .in_data_i  (out_d),
+    .out_valid_o(spill_out_valid),
+    .out_ready_i(spill_out_ready),
+    .out_data_o (spill_out)
+  );
+
+  assign hpow_gate       = spill_out.item.hash_first && hpow_valid_q;
+  assign item_valid_o    = spill_out_valid && !hpow_gate;
+  assign spill_out_ready = item_ready_i && !hpow_gate;
+  assign item_o          = spill_out.item;
+  assign aes_op_o        = spill_out.aes_op;
+  assign hpow_valid_o    = hpow_valid_q;
+  assign hpow_o          = hpow_q;
+  assign j0_done_o       = item_valid_o && item_ready_i && (item_o.kind == ITEM_J0);
+  assign j0_dir_o        = item_o.dir;
+
+  assign idle_o = !frm_busy_q && !tail_busy && !spill_out_valid && !hpow_valid_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+  `JICE_ASSERT(BeatStable_A, beat_valid_i && !beat_ready_o |=> beat_valid_i && $stable(beat_i)
+                             && $stable(beat_first_i) && $stable(hdr_i) && $stable(icv_i))
+  // A free window takes only a first beat; a busy one only beats of its frame
+  `JICE_ASSERT(FirstIntoFree_A, beat_take |-> (beat_first_i == !frm_busy_q))
+  `JICE_ASSERT(ItemStable_A, item_valid_o && !item_ready_i |=> item_valid_o && $stable(item_o)
+                             && $stable(aes_op_o))
+  `JICE_ASSERT(HpowStable_A, hpow_valid_o && !hpow_ready_i |=> hpow_valid_o && $stable(hpow_o))
+  `JICE_ASSERT(SelOneHot_A, $onehot0({sel_len, sel_tag, sel_j0_pend || sel_j0_new, sel_data}))
+  // The context response of a frame with crypto work holds a key (the ingress checked it)
+  `JICE_ASSERT(J0Rsp_A, emit_j0 |-> rsp_valid_i && ctx_i.installed)
+  `JICE_ASSERT(DataAfterJ0_A, emit_data |-> !j0_pend_q && (emit_len != '0))
+  logic [PtrWidth-1:0] win_top;  // window position past the newest valid byte
+  assign win_top = PtrWidth'(WinBytes - DataBytes) + PtrWidth'(top_cnt_q);
+  `JICE_ASSERT(PtrRange_A, (ptr_q <= PtrWidth'(WinBytes)) && (!win_valid_q || (ptr_q <= win_top)))
+  // A beat enters only when the bottom beat of the window is consumed
+  `JICE_ASSERT(ShiftConsumed_A, beat_take && frm_busy_q |-> shift_ok)
+  `JICE_ASSERT(TailFree_A, tail_load |-> !tail_busy)
+  `JICE_ASSERT(HashFirstAfterHpow_A, item_valid_o && item_o.hash_first |-> !hpow_valid_q)
+
+endmodule : jice_inl_asm

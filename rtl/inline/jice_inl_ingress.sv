@@ -1,0 +1,653 @@
+// Ingress of the inline port: AXI4-Stream intake, sideband checks, frame start requests to the
+// context store, start errors, PN insertion, ICV strip, frame byte count and end errors.
+//
+// A beat is taken only with a credit of the egress buffer (and, on a first beat, a frame credit
+// and room for its context request), so every beat behind the intake has its egress entry. The
+// head stage takes one beat per cycle from the intake FIFO: on a first beat it decides the frame
+// (MALFORMED from the sideband needs no context; otherwise it waits for the frame's response
+// from the store, which it only reads: the assembler uses it with the J0 item, or this stage
+// for a frame with a start error), then it writes the PN into bytes 16..19 (protect), zeroes a
+// frame with a start error, and hands each data beat to the egress buffer and, for a frame with
+// crypto work, to the assembler. A validated frame is delayed by IcvBeats beats so that its last
+// data beat is known when the ICV arrives; the ICV goes to the assembler with it.
+// Latency: a first beat on the port is in the head stage 1 cycle later; its context request
+// leaves 1 cycle after the port; a beat leaves the head stage in the cycle it is processed.
+// Handshakes: valid/ready on s_axis, start_req and asm; the response is read while valid, used by
+// this stage (start_rsp_pop_o) or the assembler (start_rsp_taken_i) and taken from the store one
+// cycle later (start_rsp_done_i); pushes have room by credit.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_inl_types.svh"
+module jice_inl_ingress
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_inl_pkg::*;
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  parameter int unsigned BufDepth = 128,  // egress buffer entries (beat credits)
+  parameter int unsigned MaxFrames = 16,  // frames in the port (frame credits)
+  localparam type jice_inl_beat_t = `JICE_INL_BEAT_T(Cfg),
+  localparam int unsigned DataWidth = Cfg.DataWidth,
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg),
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg)
+) (
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  // AXI4-Stream ingress; tuser is the sideband word on the first beat of a frame
+  input  logic                     s_axis_tvalid_i,
+  output logic                     s_axis_tready_o,
+  input  logic [DataWidth-1:0]     s_axis_tdata_i,
+  input  logic [DataBytes-1:0]     s_axis_tkeep_i,
+  input  logic                     s_axis_tlast_i,
+  input  jice_sb_t                 s_axis_tuser_i,
+  // frame start: requests to the context store and their responses (read here)
+  output logic                     start_req_valid_o,
+  input  logic                     start_req_ready_i,
+  output jice_inl_start_req_t      start_req_o,
+  input  logic                     start_rsp_valid_i,
+  output logic                     start_rsp_pop_o,
+  input  jice_inl_start_rsp_t      start_rsp_i,
+  input  logic                     start_rsp_taken_i,  // the assembler used it (J0 item)
+  input  logic                     start_rsp_done_i,  // the response is taken from the store
+  // data beats of frames with crypto work to the assembler
+  output logic                     asm_valid_o,
+  input  logic                     asm_ready_i,
+  output jice_inl_beat_t           asm_beat_o,
+  output logic                     asm_first_o,  // first data beat: asm_hdr_o is valid
+  output jice_inl_hdr_t            asm_hdr_o,
+  output logic [127:0]             asm_icv_o,  // validate, last data beat: received ICV
+  // data beats of every frame to the egress buffer
+  output logic                     ebuf_push_o,
+  output jice_inl_beat_t           ebuf_beat_o,
+  // frame records: info of every frame (first beat), tail of frames with crypto work (last)
+  output logic                     efrm_push_o,
+  output jice_inl_efrm_t           efrm_o,
+  output logic                     tail_push_o,
+  output jice_inl_tail_t           tail_o,
+  // credit returns: a beat left the egress buffer, a frame left the egress
+  input  logic                     beat_done_i,
+  input  logic                     frame_done_i,
+  output logic                     credits_empty_o,  // no egress buffer credit left
+  // PN exhaustion threshold and its event (context of a protect that used PN = threshold)
+  input  logic [31:0]              pn_thresh_i,
+  output logic                     pn_event_o,
+  output logic [CtxWidth-1:0]      pn_event_ctx_o,
+  // no frame inside, every credit home
+  output logic                     idle_o
+);
+
+  localparam int unsigned IcvBeats = InlIcvBytes / DataBytes;
+  localparam int unsigned PnBeat = InlPnOffset / DataBytes;
+  // The intake absorbs the context read of a frame (3 beats) and the items of a frame that take
+  // no beat (J0, LEN, TAG, a block split at the text start): 8 beats, so that a frame alone in
+  // the port is taken at one beat per cycle
+  localparam int unsigned IntakeDepth = 8;
+  localparam int unsigned ReqDepth = 2;
+  localparam int unsigned BufCntWidth = $clog2(BufDepth + 1);
+  localparam int unsigned FrmCntWidth = $clog2(MaxFrames + 1);
+  localparam int unsigned HeldWidth = $clog2(IcvBeats + 1);
+  localparam int unsigned StripBits = (IcvBeats + 1) * DataWidth;
+
+  `JICE_STATIC_ASSERT(DataWidthCheck_A, (DataWidth == 64) || (DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(PnAlignCheck_A, (InlPnOffset % DataBytes) == 0,
+                      "the PN field must start a beat (Cfg.DataWidth)")
+  `JICE_STATIC_ASSERT(BufDepthCheck_A, BufDepth >= 16, "BufDepth must be at least 16")
+  `JICE_STATIC_ASSERT(MaxFramesCheck_A, MaxFrames >= 2, "MaxFrames must be at least 2")
+
+  typedef struct packed {
+    logic [DataWidth-1:0]    data;
+    logic [BeatCntWidth-1:0] cnt;
+    logic                    last;
+    logic                    first;
+    jice_sb_t                sb;
+    logic                    sb_bad;  // MALFORMED start error from the sideband word
+  } intake_t;
+
+  // -----------------------------------------------------------------------------------------------
+  // Intake: credits, sideband checks, context requests
+  // -----------------------------------------------------------------------------------------------
+  logic                   at_first_q;  // the next beat on the port starts a frame
+  logic                   at_first_d;
+  logic                   take;
+  logic                   intake_ready;
+  logic                   req_ready;
+  logic                   req_push;
+  logic                   sb_bad;
+  logic [BeatCntWidth-1:0] port_cnt;
+  intake_t                intake_in;
+  logic [BufCntWidth-1:0] beat_cred_q;
+  logic [BufCntWidth-1:0] beat_cred_d;
+  logic [FrmCntWidth-1:0] frame_cred_q;
+  logic [FrmCntWidth-1:0] frame_cred_d;
+  logic [1:0]             drops;  // beats of a validated frame that leave no egress entry
+  logic                   head_pop;  // the head stage takes the intake FIFO's head
+  logic                   beat_cred_avail;
+  logic                   frame_cred_avail;
+
+  // Sideband checks of doc/inline.rst, section "Errors" (MALFORMED start error)
+  always_comb begin : p_sb_check
+    sb_bad = 1'b0;
+    if (s_axis_tuser_i.mode == jice_inl_mode_e'(2'd3)) begin
+      sb_bad = 1'b1;
+    end
+    if ((s_axis_tuser_i.conf_offset != '0) && (s_axis_tuser_i.mode != INL_CONF_OFS)) begin
+      sb_bad = 1'b1;
+    end
+    if ((s_axis_tuser_i.aad_len < 8'(InlAadLenMin)) ||
+        (s_axis_tuser_i.aad_len > 8'(InlAadLenMax))) begin
+      sb_bad = 1'b1;
+    end
+    if (32'(s_axis_tuser_i.ctx) >= Cfg.NumContexts) begin
+      sb_bad = 1'b1;
+    end
+    if (s_axis_tuser_i.reserved != '0) begin
+      sb_bad = 1'b1;
+    end
+  end
+
+  // Valid bytes of a beat: tkeep is contiguous from bit 0, so the count is the first zero
+  always_comb begin : p_port_cnt
+    port_cnt = BeatCntWidth'(DataBytes);
+    for (int i = DataBytes - 1; i >= 0; i--) begin
+      if (!s_axis_tkeep_i[i]) begin
+        port_cnt = BeatCntWidth'(i);
+      end
+    end
+  end
+
+  assign beat_cred_avail  = (beat_cred_q != '0);
+  assign frame_cred_avail = (frame_cred_q != '0);
+  // tready depends on registers only
+  assign s_axis_tready_o  = intake_ready && beat_cred_avail &&
+                            (!at_first_q || (frame_cred_avail && req_ready));
+  assign take             = s_axis_tvalid_i && s_axis_tready_o;
+  assign req_push         = take && at_first_q && !sb_bad;
+  assign credits_empty_o  = !beat_cred_avail;
+
+  always_comb begin : p_intake_in
+    intake_in.data   = s_axis_tdata_i;
+    intake_in.cnt    = port_cnt;
+    intake_in.last   = s_axis_tlast_i;
+    intake_in.first  = at_first_q;
+    intake_in.sb     = s_axis_tuser_i;
+    intake_in.sb_bad = sb_bad;
+  end
+
+  always_comb begin : p_at_first
+    at_first_d = at_first_q;
+    if (take) begin
+      at_first_d = s_axis_tlast_i;
+    end
+  end
+
+  // Beat credits: taken by every beat on the port, returned when a beat leaves the egress
+  // buffer or when the ICV strip drops it
+  always_comb begin : p_beat_cred
+    beat_cred_d = beat_cred_q - BufCntWidth'(take) + BufCntWidth'(beat_done_i) +
+                  (head_pop ? BufCntWidth'(drops) : '0);
+  end
+
+  // Frame credits: taken by a first beat, returned when the frame's last beat leaves the egress
+  always_comb begin : p_frame_cred
+    frame_cred_d = frame_cred_q - FrmCntWidth'(take && at_first_q) + FrmCntWidth'(frame_done_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_first_q   <= 1'b1;
+      beat_cred_q  <= BufCntWidth'(BufDepth);
+      frame_cred_q <= FrmCntWidth'(MaxFrames);
+    end else begin
+      at_first_q   <= at_first_d;
+      beat_cred_q  <= beat_cred_d;
+      frame_cred_q <= frame_cred_d;
+    end
+  end
+
+  jice_inl_start_req_t req_in;
+  assign req_in.ctx = s_axis_tuser_i.ctx;
+  assign req_in.dir = s_axis_tuser_i.dir;
+
+  jice_fifo #(
+    .T    (jice_inl_start_req_t),
+    .Depth(ReqDepth)
+  ) u_req_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (req_push),
+    .in_ready_o (req_ready),
+    .in_data_i  (req_in),
+    .out_valid_o(start_req_valid_o),
+    .out_ready_i(start_req_ready_i),
+    .out_data_o (start_req_o),
+    /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+    .count_o    ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  logic    head_valid;
+  intake_t head;
+  logic [$clog2(IntakeDepth+1)-1:0] intake_count;
+
+  jice_fifo #(
+    .T    (intake_t),
+    .Depth(IntakeDepth)
+  ) u_intake_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (take),
+    .in_ready_o (intake_ready),
+    .in_data_i  (intake_in),
+    .out_valid_o(head_valid),
+    .out_ready_i(head_pop),
+    .out_data_o (head),
+    .count_o    (intake_count)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Head stage: frame decision on the first beat
+  // -----------------------------------------------------------------------------------------------
+  logic     owed_q;  // the store's head response belongs to a frame already decided
+  logic     owed_d;
+  logic     need_rsp;
+  logic     rsp_ok;
+  logic     ctx_usable;
+  logic     start_crypto;
+  jice_es_t start_err;
+  logic     is_first;
+
+  assign is_first   = head.first;
+  assign need_rsp   = !head.sb_bad;
+  assign rsp_ok     = start_rsp_valid_i && !owed_q;
+  // The store decides the start errors; CTX_ERR and NO_KEY each come alone, POLICY_FAIL and
+  // PN_EXHAUST (protect only) together when both apply
+  assign ctx_usable = !start_rsp_i.ctx_err && !start_rsp_i.no_key;
+
+  always_comb begin : p_start_err
+    start_err             = '0;
+    start_err.malformed   = head.sb_bad;
+    start_err.ctx_err     = need_rsp && start_rsp_i.ctx_err;
+    start_err.no_key      = need_rsp && !start_rsp_i.ctx_err && start_rsp_i.no_key;
+    start_err.policy_fail = need_rsp && ctx_usable && start_rsp_i.policy_fail;
+    start_err.pn_exhaust  = need_rsp && ctx_usable && (head.sb.dir == InlDirProtect) &&
+                            start_rsp_i.pn_exhaust;
+  end
+
+  assign start_crypto = (start_err == '0);
+
+  // Frame state, loaded on the first beat
+  logic                         f_crypto_q;
+  logic                         f_dir_q;
+  logic [31:0]                  f_pn_q;
+  logic [CtxWidth-1:0]          f_ctx_q;
+  logic [7:0]                   f_aad_len_q;
+  jice_inl_hdr_t                f_hdr_q;
+  logic [1:0]                   f_beat_idx_q;  // beats of the frame so far, saturating at 3
+  logic [1:0]                   f_beat_idx_d;
+  logic [InlFrameCntWidth-1:0]  f_bytes_q;  // bytes of the frame so far, saturating
+  logic                         f_first_out_q;  // no data beat of the frame has left yet
+  logic                         f_first_out_d;
+  logic                         frame_load;
+
+  // Values of the beat in the head stage: from the decision on a first beat, else the frame state
+  logic                         cur_crypto;
+  logic                         cur_dir;
+  logic                         cur_strip;
+  logic [31:0]                  cur_pn;
+  logic [7:0]                   cur_aad_len;
+  logic [1:0]                   cur_beat_idx;
+  logic [InlFrameCntWidth-1:0]  cur_bytes;
+  jice_inl_hdr_t                cur_hdr;
+  jice_inl_hdr_t                first_hdr;
+  logic [InlTextStartWidth-1:0] first_text_start;
+
+  assign first_text_start = InlTextStartWidth'(head.sb.aad_len) +
+                            ((head.sb.mode == INL_CONF_OFS) ?
+                             InlTextStartWidth'(head.sb.conf_offset) : '0);
+
+  always_comb begin : p_first_hdr
+    first_hdr.dir        = head.sb.dir;
+    first_hdr.has_text   = (head.sb.mode == INL_CONF) || (head.sb.mode == INL_CONF_OFS);
+    first_hdr.text_start = first_text_start;
+    first_hdr.pn         = (head.sb.dir == InlDirProtect) ? start_rsp_i.pn : head.sb.pn;
+  end
+
+  assign cur_crypto   = is_first ? start_crypto : f_crypto_q;
+  assign cur_dir      = is_first ? head.sb.dir : f_dir_q;
+  assign cur_strip    = cur_crypto && (cur_dir == InlDirValidate);
+  assign cur_pn       = is_first ? first_hdr.pn : f_pn_q;
+  assign cur_aad_len  = is_first ? head.sb.aad_len : f_aad_len_q;
+  assign cur_beat_idx = is_first ? 2'd0 : f_beat_idx_q;
+  assign cur_hdr      = is_first ? first_hdr : f_hdr_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // Head stage: data of the beat (PN insertion, zeroing), byte count, end errors
+  // -----------------------------------------------------------------------------------------------
+  logic [DataWidth-1:0]        data_x;
+  logic [InlFrameCntWidth-1:0] bytes_sum;
+  logic [InlFrameCntWidth-1:0] bytes_after;
+  logic                        len_over;
+  logic                        len_short;
+  logic                        mal_end;
+
+  always_comb begin : p_data_x
+    data_x = head.data;
+    if (!cur_crypto) begin
+      // no plaintext and no unprotected data of a frame with a start error leave
+      data_x = '0;
+    end else if ((cur_dir == InlDirProtect) && (cur_beat_idx == 2'(PnBeat))) begin
+      for (int unsigned i = 0; i < InlPnBytes; i++) begin
+        if (BeatCntWidth'(i) < head.cnt) begin
+          data_x[8*i+:8] = cur_pn[8*(InlPnBytes-1-i)+:8];
+        end
+      end
+    end
+  end
+
+  assign cur_bytes   = is_first ? '0 : f_bytes_q;
+  assign bytes_sum   = cur_bytes + InlFrameCntWidth'(head.cnt);
+  // saturate above the limit: the count only needs to tell "longer than InlFrameMaxBytes"
+  assign bytes_after = (bytes_sum > InlFrameCntWidth'(InlFrameMaxBytes)) ?
+                       InlFrameCntWidth'(InlFrameMaxBytes + 1) : bytes_sum;
+  assign len_over    = (bytes_after > InlFrameCntWidth'(InlFrameMaxBytes));
+  assign len_short   = (cur_dir == InlDirProtect) ?
+                       (bytes_after < InlFrameCntWidth'(cur_aad_len)) :
+                       (bytes_after < (InlFrameCntWidth'(cur_aad_len) +
+                                       InlFrameCntWidth'(InlIcvBytes)));
+  // Start-error frames have no end checks
+  assign mal_end     = cur_crypto && (len_over || len_short);
+
+  // -----------------------------------------------------------------------------------------------
+  // Head stage: ICV strip of a validated frame
+  // -----------------------------------------------------------------------------------------------
+  logic [IcvBeats-1:0][DataWidth-1:0] st_data_q;  // held beats, 0 oldest
+  logic [IcvBeats-1:0][DataWidth-1:0] st_data_d;
+  logic [HeldWidth-1:0]               st_num_q;
+  logic [HeldWidth-1:0]               st_num_d;
+  logic [HeldWidth-1:0]               held;
+  logic                               drain_q;  // a short frame's last beat waits to leave
+  logic                               drain_d;
+  jice_inl_beat_t                     drain_beat_q;
+  jice_inl_beat_t                     drain_beat_d;
+  logic [StripBits-1:0]               strip_win;
+  logic [127:0]                       strip_icv;
+
+  assign held = is_first ? '0 : st_num_q;
+
+  // The received ICV: the last 16 bytes of the held beats and the last beat
+  always_comb begin : p_strip_win
+    strip_win = {head.data, st_data_q};
+    strip_icv = 128'(strip_win >> (8 * head.cnt));
+  end
+
+  // One data beat out (or none) per processed beat
+  logic           out_valid;
+  logic           short_two;
+  jice_inl_beat_t out_beat;
+  logic [127:0]   out_icv;
+  logic           go;
+
+  always_comb begin : p_out
+    out_valid        = 1'b1;
+    out_beat.data    = data_x;
+    out_beat.cnt     = head.cnt;
+    out_beat.last    = head.last;
+    out_beat.malformed = head.last && mal_end;
+    out_icv          = '0;
+    st_data_d        = st_data_q;
+    st_num_d         = is_first ? '0 : st_num_q;
+    short_two        = 1'b0;
+    drops            = '0;
+    if (drain_q) begin
+      // no intake beat is processed in a drain cycle
+      out_beat = drain_beat_q;
+    end else if (cur_strip) begin
+      if (!head.last) begin
+        if (held == HeldWidth'(IcvBeats)) begin
+          out_beat.data = st_data_q[0];
+          out_beat.cnt  = BeatCntWidth'(DataBytes);
+          for (int unsigned i = 0; i + 1 < IcvBeats; i++) begin
+            st_data_d[i] = st_data_q[i+1];
+          end
+          st_data_d[IcvBeats-1] = data_x;
+        end else begin
+          out_valid       = 1'b0;
+          st_data_d[held] = data_x;
+          st_num_d        = held + 1'b1;
+        end
+      end else if (held == HeldWidth'(IcvBeats)) begin
+        // the oldest held beat is the last data beat, with the count of the last beat
+        out_beat.data = st_data_q[0];
+        out_icv       = strip_icv;
+        st_num_d      = '0;
+        drops         = 2'(IcvBeats);
+      end else if ((held == HeldWidth'(IcvBeats - 1)) &&
+                   (head.cnt == BeatCntWidth'(DataBytes))) begin
+        // exactly 16 bytes: everything is ICV, one null beat carries the flags
+        out_beat.data = '0;
+        out_beat.cnt  = '0;
+        st_num_d      = '0;
+        drops         = 2'(IcvBeats - 1);
+      end else if (held != '0) begin
+        // shorter than 16 bytes (two beats at 64 bits): unstripped, the last beat next cycle
+        out_beat.data = st_data_q[0];
+        out_beat.cnt  = BeatCntWidth'(DataBytes);
+        out_beat.last = 1'b0;
+        out_beat.malformed = 1'b0;
+        st_num_d      = '0;
+        short_two     = 1'b1;
+      end
+      // a single beat shorter than 16 bytes leaves unstripped as it is
+    end
+  end
+
+  // The last beat of a validated frame of two beats and fewer than 16 bytes leaves in a drain
+  // cycle after the first one
+  always_comb begin : p_drain
+    drain_d           = drain_q;
+    drain_beat_d.data = data_x;
+    drain_beat_d.cnt  = head.cnt;
+    drain_beat_d.last = 1'b1;
+    drain_beat_d.malformed = 1'b1;
+    if (drain_q && asm_ready_i) begin
+      drain_d = 1'b0;
+    end else if (go && short_two) begin
+      drain_d = 1'b1;
+    end
+  end
+
+  // The beat goes when its frame is decided and the assembler can take it (frames with crypto)
+  logic head_go_ok;
+
+  assign head_go_ok = head_valid && (!is_first || !need_rsp || rsp_ok);
+  assign go         = !drain_q && head_go_ok && (!out_valid || !cur_crypto || asm_ready_i);
+  assign head_pop   = go;
+
+  // A drain beat is the last data beat of a short validated frame (crypto work, unstripped)
+  logic drain_go;
+  assign drain_go = drain_q && asm_ready_i;
+
+  assign asm_valid_o = drain_q || (!drain_q && head_go_ok && out_valid && cur_crypto);
+  assign asm_beat_o  = out_beat;
+  assign asm_first_o = drain_q ? 1'b0 : (is_first || f_first_out_q);
+  assign asm_hdr_o   = cur_hdr;
+  assign asm_icv_o   = out_icv;
+
+  assign ebuf_push_o = drain_go || (go && out_valid);
+  assign ebuf_beat_o = out_beat;
+
+  // The frame's context response: this stage uses it for a start error; the assembler with the
+  // J0 item of a frame with crypto work. It is owed from the frame's first beat until the store
+  // has given it up, so the next frame waits for its own.
+  assign start_rsp_pop_o = go && is_first && need_rsp && !start_crypto;
+
+  always_comb begin : p_owed
+    owed_d = owed_q;
+    if (go && is_first && need_rsp) begin
+      owed_d = 1'b1;
+    end
+    if (start_rsp_done_i) begin
+      owed_d = 1'b0;
+    end
+  end
+
+  // Frame records
+  always_comb begin : p_efrm
+    efrm_o.crypto     = start_crypto;
+    efrm_o.dir        = head.sb.dir;
+    efrm_o.has_text   = first_hdr.has_text;
+    efrm_o.text_start = first_text_start;
+    efrm_o.start_err  = start_err;
+  end
+
+  assign efrm_push_o = go && is_first;
+
+  always_comb begin : p_tail
+    tail_o.dir       = cur_dir;
+    tail_o.ctx       = is_first ? head.sb.ctx : f_ctx_q;
+    tail_o.pn        = cur_pn;
+    tail_o.malformed = mal_end;
+  end
+
+  assign tail_push_o = go && head.last && cur_crypto;
+
+  // Frame state
+  assign frame_load = go && is_first;
+
+  always_comb begin : p_frame_state
+    f_beat_idx_d  = f_beat_idx_q;
+    f_first_out_d = f_first_out_q;
+    if (go) begin
+      if (is_first) begin
+        f_beat_idx_d  = 2'd1;
+        f_first_out_d = !out_valid;
+      end else begin
+        if (f_beat_idx_q != 2'd3) begin
+          f_beat_idx_d = f_beat_idx_q + 1'b1;
+        end
+        if (out_valid) begin
+          f_first_out_d = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q        <= 1'b0;
+      f_crypto_q    <= 1'b0;
+      f_dir_q       <= 1'b0;
+      f_beat_idx_q  <= '0;
+      f_bytes_q     <= '0;
+      f_first_out_q <= 1'b0;
+      st_num_q      <= '0;
+      drain_q       <= 1'b0;
+    end else begin
+      owed_q        <= owed_d;
+      f_beat_idx_q  <= f_beat_idx_d;
+      f_first_out_q <= f_first_out_d;
+      drain_q       <= drain_d;
+      if (frame_load) begin
+        f_crypto_q <= start_crypto;
+        f_dir_q    <= head.sb.dir;
+      end
+      if (go) begin
+        f_bytes_q <= bytes_after;
+        st_num_q  <= st_num_d;
+      end
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk_i) begin
+    if (frame_load) begin
+      f_pn_q      <= first_hdr.pn;
+      f_ctx_q     <= head.sb.ctx;
+      f_aad_len_q <= head.sb.aad_len;
+      f_hdr_q     <= first_hdr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go && cur_strip) begin
+      st_data_q <= st_data_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go && short_two) begin
+      drain_beat_q <= drain_beat_d;
+    end
+  end
+
+  // PN exhaustion threshold event: a protect that takes PN = INL_PN_THRESH
+  logic                pn_event_d;
+  logic                pn_event_q;
+  logic [CtxWidth-1:0] pn_event_ctx_q;
+
+  assign pn_event_d = go && is_first && start_crypto && (head.sb.dir == InlDirProtect) &&
+                      (start_rsp_i.pn == pn_thresh_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pn_event_q <= 1'b0;
+    end else begin
+      pn_event_q <= pn_event_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pn_event_d) begin
+      pn_event_ctx_q <= head.sb.ctx;
+    end
+  end
+
+  assign pn_event_o     = pn_event_q;
+  assign pn_event_ctx_o = pn_event_ctx_q;
+
+  assign idle_o = (intake_count == '0) && !start_req_valid_o && !owed_q && !drain_q &&
+                  (beat_cred_q == BufCntWidth'(BufDepth)) &&
+                  (frame_cred_q == FrmCntWidth'(MaxFrames));
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+  logic [DataBytes-1:0] keep_expect;
+  always_comb begin : p_keep_expect
+    for (int unsigned i = 0; i < DataBytes; i++) begin
+      keep_expect[i] = (BeatCntWidth'(i) < port_cnt);
+    end
+  end
+
+  // Port contract of the MAC side
+  `JICE_ASSERT(AxisStable_A, s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i && $stable
+                             (s_axis_tdata_i) && $stable(s_axis_tkeep_i) && $stable(s_axis_tlast_i)
+                             && $stable(s_axis_tuser_i))
+  `JICE_ASSERT(AxisKeepContig_A, s_axis_tvalid_i |-> s_axis_tkeep_i == keep_expect)
+  `JICE_ASSERT(AxisKeepFull_A, s_axis_tvalid_i && !s_axis_tlast_i |-> &s_axis_tkeep_i)
+  `JICE_ASSERT(AxisKeepLast_A, s_axis_tvalid_i |-> s_axis_tkeep_i[0])
+  // Requests and responses of the context store
+  `JICE_ASSERT(ReqStable_A, start_req_valid_o && !start_req_ready_i |=> start_req_valid_o && $stable
+                            (start_req_o))
+  `JICE_ASSERT(RspStable_A, start_rsp_valid_i && !start_rsp_done_i |=> start_rsp_valid_i && $stable
+                            (start_rsp_i))
+  `JICE_ASSERT(RspPopValid_A, start_rsp_pop_o |-> start_rsp_valid_i && !owed_q)
+  `JICE_ASSERT(RspTakenOwed_A, start_rsp_taken_i |-> owed_q || (go && is_first && start_crypto))
+  `JICE_ASSERT(RspOnePop_A, !(start_rsp_pop_o && start_rsp_taken_i))
+  `JICE_ASSERT(RspDoneOwed_A, start_rsp_done_i |-> owed_q && start_rsp_valid_i)
+  // Assembler handshake
+  `JICE_ASSERT(AsmStable_A, asm_valid_o && !asm_ready_i |=> asm_valid_o && $stable(asm_beat_o)
+                            && $stable(asm_first_o) && $stable(asm_hdr_o) && $stable(asm_icv_o))
+  // Credits: a beat is taken only with a credit; returns never exceed the depth
+  `JICE_ASSERT(BeatCredTake_A, take |-> beat_cred_avail)
+  `JICE_ASSERT(BeatCredRange_A, beat_cred_q <= BufCntWidth'(BufDepth))
+  `JICE_ASSERT(FrameCredTake_A, take && at_first_q |-> frame_cred_avail)
+  `JICE_ASSERT(FrameCredRange_A, frame_cred_q <= FrmCntWidth'(MaxFrames))
+  `JICE_ASSERT(ReqRoom_A, req_push |-> req_ready)
+  // A drain cycle belongs to a validated frame with crypto work
+  `JICE_ASSERT(DrainOnlyValidate_A, drain_q |-> f_crypto_q && (f_dir_q == InlDirValidate))
+
+endmodule : jice_inl_ingress

@@ -1,0 +1,159 @@
+// Inline stream port definitions that do not depend on the configuration: frame-format limits,
+// the records exchanged with the context store, the frame records between the port's modules,
+// and the latency and buffer functions of a configuration.
+//
+// Interfaces of doc/inline.rst, section "Interfaces": a frame start request {ctx, dir} is
+// answered with jice_inl_start_rsp_t beside the context record (jice_ctx_t); a frame end request
+// {ctx, pn, ok} of a validated frame is answered with {replay_ok}. Byte order as jice_pkg: bus
+// order on the stream, block order on crypto blocks.
+package jice_inl_pkg;
+
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_aes_pkg::*;
+
+  // ---------------------------------------------------------------------------------------------
+  // Frame format (doc/inline.rst, section "Frame format")
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned InlPnOffset = 16;  // PN field: bytes 16 to 19, big-endian
+  localparam int unsigned InlPnBytes = 4;
+  localparam int unsigned InlAadLenMin = 20;  // DA, SA and SecTAG without the SCI
+  localparam int unsigned InlAadLenMax = 64;
+  localparam int unsigned InlFrameMaxBytes = 16383;  // ingress frame length
+  localparam int unsigned InlIcvBytes = 16;
+  // Frame byte count, saturating above InlFrameMaxBytes: 0..16384
+  localparam int unsigned InlFrameCntWidth = 15;
+  // Text start AAD_LEN + CONF_OFFSET: at most 64 + 127 = 191
+  localparam int unsigned InlTextStartWidth = 8;
+  // Length of the AAD or the text of a frame in bytes (below 2^14)
+  localparam int unsigned InlLenWidth = 14;
+
+  // Direction bit of the sideband word
+  localparam logic InlDirProtect = 1'b0;
+  localparam logic InlDirValidate = 1'b1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Context store interface
+  // ---------------------------------------------------------------------------------------------
+  // Frame start: the context of the frame and its direction (the store writes PN + 1 back only
+  // for a protected frame that can use its PN: see doc/inline.rst, section "Interfaces")
+  typedef struct packed {
+    logic [CtxWidth-1:0] ctx;
+    logic                dir;
+  } jice_inl_start_req_t;
+
+  // Frame start response, beside the context record (key, key size, H powers). The store decides
+  // the start errors (it holds the policy) and writes PN + 1 back only for a frame without one.
+  typedef struct packed {
+    logic [63:0] sci;          // secure channel identifier: bytes 0..7 of the IV from bit 63
+    logic [31:0] pn;           // protect: the PN to use
+    logic        ctx_err;      // uncorrectable context-word error
+    logic        no_key;       // the context holds no key
+    logic        policy_fail;  // the usage policy forbids inline frames or this direction
+    logic        pn_exhaust;   // protect: the transmit PN is used up
+  } jice_inl_start_rsp_t;
+
+  // Frame end of a validated frame: the replay read-modify-write
+  typedef struct packed {
+    logic [CtxWidth-1:0] ctx;
+    logic [31:0]         pn;
+    logic                ok;  // ICV matched and no other error: the only case that updates
+  } jice_inl_end_req_t;
+
+  typedef struct packed {
+    logic replay_ok;  // PN at or above the lowest acceptable PN
+  } jice_inl_end_rsp_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Frame records between the port's modules
+  // ---------------------------------------------------------------------------------------------
+  // Header of a frame with crypto work, ingress to assembler with its first data beat
+  typedef struct packed {
+    logic                         dir;
+    logic                         has_text;  // MODE is INL_CONF or INL_CONF_OFS
+    logic [InlTextStartWidth-1:0] text_start;  // AAD_LEN + CONF_OFFSET
+    logic [31:0]                  pn;  // PN of the IV: the context's (protect) or the sideband's
+  } jice_inl_hdr_t;
+
+  // Frame info, ingress to egress, one per frame at its first beat
+  typedef struct packed {
+    logic                         crypto;  // no start error: the frame has items and a result
+    logic                         dir;
+    logic                         has_text;
+    logic [InlTextStartWidth-1:0] text_start;
+    jice_es_t                     start_err;  // start-error flags
+  } jice_inl_efrm_t;
+
+  // Tail record of a frame with crypto work, ingress to result stage at its last beat
+  typedef struct packed {
+    logic                dir;
+    logic [CtxWidth-1:0] ctx;
+    logic [31:0]         pn;
+    logic                malformed;  // end error: frame length outside the limits
+  } jice_inl_tail_t;
+
+  // Result of a frame with crypto work, result stage to egress
+  typedef struct packed {
+    logic [127:0] icv;          // protect: the ICV, bus order
+    logic         icv_fail;     // validate: ICV mismatch (not reported with MALFORMED)
+    logic         replay_fail;  // validate: replay check failed
+  } jice_inl_res_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Latencies and buffer sizes of a configuration (doc/inline.rst, "Microarchitecture")
+  // ---------------------------------------------------------------------------------------------
+  // Each function reads the configuration fields it needs and not the others
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Crypto core: an inline output block leaves LA + 1 cycles after its TEXT item was taken; the
+  // frame result LA + q + L + 1 cycles after the LEN item was taken (AES, GHASH look-ahead over
+  // the last q blocks, multiplier, tag combine). LA is the AES latency bound of jice_aes_pkg.
+  function automatic int unsigned inl_oblk_latency(jice_cfg_t cfg);
+    return jice_aes_latency(cfg.AesUnrolled, cfg.AesKeySizes) + 1;
+  endfunction
+
+  function automatic int unsigned inl_res_latency(jice_cfg_t cfg);
+    return jice_aes_latency(cfg.AesUnrolled, cfg.AesKeySizes) + cfg.GhashLanes +
+      cfg.GhashMulStages + 1;
+  endfunction
+
+  // Egress delay: cycles from the J0 item taken by the core to the frame's first egress beat,
+  // so that every later beat is ready when its turn comes (fixed-latency AES only). Protect: the
+  // ICV is needed in the egress beat that holds the frame's byte N, whose index trails the
+  // items before LEN by at most 3 cycles, and it reaches the port one cycle after the result.
+  // Validate: the status waits for the replay read-modify-write (one request register and
+  // end_rsp_latency cycles in the store) and trails by at most 4 cycles, then one cycle to the
+  // port.
+  function automatic int unsigned inl_hold_protect(jice_cfg_t cfg);
+    return inl_res_latency(cfg) + 4;
+  endfunction
+
+  function automatic int unsigned inl_hold_validate(jice_cfg_t cfg, int unsigned end_rsp_latency);
+    return inl_res_latency(cfg) + end_rsp_latency + 5;
+  endfunction
+
+  // Beats that wait in the egress buffer while a frame's first beat is held: the hold, the
+  // cycles from the port to the J0 item (4) and the ingress FIFO and egress pipeline (8),
+  // rounded up to a power of two
+  function automatic int unsigned inl_egress_depth(jice_cfg_t cfg, int unsigned end_rsp_latency);
+    int unsigned need;
+    int unsigned depth;
+    need = inl_hold_validate(cfg, end_rsp_latency);
+    if (inl_hold_protect(cfg) > need) begin
+      need = inl_hold_protect(cfg);
+    end
+    need  = need + 12;
+    depth = 16;
+    while (depth < need) begin
+      depth = depth * 2;
+    end
+    return depth;
+  endfunction
+
+  // Frames in the port at most (frame records, results): a frame of the minimum four items per
+  // four cycles over the egress delay needs about 18 at 128 bits; 8 at 64 bits
+  function automatic int unsigned inl_max_frames(jice_cfg_t cfg);
+    return (cfg.DataWidth == 128) ? 16 : 8;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage : jice_inl_pkg
