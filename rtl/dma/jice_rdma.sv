@@ -10,15 +10,25 @@
 // data_o in u+5 (one more when the stream's first word needs bytes of two beats).
 // Throughput: one burst per cycle into AR, one R beat per cycle, one word per cycle out.
 // Handshakes: req, data, ar are valid/ready with valid from registers; r_ready_o is constant 1
-// (the reorder buffer reserves space for every beat at AR issue).
+// (the reorder buffer reserves space for every beat at AR issue). An R beat with no burst of
+// its ID waiting is dropped and pulses stale_rsp_o (after a reset of this engine alone).
+// Configuration: Cfg.DataWidth (bus and word bits), Cfg.MaxReadBursts (outstanding bursts, one
+// ARID each), Cfg.RobBeats (least reorder buffer depth in beats).
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_rdma_types.svh"
 module jice_rdma
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_dma_pkg::*;
   import jice_rdma_pkg::*;
 #(
-  parameter int unsigned MaxBursts = MaxReadBursts,
-  parameter int unsigned RobDepth  = RobBeats
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_axi_r_t = `JICE_AXI_R_T(Cfg),
+  localparam type jice_rd_data_t = `JICE_RD_DATA_T(Cfg),
+  localparam type jice_rdma_burst_t = `JICE_RDMA_BURST_T(Cfg),
+  localparam type jice_rdma_cmd_t = `JICE_RDMA_CMD_T(jice_rdma_burst_t),
+  localparam type jice_rdma_beat_t = `JICE_RDMA_BEAT_T(Cfg)
 ) (
   input  logic          clk_i,
   input  logic          rst_ni,
@@ -38,16 +48,16 @@ module jice_rdma
   input  logic          r_valid_i,
   output logic          r_ready_o,
   input  jice_axi_r_t   r_i,
+  // One pulse per dropped R beat (no burst of its ID waiting for it)
+  output logic          stale_rsp_o,
   // Nothing outstanding or buffered
   output logic          idle_o
 );
 
-  `include "jice_assert.svh"
-
   localparam int unsigned CmdFifoDepth = 2;
 
-  `JICE_STATIC_ASSERT(DataWidthLegal_A, (DataWidth == 64) || (DataWidth == 128),
-                      "DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, (Cfg.DataWidth == 64) || (Cfg.DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
 
   localparam int unsigned CmdCntWidth = $clog2(CmdFifoDepth + 1);
 
@@ -87,7 +97,9 @@ module jice_rdma
     .out_data_o (seg)
   );
 
-  jice_rdma_split u_split (
+  jice_rdma_split #(
+    .Cfg(Cfg)
+  ) u_split (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .req_valid_i   (seg_valid),
@@ -117,8 +129,7 @@ module jice_rdma
   );
 
   jice_rdma_rob #(
-    .MaxBursts(MaxBursts),
-    .RobDepth (RobDepth)
+    .Cfg(Cfg)
   ) u_rob (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -134,10 +145,13 @@ module jice_rdma
     .beat_valid_o(beat_valid),
     .beat_ready_i(beat_ready),
     .beat_o      (beat),
+    .stale_rsp_o (stale_rsp_o),
     .idle_o      (rob_idle)
   );
 
-  jice_rdma_pack u_pack (
+  jice_rdma_pack #(
+    .Cfg(Cfg)
+  ) u_pack (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .beat_valid_i(beat_valid),

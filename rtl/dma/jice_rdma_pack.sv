@@ -13,12 +13,18 @@
 // Latency: one cycle (output register). Throughput: one beat in and at most one word out per
 // cycle, plus one cycle per stream whose remainder needs the extra word.
 // Handshakes: beat and data are valid/ready; beat_ready_o depends on data_ready_i.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_rdma_types.svh"
 module jice_rdma_pack
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_dma_pkg::*;
-  import jice_rdma_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_rd_data_t = `JICE_RD_DATA_T(Cfg),
+  localparam type jice_rdma_beat_t = `JICE_RDMA_BEAT_T(Cfg)
+) (
   input  logic            clk_i,
   input  logic            rst_ni,
   // Beats in request order
@@ -33,9 +39,24 @@ module jice_rdma_pack
   output logic            idle_o
 );
 
-  `include "jice_assert.svh"
-
+  localparam int unsigned DataWidth = Cfg.DataWidth;
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg);
+  localparam int unsigned BeatOffWidth = jice_dma_beat_off_width(Cfg);
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg);
   localparam int unsigned CntWidth = BeatOffWidth + 1;  // bytes of carry plus beat, 0..2*DB-1
+
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, (Cfg.DataWidth == 64) || (Cfg.DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
+
+  // Byte enables of bytes lo..hi of a beat (lo <= hi)
+  function automatic logic [DataBytes-1:0] jice_dma_byte_mask(logic [BeatOffWidth-1:0] lo,
+                                                              logic [BeatOffWidth-1:0] hi);
+    logic [DataBytes-1:0] mask;
+    for (int unsigned i = 0; i < DataBytes; i++) begin
+      mask[i] = (BeatOffWidth'(i) >= lo) && (BeatOffWidth'(i) <= hi);
+    end
+    return mask;
+  endfunction
 
   // Rotate a bus-order word towards higher byte positions by sh bytes (log-depth barrel)
   function automatic logic [DataWidth-1:0] rotl_bytes(logic [DataWidth-1:0] x,

@@ -5,23 +5,28 @@
 // Allocation: a command is issued when an ARID and a burst slot are free and the free-beat
 // credit covers its beats; it takes the lowest free ARID, the next slot and the next len+1
 // buffer positions, slots and positions in circular order. Slots and positions free in the same
-// order (the head burst drains first), so neither needs a free list. An ARID is free again as soon
-// as its burst's last beat has arrived, so bursts waiting in the buffer for the drain do not hold
-// the bus IDs; there are twice as many slots as IDs. R is always ready: every beat has its
-// position reserved. Drain: the head burst's next beat is read as soon as the head slot has
-// received it; the slot is freed after its last beat is read.
-//
+// order (the head burst drains first), so neither needs a free list. An ARID is free again as
+// soon as its burst's last beat has arrived; there are twice as many slots as IDs. The buffer
+// holds Cfg.RobBeats beats, raised to MaxBursts full bursts. R is always ready: every beat has
+// its position reserved; a beat whose ID has no burst waiting (AR accepted, beats due) is
+// dropped and pulses stale_rsp_o. Drain: the head burst's next beat is read as soon as the head
+// slot has received it; the slot is freed after its last beat is read.
 // Latency: command to AR valid 1 cycle (spill register); R beat to ROB write 1 cycle (input
 // register); write to read 1 cycle; read to beat_o 2 cycles (RAM read, beat FIFO).
 // Handshakes: cmd, ar, beat are valid/ready; r_ready_o is constant 1.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_rdma_types.svh"
 module jice_rdma_rob
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_dma_pkg::*;
-  import jice_rdma_pkg::*;
 #(
-  parameter int unsigned MaxBursts = MaxReadBursts,
-  parameter int unsigned RobDepth  = RobBeats
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_axi_r_t = `JICE_AXI_R_T(Cfg),
+  localparam type jice_rdma_burst_t = `JICE_RDMA_BURST_T(Cfg),
+  localparam type jice_rdma_cmd_t = `JICE_RDMA_CMD_T(jice_rdma_burst_t),
+  localparam type jice_rdma_beat_t = `JICE_RDMA_BEAT_T(Cfg)
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
@@ -41,15 +46,26 @@ module jice_rdma_rob
   output logic            beat_valid_o,
   input  logic            beat_ready_i,
   output jice_rdma_beat_t beat_o,
+  // One pulse per dropped R beat: no burst of its ID waits for beats (registered)
+  output logic            stale_rsp_o,
   // No burst allocated and no beat buffered
   output logic            idle_o
 );
 
-  `include "jice_assert.svh"
-
+  localparam int unsigned DataWidth = Cfg.DataWidth;
+  localparam int unsigned BeatOffWidth = jice_dma_beat_off_width(Cfg);
+  localparam logic [2:0] AxiSizeBeat = 3'(BeatOffWidth);
+  // Outstanding bursts on the bus, one ARID each, and the reorder buffer depth in beats
+  localparam int unsigned MaxBursts = Cfg.MaxReadBursts;
+  // The buffer holds at least MaxBursts bursts of AxiMaxBurstBeats, so that the beat credit
+  // never holds the bus below MaxBursts outstanding bursts (the next power of two, for the
+  // circular positions); Cfg.RobBeats is the least depth
+  localparam int unsigned BurstsBeats = MaxBursts * AxiMaxBurstBeats;
+  localparam int unsigned BurstsDepth = 1 << $clog2(BurstsBeats);
+  localparam int unsigned RobDepth = (Cfg.RobBeats > BurstsDepth) ? Cfg.RobBeats : BurstsDepth;
   // Burst slots: bursts issued and not yet drained (twice the outstanding reads on the bus)
   localparam int unsigned Slots = 2 * MaxBursts;
-  localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned SlotWidth = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned SlotCntWidth = $clog2(Slots + 1);
   localparam int unsigned IdxWidthId = (MaxBursts > 1) ? $clog2(MaxBursts) : 1;
   localparam int unsigned RobAddrWidth = $clog2(RobDepth);
@@ -62,12 +78,17 @@ module jice_rdma_rob
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(Slots - 1);
 
   `JICE_STATIC_ASSERT(MaxBurstsRange_A, (MaxBursts >= 1) && (MaxBursts <= 16),
-                      "MaxBursts must be 1..16")
+                      "Cfg.MaxReadBursts must be 1..16")
   `JICE_STATIC_ASSERT(MaxBurstsId_A, MaxBursts <= (1 << IdWidth),
-                      "MaxBursts needs more IDs than IdWidth gives")
-  `JICE_STATIC_ASSERT(RobDepthPow2_A,
-                      (RobDepth >= AxiMaxBurstBeats) && (RobDepth == (1 << RobAddrWidth)),
-                      "RobDepth must be a power of two of at least one maximum burst")
+                      "Cfg.MaxReadBursts needs more IDs than IdWidth gives")
+  `JICE_STATIC_ASSERT(
+    RobBeatsPow2_A, (Cfg.RobBeats >= AxiMaxBurstBeats) && (Cfg.RobBeats == (1 << $clog2
+    (Cfg.RobBeats))), "Cfg.RobBeats must be a power of two of at least one maximum burst (16)")
+  `JICE_STATIC_ASSERT(RobDepthCovers_A,
+                      (RobDepth >= BurstsBeats) && (RobDepth == (1 << RobAddrWidth)),
+                      "reorder buffer depth below Cfg.MaxReadBursts full bursts")
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, (Cfg.DataWidth == 64) || (Cfg.DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
 
   function automatic logic [SlotWidth-1:0] next_slot(logic [SlotWidth-1:0] slot);
     return (slot == LastSlot) ? '0 : slot + SlotWidth'(1);
@@ -91,6 +112,10 @@ module jice_rdma_rob
   // Bus IDs
   logic [MaxBursts-1:0]    id_busy_d;                // ID has a burst with beats to receive
   logic [MaxBursts-1:0]    id_busy_q;
+  logic [MaxBursts-1:0]    id_wait_d;                // ...and its AR has been accepted
+  logic [MaxBursts-1:0]    id_wait_q;
+  logic                    ar_take;                  // AR handshake
+  logic [IdxWidthId-1:0]   ar_idx;                   // ID of that AR
   logic [SlotWidth-1:0]    id_slot_q [MaxBursts];    // slot of the ID's burst
   logic [IdxWidthId-1:0]   id_new;                   // lowest free ID
   logic                    id_free;
@@ -115,6 +140,8 @@ module jice_rdma_rob
   logic [SlotWidth-1:0]    r_slot;
   logic                    r_id_ok;
   logic                    r_hit;
+  logic                    r_stale;                  // R beat with no burst waiting: dropped
+  logic                    stale_q;
   logic [RobAddrWidth-1:0] wr_addr;
   logic [DataWidth-1:0]    wr_data;
   logic                    wr_err;
@@ -213,11 +240,29 @@ module jice_rdma_rob
     end
   end
 
+  // An ID waits for beats from its AR handshake on: a beat of a burst still in the AR spill
+  // register cannot be a response to it (the last beat arrives after the handshake, so the
+  // clear never meets the set of the same ID)
+  assign ar_take = ar_valid_o && ar_ready_i;
+  assign ar_idx  = ar_o.id[IdxWidthId-1:0];
+
+  always_comb begin
+    id_wait_d = id_wait_q;
+    if (r_hit && r_last_beat) begin
+      id_wait_d[r_id] = 1'b0;
+    end
+    if (ar_take) begin
+      id_wait_d[ar_idx] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       id_busy_q <= '0;
+      id_wait_q <= '0;
     end else begin
       id_busy_q <= id_busy_d;
+      id_wait_q <= id_wait_d;
     end
   end
 
@@ -233,14 +278,18 @@ module jice_rdma_rob
   assign r_ready_o = 1'b1;
   assign r_id      = r_q.id[IdxWidthId-1:0];
   assign r_slot    = id_slot_q[r_id];
-  // An ID outside the slot range or of a slot with all beats received is a protocol violation
-  // (asserted below); its beat is dropped so that it cannot overwrite another burst's data.
+  // A beat whose ID has no burst waiting for it (an ID outside the slot range, an ID whose burst
+  // has all its beats, or a response to a burst issued before a reset of this engine) is
+  // dropped, so that it cannot overwrite another burst's data, and counted on stale_rsp_o. It
+  // is a violation of the integration rules and flagged by RStale_A. A waiting ID's slot
+  // expects beats (IdSlotOpen_A), so r_id_ok alone decides.
   if (MaxBursts == (1 << IdWidth)) begin : g_id_all
-    assign r_id_ok = id_busy_q[r_id];
+    assign r_id_ok = id_wait_q[r_id];
   end else begin : g_id_range
-    assign r_id_ok = (r_q.id < IdWidth'(MaxBursts)) && id_busy_q[r_id];
+    assign r_id_ok = (r_q.id < IdWidth'(MaxBursts)) && id_wait_q[r_id];
   end
-  assign r_hit       = r_valid_q && r_id_ok && rx_open_q[r_slot];
+  assign r_hit       = r_valid_q && r_id_ok;
+  assign r_stale     = r_valid_q && !r_id_ok;
   assign r_last_beat = (recv_q[r_slot] == RecvWidth'(slot_burst_q[r_slot].len_m1));
   assign wr_addr   = slot_base_q[r_slot] + RobAddrWidth'(recv_q[r_slot]);
   // An error beat delivers zeros, so that no other data leaks into the stream
@@ -250,10 +299,14 @@ module jice_rdma_rob
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
+      stale_q   <= 1'b0;
     end else begin
       r_valid_q <= r_valid_i;
+      stale_q   <= r_stale;
     end
   end
+
+  assign stale_rsp_o = stale_q;
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i) begin
@@ -427,22 +480,27 @@ module jice_rdma_rob
   // Assertions: AXI4 read rules
   // -------------------------------------------------------------------------------------------
   `JICE_ASSERT(ArStable_A, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))
-  `JICE_ASSERT(ArNoPageCross_A, ar_valid_o |-> !jice_dma_crosses_page(ar_o.addr, ar_o.len))
+  `JICE_ASSERT(ArNoPageCross_A, ar_valid_o |-> !jice_dma_crosses_page(Cfg, ar_o.addr, ar_o.len))
   `JICE_ASSERT(ArLenMax_A, ar_valid_o |-> (ar_o.len <= AxiLenWidth'(AxiMaxBurstBeats - 1)))
   `JICE_ASSERT(ArSize_A, ar_valid_o |-> (ar_o.size == AxiSizeBeat))
   `JICE_ASSERT(ArBurst_A, ar_valid_o |-> (ar_o.burst == AxiBurstIncr))
-  `JICE_ASSERT(ArAligned_A, ar_valid_o |-> (jice_dma_beat_off(ar_o.addr) == '0))
+  `JICE_ASSERT(ArAligned_A, ar_valid_o |-> (ar_o.addr[BeatOffWidth-1:0] == '0))
   if (MaxBursts < (1 << IdWidth)) begin : g_ar_id_range
     `JICE_ASSERT(ArIdRange_A, ar_valid_o |-> (ar_o.id < IdWidth'(MaxBursts)))
   end
   `JICE_ASSERT(SlotsMax_A, out_cnt_q <= SlotCntWidth'(Slots))
-  // An ID in use belongs to an allocated slot that still expects beats
+  // An ID in use belongs to an allocated slot that still expects beats; an ID waits for beats
+  // only while it is in use; an accepted AR carries an ID in use that did not wait yet
   for (genvar i = 0; i < MaxBursts; i++) begin : g_id_chk
     `JICE_ASSERT(IdSlotOpen_A, id_busy_q[i] |-> rx_open_q[id_slot_q[i]])
+    `JICE_ASSERT(IdWaitBusy_A, id_wait_q[i] |-> id_busy_q[i])
   end
+  `JICE_ASSERT(ArIdBusy_A, ar_take |-> id_busy_q[ar_idx] && !id_wait_q[ar_idx])
   `JICE_ASSERT(IdAllocFree_A, alloc |-> id_free)
-  // R only for an ID with an allocated burst that still expects beats
-  `JICE_ASSERT(RIdOutstanding_A, r_valid_q |-> r_id_ok && rx_open_q[r_slot])
+  // R only for an ID whose burst waits for beats. A beat without one is dropped (r_stale) and
+  // counted; it breaks the rule of the integration specification, section "Clocks and
+  // resets" (no response of a burst issued before a reset of the engine after it)
+  `JICE_ASSERT(RStale_A, !r_stale)
   // RLAST exactly on the burst's last beat
   `JICE_ASSERT(RLastBeat_A,
                r_hit |-> (r_q.last == (recv_q[r_slot] == RecvWidth'(slot_burst_q[r_slot].len_m1))))

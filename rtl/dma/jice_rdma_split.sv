@@ -15,12 +15,17 @@
 // compare. page_inc_q is recomputed every cycle from the page register; it is stale only in the
 // cycle after a page change, and a burst then cannot reach the next page (a burst is at most 16
 // beats, a page at least 256). The beats left are a SegBeatWidth-bit subtract.
+`include "jice_assert.svh"
+`include "jice_rdma_types.svh"
 module jice_rdma_split
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_dma_pkg::*;
-  import jice_rdma_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_rdma_burst_t = `JICE_RDMA_BURST_T(Cfg),
+  localparam type jice_rdma_cmd_t = `JICE_RDMA_CMD_T(jice_rdma_burst_t)
+) (
   input  logic           clk_i,
   input  logic           rst_ni,
   // Read segments, in stream order
@@ -36,7 +41,39 @@ module jice_rdma_split
   output logic           idle_o
 );
 
-  `include "jice_assert.svh"
+  localparam int unsigned BeatOffWidth = jice_dma_beat_off_width(Cfg);
+  localparam int unsigned PageBeatWidth = jice_dma_page_beat_width(Cfg);
+  localparam int unsigned SegBeatWidth = jice_dma_seg_beat_width(Cfg);
+
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, (Cfg.DataWidth == 64) || (Cfg.DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
+
+  // The address helpers take whole addresses and read only the bits they need
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Byte offset of addr inside its beat
+  function automatic logic [BeatOffWidth-1:0] jice_dma_beat_off(logic [AddrWidth-1:0] addr);
+    return addr[BeatOffWidth-1:0];
+  endfunction
+
+  // Beats from the beat holding addr to the end of its page, minus one (the complement of the
+  // beat index inside the page)
+  function automatic logic [PageBeatWidth-1:0] jice_dma_page_beats_m1(logic [AddrWidth-1:0] addr);
+    return ~addr[PageOffWidth-1:BeatOffWidth];
+  endfunction
+
+  // Length field (beats minus one) of the next burst at beat address addr with rem_m1 + 1 beats
+  // still to read: the least of the maximum burst, the beats to the page end and the beats left
+  function automatic logic [3:0] jice_dma_burst_len_m1(logic [AddrWidth-1:0] addr,
+                                                       logic [SegBeatWidth-1:0] rem_m1);
+    logic [PageBeatWidth-1:0] page_m1;
+    logic [3:0]               cap_m1;
+    page_m1 = jice_dma_page_beats_m1(addr);
+    cap_m1  = (page_m1 < PageBeatWidth'(MaxBurstLenM1)) ? page_m1[3:0] : MaxBurstLenM1;
+    return (rem_m1 < SegBeatWidth'(cap_m1)) ? rem_m1[3:0] : cap_m1;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Segment registers: the remaining part of the segment being split
   logic                    seg_valid_d;
@@ -183,7 +220,7 @@ module jice_rdma_split
   `JICE_ASSERT(CmdStable_A, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
   `JICE_ASSERT(PageIncValid_A,
                emit && beat_sum[PageBeatWidth] |-> (page_inc_q == page_q + PageNumWidth'(1)))
-  `JICE_ASSERT(CmdNoPageCross_A, cmd_valid_o |-> !jice_dma_crosses_page(cmd_o.addr,
+  `JICE_ASSERT(CmdNoPageCross_A, cmd_valid_o |-> !jice_dma_crosses_page(Cfg, cmd_o.addr,
                                                                         AxiLenWidth'(blen_m1)))
   `JICE_ASSERT(CmdAligned_A, cmd_valid_o |-> (jice_dma_beat_off(cmd_o.addr) == '0))
   // A one-beat burst that is both first and last of its segment keeps lo <= hi

@@ -3,20 +3,38 @@
 //
 // Units: jice_wdma_job (job table, tag and completion stages, B bookkeeping), jice_wdma_agen
 // (segments to bursts: AW commands and data-path commands), jice_wdma_wdata (downsizer and
-// realignment, one W beat per cycle), jice_wdma_swr (tag and completion bursts), jice_wdma_axi
-// (AW commit, W order, B pairing; every write uses AWID 0 so B returns in AW order).
+// realignment, one W beat per cycle), jice_wdma_wbuf (burst buffer: a data AW waits until all
+// its beats are buffered), jice_wdma_swr (tag and completion bursts), jice_wdma_axi (AW commit,
+// W order, B pairing; every write uses AWID 0 so B returns in AW order).
 // Jobs overlap: job N+1's data bursts go out while job N waits for B responses; completions are
 // written in job order, each after every data and tag write of its job is acknowledged.
-// Latency (no stalls): last output block at oblk_i in cycle t -> its W beat at w_o in t+3; the
-// last data or tag B of the job at b_i in cycle u -> completion AW valid in u+5; completion B in
-// cycle v -> cpl_evt_valid_o in v+1.
+// Latency (no stalls): last output block at oblk_i in cycle t -> its burst's AW valid in t+5,
+// its W beat at w_o in t+6; the last data or tag B of the job at b_i in cycle u -> completion
+// AW valid in u+5; completion B in cycle v -> cpl_evt_valid_o in v+1.
 // Handshakes: wjob, seg, oblk, jres, AW and W are valid/ready; b_ready_o is constant 1;
-// cpl_evt_valid_o is a one-cycle pulse without ready.
+// cpl_evt_valid_o and stale_rsp_o (a dropped B response) are one-cycle pulses without ready.
+// Configuration: Cfg.DataWidth (bus bits), Cfg.MaxJobs (job table of 2 x MaxJobs slots),
+// Cfg.NumQueues (queue field of the write jobs and events).
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_wdma_types.svh"
 module jice_wdma
   import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_dma_pkg::*;
   import jice_wdma_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_axi_w_t = `JICE_AXI_W_T(Cfg),
+  localparam type jice_wjob_t = `JICE_WJOB_T(Cfg),
+  localparam type jice_cpl_evt_t = `JICE_CPL_EVT_T(Cfg),
+  localparam type jice_jres_t = `JICE_JRES_T(Cfg),
+  localparam type jice_wdma_seq_t = `JICE_WDMA_SEQ_T(Cfg),
+  localparam type jice_wdma_aw_cmd_t = `JICE_WDMA_AW_CMD_T(jice_wdma_seq_t),
+  localparam type jice_wdma_w_cmd_t = `JICE_WDMA_W_CMD_T(Cfg),
+  localparam type jice_wdma_swr_t = `JICE_WDMA_SWR_T(jice_wdma_seq_t),
+  localparam type jice_wdma_brec_t = `JICE_WDMA_BREC_T(jice_wdma_seq_t)
+) (
   input  logic          clk_i,
   input  logic          rst_ni,
   // Write jobs and output segments from the scheduler, in job order
@@ -46,14 +64,20 @@ module jice_wdma
   input  logic          b_valid_i,
   output logic          b_ready_o,
   input  jice_axi_b_t   b_i,
+  // One pulse per dropped B response (no burst waiting for it)
+  output logic          stale_rsp_o,
   // No job in flight, nothing buffered or outstanding
   output logic          idle_o
 );
 
-  `include "jice_assert.svh"
-
-  `JICE_STATIC_ASSERT(DataWidthLegal_A, (DataWidth == 64) || (DataWidth == 128),
-                      "DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, (Cfg.DataWidth == 64) || (Cfg.DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
+  // The job table pointers wrap at 2 x MaxJobs slots
+  `JICE_STATIC_ASSERT(MaxJobsPow2_A, (Cfg.MaxJobs >= 1) && ((Cfg.MaxJobs & (Cfg.MaxJobs - 1)) == 0),
+                      "Cfg.MaxJobs must be a power of two")
+  // The queue number goes into the 8-bit QUEUE field of the completion record
+  `JICE_STATIC_ASSERT(NumQueuesLegal_A, (Cfg.NumQueues >= 1) && (Cfg.NumQueues <= 256),
+                      "Cfg.NumQueues must be 1..256")
   `JICE_STATIC_ASSERT(AddrWidthLegal_A, (AddrWidth >= 32) && (AddrWidth <= 64),
                       "AddrWidth must be 32..64")
   `JICE_STATIC_ASSERT(IdWidthLegal_A, IdWidth >= 1, "IdWidth must be at least 1")
@@ -70,11 +94,15 @@ module jice_wdma
   logic              d_cmd_valid;
   logic              d_cmd_ready;
   jice_wdma_w_cmd_t  d_cmd;
-  // Data path to bus side
+  // Data path to burst buffer, burst buffer to bus side
+  logic              p_w_valid;
+  logic              p_w_ready;
+  jice_axi_w_t       p_w;
   logic              d_w_valid;
   logic              d_w_ready;
   jice_axi_w_t       d_w;
-  logic              d_start;
+  logic              d_ready;
+  logic              d_commit;
   // Job tracker to short-write formatter
   logic              swr_valid;
   logic              swr_ready;
@@ -95,10 +123,13 @@ module jice_wdma
   logic              job_idle;
   logic              agen_idle;
   logic              wdata_idle;
+  logic              wbuf_idle;
   logic              swr_idle;
   logic              axi_idle;
 
-  jice_wdma_job u_job (
+  jice_wdma_job #(
+    .Cfg(Cfg)
+  ) u_job (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .wjob_valid_i   (wjob_valid_i),
@@ -123,7 +154,9 @@ module jice_wdma
     .idle_o         (job_idle)
   );
 
-  jice_wdma_agen u_agen (
+  jice_wdma_agen #(
+    .Cfg(Cfg)
+  ) u_agen (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .job_valid_i(ag_valid),
@@ -142,7 +175,9 @@ module jice_wdma
     .idle_o     (agen_idle)
   );
 
-  jice_wdma_wdata u_wdata (
+  jice_wdma_wdata #(
+    .Cfg(Cfg)
+  ) u_wdata (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .oblk_valid_i (oblk_valid_i),
@@ -151,14 +186,31 @@ module jice_wdma
     .cmd_valid_i  (d_cmd_valid),
     .cmd_ready_o  (d_cmd_ready),
     .cmd_i        (d_cmd),
-    .beat_valid_o (d_w_valid),
-    .beat_ready_i (d_w_ready),
-    .beat_o       (d_w),
-    .burst_start_o(d_start),
+    .beat_valid_o (p_w_valid),
+    .beat_ready_i (p_w_ready),
+    .beat_o       (p_w),
     .idle_o       (wdata_idle)
   );
 
-  jice_wdma_swr u_swr (
+  jice_wdma_wbuf #(
+    .Cfg(Cfg)
+  ) u_wbuf (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .beat_valid_i  (p_w_valid),
+    .beat_ready_o  (p_w_ready),
+    .beat_i        (p_w),
+    .beat_valid_o  (d_w_valid),
+    .beat_ready_i  (d_w_ready),
+    .beat_o        (d_w),
+    .burst_ready_o (d_ready),
+    .burst_commit_i(d_commit),
+    .idle_o        (wbuf_idle)
+  );
+
+  jice_wdma_swr #(
+    .Cfg(Cfg)
+  ) u_swr (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .req_valid_i (swr_valid),
@@ -173,13 +225,16 @@ module jice_wdma
     .idle_o      (swr_idle)
   );
 
-  jice_wdma_axi u_axi (
+  jice_wdma_axi #(
+    .Cfg(Cfg)
+  ) u_axi (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .d_aw_valid_i (d_aw_valid),
     .d_aw_ready_o (d_aw_ready),
     .d_aw_i       (d_aw),
-    .d_start_i    (d_start),
+    .d_ready_i    (d_ready),
+    .d_commit_o   (d_commit),
     .s_aw_valid_i (s_aw_valid),
     .s_aw_ready_o (s_aw_ready),
     .s_aw_i       (s_aw),
@@ -202,10 +257,11 @@ module jice_wdma
     .b_valid_i    (b_valid_i),
     .b_ready_o    (b_ready_o),
     .b_i          (b_i),
+    .stale_rsp_o  (stale_rsp_o),
     .idle_o       (axi_idle)
   );
 
-  assign idle_o = job_idle && agen_idle && wdata_idle && swr_idle && axi_idle;
+  assign idle_o = job_idle && agen_idle && wdata_idle && wbuf_idle && swr_idle && axi_idle;
 
   // -------------------------------------------------------------------------------------------
   // Assertions on the unit ports (AXI4 rules are checked in jice_wdma_axi)

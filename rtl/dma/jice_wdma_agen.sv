@@ -11,12 +11,19 @@
 // Latency: segment accepted in cycle t -> first command at the FIFO outputs in t+4.
 // Handshakes: job, seg and both command outputs are valid/ready. A job with zero segments is
 // accepted and dropped.
+`include "jice_assert.svh"
+`include "jice_wdma_types.svh"
 module jice_wdma_agen
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_dma_pkg::*;
   import jice_wdma_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_wdma_seq_t = `JICE_WDMA_SEQ_T(Cfg),
+  localparam type jice_wdma_aw_cmd_t = `JICE_WDMA_AW_CMD_T(jice_wdma_seq_t),
+  localparam type jice_wdma_w_cmd_t = `JICE_WDMA_W_CMD_T(Cfg)
+) (
   input  logic              clk_i,
   input  logic              rst_ni,
   // Jobs in job order: job slot and number of output segments
@@ -40,8 +47,15 @@ module jice_wdma_agen
   output logic              idle_o
 );
 
-  `include "jice_assert.svh"
-
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg);
+  localparam int unsigned BeatOffWidth = jice_dma_beat_off_width(Cfg);
+  // Output segments buffered ahead of the address generator
+  localparam int unsigned SegFifoDepth = jice_wdma_seg_fifo_depth(Cfg);
+  // Data bursts of 16 beats, aligned to their own size: offset inside a burst, burst index
+  // inside a page, and bursts of one segment minus one ((BurstBytes - 1 + 65535) / BurstBytes - 1)
+  localparam int unsigned BurstOffWidth = jice_wdma_burst_off_width(Cfg);
+  localparam int unsigned BurstIdxWidth = PageOffWidth - BurstOffWidth;
+  localparam int unsigned SegBurstWidth = LenWidth + 1 - BurstOffWidth;
   localparam int unsigned CmdFifoDepth = 4;
   localparam int unsigned SegCntWidth = $clog2(SegFifoDepth + 1);
   localparam int unsigned CmdCntWidth = $clog2(CmdFifoDepth + 1);
@@ -59,29 +73,41 @@ module jice_wdma_agen
   logic [SegCntWidth-1:0] sfifo_count;
 
   // Job header: slot and segments still to take
-  logic hdr_valid_d, hdr_valid_q;
-  jice_wdma_seq_t hdr_seq_d, hdr_seq_q;
-  logic [3:0] hdr_left_d, hdr_left_q;
+  logic           hdr_valid_d;
+  logic           hdr_valid_q;
+  jice_wdma_seq_t hdr_seq_d;
+  jice_wdma_seq_t hdr_seq_q;
+  logic [3:0]     hdr_left_d;
+  logic [3:0]     hdr_left_q;
   logic           seg_take;
   logic           hdr_done;
 
   // P stage: one segment, length minus one
-  logic p_valid_d, p_valid_q;
+  logic                 p_valid_d;
+  logic                 p_valid_q;
   logic [AddrWidth-1:0] p_addr_q;
+  logic [LenWidth-1:0]  p_len_m1_d;
   logic [LenWidth-1:0]  p_len_m1_q;
   jice_wdma_seq_t       p_seq_q;
+  logic                 p_seg_last_d;  // the segment is the job's last
   logic                 p_seg_last_q;
   logic                 p_move;
 
   // G stage: burst loop of one segment
-  logic g_valid_d, g_valid_q;
-  logic [PageNumWidth-1:0] g_page_d, g_page_q;
-  logic [PageNumWidth-1:0] g_page_p1_d, g_page_p1_q;
-  logic [BurstIdxWidth-1:0] g_blk_d, g_blk_q;
-  logic [BurstOffWidth-1:0] g_lo_off_q;   // segment start inside its first burst
-  logic [BurstOffWidth-1:0] g_hi_off_q;   // segment end (last byte) inside its last burst
-  logic [SegBurstWidth-1:0] g_left_d, g_left_q;  // bursts after the current one
-  logic g_first_d, g_first_q;
+  logic                     g_valid_d;
+  logic                     g_valid_q;
+  logic [PageNumWidth-1:0]  g_page_d;
+  logic [PageNumWidth-1:0]  g_page_q;
+  logic [PageNumWidth-1:0]  g_page_p1_d;
+  logic [PageNumWidth-1:0]  g_page_p1_q;
+  logic [BurstIdxWidth-1:0] g_blk_d;
+  logic [BurstIdxWidth-1:0] g_blk_q;
+  logic [BurstOffWidth-1:0] g_lo_off_q;    // segment start inside its first burst
+  logic [BurstOffWidth-1:0] g_hi_off_q;    // segment end (last byte) inside its last burst
+  logic [SegBurstWidth-1:0] g_left_d;      // bursts after the current one
+  logic [SegBurstWidth-1:0] g_left_q;
+  logic                     g_first_d;
+  logic                     g_first_q;
   jice_wdma_seq_t           g_seq_q;
   logic                     g_seg_last_q;
   logic                     g_load;
@@ -142,6 +168,10 @@ module jice_wdma_agen
       hdr_left_d = hdr_left_q - 4'd1;
     end
   end
+
+  // P stage: the segment's length minus one (a 16-bit decrement alone in its cycle)
+  assign p_len_m1_d   = sfifo_seg.len - LenWidth'(1);
+  assign p_seg_last_d = (hdr_left_q == 4'd1);
 
   always_comb begin
     p_valid_d = p_valid_q;
@@ -243,9 +273,9 @@ module jice_wdma_agen
   always_ff @(posedge clk_i) begin
     if (seg_take) begin
       p_addr_q     <= sfifo_seg.addr;
-      p_len_m1_q   <= sfifo_seg.len - LenWidth'(1);
+      p_len_m1_q   <= p_len_m1_d;
       p_seq_q      <= hdr_seq_q;
-      p_seg_last_q <= (hdr_left_q == 4'd1);
+      p_seg_last_q <= p_seg_last_d;
     end
   end
 
@@ -313,7 +343,8 @@ module jice_wdma_agen
   `JICE_ASSERT(SegStable_A, seg_valid_i && !seg_ready_o |=> seg_valid_i && $stable(seg_i))
   `JICE_ASSERT(HdrLeftNonZero_A, hdr_valid_q |-> (hdr_left_q != 4'd0))
   `JICE_ASSERT(BurstOrdered_A, g_valid_q |-> (b_hi_off >= b_lo_off))
-  `JICE_ASSERT(BurstNoPageCross_A, g_step |-> !jice_dma_crosses_page(b_aw.addr, 8'(b_aw.len)))
+  `JICE_ASSERT(BurstNoPageCross_A, g_step |-> !jice_dma_crosses_page(Cfg, b_aw.addr,
+                                                                     AxiLenWidth'(b_aw.len)))
   `JICE_ASSERT(BurstFirstBytes_A,
                g_step |-> (b_w.first_n != '0) && (b_w.first_n <= (BeatOffWidth + 1)'(DataBytes)))
   `JICE_ASSERT(

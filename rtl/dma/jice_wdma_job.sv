@@ -5,22 +5,34 @@
 // order: alloc (job accepted), ag (header taken by the address generator), t (job result taken,
 // tag write requested), c (completion requested), e (completion acknowledged, slot freed).
 // T stage: waits for the job result and, for a job with data, for the commit of its last data
-// burst; writes the tag when tag_wr is set and the result is ST_OK. C stage: waits until the B
-// response of the job's last data burst and of its last tag burst have been processed (B returns
-// in AW order, so every earlier write of the job is then acknowledged too), then requests the
-// completion record. The B response of the completion pulses the completion event.
+// burst; writes the tag when tag_wr is set, the result is ST_OK and no data write of the job has
+// returned an error. C stage: waits until the B responses of the job's last data burst and of
+// its last tag burst have been processed (B returns in AW order), then requests the completion
+// record. The completion's B response pulses the event. The table is split by reader: the
+// completion fields in a RAM read ahead for the C stage, small flop tables for the others.
 // Completion status: the job result's status when neither ST_OK nor ST_AUTH_FAIL, else ST_WR_ERR
-// when a data or tag
-// write returned SLVERR or DECERR, else ST_OK.
+// when a data or tag write returned SLVERR or DECERR, else the result's status.
 // Latency: result at jres_i in cycle t -> tag request at swr_o in t+2; last B of the job in
 // cycle u (at bdone_i) -> completion request at swr_o in u+2; completion B at bdone_i in cycle
 // v -> cpl_evt_valid_o in v+1.
 // Handshakes: wjob, jres, ag and swr are valid/ready; bdone_i and cpl_evt_o have no ready.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_wdma_types.svh"
 module jice_wdma_job
   import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_dma_pkg::*;
   import jice_wdma_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_wjob_t = `JICE_WJOB_T(Cfg),
+  localparam type jice_cpl_evt_t = `JICE_CPL_EVT_T(Cfg),
+  localparam type jice_jres_t = `JICE_JRES_T(Cfg),
+  localparam type jice_wdma_seq_t = `JICE_WDMA_SEQ_T(Cfg),
+  localparam type jice_wdma_swr_t = `JICE_WDMA_SWR_T(jice_wdma_seq_t),
+  localparam type jice_wdma_brec_t = `JICE_WDMA_BREC_T(jice_wdma_seq_t)
+) (
   input  logic            clk_i,
   input  logic            rst_ni,
   // Write jobs from the scheduler
@@ -53,36 +65,91 @@ module jice_wdma_job
   output logic            idle_o
 );
 
-  `include "jice_assert.svh"
-
+  localparam int unsigned QueueWidth = jice_queue_width(Cfg);
+  // Job table slots (jobs from write-job acceptance to the completion event); the job pointers
+  // carry one wrap bit above the table index
+  localparam int unsigned WdmaJobs = jice_wdma_jobs(Cfg);
+  localparam int unsigned SeqWidth = jice_wdma_seq_width(Cfg);
+  localparam int unsigned SeqPtrWidth = SeqWidth + 1;
   localparam int unsigned JresDepth = 2;
   localparam int unsigned JresCntWidth = $clog2(JresDepth + 1);
 
   `JICE_STATIC_ASSERT(WdmaJobsPow2_A, (WdmaJobs >= 2) && ((WdmaJobs & (WdmaJobs - 1)) == 0),
-                      "WdmaJobs must be a power of two")
+                      "Cfg.MaxJobs must be a power of two (WdmaJobs = 2 x MaxJobs)")
 
   typedef logic [SeqPtrWidth-1:0] ptr_t;
 
+  // The write-job fields, split by the stage that reads them (each table has one reader)
+  // Tag write, read by the T stage
+  typedef struct packed {
+    logic [AddrWidth-1:0] tag_ptr;
+    logic [4:0]           tag_len;
+    logic                 tag_wr;
+  } jice_wdma_tag_info_t;
+
+  // Completion record fields, read by the C stage (RAM)
+  typedef struct packed {
+    logic [QueueWidth-1:0] qid;
+    logic [IdxWidth-1:0]   idx;
+    logic [31:0]           cookie;
+    logic [AddrWidth-1:0]  cpl_addr;
+    logic                  irq;
+  } jice_wdma_cpl_info_t;
+
+  // Completion event fields, written by the C stage and read at the completion's B
+  typedef struct packed {
+    logic [QueueWidth-1:0] qid;
+    logic [IdxWidth-1:0]   idx;
+    jice_status_e          status;
+    jice_mal_e             detail;
+    logic                  irq;
+  } jice_wdma_evt_info_t;
+
+  localparam int unsigned CplInfoWidth = $bits(jice_wdma_cpl_info_t);
+
   // Job table
-  jice_wdma_job_t tab_q       [WdmaJobs];
-  jice_status_e   res_status_q[WdmaJobs];
-  jice_mal_e      res_detail_q[WdmaJobs];
-  logic [WdmaJobs-1:0] tag_sent_d, tag_sent_q;  // a tag write was issued for the job
-  logic [WdmaJobs-1:0] err_d, err_q;  // a data or tag write returned an error
-  logic [WdmaJobs-1:0] data_bd_d, data_bd_q;  // B of the last data burst processed
-  logic [WdmaJobs-1:0] tag_bd_d, tag_bd_q;  // B of the last tag burst processed
+  logic [3:0]          segs_q      [WdmaJobs];  // output segments (address generator)
+  jice_wdma_tag_info_t tag_info_q  [WdmaJobs];  // T stage
+  jice_status_e        res_status_q[WdmaJobs];  // job result, written by T, read by C
+  jice_mal_e           res_detail_q[WdmaJobs];
+  jice_wdma_evt_info_t evt_info_q  [WdmaJobs];  // written by C, read at the completion's B
+  logic [WdmaJobs-1:0] has_data_d;              // the job has output segments
+  logic [WdmaJobs-1:0] has_data_q;
+  logic [WdmaJobs-1:0] tag_sent_d;              // a tag write was issued for the job
+  logic [WdmaJobs-1:0] tag_sent_q;
+  logic [WdmaJobs-1:0] err_d;                   // a data or tag write returned an error
+  logic [WdmaJobs-1:0] err_q;
+  logic [WdmaJobs-1:0] data_bd_d;               // B of the last data burst processed
+  logic [WdmaJobs-1:0] data_bd_q;
+  logic [WdmaJobs-1:0] tag_bd_d;                // B of the last tag burst processed
+  logic [WdmaJobs-1:0] tag_bd_q;
+
+  // Completion fields RAM: written at acceptance, read ahead for the job at the c pointer
+  jice_wdma_cpl_info_t cpl_info_in;
+  jice_wdma_cpl_info_t cpl_info;                // RAM output
+  logic [CplInfoWidth-1:0] cpl_info_raw;
+  logic                cpl_rd_en;
+  ptr_t                cpl_rd_ptr;              // job whose fields are read
+  logic                cpl_info_ok_d;           // the RAM output holds the fields of job c
+  logic                cpl_info_ok_q;
 
   // Pointers
-  ptr_t alloc_q;
-  ptr_t ag_q;
-  ptr_t t_q;
-  ptr_t c_q;
-  ptr_t e_q;
+  ptr_t           alloc_d;
+  ptr_t           alloc_q;
+  ptr_t           ag_d;
+  ptr_t           ag_q;
+  ptr_t           t_d;
+  ptr_t           t_q;
+  ptr_t           c_d;
+  ptr_t           c_q;
+  ptr_t           e_d;
+  ptr_t           e_q;
   jice_wdma_seq_t alloc_idx;
+  jice_wdma_seq_t ag_idx;
   jice_wdma_seq_t t_idx;
   jice_wdma_seq_t c_idx;
   jice_wdma_seq_t e_idx;
-  logic accept;
+  logic           accept;
 
   // Job results
   logic                    jr_valid;
@@ -94,9 +161,11 @@ module jice_wdma_job
   logic [JresCntWidth-1:0] jr_count;
 
   // Data bursts committed for jobs the T stage has not passed yet
-  ptr_t dcred_d, dcred_q;
+  ptr_t dcred_d;
+  ptr_t dcred_q;
 
   // T stage
+  jice_wdma_tag_info_t t_info;
   logic           t_avail;
   logic           t_has_data;
   logic           t_cond;
@@ -111,48 +180,61 @@ module jice_wdma_job
   jice_status_e   c_status;
   jice_mal_e      c_detail;
   logic [127:0]   c_rec;
+  jice_wdma_evt_info_t c_evt;
 
   // Request register
   logic           swr_load_ok;
-  logic swr_valid_d, swr_valid_q;
-  jice_wdma_swr_t swr_d, swr_q;
+  logic           swr_valid_d;
+  logic           swr_valid_q;
+  jice_wdma_swr_t swr_d;
+  jice_wdma_swr_t swr_q;
 
   // Completion event
-  logic bd_cpl;       // B of a completion record's last burst
-  logic bd_cpl_part;  // B of the first burst of a record split at a 4 KiB boundary
-  logic cpl_err_d, cpl_err_q;  // error response on that first burst
-  logic evt_valid_d, evt_valid_q;
-  jice_cpl_evt_t evt_d, evt_q;
+  jice_wdma_evt_info_t e_info;
+  logic          bd_cpl;       // B of a completion record's last burst
+  logic          bd_cpl_part;  // B of the first burst of a record split at a 4 KiB boundary
+  logic          cpl_err_d;    // error response on that first burst
+  logic          cpl_err_q;
+  logic          evt_valid_d;
+  logic          evt_valid_q;
+  jice_cpl_evt_t evt_d;
+  jice_cpl_evt_t evt_q;
 
   assign alloc_idx = alloc_q[SeqWidth-1:0];
+  assign ag_idx    = ag_q[SeqWidth-1:0];
   assign t_idx     = t_q[SeqWidth-1:0];
   assign c_idx     = c_q[SeqWidth-1:0];
   assign e_idx     = e_q[SeqWidth-1:0];
 
   // -------------------------------------------------------------------------------------------
-  // Allocation and the address-generator port
+  // Allocation: the write-job fields go to the table of the stage that reads them
   // -------------------------------------------------------------------------------------------
   // Full when alloc is one lap ahead of e
   assign wjob_ready_o = (alloc_q != {~e_q[SeqWidth], e_q[SeqWidth-1:0]});
   assign accept       = wjob_valid_i && wjob_ready_o;
 
-  assign ag_valid_o = (ag_q != alloc_q);
-  assign ag_seq_o   = ag_q[SeqWidth-1:0];
-  assign ag_segs_o  = tab_q[ag_q[SeqWidth-1:0]].dst_segs;
-
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      tab_q[alloc_idx].qid      <= wjob_i.qid;
-      tab_q[alloc_idx].idx      <= wjob_i.idx;
-      tab_q[alloc_idx].cookie   <= wjob_i.cookie;
-      tab_q[alloc_idx].cpl_addr <= wjob_i.cpl_addr;
-      tab_q[alloc_idx].tag_ptr  <= wjob_i.tag_ptr;
-      tab_q[alloc_idx].tag_len  <= wjob_i.tag_len;
-      tab_q[alloc_idx].tag_wr   <= wjob_i.tag_wr;
-      tab_q[alloc_idx].irq      <= wjob_i.irq;
-      tab_q[alloc_idx].dst_segs <= wjob_i.dst_segs;
+      segs_q[alloc_idx]             <= wjob_i.dst_segs;
+      tag_info_q[alloc_idx].tag_ptr <= wjob_i.tag_ptr;
+      tag_info_q[alloc_idx].tag_len <= wjob_i.tag_len;
+      tag_info_q[alloc_idx].tag_wr  <= wjob_i.tag_wr;
     end
   end
+
+  always_comb begin
+    cpl_info_in          = '0;
+    cpl_info_in.qid      = wjob_i.qid;
+    cpl_info_in.idx      = wjob_i.idx;
+    cpl_info_in.cookie   = wjob_i.cookie;
+    cpl_info_in.cpl_addr = wjob_i.cpl_addr;
+    cpl_info_in.irq      = wjob_i.irq;
+  end
+
+  // Address-generator port
+  assign ag_valid_o = (ag_q != alloc_q);
+  assign ag_seq_o   = ag_idx;
+  assign ag_segs_o  = segs_q[ag_idx];
 
   // -------------------------------------------------------------------------------------------
   // T stage: job result and tag write
@@ -173,12 +255,16 @@ module jice_wdma_job
     .count_o    (jr_count)
   );
 
+  assign t_info     = tag_info_q[t_idx];
   assign t_avail    = (t_q != ag_q);
-  assign t_has_data = (tab_q[t_idx].dst_segs != 4'd0);
+  assign t_has_data = has_data_q[t_idx];
   // The tag goes out after the job's last data burst has been committed to AW
   assign t_cond     = t_avail && jr_valid && (!t_has_data || (dcred_q != '0));
-  assign t_tag      = tab_q[t_idx].tag_wr && (jr.status == ST_OK) &&
-                      (tab_q[t_idx].tag_len != 5'd0);
+  // No tag once a data write of the job has returned an error: the job ends with ST_WR_ERR and
+  // the tag of partly written output is not published (an error response still on its way
+  // when the result is taken cannot stop the tag)
+  assign t_tag      = t_info.tag_wr && (jr.status == ST_OK) && (t_info.tag_len != 5'd0) &&
+                      !err_q[t_idx];
   // Completion requests take the request register first
   assign t_grant    = swr_load_ok && !c_cond;
   assign t_fire     = t_cond && (!t_tag || t_grant);
@@ -201,10 +287,35 @@ module jice_wdma_job
   end
 
   // -------------------------------------------------------------------------------------------
+  // Completion fields RAM. The read for job c is issued once job c has been written (its slot
+  // is behind alloc) and again for the next job when the C stage fires, so that back-to-back
+  // completions need no extra cycle. The job read is never the one written in the same cycle:
+  // it is behind alloc, and a full lap behind only when the table is full (no acceptance).
+  // -------------------------------------------------------------------------------------------
+  assign cpl_rd_ptr    = c_fire ? (c_q + ptr_t'(1)) : c_q;
+  assign cpl_rd_en     = (cpl_rd_ptr != alloc_q) && (c_fire || !cpl_info_ok_q);
+  assign cpl_info_ok_d = c_fire ? cpl_rd_en : (cpl_info_ok_q || cpl_rd_en);
+
+  jice_ram_2p #(
+    .Depth(WdmaJobs),
+    .Width(CplInfoWidth)
+  ) u_cpl_info_ram (
+    .clk_i    (clk_i),
+    .wr_en_i  (accept),
+    .wr_addr_i(alloc_idx),
+    .wr_data_i(cpl_info_in),
+    .rd_en_i  (cpl_rd_en),
+    .rd_addr_i(cpl_rd_ptr[SeqWidth-1:0]),
+    .rd_data_o(cpl_info_raw)
+  );
+
+  assign cpl_info = jice_wdma_cpl_info_t'(cpl_info_raw);
+
+  // -------------------------------------------------------------------------------------------
   // C stage: completion record once every data and tag write of the job is acknowledged
   // -------------------------------------------------------------------------------------------
   assign c_avail  = (c_q != t_q);
-  assign c_cond   = c_avail && ((tab_q[c_idx].dst_segs == 4'd0) || data_bd_q[c_idx]) &&
+  assign c_cond   = c_avail && cpl_info_ok_q && (!has_data_q[c_idx] || data_bd_q[c_idx]) &&
                     (!tag_sent_q[c_idx] || tag_bd_q[c_idx]);
   assign c_fire   = c_cond && swr_load_ok;
   assign c_status = jice_wdma_cpl_status(res_status_q[c_idx], err_q[c_idx]);
@@ -214,9 +325,26 @@ module jice_wdma_job
     c_rec = '0;
     c_rec[CplStatusLsb+:8]  = c_status;
     c_rec[CplDetailLsb+:8]  = c_detail;
-    c_rec[CplQueueLsb+:8]   = 8'(tab_q[c_idx].qid);
-    c_rec[CplIdxLsb+:16]    = tab_q[c_idx].idx;
-    c_rec[64+:32]           = tab_q[c_idx].cookie;
+    c_rec[CplQueueLsb+:8]   = 8'(cpl_info.qid);
+    c_rec[CplIdxLsb+:16]    = cpl_info.idx;
+    c_rec[64+:32]           = cpl_info.cookie;
+  end
+
+  // The event of the job carries what its record says; no write of the job can change the
+  // status after the C stage (its data and tag responses are in)
+  always_comb begin
+    c_evt        = '0;
+    c_evt.qid    = cpl_info.qid;
+    c_evt.idx    = cpl_info.idx;
+    c_evt.status = c_status;
+    c_evt.detail = c_detail;
+    c_evt.irq    = cpl_info.irq;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_fire) begin
+      evt_info_q[c_idx] <= c_evt;
+    end
   end
 
   // -------------------------------------------------------------------------------------------
@@ -233,16 +361,16 @@ module jice_wdma_job
       swr_valid_d  = 1'b1;
       swr_d.kind   = WR_CPL;
       swr_d.seq    = c_idx;
-      swr_d.addr   = tab_q[c_idx].cpl_addr;
+      swr_d.addr   = cpl_info.cpl_addr;
       swr_d.data   = c_rec;
       swr_d.nbytes = BlkCntWidth'(CplBytes);
     end else if (t_fire && t_tag) begin
       swr_valid_d  = 1'b1;
       swr_d.kind   = WR_TAG;
       swr_d.seq    = t_idx;
-      swr_d.addr   = tab_q[t_idx].tag_ptr;
+      swr_d.addr   = t_info.tag_ptr;
       swr_d.data   = jr.tag;
-      swr_d.nbytes = BlkCntWidth'(tab_q[t_idx].tag_len);
+      swr_d.nbytes = BlkCntWidth'(t_info.tag_len);
     end
   end
 
@@ -273,6 +401,7 @@ module jice_wdma_job
     data_bd_d  = data_bd_q;
     tag_bd_d   = tag_bd_q;
     tag_sent_d = tag_sent_q;
+    has_data_d = has_data_q;
     // The T stage records whether the job's tag is written (its slot is allocated, so never the
     // slot being cleared below)
     if (t_fire) begin
@@ -284,6 +413,7 @@ module jice_wdma_job
       data_bd_d[alloc_idx]  = 1'b0;
       tag_bd_d[alloc_idx]   = 1'b0;
       tag_sent_d[alloc_idx] = 1'b0;
+      has_data_d[alloc_idx] = (wjob_i.dst_segs != 4'd0);
     end
     if (bdone_valid_i && (bdone_i.kind != WR_CPL)) begin
       err_d[bdone_i.seq] = err_q[bdone_i.seq] || bdone_err_i;
@@ -296,15 +426,17 @@ module jice_wdma_job
     end
   end
 
+  assign e_info = evt_info_q[e_idx];
+
   always_comb begin
-    evt_valid_d   = bd_cpl;
-    evt_d         = evt_q;
+    evt_valid_d = bd_cpl;
+    evt_d       = evt_q;
     if (bd_cpl) begin
-      evt_d.qid     = tab_q[e_idx].qid;
-      evt_d.idx     = tab_q[e_idx].idx;
-      evt_d.status  = jice_wdma_cpl_status(res_status_q[e_idx], err_q[e_idx]);
-      evt_d.detail  = (res_status_q[e_idx] != ST_OK) ? res_detail_q[e_idx] : MAL_NONE;
-      evt_d.irq     = tab_q[e_idx].irq;
+      evt_d.qid     = e_info.qid;
+      evt_d.idx     = e_info.idx;
+      evt_d.status  = e_info.status;
+      evt_d.detail  = e_info.detail;
+      evt_d.irq     = e_info.irq;
       evt_d.cpl_err = cpl_err_q || bdone_err_i;
     end
   end
@@ -321,35 +453,48 @@ module jice_wdma_job
   // -------------------------------------------------------------------------------------------
   // Control registers
   // -------------------------------------------------------------------------------------------
+  // Each pointer steps by one when its stage takes a job
+  always_comb begin
+    alloc_d = alloc_q + ptr_t'(accept);
+    ag_d    = ag_q + ptr_t'(ag_valid_o && ag_ready_i);
+    t_d     = t_q + ptr_t'(t_fire);
+    c_d     = c_q + ptr_t'(c_fire);
+    e_d     = e_q + ptr_t'(bd_cpl);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_q     <= '0;
-      ag_q        <= '0;
-      t_q         <= '0;
-      c_q         <= '0;
-      e_q         <= '0;
-      dcred_q     <= '0;
-      err_q       <= '0;
-      data_bd_q   <= '0;
-      tag_bd_q    <= '0;
-      tag_sent_q  <= '0;
-      swr_valid_q <= 1'b0;
-      evt_valid_q <= 1'b0;
-      cpl_err_q   <= 1'b0;
+      alloc_q       <= '0;
+      ag_q          <= '0;
+      t_q           <= '0;
+      c_q           <= '0;
+      e_q           <= '0;
+      dcred_q       <= '0;
+      err_q         <= '0;
+      data_bd_q     <= '0;
+      tag_bd_q      <= '0;
+      tag_sent_q    <= '0;
+      has_data_q    <= '0;
+      cpl_info_ok_q <= 1'b0;
+      swr_valid_q   <= 1'b0;
+      evt_valid_q   <= 1'b0;
+      cpl_err_q     <= 1'b0;
     end else begin
-      alloc_q     <= alloc_q + ptr_t'(accept);
-      ag_q        <= ag_q + ptr_t'(ag_valid_o && ag_ready_i);
-      t_q         <= t_q + ptr_t'(t_fire);
-      c_q         <= c_q + ptr_t'(c_fire);
-      e_q         <= e_q + ptr_t'(bd_cpl);
-      dcred_q     <= dcred_d;
-      err_q       <= err_d;
-      data_bd_q   <= data_bd_d;
-      tag_bd_q    <= tag_bd_d;
-      tag_sent_q  <= tag_sent_d;
-      swr_valid_q <= swr_valid_d;
-      evt_valid_q <= evt_valid_d;
-      cpl_err_q   <= cpl_err_d;
+      alloc_q       <= alloc_d;
+      ag_q          <= ag_d;
+      t_q           <= t_d;
+      c_q           <= c_d;
+      e_q           <= e_d;
+      dcred_q       <= dcred_d;
+      err_q         <= err_d;
+      data_bd_q     <= data_bd_d;
+      tag_bd_q      <= tag_bd_d;
+      tag_sent_q    <= tag_sent_d;
+      has_data_q    <= has_data_d;
+      cpl_info_ok_q <= cpl_info_ok_d;
+      swr_valid_q   <= swr_valid_d;
+      evt_valid_q   <= evt_valid_d;
+      cpl_err_q     <= cpl_err_d;
     end
   end
 
@@ -385,8 +530,8 @@ module jice_wdma_job
   `JICE_ASSERT(PointerLap_A, ptr_dist(alloc_q, e_q) <= WdmaJobs)
   `JICE_ASSERT(DataCreditNoWrap_A, !(d_job_done_i && (dcred_q == '1)))
   `JICE_ASSERT(DataCreditBound_A, 32'(dcred_q) <= ptr_dist(ag_q, t_q))
-  `JICE_ASSERT(TagLenLegal_A, t_fire && t_tag |-> jice_tag_len_ok(tab_q[t_idx].tag_len))
-  `JICE_ASSERT(TagLenMatch_A, t_fire && t_tag |-> (jr.tag_len == tab_q[t_idx].tag_len))
+  `JICE_ASSERT(TagLenLegal_A, t_fire && t_tag |-> jice_tag_len_ok(t_info.tag_len))
+  `JICE_ASSERT(TagLenMatch_A, t_fire && t_tag |-> (jr.tag_len == t_info.tag_len))
   `JICE_ASSERT(OneRequest_A, !(c_fire && t_fire && t_tag))
   // A data or tag B belongs to a job whose completion is not requested yet (between c and
   // alloc); a completion B belongs to the oldest job (e)
@@ -396,8 +541,12 @@ module jice_wdma_job
   `JICE_ASSERT(BdoneNotAlloc_A, accept && bdone_valid_i |-> (bdone_i.seq != alloc_idx))
   `JICE_ASSERT(TNotAlloc_A, accept && t_fire |-> (t_idx != alloc_idx))
   // A completion is requested only after the B responses of the job's writes
-  `JICE_ASSERT(CplAfterData_A, c_fire && (tab_q[c_idx].dst_segs != 4'd0) |-> data_bd_q[c_idx])
+  `JICE_ASSERT(CplAfterData_A, c_fire && has_data_q[c_idx] |-> data_bd_q[c_idx])
   `JICE_ASSERT(CplAfterTag_A, c_fire && tag_sent_q[c_idx] |-> tag_bd_q[c_idx])
+  // The completion fields are read only for an accepted job (the RAM wrapper checks that the
+  // read never meets the write of its address)
+  `JICE_ASSERT(CplReadWritten_A, cpl_rd_en |-> (cpl_rd_ptr != alloc_q) && (ptr_dist(
+                                 alloc_q, cpl_rd_ptr) <= WdmaJobs))
   `JICE_ASSERT(IdleQuiet_A, idle_o |-> !cpl_evt_valid_o && !swr_valid_o)
 
 endmodule : jice_wdma_job

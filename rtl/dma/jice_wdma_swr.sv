@@ -12,12 +12,21 @@
 // Latency: request accepted in cycle t -> AW command and first beat at the FIFO outputs in t+2.
 // Handshakes: req, aw and beat are valid/ready; req_ready_o depends on the R2 state and the
 // output FIFOs only.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_wdma_types.svh"
 module jice_wdma_swr
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_dma_pkg::*;
   import jice_wdma_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_axi_w_t = `JICE_AXI_W_T(Cfg),
+  localparam type jice_wdma_seq_t = `JICE_WDMA_SEQ_T(Cfg),
+  localparam type jice_wdma_aw_cmd_t = `JICE_WDMA_AW_CMD_T(jice_wdma_seq_t),
+  localparam type jice_wdma_swr_t = `JICE_WDMA_SWR_T(jice_wdma_seq_t)
+) (
   input  logic              clk_i,
   input  logic              rst_ni,
   // Tag and completion write requests
@@ -36,8 +45,12 @@ module jice_wdma_swr
   output logic              idle_o
 );
 
-  `include "jice_assert.svh"
-
+  localparam int unsigned DataWidth = Cfg.DataWidth;
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg);
+  localparam int unsigned BeatOffWidth = jice_dma_beat_off_width(Cfg);
+  // Bus beats of the 32-byte tag and completion window
+  localparam int unsigned ShortBeats = jice_wdma_short_beats(Cfg);
+  localparam int unsigned ShortIdxWidth = $clog2(ShortBeats);
   localparam int unsigned FifoDepth = 2;
   localparam int unsigned FifoCntWidth = $clog2(FifoDepth + 1);
   localparam int unsigned WinBytes = 2 * BlockBytes;
@@ -45,7 +58,14 @@ module jice_wdma_swr
   localparam int unsigned BlkOffWidth = $clog2(BlockBytes);
 
   `JICE_STATIC_ASSERT(ShortBeatsLegal_A, (ShortBeats == 2) || (ShortBeats == 4),
-                      "DataWidth must be 64 or 128")
+                      "Cfg.DataWidth must be 64 or 128")
+
+  // Address of the beat holding addr (low BeatOffWidth bits cleared)
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AddrWidth-1:0] jice_dma_beat_addr(logic [AddrWidth-1:0] addr);
+    return {addr[AddrWidth-1:BeatOffWidth], {BeatOffWidth{1'b0}}};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef logic [ShortIdxWidth-1:0] beat_idx_t;
 
@@ -59,9 +79,12 @@ module jice_wdma_swr
   beat_idx_t               w_first;
   beat_idx_t               w_last;
   logic                    w_cross;
+  logic [AddrWidth-1:0]    w_addr;     // address of the first written beat
+  logic [PageNumWidth-1:0] w_page_p1;  // page after the request's page
 
   // R2: window and beat loop
-  logic r2_valid_d, r2_valid_q;
+  logic                    r2_valid_d;
+  logic                    r2_valid_q;
   logic [8*WinBytes-1:0]   r2_data_q;
   logic [WinBytes-1:0]     r2_strb_q;
   beat_idx_t               r2_first_q;
@@ -71,18 +94,19 @@ module jice_wdma_swr
   logic [PageNumWidth-1:0] r2_page_p1_q;  // page after the request's page
   jice_wdma_kind_e         r2_kind_q;
   jice_wdma_seq_t          r2_seq_q;
-  beat_idx_t r2_beat_d, r2_beat_q;
+  beat_idx_t               r2_beat_d;
+  beat_idx_t               r2_beat_q;
   logic                    r2_free;
 
   // Current beat
-  logic              burst_first;
-  logic              second_burst;
-  logic              end_of_req;
-  logic              emit;
-  jice_axi_w_t       beat;
-  jice_wdma_aw_cmd_t aw_cmd;
-  logic              af_ready;
-  logic              bf_ready;
+  logic                    burst_first;
+  logic                    second_burst;
+  logic                    end_of_req;
+  logic                    emit;
+  jice_axi_w_t             beat;
+  jice_wdma_aw_cmd_t       aw_cmd;
+  logic                    af_ready;
+  logic                    bf_ready;
   logic [FifoCntWidth-1:0] af_count;
   logic [FifoCntWidth-1:0] bf_count;
 
@@ -118,6 +142,10 @@ module jice_wdma_swr
     // The upper half of the window starts a new page
     w_cross = (req_i.addr[PageOffWidth-1:BlkOffWidth] == '1) && (|w_strb[WinBytes-1:BlockBytes]);
   end
+
+  // The page increment of the second burst's address sits alone in front of its register
+  assign w_addr    = jice_dma_beat_addr(req_i.addr);
+  assign w_page_p1 = req_i.addr[AddrWidth-1:PageOffWidth] + PageNumWidth'(1);
 
   // -------------------------------------------------------------------------------------------
   // R2: one beat per cycle
@@ -180,8 +208,8 @@ module jice_wdma_swr
       r2_first_q   <= w_first;
       r2_last_q    <= w_last;
       r2_cross_q   <= w_cross;
-      r2_addr_q    <= jice_dma_beat_addr(req_i.addr);
-      r2_page_p1_q <= req_i.addr[AddrWidth-1:PageOffWidth] + PageNumWidth'(1);
+      r2_addr_q    <= w_addr;
+      r2_page_p1_q <= w_page_p1;
       r2_kind_q    <= req_i.kind;
       r2_seq_q     <= req_i.seq;
     end
@@ -237,7 +265,7 @@ module jice_wdma_swr
                r2_valid_q && r2_cross_q |-> (r2_last_q >= beat_idx_t'(HalfBeats)))
   `JICE_ASSERT(BeatInRange_A, r2_valid_q |-> (r2_beat_q >= r2_first_q) && (r2_beat_q <= r2_last_q))
   `JICE_ASSERT(BeatWritten_A, emit |-> (beat.strb != '0))
-  `JICE_ASSERT(NoPageCross_A, emit && burst_first |-> !jice_dma_crosses_page(aw_cmd.addr,
-                                                                             8'(aw_cmd.len)))
+  `JICE_ASSERT(NoPageCross_A, emit && burst_first |-> !jice_dma_crosses_page(
+                              Cfg, aw_cmd.addr, AxiLenWidth'(aw_cmd.len)))
 
 endmodule : jice_wdma_swr

@@ -8,14 +8,21 @@
 // mod DataBytes. Each job starts on a fresh word.
 // Latency: output block accepted in cycle t -> beat at the beat FIFO output in t+2 at the
 // earliest. Throughput: one beat per cycle.
-// Handshakes: oblk, cmd and beat are valid/ready; burst_start_o pulses when the first beat of a
-// burst enters the beat FIFO (the AW of a data burst waits for it).
+// Handshakes: oblk, cmd and beat are valid/ready; beat_o.last marks the last beat of a burst
+// (the burst buffer behind the data path counts whole bursts by it).
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_wdma_types.svh"
 module jice_wdma_wdata
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_dma_pkg::*;
   import jice_wdma_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_axi_w_t = `JICE_AXI_W_T(Cfg),
+  localparam type jice_wdma_w_cmd_t = `JICE_WDMA_W_CMD_T(Cfg)
+) (
   input  logic             clk_i,
   input  logic             rst_ni,
   // Output blocks from the crypto core
@@ -30,20 +37,29 @@ module jice_wdma_wdata
   output logic             beat_valid_o,
   input  logic             beat_ready_i,
   output jice_axi_w_t      beat_o,
-  // First beat of a data burst entered the beat FIFO
-  output logic             burst_start_o,
   // Nothing buffered
   output logic             idle_o
 );
 
-  `include "jice_assert.svh"
-
+  localparam int unsigned DataWidth = Cfg.DataWidth;
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg);
+  localparam int unsigned BeatOffWidth = jice_dma_beat_off_width(Cfg);
   localparam int unsigned FifoDepth = 2;
   localparam int unsigned FifoCntWidth = $clog2(FifoDepth + 1);
   localparam int unsigned HalfBytes = BlockBytes / 2;
 
-  `JICE_STATIC_ASSERT(DataWidthLegal_A, (DataWidth == 64) || (DataWidth == 128),
-                      "DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, (Cfg.DataWidth == 64) || (Cfg.DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
+
+  // Byte enables of bytes lo..hi of a beat (lo <= hi)
+  function automatic logic [DataBytes-1:0] jice_dma_byte_mask(logic [BeatOffWidth-1:0] lo,
+                                                              logic [BeatOffWidth-1:0] hi);
+    logic [DataBytes-1:0] mask;
+    for (int unsigned i = 0; i < DataBytes; i++) begin
+      mask[i] = (BeatOffWidth'(i) >= lo) && (BeatOffWidth'(i) <= hi);
+    end
+    return mask;
+  endfunction
 
   // Output block FIFO and bus words
   logic                    ob_valid;
@@ -57,14 +73,18 @@ module jice_wdma_wdata
   logic                    word_pop;
   logic [DataWidth-1:0]    word;
   logic                    word_last;
-  logic half_d, half_q;  // DataWidth 64: upper half of the block is next
+  logic                    half_d;      // DataWidth 64: upper half of the block is next
+  logic                    half_q;
 
   // Realignment state
-  logic [3:0] beat_d, beat_q;  // beat index inside the burst
-  logic [BeatOffWidth-1:0] off_d, off_q;  // stream byte offset of the next byte in its word
-  logic have_d, have_q;  // cur_q holds the word of the next byte
+  logic [3:0]              beat_d;      // beat index inside the burst
+  logic [3:0]              beat_q;
+  logic [BeatOffWidth-1:0] off_d;       // stream byte offset of the next byte in its word
+  logic [BeatOffWidth-1:0] off_q;
+  logic                    have_d;      // cur_q holds the word of the next byte
+  logic                    have_q;
   logic [DataWidth-1:0]    cur_q;
-  logic                    cur_last_q;       // cur_q is the last word of the job
+  logic                    cur_last_q;  // cur_q is the last word of the job
 
   // Current beat
   logic                      last_beat;
@@ -179,8 +199,7 @@ module jice_wdma_wdata
     end
   end
 
-  assign cmd_ready_o   = fire && last_beat;
-  assign burst_start_o = fire && (beat_q == 4'd0);
+  assign cmd_ready_o = fire && last_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

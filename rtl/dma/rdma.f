@@ -1,3 +1,4 @@
++incdir+rtl/dma
 rtl/dma/jice_dma_pkg.sv
 rtl/dma/jice_rdma_pkg.sv
 rtl/dma/jice_rdma_split.sv

@@ -1,7 +1,9 @@
++incdir+rtl/dma
 rtl/dma/jice_dma_pkg.sv
 rtl/dma/jice_wdma_pkg.sv
 rtl/dma/jice_wdma_agen.sv
 rtl/dma/jice_wdma_wdata.sv
+rtl/dma/jice_wdma_wbuf.sv
 rtl/dma/jice_wdma_swr.sv
 rtl/dma/jice_wdma_axi.sv
 rtl/dma/jice_wdma_job.sv

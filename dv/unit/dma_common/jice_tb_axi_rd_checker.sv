@@ -5,9 +5,10 @@
 // section "Interfaces between units"). Slave rules (checks the testbench slave itself): R payload
 // and valid held until the handshake. Outstanding-burst count and ID reuse are checked by
 // jice_tb_axi_rd_slave, which keeps the burst list.
+`include "jice_assert.svh"
 module jice_tb_axi_rd_checker
-  import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_tb_dma_cfg_pkg::*;
 #(
   parameter int unsigned MaxIds = 16
 ) (
@@ -22,8 +23,6 @@ module jice_tb_axi_rd_checker
   input logic         r_ready_i,
   input jice_axi_r_t  r_i
 );
-
-  `include "jice_assert.svh"
 
   localparam int unsigned SizeLog2 = $clog2(DataBytes);
 

@@ -1,5 +1,6 @@
 // AXI4 read address and read data channels between a DMA master (the design) and the testbench
-// slave jice_tb_axi_rd_slave. Payloads use the channel structs of jice_pkg. The slave drives its
+// slave jice_tb_axi_rd_slave. Payloads use the channel structs of jice_pkg and, for R, of the
+// design's configuration (jice_tb_dma_cfg_pkg). The slave drives its
 // outputs on the falling clock edge; every signal is stable at the rising edge.
 // The test classes drive and read the signals through virtual interfaces, which lint does not
 // follow; the design ports connected to them are checked where they are declared.
@@ -10,6 +11,7 @@ interface jice_tb_axi_rd_if (
 );
 
   import jice_pkg::*;
+  import jice_tb_dma_cfg_pkg::*;
 
   // read address (master to slave)
   logic         ar_valid;

@@ -1,5 +1,6 @@
 // AXI4 write address, write data and write response channels between a DMA master (the design)
-// and the testbench slave jice_tb_axi_wr_slave. Payloads use the channel structs of jice_pkg.
+// and the testbench slave jice_tb_axi_wr_slave. Payloads use the channel structs of jice_pkg and,
+// for W, of the design's configuration (jice_tb_dma_cfg_pkg).
 // The slave drives its outputs on the falling clock edge; every signal is stable at the rising
 // edge.
 // The test classes drive and read the signals through virtual interfaces, which lint does not
@@ -11,6 +12,7 @@ interface jice_tb_axi_wr_if (
 );
 
   import jice_pkg::*;
+  import jice_tb_dma_cfg_pkg::*;
 
   // write address (master to slave)
   logic         aw_valid;

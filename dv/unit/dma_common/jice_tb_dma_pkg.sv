@@ -11,8 +11,9 @@
 /* verilator lint_off UNUSEDPARAM */
 package jice_tb_dma_pkg;
 
-  import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_tb_cfg_pkg::*;
+  import jice_tb_dma_cfg_pkg::*;
 
   // 1 with probability pct percent
   function automatic bit jice_tb_chance(int unsigned pct);

@@ -8,8 +8,9 @@
 /* verilator lint_off UNUSEDPARAM */
 package jice_tb_rdma_pkg;
 
-  import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_tb_cfg_pkg::*;
+  import jice_tb_dma_cfg_pkg::*;
   import jice_tb_dma_pkg::*;
 
   `include "jice_tb_rd_stream.svh"

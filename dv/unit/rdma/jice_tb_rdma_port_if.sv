@@ -1,5 +1,5 @@
-// Request, data and idle ports of jice_rdma as seen by its unit testbench. The testbench drives
-// req_valid, req and data_ready on the falling clock edge.
+// Request, data, dropped-response and idle ports of jice_rdma as seen by its unit testbench. The
+// testbench drives req_valid, req and data_ready on the falling clock edge.
 // The test classes drive and read the signals through virtual interfaces, which lint does not
 // follow; the design ports connected to them are checked where they are declared.
 /* verilator lint_off UNDRIVEN */
@@ -9,6 +9,7 @@ interface jice_tb_rdma_port_if (
 );
 
   import jice_pkg::*;
+  import jice_tb_dma_cfg_pkg::*;
 
   // read segments to the read DMA
   logic          req_valid;
@@ -18,7 +19,8 @@ interface jice_tb_rdma_port_if (
   logic          data_valid;
   logic          data_ready;
   jice_rd_data_t data;
-  // read DMA idle
+  // dropped R beat (one pulse each) and read DMA idle
+  logic          stale;
   logic          idle;
 
 endinterface : jice_tb_rdma_port_if

@@ -10,11 +10,16 @@
 //   random  random streams under changing latency (1..150), reordering, interleaving and
 //           backpressure on AR, R, requests and data, with occasional error beats
 //   reset   reset asserted in the middle of traffic, three times, then fresh traffic
-//   bench   50-cycle fixed latency, no backpressure, in-order R, one long aligned stream
+//   stale   the design alone reset with bursts outstanding (the slave keeps answering them):
+//           every beat after the reset is dropped and pulses stale_rsp_o, then fresh traffic
+//   bench   fixed latency of 50, 100 and 200 cycles, no backpressure, in-order R, one long
+//           aligned stream each; the bus must reach MaxReadBursts outstanding bursts
 // Expected words come from jice_tb_rd_stream (byte model). Checks in every cycle: idle_o low
-// while bursts are outstanding or requested words are missing, a watchdog on progress.
-// Plusargs: +seed=N, +max_cycles=N, +bench_min_pm=N (fail the benchmark below N/1000 words per
-// cycle; 0 reports only), +phases=MASK (bit 0 sweep, 1 errors, 2 random, 3 reset, 4 bench).
+// while bursts are outstanding or requested words are missing, stale_rsp_o only in the stale
+// phase, a watchdog on progress.
+// Plusargs: +seed=N, +max_cycles=N, +bench_min_pm=N (fail the 50-cycle benchmark below N/1000
+// words per cycle; 0 reports only), +bench_long_min_pm=N (the same for 100 and 200 cycles),
+// +phases=MASK (bit 0 sweep, 1 errors, 2 random, 3 reset, 4 bench, 5 stale).
 class jice_tb_rdma_test;
 
   localparam int unsigned Db = DataBytes;
@@ -35,20 +40,28 @@ class jice_tb_rdma_test;
   bit shuffle = 1'b0;  // re-draw the knobs every shuffle_period cycles
   int unsigned shuffle_period = 700;
   int unsigned bench_min_pm = 950;
-  bit [4:0] phases = 5'h1f;
+  int unsigned bench_long_min_pm = 0;
+  bit [5:0] phases = 6'h3f;
   int unsigned n_streams = 0;
+  // reset of the design alone: the slave keeps running and its beats are stale
+  bit dut_reset_only = 1'b0;
+  bit stale_window = 1'b0;  // stale beats expected
+  bit r_xfer = 1'b0;  // an R beat transfers at the coming edge
+  int unsigned n_r_live = 0;  // R beats taken by the design out of reset
+  int unsigned n_stale = 0;  // stale_rsp_o pulses
 
   function new(virtual jice_tb_rst_if rst_vif_i, virtual jice_tb_rdma_port_if vif_i,
                virtual jice_tb_axi_rd_if axi_vif_i);
     rst_vif = rst_vif_i;
     vif = vif_i;
     mem = new();
-    slv = new(axi_vif_i, mem, MaxReadBursts);
+    slv = new(axi_vif_i, mem, SpecMaxReadBursts);
     sink = new(vif_i);
     req = new();
     alloc = new(64'h0000_0010_0000);
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("bench_min_pm=%d", bench_min_pm));
+    void'($value$plusargs("bench_long_min_pm=%d", bench_long_min_pm));
     void'($value$plusargs("phases=%d", phases));
   endfunction
 
@@ -85,7 +98,11 @@ class jice_tb_rdma_test;
   function void checks_per_cycle();
     longint unsigned now;
     now = jice_tb_report::cycle;
-    if (vif.idle && slv.bursts.size() > 0) begin
+    if (vif.stale && !stale_window) begin
+      jice_tb_report::fail("stale_rsp_o pulsed with no reset of the design alone before it");
+    end
+    // after a reset of the design alone the slave's bursts are stale: nothing waits for them
+    if (vif.idle && slv.bursts.size() > 0 && !stale_window) begin
       jice_tb_report::fail($sformatf("idle_o high with %0d bursts outstanding", slv.bursts.size()));
     end
     if (vif.idle && sink.exp.size() > 0 && req.empty() && now > req.last_cycle + 2) begin
@@ -117,11 +134,23 @@ class jice_tb_rdma_test;
   task automatic cycle();
     @(negedge rst_vif.clk_i);
     jice_tb_report::cycle++;
+    // The beat of the last edge counts when the design was out of reset at that edge (rst_ni
+    // changes only between a sample and the following edge)
+    if (r_xfer && rst_vif.rst_ni) n_r_live++;
+    if (vif.stale && rst_vif.rst_ni) n_stale++;
     if (in_reset) begin
       vif.req_valid = 1'b0;
       vif.data_ready = 1'($urandom());
-      slv.reset();
-      #1;
+      if (dut_reset_only) begin
+        slv.drive();
+        #1;
+        r_xfer = slv.vif.r_valid && slv.vif.r_ready;
+        slv.sample();
+      end else begin
+        slv.reset();
+        #1;
+        r_xfer = 1'b0;
+      end
       return;
     end
     if (shuffle && jice_tb_report::cycle % shuffle_period == 0) knobs_random();
@@ -132,6 +161,7 @@ class jice_tb_rdma_test;
     sink.drive();
     #1;
     if (req.sample(vif.req_ready)) last_progress = jice_tb_report::cycle;
+    r_xfer = slv.vif.r_valid && slv.vif.r_ready;
     slv.sample();
     if (sink.sample()) last_progress = jice_tb_report::cycle;
     checks_per_cycle();
@@ -155,15 +185,18 @@ class jice_tb_rdma_test;
       jice_tb_report::fail($sformatf("%s: idle_o low 16 cycles after the drain", phase));
   endtask
 
-  task automatic do_reset(int unsigned n);
+  // Reset of the design for n cycles; with dut_only the slave keeps its bursts and answers them
+  task automatic do_reset(int unsigned n, bit dut_only = 1'b0);
     in_reset = 1'b1;
+    dut_reset_only = dut_only;
     rst_vif.rst_ni = 1'b0;
     req.reset();
     sink.reset();
-    slv.reset();
+    if (!dut_only) slv.reset();
     run_cycles(n);
     rst_vif.rst_ni = 1'b1;
     in_reset = 1'b0;
+    dut_reset_only = 1'b0;
     last_progress = jice_tb_report::cycle;
   endtask
 
@@ -396,7 +429,73 @@ class jice_tb_rdma_test;
     shuffle = 1'b0;
   endtask
 
-  task automatic phase_bench();
+  // Reset of the design alone with bursts outstanding: the slave (the interconnect) keeps them
+  // and returns their remaining beats after the reset. Each one is dropped and counted
+  // (stale_rsp_o), no word leaves, and streams after the beats have drained are correct.
+  // Assertions are off during the stale beats, as the design flags each one (RStale_A);
+  // $assertoff takes no scope in Verilator, so all are off.
+  task automatic phase_stale();
+    int unsigned     k;
+    int unsigned     due;
+    int unsigned     r0;
+    int unsigned     s0;
+    longint unsigned t0;
+    jice_tb_report::info("phase stale");
+    for (int unsigned r = 0; r < 3; r++) begin
+      knobs_random();
+      shuffle = 1'b0;
+      slv.lat_min = 30;
+      slv.lat_max = 150;
+      slv.pct_ar_ready = 100;
+      slv.pct_r_valid = 100;
+      sink.pct_ready = 100;
+      req.pct_valid = 100;
+      repeat (150) begin
+        jice_tb_rd_stream s;
+        s = rand_stream(4);
+        if (jice_tb_chance(10)) add_random_errors(s);
+        issue(s);
+      end
+      run_cycles($urandom_range(1500, 200));
+      k = 0;
+      while (slv.bursts.size() < 4 && k < 20_000) begin
+        cycle();
+        k++;
+      end
+      if (slv.bursts.size() < 4) jice_tb_report::fail("stale: fewer than 4 bursts outstanding");
+      due = slv.bursts.size();
+      $assertoff;
+      stale_window = 1'b1;
+      r0 = n_r_live;
+      s0 = n_stale;
+      do_reset($urandom_range(6, 2), 1'b1);
+      t0 = jice_tb_report::cycle;
+      while (!slv.quiet() && jice_tb_report::cycle - t0 < 5000) cycle();
+      run_cycles(4);
+      if (!slv.quiet()) jice_tb_report::fail("stale: the slave's beats did not drain");
+      if (n_r_live == r0) jice_tb_report::fail("stale: no beat arrived after the reset");
+      if (n_stale - s0 != n_r_live - r0) begin
+        jice_tb_report::fail(
+          $sformatf(
+          "stale: %0d beats after the reset, %0d stale pulses", n_r_live - r0, n_stale - s0));
+      end
+      if (!vif.idle) jice_tb_report::fail("stale: idle_o low after the stale beats");
+      jice_tb_report::info(
+        $sformatf(
+        "stale: %0d bursts outstanding at the reset, %0d beats after it", due, n_r_live - r0));
+      stale_window = 1'b0;
+      $asserton;
+      knobs_random();
+      shuffle = 1'b1;
+      repeat (100) issue(rand_stream(5));
+      drain("after stale beats");
+      shuffle = 1'b0;
+    end
+  endtask
+
+  // One long aligned stream at a fixed read latency, no backpressure: words per cycle from the
+  // first to the last word, and the most bursts outstanding (must reach MaxReadBursts)
+  task automatic bench_at(int unsigned lat, int unsigned min_pm);
     jice_tb_rd_stream s;
     longint unsigned  a;
     longint unsigned  t0;
@@ -405,9 +504,8 @@ class jice_tb_rdma_test;
     int unsigned      words;
     real              wpc;
     string            msg;
-    jice_tb_report::info("phase bench");
-    slv.lat_min = 50;
-    slv.lat_max = 50;
+    slv.lat_min = lat;
+    slv.lat_max = lat;
     slv.reorder = 1'b0;
     slv.interleave = 1'b0;
     slv.pct_ar_ready = 100;
@@ -415,6 +513,7 @@ class jice_tb_rdma_test;
     sink.pct_ready = 100;
     req.pct_valid = 100;
     run_cycles(4);
+    slv.max_out = 0;
     s = new_stream();
     a = alloc.take(65536, jice_tb_addr_alloc::PLACE_PAGE_START);
     for (int unsigned i = 0; i < 4; i++) s.add(a + i * 16384, 16384);
@@ -427,16 +526,34 @@ class jice_tb_rdma_test;
     // window from the first to the last word of the stream
     span = sink.last_cycle - sink.mark_cycle + 1;
     wpc = real'(words) / real'(span);
-    msg = $sformatf("BENCH rdma words_per_cycle=%0.3f (%s: %0d words in %0d cycles;", wpc,
-                    ConfigName, words, span);
-    msg = {msg, $sformatf(" first word %0d cycles after the request, read latency 50)",
-                          sink.mark_cycle - t0)};
+    msg = $sformatf("BENCH rdma read_latency=%0d words_per_cycle=%0.3f max_outstanding=%0d", lat,
+                    wpc, slv.max_out);
+    msg = {msg, $sformatf(" (%s: %0d words in %0d cycles; first word %0d cycles after the request)",
+                          ConfigName, words, span, sink.mark_cycle - t0)};
     $display("%s", msg);
-    if (bench_min_pm > 0 && wpc < real'(bench_min_pm) / 1000.0) begin
-      jice_tb_report::fail(
-        $sformatf("benchmark: %0.3f words per cycle, below %0.3f", wpc, real'(bench_min_pm) / 1000.0
-        ));
+    if (min_pm > 0 && wpc < real'(min_pm) / 1000.0) begin
+      jice_tb_report::fail($sformatf(
+                           "benchmark at read latency %0d: %0.3f words per cycle, below %0.3f",
+                           lat,
+                           wpc,
+                           real'(min_pm) / 1000.0
+                           ));
     end
+    if (slv.max_out != SpecMaxReadBursts) begin
+      jice_tb_report::fail($sformatf(
+                           "benchmark at read latency %0d: %0d bursts outstanding, not %0d",
+                           lat,
+                           slv.max_out,
+                           SpecMaxReadBursts
+                           ));
+    end
+  endtask
+
+  task automatic phase_bench();
+    jice_tb_report::info("phase bench");
+    bench_at(50, bench_min_pm);
+    bench_at(100, bench_long_min_pm);
+    bench_at(200, bench_long_min_pm);
   endtask
 
   task automatic run();
@@ -444,8 +561,8 @@ class jice_tb_rdma_test;
                          "jice_rdma test: %s, DataBytes %0d, MaxReadBursts %0d, RobBeats %0d",
                          ConfigName,
                          DataBytes,
-                         MaxReadBursts,
-                         RobBeats
+                         SpecMaxReadBursts,
+                         SpecRobBeats
                          ));
     rst_vif.rst_ni = 1'b0;
     vif.req_valid = 1'b0;
@@ -461,6 +578,7 @@ class jice_tb_rdma_test;
     if (phases[1]) phase_errors();
     if (phases[2]) phase_random();
     if (phases[3]) phase_reset();
+    if (phases[5]) phase_stale();
     if (phases[4]) phase_bench();
     jice_tb_report::info($sformatf(
                          "%0d streams, %0d words, %0d bursts, %0d beats, max %0d outstanding",
@@ -470,10 +588,15 @@ class jice_tb_rdma_test;
                          slv.n_beats,
                          slv.max_out
                          ));
-    jice_tb_report::info(
-      $sformatf(
-      "%0d beats out of AR order, %0d beats interleaved", slv.n_ooo_beats, slv.n_switch_beats));
-    if (phases[2] && (slv.n_ooo_beats == 0 || slv.n_switch_beats == 0)) begin
+    jice_tb_report::info($sformatf(
+                         "%0d beats out of AR order, %0d beats interleaved, %0d stale",
+                         slv.n_ooo_beats,
+                         slv.n_switch_beats,
+                         n_stale
+                         ));
+    // With one outstanding burst the slave can neither reorder nor interleave
+    if (phases[2] && (SpecMaxReadBursts > 1) &&
+        (slv.n_ooo_beats == 0 || slv.n_switch_beats == 0)) begin
       jice_tb_report::fail("no out-of-order or no interleaved read data was returned");
     end
     jice_tb_report::final_report("rdma");

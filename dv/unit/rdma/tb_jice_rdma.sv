@@ -1,14 +1,19 @@
-// Unit testbench of jice_rdma in the configuration it is built with (DataWidth, MaxReadBursts,
-// RobBeats of jice_cfg_pkg). The test (jice_tb_rdma_test) drives read segments and consumes
-// words; jice_tb_axi_rd_slave answers AR with random latency, out-of-order and interleaved
-// beats, stalls and injected error responses over a byte model of memory; jice_tb_axi_rd_checker
-// checks the AXI4 read rules with concurrent assertions. Everything is driven on the falling
-// clock edge. Plusargs: +seed=N and those of jice_tb_rdma_test.
+// Unit testbench of jice_rdma at the configuration of the test's CONFIG: the design takes TbCfg of
+// jice_tb_cfg_pkg, the test classes the specification's values (SpecDataWidth, SpecMaxReadBursts,
+// SpecRobBeats), and the build fails when the two differ. The test (jice_tb_rdma_test) drives
+// read segments and consumes words; jice_tb_axi_rd_slave answers AR with random latency,
+// out-of-order and interleaved beats, stalls and injected error responses over a byte model of
+// memory; jice_tb_axi_rd_checker checks the AXI4 read rules with concurrent assertions.
+// Everything is driven on the falling clock edge. Plusargs: +seed=N and those of
+// jice_tb_rdma_test.
+`include "jice_assert.svh"
 module tb_jice_rdma;
 
-  import jice_cfg_pkg::*;
-  import jice_pkg::*;
+  import jice_tb_cfg_pkg::*;
   import jice_tb_rdma_pkg::*;
+
+  `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
+                      "TbCfg differs from the Spec* values of jice_tb_cfg_pkg")
 
   logic clk_i;
 
@@ -20,8 +25,7 @@ module tb_jice_rdma;
   jice_tb_axi_rd_if u_axi_if (.clk_i(clk_i));
 
   jice_rdma #(
-    .MaxBursts(MaxReadBursts),
-    .RobDepth (RobBeats)
+    .Cfg(TbCfg)
   ) u_dut (
     .clk_i       (clk_i),
     .rst_ni      (u_rst_if.rst_ni),
@@ -37,11 +41,12 @@ module tb_jice_rdma;
     .r_valid_i   (u_axi_if.r_valid),
     .r_ready_o   (u_axi_if.r_ready),
     .r_i         (u_axi_if.r),
+    .stale_rsp_o (u_port_if.stale),
     .idle_o      (u_port_if.idle)
   );
 
   jice_tb_axi_rd_checker #(
-    .MaxIds(MaxReadBursts)
+    .MaxIds(SpecMaxReadBursts)
   ) u_axi_checker (
     .clk_i     (clk_i),
     .rst_ni    (u_rst_if.rst_ni),

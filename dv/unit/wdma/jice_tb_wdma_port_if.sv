@@ -1,6 +1,6 @@
 // Job-side ports of jice_wdma as seen by its unit testbench: write jobs and output segments (from
-// the scheduler), output blocks and job results (from the crypto core), completion events and
-// idle. The testbench drives the four input streams on the falling clock edge.
+// the scheduler), output blocks and job results (from the crypto core), completion events,
+// dropped write responses and idle. The testbench drives the four input streams on the falling clock edge.
 // The test classes drive and read the signals through virtual interfaces, which lint does not
 // follow; the design ports connected to them are checked where they are declared.
 /* verilator lint_off UNDRIVEN */
@@ -10,6 +10,7 @@ interface jice_tb_wdma_port_if (
 );
 
   import jice_pkg::*;
+  import jice_tb_dma_cfg_pkg::*;
 
   // write jobs and output segments
   logic          wjob_valid;
@@ -28,7 +29,8 @@ interface jice_tb_wdma_port_if (
   // completion events
   logic          cpl_evt_valid;
   jice_cpl_evt_t cpl_evt;
-  // write DMA idle
+  // dropped B response (one pulse each) and write DMA idle
+  logic          stale;
   logic          idle;
 
 endinterface : jice_tb_wdma_port_if

@@ -53,6 +53,7 @@ class jice_tb_wdma_sb;
     longint unsigned a[$];
     int unsigned     n[$];
     int unsigned     k;
+    bit              tag_wr;
     k = 0;
     foreach (j.segs[s]) begin
       for (int unsigned i = 0; i < 32'(j.segs[s].len); i++) begin
@@ -60,8 +61,10 @@ class jice_tb_wdma_sb;
         k++;
       end
     end
+    // A tag may be withheld after a data write error: written wholly or not at all
+    tag_wr = j.tag_exp && j.wj.tag_len != 0 && slv.wstate.exists(longint'(j.wj.tag_ptr));
     for (int unsigned i = 0; i < 32'(j.wj.tag_len); i++) begin
-      if (j.tag_exp) check_byte(j, "tag", longint'(j.wj.tag_ptr) + i, j.jr.tag[8*i+:8]);
+      if (tag_wr) check_byte(j, "tag", longint'(j.wj.tag_ptr) + i, j.jr.tag[8*i+:8]);
       else check_untouched(j, "unwritten tag", longint'(j.wj.tag_ptr) + i);
     end
     for (int unsigned i = 0; i < CplBytes; i++) begin
@@ -76,15 +79,16 @@ class jice_tb_wdma_sb;
     end
   endfunction
 
-  // Drops every address of the job (buffers and guards) and its per-job slave state
-  function void retire(jice_tb_wjob j);
+  // Drops every address of the job (buffers and guards) and its per-job slave state; abandoned:
+  // the design was reset alone, so responses of the job may still arrive
+  function void retire(jice_tb_wjob j, bit abandoned = 1'b0);
     longint unsigned a[$];
     int unsigned     n[$];
     j.buffers(a, n);
     foreach (a[b]) begin
       for (longint unsigned x = a[b] - guard; x < a[b] + n[b] + guard; x++) slv.forget_addr(x);
     end
-    slv.forget_owner(j.seq);
+    slv.forget_owner(j.seq, abandoned);
   endfunction
 
   function void on_evt(jice_cpl_evt_t e);
@@ -133,7 +137,7 @@ class jice_tb_wdma_sb;
     if (wr_err) n_wr_err++;
     if (wr_err) n_res_wr_err[j.jr.status[2:0]]++;
     if (cpl_err) n_cpl_err++;
-    if (j.tag_exp) n_tags++;
+    if (j.tag_exp && slv.wstate.exists(longint'(j.wj.tag_ptr))) n_tags++;
     n_status[st[2:0]]++;
     retire(j);
   endfunction
@@ -148,8 +152,8 @@ class jice_tb_wdma_sb;
   endfunction
 
   // Reset: jobs in flight are abandoned
-  function void drop_all();
-    foreach (pending[i]) retire(pending[i]);
+  function void drop_all(bit abandoned = 1'b0);
+    foreach (pending[i]) retire(pending[i], abandoned);
     pending.delete();
   endfunction
 

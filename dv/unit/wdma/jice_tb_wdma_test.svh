@@ -5,18 +5,24 @@
 //             jobs up to 65535 bytes; buffers across page-number carries (bit 32, bit 40)
 //   errors    SLVERR/DECERR on data, tag and completion writes at a high rate, then checked that
 //             each kind was hit
+//   tag_err   jobs whose data writes fail, the job result given only after the error response:
+//             no tag written, ST_WR_ERR; clean jobs between them write their tags
 //   random    random jobs under changing AW/W/B backpressure, write response latency 1..150 and
 //             input gaps on all four streams, with occasional write errors
 //   reset     reset asserted in the middle of traffic, three times, then fresh traffic
+//   stale     the design alone reset while write responses are due (the slave keeps them and
+//             answers, and drops the half-written bursts): each response is dropped and pulses
+//             stale_rsp_o, then fresh traffic is correct
 //   bench     AW and W always ready, inputs always valid, 50-cycle write responses, long jobs
 //   cpl_page  completion records straddling a 4 KiB boundary (two bursts), with random jobs
 // Other phases place records 16-byte aligned (ring slots) or unaligned within one page.
 // The four input streams are fed independently (random valid gaps), in job order. The write
-// slave checks every written byte and the completion ordering; jice_tb_wdma_sb checks events
-// and memory. Checks in every cycle: idle_o low while an accepted job has no event, watchdog.
-// Plusargs: +seed=N, +max_cycles=N, +bench_min_pm=N (fail the benchmark below N/1000 beats per
-// cycle; 0 reports only), +phases=MASK (bit 0 directed, 1 errors, 2 random, 3 reset, 4 bench,
-// 5 cpl_page: completion records straddling a 4 KiB boundary, not in the default mask), +trace.
+// slave checks every written byte, that no data AW comes before its bytes were delivered, the
+// tag rule and the completion ordering; jice_tb_wdma_sb checks events and memory. Checks in
+// every cycle: idle_o low while an accepted job has no event, stale_rsp_o only in the stale
+// phase, watchdog. Plusargs: +seed=N, +max_cycles=N, +bench_min_pm=N (fail the benchmark below
+// N/1000 beats per cycle; 0 reports only), +phases=MASK (bit 0 directed, 1 errors, 2 random,
+// 3 reset, 4 bench, 5 cpl_page (not in the default mask), 6 tag_err, 7 stale), +trace.
 class jice_tb_wdma_test;
 
   virtual jice_tb_rst_if rst_vif;
@@ -39,8 +45,18 @@ class jice_tb_wdma_test;
   bit shuffle = 1'b0;
   int unsigned shuffle_period = 900;
   int unsigned bench_min_pm = 950;
-  bit [5:0] phases = 6'h1f;
+  bit [7:0] phases = 8'hdf;
   bit cpl_page = 1'b0;  // completion records may straddle a 4 KiB boundary
+  // output blocks and job results not yet transferred, with their jobs (block index in the job)
+  jice_tb_wjob blk_job[$];
+  int unsigned blk_idx[$];
+  int unsigned jres_seq[$];
+  // reset of the design alone: the slave keeps running and its responses are stale
+  bit dut_reset_only = 1'b0;
+  bit stale_window = 1'b0;  // stale responses expected
+  bit b_xfer = 1'b0;  // a B transfers at the coming edge
+  int unsigned n_b_live = 0;  // B transfers taken by the design out of reset
+  int unsigned n_stale = 0;  // stale_rsp_o pulses
 
   function new(virtual jice_tb_rst_if rst_vif_i, virtual jice_tb_wdma_port_if vif_i,
                virtual jice_tb_axi_wr_if axi_vif_i);
@@ -103,9 +119,23 @@ class jice_tb_wdma_test;
     return wjob_src.empty() && seg_src.empty() && oblk_src.empty() && jres_src.empty();
   endfunction
 
+  // The output block accepted by the design: its bytes are available from this cycle on
+  function void on_oblk();
+    jice_tb_wjob j;
+    int unsigned b;
+    j = blk_job.pop_front();
+    b = blk_idx.pop_front();
+    for (int unsigned k = b * BlockBytes; k < (b + 1) * BlockBytes && k < j.oaddr.size(); k++) begin
+      slv.data_avail[j.oaddr[k]] = jice_tb_report::cycle;
+    end
+  endfunction
+
   function void checks_per_cycle();
     longint unsigned now;
     now = jice_tb_report::cycle;
+    if (vif.stale && !stale_window) begin
+      jice_tb_report::fail("stale_rsp_o pulsed with no reset of the design alone before it");
+    end
     if (vif.idle && n_accepted > sb.n_evt && now > wjob_src.last_cycle + 2) begin
       jice_tb_report::fail(
         $sformatf("idle_o high with %0d accepted jobs not completed", n_accepted - sb.n_evt));
@@ -140,13 +170,25 @@ class jice_tb_wdma_test;
     bit moved;
     @(negedge rst_vif.clk_i);
     jice_tb_report::cycle++;
+    // The B of the last edge counts when the design was out of reset at that edge (rst_ni
+    // changes only between a sample and the following edge)
+    if (b_xfer && rst_vif.rst_ni) n_b_live++;
+    if (vif.stale && rst_vif.rst_ni) n_stale++;
     if (in_reset) begin
       vif.wjob_valid = 1'b0;
       vif.seg_valid = 1'b0;
       vif.oblk_valid = 1'b0;
       vif.jres_valid = 1'b0;
-      slv.reset();
-      #1;
+      if (dut_reset_only) begin
+        slv.drive();
+        #1;
+        b_xfer = slv.vif.b_valid && slv.vif.b_ready;
+        slv.sample();
+      end else begin
+        slv.reset();
+        #1;
+        b_xfer = 1'b0;
+      end
       return;
     end
     if (shuffle && jice_tb_report::cycle % shuffle_period == 0) knobs_random();
@@ -170,8 +212,15 @@ class jice_tb_wdma_test;
       moved = 1'b1;
     end
     if (seg_src.sample(vif.seg_ready)) moved = 1'b1;
-    if (oblk_src.sample(vif.oblk_ready)) moved = 1'b1;
-    if (jres_src.sample(vif.jres_ready)) moved = 1'b1;
+    if (oblk_src.sample(vif.oblk_ready)) begin
+      on_oblk();
+      moved = 1'b1;
+    end
+    if (jres_src.sample(vif.jres_ready)) begin
+      slv.jres_cyc[jres_seq.pop_front()] = jice_tb_report::cycle;
+      moved = 1'b1;
+    end
+    b_xfer = slv.vif.b_valid && slv.vif.b_ready;
     slv.sample();
     if (vif.cpl_evt_valid) begin
       if (slv.trace) begin
@@ -206,19 +255,26 @@ class jice_tb_wdma_test;
       jice_tb_report::fail($sformatf("%s: idle_o low 16 cycles after the drain", phase));
   endtask
 
-  task automatic do_reset(int unsigned n);
+  // Reset of the design for n cycles; with dut_only the slave keeps its bursts and answers them
+  task automatic do_reset(int unsigned n, bit dut_only = 1'b0);
     in_reset = 1'b1;
+    dut_reset_only = dut_only;
     rst_vif.rst_ni = 1'b0;
     wjob_src.reset();
     seg_src.reset();
     oblk_src.reset();
     jres_src.reset();
-    slv.reset();
-    sb.drop_all();
+    blk_job.delete();
+    blk_idx.delete();
+    jres_seq.delete();
+    if (dut_only) slv.dut_reset();
+    else slv.reset();
+    sb.drop_all(dut_only);
     n_accepted = sb.n_evt;
     run_cycles(n);
     rst_vif.rst_ni = 1'b1;
     in_reset = 1'b0;
+    dut_reset_only = 1'b0;
     last_progress = jice_tb_report::cycle;
   endtask
 
@@ -262,7 +318,7 @@ class jice_tb_wdma_test;
     longint unsigned a;
     j = new(next_seq++);
     tag_lens = '{4, 8, 12, 13, 14, 15, 16};
-    j.wj.qid = QueueWidth'($urandom_range(NumQueues - 1, 0));
+    j.wj.qid = QueueWidth'($urandom_range(SpecNumQueues - 1, 0));
     j.wj.idx = IdxWidth'($urandom());
     j.wj.cookie = $urandom();
     j.wj.irq = 1'($urandom());
@@ -342,12 +398,22 @@ class jice_tb_wdma_test;
     return make_job(no_data ? 0 : rand_len(), $urandom_range(8, 1), st, det, jice_tb_chance(70));
   endfunction
 
-  function void issue(jice_tb_wjob j);
+  // Queues the job on the four inputs; with_result 0 leaves its result to push_result
+  function void issue(jice_tb_wjob j, bit with_result = 1'b1);
     sb.add(j);
     wjob_src.push(j.wj);
     foreach (j.segs[i]) seg_src.push(j.segs[i]);
-    foreach (j.blks[i]) oblk_src.push(j.blks[i]);
+    foreach (j.blks[i]) begin
+      oblk_src.push(j.blks[i]);
+      blk_job.push_back(j);
+      blk_idx.push_back(i);
+    end
+    if (with_result) push_result(j);
+  endfunction
+
+  function void push_result(jice_tb_wjob j);
     jres_src.push(j.jr);
+    jres_seq.push_back(j.seq);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -508,6 +574,110 @@ class jice_tb_wdma_test;
     shuffle = 1'b0;
   endtask
 
+  // Data writes that fail before the job result arrives: the tag is not written (doc/wdma.rst,
+  // section "Completion status and error handling"). Each such job is fed alone: its result
+  // waits until the design has taken an error response of its data.
+  task automatic phase_tag_err();
+    jice_tb_wjob     j;
+    int unsigned     n0;
+    longint unsigned t0;
+    jice_tb_report::info("phase tag_err");
+    knobs_random();
+    slv.b_lat_min = 1;
+    slv.b_lat_max = 40;
+    set_errors(0, 0, 0);
+    n0 = slv.n_tag_forbidden;
+    for (int unsigned i = 0; i < 40; i++) begin
+      j = make_job($urandom_range(600, 1), $urandom_range(3, 1), ST_OK, MAL_NONE, 1'b1);
+      slv.force_data_err[j.seq] = 1'b1;
+      issue(j, 1'b0);
+      t0 = jice_tb_report::cycle;
+      while (!slv.data_err.exists(
+        j.seq
+      ) || !slv.data_err[j.seq]) begin
+        cycle();
+        if (jice_tb_report::cycle - t0 > 20_000) begin
+          jice_tb_report::fail($sformatf("tag_err: no data error response for %s", j.describe()));
+          break;
+        end
+      end
+      run_cycles($urandom_range(3, 0));
+      push_result(j);
+      // clean jobs between them write their tags
+      repeat ($urandom_range(2, 0)) issue(rand_job());
+    end
+    drain("tag_err");
+    if (slv.n_tag_forbidden - n0 < 40) begin
+      jice_tb_report::fail(
+        $sformatf(
+        "tag_err: %0d of 40 jobs had their tag withheld as required", slv.n_tag_forbidden - n0));
+    end
+    jice_tb_report::info($sformatf(
+                         "tag_err: %0d tags withheld after a data error (%0d required)",
+                         slv.n_tag_withheld,
+                         slv.n_tag_forbidden
+                         ));
+  endtask
+
+  // Reset of the design alone with write responses due: the slave (the interconnect) keeps them
+  // and answers after the reset. Each one is dropped and counted (stale_rsp_o), and traffic
+  // after the responses have drained is correct. Assertions are off during the stale responses,
+  // as the design flags each one (BStale_A); $assertoff takes no scope in Verilator, so all are off.
+  task automatic phase_stale();
+    int unsigned     k;
+    int unsigned     due;
+    int unsigned     b0;
+    int unsigned     s0;
+    longint unsigned t0;
+    jice_tb_report::info("phase stale");
+    for (int unsigned r = 0; r < 3; r++) begin
+      knobs_random();
+      slv.b_lat_min = 40;
+      slv.b_lat_max = 200;
+      slv.pct_b_valid = 100;
+      shuffle = 1'b0;
+      set_errors(20, 20, 20);
+      repeat (100) issue(rand_job());
+      run_cycles($urandom_range(1500, 300));
+      // a moment with responses due
+      k = 0;
+      while (slv.bq.size() < 4 && k < 20_000) begin
+        cycle();
+        k++;
+      end
+      if (slv.bq.size() < 4) jice_tb_report::fail("stale: fewer than 4 write responses due");
+      due = slv.bq.size();
+      $assertoff;
+      stale_window = 1'b1;
+      b0 = n_b_live;
+      s0 = n_stale;
+      do_reset($urandom_range(6, 2), 1'b1);
+      t0 = jice_tb_report::cycle;
+      while (!slv.quiet() && jice_tb_report::cycle - t0 < 5000) cycle();
+      run_cycles(4);
+      if (!slv.quiet()) jice_tb_report::fail("stale: the slave's responses did not drain");
+      if (n_b_live == b0) jice_tb_report::fail("stale: no response arrived after the reset");
+      if (n_stale - s0 != n_b_live - b0) begin
+        jice_tb_report::fail(
+          $sformatf(
+          "stale: %0d responses after the reset, %0d stale pulses", n_b_live - b0, n_stale - s0));
+      end
+      if (!vif.idle) jice_tb_report::fail("stale: idle_o low after the stale responses");
+      jice_tb_report::info(
+        $sformatf("stale: %0d responses due at the reset, %0d after it, dropped", due, n_b_live - b0
+        ));
+      stale_window = 1'b0;
+      $asserton;
+      set_errors(0, 0, 0);
+      knobs_random();
+      shuffle = 1'b1;
+      repeat (100) issue(rand_job());
+      drain("after stale responses");
+      shuffle = 1'b0;
+    end
+    if (slv.n_dropped_b == 0) jice_tb_report::fail("stale: no response of an abandoned job");
+  endtask
+
   // Completion records straddling a 4 KiB boundary (written as two bursts; doc/wdma.rst, section
   // "Tag and completion writes": addresses other than 16-byte aligned are written correctly too)
   task automatic phase_cpl_page();
@@ -569,8 +739,10 @@ class jice_tb_wdma_test;
   endtask
 
   task automatic run();
-    jice_tb_report::info(
-      $sformatf("jice_wdma test: %s, DataBytes %0d, MaxJobs %0d", ConfigName, DataBytes, MaxJobs));
+    string msg;
+    msg = $sformatf("jice_wdma test: %s, DataBytes %0d, MaxJobs %0d", ConfigName, DataBytes,
+                    SpecMaxJobs);
+    jice_tb_report::info(msg);
     rst_vif.rst_ni = 1'b0;
     vif.wjob_valid = 1'b0;
     vif.seg_valid = 1'b0;
@@ -585,8 +757,10 @@ class jice_tb_wdma_test;
     if (!vif.idle) jice_tb_report::fail("idle_o low after reset");
     if (phases[0]) phase_directed();
     if (phases[1]) phase_errors();
+    if (phases[6]) phase_tag_err();
     if (phases[2]) phase_random();
     if (phases[3]) phase_reset();
+    if (phases[7]) phase_stale();
     if (phases[4]) phase_bench();
     if (phases[5]) phase_cpl_page();
     jice_tb_report::info($sformatf(
@@ -603,6 +777,16 @@ class jice_tb_wdma_test;
                          slv.n_bursts[2]
                          ));
     jice_tb_report::info(sb.stats());
+    jice_tb_report::info($sformatf(
+                         {
+                           "%0d tags withheld after a data error (%0d required), %0d stale ",
+                           "responses; data AW valid at least %0d cycles after its last block"
+                         },
+                         slv.n_tag_withheld,
+                         slv.n_tag_forbidden,
+                         n_stale,
+                         slv.aw_lag_min
+                         ));
     jice_tb_report::final_report("wdma");
   endtask
 

@@ -5,7 +5,9 @@
 //   text_len; none when text_len is 0), delivered as 16-byte blocks in bus order, the last one
 //   with 1..16 bytes, zeros above, and last set;
 // * tag: tag_len bytes of the job result's tag (bus order) at tag_ptr, only when tag_wr is set
-//   and the result is ST_OK;
+//   and the result is ST_OK (tag_exp), and not once a data write of the job has failed: never
+//   when a data error response reached the design before the job result, always when no data
+//   write failed (checked by jice_tb_axi_wr_slave);
 // * completion record: 16 bytes at cpl_addr, word 0 STATUS, DETAIL, QUEUE, IDX at the Cpl*Lsb
 //   positions of jice_pkg, word 1 COOKIE, other bits zero; STATUS follows the precedence of the
 //   programming model: the result's status when it is neither ST_OK nor ST_AUTH_FAIL (DETAIL the
@@ -13,13 +15,14 @@
 //   the result's status (ST_OK or ST_AUTH_FAIL).
 class jice_tb_wjob;
 
-  int unsigned       seq;
-  jice_wjob_t        wj;
-  jice_seg_t         segs    [$];
-  jice_oblk_t        blks    [$];
-  jice_jres_t        jr;
-  bit          [7:0] out     [$];
-  bit                tag_exp;
+  int unsigned           seq;
+  jice_wjob_t            wj;
+  jice_seg_t             segs    [$];
+  jice_oblk_t            blks    [$];
+  jice_jres_t            jr;
+  bit              [7:0] out     [$];
+  longint unsigned       oaddr   [$];  // address of each output byte
+  bit                    tag_exp;
 
   function new(int unsigned seq_i);
     seq = seq_i;
@@ -33,6 +36,11 @@ class jice_tb_wjob;
     int unsigned n;
     out.delete();
     blks.delete();
+    oaddr.delete();
+    foreach (segs[s]) begin
+      for (int unsigned i = 0; i < 32'(segs[s].len); i++)
+      oaddr.push_back(longint'(segs[s].addr) + i);
+    end
     for (int unsigned i = 0; i < 32'(wj.text_len); i++) out.push_back(8'($urandom()));
     for (int unsigned i = 0; i < out.size(); i += BlockBytes) begin
       n = (out.size() - i < BlockBytes) ? out.size() - i : BlockBytes;
@@ -52,10 +60,6 @@ class jice_tb_wjob;
     jr.tag = '0;
     for (int unsigned j = 0; j < 32'(wj.tag_len); j++) jr.tag[8*j+:8] = 8'($urandom());
     tag_exp = wj.tag_wr && st == ST_OK && wj.tag_len != 0;
-  endfunction
-
-  function int unsigned acked_bytes();
-    return 32'(wj.text_len) + (tag_exp ? 32'(wj.tag_len) : 0);
   endfunction
 
   function void exp_status(bit wr_err, output jice_status_e st, output jice_mal_e det);
@@ -86,7 +90,7 @@ class jice_tb_wjob;
     return {w1, w0};
   endfunction
 
-  // Registers every writable byte and the bytes whose responses precede the completion
+  // Registers every writable byte, the data bytes and the bytes of a tag that may be written
   function void enroll(jice_tb_axi_wr_slave slv);
     int unsigned k;
     k = 0;
@@ -104,7 +108,7 @@ class jice_tb_wjob;
     for (int unsigned j = 0; j < CplBytes; j++) begin
       slv.allow(longint'(wj.cpl_addr) + j, seq, jice_tb_axi_wr_slave::KindCpl, 8'h00);
     end
-    slv.add_owner(seq, acked_bytes());
+    slv.add_owner(seq, 32'(wj.text_len), tag_exp ? 32'(wj.tag_len) : 0);
   endfunction
 
   // Buffers of the job as (address, length) pairs: segments, tag field, completion record

@@ -1,16 +1,20 @@
-// Unit testbench of jice_wdma in the configuration it is built with (DataWidth, MaxJobs of
-// jice_cfg_pkg). The test (jice_tb_wdma_test) feeds write jobs, output segments, output blocks
-// and job results as four independent streams in job order and checks completion events;
-// jice_tb_axi_wr_slave accepts AW and W with random backpressure, checks every write against the
-// job buffers and the completion ordering, and answers with random latency and injected errors
-// over a byte model of memory; jice_tb_axi_wr_checker checks the AXI4 write rules with concurrent
-// assertions. Everything is driven on the falling clock edge. Plusargs: +seed=N and those of
-// jice_tb_wdma_test.
+// Unit testbench of jice_wdma at the configuration of the test's CONFIG: the design takes TbCfg of
+// jice_tb_cfg_pkg, the test classes the specification's values (SpecDataWidth, SpecMaxJobs,
+// SpecNumQueues), and the build fails when the two differ. The test (jice_tb_wdma_test) feeds
+// write jobs, output segments, output blocks and job results as four independent streams in job
+// order and checks completion events; jice_tb_axi_wr_slave accepts AW and W with random
+// backpressure, checks every write against the job buffers and the completion ordering, and
+// answers with random latency and injected errors over a byte model of memory;
+// jice_tb_axi_wr_checker checks the AXI4 write rules with concurrent assertions. Everything is
+// driven on the falling clock edge. Plusargs: +seed=N and those of jice_tb_wdma_test.
+`include "jice_assert.svh"
 module tb_jice_wdma;
 
-  import jice_cfg_pkg::*;
-  import jice_pkg::*;
+  import jice_tb_cfg_pkg::*;
   import jice_tb_wdma_pkg::*;
+
+  `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
+                      "TbCfg differs from the Spec* values of jice_tb_cfg_pkg")
 
   logic clk_i;
 
@@ -21,7 +25,9 @@ module tb_jice_wdma;
   jice_tb_wdma_port_if u_port_if (.clk_i(clk_i));
   jice_tb_axi_wr_if u_axi_if (.clk_i(clk_i));
 
-  jice_wdma u_dut (
+  jice_wdma #(
+    .Cfg(TbCfg)
+  ) u_dut (
     .clk_i          (clk_i),
     .rst_ni         (u_rst_if.rst_ni),
     .wjob_valid_i   (u_port_if.wjob_valid),
@@ -47,6 +53,7 @@ module tb_jice_wdma;
     .b_valid_i      (u_axi_if.b_valid),
     .b_ready_o      (u_axi_if.b_ready),
     .b_i            (u_axi_if.b),
+    .stale_rsp_o    (u_port_if.stale),
     .idle_o         (u_port_if.idle)
   );
 
