@@ -1,9 +1,10 @@
 // Queue scheduler of Jerez-ICE.
 //
 // fetch (queue indices, descriptor prefetch into the prefetch buffer RAM, WRR selection), decode
-// (buffer read-out, descriptor checks), list (gather and scatter list walk) and issue (job,
-// write job and segments, in one global order) in a pipeline. Read requests of the list walker
-// take priority over descriptor prefetch into a two-entry request FIFO. Read data of clients
+// (buffer read-out, descriptor checks), list (gather and scatter list walks of up to IssueWindow
+// jobs at once, started by decode) and issue (job, write job and segments, in one global order)
+// in a pipeline. Read requests of the list walker take priority over descriptor prefetch into a
+// two-entry request FIFO. Read data of clients
 // RD_DESC and RD_LIST is always accepted (rd_data_ready_o = 1): both requesters reserve the space
 // for their data before they request it.
 // Latency of a compact job whose descriptor has landed: hand-over, DescBeats + 2 cycles of
@@ -12,11 +13,31 @@
 // Inline port: inl_req_i stops hand-overs at once; inl_gnt_o rises (registered) once no
 // descriptor is between hand-over and the output FIFOs, so the streams are at a job boundary.
 // idle_o: no descriptor read outstanding, no job taken and not completed, nothing to hand over.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_sched_types.svh"
 module jice_sched
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_sched_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_rd_data_t = `JICE_RD_DATA_T(Cfg),
+  localparam type jice_job_t = `JICE_JOB_T(Cfg),
+  localparam type jice_wjob_t = `JICE_WJOB_T(Cfg),
+  localparam type jice_cpl_evt_t = `JICE_CPL_EVT_T(Cfg),
+  localparam type jice_sched_pop_t = `JICE_SCHED_POP_T(Cfg),
+  localparam type jice_sched_desc_t = `JICE_SCHED_DESC_T(Cfg),
+  localparam type jice_sched_walk_t = `JICE_SCHED_WALK_T(Cfg),
+  localparam int unsigned DataWidth = Cfg.DataWidth,
+  localparam int unsigned NumQueues = Cfg.NumQueues,
+  localparam int unsigned QueueWidth = jice_queue_width(Cfg),
+  localparam int unsigned SlotWidth = jice_sched_slot_width(Cfg.PrefetchDepth),
+  localparam int unsigned DescBeats = jice_sched_desc_beats(Cfg.DataWidth),
+  // Prefetch buffer address {queue, slot, beat}
+  localparam int unsigned PfRamAddrWidth = QueueWidth + SlotWidth + $clog2(DescBeats),
+  localparam int unsigned PfRamDepth = 2 ** PfRamAddrWidth
+) (
   input  logic                clk_i,
   input  logic                rst_ni,
   // configuration and status (from and to the register file)
@@ -56,8 +77,6 @@ module jice_sched
   output logic                idle_o
 );
 
-  `include "jice_assert.svh"
-
   // fetch to decode
   logic                      pop_valid;
   logic                      pop_ready;
@@ -74,9 +93,8 @@ module jice_sched
   logic                      dec_ready;
   jice_sched_desc_t          dec;
   logic                      dec_empty;
-  // issue to list walker
+  // decode to list walker, list walker to issue
   logic                      walk_valid;
-  logic                      walk_ready;
   jice_sched_walk_t          walk;
   logic                      lres_valid;
   logic                      lres_ready;
@@ -106,7 +124,9 @@ module jice_sched
   // ---------------------------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------------------------
-  jice_sched_fetch u_fetch (
+  jice_sched_fetch #(
+    .Cfg(Cfg)
+  ) u_fetch (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .global_enable_i(global_enable_i),
@@ -143,7 +163,9 @@ module jice_sched
     .rd_data_o(pf_rd_data)
   );
 
-  jice_sched_decode u_decode (
+  jice_sched_decode #(
+    .Cfg(Cfg)
+  ) u_decode (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .pop_valid_i (pop_valid),
@@ -156,18 +178,19 @@ module jice_sched
     .dec_valid_o (dec_valid),
     .dec_ready_i (dec_ready),
     .dec_o       (dec),
+    .walk_valid_o(walk_valid),
+    .walk_o      (walk),
     .empty_o     (dec_empty)
   );
 
-  jice_sched_issue u_issue (
+  jice_sched_issue #(
+    .Cfg(Cfg)
+  ) u_issue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .dec_valid_i  (dec_valid),
     .dec_ready_o  (dec_ready),
     .dec_i        (dec),
-    .walk_valid_o (walk_valid),
-    .walk_ready_i (walk_ready),
-    .walk_o       (walk),
     .lres_valid_i (lres_valid),
     .lres_ready_o (lres_ready),
     .lres_i       (lres),
@@ -191,11 +214,12 @@ module jice_sched
     .wseg_o       (wseg_o)
   );
 
-  jice_sched_list u_list (
+  jice_sched_list #(
+    .Cfg(Cfg)
+  ) u_list (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .walk_valid_i(walk_valid),
-    .walk_ready_o(walk_ready),
     .walk_i      (walk),
     .res_valid_o (lres_valid),
     .res_ready_i (lres_ready),
@@ -250,7 +274,8 @@ module jice_sched
   // ---------------------------------------------------------------------------------------------
   // Inline port grant and idle
   // ---------------------------------------------------------------------------------------------
-  logic inl_gnt_d, inl_gnt_q;
+  logic inl_gnt_d;
+  logic inl_gnt_q;
 
   assign inl_gnt_d = inl_req_i && dec_empty;
   assign inl_gnt_o = inl_gnt_q;

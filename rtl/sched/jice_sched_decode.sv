@@ -2,22 +2,40 @@
 //
 // A descriptor handed over by fetch is read from the prefetch buffer one bus word per cycle
 // (DescBeats cycles), assembled into a 64-byte register and checked in the cycle after its last
-// word arrives; the result (jice_sched_desc_t, with status and detail) enters a two-entry FIFO to
-// issue. Latency from the hand-over to the FIFO input: DescBeats + 2 cycles. Reads of
-// consecutive descriptors run back to back: the next hand-over is taken in the cycle of the
-// previous descriptor's last read, so one descriptor leaves every DescBeats cycles.
-// Credit: a hand-over is taken only while fewer than DecDepth descriptors are between the
+// word arrives; the result (jice_sched_desc_t, with status and detail) enters a FIFO of
+// IssueWindow entries to issue. Latency from the hand-over to the FIFO input: DescBeats + 2
+// cycles. Reads of consecutive descriptors run back to back: the next hand-over is taken in the
+// cycle of the previous descriptor's last read, so one descriptor leaves every DescBeats cycles.
+// Credit: a hand-over is taken only while fewer than IssueWindow descriptors are between the
 // hand-over and the FIFO output, so the checked descriptor always finds room (the pipeline has
 // no stall). hold_i (inline port request) stops hand-overs; empty_o says none is in the pipeline.
+// A gather descriptor with ST_OK also starts its list walk (walk_valid_o, no ready) as it enters
+// the FIFO, ahead of its issue; the walker has one job slot per descriptor of the window.
 // Checks (programming model, "Descriptor" and "Status codes"): a descriptor read error gives
 // ST_DESC_RD_ERR; otherwise the first failing check in detail-code order gives ST_MALFORMED.
 // Pointers are checked where used: AAD if AAD_LEN > 0, text and output if TEXT_LEN > 0, tag
 // always, IV if IV_LEN > 16. Gather form: a list pointer must be 16-byte aligned (MAL_LIST).
+`include "jice_assert.svh"
+`include "jice_sched_types.svh"
 module jice_sched_decode
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_sched_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_sched_pop_t = `JICE_SCHED_POP_T(Cfg),
+  localparam type jice_sched_desc_t = `JICE_SCHED_DESC_T(Cfg),
+  localparam type jice_sched_walk_t = `JICE_SCHED_WALK_T(Cfg),
+  localparam int unsigned DataWidth = Cfg.DataWidth,
+  localparam int unsigned NumContexts = Cfg.NumContexts,
+  localparam int unsigned QueueWidth = jice_queue_width(Cfg),
+  localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg),
+  localparam int unsigned SlotWidth = jice_sched_slot_width(Cfg.PrefetchDepth),
+  localparam int unsigned DescBeats = jice_sched_desc_beats(Cfg.DataWidth),
+  localparam int unsigned DescBeatWidth = $clog2(DescBeats),
+  // Prefetch buffer address {queue, slot, beat}
+  localparam int unsigned PfRamAddrWidth = QueueWidth + SlotWidth + DescBeatWidth
+) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
   // hand-over from fetch
@@ -33,35 +51,47 @@ module jice_sched_decode
   output logic                      dec_valid_o,
   input  logic                      dec_ready_i,
   output jice_sched_desc_t          dec_o,
+  // list walk of a gather job with ST_OK, always accepted
+  output logic                      walk_valid_o,
+  output jice_sched_walk_t          walk_o,
   // no descriptor between hand-over and the FIFO output
   output logic                      empty_o
 );
 
-  `include "jice_assert.svh"
-
-  localparam int unsigned DecDepth = 2;
+  localparam int unsigned DecDepth = IssueWindow;
   localparam int unsigned CreditWidth = $clog2(DecDepth + 1);
   localparam int unsigned DescBits = DescBytes * 8;
 
-  `JICE_STATIC_ASSERT(DescBeatsRange_A, DescBeats >= 2, "a descriptor must span two bus words")
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, DataWidth inside {64, 128},
+                      "Cfg.DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(DescBeatsRange_A, DescBeats >= 2,
+                      "a descriptor must span two bus words of Cfg.DataWidth")
+  // The context check compares the 8-bit descriptor field with NumContexts in 9 bits
+  `JICE_STATIC_ASSERT(NumContextsRange_A, NumContexts >= 1 && NumContexts <= 256,
+                      "Cfg.NumContexts must be 1..256")
 
   // ---------------------------------------------------------------------------------------------
   // Prefetch buffer read-out
   // ---------------------------------------------------------------------------------------------
-  logic rd_active_d, rd_active_q;
-  logic [DescBeatWidth-1:0] rd_beat_d, rd_beat_q;
+  logic rd_active_d;
+  logic rd_active_q;
+  logic [DescBeatWidth-1:0] rd_beat_d;
+  logic [DescBeatWidth-1:0] rd_beat_q;
   logic                     rd_last;
   jice_sched_pop_t          meta_rd_q;      // descriptor being read
-  logic [AddrWidth-1:0] cpl_addr_rd_d, cpl_addr_rd_q;  // its completion record address
+  logic [AddrWidth-1:0] cpl_addr_rd_d;  // its completion record address
+  logic [AddrWidth-1:0] cpl_addr_rd_q;
   logic [QueueWidth-1:0]    qid_a_q;        // descriptor being assembled
   logic [IdxWidth-1:0]      idx_a_q;
   logic                     err_a_q;
   logic [AddrWidth-1:0]     cpl_addr_a_q;
   logic                     rdv_q;          // read data valid this cycle
   logic [DescBeatWidth-1:0] rdb_q;          // beat of the read data
-  logic a_done_d, a_done_q;
+  logic a_done_d;
+  logic a_done_q;
   logic [DescBits-1:0] a_q;  // assembled descriptor, bus order
-  logic [CreditWidth-1:0] credit_d, credit_q;
+  logic [CreditWidth-1:0] credit_d;
+  logic [CreditWidth-1:0] credit_q;
   logic                     pop_fire;
   logic                     dec_fire;
   logic                     fifo_in_ready;
@@ -149,7 +179,14 @@ module jice_sched_decode
   // ---------------------------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------------------------
-  logic [63:0] w0, w1, w2, w3, w4, w5, w6, w7;
+  logic [63:0] w0;
+  logic [63:0] w1;
+  logic [63:0] w2;
+  logic [63:0] w3;
+  logic [63:0] w4;
+  logic [63:0] w5;
+  logic [63:0] w6;
+  logic [63:0] w7;
   logic [6:0]       iv_len;
   logic [4:0]       tag_len;
   logic [LenWidth-1:0] aad_len;
@@ -157,7 +194,13 @@ module jice_sched_decode
   logic             gather;
   logic             gmac;
   logic             iv_ptr_form;
-  logic rsv_bad, iv_bad, tag_bad, ctx_bad, gmac_bad, addr_bad, list_bad;
+  logic rsv_bad;
+  logic iv_bad;
+  logic tag_bad;
+  logic ctx_bad;
+  logic gmac_bad;
+  logic addr_bad;
+  logic list_bad;
   jice_sched_desc_t desc;
 
   assign w0 = a_q[0*64+:64];
@@ -258,6 +301,17 @@ module jice_sched_decode
   );
 
   assign empty_o = (credit_q == '0);
+
+  // ---------------------------------------------------------------------------------------------
+  // List walk request, in FIFO order
+  // ---------------------------------------------------------------------------------------------
+  assign walk_valid_o    = a_done_q && desc.gather && (desc.status == ST_OK);
+  assign walk_o.qid      = desc.qid;
+  assign walk_o.aad_ptr  = desc.aad_ptr;
+  assign walk_o.text_ptr = desc.text_ptr;
+  assign walk_o.out_ptr  = desc.out_ptr;
+  assign walk_o.aad_len  = desc.aad_len;
+  assign walk_o.text_len = desc.text_len;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -7,18 +7,41 @@
 // before the request): the read data of RD_DESC is accepted on every cycle.
 // Fetch: a registered count per queue (ready one cycle after the state it is computed from; the
 // picked queue is blocked for the following cycle so a stale count is never used) gives the
-// descriptors to read: up to PrefetchDepth, at least min(available, FetchBatch), never across the
-// ring end. A round-robin pick loads the request register; the address add follows in the next
-// cycle into a two-entry request FIFO. One read segment per request (up to 256 bytes).
-// Pop: jice_wrr_arb over queues with a landed descriptor; an accepted grant hands {queue, index,
-// slot, error, completion address parts} to decode and advances take.
+// descriptors to read: every free slot, up to PrefetchDepth, never across the ring end; as soon
+// as one frees while the queue's WRR credit exceeds the descriptors it holds (or no other queue
+// has work), else once the read takes half the buffer or all that is available. A round-robin
+// pick loads the request register; the address add follows in the next cycle into a two-entry
+// request FIFO.
+// Pop: jice_sched_wrr over queues with a landed descriptor (credit rounds; a queue whose
+// descriptors are still in flight keeps its credit); an accepted grant hands {queue, index, slot,
+// error, completion address parts} to decode and advances take.
 // Flush (queue disabled): waits for the queue's outstanding reads and jobs, then sets req, land,
 // take and cpl to PROD, which drops the prefetched descriptors, and sets FLUSHED.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_sched_types.svh"
 module jice_sched_fetch
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_sched_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_rd_data_t = `JICE_RD_DATA_T(Cfg),
+  localparam type jice_cpl_evt_t = `JICE_CPL_EVT_T(Cfg),
+  localparam type jice_sched_pop_t = `JICE_SCHED_POP_T(Cfg),
+  localparam int unsigned DataWidth = Cfg.DataWidth,
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg),
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg),
+  localparam int unsigned NumQueues = Cfg.NumQueues,
+  localparam int unsigned QueueWidth = jice_queue_width(Cfg),
+  localparam int unsigned PrefetchDepth = Cfg.PrefetchDepth,
+  localparam int unsigned SlotWidth = jice_sched_slot_width(Cfg.PrefetchDepth),
+  localparam int unsigned PfCntWidth = $clog2(PrefetchDepth + 1),
+  localparam int unsigned DescBeats = jice_sched_desc_beats(Cfg.DataWidth),
+  localparam int unsigned DescBeatWidth = $clog2(DescBeats),
+  // Prefetch buffer address {queue, slot, beat}
+  localparam int unsigned PfRamAddrWidth = QueueWidth + SlotWidth + DescBeatWidth
+) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
   // configuration and status
@@ -51,13 +74,19 @@ module jice_sched_fetch
   output logic                      idle_o
 );
 
-  `include "jice_assert.svh"
-
   `JICE_STATIC_ASSERT(PrefetchPow2_A, PrefetchDepth inside {1, 2, 4},
-                      "PrefetchDepth must be 1, 2 or 4")
-  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= 8, "NumQueues must be 1..8")
-  `JICE_STATIC_ASSERT(DataWidthLegal_A, DataWidth inside {64, 128}, "DataWidth must be 64 or 128")
-  `JICE_STATIC_ASSERT(UserWidth_A, UserWidth >= QueueWidth, "user field too narrow for a queue")
+                      "Cfg.PrefetchDepth must be 1, 2 or 4")
+  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= 8,
+                      "Cfg.NumQueues must be 1..8")
+  `JICE_STATIC_ASSERT(DataWidthLegal_A, DataWidth inside {64, 128},
+                      "Cfg.DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(UserWidth_A, UserWidth >= QueueWidth,
+                      "the read user field must hold a queue of Cfg.NumQueues")
+
+  // Slot of descriptor index idx in the prefetch buffer of its queue
+  function automatic logic [SlotWidth-1:0] jice_pf_slot(logic [SlotWidth-1:0] idx_low);
+    return (PrefetchDepth > 1) ? idx_low : '0;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Per-queue state
@@ -82,19 +111,27 @@ module jice_sched_fetch
   logic                     blk_q        [NumQueues];
 
   logic [NumQueues-1:0]     flush_end;
-  logic [NumQueues-1:0]     popable;
+  logic [NumQueues-1:0]     popable;     // a landed descriptor may be handed over
+  logic [NumQueues-1:0]     has_work;    // a descriptor of the ring is not yet handed over
+  logic [3:0]               credit [NumQueues];  // WRR credit left in the round
 
   // ---------------------------------------------------------------------------------------------
   // Fetch count per queue (registered)
   // ---------------------------------------------------------------------------------------------
   localparam logic [PfCntWidth-1:0] PfMax = PfCntWidth'(PrefetchDepth);
-  localparam logic [PfCntWidth-1:0] BatchMin = PfCntWidth'(FetchBatch);
+  localparam logic [PfCntWidth-1:0] PfHalf = PfCntWidth'((PrefetchDepth + 1) / 2);
 
   function automatic logic [PfCntWidth-1:0] min2(logic [PfCntWidth-1:0] a,
                                                  logic [PfCntWidth-1:0] b);
     return (a < b) ? a : b;
   endfunction
 
+  // A refill is due at once when the queue's credit in the WRR round exceeds the descriptors it
+  // holds (prefetched or in flight), so that a queue in its turn never waits the full read
+  // latency, or when no other queue has work (its next turn follows at once). Otherwise it
+  // waits until one read takes half the buffer or all that is available: one-descriptor reads
+  // cost read bursts that the cycle budget of short jobs does not have, and a refill that waits
+  // for the whole buffer lets the queue run dry and hold up the WRR round.
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
       logic [IdxWidth-1:0]      avail;
@@ -103,7 +140,9 @@ module jice_sched_fetch
       logic [PfCntWidth-1:0]    free;
       logic [RingMaskWidth-1:0] to_end;  // slots after req_idx up to the ring end
       logic [PfCntWidth-1:0]    wrap_c;
-      logic [PfCntWidth-1:0]    want;
+      logic [PfCntWidth-1:0]    count;
+      logic                     urgent;
+      logic                     batch;
       avail   = qprod_i[q] - req_idx_q[q];
       avail_c = (avail >= IdxWidth'(PrefetchDepth)) ? PfMax : PfCntWidth'(avail);
       used    = PfCntWidth'(req_idx_q[q] - take_idx_q[q]);
@@ -111,8 +150,11 @@ module jice_sched_fetch
       to_end  = ~req_idx_q[q][RingMaskWidth-1:0] & jice_ring_mask(qcfg_i[q].ring_log2);
       wrap_c  = (to_end >= RingMaskWidth'(PrefetchDepth - 1)) ? PfMax :
                 PfCntWidth'(to_end) + PfCntWidth'(1);
-      want    = min2(min2(avail_c, wrap_c), BatchMin);
-      fcnt_d[q] = ((want != '0) && (free >= want)) ? min2(min2(avail_c, wrap_c), free) : '0;
+      // zero when nothing is available or no slot is free (to_end is at least one slot)
+      count   = min2(min2(avail_c, wrap_c), free);
+      urgent  = (credit[q] > 4'(used)) || ((has_work & ~(NumQueues'(1) << q)) == '0);
+      batch   = (free >= min2(min2(avail_c, wrap_c), PfHalf));
+      fcnt_d[q] = (urgent || batch) ? count : '0;
     end
   end
 
@@ -122,14 +164,20 @@ module jice_sched_fetch
   logic [NumQueues-1:0]     fetch_elig;
   logic                     pick_valid;
   logic [QueueWidth-1:0]    pick_idx;
-  logic [QueueWidth-1:0] rr_d, rr_q;
+  logic [QueueWidth-1:0] rr_d;
+  logic [QueueWidth-1:0] rr_q;
   logic                     f_load;
   logic                     f_fire;
-  logic f_valid_d, f_valid_q;
-  logic [QueueWidth-1:0] f_qid_d, f_qid_q;
-  logic [PfCntWidth-1:0] f_cnt_d, f_cnt_q;
-  logic [AddrWidth-1:0] f_dbase_d, f_dbase_q;
-  logic [RingMaskWidth-1:0] f_slot_d, f_slot_q;  // ring slot of the first descriptor
+  logic f_valid_d;
+  logic f_valid_q;
+  logic [QueueWidth-1:0] f_qid_d;
+  logic [QueueWidth-1:0] f_qid_q;
+  logic [PfCntWidth-1:0] f_cnt_d;
+  logic [PfCntWidth-1:0] f_cnt_q;
+  logic [AddrWidth-1:0] f_dbase_d;
+  logic [AddrWidth-1:0] f_dbase_q;
+  logic [RingMaskWidth-1:0] f_slot_d;  // ring slot of the first descriptor
+  logic [RingMaskWidth-1:0] f_slot_q;
   jice_rd_req_t             f_req;
   logic                     rq_in_ready;
 
@@ -209,8 +257,10 @@ module jice_sched_fetch
   // ---------------------------------------------------------------------------------------------
   logic [QueueWidth-1:0]    dq;
   logic [SlotWidth-1:0]     dslot;
-  logic [DescBeatWidth-1:0] beat_d, beat_q;
-  logic beat_err_d, beat_err_q;
+  logic [DescBeatWidth-1:0] beat_d;
+  logic [DescBeatWidth-1:0] beat_q;
+  logic beat_err_d;
+  logic beat_err_q;
   logic land_last;
 
   assign dq        = data_i.user[QueueWidth-1:0];
@@ -238,27 +288,30 @@ module jice_sched_fetch
   logic                  gnt_valid;
   logic                  pop_fire;
   logic [3:0]            weight [NumQueues];
+  logic                  q_active [NumQueues];  // enabled, engine enabled, no flush
 
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      popable[q] = (land_idx_q[q] != take_idx_q[q]) && qcfg_i[q].enable && global_enable_i &&
-                   !flush_pend_q[q] && !qflush_i[q];
-      weight[q]  = qcfg_i[q].weight;
+      q_active[q] = qcfg_i[q].enable && global_enable_i && !flush_pend_q[q] && !qflush_i[q];
+      popable[q]  = (land_idx_q[q] != take_idx_q[q]) && q_active[q];
+      has_work[q] = ((qprod_i[q] != take_idx_q[q]) || popable[q]) && q_active[q];
+      weight[q]   = qcfg_i[q].weight;
     end
   end
 
-  jice_wrr_arb #(
-    .N          (NumQueues),
-    .WeightWidth(4)
+  jice_sched_wrr #(
+    .N(NumQueues)
   ) u_wrr (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .req_i       (popable),
+    .landed_i    (popable),
+    .work_i      (has_work),
     .weight_i    (weight),
     .gnt_o       (gnt),
     .gnt_idx_o   (gnt_idx),
     .gnt_valid_o (gnt_valid),
-    .gnt_accept_i(pop_fire)
+    .gnt_accept_i(pop_fire),
+    .credit_o    (credit)
   );
 
   assign pop_valid_o = gnt_valid;
@@ -323,7 +376,8 @@ module jice_sched_fetch
   // ---------------------------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------------------------
-  logic idle_d, idle_q;
+  logic idle_d;
+  logic idle_q;
 
   always_comb begin
     idle_d = !f_valid_q;

@@ -6,25 +6,31 @@
 // proceeds on its own as its FIFO has room, and the head leaves when all are done. Compact form:
 // AAD segment (AAD_LEN > 0) and text segment (TEXT_LEN > 0) on rseg, output segment
 // (TEXT_LEN > 0) on wseg; a compact job with one read segment issues in one cycle, with two in
-// two. Gather form with ST_OK: the job goes to the list walker first; its result gives the
-// status and the segment counts, and its segments are passed through. A job with a status
-// other than ST_OK has no segments, zero AAD and text lengths and no tag write.
+// two. Gather form with ST_OK: the list walker (started by decode, ahead of issue) gives the
+// status and the segment counts when the job reaches the head, and its segments are passed
+// through. A job with a status other than ST_OK has no segments, zero AAD and text lengths and
+// no tag write.
 // Completion address: cpl_addr from decode. tag_wr = status ST_OK and (encryption or GMAC).
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_sched_types.svh"
 module jice_sched_issue
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_sched_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_job_t = `JICE_JOB_T(Cfg),
+  localparam type jice_wjob_t = `JICE_WJOB_T(Cfg),
+  localparam type jice_sched_desc_t = `JICE_SCHED_DESC_T(Cfg)
+) (
   input  logic             clk_i,
   input  logic             rst_ni,
   // checked descriptors
   input  logic             dec_valid_i,
   output logic             dec_ready_o,
   input  jice_sched_desc_t dec_i,
-  // list walker
-  output logic             walk_valid_o,
-  input  logic             walk_ready_i,
-  output jice_sched_walk_t walk_o,
+  // list walker: result and segments of the gather job at the head
   input  logic             lres_valid_i,
   output logic             lres_ready_o,
   input  jice_sched_lres_t lres_i,
@@ -50,28 +56,32 @@ module jice_sched_issue
   output jice_seg_t        wseg_o
 );
 
-  `include "jice_assert.svh"
-
   localparam int unsigned OutDepth = 2;
   localparam int unsigned RsegWidth = ListCntWidth + 1;  // AAD plus text segments, 0..16
 
   // ---------------------------------------------------------------------------------------------
   // Head state
   // ---------------------------------------------------------------------------------------------
-  logic walk_sent_d, walk_sent_q;
-  logic res_got_d, res_got_q;
+  logic res_got_d;
+  logic res_got_q;
   jice_sched_lres_t res_q;
-  logic job_sent_d, job_sent_q;
-  logic wjob_sent_d, wjob_sent_q;
-  logic [RsegWidth-1:0] rseg_cnt_d, rseg_cnt_q;
-  logic [ListCntWidth-1:0] wseg_cnt_d, wseg_cnt_q;
+  logic job_sent_d;
+  logic job_sent_q;
+  logic wjob_sent_d;
+  logic wjob_sent_q;
+  logic [RsegWidth-1:0] rseg_cnt_d;
+  logic [RsegWidth-1:0] rseg_cnt_q;
+  logic [ListCntWidth-1:0] wseg_cnt_d;
+  logic [ListCntWidth-1:0] wseg_cnt_q;
 
   logic                    need_walk;
   logic                    info_ok;     // status and segment counts known
   jice_status_e            status;
   jice_mal_e               detail;
   logic                    ok;
-  logic [ListCntWidth-1:0] aad_n, text_n, out_n;
+  logic [ListCntWidth-1:0] aad_n;
+  logic [ListCntWidth-1:0] text_n;
+  logic [ListCntWidth-1:0] out_n;
   logic [RsegWidth-1:0] rseg_total;
 
   assign need_walk = dec_valid_i && dec_i.gather && (dec_i.status == ST_OK);
@@ -98,16 +108,9 @@ module jice_sched_issue
   assign rseg_total = RsegWidth'(aad_n) + RsegWidth'(text_n);
 
   // ---------------------------------------------------------------------------------------------
-  // List walk of a gather job
+  // List walk result of the gather job at the head (walks are in the same order as the jobs)
   // ---------------------------------------------------------------------------------------------
-  assign walk_valid_o    = need_walk && !walk_sent_q;
-  assign walk_o.qid      = dec_i.qid;
-  assign walk_o.aad_ptr  = dec_i.aad_ptr;
-  assign walk_o.text_ptr = dec_i.text_ptr;
-  assign walk_o.out_ptr  = dec_i.out_ptr;
-  assign walk_o.aad_len  = dec_i.aad_len;
-  assign walk_o.text_len = dec_i.text_len;
-  assign lres_ready_o    = need_walk && walk_sent_q && !res_got_q;
+  assign lres_ready_o = need_walk && !res_got_q;
 
   // ---------------------------------------------------------------------------------------------
   // Records and segments
@@ -115,13 +118,22 @@ module jice_sched_issue
   jice_job_t  job;
   jice_wjob_t wjob;
   jice_seg_t  rseg_compact;
-  logic job_push, job_in_ready;
-  logic wjob_push, wjob_in_ready;
-  logic rseg_push, rseg_in_ready;
-  logic wseg_push, wseg_in_ready;
-  jice_seg_t rseg_in, wseg_in;
-  logic rseg_more, wseg_more;
-  logic job_fire, wjob_fire, rseg_fire, wseg_fire;
+  logic job_push;
+  logic job_in_ready;
+  logic wjob_push;
+  logic wjob_in_ready;
+  logic rseg_push;
+  logic rseg_in_ready;
+  logic wseg_push;
+  logic wseg_in_ready;
+  jice_seg_t rseg_in;
+  jice_seg_t wseg_in;
+  logic rseg_more;
+  logic wseg_more;
+  logic job_fire;
+  logic wjob_fire;
+  logic rseg_fire;
+  logic wseg_fire;
   logic head_done;
 
   always_comb begin
@@ -194,14 +206,12 @@ module jice_sched_issue
   assign dec_ready_o = head_done;
 
   always_comb begin
-    walk_sent_d = walk_sent_q || (walk_valid_o && walk_ready_i);
     res_got_d   = res_got_q || (lres_valid_i && lres_ready_o);
     job_sent_d  = job_sent_q || job_fire;
     wjob_sent_d = wjob_sent_q || wjob_fire;
     rseg_cnt_d  = rseg_cnt_q + RsegWidth'(rseg_fire);
     wseg_cnt_d  = wseg_cnt_q + ListCntWidth'(wseg_fire);
     if (head_done) begin
-      walk_sent_d = 1'b0;
       res_got_d   = 1'b0;
       job_sent_d  = 1'b0;
       wjob_sent_d = 1'b0;
@@ -212,14 +222,12 @@ module jice_sched_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_sent_q <= 1'b0;
       res_got_q   <= 1'b0;
       job_sent_q  <= 1'b0;
       wjob_sent_q <= 1'b0;
       rseg_cnt_q  <= '0;
       wseg_cnt_q  <= '0;
     end else begin
-      walk_sent_q <= walk_sent_d;
       res_got_q   <= res_got_d;
       job_sent_q  <= job_sent_d;
       wjob_sent_q <= wjob_sent_d;
@@ -312,17 +320,17 @@ module jice_sched_issue
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  `JICE_ASSERT(WalkHold_A, walk_valid_o && !walk_ready_i |=> walk_valid_o && $stable(walk_o))
   // Walker segments come only after its result, and never more than it announced
   `JICE_ASSERT(LrsegExpected_A, !lrseg_valid_i || (need_walk && res_got_q))
   `JICE_ASSERT(LwsegExpected_A, !lwseg_valid_i || (need_walk && res_got_q))
-  `JICE_ASSERT(LresExpected_A, !lres_valid_i || (need_walk && walk_sent_q && !res_got_q))
+  // A result is presented until the gather job it belongs to reaches the head
+  `JICE_ASSERT(LresHold_A, lres_valid_i && !lres_ready_o |=> lres_valid_i && $stable(lres_i))
   `JICE_ASSERT(RsegCount_A, rseg_cnt_q <= rseg_total || !dec_valid_i)
   `JICE_ASSERT(WsegCount_A, wseg_cnt_q <= out_n || !dec_valid_i)
 `ifndef JICE_NO_ASSERT
   logic head_flags;
   logic lres_legal;
-  assign head_flags = walk_sent_q || res_got_q || job_sent_q || wjob_sent_q ||
+  assign head_flags = res_got_q || job_sent_q || wjob_sent_q ||
                       (rseg_cnt_q != '0) || (wseg_cnt_q != '0);
   assign lres_legal = lres_i.status inside {ST_OK, ST_RD_ERR, ST_MALFORMED};
 `endif

@@ -1,26 +1,36 @@
-// Scheduler definitions: prefetch buffer geometry, the records passed between the scheduler's
-// fetch, decode, list walk and issue stages, and the descriptor field helpers.
+// Scheduler definitions: the issue window, list buffer geometry, the records of the list walk,
+// the descriptor field helpers and the prefetch buffer geometry of a configuration.
 //
 // Descriptor layout and check rules: programming model specification, sections "Descriptor" and
-// "Status codes". Field positions come from jice_pkg.
+// "Status codes". Field positions come from jice_pkg. The stage records whose widths follow the
+// configuration are declared in each module from its Cfg by jice_sched_types.svh.
 package jice_sched_pkg;
 
-  import jice_cfg_pkg::*;
   import jice_pkg::*;
 
   // ---------------------------------------------------------------------------------------------
   // Prefetch buffer: one RAM word per bus word of a descriptor, addressed {queue, slot, beat}
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned DescBeats = DescBytes / DataBytes;  // 4 (128-bit) or 8 (64-bit)
-  localparam int unsigned DescBeatWidth = $clog2(DescBeats);
-  localparam int unsigned SlotWidth = (PrefetchDepth > 1) ? $clog2(PrefetchDepth) : 1;
-  localparam int unsigned PfCntWidth = $clog2(PrefetchDepth + 1);
-  localparam int unsigned PfRamDepth = (2 ** QueueWidth) * (2 ** SlotWidth) * DescBeats;
-  localparam int unsigned PfRamAddrWidth = $clog2(PfRamDepth);
-  // Largest descriptor read: PrefetchDepth descriptors, one segment
-  localparam int unsigned FetchBatch = PrefetchDepth;
   localparam int unsigned RingMaskWidth = MaxRingLog2;  // slot bits of the largest ring
   localparam int unsigned CplOffsWidth = MaxRingLog2 + 4;  // slot * 16 bytes
+
+  // Bus words of one descriptor: 4 at 128 bits, 8 at 64 bits
+  function automatic int unsigned jice_sched_desc_beats(int unsigned data_width);
+    return DescBytes / (data_width / 8);
+  endfunction
+
+  // Slot bits of one queue's part of the prefetch buffer (PrefetchDepth slots)
+  function automatic int unsigned jice_sched_slot_width(int unsigned prefetch_depth);
+    return (prefetch_depth > 1) ? $clog2(prefetch_depth) : 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue window: descriptors between the hand-over to decode and the end of their issue (the
+  // decode credit). The list walker has as many job slots, so the gather jobs of the window
+  // walk their lists concurrently and a walk request always finds a free slot.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned IssueWindow = 4;
+  localparam int unsigned ListSlotWidth = $clog2(IssueWindow);
 
   // ---------------------------------------------------------------------------------------------
   // Gather and scatter lists
@@ -28,10 +38,15 @@ package jice_sched_pkg;
   localparam int unsigned NumLists = 3;  // AAD, text, output
   localparam int unsigned ListEntWidth = $clog2(MaxListEntries);  // entry index 0..7
   localparam int unsigned ListCntWidth = $clog2(MaxListEntries + 1);
-  localparam int unsigned EntryBeats = ListEntryBytes / DataBytes;  // 1 or 2
-  localparam int unsigned ListRamDepth = 4 * MaxListEntries;  // {list, entry}, list 3 unused
+  // List buffer address {slot, list, entry}; list 3 unused
+  localparam int unsigned ListRamDepth = IssueWindow * 4 * MaxListEntries;
   localparam int unsigned ListRamAddrWidth = $clog2(ListRamDepth);
   localparam int unsigned PageEntries = AxiPageBytes / ListEntryBytes;  // 256
+
+  // Entries of one list read: the first read of a list takes up to ListReadEntries (32 bytes,
+  // enough for most lists, and few read beats for short jobs); the walk continues a longer list
+  // with further reads of up to ListReadEntries entries
+  localparam int unsigned ListReadEntries = 2;
 
   typedef enum logic [1:0] {
     LIST_AAD  = 2'd0,
@@ -39,61 +54,28 @@ package jice_sched_pkg;
     LIST_OUT  = 2'd2
   } jice_list_e;
 
-  // One list entry as stored in the list buffer, checks precomputed as it lands
+  // Failure of a list entry found as it lands, stored in place of its pointer. The walk checks
+  // an entry in the order of the programming model ("Status codes", lists): read error, then
+  // the length (zero, or a sum past the field), then the pointer (bits at or above AddrWidth,
+  // kept in a flag beside the entry). The reserved bytes 10..15 of an entry are ignored.
+  typedef enum logic {
+    ENT_FAIL_ZERO_LEN = 1'b0,  // length 0: MAL_LIST
+    ENT_FAIL_RD_ERR   = 1'b1   // a word of the entry returned SLVERR or DECERR: ST_RD_ERR
+  } jice_ent_fail_e;
+
+  // One list entry as stored in the list buffer (one 64-bit word). An entry with length 0 is a
+  // failed entry and carries its jice_ent_fail_e in pointer bit 0, so a read error needs no
+  // flag of its own.
   typedef struct packed {
-    logic [AddrWidth-1:0] ptr;
+    logic [AddrWidth-1:0] ptr;  // length 0: jice_ent_fail_e in bit 0
     logic [LenWidth-1:0]  len;
-    logic                 err;       // a word of the entry returned SLVERR or DECERR
-    logic                 rsv_bad;   // reserved bytes 10..15 not zero
-    logic                 addr_bad;  // pointer bits at or above AddrWidth set
   } jice_list_ent_t;
 
-  // ---------------------------------------------------------------------------------------------
-  // Stage records
-  // ---------------------------------------------------------------------------------------------
-  // Descriptor taken from the prefetch buffer (fetch to decode)
+  // A list chosen from a mask of lists
   typedef struct packed {
-    logic [QueueWidth-1:0]   qid;
-    logic [IdxWidth-1:0]     idx;
-    logic [SlotWidth-1:0]    slot;
-    logic                    err;       // descriptor read returned an error
-    logic [AddrWidth-1:0]    cbase;     // completion ring base of the queue
-    logic [CplOffsWidth-1:0] cpl_offs;  // (idx mod ring size) * 16
-  } jice_sched_pop_t;
-
-  // Decoded and checked descriptor (decode to issue)
-  typedef struct packed {
-    logic [QueueWidth-1:0]  qid;
-    logic [IdxWidth-1:0]    idx;
-    logic [CtxIdxWidth-1:0] ctx;
-    logic                   dir;
-    logic                   gmac;
-    logic                   gather;
-    logic                   irq;
-    logic [6:0]             iv_len;
-    logic [4:0]             tag_len;
-    logic [LenWidth-1:0]    aad_len;
-    logic [LenWidth-1:0]    text_len;
-    logic [31:0]            cookie;
-    logic [AddrWidth-1:0]   aad_ptr;   // AAD buffer, or AAD gather list
-    logic [AddrWidth-1:0]   text_ptr;  // text buffer, or text gather list
-    logic [AddrWidth-1:0]   out_ptr;   // output buffer, or output scatter list
-    logic [AddrWidth-1:0]   tag_ptr;
-    logic [127:0]           iv;        // words 6 and 7: inline IV, or IV pointer in [63:0]
-    logic [AddrWidth-1:0]   cpl_addr;
-    jice_status_e           status;    // ST_OK, ST_MALFORMED or ST_DESC_RD_ERR
-    jice_mal_e              detail;
-  } jice_sched_desc_t;
-
-  // List walk of one gather job (issue to list walker)
-  typedef struct packed {
-    logic [QueueWidth-1:0] qid;
-    logic [AddrWidth-1:0]  aad_ptr;
-    logic [AddrWidth-1:0]  text_ptr;
-    logic [AddrWidth-1:0]  out_ptr;
-    logic [LenWidth-1:0]   aad_len;
-    logic [LenWidth-1:0]   text_len;
-  } jice_sched_walk_t;
+    logic       found;
+    jice_list_e list;
+  } jice_list_sel_t;
 
   // Result of a list walk (list walker to issue); the segments follow when status is ST_OK
   typedef struct packed {
@@ -114,6 +96,35 @@ package jice_sched_pkg;
     return |(ptr & high_mask);
   endfunction
 
+  // Entries of a list read whose first entry is entry `fetched` of its list and sits at entry
+  // page_ent of its 4 KiB page: up to ListReadEntries, never past the page end (no read touches
+  // a page the list does not use) nor past the list's MaxListEntries
+  function automatic logic [ListCntWidth-1:0] jice_list_read_entries(
+    logic [7:0] page_ent, logic [ListCntWidth-1:0] fetched);
+    logic [8:0]              to_page_end;  // 1..256
+    logic [ListCntWidth-1:0] left;
+    logic [ListCntWidth-1:0] n;
+    to_page_end = 9'(PageEntries) - {1'b0, page_ent};
+    left        = ListCntWidth'(MaxListEntries) - fetched;
+    n           = ListCntWidth'(ListReadEntries);
+    if (left < n) n = left;
+    if (to_page_end < 9'(n)) n = ListCntWidth'(to_page_end);
+    return n;
+  endfunction
+
+  // First list at or after list `from` (in the order AAD, text, output) set in mask
+  function automatic jice_list_sel_t jice_next_list(logic [NumLists-1:0] mask, int unsigned from);
+    jice_list_sel_t sel;
+    sel = '0;
+    for (int unsigned l = NumLists; l > 0; l--) begin
+      if ((l - 1 >= from) && mask[l-1]) begin
+        sel.found = 1'b1;
+        sel.list  = jice_list_e'(l - 1);
+      end
+    end
+    return sel;
+  endfunction
+
   // Ring slot mask of a ring of 2^log2 entries
   function automatic logic [RingMaskWidth-1:0] jice_ring_mask(logic [3:0] log2);
     logic [RingMaskWidth-1:0] mask;
@@ -121,11 +132,6 @@ package jice_sched_pkg;
       mask[i] = (4'(i) < log2);
     end
     return mask;
-  endfunction
-
-  // Slot of descriptor index idx in the prefetch buffer of its queue
-  function automatic logic [SlotWidth-1:0] jice_pf_slot(logic [SlotWidth-1:0] idx_low);
-    return (PrefetchDepth > 1) ? idx_low : '0;
   endfunction
 
 endpackage : jice_sched_pkg
