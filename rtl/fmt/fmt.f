@@ -1,3 +1,4 @@
++incdir+rtl/fmt
 rtl/fmt/jice_fmt_pkg.sv
 rtl/fmt/jice_fmt_tags.sv
 rtl/fmt/jice_fmt_rdreq.sv

@@ -8,25 +8,42 @@
 // Data side: jice_fmt_blk assembles the read stream into blocks; RD_IV blocks go to the IV-hash
 // sequencer (jice_fmt_ivh, J0 of IVs other than 96 bits), the others to the item generator
 // (jice_fmt_item). The tag table (jice_fmt_tags) frees a tag when the job result leaves the
-// crypto core and answers the context store's context-in-use query.
+// crypto core and gives the context store the tags that read a context (install interlock).
+// The usage policy of the context response is checked against the job at the job FIFO head: a
+// job the policy forbids runs with ST_POLICY, without key or H powers.
 // Latency: job in to first item (96-bit IV) 2 cycles if its context response is waiting, 4 with
 // the context store's read; then one item per cycle, jobs back to back.
 // Handshakes: valid/ready on every stream; every valid output comes from a register.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_fmt_types.svh"
 module jice_fmt
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_fmt_pkg::*;
 #(
-  parameter int unsigned JobFifoDepth = MaxJobs,  // jobs between intake and item generator
-  parameter int unsigned ReqFifoDepth = 4,        // jobs waiting for their read requests
-  parameter int unsigned RdFifoDepth  = 8         // read words buffered ahead of the blocks
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  parameter int unsigned JobFifoDepth = Cfg.MaxJobs,  // jobs between intake and item generator
+  parameter int unsigned ReqFifoDepth = 4,  // jobs waiting for their read requests
+  parameter int unsigned RdFifoDepth = 8,  // read words buffered ahead of the blocks
+  localparam type jice_rd_data_t = `JICE_RD_DATA_T(Cfg),
+  localparam type jice_job_t = `JICE_JOB_T(Cfg),
+  localparam type jice_item_t = `JICE_ITEM_T(Cfg),
+  localparam type jice_hpow_t = `JICE_HPOW_T(Cfg),
+  localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
+  localparam type fmt_job_t = `JICE_FMT_JOB_T(Cfg),
+  localparam type fmt_rdjob_t = `JICE_FMT_RDJOB_T(Cfg),
+  localparam int unsigned NumContexts = Cfg.NumContexts,
+  localparam int unsigned MaxJobs = Cfg.MaxJobs,
+  localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg),
+  localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
   // jobs and read segments from the scheduler
   input  logic                   job_valid_i,
   output logic                   job_ready_o,
-  /* verilator lint_off UNUSEDSIGNAL */  // queue and index are for the completion only
+  /* verilator lint_off UNUSEDSIGNAL */  // the index is for the completion only
   input  jice_job_t              job_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                   rseg_valid_i,
@@ -46,8 +63,13 @@ module jice_fmt
   input  logic                   ctx_rsp_valid_i,
   output logic                   ctx_rsp_ready_o,
   input  jice_ctx_t              ctx_rsp_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // allow_inline is the inline port's
+  input  jice_policy_t           ctx_rsp_policy_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // job tags that read the queried context (install interlock)
   input  logic [CtxIdxWidth-1:0] ctx_busy_query_i,
-  output logic                   ctx_busy_o,
+  input  logic                   ctx_busy_all_i,
+  output logic [MaxJobs-1:0]     ctx_busy_tags_o,
   // crypto core: items, H powers, lent IV-hash slots
   output logic                   item_valid_o,
   input  logic                   item_ready_i,
@@ -68,13 +90,17 @@ module jice_fmt
   output logic                   idle_o
 );
 
-  `include "jice_assert.svh"
-
   `JICE_STATIC_ASSERT(JobFifoCheck_A, (JobFifoDepth >= 2) && (JobFifoDepth <= MaxJobs),
-                      "JobFifoDepth must be 2..MaxJobs")
+                      "JobFifoDepth must be 2..Cfg.MaxJobs")
   `JICE_STATIC_ASSERT(ReqFifoCheck_A, ReqFifoDepth >= 1, "ReqFifoDepth must be at least 1")
-  `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 2) && (NumContexts <= 256),
-                      "NumContexts must be 2..256")
+  `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
+                      "Cfg.NumContexts must be 1..256")
+
+  // Context request: the context and the job tag it is read for
+  typedef struct packed {
+    logic [JobTagWidth-1:0] job;
+    logic [CtxIdxWidth-1:0] ctx;
+  } ctx_req_rec_t;
 
   // ---------------------------------------------------------------------------------------------
   // Intake
@@ -122,6 +148,7 @@ module jice_fmt
 
   always_comb begin
     jq_in.job       = tag_alloc;
+    jq_in.qid       = job_i.qid;
     jq_in.status    = job_i.status;
     jq_in.detail    = job_i.detail;
     jq_in.verify    = job_verify;
@@ -183,8 +210,16 @@ module jice_fmt
   // Context requests of every job between intake and item generator: the context store answers
   // in order and holds its responses until the item generator takes them, so a shallower FIFO
   // would stop the intake (and with it the read requests of later jobs) behind the context path.
+  // Each request carries its job tag, which the tag table marks as having read when the store
+  // takes the request.
+  ctx_req_rec_t cq_in;
+  ctx_req_rec_t cq_out;
+
+  assign cq_in.job = tag_alloc;
+  assign cq_in.ctx = job_i.ctx;
+
   jice_fifo #(
-    .T    (logic [CtxIdxWidth-1:0]),
+    .T    (ctx_req_rec_t),
     .Depth(JobFifoDepth)
   ) u_ctx_req_fifo (
     .clk_i      (clk_i),
@@ -192,39 +227,44 @@ module jice_fmt
     .flush_i    (1'b0),
     .in_valid_i (intake && job_ok),
     .in_ready_o (cq_in_ready),
-    .in_data_i  (job_i.ctx),
+    .in_data_i  (cq_in),
     .out_valid_o(ctx_req_valid_o),
     .out_ready_i(ctx_req_ready_i),
-    .out_data_o (ctx_req_o),
+    .out_data_o (cq_out),
     .count_o    (cq_count)
   );
 
-  // ---------------------------------------------------------------------------------------------
-  // Job tags and the context-in-use query
-  // ---------------------------------------------------------------------------------------------
-  logic tag_use;
-  logic [JobTagWidth-1:0] tag_use_job;
+  assign ctx_req_o = cq_out.ctx;
 
-  jice_fmt_tags u_tags (
+  // ---------------------------------------------------------------------------------------------
+  // Job tags and the tag vector of the install interlock
+  // ---------------------------------------------------------------------------------------------
+
+  jice_fmt_tags #(
+    .Cfg(Cfg)
+  ) u_tags (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .free_any_o (tag_free_any),
     .alloc_tag_o(tag_alloc),
     .alloc_i    (intake),
     .alloc_ctx_i(job_i.ctx),
-    .use_i      (tag_use),
-    .use_tag_i  (tag_use_job),
+    .read_i     (ctx_req_valid_o && ctx_req_ready_i),
+    .read_tag_i (cq_out.job),
     .rel_i      (jres_done_i),
     .rel_tag_i  (jres_job_i),
     .query_i    (ctx_busy_query_i),
-    .busy_o     (ctx_busy_o),
+    .query_all_i(ctx_busy_all_i),
+    .busy_tags_o(ctx_busy_tags_o),
     .idle_o     (idle_o)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------------------------
-  jice_fmt_rdreq u_rdreq (
+  jice_fmt_rdreq #(
+    .Cfg(Cfg)
+  ) u_rdreq (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .job_valid_i   (rq_out_valid),
@@ -273,7 +313,9 @@ module jice_fmt
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_fmt_blk u_blk (
+  jice_fmt_blk #(
+    .Cfg(Cfg)
+  ) u_blk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .rd_data_valid_i(rdq_valid),
@@ -288,13 +330,30 @@ module jice_fmt
   assign blk_ready = blk_is_iv ? ivh_blk_ready : item_blk_ready;
 
   // ---------------------------------------------------------------------------------------------
+  // Usage policy of the head job's context (programming model, status ST_POLICY): look-aside
+  // use, the queue's bit, the direction (a GMAC job encrypts, a decryption verifies), and for a
+  // gmac_only context no text
+  // ---------------------------------------------------------------------------------------------
+  logic ctx_policy_ok;
+
+  logic policy_dir_ok;
+
+  assign policy_dir_ok = jq_out.verify ? ctx_rsp_policy_i.allow_decrypt :
+                         ctx_rsp_policy_i.allow_encrypt;
+  assign ctx_policy_ok = ctx_rsp_policy_i.allow_lookaside &&
+                         ctx_rsp_policy_i.queues[3'(jq_out.qid)] && policy_dir_ok &&
+                         !(ctx_rsp_policy_i.gmac_only && (jq_out.text_len != '0));
+
+  // ---------------------------------------------------------------------------------------------
   // J0 of IVs other than 96 bits
   // ---------------------------------------------------------------------------------------------
   logic iv_done;
   logic [127:0] iv_j0;
   logic iv_err;
 
-  jice_fmt_ivh u_ivh (
+  jice_fmt_ivh #(
+    .Cfg(Cfg)
+  ) u_ivh (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .head_valid_i   (jq_out_valid),
@@ -302,6 +361,7 @@ module jice_fmt
     .pop_i          (jq_pop),
     .ctx_valid_i    (ctx_rsp_valid_i),
     .ctx_i          (ctx_rsp_i),
+    .ctx_policy_ok_i(ctx_policy_ok),
     .blk_valid_i    (blk_valid && blk_is_iv),
     .blk_ready_o    (ivh_blk_ready),
     .blk_i          (blk),
@@ -318,7 +378,9 @@ module jice_fmt
   // ---------------------------------------------------------------------------------------------
   // Items
   // ---------------------------------------------------------------------------------------------
-  jice_fmt_item u_item (
+  jice_fmt_item #(
+    .Cfg(Cfg)
+  ) u_item (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .head_valid_i(jq_out_valid),
@@ -330,6 +392,7 @@ module jice_fmt
     .ctx_valid_i (ctx_rsp_valid_i),
     .ctx_ready_o (ctx_rsp_ready_o),
     .ctx_i       (ctx_rsp_i),
+    .ctx_policy_ok_i(ctx_policy_ok),
     .blk_valid_i (blk_valid && !blk_is_iv),
     .blk_ready_o (item_blk_ready),
     .blk_i       (blk),
@@ -339,17 +402,21 @@ module jice_fmt
     .aes_op_o    (aes_op_o),
     .hpow_valid_o(hpow_valid_o),
     .hpow_ready_i(hpow_ready_i),
-    .hpow_o      (hpow_o),
-    .use_o       (tag_use),
-    .use_tag_o   (tag_use_job)
+    .hpow_o      (hpow_o)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Interface checks
   // ---------------------------------------------------------------------------------------------
-  logic job_wait, ctx_rsp_wait, ctx_req_wait;
-  logic job_chk, job_err;
-  logic job_iv_ok, job_aad_ok, job_text_ok, job_err_ok;
+  logic job_wait;
+  logic ctx_rsp_wait;
+  logic ctx_req_wait;
+  logic job_chk;
+  logic job_err;
+  logic job_iv_ok;
+  logic job_aad_ok;
+  logic job_text_ok;
+  logic job_err_ok;
 
   assign job_wait     = job_valid_i && !job_ready_o;
   assign ctx_rsp_wait = ctx_rsp_valid_i && !ctx_rsp_ready_o;

@@ -7,11 +7,19 @@
 // block never mixes two streams. err of a block is the OR of its words' error flags.
 // Latency: one cycle (spill register at the output). Throughput: one block per cycle.
 // Handshakes: valid/ready; rd_data_ready_o does not depend on blk_ready_i (spill register).
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
 module jice_fmt_blk
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_fmt_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_rd_data_t = `JICE_RD_DATA_T(Cfg),
+  localparam int unsigned DataWidth = Cfg.DataWidth,
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg),
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg)
+) (
   input  logic          clk_i,
   input  logic          rst_ni,
   // read stream words (IV, AAD, text and tag clients)
@@ -24,10 +32,18 @@ module jice_fmt_blk
   output fmt_blk_t      blk_o
 );
 
-  `include "jice_assert.svh"
-
   `JICE_STATIC_ASSERT(DataWidthCheck_A, (DataWidth == 64) || (DataWidth == 128),
-                      "DataWidth must be 64 or 128")
+                      "Cfg.DataWidth must be 64 or 128")
+
+  // Bus-order word with the bytes at and above nbytes cleared
+  function automatic logic [DataWidth-1:0] fmt_mask_word(logic [DataWidth-1:0] data,
+                                                         logic [BeatCntWidth-1:0] nbytes);
+    logic [DataWidth-1:0] y;
+    for (int unsigned i = 0; i < DataBytes; i++) begin
+      y[8*i+:8] = (BeatCntWidth'(i) < nbytes) ? data[8*i+:8] : 8'h00;
+    end
+    return y;
+  endfunction
 
   logic spill_valid;
   logic spill_ready;
@@ -47,7 +63,8 @@ module jice_fmt_blk
     assign spill_blk.user   = rd_data_i.user;
   end else begin : g_w64
     // Lower half of a block: bytes 0..7 of the block, bus order
-    logic half_d, half_q;
+    logic half_d;
+    logic half_q;
     logic [63:0] lo_q;
     logic lo_err_q;
     logic emit;

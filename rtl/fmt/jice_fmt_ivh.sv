@@ -7,14 +7,25 @@
 // 16 bytes) or from the RD_IV read stream, then the length block; block i of n carries
 // h = H^min(q, n - i). The result (ivh_res) becomes J0; done_o tells the item generator that
 // the head's J0 is ready or that the head needs none (96-bit IV, job status not OK). For a
-// context without a key the IV read stream is dropped. One IV hash is in flight at a time.
+// context without a key, or whose usage policy forbids the job, the IV read stream is dropped.
+// The H power of the lent-slot register is zeroed once the slot is taken. One IV hash is in
+// flight at a time.
 // Latency: 2 + n cycles plus the GHASH latency of the lent slot from a new head to done_o.
 // Handshakes: ivh valid/ready with a registered valid; blocks valid/ready; result valid only.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_fmt_types.svh"
 module jice_fmt_ivh
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_fmt_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
+  localparam type fmt_job_t = `JICE_FMT_JOB_T(Cfg),
+  localparam int unsigned GhashLanes = Cfg.GhashLanes,
+  localparam int unsigned PowWidth = jice_pow_width(Cfg)
+) (
   input  logic         clk_i,
   input  logic         rst_ni,
   // head of the job FIFO and its context response
@@ -24,6 +35,7 @@ module jice_fmt_ivh
   input  logic         pop_i,
   input  logic         ctx_valid_i,
   input  jice_ctx_t    ctx_i,
+  input  logic         ctx_policy_ok_i,  // the usage policy allows the head job
   // RD_IV blocks
   input  logic         blk_valid_i,
   output logic         blk_ready_o,
@@ -41,12 +53,21 @@ module jice_fmt_ivh
   output logic         err_o
 );
 
-  `include "jice_assert.svh"
-
   `JICE_STATIC_ASSERT(LanesCheck_A, (GhashLanes >= 1) && (GhashLanes <= 8),
-                      "GhashLanes must be 1..8")
+                      "Cfg.GhashLanes must be 1..8")
 
   localparam int unsigned LaneIdxWidth = (GhashLanes > 1) ? $clog2(GhashLanes) : 1;
+
+  // GHASH multiplier power of a block with n blocks left in its hash (itself included)
+  function automatic logic [PowWidth-1:0] fmt_pow(logic [HashNumWidth-1:0] left);
+    logic [PowWidth-1:0] p;
+    if (left >= HashNumWidth'(GhashLanes)) begin
+      p = PowWidth'(GhashLanes);
+    end else begin
+      p = left[PowWidth-1:0];
+    end
+    return p;
+  endfunction
 
   typedef enum logic [2:0] {
     IVH_IDLE,  // no IV work started for the head
@@ -56,16 +77,24 @@ module jice_fmt_ivh
     IVH_DONE   // J0 of the head is ready
   } ivh_state_e;
 
-  ivh_state_e state_d, state_q;
-  logic [IvBlkNumWidth-1:0] left_d, left_q;  // blocks left, the length block included
-  logic first_d, first_q;
-  logic stream_d, stream_q;  // IV blocks come from the read stream
-  logic err_d, err_q;
+  ivh_state_e state_d;
+  ivh_state_e state_q;
+  logic [IvBlkNumWidth-1:0] left_d;  // blocks left, the length block included
+  logic [IvBlkNumWidth-1:0] left_q;
+  logic first_d;
+  logic first_q;
+  logic stream_d;  // IV blocks come from the read stream
+  logic stream_q;
+  logic err_d;
+  logic err_q;
   logic [127:0] j0_q;
   logic j0_load;
 
-  jice_ghlend_t ivh_d, ivh_q;
-  logic ivh_valid_d, ivh_valid_q;
+  jice_ghlend_t ivh_d;
+  jice_ghlend_t ivh_q;
+  logic ivh_load;
+  logic ivh_valid_d;
+  logic ivh_valid_q;
 
   logic head_work;
   logic out_free;
@@ -105,7 +134,7 @@ module jice_fmt_ivh
           err_d    = 1'b0;
           first_d  = 1'b1;
           stream_d = (head_i.iv_len > IvLenInlineMax);
-          if (ctx_i.installed) begin
+          if (ctx_i.installed && ctx_policy_ok_i) begin
             state_d = IVH_SEND;
             if (head_i.iv_len > IvLenInlineMax) begin
               left_d = IvBlkNumWidth'(fmt_blocks(LenWidth'(head_i.iv_len))) + 1'b1;
@@ -148,9 +177,14 @@ module jice_fmt_ivh
     endcase
   end
 
-  // Lent slot: IV block or length block, h = H^min(q, blocks left)
+  // Lent slot: IV block or length block, h = H^min(q, blocks left); h is zeroed once taken
   always_comb begin
-    ivh_d = ivh_q;
+    ivh_d    = ivh_q;
+    ivh_load = send;
+    if (!send && ivh_valid_q && ivh_ready_i) begin
+      ivh_load = 1'b1;
+      ivh_d.h  = '0;
+    end
     if (send) begin
       ivh_d.raw   = 1'b0;
       ivh_d.first = first_q;
@@ -194,7 +228,7 @@ module jice_fmt_ivh
   end
 
   always_ff @(posedge clk_i) begin
-    if (send) begin
+    if (ivh_load) begin
       ivh_q <= ivh_d;
     end
   end

@@ -9,11 +9,17 @@
 // requests of consecutive jobs follow without a gap.
 // Latency: a request leaves from the output register one cycle after it is chosen.
 // Handshakes: valid/ready everywhere; rd_req_valid_o comes from a register.
+`include "jice_assert.svh"
+`include "jice_fmt_types.svh"
 module jice_fmt_rdreq
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_fmt_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type fmt_rdjob_t = `JICE_FMT_RDJOB_T(Cfg),
+  localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
+) (
   input  logic         clk_i,
   input  logic         rst_ni,
   // job records
@@ -30,26 +36,34 @@ module jice_fmt_rdreq
   output jice_rd_req_t rd_req_o
 );
 
-  `include "jice_assert.svh"
-
   // Current job: addresses and what is left to request
   logic [JobTagWidth-1:0] job_q;
   logic [6:0] iv_len_q;
   logic [AddrWidth-1:0] iv_ptr_q;
   logic [4:0] tag_len_q;
   logic [AddrWidth-1:0] tag_ptr_q;
-  logic iv_left_d, iv_left_q;
-  logic tag_left_d, tag_left_q;
-  logic [3:0] aad_left_d, aad_left_q;
-  logic [3:0] text_left_d, text_left_q;
+  logic iv_left_d;
+  logic iv_left_q;
+  logic tag_left_d;
+  logic tag_left_q;
+  logic [3:0] aad_left_d;
+  logic [3:0] aad_left_q;
+  logic [3:0] text_left_d;
+  logic [3:0] text_left_q;
   logic work_after;
 
   // Output register
-  jice_rd_req_t req_d, req_q;
-  logic req_valid_d, req_valid_q;
+  jice_rd_req_t req_d;
+  jice_rd_req_t req_q;
+  logic req_valid_d;
+  logic req_valid_q;
 
   logic out_free;
-  logic sel_iv, sel_aad, sel_text, sel_tag, sel_seg;
+  logic sel_iv;
+  logic sel_aad;
+  logic sel_text;
+  logic sel_tag;
+  logic sel_seg;
   logic issue;
   logic load;
 
@@ -157,7 +171,9 @@ module jice_fmt_rdreq
 
   // Every job record asks for at least one request
   logic job_work;
-  logic req_wait, job_wait, seg_wait;
+  logic req_wait;
+  logic job_wait;
+  logic seg_wait;
 
   assign job_work = job_i.iv_rd || job_i.tag_rd || (job_i.aad_segs != '0) ||
                     (job_i.text_segs != '0);

@@ -1,17 +1,24 @@
-// Job tag table of the formatter: allocation, release and the context-in-use query.
+// Job tag table of the formatter: allocation, release and the tag vector of the context store's
+// install interlock.
 //
 // A tag is allocated when the formatter takes a job (lowest free tag, alloc_tag_o is valid while
 // free_any_o is high and comes from registers only) and released when the job result leaves the
-// crypto core (rel_i). Between the two the entry holds the job's context number; the entry
-// counts as "using its context" from the cycle after the item generator accepted the job's
-// context response (use_i) until the release.
-// Query timing: busy_o is registered. It reflects use_i transfers of two cycles before and the
-// query of one cycle before; the context store waits that long after the last response of a
-// context left it before it samples busy_o (install interlock).
+// crypto core (rel_i). Between the two the entry holds the job's context number; it has read its
+// context from the cycle after the context store took its context read (read_i) until the
+// release.
+// Tag vector (doc/ctx.rst, "Drain after the write"): busy_tags_o[t] in cycle X is set when tag t
+// read its context before X and was not released before X, and in cycle X - 1 query_all_i was
+// set or the entry's context equalled query_i (a registered compare, per tag).
+`include "jice_assert.svh"
 module jice_fmt_tags
   import jice_cfg_pkg::*;
   import jice_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam int unsigned MaxJobs = Cfg.MaxJobs,
+  localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg),
+  localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
+) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
   // allocation by the intake
@@ -19,33 +26,36 @@ module jice_fmt_tags
   output logic [JobTagWidth-1:0] alloc_tag_o,
   input  logic                   alloc_i,
   input  logic [CtxIdxWidth-1:0] alloc_ctx_i,
-  // the item generator accepted the context of a job
-  input  logic                   use_i,
-  input  logic [JobTagWidth-1:0] use_tag_i,
+  // the context store took the context read of a job
+  input  logic                   read_i,
+  input  logic [JobTagWidth-1:0] read_tag_i,
   // release: the job result left the crypto core
   input  logic                   rel_i,
   input  logic [JobTagWidth-1:0] rel_tag_i,
-  // context-in-use query of the context store
+  // tags that read the queried context (every context with query_all_i)
   input  logic [CtxIdxWidth-1:0] query_i,
-  output logic                   busy_o,
+  input  logic                   query_all_i,
+  output logic [MaxJobs-1:0]     busy_tags_o,
   // no tag allocated
   output logic                   idle_o
 );
 
-  `include "jice_assert.svh"
-
   `JICE_STATIC_ASSERT(MaxJobsCheck_A,
                       (MaxJobs >= 4) && (MaxJobs <= 32) && ((MaxJobs & (MaxJobs - 1)) == 0),
-                      "MaxJobs must be 4, 8, 16 or 32")
+                      "Cfg.MaxJobs must be 4, 8, 16 or 32")
   `JICE_STATIC_ASSERT(UserWidthCheck_A, UserWidth >= JobTagWidth,
-                      "the read user field must hold a job tag")
+                      "the read user field must hold a job tag of Cfg.MaxJobs")
 
-  logic [MaxJobs-1:0] free_d, free_q;
-  logic [MaxJobs-1:0] used_d, used_q;
+  logic [MaxJobs-1:0] free_d;
+  logic [MaxJobs-1:0] free_q;
+  logic [MaxJobs-1:0] read_d;
+  logic [MaxJobs-1:0] read_q;
   logic [CtxIdxWidth-1:0] ctx_q[MaxJobs];
-  logic [MaxJobs-1:0] alloc_oh, use_oh, rel_oh;
-  logic [MaxJobs-1:0] match;
-  logic busy_d, busy_q;
+  logic [MaxJobs-1:0] alloc_oh;
+  logic [MaxJobs-1:0] read_oh;
+  logic [MaxJobs-1:0] rel_oh;
+  logic [MaxJobs-1:0] match_d;
+  logic [MaxJobs-1:0] match_q;
 
   // Lowest free tag (priority encoder over the free vector register)
   always_comb begin
@@ -63,35 +73,34 @@ module jice_fmt_tags
   // One-hot decodes of the three events
   always_comb begin
     alloc_oh = '0;
-    use_oh   = '0;
+    read_oh  = '0;
     rel_oh   = '0;
     alloc_oh[alloc_tag_o] = alloc_i;
-    use_oh[use_tag_i]     = use_i;
+    read_oh[read_tag_i]   = read_i;
     rel_oh[rel_tag_i]     = rel_i;
   end
 
   always_comb begin
     free_d = (free_q & ~alloc_oh) | rel_oh;
-    used_d = (used_q | use_oh) & ~rel_oh;
+    read_d = (read_q | read_oh) & ~rel_oh;
   end
 
-  // Parallel compare of every entry in use against the query
+  // Parallel compare of every entry against the query, registered
   always_comb begin
     for (int i = 0; i < MaxJobs; i++) begin
-      match[i] = used_q[i] && (ctx_q[i] == query_i);
+      match_d[i] = query_all_i || (ctx_q[i] == query_i);
     end
-    busy_d = |match;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q <= '1;
-      used_q <= '0;
-      busy_q <= 1'b0;
+      free_q  <= '1;
+      read_q  <= '0;
+      match_q <= '0;
     end else begin
-      free_q <= free_d;
-      used_q <= used_d;
-      busy_q <= busy_d;
+      free_q  <= free_d;
+      read_q  <= read_d;
+      match_q <= match_d;
     end
   end
 
@@ -103,13 +112,14 @@ module jice_fmt_tags
     end
   end
 
-  assign busy_o = busy_q;
+  assign busy_tags_o = read_q & match_q;
 
   `JICE_ASSERT(AllocFree_A, alloc_i |-> free_any_o)
   `JICE_ASSERT(AllocOneHot_A, $onehot0(alloc_oh))
   `JICE_ASSERT(ReleaseAllocated_A, rel_i |-> !free_q[rel_tag_i])
-  `JICE_ASSERT(UseAllocated_A, use_i |-> !free_q[use_tag_i] && !used_q[use_tag_i])
-  `JICE_ASSERT(UseNotReleased_A, !(use_i && rel_i && (use_tag_i == rel_tag_i)))
-  `JICE_ASSERT(UsedOnlyAllocated_A, (used_q & free_q) == '0)
+  // A job reads its context once, after its allocation and before its release
+  `JICE_ASSERT(ReadAllocated_A, read_i |-> !free_q[read_tag_i] && !read_q[read_tag_i])
+  `JICE_ASSERT(ReadNotReleased_A, !(read_i && rel_i && (read_tag_i == rel_tag_i)))
+  `JICE_ASSERT(ReadOnlyAllocated_A, (read_q & free_q) == '0)
 
 endmodule : jice_fmt_tags

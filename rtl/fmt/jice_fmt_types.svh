@@ -1,0 +1,45 @@
+// Job formatter records whose widths follow the configuration, declared from a jice_cfg_t value.
+//
+// Each macro is the type of one record; a module declares the records it uses as localparam
+// types in its parameter port list (localparam type jice_x_t = `JICE_X_T(Cfg)), so that modules
+// with equal Cfg get records of equal layout. The including scope imports jice_cfg_pkg, jice_pkg
+// and jice_fmt_pkg.
+//
+// fmt_job_t, job record from the intake to the IV-hash sequencer and the item generator: job tag,
+//   queue (usage policy check), status and detail from the scheduler, verify (decryption: the
+//   expected tag is read and compared), IV length, the inline IV in block order with the bytes
+//   past iv_len cleared, AAD and text lengths and their block counts ceil(len / 16), tag length.
+// fmt_rdjob_t, job record of the read-request sequencer: job tag, iv_rd (IV longer than the
+//   inline field: read it at iv_ptr), segment counts, tag_rd (decryption: read the expected tag
+//   at tag_ptr).
+`ifndef JICE_FMT_TYPES_SVH
+`define JICE_FMT_TYPES_SVH
+
+`define JICE_FMT_JOB_T(Cfg) struct packed { \
+    logic [jice_job_tag_width(Cfg)-1:0] job; \
+    logic [jice_queue_width(Cfg)-1:0] qid; \
+    jice_status_e status; \
+    jice_mal_e detail; \
+    logic verify; \
+    logic [6:0] iv_len; \
+    logic [127:0] iv_blk; \
+    logic [LenWidth-1:0] aad_len; \
+    logic [LenWidth-1:0] text_len; \
+    logic [BlkNumWidth-1:0] aad_blks; \
+    logic [BlkNumWidth-1:0] text_blks; \
+    logic [4:0] tag_len; \
+  }
+
+`define JICE_FMT_RDJOB_T(Cfg) struct packed { \
+    logic [jice_job_tag_width(Cfg)-1:0] job; \
+    logic iv_rd; \
+    logic [6:0] iv_len; \
+    logic [AddrWidth-1:0] iv_ptr; \
+    logic [3:0] aad_segs; \
+    logic [3:0] text_segs; \
+    logic tag_rd; \
+    logic [4:0] tag_len; \
+    logic [AddrWidth-1:0] tag_ptr; \
+  }
+
+`endif
