@@ -13,37 +13,67 @@
 
 uint32_t jice_rd32(const struct jice_dev *dev, uint32_t off)
 {
+    if (dev->io != NULL) {
+        return dev->io->rd32(dev->io->ctx, off);
+    }
     return dev->regs[off / 4u];
 }
 
 void jice_wr32(const struct jice_dev *dev, uint32_t off, uint32_t val)
 {
+    if (dev->io != NULL) {
+        dev->io->wr32(dev->io->ctx, off, val);
+        return;
+    }
     dev->regs[off / 4u] = val;
 }
 
-static uint32_t q_rd(const struct jice_queue *q, uint32_t off)
+#define Q_RD(q, reg)      jice_rd32((q)->dev, JICE_QREG((q)->qid, reg))
+#define Q_WR(q, reg, val) jice_wr32((q)->dev, JICE_QREG((q)->qid, reg), (val))
+
+/* Ring memory: CPU view, or the platform's access by bus address */
+static void ring_write(const struct jice_queue *q, uint64_t bus, void *cpu, const void *src,
+                       size_t n)
 {
-    return jice_rd32(q->dev, JICE_QUEUE_BASE(q->qid) + off);
+    const struct jice_io *io = q->dev->io;
+
+    if (io != NULL) {
+        io->mem_wr(io->ctx, bus, src, n);
+    } else {
+        memcpy(cpu, src, n);
+    }
 }
 
-static void q_wr(const struct jice_queue *q, uint32_t off, uint32_t val)
+static void ring_read(const struct jice_queue *q, uint64_t bus, const void *cpu, void *dst,
+                      size_t n)
 {
-    jice_wr32(q->dev, JICE_QUEUE_BASE(q->qid) + off, val);
+    const struct jice_io *io = q->dev->io;
+
+    if (io != NULL) {
+        io->mem_rd(io->ctx, bus, dst, n);
+    } else {
+        memcpy(dst, cpu, n);
+    }
 }
 
-int jice_init(struct jice_dev *dev, volatile void *regs)
+int jice_init(struct jice_dev *dev, volatile void *regs, const struct jice_io *io)
 {
     uint32_t cfg;
 
-    if (dev == NULL || regs == NULL) {
+    if (dev == NULL || (regs == NULL && io == NULL)) {
+        return -JICE_EINVAL;
+    }
+    if (io != NULL && (io->rd32 == NULL || io->wr32 == NULL || io->mem_wr == NULL ||
+                       io->mem_rd == NULL)) {
         return -JICE_EINVAL;
     }
     dev->regs = (volatile uint32_t *)regs;
-    if (jice_rd32(dev, JICE_REG_ID) != JICE_ID_VALUE) {
+    dev->io   = io;
+    if (jice_rd32(dev, JICE_REG(ID)) != JICE_ID_VALUE) {
         return -JICE_ENODEV;
     }
-    cfg = jice_rd32(dev, JICE_REG_CONFIG);
-    dev->queues = JICE_CONFIG_QUEUES(cfg);
+    cfg = jice_rd32(dev, JICE_REG(CONFIG));
+    dev->queues = JICE_GET(CONFIG, QUEUES, cfg);
     if (dev->queues == 0u || dev->queues > JICE_MAX_QUEUES) {
         return -JICE_ENODEV;
     }
@@ -52,37 +82,39 @@ int jice_init(struct jice_dev *dev, volatile void *regs)
 
 void jice_enable(const struct jice_dev *dev, int on)
 {
-    jice_wr32(dev, JICE_REG_CTRL, on ? JICE_CTRL_ENABLE : 0u);
+    jice_wr32(dev, JICE_REG(CTRL), JICE_FIELD(CTRL, ENABLE, on ? 1u : 0u));
 }
 
 int jice_queue_setup(struct jice_queue *q, struct jice_dev *dev, unsigned qid, unsigned log2,
                      struct jice_desc *desc_ring, uint64_t desc_bus, struct jice_cpl *cpl_ring,
                      uint64_t cpl_bus, unsigned weight)
 {
-    if (q == NULL || dev == NULL || desc_ring == NULL || cpl_ring == NULL) {
+    if (q == NULL || dev == NULL || (dev->io == NULL && (desc_ring == NULL || cpl_ring == NULL))) {
         return -JICE_EINVAL;
     }
     if (qid >= dev->queues || log2 < JICE_RING_LOG2_MIN || log2 > JICE_RING_LOG2_MAX ||
-        weight > 15u || (desc_bus % JICE_DBASE_ALIGN) != 0u || (cpl_bus % JICE_CBASE_ALIGN) != 0u) {
+        weight > JICE_QGET(Q_CTRL, WEIGHT, JICE__QX__Q_CTRL__WEIGHT_bm) ||
+        (desc_bus % JICE_DBASE_ALIGN) != 0u || (cpl_bus % JICE_CBASE_ALIGN) != 0u) {
         return -JICE_EINVAL;
     }
     q->dev  = dev;
     q->qid  = qid;
     q->log2 = log2;
-    q->desc = desc_ring;
-    q->cpl  = cpl_ring;
-    if ((q_rd(q, JICE_Q_CTRL) & JICE_Q_CTRL_ENABLE) != 0u) {
+    q->desc     = desc_ring;
+    q->cpl      = cpl_ring;
+    q->desc_bus = desc_bus;
+    q->cpl_bus  = cpl_bus;
+    if (JICE_QGET(Q_CTRL, ENABLE, Q_RD(q, Q_CTRL)) != 0u) {
         return -JICE_EBUSY; /* ring registers accept writes only while the queue is disabled */
     }
-    memset(cpl_ring, 0, sizeof(struct jice_cpl) << log2);
-    q_wr(q, JICE_Q_RING_SIZE, log2);
-    q_wr(q, JICE_Q_DBASE_LO, (uint32_t)desc_bus);
-    q_wr(q, JICE_Q_DBASE_HI, (uint32_t)(desc_bus >> 32));
-    q_wr(q, JICE_Q_CBASE_LO, (uint32_t)cpl_bus);
-    q_wr(q, JICE_Q_CBASE_HI, (uint32_t)(cpl_bus >> 32));
-    q_wr(q, JICE_Q_CTRL, JICE_Q_CTRL_WEIGHT(weight));
+    Q_WR(q, Q_RING_SIZE, JICE_QFIELD(Q_RING_SIZE, LOG2, log2));
+    Q_WR(q, Q_DBASE_LO, (uint32_t)desc_bus);
+    Q_WR(q, Q_DBASE_HI, JICE_QFIELD(Q_DBASE_HI, BASE, desc_bus >> 32));
+    Q_WR(q, Q_CBASE_LO, (uint32_t)cpl_bus);
+    Q_WR(q, Q_CBASE_HI, JICE_QFIELD(Q_CBASE_HI, BASE, cpl_bus >> 32));
+    Q_WR(q, Q_CTRL, JICE_QFIELD(Q_CTRL, WEIGHT, weight));
     /* The engine's indices are at PROD (reset or flush): start software from there */
-    q->prod = (uint16_t)q_rd(q, JICE_Q_PROD);
+    q->prod = (uint16_t)JICE_QGET(Q_PROD, IDX, Q_RD(q, Q_PROD));
     q->done = q->prod;
     return 0;
 }
@@ -94,8 +126,8 @@ int jice_queue_enable(struct jice_queue *q, int on)
     if (q == NULL) {
         return -JICE_EINVAL;
     }
-    ctrl = q_rd(q, JICE_Q_CTRL) & ~(JICE_Q_CTRL_ENABLE | JICE_Q_CTRL_FLUSH);
-    q_wr(q, JICE_Q_CTRL, ctrl | (on ? JICE_Q_CTRL_ENABLE : 0u));
+    ctrl = Q_RD(q, Q_CTRL) & ~(JICE__QX__Q_CTRL__ENABLE_bm | JICE__QX__Q_CTRL__FLUSH_bm);
+    Q_WR(q, Q_CTRL, ctrl | JICE_QFIELD(Q_CTRL, ENABLE, on ? 1u : 0u));
     return 0;
 }
 
@@ -107,21 +139,37 @@ int jice_queue_flush(struct jice_queue *q, unsigned max_polls)
     if (q == NULL) {
         return -JICE_EINVAL;
     }
-    ctrl = q_rd(q, JICE_Q_CTRL) & ~(JICE_Q_CTRL_ENABLE | JICE_Q_CTRL_FLUSH);
-    q_wr(q, JICE_Q_CTRL, ctrl | JICE_Q_CTRL_FLUSH);
+    ctrl = Q_RD(q, Q_CTRL) & ~(JICE__QX__Q_CTRL__ENABLE_bm | JICE__QX__Q_CTRL__FLUSH_bm);
+    Q_WR(q, Q_CTRL, ctrl | JICE_QFIELD(Q_CTRL, FLUSH, 1u));
     for (n = 0; n < max_polls; n++) {
-        if ((q_rd(q, JICE_Q_STATUS) & JICE_Q_STATUS_FLUSHED) != 0u) {
+        if (JICE_QGET(Q_STATUS, FLUSHED, Q_RD(q, Q_STATUS)) != 0u) {
             /* CONS and CPL now equal PROD: descriptors without a completion were dropped */
-            q->done = (uint16_t)q_rd(q, JICE_Q_CPL);
+            q->done = (uint16_t)JICE_QGET(Q_CPL, IDX, Q_RD(q, Q_CPL));
             return 0;
         }
     }
     return -JICE_ETIMEOUT;
 }
 
+int jice_queue_coalesce(struct jice_queue *q, unsigned count, uint32_t timeout)
+{
+    if (q == NULL || count > JICE__QX__Q_COAL__COUNT_bm ||
+        timeout > (JICE__QX__Q_COAL__TIMEOUT_bm >> JICE__QX__Q_COAL__TIMEOUT_bp)) {
+        return -JICE_EINVAL;
+    }
+    Q_WR(q, Q_COAL, JICE_QFIELD(Q_COAL, COUNT, count) | JICE_QFIELD(Q_COAL, TIMEOUT, timeout));
+    return 0;
+}
+
+unsigned jice_space(const struct jice_queue *q)
+{
+    return (1u << q->log2) - (uint16_t)(q->prod - q->done);
+}
+
 int jice_post(struct jice_queue *q, const struct jice_desc *d)
 {
     uint16_t size;
+    unsigned slot;
 
     if (q == NULL || d == NULL) {
         return -JICE_EINVAL;
@@ -131,7 +179,8 @@ int jice_post(struct jice_queue *q, const struct jice_desc *d)
     if ((uint16_t)(q->prod - q->done) >= size) {
         return -JICE_EBUSY;
     }
-    q->desc[q->prod & (size - 1u)] = *d;
+    slot = q->prod & (size - 1u);
+    ring_write(q, q->desc_bus + (uint64_t)slot * sizeof(*d), q->desc + slot, d, sizeof(*d));
     q->prod = (uint16_t)(q->prod + 1u);
     return 0;
 }
@@ -139,24 +188,27 @@ int jice_post(struct jice_queue *q, const struct jice_desc *d)
 void jice_doorbell(struct jice_queue *q)
 {
     atomic_thread_fence(memory_order_release);
-    q_wr(q, JICE_Q_PROD, q->prod);
+    Q_WR(q, Q_PROD, JICE_QFIELD(Q_PROD, IDX, q->prod));
 }
 
-int jice_poll(struct jice_queue *q, struct jice_cpl *out)
+int jice_poll(struct jice_queue *q, struct jice_cpl *out, uint16_t *idx)
 {
     uint16_t hw_cpl;
-    uint16_t size;
+    unsigned slot;
 
     if (q == NULL || out == NULL) {
         return -JICE_EINVAL;
     }
-    hw_cpl = (uint16_t)q_rd(q, JICE_Q_CPL);
+    hw_cpl = (uint16_t)JICE_QGET(Q_CPL, IDX, Q_RD(q, Q_CPL));
     if (hw_cpl == q->done) {
         return 0;
     }
     atomic_thread_fence(memory_order_acquire);
-    size = (uint16_t)(1u << q->log2);
-    *out = q->cpl[q->done & (size - 1u)];
+    slot = q->done & ((1u << q->log2) - 1u);
+    ring_read(q, q->cpl_bus + (uint64_t)slot * sizeof(*out), q->cpl + slot, out, sizeof(*out));
+    if (idx != NULL) {
+        *idx = q->done;
+    }
     q->done = (uint16_t)(q->done + 1u);
     return 1;
 }
@@ -208,15 +260,79 @@ int jice_desc_compact(struct jice_desc *d, unsigned ctx, int decrypt, int gmac, 
 
 uint32_t jice_irq_status(const struct jice_dev *dev)
 {
-    return jice_rd32(dev, JICE_REG_IRQ_STATUS);
+    return jice_rd32(dev, JICE_REG(IRQ_STATUS));
 }
 
 void jice_irq_clear(const struct jice_dev *dev, uint32_t bits)
 {
-    jice_wr32(dev, JICE_REG_IRQ_STATUS, bits);
+    jice_wr32(dev, JICE_REG(IRQ_STATUS), bits);
 }
 
 void jice_irq_enable(const struct jice_dev *dev, uint32_t bits)
 {
-    jice_wr32(dev, JICE_REG_IRQ_ENABLE, bits);
+    jice_wr32(dev, JICE_REG(IRQ_ENABLE), bits);
+}
+
+uint32_t jice_irq_service(struct jice_dev *dev, struct jice_queue *const qs[], unsigned nq,
+                          jice_cpl_fn fn, void *arg, unsigned *taken)
+{
+    uint32_t        status;
+    unsigned        n = 0;
+    unsigned        i;
+    struct jice_cpl c;
+    uint16_t        idx;
+
+    status = jice_irq_status(dev);
+    if (status != 0u) {
+        /* Clear first: the coalescing of a queue restarts here, so a completion written after
+         * this point raises the interrupt again, and every one before it is in Q_CPL below */
+        jice_irq_clear(dev, status);
+    }
+    for (i = 0; i < nq; i++) {
+        if (qs[i] == NULL || (status & JICE_IRQ_CPL(qs[i]->qid)) == 0u) {
+            continue;
+        }
+        while (jice_poll(qs[i], &c, &idx) == 1) {
+            if (fn != NULL) {
+                fn(arg, qs[i], idx, &c);
+            }
+            n++;
+        }
+    }
+    if (taken != NULL) {
+        *taken = n;
+    }
+    return status;
+}
+
+void jice_inl_pn_threshold(const struct jice_dev *dev, uint32_t pn)
+{
+    jice_wr32(dev, JICE_REG(INL_PN_THRESH), JICE_FIELD(INL_PN_THRESH, THRESH, pn));
+}
+
+int jice_inl_pn_event(const struct jice_dev *dev, unsigned *ctx)
+{
+    uint32_t v = jice_rd32(dev, JICE_REG(INL_PN_CTX));
+
+    if (JICE_GET(INL_PN_CTX, VALID, v) == 0u) {
+        return 0;
+    }
+    if (ctx != NULL) {
+        *ctx = JICE_GET(INL_PN_CTX, CTX, v);
+    }
+    return 1;
+}
+
+void jice_inl_read_counters(const struct jice_dev *dev, struct jice_inl_counters *c)
+{
+    c->protect_ok  = jice_rd32(dev, JICE_REG(INL_PROTECTED));
+    c->validate_ok = jice_rd32(dev, JICE_REG(INL_VALIDATED));
+    c->icv_fail    = jice_rd32(dev, JICE_REG(INL_ICV_FAIL));
+    c->replay_fail = jice_rd32(dev, JICE_REG(INL_REPLAY_FAIL));
+    c->other_err   = jice_rd32(dev, JICE_REG(INL_ERR));
+}
+
+uint32_t jice_bus_stale(const struct jice_dev *dev)
+{
+    return jice_rd32(dev, JICE_REG(BUS_STALE));
 }

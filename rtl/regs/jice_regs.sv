@@ -1,19 +1,29 @@
 // Register file of Jerez-ICE: APB4 slave in the APB clock domain, configuration copies in the
 // core clock domain.
 //
-// jice_regs_apb decodes the map and stores the APB-domain registers; jice_regs_core holds the
-// core-domain copies and collects interrupt causes. Three jice_hs_cdc crossings join them, each
-// carrying one word at a time: requests (APB to core), responses (core to APB) and interrupt
-// cause messages (core to APB). No other signal crosses.
+// jice_regs_apb decodes the map and stores the APB-domain registers (interrupt status in
+// jice_regs_irq); jice_regs_core holds the core-domain copies, the interrupt coalescing
+// (jice_regs_coal) and the BUS_STALE counter, and collects interrupt causes. Three jice_hs_cdc
+// crossings join them, each carrying one word at a time: requests (APB to core), responses
+// (core to APB) and interrupt cause messages (core to APB). No other signal crosses.
 // Latency: an access that needs the core domain holds PREADY low for one request crossing, one
-// core cycle and one response crossing (about 8 APB cycles at 100 MHz APB, 500 MHz core); every
-// other access completes in the first cycle of the access phase. irq_o follows IRQ_STATUS and
-// IRQ_ENABLE after one APB cycle.
+// core cycle and one response crossing (5 APB cycles at 100 MHz APB, 500 MHz core, measured by
+// the register test); every other access completes in the first cycle of the access phase.
+// irq_o follows IRQ_STATUS and IRQ_ENABLE after one APB cycle.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_regs_types.svh"
 module jice_regs
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_regs_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_cpl_evt_t = `JICE_CPL_EVT_T(Cfg),
+  localparam type jice_regs_req_t = `JICE_REGS_REQ_T(Cfg),
+  localparam type jice_regs_evt_t = `JICE_REGS_EVT_T(Cfg),
+  localparam int unsigned NumQueues = Cfg.NumQueues
+) (
   // clocks and resets
   input  logic                    apb_clk_i,
   input  logic                    apb_rst_ni,
@@ -42,10 +52,20 @@ module jice_regs
   input  logic                    cpl_evt_valid_i,
   input  jice_cpl_evt_t           cpl_evt_i,
   input  logic                    core_idle_i,
-  input  logic                    kl_busy_i
+  input  logic                    kl_busy_i,
+  // inline port: PN threshold, threshold events, frame counters (core clock domain)
+  output logic [31:0]             inl_pn_thresh_o,
+  input  logic                    inl_pn_event_i,
+  input  logic [CtxWidth-1:0]     inl_pn_event_ctx_i,
+  input  logic [31:0]             inl_cnt_protected_i,
+  input  logic [31:0]             inl_cnt_validated_i,
+  input  logic [31:0]             inl_cnt_icv_fail_i,
+  input  logic [31:0]             inl_cnt_replay_fail_i,
+  input  logic [31:0]             inl_cnt_err_i,
+  // one pulse per AXI4 R (read DMA) or B (write DMA) response dropped (core clock domain)
+  input  logic                    rd_stale_i,
+  input  logic                    wr_stale_i
 );
-
-  `include "jice_assert.svh"
 
   // request crossing
   logic           req_src_valid;
@@ -69,7 +89,9 @@ module jice_regs
   logic           evt_dst_ready;
   jice_regs_evt_t evt_dst_data;
 
-  jice_regs_apb u_apb (
+  jice_regs_apb #(
+    .Cfg(Cfg)
+  ) u_apb (
     .apb_clk_i  (apb_clk_i),
     .apb_rst_ni (apb_rst_ni),
     .psel_i     (psel_i),
@@ -139,7 +161,9 @@ module jice_regs
     .dst_data_o (evt_dst_data)
   );
 
-  jice_regs_core u_core (
+  jice_regs_core #(
+    .Cfg(Cfg)
+  ) u_core (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .req_valid_i    (req_dst_valid),
@@ -158,8 +182,18 @@ module jice_regs
     .qstat_i        (qstat_i),
     .cpl_evt_valid_i(cpl_evt_valid_i),
     .cpl_evt_i      (cpl_evt_i),
-    .core_idle_i    (core_idle_i),
-    .kl_busy_i      (kl_busy_i)
+    .core_idle_i          (core_idle_i),
+    .kl_busy_i            (kl_busy_i),
+    .inl_pn_thresh_o      (inl_pn_thresh_o),
+    .inl_pn_event_i       (inl_pn_event_i),
+    .inl_pn_event_ctx_i   (inl_pn_event_ctx_i),
+    .inl_cnt_protected_i  (inl_cnt_protected_i),
+    .inl_cnt_validated_i  (inl_cnt_validated_i),
+    .inl_cnt_icv_fail_i   (inl_cnt_icv_fail_i),
+    .inl_cnt_replay_fail_i(inl_cnt_replay_fail_i),
+    .inl_cnt_err_i        (inl_cnt_err_i),
+    .rd_stale_i           (rd_stale_i),
+    .wr_stale_i           (wr_stale_i)
   );
 
 endmodule : jice_regs

@@ -1,19 +1,27 @@
 // APB4 slave of the register file (APB clock domain).
 //
-// Decodes the register map, holds the APB-domain copies of all read-write registers, the
-// interrupt status, enable and error capture, and drives irq_o (registered). Accesses to
-// registers that live in the core domain (CTRL, Q_CTRL, ring registers and Q_PROD writes;
-// STATUS, Q_STATUS, Q_CONS and Q_CPL reads) become one request on the request crossing; PREADY
-// stays low until the core-domain block answers on the response crossing (about 4 APB cycles
-// plus 3 core cycles). Every other access, and every access that ends in PSLVERR, completes in
-// the first cycle of the access phase with nothing sent across.
-// Interrupt cause messages from the core domain are always accepted; a cause that arrives in
-// the same cycle as its W1C clear stays set.
+// Decodes the register map and holds the APB-domain copies of all read-write registers; the
+// interrupt status, enable and captures are in jice_regs_irq. Accesses to registers that live
+// in the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL,
+// INL_PN_THRESH and IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters)
+// become one request on the request crossing, and the APB copy of a written register takes the
+// new value as the request leaves; PREADY stays low until the core-domain block answers on the
+// response crossing (about 4 APB cycles plus 3 core cycles). Every other access, and every
+// access that ends in PSLVERR, completes in the first cycle of the access phase with nothing
+// sent across. Interrupt cause messages from the core domain are always accepted.
+`include "jice_assert.svh"
+`include "jice_regs_types.svh"
 module jice_regs_apb
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_regs_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_regs_req_t = `JICE_REGS_REQ_T(Cfg),
+  localparam type jice_regs_evt_t = `JICE_REGS_EVT_T(Cfg),
+  localparam int unsigned NumQueues = Cfg.NumQueues,
+  localparam int unsigned QueueWidth = jice_queue_width(Cfg)
+) (
   input  logic                    apb_clk_i,
   input  logic                    apb_rst_ni,
   // APB4 slave
@@ -45,21 +53,23 @@ module jice_regs_apb
   input  jice_regs_evt_t          evt_i
 );
 
-  `include "jice_assert.svh"
-
   `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= IrqCplBits,
-                      "NumQueues must be 1..8")
+                      "Cfg.NumQueues must be 1..8")
   `JICE_STATIC_ASSERT(AddrWidthRange_A, AddrWidth >= 32 && AddrWidth <= 64,
                       "AddrWidth must be 32..64")
+  // CONFIG register fields
+  `JICE_STATIC_ASSERT(NumContextsRange_A, Cfg.NumContexts >= 1 && Cfg.NumContexts <= 256,
+                      "Cfg.NumContexts must be 1..256")
+  `JICE_STATIC_ASSERT(GhashLanesRange_A, Cfg.GhashLanes >= 1 && Cfg.GhashLanes <= 8,
+                      "Cfg.GhashLanes must be 1..8")
 
   localparam logic [5:0] QueueSlot0 = 6'(QueueBase >> QueueStrideLog2);
-  // IRQ bits that exist in this configuration: CPL of the built queues, ERR and AUTH
-  localparam logic [IrqBits-1:0] IrqImplMask = {2'b11, IrqCplBits'((1 << NumQueues) - 1)};
 
+  // CONFIG: the configuration this engine is built with
   localparam logic [31:0] ConfigValue = 32'(
-      (NumQueues << CfgQueuesLsb) | ((NumContexts - 1) << CfgCtxLsb) |
-      (GhashLanes << CfgLanesLsb) | (((DataWidth == 128) ? 1 : 0) << CfgData128Bit) |
-      ((AesUnrolled ? 1 : 0) << CfgUnrolledBit) | (int'(AesKeySizes) << CfgKeySizesLsb));
+      (Cfg.NumQueues << CfgQueuesLsb) | ((Cfg.NumContexts - 1) << CfgCtxLsb) |
+      (Cfg.GhashLanes << CfgLanesLsb) | (((Cfg.DataWidth == 128) ? 1 : 0) << CfgData128Bit) |
+      ((Cfg.AesUnrolled ? 1 : 0) << CfgUnrolledBit) | (int'(Cfg.AesKeySizes) << CfgKeySizesLsb));
 
   typedef enum logic [1:0] {
     APB_IDLE = 2'd0,  // no access, or an access completing in its first cycle
@@ -70,17 +80,14 @@ module jice_regs_apb
   // ---------------------------------------------------------------------------------------------
   // Register storage (APB domain)
   // ---------------------------------------------------------------------------------------------
-  apb_state_e state_d, state_q;
-  logic [31:0] rdata_d, rdata_q;
-  logic ctrl_en_d, ctrl_en_q;
-  logic [IrqBits-1:0] irq_status_d, irq_status_q;
-  logic [IrqBits-1:0] irq_enable_d, irq_enable_q;
-  logic irq_d, irq_q;
-  logic einfo_valid_d, einfo_valid_q;
-  jice_status_e einfo_status_d, einfo_status_q;
-  jice_mal_e einfo_detail_d, einfo_detail_q;
-  logic [QueueWidth-1:0] einfo_qid_d, einfo_qid_q;
-  logic [IdxWidth-1:0] einfo_idx_d, einfo_idx_q;
+  apb_state_e state_d;
+  apb_state_e state_q;
+  logic [31:0] rdata_d;
+  logic [31:0] rdata_q;
+  logic ctrl_en_d;
+  logic ctrl_en_q;
+  logic [31:0] pn_thresh_d;
+  logic [31:0] pn_thresh_q;
 
   logic                 q_en_d       [NumQueues];
   logic                 q_en_q       [NumQueues];
@@ -98,6 +105,17 @@ module jice_regs_apb
   logic [31:0]          q_cbase_hi_q [NumQueues];
   logic [IdxWidth-1:0]  q_prod_d     [NumQueues];
   logic [IdxWidth-1:0]  q_prod_q     [NumQueues];
+  logic [31:0]          q_coal_d     [NumQueues];
+  logic [31:0]          q_coal_q     [NumQueues];
+
+  // Interrupt status, enable and captures (jice_regs_irq)
+  logic [IrqBits-1:0]   irq_status;
+  logic [IrqBits-1:0]   irq_enable;
+  logic [31:0]          err_info;
+  logic [IdxWidth-1:0]  err_idx;
+  logic [31:0]          pn_ctx;
+  logic [IrqBits-1:0]   irq_w1c;
+  logic                 irq_enable_wr;
 
   // ---------------------------------------------------------------------------------------------
   // Address decode
@@ -171,28 +189,77 @@ module jice_regs_apb
           dec_op      = CDC_STATUS_RD;
         end
         RegIrqStatus: begin
+          // W1C; the CPL bits written 1 restart the coalescing of their queues (core domain)
           dec_hit     = 1'b1;
-          local_rdata = 32'(irq_status_q);
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_IRQ_W1C;
+          dec_wdata   = 32'(pwdata_i[IrqBits-1:0]);
+          local_rdata = 32'(irq_status);
         end
         RegIrqEnable: begin
           dec_hit     = 1'b1;
-          local_rdata = 32'(irq_enable_q);
+          local_rdata = 32'(irq_enable);
         end
         RegErrInfo: begin
           dec_hit     = 1'b1;
           dec_ro      = 1'b1;
-          local_rdata = (32'(einfo_valid_q) << ErrInfoValidBit) |
-                        (32'(einfo_qid_q) << ErrInfoQueueLsb) |
-                        (32'(einfo_detail_q) << ErrInfoDetailLsb) |
-                        (32'(einfo_status_q) << ErrInfoStatusLsb);
+          local_rdata = err_info;
         end
         RegErrIdx: begin
           dec_hit     = 1'b1;
           dec_ro      = 1'b1;
-          local_rdata = 32'(einfo_idx_q);
+          local_rdata = 32'(err_idx);
         end
         RegCoal: begin
           dec_hit = 1'b1;  // reserved: reads zero, writes ignored
+        end
+        RegInlPnThresh: begin
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_PN_THRESH_WR;
+          dec_wdata   = pwdata_i;
+          local_rdata = pn_thresh_q;
+        end
+        RegInlPnCtx: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          local_rdata = pn_ctx;
+        end
+        RegInlProtected: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_INL_PROT_RD;
+        end
+        RegInlValidated: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_INL_VAL_RD;
+        end
+        RegInlIcvFail: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_INL_ICV_RD;
+        end
+        RegInlReplayFail: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_INL_REPLAY_RD;
+        end
+        RegInlErr: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_INL_ERR_RD;
+        end
+        RegBusStale: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_STALE_RD;
         end
         default: ;
       endcase
@@ -274,6 +341,14 @@ module jice_regs_apb
           dec_core_rd = 1'b1;
           dec_op      = CDC_QCPL_RD;
         end
+        RegQCoal: begin
+          // may be written while the queue is enabled
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_QCOAL_WR;
+          dec_wdata   = pwdata_i;
+          local_rdata = q_coal_q[qsel];
+        end
         default: ;
       endcase
     end
@@ -341,9 +416,13 @@ module jice_regs_apb
   // APB-domain copies of the core-domain configuration
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    ctrl_en_d = ctrl_en_q;
+    ctrl_en_d   = ctrl_en_q;
+    pn_thresh_d = pn_thresh_q;
     if (core_wr && (dec_op == CDC_CTRL_WR)) begin
       ctrl_en_d = dec_wdata[0];
+    end
+    if (core_wr && (dec_op == CDC_PN_THRESH_WR)) begin
+      pn_thresh_d = dec_wdata;
     end
   end
 
@@ -357,6 +436,7 @@ module jice_regs_apb
       q_cbase_lo_d[q] = q_cbase_lo_q[q];
       q_cbase_hi_d[q] = q_cbase_hi_q[q];
       q_prod_d[q]     = q_prod_q[q];
+      q_coal_d[q]     = q_coal_q[q];
       if (core_wr && (qsel == QueueWidth'(q))) begin
         unique case (dec_op)
           CDC_QCTRL_WR: begin
@@ -369,6 +449,7 @@ module jice_regs_apb
           CDC_CBASE_LO_WR: q_cbase_lo_d[q] = dec_wdata;
           CDC_CBASE_HI_WR: q_cbase_hi_d[q] = dec_wdata;
           CDC_PROD_WR:     q_prod_d[q]     = dec_wdata[IdxWidth-1:0];
+          CDC_QCOAL_WR:    q_coal_d[q]     = dec_wdata;
           default: ;
         endcase
       end
@@ -376,79 +457,44 @@ module jice_regs_apb
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Interrupt status, enable and first-error capture
+  // Interrupt status, enable and captures
   // ---------------------------------------------------------------------------------------------
-  logic [IrqBits-1:0] irq_w1c;
-  logic [IrqBits-1:0] irq_set;
-  logic               einfo_keep;
+  // The W1C of IRQ_STATUS acts as its request leaves for the core domain
+  assign irq_w1c       = (core_wr && (dec_op == CDC_IRQ_W1C)) ? dec_wdata[IrqBits-1:0] : '0;
+  assign irq_enable_wr = local_wr && (paddr_i == RegIrqEnable);
 
-  assign irq_w1c = (local_wr && (paddr_i == RegIrqStatus)) ? pwdata_i[IrqBits-1:0] : '0;
-  always_comb begin
-    irq_set = '0;
-    if (evt_valid_i) begin
-      irq_set[IrqCplLsb+:IrqCplBits] = IrqCplBits'(evt_i.cpl);
-      irq_set[IrqErrBit]             = evt_i.err;
-      irq_set[IrqAuthBit]            = evt_i.auth;
-    end
-  end
-
-  always_comb begin
-    irq_status_d = (irq_status_q & ~irq_w1c) | irq_set;
-    irq_enable_d = irq_enable_q;
-    if (local_wr && (paddr_i == RegIrqEnable)) begin
-      irq_enable_d = pwdata_i[IrqBits-1:0] & IrqImplMask;
-    end
-    irq_d = |(irq_status_q & irq_enable_q);
-  end
-
-  // ERR_INFO holds the first error since IRQ_STATUS.ERR was last cleared
-  assign einfo_keep = einfo_valid_q && !irq_w1c[IrqErrBit];
-
-  always_comb begin
-    einfo_valid_d  = einfo_keep;
-    einfo_status_d = einfo_status_q;
-    einfo_detail_d = einfo_detail_q;
-    einfo_qid_d    = einfo_qid_q;
-    einfo_idx_d    = einfo_idx_q;
-    if (evt_valid_i && evt_i.info_valid && !einfo_keep) begin
-      einfo_valid_d  = 1'b1;
-      einfo_status_d = evt_i.info_status;
-      einfo_detail_d = evt_i.info_detail;
-      einfo_qid_d    = evt_i.info_qid;
-      einfo_idx_d    = evt_i.info_idx;
-    end
-  end
-
-  assign irq_o = irq_q;
+  jice_regs_irq #(
+    .Cfg(Cfg)
+  ) u_irq (
+    .apb_clk_i   (apb_clk_i),
+    .apb_rst_ni  (apb_rst_ni),
+    .w1c_i       (irq_w1c),
+    .enable_wr_i (irq_enable_wr),
+    .enable_i    (pwdata_i[IrqBits-1:0]),
+    .evt_valid_i (evt_valid_i),
+    .evt_i       (evt_i),
+    .irq_status_o(irq_status),
+    .irq_enable_o(irq_enable),
+    .err_info_o  (err_info),
+    .err_idx_o   (err_idx),
+    .pn_ctx_o    (pn_ctx),
+    .irq_o       (irq_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
     if (!apb_rst_ni) begin
-      state_q        <= APB_IDLE;
-      rdata_q        <= '0;
-      ctrl_en_q      <= 1'b0;
-      irq_status_q   <= '0;
-      irq_enable_q   <= '0;
-      irq_q          <= 1'b0;
-      einfo_valid_q  <= 1'b0;
-      einfo_status_q <= ST_OK;
-      einfo_detail_q <= MAL_NONE;
-      einfo_qid_q    <= '0;
-      einfo_idx_q    <= '0;
+      state_q     <= APB_IDLE;
+      rdata_q     <= '0;
+      ctrl_en_q   <= 1'b0;
+      pn_thresh_q <= PnThreshReset;
     end else begin
-      state_q        <= state_d;
-      rdata_q        <= rdata_d;
-      ctrl_en_q      <= ctrl_en_d;
-      irq_status_q   <= irq_status_d;
-      irq_enable_q   <= irq_enable_d;
-      irq_q          <= irq_d;
-      einfo_valid_q  <= einfo_valid_d;
-      einfo_status_q <= einfo_status_d;
-      einfo_detail_q <= einfo_detail_d;
-      einfo_qid_q    <= einfo_qid_d;
-      einfo_idx_q    <= einfo_idx_d;
+      state_q     <= state_d;
+      rdata_q     <= rdata_d;
+      ctrl_en_q   <= ctrl_en_d;
+      pn_thresh_q <= pn_thresh_d;
     end
   end
 
@@ -463,6 +509,7 @@ module jice_regs_apb
         q_cbase_lo_q[q] <= '0;
         q_cbase_hi_q[q] <= '0;
         q_prod_q[q]     <= '0;
+        q_coal_q[q]     <= '0;
       end
     end else begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -474,6 +521,7 @@ module jice_regs_apb
         q_cbase_lo_q[q] <= q_cbase_lo_d[q];
         q_cbase_hi_q[q] <= q_cbase_hi_d[q];
         q_prod_q[q]     <= q_prod_d[q];
+        q_coal_q[q]     <= q_coal_d[q];
       end
     end
   end
@@ -493,6 +541,5 @@ module jice_regs_apb
   `JICE_ASSERT(RspExpected_A, rsp_valid_i |-> state_q == APB_WAIT, apb_clk_i, apb_rst_ni)
   `JICE_ASSERT(StateLegal_A, state_q inside {APB_IDLE, APB_WAIT, APB_DONE}, apb_clk_i, apb_rst_ni)
   `JICE_ASSERT(ErrOnlyWithReady_A, !pslverr_o || pready_o, apb_clk_i, apb_rst_ni)
-  `JICE_ASSERT(IrqBitsBuilt_A, (irq_status_q & ~IrqImplMask) == '0, apb_clk_i, apb_rst_ni)
 
 endmodule : jice_regs_apb

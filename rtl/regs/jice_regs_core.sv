@@ -1,21 +1,34 @@
 // Core-domain register block of the register file.
 //
 // Holds the core-domain copies of the configuration (global enable, per-queue jice_qcfg_t,
-// producer indices) and turns flush requests into one-cycle qflush_o pulses. Each request from
-// the APB domain (destination side of the request crossing) is applied or read in the cycle it
-// is taken and answered with one registered response word on the response crossing; a new
-// request is taken only after the previous response has left (one access at a time, as the APB
-// side waits for each response).
-// Interrupt causes: completion events (always accepted, one per cycle at most) set pending bits
-// and the first pending error's information. When the event message register is empty, the
-// pending bits move into it and are cleared in the same cycle, so every event is either pending
-// or in the message: none is lost, and none is sent twice. The message register is held until
-// the event crossing takes it.
+// producer indices, INL_PN_THRESH; Q_COAL in jice_regs_coal) and turns flush requests into
+// one-cycle qflush_o pulses. Each request from the APB domain (destination side of the request
+// crossing) is applied or read in the cycle it is taken and answered with one registered
+// response word on the response crossing; a new request is taken only after the previous
+// response has left (one access at a time, as the APB side waits for each response). Reads of
+// the queue status, the inline port's counters and BUS_STALE return their values at that cycle.
+// Interrupt causes: the coalescing of each queue (CPL), completion statuses (ERR, AUTH), PN
+// threshold events of the inline port (INL_PN) and dropped AXI4 responses (STALE) set pending
+// bits, with the first pending error's and PN event's information. When the event message
+// register is empty, the pending bits move into it and are cleared in the same cycle, so every
+// cause is either pending or in the message: none is lost, and none is sent twice. The message
+// register is held until the event crossing takes it. Completion events, PN events and stale
+// pulses are always accepted (no ready), at most one of each per cycle and per source.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_regs_types.svh"
 module jice_regs_core
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_regs_pkg::*;
-(
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_cpl_evt_t = `JICE_CPL_EVT_T(Cfg),
+  localparam type jice_regs_req_t = `JICE_REGS_REQ_T(Cfg),
+  localparam type jice_regs_evt_t = `JICE_REGS_EVT_T(Cfg),
+  localparam int unsigned NumQueues = Cfg.NumQueues,
+  localparam int unsigned QueueWidth = jice_queue_width(Cfg)
+) (
   input  logic                clk_i,
   input  logic                rst_ni,
   // requests from the APB domain
@@ -39,15 +52,28 @@ module jice_regs_core
   input  logic                cpl_evt_valid_i,
   input  jice_cpl_evt_t       cpl_evt_i,
   input  logic                core_idle_i,
-  input  logic                kl_busy_i
+  input  logic                kl_busy_i,
+  // inline port: PN threshold, threshold events, frame counters
+  output logic [31:0]         inl_pn_thresh_o,
+  input  logic                inl_pn_event_i,
+  input  logic [CtxWidth-1:0] inl_pn_event_ctx_i,
+  input  logic [31:0]         inl_cnt_protected_i,
+  input  logic [31:0]         inl_cnt_validated_i,
+  input  logic [31:0]         inl_cnt_icv_fail_i,
+  input  logic [31:0]         inl_cnt_replay_fail_i,
+  input  logic [31:0]         inl_cnt_err_i,
+  // AXI4 responses dropped by the read and write DMA (no burst waiting for them)
+  input  logic                rd_stale_i,
+  input  logic                wr_stale_i
 );
-
-  `include "jice_assert.svh"
 
   // ---------------------------------------------------------------------------------------------
   // Configuration registers
   // ---------------------------------------------------------------------------------------------
-  logic gen_d, gen_q;
+  logic gen_d;
+  logic gen_q;
+  logic [31:0] pn_thresh_d;
+  logic [31:0] pn_thresh_q;
   logic                en_d        [NumQueues];
   logic                en_q        [NumQueues];
   logic [3:0]          weight_d    [NumQueues];
@@ -68,18 +94,26 @@ module jice_regs_core
   logic                flush_q     [NumQueues];
 
   logic                take;     // request taken this cycle
-  logic rsp_valid_d, rsp_valid_q;
-  jice_regs_rsp_t rsp_d, rsp_q;
+  logic rsp_valid_d;
+  logic rsp_valid_q;
+  jice_regs_rsp_t rsp_d;
+  jice_regs_rsp_t rsp_q;
   jice_qstat_t qstat_sel;
+  logic [31:0] stale_cnt_d;  // BUS_STALE
+  logic [31:0] stale_cnt_q;
 
   assign req_ready_o = !rsp_valid_q;
   assign take        = req_valid_i && req_ready_o;
   assign qstat_sel   = qstat_i[req_i.qid];
 
   always_comb begin
-    gen_d = gen_q;
+    gen_d       = gen_q;
+    pn_thresh_d = pn_thresh_q;
     if (take && (req_i.op == CDC_CTRL_WR)) begin
       gen_d = req_i.data[0];
+    end
+    if (take && (req_i.op == CDC_PN_THRESH_WR)) begin
+      pn_thresh_d = req_i.data;
     end
   end
 
@@ -113,6 +147,9 @@ module jice_regs_core
     end
   end
 
+  // BUS_STALE: both DMA engines may drop a response in the same cycle
+  assign stale_cnt_d = stale_cnt_q + 32'(rd_stale_i) + 32'(wr_stale_i);
+
   // Response: read data of the request, zero for writes
   always_comb begin
     rsp_valid_d = rsp_valid_q;
@@ -132,8 +169,14 @@ module jice_regs_core
           rsp_d[QStatusBusyBit]    = qstat_sel.busy;
           rsp_d[QStatusFlushedBit] = qstat_sel.flushed;
         end
-        CDC_QCONS_RD: rsp_d = 32'(qstat_sel.cons);
-        CDC_QCPL_RD:  rsp_d = 32'(qstat_sel.cpl);
+        CDC_QCONS_RD:      rsp_d = 32'(qstat_sel.cons);
+        CDC_QCPL_RD:       rsp_d = 32'(qstat_sel.cpl);
+        CDC_INL_PROT_RD:   rsp_d = inl_cnt_protected_i;
+        CDC_INL_VAL_RD:    rsp_d = inl_cnt_validated_i;
+        CDC_INL_ICV_RD:    rsp_d = inl_cnt_icv_fail_i;
+        CDC_INL_REPLAY_RD: rsp_d = inl_cnt_replay_fail_i;
+        CDC_INL_ERR_RD:    rsp_d = inl_cnt_err_i;
+        CDC_STALE_RD:      rsp_d = stale_cnt_q;
         default: ;
       endcase
     end
@@ -142,6 +185,7 @@ module jice_regs_core
   assign rsp_valid_o     = rsp_valid_q;
   assign rsp_o           = rsp_q;
   assign global_enable_o = gen_q;
+  assign inl_pn_thresh_o = pn_thresh_q;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_qcfg
     assign qcfg_o[q].enable    = en_q[q];
@@ -154,18 +198,44 @@ module jice_regs_core
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Interrupt coalescing
+  // ---------------------------------------------------------------------------------------------
+  logic [NumQueues-1:0] coal_restart;
+  logic [NumQueues-1:0] coal_fire;
+
+  assign coal_restart = (take && (req_i.op == CDC_IRQ_W1C)) ? req_i.data[IrqCplLsb+:NumQueues] : '0;
+
+  jice_regs_coal #(
+    .Cfg(Cfg)
+  ) u_coal (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cfg_wr_i   (take && (req_i.op == CDC_QCOAL_WR)),
+    .cfg_qid_i  (req_i.qid),
+    .cfg_i      (req_i.data),
+    .restart_i  (coal_restart),
+    .evt_valid_i(cpl_evt_valid_i),
+    .evt_qid_i  (cpl_evt_i.qid),
+    .evt_irq_i  (cpl_evt_i.irq),
+    .fire_o     (coal_fire)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Interrupt causes and first-error capture
   // ---------------------------------------------------------------------------------------------
-  jice_regs_evt_t pend_d, pend_q;  // causes not yet in the message register
-  jice_regs_evt_t msg_d, msg_q;  // message held for the event crossing
-  logic msg_valid_d, msg_valid_q;
+  jice_regs_evt_t pend_d;  // causes not yet in the message register
+  jice_regs_evt_t pend_q;
+  jice_regs_evt_t msg_d;  // message held for the event crossing
+  jice_regs_evt_t msg_q;
+  logic msg_valid_d;
+  logic msg_valid_q;
   logic           pend_any;
   logic           load_msg;
   logic           new_err;
   logic           new_auth;
   jice_status_e   new_status;
 
-  assign pend_any = (|pend_q.cpl) || pend_q.err || pend_q.auth;
+  assign pend_any = (|pend_q.cpl) || pend_q.err || pend_q.auth || pend_q.inl_pn || pend_q.stale;
   assign load_msg = !msg_valid_q && pend_any;
   assign new_auth = cpl_evt_valid_i && (cpl_evt_i.status == ST_AUTH_FAIL);
   assign new_err  = cpl_evt_valid_i &&
@@ -174,12 +244,19 @@ module jice_regs_core
   assign new_status = cpl_evt_i.cpl_err ? ST_WR_ERR : cpl_evt_i.status;
 
   always_comb begin
-    pend_d = load_msg ? '0 : pend_q;
-    if (cpl_evt_valid_i && cpl_evt_i.irq) begin
-      pend_d.cpl[cpl_evt_i.qid] = 1'b1;
-    end
+    pend_d     = load_msg ? '0 : pend_q;
+    pend_d.cpl = pend_d.cpl | coal_fire;
     if (new_auth) begin
       pend_d.auth = 1'b1;
+    end
+    if (rd_stale_i || wr_stale_i) begin
+      pend_d.stale = 1'b1;
+    end
+    if (inl_pn_event_i) begin
+      if (!pend_d.inl_pn) begin
+        pend_d.pn_ctx = inl_pn_event_ctx_i;
+      end
+      pend_d.inl_pn = 1'b1;
     end
     if (new_err) begin
       pend_d.err = 1'b1;
@@ -214,6 +291,8 @@ module jice_regs_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q       <= 1'b0;
+      pn_thresh_q <= PnThreshReset;
+      stale_cnt_q <= '0;
       rsp_valid_q <= 1'b0;
       rsp_q       <= '0;
       pend_q      <= '0;
@@ -221,6 +300,8 @@ module jice_regs_core
       msg_q       <= '0;
     end else begin
       gen_q       <= gen_d;
+      pn_thresh_q <= pn_thresh_d;
+      stale_cnt_q <= stale_cnt_d;
       rsp_valid_q <= rsp_valid_d;
       rsp_q       <= rsp_d;
       pend_q      <= pend_d;
@@ -262,12 +343,19 @@ module jice_regs_core
   // ---------------------------------------------------------------------------------------------
   `JICE_ASSERT(RspHold_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `JICE_ASSERT(EvtHold_A, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
-  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_QCPL_RD))
+  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_STALE_RD))
   `JICE_ASSERT(ReqQueueLegal_A, !req_valid_i || (32'(req_i.qid) < NumQueues))
   `JICE_ASSERT(EvtQueueLegal_A, !cpl_evt_valid_i || (32'(cpl_evt_i.qid) < NumQueues))
-  `JICE_ASSERT(MsgNotEmpty_A, !msg_valid_q || (|msg_q.cpl) || msg_q.err || msg_q.auth)
+  `JICE_ASSERT(
+    MsgNotEmpty_A,
+    !msg_valid_q || (|msg_q.cpl) || msg_q.err || msg_q.auth || msg_q.inl_pn || msg_q.stale)
   // An error cause always carries its information in the same message
   `JICE_ASSERT(MsgErrInfo_A, !msg_valid_q || (msg_q.err == msg_q.info_valid))
+  // A PN event's context is the first one since the previous message
+  `JICE_ASSERT(
+    PnCtxFirst_A,
+    inl_pn_event_i && !pend_q.inl_pn && !load_msg |=> pend_q.inl_pn && (pend_q.pn_ctx == $past
+    (inl_pn_event_ctx_i)))
   // Flush is requested only for a disabled queue (the APB side masks FLUSH with ENABLE)
   for (genvar q = 0; q < NumQueues; q++) begin : g_flush_chk
     `JICE_ASSERT(FlushDisabled_A, !flush_q[q] || !en_q[q])

@@ -1,11 +1,12 @@
 // Register file definitions: APB offsets and field positions of the register map, and the
 // messages that cross between the APB and core clock domains through jice_hs_cdc.
 //
-// The register map specification is the reference for every offset and field. sw/jice_regs.h
-// holds the same offsets for software.
+// The register map source rtl/regs/jice_regs.rdl is the reference for every offset and field;
+// the register test (dv/top/top_regs) checks this RTL against the map generated from it. The
+// crossing messages whose widths follow the configuration are declared in each module from its
+// Cfg by jice_regs_types.svh.
 package jice_regs_pkg;
 
-  import jice_cfg_pkg::*;
   import jice_pkg::*;
 
   localparam int unsigned ApbAddrWidth = 12;
@@ -23,6 +24,14 @@ package jice_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegErrInfo = 12'h030;
   localparam logic [ApbAddrWidth-1:0] RegErrIdx = 12'h034;
   localparam logic [ApbAddrWidth-1:0] RegCoal = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] RegInlPnThresh = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] RegInlPnCtx = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] RegInlProtected = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] RegInlValidated = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] RegInlIcvFail = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] RegInlReplayFail = 12'h06C;
+  localparam logic [ApbAddrWidth-1:0] RegInlErr = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] RegBusStale = 12'h074;
 
   localparam logic [31:0] IdValue = 32'h4A49_4345;  // "JICE"
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -43,7 +52,9 @@ package jice_regs_pkg;
   localparam int unsigned IrqCplLsb = 0;  // [7:0], one bit per queue
   localparam int unsigned IrqErrBit = 8;
   localparam int unsigned IrqAuthBit = 9;
-  localparam int unsigned IrqBits = 10;
+  localparam int unsigned IrqInlPnBit = 10;
+  localparam int unsigned IrqStaleBit = 11;
+  localparam int unsigned IrqBits = 12;
   localparam int unsigned IrqCplBits = 8;
 
   // ERR_INFO fields
@@ -51,6 +62,11 @@ package jice_regs_pkg;
   localparam int unsigned ErrInfoDetailLsb = 8;  // [15:8]
   localparam int unsigned ErrInfoQueueLsb = 16;  // [23:16]
   localparam int unsigned ErrInfoValidBit = 31;
+
+  // INL_PN_THRESH reset value and INL_PN_CTX fields
+  localparam logic [31:0] PnThreshReset = 32'hC000_0000;
+  localparam int unsigned PnCtxCtxLsb = 0;  // [7:0]
+  localparam int unsigned PnCtxValidBit = 31;
 
   // ---------------------------------------------------------------------------------------------
   // Queue registers: queue n at QueueBase + n * 2^QueueStrideLog2
@@ -69,11 +85,18 @@ package jice_regs_pkg;
   localparam logic [QueueOffsWidth-1:0] RegQProd = 6'h20;
   localparam logic [QueueOffsWidth-1:0] RegQCons = 6'h24;
   localparam logic [QueueOffsWidth-1:0] RegQCpl = 6'h28;
+  localparam logic [QueueOffsWidth-1:0] RegQCoal = 6'h2C;
 
   // Q_CTRL fields
   localparam int unsigned QCtrlEnableBit = 0;
   localparam int unsigned QCtrlFlushBit = 1;
   localparam int unsigned QCtrlWeightLsb = 8;  // [11:8]
+
+  // Q_COAL fields
+  localparam int unsigned CoalCountLsb = 0;  // [7:0]
+  localparam int unsigned CoalCountWidth = 8;
+  localparam int unsigned CoalTimeoutLsb = 8;  // [31:8], core cycles
+  localparam int unsigned CoalTimeoutWidth = 24;
 
   // Q_STATUS fields
   localparam int unsigned QStatusBusyBit = 0;
@@ -92,41 +115,31 @@ package jice_regs_pkg;
   // ---------------------------------------------------------------------------------------------
   // Operation of a request from the APB domain to the core-domain register block. Writes carry
   // the register value already masked to its fields; reads return the value in the response.
-  typedef enum logic [3:0] {
-    CDC_CTRL_WR      = 4'd0,   // data[0]: global enable
-    CDC_QCTRL_WR     = 4'd1,   // data[0] enable, data[1] flush pulse, data[11:8] weight
-    CDC_RSIZE_WR     = 4'd2,
-    CDC_DBASE_LO_WR  = 4'd3,
-    CDC_DBASE_HI_WR  = 4'd4,
-    CDC_CBASE_LO_WR  = 4'd5,
-    CDC_CBASE_HI_WR  = 4'd6,
-    CDC_PROD_WR      = 4'd7,
-    CDC_STATUS_RD    = 4'd8,
-    CDC_QSTATUS_RD   = 4'd9,
-    CDC_QCONS_RD     = 4'd10,
-    CDC_QCPL_RD      = 4'd11
+  typedef enum logic [4:0] {
+    CDC_CTRL_WR       = 5'd0,   // data[0]: global enable
+    CDC_QCTRL_WR      = 5'd1,   // data[0] enable, data[1] flush pulse, data[11:8] weight
+    CDC_RSIZE_WR      = 5'd2,
+    CDC_DBASE_LO_WR   = 5'd3,
+    CDC_DBASE_HI_WR   = 5'd4,
+    CDC_CBASE_LO_WR   = 5'd5,
+    CDC_CBASE_HI_WR   = 5'd6,
+    CDC_PROD_WR       = 5'd7,
+    CDC_QCOAL_WR      = 5'd8,   // data[7:0] count, data[31:8] time-out
+    CDC_PN_THRESH_WR  = 5'd9,
+    CDC_IRQ_W1C       = 5'd10,  // IRQ_STATUS bits written 1: the CPL bits restart coalescing
+    CDC_STATUS_RD     = 5'd11,
+    CDC_QSTATUS_RD    = 5'd12,
+    CDC_QCONS_RD      = 5'd13,
+    CDC_QCPL_RD       = 5'd14,
+    CDC_INL_PROT_RD   = 5'd15,
+    CDC_INL_VAL_RD    = 5'd16,
+    CDC_INL_ICV_RD    = 5'd17,
+    CDC_INL_REPLAY_RD = 5'd18,
+    CDC_INL_ERR_RD    = 5'd19,
+    CDC_STALE_RD      = 5'd20
   } jice_regs_op_e;
-
-  typedef struct packed {
-    jice_regs_op_e         op;
-    logic [QueueWidth-1:0] qid;
-    logic [31:0]           data;
-  } jice_regs_req_t;
 
   // Response of the core-domain register block: read data, zero for writes
   typedef logic [31:0] jice_regs_rsp_t;
-
-  // Interrupt causes collected in the core domain since the previous message, and the first
-  // error among them
-  typedef struct packed {
-    logic [NumQueues-1:0]  cpl;          // completion with the descriptor's IRQ bit, per queue
-    logic                  err;          // status other than ST_OK and ST_AUTH_FAIL
-    logic                  auth;         // ST_AUTH_FAIL
-    logic                  info_valid;   // info_* hold the first error of this message
-    jice_status_e          info_status;
-    jice_mal_e             info_detail;
-    logic [QueueWidth-1:0] info_qid;
-    logic [IdxWidth-1:0]   info_idx;
-  } jice_regs_evt_t;
 
 endpackage : jice_regs_pkg

@@ -1,0 +1,235 @@
+// DPI-C glue of the driver test (top_driver): runs a program on the C driver of sw/ against
+// jice_top in simulation.
+//
+// The program (drv_main) is a coroutine on a stack of its own. Register accesses and interrupt
+// waits take simulated time, which a DPI export cannot (Verilator has no timing in exported
+// tasks), so the driver's register hooks hand each one to the SystemVerilog side as the return
+// value of jice_drv_resume() and continue when SystemVerilog calls jice_drv_resume() again with
+// the result. Memory accesses take no time: the hooks call the exported functions directly,
+// which is allowed because the coroutine only runs inside a jice_drv_resume() call. The jobs,
+// their buffers and the ring memory come from the SystemVerilog test through exported
+// functions; the completions go back to it for the scoreboard.
+//
+// The program: identify the engine, set up the queues the test asks for with their
+// coalescing, enable the interrupts, then post jobs while the rings have room, ring the
+// doorbells, wait for the interrupt and service it (jice_irq_service), until every job has its
+// completion; finally read the inline and stale-response counters.
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <ucontext.h>
+
+#include "jice_drv.h"
+
+// Prototypes of the DPI-C import and the exports of the SystemVerilog test
+// (jice_test_driver.svh), as Verilator declares them for the testbench top
+#include "Vtb_jice_top__Dpi.h"
+
+namespace {
+
+// Requests to the SystemVerilog side (jice_drv_req_e of jice_test_driver.svh)
+enum Req : int { kDone = 0, kApbRead = 1, kApbWrite = 2, kWaitIrq = 3 };
+
+constexpr size_t kStackBytes = 1u << 20;
+constexpr unsigned kIrqWaitCycles = 200000;  // APB cycles before the program gives up
+
+ucontext_t g_sv_ctx;
+ucontext_t g_drv_ctx;
+bool g_started = false;
+bool g_finished = false;
+int g_req = kDone;
+unsigned g_addr = 0;
+unsigned g_data = 0;
+unsigned g_rsp = 0;
+
+void error(const char* fmt, unsigned a = 0, unsigned b = 0) {
+  char msg[160];
+  std::snprintf(msg, sizeof(msg), fmt, a, b);
+  tb_drv_error(msg);
+}
+
+// One request that takes simulated time: back to SystemVerilog until it answers
+unsigned request(int req, unsigned addr, unsigned data) {
+  g_req = req;
+  g_addr = addr;
+  g_data = data;
+  swapcontext(&g_drv_ctx, &g_sv_ctx);
+  return g_rsp;
+}
+
+// Platform hooks of the driver (struct jice_io)
+uint32_t io_rd32(void*, uint32_t off) { return request(kApbRead, off, 0); }
+void io_wr32(void*, uint32_t off, uint32_t val) { (void)request(kApbWrite, off, val); }
+
+void io_mem_wr(void*, uint64_t bus, const void* src, size_t n) {
+  if ((bus % 8) != 0 || (n % 8) != 0) {
+    error("memory write of %u bytes at a misaligned address (low bits %u)", unsigned(n),
+          unsigned(bus % 8));
+    return;
+  }
+  for (size_t i = 0; i < n; i += 8) {
+    uint64_t w;
+    std::memcpy(&w, static_cast<const uint8_t*>(src) + i, 8);  // little-endian host
+    tb_mem_write64(bus + i, w);
+  }
+}
+
+void io_mem_rd(void*, uint64_t bus, void* dst, size_t n) {
+  if ((bus % 8) != 0 || (n % 8) != 0) {
+    error("memory read of %u bytes at a misaligned address (low bits %u)", unsigned(n),
+          unsigned(bus % 8));
+    return;
+  }
+  for (size_t i = 0; i < n; i += 8) {
+    uint64_t w = tb_mem_read64(bus + i);
+    std::memcpy(static_cast<uint8_t*>(dst) + i, &w, 8);
+  }
+}
+
+struct Program {
+  jice_io io{io_rd32, io_wr32, io_mem_wr, io_mem_rd, nullptr};
+  jice_dev dev{};
+  jice_queue queues[JICE_MAX_QUEUES]{};
+  jice_queue* qptr[JICE_MAX_QUEUES]{};
+  unsigned nq = 0;
+  unsigned outstanding = 0;
+  unsigned completions = 0;
+  unsigned irqs = 0;
+  unsigned waits = 0;
+};
+
+Program g_prog;
+
+void on_completion(void* arg, jice_queue* q, uint16_t idx, const jice_cpl* c) {
+  Program* p = static_cast<Program*>(arg);
+  tb_completion(q->qid, idx, c->info, c->cookie);
+  if (p->outstanding == 0) {
+    error("completion of queue %u index %u with no job outstanding", q->qid, idx);
+  } else {
+    p->outstanding--;
+  }
+  p->completions++;
+}
+
+// A job from the test: its descriptor built by the driver
+struct Job {
+  unsigned id, q;
+  jice_desc desc;
+};
+
+bool next_job(Job* j) {
+  unsigned ctx, dir, gmac, irq, iv_len, aad_len, text_len, tag_len, cookie;
+  unsigned long long iv_lo, iv_hi, iv_bus, aad_bus, text_bus, out_bus, tag_bus;
+  if (!tb_next_job(&j->id, &j->q, &ctx, &dir, &gmac, &irq, &iv_len, &iv_lo, &iv_hi, &iv_bus,
+                   &aad_bus, &aad_len, &text_bus, &text_len, &out_bus, &tag_bus, &tag_len,
+                   &cookie)) {
+    return false;
+  }
+  uint8_t iv[16];
+  for (unsigned i = 0; i < 8; i++) {
+    iv[i] = uint8_t(iv_lo >> (8 * i));
+    iv[8 + i] = uint8_t(iv_hi >> (8 * i));
+  }
+  int rc = jice_desc_compact(&j->desc, ctx, int(dir), int(gmac), int(irq), iv, iv_len, iv_bus,
+                             aad_bus, aad_len, text_bus, text_len, out_bus, tag_bus, tag_len,
+                             cookie);
+  if (rc != 0) error("jice_desc_compact refused job %u (%u)", j->id, unsigned(-rc));
+  return true;
+}
+
+void drv_main() {
+  Program& p = g_prog;
+  int rc = jice_init(&p.dev, nullptr, &p.io);
+  if (rc != 0) {
+    error("jice_init: %u", unsigned(-rc));
+  } else {
+    p.nq = p.dev.queues;
+    uint32_t irq_bits = JICE_IRQ_ERR | JICE_IRQ_AUTH;
+    for (unsigned q = 0; q < p.nq; q++) {
+      unsigned log2, count, timeout, weight;
+      unsigned long long dbase, cbase;
+      tb_queue_cfg(q, &log2, &count, &timeout, &weight, &dbase, &cbase);
+      rc = jice_queue_setup(&p.queues[q], &p.dev, q, log2, nullptr, dbase, nullptr, cbase,
+                            weight);
+      if (rc == 0) rc = jice_queue_coalesce(&p.queues[q], count, timeout);
+      if (rc == 0) rc = jice_queue_enable(&p.queues[q], 1);
+      if (rc != 0) error("set-up of queue %u: %u", q, unsigned(-rc));
+      p.qptr[q] = &p.queues[q];
+      irq_bits |= JICE_IRQ_CPL(q);
+    }
+    jice_irq_enable(&p.dev, irq_bits);
+    jice_enable(&p.dev, 1);
+
+    Job job;
+    bool have = next_job(&job);
+    while (have || p.outstanding != 0) {
+      // post while the rings have room, then ring the doorbells of the queues posted to
+      bool rung[JICE_MAX_QUEUES] = {};
+      while (have) {
+        jice_queue* q = &p.queues[job.q];
+        if (jice_space(q) == 0) break;
+        uint16_t idx = q->prod;
+        rc = jice_post(q, &job.desc);
+        if (rc != 0) {
+          error("jice_post on queue %u: %u", job.q, unsigned(-rc));
+          break;
+        }
+        tb_job_posted(job.id, idx);
+        rung[job.q] = true;
+        p.outstanding++;
+        have = next_job(&job);
+      }
+      for (unsigned q = 0; q < p.nq; q++) {
+        if (rung[q]) jice_doorbell(&p.queues[q]);
+      }
+      // sleep on the interrupt, then service it
+      p.waits++;
+      if (!request(kWaitIrq, 0, kIrqWaitCycles)) {
+        error("no interrupt within %u APB cycles, %u jobs outstanding", kIrqWaitCycles,
+              p.outstanding);
+        break;
+      }
+      unsigned taken = 0;
+      uint32_t st = jice_irq_service(&p.dev, p.qptr, p.nq, on_completion, &p, &taken);
+      if ((st & JICE_IRQ_CPL_ALL) != 0) p.irqs++;
+      if ((st & JICE_IRQ_ERR) != 0) error("IRQ_STATUS.ERR set (status 0x%03x)", st);
+    }
+    jice_inl_counters c;
+    jice_inl_read_counters(&p.dev, &c);
+    if (c.protect_ok || c.validate_ok || c.icv_fail || c.replay_fail || c.other_err) {
+      error("inline counters not zero without inline traffic");
+    }
+    unsigned ctx;
+    if (jice_inl_pn_event(&p.dev, &ctx)) error("INL_PN_CTX valid (context %u)", ctx);
+    if (jice_bus_stale(&p.dev) != 0) error("BUS_STALE %u", jice_bus_stale(&p.dev));
+  }
+  tb_drv_done(p.irqs, p.completions, p.waits);
+  g_finished = true;
+  request(kDone, 0, 0);
+}
+
+}  // namespace
+
+// Runs the program until its next request; the first call starts it. Returns the request
+// (kDone when the program has ended) with its address and data.
+extern "C" int jice_drv_resume(unsigned rsp, unsigned* addr, unsigned* data) {
+  if (g_finished) {
+    *addr = 0;
+    *data = 0;
+    return kDone;
+  }
+  g_rsp = rsp;
+  if (!g_started) {
+    g_started = true;
+    getcontext(&g_drv_ctx);
+    g_drv_ctx.uc_stack.ss_sp = std::malloc(kStackBytes);
+    g_drv_ctx.uc_stack.ss_size = kStackBytes;
+    g_drv_ctx.uc_link = &g_sv_ctx;
+    makecontext(&g_drv_ctx, drv_main, 0);
+  }
+  swapcontext(&g_sv_ctx, &g_drv_ctx);
+  *addr = g_addr;
+  *data = g_data;
+  return g_req;
+}

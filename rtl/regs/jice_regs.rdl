@@ -1,0 +1,360 @@
+// Register map of Jerez-ICE: the one source of every register, field, reset value and access
+// type. dv/bin/gen_regs generates from it the C header (sw/jice_regs.h), the register document
+// (doc/registers.rst), the IP-XACT description (syn/ipxact/jice_regs.xml) and the testbench's
+// map (dv/top/jice_regmap_pkg.sv). The register RTL (rtl/regs) is written by hand and checked
+// against the generated map by the register test (dv/top/top_regs).
+//
+// Access types: sw=r is RO (a write ends with PSLVERR and changes nothing), sw=rw is RW,
+// sw=rw with onwrite=woclr is W1C, sw=w is a write-only field that reads zero. Bits outside
+// every field read zero and ignore writes.
+
+// Properties of this map beyond SystemRDL's own, read by dv/bin/gen_regs.
+property jice_ring {
+  type = boolean;
+  component = reg;
+};
+property jice_wait_read {
+  type = boolean;
+  component = reg;
+};
+property jice_wait_write {
+  type = boolean;
+  component = reg;
+};
+property jice_per_queue {
+  type = boolean;
+  component = field;
+};
+property jice_legal_min {
+  type = longint unsigned;
+  component = field;
+};
+property jice_legal_max {
+  type = longint unsigned;
+  component = field;
+};
+property jice_notes {
+  type = string;
+  component = addrmap;
+};
+
+// Field kinds
+field jice_ro_f {
+  sw = r;
+  hw = w;
+};
+field jice_rw_f {
+  sw = rw;
+  hw = r;
+};
+field jice_w1c_f {
+  sw = rw;
+  hw = w;
+  onwrite = woclr;
+};
+
+// A read-only wrapping 32-bit counter kept in the core clock domain
+reg jice_counter_r {
+  regwidth = 32;
+  jice_wait_read = true;
+  jice_ro_f COUNT[31:0] = 0;
+  COUNT->desc = "count, wraps at 2^32";
+};
+
+addrmap jice {
+  name = "Jerez-ICE register map";
+  desc = "APB4 slave, 32-bit data, 12-bit address space (4 KiB), registers on 32-bit boundaries,
+in the APB clock domain. A read or write of an unmapped address, a write to a read-only
+register, a write to a ring register while its queue is enabled, or a write of a value outside
+a field's legal range ends with PSLVERR and changes nothing. PSTRB must be all ones on writes
+(else PSLVERR). No register holds or returns key or H bits.
+
+Accesses that need the core domain wait in PREADY while the handshake crossing completes; the
+others finish in the first cycle of the access phase. The accesses that wait are marked in the
+Wait column: R for reads, W for writes. When PREADY rises on such a write, the core-domain copy
+already holds the new value; a read returns the core-domain value at the time of the request.
+An access that ends with PSLVERR never waits.";
+  jice_notes = "* Reset values are those of the Reset column; CONFIG reads the build configuration.
+* An address with PADDR[1:0] not zero is unmapped (PSLVERR). PPROT is not checked. PSTRB is
+  ignored on reads.
+* The queue registers of queue n exist for n below CONFIG.QUEUES; the others are unmapped. The
+  CPL bits of IRQ_STATUS and IRQ_ENABLE exist for the built queues only (the others read zero
+  and ignore writes).
+* Q_CTRL may be written while the queue is enabled (WEIGHT, or disabling it). FLUSH acts only in
+  a write that also writes ENABLE = 0; in a write with ENABLE = 1 it is ignored. A flush drops
+  the queue's prefetched descriptors, waits for its outstanding descriptor reads and for the
+  completions of its jobs already taken, then sets CONS and CPL to PROD and sets FLUSHED;
+  descriptors between the last completion record and PROD were dropped without a completion.
+  FLUSHED clears when the queue is enabled again or another flush starts. Disabling a queue
+  without a flush keeps its prefetched descriptors, which run when it is enabled again; flush a
+  queue before changing its ring registers.
+* Ring registers (Q_RING_SIZE, Q_DBASE_LO/HI, Q_CBASE_LO/HI) accept writes only while
+  Q_CTRL.ENABLE is 0. Indices are free-running 16-bit counters; the slot of index i is i mod
+  2^RING_SIZE. Q_PROD may be written at any time; indices are compared modulo 2^16.
+* Interrupt coalescing (Q_COAL, per queue, in the core clock domain, where the completion events
+  are): a completion whose descriptor asks for an interrupt is pending until CPL[n] is raised.
+  CPL[n] rises when COUNT completions are pending (COUNT 0 and 1: at each one) or when the
+  oldest pending completion has waited TIMEOUT core cycles (TIMEOUT 0: no time-out). Raising
+  CPL[n], and a write of 1 to CPL[n], restart the pending count and the time-out. COUNT and
+  TIMEOUT reach the core domain as static copies written through the handshake crossing, as the
+  ring registers do; Q_COAL may be written at any time, and a new value applies from the next
+  core cycle to the completions already pending. Software clears CPL[n] before it reads Q_CPL
+  and takes the completions, so that no completion is left without an interrupt.
+* IRQ_STATUS: a cause that arrives in the same APB cycle as the W1C write of its bit stays set.
+  Writes of IRQ_STATUS wait for the core domain, where the CPL bits written 1 restart the
+  coalescing of their queues.
+* ERR_INFO: an error of the completion record write itself is reported with status ST_WR_ERR.
+  ERR_INFO and ERR_IDX keep their last value when VALID is cleared. INL_PN_CTX likewise keeps
+  the context when VALID is cleared by the W1C of INL_PN.
+* The inline counters count frames that left the egress port; BUS_STALE counts R and B
+  responses that no burst was waiting for (after a reset of the engine alone, see the
+  integration document). All wrap at 2^32.";
+
+  // -------------------------------------------------------------------------------------------
+  // Global registers
+  // -------------------------------------------------------------------------------------------
+  reg {
+    desc = "Identification.";
+    field {
+      sw = r;
+      hw = na;
+      desc = "0x4A494345 (\"JICE\")";
+    } ID[31:0] = 0x4A494345;
+  } ID @ 0x000;
+
+  reg {
+    desc = "Version of the register map.";
+    field {
+      sw = r;
+      hw = na;
+      desc = "major [31:16], minor [15:0]";
+    } VERSION[31:0] = 0x00010000;
+  } VERSION @ 0x004;
+
+  reg {
+    desc = "Build configuration (the Cfg parameter of the engine).";
+    jice_ro_f QUEUES[3:0];
+    QUEUES->desc = "NumQueues";
+    jice_ro_f CONTEXTS[11:4];
+    CONTEXTS->desc = "NumContexts - 1";
+    jice_ro_f LANES[15:12];
+    LANES->desc = "GhashLanes";
+    jice_ro_f DATA128[16:16];
+    DATA128->desc = "DataWidth is 128";
+    jice_ro_f UNROLLED[17:17];
+    UNROLLED->desc = "AesUnrolled";
+    jice_ro_f KEYSIZES[20:18];
+    KEYSIZES->desc = "AesKeySizes {256, 192, 128}";
+  } CONFIG @ 0x008;
+
+  reg {
+    desc = "Engine control.";
+    jice_wait_write = true;
+    jice_rw_f ENABLE[0:0] = 0;
+    ENABLE->desc = "the scheduler starts jobs";
+  } CTRL @ 0x010;
+
+  reg {
+    desc = "Engine status.";
+    jice_wait_read = true;
+    jice_ro_f IDLE[0:0] = 1;
+    IDLE->desc = "no job in flight";
+    jice_ro_f KEYLOAD_BUSY[1:1] = 1;
+    KEYLOAD_BUSY->desc = "a key-load request is in progress, or the sweep that clears every
+context after reset (NumContexts core cycles)";
+  } STATUS @ 0x014;
+
+  reg {
+    desc = "Interrupt causes; irq_o is the OR of (IRQ_STATUS and IRQ_ENABLE), one APB cycle
+after either changes.";
+    jice_wait_write = true;
+    jice_w1c_f CPL[7:0] = 0;
+    CPL->jice_per_queue = true;
+    CPL->desc = "bit n: queue n wrote completions whose descriptors asked for an interrupt, as
+Q_COAL of the queue decides";
+    jice_w1c_f ERR[8:8] = 0;
+    ERR->desc = "a job ended with a status other than ST_OK or ST_AUTH_FAIL";
+    jice_w1c_f AUTH[9:9] = 0;
+    AUTH->desc = "a job ended with ST_AUTH_FAIL";
+    jice_w1c_f INL_PN[10:10] = 0;
+    INL_PN->desc = "an inline protect used the PN equal to INL_PN_THRESH";
+    jice_w1c_f STALE[11:11] = 0;
+    STALE->desc = "an AXI4 R or B response arrived that no burst was waiting for";
+  } IRQ_STATUS @ 0x020;
+
+  reg {
+    desc = "Interrupt enables, one per IRQ_STATUS bit.";
+    jice_rw_f CPL[7:0] = 0;
+    CPL->jice_per_queue = true;
+    CPL->desc = "enable of IRQ_STATUS.CPL[n]";
+    jice_rw_f ERR[8:8] = 0;
+    ERR->desc = "enable of IRQ_STATUS.ERR";
+    jice_rw_f AUTH[9:9] = 0;
+    AUTH->desc = "enable of IRQ_STATUS.AUTH";
+    jice_rw_f INL_PN[10:10] = 0;
+    INL_PN->desc = "enable of IRQ_STATUS.INL_PN";
+    jice_rw_f STALE[11:11] = 0;
+    STALE->desc = "enable of IRQ_STATUS.STALE";
+  } IRQ_ENABLE @ 0x024;
+
+  reg {
+    desc = "First error since IRQ_STATUS.ERR was cleared.";
+    jice_ro_f STATUS[7:0] = 0;
+    STATUS->desc = "completion status";
+    jice_ro_f DETAIL[15:8] = 0;
+    DETAIL->desc = "detail of ST_MALFORMED";
+    jice_ro_f QUEUE[23:16] = 0;
+    QUEUE->desc = "queue";
+    jice_ro_f VALID[31:31] = 0;
+    VALID->desc = "the other fields hold an error";
+  } ERR_INFO @ 0x030;
+
+  reg {
+    desc = "Descriptor index of ERR_INFO.";
+    jice_ro_f IDX[15:0] = 0;
+    IDX->desc = "descriptor index";
+  } ERR_IDX @ 0x034;
+
+  reg {
+    desc = "Reserved for global interrupt coalescing (coalescing is per queue, Q_COAL).";
+    field {
+      sw = w;
+      hw = na;
+      desc = "reads zero, writes ignored";
+    } RESERVED[31:0] = 0;
+  } COAL @ 0x040;
+
+  reg {
+    desc = "Transmit PN exhaustion threshold of the inline port.";
+    jice_wait_write = true;
+    jice_rw_f THRESH[31:0] = 0xC0000000;
+    THRESH->desc = "a protect that uses this PN sets IRQ_STATUS.INL_PN";
+  } INL_PN_THRESH @ 0x050;
+
+  reg {
+    desc = "Context of the first PN threshold event since IRQ_STATUS.INL_PN was cleared.";
+    jice_ro_f CTX[7:0] = 0;
+    CTX->desc = "context";
+    jice_ro_f VALID[31:31] = 0;
+    VALID->desc = "CTX holds an event";
+  } INL_PN_CTX @ 0x054;
+
+  jice_counter_r INL_PROTECTED @ 0x060;
+  INL_PROTECTED->desc = "Inline frames protected (left without a flag).";
+  jice_counter_r INL_VALIDATED @ 0x064;
+  INL_VALIDATED->desc = "Inline frames validated (left without a flag).";
+  jice_counter_r INL_ICV_FAIL @ 0x068;
+  INL_ICV_FAIL->desc = "Inline frames that left with ICV_FAIL.";
+  jice_counter_r INL_REPLAY_FAIL @ 0x06C;
+  INL_REPLAY_FAIL->desc = "Inline frames that left with REPLAY_FAIL.";
+  jice_counter_r INL_ERR @ 0x070;
+  INL_ERR->desc = "Inline frames that left with any other error flag.";
+  jice_counter_r BUS_STALE @ 0x074;
+  BUS_STALE->desc = "AXI4 R and B responses that no burst was waiting for (dropped).";
+
+  // -------------------------------------------------------------------------------------------
+  // Queue registers: queue n at 0x100 + 0x40 * n
+  // -------------------------------------------------------------------------------------------
+  regfile {
+    desc = "Registers of one descriptor queue.";
+
+    reg {
+      desc = "Queue control.";
+      jice_wait_write = true;
+      jice_rw_f ENABLE[0:0] = 0;
+      ENABLE->desc = "the queue takes descriptors";
+      field {
+        sw = w;
+        hw = r;
+        singlepulse;
+        desc = "write 1 with ENABLE = 0: drop prefetched descriptors, set CONS and CPL to PROD;
+reads 0";
+      } FLUSH[1:1] = 0;
+      jice_rw_f WEIGHT[11:8] = 0;
+      WEIGHT->desc = "weighted round-robin weight (0 counts as 1)";
+    } Q_CTRL @ 0x00;
+
+    reg {
+      desc = "Queue status.";
+      jice_wait_read = true;
+      jice_ro_f BUSY[0:0] = 0;
+      BUSY->desc = "jobs prefetched or in flight";
+      jice_ro_f FLUSHED[1:1] = 0;
+      FLUSHED->desc = "a flush finished";
+    } Q_STATUS @ 0x04;
+
+    reg {
+      desc = "Ring size.";
+      jice_ring = true;
+      jice_wait_write = true;
+      jice_rw_f LOG2[3:0] = 2;
+      LOG2->jice_legal_min = 2;
+      LOG2->jice_legal_max = 12;
+      LOG2->desc = "log2 of the ring entries, 2..12";
+    } Q_RING_SIZE @ 0x08;
+
+    reg {
+      desc = "Descriptor ring base, low half (64-byte aligned).";
+      jice_ring = true;
+      jice_wait_write = true;
+      jice_rw_f BASE[31:6] = 0;
+      BASE->desc = "base address [31:6]";
+    } Q_DBASE_LO @ 0x10;
+
+    reg {
+      desc = "Descriptor ring base, high half.";
+      jice_ring = true;
+      jice_wait_write = true;
+      jice_rw_f BASE[15:0] = 0;
+      BASE->desc = "base address [47:32]";
+    } Q_DBASE_HI @ 0x14;
+
+    reg {
+      desc = "Completion ring base, low half (16-byte aligned).";
+      jice_ring = true;
+      jice_wait_write = true;
+      jice_rw_f BASE[31:4] = 0;
+      BASE->desc = "base address [31:4]";
+    } Q_CBASE_LO @ 0x18;
+
+    reg {
+      desc = "Completion ring base, high half.";
+      jice_ring = true;
+      jice_wait_write = true;
+      jice_rw_f BASE[15:0] = 0;
+      BASE->desc = "base address [47:32]";
+    } Q_CBASE_HI @ 0x1C;
+
+    reg {
+      desc = "Producer index (doorbell).";
+      jice_wait_write = true;
+      jice_rw_f IDX[15:0] = 0;
+      IDX->desc = "written by software after it filled descriptors";
+    } Q_PROD @ 0x20;
+
+    reg {
+      desc = "Consumer index.";
+      jice_wait_read = true;
+      jice_ro_f IDX[15:0] = 0;
+      IDX->desc = "descriptors the engine has taken";
+    } Q_CONS @ 0x24;
+
+    reg {
+      desc = "Completion index.";
+      jice_wait_read = true;
+      jice_ro_f IDX[15:0] = 0;
+      IDX->desc = "completion records written and acknowledged";
+    } Q_CPL @ 0x28;
+
+    reg {
+      desc = "Interrupt coalescing of the queue.";
+      jice_wait_write = true;
+      jice_rw_f COUNT[7:0] = 0;
+      COUNT->desc = "completions asking for an interrupt before CPL[n] rises (0 and 1: every
+one)";
+      jice_rw_f TIMEOUT[31:8] = 0;
+      TIMEOUT->desc = "core cycles from the oldest pending completion to CPL[n] (0: no
+time-out)";
+    } Q_COAL @ 0x2C;
+  } Q[8] @ 0x100 += 0x40;
+};
