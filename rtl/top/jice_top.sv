@@ -2,16 +2,25 @@
 //
 // Look-aside path: register file (APB clock domain) -> scheduler -> read DMA -> formatter ->
 // crypto core (AES, GHASH, tag unit) -> write DMA -> completion. Keys enter only through the
-// key-load port into the context store. The inline stream port is not built yet: its ingress
-// holds s_axis_tready_o low, its egress holds m_axis_tvalid_o low, and the scheduler's
-// strict-priority inline request is tied off (see doc/known-issues.rst).
+// key-load port into the context store. Inline path: AXI4-Stream ingress -> inline port
+// (jice_inl: frame start and end in the context store, items into the crypto core ahead of the
+// look-aside items) -> AXI4-Stream egress; the inline port's registers are in the register file.
 // Clocks: clk_i (core, 500 MHz target) for everything but the APB side of the register file,
 // apb_clk_i (100 MHz target) for APB4 and irq_o. Resets are active low, asynchronous, and are
-// released synchronously inside by jice_rst_sync. Configuration: jice_cfg_pkg of the file list.
+// released synchronously inside by jice_rst_sync. Configuration: the parameter Cfg sizes the
+// AXI4 and stream data ports and is passed to every unit; each field is checked against the
+// legal range of the architecture specification at elaboration.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
 module jice_top
   import jice_cfg_pkg::*;
   import jice_pkg::*;
-(
+  import jice_inl_pkg::*;
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam int unsigned DataWidth = Cfg.DataWidth,
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg)
+) (
   // Core clock and reset
   input  logic                         clk_i,
   input  logic                         rst_ni,
@@ -47,7 +56,7 @@ module jice_top
   input  logic                         m_axi_awready_i,
   // AXI4 master: write data
   output logic [DataWidth-1:0]         m_axi_wdata_o,
-  output logic [StrbWidth-1:0]         m_axi_wstrb_o,
+  output logic [DataBytes-1:0]         m_axi_wstrb_o,
   output logic                         m_axi_wlast_o,
   output logic                         m_axi_wvalid_o,
   input  logic                         m_axi_wready_i,
@@ -79,14 +88,14 @@ module jice_top
   input  logic                         s_axis_tvalid_i,
   output logic                         s_axis_tready_o,
   input  logic [DataWidth-1:0]         s_axis_tdata_i,
-  input  logic [StrbWidth-1:0]         s_axis_tkeep_i,
+  input  logic [DataBytes-1:0]         s_axis_tkeep_i,
   input  logic                         s_axis_tlast_i,
   input  logic [SidebandWidth-1:0]     s_axis_tuser_i,
   // AXI4-Stream egress to the MAC; tuser is jice_es_t on the last beat of a frame
   output logic                         m_axis_tvalid_o,
   input  logic                         m_axis_tready_i,
   output logic [DataWidth-1:0]         m_axis_tdata_o,
-  output logic [StrbWidth-1:0]         m_axis_tkeep_o,
+  output logic [DataBytes-1:0]         m_axis_tkeep_o,
   output logic                         m_axis_tlast_o,
   output logic [EgressStatusWidth-1:0] m_axis_tuser_o,
   // Key-load port from the HSM (core clock domain)
@@ -96,6 +105,10 @@ module jice_top
   input  logic [7:0]                   kl_req_ctx_i,
   input  logic [1:0]                   kl_req_key_size_i,
   input  logic [255:0]                 kl_req_key_i,
+  input  logic [63:0]                  kl_req_sci_i,
+  input  logic [31:0]                  kl_req_replay_window_i,
+  input  logic [31:0]                  kl_req_next_pn_i,
+  input  logic [PolicyWidth-1:0]       kl_req_policy_i,
   output logic                         kl_rsp_valid_o,
   input  logic                         kl_rsp_ready_i,
   output logic [1:0]                   kl_rsp_op_o,
@@ -103,7 +116,41 @@ module jice_top
   output logic [1:0]                   kl_rsp_status_o
 );
 
-  `include "jice_assert.svh"
+  // The ports use no configuration-dependent type, so the shared stream types of this
+  // configuration are declared here (in the body, where Verible can still parse the file)
+  `JICE_CFG_TYPEDEFS(Cfg)
+
+  localparam int unsigned NumQueues = Cfg.NumQueues;
+  localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg);
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration ranges (architecture specification, "Configuration parameters"). AesUnrolled
+  // is one bit, so both values are legal; the units check the restrictions of their own.
+  // ---------------------------------------------------------------------------------------------
+  `JICE_STATIC_ASSERT(CfgDataWidth_A, Cfg.DataWidth inside {64, 128},
+                      "Cfg.DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(CfgNumQueues_A, Cfg.NumQueues >= 1 && Cfg.NumQueues <= 8,
+                      "Cfg.NumQueues must be 1..8")
+  `JICE_STATIC_ASSERT(CfgNumContexts_A, Cfg.NumContexts >= 1 && Cfg.NumContexts <= 256,
+                      "Cfg.NumContexts must be 1..256")
+  `JICE_STATIC_ASSERT(CfgPrefetchDepth_A, Cfg.PrefetchDepth inside {1, 2, 4},
+                      "Cfg.PrefetchDepth must be 1, 2 or 4")
+  `JICE_STATIC_ASSERT(CfgMaxJobs_A, Cfg.MaxJobs inside {4, 8, 16, 32},
+                      "Cfg.MaxJobs must be a power of two, 4..32")
+  `JICE_STATIC_ASSERT(CfgMaxReadBursts_A, Cfg.MaxReadBursts >= 1 && Cfg.MaxReadBursts <= 16,
+                      "Cfg.MaxReadBursts must be 1..16")
+  `JICE_STATIC_ASSERT(CfgRobBeats_A, Cfg.RobBeats inside {16, 32, 64, 128, 256},
+                      "Cfg.RobBeats must be a power of two, 16..256")
+  `JICE_STATIC_ASSERT(CfgAesKeySizes_A, Cfg.AesKeySizes != 3'b000,
+                      "Cfg.AesKeySizes must enable at least one key size")
+  `JICE_STATIC_ASSERT(CfgGhashLanes_A, Cfg.GhashLanes >= 1 && Cfg.GhashLanes <= 8,
+                      "Cfg.GhashLanes must be 1..8")
+  `JICE_STATIC_ASSERT(CfgGhashMulStages_A,
+                      Cfg.GhashMulStages >= 1 && Cfg.GhashMulStages <= Cfg.GhashLanes,
+                      "Cfg.GhashMulStages must be 1..Cfg.GhashLanes")
+  // Read IDs are burst slots 0..MaxReadBursts-1
+  `JICE_STATIC_ASSERT(CfgReadIds_A, Cfg.MaxReadBursts <= (1 << IdWidth),
+                      "Cfg.MaxReadBursts must not exceed the 2^IdWidth AXI4 IDs")
 
   // Bus attributes of every AXI4 transaction: normal non-cacheable bufferable, unprivileged
   // non-secure data access, no exclusive access, no QoS
@@ -143,6 +190,10 @@ module jice_top
   // Completion events (write DMA -> scheduler, register file)
   logic                cpl_evt_valid;
   jice_cpl_evt_t       cpl_evt;
+
+  // AXI4 responses that no burst was waiting for (DMA engines -> register file BUS_STALE)
+  logic                rd_stale;
+  logic                wr_stale;
 
   // Read requests (scheduler, formatter -> arbiter -> read DMA)
   localparam int unsigned RdReqSched = 0;
@@ -187,8 +238,10 @@ module jice_top
   logic                   ctx_rsp_valid;
   logic                   ctx_rsp_ready;
   jice_ctx_t              ctx_rsp;
+  jice_policy_t           ctx_rsp_policy;
   logic [CtxIdxWidth-1:0] ctx_busy_query;
-  logic                   ctx_busy;
+  logic                   ctx_busy_all;
+  logic [Cfg.MaxJobs-1:0] ctx_busy_tags;
 
   // Formatter -> crypto core
   logic                item_valid;
@@ -253,13 +306,59 @@ module jice_top
   logic                core_idle;
   logic                wdma_idle;
   logic                engine_idle;
+  logic                inl_idle;
 
-  assign engine_idle = sched_idle && rdma_idle && fmt_idle && core_idle && wdma_idle;
+  assign engine_idle = sched_idle && rdma_idle && fmt_idle && core_idle && wdma_idle && inl_idle;
+
+  // Inline port <-> context store: frame start (context, SCI, PN, start errors) and frame end
+  // (replay check of a validated frame)
+  logic                inl_start_req_valid;
+  logic                inl_start_req_ready;
+  jice_inl_start_req_t inl_start_req;
+  logic                inl_start_rsp_valid;
+  logic                inl_start_rsp_ready;
+  jice_inl_start_rsp_t inl_start_rsp;
+  jice_ctx_t           inl_start_rsp_ctx;
+  logic                inl_end_req_valid;
+  logic                inl_end_req_ready;
+  jice_inl_end_req_t   inl_end_req;
+  logic                inl_end_rsp_valid;
+  logic                inl_end_rsp_ready;
+  jice_inl_end_rsp_t   inl_end_rsp;
+
+  // Inline port <-> crypto core
+  logic                inl_item_valid;
+  logic                inl_item_ready;
+  jice_item_t          inl_item;
+  jice_aes_op_t        inl_aes_op;
+  logic                inl_hpow_valid;
+  logic                inl_hpow_ready;
+  jice_hpow_t          inl_hpow;
+  logic                inl_oblk_valid;
+  logic                inl_oblk_ready;
+  jice_oblk_t          inl_oblk;
+  logic                inl_res_valid;
+  logic                inl_res_ready;
+  jice_jres_t          inl_res;
+  logic                inl_busy;
+
+  // Inline port <-> register file
+  logic [31:0]         inl_pn_thresh;
+  logic                inl_pn_event;
+  logic [CtxWidth-1:0] inl_pn_event_ctx;
+  logic [31:0]         inl_cnt_protected;
+  logic [31:0]         inl_cnt_validated;
+  logic [31:0]         inl_cnt_icv_fail;
+  logic [31:0]         inl_cnt_replay_fail;
+  logic [31:0]         inl_cnt_malformed;
+  logic [31:0]         inl_cnt_err;
 
   // ---------------------------------------------------------------------------------------------
   // Register file (APB clock domain, crossing inside)
   // ---------------------------------------------------------------------------------------------
-  jice_regs u_regs (
+  jice_regs #(
+    .Cfg(Cfg)
+  ) u_regs (
     .apb_clk_i      (apb_clk_i),
     .apb_rst_ni     (apb_rst_n),
     .clk_i          (clk_i),
@@ -282,14 +381,26 @@ module jice_top
     .qstat_i        (qstat),
     .cpl_evt_valid_i(cpl_evt_valid),
     .cpl_evt_i      (cpl_evt),
-    .core_idle_i    (engine_idle),
-    .kl_busy_i      (kl_busy)
+    .core_idle_i          (engine_idle),
+    .kl_busy_i            (kl_busy),
+    .inl_pn_thresh_o      (inl_pn_thresh),
+    .inl_pn_event_i       (inl_pn_event),
+    .inl_pn_event_ctx_i   (inl_pn_event_ctx),
+    .inl_cnt_protected_i  (inl_cnt_protected),
+    .inl_cnt_validated_i  (inl_cnt_validated),
+    .inl_cnt_icv_fail_i   (inl_cnt_icv_fail),
+    .inl_cnt_replay_fail_i(inl_cnt_replay_fail),
+    .inl_cnt_err_i        (inl_cnt_err),
+    .rd_stale_i           (rd_stale),
+    .wr_stale_i           (wr_stale)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Queue scheduler
   // ---------------------------------------------------------------------------------------------
-  jice_sched u_sched (
+  jice_sched #(
+    .Cfg(Cfg)
+  ) u_sched (
     .clk_i          (clk_i),
     .rst_ni         (core_rst_n),
     .global_enable_i(global_enable),
@@ -297,8 +408,11 @@ module jice_top
     .qprod_i        (qprod),
     .qflush_i       (qflush),
     .qstat_o        (qstat),
+    // The inline port's strict priority is taken at the crypto core's item input, block by
+    // block (inline port specification, "Latency and priority"), so it never stops the
+    // scheduler's job hand-over
     .inl_req_i      (1'b0),
-    /* verilator lint_off PINCONNECTEMPTY */  // the inline port is not built
+    /* verilator lint_off PINCONNECTEMPTY */  // no hand-over hold is requested
     .inl_gnt_o      (),
     /* verilator lint_on PINCONNECTEMPTY */
     .rd_req_valid_o (rdq_valid[RdReqSched]),
@@ -366,7 +480,9 @@ module jice_top
   // ---------------------------------------------------------------------------------------------
   // Read DMA
   // ---------------------------------------------------------------------------------------------
-  jice_rdma u_rdma (
+  jice_rdma #(
+    .Cfg(Cfg)
+  ) u_rdma (
     .clk_i       (clk_i),
     .rst_ni      (core_rst_n),
     .req_valid_i (rdma_req_valid),
@@ -381,6 +497,7 @@ module jice_top
     .r_valid_i   (r_valid),
     .r_ready_o   (r_ready),
     .r_i         (r),
+    .stale_rsp_o (rd_stale),
     .idle_o      (rdma_idle)
   );
 
@@ -392,7 +509,9 @@ module jice_top
   // ---------------------------------------------------------------------------------------------
   // Job formatter
   // ---------------------------------------------------------------------------------------------
-  jice_fmt u_fmt (
+  jice_fmt #(
+    .Cfg(Cfg)
+  ) u_fmt (
     .clk_i           (clk_i),
     .rst_ni          (core_rst_n),
     .job_valid_i     (job_valid),
@@ -413,8 +532,10 @@ module jice_top
     .ctx_rsp_valid_i (ctx_rsp_valid),
     .ctx_rsp_ready_o (ctx_rsp_ready),
     .ctx_rsp_i       (ctx_rsp),
+    .ctx_rsp_policy_i(ctx_rsp_policy),
     .ctx_busy_query_i(ctx_busy_query),
-    .ctx_busy_o      (ctx_busy),
+    .ctx_busy_all_i  (ctx_busy_all),
+    .ctx_busy_tags_o (ctx_busy_tags),
     .item_valid_o    (item_valid),
     .item_ready_i    (item_ready),
     .item_o          (item),
@@ -438,13 +559,19 @@ module jice_top
   assign kl_req.op       = jice_kl_op_e'(kl_req_op_i);
   assign kl_req.ctx      = kl_req_ctx_i;
   assign kl_req.key_size = jice_key_size_e'(kl_req_key_size_i);
-  assign kl_req.key      = kl_req_key_i;
+  assign kl_req.key           = kl_req_key_i;
+  assign kl_req.sci           = kl_req_sci_i;
+  assign kl_req.replay_window = kl_req_replay_window_i;
+  assign kl_req.next_pn       = kl_req_next_pn_i;
+  assign kl_req.policy        = jice_policy_t'(kl_req_policy_i);
 
   assign kl_rsp_op_o     = kl_rsp.op;
   assign kl_rsp_ctx_o    = kl_rsp.ctx;
   assign kl_rsp_status_o = kl_rsp.status;
 
-  jice_ctx u_ctx (
+  jice_ctx #(
+    .Cfg(Cfg)
+  ) u_ctx (
     .clk_i             (clk_i),
     .rst_ni            (core_rst_n),
     .kl_req_valid_i    (kl_req_valid_i),
@@ -459,8 +586,25 @@ module jice_top
     .ctx_rsp_valid_o   (ctx_rsp_valid),
     .ctx_rsp_ready_i   (ctx_rsp_ready),
     .ctx_rsp_o         (ctx_rsp),
+    .ctx_rsp_policy_o  (ctx_rsp_policy),
     .ctx_busy_query_o  (ctx_busy_query),
-    .ctx_busy_i        (ctx_busy),
+    .ctx_busy_all_o    (ctx_busy_all),
+    .ctx_busy_tags_i   (ctx_busy_tags),
+    // inline port: frame start, frame end, frame results that left the crypto core
+    .inl_start_req_valid_i(inl_start_req_valid),
+    .inl_start_req_ready_o(inl_start_req_ready),
+    .inl_start_req_i      (inl_start_req),
+    .inl_start_rsp_valid_o(inl_start_rsp_valid),
+    .inl_start_rsp_ready_i(inl_start_rsp_ready),
+    .inl_start_rsp_o      (inl_start_rsp),
+    .inl_start_rsp_ctx_o  (inl_start_rsp_ctx),
+    .inl_end_req_valid_i  (inl_end_req_valid),
+    .inl_end_req_ready_o  (inl_end_req_ready),
+    .inl_end_req_i        (inl_end_req),
+    .inl_end_rsp_valid_o  (inl_end_rsp_valid),
+    .inl_end_rsp_ready_i  (inl_end_rsp_ready),
+    .inl_end_rsp_o        (inl_end_rsp),
+    .inl_res_done_i       (inl_res_valid && inl_res_ready),
     .hk_aes_valid_o    (hk_aes_valid),
     .hk_aes_ready_i    (hk_aes_ready),
     .hk_aes_o          (hk_aes),
@@ -477,7 +621,9 @@ module jice_top
   // ---------------------------------------------------------------------------------------------
   // Crypto core: AES pipeline, GHASH, tag unit
   // ---------------------------------------------------------------------------------------------
-  jice_gcm_core u_core (
+  jice_gcm_core #(
+    .Cfg(Cfg)
+  ) u_core (
     .clk_i             (clk_i),
     .rst_ni            (core_rst_n),
     .test_en_i         (test_en_i),
@@ -509,13 +655,30 @@ module jice_top
     .jres_valid_o      (jres_valid),
     .jres_ready_i      (jres_ready),
     .jres_o            (jres),
+    // inline stream: items ahead of the look-aside items, H powers, text blocks, results
+    .inl_item_valid_i  (inl_item_valid),
+    .inl_item_ready_o  (inl_item_ready),
+    .inl_item_i        (inl_item),
+    .inl_aes_op_i      (inl_aes_op),
+    .inl_hpow_valid_i  (inl_hpow_valid),
+    .inl_hpow_ready_o  (inl_hpow_ready),
+    .inl_hpow_i        (inl_hpow),
+    .inl_oblk_valid_o  (inl_oblk_valid),
+    .inl_oblk_ready_i  (inl_oblk_ready),
+    .inl_oblk_o        (inl_oblk),
+    .inl_res_valid_o   (inl_res_valid),
+    .inl_res_ready_i   (inl_res_ready),
+    .inl_res_o         (inl_res),
+    .inl_busy_i        (inl_busy),
     .idle_o            (core_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Write DMA
   // ---------------------------------------------------------------------------------------------
-  jice_wdma u_wdma (
+  jice_wdma #(
+    .Cfg(Cfg)
+  ) u_wdma (
     .clk_i          (clk_i),
     .rst_ni         (core_rst_n),
     .wjob_valid_i   (wjob_valid),
@@ -541,6 +704,7 @@ module jice_top
     .b_valid_i      (b_valid),
     .b_ready_o      (b_ready),
     .b_i            (b),
+    .stale_rsp_o    (wr_stale),
     .idle_o         (wdma_idle)
   );
 
@@ -590,18 +754,109 @@ module jice_top
   assign m_axi_rready_o  = r_ready;
 
   // ---------------------------------------------------------------------------------------------
-  // Inline stream port: not built. Ingress never accepts a beat; egress never presents one.
+  // Inline stream port
   // ---------------------------------------------------------------------------------------------
-  assign s_axis_tready_o = 1'b0;
-  assign m_axis_tvalid_o = 1'b0;
-  assign m_axis_tdata_o  = '0;
-  assign m_axis_tkeep_o  = '0;
-  assign m_axis_tlast_o  = 1'b0;
-  assign m_axis_tuser_o  = '0;
+  jice_sb_t inl_sideband;
+  jice_es_t inl_egress_status;
 
-  logic unused_inline;
-  assign unused_inline = ^{s_axis_tvalid_i, s_axis_tdata_i, s_axis_tkeep_i, s_axis_tlast_i,
-                           s_axis_tuser_i, m_axis_tready_i};
+  assign inl_sideband   = jice_sb_t'(s_axis_tuser_i);
+  assign m_axis_tuser_o = inl_egress_status;
+
+  jice_inl #(
+    .Cfg(Cfg)
+  ) u_inl (
+    .clk_i                (clk_i),
+    .rst_ni               (core_rst_n),
+    .s_axis_tvalid_i      (s_axis_tvalid_i),
+    .s_axis_tready_o      (s_axis_tready_o),
+    .s_axis_tdata_i       (s_axis_tdata_i),
+    .s_axis_tkeep_i       (s_axis_tkeep_i),
+    .s_axis_tlast_i       (s_axis_tlast_i),
+    .s_axis_tuser_i       (inl_sideband),
+    .m_axis_tvalid_o      (m_axis_tvalid_o),
+    .m_axis_tready_i      (m_axis_tready_i),
+    .m_axis_tdata_o       (m_axis_tdata_o),
+    .m_axis_tkeep_o       (m_axis_tkeep_o),
+    .m_axis_tlast_o       (m_axis_tlast_o),
+    .m_axis_tuser_o       (inl_egress_status),
+    .ctx_start_req_valid_o(inl_start_req_valid),
+    .ctx_start_req_ready_i(inl_start_req_ready),
+    .ctx_start_req_o      (inl_start_req),
+    .ctx_start_rsp_valid_i(inl_start_rsp_valid),
+    .ctx_start_rsp_ready_o(inl_start_rsp_ready),
+    .ctx_start_rsp_i      (inl_start_rsp),
+    .ctx_start_rsp_ctx_i  (inl_start_rsp_ctx),
+    .ctx_end_req_valid_o  (inl_end_req_valid),
+    .ctx_end_req_ready_i  (inl_end_req_ready),
+    .ctx_end_req_o        (inl_end_req),
+    .ctx_end_rsp_valid_i  (inl_end_rsp_valid),
+    .ctx_end_rsp_ready_o  (inl_end_rsp_ready),
+    .ctx_end_rsp_i        (inl_end_rsp),
+    .inl_item_valid_o     (inl_item_valid),
+    .inl_item_ready_i     (inl_item_ready),
+    .inl_item_o           (inl_item),
+    .inl_aes_op_o         (inl_aes_op),
+    .inl_hpow_valid_o     (inl_hpow_valid),
+    .inl_hpow_ready_i     (inl_hpow_ready),
+    .inl_hpow_o           (inl_hpow),
+    .inl_oblk_valid_i     (inl_oblk_valid),
+    .inl_oblk_ready_o     (inl_oblk_ready),
+    .inl_oblk_i           (inl_oblk),
+    .inl_res_valid_i      (inl_res_valid),
+    .inl_res_ready_o      (inl_res_ready),
+    .inl_res_i            (inl_res),
+    .inl_busy_o           (inl_busy),
+    .pn_thresh_i          (inl_pn_thresh),
+    .pn_event_o           (inl_pn_event),
+    .pn_event_ctx_o       (inl_pn_event_ctx),
+    .cnt_protected_o      (inl_cnt_protected),
+    .cnt_validated_o      (inl_cnt_validated),
+    .cnt_icv_fail_o       (inl_cnt_icv_fail),
+    .cnt_replay_fail_o    (inl_cnt_replay_fail),
+    .cnt_malformed_o      (inl_cnt_malformed),
+    .idle_o               (inl_idle)
+  );
+
+  // INL_ERR of the register map counts the frames that left with an error flag other than
+  // ICV_FAIL and REPLAY_FAIL; the port counts MALFORMED frames alone, so this count is taken from
+  // the egress status on each frame's last beat, updated one cycle after the beat left as the
+  // port's own counters are
+  localparam jice_es_t InlErrFlags = '{
+    ctx_err: 1'b1,
+    policy_fail: 1'b1,
+    malformed: 1'b1,
+    pn_exhaust: 1'b1,
+    no_key: 1'b1,
+    default: 1'b0
+  };
+
+  logic        inl_err_frame;
+  logic [31:0] inl_cnt_err_d;
+  logic [31:0] inl_cnt_err_q;
+
+  assign inl_err_frame = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o &&
+                         ((inl_egress_status & InlErrFlags) != '0);
+
+  always_comb begin
+    inl_cnt_err_d = inl_cnt_err_q;
+    if (inl_err_frame) begin
+      inl_cnt_err_d = inl_cnt_err_q + 32'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      inl_cnt_err_q <= '0;
+    end else begin
+      inl_cnt_err_q <= inl_cnt_err_d;
+    end
+  end
+
+  assign inl_cnt_err = inl_cnt_err_q;
+
+  // MALFORMED frames are counted in INL_ERR with the other error flags
+  logic unused_inl_cnt_malformed;
+  assign unused_inl_cnt_malformed = ^inl_cnt_malformed;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
