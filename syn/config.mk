@@ -1,10 +1,10 @@
 # OpenROAD flow settings of Jerez-ICE on ASAP7. syn/run_synth sets DESIGN_NAME, VERILOG_FILES,
-# RESULTS and the work folders; everything else is fixed here.
+# JICE_CONFIG and the work folders; everything else is fixed here.
 export PLATFORM             = asap7
 export SYNTH_HDL_FRONTEND   = slang
 # -noabc keeps adders as the platform's fast structures (ripple chains otherwise)
 export SYNTH_ARGS           = -noabc
-export VERILOG_INCLUDE_DIRS = $(JICE_ROOT)/rtl/common
+export VERILOG_INCLUDE_DIRS = $(JICE_ROOT)/rtl/common $(JICE_ROOT)/rtl/pkg
 # Assertions off; RAM wrappers map to the platform's macros, clock gates to its ICG cell
 export VERILOG_DEFINES      = -DJICE_NO_ASSERT -DJICE_ASAP7_MACROS -DJICE_ASAP7_CELLS
 export SDC_FILE             = $(JICE_ROOT)/syn/jice.sdc
@@ -16,7 +16,32 @@ export ADDER_MAP_FILE       =
 export MACRO_PLACE_HALO     = 2 2
 export CORE_UTILIZATION     = 50
 export PLACE_DENSITY        = 0.60
-export SYNTH_HIERARCHICAL   = 0
+
+# Modules of over SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents (the platform's 1,000) keep their
+# hierarchy, so the statistics give the area of each submodule; smaller ones fold into their
+# parents.
+export SYNTH_HIERARCHICAL   = 1
+
+# The configuration is the top-level parameter Cfg, given to the slang front end as
+# -G Cfg=VALUE through the flow's VERILOG_TOP_PARAMS. JICE_CONFIG selects the value: the two
+# shipped configurations of jice_cfg_pkg, or mid, the non-shipped configuration of the test plan
+# (the same value as TbCfg of the testbench's mid package).
+JICE_CONFIG ?= zgw
+JICE_CFG_zgw = jice_cfg_pkg::JiceCfgZonalGateway
+JICE_CFG_bc  = jice_cfg_pkg::JiceCfgBodyController
+JICE_CFG_mid = '{DataWidth:128,NumQueues:4,NumContexts:64,PrefetchDepth:2,MaxJobs:16,$\
+               MaxReadBursts:8,RobBeats:64,AesUnrolled:0,AesKeySizes:1,GhashLanes:2,$\
+               GhashMulStages:1}
+ifeq ($(JICE_CFG_$(JICE_CONFIG)),)
+  $(error JICE_CONFIG must be zgw, bc or mid)
+endif
+export VERILOG_TOP_PARAMS   = Cfg $(JICE_CFG_$(JICE_CONFIG))
+
+# dfflibmap takes a flop with a true Q output before any with only QN, whatever the area, and
+# the only Q-output rising-edge flop of the library is DFFHQx4 (0.3645 um^2). With it excluded,
+# plain flops map to DFFHQNx1 (0.2916 um^2) and an inverter that ABC often absorbs. The
+# platform's list is repeated here because its config.mk assigns it after this file is read.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4_ASAP7_75t_R
 
 # Memory macros of the platform that the RAM wrappers may instantiate
 JICE_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram_256x128 fakeram_256x64 \

@@ -2,16 +2,12 @@
 # unit of the ASAP7 cell libraries).
 # Port delays: 30 % of the period on every input and output, so a unit timed alone keeps its
 # port-to-register paths within the clock budget.
-set core_period 2000.0
-set apb_period  10000.0
+# The flow reads its synthesis clock target from the "set clk_period" line.
+set clk_period 2000.0
+set apb_period 10000.0
 
 if {[llength [get_ports -quiet clk_i]]} {
-  create_clock -name core_clk -period $core_period [get_ports clk_i]
-}
-if {[llength [get_ports -quiet apb_clk_i]]} {
-  create_clock -name apb_clk -period $apb_period [get_ports apb_clk_i]
-  # The domains meet only through the handshake synchronizers of jice_hs_cdc and jice_sync
-  set_clock_groups -asynchronous -group core_clk -group apb_clk
+  create_clock -name core_clk -period $clk_period [get_ports clk_i]
 }
 
 # Ports by group; the core-domain data ports are all the others
@@ -31,18 +27,47 @@ set apb_ports [get_ports -quiet {psel_i penable_i pwrite_i paddr_i* pwdata_i* ps
 set apb_outs  [get_ports -quiet {prdata_o* pready_o pslverr_o irq_o}]
 
 if {[llength $core_ins]} {
-  set_input_delay  [expr 0.3 * $core_period] -clock core_clk $core_ins
+  set_input_delay  [expr 0.3 * $clk_period] -clock core_clk $core_ins
 }
 if {[llength $core_outs]} {
-  set_output_delay [expr 0.3 * $core_period] -clock core_clk $core_outs
-}
-if {[llength $apb_ports]} {
-  set_input_delay  [expr 0.3 * $apb_period] -clock apb_clk $apb_ports
-  set_output_delay [expr 0.3 * $apb_period] -clock apb_clk $apb_outs
+  set_output_delay [expr 0.3 * $clk_period] -clock core_clk $core_outs
 }
 
 # Resets and the test enable are asynchronous to the clocks and unbuffered before placement:
 # their recovery and removal are checked after clock tree and reset tree synthesis, not here.
 if {[llength $rst_ports]} {
   set_false_path -from $rst_ports
+}
+
+# APB clock domain. The domains meet only in jice_hs_cdc (jice_regs): a request/acknowledge
+# handshake whose req and ack cross through two-flop synchronizers (jice_sync) and whose data
+# word crosses flop to flop, static from the rise of req until the destination has captured it.
+if {[llength [get_ports -quiet apb_clk_i]]} {
+  create_clock -name apb_clk -period $apb_period [get_ports apb_clk_i]
+  if {[llength $apb_ports]} {
+    set_input_delay  [expr 0.3 * $apb_period] -clock apb_clk $apb_ports
+    set_output_delay [expr 0.3 * $apb_period] -clock apb_clk $apb_outs
+  }
+
+  # Every path between the clocks, in both directions, is held to one core period of wire and
+  # logic delay, without the clocks' phase relation. The destination captures the data word at
+  # least two destination cycles after req rose (two synchronizer flops), so one period of the
+  # faster clock leaves more than one cycle of margin for the req synchronizer to resolve in
+  # either direction, and it bounds the skew between the word's bits. A crossing that does not
+  # go through jice_hs_cdc is timed here instead of being hidden by a clock-group exception.
+  # OpenSTA's form of a datapath-only bound is -ignore_clock_latency (it has no -datapath_only);
+  # the hold checks between the clocks are cut, as their edges have no fixed relation.
+  foreach {from to} {apb_clk core_clk core_clk apb_clk} {
+    set_max_delay -ignore_clock_latency $clk_period -from [get_clocks $from] -to [get_clocks $to]
+    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+  }
+
+  # The first flop of each req and ack synchronizer samples a level that may change at any time
+  # in its cycle: its setup check is meaningless, metastability resolves in the second flop, and a
+  # late bit is only seen one destination cycle later, which the handshake tolerates.
+  set sync_first [get_cells -quiet -hierarchical {*u_req_sync*meta_q* *u_ack_sync*meta_q*}]
+  if {[llength $sync_first] == 0} {
+    error "jice.sdc: no synchronizer first stage (u_req_sync, u_ack_sync meta_q) found"
+  }
+  set_false_path -to $sync_first
 }

@@ -1,0 +1,63 @@
+# OpenSTA timing of a synthesized netlist at the slow corner against syn/jice.sdc.
+# Environment: JICE_LIBS (Liberty files), JICE_NETLIST, JICE_TOP, JICE_SDC.
+# Prints the worst paths, then one "figure NAME SLACK" line per figure for syn/synth_report.py:
+#   reg2reg_core_clk, reg2reg_apb_clk  register-to-register setup paths of each clock (flops,
+#                                      ICG enables and macro pins), port paths excluded
+#   group_core_clk, group_apb_clk      every setup path captured by the clock, port paths included
+#   cdc                                the bounded paths between the clocks (set_max_delay)
+# The recovery checks of the unbuffered reset nets fall in OpenSTA's "asynchronous" group and are
+# left out. A group without paths prints "none".
+foreach lib $env(JICE_LIBS) { read_liberty $lib }
+read_verilog $env(JICE_NETLIST)
+link_design $env(JICE_TOP)
+read_sdc $env(JICE_SDC)
+
+proc worst_slack {args} {
+  set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$args]
+  if {[llength $ends] == 0} { return none }
+  return [format %.1f [get_property [lindex $ends 0] slack]]
+}
+
+proc report_worst {title args} {
+  puts "==== $title"
+  report_checks -path_delay max -group_path_count 1 -digits 1 -fields {fanout} {*}$args
+}
+
+# Sequential start and end points: flops, the enable pins of the ICG cells and the pins of the
+# memory macros (which have timing arcs but no flop model)
+set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"]
+set icgs [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
+set from_pins [all_registers -clock_pins]
+set to_pins [all_registers -data_pins]
+if {[llength $macros]} {
+  set from_pins [concat $from_pins [get_pins -of_objects $macros -filter "name == clk"]]
+  set to_pins [concat $to_pins [get_pins -of_objects $macros -filter "direction == input"]]
+}
+if {[llength $icgs]} {
+  set to_pins [concat $to_pins [get_pins -of_objects $icgs -filter "name == ENA"]]
+}
+
+check_setup -verbose
+report_worst "all setup paths, one per path group"
+set clocks {}
+foreach clk {core_clk apb_clk} {
+  if {[llength [get_clocks -quiet $clk]]} {
+    lappend clocks $clk
+    report_worst "register to register, $clk" -path_group $clk -from $from_pins -to $to_pins
+  }
+}
+
+foreach clk {core_clk apb_clk} {
+  if {[lsearch $clocks $clk] >= 0} {
+    puts "figure reg2reg_$clk [worst_slack -path_group $clk -from $from_pins -to $to_pins]"
+    puts "figure group_$clk [worst_slack -path_group $clk]"
+  } else {
+    puts "figure reg2reg_$clk none"
+    puts "figure group_$clk none"
+  }
+}
+if {[llength $clocks] > 1} {
+  puts "figure cdc [worst_slack -path_group [list {path delay}]]"
+} else {
+  puts "figure cdc none"
+}
