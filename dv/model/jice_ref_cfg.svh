@@ -1,6 +1,7 @@
-// Configuration seen by the reference model. The defaults come from the compiled configuration
-// package; a test may change them (for example a smaller NumContexts) to exercise the checks of
-// the programming model independently of the build.
+// Configuration seen by the reference model. The defaults are the specification's values of the
+// test's configuration (the Spec* constants of jice_tb_cfg_pkg); a test may change them (for
+// example fewer contexts) to exercise the checks of the programming model independently of the
+// build.
 class jice_ref_cfg;
 
   int unsigned num_contexts;  // contexts; CTX at or above it is ST_MALFORMED (detail 4)
@@ -9,10 +10,10 @@ class jice_ref_cfg;
   int unsigned ghash_lanes;   // q: number of H powers held per context
 
   function new();
-    num_contexts = NumContexts;
-    addr_width   = AddrWidth;
-    key_sizes    = AesKeySizes;
-    ghash_lanes  = GhashLanes;
+    num_contexts = SpecNumContexts;
+    addr_width   = jice_ref_spec::AddrWidth;
+    key_sizes    = SpecAesKeySizes;
+    ghash_lanes  = SpecGhashLanes;
   endfunction
 
   // Key size built in this configuration

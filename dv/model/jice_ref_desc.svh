@@ -5,23 +5,23 @@
 // gather or scatter list (16-byte entries: pointer, length, reserved) into a memory.
 class jice_ref_desc;
 
-  bit [ 7:0] ctx;
-  bit        dir;  // 0 encrypt, 1 decrypt
-  bit        gmac;
-  bit        gather;
-  bit        irq;
-  bit [ 4:0] tag_len;
-  bit [ 6:0] iv_len;
-  bit [15:0] aad_len;
-  bit [15:0] text_len;
-  bit [31:0] cookie;
+  bit [jice_ref_spec::CtxBits-1:0] ctx;
+  bit dir;  // 0 encrypt, 1 decrypt
+  bit gmac;
+  bit gather;
+  bit irq;
+  bit [jice_ref_spec::TagLenBits-1:0] tag_len;
+  bit [jice_ref_spec::IvLenBits-1:0] iv_len;
+  bit [jice_ref_spec::LenBits-1:0] aad_len;
+  bit [jice_ref_spec::LenBits-1:0] text_len;
+  bit [jice_ref_spec::CookieBits-1:0] cookie;
   bit [63:0] aad_ptr;  // or AAD gather list pointer
   bit [63:0] text_ptr;  // or text gather list pointer
   bit [63:0] out_ptr;  // or output scatter list pointer
   bit [63:0] tag_ptr;
   bit [63:0] w6;  // IV bytes 0..7, or the IV pointer
   bit [63:0] w7;  // IV bytes 8..15, or reserved
-  bit [63:0] w0_rsv;  // reserved bits of word 0 (only DescW0Reserved bits are used)
+  bit [63:0] w0_rsv;  // reserved bits of word 0 (only jice_ref_spec::W0Reserved bits are used)
   bit [31:0] w1_rsv;  // word 1 bits 63:32
 
   function new();
@@ -33,7 +33,9 @@ class jice_ref_desc;
   function void set_iv_inline(const ref jice_ref_bytes_t iv);
     bit [127:0] v;
     v = '0;
-    for (int unsigned i = 0; i < 16 && i < iv.size(); i++) v[8*i+:8] = iv[i];
+    for (int unsigned i = 0; i < jice_ref_spec::IvInlineBytes && i < iv.size(); i++) begin
+      v[8*i+:8] = iv[i];
+    end
     w6 = v[63:0];
     w7 = v[127:64];
   endfunction
@@ -42,23 +44,27 @@ class jice_ref_desc;
     jice_ref_bytes_t b;
     bit [127:0]      v;
     v = {w7, w6};
-    for (int unsigned i = 0; i < 16 && i < iv_len; i++) b.push_back(v[8*i+:8]);
+    for (int unsigned i = 0; i < jice_ref_spec::IvInlineBytes && i < iv_len; i++) begin
+      b.push_back(v[8*i+:8]);
+    end
     return b;
   endfunction
 
   function bit [63:0] word(int unsigned i);
     case (i)
-      0: return (64'(ctx) << DescCtxLsb) | (64'(dir) << DescDirBit) | (64'(gmac) << DescGmacBit)
-         | (64'(gather) << DescGatherBit) | (64'(irq) << DescIrqBit)
-         | (64'(tag_len) << DescTagLenLsb) | (64'(iv_len) << DescIvLenLsb)
-         | (64'(aad_len) << DescAadLenLsb) | (64'(text_len) << DescTextLenLsb)
-         | (w0_rsv & DescW0Reserved);
+      0: begin
+        return (64'(ctx) << jice_ref_spec::CtxLsb) | (64'(dir) << jice_ref_spec::DirBit)
+          | (64'(gmac) << jice_ref_spec::GmacBit) | (64'(gather) << jice_ref_spec::GatherBit)
+          | (64'(irq) << jice_ref_spec::IrqBit) | (64'(tag_len) << jice_ref_spec::TagLenLsb)
+          | (64'(iv_len) << jice_ref_spec::IvLenLsb) | (64'(aad_len) << jice_ref_spec::AadLenLsb)
+          | (64'(text_len) << jice_ref_spec::TextLenLsb) | (w0_rsv & jice_ref_spec::W0Reserved);
+      end
       1: return {w1_rsv, cookie};
-      2: return aad_ptr;
-      3: return text_ptr;
-      4: return out_ptr;
-      5: return tag_ptr;
-      6: return w6;
+      jice_ref_spec::AadPtrWord: return aad_ptr;
+      jice_ref_spec::TextPtrWord: return text_ptr;
+      jice_ref_spec::OutPtrWord: return out_ptr;
+      jice_ref_spec::TagPtrWord: return tag_ptr;
+      jice_ref_spec::IvWord: return w6;
       default: return w7;
     endcase
   endfunction
@@ -66,36 +72,45 @@ class jice_ref_desc;
   function jice_ref_bytes_t to_bytes();
     jice_ref_bytes_t b;
     bit [63:0]       v;
-    for (int unsigned i = 0; i < 8; i++) begin
+    for (int unsigned i = 0; i < jice_ref_spec::DescWords; i++) begin
       v = word(i);
       for (int unsigned k = 0; k < 8; k++) b.push_back(v[8*k+:8]);
     end
     return b;
   endfunction
 
+  // Field of len bits at lsb of a word
+  static function bit [63:0] field(bit [63:0] w, int unsigned lsb, int unsigned len);
+    return (w >> lsb) & ((64'd1 << len) - 1);
+  endfunction
+
   function void from_bytes(const ref jice_ref_bytes_t b);
-    bit [63:0] v[8];
-    for (int unsigned i = 0; i < 8; i++) begin
+    bit [63:0] v[jice_ref_spec::DescWords];
+    for (int unsigned i = 0; i < jice_ref_spec::DescWords; i++) begin
       for (int unsigned k = 0; k < 8; k++) v[i][8*k+:8] = (8 * i + k < b.size()) ? b[8*i+k] : 0;
     end
-    ctx      = v[0][DescCtxLsb+:8];
-    dir      = v[0][DescDirBit];
-    gmac     = v[0][DescGmacBit];
-    gather   = v[0][DescGatherBit];
-    irq      = v[0][DescIrqBit];
-    tag_len  = v[0][DescTagLenLsb+:5];
-    iv_len   = v[0][DescIvLenLsb+:7];
-    aad_len  = v[0][DescAadLenLsb+:16];
-    text_len = v[0][DescTextLenLsb+:16];
-    w0_rsv   = v[0] & DescW0Reserved;
-    cookie   = v[1][31:0];
-    w1_rsv   = v[1][63:32];
-    aad_ptr  = v[2];
-    text_ptr = v[3];
-    out_ptr  = v[4];
-    tag_ptr  = v[5];
-    w6       = v[6];
-    w7       = v[7];
+    ctx      = jice_ref_spec::CtxBits'(field(v[0], jice_ref_spec::CtxLsb, jice_ref_spec::CtxBits));
+    dir      = v[0][jice_ref_spec::DirBit];
+    gmac     = v[0][jice_ref_spec::GmacBit];
+    gather   = v[0][jice_ref_spec::GatherBit];
+    irq      = v[0][jice_ref_spec::IrqBit];
+    tag_len  = jice_ref_spec::TagLenBits'(field(v[0], jice_ref_spec::TagLenLsb,
+                                                jice_ref_spec::TagLenBits));
+    iv_len   = jice_ref_spec::IvLenBits'(field(v[0], jice_ref_spec::IvLenLsb,
+                                               jice_ref_spec::IvLenBits));
+    aad_len  = jice_ref_spec::LenBits'(field(v[0], jice_ref_spec::AadLenLsb,
+                                             jice_ref_spec::LenBits));
+    text_len = jice_ref_spec::LenBits'(field(v[0], jice_ref_spec::TextLenLsb,
+                                             jice_ref_spec::LenBits));
+    w0_rsv   = v[0] & jice_ref_spec::W0Reserved;
+    cookie   = jice_ref_spec::CookieBits'(field(v[1], 0, jice_ref_spec::CookieBits));
+    w1_rsv   = 32'((v[1] & jice_ref_spec::W1Reserved) >> jice_ref_spec::CookieBits);
+    aad_ptr  = v[jice_ref_spec::AadPtrWord];
+    text_ptr = v[jice_ref_spec::TextPtrWord];
+    out_ptr  = v[jice_ref_spec::OutPtrWord];
+    tag_ptr  = v[jice_ref_spec::TagPtrWord];
+    w6       = v[jice_ref_spec::IvWord];
+    w7       = v[jice_ref_spec::IvWord+1];
   endfunction
 
   function void write(jice_ref_mem mem, longint unsigned addr);
@@ -109,8 +124,10 @@ class jice_ref_desc;
                                   const ref longint unsigned ptrs[$],
                                   const ref int unsigned lens[$], input bit [47:0] rsv = '0);
     foreach (ptrs[i]) begin
-      mem.write_u64(addr + 16 * i, ptrs[i]);
-      mem.write_u64(addr + 16 * i + 8, {rsv, 16'(lens[i])});
+      longint unsigned e;
+      e = addr + jice_ref_spec::ListEntryBytes * i;
+      mem.write_u64(e + jice_ref_spec::ListPtrOffset, ptrs[i]);
+      mem.write_u64(e + jice_ref_spec::ListLenOffset, {rsv, 16'(lens[i])});
     end
   endfunction
 

@@ -1,22 +1,27 @@
 // Job model of the engine (programming model): reads one descriptor and the buffers it names
 // from a memory, and predicts status, detail, output, tag and completion record. The memory is
-// not changed; jice_ref_result::apply() writes the expected results into an image.
+// not changed; jice_ref_result::apply() writes the expected results into an image. Layouts,
+// codes and limits are those of jice_ref_spec.
 //
-// The specification names the checks but not their precedence when several apply; the model
-// takes the order in which the engine can find them:
-//   1. descriptor fetch error (ST_DESC_RD_ERR)
+// When several errors apply, the first in the order of the programming model ("Status codes")
+// is reported:
+//   1. descriptor fetch error (ST_DESC_RD_ERR; the cookie field of the record is zero)
 //   2. descriptor fields (ST_MALFORMED), details in ascending code: 1 reserved bit (word 0 bits
 //      15:12, 23:21, 31; word 1 bits 63:32; word 7 when IV_LEN > 16), 2 IV_LEN outside 1..64,
 //      3 TAG_LEN not 4, 8, 12..16, 4 CTX not below NumContexts, 5 GMAC with TEXT_LEN, 6 a used
-//      pointer above AddrWidth (AAD when AAD_LEN > 0, text and output when TEXT_LEN > 0, tag
-//      always, IV when IV_LEN > 16), 7 a list pointer not 16-byte aligned (gather form)
-//   3. lists (gather form), AAD then text then output, entries in order: a read error gives
-//      ST_RD_ERR, a zero length or a ninth entry or a sum past the length gives detail 7, an
-//      entry pointer above AddrWidth detail 6
+//      pointer with bits at or above AddrWidth (AAD when AAD_LEN > 0, text and output when
+//      TEXT_LEN > 0, tag always, IV when IV_LEN > 16), 7 a list pointer not 16-byte aligned
+//      (gather form)
+//   3. lists (gather form), AAD then text then output, entries in order, and within an entry:
+//      a read error gives ST_RD_ERR; a ninth entry, a zero length or a length sum past the
+//      field gives detail 7; then an entry pointer with bits at or above AddrWidth gives detail
+//      6; reserved bytes of entries are ignored
 //   4. context without a key (ST_NO_KEY)
-//   5. read error on the IV, AAD, text or expected tag (ST_RD_ERR)
-//   6. write error on the output or the tag (ST_WR_ERR)
-//   7. decryption tag mismatch (ST_AUTH_FAIL)
+//   5. (usage policy, ST_POLICY: not modelled; the environment installs every key with a
+//      policy that allows every job)
+//   6. read error on the IV, AAD, text or expected tag (ST_RD_ERR)
+//   7. write error on the output or the tag (ST_WR_ERR)
+//   8. decryption tag mismatch (ST_AUTH_FAIL)
 // GMAC jobs compute and write the tag whatever DIR says. A job with empty text and no GMAC bit
 // is a GCM job on empty text: encryption writes the tag, decryption checks it.
 class jice_ref_engine;
@@ -32,85 +37,89 @@ class jice_ref_engine;
   endfunction
 
   // Field checks of the descriptor; MAL_NONE when every field is legal
-  function jice_mal_e check_fields(jice_ref_desc d);
-    if ((d.w0_rsv & DescW0Reserved) != 0 || d.w1_rsv != 0 || (int'(d.iv_len) > IvInlineBytes
-        && d.w7 != 0)) begin
-      return MAL_RESERVED;
+  function jice_ref_spec::detail_e check_fields(jice_ref_desc d);
+    bit iv_ptr;
+    bit bad_ptr;
+    bit bad_list;
+    iv_ptr = int'(d.iv_len) > jice_ref_spec::IvInlineBytes;
+    if ((d.w0_rsv & jice_ref_spec::W0Reserved) != 0 || d.w1_rsv != 0) begin
+      return jice_ref_spec::MAL_RESERVED;
     end
-    if (int'(d.iv_len) < IvMinBytes || int'(d.iv_len) > IvMaxBytes) return MAL_IV_LEN;
-    if (!jice_tag_len_ok(d.tag_len)) return MAL_TAG_LEN;
-    if (int'(d.ctx) >= cfg.num_contexts) return MAL_CTX;
-    if (d.gmac && d.text_len != 0) return MAL_GMAC_TEXT;
-    if ((d.aad_len != 0 && !cfg.addr_ok(
-        d.aad_ptr
-      )) || (d.text_len != 0 && (!cfg.addr_ok(
-        d.text_ptr
-      ) || !cfg.addr_ok(
-        d.out_ptr
-      ))) || !cfg.addr_ok(
-        d.tag_ptr
-      ) || (int'(d.iv_len) > IvInlineBytes && !cfg.addr_ok(
-        d.w6
-      ))) begin
-      return MAL_ADDR;
+    if (iv_ptr && d.w7 != 0) return jice_ref_spec::MAL_RESERVED;
+    if (int'(d.iv_len) < jice_ref_spec::IvMinBytes) return jice_ref_spec::MAL_IV_LEN;
+    if (int'(d.iv_len) > jice_ref_spec::IvMaxBytes) return jice_ref_spec::MAL_IV_LEN;
+    if (!jice_ref_spec::tag_len_ok(int'(d.tag_len))) return jice_ref_spec::MAL_TAG_LEN;
+    if (int'(d.ctx) >= cfg.num_contexts) return jice_ref_spec::MAL_CTX;
+    if (d.gmac && d.text_len != 0) return jice_ref_spec::MAL_GMAC_TEXT;
+    // pointers in use: AAD with AAD_LEN, text and output with TEXT_LEN, the tag always, the IV
+    // past the inline field
+    bad_ptr = !cfg.addr_ok(d.tag_ptr);
+    if (d.aad_len != 0) bad_ptr |= !cfg.addr_ok(d.aad_ptr);
+    if (d.text_len != 0) bad_ptr |= !cfg.addr_ok(d.text_ptr) || !cfg.addr_ok(d.out_ptr);
+    if (iv_ptr) bad_ptr |= !cfg.addr_ok(d.w6);
+    if (bad_ptr) return jice_ref_spec::MAL_ADDR;
+    bad_list = 1'b0;
+    if (d.gather && d.aad_len != 0) bad_list |= !list_aligned(d.aad_ptr);
+    if (d.gather && d.text_len != 0) begin
+      bad_list |= !list_aligned(d.text_ptr) || !list_aligned(d.out_ptr);
     end
-    if (d.gather && ((d.aad_len != 0 && d.aad_ptr[3:0] != 0) || (d.text_len != 0
-        && (d.text_ptr[3:0] != 0 || d.out_ptr[3:0] != 0)))) begin
-      return MAL_LIST;
-    end
-    return MAL_NONE;
+    if (bad_list) return jice_ref_spec::MAL_LIST;
+    return jice_ref_spec::MAL_NONE;
+  endfunction
+
+  static function bit list_aligned(bit [63:0] ptr);
+    return (ptr % jice_ref_spec::ListAlignBytes) == 0;
   endfunction
 
   // Read one gather or scatter list of total bytes at addr into segments
-  function jice_status_e read_list(longint unsigned addr, int unsigned total,
-                                   output jice_mal_e detail, output longint unsigned seg_addr[$],
-                                   output int unsigned seg_len[$]);
+  function jice_ref_spec::status_e read_list(
+    longint unsigned addr, int unsigned total, output jice_ref_spec::detail_e detail,
+    output longint unsigned seg_addr[$], output int unsigned seg_len[$]);
     int unsigned     sum;
+    longint unsigned entry;
     longint unsigned ptr;
     int unsigned     len;
-    detail = MAL_NONE;
+    detail = jice_ref_spec::MAL_NONE;
     seg_addr.delete();
     seg_len.delete();
     sum = 0;
     for (int unsigned e = 0; sum < total; e++) begin
-      if (e == MaxListEntries) begin
-        detail = MAL_LIST;
-        return ST_MALFORMED;
+      entry = addr + jice_ref_spec::ListEntryBytes * e;
+      if (e == jice_ref_spec::MaxListEntries) begin
+        detail = jice_ref_spec::MAL_LIST;
+        return jice_ref_spec::ST_MALFORMED;
       end
-      if (mem.rd_err(addr + 16 * e, 64'(ListEntryBytes))) return ST_RD_ERR;
-      ptr = mem.read_u64(addr + 16 * e);
-      len = int'(mem.read_u64(addr + 16 * e + 8) & 64'hffff);
-      if (len == 0) begin
-        detail = MAL_LIST;
-        return ST_MALFORMED;
+      if (mem.rd_err(entry, 64'(jice_ref_spec::ListEntryBytes))) return jice_ref_spec::ST_RD_ERR;
+      ptr = mem.read_u64(entry + jice_ref_spec::ListPtrOffset);
+      len = int'(mem.read_u64(entry + jice_ref_spec::ListLenOffset) & jice_ref_spec::ListLenMask);
+      // the length checks of an entry come before its pointer check
+      if (len == 0 || sum + len > total) begin
+        detail = jice_ref_spec::MAL_LIST;
+        return jice_ref_spec::ST_MALFORMED;
       end
       if (!cfg.addr_ok(ptr)) begin
-        detail = MAL_ADDR;
-        return ST_MALFORMED;
+        detail = jice_ref_spec::MAL_ADDR;
+        return jice_ref_spec::ST_MALFORMED;
       end
       seg_addr.push_back(ptr);
       seg_len.push_back(len);
       sum += len;
     end
-    if (sum != total) begin
-      detail = MAL_LIST;
-      return ST_MALFORMED;
-    end
-    return ST_OK;
+    return jice_ref_spec::ST_OK;
   endfunction
 
   // Segments of one buffer in compact or gather form
-  function jice_status_e buffer_segs(bit gather, longint unsigned ptr, int unsigned total,
-                                     output jice_mal_e detail, output longint unsigned seg_addr[$],
-                                     output int unsigned seg_len[$]);
-    detail = MAL_NONE;
+  function jice_ref_spec::status_e buffer_segs(
+    bit gather, longint unsigned ptr, int unsigned total, output jice_ref_spec::detail_e detail,
+    output longint unsigned seg_addr[$], output int unsigned seg_len[$]);
+    detail = jice_ref_spec::MAL_NONE;
     seg_addr.delete();
     seg_len.delete();
-    if (total == 0) return ST_OK;
+    if (total == 0) return jice_ref_spec::ST_OK;
     if (gather) return read_list(ptr, total, detail, seg_addr, seg_len);
     seg_addr.push_back(ptr);
     seg_len.push_back(total);
-    return ST_OK;
+    return jice_ref_spec::ST_OK;
   endfunction
 
   // Bytes of a segment list; err set when any segment read fails
@@ -131,8 +140,8 @@ class jice_ref_engine;
     jice_ref_result  r;
     jice_ref_desc    d;
     jice_ref_bytes_t db;
-    jice_status_e    st;
-    jice_mal_e       det;
+    jice_ref_spec::status_e st;
+    jice_ref_spec::detail_e det;
     longint unsigned aad_a[$], text_a[$], out_a[$];
     int unsigned aad_l[$], text_l[$], out_l[$];
     jice_ref_bytes_t iv, aad, text, exp_tag;
@@ -145,13 +154,13 @@ class jice_ref_engine;
     r.qid      = qid;
     r.idx      = idx;
     r.cpl_addr = cpl_addr;
-    r.cpl_err  = mem.wr_err(cpl_addr, 64'(CplBytes));
-    if (mem.rd_err(desc_addr, 64'(DescBytes))) begin
-      r.status       = ST_DESC_RD_ERR;
-      r.cookie_known = 1'b0;
+    r.cpl_err  = mem.wr_err(cpl_addr, 64'(jice_ref_spec::CplBytes));
+    if (mem.rd_err(desc_addr, 64'(jice_ref_spec::DescBytes))) begin
+      r.status = jice_ref_spec::ST_DESC_RD_ERR;
+      r.cookie = '0;
       return r;
     end
-    db = mem.read_bytes(desc_addr, DescBytes);
+    db = mem.read_bytes(desc_addr, jice_ref_spec::DescBytes);
     d  = new();
     d.from_bytes(db);
     r.cookie   = d.cookie;
@@ -159,28 +168,32 @@ class jice_ref_engine;
     r.tag_addr = d.tag_ptr;
 
     det = check_fields(d);
-    if (det != MAL_NONE) begin
-      r.status = ST_MALFORMED;
+    if (det != jice_ref_spec::MAL_NONE) begin
+      r.status = jice_ref_spec::ST_MALFORMED;
       r.detail = det;
       return r;
     end
 
     st = buffer_segs(d.gather, d.aad_ptr, 32'(d.aad_len), det, aad_a, aad_l);
-    if (st == ST_OK) st = buffer_segs(d.gather, d.text_ptr, 32'(d.text_len), det, text_a, text_l);
-    if (st == ST_OK) st = buffer_segs(d.gather, d.out_ptr, 32'(d.text_len), det, out_a, out_l);
-    if (st != ST_OK) begin
+    if (st == jice_ref_spec::ST_OK) begin
+      st = buffer_segs(d.gather, d.text_ptr, 32'(d.text_len), det, text_a, text_l);
+    end
+    if (st == jice_ref_spec::ST_OK) begin
+      st = buffer_segs(d.gather, d.out_ptr, 32'(d.text_len), det, out_a, out_l);
+    end
+    if (st != jice_ref_spec::ST_OK) begin
       r.status = st;
       r.detail = det;
       return r;
     end
 
     if (!ctxs.installed[d.ctx]) begin
-      r.status = ST_NO_KEY;
+      r.status = jice_ref_spec::ST_NO_KEY;
       return r;
     end
 
     rd_fail = 1'b0;
-    if (int'(d.iv_len) > IvInlineBytes) begin
+    if (int'(d.iv_len) > jice_ref_spec::IvInlineBytes) begin
       rd_fail |= mem.rd_err(d.w6, 64'(d.iv_len));
       iv = mem.read_bytes(d.w6, 32'(d.iv_len));
     end else begin
@@ -195,7 +208,7 @@ class jice_ref_engine;
       exp_tag = mem.read_bytes(d.tag_ptr, 32'(d.tag_len));
     end
     if (rd_fail) begin
-      r.status = ST_RD_ERR;
+      r.status = jice_ref_spec::ST_RD_ERR;
       return r;
     end
 
@@ -214,12 +227,12 @@ class jice_ref_engine;
     foreach (out_a[s]) err |= mem.wr_err(out_a[s], 64'(out_l[s]));
     if (!d.dir || d.gmac) err |= mem.wr_err(d.tag_ptr, 64'(d.tag_len));
     if (err) begin
-      r.status = ST_WR_ERR;
+      r.status = jice_ref_spec::ST_WR_ERR;
       return r;
     end
     r.out_defined = 1'b1;
     if (!match) begin
-      r.status = ST_AUTH_FAIL;
+      r.status = jice_ref_spec::ST_AUTH_FAIL;
       return r;
     end
     r.tag_write = !d.dir || d.gmac;
@@ -231,7 +244,9 @@ class jice_ref_engine;
                                     longint unsigned cbase, int unsigned ring_log2);
     longint unsigned slot;
     slot = longint'(idx) & ((64'd1 << ring_log2) - 1);
-    return run_job(qid, idx, dbase + slot * DescBytes, cbase + slot * CplBytes);
+    return run_job(
+      qid, idx, dbase + slot * jice_ref_spec::DescBytes, cbase + slot * jice_ref_spec::CplBytes
+    );
   endfunction
 
 endclass : jice_ref_engine

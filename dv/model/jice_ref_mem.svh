@@ -103,7 +103,7 @@ class jice_ref_mem;
 
   // Error ranges
   function void add_rd_err(longint unsigned addr, longint unsigned len,
-                           bit [1:0] resp = AxiRespSlv);
+                           bit [1:0] resp = jice_ref_spec::AxiRespSlv);
     err_range_t e;
     e.lo   = addr;
     e.hi   = addr + len - 1;
@@ -112,7 +112,7 @@ class jice_ref_mem;
   endfunction
 
   function void add_wr_err(longint unsigned addr, longint unsigned len,
-                           bit [1:0] resp = AxiRespSlv);
+                           bit [1:0] resp = jice_ref_spec::AxiRespSlv);
     err_range_t e;
     e.lo   = addr;
     e.hi   = addr + len - 1;
@@ -127,11 +127,11 @@ class jice_ref_mem;
 
   static function bit [1:0] range_resp(const ref err_range_t errs[$], input longint unsigned addr,
                                        longint unsigned len);
-    if (len == 0) return AxiRespOkay;
+    if (len == 0) return jice_ref_spec::AxiRespOkay;
     foreach (errs[i]) begin
       if (addr <= errs[i].hi && addr + len - 1 >= errs[i].lo) return errs[i].resp;
     end
-    return AxiRespOkay;
+    return jice_ref_spec::AxiRespOkay;
   endfunction
 
   // Response of a read or write of len bytes at addr: OKAY or the error of a range it touches
@@ -144,11 +144,11 @@ class jice_ref_mem;
   endfunction
 
   function bit rd_err(longint unsigned addr, longint unsigned len);
-    return rd_resp(addr, len) != AxiRespOkay;
+    return rd_resp(addr, len) != jice_ref_spec::AxiRespOkay;
   endfunction
 
   function bit wr_err(longint unsigned addr, longint unsigned len);
-    return wr_resp(addr, len) != AxiRespOkay;
+    return wr_resp(addr, len) != jice_ref_spec::AxiRespOkay;
   endfunction
 
 endclass : jice_ref_mem

@@ -7,15 +7,31 @@
 // model that predicts output, tag and completion record of one descriptor. Everything is written
 // from the specification (architecture and programming model); nothing is taken from the RTL.
 //
-// Data travel as byte queues; 128-bit blocks are in block order (byte 0 at bits [127:120]).
+// The configuration (contexts, key sizes, q) is the specification's, from jice_tb_cfg_pkg; the
+// descriptor, list and completion layouts, status and detail codes, limits and AXI4 encodings
+// are typed in from the specification in jice_ref_spec. Only the key-size and key-load port
+// encodings, which the environment drives on the ports, come from jice_pkg (imported by name, so
+// that no other RTL constant can reach the model). Data travel as byte queues; 128-bit blocks are
+// in block order (byte 0 at bits [127:120]).
 package jice_ref_pkg;
 
-  import jice_pkg::*;
-  import jice_cfg_pkg::*;
+  import jice_pkg::jice_key_size_e;
+  import jice_pkg::KEY_128;
+  import jice_pkg::KEY_192;
+  import jice_pkg::KEY_256;
+  import jice_pkg::KL_ZERO_ONE;
+  import jice_pkg::KL_ZERO_ALL;
+  import jice_pkg::jice_kl_status_e;
+  import jice_pkg::KLR_OK;
+  import jice_pkg::KLR_BAD_CTX;
+  import jice_pkg::KLR_BAD_SIZE;
+  import jice_pkg::KLR_BAD_OP;
+  import jice_tb_cfg_pkg::*;
 
   typedef bit [7:0] jice_ref_bytes_t[$];  // byte string, index 0 first
   typedef bit [127:0] jice_ref_blocks_t[$];  // block string, block order
 
+  `include "jice_ref_spec.svh"
   `include "jice_ref_cfg.svh"
   `include "jice_ref_util.svh"
   `include "jice_ref_gf128.svh"
@@ -29,5 +45,6 @@ package jice_ref_pkg;
   `include "jice_ref_result.svh"
   `include "jice_ref_engine.svh"
   `include "jice_ref_vector.svh"
+  `include "jice_ref_inline.svh"
 
 endpackage : jice_ref_pkg

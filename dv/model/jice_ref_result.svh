@@ -2,14 +2,15 @@
 // address and length per scatter segment), the tag write, and the completion record
 // (programming model, "Completion record"). Output bytes are defined for ST_OK and ST_AUTH_FAIL
 // (decryption writes the unauthenticated plaintext); for every other status the output buffer is
-// undefined and no tag is written. After ST_DESC_RD_ERR the cookie is unknown.
+// undefined and no tag is written. After ST_DESC_RD_ERR the cookie field is zero. Status, detail
+// and the record layout are those of jice_ref_spec.
 class jice_ref_result;
 
   bit [7:0] qid;
   bit [15:0] idx;
   longint unsigned cpl_addr;
-  jice_status_e status;
-  jice_mal_e detail;
+  jice_ref_spec::status_e status;
+  jice_ref_spec::detail_e detail;
   bit [31:0] cookie;
   bit cookie_known;
   bit irq;
@@ -25,8 +26,8 @@ class jice_ref_result;
   jice_ref_bytes_t tag_bytes;  // the computed tag, TAG_LEN bytes (also for decryption)
 
   function new();
-    status       = ST_OK;
-    detail       = MAL_NONE;
+    status       = jice_ref_spec::ST_OK;
+    detail       = jice_ref_spec::MAL_NONE;
     cookie_known = 1'b1;
   endfunction
 
@@ -35,8 +36,8 @@ class jice_ref_result;
     jice_ref_bytes_t b;
     bit [63:0]       w0;
     bit [63:0]       w1;
-    w0 = (64'(status) << CplStatusLsb) | (64'(detail) << CplDetailLsb)
-       | (64'(qid) << CplQueueLsb) | (64'(idx) << CplIdxLsb);
+    w0 = (64'(status) << jice_ref_spec::CplStatusLsb) | (64'(detail) << jice_ref_spec::CplDetailLsb)
+       | (64'(qid) << jice_ref_spec::CplQueueLsb) | (64'(idx) << jice_ref_spec::CplIdxLsb);
     w1 = 64'(cookie);
     for (int unsigned k = 0; k < 8; k++) b.push_back(w0[8*k+:8]);
     for (int unsigned k = 0; k < 8; k++) b.push_back(w1[8*k+:8]);
@@ -51,7 +52,7 @@ class jice_ref_result;
   // The tag area must keep its old bytes: no tag write is expected and none can have started
   // (after ST_WR_ERR a tag write may have gone out before the error response came back)
   function bit tag_unchanged();
-    return !tag_write && status != ST_WR_ERR;
+    return !tag_write && status != jice_ref_spec::ST_WR_ERR;
   endfunction
 
   // Apply the expected writes of the job to a memory image

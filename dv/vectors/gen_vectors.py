@@ -11,7 +11,10 @@ with its truncated tag, every "fail" case (one tag bit flipped) must be rejected
 
 The IV of 0 bytes is outside both libraries and outside the engine's limits: that case is
 computed with the GCM formulas on top of the cryptography package's AES block cipher and named
-"besteffort"; the engine ends such a job with ST_MALFORMED whatever "expect" says.
+"besteffort"; the engine ends such a job with ST_MALFORMED whatever "expect" says. Every case
+fits the descriptor's fields (IV_LEN 7 bits, AAD_LEN and TEXT_LEN 16 bits, a tag length of the
+specification), and a case outside the engine's IV limits is named "malformed-"; the generator
+stops on a case that breaks either rule.
 
   python3 dv/vectors/gen_vectors.py           write the case file
   python3 dv/vectors/gen_vectors.py --check   regenerate in memory, exit 1 if the file differs
@@ -34,6 +37,10 @@ OUT = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "vectors
 TAG_LENS = (4, 8, 12, 13, 14, 15, 16)
 KEY_LENS = (16, 24, 32)
 IV_MIN, IV_MAX = 1, 64  # engine limits (programming model, descriptor field IV_LEN)
+# Widths of the descriptor fields (programming model, "Descriptor"): every case must be
+# encodable, so that the top-level test posts exactly the case's lengths
+IV_FIELD_MAX = (1 << 7) - 1  # IV_LEN, word 0 bits 30:24
+LEN_FIELD_MAX = (1 << 16) - 1  # AAD_LEN and TEXT_LEN, word 0 bits 47:32 and 63:48
 
 EVP_CTRL_GCM_SET_IVLEN = 0x9
 EVP_CTRL_GCM_GET_TAG = 0x10
@@ -190,6 +197,14 @@ class Generator:
         return None, None
 
     def add(self, name, key, iv, aad, pt, tag_len, fail=False, fail_bit=0):
+        if len(iv) > IV_FIELD_MAX or len(aad) > LEN_FIELD_MAX or len(pt) > LEN_FIELD_MAX:
+            raise RuntimeError(f"case {name}: IV {len(iv)}, AAD {len(aad)} or text {len(pt)} "
+                               "bytes do not fit the descriptor's length fields")
+        if tag_len not in TAG_LENS or len(key) not in KEY_LENS:
+            raise RuntimeError(f"case {name}: tag length {tag_len} or key length {len(key)}")
+        if not IV_MIN <= len(iv) <= IV_MAX and not name.startswith("malformed-"):
+            raise RuntimeError(f"case {name}: IV of {len(iv)} bytes is outside the engine's "
+                               "limits but the name does not start with malformed-")
         ct, full = self.seal(key, iv, aad, pt)
         tag = bytearray(full[:tag_len])
         if fail:

@@ -361,7 +361,7 @@ task automatic t_engine();
   mem.add_rd_err(DescA + 63, 1);
   r = run(eng, d);
   expect_status(r, ST_DESC_RD_ERR, MAL_NONE, "descriptor read error");
-  check(!r.cookie_known && !r.cpl_byte_known(8) && r.cpl_byte_known(0), "unknown cookie");
+  check(r.cookie_known && r.cookie == '0 && r.cpl_byte_known(8), "cookie zero after the error");
   mem.clear_errs();
   d.w0_rsv = 64'h1000;
   mem.add_rd_err(TextA, 1);

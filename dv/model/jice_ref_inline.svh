@@ -1,0 +1,337 @@
+// Inline frame transform of the inline stream port, written from its specification (frame
+// format, GCM mapping, transmit PN, receive replay state, errors, egress): per-context SA state
+// (key, key size, SCI, usage policy, replay window, transmit and receive next PN) and frame(),
+// which takes one ingress frame with its sideband word and returns the egress frame and the
+// egress status flags, updating the PN and replay state as the specification orders it. One call
+// is one frame; frames of a context are processed in call order, as the port keeps frame order.
+//
+// Cases the specification leaves open, resolved here (a checker may need to mask them):
+// * A sideband MALFORMED start error reads no context and carries MALFORMED alone; CTX_ERR and
+//   NO_KEY each come alone (the context word is not used further); POLICY_FAIL and PN_EXHAUST
+//   are both reported when both apply. Start-error frames get no end checks.
+// * A frame with a MALFORMED end error has neither an ICV check (no ICV_FAIL) nor, when
+//   validated, a replay check (no REPLAY_FAIL) or replay update. A protected one has consumed
+//   its PN and leaves with the text encrypted and no ICV.
+// * The counters count frames that leave without a flag (protected, validated) and frames that
+//   leave with ICV_FAIL, REPLAY_FAIL or MALFORMED.
+class jice_ref_inline;
+
+  // Egress status flags (jice_es_t), bit positions; bit 7 is reserved and zero
+  localparam int unsigned EsIcvFail = 0;  // validate: ICV mismatch
+  localparam int unsigned EsReplayFail = 1;  // validate: PN below the lowest acceptable PN
+  localparam int unsigned EsNoKey = 2;  // the context holds no key
+  localparam int unsigned EsPnExhaust = 3;  // protect: the transmit PN is used up
+  localparam int unsigned EsMalformed = 4;  // sideband or frame length outside the limits
+  localparam int unsigned EsPolicyFail = 5;  // the usage policy forbids the frame
+  localparam int unsigned EsCtxErr = 6;  // uncorrectable context-word error
+  localparam int unsigned EsWidth = 8;
+
+  // Sideband fields
+  localparam bit DirProtect = 1'b0;
+  localparam bit DirValidate = 1'b1;
+  localparam bit [1:0] ModeIntegrity = 2'd0;  // the whole frame but the ICV is AAD
+  localparam bit [1:0] ModeConf = 2'd1;  // AAD_LEN bytes of AAD, the user data is text
+  localparam bit [1:0] ModeConfOfs = 2'd2;  // AAD_LEN + CONF_OFFSET bytes of AAD, then text
+
+  // Limits and layout of the specification
+  localparam int unsigned AadLenMin = 20;  // DA, SA, SecTAG without the SCI
+  localparam int unsigned AadLenMax = 64;
+  localparam int unsigned FrameMaxBytes = 16383;  // ingress frame length
+  localparam int unsigned IcvBytes = 16;
+  localparam int unsigned PnOffset = 16;  // PN field: bytes 16 to 19, big-endian
+  localparam int unsigned PnBytes = 4;
+  localparam bit [31:0] PnThreshReset = 32'hc000_0000;  // INL_PN_THRESH at reset
+  localparam bit [32:0] PnExhausted = 33'h1_0000_0000;  // transmit next PN past 0xFFFF_FFFF
+
+  typedef bit [EsWidth-1:0] flags_t;
+
+  // Sideband word fields (the values as the MAC gives them; checked by frame())
+  typedef struct packed {
+    bit [7:0]  ctx;
+    bit        dir;
+    bit [1:0]  mode;
+    bit [6:0]  conf_offset;
+    bit [7:0]  aad_len;
+    bit [31:0] pn;        // validate: the frame's PN; protect: ignored
+    bit [11:0] reserved;  // must be zero
+  } sb_t;
+
+  // Usage policy bits that concern the inline port
+  typedef struct packed {
+    bit allow_inline;    // inline frames may use the context
+    bit allow_protect;   // protect frames (look-aside encryption shares the bit)
+    bit allow_validate;  // validate frames (look-aside decryption shares the bit)
+  } policy_t;
+
+  localparam policy_t PolicyAll = '{
+    allow_inline: 1'b1,
+    allow_protect: 1'b1,
+    allow_validate: 1'b1
+  };
+
+  jice_ref_cfg cfg;
+
+  // Per-context SA state
+  bit installed[256];
+  jice_key_size_e key_size[256];
+  bit [255:0] key[256];
+  bit [63:0] sci[256];
+  policy_t policy[256];
+  bit [31:0] replay_window[256];  // 0: strict order
+  bit [32:0] tx_next_pn[256];  // 2^32: exhausted
+  bit [32:0] rx_next_pn[256];
+  bit ctx_err[256];  // error injection: uncorrectable context-word error
+
+  // Registers of the port
+  bit [31:0] pn_thresh;  // INL_PN_THRESH
+  bit pn_status;  // interrupt status bit INL_PN
+  bit [7:0] pn_ctx;  // INL_PN_CTX: context of the first threshold event
+  bit [31:0] cnt_protected;
+  bit [31:0] cnt_validated;
+  bit [31:0] cnt_icv_fail;
+  bit [31:0] cnt_replay_fail;
+  bit [31:0] cnt_malformed;
+
+  // Details of the last frame (for a checker's messages and the self-test)
+  bit [31:0] last_pn;  // PN used (protect) or checked (validate)
+  bit [127:0] last_icv;  // ICV computed (protect: appended; validate: expected)
+
+  function new(jice_ref_cfg cfg_i);
+    cfg = cfg_i;
+    reset();
+  endfunction
+
+  // Engine reset: no key in any context, registers at their reset values
+  function void reset();
+    foreach (installed[i]) zeroize(8'(i));
+    pn_thresh       = PnThreshReset;
+    pn_status       = 1'b0;
+    pn_ctx          = '0;
+    cnt_protected   = '0;
+    cnt_validated   = '0;
+    cnt_icv_fail    = '0;
+    cnt_replay_fail = '0;
+    cnt_malformed   = '0;
+    last_pn         = '0;
+    last_icv        = '0;
+  endfunction
+
+  // Key install through the key-load port: the SA parameters; the transmit and the receive
+  // next PN both start at the install's initial PN (0 counts as 1)
+  function void install(bit [7:0] ctx, jice_key_size_e size, bit [255:0] key_i, bit [63:0] sci_i,
+                        policy_t policy_i = PolicyAll, bit [31:0] replay_window_i = '0,
+                        bit [31:0] next_pn_i = 32'd1);
+    bit [32:0] pn0;
+    pn0 = (next_pn_i == '0) ? 33'd1 : {1'b0, next_pn_i};
+    installed[ctx]     = 1'b1;
+    key_size[ctx]      = size;
+    key[ctx]           = key_i;
+    sci[ctx]           = sci_i;
+    policy[ctx]        = policy_i;
+    replay_window[ctx] = replay_window_i;
+    tx_next_pn[ctx]    = pn0;
+    rx_next_pn[ctx]    = pn0;
+    ctx_err[ctx]       = 1'b0;
+  endfunction
+
+  function void zeroize(bit [7:0] ctx);
+    installed[ctx]     = 1'b0;
+    key_size[ctx]      = KEY_128;
+    key[ctx]           = '0;
+    sci[ctx]           = '0;
+    policy[ctx]        = '0;
+    replay_window[ctx] = '0;
+    tx_next_pn[ctx]    = 33'd1;
+    rx_next_pn[ctx]    = 33'd1;
+    ctx_err[ctx]       = 1'b0;
+  endfunction
+
+  // Test hooks: PN state that only long traffic reaches (no engine operation sets it)
+  function void set_tx_next_pn(bit [7:0] ctx, bit [32:0] pn);
+    tx_next_pn[ctx] = pn;
+  endfunction
+
+  function void set_rx_next_pn(bit [7:0] ctx, bit [32:0] pn);
+    rx_next_pn[ctx] = pn;
+  endfunction
+
+  // Clear the interrupt status bit INL_PN (the next threshold event is captured again)
+  function void clear_pn_status();
+    pn_status = 1'b0;
+  endfunction
+
+  // MALFORMED start error of the sideband word
+  function bit sideband_malformed(sb_t sb);
+    if (sb.mode == 2'd3) return 1'b1;
+    if (sb.conf_offset != '0 && sb.mode != ModeConfOfs) return 1'b1;
+    if (int'(sb.aad_len) < AadLenMin || int'(sb.aad_len) > AadLenMax) return 1'b1;
+    if (int'(sb.ctx) >= cfg.num_contexts) return 1'b1;
+    return sb.reserved != '0;
+  endfunction
+
+  // Lowest acceptable PN of a context: max(1, rx_next_pn - replay_window)
+  function longint lowest_pn(bit [7:0] ctx);
+    longint low;
+    low = longint'(rx_next_pn[ctx]) - longint'(replay_window[ctx]);
+    return (low < 1) ? 1 : low;
+  endfunction
+
+  // Start-error flags from the sideband and the context (no state is read for a bad sideband)
+  function flags_t start_flags(sb_t sb);
+    flags_t f;
+    f = '0;
+    if (sideband_malformed(sb)) begin
+      f[EsMalformed] = 1'b1;
+    end else if (ctx_err[sb.ctx]) begin
+      f[EsCtxErr] = 1'b1;
+    end else if (!installed[sb.ctx]) begin
+      f[EsNoKey] = 1'b1;
+    end else begin
+      if (!policy[sb.ctx].allow_inline) f[EsPolicyFail] = 1'b1;
+      if (sb.dir == DirProtect && !policy[sb.ctx].allow_protect) f[EsPolicyFail] = 1'b1;
+      if (sb.dir == DirValidate && !policy[sb.ctx].allow_validate) f[EsPolicyFail] = 1'b1;
+      if (sb.dir == DirProtect && tx_next_pn[sb.ctx] >= PnExhausted) f[EsPnExhaust] = 1'b1;
+    end
+    return f;
+  endfunction
+
+  // Length of the AAD region of a frame region of n bytes (the ICV excluded); the text is the
+  // rest. A user-data region shorter than CONF_OFFSET leaves no text.
+  static function int unsigned aad_bytes(sb_t sb, int unsigned n);
+    int unsigned a;
+    case (sb.mode)
+      ModeConf:    a = int'(sb.aad_len);
+      ModeConfOfs: a = int'(sb.aad_len) + int'(sb.conf_offset);
+      default:     a = n;
+    endcase
+    return (a < n) ? a : n;
+  endfunction
+
+  // IV = SCI || PN, 12 bytes, big-endian
+  function jice_ref_bytes_t iv_of(bit [7:0] ctx, bit [31:0] pn);
+    jice_ref_bytes_t iv;
+    for (int i = 7; i >= 0; i--) iv.push_back(sci[ctx][8*i+:8]);
+    for (int i = 3; i >= 0; i--) iv.push_back(pn[8*i+:8]);
+    return iv;
+  endfunction
+
+  // One frame: egress bytes and flags (zero when the frame is good)
+  function flags_t frame(sb_t sb, const ref jice_ref_bytes_t ingress,
+                         output jice_ref_bytes_t egress);
+    flags_t f;
+    egress.delete();
+    f = start_flags(sb);
+    if (f != '0) begin
+      // no crypto work, no PN consumed, the ingress length with every data byte zero
+      foreach (ingress[i]) egress.push_back(8'h00);
+      if (f[EsMalformed]) cnt_malformed++;
+      return f;
+    end
+    if (sb.dir == DirProtect) f = protect(sb, ingress, egress);
+    else f = validate(sb, ingress, egress);
+    if (f == '0 && sb.dir == DirProtect) cnt_protected++;
+    if (f == '0 && sb.dir == DirValidate) cnt_validated++;
+    if (f[EsIcvFail]) cnt_icv_fail++;
+    if (f[EsReplayFail]) cnt_replay_fail++;
+    if (f[EsMalformed]) cnt_malformed++;
+    return f;
+  endfunction
+
+  // Protect: the context's next PN into bytes 16 to 19, text encrypted in place, ICV appended
+  function flags_t protect(sb_t sb, const ref jice_ref_bytes_t ingress,
+                           output jice_ref_bytes_t egress);
+    flags_t          f;
+    jice_ref_gcm     g;
+    jice_ref_bytes_t frm;
+    jice_ref_bytes_t aad;
+    jice_ref_bytes_t text;
+    jice_ref_bytes_t ct;
+    jice_ref_bytes_t icv;
+    jice_ref_bytes_t iv;
+    int unsigned     n;
+    int unsigned     a;
+    bit [31:0]       pn;
+    f  = '0;
+    pn = tx_next_pn[sb.ctx][31:0];
+    tx_next_pn[sb.ctx] = tx_next_pn[sb.ctx] + 33'd1;
+    last_pn = pn;
+    if (pn == pn_thresh && !pn_status) begin
+      pn_status = 1'b1;
+      pn_ctx    = sb.ctx;
+    end
+    frm = ingress;
+    n   = frm.size();
+    for (int unsigned i = 0; i < PnBytes; i++) begin
+      if (PnOffset + i < n) frm[PnOffset+i] = pn[8*(PnBytes-1-i)+:8];
+    end
+    if (n < int'(sb.aad_len) || n > FrameMaxBytes) f[EsMalformed] = 1'b1;
+    a = aad_bytes(sb, n);
+    for (int unsigned i = 0; i < a; i++) aad.push_back(frm[i]);
+    for (int unsigned i = a; i < n; i++) text.push_back(frm[i]);
+    g = jice_ref_gcm::get(key[sb.ctx], key_size[sb.ctx]);
+    iv = iv_of(sb.ctx, pn);
+    g.encrypt(iv, aad, text, IcvBytes, ct, icv);
+    last_icv = jice_ref_util::block_at(icv, 0);
+    egress = {aad, ct};
+    if (!f[EsMalformed]) egress = {egress, icv};
+    return f;
+  endfunction
+
+  // Validate: the last 16 bytes are the ICV (stripped), text decrypted in place, ICV compare,
+  // then the replay check and update in one step
+  function flags_t validate(sb_t sb, const ref jice_ref_bytes_t ingress,
+                            output jice_ref_bytes_t egress);
+    flags_t          f;
+    jice_ref_gcm     g;
+    jice_ref_bytes_t aad;
+    jice_ref_bytes_t ct;
+    jice_ref_bytes_t pt;
+    jice_ref_bytes_t icv;
+    jice_ref_bytes_t iv;
+    int unsigned     n;
+    int unsigned     body;
+    int unsigned     a;
+    bit              icv_ok;
+    bit              replay_ok;
+    bit [32:0]       pn_next;
+    f = '0;
+    last_pn = sb.pn;
+    n = ingress.size();
+    if (n < int'(sb.aad_len) + IcvBytes || n > FrameMaxBytes) f[EsMalformed] = 1'b1;
+    body = (n >= IcvBytes) ? n - IcvBytes : n;
+    a    = aad_bytes(sb, body);
+    for (int unsigned i = 0; i < a; i++) aad.push_back(ingress[i]);
+    for (int unsigned i = a; i < body; i++) ct.push_back(ingress[i]);
+    for (int unsigned i = body; i < n; i++) icv.push_back(ingress[i]);
+    g = jice_ref_gcm::get(key[sb.ctx], key_size[sb.ctx]);
+    iv = iv_of(sb.ctx, sb.pn);
+    icv_ok = g.decrypt(iv, aad, ct, icv, pt) && icv.size() == IcvBytes;
+    last_icv = g.last_tag;
+    egress = {aad, pt};
+    if (f[EsMalformed]) return f;  // no ICV check, no replay check, no replay update
+    if (!icv_ok) f[EsIcvFail] = 1'b1;
+    replay_ok = longint'(sb.pn) >= lowest_pn(sb.ctx);  // the lowest is 1 or more: PN 0 fails
+    if (!replay_ok) f[EsReplayFail] = 1'b1;
+    if (f == '0) begin
+      pn_next = {1'b0, sb.pn} + 33'd1;
+      if (pn_next > rx_next_pn[sb.ctx]) rx_next_pn[sb.ctx] = pn_next;
+    end
+    return f;
+  endfunction
+
+  // Flags as text, for messages
+  static function string flags_name(flags_t f);
+    string s;
+    s = "";
+    if (f[EsIcvFail]) s = {s, " ICV_FAIL"};
+    if (f[EsReplayFail]) s = {s, " REPLAY_FAIL"};
+    if (f[EsNoKey]) s = {s, " NO_KEY"};
+    if (f[EsPnExhaust]) s = {s, " PN_EXHAUST"};
+    if (f[EsMalformed]) s = {s, " MALFORMED"};
+    if (f[EsPolicyFail]) s = {s, " POLICY_FAIL"};
+    if (f[EsCtxErr]) s = {s, " CTX_ERR"};
+    if (f[EsWidth-1]) s = {s, " RESERVED"};
+    return (s == "") ? "none" : s.substr(1, s.len() - 1);
+  endfunction
+
+endclass : jice_ref_inline

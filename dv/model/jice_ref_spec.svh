@@ -1,0 +1,111 @@
+// Constants of the specification that the reference model and the bus checkers use, typed in
+// from the programming model (sections "Descriptor", "Completion record", "Status codes"), the
+// architecture specification (section "AXI4 master", AddrWidth) and the AMBA AXI4 protocol
+// (burst and response encodings, 4 KiB pages), never taken from the RTL packages: a wrong field
+// position or mask in the design then shows as a mismatch instead of being copied into the
+// prediction. The class is a scope for the constants and is never constructed.
+class jice_ref_spec;
+
+  // -----------------------------------------------------------------------------------------------
+  // Descriptor: 64 bytes, eight little-endian 64-bit words
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned DescWords = 8;
+  // word 0
+  localparam int unsigned CtxLsb = 0;  // [7:0] context number
+  localparam int unsigned CtxBits = 8;
+  localparam int unsigned DirBit = 8;  // 0 encrypt, 1 decrypt
+  localparam int unsigned GmacBit = 9;  // authenticate the AAD only
+  localparam int unsigned GatherBit = 10;  // 0 compact, 1 gather and scatter lists
+  localparam int unsigned IrqBit = 11;  // raise IRQ_STATUS.CPL of the queue
+  localparam int unsigned TagLenLsb = 16;  // [20:16] tag bytes
+  localparam int unsigned TagLenBits = 5;
+  localparam int unsigned IvLenLsb = 24;  // [30:24] IV bytes
+  localparam int unsigned IvLenBits = 7;
+  localparam int unsigned AadLenLsb = 32;  // [47:32] AAD bytes
+  localparam int unsigned TextLenLsb = 48;  // [63:48] text bytes
+  localparam int unsigned LenBits = 16;
+  // reserved bits: word 0 bits 15:12, 23:21 and 31; word 1 bits 63:32; word 7 when the IV sits
+  // behind a pointer
+  localparam bit [63:0] W0Reserved = (64'hf << 12) | (64'h7 << 21) | (64'h1 << 31);
+  localparam bit [63:0] W1Reserved = 64'hffff_ffff << 32;
+  // word 1 [31:0] cookie; words 2 to 5 the AAD, text, output and tag pointers (list pointers in
+  // the gather form); words 6 and 7 the IV bytes 0..15 or, past IvInlineBytes, the IV pointer
+  localparam int unsigned CookieBits = 32;
+  localparam int unsigned AadPtrWord = 2;
+  localparam int unsigned TextPtrWord = 3;
+  localparam int unsigned OutPtrWord = 4;
+  localparam int unsigned TagPtrWord = 5;
+  localparam int unsigned IvWord = 6;
+
+  // Field limits
+  localparam int unsigned IvMinBytes = 1;
+  localparam int unsigned IvMaxBytes = 64;
+  localparam int unsigned IvInlineBytes = 16;  // IVs up to this length sit in words 6 and 7
+  localparam int unsigned ListAlignBytes = 16;  // gather and scatter list pointers
+  localparam int unsigned AddrWidth = 48;  // pointer bits (architecture: AXI4 address bits)
+
+  // Tag lengths that NIST SP 800-38D allows and the descriptor accepts: 4, 8, 12 to 16 bytes
+  static function bit tag_len_ok(int unsigned len);
+    return (len == 4) || (len == 8) || (len >= 12 && len <= 16);
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Gather and scatter list entry: 16 bytes
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned ListEntryBytes = 16;
+  localparam int unsigned ListPtrOffset = 0;  // bytes 0..7: pointer
+  localparam int unsigned ListLenOffset = 8;  // bytes 8..9: length, 1..65535
+  localparam bit [63:0] ListLenMask = 64'hffff;  // of the entry's second word
+  // bytes 10..15 reserved (ignored by the engine)
+  localparam int unsigned MaxListEntries = 8;
+
+  // -----------------------------------------------------------------------------------------------
+  // Completion record: 16 bytes, two little-endian 64-bit words
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned CplBytes = 16;
+  localparam int unsigned CplStatusLsb = 0;  // word 0 [7:0]
+  localparam int unsigned CplDetailLsb = 8;  // word 0 [15:8]
+  localparam int unsigned CplQueueLsb = 16;  // word 0 [23:16]
+  localparam int unsigned CplIdxLsb = 32;  // word 0 [47:32]
+  // word 1 [31:0] cookie; the bits not listed are written as zero
+
+  // Status codes of the completion record
+  typedef enum bit [7:0] {
+    ST_OK          = 8'h00,
+    ST_AUTH_FAIL   = 8'h01,
+    ST_RD_ERR      = 8'h02,
+    ST_WR_ERR      = 8'h03,
+    ST_MALFORMED   = 8'h04,
+    ST_NO_KEY      = 8'h05,
+    ST_DESC_RD_ERR = 8'h06,
+    ST_POLICY      = 8'h07
+  } status_e;
+
+  // DETAIL of ST_MALFORMED
+  typedef enum bit [7:0] {
+    MAL_NONE      = 8'h00,
+    MAL_RESERVED  = 8'h01,  // a reserved bit set
+    MAL_IV_LEN    = 8'h02,  // IV_LEN outside 1..64
+    MAL_TAG_LEN   = 8'h03,  // TAG_LEN not 4, 8, 12..16
+    MAL_CTX       = 8'h04,  // CTX not below NumContexts
+    MAL_GMAC_TEXT = 8'h05,  // GMAC with TEXT_LEN
+    MAL_ADDR      = 8'h06,  // a pointer in use with bits at or above AddrWidth
+    MAL_LIST      = 8'h07   // list pointer, over eight entries, zero length or sum mismatch
+  } detail_e;
+
+  // -----------------------------------------------------------------------------------------------
+  // AXI4 master
+  // -----------------------------------------------------------------------------------------------
+  localparam bit [1:0] AxiBurstIncr = 2'b01;
+  localparam bit [1:0] AxiRespOkay = 2'b00;
+  localparam bit [1:0] AxiRespExOkay = 2'b01;
+  localparam bit [1:0] AxiRespSlv = 2'b10;
+  localparam bit [1:0] AxiRespDec = 2'b11;
+  localparam int unsigned AxiMaxBurstBeats = 16;  // bursts of up to 16 beats
+  localparam int unsigned AxiPageBytes = 4096;  // no burst crosses a 4 KiB boundary
+  localparam bit [3:0] AxiCache = 4'b0011;  // normal, non-cacheable, bufferable
+  localparam bit [2:0] AxiProt = 3'b010;  // non-secure data, unprivileged
+  localparam int unsigned AxiWriteId = 0;  // AWID of every write
+
+endclass : jice_ref_spec
