@@ -7,11 +7,17 @@
 // outstanding, WLAST on the last beat of each write burst (W follows AW order; W may come before
 // its AW), write strobes only on the byte lanes of the beat address, valids low in reset.
 // Slave-side checks: R and B stable while waiting, RLAST on the last beat, R and B only for
-// outstanding IDs, B only after the last W beat of its burst.
+// outstanding IDs, B only after the last W beat of its burst. Bus width and MaxReadBursts are
+// the specification's values of the test's configuration (jice_tb_cfg_pkg); the burst limit,
+// page size and attribute values come from the specification's constants of the reference model
+// (jice_ref_spec), never from the RTL packages, which give only the ID and address port widths.
 module jice_axi_checker
-  import jice_cfg_pkg::*;
-  import jice_pkg::*;
-(
+  import jice_tb_cfg_pkg::*;
+  import jice_pkg::IdWidth;
+  import jice_pkg::AddrWidth;
+#(
+  localparam int unsigned StrbWidth = SpecDataWidth / 8
+) (
   input logic                 clk_i,
   input logic                 rst_ni,
   // write address
@@ -27,7 +33,7 @@ module jice_axi_checker
   input logic                 awvalid_i,
   input logic                 awready_i,
   // write data
-  input logic [DataWidth-1:0] wdata_i,
+  input logic [SpecDataWidth-1:0] wdata_i,
   input logic [StrbWidth-1:0] wstrb_i,
   input logic                 wlast_i,
   input logic                 wvalid_i,
@@ -51,7 +57,7 @@ module jice_axi_checker
   input logic                 arready_i,
   // read data
   input logic [IdWidth-1:0]   rid_i,
-  input logic [DataWidth-1:0] rdata_i,
+  input logic [SpecDataWidth-1:0] rdata_i,
   input logic [1:0]           rresp_i,
   input logic                 rlast_i,
   input logic                 rvalid_i,
@@ -61,8 +67,12 @@ module jice_axi_checker
   `include "jice_assert.svh"
 
   localparam int unsigned BusSize = $clog2(StrbWidth);
-  localparam logic [3:0] AxCache = 4'b0011;
-  localparam logic [2:0] AxProt = 3'b010;
+  localparam int unsigned MaxBurstBeats = jice_ref_pkg::jice_ref_spec::AxiMaxBurstBeats;
+  localparam int unsigned PageBytes = jice_ref_pkg::jice_ref_spec::AxiPageBytes;
+  localparam logic [1:0] BurstIncr = jice_ref_pkg::jice_ref_spec::AxiBurstIncr;
+  localparam logic [3:0] AxCache = jice_ref_pkg::jice_ref_spec::AxiCache;
+  localparam logic [2:0] AxProt = jice_ref_pkg::jice_ref_spec::AxiProt;
+  localparam logic [IdWidth-1:0] WriteId = IdWidth'(jice_ref_pkg::jice_ref_spec::AxiWriteId);
   localparam int unsigned NumIds = 2 ** IdWidth;
   localparam int unsigned ResetHold = 3;
 
@@ -73,7 +83,7 @@ module jice_axi_checker
     longint unsigned bytes;
     start = longint'(addr[11:0]) & ~((64'd1 << size) - 1);
     bytes = (longint'(len) + 1) << size;
-    return (start + bytes) <= AxiPageBytes;
+    return (start + bytes) <= PageBytes;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -87,10 +97,10 @@ module jice_axi_checker
     ArStable_A,
     arvalid_i && !arready_i |=> arvalid_i && $stable
     ({arid_i, araddr_i, arlen_i, arsize_i, arburst_i, arlock_i, arcache_i, arprot_i, arqos_i}))
-  `JICE_ASSERT(AwBurstIncr_A, awvalid_i |-> awburst_i == AxiBurstIncr)
-  `JICE_ASSERT(ArBurstIncr_A, arvalid_i |-> arburst_i == AxiBurstIncr)
-  `JICE_ASSERT(AwBurstLen_A, awvalid_i |-> awlen_i < 8'(AxiMaxBurstBeats))
-  `JICE_ASSERT(ArBurstLen_A, arvalid_i |-> arlen_i < 8'(AxiMaxBurstBeats))
+  `JICE_ASSERT(AwBurstIncr_A, awvalid_i |-> awburst_i == BurstIncr)
+  `JICE_ASSERT(ArBurstIncr_A, arvalid_i |-> arburst_i == BurstIncr)
+  `JICE_ASSERT(AwBurstLen_A, awvalid_i |-> awlen_i < 8'(MaxBurstBeats))
+  `JICE_ASSERT(ArBurstLen_A, arvalid_i |-> arlen_i < 8'(MaxBurstBeats))
   `JICE_ASSERT(AwSize_A, awvalid_i |-> awsize_i <= 3'(BusSize))
   `JICE_ASSERT(ArSize_A, arvalid_i |-> arsize_i <= 3'(BusSize))
   `JICE_ASSERT(AwPage_A, awvalid_i |-> page_ok(awaddr_i, awlen_i, awsize_i))
@@ -101,9 +111,9 @@ module jice_axi_checker
   `JICE_ASSERT(
     ArAttr_A,
     arvalid_i |-> arcache_i == AxCache && arprot_i == AxProt && !arlock_i && arqos_i == 4'd0)
-  `JICE_ASSERT(ArIdSlot_A, arvalid_i |-> 32'(arid_i) < MaxReadBursts)
+  `JICE_ASSERT(ArIdSlot_A, arvalid_i |-> 32'(arid_i) < SpecMaxReadBursts)
   // the write DMA issues every write with AWID 0 (responses in issue order)
-  `JICE_ASSERT(AwId0_A, awvalid_i |-> awid_i == '0)
+  `JICE_ASSERT(AwId0_A, awvalid_i |-> awid_i == WriteId)
   `JICE_ASSERT(WStable_A, wvalid_i && !wready_i |=> wvalid_i && $stable({wdata_i, wstrb_i, wlast_i}
                                                                          ))
 
@@ -265,7 +275,7 @@ module jice_axi_checker
       end
       reads_out <= reads_out + ((arvalid_i && arready_i) ? 1 : 0)
                  - ((rvalid_i && rready_i && rlast_i) ? 1 : 0);
-      if (reads_out > MaxReadBursts) begin
+      if (reads_out > SpecMaxReadBursts) begin
         $error("%m: ReadsOutstanding_A failed: %0d reads outstanding", reads_out);
       end
     end

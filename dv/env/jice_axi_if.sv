@@ -1,16 +1,18 @@
 // AXI4 bus between the master of jice_top and the testbench memory (core clock domain).
 //
-// Signal widths follow jice_cfg_pkg. The memory (slave) drives through slv_cb, which samples
-// inputs just before the rising edge and drives after it. cycle counts core clock edges so that
-// agents agree on time stamps.
+// The data width is the specification's value of the test's configuration (jice_tb_cfg_pkg);
+// ID and address widths are those of every configuration (jice_pkg). The memory (slave) drives
+// through slv_cb, which samples inputs just before the rising edge and drives after it. cycle
+// counts core clock edges so that agents agree on time stamps.
 interface jice_axi_if (
   input logic clk,
   input logic rst_n
 );
 
-  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_tb_cfg_pkg::*;
 
-  localparam int unsigned StrbWidth = DataWidth / 8;
+  localparam int unsigned StrbWidth = SpecDataWidth / 8;
 
   // write address
   logic [IdWidth-1:0]   awid;
@@ -25,7 +27,7 @@ interface jice_axi_if (
   logic                 awvalid;
   logic                 awready;
   // write data
-  logic [DataWidth-1:0] wdata;
+  logic [SpecDataWidth-1:0] wdata;
   logic [StrbWidth-1:0] wstrb;
   logic                 wlast;
   logic                 wvalid;
@@ -49,7 +51,7 @@ interface jice_axi_if (
   logic                 arready;
   // read data
   logic [IdWidth-1:0]   rid;
-  logic [DataWidth-1:0] rdata;
+  logic [SpecDataWidth-1:0] rdata;
   logic [1:0]           rresp;
   logic                 rlast;
   logic                 rvalid;

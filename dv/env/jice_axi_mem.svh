@@ -4,7 +4,9 @@
 //
 // Error ranges answer at beat granularity: a read beat fails when any byte of the bus word
 // touches a read error range, a write beat when any strobed byte touches a write error range;
-// with whole_burst set, one failing beat fails every beat of its burst. Every strobed write byte
+// with whole_burst set, one failing beat fails every beat of its burst. beat_bytes() lists the
+// bus words of a byte range, so that a test can put an error on the first, a middle or the last
+// beat of a buffer with a one-byte range inside that beat. Every strobed write byte
 // must lie inside a registered write region (output, tag and completion buffers); any other
 // write is reported as a stray write.
 class jice_axi_mem extends jice_ref_mem;
@@ -67,20 +69,35 @@ class jice_axi_mem extends jice_ref_mem;
     wr_errs = keep;
   endfunction
 
+  // Bus words (beats) covered by the bytes [lo, lo + n): the address of the first byte of the
+  // range inside each word, in address order, appended to bytes
+  static function void beat_bytes(longint unsigned lo, int unsigned n,
+                                  ref longint unsigned bytes[$]);
+    longint unsigned w;
+    longint unsigned last;
+    if (n == 0) return;
+    last = lo + n - 1;
+    w    = lo & ~longint'(StrbWidth - 1);
+    while (w <= last) begin
+      bytes.push_back((w < lo) ? lo : w);
+      w += StrbWidth;
+    end
+  endfunction
+
   // Response of each beat of a burst; lo/hi give the byte range of each beat ([lo, hi), empty
   // when a write beat has no strobe)
   function void burst_resp(bit write, const ref longint unsigned lo[$],
                            const ref longint unsigned hi[$], ref bit [1:0] resp[$]);
     bit [1:0] worst;
     resp.delete();
-    worst = AxiRespOkay;
+    worst = jice_ref_spec::AxiRespOkay;
     foreach (lo[i]) begin
       bit [1:0] r;
       r = write ? wr_resp(lo[i], hi[i] - lo[i]) : rd_resp(lo[i], hi[i] - lo[i]);
       resp.push_back(r);
-      if (r != AxiRespOkay && worst == AxiRespOkay) worst = r;
+      if (r != jice_ref_spec::AxiRespOkay && worst == jice_ref_spec::AxiRespOkay) worst = r;
     end
-    if (whole_burst && worst != AxiRespOkay) begin
+    if (whole_burst && worst != jice_ref_spec::AxiRespOkay) begin
       foreach (resp[i]) resp[i] = worst;
     end
   endfunction

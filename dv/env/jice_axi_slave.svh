@@ -7,10 +7,24 @@
 // AW order; when all beats of a burst are in, its strobed bytes are written (unless the burst
 // gets an error response) and its B is queued after b_lat_min..b_lat_max cycles, B responses
 // leaving out of order across IDs. Every channel has random backpressure: *_ready_pct is the
-// chance of READY (AR, AW, W) or of offering the next beat (R, B) on a cycle.
+// chance of READY (AR, AW, W) or of offering the next beat (R, B) on a cycle. On top of it each
+// channel has long stalls: in a cycle without one, a stall starts with the chance
+// stall_per_million / 10^6 and holds READY (AR, AW, W) low, or offers no new beat (R, B; a beat
+// already offered stays valid, as AXI4 requires), for stall_min..stall_max cycles. Responses
+// use the AXI4 encodings of the specification's constants (jice_ref_spec).
 class jice_axi_slave;
 
   localparam int unsigned NumIds = 2 ** IdWidth;
+
+  // Channels, for the long stalls
+  typedef enum int unsigned {
+    ChAr = 0,
+    ChR  = 1,
+    ChAw = 2,
+    ChW  = 3,
+    ChB  = 4
+  } chan_e;
+  localparam int unsigned NumChans = 5;
 
   typedef struct {
     bit [IdWidth-1:0] id;
@@ -31,7 +45,7 @@ class jice_axi_slave;
   } aw_t;
 
   typedef struct {
-    bit [DataWidth-1:0] data;
+    bit [SpecDataWidth-1:0] data;
     bit [StrbWidth-1:0] strb;
     bit                 last;
     longint unsigned    cycle;
@@ -48,26 +62,29 @@ class jice_axi_slave;
   jice_axi_mem        mem;
 
   // Configuration
-  int unsigned        rd_lat_min                                       = 1;
-  int unsigned        rd_lat_max                                       = 1;
-  int unsigned        b_lat_min                                        = 1;
-  int unsigned        b_lat_max                                        = 1;
-  int unsigned        ar_ready_pct                                     = 100;
-  int unsigned        aw_ready_pct                                     = 100;
-  int unsigned        w_ready_pct                                      = 100;
-  int unsigned        r_valid_pct                                      = 100;
-  int unsigned        b_valid_pct                                      = 100;
-  bit                 interleave                                       = 1'b0;
-  bit                 out_of_order                                     = 1'b1;
+  int unsigned        rd_lat_min                                         = 1;
+  int unsigned        rd_lat_max                                         = 1;
+  int unsigned        b_lat_min                                          = 1;
+  int unsigned        b_lat_max                                          = 1;
+  int unsigned        ar_ready_pct                                       = 100;
+  int unsigned        aw_ready_pct                                       = 100;
+  int unsigned        w_ready_pct                                        = 100;
+  int unsigned        r_valid_pct                                        = 100;
+  int unsigned        b_valid_pct                                        = 100;
+  bit                 interleave                                         = 1'b0;
+  bit                 out_of_order                                       = 1'b1;
+  int unsigned        stall_per_million                                  = 0;
+  int unsigned        stall_min                                          = 100;
+  int unsigned        stall_max                                          = 600;
 
   // State
-  rd_burst_t          rd_q                               [NumIds] [$];
-  aw_t                aw_q                               [     $];
-  w_beat_t            w_q                                [     $];
+  rd_burst_t          rd_q                               [  NumIds] [$];
+  aw_t                aw_q                               [       $];
+  w_beat_t            w_q                                [       $];
   int unsigned        w_lasts;  // complete bursts in w_q
-  b_t                 b_q                                [NumIds] [$];
-  jice_axi_wr_rec     wr_log                             [     $];
-  bit                 log_writes                                       = 1'b1;
+  b_t                 b_q                                [  NumIds] [$];
+  jice_axi_wr_rec     wr_log                             [       $];
+  bit                 log_writes                                         = 1'b1;
 
   // Statistics
   longint unsigned    rd_bursts;
@@ -75,10 +92,17 @@ class jice_axi_slave;
   longint unsigned    wr_bursts;
   longint unsigned    wr_beats;
   longint unsigned    now;
+  int unsigned        stall_left                         [NumChans];
+  longint unsigned    long_stalls                        [NumChans];
+  longint unsigned    long_stall_cycles                  [NumChans];
 
   function new(virtual jice_axi_if vif, jice_axi_mem mem);
     this.vif = vif;
     this.mem = mem;
+    foreach (long_stalls[c]) begin
+      long_stalls[c]       = 0;
+      long_stall_cycles[c] = 0;
+    end
     clear_state();
   endfunction
 
@@ -94,9 +118,13 @@ class jice_axi_slave;
     r_valid_pct  = 100;
     b_valid_pct  = 100;
     interleave   = 1'b0;
+    stall_per_million = 0;
   endfunction
 
-  function void set_random(int unsigned lat_max = 60, int unsigned ready_pct = 70);
+  // Random latency and backpressure on every channel, with long stalls of stall_min..stall_max
+  // cycles (about one per 5,000 cycles on each channel unless stall_ppm says otherwise)
+  function void set_random(int unsigned lat_max = 60, int unsigned ready_pct = 70,
+                           int unsigned stall_ppm = 200);
     rd_lat_min   = 1;
     rd_lat_max   = lat_max;
     b_lat_min    = 1;
@@ -107,6 +135,7 @@ class jice_axi_slave;
     r_valid_pct  = ready_pct;
     b_valid_pct  = ready_pct;
     interleave   = 1'b1;
+    stall_per_million = stall_ppm;
   endfunction
 
   function void clear_state();
@@ -115,6 +144,31 @@ class jice_axi_slave;
     aw_q.delete();
     w_q.delete();
     w_lasts = 0;
+    foreach (stall_left[c]) stall_left[c] = 0;
+  endfunction
+
+  // One cycle of the long-stall state of a channel: 1 while the channel is stalled
+  function bit stalled(chan_e c);
+    if (stall_left[c] == 0 && stall_per_million != 0 && $urandom_range(
+        999_999
+      ) < stall_per_million) begin
+      stall_left[c] = draw(stall_min, stall_max);
+      long_stalls[c]++;
+    end
+    if (stall_left[c] == 0) return 1'b0;
+    stall_left[c]--;
+    long_stall_cycles[c]++;
+    return 1'b1;
+  endfunction
+
+  function string stall_report();
+    string s;
+    string names[NumChans] = '{"AR", "R", "AW", "W", "B"};
+    s = "AXI long stalls:";
+    foreach (names[c]) begin
+      s = {s, $sformatf(" %s %0d (%0d cycles)", names[c], long_stalls[c], long_stall_cycles[c])};
+    end
+    return s;
   endfunction
 
   function bit idle();
@@ -172,7 +226,7 @@ class jice_axi_slave;
         continue;
       end
       if (rdy && vif.slv_cb.arvalid) accept_ar();
-      rdy = chance(ar_ready_pct);
+      rdy = !stalled(ChAr) && chance(ar_ready_pct);
       vif.slv_cb.arready <= rdy;
     end
   endtask
@@ -200,6 +254,7 @@ class jice_axi_slave;
   endfunction
 
   task r_loop();
+    bit              stall;
     bit              presenting;
     int              cur_id;
     bit [IdWidth-1:0] id;
@@ -225,10 +280,11 @@ class jice_axi_slave;
           rd_q[id][0].beat++;
         end
       end
+      stall = stalled(ChR);
       if (!presenting) begin
         int next;
         next = pick_read(cur_id);
-        if (next >= 0 && chance(r_valid_pct)) begin
+        if (next >= 0 && !stall && chance(r_valid_pct)) begin
           cur_id     = next;
           presenting = 1'b1;
           drive_r(IdWidth'(next));
@@ -263,7 +319,7 @@ class jice_axi_slave;
   endfunction
 
   function void drive_r(bit [IdWidth-1:0] id);
-    bit [DataWidth-1:0] data;
+    bit [SpecDataWidth-1:0] data;
     longint unsigned    base;
     rd_burst_t          b;
     b    = rd_q[id][0];
@@ -299,7 +355,7 @@ class jice_axi_slave;
         a.cycle = vif.slv_cb.cycle;
         aw_q.push_back(a);
       end
-      rdy = chance(aw_ready_pct);
+      rdy = !stalled(ChAw) && chance(aw_ready_pct);
       vif.slv_cb.awready <= rdy;
     end
   endtask
@@ -325,7 +381,7 @@ class jice_axi_slave;
         wr_beats++;
         if (w.last) w_lasts++;
       end
-      rdy = chance(w_ready_pct);
+      rdy = !stalled(ChW) && chance(w_ready_pct);
       vif.slv_cb.wready <= rdy;
     end
   endtask
@@ -372,8 +428,10 @@ class jice_axi_slave;
       hi.push_back(bhi);
     end
     mem.burst_resp(1'b1, lo, hi, resp);
-    rec.resp = AxiRespOkay;
-    foreach (resp[n]) if (resp[n] != AxiRespOkay && rec.resp == AxiRespOkay) rec.resp = resp[n];
+    rec.resp = jice_ref_spec::AxiRespOkay;
+    foreach (resp[n])
+    if (resp[n] != jice_ref_spec::AxiRespOkay && rec.resp == jice_ref_spec::AxiRespOkay)
+      rec.resp = resp[n];
     foreach (beats[n]) begin
       longint unsigned base;
       base = beat_addr(a.addr, a.size, n) & ~longint'(StrbWidth - 1);
@@ -392,7 +450,7 @@ class jice_axi_slave;
               ));
           end
           // a burst with an error response leaves memory unchanged
-          if (rec.resp == AxiRespOkay) mem.write_byte(ba, beats[n].data[8*i+:8]);
+          if (rec.resp == jice_ref_spec::AxiRespOkay) mem.write_byte(ba, beats[n].data[8*i+:8]);
         end
       end
     end
@@ -407,6 +465,7 @@ class jice_axi_slave;
   endfunction
 
   task b_loop();
+    bit              stall;
     bit              presenting;
     int              cur_id;
     presenting = 1'b0;
@@ -422,6 +481,7 @@ class jice_axi_slave;
       end
       // bursts whose data is complete
       while (aw_q.size() != 0 && w_lasts != 0) commit_write();
+      stall = stalled(ChB);
       if (presenting && vif.slv_cb.bready) begin
         b_t b;
         b = b_q[cur_id].pop_front();
@@ -434,7 +494,7 @@ class jice_axi_slave;
         for (int i = 0; i < int'(NumIds); i++) begin
           if (b_q[i].size() != 0 && b_q[i][0].ready_cycle <= vif.slv_cb.cycle) cand.push_back(i);
         end
-        if (cand.size() != 0 && chance(b_valid_pct)) begin
+        if (cand.size() != 0 && !stall && chance(b_valid_pct)) begin
           cur_id     = out_of_order ? cand[$urandom_range(cand.size() - 1)] : cand[0];
           presenting = 1'b1;
           vif.slv_cb.bvalid <= 1'b1;

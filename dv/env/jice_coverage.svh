@@ -1,14 +1,14 @@
 // Functional coverage of the test plan's cover points, sampled once per checked job.
 //
 // Cover points: key size x direction x tag length; AAD and text block counts modulo q (q from
-// jice_cfg_pkg) crossed, and the bytes of their partial last blocks; IV length classes (12,
+// jice_tb_cfg_pkg) crossed, and the bytes of their partial last blocks; IV length classes (12,
 // below 12, 13 to 16, over 16); segments per list and buffer alignment (compact or gather,
 // aligned or not); completion status, malformed detail and bus error phase. get_inst_coverage()
 // of each group is printed at the end of a test; bins and crosses go to coverage.dat when the
 // testbench is built with --coverage-user.
 class jice_coverage;
 
-  localparam int unsigned Q = GhashLanes;
+  localparam int unsigned Q = SpecGhashLanes;
 
   // Sampled values
   int unsigned key_size;
@@ -74,7 +74,7 @@ class jice_coverage;
     }
     cp_detail: coverpoint detail iff (status == 4) {bins d[] = {[1 : 7]};}
     cp_err_phase: coverpoint err_phase {bins p[] = {[1 : 9]};}
-    cp_queue: coverpoint queue {bins q[] = {[0 : NumQueues - 1]};}
+    cp_queue: coverpoint queue {bins q[] = {[0 : SpecNumQueues - 1]};}
   endgroup
 
   function new();

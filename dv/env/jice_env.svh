@@ -1,6 +1,11 @@
 // Top-level environment of jice_top: builds the agents, the memory, the reference model, the
-// software driver, the scoreboard and the coverage, and offers the key-load operations that keep
-// the scoreboard's key states in step with the engine.
+// software driver, the scoreboards and the coverage, and offers the key-load operations that keep
+// the scoreboards' key states in step with the engine. The inline stream port has a source and a
+// sink agent, the inline reference model (jice_ref_inline) and its scoreboard; send_frame()
+// predicts a frame and queues it at the source in one step, so the model sees the frames in
+// ingress order. Installs and zeroizes of a context that inline frames use are made while no
+// frame of it is in the port (sa_busy keeps the frame generators off it meanwhile), so every
+// frame has one predicted outcome.
 //
 // Memory map of the testbench: descriptor and completion rings in one arena, job buffers in
 // another, both above 4 GiB so that the high halves of the ring base registers and of every
@@ -12,36 +17,47 @@ class jice_env;
   localparam longint unsigned BufArena = 64'h0000_7a00_0000_0000;
   localparam longint unsigned BufArenaLen = 64'h0000_0000_0400_0000;
 
-  virtual jice_rst_if                                      rst_vif;
-  virtual jice_apb_if                                      apb_vif;
-  virtual jice_axi_if                                      axi_vif;
-  virtual jice_kl_if                                       kl_vif;
-  virtual jice_axis_src_if #(DataWidth, SidebandWidth)     ingress_vif;
-  virtual jice_axis_snk_if #(DataWidth, EgressStatusWidth) egress_vif;
+  virtual jice_rst_if                                          rst_vif;
+  virtual jice_apb_if                                          apb_vif;
+  virtual jice_axi_if                                          axi_vif;
+  virtual jice_kl_if                                           kl_vif;
+  virtual jice_axis_src_if #(SpecDataWidth, SidebandWidth)     ingress_vif;
+  virtual jice_axis_snk_if #(SpecDataWidth, EgressStatusWidth) egress_vif;
+  virtual jice_inl_probe_if                                    probe_vif;
 
-  jice_ref_cfg                                             cfg;
-  jice_ref_ctx_table                                       ctxs;
-  jice_axi_mem                                             mem;
-  jice_mem_alloc                                           ring_alloc;
-  jice_mem_alloc                                           alloc;
-  jice_axi_slave                                           slv;
-  jice_apb_master                                          apb;
-  jice_kl_driver                                           kl;
-  jice_axis_idle_agent                                     axis;
-  jice_coverage                                            cov;
-  jice_scoreboard                                          sb;
-  jice_sw                                                  sw;
+  jice_ref_cfg                                                 cfg;
+  jice_ref_ctx_table                                           ctxs;
+  jice_axi_mem                                                 mem;
+  jice_mem_alloc                                               ring_alloc;
+  jice_mem_alloc                                               alloc;
+  jice_axi_slave                                               slv;
+  jice_apb_master                                              apb;
+  jice_kl_driver                                               kl;
+  jice_coverage                                                cov;
+  jice_scoreboard                                              sb;
+  jice_sw                                                      sw;
+  // inline stream port
+  jice_ref_inline                                              inl_model;
+  jice_inl_coverage                                            inl_cov;
+  jice_inl_scoreboard                                          inl_sb;
+  jice_axis_src_agent                                          src;
+  jice_axis_snk_agent                                          snk;
+  bit                                                          sa_busy     [SpecNumContexts];
+  bit                                                          sa_all_busy;
+  int unsigned                                                 frame_ids;
 
   function new(virtual jice_rst_if rst_vif, virtual jice_apb_if apb_vif,
                virtual jice_axi_if axi_vif, virtual jice_kl_if kl_vif,
-               virtual jice_axis_src_if #(DataWidth, SidebandWidth) ingress_vif,
-               virtual jice_axis_snk_if #(DataWidth, EgressStatusWidth) egress_vif);
+               virtual jice_axis_src_if #(SpecDataWidth, SidebandWidth) ingress_vif,
+               virtual jice_axis_snk_if #(SpecDataWidth, EgressStatusWidth) egress_vif,
+               virtual jice_inl_probe_if probe_vif);
     this.rst_vif     = rst_vif;
     this.apb_vif     = apb_vif;
     this.axi_vif     = axi_vif;
     this.kl_vif      = kl_vif;
     this.ingress_vif = ingress_vif;
     this.egress_vif  = egress_vif;
+    this.probe_vif   = probe_vif;
     cfg        = new();
     ctxs       = new(cfg);
     mem        = new(8'h00);
@@ -50,10 +66,17 @@ class jice_env;
     slv        = new(axi_vif, mem);
     apb        = new(apb_vif);
     kl         = new(kl_vif);
-    axis       = new(ingress_vif, egress_vif);
     cov        = new();
     sb         = new(cfg, mem, slv, alloc, ctxs, cov);
     sw         = new(apb, apb_vif, mem, ring_alloc, sb);
+    inl_model  = new(cfg);
+    inl_cov    = new();
+    inl_sb     = new(inl_model, inl_cov);
+    src        = new(ingress_vif);
+    snk        = new(egress_vif, inl_sb);
+    foreach (sa_busy[c]) sa_busy[c] = 1'b0;
+    sa_all_busy = 1'b0;
+    frame_ids   = 0;
   endfunction
 
   // Drive every input idle and start the agents (before reset is released)
@@ -61,7 +84,55 @@ class jice_env;
     apb.init();
     kl.init();
     slv.run();
-    axis.run();
+    src.run();
+    snk.run();
+    fork
+      forever begin
+        @(probe_vif.cb);
+        if (probe_vif.cb.rst_n && probe_vif.cb.j0_mid) inl_cov.sample_mid_job();
+      end
+    join_none
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Inline frames
+  // ---------------------------------------------------------------------------------------------
+  // Predict a frame with the inline model and queue it at the source
+  function void send_frame(jice_inl_frame f);
+    f.id = frame_ids++;
+    inl_sb.predict(f);
+    src.send(f);
+  endfunction
+
+  // Wait until every inline frame queued so far has left the egress (watchdog: max_cycles)
+  task wait_frames(longint unsigned max_cycles = 2_000_000);
+    longint unsigned n;
+    n = 0;
+    while (inl_sb.outstanding() != 0) begin
+      @(posedge rst_vif.clk);
+      if (++n > max_cycles) begin
+        jice_env_report::error(
+          $sformatf(
+          "inline: %0d frames still in the port after %0d cycles", inl_sb.outstanding(), max_cycles
+          ));
+        break;
+      end
+    end
+  endtask
+
+  // Wait until no inline frame of ctx is queued or in the port
+  task wait_frames_ctx(bit [7:0] ctx, longint unsigned max_cycles = 2_000_000);
+    longint unsigned n;
+    n = 0;
+    while (inl_sb.outstanding_ctx(
+      ctx
+    ) != 0) begin
+      @(posedge rst_vif.clk);
+      if (++n > max_cycles) begin
+        jice_env_report::error($sformatf("inline: frames of context %0d still in the port", ctx));
+        break;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -72,8 +143,14 @@ class jice_env;
   task reset(int unsigned hold_apb_cycles = 8);
     rst_vif.rst_n     = 1'b0;
     rst_vif.apb_rst_n = 1'b0;
+    src.abort();
+    snk.flush();
     repeat (hold_apb_cycles) @(posedge rst_vif.apb_clk);
     sb.drop_all();
+    inl_sb.drop_all();
+    inl_model.reset();
+    foreach (sa_busy[c]) sa_busy[c] = 1'b0;
+    sa_all_busy = 1'b0;
     sw.forget_queues();
     slv.clear_log();
     ctxs.zero_all();
@@ -87,8 +164,9 @@ class jice_env;
   // ---------------------------------------------------------------------------------------------
   // Key-load operations (the scoreboard learns the new state before the request goes out)
   // ---------------------------------------------------------------------------------------------
+  // sa: the security-association fields of an install (SCI, replay window, initial PN, policy)
   task key_op(jice_kl_op_e op, bit [7:0] ctx, jice_key_size_e size, bit [255:0] key,
-              output jice_kl_status_e status);
+              output jice_kl_status_e status, input jice_sa_t sa = jice_sa_default());
     jice_ref_ctx_table probe;
     jice_kl_status_e   exp;
     jice_key_state_t   s;
@@ -103,7 +181,7 @@ class jice_env;
         s.installed = 1'b0;
         s.key_size  = KEY_128;
         s.key       = '0;
-        for (int unsigned c = 0; c < NumContexts; c++) sb.install_begin(8'(c), s);
+        for (int unsigned c = 0; c < SpecNumContexts; c++) sb.install_begin(8'(c), s);
       end else begin
         s.installed = (op == KL_INSTALL);
         s.key_size  = size;
@@ -111,15 +189,58 @@ class jice_env;
         sb.install_begin(ctx, s);
       end
     end
+    // the driver sends its install fields with the request (one key-load thread at a time)
+    kl.sci           = sa.sci;
+    kl.replay_window = sa.replay_window;
+    kl.next_pn       = sa.next_pn;
+    kl.policy        = sa.policy;
     kl.request(op, ctx, size, key, exp, status);
     if (exp == KLR_OK) begin
       if (op == KL_ZERO_ALL) begin
-        for (int unsigned c = 0; c < NumContexts; c++) sb.install_end(8'(c), s, 1'b1);
+        for (int unsigned c = 0; c < SpecNumContexts; c++) begin
+          sb.install_end(8'(c), s, 1'b1);
+          inl_model.zeroize(8'(c));
+        end
       end else begin
         sb.install_end(ctx, s, 1'b1);
+        if (op == KL_INSTALL) begin
+          inl_model.install(ctx, size, key, sa.sci, jice_sa_inline_policy(sa.policy),
+                            sa.replay_window, sa.next_pn);
+        end else begin
+          inl_model.zeroize(ctx);
+        end
       end
     end
   endtask
+
+  // Install with the security-association fields of an inline context
+  task install_sa(bit [7:0] ctx, jice_key_size_e size, bit [255:0] key, jice_sa_t sa);
+    jice_kl_status_e st;
+    key_op(KL_INSTALL, ctx, size, key, st, sa);
+  endtask
+
+  // Install, zeroize one or zeroize all on a context that inline frames use: the frame
+  // generators keep off it (sa_busy, sa_all_busy) and the operation starts when none of its
+  // frames is left in the port, so the model changes between two frames of the context
+  task inline_key_op(jice_kl_op_e op, bit [7:0] ctx, jice_key_size_e size, bit [255:0] key,
+                     jice_sa_t sa = jice_sa_default());
+    jice_kl_status_e st;
+    if (op == KL_ZERO_ALL) begin
+      sa_all_busy = 1'b1;
+      wait_frames();
+    end else begin
+      sa_busy[ctx] = 1'b1;
+      wait_frames_ctx(ctx);
+    end
+    key_op(op, ctx, size, key, st, sa);
+    if (op == KL_ZERO_ALL) sa_all_busy = 1'b0;
+    else sa_busy[ctx] = 1'b0;
+  endtask
+
+  // The frame generators may use ctx now
+  function bit ctx_free(bit [7:0] ctx);
+    return !sa_all_busy && !sa_busy[ctx];
+  endfunction
 
   task install(bit [7:0] ctx, jice_key_size_e size, bit [255:0] key);
     jice_kl_status_e st;
@@ -141,9 +262,9 @@ class jice_env;
   // A key size built in this configuration, at random
   static function jice_key_size_e rand_key_size();
     jice_key_size_e sizes[$];
-    if (AesKeySizes[0]) sizes.push_back(KEY_128);
-    if (AesKeySizes[1]) sizes.push_back(KEY_192);
-    if (AesKeySizes[2]) sizes.push_back(KEY_256);
+    if (SpecAesKeySizes[0]) sizes.push_back(KEY_128);
+    if (SpecAesKeySizes[1]) sizes.push_back(KEY_192);
+    if (SpecAesKeySizes[2]) sizes.push_back(KEY_256);
     return sizes[$urandom_range(sizes.size()-1)];
   endfunction
 
@@ -154,6 +275,13 @@ class jice_env;
     string msg;
     sb.report();
     cov.report();
+    inl_sb.report();
+    inl_cov.report();
+    msg = $sformatf("inline port: %0d frames and %0d beats in, %0d frames and %0d beats out",
+                    src.frames_sent, src.beats_sent, snk.frames, snk.beats);
+    msg = {msg, $sformatf(", %0d egress stall cycles (%0d long stalls)", snk.stall_cycles,
+                          snk.long_stalls)};
+    jice_env_report::info(msg);
     msg = $sformatf("bus: %0d read bursts, %0d read beats, %0d write bursts, %0d write beats",
                     slv.rd_bursts, slv.rd_beats, slv.wr_bursts, slv.wr_beats);
     msg = {msg, $sformatf(", %0d APB transfers, %0d key-load requests", apb.transfers,

@@ -1,11 +1,16 @@
 // Testbench environment of jice_top: agents (APB4 master, AXI4 slave memory, key-load driver,
-// inline stream idle agent), the software driver, the scoreboard against the reference model
-// jice_ref_pkg, and the coverage. Plain classes, one per included file.
+// inline stream source and sink), the software driver, the look-aside and inline scoreboards
+// against the reference model jice_ref_pkg, and the coverage. Plain classes, one per included
+// file. The configuration comes from jice_tb_cfg_pkg: the Spec* values of the specification's
+// configuration table.
 package jice_env_pkg;
 
-  import jice_cfg_pkg::*;
+  import jice_tb_cfg_pkg::*;
   import jice_pkg::*;
   import jice_ref_pkg::*;
+
+  // AXI4 write strobe bits of the configuration's bus
+  localparam int unsigned StrbWidth = SpecDataWidth / 8;
 
   // Bus error phase of a job (where the injected SLVERR or DECERR lands)
   typedef enum int unsigned {
@@ -28,13 +33,57 @@ package jice_env_pkg;
     bit [255:0]     key;
   } jice_key_state_t;
 
+  // Security-association fields of a key install (key-load port): SCI, replay window, initial
+  // PN (transmit and receive next PN; 0 counts as 1) and the usage policy
+  typedef struct {
+    bit [63:0]    sci;
+    bit [31:0]    replay_window;
+    bit [31:0]    next_pn;
+    jice_policy_t policy;
+  } jice_sa_t;
+
+  // Policy allowing everything: every queue, every path, both directions
+  function automatic jice_policy_t jice_policy_all();
+    jice_policy_t p;
+    p                 = '0;
+    p.queues          = '1;
+    p.allow_inline    = 1'b1;
+    p.allow_lookaside = 1'b1;
+    p.allow_decrypt   = 1'b1;
+    p.allow_encrypt   = 1'b1;
+    return p;
+  endfunction
+
+  function automatic jice_sa_t jice_sa_default();
+    jice_sa_t sa;
+    sa.sci           = '0;
+    sa.replay_window = '0;
+    sa.next_pn       = '0;
+    sa.policy        = jice_policy_all();
+    return sa;
+  endfunction
+
+  // The policy bits the inline port uses, in the inline model's form
+  function automatic jice_ref_inline::policy_t jice_sa_inline_policy(jice_policy_t p);
+    jice_ref_inline::policy_t m;
+    m.allow_inline   = p.allow_inline;
+    m.allow_protect  = p.allow_encrypt;
+    m.allow_validate = p.allow_decrypt;
+    return m;
+  endfunction
+
   `include "jice_env_report.svh"
   `include "jice_axi_wr_rec.svh"
   `include "jice_axi_mem.svh"
   `include "jice_axi_slave.svh"
   `include "jice_apb_master.svh"
   `include "jice_kl_driver.svh"
-  `include "jice_axis_idle_agent.svh"
+  `include "jice_inl_frame.svh"
+  `include "jice_inl_vector.svh"
+  `include "jice_inl_coverage.svh"
+  `include "jice_inl_scoreboard.svh"
+  `include "jice_axis_src_agent.svh"
+  `include "jice_axis_snk_agent.svh"
   `include "jice_mem_alloc.svh"
   `include "jice_job.svh"
   `include "jice_coverage.svh"

@@ -304,7 +304,7 @@ class jice_job;
         int unsigned bad[$] = '{0, 1, 2, 3, 5, 6, 7, 9, 10, 11, 17, 20, 31};
         desc.tag_len = 5'(bad[mal_variant%bad.size()]);
       end
-      MAL_CTX: desc.ctx = 8'(NumContexts + mal_variant % (256 - NumContexts + 1));
+      MAL_CTX: desc.ctx = 8'(SpecNumContexts + mal_variant % (256 - SpecNumContexts + 1));
       MAL_GMAC_TEXT: desc.gmac = 1'b1;
       MAL_ADDR: begin
         bit [63:0] high;

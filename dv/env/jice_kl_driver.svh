@@ -2,15 +2,31 @@
 //
 // request() offers the request until KL_REQ_READY, takes the response with random
 // backpressure on KL_RSP_READY and checks op, context and status against the expectation.
+// The install fields beyond the key take the defaults below unless a test sets them: SCI 0,
+// replay window 0, initial PN 0 (counts as 1), a policy that allows everything.
 // An install may wait for jobs of its context to drain, so the wait bound is large; a request
 // that gets no response within timeout cycles fails.
 class jice_kl_driver;
 
-  virtual jice_kl_if vif;
-  semaphore          lock;
-  int unsigned       timeout       = 100000;
-  int unsigned       rsp_ready_pct = 60;
-  longint unsigned   requests;
+  // Every queue, both directions, look-aside and inline, jobs with text
+  localparam jice_policy_t PolicyAll = '{
+    queues: 8'hFF,
+    gmac_only: 1'b0,
+    allow_inline: 1'b1,
+    allow_lookaside: 1'b1,
+    allow_decrypt: 1'b1,
+    allow_encrypt: 1'b1
+  };
+
+  virtual jice_kl_if        vif;
+  semaphore                 lock;
+  int unsigned              timeout       = 100000;
+  int unsigned              rsp_ready_pct = 60;
+  longint unsigned          requests;
+  bit                [63:0] sci           = '0;
+  bit                [31:0] replay_window = '0;
+  bit                [31:0] next_pn       = '0;
+  jice_policy_t             policy        = PolicyAll;
 
   function new(virtual jice_kl_if vif);
     this.vif  = vif;
@@ -24,6 +40,10 @@ class jice_kl_driver;
     vif.cb.req_ctx      <= '0;
     vif.cb.req_key_size <= '0;
     vif.cb.req_key      <= '0;
+    vif.cb.req_sci           <= '0;
+    vif.cb.req_replay_window <= '0;
+    vif.cb.req_next_pn       <= '0;
+    vif.cb.req_policy        <= '0;
     vif.cb.rsp_ready    <= 1'b0;
   endtask
 
@@ -38,6 +58,10 @@ class jice_kl_driver;
     vif.cb.req_ctx      <= ctx;
     vif.cb.req_key_size <= key_size;
     vif.cb.req_key      <= key;
+    vif.cb.req_sci           <= sci;
+    vif.cb.req_replay_window <= replay_window;
+    vif.cb.req_next_pn       <= next_pn;
+    vif.cb.req_policy        <= policy;
     waited = 0;
     do begin
       @(vif.cb);

@@ -1,4 +1,5 @@
-// Key-load port of jice_top (core clock domain): request from the HSM side, response back.
+// Key-load port of jice_top (core clock domain): request from the HSM side, response back. An
+// install also carries the SCI, the replay window, the initial PN and the usage policy.
 //
 // The testbench drives the request and the response ready through the clocking block cb. The
 // properties check the valid/ready contract on both directions: a request or response that is
@@ -10,12 +11,18 @@ interface jice_kl_if (
 
   `include "jice_assert.svh"
 
+  import jice_pkg::*;
+
   logic         req_valid;
   logic         req_ready;
   logic [  1:0] req_op;
   logic [  7:0] req_ctx;
   logic [  1:0] req_key_size;
   logic [255:0] req_key;
+  logic [ 63:0] req_sci;
+  logic [ 31:0] req_replay_window;
+  logic [ 31:0] req_next_pn;
+  logic [PolicyWidth-1:0] req_policy;
   logic         rsp_valid;
   logic         rsp_ready;
   logic [  1:0] rsp_op;
@@ -24,12 +31,16 @@ interface jice_kl_if (
 
   clocking cb @(posedge clk);
     default input #1step output #0;
-    output req_valid, req_op, req_ctx, req_key_size, req_key, rsp_ready;
+    output req_valid, req_op, req_ctx, req_key_size, req_key, req_sci, req_replay_window;
+    output req_next_pn, req_policy, rsp_ready;
     input req_ready, rsp_valid, rsp_op, rsp_ctx, rsp_status, rst_n;
   endclocking
 
-  `JICE_ASSERT(KlReqStable_A, req_valid && !req_ready |=> req_valid && $stable
-                              ({req_op, req_ctx, req_key_size, req_key}), clk, rst_n)
+  `JICE_ASSERT(
+    KlReqStable_A,
+    req_valid && !req_ready |=> req_valid && $stable
+    ({req_op, req_ctx, req_key_size, req_key, req_sci, req_replay_window, req_next_pn, req_policy}),
+    clk, rst_n)
   `JICE_ASSERT(KlRspStable_A, rsp_valid && !rsp_ready |=> rsp_valid && $stable
                               ({rsp_op, rsp_ctx, rsp_status}), clk, rst_n)
 

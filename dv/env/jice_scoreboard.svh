@@ -19,7 +19,7 @@ class jice_scoreboard;
   jice_ref_engine eng;
   jice_coverage cov;
 
-  jice_job pending[NumQueues][$];
+  jice_job pending[SpecNumQueues][$];
   jice_key_state_t installing[int unsigned][$];  // key states of installs in progress, by ctx
 
   // Interrupt status bits the completions so far must have set (IRQ_STATUS layout), and bits

@@ -51,7 +51,7 @@ class jice_sw;
   jice_axi_mem mem;
   jice_mem_alloc alloc;  // rings (an arena of their own)
   jice_scoreboard sb;
-  queue_t qs[NumQueues];
+  queue_t qs[SpecNumQueues];
   int unsigned poll_gap = 4;  // APB cycles between polls of a queue
   int unsigned wait_timeout = 20000;  // APB cycles without progress before failing
   bit use_irq = 1'b0;
@@ -92,8 +92,9 @@ class jice_sw;
   // Identification and configuration registers, interrupt enable, engine enable
   task init(bit [31:0] irq_enable = IrqAll);
     bit [31:0] cfgv;
-    cfgv = 32'(NumQueues % 16) | (32'(NumContexts - 1) << 4) | (32'(GhashLanes) << 12)
-         | (32'(DataWidth == 128) << 16) | (32'(AesUnrolled) << 17) | (32'(AesKeySizes) << 18);
+    cfgv = 32'(SpecNumQueues % 16) | (32'(SpecNumContexts - 1) << 4)
+         | (32'(SpecGhashLanes) << 12) | (32'(SpecDataWidth == 128) << 16)
+         | (32'(SpecAesUnrolled) << 17) | (32'(SpecAesKeySizes) << 18);
     apb.read_check(RegId, IdValue, '1, "ID");
     apb.read_check(RegVersion, VersionValue, '1, "VERSION");
     apb.read_check(RegConfig, cfgv, 32'h001f_ffff, "CONFIG");

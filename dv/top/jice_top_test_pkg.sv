@@ -2,28 +2,59 @@
 // the name given in +test=NAME.
 package jice_top_test_pkg;
 
-  import jice_cfg_pkg::*;
+  import jice_tb_cfg_pkg::*;
   import jice_pkg::*;
   import jice_ref_pkg::*;
   import jice_env_pkg::*;
 
   `include "jice_test_base.svh"
+  `include "jice_sched_probe.svh"
   `include "jice_test_smoke.svh"
   `include "jice_test_directed.svh"
   `include "jice_test_random.svh"
+  `include "jice_test_idle_probe.svh"
+  `include "jice_test_err_base.svh"
   `include "jice_test_errors.svh"
+  `include "jice_test_flush.svh"
   `include "jice_test_reset.svh"
   `include "jice_test_vectors.svh"
+  `include "jice_test_inline_base.svh"
   `include "jice_test_perf.svh"
+  `include "jice_test_inline_vectors.svh"
+  `include "jice_test_inline_replay.svh"
+  `include "jice_test_inline_errors.svh"
+  `include "jice_test_inline_random.svh"
+  `include "jice_test_regs.svh"
+  `include "jice_test_wrr.svh"
+  `include "jice_test_lists.svh"
+  // the driver test links the C driver and its DPI-C glue, built only for it (test.conf)
+`ifdef JICE_TB_DRIVER
+  `include "jice_test_driver.svh"
+`endif
 
   function automatic jice_test_base create_test(string name, jice_env env);
     jice_test_smoke t_smoke;
     jice_test_directed t_directed;
     jice_test_random t_random;
     jice_test_errors t_errors;
+    jice_test_flush t_flush;
     jice_test_reset t_reset;
     jice_test_vectors t_vectors;
     jice_test_perf t_perf;
+    jice_test_inline_vectors t_inl_vectors;
+    jice_test_inline_replay t_inl_replay;
+    jice_test_inline_errors t_inl_errors;
+    jice_test_inline_random t_inl_random;
+    jice_test_regs t_regs;
+    jice_test_wrr t_wrr;
+    jice_test_lists t_lists;
+`ifdef JICE_TB_DRIVER
+    jice_test_driver t_driver;
+    if (name == "top_driver") begin
+      t_driver = new(env);
+      return t_driver;
+    end
+`endif
     case (name)
       "top_smoke": begin
         t_smoke = new(env);
@@ -41,6 +72,10 @@ package jice_top_test_pkg;
         t_errors = new(env);
         return t_errors;
       end
+      "top_flush": begin
+        t_flush = new(env);
+        return t_flush;
+      end
       "top_reset": begin
         t_reset = new(env);
         return t_reset;
@@ -52,6 +87,34 @@ package jice_top_test_pkg;
       "top_perf": begin
         t_perf = new(env);
         return t_perf;
+      end
+      "top_inline_vectors": begin
+        t_inl_vectors = new(env);
+        return t_inl_vectors;
+      end
+      "top_inline_replay": begin
+        t_inl_replay = new(env);
+        return t_inl_replay;
+      end
+      "top_inline_errors": begin
+        t_inl_errors = new(env);
+        return t_inl_errors;
+      end
+      "top_inline_random": begin
+        t_inl_random = new(env);
+        return t_inl_random;
+      end
+      "top_regs": begin
+        t_regs = new(env);
+        return t_regs;
+      end
+      "top_wrr": begin
+        t_wrr = new(env);
+        return t_wrr;
+      end
+      "top_lists": begin
+        t_lists = new(env);
+        return t_lists;
       end
       default: return null;
     endcase

@@ -2,16 +2,24 @@
 //
 // Core clock 500 MHz (2 ns), APB clock 100 MHz (10 ns), unrelated phases. The environment
 // (jice_env_pkg) drives every port through its interfaces; the AXI4 protocol checker and the
-// idle checker of the inline port watch the buses. Plusargs: +test=NAME picks the test,
+// stream checker of the inline port watch the buses. The inline probe reads the crypto core's
+// look-aside and inline item handshakes inside jice_top (hierarchical names) for the inline
+// cover points and the performance test. Plusargs: +test=NAME picks the test,
 // +seed=N seeds the random generators, +max_cycles=N overrides the watchdog of the test,
 // +verbose prints every APB access and job. The test passes with "TEST PASSED"; a check
 // failure, a watchdog expiry or a missing test ends with "TEST FAILED" and a nonzero exit code.
+// The design under test is jice_top with TbCfg of jice_tb_cfg_pkg (the test's CONFIG); the
+// build fails when TbCfg differs from the specification's values that the environment uses.
+`include "jice_assert.svh"
 module tb_jice_top;
 
-  import jice_cfg_pkg::*;
+  import jice_tb_cfg_pkg::*;
   import jice_pkg::*;
   import jice_env_pkg::*;
   import jice_top_test_pkg::*;
+
+  `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
+                      "TbCfg differs from the Spec* values of jice_tb_cfg_pkg")
 
   logic clk;
   logic apb_clk;
@@ -48,7 +56,7 @@ module tb_jice_top;
   );
 
   jice_axis_src_if #(
-    .DataWidth(DataWidth),
+    .DataWidth(SpecDataWidth),
     .UserWidth(SidebandWidth)
   ) ingress_if (
     .clk  (clk),
@@ -56,9 +64,14 @@ module tb_jice_top;
   );
 
   jice_axis_snk_if #(
-    .DataWidth(DataWidth),
+    .DataWidth(SpecDataWidth),
     .UserWidth(EgressStatusWidth)
   ) egress_if (
+    .clk  (clk),
+    .rst_n(rst_if.rst_n)
+  );
+
+  jice_inl_probe_if probe_if (
     .clk  (clk),
     .rst_n(rst_if.rst_n)
   );
@@ -66,7 +79,9 @@ module tb_jice_top;
   // ---------------------------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------------------------
-  jice_top u_dut (
+  jice_top #(
+    .Cfg(TbCfg)
+  ) u_dut (
     .clk_i            (clk),
     .rst_ni           (rst_if.rst_n),
     .apb_clk_i        (apb_clk),
@@ -138,6 +153,10 @@ module tb_jice_top;
     .kl_req_ctx_i     (kl_if.req_ctx),
     .kl_req_key_size_i(kl_if.req_key_size),
     .kl_req_key_i     (kl_if.req_key),
+    .kl_req_sci_i     (kl_if.req_sci),
+    .kl_req_replay_window_i(kl_if.req_replay_window),
+    .kl_req_next_pn_i (kl_if.req_next_pn),
+    .kl_req_policy_i  (kl_if.req_policy),
     .kl_rsp_valid_o   (kl_if.rsp_valid),
     .kl_rsp_ready_i   (kl_if.rsp_ready),
     .kl_rsp_op_o      (kl_if.rsp_op),
@@ -190,12 +209,33 @@ module tb_jice_top;
     .rready_i (axi_if.rready)
   );
 
-  jice_axis_idle_checker u_axis_checker (
-    .clk_i           (clk),
-    .rst_ni          (rst_if.rst_n),
-    .ingress_tready_i(ingress_if.tready),
-    .egress_tvalid_i (egress_if.tvalid)
+  jice_axis_checker #(
+    .DataWidth(SpecDataWidth),
+    .SbWidth  (SidebandWidth),
+    .EsWidth  (EgressStatusWidth)
+  ) u_axis_checker (
+    .clk_i     (clk),
+    .rst_ni    (rst_if.rst_n),
+    .s_tvalid_i(ingress_if.tvalid),
+    .s_tready_i(ingress_if.tready),
+    .s_tdata_i (ingress_if.tdata),
+    .s_tkeep_i (ingress_if.tkeep),
+    .s_tlast_i (ingress_if.tlast),
+    .s_tuser_i (ingress_if.tuser),
+    .m_tvalid_i(egress_if.tvalid),
+    .m_tready_i(egress_if.tready),
+    .m_tdata_i (egress_if.tdata),
+    .m_tkeep_i (egress_if.tkeep),
+    .m_tlast_i (egress_if.tlast),
+    .m_tuser_i (egress_if.tuser)
   );
+
+  // Crypto core inputs inside the design: look-aside items from the formatter, inline items
+  // from the inline port
+  assign probe_if.la_take     = u_dut.item_valid && u_dut.item_ready;
+  assign probe_if.la_job_last = u_dut.item.job_last;
+  assign probe_if.inl_take    = u_dut.inl_item_valid && u_dut.inl_item_ready;
+  assign probe_if.inl_j0      = (u_dut.inl_item.kind == ITEM_J0);
 
   // ---------------------------------------------------------------------------------------------
   // Test selection, watchdog and verdict
@@ -215,7 +255,7 @@ module tb_jice_top;
     void'($value$plusargs("seed=%d", seed));
     if ($test$plusargs("verbose")) jice_env_report::verbose = 1'b1;
     void'($urandom(seed));
-    env  = new(rst_if, apb_if, axi_if, kl_if, ingress_if, egress_if);
+    env  = new(rst_if, apb_if, axi_if, kl_if, ingress_if, egress_if, probe_if);
     test = create_test(test_name, env);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", test_name);

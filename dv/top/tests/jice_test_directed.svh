@@ -87,8 +87,8 @@ class jice_test_directed extends jice_test_base;
     // status: idle, no key load
     env.apb.read_check(jice_sw::RegStatus, 32'h1, 32'h3, "STATUS");
     // queues of this configuration only
-    if (NumQueues < 8) begin
-      env.apb.read(jice_sw::qreg(NumQueues, jice_sw::QCtrl), v, 1'b1);
+    if (SpecNumQueues < 8) begin
+      env.apb.read(jice_sw::qreg(SpecNumQueues, jice_sw::QCtrl), v, 1'b1);
     end
     env.sw.set_irq_enable('0);
   endtask
@@ -97,13 +97,13 @@ class jice_test_directed extends jice_test_base;
     jice_kl_status_e st;
     jice_env_report::info("key-load port responses");
     env.key_op(jice_kl_op_e'(2'd3), 8'd1, KEY_128, '0, st);
-    if (AesKeySizes != 3'b111) begin
-      env.key_op(KL_INSTALL, 8'd1, !AesKeySizes[1] ? KEY_192 : KEY_256, '1, st);
+    if (SpecAesKeySizes != 3'b111) begin
+      env.key_op(KL_INSTALL, 8'd1, !SpecAesKeySizes[1] ? KEY_192 : KEY_256, '1, st);
     end
     env.key_op(KL_INSTALL, 8'd1, jice_key_size_e'(2'd3), '1, st);
-    if (NumContexts < 256) begin
-      env.key_op(KL_INSTALL, 8'(NumContexts), KEY_128, '1, st);
-      env.key_op(KL_ZERO_ONE, 8'(NumContexts), KEY_128, '1, st);
+    if (SpecNumContexts < 256) begin
+      env.key_op(KL_INSTALL, 8'(SpecNumContexts), KEY_128, '1, st);
+      env.key_op(KL_ZERO_ONE, 8'(SpecNumContexts), KEY_128, '1, st);
     end
   endtask
 
@@ -113,8 +113,8 @@ class jice_test_directed extends jice_test_base;
     jice_env_report::info("key size x direction x tag length");
     for (int unsigned ks = 0; ks < 3; ks++) begin
       bit [7:0] c;
-      if (!AesKeySizes[ks]) continue;
-      c = 8'(NumContexts - 4 + ks);
+      if (!SpecAesKeySizes[ks]) continue;
+      c = 8'(SpecNumContexts - 4 + ks);
       env.install(c, jice_key_size_e'(ks), jice_env::rand_key(jice_key_size_e'(ks)));
       foreach (tags[t]) begin
         for (int unsigned d = 0; d < 3; d++) begin
@@ -155,7 +155,7 @@ class jice_test_directed extends jice_test_base;
   // Every residue of the block counts modulo q with partial last blocks of 1..16 bytes
   task residues();
     int unsigned q;
-    q = GhashLanes;
+    q = SpecGhashLanes;
     jice_env_report::info($sformatf("block counts modulo q = %0d, partial blocks", q));
     for (int unsigned part = 1; part <= 16; part++) begin
       for (int unsigned r = 0; r < q; r++) begin
@@ -295,7 +295,7 @@ class jice_test_directed extends jice_test_base;
       j.mal_variant = v;
       mal_job(j, MAL_TAG_LEN);
     end
-    if (NumContexts < 256) begin
+    if (SpecNumContexts < 256) begin
       j     = new_job(0, 8'd1, 1'b0, 12, 16, 32);
       j.mal = MAL_CTX;
       mal_job(j, MAL_CTX);
@@ -333,7 +333,7 @@ class jice_test_directed extends jice_test_base;
     jice_job         j;
     jice_kl_status_e st;
     jice_env_report::info("contexts without a key");
-    j = new_job(0, 8'(NumContexts - 1), 1'b0, 12, 16, 32);
+    j = new_job(0, 8'(SpecNumContexts - 1), 1'b0, 12, 16, 32);
     j.expect_status(ST_NO_KEY);
     run_checked(j);
     env.sw.check_err_info(ST_NO_KEY, MAL_NONE, 0, 16'(j.idx));

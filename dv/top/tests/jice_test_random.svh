@@ -14,14 +14,15 @@ class jice_test_random extends jice_test_base;
   function new(jice_env env);
     super.new("top_random", env);
     n_jobs     = 300;
-    n_ctx      = 24;
+    // contexts of this configuration only (body-controller has 16)
+    n_ctx      = (SpecNumContexts < 24) ? SpecNumContexts : 24;
     rotations  = 0;
     void'($value$plusargs("jobs=%d", n_jobs));
     max_cycles = 10_000 * longint'(n_jobs);
   endfunction
 
   virtual task body();
-    bring_up(NumQueues, 5);
+    bring_up(SpecNumQueues, 5);
     env.slv.set_random(60, 70);
     env.apb.idle_pct = 10;
     install_keys(n_ctx);
@@ -32,7 +33,12 @@ class jice_test_random extends jice_test_base;
     join_none
     for (int unsigned i = 0; i < n_jobs; i++) begin
       jice_job j;
-      j = rand_job(NumQueues, n_ctx);
+      j = rand_job(SpecNumQueues, n_ctx);
+      // a few contexts past NumContexts on purpose, where the CTX field can hold them
+      if (SpecNumContexts < 256 && $urandom_range(99) < 3) begin
+        j.ctx = 8'($urandom_range(255, SpecNumContexts));
+        j.expect_status(ST_MALFORMED, MAL_CTX);
+      end
       if (env.sw.space(j.q) == 0) env.sw.wait_space(j.q);
       j.build(env.mem, env.alloc);
       env.sw.post(j);

@@ -12,7 +12,7 @@ class jice_test_reset extends jice_test_base;
   virtual task body();
     bit [31:0] v;
     int unsigned nq;
-    nq = (NumQueues < 4) ? NumQueues : 4;
+    nq = (SpecNumQueues < 4) ? SpecNumQueues : 4;
     bring_up(nq, 4);
     env.slv.set_random(40, 70);
     install_keys(4);

@@ -1,0 +1,117 @@
+// One frame of the inline stream port as the testbench handles it: the sideband word and the
+// ingress bytes the source drives, the egress bytes and status flags that the reference model
+// (jice_ref_inline) predicts, optionally the bytes and flags of an independent vector, and the
+// time stamps the agents record (core clock cycles of the port transfers).
+//
+// jice_inl_egress_t: a frame as the egress sink saw it: its bytes (tkeep bytes of every beat;
+// none for the null beat), the tuser of its last beat, the cycle of every beat, and the pauses
+// (cycles inside the frame in which tready was high and no beat was offered).
+typedef struct {
+  jice_ref_bytes_t bytes;
+  bit [7:0]        tuser;
+  longint unsigned beat_cycle[$];
+  int unsigned     pauses;
+  bit              null_beat;
+} jice_inl_egress_t;
+
+class jice_inl_frame;
+
+  typedef jice_ref_inline::sb_t sb_t;
+  typedef jice_ref_inline::flags_t flags_t;
+
+  string           name;
+  int unsigned     id;  // position in the ingress order of the test
+  sb_t             sb;
+  jice_ref_bytes_t ingress;
+  jice_key_size_e  key_size;  // of the context when the frame was predicted
+  // Source pacing: idle cycles before the first beat, gaps inside the frame
+  int unsigned     gap_before;
+  bit              gaps_inside;
+  // Expected egress: from the reference model; from a vector file when has_vec is set
+  jice_ref_bytes_t exp_egress;
+  flags_t          exp_flags;
+  bit              has_vec;
+  jice_ref_bytes_t vec_egress;
+  flags_t          vec_flags;
+  // The flags the test means the frame to get (checked against the model when has_intent)
+  bit              has_intent;
+  flags_t          intent_flags;
+  // Ingress time stamps: cycle of the first and last beat taken, beats taken
+  longint unsigned in_first;
+  longint unsigned in_last;
+  int unsigned     in_beats;
+  // Back to back with the frame before it on one context (first beat in the cycle after its
+  // last one)
+  bit              back_to_back;
+  // Set by the scoreboard: the frame left the egress, and a check of it failed
+  bit              checked;
+  bit              failed;
+
+  function new(string name = "frame");
+    this.name   = name;
+    id          = 0;
+    sb          = '0;
+    key_size    = KEY_128;
+    gap_before  = 0;
+    gaps_inside = 1'b0;
+    exp_flags   = '0;
+    has_vec     = 1'b0;
+    vec_flags   = '0;
+    has_intent  = 1'b0;
+    intent_flags = '0;
+    in_first    = 0;
+    in_last     = 0;
+    in_beats    = 0;
+    back_to_back = 1'b0;
+    checked     = 1'b0;
+    failed      = 1'b0;
+  endfunction
+
+  // Beats of a frame of n bytes on the stream (at least one)
+  static function int unsigned beats_of(int unsigned n);
+    int unsigned b;
+    b = (n + StrbWidth - 1) / StrbWidth;
+    return (b == 0) ? 1 : b;
+  endfunction
+
+  // The ingress beats were taken on consecutive cycles
+  function bit in_consecutive();
+    return in_beats != 0 && (in_last - in_first + 1 == longint'(in_beats));
+  endfunction
+
+  // Sideband word as the port takes it (jice_sb_t layout)
+  function jice_sb_t sideband();
+    jice_sb_t s;
+    s.ctx         = sb.ctx;
+    s.dir         = sb.dir;
+    s.mode        = jice_inl_mode_e'(sb.mode);
+    s.conf_offset = sb.conf_offset;
+    s.aad_len     = sb.aad_len;
+    s.pn          = sb.pn;
+    s.reserved    = sb.reserved;
+    return s;
+  endfunction
+
+  function void expect_flags(flags_t f);
+    has_intent   = 1'b1;
+    intent_flags = f;
+  endfunction
+
+  function string sprint();
+    return $sformatf(
+      "%s #%0d (ctx %0d %s mode %0d ofs %0d aad %0d pn 0x%08h, %0d bytes)",
+      name,
+      id,
+      sb.ctx,
+      jice_env_report::pick(
+        sb.dir, "validate", "protect"
+      ),
+      sb.mode,
+      sb.conf_offset,
+      sb.aad_len,
+      sb.pn,
+      ingress.size()
+    );
+  endfunction
+
+endclass : jice_inl_frame
