@@ -23,7 +23,7 @@ jice_aes_pkg.sv        GF(2^4) and GF((2^4)^2) arithmetic, isomorphism matrices,
 jice_aes_round.sv      one round in four register stages with its key step
 jice_aes_unrolled.sv   Nmax rounds in a row (zonal-gateway)
 jice_aes_iter.sv       one round unit with four blocks interleaved (body-controller)
-jice_aes.sv            top: parameter checks, input assertions, generate on ``Unrolled``
+jice_aes.sv            top: parameter checks, input assertions, generate on ``Cfg.AesUnrolled``
 =====================  ==========================================================================
 
 Interface
@@ -32,8 +32,9 @@ Interface
 Ports as in the architecture specification, section "Unit ports": ``in_valid_i``,
 ``in_ready_o``, ``in_active_i``, ``in_op_i`` (``jice_aes_op_t``: ``ctr`` in block order, ``key``
 from bit 255 down, ``key_size``), ``in_meta_i``, ``out_valid_o``, ``out_block_o`` (block order),
-``out_meta_o``. Parameters ``Unrolled``, ``KeySizes`` (bit 0 128, bit 1 192, bit 2 256) and
-``MetaWidth``.
+``out_meta_o``. Parameters ``Cfg`` (``jice_cfg_t``; the unit reads ``AesUnrolled`` and
+``AesKeySizes``, bit 0 128, bit 1 192, bit 2 256, written ``Unrolled`` and ``KeySizes`` below) and
+``MetaWidth``. The round, unrolled and iterative modules take the same ``Cfg``.
 
 * The output has no stall. Blocks leave in the order they entered, in both implementations.
 * ``in_active_i = 0`` marks a slot that needs no cipher (AAD, length, tag and end items). It
@@ -248,7 +249,8 @@ into a loop: the stage-4 output feeds stage 1 again, so four blocks circulate, o
 Checks
 ======
 
-Elaboration: ``KeySizes`` nonzero, ``MetaWidth >= 1``, isomorphism and key-control table checks.
+Elaboration: ``Cfg.AesKeySizes`` nonzero (every nonzero subset is legal for both
+implementations), ``MetaWidth >= 1``, isomorphism and key-control table checks.
 Concurrent assertions: valid outputs known, ``in_ready_o`` constant when unrolled, key size
 built for active blocks (top and stage 1 and 3 of each round), one-hot key-size decode, fixed
 latency forward and backward and meta kept (unrolled), blocks in flight at most four, sequence
@@ -274,6 +276,14 @@ testbench, which is written separately from this specification):
 * Verilator ``-Wall`` lint and slang for both configurations and for both implementations,
   also with KeySizes 001, 010, 011, 100 and 110; Yosys ``read_slang``, ``hierarchy``, ``proc``,
   ``check -assert`` for both configurations and both implementations: clean.
+
+Unit tests (the testbench and the reference model written from this specification):
+``dv/unit/aes`` (zonal-gateway: unrolled, 111), ``aes_bc`` (body-controller: iterative, 101) and
+``aes_mid`` (mid-range test configuration: iterative, AES-128 only), FIPS 197 appendix C and
+random blocks against the reference model. The same testbench was also built, outside the suite,
+with every nonzero ``Cfg.AesKeySizes`` for both implementations (14 builds, 4,000 random blocks
+each): all passed, latency 40/48/56 (unrolled, by the largest size) and at most 40/48/56
+(iterative). The iterative unit supports every key-size subset, AES-192 included.
 
 Not run: timing on ASAP7 (the logic depths above are generic-gate counts), formal proofs and
 coverage.

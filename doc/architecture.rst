@@ -52,7 +52,9 @@ Block diagram
                                                              |                             |
                             jice_wdma <-- data, results ---- |  AW/W/B                     |
                                                              +-----------------------------+
-   AXI4-Stream ingress/egress ---> inline port (not built yet; see known issues)
+   AXI4-Stream ingress --> jice_inl: sideband, PN, ICV strip --> inline items, H powers to
+   AXI4-Stream egress  <-- frame buffer, merge, ICV append  <-- text blocks, frame results of
+                           frame start and end: jice_ctx        jice_gcm_core (strict priority)
 
 Units
 =====
@@ -64,17 +66,19 @@ regs               APB4 slave and register file in the APB clock domain. Configu
                    crosses to the core domain through jice_hs_cdc; completion events and
                    indices cross back. Interrupt status, enable and clear; error capture;
                    PSLVERR on unmapped or illegal accesses. No register returns key or H bits.
-sched              Queue scheduler: WRR between rings, strict-priority input for the inline
-                   port, prefetch of four descriptors per queue, descriptor checks, gather and
-                   scatter list fetch, job issue in one global order to formatter and write DMA.
+sched              Queue scheduler: WRR between rings, prefetch of four descriptors per
+                   queue, descriptor checks, gather and scatter list fetch, job issue in
+                   one global order to formatter and write DMA.
 dma (read)         AXI4 read engine: splitting, 16 outstanding ID-tagged bursts, reorder
                    buffer, gather realignment into packed byte streams.
 dma (write)        AXI4 write engine: scatter with strobes, tag and completion writes, response
                    tracking, completion after all data and tag writes of the job are OKAY.
 fmt                Job formatter: context read, J0, GHASH(IV) in lent slots, counter blocks,
                    padding, partial-block byte counts, length block, tail powers, job tags.
-ctx                Context store on a single-port SRAM, key-load port (install, zeroize one,
-                   zeroize all), H-power unit sequencing, install interlock.
+ctx                Context store on single-port SRAMs (key RAM, PN RAM), key-load port
+                   (install, zeroize one, zeroize all), H-power unit sequencing, install
+                   interlock, usage policy, the inline port's frame start (transmit PN, start
+                   errors) and frame end (replay check).
 aes                AES pipeline with on-the-fly key expansion; unrolled (four stages per round)
                    or iterative (one round unit, four blocks interleaved).
 ghash              Karatsuba-Ofman GF(2^128) multiplier with L pipeline stages and the q-lane
@@ -82,8 +86,13 @@ ghash              Karatsuba-Ofman GF(2^128) multiplier with L pipeline stages a
                    (ping-pong) and one for lent IV hashes.
 tag                Tag unit: E(K,J0) combine, truncation, constant-time compare, job result.
 core               jice_gcm_core: AES, GHASH and tag unit with the delay FIFO, the keystream
-                   XOR, credits and the lent-slot arbitration.
-inline             Inline stream port (not built yet).
+                   XOR, credits, the lent-slot arbitration and the inline input (priority over
+                   look-aside items) with its own output FIFOs and credits.
+inline             jice_inl: AXI4-Stream ingress and egress of MACsec frames, sideband
+                   checks, transmit PN, block assembly, egress buffer, ICV append or check,
+                   frame start and end requests to the context store, frame counters
+                   (``inline.rst``). Its items enter the crypto core ahead of the look-aside
+                   items (priority at the core input).
 top                jice_top: ports, reset synchronizers, clock gates, unit wiring.
 common             Shared cells (FIFO, spill register, RAMs, clock gate, synchronizers, CDC,
                    arbiters, assertion macros).
@@ -104,38 +113,68 @@ Clock and reset domains
 Configuration parameters
 ========================
 
-The configuration package ``jice_cfg_pkg`` holds every width and count that shapes a shared type;
-each shipped configuration has one (``rtl/pkg/jice_cfg_zgw_pkg.sv``,
-``rtl/pkg/jice_cfg_bc_pkg.sv``) and its file list picks it.
+One source serves every configuration. ``jice_top`` and every unit whose logic depends on the
+configuration take one parameter, ``Cfg``, of the packed struct type ``jice_cfg_t`` (package
+``jice_cfg_pkg``, ``rtl/pkg/jice_cfg_pkg.sv``), and pass it down by name (``.Cfg(Cfg)``). The
+package also holds the shipped configurations as named values, ``JiceCfgZonalGateway`` (the
+default of every ``Cfg``) and ``JiceCfgBodyController``, and the functions that derive widths
+from a configuration (``jice_data_bytes``, ``jice_beat_cnt_width``, ``jice_queue_width``,
+``jice_ctx_idx_width``, ``jice_job_tag_width``, ``jice_pow_width``). An integrator may pass any
+other value within the legal ranges below; two engines of different configurations elaborate
+side by side in one compile (``dv/elab/jice_elab_multi.sv`` does so for ``make lint`` and
+``make elab``).
 
-==================  ==================  =============  ===============  ===================
-Parameter           Meaning             Legal range    zonal-gateway    body-controller
-==================  ==================  =============  ===============  ===================
-DataWidth           AXI4/stream bits    64, 128        128              64
-AddrWidth           AXI4 address bits   32..64         48               48
-IdWidth             AXI4 ID bits        >= log2 bursts 4                4
-NumQueues           descriptor rings    1..8           8                2
-NumContexts         key contexts        2..256         256              16
-PrefetchDepth       descriptors/queue   1, 2, 4        4                4
-MaxJobs             job tags in flight  4..32, 2^n     32               8
-MaxReadBursts       outstanding reads   1..16          16               4
-RobBeats            ROB beats           >= 16, 2^n     128              64
-AesUnrolled         unrolled/iterative  0, 1           1                0
-AesKeySizes         {256,192,128} mask  nonzero        111              101
-GhashLanes (q)      GHASH lanes         1..8           4                2
-GhashMulStages (L)  multiplier stages   1..q           4                2
-==================  ==================  =============  ===============  ===================
+====================  ==================  ================  ===============  ===============
+Field of jice_cfg_t   Meaning             Legal range       zonal-gateway    body-controller
+====================  ==================  ================  ===============  ===============
+DataWidth             AXI4/stream bits    64, 128           128              64
+NumQueues             descriptor rings    1..8              8                2
+NumContexts           key contexts        1..256            256              16
+PrefetchDepth         descriptors/queue   1, 2, 4           4                4
+MaxJobs               job tags in flight  4..32, 2^n        32               8
+MaxReadBursts         outstanding reads   1..16             16               4
+RobBeats              least ROB beats     16..256, 2^n      128              64
+AesUnrolled           unrolled/iterative  0, 1              1                0
+AesKeySizes           {256,192,128} mask  nonzero           111              101
+GhashLanes (q)        GHASH lanes         1..8              4                2
+GhashMulStages (L)    multiplier stages   1..q              4                2
+====================  ==================  ================  ===============  ===============
 
-``jice_ghash`` rejects L > q at elaboration: a lane's feedback loop is q cycles long, so the
-product of lane i must be back before the next block of lane i enters.
+``jice_top`` checks every field against its legal range at elaboration
+(``JICE_STATIC_ASSERT``; the message names the field), and each unit checks the restrictions it
+relies on itself. ``jice_ghash`` rejects L > q: a lane's feedback loop is q cycles long, so the
+product of lane i must be back before the next block of lane i enters. The AES unit builds every
+nonzero key-size mask in both implementations (``aes.rst``). ``RobBeats`` is the least depth of
+the read DMA's reorder buffer: the read DMA sizes it to the larger of ``RobBeats`` and
+MaxReadBursts x 16 beats rounded up to a power of two, so that every outstanding burst can be a
+full 16-beat burst (256 beats at zonal-gateway, 64 at body-controller; ``rdma.rst``).
+
+Two widths are the same in every configuration and are constants of ``jice_pkg``, not fields:
+``AddrWidth`` = 48 (AXI4 address and descriptor pointer bits) and ``IdWidth`` = 4 (AXI4 ID
+bits, enough for 16 read bursts).
+
+Types. Everything that does not depend on the configuration (encodings, the descriptor and
+completion layouts, the AXI4 address and response channels, read requests, segments, AES
+operations, lent slots, output blocks, key-load requests and responses) is in ``jice_pkg``. The
+shared stream types whose widths follow the configuration (``jice_axi_r_t``, ``jice_axi_w_t``,
+``jice_rd_data_t``, ``jice_job_t``, ``jice_wjob_t``, ``jice_cpl_evt_t``, ``jice_item_t``,
+``jice_hpow_t``, ``jice_jres_t``, ``jice_ctx_t``) are not package types: each module declares
+them from its own ``Cfg`` with the macros of ``rtl/pkg/jice_cfg_types.svh``: one line
+``localparam type jice_item_t = `JICE_ITEM_T(Cfg)`` per type in its parameter list (where ports
+use them) or ``JICE_CFG_TYPEDEFS(Cfg)`` as typedefs in a module body or package (``jice_top``, the
+testbench). Modules with equal ``Cfg`` get types of equal layout, so ports connect; a module
+that uses no configuration-dependent type or width takes no ``Cfg``. Unit-local types that
+follow the configuration are declared the same way by a macro file of the unit.
 
 Interfaces between units
 ========================
 
 All streams use valid/ready: a transfer happens on a rising edge with valid and ready high;
 valid never depends combinationally on ready; payload is stable while valid is high and ready is
-low. Types are in ``jice_pkg``. Every stream is in one global job order: the scheduler issues
-jobs in one sequence to the formatter and to the write DMA, and every later unit keeps it.
+low. Types are in ``jice_pkg`` or, where their widths follow the configuration, declared from
+``Cfg`` by ``jice_cfg_types.svh`` (section "Configuration parameters"). Every stream is in one
+global job order: the scheduler issues jobs in one sequence to the formatter and to the write
+DMA, and every later unit keeps it.
 
 Scheduler to read DMA, formatter to read DMA (``jice_rd_req_t``)
   Segments of a read stream: address, byte length (1..65535), client, user field, last. The two
@@ -159,11 +198,12 @@ Scheduler to write DMA: write job (``jice_wjob_t``) and output segments (``jice_
   Pushed in the same order as the jobs to the formatter, with ``dst_segs`` output segments.
 
 Formatter to context store
-  ``ctx_req`` (valid/ready, context number), ``ctx_rsp`` (valid/ready, ``jice_ctx_t``). The store
-  holds back the response of a context whose install is in progress (install interlock). The
-  formatter asks the store whether a context is in use through ``ctx_busy_query`` (context
-  number from the store) and ``ctx_busy`` (formatter: a job tag in flight has that context); the
-  store starts an install only when the context is not in use.
+  ``ctx_req`` (valid/ready, context number), ``ctx_rsp`` (valid/ready, ``jice_ctx_t``, with the
+  usage policy ``ctx_rsp_policy``). No read is held: a read before an install's write returns the
+  old word, after it the new one. For the install interlock the formatter gives the store
+  ``ctx_busy_tags`` (a bit per job tag: the job read the context ``ctx_busy_query``, or any context
+  with ``ctx_busy_all``, and has not been released); the store answers a key-load operation only
+  after the tags that read before its write are released (``ctx.rst``).
 
 Formatter to crypto core
   * items (``jice_item_t`` with ``jice_aes_op_t``), valid/ready: every item takes one AES slot so
@@ -190,6 +230,24 @@ Write DMA to scheduler
 Register file to scheduler
   Per queue ``jice_qcfg_t`` (static while the queue is enabled), producer index (doorbell),
   a flush pulse; back per queue ``jice_qstat_t`` and completion events for interrupts.
+
+DMA engines to register file
+  ``stale_rsp_o`` of each engine: a one-cycle pulse per AXI4 R beat (read DMA) or B response
+  (write DMA) dropped because no burst waits for it (after a reset of that engine alone);
+  ``jice_regs`` takes them as ``rd_stale_i`` and ``wr_stale_i``.
+
+Inline port to context store, crypto core and register file
+  Frame start (valid/ready request ``jice_inl_start_req_t``, response ``jice_inl_start_rsp_t``
+  with the context record ``jice_ctx_t``), frame end (valid/ready request
+  ``jice_inl_end_req_t``, response ``jice_inl_end_rsp_t``, the replay read-modify-write) and
+  ``inl_res_done_i`` of the store (a frame result left the crypto core); the inline items, H
+  powers, text blocks and frame results on the ``inl_*`` ports of ``jice_gcm_core``, where an
+  inline item enters the AES ahead of a look-aside item in the cycle it is ready, and
+  ``inl_busy`` keeps the core's clock gate open while a frame is in the port. The register file
+  gives the PN exhaustion threshold and takes the threshold events and the frame counters. The
+  records and their ordering rules are in ``inline.rst`` (section "Interfaces"). The
+  scheduler's strict-priority input ``inl_req_i`` is tied to 0 in ``jice_top``: the priority is
+  taken at the crypto core input instead.
 
 AXI4 master
   The read DMA owns AR and R; the write DMA owns AW, W and B. Read IDs are burst slots
@@ -238,14 +296,13 @@ Unit ports
 ==========
 
 The port lists below are the contract between units; ``jice_top`` connects them by name. Types
-come from ``jice_pkg``; ``N`` is NumQueues. Every module also has ``clk_i`` and ``rst_ni``
-first (the register file has both clock domains).
+come from ``jice_pkg`` and ``jice_cfg_types.svh``; ``N`` is ``Cfg.NumQueues``. Every unit listed
+takes ``parameter jice_cfg_t Cfg``; the parameters shown are those besides it. Every module
+also has ``clk_i`` and ``rst_ni`` first (the register file has both clock domains).
 
 jice_aes (``rtl/aes``)::
 
-  parameter bit          Unrolled  = AesUnrolled
-  parameter bit [2:0]    KeySizes  = AesKeySizes
-  parameter int unsigned MetaWidth = 1
+  parameter int unsigned MetaWidth = 1   // Cfg.AesUnrolled, Cfg.AesKeySizes pick the pipeline
   input  in_valid_i, output in_ready_o (constant 1 when unrolled), input in_active_i,
   input  jice_aes_op_t in_op_i, input [MetaWidth-1:0] in_meta_i,
   output out_valid_o, output [127:0] out_block_o, output [MetaWidth-1:0] out_meta_o
@@ -254,7 +311,7 @@ jice_aes (``rtl/aes``)::
 
 jice_ghash (``rtl/ghash``)::
 
-  parameter int unsigned Lanes = GhashLanes, MulStages = GhashMulStages
+  // Cfg.GhashLanes (q) lanes, Cfg.GhashMulStages (L) multiplier stages
   input  blk_valid_i, output blk_ready_o, input [127:0] blk_i, input [PowWidth-1:0] blk_pow_i,
   input  blk_first_i, input blk_last_i,
   input  hpow_valid_i, output hpow_ready_o, input jice_hpow_t hpow_i,  // one per data hash
@@ -283,15 +340,25 @@ jice_gcm_core (``rtl/core``)::
   output hk_mul_res_valid_o, output [127:0] hk_mul_res_o,
   output oblk_valid_o, input oblk_ready_i, output jice_oblk_t oblk_o,
   output jres_valid_o, input jres_ready_i, output jice_jres_t jres_o,
+  // inline port: items with priority at the AES input, H powers (one per frame, no later
+  // than its first item), text blocks and frame results in frame order
+  input  inl_item_valid_i, output inl_item_ready_o, input jice_item_t inl_item_i,
+  input  jice_aes_op_t inl_aes_op_i,
+  input  inl_hpow_valid_i, output inl_hpow_ready_o, input jice_hpow_t inl_hpow_i,
+  output inl_oblk_valid_o, input inl_oblk_ready_i, output jice_oblk_t inl_oblk_o,
+  output inl_res_valid_o, input inl_res_ready_i, output jice_jres_t inl_res_o,
+  input  inl_busy_i,                         // a frame is in the inline port: gate open
   output idle_o
 
 jice_rdma (``rtl/dma``)::
 
-  parameter int unsigned MaxBursts = MaxReadBursts, RobDepth = RobBeats
+  // Cfg.MaxReadBursts outstanding bursts; reorder buffer of at least Cfg.RobBeats beats and
+  // at least MaxReadBursts x 16 beats (power of two)
   input  req_valid_i, output req_ready_o, input jice_rd_req_t req_i,
   output data_valid_o, input data_ready_i, output jice_rd_data_t data_o,
   output ar_valid_o, input ar_ready_i, output jice_axi_ax_t ar_o,
   input  r_valid_i, output r_ready_o, input jice_axi_r_t r_i,
+  output stale_rsp_o,                        // pulse per dropped R beat (no burst waiting)
   output idle_o
 
 jice_wdma (``rtl/dma``)::
@@ -304,13 +371,14 @@ jice_wdma (``rtl/dma``)::
   output aw_valid_o, input aw_ready_i, output jice_axi_ax_t aw_o,
   output w_valid_o, input w_ready_i, output jice_axi_w_t w_o,
   input  b_valid_i, output b_ready_o, input jice_axi_b_t b_i,
+  output stale_rsp_o,                        // pulse per dropped B response (no burst waiting)
   output idle_o
 
 jice_sched (``rtl/sched``)::
 
   input  global_enable_i, input jice_qcfg_t qcfg_i [N], input [15:0] qprod_i [N],
   input  qflush_i [N], output jice_qstat_t qstat_o [N],
-  input  inl_req_i, output inl_gnt_o,        // strict-priority request of the inline port
+  input  inl_req_i, output inl_gnt_o,        // tied off in jice_top (priority at the core)
   output rd_req_valid_o, input rd_req_ready_i, output jice_rd_req_t rd_req_o,
   input  rd_data_valid_i, output rd_data_ready_o, input jice_rd_data_t rd_data_i,
   output job_valid_o, input job_ready_i, output jice_job_t job_o,
@@ -328,7 +396,9 @@ jice_fmt (``rtl/fmt``)::
   input  rd_data_valid_i, output rd_data_ready_o, input jice_rd_data_t rd_data_i,
   output ctx_req_valid_o, input ctx_req_ready_i, output [CtxIdxWidth-1:0] ctx_req_o,
   input  ctx_rsp_valid_i, output ctx_rsp_ready_o, input jice_ctx_t ctx_rsp_i,
-  input  [CtxIdxWidth-1:0] ctx_busy_query_i, output ctx_busy_o,
+  input  jice_policy_t ctx_rsp_policy_i,
+  input  [CtxIdxWidth-1:0] ctx_busy_query_i, input ctx_busy_all_i,
+  output [Cfg.MaxJobs-1:0] ctx_busy_tags_o,
   output item_valid_o, input item_ready_i, output jice_item_t item_o, output jice_aes_op_t aes_op_o,
   output hpow_valid_o, input hpow_ready_i, output jice_hpow_t hpow_o,
   output ivh_valid_o, input ivh_ready_i, output jice_ghlend_t ivh_o,
@@ -342,7 +412,18 @@ jice_ctx (``rtl/ctx``)::
   output kl_rsp_valid_o, input kl_rsp_ready_i, output jice_kl_rsp_t kl_rsp_o,
   input  ctx_req_valid_i, output ctx_req_ready_o, input [CtxIdxWidth-1:0] ctx_req_i,
   output ctx_rsp_valid_o, input ctx_rsp_ready_i, output jice_ctx_t ctx_rsp_o,
-  output [CtxIdxWidth-1:0] ctx_busy_query_o, input ctx_busy_i,
+  output jice_policy_t ctx_rsp_policy_o,
+  output [CtxIdxWidth-1:0] ctx_busy_query_o, output ctx_busy_all_o,
+  input  [Cfg.MaxJobs-1:0] ctx_busy_tags_i,
+  // inline port: frame start and end (jice_inl_pkg records), frame results that left the
+  // crypto core (ctx.rst)
+  input  inl_start_req_valid_i, output inl_start_req_ready_o,
+  input  jice_inl_start_req_t inl_start_req_i,
+  output inl_start_rsp_valid_o, input inl_start_rsp_ready_i,
+  output jice_inl_start_rsp_t inl_start_rsp_o, output jice_ctx_t inl_start_rsp_ctx_o,
+  input  inl_end_req_valid_i, output inl_end_req_ready_o, input jice_inl_end_req_t inl_end_req_i,
+  output inl_end_rsp_valid_o, input inl_end_rsp_ready_i, output jice_inl_end_rsp_t inl_end_rsp_o,
+  input  inl_res_done_i,
   output hk_aes_valid_o, input hk_aes_ready_i, output jice_aeslend_t hk_aes_o,
   input  hk_aes_res_valid_i, input [127:0] hk_aes_res_i,
   output hk_mul_valid_o, input hk_mul_ready_i, output jice_ghlend_t hk_mul_o,
@@ -358,13 +439,51 @@ jice_regs (``rtl/regs``)::
   output irq_o,                                                  // APB clock domain
   output global_enable_o, output jice_qcfg_t qcfg_o [N], output [15:0] qprod_o [N],
   output qflush_o [N], input jice_qstat_t qstat_i [N],           // core clock domain
-  input  cpl_evt_valid_i, input jice_cpl_evt_t cpl_evt_i, input core_idle_i, input kl_busy_i
+  input  cpl_evt_valid_i, input jice_cpl_evt_t cpl_evt_i, input core_idle_i, input kl_busy_i,
+  // inline port (core clock domain): PN exhaustion threshold, threshold event and its context,
+  // frame counters (32 bits each, wrapping)
+  output [31:0] inl_pn_thresh_o, input inl_pn_event_i, input [CtxWidth-1:0] inl_pn_event_ctx_i,
+  input  [31:0] inl_cnt_protected_i, inl_cnt_validated_i, inl_cnt_icv_fail_i,
+  input  [31:0] inl_cnt_replay_fail_i, inl_cnt_err_i,  // err: counted in jice_top from the
+                                                       // egress status (any flag but ICV
+                                                       // and replay failures)
+  // one pulse per AXI4 R (read DMA) or B (write DMA) response dropped (core clock domain)
+  input  rd_stale_i, input wr_stale_i
+
+jice_inl (``rtl/inline``)::
+
+  // AXI4-Stream ingress (tuser: jice_sb_t on the first beat) and egress (tuser: jice_es_t on
+  // the last beat), data Cfg.DataWidth, keep Cfg.DataWidth / 8
+  input  s_axis_tvalid_i, output s_axis_tready_o, input s_axis_tdata_i, s_axis_tkeep_i,
+  input  s_axis_tlast_i, input jice_sb_t s_axis_tuser_i,
+  output m_axis_tvalid_o, input m_axis_tready_i, output m_axis_tdata_o, m_axis_tkeep_o,
+  output m_axis_tlast_o, output jice_es_t m_axis_tuser_o,
+  // context store: frame start and frame end (replay check)
+  output ctx_start_req_valid_o, input ctx_start_req_ready_i,
+  output jice_inl_start_req_t ctx_start_req_o,
+  input  ctx_start_rsp_valid_i, output ctx_start_rsp_ready_o,
+  input  jice_inl_start_rsp_t ctx_start_rsp_i, input jice_ctx_t ctx_start_rsp_ctx_i,
+  output ctx_end_req_valid_o, input ctx_end_req_ready_i, output jice_inl_end_req_t ctx_end_req_o,
+  input  ctx_end_rsp_valid_i, output ctx_end_rsp_ready_o, input jice_inl_end_rsp_t ctx_end_rsp_i,
+  // crypto core: items, H powers, text blocks, frame results
+  output inl_item_valid_o, input inl_item_ready_i, output jice_item_t inl_item_o,
+  output jice_aes_op_t inl_aes_op_o,
+  output inl_hpow_valid_o, input inl_hpow_ready_i, output jice_hpow_t inl_hpow_o,
+  input  inl_oblk_valid_i, output inl_oblk_ready_o, input jice_oblk_t inl_oblk_i,
+  input  inl_res_valid_i, output inl_res_ready_o, input jice_jres_t inl_res_i,
+  output inl_busy_o,                         // a frame is in the port: keep the core's clock on
+  // register file: PN threshold and event, frame counters (wrapping)
+  input  [31:0] pn_thresh_i, output pn_event_o, output [CtxWidth-1:0] pn_event_ctx_o,
+  output [31:0] cnt_protected_o, cnt_validated_o, cnt_icv_fail_o, cnt_replay_fail_o,
+  output [31:0] cnt_malformed_o,
+  output idle_o                              // no frame in the port
 
 Top-level ports (``jice_top``)
 ==============================
 
 ::
 
+  parameter jice_cfg_t Cfg = jice_cfg_pkg::JiceCfgZonalGateway
   // core clock and reset, APB clock and reset (active low, asynchronous)
   input  clk_i, rst_ni, apb_clk_i, apb_rst_ni,
   // design for test: forces clock gates open, bypasses reset synchronizers
@@ -374,7 +493,8 @@ Top-level ports (``jice_top``)
   output [31:0] prdata_o, pready_o, pslverr_o,
   // interrupt, level, APB clock domain
   output irq_o,
-  // AXI4 master (m_axi_<channel><signal>_<dir>), IDs IdWidth, data DataWidth
+  // AXI4 master (m_axi_<channel><signal>_<dir>), IDs IdWidth, data Cfg.DataWidth, strobes
+  // Cfg.DataWidth / 8
   output m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
          m_axi_awlock_o, m_axi_awcache_o, m_axi_awprot_o, m_axi_awqos_o, m_axi_awvalid_o,
   input  m_axi_awready_i,
@@ -385,7 +505,8 @@ Top-level ports (``jice_top``)
   input  m_axi_arready_i,
   input  m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i,
   output m_axi_rready_o,
-  // AXI4-Stream ingress from the MAC; tuser carries jice_sb_t on the first beat of a frame
+  // AXI4-Stream ingress from the MAC (tdata Cfg.DataWidth, tkeep Cfg.DataWidth / 8 bits);
+  // tuser carries jice_sb_t on the first beat of a frame
   input  s_axis_tvalid_i, output s_axis_tready_o, input s_axis_tdata_i, s_axis_tkeep_i,
   input  s_axis_tlast_i, s_axis_tuser_i [SidebandWidth],
   // AXI4-Stream egress to the MAC; tuser carries jice_es_t on the last beat of a frame
@@ -394,5 +515,7 @@ Top-level ports (``jice_top``)
   // key-load port from the HSM (core clock domain)
   input  kl_req_valid_i, output kl_req_ready_o, input [1:0] kl_req_op_i, [7:0] kl_req_ctx_i,
   input  [1:0] kl_req_key_size_i, [255:0] kl_req_key_i,
+  input  [63:0] kl_req_sci_i, [31:0] kl_req_replay_window_i, [31:0] kl_req_next_pn_i,
+  input  [PolicyWidth-1:0] kl_req_policy_i,      // jice_policy_t
   output kl_rsp_valid_o, input kl_rsp_ready_i, output [1:0] kl_rsp_op_o, [7:0] kl_rsp_ctx_o,
   output [1:0] kl_rsp_status_o

@@ -5,9 +5,9 @@ Cycle budget of the targets
 The four zonal-gateway targets of the requirements, counted per job against a memory with a
 50-cycle read latency, a 128-bit bus, q = 4, L = 4 and the AES-256 pipeline latency of
 ``jice_aes`` (LA = 56 cycles: 14 rounds of four stages, the initial AddRoundKey folded into the
-first stage; doc/aes.rst gives the latency of every key-size set). The measured figures are printed by
-``make perf`` (``PERF`` lines) and listed in the README; a missed target stands in
-doc/known-issues.rst.
+first stage; ``aes.rst`` gives the latency of every key-size set). The measured figures are
+printed by ``make perf`` (``PERF`` lines) and listed in the README; a missed target stands in
+``known-issues.rst``.
 
 Resources per job
 =================
@@ -39,11 +39,11 @@ cycles and the W channel 258 beats. With jobs overlapped (the formatter issues t
 reads while the current job streams, the GHASH accumulator sets ping-pong, the write DMA tracks
 several jobs) a job costs about 262 cycles for 256 output beats: 256 / 262 = 0.977 beats per
 cycle, above 0.92. Reads in flight: one 16-beat burst per 16 cycles, each held about 66 cycles,
-so about 4 slots and 66 beats of the 128-beat reorder buffer: the bandwidth-delay product
+so about 4 slots and 66 beats of the 256-beat reorder buffer: the bandwidth-delay product
 (50 cycles at one beat per cycle) fits.
 
 Target 2: one 64 B job (16 B AAD) per 10 cycles, key change on every job, eight queues
-===================================================================================
+======================================================================================
 
 Per job the R channel carries 9 beats and the crypto core 7 items: both fit in 10 cycles. Reads
 in flight: 2.25 bursts per job held about 56 cycles each give 12.6 slots of 16.
@@ -68,24 +68,40 @@ the pipeline, and the H powers of each hash travel to GHASH beside its first blo
 flight: a job tag is held from the formatter's read issue to the job result, through the read
 latency, the items, the AES pipeline and GHASH, about 125 to 135 cycles, so about 13 tags at one
 job per 10 cycles. With 16 tags the queueing around that mean held the rate at 11.8 cycles per
-job (``make perf`` before the change); zonal-gateway therefore has 32 tags (MaxJobs); the write DMA keeps more jobs (data written,
-responses pending): its job table holds 2 x MaxJobs jobs. Each queue, served once per 80 cycles with
-weight 1, holds four prefetched descriptors, which cover far more than the 50-cycle fetch.
+job (``make perf`` with MaxJobs = 16); zonal-gateway therefore has 32 tags (MaxJobs); the
+write DMA keeps more jobs (data written, responses pending): its job table holds 2 x MaxJobs
+jobs. Each queue, served once per 80 cycles with weight 1, holds four prefetched descriptors,
+which cover far more than the 50-cycle fetch.
 
 Target 3: inline, 72 cycles from the first ingress beat to the first egress beat (AES-256)
-========================================================================================
+==========================================================================================
 
-The inline port is not built (doc/known-issues.rst). Its budget: ingress register 1, sideband
-decode and context read (single-port RAM and output register) 3, counter block 1, AES-256
-pipeline 56, XOR and egress register 2: 63 cycles, with the frame's beats waiting in a 64-entry
-buffer meanwhile. In integrity-only mode the first beat needs no keystream and leaves after about
-4 cycles.
+The budget and the structure that sets it are in the inline port specification
+(``inline.rst``, sections "Latency and priority" and "Microarchitecture"): context read, J0 into
+the crypto core at cycle 4, and the egress holding a frame's first beat until its tail (ICV,
+status) is sure to be ready, 69 cycles after the J0 item. Measured by ``make perf`` (README,
+"Measured results"): 73 cycles from the first ingress beat to the first egress beat of a
+protected AES-256 frame, idle and under look-aside AES-256 saturation, against the target of 72:
+missed by one cycle (``known-issues.rst``); 77 cycles for a validated frame.
+
+What the crypto core contributes, measured by ``dv/unit/core`` (``make test``; zonal-gateway,
+look-aside items offered in every cycle): every inline item enters the AES in the cycle it is
+offered (strict priority at block granularity, its own credits), also after idle periods that
+closed the clock gate (the inline port keeps it open with ``inl_busy_i``); inline TEXT item
+taken -> output block valid 57 cycles = LA + 1.
 
 Target 4: the ICV within 16 cycles of the last payload beat
-==========================================================
+===========================================================
 
-From the cycle the last text block leaves the AES pipeline (t): ciphertext into the GHASH
-pending FIFO t+1, the length block follows at t+2, its product leaves the L = 4 multiplier at
-t+6, the lane accumulators are combined at t+7, XOR with E(K, J0) and truncation at t+8, output
-register t+9: 9 cycles, within 16. The look-aside path adds the write DMA's tag write; the inline
-port (not built) would append the ICV on the egress beat after the last payload beat.
+The tail is budgeted in the inline port specification (``inline.rst``, sections "Latency and
+priority" and "Microarchitecture"). The crypto core gives the frame result LA + q + L = 64
+cycles after the LEN item entered it (AES, the frame's last q - 1 blocks and LEN through the GHASH
+look-ahead, the multiplier, the tag unit's output register), which ``dv/unit/core``
+(``make test``) measures for every frame of at least q hash blocks with look-aside items
+saturating the core; the port's egress hold still assumes LA + q + L + 1 = 65, one cycle more
+than needed, which is the cycle target 3 misses. Measured by ``make perf``
+(README, "Measured results"): the egress beat of the last ICV byte follows that of the last
+payload byte by 1 cycle, idle and loaded (2 cycles at body-controller).
+
+The look-aside path: LEN taken -> job result LA + q + L + 1 = 65 cycles (pending FIFO one more),
+plus the write DMA's tag write.

@@ -2,9 +2,10 @@
 Common cells
 ============
 
-Every unit builds on these cells of ``rtl/common/``. All have active-low asynchronous reset
-(``rst_ni``), check their parameters at elaboration and carry concurrent assertions on their
-handshakes. Streams follow the valid/ready contract of the architecture specification.
+Every unit builds on these cells of ``rtl/common/``. All but the RAM wrappers and the clock
+gate have active-low asynchronous reset (``rst_ni``); all check their parameters at elaboration
+and carry concurrent assertions on their handshakes or ports. Streams follow the valid/ready
+contract of the architecture specification.
 
 =================  ============================================================================
 Cell               Ports and behaviour
@@ -19,14 +20,15 @@ jice_spill_reg     ``#(type T = logic)``; ``clk_i, rst_ni, in_valid_i, in_ready_
                    ready paths, full throughput.
 jice_ram_1p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, req_i, we_i,
                    addr_i, wdata_i, rdata_o``. Synchronous, one port, read data one cycle after
-                   a read request, held until the next read. Arrays over 4,096 bits map to ASAP7
-                   macros when ``JICE_ASAP7_MACROS`` is defined.
+                   a read request, held until the next read. Mapping and contract: section
+                   "RAM wrappers and their technology mapping".
 jice_ram_2p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, wr_en_i, wr_addr_i,
                    wr_data_i, rd_en_i, rd_addr_i, rd_data_o``. One write and one read port,
-                   read latency one cycle, a read of the address being written returns the old
-                   data. Macro mapping as for jice_ram_1p.
-jice_clk_gate      ``clk_i, en_i, test_en_i, clk_o``: latch-based integrated clock gate model;
-                   ``test_en_i`` forces the clock on for scan.
+                   read latency one cycle, read data held until the next read; no read of the
+                   address written in the same cycle. Same section.
+jice_clk_gate      ``clk_i, en_i, test_en_i, clk_o``: integrated clock gate; a latch and an AND
+                   gate, or the platform's ICG cell with ``JICE_ASAP7_CELLS``. ``test_en_i``
+                   forces the clock on for scan.
 jice_sync          ``#(int unsigned Width = 1, logic [Width-1:0] ResetValue = '0)``; ``clk_i,
                    rst_ni, d_i, q_o``: two-flop synchronizer of level signals.
 jice_rst_sync      ``clk_i, rst_ni, test_en_i, rst_no``: asynchronous assertion, synchronous
@@ -49,3 +51,166 @@ jice_wrr_arb       ``#(int unsigned N = 2, int unsigned WeightWidth = 4)``; ``cl
 
 The assertion macros are in ``jice_assert.svh`` (``JICE_ASSERT``, ``JICE_ASSERT_KNOWN``,
 ``JICE_ASSERT_ONEHOT0``, ``JICE_STATIC_ASSERT``).
+
+RAM wrappers and their technology mapping
+=========================================
+
+Every RAM of the engine is a ``jice_ram_1p`` or ``jice_ram_2p`` instance. Each wrapper has two
+mappings, chosen at elaboration: a flop array (the default, and at every define for arrays of
+4,096 bits or less), and with ``JICE_ASAP7_MACROS`` a grid of the platform's memory macros for
+arrays over 4,096 bits (``jice_ram_1p_asap7``, ``jice_ram_2p_asap7``; the flow refuses a flop
+memory over that size). Synthesis defines it (``syn/config.mk``). Both mappings behave the same
+at the wrapper ports, cycle for cycle, for every access the contract allows.
+
+Contract
+--------
+
+=================  ============================================================================
+Wrapper            Behaviour at the ports, every mapping
+=================  ============================================================================
+jice_ram_1p        A read (``req_i && !we_i``) in cycle t shows the word in ``rdata_o`` from
+                   t + 1 until the cycle after the next read: over idle cycles and over writes,
+                   also of the same address. A write (``req_i && we_i``) writes the whole word
+                   and leaves ``rdata_o`` unchanged; a read in the cycle after it returns the
+                   new word.
+jice_ram_2p        A read (``rd_en_i``) in cycle t shows the word in ``rd_data_o`` from t + 1
+                   until the cycle after the next read, whatever is written meanwhile. A write
+                   (``wr_en_i``) and a read of another address may share a cycle; a read in
+                   the cycle after a write returns the new word. A read of the address written
+                   in the same cycle is not allowed: the register-file macros leave its data
+                   undefined. ``RdWrSameAddr_A`` checks it in every simulation at every mapping.
+Both               ``rdata_o`` / ``rd_data_o`` is undefined until the first read; the contents
+                   are not reset and undefined until written. Addresses stay below Depth
+                   (asserted).
+=================  ============================================================================
+
+No user reads the address it writes in the same cycle: the reorder buffer reads a position only
+in a cycle after its write and rewrites it only after its read; the core's RAM FIFOs
+(``jice_gcm_ram_fifo``) read only entries written in earlier cycles and take no write when full;
+the descriptor prefetch buffer writes only free slots and reads only landed ones; the list buffer
+of the scheduler reads only landed entries. The context store moves each read word into its
+response register the cycle after the read, and after each key-load write it reads the key RAM
+again (a requester's read or a purge read), so that no word older than the write stays at the
+RAM output or in the wrappers' hold (``ctx.rst``, purge after a write); the hold still keeps the
+last read word until the next read, which is part of the contract.
+
+Macro mapping
+-------------
+
+The macros behave as the platform's views describe them: read data is valid only in the cycle
+after a read with the chip (or read) enable high; after an edge without the enable, or after a
+write, the output is undefined. The macro grid therefore carries a hold register:
+
+* ``rd_valid_q`` records that a read took the last edge; in that cycle the output is the grid's
+  (row selected by the registered row of the read), and the same cycle loads it into
+  ``hold_q``; in every later cycle until the next read the output is ``hold_q``. The path from
+  the macro clock to the wrapper output gains one 2:1 multiplexer; the read latency stays one
+  cycle.
+* Cost beside the macros: Width + 1 flops, and RowWidth flops for the row of the read (constant
+  with one row). At zonal-gateway 1,584 hold flops (context store 1,024, reorder buffer 128,
+  prefetch buffer 128, AES delay FIFO 170, output-block FIFO 134) and five read flags; at
+  body-controller 768 (the context store, its only macro RAM) and one read flag. For comparison,
+  the macros take about 13,260 um^2 at zonal-gateway, the hold flops about 460 um^2 as
+  DFFHQNx1 (0.2916 um^2 each; about 580 um^2 as the DFFHQx4 that the flow picks for flops
+  without reset under ``SYNTH_ARGS = -noabc``), plus their enable multiplexers.
+* ``rd_valid_q`` has no reset (the wrappers have no reset port): it is rewritten every cycle, so
+  it is known one cycle after the request is, and like the flop mapping's read register it only
+  matters once a read has been made.
+
+Macro choice: among the candidates the grid with the fewest bits (rows = ceil(Depth / macro
+depth), columns = ceil(Width / macro width)), then the grid with the fewest macros, then the
+first in the list. Columns split the width (the last one zero-padded), rows split the depth
+(the top one may be partly used); only the addressed row has its chip, read or write enable
+high. The single-port macros have no write mask; the register files' mask is tied to all ones.
+
+======================  ==========================  ==========================================
+Wrapper                 Candidates, in order        Instances at the shipped configurations
+======================  ==========================  ==========================================
+jice_ram_1p_asap7       fakeram7_256x256,           context store key RAM: zonal-gateway
+                        fakeram7_64x256,            256 x 1024, 4 fakeram7_256x256;
+                        fakeram7_128x64,            body-controller 16 x 768, 3
+                        fakeram_256x128,            fakeram7_64x256. Context store PN RAM:
+                        fakeram_256x64,             zonal-gateway 256 x 98, 1 fakeram_256x128;
+                        fakeram7_256x32             body-controller 16 x 98, flops
+jice_ram_2p_asap7       fakeregfile_128x64,         zonal-gateway: reorder buffer 256 x 128,
+                        fakeregfile_64x64,          4 fakeregfile_128x64; prefetch buffer
+                        fakeregfile_32x46           128 x 128, 2 fakeregfile_128x64; write DMA
+                                                    completion fields 64 x 100, 2
+                                                    fakeregfile_64x64, and burst buffer
+                                                    32 x 145, 4 fakeregfile_32x46; AES delay
+                                                    FIFO (170 bits) 8 and output-block FIFO
+                                                    (134 bits) 6 fakeregfile_32x46;
+                                                    body-controller: none
+======================  ==========================  ==========================================
+
+The reorder-buffer, PN-RAM and write-DMA rows are taken from the unit documents (``rdma.rst``,
+``ctx.rst``, ``wdma.rst``), not from a new read of the elaborated top; the hold-flop counts
+above predate them (the reorder buffer, the PN RAM and the write DMA RAMs add hold flops of
+their widths), as do the crypto core's other RAM FIFOs and the inline port's buffers
+(``core.rst``, ``inline.rst``), which this table does not list.
+The instance list was read from the elaborated top (Yosys ``read_slang`` with the define, and
+the model register of a simulation with ``+asap7_models_verbose``).
+
+Clock gate mapping
+------------------
+
+``jice_clk_gate`` is a latch, transparent while ``clk_i`` is low and taking ``en_i ||
+test_en_i``, and an AND of the clock with the latch; with ``JICE_ASAP7_CELLS`` it is the
+platform's ``ICGx1_ASAP7_75t_R`` (pins CLK, ENA, SE, GCLK; the same function, Liberty
+``latch_posedge_precontrol``). An enable change in the high phase neither cuts nor starts a
+pulse.
+
+Simulation models
+-----------------
+
+``dv/tech/asap7/`` holds models written from the platform's Liberty views (pin lists, clocks and
+the read and write functions), one module per macro the wrappers can instantiate and one for the
+ICG cell, each named as the platform's cell with its pins; ``asap7_models.f`` lists them with the
+two macro-grid wrappers. The macro behaviour is in ``jice_asap7_sram_model`` (one port:
+``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``) and
+``jice_asap7_regfile_model`` (``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``;
+``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``):
+
+* a read with the enable high shows the word after the edge; the output is undefined after an
+  edge without the enable, after a write (single-port) and for a read of the address written at
+  the same edge (register file);
+* undefined is X in a 4-state simulator and, in Verilator (2-state), a new pseudo-random value
+  on every such edge, so a design that uses it fails its data checks; in a 4-state simulator an
+  unknown enable or address corrupts the array. The values come from a generator of each model
+  instance (xorshift, seeded from its path and ``+seed``), not from ``$urandom``: Verilator
+  draws ``$urandom`` from one generator shared with the testbench, so models calling it would
+  change a test's stimulus between the flop and the macro mapping;
+* writes store the whole word (register file: the bits selected by ``wmask_in``); contents start
+  undefined.
+
+Each model notes its cell name and hierarchical path in ``jice_asap7_model_pkg`` at time 0; a
+testbench counts them to check the grid that a wrapper built. The models run in Verilator and in
+Icarus (4-state, for a netlist started from X). They follow the Liberty views rather than the
+behavioural Verilog shipped with the platform, whose single-port write ORs the new word into the
+old one and whose register-file modules carry the pins of a single-port macro.
+
+Tests
+-----
+
+==================================  ===========================================================
+Test                                Check
+==================================  ===========================================================
+dv/unit/ram, dv/unit/ram_asap7      19 wrapper instances (12 single-port, 7 two-port) run the
+                                    same kind of random sequence, flop mapping and macro mapping
+                                    (``+define+JICE_ASAP7_MACROS``): every macro kind, grids of
+                                    several rows and columns, partly used rows and columns, the
+                                    shipped context and reorder-buffer shapes, the smallest array
+                                    over the limit, arrays of exactly 4,096 bits. Read data is
+                                    checked every cycle against a model array, including data
+                                    held over idle cycles and over writes of other and of the
+                                    held address; each scenario must occur; the macro count and
+                                    kind below each instance are checked against values typed in
+                                    per size.
+dv/unit/clk_gate,                   The gated clock against the enable sampled at each rising
+dv/unit/clk_gate_asap7              edge, enable changes in both phases, every clk_o change on a
+                                    clock edge and in its direction (no glitch, no cut pulse);
+                                    latch model and ICG cell model.
+dv/top/top_smoke_macro (_bc),       The top-level smoke and random tests with both mappings
+dv/top/top_random_macro (_bc)       defined and the models, at zonal-gateway and
+                                    body-controller.
+==================================  ===========================================================

@@ -10,28 +10,40 @@ points.
 What is run
 ===========
 
-The testbench ``tb_jice_top`` is built once per shipped configuration with the same file lists,
-top module and flags as ``dv/bin/run_test`` (``--assert``, ``--x-assign unique``,
+The testbench ``tb_jice_top`` is built once per shipped configuration from the union of the file
+lists and flags of the tests' ``test.conf`` (the error and flush tests add the idle probe
+``jice_idle_bind``), with the flags of ``dv/bin/run_test`` (``--assert``, ``--x-assign unique``,
 ``--x-initial unique``), plus Verilator ``--coverage-line --coverage-user``. The model goes to
-``build/cov/model_<config>/``. These tests then run on it with the plusargs of their own
-``test.conf`` and ``+verilator+rand+reset+2``, each writing ``build/cov/<test>/coverage.dat``:
+``build/cov/model_<config>/``. These tests then run on it, up to four at once (``COV_JOBS``), with
+the plusargs of their own ``test.conf`` and ``+verilator+rand+reset+2``, each writing
+``build/cov/<test>/coverage.dat``:
 
-================  =================  ===============================================
-Configuration     Tests              Content
-================  =================  ===============================================
-zonal-gateway     top_directed       registers, key-load port, every key size, direction, tag length
-                  top_random         random jobs, backpressure, key installs under traffic
-                  top_errors         SLVERR and DECERR at every job phase beside clean jobs
-                  top_reset          reset under traffic
-body-controller   the same four,     same tests, seeds of the ``_bc`` test directories
-                  ``_bc`` suffix
-================  =================  ===============================================
+================  ======================  ==========================================================
+Configuration     Tests                   Content
+================  ======================  ==========================================================
+zonal-gateway     top_directed            registers, key-load port, every key size, direction, tag
+                                          length, malformed descriptors, flush
+                  top_random              random jobs, backpressure, key installs under traffic
+                  top_errors              SLVERR and DECERR on every beat position of every job
+                                          phase, random errors in random traffic
+                  top_flush               a queue flushed again and again beside random traffic
+                  top_reset               reset under traffic
+                  top_lists               gather and scatter list checks
+                  top_vectors             the AES-GCM vector file
+                  top_inline_vectors,     the inline port: MACsec vectors, random frames with
+                  top_inline_random,      look-aside traffic, start and end errors, replay window
+                  top_inline_errors,
+                  top_inline_replay
+body-controller   the same but            same tests, seeds of the ``_bc`` test directories
+                  top_vectors, ``_bc``
+================  ======================  ==========================================================
 
-A test passes by the rule of ``dv/bin/run_test`` (exit code 0, a ``TEST PASSED`` line, no
-``TEST FAILED`` or ``%Error`` line) and must also write its ``coverage.dat``; the wall-clock limit
-of each test is twice that of its ``test.conf``. ``verilator_coverage --write`` merges the eight
-files into ``build/cov/merged.dat``, and ``--write-info`` turns that into the LCOV file
-``build/cov/merged.info``.
+``COV_ZGW_TESTS`` and ``COV_BC_TESTS`` replace the lists for a partial run, ``COV_OUT`` the
+output folder. A test passes by the rule of ``dv/bin/run_test`` (exit code 0, a ``TEST PASSED``
+line, no ``TEST FAILED`` or ``%Error`` line) and must also write its ``coverage.dat``; the
+wall-clock limit of each test is twice that of its ``test.conf``. ``verilator_coverage --write``
+merges the files into ``build/cov/merged.dat``, and ``--write-info`` turns that into the LCOV
+file ``build/cov/merged.info``.
 
 What is reported
 ================
@@ -42,56 +54,65 @@ What is reported
   ``dv/`` and elsewhere are left out. A line or branch compiled in both configurations counts
   once and is covered when either configuration hits it. Figures are given per unit folder of
   ``rtl/`` and in total.
-* Cover points: every bin and cross bin of the covergroups of ``dv/env/jice_coverage.svh``
-  (points of type ``covergroup`` in ``coverage.dat``), per covergroup and in total. A bin of the
-  same name in both configurations counts once.
+* Cover points: every bin and cross bin of the covergroups of ``dv/env/jice_coverage.svh`` and
+  ``dv/env/jice_inl_coverage.svh`` (points of type ``covergroup`` in ``coverage.dat``), per
+  covergroup and in total. A bin of the same name in both configurations counts once.
 
 The script prints ``UNIT`` lines, ``COVERAGE branch <pct> target 90 MET|MISSED``,
-``COVERAGE line <pct> target 90 MET|MISSED``, ``COVERPOINTS`` lines and ``COVERAGE user <pct>``,
-and keeps them in ``build/cov/summary.txt``. It exits non-zero when a build or a test fails, when
-``verilator_coverage`` fails, or when a figure cannot be read from the merged data. A missed
-target is printed as ``MISSED``, not turned into a failure of the run.
+``COVERAGE line <pct> target 90 MET|MISSED``, ``COVERPOINTS`` lines, the excluded bins with their
+reasons, ``COVERAGE user <pct>`` and the first 60 missed bins (``COVERPOINT MISSED``; all of
+them in ``build/cov/missed_bins.txt``), and keeps them in ``build/cov/summary.txt``. It exits
+non-zero when a build or a test fails, when ``verilator_coverage`` fails, when a figure cannot
+be read from the merged data, or when a goal is missed: line or branch coverage below 90 %, or a
+cover-point bin not hit and not excluded. Each missed goal has a ``GOAL MISSED`` line; the run
+ends with ``COVERAGE all goals met`` or ``COVERAGE FAILED``.
 
 Exclusions
 ==========
 
-None. No line, branch, file or unit is excluded from the figures below.
+No line, branch, file or unit is excluded from the figures below. One cover-point bin is
+excluded, with the reason printed by the script: ``cg_inl_flags.cp_flag.ctx_err`` (the inline
+CTX_ERR flag; no context-word error injection is reachable from the top level, test plan "Not
+covered yet").
 
 Results
 =======
 
-Two runs of ``make coverage`` on this tree gave the same figures; every test passed in both. The
-coverage builds took 104 s to 112 s (zonal-gateway) and 97 s to 103 s (body-controller) with
-``-j 8``, the eight tests 0 s to 9 s each, and the whole run 235 s to 248 s.
+One run of the script with these test lists (``COV_JOBS=3``, on a machine loaded by other
+builds): the coverage builds took 509 s (zonal-gateway) and 554 s (body-controller), the whole
+run 1,310 s. Every test passed but ``top_inline_random`` at zonal-gateway, which stopped on its
+own check "no inline frame in the port at the reset" (the test resets after its frame, job and
+key-rotation threads have ended and expects frames still in the port; in this run none were
+left); its coverage data up to that point is merged. The run exited 1 with ``GOAL MISSED: 35
+cover-point bins``: all 35 are crosses of ``cg_inl_frame`` (mode x direction x length residue x
+key size).
 
 =========  ======================  ======================
 Unit       Line                    Branch
 =========  ======================  ======================
-aes        72.9 % (299/410)        81.9 % (190/232)
-common     97.6 % (207/212)        96.8 % (245/253)
-core       100.0 % (91/91)         100.0 % (66/66)
-ctx        97.9 % (184/188)        96.9 % (63/65)
-dma        100.0 % (598/598)       100.0 % (320/320)
-fmt        98.0 % (389/397)        97.0 % (130/134)
-ghash      97.4 % (226/232)        97.8 % (267/273)
-regs       100.0 % (350/350)       100.0 % (70/70)
-sched      98.3 % (525/534)        98.9 % (183/185)
+aes        73.3 % (299/408)        81.9 % (190/232)
+common     97.0 % (161/166)        96.0 % (190/198)
+core       100.0 % (101/101)       100.0 % (76/76)
+ctx        99.4 % (353/355)        97.7 % (125/128)
+dma        99.7 % (678/680)        100.0 % (248/248)
+fmt        98.1 % (423/431)        97.4 % (151/155)
+ghash      97.8 % (265/271)        96.6 % (168/174)
+inline     100.0 % (572/572)       100.0 % (532/532)
+regs       97.7 % (459/470)        95.7 % (90/94)
+sched      99.8 % (637/638)        99.6 % (268/269)
 tag        100.0 % (14/14)         100.0 % (10/10)
-top        100.0 % (1/1)           100.0 % (2/2)
-**Total**  **95.3 % (2884/3027)**  **96.0 % (1546/1610)**
+top        100.0 % (10/10)         100.0 % (6/6)
+**Total**  **96.5 % (3972/4116)**  **96.8 % (2054/2122)**
 =========  ======================  ======================
 
-Both totals meet the 90 % target (``COVERAGE line 95.3 target 90 MET``,
-``COVERAGE branch 96.0 target 90 MET``). Cover points: 206 of 206 bins hit (cg_crypto 76/76,
-cg_iv 19/19, cg_layout 16/16, cg_lengths 64/64, cg_status 31/31).
+Both totals meet the 90 % target (``COVERAGE line 96.5 target 90 MET``,
+``COVERAGE branch 96.8 target 90 MET``). Cover points: 339 of 375 bins hit (cg_crypto 76/76,
+cg_iv 19/19, cg_layout 16/16, cg_lengths 64/64, cg_status 31/31, cg_inl_events 2/2,
+cg_inl_flags 7/8 with ctx_err excluded, cg_inl_frame 124/159).
 
-Unit folder ``aes`` is below the target on its own. All 111 of its unhit lines are in
-``rtl/aes/jice_aes_pkg.sv``: functions that build constants at elaboration (latency and width
-helpers, the isomorphism matrices and their check, Rcon, the round-control table and its check),
-which Verilator instruments but never runs in simulation, and ``jice_aes_sbox``, which no module
-calls. The other unhit lines are in ``jice_gf128_mul`` (6, an elaboration helper),
-``jice_sched_list`` (9), ``jice_fmt_ivh`` (8), ``jice_fifo`` (3), ``jice_ctx`` (3),
-``jice_hs_cdc`` (2) and ``jice_ctx_hpow`` (1); ``build/cov/merged.info`` lists them by line.
+Unit folder ``aes`` is below the target on its own: its unhit lines are in
+``rtl/aes/jice_aes_pkg.sv``, functions that build constants at elaboration, which Verilator
+instruments but never runs in simulation. ``build/cov/merged.info`` lists every unhit line.
 These lines are still counted: they are not excluded.
 
 What is not measured

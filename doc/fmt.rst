@@ -28,21 +28,25 @@ Structure
               |   (blocks)    \                 | done, J0            ivh_res <|--- core
               |                \--AAD,TEXT,TAG-> jice_fmt_item ----------------|--> items, hpow
               +----------------------------------------------------------------+
-   jres_done ---> jice_fmt_tags (free tags, ctx_busy query) <-- use (context taken)
+   jres_done ---> jice_fmt_tags (free tags, ctx_busy_tags) <-- ctx_req taken (context read)
 
-=================  =============================================================================
-Module             Function
-=================  =============================================================================
-jice_fmt           Intake, the three FIFOs, block routing by read client, interface assertions.
-jice_fmt_tags      Job tag table: lowest free tag, release on job result, context of each tag,
-                   registered parallel compare for ``ctx_busy_o``.
-jice_fmt_rdreq     Read requests of one job per record, one request per cycle.
-jice_fmt_blk       Read words (bus order) to 16-byte blocks (block order, zero past the valid
-                   bytes); two words per block at DataWidth 64. Spill register at the output.
-jice_fmt_ivh       IV-hash sequencer: J0 of IVs other than 96 bits through ``ivh``.
-jice_fmt_item      Item generator: the items of each job, one per cycle; H powers on ``hpow``.
-jice_fmt_pkg       Job, read and block records; mask, power and block-count helpers.
-=================  =============================================================================
+==================  =============================================================================
+Module              Function
+==================  =============================================================================
+jice_fmt            Intake, the three FIFOs, block routing by read client, interface assertions.
+jice_fmt_tags       Job tag table: lowest free tag, release on job result, context of each tag,
+                    which tags read their context, registered parallel compare for
+                    ``ctx_busy_tags_o``.
+jice_fmt_rdreq      Read requests of one job per record, one request per cycle.
+jice_fmt_blk        Read words (bus order) to 16-byte blocks (block order, zero past the valid
+                    bytes); two words per block at DataWidth 64. Spill register at the output.
+jice_fmt_ivh        IV-hash sequencer: J0 of IVs other than 96 bits through ``ivh``.
+jice_fmt_item       Item generator: the items of each job, one per cycle; H powers on ``hpow``.
+jice_fmt_pkg        Block counts, the block record and the block-count helper.
+jice_fmt_types.svh  Job and read-request records, whose widths follow the configuration,
+                    declared in each module from its Cfg. The word mask and power helpers
+                    are functions of the modules that use them.
+==================  =============================================================================
 
 Request side
 ============
@@ -73,7 +77,8 @@ consecutive jobs follow without a gap. A compact job needs two or three requests
 The request side runs ahead of the data side by up to JobFifoDepth jobs (default MaxJobs), so
 the reads of the following jobs are in flight while the current job streams; the context
 requests of those jobs are answered in order by the context store, which keeps one response in
-its output register and one in its RAM output.
+its output register and reads the next one when that is taken (one read per 3 cycles, so only
+empty jobs back to back lose a cycle each).
 
 Assumption on the scheduler: it presents all read segments of a job without waiting for a read.
 The read arbiter keeps a stream's segments together until ``last``, so a segment that depended
@@ -94,14 +99,24 @@ IV_LEN != 12 it sends the IV hash blocks on ``ivh_o`` (``raw`` = 0): the IV, zer
 the descriptor for up to 16 bytes, else from the RD_IV stream), then 0^64 || [len(IV)]_64;
 block i of n has ``h`` = H^min(q, n - i), ``first`` on the first and ``last`` on the length
 block. The H powers come from the head's context response, which the store holds until the item
-generator takes it. ``ivh_res`` becomes J0. For a context without a key it drops the RD_IV
-stream instead. One IV hash is in flight at a time. A read error on the IV stream marks the job.
+generator takes it. ``ivh_res`` becomes J0. For a context without a key, or whose usage policy
+forbids the job, it drops the RD_IV stream instead. The H power in the lent-slot register is
+zeroed once the slot is taken. One IV hash is in flight at a time. A read error on the IV stream
+marks the job.
 
 ``jice_fmt_item`` starts a job when the job FIFO head is valid, its J0 is ready (96-bit IV: at
 once; else ``jice_fmt_ivh`` done), its context response is valid (status ST_OK) and the
 previous job's H powers have left. In that cycle it takes the context response, loads the job's
-key into the AES operand register, loads the H powers into the ``hpow`` register and tells the
-tag table that the job now uses its context.
+key into the AES operand register and the H powers into the ``hpow`` register (both zero when
+the context has no key or its policy forbids the job). The key is zeroed when the job's last
+item is taken (unless the next J0 loads another in that cycle), the ``hpow`` register when the
+core takes the powers, so no copy of a key or H stays in the formatter behind its job.
+
+Usage policy (``ctx_rsp_policy_i``, checked against the job at the job FIFO head, programming
+model status ST_POLICY): the job is allowed when ``allow_lookaside`` is set, the bit of its queue
+in ``queues`` is set, its direction is allowed (``allow_decrypt`` for a decryption that verifies a
+tag, ``allow_encrypt`` for an encryption or a GMAC job) and, on a ``gmac_only`` context, it has no
+text. A job with a key and a forbidden use runs like a job without a key, with status ST_POLICY.
 
 Item contract
 =============
@@ -141,9 +156,10 @@ the core's accumulators are released normally. An IV stream error marks J0 and a
 
 A job whose context has no key still has its reads in flight (the request side runs ahead of
 the context response), and the write DMA expects its output bytes. The item generator runs the
-job's normal sequence with status ST_NO_KEY on every item, with the zeroized context's key and
-powers; the crypto core writes zero output blocks for items with an error status and the tag unit
-reports ST_NO_KEY. ``jice_fmt_ivh`` drops the IV stream of such a job (J0 is not needed).
+job's normal sequence with status ST_NO_KEY on every item (ST_POLICY when the context has a key
+but its policy forbids the job), with a zero key and zero powers; the crypto core writes zero
+output blocks for items with an error status and the tag unit reports the status.
+``jice_fmt_ivh`` drops the IV stream of such a job (J0 is not needed).
 
 Item sequences
 ==============
@@ -250,11 +266,12 @@ per cycle after the first read latency). With T_ivh = 8: 14 cycles per 64-byte j
 Interface timing contracts
 ==========================
 
-* ``ctx_busy_o`` is registered and covers a context response transfer from two cycles after it
-  (the tag table's use register, then the registered compare) with the query of the previous
-  cycle. A job counts as using its context from its context response (J0 item) until its job
-  result leaves the core; a job still waiting for its context response does not count, as the
-  store holds that response during an install.
+* ``ctx_busy_tags_o`` (the contract of ``ctx.rst``, "Drain after the write"): bit t in cycle X
+  is set when the store took tag t's context read before X (the request carries the tag through
+  the context request FIFO), the tag was not released before X, and in cycle X - 1
+  ``ctx_busy_all_i`` was set or the tag's context equalled ``ctx_busy_query_i`` (registered
+  compare). A job counts from its context read, not from its response, so a response that waits
+  in the store's register is covered.
 * ``hpow``: one set per normal job, in job order, no later than the first hash item.
 * ``ivh``: blocks of one IV hash at a time; ``ivh_res_valid_i`` is expected only after the last
   block and before the next IV hash.
@@ -269,4 +286,16 @@ inputs as well as the outputs), the job FIFO against the context request FIFO, t
 read-request sequencer and the item generator, the read stream against the job (client, tag in
 the user field, ``last`` on the expected block, byte counts of the last text block and of the
 tag) and the job records (IV length, segment counts, tag length, context range). Elaboration
-checks: MaxJobs, JobFifoDepth, NumContexts, GhashLanes, DataWidth, user field width.
+checks: MaxJobs (4..32, power of two), JobFifoDepth, NumContexts (1..256), GhashLanes (1..8),
+DataWidth (64 or 128), user field width.
+
+What was run
+============
+
+Lint with the configuration as the parameter Cfg: Verilator ``-Wall``, slang and Yosys
+``hierarchy; proc; check -assert`` on a wrapper holding the scheduler, the register file and the
+formatter at zonal-gateway, body-controller, the mid-range test configuration, NumQueues = 1 and
+NumContexts = 1, clean; slang also at eight corner configurations (NumQueues 1 to 8, NumContexts
+1 to 256, PrefetchDepth 1, 2 and 4, MaxJobs 4 to 32, GhashLanes 1 to 8, both bus widths): slang
+clean, Verilator ``-Wall`` clean but for two constant comparisons of the fetch count at
+PrefetchDepth = 1.

@@ -2,15 +2,19 @@
 GHASH unit (``rtl/ghash``)
 =====================================
 
-The GHASH unit computes the data hash of every job and the lent products of the formatter (IV
-hashes) and of the H-power unit (raw products) on one pipelined GF(2^128) multiplier. It has two
-modules and a package:
+The GHASH unit computes the data hashes of the two item streams of the crypto core (look-aside
+jobs and inline frames) and the lent products of the formatter (IV hashes) and of the H-power
+unit (raw products) on one pipelined GF(2^128) multiplier. It has three modules and a package:
 
 * ``jice_gf128_mul``: the Karatsuba-Ofman multiplier, reduced by x^128 + x^7 + x^2 + x + 1,
-  ``MulStages`` (L) pipeline stages.
-* ``jice_ghash``: the q-lane GHASH in the modified Horner form, with the lane accumulators, the
-  slot selection (lent slots first) and the result registers.
-* ``jice_ghash_pkg``: the register table of the multiplier and the slot kinds.
+  ``MulStages`` (L) pipeline stages (its own parameter, set by ``jice_ghash``).
+* ``jice_ghash_lookahead``: the tail-power look-ahead of one data stream: it holds q - 1 blocks
+  and selects the power of each block, so that the senders give first and last flags only.
+* ``jice_ghash``: the q-lane GHASH in the modified Horner form: a look-ahead per stream, the slot
+  selection (inline block, lent slot, look-aside block), the lane accumulators and the result
+  registers. Parameter ``Cfg``: q = ``Cfg.GhashLanes``, L = ``Cfg.GhashMulStages``.
+* ``jice_ghash_pkg``: the register table of the multiplier, the slot kinds, the stream indices
+  and the data block record.
 
 References: NIST SP 800-38D, section 6.3 (multiplication, bit order) and 6.4 (GHASH);
 "High-Throughput GCM VLSI Architecture for IEEE 802.1ae Applications", section on the modified
@@ -81,11 +85,23 @@ L      Registers (besides the product)     Stage depths (gate levels)  Register 
 =====  ==================================  ==========================  ============
 
 From L = 4 on, the operand selection alone (IN) bounds the first stage; larger L add latency
-without a shorter stage. Measured on ``jice_ghash`` (same Yosys mapping, deepest register input):
-zonal-gateway (q = 4, L = 4) 9 levels, body-controller (q = 2, L = 2) 13 and 16 levels.
-Synthesis with the stock flow (``syn/run_synth ghash``, slow corner, before placement):
-zonal-gateway 39,000 cells, 5,365 um^2, worst register-to-register slack 1,417 ps at 2.0 ns
-(path 583 ps); body-controller 29,700 cells, 4,037 um^2, slack 1,143 ps (path 857 ps).
+without a shorter stage. Measured on ``jice_ghash`` before the look-ahead and the inline stream
+(same Yosys mapping, deepest register input): zonal-gateway (q = 4, L = 4) 9 levels,
+body-controller (q = 2, L = 2) 13 and 16 levels; synthesis with the stock flow (``syn/run_synth
+ghash``, slow corner, before placement): zonal-gateway 39,000 cells, 5,365 um^2, worst
+register-to-register slack 1,417 ps at 2.0 ns (path 583 ps); body-controller 29,700 cells,
+4,037 um^2, slack 1,143 ps (path 857 ps). With the look-ahead, the operand selection also holds
+the head select (held block or input), the power decode from the held last flags, the H-power
+select by power and the stream select. Measured on ``jice_ghash`` as it is now (same Yosys
+mapping, longest path between registers and ports): zonal-gateway 18 levels, body-controller 17,
+the deepest path from the inline look-ahead's count through the issue decision and the lane
+counter into the forwarding select. Synthesis with the stock flow (``syn/run_synth ghash``, slow
+corner, before placement): zonal-gateway 59,000 cells, 7,331 um^2 (6,934 flops: each stream has
+two accumulator sets, a look-ahead of q - 1 blocks and an H-power register), worst
+register-to-register slack 1,035 ps at 2.0 ns (path 965 ps, from the inline look-ahead's count
+to a look-aside look-ahead entry), 283 ps with the 30 % port delays (the look-aside block input
+to its ready, a path that starts and ends at registers inside the crypto core); body-controller
+39,900 cells, 4,973 um^2, slack 999 ps (path 1,001 ps), 337 ps with the port delays.
 
 Every data register is enabled by the valid bit of the slot it captures; only the valid bits are
 reset. Latency: L cycles from the operands to the product, one product per cycle, no stall.
@@ -94,96 +110,175 @@ q-lane GHASH
 ============
 
 Block i of a hash (counting from 0) belongs to lane i mod q and is multiplied by H^pow, where
-``pow`` = min(q, blocks left including itself) is given by the sender with the block. Lane j
-keeps acc_j = (acc_j + block) x H^pow; the hash is the sum of the lane accumulators after the
-last block. For n = pq + r blocks every block but the last q is multiplied by H^q and the tail
-closes with H^q'..H (q' = min(q, n)), which is the sum of A_k H^(n+1-k) of NIST SP 800-38D: no
-block count is needed before the end, only the number of blocks left once fewer than q remain.
+``pow`` = min(q, blocks left including itself). Lane j keeps acc_j = (acc_j + block) x H^pow;
+the hash is the sum of the lane accumulators after the last block. For n = pq + r blocks every
+block but the last q is multiplied by H^q and the tail closes with H^q'..H (q' = min(q, n)),
+which is the sum of A_k H^(n+1-k) of NIST SP 800-38D. No block count is needed in advance: the
+look-ahead below finds the tail itself.
 
 The lanes are time slots of one multiplier. A lane's next block enters at least q slots after its
-previous one (the q - 1 other lanes' blocks are in between), so with L <= q the product is
-back in time. ``JICE_STATIC_ASSERT`` rejects MulStages > Lanes. With L < q the product has been
-written to the lane accumulator; with L = q it leaves the multiplier in the very cycle the lane's
-next block enters and is forwarded to the operand. A lane's first block of a hash ("wrap" clear)
-starts from zero instead of the accumulator, so no accumulator is ever cleared.
+previous one (the q - 1 other lanes' blocks of the same hash are in between, and blocks of the
+other stream or lent slots only add slots), so with L <= q the product is back in time.
+``JICE_STATIC_ASSERT`` rejects ``Cfg.GhashMulStages`` > ``Cfg.GhashLanes``. With L < q the
+product has been written to the lane accumulator; with L = q it may leave the multiplier in the
+very cycle the lane's next block enters and is forwarded to the operand. A lane's first block of a
+hash ("wrap" clear) starts from zero instead of the accumulator, so no accumulator is ever
+cleared.
 
-Operand path: the accumulator the next block will use is read one cycle ahead into a register
-(``next_acc_*``, including a product written in that cycle), and the forwarding select is also
-registered one cycle ahead, so the operand XOR starts at registers. An assertion checks the
-look-ahead register against the accumulator it copies.
+Operand path: the accumulator the next block of each stream will use is read one cycle ahead into
+a register (``next_acc_data_q`` per stream, ``next_acc_iv_q``, including a product written in
+that cycle), and the forwarding selects are registered one cycle ahead too, so the operand XOR
+starts at registers. Assertions check the look-ahead registers against the accumulators they
+copy.
 
-Timing, q = 4, L = 4, a hash of six blocks A1..A6 entering back to back (cycle 0 = A1 taken)::
+Tail-power look-ahead
+---------------------
 
-  cycle        0    1    2    3    4    5    6    7    8    9    10
-  block in     A1   A2   A3   A4   A5   A6   B1
-  lane         0    1    2    3    0    1    0
-  pow          4    4    4    3    2    1
-  product out                      A1   A2   A3   A4   A5   A6
-  forwarded                        A1   A2
-  acc write                        l0   l1   l2   l3   l0
-  hash_o                                                         X
+Each stream's ``jice_ghash_lookahead`` holds up to q - 1 blocks in a shift register (the oldest
+at entry 0). The head is the oldest held block, or the input block itself when none is held.
+The head can issue to the multiplier when
 
-A1's product leaves in cycle 4, the cycle A5 (lane 0) enters, and is forwarded into A5's
-operand (and written to lane 0); A2 likewise into A6. A6 is the last block: its product leaves
-in cycle 9 and is summed with the other lanes that hold a product of this hash (0, 2, 3; the
-lanes are carried with the slot), and the hash is valid in cycle 10 = 5 + L + 1. The next hash
-B (B1 in cycle 6) uses the other set. The sum is A1 H^6 + A2 H^5 + A3 H^4 + A4 H^3 + A5 H^2 + A6 H.
+* its hash is complete: its last block is held, or is the input block while no held block is a
+  last one; its power is the number of blocks from the head to that last block (at most q);
+* or q - 1 blocks are held and an input block is offered (all of the head's hash, as no held
+  block is a last one): the head takes H^q.
 
-Latency: ``hash_valid_o`` L + 1 cycles after the last block was taken; the same for a raw
-product or an IV hash on ``lend_res_valid_o``.
+A first block also needs the stream's H powers (``hpow_valid_i``); it takes them as it issues and
+keeps them in a register for the later blocks of its hash. A block is held whenever it cannot
+issue and a slot is free; the input is ready while fewer than q - 1 blocks are held or the head
+issues (the shift frees an entry), so a stream whose head is granted whenever it can issue never
+sees ready low, for any hash length and with hashes back to back. At q = 1 nothing is held and
+every block issues from the input with H.
+
+Timing, q = 4, L = 4, one stream, a hash of six blocks A1..A6 entering back to back, then B
+(cycle 0 = A1 taken)::
+
+  cycle        0    1    2    3    4    5    6    7    8    9    10   11   12   13
+  block in     A1   A2   A3   A4   A5   A6   B1   B2   B3   B4
+  held after   1    2    3    3    3    3    3    3    3    3
+  issued                      A1   A2   A3   A4   A5   A6   B1
+  pow                         4    4    4    3    2    1    4
+  lane                        0    1    2    3    0    1    0
+  product out                                     A1   A2   A3   A4   A5   A6
+  forwarded                                       A1   A2
+  hash_o                                                                   X
+
+A1 leaves the look-ahead in cycle 3, when A4 is offered (three later blocks); A3 in cycle 5 with
+A6, the last, at the input. A4..A6 issue in cycles 6..8 with H^3..H^1 while B fills the
+look-ahead. A1's product leaves in cycle 7, the cycle A5 (lane 0) enters, and is forwarded into
+A5's operand; A2 likewise into A6. A6's product leaves in cycle 12 and is summed with lanes 0, 2
+and 3 (carried with the slot): ``hash_o`` is valid in that cycle, from the product register
+through the lane sum, and its consumer registers it (the tag unit, together with E(K, J0)). The
+sum is A1 H^6 + A2 H^5 + A3 H^4 + A4 H^3 + A5 H^2 + A6 H.
+
+Latency: with the multiplier free for the stream, the last block of an n-block hash issues
+min(q, n) - 1 cycles after it was taken (the blocks of its hash still held go first) and the
+hash is valid L cycles later: **tail latency min(q, n) + L - 1 cycles** from the last block taken
+to ``hash_valid_o`` (7 at zonal-gateway and 3 at body-controller for n >= q), when the
+look-ahead holds no earlier hash; a hash right behind a short one waits for that one's blocks
+(measured on the inline stream with hashes of 1 to 40 blocks, interleaved with look-aside and
+lent traffic: 4 to 8 cycles at q = L = 4, 2 to 6 at q = L = 2). A lent result is valid L + 1
+cycles after its slot (registered).
+
+Streams and slot priority
+-------------------------
+
+The unit has two data streams, index 0 look-aside (``StreamLookaside``) and index 1 inline
+(``StreamInline``), each with its own block and H-power ports, look-ahead, lane state and two
+accumulator sets, and one lent port. One slot enters the multiplier per cycle, in this order:
+
+1. an inline block that can issue: it never waits, so the inline stream needs no buffer in front
+   of GHASH and its hash latency is fixed;
+2. a lent slot (``lend_ready_o`` is low only while an inline block issues);
+3. a look-aside block that can issue; its input waits while its look-ahead is full and a
+   higher-priority slot takes the multiplier.
 
 Accumulator sets
 ----------------
 
-Data hashes alternate between two accumulator sets (ping-pong, as the architecture specifies): the
-set toggles after each last block, so a hash may start in the cycle after the previous hash's
-last block while that hash's products still drain. Lent IV hashes have a third set. The lanes a
-last product is summed with, and the set, travel with the slot through the pipeline, so a hash's
-combination depends on nothing the next hash can change. Because products leave in entry order
-and a hash is combined in the cycle its last product leaves, a set is written by the next hash
-only after the combination (the IV set relies on exactly this with one set; the data sets would
-too). The H powers of a data hash are taken from ``hpow_i`` with its first block (used directly
-by that block) and held in a register for its later blocks.
+Each stream alternates between two accumulator sets (ping-pong, as the architecture specifies):
+the set toggles after each last block of the stream, so a hash may start in the cycle after the
+previous hash's last block while that hash's products still drain. Lent IV hashes have a fifth
+set. The stream, the lanes a last product is summed with and the set travel with the slot through
+the pipeline, so a hash's combination depends on nothing a later hash can change. Because
+products leave in entry order and a hash is combined in the cycle its last product leaves, a set
+is written by the stream's next-but-one hash only after the combination (the IV set relies on
+exactly this with one set). Hashes of the two streams leave on ``hash_valid_o[s]`` with one shared
+``hash_o`` (one product per cycle, so at most one hash per cycle).
 
 Short hashes
 ------------
 
 A hash of n < q blocks uses lanes 0..n-1 with powers n, n-1, .., 1 and is combined over those
-lanes only. There is no stall for any hash length, including one-block hashes back to back:
-every block enters in the cycle it is offered unless a lent slot takes the multiplier or a first
-block waits for its H powers. Simulated: 314 hashes of 1 to 33 blocks (2,591 blocks) back to back
-at q = 4, L = 4: the last hash leaves 2,591 + L + 1 cycles after the first block (no bubble).
+lanes only; its blocks issue once its last block is offered. One-block hashes back to back issue
+from the input in the cycle they are offered (nothing held).
 
 Lent slots
 ==========
 
-``lend_ready_o`` is always 1 and a lent slot takes the multiplier in the cycle it is valid;
-``blk_ready_o`` is low in that cycle. ``lend_i.raw`` = 1: the slot returns ``lend_i.x`` x
-``lend_i.h`` on ``lend_res_o``. ``raw`` = 0: the slot is a block of an IV hash, with the power
-H^min(q, blocks left) given by the sender in ``lend_i.h`` and ``first``/``last`` flags; the
-blocks use the IV lanes (lane = block index mod q) and the last returns the IV hash. Each result
-carries the ``lend_id_i`` of its slot (of the last block for an IV hash). Results leave in slot
-order; a raw product and an IV hash never leave in the same cycle (one slot per cycle).
+A lent slot takes the multiplier in the cycle it is valid unless an inline block issues.
+``lend_i.raw`` = 1: the slot returns ``lend_i.x`` x ``lend_i.h`` on ``lend_res_o``. ``raw`` = 0:
+the slot is a block of an IV hash, with the power H^min(q, blocks left) given by the sender in
+``lend_i.h`` (the IV length is known before the IV hash starts, so the formatter keeps this
+selection) and ``first``/``last`` flags; the blocks use the IV lanes (lane = block index mod q)
+and the last returns the IV hash. Each result carries the ``lend_id_i`` of its slot (of the last
+block for an IV hash). Results leave in slot order; a raw product and an IV hash never leave in
+the same cycle (one slot per cycle).
+
+Ports
+=====
+
+::
+
+  parameter jice_cfg_t Cfg                 // q = Cfg.GhashLanes, L = Cfg.GhashMulStages
+  input  [1:0] blk_valid_i, output [1:0] blk_ready_o, input jice_ghash_blk_t blk_i [2],
+                                            // {data (block order), first, last} per stream
+  input  [1:0] hpow_valid_i, output [1:0] hpow_ready_o, input jice_hpow_t hpow_i [2],
+  input  lend_valid_i, output lend_ready_o, input jice_ghlend_t lend_i, input lend_id_i,
+  output [1:0] hash_valid_o, output [127:0] hash_o,   // data hashes, in order per stream, in the
+                                                      // cycle the last product leaves
+  output lend_res_valid_o, output [127:0] lend_res_o, output lend_res_id_o,
+  output busy_o  // a complete hash in a look-ahead, a slot in the multiplier or a result set
 
 Handshakes and assertions
 =========================
 
-``blk``, ``hpow`` and ``lend`` are valid/ready; ``blk_ready_o`` is low for a first block until
-``hpow_valid_i``; ``hpow_ready_o`` is high exactly when a first block is taken. Assertions: payload
-stable while waiting; pow in 1..q, pow = 1 exactly on the last block (q > 1), tail powers counting
-down by one; first/last framing of data and IV hashes; a lane's previous product has left (or
-leaves now and is forwarded) before its next block enters; the look-ahead registers equal what
-they copy; the slot pipeline valid equals the multiplier valid. Parameters: 1 <= Lanes <= 8,
-Lanes <= GhashLanes (the port types), 1 <= MulStages <= 8, MulStages <= Lanes.
+``blk``, ``hpow`` and ``lend`` are valid/ready; ``hpow_ready_o[s]`` is high exactly when a first
+block of stream s issues. ``hash_valid_o`` and ``lend_res_valid_o`` are one-cycle pulses without
+ready. ``busy_o`` keeps the crypto core's clock gate open; a look-ahead holding only an open hash
+keeps its blocks with the clock stopped. Assertions: payload stable while waiting on every port;
+first/last framing of each stream (at the input and at the issue) and of IV hashes; issued powers
+in 1..q, 1 exactly on the last block (q > 1), counting down by one in the tail, H^q only with q - 1
+blocks held and an input offered; at most one slot per cycle; an inline block never waits and a
+lent slot goes before a look-aside block; at most one result per cycle; a lane's previous product
+has left (or leaves now and is forwarded) before its next block enters; the look-ahead registers
+equal what they copy; the slot pipeline valid equals the multiplier valid. Elaboration checks,
+each message naming the field: 1 <= ``Cfg.GhashLanes`` <= 8, 1 <= ``Cfg.GhashMulStages`` <= 8,
+``Cfg.GhashMulStages`` <= ``Cfg.GhashLanes``.
 
 What was run
 ============
 
-Throwaway smoke checks run during design (not project tests; expected values from a Python
-implementation of NIST SP 800-38D Algorithm 1, never from the RTL): the multiplier against 2,000
-products for every L from 1 to 8; ``jice_ghash`` for (q, L) = (1, 1), (2, 1), (2, 2), (3, 1),
-(3, 2), (3, 3), (4, 1..4), (5, 3), (5, 5), (6, 4), (7, 6), (8, 1), (8, 3), (8, 8) with random
-gaps, random lent raw and IV slots and late H powers, checking values, order and latency, among
-them the GCM specification's test case 2 (GHASH = f38cbb1ad69223dcc3457ae5b6b0f885). Lint
-(Verilator -Wall, slang) and Yosys ``check -assert`` on both configurations. The unit testbench
-is written separately from this specification.
+Unit tests (the testbench computes its expected values from the reference model, the sequential
+GHASH of NIST SP 800-38D and the bit-serial product, never from the RTL): ``dv/unit/ghash``
+(zonal-gateway, q = 4, L = 4), ``ghash_bc`` (q = 2, L = 2) and ``ghash_mid`` (mid-range test
+configuration, q = 2, L = 1: the path without forwarding); ``ghash_badparam`` builds with
+``Cfg.GhashMulStages`` = ``Cfg.GhashLanes`` + 1 and passes only if the build stops with the
+L > q message. The testbench drives both streams with first and last flags only, alone and
+interleaved block by block, with every length residue mod q, back-to-back hashes of 1 to 3q + 2
+blocks, one-block hashes, random gaps, late H powers and random lent raw and IV slots; it checks
+every hash and lent result, and the cycle of each against the schedule it computes from the rules
+above (a block can leave once q - 1 later blocks of its hash or its last block and, for a first
+block, its H powers have been offered; inline first, then lent slots, then look-aside; hash
+L cycles after its last block left; lent result L + 1 cycles after its slot), and that a
+stream alone and the inline stream never see ready low where the rules allow none. The four
+tests passed (``dv/bin/run_test dv/unit/ghash``, ``ghash_bc``, ``ghash_mid``,
+``ghash_badparam``). The same testbench was also built, outside the suite, for (q, L) = (1, 1),
+(2, 1), (3, 1), (3, 2), (3, 3), (4, 2), (5, 3), (5, 5), (6, 4), (7, 6), (8, 1), (8, 3) and
+(8, 8): all passed. Deliberate errors planted on a copy: lent slots before inline blocks was
+caught by the priority assertion and, with the assertion removed, by the lent-result checks; a
+wrong tail power by the power assertion; the expected hash cycle moved by one in the testbench
+by the timing check (it runs).
+
+Lint (Verilator -Wall, slang) and Yosys ``read_slang``, ``hierarchy``, ``proc``, ``check -assert``
+on the crypto core in both shipped configurations: clean.

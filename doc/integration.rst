@@ -8,8 +8,8 @@ Deliverable
 ==========  ================================================================================
 Folder      Content
 ==========  ================================================================================
-rtl/        one folder per unit, ``pkg`` (shared definitions, configuration packages),
-            ``common`` (cells), file lists ``jice_zgw.f`` and ``jice_bc.f`` per configuration
+rtl/        one folder per unit, ``pkg`` (shared definitions, the configuration type and its
+            shipped values), ``common`` (cells), the file list ``jice.f`` of the whole RTL
 dv/         reference model, agents, environment, unit and top-level tests, vectors
 doc/        this specification
 syn/        SDC (``jice.sdc``), OpenROAD flow settings (``config.mk``), ``run_synth``
@@ -20,11 +20,57 @@ sw/         register header and a small driver
 Top level
 =========
 
-``jice_top`` (``rtl/top/jice_top.sv``) has no parameters of its own: the configuration package
-``jice_cfg_pkg`` of the chosen file list sets every width and count. To build a configuration,
-compile its file list: ``-f rtl/jice_zgw.f`` (zonal-gateway) or ``-f rtl/jice_bc.f``
-(body-controller), with ``rtl/common`` on the include path. The ports are listed in
-``architecture.rst`` (section "Top-level ports").
+``jice_top`` (``rtl/top/jice_top.sv``) has one parameter, ``Cfg`` of type
+``jice_cfg_pkg::jice_cfg_t``, which sets every width and count of the engine (architecture
+specification, section "Configuration parameters"); its default is the zonal-gateway
+configuration. Every configuration compiles from the same file list, ``-f rtl/jice.f``, with
+``rtl/common`` and ``rtl/pkg`` on the include path (``rtl/pkg.f``, which ``rtl/jice.f`` names
+first, adds ``rtl/pkg``). There is no file list, package or define to choose per configuration:
+engines of different configurations can sit in one SoC compile. The ports are listed in
+``architecture.rst`` (section "Top-level ports"); the AXI4 data and strobe ports and the stream
+``tdata`` and ``tkeep`` ports are ``Cfg.DataWidth`` and ``Cfg.DataWidth / 8`` bits wide.
+
+A shipped configuration is picked by its named value::
+
+  jice_top #(
+    .Cfg(jice_cfg_pkg::JiceCfgBodyController)
+  ) u_crypto (
+    .clk_i     (core_clk),
+    .rst_ni    (core_rst_n),
+    .apb_clk_i (apb_clk),
+    .apb_rst_ni(apb_rst_n),
+    // ... every other port by name
+  );
+
+A custom configuration is a ``jice_cfg_t`` value of the integrator's own, each field within its
+legal range; an illegal value stops elaboration with a message naming the field::
+
+  localparam jice_cfg_pkg::jice_cfg_t CryptoCfg = '{
+      DataWidth:      128,
+      NumQueues:      4,
+      NumContexts:    64,
+      PrefetchDepth:  2,
+      MaxJobs:        16,
+      MaxReadBursts:  8,
+      RobBeats:       64,
+      AesUnrolled:    1'b0,    // iterative AES
+      AesKeySizes:    3'b001,  // AES-128 only
+      GhashLanes:     2,
+      GhashMulStages: 1
+  };
+
+  jice_top #(
+    .Cfg(CryptoCfg)
+  ) u_crypto (
+    // ports by name
+  );
+
+The configuration register ``CONFIG`` reports the values software needs (``registers.rst``).
+``make lint`` and ``make elab`` check ``jice_top`` at its default and a wrapper
+(``dv/elab/jice_elab_multi.sv``) with a zonal-gateway, a body-controller and the mid-range
+configuration above side by side. The top-level tests run at zonal-gateway and body-controller,
+and the smoke and directed tests also at the mid-range configuration (``top_smoke_mid``,
+``top_directed_mid``).
 
 Clocks and resets
 =================
@@ -40,10 +86,27 @@ apb_rst_ni     async, low   APB reset; released synchronously inside
 test_en_i      static       scan: opens the clock gates, passes the resets through
 =============  ===========  ==================================================================
 
-The two clocks are asynchronous to each other; every crossing is inside ``jice_regs`` through
-``jice_hs_cdc`` and ``jice_sync``. Both resets must be asserted together at power-up; the block
+The two clocks have no phase relation; every crossing is inside ``jice_regs`` through
+``jice_hs_cdc`` and ``jice_sync``. The constraints do not declare them as asynchronous clock
+groups: every path between the clocks is bounded to one core period (section "Timing
+constraints"). Both resets must be asserted together at power-up; the block
 accepts APB accesses only after both are released. The key-load port and the AXI4 master are
 synchronous to ``clk_i``.
+
+Reset of the engine with the interconnect running. A reset on ``rst_ni`` forgets every AXI4
+transaction the engine has issued, while the interconnect may still hold some of them. Reset
+the engine only while the interconnect holds none of its transactions (for example behind an
+isolation stage that stops new requests and lets the outstanding ones finish first), or with
+every response of a transaction issued before the reset delivered to the engine before it
+issues a new one (keep CTRL.ENABLE at 0 until then), and never in the middle of a write burst
+that the interconnect cannot abort. The engine takes R and B responses during and after the
+reset (RREADY and BREADY stay high) and drops every one that no burst is waiting for: it writes
+nothing and completes nothing, pulses the DMA engine's ``stale_rsp_o`` (one pulse per R beat or
+B response after the reset, counted in BUS_STALE, ``registers.rst``) and fails an assertion in
+simulation (``rdma.rst`` and ``wdma.rst``, sections "Reset and stale responses"). A
+response of an old transaction that arrives after the engine has issued a new one with the same
+ID cannot be told from the new one's response and would be taken for it: this is what the rule
+excludes.
 
 SRAM macros
 ===========
@@ -51,13 +114,26 @@ SRAM macros
 With ``JICE_ASAP7_MACROS`` defined (``syn/config.mk`` does), every RAM wrapper instance over
 4,096 bits maps to the platform's fakeram macros (``jice_ram_1p_asap7``, ``jice_ram_2p_asap7``);
 below that size it is flops. Clock gates map to the platform's ICG cell with ``JICE_ASAP7_CELLS``.
-The instance list of each configuration is in the unit documents (context store, reorder buffer,
-prefetch buffer, delay FIFO).
+The instances at the shipped configurations are listed in the common cells document
+(``common.rst``, "Macro mapping") and in the unit documents. At zonal-gateway: the context
+store's key RAM (256 x 1024 bits, four fakeram7_256x256) and PN RAM (256 x 98 bits, one
+fakeram_256x128; ``ctx.rst``); the read DMA's reorder buffer (256 x 128 bits, four
+fakeregfile_128x64; ``rdma.rst``); the scheduler's prefetch buffer (128 x 128 bits,
+``sched.rst``); the write DMA's completion-field RAM (64 x 100 bits, two fakeregfile_64x64) and
+burst buffer (32 x 145 bits, four fakeregfile_32x46; ``wdma.rst``); the crypto core's RAM FIFOs
+(``core.rst``) and the inline port's egress and text buffers (fakeregfile_32x46, ``inline.rst``).
+At body-controller the key RAM (16 x 768 bits) maps to three fakeram7_64x256; the PN RAM, the
+reorder buffer, the prefetch buffer and the write DMA RAMs stay flops.
 
 Timing constraints
 ==================
 
-``syn/jice.sdc``: both clocks, asynchronous clock groups, 30 % of the period as input and output
-delay on every port of its domain, and a false path from the reset and test inputs (their
-recovery and removal are checked after reset-tree synthesis). ``make synth UNIT=...`` times a
-unit at the slow corner after synthesis.
+``syn/jice.sdc`` (``synthesis.rst``, "Timing constraints"): both clocks (``core_clk`` 2,000 ps,
+``apb_clk`` 10,000 ps), 30 % of the period as input and output delay on every port of its
+domain, and a false path from the reset and test inputs (their recovery and removal are checked
+after reset-tree synthesis). Every path between the two clocks, in both directions, is bounded
+to one core period of data path delay (``set_max_delay -ignore_clock_latency``) with the hold
+checks between the clocks cut, so that a crossing added outside ``jice_hs_cdc`` is timed instead
+of hidden; the first flop of each req and ack synchronizer (``u_req_sync``, ``u_ack_sync``) is a
+false-path endpoint, and the SDC stops with an error if it finds none. ``make synth UNIT=...``
+times a unit at the slow corner after synthesis.

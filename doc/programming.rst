@@ -81,6 +81,11 @@ Code  Name             Meaning
                        AddrWidth, 7 list (over eight entries, zero-length entry or sum mismatch).
 0x05  ST_NO_KEY        The context holds no key.
 0x06  ST_DESC_RD_ERR   SLVERR or DECERR on the descriptor fetch.
+0x07  ST_POLICY        The context's usage policy forbids the job: look-aside use not allowed
+                       (``allow_lookaside``), the queue's bit of ``queues`` clear, the direction
+                       not allowed (encryption and GMAC: ``allow_encrypt``; decryption:
+                       ``allow_decrypt``), or a job with text on a ``gmac_only`` context. The
+                       job does no crypto work: no key is used, nothing is authenticated.
 ====  ===============  ==========================================================================
 
 With any status other than ST_OK the output buffer content is undefined, and no tag is written
@@ -98,42 +103,62 @@ When several errors apply, the completion carries the first in this order:
    ST_RD_ERR; a zero length, a ninth entry or a length sum past the field gives detail 7; an entry
    pointer with bits at or above AddrWidth gives detail 6; reserved bytes of entries are ignored;
 4. a context without a key (ST_NO_KEY);
-5. a read error on the IV, AAD, text or expected tag (ST_RD_ERR);
-6. a write error on the output or the tag (ST_WR_ERR);
-7. a tag mismatch of a decryption (ST_AUTH_FAIL).
+5. a usage policy that forbids the job (ST_POLICY);
+6. a read error on the IV, AAD, text or expected tag (ST_RD_ERR);
+7. a write error on the output or the tag (ST_WR_ERR);
+8. a tag mismatch of a decryption (ST_AUTH_FAIL).
 
 Key-load port
 =============
 
-Core clock domain, valid/ready request and response. A request carries OP, CTX, KEY_SIZE and
-KEY (256 bits, block order from bit 255). OP KL_INSTALL waits until no job in flight uses the
-context, holds new jobs of the context, writes the key, computes H = E(K, 0^128) through a lent
-AES slot and H^2..H^q through lent GHASH multiplier slots, writes them into the context and
-responds. KL_ZERO_ONE clears one context; KL_ZERO_ALL clears every context. Responses come in
-request order: KLR_OK, KLR_BAD_CTX (context number not below NumContexts), KLR_BAD_SIZE (key size
-not built), KLR_BAD_OP. A job on a cleared context ends with ST_NO_KEY.
+Core clock domain, valid/ready request and response, one operation at a time; responses come in
+request order. A request carries:
 
-Inline stream port (specified; not built yet)
-=============================================
+==============  ======  ========================================================================
+Field           Bits    Meaning
+==============  ======  ========================================================================
+OP              2       KL_INSTALL (0), KL_ZERO_ONE (1), KL_ZERO_ALL (2)
+CTX             8       context number
+KEY_SIZE        2       KEY_128 (0), KEY_192 (1), KEY_256 (2)
+KEY             256     key, block order from bit 255 (AES-128 uses 255:128, AES-192 255:64)
+SCI             64      install: secure channel identifier of the inline port (IV = SCI || PN)
+REPLAY_WINDOW   32      install: replay window of the inline port, 0 = strict order
+NEXT_PN         32      install: transmit and receive next PN of the inline port after the
+                        install; 0 counts as 1
+POLICY          13      install: usage policy (``jice_policy_t``): ``queues`` (8 bits, a bit per
+                        look-aside queue), ``gmac_only`` (look-aside jobs without text only),
+                        ``allow_inline``, ``allow_lookaside``, ``allow_decrypt`` (look-aside
+                        decryption, inline validate), ``allow_encrypt`` (look-aside encryption and
+                        GMAC, inline protect)
+==============  ======  ========================================================================
 
-The inline port protects and validates MACsec-style frames between the MAC and the system. Its
-ports are in ``architecture.rst`` (section "Top-level ports"); ``known-issues.rst`` lists it as not
-built, and ``jice_top`` holds its ready and valid outputs low. The interface it is to implement:
+The zeroize operations use OP and CTX only. The SCI, window, initial PN and policy reach the
+engine only through this port; no register sets or returns them, nor any key or H bit.
 
-* Ingress (AXI4-Stream, ``DataWidth`` bits, ``tkeep`` per byte, ``tlast``): ``tuser`` carries the
-  sideband word ``jice_sb_t`` on the first beat of a frame: CTX (context), DIR (0 protect, 1
-  validate), MODE (integrity only, confidentiality, confidentiality with offset), CONF_OFFSET
-  (bytes of user data sent in clear after the header: 0, 30 or 50 in practice), AAD_LEN (header
-  bytes authenticated in front of the user data: DA, SA, SecTAG and the SCI when sent) and PN.
-* IV: the context's 64-bit SCI followed by the 32-bit PN (a 96-bit IV, so J0 = SCI || PN || 1).
-  The context word holds the SCI beside the key (its reserved policy field).
-* Protect: integrity only authenticates the whole frame as AAD and appends the 16-byte ICV;
-  confidentiality authenticates the header and CONF_OFFSET bytes, encrypts the rest and appends
-  the ICV. The ICV follows the last payload beat within 16 cycles (``budget.rst``).
-* Validate: the last 16 bytes of the frame are the ICV; the egress frame has them stripped and
-  ``tuser`` carries ``jice_es_t`` on its last beat: ICV_FAIL on a mismatch, REPLAY_FAIL when PN
-  is at or below the context's lowest accepted PN (replay window), NO_KEY.
-* Per context: the transmit PN with an exhaustion threshold that raises an interrupt, and the
-  receive replay state (lowest accepted PN and window) updated only by frames that validate.
-* The scheduler gives the inline port strict priority: ``inl_req_i`` stops look-aside job
-  issue at a job boundary and ``inl_gnt_o`` grants the crypto core.
+KL_INSTALL computes H = E(K, 0^128) through a lent AES slot and H^2..H^q through lent GHASH
+multiplier slots while the context keeps serving its old key, writes the new context in one
+cycle, and responds once every job and inline frame that read the context before that write has
+finished. Jobs and frames that read the context after the write use the new key; a job in between
+uses the old or the new key, never both (each job carries its key). No job of any context waits
+for an install. KL_ZERO_ONE clears one context, KL_ZERO_ALL clears every context, likewise
+without holding any job: the response comes when the jobs and frames that read the cleared key
+have finished, and then no register of the context store or of the formatter holds it (the
+crypto core's pipeline registers keep the last key that passed them; ``known-issues.rst``). A job
+on a cleared context ends with ST_NO_KEY, a frame with NO_KEY. An inline frame in flight across
+an install of its context leaves with REPLAY_FAIL and does not move the new key's replay state.
+
+Responses: KLR_OK, KLR_BAD_CTX (context number not below NumContexts), KLR_BAD_SIZE (key size not
+built), KLR_BAD_OP. A refused request answers in the next cycle and changes nothing. Cycles from
+request to response: ``ctx.rst``, section "Cycles from request to response" (zonal-gateway, idle:
+install about 77, zeroize one 4, zeroize all 261).
+
+Inline stream port
+==================
+
+The inline port protects and validates IEEE 802.1AE (MACsec) frames between the MAC and the
+system: sideband word on the first ingress beat, IV = SCI || PN, protect with the context's
+transmit PN written into the SecTAG and the ICV appended, validate with the ICV checked and
+stripped and the replay window, status on the last egress beat. Its specification (frame format,
+GCM mapping, PN and replay state, errors, egress, latency) is ``inline.rst``; its ports are in
+``architecture.rst`` (section "Top-level ports"); the key-load install gives each context its
+SCI, replay window, initial PN and usage policy (section "Key-load port" above).

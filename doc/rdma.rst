@@ -7,22 +7,37 @@ address, 1..65535 bytes, client, user, last) from the requester arbiter in ``jic
 them over AR/R with up to ``MaxBursts`` ID-tagged bursts outstanding, puts the beats back in
 request order in a reorder buffer and packs the bytes of each stream into full bus words
 (``jice_rd_data_t``). The port list is the one of the architecture specification, section "Unit
-ports". Sources: ``rtl/dma/jice_rdma*.sv``, file list ``rtl/dma/rdma.f`` (which also carries
+ports", with one more output, ``stale_rsp_o`` (one pulse per dropped R beat, section "Reset and
+stale responses"), which ``jice_top`` connects to the register file's BUS_STALE counter.
+Sources: ``rtl/dma/jice_rdma*.sv``, file list ``rtl/dma/rdma.f`` (which also carries
 ``jice_dma_pkg.sv``, the address helpers shared with the write DMA).
 
 Parameters
 ==========
 
-============  =====================================  ================  ===============
-Parameter     Meaning                                zonal-gateway     body-controller
-============  =====================================  ================  ===============
-MaxBursts     outstanding bursts, one ARID each      16                4
-RobDepth      reorder buffer depth in beats          128               64
-DataWidth     bus and word bits (jice_cfg_pkg)       128               64
-============  =====================================  ================  ===============
+Every module of the unit takes the configuration parameter ``Cfg`` (``jice_cfg_t``); the names
+below are the module constants taken from its fields.
 
-Elaboration checks: MaxBursts in 1..16 and at most 2^IdWidth; RobDepth a power of two and at
-least one maximum burst (16 beats); DataWidth 64 or 128.
+============  ==================  ==================================  =============  ===========
+Name          Field of Cfg        Meaning                             zonal-gateway  body-ctrl.
+============  ==================  ==================================  =============  ===========
+MaxBursts     MaxReadBursts       outstanding bursts, one ARID each   16             4
+RobDepth      RobBeats,           reorder buffer depth in beats       256            64
+              MaxReadBursts       (see below)
+DataWidth     DataWidth           bus and word bits                   128            64
+============  ==================  ==================================  =============  ===========
+
+``RobDepth`` is the larger of ``Cfg.RobBeats`` and MaxBursts x 16 beats rounded up to a power of
+two, so that the beat credit lets every one of the MaxBursts bus IDs carry a full 16-beat burst
+at once: ``Cfg.RobBeats`` is the least depth. At zonal-gateway (RobBeats 128, 16 bursts) the
+buffer is 256 beats; with 128 the credit allowed eight 16-beat bursts outstanding and held the
+read rate to 0.59 words per cycle at a 200-cycle read latency (section "Throughput"). At
+body-controller (4 bursts) and at the mid-range configuration of the integration specification
+(8 bursts, RobBeats 64: 128 beats) the rule gives 64 and 128 beats.
+
+Elaboration checks: Cfg.MaxReadBursts in 1..16 and at most 2^IdWidth; Cfg.RobBeats a power of
+two and at least one maximum burst (16 beats); RobDepth a power of two covering MaxBursts full
+bursts; Cfg.DataWidth 64 or 128.
 
 Structure
 =========
@@ -44,9 +59,12 @@ jice_rdma          request spill register, command FIFO, wiring, idle, port asse
 jice_rdma_split    splits segments into INCR bursts of full beats (16 beats, 4 KiB)
 jice_rdma_rob      slot and credit allocation, AR issue, R write, in-order drain, beat FIFO
 jice_rdma_pack     gather realignment of the beats of a stream into packed words
-jice_rdma_pkg      internal types: registered segment, burst command, slot attributes, beat
-jice_dma_pkg       beat address and offset, bytes to the 4 KiB boundary, burst length, next
-                   address, page-crossing check, byte mask (shared with the write DMA)
+jice_rdma_pkg      internal type of the registered segment
+jice_rdma_types    internal types declared from Cfg (``jice_rdma_types.svh``): burst command,
+                   slot attributes, beat
+jice_dma_pkg       page widths, bus-width functions of a Cfg, page-crossing check (shared with
+                   the write DMA); beat offset, burst length and byte mask are local functions of
+                   the modules that use them
 =================  ==========================================================================
 
 Pipeline
@@ -67,7 +85,8 @@ an AR accepted at once and the first R beat ``L`` cycles after the AR handshake:
    cycle  8+L    packer merges the beat; word into the output register
    cycle  9+L    data_valid_o
 
-Request to first word is therefore 9 + L cycles (59 cycles at L = 50 in the smoke run below),
+Request to first word is therefore 9 + L cycles (the unit benchmark counts 60 from the cycle
+the request is driven, section "Throughput"),
 R beat to its word 5 cycles. A stream whose first word needs bytes of two beats (a start
 address not on a beat boundary) gives its first word one cycle later. The splitter loads the
 next segment in the cycle that emits the last burst of the current one, so segments of one
@@ -120,7 +139,10 @@ adder).
 
 The slot table holds per slot: the buffer position of the first beat, the burst attributes
 (length, ``lo``, ``hi``, ``stream_last``, client, user), the count of beats received and a flag
-"expects beats".
+"expects beats". Per ID the unit keeps "in use" (set at allocation, which picks only IDs not in
+use) and "waiting" (set at the AR handshake, when the burst leaves the spill register): only a
+waiting ID takes R beats. Both clear when the burst's last beat arrives, which is always after
+its AR handshake.
 
 R path and reorder buffer
 =========================
@@ -128,16 +150,19 @@ R path and reorder buffer
 ``r_ready_o`` is constant 1: every beat of an issued burst has its position reserved. R beats
 in any ID order, interleaved or not, are registered and written at ``base[RID] +
 received[RID]``. An error beat (RRESP SLVERR or DECERR) is written as zeros, with its error flag
-in a second 1-bit RAM at the same position. Beats for an ID with no burst expecting beats are
-dropped (and flagged by an assertion), so that a protocol violation cannot overwrite another
-burst's data.
+in a second 1-bit RAM at the same position. A beat whose ID is not waiting (an ID at or above
+MaxBursts, an ID whose burst has all its beats, or any beat after a reset of the engine alone)
+is dropped (section "Reset and stale responses"), so that it cannot overwrite another burst's
+data.
 
-The buffer is one ``jice_ram_2p`` of RobDepth x DataWidth (128 x 128 bits at zonal-gateway, over
-4,096 bits, so it maps to register-file macros; 64 x 64 at body-controller, flops) plus a
-RobDepth x 1 error RAM. A position is read only in a cycle after its write (the received count
-shows the beat only then) and rewritten only after its read, so the old-data behaviour of a
-same-address read and write never shows. One write and one read per cycle sustain one beat per
-cycle in and out.
+The buffer is one ``jice_ram_2p`` of RobDepth x DataWidth (256 x 128 bits, 32,768 bits, at
+zonal-gateway: over 4,096 bits, so it maps to a grid of four fakeregfile_128x64 macros, two rows
+of two; 64 x 64 bits at body-controller, 4,096 bits, flops) plus a RobDepth x 1 error RAM
+(flops). The slot table (2 x MaxBursts entries of 37 bits at zonal-gateway, 1,184 bits) and the
+per-ID registers are flops; no other array of the unit comes near 4,096 bits. A position is read
+only in a cycle after its write (the received count shows the beat only then) and rewritten only
+after its read, so the old-data behaviour of a same-address read and write never shows. One
+write and one read per cycle sustain one beat per cycle in and out.
 
 The head burst's next beat is read as soon as the head slot has received it (beats of one ID
 arrive in order, so "received count > next beat index" is the presence test); the head does not
@@ -176,9 +201,27 @@ error flag, the next word if the beat's bytes wrap into it). The stream keeps it
 ``last``, so the consumer counts bytes as usual and turns ``err`` into ST_RD_ERR for the job.
 Only the words of the owning stream are marked; the engine takes further requests as before.
 
-Protocol violations are assertion failures and are not recovered: an RID with no burst
-expecting beats, RLAST on a beat other than the burst's last (or missing on it), a zero-length
-request.
+Protocol violations are assertion failures and are not recovered: RLAST on a beat other than
+the burst's last (or missing on it), a zero-length request. An R beat with no burst waiting for
+it is dropped and counted (next section).
+
+Reset and stale responses
+=========================
+
+A reset of the engine alone (``rst_ni`` while the interconnect keeps running) forgets every
+burst, but the interconnect may still return beats of bursts issued before it. ``r_ready_o`` is
+high in reset too, so such beats are taken and lost while the engine is in reset. After the
+reset every ID is free and none is waiting, so each beat that arrives is dropped before the
+buffer: it writes no position, moves no count and frees no ID. Each dropped beat pulses
+``stale_rsp_o`` for one cycle (a register, two cycles after the beat), for the BUS_STALE counter
+of the register file, and fails the assertion ``RStale_A`` in simulation (such a beat breaks the
+integration rule).
+
+A beat can be told from a beat of a new burst only by its ID, and IDs are taken again from the
+lowest after a reset. The integration specification, section "Clocks and resets", therefore
+requires that every response of a burst issued before the reset reaches the engine before it
+issues a new AR. A beat that arrived later, on an ID that a new burst uses again, would be taken
+for the new burst's data: the rule excludes it, the engine cannot tell it.
 
 Throughput
 ==========
@@ -186,20 +229,33 @@ Throughput
 One burst per cycle into AR, one R beat per cycle into the buffer, one beat per cycle out of
 the buffer and one word per cycle out of the packer. The credit loop of a beat runs from
 allocation to one cycle after its read: 1 (AR spill) + L + 1 (R register) + 1 (write to read)
-+ 1 (credit return) cycles for a burst's first beat, up to 15 more for its last. At L = 50 with
-16-beat bursts a 16-beat allocation comes back after 54 to 69 cycles, so about 70 beats of
-credit and 5 slots are in use at one beat per cycle: the 128-beat buffer and 16 slots of
-zonal-gateway cover it with margin. Bursts shorter than 16 beats (4-beat descriptor reads, short
-segments, page ends) are bounded by the 16 slots: 16 bursts per about L + beats + 4 cycles.
++ 1 (credit return) cycles for a burst's first beat, up to 15 more for its last. One beat per
+cycle therefore needs about L + 20 beats of credit and (L + 18) / 16 bus IDs for 16-beat bursts:
+at zonal-gateway the 256-beat buffer and 16 IDs cover read latencies up to about 230 cycles
+(with 128 beats, up to about 110). Bursts shorter than 16 beats (4-beat descriptor reads, short
+segments, page ends) are bounded by the 16 IDs: 16 bursts per about L + beats + 4 cycles.
 
-Body-controller (4 slots, 64 beats) is bounded by its parameters: 4 bursts of 16 beats per
-about 70 cycles, 0.91 beats per cycle at L = 50.
+Body-controller (4 IDs, 64 beats) is bounded by its parameters: 4 bursts of 16 beats per about
+L + 20 cycles.
 
-Measured in a smoke run outside the repository (fixed 50-cycle latency, AR and data always
-ready): one 65,535-byte aligned stream gave 4,096 words in 4,096 cycles (1.000 words per cycle)
-at zonal-gateway; four 3-segment unaligned gather streams 0.989 words per cycle (one extra
-cycle per stream for the remainder word and one beat more per unaligned segment);
-body-controller 0.915 and 0.897. The unit benchmark in dv/ is the reference measurement.
+The unit benchmark (``dv/unit/rdma``, ``dv/unit/rdma_bc``: one 65,536-byte aligned stream in four
+segments, fixed read latency, AR, R and data always ready, in-order R) reports words per cycle
+from the first to the last word and the most bursts outstanding on the bus:
+
+==============  =====================  =====================  =====================
+Read latency    zonal-gateway          zonal-gateway,         body-controller
+                                       RobBeats as depth
+                                       (128, before)
+==============  =====================  =====================  =====================
+50 cycles       1.000, 16 outstanding  1.000, 8 outstanding   0.915, 4 outstanding
+100 cycles      1.000, 16 outstanding  1.000, 8 outstanding   0.535, 4 outstanding
+200 cycles      1.000, 16 outstanding  0.590, 8 outstanding   0.293, 4 outstanding
+==============  =====================  =====================  =====================
+
+The first word leaves 60, 110 and 210 cycles after the request. The middle column was measured
+with the same benchmark on the design before the depth rule (a copy of it outside the
+repository); the test requires MaxReadBursts outstanding bursts at every latency and, at
+zonal-gateway, at least 0.95 words per cycle.
 
 Timing (500 MHz)
 ================
@@ -211,10 +267,10 @@ cones, by construction:
 * splitter: burst length (compares on the beat index and the 13- or 14-bit beats left), then
   the in-page add and the beats-left subtract; the page number only selects between two
   registers;
-* allocation: a compare of the 4-bit length against the 8-bit credit into the AR spill's input
+* allocation: a compare of the 4-bit length against the 9-bit credit into the AR spill's input
   valid and the slot table write enables;
-* R write: a MaxBursts:1 mux of the slot base and received count and a 7-bit add into the RAM
-  write address;
+* R write: a MaxBursts:1 mux of the slot base and received count and an 8-bit add into the RAM
+  write address (the "waiting" flag of the beat's ID, a 16:1 mux, decides the write enable);
 * drain: a MaxBursts:1 mux of the received count and a 5-bit compare into the RAM read enable;
   the credit adder takes the registered read;
 * packer: a 4-bit subtract into a 4-level byte rotator and a merge mux into the carry and output
@@ -230,14 +286,15 @@ Assertions
 
 AXI4 (in ``jice_rdma_rob``): AR payload stable while valid and not ready, no 4 KiB crossing,
 ARLEN <= 15, ARSIZE = log2(DataBytes), INCR, beat-aligned ARADDR, ARID below MaxBursts,
-outstanding slots <= MaxBursts, R only for an ID expecting beats, RLAST exactly on the last
-beat. Credits and FIFOs: free-beat credit never above RobDepth, allocation within the credit,
-reads only against used credit, allocation and drain pointers consistent with the credit, slot
-count consistent with the slot pointers, no slot allocated while it expects beats, beat FIFO
-never pushed when full, one-hot slot selects. Splitter: no page crossing, aligned bursts,
-``page_inc_q`` valid when used. Packer: beat ranges, ``nbytes`` in range, every word but a
-stream's last full. Ports: zero-length requests, request and data payload stability, R always
-ready.
+outstanding slots <= MaxBursts, an accepted AR on an ID in use and not yet waiting, a waiting ID
+only while in use, R only for a waiting ID (``RStale_A``; a stale beat is dropped), RLAST
+exactly on the last beat. Credits and FIFOs: free-beat credit never above RobDepth, allocation
+within the credit, reads only against used credit, allocation and drain pointers consistent with
+the credit, slot count consistent with the slot pointers, no slot allocated while it expects
+beats, beat FIFO never pushed when full, one-hot slot selects. Splitter: no page crossing,
+aligned bursts, ``page_inc_q`` valid when used. Packer: beat ranges, ``nbytes`` in range, every
+word but a stream's last full. Ports: zero-length requests, request and data payload stability,
+R always ready.
 
 Verification status
 ===================
@@ -246,5 +303,9 @@ Run with the RTL: Verilator ``--lint-only -Wall`` and slang on both configuratio
 ``read_slang; hierarchy; proc; check -assert`` on both configurations, and a smoke bench outside
 the repository (unaligned multi-segment streams, random latency and out-of-order return across
 IDs with beat interleaving, backpressure on AR and data, error beats) on several seeds per
-configuration. The unit testbench and benchmark in dv/ are written separately from the design.
-Not run: synthesis to ASAP7 cells and timing, formal proofs, reset under traffic.
+configuration. The unit testbench (``dv/unit/rdma``, ``rdma_bc``, and ``rdma_macro`` with the
+reorder buffer on the platform's register-file models) is written separately from the design:
+offsets, lengths, page ends, gathers, error beats on every burst position, random traffic,
+reset under traffic, a reset of the design alone with bursts outstanding (every later beat
+dropped and counted on ``stale_rsp_o``, streams after it correct), and the benchmark above.
+Not run: synthesis to ASAP7 cells and timing, formal proofs.

@@ -5,7 +5,8 @@ Queue scheduler (jice_sched) microarchitecture
 ``jice_sched`` takes descriptors from the rings, checks them and issues one job per descriptor
 to the formatter (``jice_job_t`` and read segments) and to the write DMA (``jice_wjob_t`` and
 output segments), in one global order. It prefetches up to PrefetchDepth descriptors per queue,
-selects queues by weighted round robin, walks gather and scatter lists, and counts completions.
+selects queues by weighted round robin in rounds of credit, walks the gather and scatter lists of
+up to four jobs at once, and counts completions.
 The port list is the one of the architecture specification, section "Unit ports". Sources:
 ``rtl/sched/jice_sched*.sv``, file list ``rtl/sched/sched.f``.
 
@@ -17,28 +18,37 @@ Structure
    qcfg_i, qprod_i, qflush_i        rd_data_i (RD_DESC)            rd_data_i (RD_LIST)
             |                            |                               |
             v                            v                               v
-   jice_sched_fetch --- rd req ---> prefetch RAM        jice_sched_list (list RAM, walker)
-   queue indices, fetch pick,       (jice_ram_2p)          ^ walk / result     | segments
-   WRR (jice_wrr_arb) --- hand-over ---+                   |                   v
-            |                          v                   |          +--> rseg_o, wseg_o
-            |                 jice_sched_decode --FIFO--> jice_sched_issue --> job_o, wjob_o
-            |                 read-out, 64-byte register,   (output FIFOs)
-            |                 checks                       
+   jice_sched_fetch --- rd req ---> prefetch RAM        jice_sched_list: 4 job slots, list RAM
+   queue indices, fetch counts,     (jice_ram_2p)       request -> walk (jice_sched_list_walk)
+   WRR (jice_sched_wrr) - hand-over ---+                  -> emit (jice_sched_list_emit)
+            |                          v                   ^ walk start   | result, segments
+            |                 jice_sched_decode -----------+              v
+            |                 read-out, 64-byte register, --FIFO--> jice_sched_issue
+            |                 checks                                 --> job_o, rseg_o,
+            |                                                            wjob_o, wseg_o
    rd_req_o <- request FIFO <- list requests first, then prefetch requests
    cpl_evt_i --> completion index;  qstat_o, idle_o, inl_gnt_o
 
-=================  ==========================================================================
-Module             Function
-=================  ==========================================================================
-jice_sched         units, prefetch buffer RAM, read request arbitration and FIFO, read data
-                   routing by client, inline grant, idle, port assertions
-jice_sched_fetch   queue indices, fetch counts, fetch pick and request, read data landing,
-                   WRR hand-over, completion index, flush, queue status
-jice_sched_decode  prefetch buffer read-out, descriptor assembly, checks, decode FIFO, credit
-jice_sched_list    list reads, list buffer RAM, walk and checks, segment emission
-jice_sched_issue   job, write job and segment pushes into four output FIFOs
-jice_sched_pkg     buffer geometry, stage records, pointer and ring-mask helpers
-=================  ==========================================================================
+======================  ========================================================================
+Module                  Function
+======================  ========================================================================
+jice_sched              units, prefetch buffer RAM, read request arbitration and FIFO, read data
+                        routing by client, inline grant, idle, port assertions
+jice_sched_fetch        queue indices, fetch counts, fetch pick and request, read data landing,
+                        WRR hand-over, completion index, flush, queue status
+jice_sched_wrr          weighted round robin of the queues in rounds of credit
+jice_sched_decode       prefetch buffer read-out, descriptor assembly, checks, decode FIFO,
+                        credit, start of the list walk of a gather job
+jice_sched_list         job slots of the list walks, first list reads, read records, landing
+                        and entry checks, list buffer RAMs, read port sharing
+jice_sched_list_walk    entry walk and checks of one slot at a time, continuation reads, result
+jice_sched_list_emit    walk result to issue, then the slot's segments
+jice_sched_issue        job, write job and segment pushes into four output FIFOs
+jice_sched_pkg          issue window, list buffer geometry, list walk records, pointer,
+                        list-read and ring-mask helpers, prefetch buffer geometry
+jice_sched_types.svh    stage records whose widths follow the configuration (hand-over,
+                        decoded descriptor, walk request), declared in each module from its Cfg
+======================  ========================================================================
 
 Queue indices
 =============
@@ -68,10 +78,20 @@ macros); body-controller: 64 x 64 bits (flops).
 A registered fetch count per queue is computed each cycle from the queue state: the available
 descriptors ``PROD - req`` and the free slots ``PrefetchDepth - (req - take)``, both clamped to
 PrefetchDepth, and the slots to the ring end (from the complement of the slot bits under the
-ring mask, no modulo). The count is min(available, free, to ring end), and it is nonzero only
-when the free slots cover min(available, to ring end, FetchBatch), FetchBatch = PrefetchDepth:
-a queue is refilled in one read of up to four descriptors (256 bytes, 16 beats at 128 bits)
-unless fewer are available, as the cycle budget assumes. A read never crosses the ring end.
+ring mask, no modulo). The count is min(available, free, to ring end): a read takes every free
+slot, up to four descriptors (256 bytes, 16 beats at 128 bits), and never crosses the ring end.
+When the read is made depends on the queue's need:
+
+* at once, as soon as one slot frees and the ring has more, when the queue's WRR credit left in
+  the round exceeds the descriptors it holds (prefetched or in flight, ``req - take``), or when
+  no other queue has work (its next turn follows at once). A queue in its turn is therefore
+  refilled while it runs and never waits the full read latency for its next descriptor;
+* otherwise once the read takes at least half of the buffer (two descriptors at PrefetchDepth 4)
+  or all that is available: short descriptor reads cost read bursts, and the cycle budget of
+  short jobs counts on descriptors arriving several per burst (one descriptor read per job
+  gives three read bursts per job, more than the 16 read IDs hold at one job per 10 cycles;
+  budget, target 2), while a refill that waits for the whole buffer lets the queue run dry and
+  hold up the WRR round (below).
 
 A round-robin pick over queues with a nonzero count (queue and global enable set, no flush)
 loads the request register and advances ``req`` by the count in the same cycle. Because the
@@ -88,27 +108,39 @@ error bit records whether any of its words had ``err``.
 Queue selection and inline priority
 ===================================
 
-``jice_wrr_arb`` arbitrates over the queues with a landed descriptor (``land != take``, queue
-and global enable, no flush) with Q_CTRL.WEIGHT as weight: a queue keeps the grant for up to
-max(WEIGHT, 1) hand-overs. A grant is accepted when decode can take a descriptor; the hand-over
-carries queue, index, slot, error bit, completion ring base and ``(index mod size) * 16``, and
-advances ``take``.
+``jice_sched_wrr`` arbitrates in rounds of credit, with Q_CTRL.WEIGHT as weight. At the start
+of a round every queue gets max(WEIGHT, 1) credits; a hand-over takes one credit of its queue.
+The grant goes to the first queue in round-robin order from the current holder (the holder
+first) that has a landed descriptor (``land != take``, queue and global enable, no flush) and
+credit left, so a holder keeps the grant for up to its credit. A queue with work (a descriptor
+of its ring not yet handed over) whose descriptors are still in flight keeps its credit: the
+grant passes to the next queue with a landed descriptor and credit and comes back to it within
+the round, so no queue loses its turn to the read latency. The round ends only when no queue
+with work has credit left; the credits are reloaded in the next cycle (no grant in that cycle)
+and the new round starts with the queue after the last holder. Under saturation each queue
+gets exactly max(WEIGHT, 1) hand-overs per round, whatever the read latency; when every queue
+with credit waits for its descriptors, hand-overs wait too (the shares are kept, not the rate).
+A grant that decode does not accept is held on the next cycle while its queue still has a
+landed descriptor. The accepted hand-over carries queue, index, slot, error bit, completion ring
+base and ``(index mod size) * 16``, and advances ``take``.
 
 ``inl_req_i`` stops hand-overs in the same cycle. ``inl_gnt_o`` (registered) rises when no
 descriptor is between hand-over and the output FIFOs: every job already issued is complete in
 the output FIFOs, so the job and segment streams are at a job boundary. ``jice_top`` ties
-``inl_req_i`` to 0 while the inline port is not built.
+``inl_req_i`` to 0 at present.
 
 Read-out and checks
 ===================
 
 Decode reads the DescBeats words of a descriptor on consecutive cycles, assembles them into a
-512-bit register and checks it in the cycle after the last word arrives; the result enters a
-two-entry decode FIFO. The next hand-over is taken in the cycle of the last read, so reads run
-back to back: one descriptor per DescBeats cycles (4 at 128 bits). The completion address
-``cbase + (index mod size) * 16`` is added while the descriptor is read. A credit counter allows
-a hand-over only while fewer than two descriptors are between hand-over and the FIFO output, so
-the pipeline never stalls.
+512-bit register and checks it in the cycle after the last word arrives; the result enters the
+decode FIFO of IssueWindow = 4 entries. The next hand-over is taken in the cycle of the last
+read, so reads run back to back: one descriptor per DescBeats cycles (4 at 128 bits). The
+completion address ``cbase + (index mod size) * 16`` is added while the descriptor is read. A
+credit counter allows a hand-over only while fewer than IssueWindow descriptors are between
+hand-over and the FIFO output, so the pipeline never stalls. A gather descriptor with ST_OK
+also starts its list walk in the cycle it enters the FIFO (below), while the jobs ahead of it
+are still issuing.
 
 Checks, in the order of the detail codes (the first failing one gives the detail):
 
@@ -129,24 +161,42 @@ MAL_LIST               gather form: a used list pointer not 16-byte aligned
 List walk
 =========
 
-A gather descriptor with ST_OK goes to the list walker when it reaches the head of issue; jobs
-behind it wait (issue is in order). The walker handles one job at a time:
+The list walker (``jice_sched_list``) has IssueWindow = 4 job slots, taken in job order when
+decode starts a walk and freed in job order when the job's segments are emitted. Decode's
+credit counts every descriptor from hand-over to the end of its issue, so a walk always finds a
+free slot. Three stages work on the slots in order, each behind the previous one, so the list
+reads of up to four gather jobs are in flight at once while earlier jobs issue:
 
-1. It requests the AAD list (AAD_LEN > 0), the text list and the output list (TEXT_LEN > 0),
-   one read segment each of min(8, entries to the end of the list's 4 KiB page) entries: no
-   read touches a page the list does not use. A record FIFO (4 entries) tells where each read's
-   words land: eight entries of the list buffer per list.
-2. As entries land, their checks are precomputed: read error, reserved bytes 10..15 not zero,
-   pointer bits at or above AddrWidth. The list buffer (``jice_ram_2p``, 32 entries of pointer,
-   length and three flags) holds them.
-3. The walk reads the entries in order, AAD, text, output, two cycles per entry, with a 17-bit
-   running sum. The first failure ends the walk: read error gives ST_RD_ERR; reserved bytes
-   MAL_RESERVED; pointer MAL_ADDR; zero length, sum above the job length, or eight entries
-   without reaching it MAL_LIST. A list that reaches its first read's last entry before the sum
-   is reached is continued with one more read of the remaining entries at the next page.
-4. After all of the job's list reads have landed, the result (status, detail, entry counts)
-   goes to issue. With ST_OK the walker then emits the entries as segments: the output list on
-   ``wseg`` first, then the AAD and text lists on ``rseg``.
+1. Request: for the slot at the request pointer, the first read of each list with a nonzero
+   length (AAD when AAD_LEN > 0, text and output when TEXT_LEN > 0), one request per cycle, of
+   up to ListReadEntries = 2 entries (32 bytes: most lists have one or two entries, and a short
+   job then reads few beats), never past the list's 4 KiB page, so no read touches a page the
+   list does not use. A record FIFO (13 entries: three first reads per slot and one
+   continuation) says where each read's words land.
+2. Landing: entries are written to the list buffer (``jice_ram_2p``, 128 x 64 bits, address
+   ``{slot, list, entry}``) with their first checks precomputed: an entry whose words returned
+   an error, or with length 0, is stored with length 0 and the failure (read error or zero
+   length) in place of its pointer; a pointer with bits at or above AddrWidth sets a flag in a
+   128 x 1 flag RAM beside it. Each slot owns 32 entries, so RD_LIST data is accepted on every
+   cycle.
+3. Walk (``jice_sched_list_walk``), slot at the walk pointer: the entries of the AAD, text and
+   output lists in order, two cycles per entry (buffer read, check) as they land, with a 17-bit
+   running sum. Checks of an entry, in the order of the programming model (section "Status
+   codes", lists): a read error gives ST_RD_ERR; a zero length or a sum past the field gives
+   MAL_LIST; then a pointer with bits at or above AddrWidth gives MAL_ADDR; the reserved bytes
+   10..15 are ignored. A ninth entry needed gives MAL_LIST. The first failure ends the walk.
+   When the walk reaches the last requested entry of a list before its sum is reached, it
+   requests the next entries (up to ListReadEntries, from ``base + fetched * 16``, never past a
+   page end, so a list that crosses a page continues at the next page) and waits for them;
+   continuation requests go before first reads. The result (status, detail, entry counts) is
+   kept in the slot once every read of the slot has landed, so entries read past the end of a
+   list never land in a freed slot.
+4. Emit (``jice_sched_list_emit``), slot at the emit pointer: the result goes to issue when the
+   job reaches the head of issue; with ST_OK the emitter then reads the entries again and sends
+   them as segments, the output list on ``wseg`` first, then the AAD and text lists on
+   ``rseg``, one segment per cycle when issue takes them. The emitter has the buffer read port
+   first; an entry it read is held in a register while its segment waits, because the walk may
+   read the buffer meanwhile.
 
 The output list goes first so that the write DMA holds every destination of the job before any
 of its text can reach it: the formatter may stall the read-segment stream while the job's data
@@ -163,7 +213,8 @@ segment issues in one cycle, with two in two.
 =================  ==========================================================================
 Field              Value
 =================  ==========================================================================
-job.status/detail  decode's, or the list walker's for a gather job with decode ST_OK
+job.status/detail  decode's, or the list walker's for a gather job with decode ST_OK (taken
+                   when the job is at the head of issue)
 job.aad/text_len   the descriptor's with ST_OK, else 0
 job.aad/text_segs  compact: 1 if AAD_LEN (TEXT_LEN) > 0; gather: entry counts; else 0
 job.iv_inline      words 6 and 7 (bus order); ``iv_ptr`` = word 6
@@ -211,63 +262,112 @@ Compact job of a landed descriptor: hand-over, DescBeats + 2 cycles to the decod
 cycle to the head, one issue cycle, one output FIFO cycle: about 9 cycles at 128 bits. One
 descriptor leaves the prefetch buffer per DescBeats cycles.
 
-Measured in the smoke bench below (read latency 50 cycles, sinks always ready, 15 compact jobs of
-16-byte AAD and 64-byte text on each of the 8 queues, weight 1): 120 jobs in 651 cycles from the
-doorbell to the last job, 5.4 cycles per job, with 40 descriptor reads (three descriptors per
-read). Body-controller (2 queues, 64-bit bus, 8 beats per descriptor): 12.9 cycles per job, bound
-by two queues of four prefetched descriptors against the 50-cycle read latency.
+Gather job: its walk starts when it is decoded, so its list read latency overlaps the issue of
+the up to three descriptors ahead of it; a walk costs the list read latency plus two cycles per
+entry, and its segments leave at one per cycle. Compact jobs behind a gather job still issue
+after it (issue is in order), but they no longer wait for its list reads to start.
 
-Gather jobs are walked one at a time, in order: a gather job costs the list read latency plus
-about two cycles per entry walked and per segment emitted, and compact jobs behind it wait.
+Measured at the top level (``make perf``, memory with a fixed 50-cycle read latency; figures in
+the README): target 2 (64-byte jobs, 16-byte AAD, key change on every job, eight queues of
+weights 1 to 4) 9.12 cycles per job (9.81 before the refill, WRR and list walk changes; with
+the same WRR, 10.09 with a refill of every slot as soon as one frees, which takes one
+descriptor read per job, and 10.97 with a refill only when the whole buffer is free, which lets
+queues run dry in their turn); 64-byte gather jobs with one entry per list: 22.0 cycles per job
+(the list walks of four jobs overlap; one walk, from hand-over to issue, takes about 90 cycles
+with the list reads queued among the data reads), and 23.8 in turn with compact jobs (the
+compact jobs take places of the issue window, so only two walks overlap). WRR shares under
+saturation (``top_wrr``, weights 5 to 15 in two orders, 16-byte jobs, memory with random
+latency and backpressure): every queue's share equals its weight ratio exactly over 10 rounds
+at zonal-gateway (770 jobs, 8.4 and 9.3 cycles per job) and 30 rounds at body-controller (600
+jobs, 31 cycles per job).
 
+Timing (500 MHz)
+================
 Timing (500 MHz)
 ================
 
 The longest paths, by construction: the fetch count (16-bit subtract, clamps and three small
-minimums from registers into the count register); the fetch pick (round robin over registered
-counts, then a 16-bit add of ``req``); the hand-over (WRR grant from index compares, then N:1
-muxes into the read-out registers); the checks (reserved-bit ORs, small compares and a priority
-select from the 512-bit register into the decode FIFO); the list check (17-bit add and compares
-from the list RAM output into the walker state). Address adds (48 bits) each have a register
-stage of their own: descriptor address between the request register and the request FIFO,
-completion address during the read-out, continuation address in the walker.
+minimums from registers, the credit compare and the other queues' work, into the count
+register); the fetch pick (round robin over registered counts, then a 16-bit add of ``req``);
+the hand-over (WRR grant from index compares and credits, a rotating priority from the
+holder, then N:1 muxes into the read-out registers); the checks (reserved-bit ORs, small
+compares and a priority select from the 512-bit register into the decode FIFO and the walk
+slot); the list check (slot and list muxes, a 17-bit add and compares from the list RAM output
+into the walker state). Address adds (48 bits) each have a register stage of their own:
+descriptor address between the request register and the request FIFO, completion address
+during the read-out, continuation address in the walker (``base + fetched * 16``, registered
+before the request).
 
 Checks
 ======
 
-Concurrent assertions: valid/ready hold on every output and internal stream, FIFO room reserved
-by the decode credit and by the walker's record FIFO, credit range, prefetch credit ``req - take
-<= PrefetchDepth`` and ``land`` between ``take`` and ``req`` per queue, read data only for an
+Concurrent assertions: valid/ready hold on every output and internal stream (the walker's
+request held until taken, its result until issue takes it), FIFO room reserved by the decode
+credit and by the walker's record FIFO, credit range, prefetch credit ``req - take <=
+PrefetchDepth`` and ``land`` between ``take`` and ``req`` per queue, read data only for an
 outstanding read and with the expected client and byte count, a stream's ``last`` only at a
-descriptor or record end, WRR grant one-hot and only to a queue with a landed descriptor,
-completion index order and in-flight check, flush only of a disabled queue and nothing else
-moving a queue's indices at its flush end, walker segments only after its result and within
-its counts, no segments for a job that is not ST_OK, inline grant only on request. Elaboration
-checks: PrefetchDepth 1, 2 or 4; NumQueues 1..8; DataWidth 64 or 128; UserWidth holds a queue.
+descriptor or record end, WRR grant one-hot and only to a queue with a landed descriptor and
+credit, no grant in the reload cycle, a grant not accepted held, credit rising only at a round
+end, a landed descriptor counted as work; completion index order and in-flight check, flush
+only of a disabled queue and nothing else moving a queue's indices at its flush end; a free
+walker slot for every walk request, slot pointers in order, list entries landing in order into
+an occupied slot, entries read only after they landed, a slot freed only after all its reads
+landed, walk results with counts for exactly the job's lists, walker segments only after the
+result, within its counts and with a nonzero length, no segments for a job that is not ST_OK,
+inline grant only on request. Elaboration checks, each naming the configuration field:
+PrefetchDepth 1, 2 or 4; NumQueues 1..8; DataWidth 64 or 128; NumContexts 1..256; UserWidth
+holds a queue.
 
 What was run
 ============
 
-Lint: Verilator ``-Wall`` and slang, zonal-gateway and body-controller, no warnings (waivers for
-unconnected FIFO fill levels and unused input fields, each with its reason); Yosys ``hierarchy;
-proc; check -assert`` with ``JICE_NO_ASSERT``, both configurations, clean.
+Lint of the scheduler alone (a wrapper per configuration: zonal-gateway, body-controller, the
+mid-range test configuration, and NumQueues = 1, NumContexts = 1, PrefetchDepth = 1 at 64
+bits): Verilator ``-Wall`` clean but for the two constant comparisons of the fetch count at
+PrefetchDepth = 1, slang with ``-Werror=inferred-latch`` clean, Yosys ``hierarchy; proc; check
+-assert`` with ``JICE_NO_ASSERT`` clean in all four; Verible format check of every scheduler
+file.
 
-A throwaway smoke bench outside the repository: a byte memory, an in-order read model (latency
-20 or 50 cycles, random gaps, random request backpressure, error ranges), sinks with random
-backpressure, completion events in job order after random delays. It posted compact jobs (with
-and without AAD or text, GMAC, decryption), every malformed kind, a descriptor read error, ring
-wraps, gather jobs (two- and three-entry lists, a text list continued across a page end, eight
-AAD entries, sum mismatch, nine entries, reserved entry byte, list read error), a flush of a
-disabled queue with four prefetched descriptors, and an inline stop; it checked every job and
-write job field against records built from the descriptors, the segment streams in job order,
-CONS, CPL and FLUSHED, and measured the throughput above. It passed four seeds in each
-configuration with assertions on. The unit is not yet covered by a test in ``dv/``.
+Top-level tests, both shipped configurations (zonal-gateway, body-controller), assertions on:
+``top_smoke``, ``top_directed``, ``top_errors``, ``top_random``, ``top_perf``, ``top_wrr``
+(shares under saturation, above) and ``top_lists`` (the order of the list entry checks and the
+reserved entry bytes, below), all passing; ``top_random_macro`` with the ASAP7 macro models.
+``top_lists`` sets the reserved bytes of every entry of lists of one to eight entries (also
+lists crossing a 4 KiB page after one to three entries), and checks each precedence of the
+programming model: zero length with a high pointer (detail 7), a high pointer with reserved
+bytes (detail 6), a high pointer in an entry whose length passes the sum (detail 7), entries in
+order, the AAD list before the text list, a read error before a later pointer, a read error on
+the entry after the end of a list (not checked), a read error on bytes 8..15 only; then 40
+random jobs with reserved entry bytes run several at a time.
+
+A development bench outside the repository (the scheduler alone; a byte memory, an in-order read
+model with a 50-cycle latency, random gaps and request backpressure, sinks with random
+backpressure, completion events in job order after random delays; expected jobs, write jobs
+and segment streams from the reference model's descriptor checks and list reads): random
+compact and gather jobs with every malformed kind, list faults (zero length, nine entries,
+short and long sums, high pointers alone and with a zero length or a long sum, read errors,
+reserved bytes), lists near page ends, descriptor read errors, ring wraps, flushes of disabled
+queues with descriptors prefetched and in flight, inline stops; 800 jobs on each of 14 seeds
+at zonal-gateway, body-controller and the mid-range configuration; the WRR shares (exact at both configurations) and the throughput (compact
+64-byte jobs, sinks always ready: 4.8 cycles per job at zonal-gateway, 12.6 at body-controller,
+set by the prefetch of two queues against the read latency). One-line faults in the walker were
+caught by it.
+
+Not run: a formal proof of ``jice_sched_wrr`` (the proven ``jice_wrr_arb`` is no longer used by
+the scheduler); synthesis and timing of the scheduler; the mid-range configuration at the top
+level beyond ``top_smoke_mid`` and ``top_directed_mid``.
 
 Limitations
 ===========
 
-* Gather jobs are not overlapped: the list walk of one job and the issue of the jobs behind it
-  are sequential.
+* Issue is in order: a compact job behind a gather job issues after it; the walk of the gather
+  job starts early but compact jobs take places of the issue window of four, so gather jobs
+  interleaved with compact jobs overlap fewer walks (23.8 cycles per job above).
+* A list longer than ListReadEntries = 2 entries needs a continuation read per two further
+  entries, each a read latency for its job (and, as issue is in order, for the jobs behind it).
+* Under saturation the WRR keeps the shares, not the rate: when every queue with credit left in
+  the round waits for its descriptors (a queue whose weight asks for more than four descriptors
+  per read latency), hand-overs wait too.
 * PrefetchDepth 3 is not supported (the slot is the index modulo a power of two).
 * Disabling a queue keeps its prefetched descriptors; software flushes a queue before changing
   its ring registers (register map, "Access details").

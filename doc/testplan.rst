@@ -11,28 +11,58 @@ testbenches (``dv/unit``) are described with their units.
 Environment
 ===========
 
-The top-level testbench ``dv/top/tb_jice_top.sv`` instantiates ``jice_top`` of the configuration
-of its file list (test directories ``top_*`` zonal-gateway, ``top_*_bc`` body-controller) with a
-500 MHz core clock (2 ns) and a 100 MHz APB clock (10 ns). The environment
-``dv/env`` (package ``jice_env_pkg``, plain classes, one per file, no UVM) holds:
+The top-level testbench ``dv/top/tb_jice_top.sv`` instantiates ``jice_top`` with ``TbCfg`` of
+the test's configuration package ``jice_tb_cfg_pkg`` (``dv/cfg``, picked by ``CONFIG`` in the
+test directory: ``top_*`` zonal-gateway, ``top_*_bc`` body-controller, ``top_*_mid`` a mid-range
+configuration that is not shipped) with a 500 MHz core clock (2 ns) and a 100 MHz APB clock
+(10 ns). The environment, the model and the tests take the configuration from the package's
+``Spec*`` values, typed in from the specification's configuration table, never from the RTL
+packages; the build fails when ``TbCfg`` differs from them. The reference model and the AXI4
+checker take the descriptor, list-entry and completion layouts, the status and detail codes, the
+tag-length rule, the reserved masks, the IV limits and the AXI4 limits and attributes from
+``jice_ref_spec`` (``dv/model``), typed in from the programming model and the architecture
+specification; of ``jice_pkg`` they use only port widths and the key-size and key-load
+encodings that the environment drives. The environment ``dv/env`` (package ``jice_env_pkg``,
+plain classes, one per file, no UVM) holds:
 
 * ``jice_apb_master``: APB4 transfers with PSLVERR expectations; protocol properties in
   ``jice_apb_if``.
 * ``jice_axi_slave`` over ``jice_axi_mem``: byte-addressed memory with fixed or random read
   latency, R beats out of order across IDs (optionally interleaved), W accepted ahead of AW, B
-  out of order across IDs, random backpressure on AR, AW and W and random gaps on R and B, and
-  SLVERR/DECERR on beats that touch an error range (or on the whole burst). Every strobed write
-  byte must lie in a registered write region (output, tag, completion ring): a stray write fails
-  the test.
+  out of order across IDs, random backpressure on AR, AW and W and random gaps on R and B, long
+  stalls of 100 to 600 cycles on every channel with the random presets (about one per 5,000
+  cycles per channel; counted and printed by the error and flush tests), and SLVERR/DECERR on
+  beats that touch an error range (or on the whole burst). Every strobed write byte must lie in
+  a registered write region (output, tag, completion ring): a stray write fails the test.
 * ``jice_axi_checker``: AXI4 properties of the master port (stable payloads, INCR bursts of at
   most 16 beats within a 4 KiB page, size, cache, protection, lock and QoS values, AWID 0, read
   IDs below MaxReadBursts, at most MaxReadBursts reads outstanding, WLAST on the last beat, write
   strobes within the lanes of the beat address, valids low in reset) and of the memory side
-  (stable R and B, RLAST, responses only for outstanding IDs, B only after the last W beat).
+  (stable R and B, RLAST, responses only for outstanding IDs, B only after the last W beat). Its
+  limits and attribute values are the specification's constants of ``jice_ref_spec``.
 * ``jice_kl_driver``: key-load requests with random response backpressure; checks op, context
   and status of each response. ``jice_kl_if`` carries the valid/ready properties.
-* ``jice_axis_idle_agent`` and ``jice_axis_idle_checker``: the inline port is not built; the
-  ingress must never show TREADY and the egress never TVALID.
+* ``jice_axis_src_agent``: the inline ingress as a MAC receive path: frames in order, one beat
+  per cycle, random idle cycles between frames and, for frames that ask for it, inside them; the
+  sideband word on the first beat, random tuser on the others; every beat's cycle recorded.
+* ``jice_axis_snk_agent``: the inline egress as a MAC transmit path: random TREADY with long
+  stalls (hundreds to thousands of cycles); assembles each frame (tkeep bytes, the null beat,
+  tuser of the last beat, the cycle of every beat, the cycles inside the frame with TREADY high
+  and no beat) for the inline scoreboard.
+* ``jice_axis_checker``: AXI4-Stream properties of the egress (stable payload while not taken,
+  tkeep contiguous from byte 0 and full on every beat but the last, tuser zero but on the last
+  beat, reserved status bit zero) and the ingress contract the source keeps.
+* ``jice_inl_scoreboard``: every inline frame predicted by ``jice_ref_inline`` when the test
+  queues it (ingress order, so the model's PN and replay state follow the port); each egress
+  frame checked byte by byte with its length and status; vector frames also against the file
+  (the model must agree with the file too); continuity (no pause inside the egress of a frame
+  whose ingress beats were taken on consecutive cycles); the expected frame counters of the
+  register map; per-frame latencies for ``top_perf``. Installs and zeroizes of a context that
+  inline frames use are made between its frames (``jice_env::inline_key_op``), so each frame has
+  one predicted outcome; look-aside contexts rotate under traffic as before.
+* ``jice_inl_probe_if``: the crypto core's look-aside and inline item handshakes inside
+  ``jice_top``, for the cover point of an inline frame entering the core in the middle of a
+  look-aside job and for the look-aside share of the core's input in ``top_perf``.
 * ``jice_sw``: the software driver of the programming model (rings, doorbells, polling of Q_CPL
   or waiting on the interrupt, completion records, IRQ_STATUS, ERR_INFO, flush).
 * ``jice_scoreboard``: per job, the model's predicted outcome from the memory image as posted;
@@ -56,7 +86,7 @@ Cover point                Bins                                                 
 key size x kind x tag      {128, 192, 256} x {encrypt, decrypt, GMAC} x {4, 8,       cg_crypto
                            12..16}
 AAD, text block residue    ceil(len/16) mod q for AAD and text, crossed (q =         cg_lengths
-                           GhashLanes of jice_cfg_pkg)
+                           SpecGhashLanes of jice_tb_cfg_pkg)
 partial last block         AAD and text length mod 16: full, 1..15                   cg_lengths
 empty AAD, empty text      crossed                                                   cg_lengths
 IV length class            12 bytes, below 12, 13..16 (inline, hashed), over 16      cg_iv
@@ -67,11 +97,30 @@ status, detail             every status code; every malformed detail 1..7       
 error phase                descriptor, list, IV, AAD, text, expected tag, output     cg_status
                            write, tag write, completion write
 queue                      0..NumQueues-1                                            cg_status
+inline frame               mode and offset class {integrity, conf, offset 0, 30,     cg_inl_frame
+                           50, other} x direction x ceil(frame bytes / 16) mod q x
+                           key size (the built sizes), crossed; frames with crypto
+                           work
+inline status              every flag of the egress status (ICV_FAIL, REPLAY_FAIL,   cg_inl_flags
+                           NO_KEY, PN_EXHAUST, MALFORMED, POLICY_FAIL, CTX_ERR) and
+                           no flag
+inline events              frames of one context back to back (first beat in the     cg_inl_events
+                           cycle after the last beat of the one before); an inline
+                           J0 item taken by the core while a look-aside job is
+                           between its first and last item
 =========================  ========================================================  =========
 
 The crypto, length and IV groups are sampled only for jobs that ran the cipher (ST_OK or
 ST_AUTH_FAIL). ``get_inst_coverage()`` of each group is printed at the end of every test; with
 ``--coverage-user`` the bins and crosses go to ``coverage.dat``.
+
+``make coverage`` (``dv/bin/run_coverage``) builds one coverage model per shipped configuration
+from the union of the tests' file lists, runs the look-aside, error, flush, reset, list, vector
+and inline top-level tests on it, merges both configurations and fails (exit code 1, a ``GOAL
+MISSED`` line each) when line or branch coverage of ``rtl/`` is below 90 % or a bin of the cover
+points above is not hit; the missed bins are listed (all of them in ``build/cov/missed_bins.txt``).
+Excluded, with the reason printed: the inline CTX_ERR flag (no context-word error injection is
+reachable from the top level, below).
 
 Features and tests
 ==================
@@ -102,11 +151,20 @@ Descriptor checks (ST_MALFORMED)   detail 1 (word 0, word 1, word 7), 2 (0,     
 No key (ST_NO_KEY)                 never installed, zeroize one, zeroize all    top_directed
 Gather and scatter lists           1..8 unaligned segments per list, mixed      top_directed,
                                    counts per list                              top_random
-Bus errors (ST_RD_ERR,             every phase with SLVERR or DECERR; first     top_errors
-ST_WR_ERR, ST_DESC_RD_ERR)         and last byte of AAD, text and output;
-                                   ERR_INFO; the next job of the queue and a
-                                   job of the other queue correct; random
-                                   jobs after
+Bus errors (ST_RD_ERR,             every phase (descriptor, list entry, IV,     top_errors(_bc)
+ST_WR_ERR, ST_DESC_RD_ERR)         AAD, text, expected tag, output, tag,
+                                   completion record) on its first, a middle
+                                   and its last beat, each with SLVERR and
+                                   DECERR; status by the model (precedence of
+                                   the programming model, cookie zero after a
+                                   descriptor error); ERR_INFO, ERR_IDX; the
+                                   next job of the queue and a job of another
+                                   queue correct; 120 random jobs on every
+                                   queue with errors on a third of them;
+                                   jobs of every block count after; at the
+                                   end STATUS.IDLE, Q_STATUS, CONS = CPL =
+                                   PROD, BUS_STALE 0 and the idle outputs of
+                                   every unit (``jice_idle_bind``)
 Completion after data              B of every data and tag write before the     every test
                                    completion record write
 Key install and rotation           installs under traffic on contexts in use;   top_random,
@@ -123,20 +181,106 @@ Interrupts                         IRQ_STATUS CPL, ERR and AUTH bits against    
                                    W1C clear; waiting on irq_o (top_smoke)      top_random,
                                                                                 top_errors,
                                                                                 top_vectors
-Queue flush                        flush while the other queue runs: taken      top_directed
-                                   jobs complete, the others leave no trace,
-                                   CONS = CPL = PROD, FLUSHED
+Queue flush                        flush while the other queue runs: taken      top_directed,
+                                   jobs complete, the others leave no trace,    top_flush(_bc)
+                                   CONS = CPL = PROD, FLUSHED; the last queue
+                                   flushed ten times (one round empty) while
+                                   every other queue runs random traffic with
+                                   errors, every job of theirs checked; the
+                                   flushed queue runs again after each flush;
+                                   idle at the end as top_errors
 Multiple queues, WRR               all queues with weights 1..4 in random       top_random,
                                    traffic                                      top_perf
 Backpressure, memory latency       random ready and gaps on every channel,      top_random,
-                                   latency 1..60 cycles, out-of-order R and B   top_errors,
-                                                                                top_reset
+                                   long stalls of 100..600 cycles on every      top_errors,
+                                   channel, latency 1..60 cycles,               top_flush,
+                                   out-of-order R and B                         top_reset
 Reset under traffic                both resets with reads and writes in         top_reset
                                    flight; clean state and clean jobs after
 Random initial state               +verilator+rand+reset+2 in every run         every test
 AXI4 protocol                      jice_axi_checker properties                  every test
-Performance targets                PERF lines (below)                           top_perf
+Performance targets                PERF lines (below)                           top_perf,
+                                                                                top_perf_bc
+Inline protect and validate        every MACsec vector both ways, bit-exact     top_inline_vectors(_bc)
+(scapy and AESGCM vectors)         against the file and the model; forged
+                                   cases ICV_FAIL with the decrypted bytes
+Inline modes, offsets, lengths     cg_inl_frame; lengths 1..1,600 and 9,216     top_inline_random(_bc)
+                                   bytes, AAD_LEN 20, 28 and 20..64, offsets
+                                   0, 30, 50 and random; every egress byte,
+                                   tkeep, tlast and tuser
+Inline transmit PN                 PN insertion (PN field zeroed or random at   top_inline_vectors(_bc),
+                                   the ingress), initial PN of the install,     top_inline_errors(_bc)
+                                   PN_EXHAUST after 0xFFFF_FFFF, threshold
+                                   event (IRQ_STATUS.INL_PN, INL_PN_CTX first
+                                   event kept, W1C, irq_o)
+Inline replay window               windows 0, 4, 2^32 - 1; same PN, below the   top_inline_replay(_bc)
+                                   window, PN 0, forged and MALFORMED frames
+                                   that must not move the state; back-to-back
+                                   frames of one context
+Inline start and end errors        every start error but CTX_ERR (below) and    top_inline_errors(_bc)
+                                   every end error; the next frame unaffected
+Inline under traffic               look-aside jobs, key installs and zeroizes,  top_inline_random(_bc)
+                                   a reset with frames in the port, ingress
+                                   gaps, egress backpressure and long stalls,
+                                   continuity, cg_inl_events
+Inline frame counters              INL_PROTECTED, INL_VALIDATED, INL_ICV_FAIL,  every top_inline_* test
+                                   INL_REPLAY_FAIL, INL_ERR against the
+                                   scoreboard at the end of each test
+AXI4-Stream protocol               jice_axis_checker properties                 every test
 =================================  ===========================================  ===============
+
+Test directories
+================
+
+Besides the tests named above (``dv/bin/run_test DIR`` runs one; ``_bc`` and ``_mid`` run the
+same test at body-controller and at the mid-range configuration):
+
+=================================  =============================================================
+Directory                          What it checks
+=================================  =============================================================
+dv/top/top_regs (_bc)              every register of the map (from the register source, not the
+                                   RTL package): reset values, bits outside fields, access types
+dv/top/top_driver (_bc)            the C driver of ``sw/`` (gcc, warnings as errors) through
+                                   DPI-C: queue setup with coalescing, compact descriptors,
+                                   doorbells, sleeping on ``irq_o``, completions of every job
+dv/top/top_flush (_bc)             the last queue flushed again and again under random traffic
+                                   on the others (see "Queue flush" above)
+dv/top/top_wrr (_bc)               each queue's share of the jobs under saturation against its
+                                   weight (5 to 15, two orders), random memory latency
+dv/top/top_lists (_bc)             gather and scatter list entries: reserved bytes ignored, the
+                                   order of the list checks and their detail codes
+dv/top/top_inline_errors,          inline start and end errors, replay window, random frames
+replay, random, vectors (_bc)      and MACsec vectors (see the inline rows above)
+dv/top/top_perf_bc                 the inline first-beat and ICV figures at body-controller as
+                                   INFO lines (section "Performance measurement")
+dv/top/top_smoke_macro (_bc),      top_smoke and top_random with the ASAP7 mappings: RAM
+top_random_macro (_bc)             wrappers over 4,096 bits on the macro models, clock gates on
+                                   the ICG cell model (``dv/tech/asap7``)
+dv/unit/ctx (_bc)                  ``jice_ctx`` key-load operations with stand-ins of the
+                                   formatter, the inline port and the lent slots, from their
+                                   interface contracts, with the design's assertions
+dv/unit/core (_bc)                 ``jice_gcm_core`` with the look-aside and inline item streams
+                                   as their senders give them, against the reference model
+dv/unit/inline (_bc, _mid)         ``jice_inl`` with stand-ins of the context store and the
+                                   crypto core; every egress frame against a model of the frame
+                                   transform
+dv/unit/aes (_bc, _mid),           the AES and GHASH units at each configuration;
+ghash (_bc, _mid)                  ``ghash_badparam``: elaboration stops on L > q with the message
+                                   naming both fields
+dv/unit/ram, ram_asap7             ``jice_ram_1p`` and ``jice_ram_2p`` as flops and as ASAP7
+                                   macro grids (every macro kind, several rows and columns)
+dv/unit/clk_gate, clk_gate_asap7   ``jice_clk_gate`` as its latch model and as the platform's ICG
+                                   cell, enables changing away from the clock edges
+dv/unit/rdma (_bc, _macro),        the read and write DMA unit testbenches (``rdma.rst``,
+wdma (_bc, _macro), cpl_page       ``wdma.rst``); ``_macro`` with the RAMs on the platform's
+                                   models
+dv/unit/model_inline               self-test of the reference model's inline frame transform:
+                                   the specification's cases, then every MACsec vector
+dv/formal/*                        the proofs of ``formal.rst`` (``make formal``)
+=================================  =============================================================
+
+None of these was run for this document; the list was read from the test directories and the
+headers of their tests.
 
 Performance measurement
 =======================
@@ -149,12 +293,20 @@ prints one line per target, ``PERF <name> <measured> <target> MET|MISSED``:
 * 64 bytes of text and 16 of AAD per job, a different context and key on every job, eight queues
   of 40 jobs: cycles between completion record writes from the first quarter of the jobs to the
   last tenth (target at most 10).
-* Inline latency targets (72 cycles ingress to egress, ICV within 16 cycles): the inline port is
-  not built, so both lines print MISSED with that reason. The look-aside analogue, the tag write
-  AW after the job's last output W beat, is printed as an INFO line.
+* Inline latency (72 cycles from the first ingress beat to the first egress beat of a protected
+  frame, AES-256): 24 protected frames (every mode, 64 to 1,514 bytes, AAD_LEN 20 and 28), each
+  alone in the port with the egress always ready, the worst frame; once with the port idle and
+  once while 4 KiB AES-256 look-aside jobs saturate the crypto core (the probe prints the
+  look-aside share of the core's input cycles meanwhile).
+* ICV within 16 cycles: from the egress beat of a protected frame's last payload byte to the
+  egress beat of its last ICV byte, the same frames, idle and loaded. INFO lines: the ICV after
+  the last ingress beat, the first-beat latency of validated frames, and the look-aside tag write
+  AW after the job's last output W beat.
 
-A MISSED target is reported, not failed; the test fails only when a measurement could not be
-taken.
+A MISSED target fails the test unless ``doc/known-issues.rst`` names it (the test reads the file;
+a missed target stands there with its reason). The test also fails when a measurement could not
+be taken. ``top_perf_bc`` measures the two inline figures at body-controller and prints them as
+INFO lines (the targets are zonal-gateway's). ``make perf`` runs both.
 
 Vectors
 =======
@@ -165,22 +317,50 @@ with the file's tag (ST_OK and the plaintext for "pass", ST_AUTH_FAIL for "fail"
 ST_MALFORMED in both directions for an IV of 0 or more than 64 bytes. It prints one line per case
 and ``N passed, N failed``. ``make vectors VECTORS=FILE`` calls ``dv/bin/vectors FILE``, which
 rewrites the file into the flat form of the parser in ``build/vectors/`` and runs the test
-through ``dv/bin/run_test``.
+through ``dv/bin/run_test``. No case is posted with a field the descriptor cannot encode: an IV
+longer than IV_LEN holds (127 bytes) is posted as IV_LEN 127, which the engine must reject
+(ST_MALFORMED, detail 2, checked as for any IV over 64 bytes); a case with AAD or text over
+65,535 bytes or a tag length the descriptor does not take is reported as one that cannot be
+posted and counts as failed. The generator stops on a case that does not fit the fields.
+
+``top_inline_vectors`` (and ``_bc``) runs every case of ``dv/tests/cases/macsec.jsonl`` (or
+``+macsec=PATH``) through the inline port: each case installs its key and SCI with its PN as the
+initial PN on a context of a pool of eight; a "pass" case is protected (the egress must equal
+the file's protected frame; the ingress PN field is zeroed on every other case), validated (the
+egress must equal the plaintext frame, no flag) and validated again (a replay at window 0); a
+"fail" case is validated (ICV_FAIL alone, the file's decrypted bytes). It prints
+``N passed, N failed`` over the cases. ``make test`` checks the committed file against its
+generator (``gen_macsec.py --check``).
 
 Not covered yet
 ===============
 
-* Inline stream port (ingress, egress, sideband decode, ICV insert and strip, replay window, PN
-  exhaustion): not built. The tests only check that the port stays idle (ingress TREADY and
-  egress TVALID low) and ``top_perf`` reports its two targets as MISSED.
-* Interrupt coalescing: the COAL register is reserved; only its read-as-zero is checked.
+* Inline CTX_ERR (an uncorrectable context-word error): the context store has no error
+  injection reachable from the top level, so no test produces it; the model and the scoreboard
+  handle it.
+* Inline POLICY_FAIL and PN_EXHAUST on one frame: an exhausted context must have protected at
+  PN 0xFFFF_FFFF, which its policy then allowed, and an install restarts the PN, so the pair
+  cannot be reached through the ports.
+* Inline installs and zeroizes land between the frames of their context (never while a frame
+  of that context is in the port); frames of other contexts and look-aside jobs run meanwhile.
+* Interrupt coalescing is exercised by ``top_driver`` (the driver sets it per queue); no test
+  compares the interrupt times against a coalescing model.
 * Detail 4 (context number) and KLR_BAD_CTX cannot occur in the zonal-gateway configuration
   (8-bit context field, 256 contexts); top_directed_bc exercises them.
-* The body-controller configuration runs top_smoke, top_directed, top_errors, top_random and
-  top_reset (directories ``*_bc``, same tests and checks). top_vectors and top_perf run on the
+* The body-controller configuration runs top_smoke, top_directed, top_errors, top_flush,
+  top_random and top_reset (directories ``*_bc``, same tests and checks); top_random_bc uses the
+  16 contexts of that configuration and puts about 3 % of its jobs on contexts 16 to 255 on
+  purpose (ST_MALFORMED, detail 4). top_vectors and top_perf run on the
   zonal-gateway configuration only: the vector file has AES-192 cases, which body-controller
-  does not build, and the performance targets are those of the zonal gateway.
-* WRR weights are exercised but the share of starts per queue is not measured.
+  does not build, and the performance targets are those of the zonal gateway. The inline tests
+  run at both shipped configurations (``top_inline_*`` and ``top_inline_*_bc``), and
+  ``top_perf_bc`` measures the inline figures at body-controller as INFO lines. The mid-range
+  configuration runs top_smoke and top_directed only (``top_smoke_mid``, ``top_directed_mid``).
+* The RTL has no output that says the GHASH accumulator sets are free (a look-ahead holding an
+  open hash still reads idle): after their errors top_errors and top_flush run jobs of every
+  block count residue, whose tags would be wrong if an error job had left a set or lane dirty.
+* ST_POLICY: the reference model has no usage policy; every key is installed with a policy that
+  allows every job, so no look-aside test ends a job with ST_POLICY.
 * test_en_i (scan) stays low in every test.
 * A key install landing during the H-power computation of another install, and zeroize under
   traffic, are not directed cases; installs under traffic come at random times in top_random.

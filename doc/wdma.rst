@@ -6,7 +6,9 @@ Write DMA (jice_wdma) microarchitecture
 it writes the job's output bytes across the job's output segments, then the tag (encryption and
 GMAC jobs whose result is ST_OK), then the 16-byte completion record, and pulses a completion
 event after the record's write response. It owns the AW, W and B channels of the AXI4 master.
-The port list is the one of the architecture specification, section "Unit ports". Sources:
+The port list is the one of the architecture specification, section "Unit ports", with one more
+output, ``stale_rsp_o`` (one pulse per dropped B response, section "Reset and stale responses"),
+which ``jice_top`` connects to the register file's BUS_STALE counter. Sources:
 ``rtl/dma/jice_wdma*.sv``, file list ``rtl/dma/wdma.f`` (which also carries ``jice_dma_pkg.sv``,
 the address helpers shared with the read DMA).
 
@@ -35,27 +37,53 @@ pairs blocks with jobs by byte count only.
 Parameters and sizes
 ====================
 
-The unit has no module parameters; its sizes derive from the configuration package in
-``jice_wdma_pkg``:
+Every module of the unit takes the configuration parameter ``Cfg`` (``jice_cfg_t``); its sizes
+are functions of Cfg in ``jice_wdma_pkg``:
 
 ===============  =============================================  =============  ===============
 Constant         Meaning                                        zonal-gateway  body-controller
 ===============  =============================================  =============  ===============
-WdmaJobs         job table slots (jobs from write-job           32             16
+WdmaJobs         job table slots (jobs from write-job           64             16
                  acceptance to completion event), 2 x MaxJobs
-SegFifoDepth     output segments buffered ahead of the          16             8
+SegFifoDepth     output segments buffered ahead of the          32             8
                  address generator, MaxJobs
-MaxWriteBursts   bursts committed to AW without processed B,    32             16
+MaxWriteBursts   bursts committed to AW without processed B,    64             16
                  2 x MaxJobs
 BurstBytes       bytes of a full 16-beat burst                  256            128
 ShortBeats       beats of the 32-byte tag/completion window     2              4
+BufBeats         burst buffer: W beats of data bursts held      32             32
+                 until their AW, two maximum bursts
 ===============  =============================================  =============  ===============
 
-The job table holds 158 bits per slot (queue, index, cookie, completion address, tag pointer
-and length, tag and interrupt flags, segment count) plus the job result's status and detail and
-four tracking flags: about 5,700 flops at zonal-gateway, the largest storage of the unit. It is
-flop storage with four read ports (address generator, tag stage, completion stage, event), so it
-does not go through the RAM wrappers.
+The job table is split by the stage that reads it, so that each array has one read port
+(section "Job table and stages"). Arrays over 4,096 bits go through ``jice_ram_2p``; the others
+are flops:
+
+==========================  ====================  ==============  ==============  ==========
+Array                       Written by, read by   zonal-gateway   body-ctrl.      Storage
+==========================  ====================  ==============  ==============  ==========
+completion fields: queue,   acceptance, C stage   64 x 100 bits   16 x 98 bits    RAM wrapper
+index, cookie, completion                         (6,400)         (1,568)
+address, interrupt flag
+tag fields: pointer,        acceptance, T stage   64 x 54 bits    16 x 54         flops
+length, tag_wr                                    (3,456)
+segment count               acceptance, address   64 x 4          16 x 4          flops
+                            generator
+result status and detail    T stage, C stage      64 x 16         16 x 16         flops
+event fields: queue,        C stage, completion   64 x 36         16 x 34         flops
+index, status, detail,      B response            (2,304)
+interrupt flag
+per-slot flags (data,       several               64 x 5          16 x 5          flops
+tag sent, error, data B,
+tag B)
+burst buffer (W beats)      data path, W channel  32 x 145 bits   32 x 73 bits    RAM wrapper
+                                                  (4,640)         (2,336)
+==========================  ====================  ==============  ==============  ==========
+
+With the platform's macros (``JICE_ASAP7_MACROS``) the completion-field RAM at zonal-gateway
+maps to two fakeregfile_64x64 and the burst buffer to four fakeregfile_32x46; at
+body-controller both stay flops. Every other array of the unit is below 4,096 bits (the largest,
+the segment FIFO, 32 x 64 bits at zonal-gateway).
 
 Twice MaxJobs slots are needed because a job holds its slot from the moment the scheduler issues
 it (long before its data) until its completion's write response: with a 50-cycle write response
@@ -79,10 +107,11 @@ Structure
                                           |  jice_wdma_axi: AW commit (tag/cpl first) -> AW spill
    oblk_i --> jice_wdma_wdata <-----------+    W-order FIFO -> W mux ------------------> W spill
               block FIFO, downsizer,           B-record FIFO <---------------------------- b_i
-              carry register, funnel shift,        |
-              beat FIFO ---- data beats ---------> |  B records and errors -> jice_wdma_job
-                                                   v
-                                            cpl_evt_o (after the completion's B)
+              carry register, funnel shift,        ^     |
+              beat FIFO                            |     |  B records and errors -> jice_wdma_job
+                 |                    whole bursts |     v
+                 v                                 | cpl_evt_o (after the completion's B)
+              jice_wdma_wbuf: burst buffer (RAM, 32 beats) -> read FIFO -- data beats --> W mux
 
 =================  ==========================================================================
 Module             Function
@@ -91,9 +120,12 @@ jice_wdma          wiring, idle, port assertions
 jice_wdma_job      job table, tag stage (T), completion stage (C), B bookkeeping, events
 jice_wdma_agen     address generator: segments to bursts (AW commands and data-path commands)
 jice_wdma_wdata    data path: downsizer and realignment, one W beat per cycle
+jice_wdma_wbuf     burst buffer: W beats of data bursts until the whole burst is in, then W
 jice_wdma_swr      short-write formatter: tag and completion bursts with strobes
 jice_wdma_axi      AW commit, W ordering, B pairing, AXI4 rule assertions
-jice_wdma_pkg      internal types and sizes, completion status rule
+jice_wdma_pkg      sizes as functions of a Cfg, burst kinds, W-order record, completion status
+jice_wdma_types    internal types declared from Cfg (``jice_wdma_types.svh``): job slot, burst
+                   commands, tag and completion requests, B records
 =================  ==========================================================================
 
 Job table and stages
@@ -108,9 +140,10 @@ Pointer     Advances when
 alloc       the write job is accepted (``wjob_ready_o`` is low when alloc is one lap ahead of e)
 ag          the address generator takes the job's header (slot, segment count)
 t           T stage: the job result is taken; the tag write is requested when ``tag_wr`` is
-            set, the result is ST_OK and ``tag_len`` is not 0. A job with data waits until
-            its last data burst has been committed to AW (a credit counter of committed
-            last data bursts), so the tag AW follows the job's data AWs.
+            set, the result is ST_OK, ``tag_len`` is not 0 and no data write of the job has
+            returned an error so far. A job with data waits until its last data burst has
+            been committed to AW (a credit counter of committed last data bursts), so the tag
+            AW follows the job's data AWs.
 c           C stage: the B responses of the job's last data burst and, when a tag was written,
             of its last tag burst have been processed; the completion record is requested.
 e           the completion's B response arrived: the completion event pulses, the slot is free
@@ -122,6 +155,19 @@ last data burst was processed), ``tag_bd`` (the B of the last tag burst was proc
 C stages share one request register towards the short-write formatter; completions take it first
 (a tag request waits at most while older completions are requested, and every completion depends
 only on older tags, so neither starves).
+
+Table reads. Each array has one reader, so each is read at one pointer: the address generator
+reads the segment count at ``ag``, the T stage the tag fields at ``t``, the C stage the
+completion fields, the result and the flags at ``c``, and the completion B the event fields at
+``e``. The completion fields sit in a ``jice_ram_2p`` (one cycle of read latency) that the C
+stage reads ahead: the read of job ``c`` is issued as soon as the job has been accepted (its
+slot is behind ``alloc``) and again, for job ``c + 1``, in the cycle the C stage fires, so
+back-to-back completions lose no cycle; a flag records that the RAM output holds job ``c``. The
+read never meets the write of the same slot: the job read is behind ``alloc``, and a full lap
+behind only when the table is full and takes no job. The C stage writes the event fields (queue,
+index, interrupt flag and the status and detail of the record) into the event table at ``c``;
+the completion B reads them at ``e``. No write of the job can change the status after the C
+stage: its data and tag responses are in.
 
 Address generator
 =================
@@ -169,6 +215,22 @@ that is not 0. The last beat of a job resets both, so every job starts on a fres
 enters a two-entry beat FIFO; the data path produces one beat per cycle whenever the input
 word, the command and FIFO space are there, across burst, segment and job boundaries.
 
+Burst buffer
+============
+
+The data beats leave the data path into ``jice_wdma_wbuf``, a buffer of BufBeats = 32 positions
+(two maximum bursts) in a ``jice_ram_2p``, written in arrival order and read in the same order
+into a three-entry read FIFO that feeds the W channel. A beat is read as soon as it is in the
+RAM (a count of written, unread positions) and the read FIFO has room for it and the read in
+flight; a position is written again only after its read, so a read never meets the write of its
+address. The buffer counts whole bursts: the write of a beat with ``last`` (the burst's last
+beat) adds one in the cycle after, and the bus side takes one when it commits the burst's AW.
+So a data burst's AW is committed only when every one of its beats is in the buffer, and its W
+beats then wait for nothing but WREADY: a 16-beat burst no longer holds the slave's write path
+while the crypto core produces it (about 80 cycles at body-controller), and an interconnect that
+queues reads behind accepted writes cannot deadlock on a write waiting for data that needs those
+reads. Two bursts keep the rate: one leaves on W while the next one fills.
+
 Tag and completion writes
 =========================
 
@@ -203,13 +265,17 @@ This is the precedence of the programming model (``programming.rst``). A complet
 crosses a 4 KiB boundary is written as two bursts; the completion event waits for the response
 of the second.
 
-The output data of a job is written whatever its result (the result arrives after the data);
-the tag is written only when the result is ST_OK, even if a data write of the same job has
-already failed (its B may not be back yet). A write error ends only its job: the job's remaining
-writes still go out, its completion carries the status, and the engine continues with the next
-job. When the completion record's own write fails, the completion event carries ``cpl_err``
-(the record in memory is then not trustworthy) and the status the record would have held.
-EXOKAY counts as OKAY.
+The output data of a job is written whatever its result (the result arrives after the data); the
+tag is written only when the result is ST_OK and no data write of the job has failed by the time
+the T stage takes the job's result: once a data write has returned SLVERR or DECERR, the job
+ends with ST_WR_ERR and its tag, which would vouch for output that is not in memory, is not
+written. The T stage does not wait for the data responses (that would hold every later job's
+result behind a write response round trip), so an error response still on its way when the
+result is taken cannot stop the tag; the job still ends with ST_WR_ERR. A write error ends only
+its job: the job's remaining writes still go out, its completion carries the status, and the
+engine continues with the next job. When the completion record's own write fails, the completion
+event carries ``cpl_err`` (the record in memory is then not trustworthy) and the status the
+record would have held. EXOKAY counts as OKAY.
 
 ID use and ordering argument
 ============================
@@ -219,6 +285,9 @@ transfers, so a FIFO of burst records (kind data, tag or completion; job slot; l
 pushed when a burst is committed and popped by each B response, pairs every response with its
 burst without a lookup. ``b_ready_o`` is constant 1: a record is processed in the cycle its B
 arrives.
+
+A B response that answers no burst (none accepted on AW without its response, or a BID other
+than 0) is dropped (section "Reset and stale responses").
 
 Consequence: responses cannot overtake each other, so a slow write (for example to a slower
 memory holding the completion rings) delays the responses of all later writes, and an
@@ -256,10 +325,28 @@ takes beats from the source named by the oldest W-order entry and moves to the n
 the beat with WLAST, so W follows AW order with no bubble between bursts. W beats never wait for
 AWREADY (a beat may reach the bus before its AW handshake), as AXI4 requires of a master.
 Tag and completion bursts are committed before data bursts (at most three per job, so data is
-never starved). A data burst is committed only once the data path produces its first beat (in
-the same cycle at the earliest), so an AW never waits on the bus for data that has not arrived
-from the crypto core. Limits: four W-order entries (bursts committed ahead of their beats),
-MaxWriteBursts records (bursts without processed B).
+never starved). A burst's AW is issued only when all its beats are buffered: a data burst is
+committed only when the burst buffer holds the whole burst (section "Burst buffer"), and a tag or
+completion burst has all its bytes in the short-write formatter's window register, from which its
+beats leave one per cycle. Once an AW is accepted, the W channel therefore offers a beat in every
+cycle until that burst's WLAST has been transferred (asserted as ``AwNeverWaitsForData_A``).
+Limits: four W-order entries (bursts committed ahead of their beats), MaxWriteBursts records
+(bursts without processed B).
+
+Reset and stale responses
+=========================
+
+A reset of the engine alone (``rst_ni`` while the interconnect keeps running) forgets every
+burst, but the interconnect may still return write responses of bursts issued before it.
+``b_ready_o`` is high in reset too, so such responses are taken and lost while the engine is in
+reset. After the reset the count of accepted AWs without a response is 0, so each response that
+arrives is dropped: it pops no burst record and reaches no job. Each dropped response pulses
+``stale_rsp_o`` for one cycle (a register, one cycle after the response), for the BUS_STALE
+counter of the register file, and fails the assertion ``BStale_A`` in simulation (such a
+response breaks the integration rule). Every write uses AWID 0 and the responses carry no other
+mark, so once the engine has issued a new AW a late response of an old burst would be taken for
+the new one's: the integration specification, section "Clocks and resets", requires that every
+response of a burst issued before the reset reaches the engine before it issues a new AW.
 
 Throughput and latency
 ======================
@@ -271,32 +358,38 @@ Throughput and latency
 * Jobs in flight: up to WdmaJobs; the sustainable job rate is WdmaJobs divided by the time a job
   holds its slot.
 
-Latency with no stalls, in cycles at the named ports (rows one, three and four measured in the
-smoke bench described below; row two counted from the pipeline registers):
+Latency with no stalls, in cycles at the named ports (row one: the AW measured by the unit
+test, the least lag from a block to its burst's AW, and the W beat counted from the pipeline
+registers; rows three and four measured in the smoke bench described below; row two counted
+from the pipeline registers):
 
 =====================================================  ======================================
 From                                                   To
 =====================================================  ======================================
-last output block of a job at ``oblk_i``, cycle t      its last data beat at ``w_o``, t+3
+last output block of a burst at ``oblk_i``, cycle t    the burst's AW at ``aw_o``, t+5; its
+                                                       last data beat at ``w_o``, t+6
 job result at ``jres_i`` (data already committed), t   tag AW at ``aw_o``, t+5
 B of the job's last data or tag write at ``b_i``, u    completion AW at ``aw_o``, u+5
 B of the completion at ``b_i``, v                      ``cpl_evt_valid_o``, v+1
 =====================================================  ======================================
 
-So from the last output block to the completion AW: 3 + (write response latency of the last data
-or tag burst, counted from its last W beat) + 5 cycles. The tag burst follows the data on W, so
-its B is normally the last one.
+So from the last output block to the completion AW: 6 + (write response latency of the last data
+or tag burst, counted from its last W beat) + 5 cycles. Whole-burst buffering adds 3 cycles to
+the first row (the AW used to leave with the burst's first beat; a burst's last beat now waits
+for its buffer write and the whole-burst count) and nothing to the rate. The tag burst follows
+the data on W, so its B is normally the last one.
 
 Pipelining for 500 MHz
 ======================
 
 Every unit output is a register (FIFO, spill register or output register); every input lands in
-a FIFO or a register before arithmetic, except ``b_i``, which only indexes a flag table through a
-registered record. No add is wider than 17 bits except the page increments, which each sit alone
-in front of a register. The widest logic cones are the 32-slot table read multiplexers (five
-2:1 levels) and the 16:1 byte multiplexers of the funnel shifts, each behind at most a 4-bit
-subtraction. The only cross-module combinational path is from the data path's beat issue to the
-data AW commit (a 5-bit add and compare, then the commit enables).
+a FIFO or a register before arithmetic, except ``b_i``, which only indexes a flag table through
+a registered record. No add is wider than 17 bits except the page increments, which each sit
+alone in front of a register. The widest logic cones are the 64-slot table read multiplexers
+(six 2:1 levels) and the 16:1 byte multiplexers of the funnel shifts, each behind at most a
+4-bit subtraction. The data AW commit takes the burst buffer's whole-burst count from a
+register. The completion fields come from the RAM's output (the macro's clock-to-output, or its
+hold register) through the record multiplexer into the request register.
 
 Assertions
 ==========
@@ -305,28 +398,44 @@ Assertions
 ready, AWLEN at most 15, AWSIZE, INCR, AWID 0, beat-aligned AW, no 4 KiB crossing, W beats per
 burst equal AWLEN + 1 with WLAST on the last, strobes non-zero and contiguous per beat, full on
 inner beats, reaching the top lane on a first beat and lane 0 on a last beat of a multi-beat
-burst, no B without an outstanding AW, a record for every B, the start credit without wrap.
+burst, a W beat offered while an accepted AW waits for its burst, no B without an outstanding AW
+of ID 0 (``BStale_A``), a record for every B taken. ``jice_wdma_wbuf`` checks the read and write
+pointers against the fill count, the read FIFO never overflowing, and that a data burst is
+committed only when it is whole in the buffer.
 The other modules check their input contracts (stable payloads, byte counts, segment counts,
 job ends on word boundaries), burst properties at the source (no page crossing, ordered
 offsets), the pointer order ``e <= c <= t <= ag <= alloc`` within one lap, the data-burst
 credit bounds, that data and tag B responses belong to live jobs and completion Bs to the oldest
-job, that a completion is requested only with ``data_bd`` and ``tag_bd`` set, and ``idle_o``.
+job, that a completion is requested only with ``data_bd`` and ``tag_bd`` set, no tag after a
+data write error, the completion-field RAM read only for an accepted job and never at the
+address written in the same cycle, and ``idle_o``.
 
 Verification status
 ===================
 
-The unit testbench (``dv/unit/wdma``) is written from this specification and the architecture
-specification, apart from the RTL. Run during design: Verilator ``-Wall`` lint and slang for both
-configurations, the Yosys structural check (no latch, loop, undriven or multiply driven net),
-and a throwaway smoke bench outside the repository (byte-addressed memory, random AW/W/B stalls
-and write response latencies, random unaligned multi-segment jobs across 4 KiB pages and across
-a page-number carry into address bit 32 and bit 47, tags at page ends, injected SLVERR on data,
-tag and completion writes, jobs without data; it checks every written byte, every completion
-record and event, and that each completion AW appears only after every data and tag burst of its
-job has its B response).
-It measured 0.999 W beats per cycle for 4 KiB jobs and 0.996 for random unaligned scatter
-without stalls, and 64-byte jobs at one per 7 cycles with a 50-cycle write response latency
-(zonal-gateway). These runs are not part of the project's test suite.
+The unit testbench (``dv/unit/wdma``, ``wdma_bc``, ``wdma/cpl_page``, ``wdma_bc/cpl_page``, and
+``wdma_macro`` with the RAMs on the platform's register-file models) is written from this
+specification and the architecture specification, apart from the RTL: offsets, segment counts,
+tags and records at page ends, every result status, long jobs, injected write errors on every
+kind, random traffic, reset under traffic, and:
+
+* whole-burst AW: the testbench's AXI checker requires a W beat in every cycle while an
+  accepted AW waits for its burst, and the write slave requires every data byte of a burst to
+  have been accepted at ``oblk_i`` before the burst's AW became valid;
+* tag rule: jobs whose data writes all fail, each job result given only after the design has
+  taken an error response of its data: no tag written, ST_WR_ERR; and for every job, the whole
+  tag written when no data write failed;
+* a reset of the design alone while write responses are due (the slave keeps them and answers,
+  and drops its half-written bursts): every response after the reset dropped and counted on
+  ``stale_rsp_o``, later jobs correct.
+
+The benchmark (4 jobs of 16,384 to 65,535 bytes with tags and records, AW and W always ready,
+inputs always valid, 50-cycle write responses) gives 0.992 W beats per cycle at zonal-gateway
+and 0.996 at body-controller, as before the burst buffer; the least lag from a block to its
+burst's AW is 5 cycles. A throwaway smoke bench outside the repository measured earlier 64-byte
+jobs at one per 7 cycles with a 50-cycle write response latency (zonal-gateway), before the
+burst buffer (which adds 3 cycles of latency per job, not rate); it is not part of the test
+suite. Not run: synthesis to ASAP7 cells and timing, formal proofs.
 
 Known limitations
 =================

@@ -1,0 +1,510 @@
+==========================================
+Inline stream port (``rtl/inline``)
+==========================================
+
+The inline port protects and validates MACsec frames (IEEE 802.1AE) between a MAC and the
+system: frames enter on an AXI4-Stream ingress, pass through the crypto core at strict priority
+over the look-aside jobs, and leave on an AXI4-Stream egress with the ICV appended (protect) or
+checked and stripped (validate). This section is the specification of the port; the unit
+microarchitecture follows it. References: IEEE 802.1AE (MAC security), clauses on the SecTAG,
+the PN, replay protection and the GCM-AES cipher suites; NIST SP 800-38D; "High-Throughput GCM
+VLSI Architecture for IEEE 802.1ae Applications", section on the MACsec frame processing.
+
+Frame format
+============
+
+Byte i of a frame is stream byte i (bus order: byte i of a beat at bits [8i+7:8i], ``tkeep``
+bit i). Every beat but the last of a frame has all ``tkeep`` bits set; the last beat has
+``tkeep`` contiguous from bit 0 (at least one byte). A frame at the ingress is::
+
+  DA (6) | SA (6) | SecTAG: EtherType 88-E5 (2), TCI/AN (1), SL (1), PN (4), [SCI (8)] |
+  user data | [ICV (16), validate only]
+
+``AAD_LEN`` (sideband) is the length of DA, SA and SecTAG: 20 without the SCI, 28 with it; the
+engine accepts 20 to 64. The PN field is bytes 16 to 19 (big-endian). Frames are 1 to 16,383
+bytes at the ingress; 9,216-byte jumbo frames are in range. The software or MAC side builds the
+SecTAG (TCI/AN with the E and C bits of the mode, SL, the SCI when the SC bit is set); the
+engine reads only the fields named below and writes only the PN field (protect).
+
+Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; ignored on the
+other beats): CTX, DIR (0 protect, 1 validate), MODE, CONF_OFFSET, AAD_LEN, PN, reserved (zero).
+
+GCM mapping
+===========
+
+IV = SCI || PN (64 + 32 bits, the context's SCI, big-endian), a 96-bit IV, so
+J0 = SCI || PN || 0x00000001. The PN is the context's transmit PN when protecting (the sideband
+PN is ignored) and the sideband PN when validating (the MAC side parses it from the SecTAG; a
+sideband PN that differs from the SecTAG's makes the ICV check fail, because the SecTAG is part
+of the AAD). The modes (``jice_inl_mode_e``):
+
+==============  =====================================  ======================================
+MODE            AAD (authenticated, in clear)          Text (encrypted or decrypted)
+==============  =====================================  ======================================
+INL_INTEGRITY   the whole frame but the ICV            none: the ICV is the GMAC tag
+INL_CONF        the first AAD_LEN bytes                the user data
+INL_CONF_OFS    the first AAD_LEN + CONF_OFFSET bytes  the user data after CONF_OFFSET bytes
+==============  =====================================  ======================================
+
+CONF_OFFSET is 0 to 127 bytes (802.1AE uses 0, 30 and 50) and must be 0 in the other modes.
+The ICV is the full 16-byte GCM tag: ICV = GHASH(AAD, text) XOR E(K, J0), computed over the
+ciphertext. A user-data region shorter than CONF_OFFSET leaves no text (the frame is then
+authenticated only).
+
+Transmit PN
+===========
+
+The engine owns the transmit PN: protect takes the context's next PN, writes it into bytes 16 to
+19 of the frame (so the AAD and the egress frame carry it) and stores PN + 1. Software cannot
+reuse a PN by mistake, and two frames of one context never share a PN. An install sets the next
+PN to the initial PN that the key-load install gives (``kl_req_next_pn_i``; 0 counts as 1, as
+the key agreement entity of IEEE 802.1X may start a security association at any PN). The next
+PN of a context is read and written back in one interlocked read-modify-write (below), so frames
+of one context back to back take consecutive PNs; a frame with a start error consumes no PN.
+
+* Exhaustion threshold: the APB register ``INL_PN_THRESH`` (reset 0xC000_0000). A protect that
+  uses PN equal to the threshold sets the interrupt status bit ``INL_PN`` and captures the
+  context in ``INL_PN_CTX`` (first event kept until the status bit is cleared). The event fires
+  once per key, as the PN only grows.
+* Exhaustion: after PN 0xFFFF_FFFF the next PN is 2^32 (33-bit state): the context protects no
+  further frame; such a frame leaves with PN_EXHAUST (start error, below) and the PN state is
+  not changed. A new install restarts at its initial PN.
+
+Receive replay state
+====================
+
+Per context: the next expected PN (``rx_next_pn``, 33 bits, the install's initial PN) and the replay
+window (``replay_window``, 32 bits, set at install through the key-load port; 0 = strict order).
+The lowest acceptable PN is max(1, rx_next_pn - replay_window) (IEEE 802.1AE, replay
+protection). A validated frame:
+
+* passes the replay check when PN >= the lowest acceptable PN (PN 0 never passes);
+* updates ``rx_next_pn`` = max(rx_next_pn, PN + 1) only when its ICV matches, its replay check
+  passes and it has no other error: a forged or replayed frame never moves the state.
+
+The check and the update are one read-modify-write at the end of the frame, after the ICV
+compare, in frame order, so frames of one context back to back see each other's updates. The
+result sets REPLAY_FAIL on the frame's last beat.
+
+Errors
+======
+
+Start errors are known from the sideband and the context before any data is processed:
+
+* MALFORMED: MODE = 3, CONF_OFFSET nonzero outside INL_CONF_OFS, AAD_LEN below 20 or above 64,
+  CTX not below NumContexts, reserved bits set.
+* NO_KEY: the context holds no key. POLICY_FAIL: the context's usage policy forbids inline frames
+  or this direction. PN_EXHAUST (protect). CTX_ERR: uncorrectable context-word error.
+
+End errors are known at the last beat: MALFORMED when the frame is shorter than AAD_LEN (protect)
+or AAD_LEN + 16 (validate), or longer than 16,383 bytes; ICV_FAIL; REPLAY_FAIL.
+
+Precedence of the start errors: MALFORMED alone (the frame sends no context request); else
+CTX_ERR alone; else NO_KEY alone; else POLICY_FAIL and, when protecting, PN_EXHAUST, each as it
+applies. The context store checks the policy and the PN itself and writes PN + 1 only for a
+frame without a start error, so a refused frame consumes no PN. End errors: a length error gives
+MALFORMED; a frame with MALFORMED has no ICV check (no ICV_FAIL) and neither a replay check nor a
+replay update.
+
+A frame with a start error does no crypto work, consumes no PN and leaves with the ingress length
+and every data byte zero (no plaintext and no unprotected data leave), its flags on the last beat.
+A frame with an end error leaves with its length as processed (protect: without an ICV; validate:
+stripped when at least 16 bytes long) and its flags; a validated frame of exactly 16 bytes has
+nothing left and leaves as one null beat (``tkeep`` all zero, ``tlast``, its flags), the only
+beat with no byte; a validated frame with ICV_FAIL or REPLAY_FAIL has already sent its decrypted
+bytes, flagged on the last beat, as a MAC receive path expects: the receiver drops flagged
+frames. The next frame is never affected.
+
+Egress
+======
+
+* Protect: the frame with the ciphertext in place of the text and the 16-byte ICV appended after
+  the last byte (in the free bytes of the last beat and the beats that follow).
+* Validate: the frame with the plaintext in place of the text, the last 16 bytes (the received
+  ICV) stripped.
+* ``m_axis_tuser_o`` is ``jice_es_t`` on the last beat (zero when the frame is good), zero on the
+  other beats. Bits: 0 ICV_FAIL, 1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED,
+  5 POLICY_FAIL, 6 CTX_ERR, 7 reserved (zero).
+* Continuity: once a frame's first beat has left, its beats leave on consecutive cycles while
+  ``m_axis_tready_i`` is high, provided the ingress delivered the frame on consecutive cycles (the
+  contract of a MAC receive path) and the crypto core took the frame's items at its fixed
+  latency. The egress holds a frame's first beat until its tail is sure to be ready in time:
+  with a fixed-latency (unrolled) AES, ``EgressDelay`` cycles after the frame's J0 item entered
+  the crypto core (below), or earlier when the whole frame with its ICV and status is ready; with
+  the iterative AES, whose rate depends on the traffic, until the whole frame and its result are
+  ready, or until the frame fills the egress buffer (the ingress is then stopped, so the frame has
+  a gap). A frame with a start error is not held. An ingress that pauses inside a frame can make
+  the egress pause inside the frame too; no beat is lost or reordered.
+
+  The hold is counted from the J0 item, not from a ready egress beat: a frame's first beats are
+  header bytes (AAD_LEN >= 20 bytes) that are ready long before its text, and an integrity-only
+  frame has no text at all, while every frame's last beat waits for the ICV or the replay
+  answer, which follow the frame's LEN item at a fixed distance from J0.
+* Backpressure: egress backpressure fills the egress buffers and stops the ingress through
+  credits (``s_axis_tready_o`` low); it never stops the look-aside path.
+
+Latency and priority
+====================
+
+Zonal-gateway targets (requirements), AES-256: at most 72 cycles from the first ingress beat to
+the first egress beat of a protected frame, and the ICV at most 16 cycles after the last payload
+beat (in this design the ICV follows the last payload beat on the next cycle or shares its beat).
+Both hold under saturating look-aside traffic: an inline item enters the crypto core ahead of a
+look-aside item in the cycle it is ready (strict priority at block granularity), and every inline
+output (text blocks, frame results) has its own FIFO and credits in the core, so the write DMA
+never stops the inline egress, nor the reverse.
+
+Budget (AES-256, LA = 56, q = 4, L = 4), counted from the cycle the first beat is on the port (0):
+ingress register 1, context read 2 (request, RAM output register), J0 into the core 1: E(K,J0)
+starts at 4. Tail: the last text block leaves the AES at t, the length block at t + 1, the GHASH
+look-ahead drains the frame's last q blocks by t + 5, the last product is out at t + 9, the hash
+and E(K,J0) combine and the ICV is ready at t + 10 (the frame result LA + q + L + 1 = 65 cycles
+after the LEN item), in the egress at t + 11.
+
+Correction of the earlier budget, which had the first text block enter the core at about 5: the
+items after J0 are the AAD blocks first (two for AAD_LEN = 20: bytes 0..15 and 16..19), then the
+text blocks, one per cycle. Counted from the J0 item, the LEN item of a protected frame of N
+bytes enters 1 + ceil(A/16) + ceil(T/16) cycles later (A AAD bytes, T text bytes), while the
+egress beat that receives the first ICV byte is beat floor(N/16), which the first beat precedes
+by floor(N/16) cycles; ceil(A/16) + ceil(T/16) - floor(N/16) reaches 2 (AAD_LEN = 20 and a text
+of 17 bytes, for example). The first beat must therefore leave 1 + 2 + 65 + 1 = 69 cycles after J0
+(EgressDelay, section "Microarchitecture"), at 4 + 69 = 73 cycles. The target of 72 cycles needs a
+frame result one cycle earlier (LA + q + L, as the look-aside path's 64 cycles) or the context
+one cycle earlier; it is missed by one cycle with the core latency above (a known issue).
+The ICV leaves in the beat of the last payload byte or the next one. Measured in the unit test
+(``dv/unit/inline``): 73 cycles for every protected frame alone in the port, 77 for a validated
+one, the last ICV byte one beat after the last payload byte (two at 64 bits). ``make perf``
+(``top_perf``) measures both targets in ``jice_top``, idle and under AES-256 look-aside
+saturation: 73 and 73 cycles to the first egress beat, the ICV 1 cycle after the last payload
+beat.
+
+Body-controller (64-bit, iterative AES): the same function; a frame leaves once it is whole and
+its result is in (or once it fills the egress buffer), so its latency grows with its length
+(140 to 908 cycles over the unit test's isolated frames of 64 to 1,500 bytes with a core
+stand-in of 4 blocks per 64 cycles; no target).
+
+Units
+=====
+
+=================  ============================================================================
+Module             Function
+=================  ============================================================================
+jice_inl           The port: instances below, the context-response handshake shared by the
+                   ingress and the assembler, ``inl_busy_o``.
+jice_inl_ingress   Intake FIFO, credits of the egress buffer and of frames, sideband checks,
+                   context request, start errors, PN insertion, zeroing, ICV strip, frame byte
+                   count and end errors; data beats to the assembler and the egress, frame
+                   records, PN threshold event.
+jice_inl_asm       Block assembler: AAD and text bytes into 128-bit blocks (block order, zero
+                   padded), J0, counter blocks (inc32), the length block, the TAG item, the
+                   items and H powers for the crypto core.
+jice_inl_result    Frame results of the core paired with the frames' tail records, replay
+                   read-modify-write requests, result and replay answer FIFOs (bypassed).
+jice_inl_egress    Egress buffer (frame beats) and text buffer (the core's text blocks), each a
+                   ``jice_ram_2p`` behind ``jice_gcm_ram_fifo``; merge of the text into the frame
+                   bytes, ICV append, status, frame release, output FIFO, ``tuser``, counters.
+jice_inl_hold      Release of a frame's first beat EgressDelay cycles after its J0 item (one
+                   delay line per direction).
+jice_inl_pkg       Limits of the frame format, the context-store records, the records between
+                   the modules, the latency and size functions of a configuration.
+=================  ============================================================================
+
+``jice_inl_types.svh`` declares the one record whose width follows the configuration, the data
+beat ``jice_inl_beat_t`` (``DataWidth`` data bits, byte count, last, MALFORMED).
+
+Interfaces
+==========
+
+Inline port to context store (``jice_ctx``; the inline port has priority on the context RAM):
+
+* Frame start (valid/ready request ``{ctx, dir}``, valid/ready response): the key, key size and
+  H powers (``jice_ctx_t``), the SCI, and for protect the PN to use (the store has already
+  written PN + 1 back, or flags the start error and writes nothing). The response carries the
+  start-error flags CTX_ERR, NO_KEY, POLICY_FAIL and PN_EXHAUST, decided by the store (it holds
+  the policy); the port applies their precedence (above). One request per frame, responses in
+  request order. The replay window is not part of the response: the replay check is the store's
+  frame-end read-modify-write, and the port never needs the window.
+* Frame end (validate; valid/ready request ``{ctx, pn, ok}``, valid/ready response
+  ``{replay_ok}``): the replay read-modify-write; ``ok`` = ICV matched and no other error, the
+  only case that updates the state. Responses in request order. Every validated frame that
+  passed its frame start (no start error) sends exactly one frame end, in frame order, so that
+  the store can pair them; a frame with MALFORMED sends ``ok`` = 0 and the port ignores its
+  answer (no replay check is reported).
+* The PN state (transmit next PN, receive next PN) sits in a RAM of its own beside the key RAM,
+  so the per-frame updates never rewrite a key word; a read-modify-write of a context waits while
+  a write of the same context is pending (interlock), so frames back to back are exact.
+
+Records of ``jice_inl_pkg`` (packed, first field at the top) and the ports of ``jice_inl``:
+
+========================  =====================================  ===============================
+Record                    Fields                                 Ports of ``jice_inl``
+========================  =====================================  ===============================
+``jice_inl_start_req_t``  ctx [7:0], dir                         ``ctx_start_req_valid_o``,
+                                                                 ``_ready_i``, ``ctx_start_req_o``
+``jice_inl_start_rsp_t``  sci [63:0], pn [31:0], ctx_err,        ``ctx_start_rsp_valid_i``,
+                          no_key, policy_fail, pn_exhaust        ``_ready_o``, ``ctx_start_rsp_i``
+``jice_ctx_t``            installed, key_size, key, hpow         ``ctx_start_rsp_ctx_i`` (same
+                          (the formatter's context record)       handshake as the response)
+``jice_inl_end_req_t``    ctx [7:0], pn [31:0], ok               ``ctx_end_req_valid_o``,
+                                                                 ``_ready_i``, ``ctx_end_req_o``
+``jice_inl_end_rsp_t``    replay_ok                              ``ctx_end_rsp_valid_i``,
+                                                                 ``_ready_o``, ``ctx_end_rsp_i``
+========================  =====================================  ===============================
+
+The response is taken (``ctx_start_rsp_ready_o``, a register) one cycle after the port used it;
+it must stay valid and stable until then. ``ctx`` is the sideband's 8-bit field, checked below
+NumContexts before any request.
+
+Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
+
+* ``inl_item`` (``jice_item_t`` with ``jice_aes_op_t``, valid/ready): J0, AAD, TEXT, LEN and
+  (validate) TAG items of one frame in that order, as the formatter sends them for a job (``job``
+  unused, ``tag_len`` 16, ``job_last`` on LEN when protecting and on TAG when validating); a frame
+  with a start error sends nothing. ``hash_first`` and ``hash_last`` mark the hash; the sender gives
+  no power: GHASH selects the tail powers itself (``pow`` = 0). Every item has ``dir`` = 1 for a
+  validated frame, ``status`` ST_OK and the frame's key in ``aes_op``; J0's counter is SCI || PN ||
+  1, each TEXT counter inc32 of the previous one. AAD and TEXT items carry their byte count in
+  ``nbytes`` (16 but on the last AAD and the last text block), the bytes past it zero; LEN carries
+  [len(A)]_64 || [len(C)]_64 in bits; TAG carries the received ICV in block order. ``hash_first`` is
+  on the first AAD block, or on LEN for a validated frame of exactly 16 bytes (no data byte).
+* ``inl_hpow`` (``jice_hpow_t``, valid/ready): the H powers of the frame, offered with its J0 item;
+  the frame's first hash item is offered only after the core has taken them.
+* ``inl_oblk`` (``jice_oblk_t``, valid/ready): the text output blocks of the frames in order.
+* ``inl_res`` (``jice_jres_t``, valid/ready): one result per frame in order: protect, the ICV in
+  ``tag`` (16 bytes, bus order); validate, ST_OK or ST_AUTH_FAIL from the constant-time compare.
+* ``inl_busy_o`` (register): a frame is in the port. The core keeps its clock gate open while it
+  is high, so that a frame's J0 item does not wait for the gate to open (one cycle after an idle
+  period).
+* Latencies the egress hold assumes (fixed-latency AES): an output block LA + 1 cycles after its
+  TEXT item was taken, a frame result LA + q + L + 1 cycles after its LEN item (at least LA + 2
+  after a TAG item), where LA is ``jice_aes_latency`` of ``jice_aes_pkg``; the frame end response
+  ``EndRspLatency`` cycles (a parameter of ``jice_inl``, 2) after the store took the request. A
+  slower answer only makes the egress pause inside a frame; a faster one shortens nothing.
+  The port always takes ``inl_oblk`` (its text buffer has room by construction); it takes
+  ``inl_res`` while its four-entry result FIFO has room, which only fails under egress
+  backpressure (the core then holds the inline results and stops inline items, never the
+  look-aside path).
+
+Registers
+=========
+
+``INL_PN_THRESH`` (PN exhaustion threshold), ``INL_PN_CTX`` (context of the first threshold
+event), interrupt status and enable bit ``INL_PN``; counters of frames protected, validated,
+ICV failures, replay failures and malformed frames (read-only, wrapping). See ``registers.rst``.
+
+Port signals (core clock domain): ``pn_thresh_i`` (32 bits, the register's value), ``pn_event_o``
+(a one-cycle pulse for each protected frame that takes PN = threshold) with ``pn_event_ctx_o``
+(its context); the register file keeps the first event until the status bit is cleared. The
+counters leave as 32-bit values, ``cnt_protected_o`` and ``cnt_validated_o`` (frames that left
+without a flag), ``cnt_icv_fail_o``, ``cnt_replay_fail_o`` and ``cnt_malformed_o`` (frames that
+left with that flag), each updated one cycle after the frame's last beat left.
+
+Microarchitecture
+=================
+
+::
+
+                +------------------------- jice_inl_ingress ---------------------------+
+   s_axis ----->| credits -> intake FIFO (8) -> head stage: start decision, PN, zero,   |
+   tuser ------>| sideband check -> request FIFO (2) --> ctx start req                 |
+                |                      ctx start rsp (read) --^  ICV strip, byte count |
+                +---------|-------------------------|-----------------|--------|------+
+                          | data beats (crypto)     | data beats      | frame  | tail
+                          v                         v                 v info   v records
+   ctx start rsp --> jice_inl_asm            jice_inl_egress                 jice_inl_result
+   (taken at J0)     window, blocks,         beat buffer (RAM) ----+         pairing, replay
+                     J0 / AAD / TEXT /       text buffer (RAM) ----+ merge   request, result
+                     LEN / TAG -> spill      frame FIFO, hold -----+  |      and answer FIFOs
+                         |  hpow                  ^ inl_oblk          v         |  ^   ^
+                         v                        |            output FIFO     |  |   |
+                     crypto core --------------------------------------------->+  |   inl_res
+                                                                   m_axis   ctx end req / rsp
+
+Ingress (``jice_inl_ingress``)
+  A beat is taken (``s_axis_tready_o``, from registers only) when the intake FIFO has room, a credit
+  of the egress buffer is left and, on a first beat, a frame credit and room in the request FIFO. So
+  every beat behind the intake has its egress entry and every frame its records. The sideband check
+  (MALFORMED) is made on the port; a frame that passes sends ``{ctx, dir}`` through the two-entry
+  request FIFO (a register toward the store). The head stage takes one beat per cycle from the
+  intake FIFO. On a first beat it waits for the frame's response at the store's output and decides
+  the frame: MALFORMED from the sideband needs no response; otherwise the response's flags with
+  their precedence. It only reads the response: the assembler uses it with the J0 item, or this
+  stage for a frame with a start error, and ``jice_inl`` takes it from the store one cycle later
+  from a register (no path runs from the store's response back to its ready); ``owed_q`` marks a
+  response read and not yet taken, so the next frame waits for its own. Then per beat: the PN into
+  bytes 16..19 (protect; beat 1 at 128 bits, beat 2 at 64), every byte zero for a start error, the
+  byte count (15 bits, saturating past 16,383), and at the last beat the end error MALFORMED. A
+  validated frame passes a delay of IcvBeats = 16 / DataBytes beats: a held beat leaves when the
+  next arrives; at the last beat the oldest held beat becomes the last data beat with the last
+  beat's byte count, and the received ICV is the 16 bytes that follow it (a shift of the held beats
+  and the last beat by the registered byte count); the dropped beats return their credits. A
+  validated frame of exactly 16 bytes leaves one null beat, a shorter one unstripped (at 64 bits a
+  two-beat frame takes one extra drain cycle). Frames with a start error are not delayed. The intake
+  FIFO of 8 beats absorbs the context read of a frame (3 beats) and the items of a frame that take
+  no beat (J0, LEN, TAG, the block split at the text start), so a frame alone in the port is taken
+  at one beat per cycle.
+
+Assembler (``jice_inl_asm``)
+  The data beats of one frame enter a window of 16 + DataBytes bytes, the newest beat on top;
+  ``ptr_q`` is the window position of the frame's next byte. A beat enters when the bottom beat
+  is consumed (``ptr_q`` plus this cycle's block at least DataBytes), the next frame's first beat
+  only when the window is free. A block is the 16 bytes from ``ptr_q`` (a byte shift by the
+  registered ``ptr_q``), cut to 16, to the bytes left in the AAD region (AAD_LEN + CONF_OFFSET,
+  from the header; a down-counter) or to the frame's end (known once its last data beat is in
+  the window); it leaves when it is complete, zero padded and byte reversed into block order.
+  AAD blocks start at frame byte 0, text blocks at the text start, so no block mixes AAD and
+  text. After the last data block the window is free for the next frame while the tail (LEN,
+  then TAG when validating) waits in registers. One item per cycle, in priority order: LEN, TAG,
+  J0, data block. J0 leaves in the cycle the frame's first data beat is offered when nothing is
+  in front of it (its counter SCI || PN || 1 and the key from the store's response, which it
+  takes), else later from the stored header and the held response. The H powers are loaded with
+  J0 and offered at once; the item register (a spill register) offers the frame's first hash
+  item only after they were taken. TEXT counters are inc32 of the previous one. At 128 bits a
+  block leaves one cycle after the beat that completes it entered the window: J0 in cycle 4,
+  AAD block 0 in 5, one item per cycle after it.
+
+Result stage (``jice_inl_result``)
+  The tail record of a frame with crypto work (direction, context, PN, MALFORMED) is pushed at its
+  last ingress beat, before its LEN item, so it is there when the core's result arrives (asserted).
+  Every validated frame sends ``{ctx, pn, ok}`` from a register in the cycle after its result; the
+  answer joins the result in order (a MALFORMED frame sends ok = 0 and ignores it). The result FIFO
+  (4 entries of 131 bits) and the answer FIFO (``MaxFrames`` entries) are bypassed when empty, so
+  the egress uses the core's result (or the store's answer) in the cycle it arrives. The oldest
+  result is always the one the egress needs next, so a full result FIFO (egress backpressure) only
+  leaves the next results in the core and never blocks the egress.
+
+Egress (``jice_inl_egress``)
+  The beat buffer (BufDepth entries) and the text buffer (BufDepth blocks) are ``jice_ram_2p``
+  FIFOs with a prefetched flop output (``jice_gcm_ram_fifo``). Each text block waiting in the text
+  buffer belongs to a distinct beat still in the beat buffer (the beat that holds its first
+  byte, not yet sent), so the text buffer, as deep as the beat buffer, always takes the core's
+  next block: the core's inline output never stops (asserted). The merge makes one output beat
+  per cycle: frame bytes from the beat, text bytes from {new block, last block} at the window
+  byte ``o16_q`` (a register: 16 - text start mod 16 at the first text beat, then + DataBytes per
+  beat and - 16 per new block); a beat takes a new block when its bytes reach past the last one
+  and the frame's text reaches that far. Protect: the ICV fills the bytes past the last beat's
+  count (a shift by that count) and IcvBeats more beats, the last with the same count; the
+  status goes on the last beat. A frame's first beat leaves when the frame is released (section
+  "Egress"): the hold (``jice_inl_hold``, a delay line per direction of EgressDelay - 2 cycles
+  fed by the J0 items the core took, with a signed count of released frames per direction), a
+  result of the frame (which exists only once its last beat is in the buffer), or, if the frame
+  is not complete, no credit left at the ingress. The output FIFO (2 beats) drives ``m_axis``
+  from registers. The counters are updated one cycle after a frame left.
+
+EgressDelay
+  Cycles from the J0 item taken by the core to the first egress beat on the port, with
+  R = ``inl_res_latency`` = LA + q + L + 1 (the frame result after LEN):
+
+  * protect: R + 4. The LEN item follows J0 by 1 + ceil(A/16) + ceil(T/16) cycles at 128 bits
+    (items are one per cycle and never wait for beats, as the intake runs ahead); at 64 bits by
+    at most the last data beat's index + 3 (blocks wait for beats). The first ICV byte is in
+    egress beat floor(N/DataBytes); the result reaches the port one cycle after it arrives. The
+    largest difference is 3, so R + 1 + 3.
+  * validate: R + EndRspLatency + 5: the same count against the last data beat, plus the request
+    register and the store's answer.
+
+  Text blocks need less: a block is on the port LA + 3 cycles after its item, at most 61 cycles
+  after J0 at zonal-gateway. Both values are exact: one cycle less makes a frame of the unit test
+  pause (planted fault, below). The iterative AES has no EgressDelay (whole-frame release).
+
+=====================  ===============  ===============  ===============================
+Size                   zonal-gateway    body-controller  mid (128-bit, iterative AES-128)
+=====================  ===============  ===============  ===============================
+EgressDelay P / V      69 / 72          (whole frame)    (whole frame)
+BufDepth (beats)       128              128              64
+beat buffer bits       128 x 135        128 x 70         64 x 135
+text buffer bits       128 x 129        128 x 129        64 x 129
+MaxFrames              16               8                16
+intake FIFO            8 x 206 flops    8 x 142 flops    8 x 206 flops
+result FIFO            4 x 131 flops    4 x 131 flops    4 x 131 flops
+=====================  ===============  ===============  ===============================
+
+BufDepth (``inl_egress_depth``) is the next power of two of EgressDelay + 12: the beats that
+arrive while a frame's first beat waits (EgressDelay + 4 from the port to J0) plus the intake and
+the egress pipeline; at body-controller the same formula with LA = 56 (the iterative bound) sets
+the size, and frames longer than the buffer are released when it fills. Under egress
+backpressure the buffer fills and the ingress stops.
+
+Throughput: one item and one egress beat per cycle. A frame of B beats at 128 bits needs up to
+B + 4 item cycles (J0, LEN, TAG, a block split at the text start), so frames back to back at one
+beat per cycle slow the ingress by that much per frame (``s_axis_tready_o`` low); a frame alone in
+the port is never stopped. At 64 bits a block takes two beats and the items keep up.
+
+Timing (500 MHz): every output to another unit is a register (request FIFO, item spill
+register, H powers, context-response ready, replay request, output FIFO, busy); the inputs from
+other units go through a few levels of logic into registers, the longest from the store's
+response through the start decision to the J0 item (the J0 cycle of the budget). Shifts are byte
+selects by registered offsets (``ptr_q``, ``o16_q``, the last beat's count); no arithmetic is
+wider than 15 bits apart from the wrapping 32-bit counters (one adder each). Synthesis of
+``jice_inl`` alone at zonal-gateway with the stock OpenROAD flow's synthesis step and
+``syn/config.mk`` (ASAP7, RAM wrappers on the platform's macros), timed by ``syn/sta.tcl`` at the
+slow corner before placement (ideal clocks, 30 % of the period as port delay): worst
+register-to-register setup slack +587 ps (the path from the assembler's ``ptr_q`` through the
+block decision, the window's ready and the head stage to the egress frame FIFO, 1.38 ns), worst
+path with port delays +535 ps (``inl_res_valid_i`` through the result bypass); 53,678 cells,
+8,560 um^2 (97.9 kGE) including 24 ``fakeregfile_32x46`` macros for the two buffers, 8,207 flops.
+The run used a copy of the flow settings in the build folder (``syn/run_synth`` has no inline
+unit yet); it is not part of ``make synth``.
+
+Checks: concurrent assertions on every handshake (inputs and outputs stable while valid and not
+ready), on the MAC's tkeep contract, on the beat and frame credits (taken only with a credit,
+never above the depth), on the room of every FIFO written without a ready (egress buffer, text
+buffer, frame, tail, result and answer FIFOs), on the one-hot item select, on the order of items
+(data only after J0, H powers before the first hash item), on the window (a beat enters only over
+a consumed beat, pointer range), on the result order (a result only with its tail record, an
+answer only for a request), on the text blocks (none after a frame's last one, the last one
+taken by the frame's last beat) and on the hold counts.
+
+What was run
+============
+
+Unit test ``dv/unit/inline`` (zonal-gateway), ``dv/unit/inline_bc`` (body-controller) and
+``dv/unit/inline_mid`` (the mid configuration), ``dv/bin/run_test DIR``: ``jice_inl`` with
+stand-ins written in the testbench from the interfaces above: a context store (a table of
+contexts with key, H powers, SCI, policy, replay window and both next PNs; the start and end
+read-modify-writes as specified; optional request stalls and extra answer delays) and a crypto
+core (AES and GHASH of the reference model classes; the item contract checked item by item,
+including J0, counters, key, byte counts, flags, the length block and the H powers; an output
+block LA + 1 and a result LA + q + L + 1 cycles after their items, LA = 56 at zonal-gateway, 64
+at body-controller and 44 at mid, the latter two with at most 4 items per LA window as an
+iterative AES; random input stalls; the clock-gate cycle after an idle period). Expected egress
+frames come from the testbench's own frame transform (GCM of the reference model over the AAD
+and text regions of this specification), in frame order. Every egress byte, tkeep, tlast and
+tuser is checked, continuity for frames taken without an ingress gap (when the stand-ins keep
+their fixed latencies, or always with the whole-frame hold), the PN threshold events, the frame
+counters after each phase, idle at the end; watchdogs on the cycle count and on egress stalls.
+Phases: isolated frames (latency), a sweep of every mode, direction, offset (0, 30, 50, random),
+AAD_LEN 20 and 28 over lengths 1..100 (1..64 at mid) and 127..1,600, back to back and with gaps;
+every start error (MODE 3, offsets outside INL_CONF_OFS, AAD_LEN 19 and 65, reserved bits, CTX
+out of range where NumContexts < 256, no key, each policy denial, context error with and without
+a key, PN exhaustion), end errors (every length 1..46, frames of 16,383 and over 16,383 bytes,
+MALFORMED frames that must not move the replay state), forged frames (ICV, text, header and
+SecTAG PN byte flipped, sideband PN different), replayed frames (same PN, below the window,
+PN 0), frames of one context back to back, jumbo frames of 9,216 bytes, random traffic (1,500
+frames at zonal-gateway) with ingress gaps, egress backpressure and stand-in stalls, long egress
+backpressure (3,000 cycles), reset under traffic. The context-store stand-in gives its flags
+without precedence (POLICY_FAIL from the policy bits also on a context without a key, PN_EXHAUST
+also with a context error), so the port's precedence is checked. Results: PASS at all three
+configurations: zonal-gateway 7,456 frames in 165,299 cycles, body-controller 6,730 frames in
+1,570,985 cycles, mid 4,805 frames in 857,362 cycles; first ingress beat to first egress beat 73
+cycles (protect) and 77 (validate) at zonal-gateway, the last ICV byte one beat after the last
+payload byte (two at 64 bits).
+
+Planted faults, each on a copy of ``rtl/inline`` against this test at zonal-gateway or
+body-controller (build folder only, not a project target): 34 one-line faults in the six
+modules (PN byte order, ICV and text offsets, tkeep of the ICV beat, credit returns, the strip
+window and its short-frame cases, the hold one cycle short in each direction, the release rule,
+start-error precedence, the MALFORMED and replay rules, the frame end of every validated frame,
+counters, the assembler's pointer, AAD count and end of frame, the frame position of the intake,
+the drain cycle, the hold lanes). 32 were caught; two are equivalent (a limit of ``<`` against
+``<=`` where both give 16; a 128-bit counter increment that cannot differ from inc32 with J0
+ending in 1 and at most 1,024 blocks). Six first survived and led to new checks or a simpler
+design: a MALFORMED frame with a good ICV on a context with window 0; a context error on a
+context without a key; the stand-in's raw POLICY_FAIL and PN_EXHAUST flags; MALFORMED validated
+frames with PN 0; a release term that a frame's result already implies (removed, now an
+assertion). The credit-leak fault was caught only by the cycle limit.
+
+Top level (``make test``): ``top_inline_vectors``, ``top_inline_replay``, ``top_inline_errors``
+and ``top_inline_random`` at zonal-gateway and body-controller, with the real context store and
+crypto core, pass (see ``testplan.rst``). Not run: formal proofs of the port's control blocks,
+a coverage run after the inline random test passed.
