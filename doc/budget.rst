@@ -79,10 +79,11 @@ Target 3: inline, 72 cycles from the first ingress beat to the first egress beat
 The budget and the structure that sets it are in the inline port specification
 (``inline.rst``, sections "Latency and priority" and "Microarchitecture"): context read, J0 into
 the crypto core at cycle 4, and the egress holding a frame's first beat until its tail (ICV,
-status) is sure to be ready, 69 cycles after the J0 item. Measured by ``make perf`` (README,
-"Measured results"): 73 cycles from the first ingress beat to the first egress beat of a
+status) is sure to be ready, 68 cycles after the J0 item. Measured by ``make perf`` (README,
+"Measured results"): 72 cycles from the first ingress beat to the first egress beat of a
 protected AES-256 frame, idle and under look-aside AES-256 saturation, against the target of 72:
-missed by one cycle (``known-issues.rst``); 77 cycles for a validated frame.
+met, with no cycle to spare (73 before the hold followed the crypto core's shorter result
+latency); 76 cycles for a validated frame.
 
 What the crypto core contributes, measured by ``dv/unit/core`` (``make test``; zonal-gateway,
 look-aside items offered in every cycle): every inline item enters the AES in the cycle it is

@@ -318,6 +318,6 @@ Top level (``dv/bin/run_test``): ``top_smoke``, ``top_directed`` and ``top_smoke
 with the inline port wired to the core. ``top_perf`` with this core in the look-aside engine of
 before the inline port was wired (the core's inline ports tied off) measured 0.954 output beats
 per cycle and 9.435 cycles per job (0.954 and 9.614 with the previous core); in the whole current
-engine it measured 0.938 and 10.754 cycles per job (a missed target, whose cause lies outside the
-core: the same core gives 9.435 in the other engine) and 73 cycles to the first inline egress
-beat (the port's hold still assumes a frame result LA + q + L + 1 cycles after LEN).
+engine, with the scheduler's refill rule final, ``make perf`` measured 0.938 output beats per
+cycle and 9.121 cycles per job, and 72 cycles to the first inline egress beat once the inline
+port's hold followed the frame result latency LA + q + L (73 before).

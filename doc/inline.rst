@@ -158,8 +158,8 @@ Budget (AES-256, LA = 56, q = 4, L = 4), counted from the cycle the first beat i
 ingress register 1, context read 2 (request, RAM output register), J0 into the core 1: E(K,J0)
 starts at 4. Tail: the last text block leaves the AES at t, the length block at t + 1, the GHASH
 look-ahead drains the frame's last q blocks by t + 5, the last product is out at t + 9, the hash
-and E(K,J0) combine and the ICV is ready at t + 10 (the frame result LA + q + L + 1 = 65 cycles
-after the LEN item), in the egress at t + 11.
+and E(K,J0) combine in the tag unit's output register (the frame result LA + q + L = 64 cycles
+after the LEN item, ``core.rst``), in the egress one cycle later.
 
 Correction of the earlier budget, which had the first text block enter the core at about 5: the
 items after J0 are the AAD blocks first (two for AAD_LEN = 20: bytes 0..15 and 16..19), then the
@@ -167,16 +167,13 @@ text blocks, one per cycle. Counted from the J0 item, the LEN item of a protecte
 bytes enters 1 + ceil(A/16) + ceil(T/16) cycles later (A AAD bytes, T text bytes), while the
 egress beat that receives the first ICV byte is beat floor(N/16), which the first beat precedes
 by floor(N/16) cycles; ceil(A/16) + ceil(T/16) - floor(N/16) reaches 2 (AAD_LEN = 20 and a text
-of 17 bytes, for example). The first beat must therefore leave 1 + 2 + 65 + 1 = 69 cycles after J0
-(EgressDelay, section "Microarchitecture"), at 4 + 69 = 73 cycles. The target of 72 cycles needs a
-frame result one cycle earlier (LA + q + L, as the look-aside path's 64 cycles) or the context
-one cycle earlier; it is missed by one cycle with the core latency above (a known issue).
-The ICV leaves in the beat of the last payload byte or the next one. Measured in the unit test
-(``dv/unit/inline``): 73 cycles for every protected frame alone in the port, 77 for a validated
-one, the last ICV byte one beat after the last payload byte (two at 64 bits). ``make perf``
+of 17 bytes, for example). The first beat must therefore leave 1 + 2 + 64 + 1 = 68 cycles after J0
+(EgressDelay, section "Microarchitecture"), at 4 + 68 = 72 cycles: the target, with no cycle to
+spare. The ICV leaves in the beat of the last payload byte or the next one. ``make perf``
 (``top_perf``) measures both targets in ``jice_top``, idle and under AES-256 look-aside
-saturation: 73 and 73 cycles to the first egress beat, the ICV 1 cycle after the last payload
-beat.
+saturation: 72 and 72 cycles to the first egress beat (76 for a validated frame), the ICV 1 cycle
+after the last payload beat. The unit test (``dv/unit/inline``) runs with a crypto-core stand-in
+of the same latencies.
 
 Body-controller (64-bit, iterative AES): the same function; a frame leaves once it is whole and
 its result is in (or once it fills the egress buffer), so its latency grows with its length
@@ -410,7 +407,7 @@ EgressDelay
 =====================  ===============  ===============  ===============================
 Size                   zonal-gateway    body-controller  mid (128-bit, iterative AES-128)
 =====================  ===============  ===============  ===============================
-EgressDelay P / V      69 / 72          (whole frame)    (whole frame)
+EgressDelay P / V      68 / 71          (whole frame)    (whole frame)
 BufDepth (beats)       128              128              64
 beat buffer bits       128 x 135        128 x 70         64 x 135
 text buffer bits       128 x 129        128 x 129        64 x 129
@@ -488,7 +485,9 @@ also with a context error), so the port's precedence is checked. Results: PASS a
 configurations: zonal-gateway 7,456 frames in 165,299 cycles, body-controller 6,730 frames in
 1,570,985 cycles, mid 4,805 frames in 857,362 cycles; first ingress beat to first egress beat 73
 cycles (protect) and 77 (validate) at zonal-gateway, the last ICV byte one beat after the last
-payload byte (two at 64 bits).
+payload byte (two at 64 bits). These figures were measured with a frame result LA + q + L + 1
+cycles after LEN; with the crypto core's LA + q + L the hold is one cycle shorter (EgressDelay
+68 / 71) and ``make perf`` measures 72 and 76 cycles; the unit test passes with that latency.
 
 Planted faults, each on a copy of ``rtl/inline`` against this test at zonal-gateway or
 body-controller (build folder only, not a project target): 34 one-line faults in the six

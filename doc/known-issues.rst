@@ -24,15 +24,8 @@ Features not built
 Targets
 =======
 
-* ``inline_first_beat_latency`` and ``inline_first_beat_latency_under_lookaside`` (at most 72
-  cycles from the first ingress beat to the first egress beat of a protected frame, AES-256):
-  73 cycles, with the port idle and under AES-256 look-aside saturation alike (``make perf``).
-  The egress holds a frame's first beat until its ICV is sure to be ready in time: J0 enters the
-  crypto core 4 cycles after the first beat, the frame result comes LA + q + L + 1 = 65 cycles
-  after the frame's LEN item, and the hold covers up to 3 cycles of LEN behind the ICV's egress
-  beat, 69 cycles in all (inline port document, "Latency and priority"). A frame result one
-  cycle earlier from the crypto core, or the context response one cycle earlier, would meet the
-  target.
+* None missed at zonal-gateway (``make perf``): the inline first-beat latency meets its 72
+  cycles with no cycle to spare, so any added register on the inline path misses it.
 
 Verification and sign-off not run yet
 =====================================

@@ -105,15 +105,14 @@ package jice_inl_pkg;
   // Each function reads the configuration fields it needs and not the others
   /* verilator lint_off UNUSEDSIGNAL */
   // Crypto core: an inline output block leaves LA + 1 cycles after its TEXT item was taken; the
-  // frame result LA + q + L + 1 cycles after the LEN item was taken (AES, GHASH look-ahead over
+  // frame result LA + q + L cycles after the LEN item was taken (AES, GHASH look-ahead over
   // the last q blocks, multiplier, tag combine). LA is the AES latency bound of jice_aes_pkg.
   function automatic int unsigned inl_oblk_latency(jice_cfg_t cfg);
     return jice_aes_latency(cfg.AesUnrolled, cfg.AesKeySizes) + 1;
   endfunction
 
   function automatic int unsigned inl_res_latency(jice_cfg_t cfg);
-    return jice_aes_latency(cfg.AesUnrolled, cfg.AesKeySizes) + cfg.GhashLanes +
-      cfg.GhashMulStages + 1;
+    return jice_aes_latency(cfg.AesUnrolled, cfg.AesKeySizes) + cfg.GhashLanes + cfg.GhashMulStages;
   endfunction
 
   // Egress delay: cycles from the J0 item taken by the core to the frame's first egress beat,

@@ -2,8 +2,8 @@
 // item contract of doc/core.rst and doc/inline.rst ("Interfaces") frame by frame, and returns
 // the text blocks and one result per frame at fixed latencies: an output block oblk_latency
 // cycles after its TEXT item (LA + 1), a result res_latency cycles after the LEN item
-// (LA + q + L + 1), or for a validated frame at least LA + 2 after its TAG item. AES and GHASH
-// come from the reference model classes (jice_ref_gcm: the frame's key, H and E(K, J0)).
+// (LA + q + L, doc/core.rst), or for a validated frame at least LA + 2 after its TAG item. AES
+// and GHASH come from the reference model classes (jice_ref_gcm: the frame's key, H and E(K, J0)).
 // Input stalls: random item and H-power ready low, a cap of items in flight per AES latency
 // (an iterative AES), and one cycle of ready low for the first item after an idle period (the
 // core's clock gate, kept open while the port reports a frame inside). The expected J0 and key
@@ -71,7 +71,7 @@ class jice_tb_inl_core;
     vif          = vif_i;
     aes_latency  = la;
     oblk_latency = la + 1;
-    res_latency  = la + GhashLanes + GhashMulStages + 1;
+    res_latency  = la + GhashLanes + GhashMulStages;
   endfunction
 
   function void reset();

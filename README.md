@@ -113,7 +113,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.938 | `make perf` |
 | 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.121 | `make perf` |
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | equal to the ratio on all eight queues (zonal-gateway) and both (body-controller) | `make perf` (INFO), `make test` (`top_wrr`, `top_wrr_bc`) |
-| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside AES-256 saturation | <= 72 cycles | 73 and 73 (MISSED by one cycle, see `doc/known-issues.rst`); validate 77; body-controller 797 idle and 1,104 loaded (whole-frame release, frames up to 1,514 bytes, INFO) | `make perf` |
+| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside AES-256 saturation | <= 72 cycles | 72 and 72 (met, no cycle to spare); validate 76; body-controller 797 idle and 1,104 loaded (whole-frame release, frames up to 1,514 bytes, INFO) | `make perf` |
 | ICV after the last payload beat (egress beat of the last payload byte to that of the last ICV byte) | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Random inline frames (every mode and direction, 1 to 1,600 and 9,216 bytes, errors, forgeries, replays) with look-aside jobs, key changes, a reset under traffic and egress stalls, against the inline model | all match | zonal-gateway 994 frames checked (17 dropped by the reset), body-controller 992, 0 mismatches; inline frame cover cross 93.7 % and 100 % | `make test` (`top_inline_random`, `top_inline_random_bc`) |
