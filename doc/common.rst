@@ -86,7 +86,7 @@ Both               ``rdata_o`` / ``rd_data_o`` is undefined until the first read
 
 No user reads the address it writes in the same cycle: the reorder buffer reads a position only
 in a cycle after its write and rewrites it only after its read; the core's RAM FIFOs
-(``jice_gcm_ram_fifo``) read only entries written in earlier cycles and take no write when full;
+(``jice_ram_fifo``) read only entries written in earlier cycles and take no write when full;
 the descriptor prefetch buffer writes only free slots and reads only landed ones; the list buffer
 of the scheduler reads only landed entries. The context store moves each read word into its
 response register the cycle after the read, and after each key-load write it reads the key RAM

@@ -10,7 +10,7 @@ the stream's own outputs. It holds the AES pipeline (``jice_aes``), the GHASH un
 FIFO, the H-power FIFOs, the lent-slot arbitration and the clock gate of the AES and GHASH.
 
 Modules: ``jice_gcm_core`` (the core), ``jice_gcm_out`` (output side of one stream),
-``jice_gcm_credit`` (credit counter), ``jice_gcm_ram_fifo`` (RAM FIFO with a prefetched flop
+``jice_gcm_credit`` (credit counter), ``jice_ram_fifo`` (RAM FIFO with a prefetched flop
 output), ``jice_gcm_core_pkg`` (what does not depend on the configuration; the depths are
 localparams of ``jice_gcm_core`` from its parameter ``Cfg``), ``jice_tag`` (tag unit,
 ``rtl/tag``). References: NIST SP 800-38D, sections 6.5 (GCTR), 7.1 and 7.2 (tag, truncation,
@@ -164,7 +164,7 @@ inline H powers       12, RAM       3             shortest frames (six items) fr
 GHASH pending         10            8             LendBurst + 1 + q, no credit, see below
 ====================  ============  ============  ============================================
 
-The FIFOs with more than 16 entries or more than 4,096 bits (``jice_gcm_ram_fifo``; the
+The FIFOs with more than 16 entries or more than 4,096 bits (``jice_ram_fifo``; the
 synthesis flow refuses larger flop arrays) keep their entries in a ``jice_ram_2p`` and prefetch
 them into a three-entry flop stage; an entry that finds the RAM empty bypasses it (output the
 next cycle, otherwise three cycles through the RAM), so the delay FIFO head is ready at the AES

@@ -198,7 +198,7 @@ jice_inl_asm       Block assembler: AAD and text bytes into 128-bit blocks (bloc
 jice_inl_result    Frame results of the core paired with the frames' tail records, replay
                    read-modify-write requests, result and replay answer FIFOs (bypassed).
 jice_inl_egress    Egress buffer (frame beats) and text buffer (the core's text blocks), each a
-                   ``jice_ram_2p`` behind ``jice_gcm_ram_fifo``; merge of the text into the frame
+                   ``jice_ram_2p`` behind ``jice_ram_fifo``; merge of the text into the frame
                    bytes, ICV append, status, frame release, output FIFO, ``tuser``, counters.
 jice_inl_hold      Release of a frame's first beat EgressDelay cycles after its J0 item (one
                    delay line per direction).
@@ -372,7 +372,7 @@ Result stage (``jice_inl_result``)
 
 Egress (``jice_inl_egress``)
   The beat buffer (BufDepth entries) and the text buffer (BufDepth blocks) are ``jice_ram_2p``
-  FIFOs with a prefetched flop output (``jice_gcm_ram_fifo``). Each text block waiting in the text
+  FIFOs with a prefetched flop output (``jice_ram_fifo``). Each text block waiting in the text
   buffer belongs to a distinct beat still in the beat buffer (the beat that holds its first
   byte, not yet sent), so the text buffer, as deep as the beat buffer, always takes the core's
   next block: the core's inline output never stops (asserted). The merge makes one output beat

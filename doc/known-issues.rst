@@ -39,7 +39,7 @@ Verification and sign-off not run yet
   probe, not a result"). At zonal-gateway ``make synth UNIT=core`` stopped at the flow's 4,096-bit
   memory limit on two flop FIFOs of the crypto core, the job-info FIFO ``u_info_fifo``
   (32 x 170 = 5,440 bits) and the H-power FIFO ``u_hpow_fifo`` (10 x 512 = 5,120 bits); the
-  crypto core document lists both on ``jice_gcm_ram_fifo`` (RAM storage), and the run has not
+  crypto core document lists both on ``jice_ram_fifo`` (RAM storage), and the run has not
   been repeated on that RTL. The formatter job FIFO (``jice_fifo``, JobFifoDepth = MaxJobs
   entries, flops) is still outside the RAM wrappers. The write DMA job table is behind
   ``jice_ram_2p`` where an array is over 4,096 bits (``wdma.rst``).

@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/common/jice_fifo.sv
+rtl/common/jice_ram_fifo.sv
 rtl/common/jice_spill_reg.sv
 rtl/common/jice_ram_1p.sv
 rtl/common/jice_ram_2p.sv

@@ -1,5 +1,4 @@
 rtl/core/jice_gcm_core_pkg.sv
 rtl/core/jice_gcm_credit.sv
-rtl/core/jice_gcm_ram_fifo.sv
 rtl/core/jice_gcm_out.sv
 rtl/core/jice_gcm_core.sv

@@ -242,7 +242,7 @@ module jice_gcm_core
   assign dly_in.stream = inl_go ? 1'(StreamInline) : 1'(StreamLookaside);
   assign dly_in.item   = inl_go ? inl_item_i : item_i;
 
-  jice_gcm_ram_fifo #(
+  jice_ram_fifo #(
     .T    (dly_entry_t),
     .Depth(DlyDepth)
   ) u_dly_fifo (
@@ -393,7 +393,7 @@ module jice_gcm_core
   assign gh_blk_valid[StreamInline]    = gh_push && inl_out;
   assign gh_blk[StreamInline]          = gh_in;
 
-  jice_gcm_ram_fifo #(
+  jice_ram_fifo #(
     .T    (jice_hpow_t),
     .Depth(HpowDepth)
   ) u_hpow_fifo (
@@ -410,7 +410,7 @@ module jice_gcm_core
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_gcm_ram_fifo #(
+  jice_ram_fifo #(
     .T    (jice_hpow_t),
     .Depth(InlHpowDepth)
   ) u_inl_hpow_fifo (

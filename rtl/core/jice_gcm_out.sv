@@ -139,7 +139,7 @@ module jice_gcm_out
   assign ekj0_push = aes_valid_i && (aes_item_i.kind == ITEM_J0);
   assign info_push = aes_valid_i && aes_item_i.job_last;
 
-  jice_gcm_ram_fifo #(
+  jice_ram_fifo #(
     .T    (jice_oblk_t),
     .Depth(OblkDepth)
   ) u_oblk_fifo (
@@ -183,7 +183,7 @@ module jice_gcm_out
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_gcm_ram_fifo #(
+  jice_ram_fifo #(
     .T    (jice_item_t),
     .Depth(JobDepth)
   ) u_info_fifo (

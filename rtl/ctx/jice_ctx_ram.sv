@@ -76,6 +76,7 @@ module jice_ctx_ram
   // The fields of a key word that the formatter and the inline port use
   function automatic jice_ctx_t ctx_unpack(ctx_word_t w);
     jice_ctx_t c;
+    c.ecc_error = 1'b0;
     c.installed = w[CtxInstalledBit];
     c.key_size  = jice_key_size_e'(w[CtxKeySizeLsb+:2]);
     c.key       = w[CtxKeyLsb+:KeyBits];

@@ -479,6 +479,8 @@ module jice_inl_asm
   `JICE_ASSERT(SelOneHot_A, $onehot0({sel_len, sel_tag, sel_j0_pend || sel_j0_new, sel_data}))
   // The context response of a frame with crypto work holds a key (the ingress checked it)
   `JICE_ASSERT(J0Rsp_A, emit_j0 |-> rsp_valid_i && ctx_i.installed)
+  // A frame whose context word has an uncorrectable error never reaches the crypto core
+  `JICE_ASSERT(J0EccError_A, emit_j0 |-> !ctx_i.ecc_error)
   `JICE_ASSERT(DataAfterJ0_A, emit_data |-> !j0_pend_q && (emit_len != '0))
   logic [PtrWidth-1:0] win_top;  // window position past the newest valid byte
   assign win_top = PtrWidth'(WinBytes - DataBytes) + PtrWidth'(top_cnt_q);

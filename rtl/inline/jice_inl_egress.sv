@@ -1,5 +1,5 @@
 // Egress of the inline port: frame beats wait in the egress buffer (jice_ram_2p behind
-// jice_gcm_ram_fifo), the core's text blocks in the text buffer; the merge writes the text into
+// jice_ram_fifo), the core's text blocks in the text buffer; the merge writes the text into
 // the frame bytes, appends the ICV (protect), puts the status on the last beat and holds each
 // frame's first beat until its tail is sure to be ready in time.
 //
@@ -126,7 +126,7 @@ module jice_inl_egress
   logic [$clog2(BufDepth+4)-1:0]  tb_count;
   logic [$clog2(MaxFrames+1)-1:0] ef_count;
 
-  jice_gcm_ram_fifo #(
+  jice_ram_fifo #(
     .T    (jice_inl_beat_t),
     .Depth(BufDepth)
   ) u_beat_buf (
@@ -144,7 +144,7 @@ module jice_inl_egress
   assign tb_in.data = oblk_i.data;
   assign tb_in.last = oblk_i.last;
 
-  jice_gcm_ram_fifo #(
+  jice_ram_fifo #(
     .T    (text_t),
     .Depth(BufDepth)
   ) u_text_buf (

@@ -106,6 +106,7 @@
 
 // Context record (context store to formatter)
 `define JICE_CTX_T(Cfg) struct packed { \
+    logic ecc_error; \
     logic installed; \
     jice_key_size_e key_size; \
     logic [255:0] key; \

@@ -53,7 +53,8 @@ package jice_pkg;
     ST_MALFORMED   = 8'h04,  // descriptor field outside the specification; detail says which
     ST_NO_KEY      = 8'h05,  // context holds no installed key
     ST_DESC_RD_ERR = 8'h06,  // SLVERR or DECERR on the descriptor fetch
-    ST_POLICY      = 8'h07   // the context's usage policy forbids the job
+    ST_POLICY      = 8'h07,  // the context's usage policy forbids the job
+    ST_CTX_ERR     = 8'h08   // uncorrectable (double-bit) ECC error in the context's key word
   } jice_status_e;
 
   // Detail code of ST_MALFORMED

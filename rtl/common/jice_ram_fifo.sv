@@ -1,4 +1,4 @@
-// FIFO of the crypto core: RAM storage behind a three-entry flop output stage.
+// FIFO with RAM storage behind a three-entry flop output stage.
 //
 // Depth <= FlopMaxDepth with at most FlopMaxBits of storage builds a flop jice_fifo. Larger FIFOs
 // keep the entries in a jice_ram_2p (arrays over the synthesis flow's 4,096-bit limit for flop
@@ -9,7 +9,7 @@
 // Latency: an entry written on cycle t is at the output on t+1 (bypass or flop build) or t+3
 // (through the RAM). in_ready_o depends on registers only.
 // Handshakes: valid/ready on both sides; count_o is the number of entries held.
-module jice_gcm_ram_fifo #(
+module jice_ram_fifo #(
   parameter type          T            = logic,
   parameter int unsigned  Depth        = 64,
   parameter int unsigned  FlopMaxDepth = 16,
@@ -156,4 +156,4 @@ module jice_gcm_ram_fifo #(
 
   `JICE_ASSERT(OutStable_A, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
 
-endmodule : jice_gcm_ram_fifo
+endmodule : jice_ram_fifo
