@@ -18,9 +18,16 @@ jice_fifo          ``#(type T = logic, int unsigned Depth = 2)``; ``clk_i, rst_n
 jice_spill_reg     ``#(type T = logic)``; ``clk_i, rst_ni, in_valid_i, in_ready_o, in_data_i,
                    out_valid_o, out_ready_i, out_data_o``. Two entries: cuts the valid, data and
                    ready paths, full throughput.
-jice_ram_1p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, req_i, we_i,
-                   addr_i, wdata_i, rdata_o``. Synchronous, one port, read data one cycle after
-                   a read request, held until the next read. Mapping and contract: section
+jice_gated_fifo    ``jice_fifo`` with ``test_en_i`` after ``rst_ni``: the same behaviour, each
+                   entry on its own ``jice_clk_gate`` opened by its write (no enable
+                   multiplexer). ``jice_gated_spill_reg``: ``jice_spill_reg`` likewise, with
+                   ``test_en_i`` and ``clear_i`` (zeroes the entries that hold no valid word
+                   after the cycle). With ``test_en_i`` high every entry of either cell takes
+                   its next value on every edge: scan only, not a functional mode.
+jice_ram_1p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, rst_ni, test_en_i,
+                   req_i, we_i, addr_i, wdata_i, rdata_o``. Synchronous, one port, read data one
+                   cycle after a read request, held until the next read; the read-data (or
+                   hold) register is a clock-gated bank. Mapping and contract: section
                    "RAM wrappers and their technology mapping".
 jice_ram_2p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, wr_en_i, wr_addr_i,
                    wr_data_i, rd_en_i, rd_addr_i, rd_data_o``. One write and one read port,
@@ -113,15 +120,21 @@ write, the output is undefined. The macro grid therefore carries a hold register
   the macros take about 13,260 um^2 at zonal-gateway, the hold flops about 460 um^2 as
   DFFHQNx1 (0.2916 um^2 each; about 580 um^2 as the DFFHQx4 that the flow picks for flops
   without reset under ``SYNTH_ARGS = -noabc``), plus their enable multiplexers.
-* ``rd_valid_q`` has no reset (the wrappers have no reset port): it is rewritten every cycle, so
-  it is known one cycle after the request is, and like the flop mapping's read register it only
-  matters once a read has been made.
+* ``rd_valid_q`` has no reset in ``jice_ram_2p_asap7`` (``jice_ram_2p`` has no reset port): it is
+  rewritten every cycle, so it is known one cycle after the request is, and like the flop
+  mapping's read register it only matters once a read has been made. ``jice_ram_1p`` has
+  ``rst_ni`` and ``test_en_i``: its grid resets ``rd_valid_q`` and the row of the read, and its
+  hold register (like the flop mapping's read-data register) is a clock-gated bank
+  (``jice_clk_gate``) with no enable multiplexer.
 
 Macro choice: among the candidates the grid with the fewest bits (rows = ceil(Depth / macro
 depth), columns = ceil(Width / macro width)), then the grid with the fewest macros, then the
 first in the list. Columns split the width (the last one zero-padded), rows split the depth
 (the top one may be partly used); only the addressed row has its chip, read or write enable
-high. The single-port macros have no write mask; the register files' mask is tied to all ones.
+high, except for reads of a ``jice_ram_1p`` with ``ReadAllRows`` set (the context store's key
+RAM): every row then reads the same row address, so that no macro output keeps a word read
+before a later write (a grid of one row, as at every shipped configuration, is unchanged). The
+single-port macros have no write mask; the register files' mask is tied to all ones.
 
 ======================  ==========================  ==========================================
 Wrapper                 Candidates, in order        Instances at the shipped configurations

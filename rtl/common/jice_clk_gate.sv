@@ -3,6 +3,10 @@
 // clk_o follows clk_i while en_i (sampled while clk_i is low) or test_en_i is high. With
 // JICE_ASAP7_CELLS defined (synthesis) this is the platform's ICG cell; otherwise a latch and an
 // AND gate with the same behaviour. The enable must settle before the rising edge it opens.
+// Latency: the enable present before rising edge t opens the high phase of cycle t; clk_o is
+// clk_i delayed by one AND gate (or the cell's clock-to-output delay).
+// Handshakes: none; en_i and test_en_i are level inputs timed like D inputs of clk_i flops.
+`include "jice_assert.svh"
 module jice_clk_gate (
   input  logic clk_i,
   input  logic en_i,
@@ -29,5 +33,10 @@ module jice_clk_gate (
 
   assign clk_o = clk_i && en_latched;
 `endif
+
+  // Both mappings: every rising edge of the gated clock was opened by the enable (or the scan
+  // enable) sampled before that edge. A latch transparent in the wrong phase, or an enable that
+  // changes just after the edge, shows here. The gate has no reset: the check is always on.
+  `JICE_ASSERT(GatedEdgeEnabled_A, en_i || test_en_i, clk_o, 1'b1)
 
 endmodule : jice_clk_gate

@@ -31,10 +31,14 @@ module jice_fifo #(
   `JICE_STATIC_ASSERT(DepthCheck_A, Depth >= 1, "Depth must be at least 1")
 
   T mem_q[Depth];
-  logic [PtrWidth-1:0] wr_ptr_d, wr_ptr_q;
-  logic [PtrWidth-1:0] rd_ptr_d, rd_ptr_q;
-  logic [CntWidth-1:0] count_d, count_q;
-  logic push, pop;
+  logic [PtrWidth-1:0] wr_ptr_d;
+  logic [PtrWidth-1:0] wr_ptr_q;
+  logic [PtrWidth-1:0] rd_ptr_d;
+  logic [PtrWidth-1:0] rd_ptr_q;
+  logic [CntWidth-1:0] count_d;
+  logic [CntWidth-1:0] count_q;
+  logic push;
+  logic pop;
 
   assign in_ready_o  = (count_q != CntWidth'(Depth));
   assign out_valid_o = (count_q != '0);

@@ -40,7 +40,8 @@ module jice_hs_cdc #(
   // ---------------------------------------------------------------------------------------------
   // Source domain
   // ---------------------------------------------------------------------------------------------
-  src_state_e src_state_d, src_state_q;
+  src_state_e src_state_d;
+  src_state_e src_state_q;
   T           src_data_q;
   logic       src_req;
   logic       src_ack_sync;
@@ -77,7 +78,8 @@ module jice_hs_cdc #(
   // ---------------------------------------------------------------------------------------------
   // Destination domain
   // ---------------------------------------------------------------------------------------------
-  dst_state_e dst_state_d, dst_state_q;
+  dst_state_e dst_state_d;
+  dst_state_e dst_state_q;
   T           dst_data_q;
   logic       dst_req_sync;
   logic       dst_ack;

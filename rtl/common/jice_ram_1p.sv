@@ -4,14 +4,24 @@
 // next read; a write returns no data and leaves rdata_o unchanged. Every mapping keeps this
 // contract. With JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7
 // single-port macros with a hold register on its output (jice_ram_1p_asap7); otherwise, and for
-// smaller arrays, a flop array. The contents are not reset; nothing may rely on them before
-// they are written.
+// smaller arrays, a flop array. The read-data register (flop array) or the hold register (grid)
+// is a clock-gated bank (jice_clk_gate) opened by its load condition; rst_ni resets the
+// grid's read flag only. The contents are not reset; nothing may rely on them before they are
+// written, nor on rdata_o before the first read.
 module jice_ram_1p #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 32,
+  // macro grid: a read enables every row, so that no macro output keeps a word read before the
+  // last write (RAMs that hold secrets); not used by the flop mapping
+  /* verilator lint_off UNUSEDPARAM */
+  parameter bit ReadAllRows = 1'b0,
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 test_en_i,  // forces the clock gate open (scan)
+  // port: read (req_i && !we_i) or write (req_i && we_i) of one whole word
   input  logic                 req_i,
   input  logic                 we_i,
   input  logic [AddrWidth-1:0] addr_i,
@@ -32,20 +42,24 @@ module jice_ram_1p #(
   if (UseMacro) begin : g_macro
 `ifdef JICE_ASAP7_MACROS
     jice_ram_1p_asap7 #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth      (Depth),
+      .Width      (Width),
+      .ReadAllRows(ReadAllRows)
     ) u_macro (
-      .clk_i  (clk_i),
-      .req_i  (req_i),
-      .we_i   (we_i),
-      .addr_i (addr_i),
-      .wdata_i(wdata_i),
-      .rdata_o(rdata_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .req_i    (req_i),
+      .we_i     (we_i),
+      .addr_i   (addr_i),
+      .wdata_i  (wdata_i),
+      .rdata_o  (rdata_o)
     );
 `endif
   end else begin : g_flops
     logic [Width-1:0] mem_q [Depth];
     logic [Width-1:0] rdata_q;
+    logic             rd_clk;
 
     always_ff @(posedge clk_i) begin
       if (req_i && we_i) begin
@@ -53,15 +67,21 @@ module jice_ram_1p #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        rdata_q <= mem_q[addr_i];
-      end
+    // Read data: a clock-gated bank loaded by a read
+    jice_clk_gate u_rd_cg (
+      .clk_i    (clk_i),
+      .en_i     (req_i && !we_i),
+      .test_en_i(test_en_i),
+      .clk_o    (rd_clk)
+    );
+
+    always_ff @(posedge rd_clk) begin
+      rdata_q <= mem_q[addr_i];
     end
 
     assign rdata_o = rdata_q;
   end
 
-  `JICE_ASSERT(AddrRange_A, !req_i || (32'(addr_i) < Depth), clk_i, 1'b1)
+  `JICE_ASSERT(AddrRange_A, !req_i || (32'(addr_i) < Depth))
 
 endmodule : jice_ram_1p

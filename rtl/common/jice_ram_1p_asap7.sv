@@ -3,18 +3,25 @@
 // Used with JICE_ASAP7_MACROS (synthesis, and simulation with the macro models). The macro is
 // chosen at elaboration: the grid that wastes the fewest bits, then the one with the fewest
 // macros. Columns split the width, rows split the depth; only the addressed row has its chip
-// enable high. The macros have no write mask, so a write is a whole word.
+// enable high, except for reads with ReadAllRows set: then every row reads the same row address,
+// so no macro output keeps a word read before the last write (for RAMs that hold secrets; the
+// output still comes from the addressed row). The macros have no write mask: a write is a whole
+// word.
 // Latency and contract as jice_ram_1p: rdata_o is valid the cycle after a read (req_i && !we_i)
 // and holds until the next read. A macro's output is undefined after an edge where it was not
 // enabled or wrote, so the grid output is taken in the cycle after a read only: rdata_o shows it
-// then and hold_q (loaded in that cycle) afterwards. Cost beside the macros: Width + 1 flops for
-// the hold and the read flag, RowWidth flops for the row of the read.
+// then and hold_q (loaded in that cycle, a clock-gated bank) afterwards. Cost beside the macros:
+// Width flops for the hold, one clock gate, 1 + RowWidth flops with reset for the read flag and
+// the row of the read.
 module jice_ram_1p_asap7 #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 1024,
+  parameter bit ReadAllRows = 1'b0,  // a read enables every row (see above)
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 test_en_i,  // forces the clock gate open (scan)
   // port, as jice_ram_1p
   input  logic                 req_i,
   input  logic                 we_i,
@@ -78,6 +85,7 @@ module jice_ram_1p_asap7 #(
   logic                rd_valid_d;
   logic                rd_valid_q;   // a read took the last edge: the grid output is valid now
   logic [Width-1:0]    hold_q;       // grid output of the last read, shown after its cycle
+  logic                hold_clk;
 
   assign wdata_pad  = PadWidth'(wdata_i);
   assign macro_addr = MAddr'(addr_i);
@@ -92,7 +100,7 @@ module jice_ram_1p_asap7 #(
   // Macro grid
   // ---------------------------------------------------------------------------------------------
   for (genvar r = 0; r < Rows; r++) begin : g_row
-    assign row_ce[r] = req_i && (row == RowWidth'(r));
+    assign row_ce[r] = req_i && ((ReadAllRows && !we_i) || (row == RowWidth'(r)));
     for (genvar c = 0; c < Cols; c++) begin : g_col
       logic [MWidth-1:0] rd;
       if (Sel == 0) begin : g_m0
@@ -161,27 +169,37 @@ module jice_ram_1p_asap7 #(
   // ---------------------------------------------------------------------------------------------
   assign rd_valid_d = req_i && !we_i;
 
-  // rd_valid_q follows the request every cycle, so it is known one cycle after req_i is; like
-  // the read data of the flop mapping it needs no reset (nothing may use rdata_o before a read).
-  always_ff @(posedge clk_i) begin
-    rd_valid_q <= rd_valid_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_valid_d;
+    end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_valid_d) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q <= '0;
+    end else if (rd_valid_d) begin
       row_q <= row;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_valid_q) begin
-      hold_q <= grid_rdata;
-    end
+  // Hold register: a clock-gated bank loaded in the cycle after each read
+  jice_clk_gate u_hold_cg (
+    .clk_i    (clk_i),
+    .en_i     (rd_valid_q),
+    .test_en_i(test_en_i),
+    .clk_o    (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
+    hold_q <= grid_rdata;
   end
 
   assign rdata_o = rd_valid_q ? grid_rdata : hold_q;
 
-  `JICE_ASSERT_ONEHOT0(RowCeOneHot_A, row_ce, clk_i, 1'b1)
+  `JICE_ASSERT(RowCeOneHot_A, (ReadAllRows && !we_i) || $onehot0(row_ce), clk_i, 1'b1)
   `JICE_ASSERT(RowCeAddr_A, !req_i || (row_ce != '0), clk_i, 1'b1)
 
 endmodule : jice_ram_1p_asap7

@@ -29,9 +29,14 @@ module jice_rr_arb #(
 
   `JICE_STATIC_ASSERT(NCheck_A, N >= 1, "N must be at least 1")
 
-  logic [IdxWidth-1:0] prio_d, prio_q;  // highest-priority input
-  logic [IdxWidth-1:0] held_d, held_q;  // input whose grant is held
-  logic hold_d, hold_q;
+  // highest-priority input
+  logic [IdxWidth-1:0] prio_d;
+  logic [IdxWidth-1:0] prio_q;
+  // input whose grant is held
+  logic [IdxWidth-1:0] held_d;
+  logic [IdxWidth-1:0] held_q;
+  logic hold_d;
+  logic hold_q;
   logic [IdxWidth-1:0] pick;
   logic                pick_valid;
   logic [IdxWidth-1:0] gnt_idx;

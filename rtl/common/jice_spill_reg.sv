@@ -20,10 +20,15 @@ module jice_spill_reg #(
 
   `include "jice_assert.svh"
 
-T a_data_q, b_data_q;
-  logic a_full_d, a_full_q;
-  logic b_full_d, b_full_q;
-  logic a_load, b_load, a_from_b;
+  T a_data_q;
+  T b_data_q;
+  logic a_full_d;
+  logic a_full_q;
+  logic b_full_d;
+  logic b_full_q;
+  logic a_load;
+  logic b_load;
+  logic a_from_b;
 
   // Entry A feeds the output. Entry B catches an input while A is stalled.
   assign out_valid_o = a_full_q;

@@ -28,11 +28,21 @@ module jice_wrr_arb #(
 
   `JICE_STATIC_ASSERT(NCheck_A, N >= 1, "N must be at least 1")
 
-  logic [IdxWidth-1:0] cur_d, cur_q;  // current holder
-  logic [WeightWidth-1:0] used_d, used_q;  // grants accepted by the holder in this turn
-  logic [IdxWidth-1:0] held_d, held_q;  // requester of the grant held from the last cycle
-  logic held_cont_d, held_cont_q;  // the held grant continues the holder's turn
-  logic hold_d, hold_q;  // a valid grant was not accepted in the last cycle
+  // current holder
+  logic [IdxWidth-1:0] cur_d;
+  logic [IdxWidth-1:0] cur_q;
+  // grants accepted by the holder in this turn
+  logic [WeightWidth-1:0] used_d;
+  logic [WeightWidth-1:0] used_q;
+  // requester of the grant held from the last cycle
+  logic [IdxWidth-1:0] held_d;
+  logic [IdxWidth-1:0] held_q;
+  // the held grant continues the holder's turn
+  logic held_cont_d;
+  logic held_cont_q;
+  // a valid grant was not accepted in the last cycle
+  logic hold_d;
+  logic hold_q;
   logic [WeightWidth-1:0] cur_weight;
   logic                   keep;
   logic                   use_held;

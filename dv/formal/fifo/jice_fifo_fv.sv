@@ -1,17 +1,20 @@
-// Formal wrapper of jice_fifo (T = logic [7:0]) for SymbiYosys through the read_slang frontend.
+// Formal wrapper of jice_fifo and jice_gated_fifo (T = logic [7:0]) for SymbiYosys through the
+// read_slang frontend. Gated = 1 instantiates jice_gated_fifo (test_en_i low); its proof runs with
+// the clock free (multiclock), as the entries are clocked by the latch-and-AND clock gates.
 //
 // Every input is free. Assumptions: reset in the first cycle; the producer holds in_valid_i and
 // in_data_i from a refused offer to the transfer (valid/ready contract). flush_i, out_ready_i and
 // later resets are unconstrained. A reference count follows pushes minus pops (flush clears it);
 // a tracked word, chosen by the free input track_i on any push, records its data and the number
-// of entries ahead of it, decremented on every pop. Assertions, one expression each ($past
-// instead of |=>): the fill level, out_valid_o and in_ready_o follow the reference count within
-// 0..Depth (in_ready_o depends on the fill level only, so Depth >= 2 sustains one transfer per
-// cycle); the tracked word stays inside and leaves after exactly the entries ahead of it, with its
-// data (no loss, duplication or reordering); the output holds while valid and not taken.
-// jice_fifo_sva.sv holds the same properties as concurrent SVA for Verilator.
+// of entries ahead of it, decremented on every pop. Assertions, one expression each (a register
+// of the last cycle instead of |=>): the fill level, out_valid_o and in_ready_o follow the
+// reference count within 0..Depth (in_ready_o depends on the fill level only, so Depth >= 2
+// sustains one transfer per cycle); the tracked word stays inside and leaves after exactly the
+// entries ahead of it, with its data (no loss, duplication or reordering); the output holds while
+// valid and not taken. jice_fifo_sva.sv holds the same properties as concurrent SVA for Verilator.
 module jice_fifo_fv #(
   parameter int unsigned Depth = 2,
+  parameter bit          Gated = 1'b0,  // the cell is jice_gated_fifo (test_en_i low)
   localparam int unsigned CntWidth = $clog2(Depth + 1)
 ) (
   input logic       clk_i,
@@ -33,21 +36,40 @@ module jice_fifo_fv #(
   data_t               out_data;
   logic [CntWidth-1:0] count;
 
-  jice_fifo #(
-    .T    (data_t),
-    .Depth(Depth)
-  ) u_dut (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (flush_i),
-    .in_valid_i (in_valid_i),
-    .in_ready_o (in_ready),
-    .in_data_i  (in_data_i),
-    .out_valid_o(out_valid),
-    .out_ready_i(out_ready_i),
-    .out_data_o (out_data),
-    .count_o    (count)
-  );
+  if (Gated) begin : g_gated
+    jice_gated_fifo #(
+      .T    (data_t),
+      .Depth(Depth)
+    ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_en_i  (1'b0),
+      .flush_i    (flush_i),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data_i),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_data),
+      .count_o    (count)
+    );
+  end else begin : g_flop
+    jice_fifo #(
+      .T    (data_t),
+      .Depth(Depth)
+    ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data_i),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_data),
+      .count_o    (count)
+    );
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Environment
@@ -57,6 +79,28 @@ module jice_fifo_fv #(
 
   assign in_wait  = rst_ni && in_valid_i && !in_ready;
   assign out_wait = rst_ni && out_valid && !out_ready_i && !flush_i;
+
+  // The last cycle's waits and payloads, in registers that the reset clears (rather than
+  // $past): with the clock free (multiclock, gated cell) a reset pulse may fall between two
+  // edges, and a wait before it must not bind the cycle after it
+  logic  in_wait_q;
+  logic  out_wait_q;
+  data_t in_data_q;
+  data_t out_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_wait_q  <= 1'b0;
+      out_wait_q <= 1'b0;
+      in_data_q  <= '0;
+      out_data_q <= '0;
+    end else begin
+      in_wait_q  <= in_wait;
+      out_wait_q <= out_wait;
+      in_data_q  <= in_data_i;
+      out_data_q <= out_data;
+    end
+  end
 
   // The initializer marks the first cycle of the proof (formal only; no hardware relies on it)
   /* verilator lint_off PROCASSINIT */  // read_slang takes an initial state only this way
@@ -72,7 +116,7 @@ module jice_fifo_fv #(
   end
 
   InHold_M : assume property (@(posedge clk_i)
-    !(rst_ni && $past(in_wait)) || (in_valid_i && in_data_i == $past(in_data_i)));
+    !(rst_ni && in_wait_q) || (in_valid_i && in_data_i == in_data_q));
   // verilog_format: on
 
   // ---------------------------------------------------------------------------------------------
@@ -162,7 +206,7 @@ module jice_fifo_fv #(
     !(trk_q && trk_ahead_q == '0) || (out_valid && out_data == trk_data_q));
 
   OutStable_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$past(out_wait) || (out_valid && out_data == $past(out_data)));
+    !out_wait_q || (out_valid && out_data == out_data_q));
 
   // Reachability (cover runs): full, a tracked word behind Depth - 1 entries, one leaving
   Full_C : cover property (@(posedge clk_i) disable iff (!rst_ni)

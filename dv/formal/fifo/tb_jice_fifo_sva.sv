@@ -1,4 +1,5 @@
-// Random-stimulus run of the jice_fifo properties as concurrent SVA, Depth 1 to 4, T = 8 bits.
+// Random-stimulus run of the jice_fifo properties as concurrent SVA, Depth 1 to 4, T = 8 bits,
+// on jice_fifo (instances 0 to 3) and jice_gated_fifo (instances 4 to 7, test_en_i low).
 //
 // Each instance has a jice_fifo_sva checker: the properties of jice_fifo_fv.sv written with |->
 // and |=>. The stimulus obeys the valid/ready contract (checked by InHold_A) with phases of light
@@ -10,7 +11,8 @@
 // was full, tracked words to the output and moved MinPops words.
 module tb_jice_fifo_sva;
 
-  localparam int unsigned NumDut = 4;
+  localparam int unsigned NumDepths = 4;
+  localparam int unsigned NumDut = 2 * NumDepths;
   localparam int unsigned StallLimit = 1000;
   localparam int unsigned MinPops = 1000;
 
@@ -28,7 +30,8 @@ module tb_jice_fifo_sva;
   always #5 clk_i = ~clk_i;
 
   for (genvar g = 0; g < NumDut; g++) begin : g_dut
-    localparam int unsigned Depth = g + 1;
+    localparam int unsigned Depth = (g % NumDepths) + 1;
+    localparam bit Gated = (g >= NumDepths);
     localparam int unsigned CntWidth = $clog2(Depth + 1);
 
     logic                flush;
@@ -41,21 +44,40 @@ module tb_jice_fifo_sva;
     logic [CntWidth-1:0] count;
     logic                track;
 
-    jice_fifo #(
-      .T    (data_t),
-      .Depth(Depth)
-    ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_valid_i (in_valid),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready),
-      .out_data_o (out_data),
-      .count_o    (count)
-    );
+    if (Gated) begin : g_gated
+      jice_gated_fifo #(
+        .T    (data_t),
+        .Depth(Depth)
+      ) u_dut (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .test_en_i  (1'b0),
+        .flush_i    (flush),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready),
+        .out_data_o (out_data),
+        .count_o    (count)
+      );
+    end else begin : g_flop
+      jice_fifo #(
+        .T    (data_t),
+        .Depth(Depth)
+      ) u_dut (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready),
+        .out_data_o (out_data),
+        .count_o    (count)
+      );
+    end
 
     // -------------------------------------------------------------------------------------------
     // Stimulus: a new offer only after a transfer or an idle cycle; traffic mix per phase
@@ -173,6 +195,8 @@ module tb_jice_fifo_sva;
     assign inst_ok[g] = (n_pop >= MinPops) && (n_trk_out > 0) && (n_full > 0);
   end
 
+  `include "jice_sva_tb_reset.svh"
+
   // ---------------------------------------------------------------------------------------------
   // Reset and run
   // ---------------------------------------------------------------------------------------------
@@ -180,26 +204,14 @@ module tb_jice_fifo_sva;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     void'($urandom(seed));
-    n_resets = 0;
-    run      = 1'b0;
-    rst_ni   = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-    run    = 1'b1;
-    for (int unsigned c = 0; c < cycles; c++) begin
-      @(negedge clk_i);
-      if (rst_ni && $urandom_range(2999, 0) == 0) begin
-        rst_ni = 1'b0;
-        n_resets++;
-      end else if (!rst_ni) begin
-        rst_ni = 1'b1;
-      end
-    end
+    reset_and_run(cycles, 3000);
     for (int unsigned g = 0; g < NumDut; g++) begin
+      string cell_name;
+      cell_name = (g >= NumDepths) ? "jice_gated_fifo" : "jice_fifo";
       if (inst_ok[g]) begin
-        $display("fifo Depth %0d: exercised", g + 1);
+        $display("%s Depth %0d: exercised", cell_name, (g % NumDepths) + 1);
       end else begin
-        $display("fifo Depth %0d: NOT exercised", g + 1);
+        $display("%s Depth %0d: NOT exercised", cell_name, (g % NumDepths) + 1);
       end
     end
     $display("%0d cycles, %0d resets in traffic", cycles, n_resets);

@@ -161,6 +161,8 @@ module tb_jice_rr_arb_sva;
     assign inst_ok[g] = (n_xfer >= MinXfers) && (n_wait_hit > 0) && (!Lock || n_lock_block > 0);
   end
 
+  `include "jice_sva_tb_reset.svh"
+
   // ---------------------------------------------------------------------------------------------
   // Reset and run
   // ---------------------------------------------------------------------------------------------
@@ -168,21 +170,7 @@ module tb_jice_rr_arb_sva;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     void'($urandom(seed));
-    n_resets = 0;
-    run      = 1'b0;
-    rst_ni   = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-    run    = 1'b1;
-    for (int unsigned c = 0; c < cycles; c++) begin
-      @(negedge clk_i);
-      if (rst_ni && $urandom_range(2999, 0) == 0) begin
-        rst_ni = 1'b0;
-        n_resets++;
-      end else if (!rst_ni) begin
-        rst_ni = 1'b1;
-      end
-    end
+    reset_and_run(cycles, 3000);
     for (int unsigned g = 0; g < NumDut; g++) begin
       if (inst_ok[g]) begin
         $display("rr_arb N %0d Lock %0d: exercised", (g < 2) ? 2 : 3, g & 1);

@@ -1,17 +1,23 @@
-// Formal wrapper of jice_spill_reg (T = logic [7:0]) for SymbiYosys (read_slang frontend).
+// Formal wrapper of jice_spill_reg and jice_gated_spill_reg (T = logic [7:0]) for SymbiYosys
+// (read_slang frontend). Gated = 1 instantiates jice_gated_spill_reg (test_en_i low, clear_i
+// free); its proof runs with the clock free (multiclock), as the entries are clocked by the
+// latch-and-AND clock gates.
 //
 // Every input is free. Assumptions: reset in the first cycle; the producer holds in_valid_i and
 // in_data_i from a refused offer to the transfer (valid/ready contract). out_ready_i and later
 // resets are unconstrained. A reference count follows pushes minus pops; a tracked word, chosen by
 // the free input track_i on any push, records its data and the number of entries ahead of it,
-// decremented on every pop. Assertions, one expression each ($past instead of |=> and $stable):
-// the fill level stays within 0..2; out_valid_o and in_ready_o equal functions of the reference
-// count, a register, so neither depends combinationally on the other side (the cell cuts the valid
-// and ready paths) and the cell takes a word whenever it holds fewer than two (full throughput);
-// the tracked word stays inside and leaves after exactly the entries ahead of it, with its data
-// (no loss, duplication or reordering); the output holds while valid and not taken.
+// decremented on every pop. Assertions, one expression each (a register of the last cycle
+// instead of |=> and $stable): the fill level stays within 0..2; out_valid_o and in_ready_o equal
+// functions of the reference count, a register, so neither depends combinationally on the other
+// side (the cell cuts the valid and ready paths) and the cell takes a word whenever it holds
+// fewer than two (full throughput); the tracked word stays inside and leaves after exactly the
+// entries ahead of it, with its data (no loss, duplication or reordering); the output holds
+// while valid and not taken; with Gated, a clear leaves zero on an empty output (ClearOut_A).
 // jice_spill_reg_sva.sv holds the same properties as concurrent SVA for Verilator.
-module jice_spill_reg_fv (
+module jice_spill_reg_fv #(
+  parameter bit Gated = 1'b0  // the cell is jice_gated_spill_reg (test_en_i low)
+) (
   input logic       clk_i,
   input logic       rst_ni,
   // write side
@@ -20,7 +26,9 @@ module jice_spill_reg_fv (
   // read side
   input logic       out_ready_i,
   // picks the word to track (free)
-  input logic       track_i
+  input logic       track_i,
+  // clear of the empty entries (jice_gated_spill_reg only)
+  input logic       clear_i
 );
 
   localparam int unsigned Entries = 2;
@@ -32,18 +40,37 @@ module jice_spill_reg_fv (
   logic                out_valid;
   data_t               out_data;
 
-  jice_spill_reg #(
-    .T(data_t)
-  ) u_dut (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (in_valid_i),
-    .in_ready_o (in_ready),
-    .in_data_i  (in_data_i),
-    .out_valid_o(out_valid),
-    .out_ready_i(out_ready_i),
-    .out_data_o (out_data)
-  );
+  if (Gated) begin : g_gated
+    jice_gated_spill_reg #(
+      .T(data_t)
+    ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_en_i  (1'b0),
+      .clear_i    (clear_i),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data_i),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_data)
+    );
+  end else begin : g_flop
+    jice_spill_reg #(
+      .T(data_t)
+    ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data_i),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_data)
+    );
+    logic unused_clear;
+    assign unused_clear = clear_i;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Environment
@@ -53,6 +80,31 @@ module jice_spill_reg_fv (
 
   assign in_wait  = rst_ni && in_valid_i && !in_ready;
   assign out_wait = rst_ni && out_valid && !out_ready_i;
+
+  // The last cycle's waits, payloads and clear, in registers that the reset clears (rather than
+  // $past): with the clock free (multiclock, gated cell) a reset pulse may fall between two
+  // edges, and a wait before it must not bind the cycle after it
+  logic  in_wait_q;
+  logic  out_wait_q;
+  logic  clear_q;
+  data_t in_data_q;
+  data_t out_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_wait_q  <= 1'b0;
+      out_wait_q <= 1'b0;
+      clear_q    <= 1'b0;
+      in_data_q  <= '0;
+      out_data_q <= '0;
+    end else begin
+      in_wait_q  <= in_wait;
+      out_wait_q <= out_wait;
+      clear_q    <= clear_i;
+      in_data_q  <= in_data_i;
+      out_data_q <= out_data;
+    end
+  end
 
   // The initializer marks the first cycle of the proof (formal only; no hardware relies on it)
   /* verilator lint_off PROCASSINIT */  // read_slang takes an initial state only this way
@@ -68,7 +120,7 @@ module jice_spill_reg_fv (
   end
 
   InHold_M : assume property (@(posedge clk_i)
-    !(rst_ni && $past(in_wait)) || (in_valid_i && in_data_i == $past(in_data_i)));
+    !(rst_ni && in_wait_q) || (in_valid_i && in_data_i == in_data_q));
   // verilog_format: on
 
   // ---------------------------------------------------------------------------------------------
@@ -148,7 +200,12 @@ module jice_spill_reg_fv (
     !(trk_q && trk_ahead_q == '0) || (out_valid && out_data == trk_data_q));
 
   OutStable_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$past(out_wait) || (out_valid && out_data == $past(out_data)));
+    !out_wait_q || (out_valid && out_data == out_data_q));
+
+  if (Gated) begin : g_clear
+    ClearOut_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(clear_q && !out_valid) || (out_data == '0));
+  end
 
   // Reachability (cover runs): full, a tracked word behind another, a tracked word leaving
   Full_C : cover property (@(posedge clk_i) disable iff (!rst_ni)

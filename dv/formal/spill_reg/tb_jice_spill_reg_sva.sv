@@ -1,4 +1,6 @@
-// Random-stimulus run of the jice_spill_reg properties as concurrent SVA, T = 8 bits.
+// Random-stimulus run of the jice_spill_reg properties as concurrent SVA, T = 8 bits, on
+// jice_spill_reg or, with Gated = 1 (set by the test with -GGated=1), on jice_gated_spill_reg
+// with test_en_i low and clear_i high at random (one cycle in eight).
 //
 // A jice_spill_reg_sva checker holds the properties of jice_spill_reg_fv.sv written with |-> and
 // |=>. The stimulus obeys the valid/ready contract (checked by InHold_A) with phases of light and
@@ -8,7 +10,9 @@
 // with a transfer on both sides while one word is held (one transfer per cycle).
 // Plusargs: +seed=N, +cycles=N. Prints TEST PASSED when no assertion failed and the cell was
 // full, tracked words to the output, moved MinPops words and moved one word per cycle.
-module tb_jice_spill_reg_sva;
+module tb_jice_spill_reg_sva #(
+  parameter bit Gated = 1'b0
+);
 
   localparam int unsigned StallLimit = 1000;
   localparam int unsigned MinPops = 1000;
@@ -32,19 +36,37 @@ module tb_jice_spill_reg_sva;
   logic  out_ready;
   data_t out_data;
   logic  track;
+  logic  clear;
 
-  jice_spill_reg #(
-    .T(data_t)
-  ) u_dut (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (in_valid),
-    .in_ready_o (in_ready),
-    .in_data_i  (in_data),
-    .out_valid_o(out_valid),
-    .out_ready_i(out_ready),
-    .out_data_o (out_data)
-  );
+  if (Gated) begin : g_gated
+    jice_gated_spill_reg #(
+      .T(data_t)
+    ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_en_i  (1'b0),
+      .clear_i    (clear),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (out_data)
+    );
+  end else begin : g_flop
+    jice_spill_reg #(
+      .T(data_t)
+    ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (out_data)
+    );
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Stimulus: a new offer only after a transfer or an idle cycle; traffic mix per phase
@@ -59,6 +81,7 @@ module tb_jice_spill_reg_sva;
       in_data    <= '0;
       out_ready  <= 1'b0;
       track      <= 1'b0;
+      clear      <= 1'b0;
       pct_valid  <= 50;
       pct_ready  <= 50;
       phase_left <= 0;
@@ -76,6 +99,7 @@ module tb_jice_spill_reg_sva;
       end
       out_ready <= ($urandom_range(99, 0) < pct_ready);
       track     <= ($urandom_range(3, 0) == 0);
+      clear     <= Gated && ($urandom_range(7, 0) == 0);
     end
   end
 
@@ -89,7 +113,9 @@ module tb_jice_spill_reg_sva;
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
-  jice_spill_reg_sva u_sva (
+  jice_spill_reg_sva #(
+    .Gated(Gated)
+  ) u_sva (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_valid_i (in_valid),
@@ -99,6 +125,7 @@ module tb_jice_spill_reg_sva;
     .out_ready_i(out_ready),
     .out_data_i (out_data),
     .track_i    (track),
+    .clear_i    (clear),
     .trk_done_o (trk_done)
   );
 
@@ -156,6 +183,8 @@ module tb_jice_spill_reg_sva;
     end
   end
 
+  `include "jice_sva_tb_reset.svh"
+
   // ---------------------------------------------------------------------------------------------
   // Reset and run
   // ---------------------------------------------------------------------------------------------
@@ -163,21 +192,7 @@ module tb_jice_spill_reg_sva;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     void'($urandom(seed));
-    n_resets = 0;
-    run      = 1'b0;
-    rst_ni   = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-    run    = 1'b1;
-    for (int unsigned c = 0; c < cycles; c++) begin
-      @(negedge clk_i);
-      if (rst_ni && $urandom_range(2999, 0) == 0) begin
-        rst_ni = 1'b0;
-        n_resets++;
-      end else if (!rst_ni) begin
-        rst_ni = 1'b1;
-      end
-    end
+    reset_and_run(cycles, 3000);
     $display("%0d cycles, %0d resets in traffic, %0d words out, %0d tracked, %0d cycles full",
              cycles, n_resets, n_pop, n_trk_out, n_full);
     $display("%0d cycles with a transfer on both sides holding one word", n_full_rate);

@@ -171,6 +171,8 @@ module tb_jice_wrr_arb_sva;
     end
   end
 
+  `include "jice_sva_tb_reset.svh"
+
   // ---------------------------------------------------------------------------------------------
   // Reset and run
   // ---------------------------------------------------------------------------------------------
@@ -179,21 +181,7 @@ module tb_jice_wrr_arb_sva;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     check_stable = $test$plusargs("check_stable");
     void'($urandom(seed));
-    n_resets = 0;
-    run      = 1'b0;
-    rst_ni   = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-    run    = 1'b1;
-    for (int unsigned c = 0; c < cycles; c++) begin
-      @(negedge clk_i);
-      if (rst_ni && $urandom_range(2999, 0) == 0) begin
-        rst_ni = 1'b0;
-        n_resets++;
-      end else if (!rst_ni) begin
-        rst_ni = 1'b1;
-      end
-    end
+    reset_and_run(cycles, 3000);
     $display("%0d cycles, %0d resets in traffic, %0d accepted grants, %0d full turns", cycles,
              n_resets, n_accept, n_turn_full);
     $display("%0d accepted held grants starting a new turn of the holder", n_held_self);

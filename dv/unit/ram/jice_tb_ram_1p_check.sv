@@ -15,6 +15,7 @@ module jice_tb_ram_1p_check #(
   parameter string        ExpCell   = "",     // macro of the mapping; "" for flops
   parameter int unsigned  ExpMacros = 0,      // macros in its grid
   parameter int unsigned  Ops       = 20000,  // random cycles after the fill
+  parameter bit           ReadAll   = 1'b0,   // ReadAllRows of the instance
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic        clk_i,
@@ -36,6 +37,7 @@ module jice_tb_ram_1p_check #(
     PhaseIdle
   } phase_e;
 
+  logic                 rst_n;
   logic                 req;
   logic                 we;
   logic [AddrWidth-1:0] addr;
@@ -43,15 +45,18 @@ module jice_tb_ram_1p_check #(
   logic [Width-1:0]     rdata;
 
   jice_ram_1p #(
-    .Depth(Depth),
-    .Width(Width)
+    .Depth      (Depth),
+    .Width      (Width),
+    .ReadAllRows(ReadAll)
   ) u_dut (
-    .clk_i  (clk_i),
-    .req_i  (req),
-    .we_i   (we),
-    .addr_i (addr),
-    .wdata_i(wdata),
-    .rdata_o(rdata)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .test_en_i(1'b0),
+    .req_i    (req),
+    .we_i     (we),
+    .addr_i   (addr),
+    .wdata_i  (wdata),
+    .rdata_o  (rdata)
   );
 
   logic [Width-1:0]     model_mem [Depth];
@@ -175,6 +180,10 @@ module jice_tb_ram_1p_check #(
     we       = 1'b0;
     addr     = '0;
     wdata    = '0;
+    // Reset of the read flag of the macro grid, then the fill
+    rst_n    = 1'b0;
+    repeat (2) @(negedge clk_i);
+    rst_n = 1'b1;
     for (int unsigned i = 0; i < HotAddrs; i++) begin
       hot_addr[i] = AddrWidth'($urandom_range(Depth - 1));
     end

@@ -7,11 +7,13 @@
 // exactly 4,096 bits (flops at every mapping). Each instance runs the same kind of random read,
 // write and hold sequence (jice_tb_ram_1p_check, jice_tb_ram_2p_check) against a model array and
 // checks the macro grid below it; the expected macro and count per size are typed in here from
-// the selection rule of the mapping (fewest bits, then fewest macros). Plusargs: +seed=N.
+// the selection rule of the mapping (fewest bits, then fewest macros). One instance has
+// ReadAllRows set: with the macros, every macro of its two-row grid must show the word of the
+// last read in the cycle after it. Plusargs: +seed=N.
 module tb_jice_ram;
 
   localparam int unsigned Ops = 20000;
-  localparam int unsigned NumOnePort = 12;
+  localparam int unsigned NumOnePort = 13;
   localparam int unsigned NumTwoPort = 7;
   localparam longint unsigned MaxCycles = 64'(Ops) + 4096;
 
@@ -168,6 +170,59 @@ module tb_jice_ram;
     .errors_o(errors_1p[11])
   );
 
+  // A key RAM of 128 contexts at q = 4 with ReadAllRows: two rows of fakeram7_64x256
+  jice_tb_ram_1p_check #(
+    .Depth    (128),
+    .Width    (1024),
+    .ExpCell  ("fakeram7_64x256"),
+    .ExpMacros(8),
+    .Ops      (Ops),
+    .ReadAll  (1'b1)
+  ) u_1p_read_all (
+    .clk_i   (clk_i),
+    .done_o  (done_1p[12]),
+    .errors_o(errors_1p[12])
+  );
+
+`ifdef JICE_ASAP7_MACROS
+  // ReadAllRows: in the cycle after every read, every macro of the grid (not only the addressed
+  // row) shows the word its model holds at the row address of that read, so no macro output
+  // keeps a word read before a later write. Without ReadAllRows the other row's output is
+  // undefined (a new random value from its model) and this check fails.
+  localparam int unsigned ReadAllMacroDepth = 64;
+  localparam int unsigned ReadAllRows = 2;
+  localparam int unsigned ReadAllCols = 4;
+
+  logic [5:0]  read_all_addr;
+  bit          read_all_check = 1'b0;
+  int unsigned read_all_errors = 0;
+  int unsigned read_all_checks = 0;
+
+  always @(posedge clk_i) begin
+    read_all_check <= u_1p_read_all.u_dut.req_i && !u_1p_read_all.u_dut.we_i;
+    read_all_addr  <= u_1p_read_all.u_dut.addr_i[5:0];
+  end
+
+  for (genvar r = 0; r < ReadAllRows; r++) begin : g_read_all_row
+    for (genvar c = 0; c < ReadAllCols; c++) begin : g_read_all_col
+      always @(negedge clk_i) begin
+        if (read_all_check) begin
+          read_all_checks++;
+          if (u_1p_read_all.u_dut.g_macro.u_macro.g_row[r].g_col[c].g_m1.u_ram.u_model.rdata_q !==
+              u_1p_read_all.u_dut.g_macro.u_macro.g_row[r].g_col[c].g_m1.u_ram.u_model.mem_q[
+              read_all_addr]) begin
+            if (read_all_errors < 10) begin
+              $display("tb_jice_ram: ERROR ReadAllRows: macro row %0d column %0d does not show %s",
+                       r, c, "the word of the last read");
+            end
+            read_all_errors++;
+          end
+        end
+      end
+    end
+  end
+`endif
+
   jice_tb_ram_2p_check #(
     .Depth    (256),
     .Width    (128),
@@ -272,6 +327,14 @@ module tb_jice_ram;
       errors++;
     end
     foreach (errors_1p[i]) errors += errors_1p[i];
+`ifdef JICE_ASAP7_MACROS
+    errors += read_all_errors;
+    if (read_all_checks < 1000) begin
+      $display("tb_jice_ram: ERROR ReadAllRows: %0d macro output checks, at least 1000 needed",
+               read_all_checks);
+      errors++;
+    end
+`endif
     foreach (errors_2p[i]) errors += errors_2p[i];
     if (errors == 0) begin
       $display("TEST PASSED");
