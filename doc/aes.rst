@@ -29,12 +29,13 @@ jice_aes.sv            top: parameter checks, input assertions, generate on ``Cf
 Interface
 =========
 
-Ports as in the architecture specification, section "Unit ports": ``in_valid_i``,
-``in_ready_o``, ``in_active_i``, ``in_op_i`` (``jice_aes_op_t``: ``ctr`` in block order, ``key``
-from bit 255 down, ``key_size``), ``in_meta_i``, ``out_valid_o``, ``out_block_o`` (block order),
-``out_meta_o``. Parameters ``Cfg`` (``jice_cfg_t``; the unit reads ``AesUnrolled`` and
-``AesKeySizes``, bit 0 128, bit 1 192, bit 2 256, written ``Unrolled`` and ``KeySizes`` below) and
-``MetaWidth``. The round, unrolled and iterative modules take the same ``Cfg``.
+Ports as in the architecture specification, section "Unit ports": ``in_valid_i``, ``in_ready_o``,
+``in_active_i``, ``in_op_i`` (``jice_aes_op_t``: ``ctr`` in block order, ``key`` from bit 255 down,
+``key_size``), ``in_meta_i``, ``out_valid_o``, ``out_block_o`` (block order), ``out_meta_o``, and
+``test_en_i`` (forces every bank clock gate open, for scan) and ``key_purge_i`` (section "Key
+material"). Parameters ``Cfg`` (``jice_cfg_t``; the unit reads ``AesUnrolled`` and ``AesKeySizes``,
+bit 0 128, bit 1 192, bit 2 256, written ``Unrolled`` and ``KeySizes`` below) and ``MetaWidth``. The
+round, unrolled and iterative modules take the same ``Cfg``.
 
 * The output has no stall. Blocks leave in the order they entered, in both implementations.
 * ``in_active_i = 0`` marks a slot that needs no cipher (AAD, length, tag and end items). It
@@ -52,19 +53,21 @@ One round is four register stages (``jice_aes_round``). The initial AddRoundKey 
 stage 1 of round 1: the round-1 input is ``ctr ^ key[255:128]`` (round key 0 is w[0..3] for every
 key size), so there is no separate stage for it.
 
-=====  =================================================  =====================================
-Stage  Data (16 bytes)                                    Key schedule (beside the data)
-=====  =================================================  =====================================
-1      S-box s1: isomorphic map, norm d                   S-box s1 of the 4 bytes of ``su``
-2      S-box s2: inversion of d in GF(2^4)                S-box s2, window carried
-3      S-box s3: products by d^-1, inverse map, affine    S-box s3: SubWord(su)
-4      ShiftRows, MixColumns (not in the last round),     key step: 4 new words, round key,
-       AddRoundKey                                        next ``su``
-=====  =================================================  =====================================
+=====  ==============================================  ==========================================
+Stage  Data (16 bytes)                                 Key schedule (beside the data)
+=====  ==============================================  ==========================================
+1      S-box s1: isomorphic map, norm d                S-box s1 of the 4 bytes of ``sub_word_in``
+2      S-box s2: inversion of d in GF(2^4)             S-box s2, window carried
+3      S-box s3: products by d^-1, inverse map,        S-box s3: SubWord(``sub_word_in``)
+       affine
+4      ShiftRows, MixColumns (not in the last round),  key step: 4 new words, round key,
+       AddRoundKey                                     next ``sub_word_in``
+=====  ==============================================  ==========================================
 
 Stage registers (12 bits per byte between s1, s2 and s3; 8 bits after s3): stage 1 holds
 {ah, ah+al, d}, stage 2 {ah, ah+al, d^-1}, stage 3 and 4 the bytes. The key state is the window
-(8 words), the SubWord input or output (32 bits) and the key size.
+(8 words), the SubWord input or output (32 bits) and the key size. Each stage has a data bank
+and a key bank (section "Key material" names them), each on its own clock gate.
 
 Composite-field S-box
 =====================
@@ -118,11 +121,11 @@ Key schedule timing
 
 The key schedule of FIPS 197, section 5.2, produces words w[i]; round r uses w[4r..4r+3].
 Each block carries a window of the last eight words (``jice_aes_win_t``, word a = w[n-1-a], n =
-words known so far) and ``su``, the SubWord input of its current round. The key is loaded into
-the window right-aligned (n = Nk), so ``su`` of round 1 is always w[Nk-1].
+words known so far) and ``sub_word_in``, the SubWord input of its current round. The key is
+loaded into the window right-aligned (n = Nk), so ``sub_word_in`` of round 1 is always w[Nk-1].
 
-In round r the three S-box stages compute SubWord(su) beside the data. Stage 4 then computes
-four new words w[n..n+3], n = Nk + 4(r-1):
+In round r the three S-box stages compute SubWord(``sub_word_in``) beside the data. Stage 4 then
+computes four new words w[n..n+3], n = Nk + 4(r-1):
 
   w[n+k] = w[n+k-Nk] XOR t_k,  t_k = SubWord term (RotWord and Rcon where i mod Nk = 0; plain
   SubWord for AES-256 where i mod 8 = 4) for the one word of the group that needs it, else
@@ -138,28 +141,28 @@ AES-192    w[4r+2 .. 4r+5]      two window, two new words   half a round ahead
 AES-256    w[4r+4 .. 4r+7]      four window words           one round ahead
 =========  ===================  ==========================  ===================================
 
-AES-192 hazard. The word whose SubWord a group needs can lie inside the group itself: for
-example w[18] = w[12] XOR SubWord(RotWord(w[17])) XOR Rcon and w[17] = w[11] XOR w[16] are both
-made in round 4 (w[18..21]). The SubWord input is therefore prepared one round early: stage 4 of
-round r also computes the ``su`` of round r+1, which is w[n+3] (a new word) or, for AES-192 with
-r mod 3 = 1, w[n+5] = w[n-1] XOR w[n-2] XOR w[n+3], two words past the group (flag ``look``).
-No stage holds an S-box behind an XOR chain or an XOR chain behind an S-box in the same cycle:
-the S-box input of every round comes straight from a register, and the XOR network of stage 4
-takes the S-box output from a register. The per-round controls (``sw_sel``, ``rot``, ``rcon``,
-``look``, ``last``, ``bypass``) are a constant table ``AesRctlTable`` indexed by key size and
-round, computed at elaboration from FIPS 197 section 5.2; an elaboration check
-(``KeyCtl_A``) confirms that the next SubWord input is never w[n+4] or w[n+6].
+AES-192 hazard. The word whose SubWord a group needs can lie inside the group itself: for example
+w[18] = w[12] XOR SubWord(RotWord(w[17])) XOR Rcon and w[17] = w[11] XOR w[16] are both made in
+round 4 (w[18..21]). The SubWord input is therefore prepared one round early: stage 4 of round r
+also computes the ``sub_word_in`` of round r+1, which is w[n+3] (a new word) or, for AES-192 with r
+mod 3 = 1, w[n+5] = w[n-1] XOR w[n-2] XOR w[n+3], two words past the group (flag ``look``). No stage
+holds an S-box behind an XOR chain or an XOR chain behind an S-box in the same cycle: the S-box
+input of every round comes straight from a register, and the XOR network of stage 4 takes the S-box
+output from a register. The per-round controls (``sw_sel``, ``rot``, ``rcon``, ``look``, ``last``,
+``bypass``) are a constant table ``AesRctlTable`` indexed by key size and round, computed at
+elaboration from FIPS 197 section 5.2; an elaboration check (``KeyCtl_A``) confirms that the next
+SubWord input is never w[n+4] or w[n+6].
 
 AES-192 rounds 1 .. 4 as an example (the pattern repeats every three rounds):
 
-=====  ==============  =======================  ================  ======================
-Round  Words made      SubWord word (input)     Round key         ``su`` of next round
-=====  ==============  =======================  ================  ======================
+=====  ==============  =======================  ================  ===============================
+Round  Words made      SubWord word (input)     Round key         ``sub_word_in`` of next round
+=====  ==============  =======================  ================  ===============================
 1      w[6..9]         w[6] (w[5], at input)    w[4..7]           w[11] (look-ahead)
 2      w[10..13]       w[12] (w[11])            w[8..11]          unused
 3      w[14..17]       none                     w[12..15]         w[17]
 4      w[18..21]       w[18] (w[17])            w[16..19]         w[23] (look-ahead)
-=====  ==============  =======================  ================  ======================
+=====  ==============  =======================  ================  ===============================
 
 Mixed key sizes in flight
 =========================
@@ -170,20 +173,95 @@ after Nr unchanged (``bypass``: s1 and s3 select the raw byte, stage 4 selects t
 data). The last round of each size skips MixColumns. So every block has the same latency and
 blocks of all sizes are mixed in any order, one per cycle.
 
-Register enables (clock gating)
-===============================
+Clock gates and register enables
+================================
 
-Each stage's registers are enabled by that stage's valid, as the clock-gating cells of the
-synthesis flow expect:
+Control state runs on ``clk_i`` with reset: the valid bits (clocked every cycle), the active
+flag and meta (enabled by valid; meta travels for inactive slots too), the key size, the "key
+still needed" flag and, in the iterative loop, the round number (enabled by valid and active).
 
-* valid bits: reset, clocked every cycle;
-* active flag and meta: enabled by valid (meta travels for inactive slots too);
-* data and key size (and round number in the iterative loop): valid and active;
-* key state (window, SubWord input and output): valid, active and key still needed. Rounds
-  after a block's last round (bypass) and the stage-4 window after its last round are not
-  clocked.
+The datapath of each stage is two banks without reset, each clocked through its own
+``jice_clk_gate`` (the platform's ICG cell at synthesis) instead of an enable multiplexer:
 
-Data registers have no reset; nothing depends on their initial value.
+=====  ========================  ==============================================  ===============
+Stage  Data bank, gate           Key bank, gate                                  Bits (data/key)
+=====  ========================  ==============================================  ===============
+1      ``s1_data_q``,            ``s1_key_sbox_q``, ``s1_key_win_q``,            192 / 48 + 32W
+       ``u_s1_data_cg``          ``u_s1_key_cg``
+2      ``s2_data_q``,            ``s2_key_sbox_q``, ``s2_key_win_q``,            192 / 48 + 32W
+       ``u_s2_data_cg``          ``u_s2_key_cg``
+3      ``s3_data_q``,            ``s3_sub_word_q``, ``s3_key_win_q``,            128 / 32 + 32W
+       ``u_s3_data_cg``          ``u_s3_key_cg``
+4      ``s4_data_q``,            ``s4_sub_word_in_q``, ``s4_key_win_q``,         128 / 32 + 32W
+       ``u_s4_data_cg``          ``g_s4_key_cg.u_s4_key_cg`` (not in the last
+                                 round of the unrolled pipeline)
+=====  ========================  ==============================================  ===============
+
+W is the window size in words (8 with AES-256 built, 6 with AES-192 as the largest, 4 with
+AES-128 only). ``s1_key_sbox_q`` and ``s2_key_sbox_q`` hold the S-box stages s1 and s2 of the
+SubWord input, ``s3_sub_word_q`` SubWord of it, ``s4_sub_word_in_q`` the SubWord input of the
+next round, ``sX_key_win_q`` the key-schedule window.
+
+Gate enable of a bank: its load condition, or ``key_purge_i``.
+
+* Data bank: valid and active of the slot entering the stage.
+* Key bank: valid, active and key still needed: stages 1 to 3 of a round up to the block's Nr,
+  stage 4 of a round before its Nr (the window after the last round is not needed). Rounds after
+  a block's last round (bypass) load no key bank.
+
+The enables come from the previous stage's control registers (valid, active, key still needed)
+and, for the stage-4 key bank, the last-round flag of the round-control table on the stage-3 key
+size (and round number) register: a few gate levels, settled long before the edge. Stage 1 of
+round 1 (and of the iterative loop) takes its enable from the unit inputs, the same signals
+that feed the stage-1 control registers. A bank whose gate opens without a load takes zero
+(D = load ? next : 0): the pipeline never stalls, so a bank that is not loaded at an edge holds
+no block that needs it after that edge. Hence ``test_en_i = 1`` (every gate open) leaves the
+function unchanged, the banks that no block loads being cleared on every edge.
+
+Gates: 8 per round, 111 in the unrolled pipeline with AES-256 built: the last round has no
+stage-4 key bank (``jice_aes_round`` parameter ``KeyOut`` = 0; the window after the last round is
+never loaded and nothing reads it, and a hierarchical synthesis would keep a bank on a module
+port), 8 in the iterative unit. ``jice_gcm_core`` clocks the whole unit with its own gated clock,
+so each bank gate sits behind the core's gate. Only narrow control stays on ``clk_i`` with an
+enable (active, meta, key size, "key still needed": 265 flops in the unrolled pipeline with
+MetaWidth = 1, section "Register count").
+
+The gate enables are combinational from registers (the previous stage's valid, active and
+key-needed flags, or the unit's inputs, which come from registers of the crypto core) and from
+``key_purge_i`` (a register of the context store). ``jice_clk_gate`` latches the enable while the
+clock is low (the ICG cell at synthesis), so a change of the enable in the high phase can neither
+cut nor add a pulse; the enable only has to settle before the rising edge, like a D input.
+``test_en_i`` reaches every gate (``SE`` of the ICG cell).
+
+Key material
+============
+
+Every data bank and key bank holds key material. The key banks hold the key schedule; the data
+banks hold the cipher state, which in round 1 is a bytewise invertible image of ctr XOR key (the
+counter is not secret). The control registers (valid, active, meta, key size, round, key still
+needed) hold none.
+
+Hierarchical names, below ``jice_aes`` (``u_aes`` in ``jice_gcm_core``):
+
+* unrolled: ``g_unrolled.u_aes.g_round[r].u_round.BANK``, r = 1 .. Nmax;
+* iterative: ``g_iterative.u_aes.u_round.BANK``;
+
+with BANK one of ``s1_data_q``, ``s2_data_q``, ``s3_data_q``, ``s4_data_q``, ``s1_key_sbox_q``,
+``s1_key_win_q``, ``s2_key_sbox_q``, ``s2_key_win_q``, ``s3_sub_word_q``, ``s3_key_win_q``,
+``s4_sub_word_in_q``, ``s4_key_win_q``. No other register of the unit holds key or cipher
+state (``jice_aes_iter`` adds only sequence numbers and a count).
+
+Purge. ``key_purge_i`` (the context store's one-cycle pulse at the end of every zeroize and
+install) opens every bank gate for one edge. A bank loaded at that edge takes its block, of a
+context still in flight (the store drains the purged context first); every other bank takes
+zero, also a bank that carried a block with ``in_active_i = 0`` or a block in a bypass round,
+whose contents are a stale copy. A block that occupies a stage at the pulse moves on at the same
+edge, as always, and comes out right. After the edge a bank is nonzero only if the active block
+in its stage needs it (assertions ``PurgeS1Data_A`` .. ``PurgeS4Key_A``; the unit test checks
+every bank after every edge). Later, a bank that no block loads again keeps the last copy it
+took (of a block of another context) until the next load or purge. The unit samples
+``key_purge_i`` on its own clock: in ``jice_gcm_core`` the core's clock gate opens on the pulse
+(doc/core.rst), so the purge also reaches a sleeping core.
 
 Latency and throughput
 ======================
@@ -204,6 +282,11 @@ body-controller, iterative           101          40 (128),   4 blocks per 40 cy
                                                   <= 56
 ===================================  ===========  ==========  =============================
 
+The clock gates and the purge add no register stage: measured by the unit tests (``dv/bin/run_test
+dv/unit/aes``, ``aes_bc``, ``aes_mid``, first-block latency and the range over all blocks), 56
+(zonal-gateway, every block), 4 to 56 (body-controller) and 4 to 40 (mid-range; 4 is an inactive
+slot), the same as the enable-multiplexer version before on the same seeds.
+
 Register count
 ==============
 
@@ -212,15 +295,41 @@ Per round with all three sizes: stage 1 and 2 hold 192 data bits, 48 key S-box b
 size, valid, active and meta: about 1,840 + 4 * MetaWidth flops per round. Yosys ``synth``
 counts (MetaWidth = 8, generic gates before technology mapping):
 
-=========================  ========  ==============
-Configuration              Flops     Cells (total)
-=========================  ========  ==============
-zonal-gateway, unrolled    25,633    102,049
-body-controller, iterative 1,898     8,328
-=========================  ========  ==============
+==========================  ========  ==============
+Configuration               Flops     Cells (total)
+==========================  ========  ==============
+zonal-gateway, unrolled     25,633    102,049
+body-controller, iterative  1,898     8,328
+==========================  ========  ==============
 
 The window is the minimum key state of AES-256 (eight words per block in flight); a build with
 AES-128 only keeps four words, with AES-192 as the largest six.
+
+Synthesis with the clock gates (``syn/run_synth aes zgw`` and ``syn/run_synth aes bc``: the stock
+flow's synthesis step, hierarchical, ASAP7 at the slow corner, 2.0 ns, before placement;
+MetaWidth = 1):
+
+=======================================  ==========================  ==========================
+Figure                                   zonal-gateway, unrolled     body-controller,
+                                         (111)                       iterative (101)
+=======================================  ==========================  ==========================
+cells                                    183,598                     14,002
+area                                     23,619.9 um^2 (270.0 kGE)   1,797.5 um^2 (20.5 kGE)
+flops                                    25,569                      1,843
+ICG cells                                111                         8
+flops with an enable and no ICG          265 (round control)         47 (loop control)
+latches                                  0                           0
+worst setup slack, register to register  +1,169.8 ps                 +1,046.8 ps
+worst setup slack, 30 % port delays      +754.2 ps                   +704.6 ps
+=======================================  ==========================  ==========================
+
+The worst register-to-register path at zonal-gateway runs from round 1's stage-3 key size to a
+stage-4 data bit; with port delays, from ``in_op_i`` to round 1's stage-1 key S-box bank. Before
+the gates (``make synth UNIT=aes`` on the earlier RTL with enable multiplexers on every bank, as
+the README's results give it): 215,110 cells, 26,897.1 um^2, +1,252.3 ps and +748.3 ps at
+zonal-gateway; 16,181 cells, 1,999.6 um^2, +1,094.6 ps and +673.8 ps at body-controller. The
+first zonal-gateway run with the gates, before the last round's stage-4 key bank was left out,
+gave 112 ICG cells, 25,858 flops, 185,144 cells and 23,829.0 um^2.
 
 Iterative mode
 ==============
@@ -251,11 +360,13 @@ Checks
 
 Elaboration: ``Cfg.AesKeySizes`` nonzero (every nonzero subset is legal for both
 implementations), ``MetaWidth >= 1``, isomorphism and key-control table checks.
-Concurrent assertions: valid outputs known, ``in_ready_o`` constant when unrolled, key size
-built for active blocks (top and stage 1 and 3 of each round), one-hot key-size decode, fixed
-latency forward and backward and meta kept (unrolled), blocks in flight at most four, sequence
-gap equals the block count, no output without a block in flight, full loop without exit means
-not ready, input held and stable while not ready, latency bound (iterative).
+Concurrent assertions: valid outputs and ``key_purge_i`` known, ``in_ready_o`` constant when
+unrolled, key size built for active blocks (top and stage 1 and 3 of each round), one-hot
+key-size decode, after a purge every bank zero unless the active block of its stage needs it
+(eight per round, ``PurgeS1Data_A`` .. ``PurgeS4Key_A``), fixed latency forward and backward and
+meta kept (unrolled), blocks in flight at most four, sequence gap equals the block count, no
+output without a block in flight, full loop without exit means not ready, input held and stable
+while not ready, latency bound (iterative).
 
 Verification status
 ===================
@@ -280,10 +391,39 @@ testbench, which is written separately from this specification):
 Unit tests (the testbench and the reference model written from this specification):
 ``dv/unit/aes`` (zonal-gateway: unrolled, 111), ``aes_bc`` (body-controller: iterative, 101) and
 ``aes_mid`` (mid-range test configuration: iterative, AES-128 only), FIPS 197 appendix C and
-random blocks against the reference model. The same testbench was also built, outside the suite,
-with every nonzero ``Cfg.AesKeySizes`` for both implementations (14 builds, 4,000 random blocks
-each): all passed, latency 40/48/56 (unrolled, by the largest size) and at most 40/48/56
-(iterative). The iterative unit supports every key-size subset, AES-192 included.
+random blocks against the reference model, with key purge pulses at random (3 % of the cycles)
+in the middle of traffic, a phase with ``test_en_i`` set, and one purge with the unit idle. After
+every edge the testbench probes each bank by name: from the blocks in flight it knows which
+stage each block occupies and whether it still needs its key; a bank that no such block loaded
+must be zero after a purge or with ``test_en_i`` set, and must hold its value otherwise (its gate
+stayed closed). ``aes_asap7`` (zonal-gateway, 6,000 blocks) builds the unit with
+``JICE_ASAP7_CELLS``, every bank gate on the platform's ICG cell model, and also checks the count
+of ICG cells against section "Clock gates and register enables" (111). All four passed
+(``dv/bin/run_test dv/unit/aes``, ``aes_bc``, ``aes_mid``, ``aes_asap7``):
 
-Not run: timing on ASAP7 (the logic depths above are generic-gate counts), formal proofs and
-coverage.
+==============  ======  ==================  ================  ===================  ===========
+Test            Blocks  Purge edges (busy,  Edges with        Bank checks (zero /  Latency
+                        idle)               ``test_en_i``     held)
+==============  ======  ==================  ================  ===================  ===========
+aes (zgw)       20,045  669 (667, 2)        1,414             129,127 / 3,560,778  56
+aes_bc          6,043   1,427 (1,120, 2)    3,532             11,444 / 139,604     4 .. 56
+aes_mid         6,041   1,124 (845, 2)      2,744             8,934 / 114,774      4 .. 40
+==============  ======  ==================  ================  ===================  ===========
+
+A copy of the round with the purge left out of the stage-4 key gate (``build/`` only) failed
+``aes_mid`` (the bank check and ``PurgeS4Key_A``). The same testbench was also built, outside the
+suite (configuration packages in ``build/`` only), with every nonzero ``Cfg.AesKeySizes`` for both
+implementations on the current RTL (14 builds, 3,000 random blocks each, purges, ``test_en_i``
+phase and the bank checks included): all passed, latency 40/48/56 (unrolled, by the largest
+size) and at most 40/48/56 (iterative). The iterative unit supports every key-size subset,
+AES-192 included.
+
+Synthesis: section "Register count".
+
+Lint on the current RTL: Verilator ``-Wall``, slang with ``-Werror=inferred-latch`` and Yosys
+``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert`` on ``jice_aes`` at
+zonal-gateway, body-controller and the mid-range configuration, and ``make lint-verilator
+lint-slang`` (whole engine): clean.
+
+Not run: formal proofs and coverage of the unit alone (the top-level coverage run counts the
+unit's lines, the coverage document).

@@ -103,8 +103,27 @@ to a look-aside look-ahead entry), 283 ps with the 30 % port delays (the look-as
 to its ready, a path that starts and ends at registers inside the crypto core); body-controller
 39,900 cells, 4,973 um^2, slack 999 ps (path 1,001 ps), 337 ps with the port delays.
 
-Every data register is enabled by the valid bit of the slot it captures; only the valid bits are
-reset. Latency: L cycles from the operands to the product, one product per cycle, no stall.
+With the clock gates of section "Clock gates and key purge" (the current RTL, ``syn/run_synth
+ghash zgw``, slow corner, 2.0 ns, before placement): zonal-gateway 51,207 cells, 6,630.4 um^2
+(75.8 kGE), 6,937 flops, 36 ICG cells, 60 flops with an enable and no ICG (the slot metadata
+beside the multiplier, 48, and 12 control flops: fill counts, wrap and open flags; every wide
+bank is gated), no latch; worst
+register-to-register slack 977.5 ps (from the inline look-ahead's count to a look-aside
+look-ahead entry), 173.6 ps with the 30 % port delays (the inline block input to the look-aside
+ready, a path that starts and ends at registers inside the crypto core). Body-controller
+(``syn/run_synth ghash bc``): 35,881 cells, 4,664.1 um^2 (53.3 kGE), 4,030 flops, 20 ICG cells,
+28 flops with an enable and no ICG, no latch; slack 1,013.7 ps register to register, 334.0 ps
+with the port delays.
+
+Every register bank of the multiplier runs on its own ``jice_clk_gate`` and has no enable
+multiplexer: the first bank on ``in_gate_i``, a coarse enable from ``jice_ghash`` (a block offered
+on either stream, a complete hash held or a lent slot offered; the slot valid itself is the deep
+issue decision, which stays off the gate enable), the later banks on the valid of the slot they
+capture. A bank whose gate opens without a slot loads zero (its D input is the slot valid AND
+the next value); the pipeline never stalls and the valid travels beside the banks, so no later
+stage reads it. Only the valid bits are reset. ``purge_i`` opens every gate, so every bank that
+captures no slot in that cycle takes zero. Latency: L cycles from the operands to the product,
+one product per cycle, no stall.
 
 q-lane GHASH
 ============
@@ -213,6 +232,42 @@ A hash of n < q blocks uses lanes 0..n-1 with powers n, n-1, .., 1 and is combin
 lanes only; its blocks issue once its last block is offered. One-block hashes back to back issue
 from the input in the cycle they are offered (nothing held).
 
+Clock gates and key purge
+-------------------------
+
+Besides the multiplier banks, every wide register of ``jice_ghash`` has its own clock gate and
+no enable multiplexer, opened by its load condition:
+
+* each lane accumulator (16 data and 4 IV lanes at q = 4) by a product of its lane;
+* each accumulator copy (``next_acc_data_q`` per stream, ``next_acc_iv_q``) by a coarse enable (a
+  block offered or a complete hash held on the stream, a product of the stream, a lent slot
+  offered). With the gate open and no block taken or product written, the next value is the
+  accumulator the copy already mirrors (same set and lane), so the copy needs no hold path;
+* each look-ahead's power register (``hpow_q``) by the take of a hash's powers (the first block
+  issues) or a purge: it must keep the powers of the open hash while the next hash's powers
+  wait at the port, so its gate has no coarse superset;
+* each look-ahead entry (q - 1 per stream, 130 bits) by its write (shift or input);
+* the lent result register by a result or a purge.
+
+Every gate but those of the look-ahead entries also opens on ``purge_i`` (below). Narrow control
+(valid bits, slot metadata, lane counters, fill counts) stays on ``clk_i``. At zonal-gateway (q = L
+= 4) the unit has 36 gates: 4 multiplier banks (IN, LEAF, C3 and the product), 20 lane accumulators,
+3 accumulator copies, 2 power registers, 6 look-ahead entries and the lent result register; at
+body-controller (q = L = 2) 2 + 10 + 3 + 2 + 2 + 1 = 20.
+
+``test_en_i`` forces every gate open (scan). It is not a functional mode: a register whose gate
+opens without a load takes its zero or next value, so the accumulators, the look-ahead entries
+and the power registers do not keep their contents, and hashes computed with ``test_en_i`` high
+are wrong. (The AES pipeline, which never holds a value across cycles, is unaffected.)
+
+``purge_i`` (the core's ``key_purge_i``) clears in its cycle what holds H material without work:
+the power register of a stream without an open hash (first block issued, last not yet), the
+accumulator copies of such a stream (and of the IV hash), the lane accumulators of every set
+with no open hash and no product of the set in the multiplier (a set is read by no later slot
+before that slot's hash writes it), the lent result register unless a result loads, and the
+idle multiplier banks. A set or register in use by a hash in flight is left alone, so a purge
+changes no result.
+
 Lent slots
 ==========
 
@@ -231,6 +286,8 @@ Ports
 ::
 
   parameter jice_cfg_t Cfg                 // q = Cfg.GhashLanes, L = Cfg.GhashMulStages
+  input  test_en_i,                        // forces the clock gates open
+  input  purge_i,                          // key purge: clear H material without work
   input  [1:0] blk_valid_i, output [1:0] blk_ready_o, input jice_ghash_blk_t blk_i [2],
                                             // {data (block order), first, last} per stream
   input  [1:0] hpow_valid_i, output [1:0] hpow_ready_o, input jice_hpow_t hpow_i [2],
@@ -263,22 +320,33 @@ Unit tests (the testbench computes its expected values from the reference model,
 GHASH of NIST SP 800-38D and the bit-serial product, never from the RTL): ``dv/unit/ghash``
 (zonal-gateway, q = 4, L = 4), ``ghash_bc`` (q = 2, L = 2) and ``ghash_mid`` (mid-range test
 configuration, q = 2, L = 1: the path without forwarding); ``ghash_badparam`` builds with
-``Cfg.GhashMulStages`` = ``Cfg.GhashLanes`` + 1 and passes only if the build stops with the
-L > q message. The testbench drives both streams with first and last flags only, alone and
-interleaved block by block, with every length residue mod q, back-to-back hashes of 1 to 3q + 2
-blocks, one-block hashes, random gaps, late H powers and random lent raw and IV slots; it checks
-every hash and lent result, and the cycle of each against the schedule it computes from the rules
-above (a block can leave once q - 1 later blocks of its hash or its last block and, for a first
-block, its H powers have been offered; inline first, then lent slots, then look-aside; hash
-L cycles after its last block left; lent result L + 1 cycles after its slot), and that a
-stream alone and the inline stream never see ready low where the rules allow none. The four
-tests passed (``dv/bin/run_test dv/unit/ghash``, ``ghash_bc``, ``ghash_mid``,
-``ghash_badparam``). The same testbench was also built, outside the suite, for (q, L) = (1, 1),
-(2, 1), (3, 1), (3, 2), (3, 3), (4, 2), (5, 3), (5, 5), (6, 4), (7, 6), (8, 1), (8, 3) and
-(8, 8): all passed. Deliberate errors planted on a copy: lent slots before inline blocks was
-caught by the priority assertion and, with the assertion removed, by the lent-result checks; a
-wrong tail power by the power assertion; the expected hash cycle moved by one in the testbench
-by the timing check (it runs).
+``Cfg.GhashMulStages`` = ``Cfg.GhashLanes`` + 1 and passes only if the build stops with the L > q
+message. The testbench drives both streams with first and last flags only, alone and interleaved
+block by block, with every length residue mod q, back-to-back hashes of 1 to 3q + 2 blocks,
+one-block hashes, random gaps, late H powers and random lent raw and IV slots; it checks every hash
+and lent result, and the cycle of each against the schedule it computes from the rules above (a
+block can leave once q - 1 later blocks of its hash or its last block and, for a first block, its H
+powers have been offered; inline first, then lent slots, then look-aside; hash L cycles after its
+last block left; lent result L + 1 cycles after its slot), and that a stream alone and the inline
+stream never see ready low where the rules allow none. A last section drives random key purge pulses
+(3 % of the cycles) under random traffic, with every result still checked; then a few hashes without
+purges and, with the unit idle and their values still in its registers, two edges with ``test_en_i``
+set, after which every power register, accumulator, accumulator copy, the lent result and the
+product register must be zero (each gate is reached by ``test_en_i``); then more random traffic and
+one purge with nothing in flight, after which the same registers must be zero again (both checks
+fail if no register held a value before). ``ghash_asap7`` (zonal-gateway) builds the unit with
+``JICE_ASAP7_CELLS``, every gate on the platform's ICG cell model, and also checks the count of ICG
+cells against this section (36). The five tests passed on the current RTL (``dv/bin/run_test
+dv/unit/ghash``, ``ghash_bc``, ``ghash_mid``, ``ghash_asap7``, ``ghash_badparam``). A copy of the
+look-ahead whose power register ignores the purge (``build/`` only) failed ``ghash_mid`` at the idle
+purge check. Before the clock gates and the purge, the same testbench was also built, outside the
+suite, for (q, L) = (1, 1), (2, 1), (3, 1), (3, 2), (3, 3), (4, 2), (5, 3), (5, 5), (6, 4), (7, 6),
+(8, 1), (8, 3) and (8, 8): all passed; that sweep has not been repeated on the gated RTL. Deliberate
+errors planted on a copy: lent slots before inline blocks was caught by the priority assertion and,
+with the assertion removed, by the lent-result checks; a wrong tail power by the power assertion;
+the expected hash cycle moved by one in the testbench by the timing check (it runs).
 
-Lint (Verilator -Wall, slang) and Yosys ``read_slang``, ``hierarchy``, ``proc``, ``check -assert``
-on the crypto core in both shipped configurations: clean.
+Lint of ``jice_ghash`` alone on the current RTL: Verilator ``-Wall`` and slang with
+``-Werror=inferred-latch`` at zonal-gateway, body-controller and the mid-range configuration,
+clean; Yosys ``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert`` on ``jice_ghash``
+in the same three configurations, clean; ``make lint-verilator lint-slang`` (whole engine), clean.

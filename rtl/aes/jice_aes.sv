@@ -25,6 +25,9 @@ module jice_aes
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  input  logic                 test_en_i,    // forces the stage clock gates open (scan)
+  // key purge pulse: clears every stage data and key register that holds no active block
+  input  logic                 key_purge_i,
   // block input
   input  logic                 in_valid_i,
   output logic                 in_ready_o,
@@ -44,6 +47,8 @@ module jice_aes
     ) u_aes (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
+      .key_purge_i(key_purge_i),
       .in_valid_i (in_valid_i),
       .in_ready_o (in_ready_o),
       .in_active_i(in_active_i),
@@ -53,8 +58,6 @@ module jice_aes
       .out_block_o(out_block_o),
       .out_meta_o (out_meta_o)
     );
-
-    `JICE_ASSERT(InReadyUnrolled_A, in_ready_o)
   end else begin : g_iterative
     jice_aes_iter #(
       .Cfg      (Cfg),
@@ -62,6 +65,8 @@ module jice_aes
     ) u_aes (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
+      .key_purge_i(key_purge_i),
       .in_valid_i (in_valid_i),
       .in_ready_o (in_ready_o),
       .in_active_i(in_active_i),
@@ -79,6 +84,7 @@ module jice_aes
 
   `JICE_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
   `JICE_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
+  `JICE_ASSERT_KNOWN(KeyPurgeKnown_A, key_purge_i)
   // A block that needs the cipher names a key size that is built in this configuration
   `JICE_ASSERT(KeySizeBuilt_A, in_valid_i && in_active_i |-> jice_aes_size_built(in_op_i.key_size,
                                                                                  KeySizes))

@@ -24,6 +24,9 @@ module jice_aes_iter
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  input  logic                 test_en_i,    // forces the stage clock gates open (scan)
+  // key purge pulse: clears every stage data and key register that holds no active block
+  input  logic                 key_purge_i,
   // block input
   input  logic                 in_valid_i,
   output logic                 in_ready_o,
@@ -108,6 +111,8 @@ module jice_aes_iter
   ) u_round (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
+    .key_purge_i (key_purge_i),
     .in_valid_i  (rin_valid),
     .in_active_i (rin_active),
     .in_meta_i   (rin_meta),

@@ -282,7 +282,8 @@ package jice_aes_pkg;
   typedef logic [7:0][31:0] jice_aes_win_t;
 
   // Control of one round for one key size. Round r produces w[n..n+3], n = Nk + 4(r-1), in its
-  // fourth stage, using SubWord(su) computed by the three S-box stages of the same round.
+  // fourth stage, using SubWord of its SubWord input, computed by the three S-box stages of the
+  // same round.
   typedef struct packed {
     logic [3:0] sw_sel;  // new word k takes the SubWord term instead of w[n+k-1]
     logic       rot;     // SubWord term is RotWord, Rcon (i mod Nk = 0)
@@ -388,9 +389,9 @@ package jice_aes_pkg;
   endfunction
 
   typedef struct packed {
-    jice_aes_win_t win;  // window after the round: w[n+3] at word 0
-    logic [31:0]   su;   // SubWord input of the next round
-    logic [127:0]  rk;   // round key w[4r..4r+3], block order
+    jice_aes_win_t key_win;      // window after the round: w[n+3] at word 0
+    logic [31:0]   sub_word_in;  // SubWord input of the next round
+    logic [127:0]  rk;           // round key w[4r..4r+3], block order
   } jice_aes_kstep_t;
 
   // Fourth-stage key step. new[k] = w[n+k] = w[n+k-Nk] ^ t_k with t_k the SubWord term or
@@ -400,22 +401,22 @@ package jice_aes_pkg;
     /* verilator no_inline_task */
     jice_aes_kstep_t o;
     logic [3:0][31:0] nw;
-    logic [31:0] swt;
+    logic [31:0] sub_word_term;
     logic [31:0] prev;
     logic [31:0] base;
     logic [3:0][31:0] rkw;
-    swt = jice_aes_sub_word_rot(sw, c.rot, c.rcon);
+    sub_word_term = jice_aes_sub_word_rot(sw, c.rot, c.rcon);
     for (int unsigned k = 0; k < 4; k++) begin
       prev  = (k == 0) ? win[0] : nw[k-1];
       base  = ({32{size_oh[0]}} & win[3-k]) | ({32{size_oh[1]}} & win[5-k])
             | ({32{size_oh[2]}} & win[7-k]);
-      nw[k] = base ^ (c.sw_sel[k] ? swt : prev);
+      nw[k] = base ^ (c.sw_sel[k] ? sub_word_term : prev);
     end
     for (int unsigned a = 0; a < 8; a++) begin
-      o.win[a] = (a < 4) ? nw[3-a] : win[a-4];
+      o.key_win[a] = (a < 4) ? nw[3-a] : win[a-4];
     end
     // w[n+4] = w[n-2] ^ w[n+3] and w[n+5] = w[n-1] ^ w[n+4] (AES-192 only)
-    o.su = c.look ? (win[1] ^ win[0] ^ nw[3]) : nw[3];
+    o.sub_word_in = c.look ? (win[1] ^ win[0] ^ nw[3]) : nw[3];
     for (int unsigned q = 0; q < 4; q++) begin
       rkw[q] = ({32{size_oh[0]}} & nw[q]) | ({32{size_oh[2]}} & win[3-q]);
       if (q < 2) begin
@@ -432,9 +433,9 @@ package jice_aes_pkg;
   // State between rounds
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [127:0]   data;  // block order
-    jice_aes_win_t  win;   // key-schedule window
-    logic [31:0]    su;    // SubWord input of the round
+    logic [127:0]   data;         // block order
+    jice_aes_win_t  key_win;      // key-schedule window
+    logic [31:0]    sub_word_in;  // SubWord input of the round
     jice_key_size_e size;
   } jice_aes_rstate_t;
 
@@ -444,12 +445,12 @@ package jice_aes_pkg;
     /* verilator no_inline_task */
     jice_aes_rstate_t st;
     logic [2:0] oh;
-    oh       = jice_aes_size_oh(op.key_size, key_sizes);
-    st.data  = op.ctr ^ op.key[255:128];
-    st.win   = ({256{oh[0]}} & {128'h0, op.key[255:128]}) | ({256{oh[1]}} & {64'h0, op.key[255:64]})
-             | ({256{oh[2]}} & op.key);
-    st.su    = st.win[0];
-    st.size  = op.key_size;
+    oh             = jice_aes_size_oh(op.key_size, key_sizes);
+    st.data        = op.ctr ^ op.key[255:128];
+    st.key_win     = ({256{oh[0]}} & {128'h0, op.key[255:128]})
+                   | ({256{oh[1]}} & {64'h0, op.key[255:64]}) | ({256{oh[2]}} & op.key);
+    st.sub_word_in = st.key_win[0];
+    st.size        = op.key_size;
     return st;
   endfunction
 

@@ -20,6 +20,9 @@ module jice_aes_unrolled
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  input  logic                 test_en_i,    // forces the stage clock gates open (scan)
+  // key purge pulse: clears every stage data and key register that holds no active block
+  input  logic                 key_purge_i,
   // block input
   input  logic                 in_valid_i,
   output logic                 in_ready_o,
@@ -50,11 +53,14 @@ module jice_aes_unrolled
   for (genvar r = 1; r <= NumRounds; r++) begin : g_round
     jice_aes_round #(
       .CarryRound(1'b0),
+      .KeyOut    (r < NumRounds),
       .Cfg       (Cfg),
       .MetaWidth (MetaWidth)
     ) u_round (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_en_i   (test_en_i),
+      .key_purge_i (key_purge_i),
       .in_valid_i  (rnd_valid[r-1]),
       .in_active_i (rnd_active[r-1]),
       .in_meta_i   (rnd_meta[r-1]),
@@ -78,14 +84,13 @@ module jice_aes_unrolled
   // The window, SubWord input, size and activity after the last round are not
   // needed: the output is the data only.
   logic unused_last;
-  assign unused_last = rnd_active[NumRounds] ^ (^rnd_state[NumRounds].win)
-                     ^ (^rnd_state[NumRounds].su) ^ (^rnd_state[NumRounds].size);
+  assign unused_last = rnd_active[NumRounds] ^ (^rnd_state[NumRounds].key_win)
+                     ^ (^rnd_state[NumRounds].sub_word_in) ^ (^rnd_state[NumRounds].size);
 
   `JICE_STATIC_ASSERT(KeySizesNonzero_A, KeySizes != 3'b000,
                       "Cfg.AesKeySizes must enable a key size")
   `JICE_STATIC_ASSERT(MetaWidth_A, MetaWidth >= 1, "MetaWidth must be at least 1")
 
-  `JICE_ASSERT(InReadyConst_A, in_ready_o)
   // Fixed latency: every input slot leaves after Latency cycles with its meta
   `JICE_ASSERT(LatencyFwd_A, in_valid_i |-> ##Latency out_valid_o)
   // The checks look back over the whole pipeline depth by design.

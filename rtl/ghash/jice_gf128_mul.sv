@@ -4,12 +4,14 @@
 // vector is the coefficient of x^0. The product is a recursive Karatsuba-Ofman decomposition
 // (128 -> 64 -> 32 -> 16 -> 8 bits, 81 schoolbook 8x8 leaves), the combination of the partial
 // products level by level, and a two-fold reduction. Registers sit at the boundaries chosen by
-// jice_ghash_pkg::jice_gf128_cuts for MulStages (table and stage depths in doc/ghash.rst); the
-// product register is always the last.
+// jice_ghash_pkg::jice_gf128_cuts for MulStages (table and stage depths: "GHASH unit", section
+// "Register placement per L"); the product register is always the last.
 // Latency: MulStages cycles from in_valid_i to out_valid_o; one operand pair per cycle; no stall.
-// Every data register is enabled by the valid of the slot it captures (clock-gating friendly);
-// only the valid bits are reset. jice_ghash sets MulStages from Cfg.GhashMulStages; the
-// multiplier itself takes no configuration.
+// Each register bank runs on its own clock gate, open for the slot it captures (the first bank:
+// in_gate_i, a superset of in_valid_i from shallow logic); no bank has an enable multiplexer.
+// A bank whose gate opens without a slot loads zero, so purge_i (which opens every gate) leaves
+// no operand or product (H powers) behind the last slot. Only the valid bits are reset.
+// Handshakes: none; in_valid_i and out_valid_o are per-cycle valids without ready.
 `include "jice_assert.svh"
 module jice_gf128_mul
   import jice_ghash_pkg::*;
@@ -18,7 +20,10 @@ module jice_gf128_mul
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
+  input  logic         test_en_i,   // forces the bank clock gates open
+  input  logic         purge_i,     // clear the banks that capture no slot (key purge)
   // operands
+  input  logic         in_gate_i,   // clock enable of the first bank: high whenever in_valid_i is
   input  logic         in_valid_i,
   input  logic [127:0] a_i,
   input  logic [127:0] b_i,
@@ -33,6 +38,20 @@ module jice_gf128_mul
   localparam int unsigned Levels = KaraLevels;  // Karatsuba levels above the leaves
   localparam int unsigned LeafBits = 128 >> KaraLevels;  // schoolbook leaf width
   localparam logic [NumCuts-1:0] Cuts = jice_gf128_cuts(MulStages);
+
+  // Lowest register boundary (NumCuts: none, the product register is the first bank)
+  function automatic int unsigned first_cut(logic [NumCuts-1:0] cuts);
+    for (int unsigned i = 0; i < NumCuts; i++) begin
+      if (cuts[i]) return i;
+    end
+    return NumCuts;
+  endfunction
+
+  localparam int unsigned FirstCut = first_cut(Cuts);
+
+  // The first bank takes in_gate_i; the leaf and combination banks take their own valid
+  `JICE_STATIC_ASSERT(FirstCut_A, (FirstCut < CutLeaf) || (FirstCut == NumCuts),
+                      "jice_gf128_cuts: the first register must be an expansion boundary")
 
   function automatic int unsigned pow3(int unsigned k);
     int unsigned r;
@@ -116,7 +135,11 @@ module jice_gf128_mul
     end
 
     if (Cuts[B]) begin : g_reg
-      logic reg_vld_q;
+      logic         reg_vld_q;
+      logic         bank_en;
+      logic         bank_clk;
+      logic [W-1:0] a_in[P];
+      logic [W-1:0] b_in[P];
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           reg_vld_q <= 1'b0;
@@ -124,11 +147,22 @@ module jice_gf128_mul
           reg_vld_q <= vld_d;
         end
       end
-      always_ff @(posedge clk_i) begin
-        if (vld_d) begin
-          a_q <= a_d;
-          b_q <= b_d;
-        end
+      for (genvar p = 0; p < P; p++) begin : g_in
+        assign a_in[p] = vld_d ? a_d[p] : '0;
+        assign b_in[p] = vld_d ? b_d[p] : '0;
+      end
+      assign bank_en = ((B == FirstCut) ? in_gate_i : vld_d) || purge_i;
+      jice_clk_gate u_bank_cg (
+        .clk_i    (clk_i),
+        .en_i     (bank_en),
+        .test_en_i(test_en_i),
+        .clk_o    (bank_clk)
+      );
+      // The first bank's gate opens on the coarse enable: a cycle without a slot loads zero
+      // (no later stage reads it, as the valid travels beside the bank)
+      always_ff @(posedge bank_clk) begin
+        a_q <= a_in;
+        b_q <= b_in;
       end
       assign vld_q = reg_vld_q;
     end else begin : g_wire
@@ -153,7 +187,9 @@ module jice_gf128_mul
   end
 
   if (Cuts[CutLeaf]) begin : g_leaf_reg
-    logic reg_vld_q;
+    logic                    reg_vld_q;
+    logic                    bank_clk;
+    logic [LeafProdBits-1:0] leaf_in[NumLeaves];
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         reg_vld_q <= 1'b0;
@@ -161,10 +197,18 @@ module jice_gf128_mul
         reg_vld_q <= g_exp[Levels].vld_q;
       end
     end
-    always_ff @(posedge clk_i) begin
-      if (g_exp[Levels].vld_q) begin
-        leaf_q <= leaf_d;
-      end
+    for (genvar p = 0; p < NumLeaves; p++) begin : g_in
+      assign leaf_in[p] = g_exp[Levels].vld_q ? leaf_d[p] : '0;
+    end
+    // The leaves are never the first boundary (jice_gf128_cuts registers an earlier one)
+    jice_clk_gate u_bank_cg (
+      .clk_i    (clk_i),
+      .en_i     (g_exp[Levels].vld_q || purge_i),
+      .test_en_i(test_en_i),
+      .clk_o    (bank_clk)
+    );
+    always_ff @(posedge bank_clk) begin
+      leaf_q <= leaf_in;
     end
     assign leaf_vld_q = reg_vld_q;
   end else begin : g_leaf_wire
@@ -210,7 +254,9 @@ module jice_gf128_mul
     end
 
     if (Cuts[B]) begin : g_reg
-      logic reg_vld_q;
+      logic          reg_vld_q;
+      logic          bank_clk;
+      logic [PW-1:0] prod_in[P];
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           reg_vld_q <= 1'b0;
@@ -218,10 +264,18 @@ module jice_gf128_mul
           reg_vld_q <= vld_d;
         end
       end
-      always_ff @(posedge clk_i) begin
-        if (vld_d) begin
-          prod_q <= prod_d;
-        end
+      for (genvar p = 0; p < P; p++) begin : g_in
+        assign prod_in[p] = vld_d ? prod_d[p] : '0;
+      end
+      // A combination boundary is never the first one (an expansion boundary is registered)
+      jice_clk_gate u_bank_cg (
+        .clk_i    (clk_i),
+        .en_i     (vld_d || purge_i),
+        .test_en_i(test_en_i),
+        .clk_o    (bank_clk)
+      );
+      always_ff @(posedge bank_clk) begin
+        prod_q <= prod_in;
       end
       assign vld_q = reg_vld_q;
     end else begin : g_wire
@@ -234,10 +288,23 @@ module jice_gf128_mul
   // Reduction and product register (always present: the last stage)
   // -----------------------------------------------------------------------------------------------
   logic [127:0] red_d;
+  logic [127:0] p_in;
   logic [127:0] p_q;
   logic         out_vld_q;
+  logic         p_en;
+  logic         p_clk;
 
   assign red_d = bit_reverse(gf_reduce(g_cmb[0].prod_q[0]));
+  assign p_in  = g_cmb[0].vld_q ? red_d : '0;
+  // With MulStages = 1 the product register is the first bank
+  assign p_en  = ((FirstCut == NumCuts) ? in_gate_i : g_cmb[0].vld_q) || purge_i;
+
+  jice_clk_gate u_p_cg (
+    .clk_i    (clk_i),
+    .en_i     (p_en),
+    .test_en_i(test_en_i),
+    .clk_o    (p_clk)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,15 +314,15 @@ module jice_gf128_mul
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (g_cmb[0].vld_q) begin
-      p_q <= red_d;
-    end
+  always_ff @(posedge p_clk) begin
+    p_q <= p_in;
   end
 
   assign out_valid_o = out_vld_q;
   assign p_o         = p_q;
 
+  // The first bank's coarse enable covers every slot
+  `JICE_ASSERT(InGate_A, in_valid_i |-> in_gate_i)
   // The number of registers on the path equals MulStages
   `JICE_STATIC_ASSERT(CutCount_A, $countones(Cuts) + 1 == MulStages,
                       "register table does not match MulStages")

@@ -3,20 +3,20 @@
 //
 // Block i of a hash enters lane i mod q and updates acc = (acc + block) * H^pow; the hash is the
 // sum of the lane accumulators. The sender gives only first/last flags: each stream's look-ahead
-// (jice_ghash_lookahead) holds q - 1 blocks and selects pow = min(q, blocks left). q =
-// Cfg.GhashLanes lanes are time slots of one multiplier of L = Cfg.GhashMulStages (L <= q)
-// stages: a lane's product is back no later than the lane's next block (q slots later), through a
-// forwarding path when L = q. Each stream alternates between two accumulator sets; lent IV hashes
-// use a fifth. Multiplier priority: an inline block, then a lent slot (raw product x * h, or an
+// (jice_ghash_lookahead) holds q - 1 blocks and selects pow = min(q, blocks left). The q lanes
+// are time slots of one multiplier of L <= q stages (a lane's product is back by its next block,
+// forwarded when L = q). Each stream alternates between two accumulator sets; lent IV hashes use
+// a fifth. Multiplier priority: an inline block, then a lent slot (raw product x * h, or an
 // IV-hash block whose power the sender gives in h), then a look-aside block.
 // Latency: a hash is valid min(q, n) + L - 1 cycles after the last block of an n-block hash was
-// taken (multiplier free), in the cycle its last product leaves the multiplier (not registered
-// here: the consumer registers it); a lent result L + 1 cycles after its slot (registered). One
-// block per cycle per stream with no bubble between hashes of any length.
-// Handshakes: blk, hpow and lend are valid/ready (lend_ready_o is low only while an inline block
-// issues; blk_ready_o is low while the stream's look-ahead is full and its head does not issue).
-// hpow is taken as the first block of its hash issues. hash_o and lend_res_o are one-cycle
-// pulses, no ready. busy_o: a complete hash in a look-ahead, a slot or a lent result in flight.
+// taken (multiplier free), in the cycle its last product leaves the multiplier (the consumer
+// registers it); a lent result L + 1 cycles after its slot (registered). One block per cycle per
+// stream, no bubble between hashes of any length.
+// Handshakes: blk, hpow and lend are valid/ready (lend_ready_o low only while an inline block
+// issues); hpow is taken as the first block of its hash issues; hash_o and lend_res_o are pulses.
+// busy_o: a complete hash in a look-ahead, a slot or a lent result in flight. Wide registers
+// have clock gates opened by their loads; purge_i zeroes those without work ("GHASH unit",
+// section "Clock gates and key purge").
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_ghash
@@ -31,6 +31,8 @@ module jice_ghash
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
+  input  logic                  test_en_i,  // forces the register clock gates open
+  input  logic                  purge_i,    // key purge: clear key-derived registers without work
   // data blocks of each stream (index StreamLookaside, StreamInline), block order
   input  logic [NumStreams-1:0] blk_valid_i,
   output logic [NumStreams-1:0] blk_ready_o,
@@ -91,6 +93,7 @@ module jice_ghash
   jice_ghash_blk_t                  issue_blk   [NumStreams];
   logic            [       127:0]   issue_h     [NumStreams];
   logic            [NumStreams-1:0] pending;
+  logic            [NumStreams-1:0] open;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     jice_ghash_lookahead #(
@@ -98,6 +101,8 @@ module jice_ghash
     ) u_lookahead (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .test_en_i    (test_en_i),
+      .purge_i      (purge_i),
       .blk_valid_i  (blk_valid_i[s]),
       .blk_ready_o  (blk_ready_o[s]),
       .blk_i        (blk_i[s]),
@@ -108,7 +113,8 @@ module jice_ghash
       .issue_i      (issue[s]),
       .issue_blk_o  (issue_blk[s]),
       .issue_h_o    (issue_h[s]),
-      .pending_o    (pending[s])
+      .pending_o    (pending[s]),
+      .open_o       (open[s])
     );
   end
 
@@ -299,6 +305,8 @@ module jice_ghash
   // values the accumulators take at this edge, so that the operand path starts at a register
   logic [127:0]          next_acc_data_q[NumStreams];
   logic [127:0]          next_acc_iv_d;
+  logic                  iv_open_d;  // an IV hash is open: its first block issued, not its last
+  logic                  iv_open_q;
   logic [127:0]          next_acc_iv_q;
   logic                  data_acc_wr;
   logic                  iv_acc_wr;
@@ -330,17 +338,43 @@ module jice_ghash
     assign move       = acc_after(acc_q[s][data_set_q[s]][lane_take], stream_wr &&
                                   (out_meta.set == data_set_q[s]) && (out_meta.lane == lane_take),
                                   mul_p);
+    logic                 clear;
+    logic                 copy_clk;
     assign next_acc_d = issue[s] ? move : hold;
+    // Without an open hash the copy serves no block: the next one is a first block
+    assign clear      = purge_i && !open[s] && !issue[s];
 
-    always_ff @(posedge clk_i) begin
-      if (issue[s] || stream_wr) begin
-        next_acc_data_q[s] <= next_acc_d;
-      end
+    // Coarse gate: the copy changes only when a block issues (one is offered or a complete hash
+    // is held) or a product of the stream is written. With the gate open and neither, next_acc_d
+    // is the value the copy already holds (same set, lane and accumulator), so no enable
+    // multiplexer is needed.
+    jice_clk_gate u_copy_cg (
+      .clk_i    (clk_i),
+      .en_i     (blk_valid_i[s] || pending[s] || stream_wr || purge_i),
+      .test_en_i(test_en_i),
+      .clk_o    (copy_clk)
+    );
+
+    logic [127:0] copy_d;
+    logic [127:0] copy_q;
+    assign copy_d = clear ? '0 : next_acc_d;
+    always_ff @(posedge copy_clk) begin
+      copy_q <= copy_d;
     end
+    assign next_acc_data_q[s] = copy_q;
   end
 
   assign iv_lane_take = lane_after(lend_i.first ? '0 : iv_lane_q);
   assign iv_take      = lend_take && !lend_i.raw;
+  assign iv_open_d    = iv_take ? !lend_i.last : iv_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iv_open_q <= 1'b0;
+    end else begin
+      iv_open_q <= iv_open_d;
+    end
+  end
 
   always_comb begin : p_next_acc_iv
     logic [127:0] iv_hold;
@@ -354,10 +388,24 @@ module jice_ghash
     next_acc_iv_d = iv_take ? iv_move : iv_hold;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (iv_take || iv_acc_wr) begin
-      next_acc_iv_q <= next_acc_iv_d;
-    end
+  logic         iv_copy_clear;
+  logic         iv_copy_clk;
+  logic [127:0] iv_copy_d;
+
+  assign iv_copy_clear = purge_i && !iv_open_q && !iv_take;
+  assign iv_copy_d     = iv_copy_clear ? '0 : next_acc_iv_d;
+
+  jice_clk_gate u_iv_copy_cg (
+    .clk_i    (clk_i),
+    .en_i     (lend_valid_i || iv_acc_wr || purge_i),
+    .test_en_i(test_en_i),
+    .clk_o    (iv_copy_clk)
+  );
+
+  // As for the data copies: with the gate open and no IV block taken or product written,
+  // next_acc_iv_d is the value the copy already holds
+  always_ff @(posedge iv_copy_clk) begin
+    next_acc_iv_q <= iv_copy_d;
   end
 
   assign prev_data = fwd_data[sel] ? mul_p : next_acc_data_q[sel];
@@ -375,11 +423,20 @@ module jice_ghash
     end
   end
 
+  // Coarse enable of the multiplier's first bank: a slot can enter only when a block is offered,
+  // a complete hash is held or a lent slot is offered
+  logic mul_in_gate;
+
+  assign mul_in_gate = (|blk_valid_i) || (|pending) || lend_valid_i;
+
   jice_gf128_mul #(
     .MulStages(MulStages)
   ) u_mul (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .purge_i    (purge_i),
+    .in_gate_i  (mul_in_gate),
     .in_valid_i (mul_in_valid),
     .a_i        (mul_a),
     .b_i        (mul_b),
@@ -445,24 +502,69 @@ module jice_ghash
                        ((out_meta.kind == SLOT_RAW) || ((out_meta.kind == SLOT_IV) &&
                                                         out_meta.last));
 
-  for (genvar j = 0; j < Lanes; j++) begin : g_acc
-    logic iv_we;
-    assign iv_we = iv_acc_wr && (out_meta.lane == LaneWidth'(j));
-    always_ff @(posedge clk_i) begin
-      if (iv_we) begin
-        iv_acc_q[j] <= mul_p;
+  // Sets in use: a hash open on the set, or a product of the set in the multiplier. An idle set
+  // is read by no later slot before that slot's hash writes it, so a purge may zero it.
+  logic [NumSets-1:0] set_busy[NumStreams];
+  logic               iv_busy;
+
+  always_comb begin : p_set_busy
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      for (int unsigned k = 0; k < NumSets; k++) begin
+        set_busy[s][k] = open[s] && (data_set_q[s] == 1'(k));
       end
     end
+    iv_busy = iv_open_q;
+    for (int unsigned st = 0; st < MulStages; st++) begin
+      if (meta_vld_q[st] && (meta_q[st].kind == SLOT_DATA)) begin
+        set_busy[meta_q[st].stream][meta_q[st].set] = 1'b1;
+      end
+      if (meta_vld_q[st] && (meta_q[st].kind == SLOT_IV)) begin
+        iv_busy = 1'b1;
+      end
+    end
+  end
+
+  // Each lane accumulator on its own clock gate, open for a product of its lane or a purge
+  for (genvar j = 0; j < Lanes; j++) begin : g_acc
+    logic iv_we;
+    logic iv_clear;
+    logic iv_clk;
+    assign iv_we    = iv_acc_wr && (out_meta.lane == LaneWidth'(j));
+    assign iv_clear = purge_i && !iv_busy;
+    jice_clk_gate u_iv_acc_cg (
+      .clk_i    (clk_i),
+      .en_i     (iv_we || iv_clear),
+      .test_en_i(test_en_i),
+      .clk_o    (iv_clk)
+    );
+    logic [127:0] iv_bank_d;
+    logic [127:0] iv_bank_q;
+    assign iv_bank_d = iv_we ? mul_p : '0;
+    always_ff @(posedge iv_clk) begin
+      iv_bank_q <= iv_bank_d;
+    end
+    assign iv_acc_q[j] = iv_bank_q;
     for (genvar s = 0; s < NumStreams; s++) begin : g_stream_acc
       for (genvar k = 0; k < NumSets; k++) begin : g_set
         logic we;
-        assign we = data_acc_wr && (out_meta.stream == 1'(s)) && (out_meta.set == 1'(k)) &&
-                    (out_meta.lane == LaneWidth'(j));
-        always_ff @(posedge clk_i) begin
-          if (we) begin
-            acc_q[s][k][j] <= mul_p;
-          end
+        logic clear;
+        logic acc_clk;
+        assign we    = data_acc_wr && (out_meta.stream == 1'(s)) && (out_meta.set == 1'(k)) &&
+                       (out_meta.lane == LaneWidth'(j));
+        assign clear = purge_i && !set_busy[s][k];
+        jice_clk_gate u_acc_cg (
+          .clk_i    (clk_i),
+          .en_i     (we || clear),
+          .test_en_i(test_en_i),
+          .clk_o    (acc_clk)
+        );
+        logic [127:0] bank_d;
+        logic [127:0] bank_q;
+        assign bank_d = we ? mul_p : '0;
+        always_ff @(posedge acc_clk) begin
+          bank_q <= bank_d;
         end
+        assign acc_q[s][k][j] = bank_q;
       end
     end
   end
@@ -475,11 +577,25 @@ module jice_ghash
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (res_valid_d) begin
-      res_q    <= comb;
-      res_id_q <= out_meta.id;
-    end
+  logic res_clk;
+
+  // The lent result register: loaded with a result, zeroed by a purge that loads nothing
+  jice_clk_gate u_res_cg (
+    .clk_i    (clk_i),
+    .en_i     (res_valid_d || purge_i),
+    .test_en_i(test_en_i),
+    .clk_o    (res_clk)
+  );
+
+  logic [127:0] res_d;
+  logic         res_id_d;
+
+  assign res_d    = res_valid_d ? comb : '0;
+  assign res_id_d = res_valid_d && out_meta.id;
+
+  always_ff @(posedge res_clk) begin
+    res_q    <= res_d;
+    res_id_q <= res_id_d;
   end
 
   assign hash_valid_o     = hash_valid_d;
@@ -507,23 +623,18 @@ module jice_ghash
                              ({lend_i, lend_id_i}))
   `JICE_ASSERT(MetaValid_A, mul_out_valid == meta_vld_q[MulStages-1])
   `JICE_ASSERT_ONEHOT0(OneSlot_A, {lend_take, issue})
-  // Priority: an inline block never waits for the multiplier; a lent slot goes before a
-  // look-aside block
-  `JICE_ASSERT(InlineFirst_A, issue_valid[StreamInline] |-> issue[StreamInline])
-  `JICE_ASSERT(LendFirst_A, lend_valid_i && !issue_valid[StreamInline] |-> lend_take)
+  // Grants, checked on the slot that enters the multiplier: no slot is left empty while a block
+  // or a lent slot waits; an inline block always gets its slot; a lent slot waits only for an
+  // inline block
+  `JICE_ASSERT(NoIdleSlot_A, (|issue_valid) || lend_valid_i |-> mul_in_valid)
+  `JICE_ASSERT(InlineSlotKind_A, issue_valid[StreamInline] |-> (ent_meta.kind == SLOT_DATA))
+  `JICE_ASSERT(InlineSlotStream_A,
+               issue_valid[StreamInline] |-> (ent_meta.stream == 1'(StreamInline)))
+  `JICE_ASSERT(LendSlot_A,
+               lend_valid_i && !issue_valid[StreamInline] |-> (ent_meta.kind != SLOT_DATA))
   `JICE_ASSERT(OneHashPerCycle_A, $onehot0(hash_valid_d) && !(|hash_valid_d && res_valid_d))
   if ((1 << LaneWidth) != Lanes) begin : g_lane_range
     `JICE_ASSERT(LaneRange_A, mul_in_valid |-> (ent_meta.lane <= LastLane))
-  end
-
-  logic iv_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iv_open_q <= 1'b0;
-    end else if (lend_take && !lend_i.raw) begin
-      iv_open_q <= !lend_i.last;
-    end
   end
 
   `JICE_ASSERT(IvFraming_A, lend_valid_i && !lend_i.raw |-> (lend_i.first == !iv_open_q))
@@ -570,17 +681,9 @@ module jice_ghash
   `JICE_ASSERT(DataAccReady_A, blk_take && data_wrap |-> (!data_lane_busy || fwd_data[sel]))
   `JICE_ASSERT(IvAccReady_A, lend_take && iv_wrap |-> (!iv_busy_q[iv_lane_q] || fwd_iv))
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream_check
-    logic issue_open_q;  // the stream's last issued block was not a last one
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        issue_open_q <= 1'b0;
-      end else if (issue[s]) begin
-        issue_open_q <= !issue_blk[s].last;
-      end
-    end
-    `JICE_ASSERT(NextAccData_A,
-                 issue_open_q && data_wrap_q[s] |->
-                 (next_acc_data_q[s] == acc_q[s][data_set_q[s]][data_lane_q[s]]))
+    `JICE_ASSERT(
+      NextAccData_A,
+      open[s] && data_wrap_q[s] |-> (next_acc_data_q[s] == acc_q[s][data_set_q[s]][data_lane_q[s]]))
   end
   `JICE_ASSERT(NextAccIv_A, iv_open_q && iv_wrap_q |-> (next_acc_iv_q == iv_acc_q[iv_lane_q]))
   `JICE_ASSERT(

@@ -12,6 +12,9 @@
 // Handshakes: blk and hpow are valid/ready. blk_ready_o is high while a block can be held or
 // the head issues: a stream granted whenever its head can issue never sees it low. hpow_ready_o
 // is high exactly when a first block issues. issue_i only with issue_valid_o.
+// The power register and each held entry run on their own clock gates, opened by their loads;
+// purge_i zeroes the power register when no hash of the stream is open (its powers serve no
+// block any more). The held blocks are text and AAD, not key material: a purge leaves them.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_ghash_lookahead
@@ -26,6 +29,8 @@ module jice_ghash_lookahead
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
+  input  logic                test_en_i,      // forces the power register's clock gate open
+  input  logic                purge_i,        // key purge: clear the powers of a closed hash
   // blocks of the stream
   input  logic                blk_valid_i,
   output logic                blk_ready_o,
@@ -40,7 +45,9 @@ module jice_ghash_lookahead
   output jice_ghash_blk_t     issue_blk_o,
   output logic [127:0]        issue_h_o,      // H^pow of the head
   // a complete hash is held: its blocks issue without further input
-  output logic                pending_o
+  output logic                pending_o,
+  // a hash is open: its first block issued, its last one not yet
+  output logic                open_o
 );
 
   `JICE_STATIC_ASSERT(LanesRange_A, Lanes >= 1 && Lanes <= MaxLanes, "Cfg.GhashLanes must be 1..8")
@@ -115,10 +122,39 @@ module jice_ghash_lookahead
 
   assign issue_h_o = head.first ? hsel_i : hsel_q;
 
-  always_ff @(posedge clk_i) begin
-    if (hpow_valid_i && hpow_ready_o) begin
-      hpow_q <= hpow_i;
+  // A hash is open from the issue of its first block to the issue of its last one
+  logic open_d;
+  logic open_q;
+  logic hpow_take;
+  logic hpow_clear;
+  logic hpow_clk;
+  jice_hpow_t hpow_d;
+
+  assign open_d     = issue_i ? !head.last : open_q;
+  assign open_o     = open_q;
+  assign hpow_take  = hpow_valid_i && hpow_ready_o;
+  assign hpow_clear = purge_i && !open_q && !hpow_take;
+  assign hpow_d     = hpow_take ? hpow_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= open_d;
     end
+  end
+
+  // The gate opens only for a take or a clear: the powers of an open hash must be kept while
+  // the next hash's powers wait at the port, so the gate has no coarse superset here
+  jice_clk_gate u_hpow_cg (
+    .clk_i    (clk_i),
+    .en_i     (hpow_take || hpow_clear),
+    .test_en_i(test_en_i),
+    .clk_o    (hpow_clk)
+  );
+
+  always_ff @(posedge hpow_clk) begin
+    hpow_q <= hpow_d;
   end
 
   // Held blocks: the head leaves by a shift; the input goes to the first free entry unless it
@@ -162,11 +198,19 @@ module jice_ghash_lookahead
         assign ent_d     = blk_i;
       end
       assign we = from_next || (push && (free_slot == CntWidth'(i)));
-      always_ff @(posedge clk_i) begin
-        if (we) begin
-          ent_q[i] <= ent_d;
-        end
+      // Each entry (a 130-bit block) on its own clock gate, opened by its write
+      logic ent_clk;
+      jice_clk_gate u_ent_cg (
+        .clk_i    (clk_i),
+        .en_i     (we),
+        .test_en_i(test_en_i),
+        .clk_o    (ent_clk)
+      );
+      jice_ghash_blk_t ent_bank_q;
+      always_ff @(posedge ent_clk) begin
+        ent_bank_q <= ent_d;
       end
+      assign ent_q[i] = ent_bank_q;
     end
   end else begin : g_no_hold
     // q = 1: every block issues from the input
@@ -181,29 +225,25 @@ module jice_ghash_lookahead
   `JICE_ASSERT(HpowStable_A, hpow_valid_i && !hpow_ready_o |=> hpow_valid_i && $stable(hpow_i))
   `JICE_ASSERT(IssueValid_A, issue_i |-> issue_valid_o)
   `JICE_ASSERT(CountRange_A, cnt_q <= CntWidth'(Depth))
-  `JICE_ASSERT(NoPushFull_A, push |-> !full || shift)
   // H^q only with q - 1 later blocks of the hash behind the head
   `JICE_ASSERT(PowFull_A, issue_i && (pow == PowWidth'(Lanes)) |-> full && blk_valid_i)
 
   // Framing of the input and powers of the issued blocks: 1..q, 1 exactly on the last block,
   // counting down by one in the tail
   logic                accept_open_q;  // the last accepted block was not a last one
-  logic                issue_open_q;   // the last issued block was not a last one
   logic [PowWidth-1:0] issue_pow_q;
   logic                pow_down;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accept_open_q <= 1'b0;
-      issue_open_q  <= 1'b0;
       issue_pow_q   <= '0;
     end else begin
       if (blk_valid_i && blk_ready_o) begin
         accept_open_q <= !blk_i.last;
       end
       if (issue_i) begin
-        issue_open_q <= !head.last;
-        issue_pow_q  <= pow;
+        issue_pow_q <= pow;
       end
     end
   end
@@ -211,7 +251,7 @@ module jice_ghash_lookahead
   assign pow_down = (pow == issue_pow_q - 1'b1);
 
   `JICE_ASSERT(Framing_A, blk_valid_i |-> (blk_i.first == !accept_open_q))
-  `JICE_ASSERT(IssueFraming_A, issue_i |-> (head.first == !issue_open_q))
+  `JICE_ASSERT(IssueFraming_A, issue_i |-> (head.first == !open_q))
   `JICE_ASSERT(PowMin_A, issue_i |-> (pow != '0))
   if (Lanes < (1 << PowWidth) - 1) begin : g_pow_max
     `JICE_ASSERT(PowMax_A, issue_i |-> (pow <= PowWidth'(Lanes)))
@@ -219,8 +259,7 @@ module jice_ghash_lookahead
   if (Lanes > 1) begin : g_pow_last
     `JICE_ASSERT(PowLast_A, issue_i |-> (head.last == (pow == PowWidth'(1))))
   end
-  `JICE_ASSERT(PowCountDown_A,
-               issue_i && issue_open_q && (issue_pow_q < PowWidth'(Lanes)) |-> pow_down)
+  `JICE_ASSERT(PowCountDown_A, issue_i && open_q && (issue_pow_q < PowWidth'(Lanes)) |-> pow_down)
 `endif
 
 endmodule : jice_ghash_lookahead

@@ -3,8 +3,9 @@
 //
 // The register table gives, for each multiplier latency, the boundaries of the Karatsuba-Ofman
 // multiplier that hold a pipeline register (besides the product register, always present). It
-// minimises the deepest stage and, among equal choices, the register bits; doc/ghash.rst lists
-// the boundaries, their widths and the resulting stage depths.
+// minimises the deepest stage and, among equal choices, the register bits; the document "GHASH
+// unit", section "Register placement per L", lists the boundaries, their widths and the
+// resulting stage depths.
 package jice_ghash_pkg;
 
   localparam int unsigned MaxLanes = 8;  // q

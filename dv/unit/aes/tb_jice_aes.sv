@@ -5,11 +5,16 @@
 // Directed: FIPS 197 appendix C for every built key size. Random: a new key and key size on
 // every block (all built sizes; key bits unused by the size are random and must be ignored),
 // random counter blocks, random in_active, random gaps and bursts, a reset in the middle of
-// traffic. Checked against jice_ref_aes: out_block_o of active slots, out_meta_o of every slot,
-// the order, the output count, no output without an input. The latency is measured on the first
-// block and, for the unrolled pipeline, must stay constant. For the iterative unit the driver
-// honours in_ready_o (valid and payload held until the transfer). A cycle watchdog ends the test.
-// Plusargs: +seed=N, +blocks=N (random blocks), +max_cycles=N.
+// traffic, key purge pulses at random during traffic and while idle, a phase with test_en_i set.
+// Checked against jice_ref_aes: out_block_o of active slots, out_meta_o of every slot, the order,
+// the output count, no output without an input. The latency is measured on the first block and,
+// for the unrolled pipeline, must stay constant. For the iterative unit the driver honours
+// in_ready_o (valid and payload held until the transfer). Stage banks (doc/aes.rst, "Key
+// material"), probed by name after every edge: from the blocks in flight the testbench knows
+// which stage each block occupies (the pipeline and the loop never stall) and whether it still
+// needs its key; a bank that no such block loaded must be zero after a purge or with test_en_i
+// set, and otherwise must hold its value (its clock gate stayed closed). A cycle watchdog ends
+// the test. Plusargs: +seed=N, +blocks=N (random blocks), +max_cycles=N.
 `include "jice_assert.svh"
 module tb_jice_aes;
 
@@ -21,6 +26,11 @@ module tb_jice_aes;
   localparam bit [2:0] KeySizes = SpecAesKeySizes;
   localparam int unsigned MetaWidth = 24;
   localparam longint unsigned StallLimit = 2000;  // cycles without output, blocks in flight
+  // Rounds of the largest built key size (FIPS 197: Nr = 10, 12, 14) and stages probed
+  localparam int unsigned NumRounds = KeySizes[2] ? 14 : KeySizes[1] ? 12 : 10;
+  localparam int unsigned StagesPerRound = 4;
+  localparam int unsigned NumStages = Unrolled ? StagesPerRound * NumRounds : StagesPerRound;
+  localparam int unsigned BankWidth = 512;
 
   typedef struct {
     logic [MetaWidth-1:0] meta;
@@ -32,6 +42,8 @@ module tb_jice_aes;
 
   logic                 clk_i;
   logic                 rst_ni;
+  logic                 test_en;
+  logic                 key_purge;
   logic                 in_valid;
   logic                 in_ready;
   logic                 in_active;
@@ -50,6 +62,8 @@ module tb_jice_aes;
   ) u_dut (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en),
+    .key_purge_i (key_purge),
     .in_valid_i  (in_valid),
     .in_ready_o  (in_ready),
     .in_active_i (in_active),
@@ -86,6 +100,26 @@ module tb_jice_aes;
     errors++;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
   endfunction
+
+  // With JICE_ASAP7_CELLS every bank clock gate is the platform's ICG cell (model in
+  // dv/tech/asap7). The specification's count: 8 per round, less the last round's stage-4 key
+  // bank in the unrolled pipeline (aes.rst, "Clock gates and register enables").
+`ifdef JICE_ASAP7_CELLS
+  string dut_scope;
+
+  initial dut_scope = $sformatf("%m.u_dut");
+
+  initial begin
+    int unsigned n_icg;
+    int unsigned n_exp;
+    #1;
+    n_exp = Unrolled ? 8 * NumRounds - 1 : 8;
+    n_icg = jice_asap7_model_pkg::count_instances("ICGx1_ASAP7_75t_R", dut_scope);
+    $display("jice_aes: JICE_ASAP7_CELLS: %0d ICG cell models below u_dut (%0d expected)", n_icg,
+             n_exp);
+    if (n_icg != n_exp) fail("JICE_ASAP7_CELLS: ICG cell count differs from the specification");
+  end
+`endif
 
   // Concurrent checks of the input contract and the unrolled pipeline's ready
   if (Unrolled) begin : g_unrolled
@@ -157,6 +191,153 @@ module tb_jice_aes;
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Stage banks, probed by name (doc/aes.rst, "Key material"). Index k - 1 is stage k: in the
+  // unrolled pipeline stage s of round r is k = 4 (r - 1) + s, in the iterative loop k = s.
+  // ---------------------------------------------------------------------------------------------
+  logic [BankWidth-1:0] probe_data[NumStages];
+  logic [BankWidth-1:0] probe_key [NumStages];
+
+  if (Unrolled) begin : g_probe_unrolled
+    for (genvar r = 1; r <= NumRounds; r++) begin : g_round
+      `define TB_AES_ROUND u_dut.g_unrolled.u_aes.g_round[r].u_round
+      assign probe_data[4*(r-1)+0] = BankWidth'(`TB_AES_ROUND.s1_data_q);
+      assign probe_data[4*(r-1)+1] = BankWidth'(`TB_AES_ROUND.s2_data_q);
+      assign probe_data[4*(r-1)+2] = BankWidth'(`TB_AES_ROUND.s3_data_q);
+      assign probe_data[4*(r-1)+3] = BankWidth'(`TB_AES_ROUND.s4_data_q);
+      assign probe_key[4*(r-1)+0] = BankWidth'({`TB_AES_ROUND.s1_key_sbox_q,
+                                                `TB_AES_ROUND.s1_key_win_q});
+      assign probe_key[4*(r-1)+1] = BankWidth'({`TB_AES_ROUND.s2_key_sbox_q,
+                                                `TB_AES_ROUND.s2_key_win_q});
+      assign probe_key[4*(r-1)+2] = BankWidth'({`TB_AES_ROUND.s3_sub_word_q,
+                                                `TB_AES_ROUND.s3_key_win_q});
+      assign probe_key[4*(r-1)+3] = BankWidth'({`TB_AES_ROUND.s4_sub_word_in_q,
+                                                `TB_AES_ROUND.s4_key_win_q});
+      `undef TB_AES_ROUND
+    end
+  end else begin : g_probe_iterative
+    `define TB_AES_ROUND u_dut.g_iterative.u_aes.u_round
+    assign probe_data[0] = BankWidth'(`TB_AES_ROUND.s1_data_q);
+    assign probe_data[1] = BankWidth'(`TB_AES_ROUND.s2_data_q);
+    assign probe_data[2] = BankWidth'(`TB_AES_ROUND.s3_data_q);
+    assign probe_data[3] = BankWidth'(`TB_AES_ROUND.s4_data_q);
+    assign probe_key[0] = BankWidth'({`TB_AES_ROUND.s1_key_sbox_q, `TB_AES_ROUND.s1_key_win_q});
+    assign probe_key[1] = BankWidth'({`TB_AES_ROUND.s2_key_sbox_q, `TB_AES_ROUND.s2_key_win_q});
+    assign probe_key[2] = BankWidth'({`TB_AES_ROUND.s3_sub_word_q, `TB_AES_ROUND.s3_key_win_q});
+    assign probe_key[3] = BankWidth'({`TB_AES_ROUND.s4_sub_word_in_q,
+                                      `TB_AES_ROUND.s4_key_win_q});
+    `undef TB_AES_ROUND
+  end
+
+  // Key purge pulses at random, purge_per_mille per 1,000 cycles in the phases that set it
+  int unsigned purge_per_mille = 0;
+  always @(posedge clk_i) begin
+    key_purge <= rst_ni && !in_reset && ($urandom_range(999, 0) < purge_per_mille);
+  end
+
+  // Purge and test enable as the last edge sampled them
+  bit          purge_edge = 1'b0;
+  bit          test_en_edge = 1'b0;
+  bit          snap_valid = 1'b0;
+  logic [BankWidth-1:0] snap_data[NumStages];
+  logic [BankWidth-1:0] snap_key [NumStages];
+  int unsigned n_purge = 0;        // purge edges checked
+  int unsigned n_purge_busy = 0;   // ... with a loaded bank beside a bank that had to be zero
+  int unsigned n_purge_idle = 0;   // ... with no block in flight
+  int unsigned n_zero = 0;         // bank checks: zero after a purge or with test_en_i
+  int unsigned n_held = 0;         // bank checks: value held by a closed gate
+  int unsigned n_test_en = 0;      // edges checked with test_en_i set
+
+  always @(posedge clk_i) begin
+    purge_edge   <= key_purge;
+    test_en_edge <= test_en;
+  end
+
+  function automatic int unsigned rounds_of(jice_key_size_e size);
+    return (size == KEY_128) ? 10 : (size == KEY_192) ? 12 : 14;
+  endfunction
+
+  // One bank after an edge: a bank that no block in flight loaded at that edge is zero after a
+  // purge or with test_en_i set (gate open, nothing loaded: cleared), else it holds its value.
+  function automatic void check_bank(string kind, int unsigned k, logic [BankWidth-1:0] value,
+                                     logic [BankWidth-1:0] snap, bit loaded);
+    if (loaded) return;
+    if (purge_edge || test_en_edge) begin
+      n_zero++;
+      if (value != '0) begin
+        fail($sformatf(
+             "%s bank of stage %0d not cleared (purge %0d, test_en %0d): %h",
+             kind,
+             k + 1,
+             purge_edge,
+             test_en_edge,
+             value
+             ));
+      end
+    end else if (snap_valid) begin
+      n_held++;
+      if (value != snap) begin
+        fail($sformatf("%s bank of stage %0d changed with no block loading it", kind, k + 1));
+      end
+    end
+  endfunction
+
+  // After every edge: which banks did a block in flight load? A block that entered d cycles ago
+  // is in stage d (unrolled) or loop stage (d - 1) mod 4 + 1 (iterative), in its round
+  // (d - 1) / 4 + 1; it loads the data bank when active, the key bank when active and its
+  // round is a key round (stages 1 to 3: round <= Nr; stage 4: round < Nr).
+  always @(negedge clk_i) begin
+    bit loaded_data[NumStages];
+    bit loaded_key [NumStages];
+    int unsigned n_loaded;
+    int unsigned n_free;
+    if (!rst_ni || in_reset) begin
+      snap_valid = 1'b0;
+    end else begin
+      foreach (loaded_data[k]) begin
+        loaded_data[k] = 1'b0;
+        loaded_key[k]  = 1'b0;
+      end
+      foreach (expq[i]) begin
+        longint unsigned d;
+        int unsigned     k;
+        int unsigned     rnd;
+        int unsigned     st;
+        d = cycle - expq[i].cycle;
+        if (d < 1 || (Unrolled && d > NumStages)) begin
+          fail($sformatf("block %h of cycle %0d out of the pipeline", expq[i].meta, expq[i].cycle));
+          continue;
+        end
+        st  = int'((d - 1) % StagesPerRound) + 1;
+        rnd = int'((d - 1) / StagesPerRound) + 1;
+        k   = Unrolled ? int'(d) - 1 : st - 1;
+        if (expq[i].active) begin
+          loaded_data[k] = 1'b1;
+          if ((st < 4 && rnd <= rounds_of(expq[i].size)) || rnd < rounds_of(expq[i].size)) begin
+            loaded_key[k] = 1'b1;
+          end
+        end
+      end
+      n_loaded = 0;
+      n_free   = 0;
+      for (int unsigned k = 0; k < NumStages; k++) begin
+        n_loaded += 32'(loaded_data[k]) + 32'(loaded_key[k]);
+        n_free += 2 - 32'(loaded_data[k]) - 32'(loaded_key[k]);
+        check_bank("data", k, probe_data[k], snap_data[k], loaded_data[k]);
+        check_bank("key", k, probe_key[k], snap_key[k], loaded_key[k]);
+        snap_data[k] = probe_data[k];
+        snap_key[k]  = probe_key[k];
+      end
+      snap_valid = 1'b1;
+      if (purge_edge) begin
+        n_purge++;
+        if (n_loaded > 0 && n_free > 0) n_purge_busy++;
+        if (expq.size() == 0) n_purge_idle++;
+      end
+      if (test_en_edge) n_test_en++;
+    end
+  end
+
   // Watchdog: total cycles and stalls with blocks in flight
   always @(posedge clk_i) begin
     if (cycle > max_cycles) begin
@@ -222,6 +403,14 @@ module tb_jice_aes;
     last_out_cycle = cycle;
   endtask
 
+  // One purge pulse with no block in flight (the random pulses are off here)
+  task automatic key_purge_while_idle();
+    @(negedge clk_i);
+    force key_purge = 1'b1;
+    @(negedge clk_i);
+    release key_purge;
+  endtask
+
   // FIPS 197 appendix C: plaintext 00112233..ff, key 000102..
   task automatic fips197();
     logic [255:0] k;
@@ -270,6 +459,8 @@ module tb_jice_aes;
     model_kat();
     in_valid  = 1'b0;
     in_active = 1'b0;
+    test_en   = 1'b0;
+    key_purge = 1'b0;
     in_op     = '0;
     in_meta   = '0;
     rst_ni    = 1'b0;
@@ -289,15 +480,23 @@ module tb_jice_aes;
     random_phase(40, 100, 100, 1);
     do_reset(4);
     idle(100);
-    // mixed density and inactive slots
+    // mixed density and inactive slots, key purge pulses among the blocks
+    purge_per_mille = 30;
     random_phase(nblk / 4, 70, 60, 5);
     random_phase(nblk / 4, 95, 80, 2);
-    random_phase(nblk - nblk / 4 * 3 - nblk / 20, 50, 50, 3);
+    // the clock gates forced open: the banks no block loads are cleared on every edge
+    test_en <= 1'b1;
+    random_phase(nblk / 20, 80, 70, 3);
+    test_en <= 1'b0;
+    random_phase(nblk - nblk / 4 * 3 - nblk / 20 * 2, 50, 50, 3);
+    purge_per_mille = 0;
     fips197();
     idle(1);
 
-    // drain
+    // drain, then a purge of the idle unit: every bank must be zero
     while (expq.size() > 0) @(posedge clk_i);
+    idle(20);
+    key_purge_while_idle();
     idle(200);
     if (n_in != n_out + n_flushed) begin
       fail($sformatf("%0d inputs, %0d outputs, %0d dropped by the reset", n_in, n_out, n_flushed));
@@ -309,6 +508,14 @@ module tb_jice_aes;
              n_flushed, n_active);
     $display("jice_aes: %0d cycles of in_ready_o low with a slot waiting", n_backpressure);
     if (!Unrolled && n_backpressure == 0) fail("the iterative unit never held back an input");
+    $display("jice_aes: %0d purge edges checked (%0d with blocks in flight, %0d idle), %0d edges",
+             n_purge, n_purge_busy, n_purge_idle, n_test_en, " with test_en_i");
+    $display("jice_aes: bank checks: %0d zero after a purge or with test_en_i, %0d held", n_zero,
+             n_held);
+    if (n_purge_busy == 0 || n_purge_idle == 0 || n_test_en == 0 || n_zero == 0 ||
+        n_held == 0) begin
+      fail("the run missed a purge in traffic, a purge while idle, the test enable or held banks");
+    end
     $display("jice_aes: active blocks of AES-128/192/256: %0d/%0d/%0d, latency %0d..%0d cycles",
              n_size[0], n_size[1], n_size[2], lat_min, lat_max);
     if (errors == 0) $display("TEST PASSED");

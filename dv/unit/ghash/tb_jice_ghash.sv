@@ -14,8 +14,9 @@
 // been offered and, for a first block, its H powers; one slot per cycle, inline block first,
 // then a lent slot, then a look-aside block; a hash is valid L cycles after its last block left
 // (as its last product leaves), a lent result L + 1 cycles after its slot. A cycle watchdog and
-// a stall watchdog end the test. Plusargs: +seed=N, +hashes=N (hashes of the random sections),
-// +max_cycles=N, +verbose.
+// a stall watchdog end the test. Last, key purge pulses under traffic (results still checked);
+// then, idle, edges with test_en_i set, and a purge: after each, the registers holding H powers or
+// products (nonzero before) must be zero. Plusargs: +seed=N, +hashes=N, +max_cycles=N, +verbose.
 `include "jice_assert.svh"
 module tb_jice_ghash;
 
@@ -53,12 +54,18 @@ module tb_jice_ghash;
   logic [127:0]        lend_res;
   logic                lend_res_id;
   logic                busy;
+  logic                purge;     // key purge pulses (random in the random sections)
+  logic                test_en;   // clock gates forced open (one idle phase)
+  bit                  purge_on;
+  bit                  purge_force;
 
   jice_ghash #(
     .Cfg(TbCfg)
   ) u_dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .test_en_i       (test_en),
+    .purge_i         (purge),
     .blk_valid_i     (blk_valid),
     .blk_ready_o     (blk_ready),
     .blk_i           (blk),
@@ -82,6 +89,45 @@ module tb_jice_ghash;
 
   longint cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;
+
+  // Key purge pulses at random: registers with work of a hash in flight must keep it (every
+  // result is still checked), idle ones are zeroed (probed after the last section)
+  int unsigned n_purge = 0;
+  always @(posedge clk_i) begin
+    purge <= purge_force || (purge_on && ($urandom_range(99, 0) < 3));
+    if (purge) n_purge++;
+  end
+
+  // Registers that hold H powers or products: zero after a purge with nothing in flight, and
+  // after idle edges with test_en_i set (every gate open, nothing loaded)
+  function automatic int unsigned count_h_regs_nonzero();
+    int unsigned n;
+    bit [127:0]  regs[$];
+    n = 0;
+    regs.push_back(u_dut.g_next_acc[0].copy_q);
+    regs.push_back(u_dut.g_next_acc[1].copy_q);
+    regs.push_back(u_dut.next_acc_iv_q);
+    regs.push_back(u_dut.res_q);
+    regs.push_back(u_dut.u_mul.p_q);
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      regs.push_back(u_dut.iv_acc_q[j]);
+      for (int unsigned s = 0; s < Streams; s++) begin
+        for (int unsigned k = 0; k < 2; k++) regs.push_back(u_dut.acc_q[s][k][j]);
+      end
+    end
+    foreach (regs[i]) begin
+      if (regs[i] != '0) n++;
+    end
+    if (u_dut.g_stream[0].u_lookahead.hpow_q != '0) n++;
+    if (u_dut.g_stream[1].u_lookahead.hpow_q != '0) n++;
+    return n;
+  endfunction
+
+  task automatic check_cleared(string what);
+    int unsigned n;
+    n = count_h_regs_nonzero();
+    if (n != 0) fail($sformatf("%s: %0d registers of the probe list not zero", what, n));
+  endtask
 
   // Stimulus and expectations
   jice_ghash_tb_hash data_q      [Streams][$];  // data hashes per stream in issue order
@@ -110,6 +156,27 @@ module tb_jice_ghash;
     errors++;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
   endfunction
+
+  // With JICE_ASAP7_CELLS every clock gate is the platform's ICG cell (model in dv/tech/asap7).
+  // The specification's count (ghash.rst, "Clock gates and key purge"): L multiplier banks, 5q
+  // lane accumulators, 3 accumulator copies, 2 power registers, 2 (q - 1) look-ahead entries and
+  // the lent result register.
+`ifdef JICE_ASAP7_CELLS
+  string dut_scope;
+
+  initial dut_scope = $sformatf("%m.u_dut");
+
+  initial begin
+    int unsigned n_icg;
+    int unsigned n_exp;
+    #1;
+    n_exp = MulStages + 5 * Lanes + 3 + 2 + 2 * (Lanes - 1) + 1;
+    n_icg = jice_asap7_model_pkg::count_instances("ICGx1_ASAP7_75t_R", dut_scope);
+    $display("jice_ghash: JICE_ASAP7_CELLS: %0d ICG cell models below u_dut (%0d expected)", n_icg,
+             n_exp);
+    if (n_icg != n_exp) fail("JICE_ASAP7_CELLS: ICG cell count differs from the specification");
+  end
+`endif
 
   // Handshake contracts of the testbench's own drivers (checked in the monitor: valid holds and
   // the payload is stable while ready is low)
@@ -476,7 +543,10 @@ module tb_jice_ghash;
     lend_valid = 1'b0;
     lend       = '0;
     lend_id    = 1'b0;
-    rst_ni     = 1'b0;
+    purge_on    = 1'b0;
+    purge_force = 1'b0;
+    test_en     = 1'b0;
+    rst_ni      = 1'b0;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
     repeat (3) @(posedge clk_i);
@@ -527,6 +597,35 @@ module tb_jice_ghash;
     section("random gaps", lens, 2'b11, 4, 25, 5, 1'b0, 1'b0);
     section("random with lent slots", lens, 2'b11, 4, 25, 5, 1'b1, 1'b0);
     section("random, dense", lens, 2'b11, 1, 5, 2, 1'b1, 1'b0);
+
+    // Key purge pulses under traffic (no result may change), then one with nothing in flight:
+    // every power, accumulator, copy and result register is zero after it
+    purge_on = 1'b1;
+    section("random with key purges", lens, 2'b11, 2, 10, 3, 1'b1, 1'b0);
+    purge_on = 1'b0;
+    repeat (20) @(posedge clk_i);
+    if (n_purge == 0) fail("no key purge pulse");
+    // A few hashes without purges (a random pulse may have cleared everything), then idle with
+    // their values still in the registers: test_en_i opens every gate, and the registers that
+    // nothing loads take zero (test_en_i reaches each of their gates)
+    lens.delete();
+    for (int unsigned n = 1; n <= 2 * Lanes + 1; n++) lens.push_back(n);
+    section("random before the scan check", lens, 2'b11, 2, 10, 3, 1'b1, 1'b0);
+    repeat (20) @(posedge clk_i);
+    if (count_h_regs_nonzero() == 0) fail("scan check: no register holds a value to clear");
+    test_en = 1'b1;
+    repeat (2) @(posedge clk_i);
+    test_en = 1'b0;
+    @(posedge clk_i);
+    check_cleared("test_en_i with the unit idle");
+    section("random after the scan check", lens, 2'b11, 2, 10, 3, 1'b1, 1'b0);
+    repeat (20) @(posedge clk_i);
+    if (count_h_regs_nonzero() == 0) fail("purge check: no register holds a value to clear");
+    purge_force = 1'b1;
+    @(posedge clk_i);
+    purge_force = 1'b0;
+    repeat (3) @(posedge clk_i);
+    check_cleared("purge with the unit idle");
 
     for (int unsigned s = 0; s < Streams; s++) begin
       if (n_hash[s] != data_q[s].size()) begin

@@ -50,6 +50,8 @@ module tb_jice_ghash_badparam;
   ) u_dut (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .test_en_i        (1'b0),
+    .purge_i          (1'b0),
     .blk_valid_i      (2'b00),
     .blk_ready_o      (blk_ready),
     .blk_i            (blk),
