@@ -5,9 +5,9 @@ Cycle budget of the targets
 The four zonal-gateway targets of the requirements, counted per job against a memory with a
 50-cycle read latency, a 128-bit bus, q = 4, L = 4 and the AES-256 pipeline latency of
 ``jice_aes`` (LA = 56 cycles: 14 rounds of four stages, the initial AddRoundKey folded into the
-first stage; ``aes.rst`` gives the latency of every key-size set). The measured figures are
+first stage; "AES pipeline" gives the latency of every key-size set). The measured figures are
 printed by ``make perf`` (``PERF`` lines) and listed in the README; a missed target stands in
-``known-issues.rst``.
+"Known issues".
 
 Resources per job
 =================
@@ -59,31 +59,46 @@ Three more decisions came from measuring this target (``make perf``, probe of th
 handshakes): the read DMA frees a bus ID when the burst's last beat arrives, not when its data
 has drained from the reorder buffer (bursts waiting for the formatter held all 16 IDs); the
 formatter buffers its context requests for every job it holds (a two-entry FIFO stopped its
-intake behind the context path); and it buffers eight read words ahead of the block assembler,
-so the cycles it spends on J0 and LEN items do not stop the shared read stream.
+intake behind the context path); and it buffers the AAD, text and tag blocks of the read stream
+(sixteen blocks behind the block assembler), so the cycles it spends on J0 and LEN items do not
+stop the shared read stream and the IV blocks of the following jobs reach its IV-hash sequencer.
 
-The key changes on every job at no cost: the context (key and H powers) is read once per job by
-the formatter's request side ahead of the job's data, each AES block carries its own key through
-the pipeline, and the H powers of each hash travel to GHASH beside its first block. Jobs in
-flight: a job tag is held from the formatter's read issue to the job result, through the read
-latency, the items, the AES pipeline and GHASH, about 125 to 135 cycles, so about 13 tags at one
-job per 10 cycles. With 16 tags the queueing around that mean held the rate at 11.8 cycles per
-job (``make perf`` with MaxJobs = 16); zonal-gateway therefore has 32 tags (MaxJobs); the
-write DMA keeps more jobs (data written, responses pending): its job table holds 2 x MaxJobs
-jobs. Each queue, served once per 80 cycles with weight 1, holds four prefetched descriptors,
-which cover far more than the 50-cycle fetch.
+IVs other than 96 bits: the formatter's IV-hash sequencer takes the context responses and sends
+the IV hashes up to four jobs ahead of its item generator ("Job formatter", section "Timing and
+throughput"), so a 64-byte job with a 1- to 16-byte IV in the descriptor costs what a 96-bit-IV
+job costs (9 R beats, 2 more lent GHASH slots in a multiplier that has 10 slots per job); an IV
+read through its pointer adds ceil(IV_LEN / 16) R beats, 13 for a 64-byte IV, which then bound
+the job rate to 13 cycles (the budget of this target assumes the IV in the descriptor, as
+above).
+
+The key changes on every job at no cost: the context (key and H powers) is read once per job by the
+formatter's request side ahead of the job's data, each AES block carries its own key through the
+pipeline, and the H powers of each job are written once into the crypto core's table by job tag and
+read by GHASH as the hash's first block issues ("Crypto core", section "H powers by reference"). The
+core takes one item per cycle for any job length: GMAC-only and empty jobs back to back run at 2.53
+cycles per job for 2.52 items per job in ``dv/unit/core`` (one job per 6 cycles behind the H-power
+FIFO before); in the engine the context store's one formatter read per 3 cycles bounds such jobs to
+one per 3 cycles, and ``top_perf`` measured 5.304 cycles per empty job and 8.193 per GMAC-only job
+with 64 bytes of AAD (INFO lines, eight queues): the rate of those jobs is set before the core. Jobs
+in flight: a job tag is held from the formatter's read issue to the job result, through the read
+latency, the items, the AES pipeline and GHASH, about 125 to 135 cycles, so about 13 tags at one job
+per 10 cycles. With 16 tags the queueing around that mean held the rate at 11.8 cycles per job
+(``make perf`` with MaxJobs = 16); zonal-gateway therefore has 32 tags (MaxJobs); the write DMA
+keeps more jobs (data written, responses pending): its job table holds 2 x MaxJobs jobs. Each queue,
+served once per 80 cycles with weight 1, holds four prefetched descriptors, which cover far more
+than the 50-cycle fetch.
 
 Target 3: inline, 72 cycles from the first ingress beat to the first egress beat (AES-256)
 ==========================================================================================
 
-The budget and the structure that sets it are in the inline port specification
-(``inline.rst``, sections "Latency and priority" and "Microarchitecture"): context read, J0 into
-the crypto core at cycle 4, and the egress holding a frame's first beat until its tail (ICV,
-status) is sure to be ready, 68 cycles after the J0 item. Measured by ``make perf`` (README,
-"Measured results"): 72 cycles from the first ingress beat to the first egress beat of a
-protected AES-256 frame, idle and under look-aside AES-256 saturation, against the target of 72:
-met, with no cycle to spare (73 before the hold followed the crypto core's shorter result
-latency); 76 cycles for a validated frame.
+The budget and the structure that sets it are in the inline port specification ("Inline stream
+port", sections "Latency and priority" and "Microarchitecture"): context read, J0 into the crypto
+core at cycle 4, and the egress holding a frame's first beat until its tail (ICV, status) is sure to
+be ready, 68 cycles after the J0 item. Measured by ``make perf`` (README, "Measured results"): 72
+cycles from the first ingress beat to the first egress beat of a protected AES-256 frame, idle and
+under look-aside AES-256 saturation, against the target of 72: met, with no cycle to spare (73
+before the hold followed the crypto core's shorter result latency); 78 cycles for a validated frame
+(INFO, ``top_perf`` on the current RTL; 76 in an earlier run).
 
 What the crypto core contributes, measured by ``dv/unit/core`` (``make test``; zonal-gateway,
 look-aside items offered in every cycle): every inline item enters the AES in the cycle it is
@@ -94,13 +109,13 @@ taken -> output block valid 57 cycles = LA + 1.
 Target 4: the ICV within 16 cycles of the last payload beat
 ===========================================================
 
-The tail is budgeted in the inline port specification (``inline.rst``, sections "Latency and
+The tail is budgeted in the inline port specification ("Inline stream port", sections "Latency and
 priority" and "Microarchitecture"). The crypto core gives the frame result LA + q + L = 64
 cycles after the LEN item entered it (AES, the frame's last q - 1 blocks and LEN through the GHASH
 look-ahead, the multiplier, the tag unit's output register), which ``dv/unit/core``
 (``make test``) measures for every frame of at least q hash blocks with look-aside items
-saturating the core; the port's egress hold still assumes LA + q + L + 1 = 65, one cycle more
-than needed, which is the cycle target 3 misses. Measured by ``make perf``
+saturating the core; the port's egress hold follows that latency (protect: LA + q + L + 4 = 68
+cycles after J0, the figure of target 3). Measured by ``make perf``
 (README, "Measured results"): the egress beat of the last ICV byte follows that of the last
 payload byte by 1 cycle, idle and loaded (2 cycles at body-controller).
 

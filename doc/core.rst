@@ -2,21 +2,37 @@
 Crypto core (``rtl/core``, ``rtl/tag``)
 =========================================
 
-``jice_gcm_core`` takes two item streams, the look-aside jobs of the formatter and the inline
-frames of the inline port, and turns them into output blocks and one result per job or frame on
-the stream's own outputs. It holds the AES pipeline (``jice_aes``), the GHASH unit
-(``jice_ghash``, doc/ghash.rst), the delay FIFO beside the AES, one output side per stream
-(``jice_gcm_out``: credits, FIFOs and a tag unit ``jice_tag``), the look-aside GHASH pending
-FIFO, the H-power FIFOs, the lent-slot arbitration and the clock gate of the AES and GHASH.
+``jice_gcm_core`` takes two item streams, the look-aside jobs of the formatter and the inline frames
+of the inline port, and turns them into output blocks and one result per job or frame on the
+stream's own outputs. It holds the AES pipeline (``jice_aes``), the GHASH unit (``jice_ghash``,
+specified in "GHASH unit"), the delay FIFO beside the AES, one output side per stream
+(``jice_gcm_out``: credits, FIFOs and a tag unit ``jice_tag``), the look-aside GHASH pending FIFO,
+the H-power tables, the lent GHASH slots and the clock gate of the AES and GHASH.
 
-Modules: ``jice_gcm_core`` (the core), ``jice_gcm_out`` (output side of one stream),
-``jice_gcm_credit`` (credit counter), ``jice_ram_fifo`` (RAM FIFO with a prefetched flop
-output), ``jice_gcm_core_pkg`` (what does not depend on the configuration; the depths are
-localparams of ``jice_gcm_core`` from its parameter ``Cfg``), ``jice_tag`` (tag unit,
-``rtl/tag``). References: NIST SP 800-38D, sections 6.5 (GCTR), 7.1 and 7.2 (tag, truncation,
-verification); "A Design of High-Performance AES-GCM Authenticated Encryption Hardware Core in
-90 nm CMOS Process" (translated title), section on clock gating; the inline port specification
-(doc/inline.rst), section "Interfaces".
+Modules, one per file, listed in ``rtl/core/core.f``:
+
+======================  ==========================================================================
+Module                  Function
+======================  ==========================================================================
+``jice_gcm_core``       the core: AES, delay FIFO, keystream XOR and dispatch by stream, pending
+                        FIFO, GHASH, clock gate, activity and idle
+``jice_gcm_admit``      AES input arbitration: inline item, lent AES slot, look-aside item
+``jice_gcm_hpow``       H-power tables: look-aside sets by job tag, inline sets in frame order
+``jice_gcm_lend``       lent GHASH slots: round robin of IV hash and raw products, slot register
+``jice_gcm_out``        output side of one stream: credits, output-block and job-info FIFOs
+``jice_gcm_credit``     credit counter of one FIFO written without a stall
+``jice_gcm_fifo``       delay, output-block and job-info FIFO: gated flop entries up to 16 entries
+                        and 4,096 bits, RAM storage above
+``jice_tag``            tag unit (``rtl/tag``): E(K,J0) and hash entries, compare, result register
+``jice_gcm_core_pkg``   what does not depend on the configuration; the depths are localparams of
+                        ``jice_gcm_core`` from its parameter ``Cfg``
+======================  ==========================================================================
+
+The common cells ``jice_ram_fifo``, ``jice_gated_fifo``, ``jice_ram_2p``, ``jice_rr_arb`` and
+``jice_clk_gate`` come from ``rtl/common``. References: NIST SP 800-38D, sections 6.5 (GCTR), 7.1
+and 7.2 (tag, truncation, verification); "A Design of High-Performance AES-GCM Authenticated
+Encryption Hardware Core in 90 nm CMOS Process" (translated title), section on clock gating; the
+inline port specification ("Inline stream port"), section "Interfaces".
 
 Data flow
 =========
@@ -29,19 +45,21 @@ Data flow
                                        +--> delay FIFO (stream, item) --> dispatch by stream
                                                                               |
         +------------------- look-aside: u_la_out -------------------+       |
-        |  output-block FIFO -> oblk, E(K,J0), info, hash FIFOs,     |<------+
+        |  output-block FIFO -> oblk, tag-unit entries, info FIFO,   |<------+
         |  jice_tag -> jres, credits                                 |       |
         +------------------------------------------------------------+       |
         +------------------- inline: u_inl_out ----------------------+       |
-        |  output-block FIFO -> inl_oblk, E(K,J0), info, hash FIFOs, |<------+
+        |  output-block FIFO -> inl_oblk, tag entries, info FIFO,    |<------+
         |  jice_tag -> inl_res, credits                              |       |
         +------------------------------------------------------------+       |
                                                                               | AAD, TEXT, LEN
       look-aside blocks -> GHASH pending FIFO --> jice_ghash (stream 0)  <----+
       inline blocks ----------------------------> jice_ghash (stream 1)
-      hpow -> H-power FIFO (stream 0), inl_hpow -> inline H-power FIFO (stream 1)
-      ivh, hk_mul --> round robin --> spill --> lent slots of jice_ghash
-      jice_ghash hash of stream s --> hash input of the stream's output side
+      hpow (job tag) -> look-aside H-power table --+--> GHASH H-power port (stream 0)
+        first-block tags (AES output) -------------+
+      inl_hpow -> inline H-power ring -------------> GHASH H-power port (stream 1)
+      ivh, hk_mul --> jice_gcm_lend (round robin, slot register) --> lent slots of jice_ghash
+      jice_ghash hash of stream s --> tag unit of the stream's output side
 
 Each admitted item enters the AES (its counter block and key; the cipher datapath is enabled for
 J0 and TEXT only, ``in_active_i``) and, in the same cycle, the delay FIFO (the item and its
@@ -86,25 +104,84 @@ GHASH and the lent slots
 
 Both streams give GHASH first and last flags only; each stream's look-ahead in ``jice_ghash``
 selects the tail powers. The multiplier takes an inline block first, then a lent slot, then a
-look-aside block (doc/ghash.rst, "Streams and slot priority"). An inline block therefore never
-waits at GHASH and the inline stream has no pending FIFO (an assertion checks that GHASH takes
-every inline block in the cycle it leaves the AES). Look-aside blocks wait in the pending FIFO.
-The lent GHASH sources ``ivh`` (formatter IV hash, lend id 0) and ``hk_mul`` (H-power raw
-product, lend id 1) share the GHASH lend port through ``jice_rr_arb`` and a spill register; the
-results return on ``ivh_res`` and ``hk_mul_res`` by id. The H powers of each data hash wait in
-the stream's H-power FIFO and enter GHASH as the hash's first block leaves the look-ahead.
+look-aside block ("GHASH unit", section "Streams and slot priority"). An inline block therefore
+never waits at GHASH and the inline stream has no pending FIFO (an assertion checks that GHASH takes
+every inline block in the cycle it leaves the AES). Look-aside blocks wait in the pending FIFO. The
+lent GHASH sources ``ivh`` (formatter IV hash, lend id 0) and ``hk_mul`` (H-power raw product, lend
+id 1) share the GHASH lend port through ``jice_gcm_lend`` (``jice_rr_arb`` and a two-entry slot
+register, the common ``jice_gated_spill_reg`` with ``key_purge_i`` as its clear); the results
+return on ``ivh_res`` and ``hk_mul_res`` by id.
+
+H powers by reference
+---------------------
+
+A data hash needs H^1..H^q from its first block on. They are not copied per job through a FIFO:
+each set is written once into a table of ``jice_gcm_hpow`` and read by GHASH in the cycle before
+the hash's first block can issue.
+
+* Look-aside: a table of ``Cfg.MaxJobs`` entries indexed by job tag. The formatter writes the
+  set of a job with its tag (``hpow_job_i``) when it has the job's context response, no later
+  than the job's first hash item. When a first hash block leaves the AES its tag (``item.job``)
+  enters a tag FIFO (first-block tags, PendDepth + q entries: the blocks between the AES output
+  and their issue are in the pending FIFO or the look-ahead). The table's read register holds
+  the set of the FIFO head; it reads the next head's entry in the cycle GHASH takes the current
+  set, so one-block hashes back to back find their powers at the GHASH port in every cycle.
+* Inline: frames carry no job tag but come in order, so their sets go to a ring of
+  InlHpowSlots entries in frame order, read in the same way (the head's set is read as soon as
+  it is written; the inline port offers a frame's set with J0, long before its first block
+  leaves the AES).
+
+Why a table by job tag rather than a "same powers as the previous hash" bit: the key, and with it
+H, may change on every job (the key-change target moves every job to another context), so such
+a bit would leave most sets copied. The job tag is already on every item; the formatter holds a
+tag from before its job's push until after its job's result, so an entry is never rewritten
+before its hash has started and the table needs no credit and no ready beyond one cycle; and the
+tag lets assertions follow each entry (written once while free, its first block seen once after
+the write, taken once). Cost at zonal-gateway: 32 x 512 bits of register-file macros for the
+look-aside table and 12 x 512 for the inline ring, against 10 + 12 entries of RAM and 2 x 3 x 512
+flops of output stage for the two FIFOs before.
+
+Key change. A set is the copy of H^1..H^q that the job's own context response carried: the formatter
+writes it when that response arrives (the same response gives the job's key, which travels with
+every AES block of the job), and the inline port writes a frame's set from the frame's start
+response. The table is read by job tag and the ring in frame order, never by context, so a later
+install of the same context cannot reach a job already formatted: its set stays in its entry until
+its first block issues, and GHASH keeps it in the stream's power register for the whole hash. Timing
+of an install against the core, in order (context store specification, "Drain after the write"): the
+store writes the new key and powers; jobs and frames whose context read came before the write go on
+with the old set and key, those after it read the new ones; the store waits until the results of the
+former have left the core, pulses ``key_purge_i`` (the core clears its idle copies, section "Key
+material") and then answers KLR_OK. Jobs from before and after the write may be in the core
+together, each with its own set and key; nothing in the core is shared between them but the entries'
+addresses. ``dv/unit/core`` gives every job a key and H of its own (a new random key per job) and
+checks every tag against the reference model, so a set used for the wrong hash gives a wrong tag.
+
+A look-aside entry is zeroed in the cycle after GHASH took it (the write port then refuses a set:
+``hpow_ready_o`` low for one cycle after a take), an inline entry in the first cycle without a set
+to write (``inl_hpow_ready_o`` never waits for it), and after reset every entry of both tables is
+zeroed, one per cycle, with both write ports refusing sets for max(MaxJobs, InlHpowSlots) cycles (a
+reset under traffic would otherwise leave the sets of the lost jobs). The tables therefore hold only
+the sets of hashes that have not started. Rate: GMAC-only jobs (J0, AAD, LEN) and empty jobs (J0,
+LEN) back to back run at one item per cycle, measured by ``dv/unit/core`` (section "GMAC-only and
+empty jobs": 2.530 cycles per job for 2.523 items per job); the H-power FIFO of 10 sets allowed only
+about one job per 6 cycles, as each set waited the AES latency and the look-ahead (about 60 cycles)
+for its hash. In the engine the context store's one formatter read per 3 cycles bounds such jobs to
+one per 3 cycles.
 
 Tag unit
 ========
 
-Each stream's output side has its own ``jice_tag``. It takes, per job in order, the job info item
-and, unless the info is ITEM_END, one E(K,J0) block and one hash, all in the same cycle.
-Formatter contract: a normal job sends J0 first, then AAD and TEXT items, then LEN
-(``hash_last``) and, when decrypting, TAG; ``job_last`` is on LEN (encryption, GMAC) or TAG
-(decryption). A job whose status is decided before the crypto (malformed, descriptor read error;
-no key if the formatter sends it so) sends one ITEM_END item and has no E(K,J0) and no hash. Any
-other job has both, also when its status is an error (read error on a data word, no key with the
-full item sequence): ``kind != ITEM_END`` decides. Inline contract (doc/inline.rst,
+Each stream's output side has its own ``jice_tag``. E(K,J0) and the hash of a job share one entry:
+J0 leaving the AES pushes E(K,J0) into the next entry (its credit was taken at J0's admission), and
+a hash from GHASH is XORed into the oldest entry that has none, which then holds the tag block hash
+XOR E(K,J0). The unit takes, per job in order, the job info item and, unless the info is ITEM_END,
+the head entry's tag block, or the head entry XOR the hash arriving in that cycle (straight from
+GHASH into the compare). Formatter contract: a normal job sends J0 first, then AAD and TEXT items,
+then LEN (``hash_last``) and, when decrypting, TAG; ``job_last`` is on LEN (encryption, GMAC) or TAG
+(decryption). A job whose status is decided before the crypto (malformed, descriptor read error; no
+key if the formatter sends it so) sends one ITEM_END item and has no E(K,J0) and no hash. Any other
+job has both, also when its status is an error (read error on a data word, no key with the full item
+sequence): ``kind != ITEM_END`` decides. Inline contract ("Inline stream port", section
 "Interfaces"): J0, AAD, TEXT, LEN and (validate) TAG items of one frame, ``tag_len`` 16,
 ``job_last`` on LEN (protect) or TAG (validate), status ST_OK; a frame with a start error sends
 nothing (an assertion rejects an inline END item or another tag length).
@@ -114,15 +191,18 @@ returned in ``jres.tag`` in bus order (byte 0 at [7:0]) with the bytes past ``ta
 encryption and GMAC jobs with status ST_OK (inline: the ICV of a protected frame). Decryption:
 ``diff`` = (computed XOR expected) AND mask(tag_len) over all 16 bytes, OR-reduced, in one cycle;
 the time does not depend on the data or on the position of a difference. A difference gives
-ST_AUTH_FAIL when the status is ST_OK; an error status from the items wins. Decryption and error
-results carry a zero tag. ``detail`` and ``tag_len`` come from the info item. The result goes
-through a spill register (``jice_spill_reg``): ``jres_valid_o`` one cycle after the join, one job
-per cycle, no combinational path from ``jres_ready_i`` to the inputs. A hash enters the tag unit
-straight from GHASH, in the cycle its last product leaves the multiplier (summed with the other
-lanes, not registered in GHASH), when none waits in the stream's hash FIFO; an offered hash that
-is not taken is pushed, so the tag unit sees it again unchanged; otherwise the hashes go through
-the FIFO in order. The tag unit's output register is then the first register after the
-multiplier's product register.
+ST_AUTH_FAIL when the status is ST_OK; an error status from the items wins. A tag length outside SP
+800-38D (4, 8, 12 to 16 bytes) gives ST_AUTH_FAIL as well, as a mask of zero bytes would pass any
+tag; the scheduler rejects such descriptors as malformed, so this never happens through the ports,
+and an assertion (``TagLenLegal_A``) reports a job with crypto work that carries one. Decryption and
+error results carry a zero tag. ``detail`` and ``tag_len`` come from the info item. The result goes
+through a two-entry output register (the common ``jice_gated_spill_reg``, never cleared: a result
+holds no key material): ``jres_valid_o`` one cycle after the join, one job per cycle, no
+combinational path from ``jres_ready_i`` to the inputs. The hash enters the compare in the cycle
+its last product leaves the multiplier (summed with the other lanes, not registered in GHASH) when
+no earlier hash waits in an entry; the tag unit's output register is then the first register after
+the multiplier's product register. A hash that is not joined at once stays in its entry, which
+before held a second 128-bit FIFO per stream.
 
 Credits and FIFO depths
 =======================
@@ -138,90 +218,205 @@ latency whatever the outputs do. Assertions: a credit is taken only while one is
 returned above the depth, every FIFO push finds room, a hash or an output block arrives only while
 its credit is out.
 
-====================  ============  ============  ============================================
-FIFO                  zonal-gw.     body-ctrl.    Depth and why
-====================  ============  ============  ============================================
-delay (stream, item)  60, RAM       8, flops      AES slots in flight (56 unrolled, 4 iterative)
-                                                  + 4; admission needs its ``in_ready``
-output blocks (each   60, RAM       8, flops      credit loop of a TEXT item: LA + 2 cycles
-stream)                                           (AES, push, pop, credit return); 1 item/cycle
-                                                  sustained with ``oblk_ready`` high
-look-aside E(K,J0),   32 each       8 each        MaxJobs: one entry per job tag, so the
-info, hash            (info: RAM)                 credits never stop the formatter below the
-                                                  job-tag limit
-inline E(K,J0),       12 each       3 each        frames of the shortest frame (64 bytes: six
-info, hash                                        items) that enter while one frame holds its
-                                                  E(K,J0) credit: ceil((in flight + q + L + 2
-                                                  + 6) / 6), one item per cycle
-look-aside H powers   10, RAM       3             one hash per 8 items in the AES, the pending
-                                                  stage and the q - 1 look-ahead, + 2: a
-                                                  64-byte job with 16 bytes of AAD (7 or 8
-                                                  items) runs at 1 item per cycle
-inline H powers       12, RAM       3             shortest frames (six items) from the push
-                                                  (up to two cycles before J0) to the first
-                                                  block leaving the look-ahead (in flight + q +
-                                                  3 cycles), + 1
-GHASH pending         10            8             LendBurst + 1 + q, no credit, see below
-====================  ============  ============  ============================================
+Every depth is a localparam of ``jice_gcm_core`` computed from ``Cfg``: the AES variant's blocks
+in flight B (``jice_aes_max_in_flight``: LA = 56 for the unrolled AES-256 pipeline, 4 for the
+iterative unit, whatever its latency), q, L, ``Cfg.MaxJobs`` and the shortest inline frame
+(MinFrameItems = 6 items, a 64-byte frame).
 
-The FIFOs with more than 16 entries or more than 4,096 bits (``jice_ram_fifo``; the
-synthesis flow refuses larger flop arrays) keep their entries in a ``jice_ram_2p`` and prefetch
+=====================  ===========  ===========  ==============================================
+Buffer                 zonal-gw.    body-ctrl.   Depth and why
+=====================  ===========  ===========  ==============================================
+delay (stream, item)   57, RAM      5, flops     B + 1: it holds exactly the items in the AES
+                                                 (at most B) and its fill level is registered,
+                                                 so the entry pushed while the oldest leaves
+                                                 needs one more; it never refuses an item (an
+                                                 assertion checks it), so admission does not
+                                                 wait for it
+output blocks (each    58, RAM      6, flops     B + 2: a TEXT item's credit is out from its
+stream)                                          admission through the AES (at most B blocks
+                                                 in flight) to its pop one cycle after the push
+                                                 and the return one cycle later; one item per
+                                                 cycle sustained with ``oblk_ready`` high
+look-aside tag-unit    32, flops    8, flops     MaxJobs: one per job tag, so the credits never
+entries, job infos     (info: RAM)               stop the formatter below the job-tag limit;
+                                                 32 x 128 = 4,096 bits of entries stay flops
+                                                 (the flow's limit is over 4,096), each with
+                                                 its own clock gate
+inline tag-unit        12, flops    3, flops     frames of six items that enter while one frame
+entries, job infos                               holds its entry: ceil((B + q + L + 2 + 6) / 6)
+look-aside H-power     32 x 512,    8 x 256,     MaxJobs: indexed by job tag (see "H powers by
+table                  RAM          flops        reference"), no credit
+first-block tags       14 x 5 bits  10 x 3 bits  PendDepth + q: first blocks wait only in the
+                                                 pending FIFO and the look-ahead
+inline H-power ring    12 x 512,    3 x 256,     six-item frames from the push (up to two
+                       RAM          flops        cycles before J0) to the first block leaving
+                                                 the look-ahead (B + q + 3 cycles), + 1
+GHASH pending          10           8            LendBurst + 1 + q, no credit, see below
+=====================  ===========  ===========  ==============================================
+
+"flops" in this table are flop entries each on its own clock gate (``jice_gated_fifo``, the tag
+unit's entries, the pending FIFO), except the H-power tables at body-controller, which are the
+flop mapping of ``jice_ram_2p`` (a write enable per word, no clock gate); "RAM" is a
+``jice_ram_2p`` behind the RAM wrapper (ASAP7 register-file macros in synthesis).
+
+Before this sizing the delay and output FIFOs held B + 4 entries (eight at body-controller, where
+the iterative AES holds at most four blocks), each stream had a separate 128-bit hash FIFO beside
+its E(K,J0) FIFO, and the H powers went through two RAM FIFOs with three-entry 512-bit flop
+output stages. Saved at zonal-gateway: 3 + 2 + 2 delay and output entries, 44 x 128 hash-FIFO
+flops and 3,072 H-power flops; at body-controller 3 + 2 + 2 entries and 11 x 128 flops.
+
+``jice_gcm_fifo`` builds each delay, output-block and job-info FIFO of up to 16 entries and
+4,096 bits as a ``jice_gated_fifo`` (flop entries, each on its own clock gate, output the cycle
+after the push). The FIFOs with more than 16 entries or more than 4,096 bits (``jice_ram_fifo``;
+the synthesis flow refuses larger flop arrays) keep their entries in a ``jice_ram_2p`` and prefetch
 them into a three-entry flop stage; an entry that finds the RAM empty bypasses it (output the
 next cycle, otherwise three cycles through the RAM), so the delay FIFO head is ready at the AES
 output (AES latency >= 4, checked at elaboration) and an output block leaves LA + 1 cycles after
-its item entered. The H powers are needed only when their hash's first block leaves the
-look-ahead, at least LA cycles after the push, and a job's info only with its hash. Inline
-frames shorter than 64 bytes (the inline port accepts down to the AAD length) are served too, at
-a rate the inline credits bound.
+its item entered. A job's info is needed only with its hash. Inline frames shorter than 64 bytes
+(the inline port accepts down to the AAD length) are served too, at a rate the inline credits
+bound.
 
-GHASH pending FIFO (look-aside): C blocks, PendDepth = LendBurst + 1 + q entries (LendBurst =
-5). A lent slot is offered to GHASH only while C < LendBurst + 1; a slot offered and kept waiting
-by inline blocks stays offered (``lend_hold_q``, so the GHASH port holds valid). Bound: take
-Theta = C + (blocks in the inline look-ahead, at most q - 1). A look-aside block arrives only in a
-cycle without an inline arrival; in such a cycle either the look-aside head issues (C does not
+GHASH pending FIFO (look-aside): C blocks, PendDepth = LendBurst + 1 + q entries (LendBurst = 5). A
+lent slot is offered to GHASH only while C < LendBurst + 1; a slot offered and kept waiting by
+inline blocks stays offered (``hold_q`` of ``jice_gcm_lend``, so the GHASH port holds valid). Bound:
+take Theta = C + (blocks in the inline look-ahead, at most q - 1). A look-aside block arrives only
+in a cycle without an inline arrival; in such a cycle either the look-aside head issues (C does not
 grow), or an inline block issues from the look-ahead (C + 1, inline look-ahead - 1: Theta
 unchanged), or a lent slot takes the multiplier. Theta therefore grows, by at most one, only in a
 cycle with a lent slot, or with an inline block held while no look-aside block waits (C = 0), or
-with a look-aside block into an empty FIFO; a lent slot is offered only with C below the limit,
-and while it waits for inline blocks each cycle moves an inline block on and Theta does not
-grow. So Theta <= LendBurst + 1 + q - 1 and C never reaches
-PendDepth: no admission credit is needed, which an assertion checks on every push. A burst of up
-to LendBurst lent slots (an IV hash of a 64-byte IV is 5) has priority over look-aside blocks even
-while items stream (C = 1); a longer burst during a saturated look-aside stream continues at the
-rate of the stream's gaps (one per J0, TAG or END item).
+with a look-aside block into an empty FIFO; a lent slot is offered only with C below the limit, and
+while it waits for inline blocks each cycle moves an inline block on and Theta does not grow. So
+Theta <= LendBurst + 1 + q - 1 and C never reaches PendDepth: no admission credit is needed, which
+an assertion checks on every push. A burst of up to LendBurst lent slots (an IV hash of a 64-byte IV
+is 5) has priority over look-aside blocks even while items stream (C = 1); a longer burst during a
+saturated look-aside stream continues at the rate of the stream's gaps (one per J0, TAG or END
+item).
 
 The formatter and the inline port push the H powers of a hash no later than its first item; an
-assertion per stream counts the sets pushed against the first blocks reaching GHASH.
+assertion per stream counts the sets pushed against the first blocks reaching GHASH, and
+``jice_gcm_hpow`` checks each look-aside entry's life by job tag.
 
 Deadlock freedom: items of a stream are admitted in order, so the oldest job of a stream in any of
 its FIFOs has all its items admitted; its tag unit can join it as soon as its hash is out, which
 needs only GHASH (never blocked by an output: the look-aside stream waits for the inline one and
-for lent slots only, and those never wait for anything). The output blocks of a later job wait
+for lent slots only, and those never wait for anything; its H powers are in the table before its
+first item). The output blocks of a later job wait
 for credits only behind all items of earlier jobs of the same stream; the other stream is not
 involved.
 
 Clock gating
 ============
 
-The AES and GHASH run on ``jice_clk_gate`` output; FIFOs, credits, the arbiter, the spill
-register and the output sides run on ``clk_i`` (they have valid-driven enables). ``gate_en_q`` (a
-register, reset 1) enables the edge at the end of the current cycle. The core is active while an
-item of either stream, ``hk_aes`` or a granted-to-be lent slot is valid, ``inl_busy_i`` is set
-(the inline port holds a frame), an AES slot is in flight (counter of slots in minus slots out),
-the pending FIFO holds a block, or GHASH is busy (``busy_o``: a complete hash in a look-ahead, a
-slot in the multiplier, a result register set). A look-ahead that holds only an open hash keeps its
+The AES and GHASH run on the core-level ``jice_clk_gate`` output (``u_clk_gate``); FIFOs,
+credits, the arbiter, the lent-slot register, the H-power tables and the output sides run on
+``clk_i``. ``gate_en_q`` (a register, reset 1) enables the edge at the end of the current cycle;
+``key_purge_i`` (a register of the context store) opens the edge of its own cycle too, so the
+gated units clear their idle registers even while the core sleeps. The core is active while an
+item of either stream, ``hk_aes`` or an offered lent slot is valid, ``inl_busy_i`` is set (the
+inline port holds a frame), an AES slot is in flight (counter of slots in minus slots out), the
+pending FIFO holds a block, or GHASH is busy (``busy_o``: a complete hash in a look-ahead, a slot
+in the multiplier, a result register set). A look-ahead that holds only an open hash keeps its
 blocks with the clock stopped. After IdleCycles = 4 quiet cycles the gate closes. Wake-up: an
 input valid makes the core active; ``gate_en_q`` rises the next cycle, and the inputs into the
-gated units (the item readies, ``hk_aes_ready_o``, the lent-slot grant) are held low while it is
+gated units (the item readies, ``hk_aes_ready_o``, the lent-slot offer) are held low while it is
 clear, so the first item waits one cycle after an idle period of at least five cycles and never
 enters a stopped pipeline. The inline port raises ``inl_busy_i`` from a frame's first ingress
 beat, a few cycles before its J0 item, so an inline item never waits for the gate. Assertions: no
-AES input or output and no GHASH slot or result while the gate is clear. ``test_en_i`` forces the
-gate open.
+AES input or output and no GHASH slot or result while the gate is clear. ``test_en_i`` forces
+every gate open.
 
-``idle_o`` (registered): not active, no lent request or arbiter output pending, every credit of
-both streams home (all their FIFOs empty, nothing in flight), both H-power FIFOs empty and no
-result waiting on either stream.
+Inside, each wide register bank has its own ``jice_clk_gate``, opened only in a cycle it loads
+(or clears on a purge), instead of an enable multiplexer:
+
+==========================  ========================================  ==========================
+Bank                        Gate enable                               Width
+==========================  ========================================  ==========================
+GHASH multiplier banks      first bank: any block offered, complete   per boundary, "GHASH unit"
+(``jice_gf128_mul``)        hash held or lent slot offered; later     (1,980 bits at q = L = 4)
+                            banks: the slot valid of the bank
+GHASH lane accumulators     a product of the lane, or a purge         128, 4 per set, 2 sets
+                                                                      per stream, 4 IV lanes
+GHASH accumulator copies    a block offered or a complete hash held   128, per stream and IV
+(``next_acc``)              per stream, a product, a purge
+GHASH power registers       H powers offered, a purge                 128 q per stream
+GHASH lent result           a result, a purge                         129
+tag-unit entries            E(K,J0) pushed into it, its hash, its     128 per entry
+                            job leaving, a purge while free
+tag-unit output entries     loaded                                    the job result
+lent-slot register entries  loaded, or cleared on a purge             the lent slot (263)
+GHASH pending FIFO entries  the push into the entry                   130 per entry
+(``jice_gated_fifo``)
+delay, output-block and     the push into the entry                   the item (with its stream
+job-info FIFO entries                                                 bit) or the output block
+(``jice_gcm_fifo``: up to                                             per entry
+16 entries, 4,096 bits)
+==========================  ========================================  ==========================
+
+Every enable comes from registers or shallow logic (valid bits of registers, a FIFO head, the AES
+output valid and the delay FIFO head); the multiplier's first bank takes a coarse enable because its
+slot valid is the deep issue decision, and keeps the valid as an enable inside. Not gated here: the
+RAM-backed FIFOs (``jice_ram_fifo`` of the common cells: the RAM has no per-bit enable, and the
+three-entry output stage is a ``jice_fifo`` that writes one entry per push through its write
+enable), the H-power tables in their flop mapping at body-controller (``jice_ram_2p`` of the common
+cells, a write enable per word), the look-ahead's held blocks (their enables come from the issue
+decision) and the keystream XOR, which is combinational between the AES output and the output-block
+FIFO (no register of its own).
+
+``idle_o`` (registered): not active, no lent request, grant or offer pending, every credit of
+both streams home (all their FIFOs and tag-unit entries empty, nothing in flight), both H-power
+tables without a set and no result waiting on either stream.
+
+Key material
+============
+
+``key_purge_i`` is the context store's one-cycle pulse at the end of every zeroize and install
+(contract in the context store's specification). In that cycle the core clears every holding
+register that can keep key or H material and holds no valid work; a register that carries work
+of a job or frame still in flight is left alone and is overwritten as that work moves on.
+
+==========================================  ====================================================
+Register                                    Cleared on ``key_purge_i``
+==========================================  ====================================================
+``u_aes`` (``jice_aes``)                    the idle AES stage registers and key windows
+                                            (``key_purge_i`` passed on; "AES pipeline", "Key
+                                            material")
+``u_lend.u_entries``                        the lent-slot register entries (IV-hash block with
+(``jice_gated_spill_reg`` in                its H power, raw-product operands of the H-power
+``jice_gcm_lend``)                          unit) that are empty after the cycle
+``u_hpow.u_la_table``,                      not on the purge: each entry is zeroed in the
+``u_hpow.u_inl_table`` (``jice_gcm_hpow``)  cycle after GHASH took it, and every entry in the
+                                            cycles after reset (max(MaxJobs, InlHpowSlots)
+                                            cycles, the writes refused meanwhile: a reset
+                                            under traffic would leave the sets of the lost
+                                            jobs), so the tables hold only the sets of hashes
+                                            that have not started
+``u_la_out.u_tag``, ``u_inl_out.u_tag``     every entry that holds no job (``live_q`` clear):
+(``jice_tag`` entries)                      after a reset under traffic the entries of the lost
+                                            jobs keep their E(K,J0); an entry is also zeroed in
+                                            the cycle its job leaves, so it holds E(K,J0) and
+                                            then the tag block only while its job is in flight
+``u_hpow.la_rd_data``, ``inl_rd_data``      the tables' read registers: re-read from the last
+                                            taken (zeroed) entry when no set is loaded; after
+                                            reset loaded from entry 0 once it is zeroed
+``u_ghash.g_stream[s].u_lookahead.hpow_q``  the stream's power register when no hash is open
+``u_ghash.acc_q``, ``iv_acc_q``             the lane accumulators of every set (and the IV set)
+                                            with no open hash and no product in the multiplier
+``u_ghash.next_acc_data_q``,                the accumulator copies of a stream (of the IV
+``next_acc_iv_q``                           hash) with no open hash
+``u_ghash.res_q``                           the lent result register, unless a result loads
+``u_ghash.u_mul`` banks, ``p_q``            every multiplier bank that captures no slot in
+                                            that cycle (operands, partial products, product)
+==========================================  ====================================================
+
+No other register of the core holds key or H bits: the key travels only inside the AES (the
+input selection is combinational); the delay, output-block, job-info and pending FIFOs hold
+item data, text and lengths; the tag unit's output registers hold the results (the tag of an
+encryption, zero for a decryption). Checked by ``dv/unit/core`` (a purge with nothing in flight
+leaves the tag-unit entries of both streams, every entry of both H-power tables (flop mapping),
+the lent-slot entries, both read registers, the GHASH power registers, lent result and product
+register at zero, and so does a purge after a reset under traffic; random purges under traffic
+change no result) and ``dv/unit/ghash`` (the same for every accumulator and copy). The AES
+stage registers are checked by the AES unit test ("AES pipeline", section "Key material").
 
 Ports
 =====
@@ -229,10 +424,12 @@ Ports
 ::
 
   parameter jice_cfg_t Cfg
-  input  test_en_i,
+  input  test_en_i,      // forces every clock gate open
+  input  key_purge_i,    // context store: end of a zeroize or install
   // look-aside (formatter)
   input  item_valid_i, output item_ready_o, input jice_item_t item_i, input jice_aes_op_t aes_op_i,
-  input  hpow_valid_i, output hpow_ready_o, input jice_hpow_t hpow_i,
+  input  hpow_valid_i, output hpow_ready_o, input [JobTagWidth-1:0] hpow_job_i,
+  input  jice_hpow_t hpow_i,
   input  ivh_valid_i, output ivh_ready_o, input jice_ghlend_t ivh_i,
   output ivh_res_valid_o, output [127:0] ivh_res_o,
   // H-power unit (context store)
@@ -243,7 +440,7 @@ Ports
   // look-aside outputs (write DMA)
   output oblk_valid_o, input oblk_ready_i, output jice_oblk_t oblk_o,
   output jres_valid_o, input jres_ready_i, output jice_jres_t jres_o,
-  // inline stream (inline port, doc/inline.rst "Interfaces")
+  // inline stream ("Inline stream port", section "Interfaces")
   input  inl_item_valid_i, output inl_item_ready_o, input jice_item_t inl_item_i,
   input  jice_aes_op_t inl_aes_op_i,
   input  inl_hpow_valid_i, output inl_hpow_ready_o, input jice_hpow_t inl_hpow_i,
@@ -279,7 +476,7 @@ test ``dv/unit/core``:
   a look-aside item at the AES input: about 1,000 collisions), every inline item entered the AES
   in the cycle it was offered, and so did the first item of a frame after idle periods that had
   closed the clock gate, with ``inl_busy_i`` raised three cycles ahead.
-* IV hash (``ivh``): last block taken -> ``ivh_res`` L + 2 cycles (spill register, GHASH L + 1),
+* IV hash (``ivh``): last block taken -> ``ivh_res`` L + 2 cycles (slot register, GHASH L + 1),
   longer while inline blocks take the multiplier.
 * throughput: one item per cycle for the two streams together; back-to-back jobs and frames add
   no bubble (GHASH look-ahead and ping-pong accumulator sets per stream).
@@ -293,31 +490,56 @@ What was run
 ============
 
 Unit tests (testbench and expected values from the reference model, written from this
-specification): ``dv/unit/core`` (zonal-gateway) and ``dv/unit/core_bc`` (body-controller), both
-passed. Two item streams as their senders give them: look-aside jobs (IVs of 1 to 64 bytes
-through J0, AAD and text of 0 to 256 bytes, encryption, GMAC, decryption with correct and forged
-tags, every tag length, read errors from any item, no key, END items) and inline frames (20 to
-600 bytes, protect and validate with forged ICVs); H powers pushed ahead of the first hash item;
-random lent AES slots, raw products and IV hashes; random gaps and priority collisions; random
-and long backpressure on each of the four outputs; idle periods that close the clock gate.
-Checked: every output block, result and lent result against ``jice_ref_gcm``,
-``jice_ref_ghash`` and ``jice_ref_gf128``; the latencies above (zonal-gateway: zero inline waits,
-57 and 64 cycles exactly, look-aside alone 65); a stalled write DMA (look-aside outputs held for
-the whole section) with all inline frames completing, and a stalled inline egress with all
-look-aside jobs completing; ``idle_o`` at the end; all assertions on. Lint (Verilator -Wall,
-slang) of the core at zonal-gateway, body-controller, the mid-range test configuration and
-(q, L) = (1, 1), (3, 2), (8, 8); Yosys ``read_slang``, ``hierarchy``, ``proc``,
-``check -assert`` on the core at both shipped configurations: clean. Synthesis with the stock
-flow (``syn/run_synth core``, zonal-gateway, slow corner, before placement): 397,000 cells,
-53,716 um^2 (48 register-file macros for the delay, output-block, look-aside info and H-power
-FIFOs), worst register-to-register slack 744 ps at 2.0 ns (path 1,256 ps: the delay FIFO count
-through the inline admission into the AES round-1 key S-box register), 336 ps with the 30 % port
-delays (the inline item's kind through its credit check into the same register).
+specification): ``dv/unit/core`` (zonal-gateway), ``dv/unit/core_bc`` (body-controller) and
+``dv/unit/core_macro`` (zonal-gateway with the ASAP7 register-file macro models and the ICG cell
+model, ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS``), all passed. Two item streams as their
+senders give them: look-aside jobs (IVs of 1 to 64 bytes through J0, AAD and text of 0 to 256 bytes,
+encryption, GMAC, decryption with correct and forged tags, every tag length, read errors from any
+item, no key, END items) and inline frames (20 to 600 bytes, protect and validate with forged ICVs);
+H powers pushed ahead of the first hash item; random lent AES slots, raw products and IV hashes;
+random gaps and priority collisions; random and long backpressure on each of the four outputs; idle
+periods that close the clock gate. Checked: every output block, result and lent result against
+``jice_ref_gcm``, ``jice_ref_ghash`` and ``jice_ref_gf128``; the latencies above (zonal-gateway:
+zero inline waits, 57 and 64 cycles exactly, look-aside alone 65); a stalled write DMA (look-aside
+outputs held for the whole section) with all inline frames completing, and a stalled inline egress
+with all look-aside jobs completing; ``idle_o`` at the end; GMAC-only and empty jobs back to back
+(2.530 cycles per job for 2.523 items per job at zonal-gateway; 24.864 at body-controller, where
+every item takes a slot of the iterative AES loop); random key purges under traffic; the holding
+registers of section "Key material" after a purge, also after a reset under traffic; all assertions
+on. Two planted faults, each on a copy of the RTL, were caught by that check: the H-power tables not
+zeroed after reset, and the free tag-unit entries not zeroed on a purge.
 
-Top level (``dv/bin/run_test``): ``top_smoke``, ``top_directed`` and ``top_smoke_bc`` passed
-with the inline port wired to the core. ``top_perf`` with this core in the look-aside engine of
-before the inline port was wired (the core's inline ports tied off) measured 0.954 output beats
-per cycle and 9.435 cycles per job (0.954 and 9.614 with the previous core); in the whole current
-engine, with the scheduler's refill rule final, ``make perf`` measured 0.938 output beats per
-cycle and 9.121 cycles per job, and 72 cycles to the first inline egress beat once the inline
-port's hold followed the frame result latency LA + q + L (73 before).
+Lint (Verilator -Wall, slang with the latch check) of the engine at zonal-gateway, body-controller
+and the mid-range configuration in one compile (``dv/elab/jice_elab_multi.sv``), and Yosys
+``read_slang``, ``hierarchy``, ``proc``, ``check -assert`` on the core at zonal-gateway: clean. The
+lint of the core at other (q, L) pairs was not rerun on this RTL.
+
+Synthesis with the stock flow (``syn/run_synth core zgw``, zonal-gateway, slow corner, ideal clocks,
+before placement, the flow's 4,096-bit memory limit unchanged): 309,836 cells, 44,327.8 um^2
+(standard cells 40,372.0, macros 3,955.8: 48 register-file macros ``fakeregfile_32x46`` for the
+delay FIFO, both output-block FIFOs, the look-aside job-info FIFO and both H-power tables), 46,412
+flops, of which 2,463 have an enable without a clock gate (feedback multiplexer), 220 clock gates;
+worst setup slack +234.7 ps at 2.0 ns, register to register and with the 30 % port delays alike
+(path 1,665 ps: the delay FIFO head through the inline block valid into the GHASH issue decision,
+its H-power take and the read enable of the look-aside H-power table). By submodule: AES 23,745.4
+um^2, GHASH 6,578.0, look-aside tag unit 3,687.5 (32 entries of 128 flops, each on its own clock
+gate), H-power tables 2,721.5, inline tag unit 1,570.2, inline job-info FIFO (12 gated flop entries)
+940.4.
+
+Body-controller (``syn/run_synth core bc``, same flow and corner): 100,013 cells, 13,449.6 um^2 (no
+macros: every array is at most 4,096 bits), 17,220 flops, of which 3,566 have an enable without a
+clock gate (mostly the look-aside H-power table, 8 x 256 flops of the ``jice_ram_2p`` flop mapping),
+82 clock gates; worst setup slack +499.1 ps register to register (the iterative AES output into the
+look-aside H-power table's read register) and +364.9 ps with port delays (an inline item input into
+the iterative AES's key S-box register). By submodule: GHASH 4,699.4 um^2, H-power tables 2,168.6
+(look-aside table 1,454.6), AES 1,855.1, look-aside tag unit 1,041.5, look-aside job-info FIFO
+623.9.
+
+Top level (``dv/bin/run_test``): ``top_smoke``, ``top_smoke_bc``, ``top_reset`` and
+``top_keys_zeroize`` (the scan of the holding registers after zeroize) passed; ``top_perf``
+(zonal-gateway, the measurements of ``make perf``) measured 0.969 output beats per cycle (target
+0.92), 9.217 cycles per job with the key changing on every job (target 10), 72 cycles to the first
+inline egress beat (target 72) and 1 cycle from the last payload beat to the last ICV byte (target
+16), idle and under look-aside saturation: all met. Empty jobs back to back took 5.304 cycles per
+job and GMAC-only jobs with 64 bytes of AAD 8.193 (INFO lines, no target; the core alone takes them
+at their item rate, section "H powers by reference", so the engine's rate is set before the core).

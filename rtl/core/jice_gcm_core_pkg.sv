@@ -1,9 +1,9 @@
 // Definitions of the crypto core (jice_gcm_core) that do not depend on the configuration: the
-// idle time of the clock gate, the item count of the shortest inline frame, the lent-slot
-// identifiers and the entries of the lent-slot spill register and of the delay FIFO.
+// idle time of the clock gate, the lent-slot burst, the item count of the shortest inline frame,
+// the lent-slot identifiers and the entry of the lent-slot register.
 //
 // The depths that follow from the configuration (AES latency, job tags, lanes) are localparams
-// of jice_gcm_core (doc/core.rst, section "Credits and FIFO depths").
+// of jice_gcm_core (crypto core document, section "Credits and FIFO depths").
 package jice_gcm_core_pkg;
 
   import jice_pkg::*;

@@ -4,6 +4,8 @@
 // (take_i, only while avail_o) and returned when the entry leaves the FIFO (give_i). So the
 // entries in the FIFO plus the items in flight towards it never exceed Depth.
 // Latency: a returned credit is available the next cycle; avail_o comes from a register.
+// Handshakes: none (no ready); take_i only while avail_o, and give_i never returns more than
+// Depth credits (assertions).
 module jice_gcm_credit #(
   parameter int unsigned  Depth    = 4,
   localparam int unsigned CntWidth = $clog2(Depth + 1)

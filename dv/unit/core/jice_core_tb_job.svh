@@ -261,6 +261,17 @@ class jice_core_tb_job;
     return j;
   endfunction
 
+  // A GMAC-only job with aad_len bytes of AAD (zero: an empty job of J0 and LEN only), 96-bit
+  // IV, full tag: the shortest item sequences of the look-aside stream
+  static function jice_core_tb_job short_job(int unsigned job, int unsigned aad_len);
+    jice_core_tb_job j;
+    jice_ref_bytes_t none;
+    j = new(0);
+    j.build(job, rand_key(), rand_key_size(), rand_bytes(12), rand_bytes(aad_len), none, 1'b0, 16,
+            1'b0, ST_OK, 0);
+    return j;
+  endfunction
+
   // A random inline frame: 96-bit IV (SCI || PN), AAD of 20 to 64 bytes plus an offset, the
   // rest text, the full 16-byte tag; validate frames carry the received ICV (forged at random)
   static function jice_core_tb_job frame(int unsigned min_len, int unsigned max_len);

@@ -84,6 +84,8 @@ module tb_jice_gcm_core;
   jice_jres_t    inl_res;
   logic          inl_busy;
   logic          idle;
+  logic          key_purge;
+  logic [$bits(item.job)-1:0] hpow_job;
 
   jice_gcm_core #(
     .Cfg(TbCfg)
@@ -91,12 +93,14 @@ module tb_jice_gcm_core;
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .test_en_i         (1'b0),
+    .key_purge_i       (key_purge),
     .item_valid_i      (item_valid),
     .item_ready_o      (item_ready),
     .item_i            (item),
     .aes_op_i          (aes_op),
     .hpow_valid_i      (hpow_valid),
     .hpow_ready_o      (hpow_ready),
+    .hpow_job_i        (hpow_job),
     .hpow_i            (hpow),
     .ivh_valid_i       (ivh_valid),
     .ivh_ready_o       (ivh_ready),
@@ -160,6 +164,7 @@ module tb_jice_gcm_core;
   bit          stall[4];         // ready held low
   int unsigned hpow_delay_max;   // random delay of each H-power push
   bit          lend_on;
+  bit          hk_aes_off;       // lent AES slots paused (the other lent traffic runs)
   bit          use_busy;         // raise inl_busy ahead of a frame after a gap
   bit          measure;          // record inline latencies and require zero waits
 
@@ -186,6 +191,19 @@ module tb_jice_gcm_core;
     errors++;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
   endfunction
+
+  // Job tags as the formatter holds them: a tag's next H-power set goes only after the result of
+  // its previous job (the core's H-power table is indexed by job tag)
+  bit          tag_busy[SpecMaxJobs];
+
+  // Key purge pulses: random while purge_on (no result may change), or one forced pulse
+  bit          purge_on;
+  bit          purge_force;
+  int unsigned n_purge = 0;
+  always @(posedge clk_i) begin
+    key_purge <= purge_force || (purge_on && ($urandom_range(99, 0) < 2));
+    if (key_purge) n_purge++;
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Drivers
@@ -268,7 +286,10 @@ module tb_jice_gcm_core;
       j = hpow_todo[s].pop_front();
       if (hpow_delay_max > 0) repeat ($urandom_range(hpow_delay_max, 0)) @(posedge clk_i);
       if (s == La) begin
+        while (tag_busy[j.items[0].job]) @(posedge clk_i);
+        tag_busy[j.items[0].job] = 1'b1;
         hpow_valid <= 1'b1;
+        hpow_job   <= j.items[0].job;
         hpow       <= j.hpow;
       end else begin
         inl_hpow_valid <= 1'b1;
@@ -298,7 +319,7 @@ module tb_jice_gcm_core;
       jice_ref_gcm   g;
       hk_aes_valid <= 1'b0;
       repeat ($urandom_range(40, 1)) @(posedge clk_i);
-      while (!lend_on) @(posedge clk_i);
+      while (!lend_on || hk_aes_off) @(posedge clk_i);
       l.blk      = {$urandom(), $urandom(), $urandom(), $urandom()};
       l.key      = jice_core_tb_job::rand_key();
       l.key_size = jice_core_tb_job::rand_key_size();
@@ -403,6 +424,7 @@ module tb_jice_gcm_core;
       return;
     end
     j = wait_res[s].pop_front();
+    if (s == La && j.has_hash) tag_busy[j.items[0].job] = 1'b0;
     if (got !== j.exp_res) begin
       fail($sformatf(
            "stream %0d result of %s: got job %0d %s/%s tag %h len %0d",
@@ -507,6 +529,42 @@ module tb_jice_gcm_core;
       end
     end
   end
+
+  // Holding registers of H material named in the crypto core document, section "Key material":
+  // zero after a purge with nothing in flight
+  task automatic check_purged();
+    if (u_dut.u_lend.u_entries.a_data_q != '0 || u_dut.u_lend.u_entries.b_data_q != '0) begin
+      fail("purge: lent-slot register kept");
+    end
+    if (u_dut.u_hpow.la_rd_data != '0) fail("purge: look-aside H-power read register kept");
+    if (u_dut.u_hpow.inl_rd_data != '0) fail("purge: inline H-power read register kept");
+`ifndef JICE_ASAP7_MACROS
+    // The flop mapping of the tables (the macro mapping keeps its words inside the macro models):
+    // every entry, as the tables are zeroed after reset and each entry once its hash started
+    foreach (u_dut.u_hpow.u_la_table.g_flops.mem_q[i]) begin
+      if (u_dut.u_hpow.u_la_table.g_flops.mem_q[i] != '0) begin
+        fail($sformatf("purge: look-aside H-power entry %0d kept", i));
+      end
+    end
+    foreach (u_dut.u_hpow.u_inl_table.g_flops.mem_q[i]) begin
+      if (u_dut.u_hpow.u_inl_table.g_flops.mem_q[i] != '0) begin
+        fail($sformatf("purge: inline H-power entry %0d kept", i));
+      end
+    end
+`endif
+    // Tag-unit entries (E(K,J0), then the tag block) of both streams
+    foreach (u_dut.u_la_out.u_tag.blk_q[i]) begin
+      if (u_dut.u_la_out.u_tag.blk_q[i] != '0)
+        fail($sformatf("purge: look-aside tag entry %0d", i));
+    end
+    foreach (u_dut.u_inl_out.u_tag.blk_q[i]) begin
+      if (u_dut.u_inl_out.u_tag.blk_q[i] != '0) fail($sformatf("purge: inline tag entry %0d", i));
+    end
+    if (u_dut.u_ghash.g_stream[0].u_lookahead.hpow_q != '0) fail("purge: GHASH powers kept");
+    if (u_dut.u_ghash.g_stream[1].u_lookahead.hpow_q != '0) fail("purge: GHASH powers kept");
+    if (u_dut.u_ghash.res_q != '0) fail("purge: GHASH lent result kept");
+    if (u_dut.u_ghash.u_mul.p_q != '0) fail("purge: GHASH product register kept");
+  endtask
 
   // -----------------------------------------------------------------------------------------------
   // Sections
@@ -691,6 +749,11 @@ module tb_jice_gcm_core;
     inl_oblk_ready = 1'b0;
     inl_res_ready  = 1'b0;
     inl_busy       = 1'b0;
+    hpow_job       = '0;
+    hk_aes_off     = 1'b0;
+    purge_on       = 1'b0;
+    purge_force    = 1'b0;
+    foreach (tag_busy[i]) tag_busy[i] = 1'b0;
     measure        = 1'b0;
     use_busy       = 1'b0;
     knobs(0, 0, 0, 0, 100, 0, 1'b0);
@@ -764,6 +827,20 @@ module tb_jice_gcm_core;
       fail($sformatf("idle gaps: %0d inline items waited", n_inl_wait));
     end
 
+    // Lent GHASH slots alone, with gaps that close the clock gate: a raw product or IV-hash
+    // block that arrives while the gate is closed must open it
+    t0 = cycle;
+    knobs(0, 0, 0, 0, 100, 0, 1'b1);
+    hk_aes_off = 1'b1;
+    repeat (1500) @(posedge clk_i);
+    lend_on = 1'b0;
+    repeat (200) @(posedge clk_i);
+    if (!lend_done() || hk_mul_valid || ivh_valid) begin
+      fail("lent slots alone: a lent request waited behind the closed clock gate");
+    end
+    hk_aes_off = 1'b0;
+    report("lent slots alone", t0);
+
     // A stalled write DMA does not stop the inline stream, nor a stalled inline egress the
     // look-aside stream
     t0 = cycle;
@@ -821,10 +898,109 @@ module tb_jice_gcm_core;
     lend_on = 1'b0;
     report("random, dense, lent slots", t0);
 
+    // GMAC-only (16-byte AAD: J0, AAD, LEN) and empty jobs (J0, LEN) back to back, H powers
+    // offered at once: one item per cycle, no bubble between jobs
+    begin
+      int unsigned n_short;
+      int unsigned short_items;
+      longint      r0;
+      longint      r1;
+      real         cyc_per_job;
+      real         items_per_job;
+      t0 = cycle;
+      knobs(0, 0, 0, 0, 100, 0, 1'b0);
+      n_short     = 300;
+      short_items = 0;
+      for (int unsigned i = 0; i < n_short; i++) begin
+        jice_core_tb_job j;
+        j =
+          jice_core_tb_job::short_job(job_tag % SpecMaxJobs, ($urandom_range(1, 0) != 0) ? 16 : 0);
+        job_tag++;
+        short_items += j.items.size();
+        todo[La].push_back(j);
+        hpow_todo[La].push_back(j);
+      end
+      r0 = -1;
+      r1 = -1;
+      fork
+        begin
+          int unsigned seen;
+          seen = 0;
+          while (seen < n_short) begin
+            @(posedge clk_i);
+            if (jres_valid && jres_ready) begin
+              seen++;
+              if (seen == 11) r0 = cycle;
+              if (seen == n_short - 10) r1 = cycle;
+            end
+          end
+        end
+      join_none
+      drain("short jobs");
+      report("GMAC-only and empty jobs", t0);
+      cyc_per_job   = real'(r1 - r0) / real'(n_short - 21);
+      items_per_job = real'(short_items) / real'(n_short);
+      $display("INFO short jobs: %0.3f cycles per job for %0.3f items per job (%0d jobs)",
+               cyc_per_job, items_per_job, n_short);
+      // The iterative AES takes every item through its loop (four slots of Nr rounds each), so
+      // there the AES sets the rate; the unrolled one takes an item per cycle
+      if (r0 < 0 || r1 < 0 || (SpecAesUnrolled && (cyc_per_job > items_per_job * 1.05 + 0.05)))
+      begin
+        fail($sformatf(
+             "short jobs: %0.3f cycles per job for %0.3f items per job", cyc_per_job, items_per_job
+             ));
+      end
+    end
+
+    // Key purge pulses under traffic: every result and lent result stays right
+    t0 = cycle;
+    knobs(3, 3, 2, 4, 80, 1, 1'b1);
+    purge_on = 1'b1;
+    add_jobs(njobs / 2, 60, 15);
+    add_frames(njobs / 4, 20, 120);
+    drain("key purges");
+    purge_on = 1'b0;
+    lend_on  = 1'b0;
+    report("random with key purges", t0);
+    if (n_purge == 0) fail("no key purge pulse");
+
     // Idle at the end: every credit home
     repeat (20) @(posedge clk_i);
     if (!idle) fail("idle_o low after every result");
+    // A purge with nothing in flight leaves no H power in the core's holding registers
+    purge_force = 1'b1;
+    @(posedge clk_i);
+    purge_force = 1'b0;
+    repeat (4) @(posedge clk_i);
+    check_purged();
     if (n_lend_res == 0) fail("no lent result");
+
+    // Reset under traffic, then a purge: the sets, E(K,J0) entries and lent operands of the lost
+    // jobs are cleared as well. The senders are held off from the reset on (their queues are
+    // left as they are: no result is checked after this point).
+    t0 = cycle;
+    knobs(0, 0, 0, 0, 50, 0, 1'b1);
+    add_jobs(24, 60, 0);
+    add_frames(6, 64, 200);
+    repeat (60) @(posedge clk_i);
+    force item_valid = 1'b0;
+    force inl_item_valid = 1'b0;
+    force hpow_valid = 1'b0;
+    force inl_hpow_valid = 1'b0;
+    force ivh_valid = 1'b0;
+    force hk_aes_valid = 1'b0;
+    force hk_mul_valid = 1'b0;
+    rst_ni = 1'b0;
+    repeat (3) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    // The tables are zeroed within MaxJobs cycles of the reset
+    repeat (SpecMaxJobs + 8) @(posedge clk_i);
+    purge_force = 1'b1;
+    @(posedge clk_i);
+    purge_force = 1'b0;
+    repeat (4) @(posedge clk_i);
+    check_purged();
+    report("reset under traffic, purge", t0);
     $display(
       "jice_gcm_core: %0d look-aside items, %0d inline items, %0d + %0d results, %0d lent results",
       n_items[La], n_items[Inl], n_res[La], n_res[Inl], n_lend_res);

@@ -1,0 +1,133 @@
+// AES input arbitration of the crypto core: one item or lent slot per cycle into jice_aes.
+//
+// Priority: an inline item, in the cycle it is valid, when the gate is open and its stream holds a
+// credit for every entry it will write (strict priority at block granularity: a look-aside job
+// is paused between two items, never drained first; an inline item without credits lets the
+// others go); then the lent AES slot hk_aes (marked by the AES meta bit, no delay-FIFO entry);
+// then a look-aside item with its credits. An admitted item also enters the delay FIFO with its
+// stream; the FIFO holds one entry more than the AES holds blocks, so it never refuses one.
+// inl_item_ready_o depends on registers (gate, AES, credits) and on the inline item's kind and
+// flags; item_ready_o and hk_aes_ready_o also on inl_item_valid_i, never on their own valid.
+// Latency: none (combinational selection into the AES input; clk_i only for the assertions).
+// Handshakes: valid/ready on the three sources.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+module jice_gcm_admit
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_ghash_pkg::*;
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_item_t = `JICE_ITEM_T(Cfg)
+) (
+  input  logic          clk_i,
+  input  logic          rst_ni,
+  // the AES and GHASH clock runs in this cycle
+  input  logic          gate_en_i,
+  // look-aside items and their credits
+  input  logic          item_valid_i,
+  output logic          item_ready_o,
+  input  jice_item_t    item_i,
+  input  jice_aes_op_t  aes_op_i,
+  input  logic          la_cred_ok_i,
+  output logic          la_take_o,
+  // inline items and their credits
+  input  logic          inl_item_valid_i,
+  output logic          inl_item_ready_o,
+  input  jice_item_t    inl_item_i,
+  input  jice_aes_op_t  inl_aes_op_i,
+  input  logic          inl_cred_ok_i,
+  output logic          inl_take_o,
+  // lent AES slot of the H-power unit
+  input  logic          hk_aes_valid_i,
+  output logic          hk_aes_ready_o,
+  input  jice_aeslend_t hk_aes_i,
+  // AES input
+  output logic          aes_valid_o,
+  input  logic          aes_ready_i,
+  output logic          aes_active_o,  // the cipher runs: J0, TEXT and lent slots
+  output jice_aes_op_t  aes_op_o,
+  output logic          aes_lent_o,    // AES meta bit: a lent slot
+  // delay FIFO entry of an admitted item
+  output logic          dly_push_o,
+  output logic          dly_stream_o,
+  output jice_item_t    dly_item_o
+);
+
+  logic inl_ok;
+  logic inl_go;
+  logic hk_sel;
+  logic la_ok;
+  logic inl_take;
+  logic hk_take;
+  logic la_take;
+
+  // in_ready of the AES comes from registers: the AES sees a valid only when it can take it
+  assign inl_ok           = gate_en_i && inl_cred_ok_i;
+  assign inl_go           = inl_ok && inl_item_valid_i;
+  assign hk_sel           = gate_en_i && hk_aes_valid_i && !inl_go;
+  assign la_ok            = gate_en_i && la_cred_ok_i && !hk_aes_valid_i && !inl_go;
+  assign inl_item_ready_o = inl_ok && aes_ready_i;
+  assign hk_aes_ready_o   = hk_sel && aes_ready_i;
+  assign item_ready_o     = la_ok && aes_ready_i;
+  assign inl_take         = inl_item_valid_i && inl_item_ready_o;
+  assign hk_take          = hk_aes_valid_i && hk_aes_ready_o;
+  assign la_take          = item_valid_i && item_ready_o;
+  assign inl_take_o       = inl_take;
+  assign la_take_o        = la_take;
+  assign aes_valid_o      = inl_take || hk_take || la_take;
+  assign aes_lent_o       = hk_sel;
+
+  always_comb begin : p_aes_in
+    if (inl_go) begin
+      aes_op_o     = inl_aes_op_i;
+      aes_active_o = (inl_item_i.kind == ITEM_J0) || (inl_item_i.kind == ITEM_TEXT);
+    end else if (hk_sel) begin
+      aes_op_o.ctr      = hk_aes_i.blk;
+      aes_op_o.key      = hk_aes_i.key;
+      aes_op_o.key_size = hk_aes_i.key_size;
+      aes_active_o      = 1'b1;
+    end else begin
+      aes_op_o     = aes_op_i;
+      aes_active_o = (item_i.kind == ITEM_J0) || (item_i.kind == ITEM_TEXT);
+    end
+  end
+
+  assign dly_push_o   = inl_take || la_take;
+  assign dly_stream_o = inl_go ? 1'(StreamInline) : 1'(StreamLookaside);
+  assign dly_item_o   = inl_go ? inl_item_i : item_i;
+
+  // Input handshakes
+  `JICE_ASSERT(ItemStable_A, item_valid_i && !item_ready_o |=> item_valid_i && $stable(item_i)
+                             && $stable(aes_op_i))
+  `JICE_ASSERT(InlItemStable_A,
+               inl_item_valid_i && !inl_item_ready_o |=> inl_item_valid_i && $stable(inl_item_i)
+               && $stable(inl_aes_op_i))
+  `JICE_ASSERT(HkAesStable_A, hk_aes_valid_i && !hk_aes_ready_o |=> hk_aes_valid_i && $stable
+                              (hk_aes_i))
+  // Inline contract: every frame has J0, a hash and a 16-byte tag (no END item)
+  `JICE_ASSERT(InlKind_A,
+               inl_item_valid_i |-> (inl_item_i.kind != ITEM_END) && (inl_item_i.tag_len == 5'd16))
+  // AES input and delay FIFO carry the operand and item of the source whose handshake completed
+  // (a take of one source with the selection of another is a routing fault; the inline priority
+  // itself is measured by the unit test: every inline item with credits enters in the cycle it
+  // is offered)
+`ifndef JICE_NO_ASSERT
+  logic inl_routed;
+  logic lent_routed;
+  logic la_routed;
+
+  assign inl_routed  = aes_valid_o && !aes_lent_o && (aes_op_o == inl_aes_op_i) && dly_push_o &&
+                       (dly_stream_o == 1'(StreamInline)) && (dly_item_o == inl_item_i);
+  assign lent_routed = aes_valid_o && aes_lent_o && aes_active_o && !dly_push_o &&
+                       (aes_op_o.ctr == hk_aes_i.blk) && (aes_op_o.key == hk_aes_i.key) &&
+                       (aes_op_o.key_size == hk_aes_i.key_size);
+  assign la_routed   = aes_valid_o && !aes_lent_o && (aes_op_o == aes_op_i) && dly_push_o &&
+                       (dly_stream_o == 1'(StreamLookaside)) && (dly_item_o == item_i);
+
+  `JICE_ASSERT(InlRoute_A, inl_take_o |-> inl_routed)
+  `JICE_ASSERT(LentRoute_A, hk_aes_valid_i && hk_aes_ready_o |-> lent_routed)
+  `JICE_ASSERT(LaRoute_A, la_take_o |-> la_routed)
+`endif
+
+endmodule : jice_gcm_admit
