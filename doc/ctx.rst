@@ -6,16 +6,18 @@ Context store (``rtl/ctx``)
 frame starts and frame ends, and serves the key-load port: install (with the H-power computation
 and the install interlock), zeroize one and zeroize all. The key-load operations are those of the
 programming model, section "Key-load port"; the inline interfaces are those of the inline port's
-specification (``inline.rst``, sections "Transmit PN", "Receive replay state", "Errors" and
+specification ("Inline stream port", sections "Transmit PN", "Receive replay state", "Errors" and
 "Interfaces"). No read of any context is ever held: an install computes its powers while the
 context keeps serving its old key, writes the new word in one cycle and then waits, before it
-answers, for the jobs and frames that read the old word.
+answers, for the jobs and frames of that context that read the old word. Both RAMs are SECDED
+coded (section "ECC").
 
 Ports
 =====
 
-Besides ``clk_i``, ``rst_ni`` and the parameter ``Cfg`` (``InlFrames``, default 32: validated
-frames with crypto work between their frame start and their frame end)::
+Besides ``clk_i``, ``rst_ni``, ``test_en_i`` (forces the clock gates open, scan), the parameter
+``Cfg`` and the parameter ``InlFrames`` (default 32: frames with crypto work between their frame
+start and their result, and validated frames between their frame start and their frame end)::
 
   // key-load port
   input  kl_req_valid_i, output kl_req_ready_o, input jice_kl_req_t kl_req_i,
@@ -39,7 +41,12 @@ frames with crypto work between their frame start and their frame end)::
   input  hk_aes_res_valid_i, input [127:0] hk_aes_res_i,
   output hk_mul_valid_o, input hk_mul_ready_i, output jice_ghlend_t hk_mul_o,
   input  hk_mul_res_valid_i, input [127:0] hk_mul_res_i,
-  output kl_busy_o                // a key-load operation or the reset sweep runs
+  output kl_busy_o,               // a key-load operation or the reset sweep runs
+  // key purge and ECC events
+  output key_purge_o,             // one cycle at the end of every install and zeroize,
+                                  // and at the end of the reset sweep
+  output [1:0] ecc_corr_o,        // reads that corrected a code word (bit 0 key, bit 1 PN RAM)
+  output ecc_uncorr_o             // a read found an uncorrectable word
 
 The inline records (``jice_inl_start_req_t`` {ctx, dir}, ``jice_inl_start_rsp_t`` {sci, pn,
 ctx_err, no_key, policy_fail, pn_exhaust}, ``jice_inl_end_req_t`` {ctx, pn, ok},
@@ -58,33 +65,40 @@ Module             Function
 =================  =============================================================================
 jice_ctx           Key-load control (one operation at a time), request checks, working
                    registers, reset sweep and zeroize-all sweep, the drain after a write
-                   (snapshot of the formatter's job tags and of the open inline frames), the
-                   purge read, key-load response; packs the key word.
+                   (snapshot of the formatter's job tags, marks in the open-frame FIFO), the
+                   purge read, the key purge pulse, key-load response, ECC event registers;
+                   packs the key word.
 jice_ctx_ram       Key RAM (``jice_ram_1p``, NumContexts x CtxWordWidth; two words when
                    NumContexts = 1, as the wrapper needs two) and its port: key-load writes,
                    inline frame-start reads, formatter reads, purge reads, in that priority;
-                   reads answered zero during sweeps; the formatter's response register.
-jice_ctx_pn        PN RAM (``jice_ram_1p``, NumContexts x 98 bits) and the read-modify-write
-                   pipeline of frame starts, frame ends and key-load PN writes; start errors,
-                   PN assignment, replay check, forwarding, install epochs; the inline response
-                   registers.
+                   SECDED encode and decode; reads answered zero during sweeps; the formatter's
+                   response register.
+jice_ctx_pn        PN RAM (``jice_ram_1p``, NumContexts x 114 bits) and the read-modify-write
+                   pipeline of frame starts, frame ends and key-load PN writes; SECDED encode,
+                   decode and write-back; start errors, PN assignment, replay check,
+                   forwarding; the frame FIFO of validated frames and the replaced receive state
+                   for frames in flight across a key-load write; the inline response registers.
+jice_ctx_frames    FIFO of the contexts of open frames with a mark per entry (marked in one
+                   cycle by a parallel compare), used for the open frames and the validated
+                   frames awaiting their end.
 jice_ctx_hpow      H-power unit: H = E(K, 0^128) through the lent AES slot, H^2..H^q through
                    the lent GHASH raw multiply in rounds of independent products.
 jice_ctx_pkg       Key word layout (offsets, and the positions that depend on q as functions of
-                   the lane count), the PN word ``jice_ctx_pn_t``, the PN operations, the inline
-                   policy check.
+                   the lane count), code words and check bits, the PN word ``jice_ctx_pn_t``,
+                   the PN operations, the inline policy check.
 =================  =============================================================================
 
 Context word layout
 ===================
 
-A context is one key word in the key RAM and one PN word in the PN RAM. The key word width
-rounds the used bits up to whole 256-bit columns, so that at zonal-gateway (q = 4, 256 contexts)
-the key RAM is 256 x 1024 bits, four 256x256 macros: the key, H^1 and H^2, H^3 and H^4, and the
-control fields each fill one macro. The ASAP7 macros have no write mask; every write writes the
-whole word.
+A context is one key word in the key RAM and one PN word in the PN RAM, each a set of SECDED
+code words (section "ECC"). The key word width rounds the used bits and their check bits up to
+whole 256-bit columns, so that at zonal-gateway (q = 4, 256 contexts) the key RAM is 256 x 1024
+bits, four 256x256 macros: the key, H^1 and H^2, H^3 and H^4, and the control fields with the
+check bits each fill one macro. The ASAP7 macros have no write mask; every write writes the
+whole word with its check bits.
 
-Key word:
+Key word (U = 256 + 128 q + 80 data bits, n = ceil(U / 64) code words):
 
 =================================  ===================  ====================  ===============
 Field                              Bits, q = 4          Bits, q = 2           Written by
@@ -98,16 +112,20 @@ SCI                                831:768              575:512               in
 usage policy (``jice_policy_t``)   844:832              588:576               install
 installed                          845                  589                   install
 key size (``jice_key_size_e``)     847:846              591:590               install
-reserved                           1023:848             767:592               zero
+check bits, code word i            848 + 8i +: 8        592 + 8i +: 8         every write
+                                   (i = 0..13)          (i = 0..9)
+reserved                           1023:960             767:672               zero
 =================================  ===================  ====================  ===============
 
-In general the powers sit at 256 + 128 i and the control fields at 256 + 128 q
-(``jice_ctx_ctrl_lsb``); the modules take q and NumContexts from their parameter ``Cfg``.
-Body-controller: 16 x 768 bits. Key bits that the key size does not use (127:0 for AES-128,
-63:0 for AES-192) are stored as zero. A zeroize writes the whole word zero.
+In general the powers sit at 256 + 128 i, the control fields at 256 + 128 q
+(``jice_ctx_ctrl_lsb``) and the check bits at U (``jice_ctx_ecc_lsb``); the modules take q and
+NumContexts from their parameter ``Cfg``. Body-controller: 16 x 768 bits. Key bits that the key
+size does not use (127:0 for AES-128, 63:0 for AES-192) are stored as zero. A zeroize writes
+the whole word zero: all-zero data has all-zero check bits (the code is linear), so a zeroized
+word is a valid code word.
 
-PN word (``jice_ctx_pn_t``, 98 bits; the replay window sits beside the state it applies to, so
-a frame end reads the PN RAM only):
+PN word (``jice_ctx_pn_t``, 98 data bits and 16 check bits, 114 bits in the RAM; the replay
+window sits beside the state it applies to, so a frame end reads the PN RAM only):
 
 =================================  ============  ==============================================
 Field                              Bits          Install / zeroize
@@ -115,13 +133,119 @@ Field                              Bits          Install / zeroize
 receive next PN (``rx_next``)      32:0          initial PN (0 counts as 1) / 0
 transmit next PN (``tx_next``)     65:33         initial PN (0 counts as 1) / 0
 replay window                      97:66         the install's window / 0
+check bits, code word 0 (63:0)     105:98        every write
+check bits, code word 1 (97:64)    113:106       every write
 =================================  ============  ==============================================
 
 Next PNs are 33 bits: a transmit next PN of 2^32 is the exhausted state, and the receive next PN
-after a frame with PN 0xFFFF_FFFF is 2^32. At zonal-gateway the PN RAM is 256 x 98 bits (one
-fakeram_256x128 macro with ``JICE_ASAP7_MACROS``), at body-controller 16 x 98 flops. The SCI,
+after a frame with PN 0xFFFF_FFFF is 2^32. At zonal-gateway the PN RAM is 256 x 114 bits (one
+fakeram_256x128 macro with ``JICE_ASAP7_MACROS``), at body-controller 16 x 114 flops. The SCI,
 the policy, the window and the initial PN come only from the key-load port; no register reaches
 them over APB.
+
+ECC
+===
+
+Both RAMs hold every word as SECDED code words (extended Hamming code, 64 data bits and 8 check
+bits, a (72,64) code): single-bit errors are corrected, double-bit errors are detected. The
+encoder and decoder are the common cells ``jice_secded_enc`` and ``jice_secded_dec``
+("Common cells"); the check-bit count follows from the data width at elaboration.
+
+Code words. Code word i of a word covers its data bits 64 i .. 64 i + 63 (from bit 0, the same
+numbering as the layout tables); its 8 check bits sit at the word's check-bit field, bits
+8 i .. 8 i + 7 of it. The last code word of a word is shortened: its data bits beyond the word's
+data (key word: bits at or above U; PN word: bits 98 and up) are not stored and count as zero.
+
+* Key word, q = 4 (U = 848, 14 code words): 0..3 the key (code word 0 is key bits 63:0), 4..11
+  the H powers (two code words each, H^1 is 4 and 5), 12 the SCI, 13 the policy, installed and
+  key size (16 data bits); check bits at 848 + 8 i. q = 2 (U = 592, 10 code words): 0..3 the
+  key, 4..7 H^1 and H^2, 8 the SCI, 9 the policy, installed and key size; check bits at
+  592 + 8 i.
+* PN word (98 bits, 2 code words): code word 0 is bits 63:0 (``rx_next`` and ``tx_next`` bits
+  30:0), check bits 105:98; code word 1 is bits 97:64 (``tx_next`` bits 32:31 and the window,
+  34 data bits), check bits 113:106.
+
+Code (for a checker that computes check bits itself): data bit j of a code word (j = 0..63) has
+the Hamming position p(j), the j-th integer from 3 up that is not a power of two (3, 5, 6, 7, 9,
+..., 71). Check bit k (k = 0..6) is the XOR of the data bits whose position has bit k set; check
+bit 7 is the XOR of all 64 data bits and check bits 0..6. Decoding computes the syndrome s (bit
+k: stored check bit k XOR the recomputed one) and the parity P of all 72 stored bits: s = 0 and
+P = 0, no error; P = 1 and s = 0, check bit 7 is wrong; P = 1 and s a power of two, that check
+bit is wrong; P = 1 and s = p(j), data bit j is flipped back; any other case (P = 0 and s
+nonzero, or P = 1 and s above p(63) = 71) is uncorrectable. In a shortened code word a syndrome
+that names a data bit not stored is an error of three or more bits; it is reported as corrected
+and leaves the stored bits as read (SECDED makes no promise beyond two bits).
+
+Encoding: every write of a key word (install, zeroize one, zeroize all and the reset sweep) and
+of a PN word (install, zeroize, the sweep, every PN update of the read-modify-write pipeline:
+transmit PN after a protect start, receive next PN after a frame end, write-back of a corrected
+word) computes its check bits in the cycle of the write. Decoding: on every read of a word whose
+data is used, between the RAM output and the registers that take it, in the same cycle, so no
+latency changes (formatter response 2 cycles after the request, frame start response 2 cycles,
+frame end response 2 cycles, first egress beat of an inline frame unchanged). A purge read's word
+is dropped and not decoded for the counters. Reads answered zero during a sweep do not use the
+RAM and are not decoded. The key word of a frame start goes from the decoders to the PN unit
+corrected but not masked, with the uncorrectable flag of each of its code words; the PN unit's
+start decision takes these flags into the one AND that lets the key through (section "Timing").
+
+Single-bit error (one bit flipped in a code word; several code words of a word may each have
+one): the read uses the corrected data, bit-exact, and behaves as without the error.
+
+* Key word: the corrected word is not written back (the key RAM port has no free write slot
+  without holding a read); the error stays in the RAM until the next install or zeroize of the
+  context rewrites the word, and every read of the word corrects it again.
+* PN word: the corrected word is written back by the pipeline's W stage (with the operation's
+  own update if it makes one, else unchanged), so the next read finds no error.
+* Counter: ``CTX_ECC_CORR`` (APB, read-only, 32 bits, saturating at 0xFFFF_FFFF, reset 0)
+  counts the reads that corrected at least one code word and found no uncorrectable one: one per
+  formatter read, frame-start key read, and PN read (protect start, frame end) whose RAM output
+  was used, whatever the number of code words corrected in it. A key word read and a PN read in
+  the same cycle count two. The counter counts corrected reads, not distinct errors: a key word
+  with a stuck bit counts once per read.
+
+Double-bit error (two bits flipped in one code word, or any uncorrectable syndrome) in a word
+read for use:
+
+* Formatter read: the record has ``ecc_error`` set and every other field zero (key, H powers,
+  key size, installed) and the policy is zero; the formatter ends the job with ST_CTX_ERR
+  ("Job formatter"); the corrupt key is never used.
+* Inline frame start, key word (both directions) or PN word (protect): the start response has
+  ``ctx_err`` set and the other start-error flags clear, the record has ``ecc_error`` set and no
+  key or H (zero), no PN is consumed (a protect frame's PN word is not advanced; where the key
+  word alone is uncorrectable and the PN word had a corrected single-bit error, the corrected PN
+  word is written back unchanged in value); the inline port sends the frame with
+  the CTX_ERR flag in its egress status ("Inline stream port", section "Errors").
+* Frame end, PN word: ``replay_ok`` = 0 (the frame leaves with REPLAY_FAIL) and the PN word is not
+  written: no PN update is made from a corrupt word.
+* Every such read sets the interrupt status bit ``IRQ_STATUS.CTX_ECC`` (W1C; enable
+  ``IRQ_ENABLE.CTX_ECC``). It is not counted in ``CTX_ECC_CORR``. An install's read of the PN
+  word that it replaces is such a read: a double-bit error there raises ``CTX_ECC`` too, although
+  the install then overwrites the word.
+* The corrupt word stays in the RAM until the next install or zeroize of the context (a zeroize
+  all rewrites every word); every read of it reports the error again.
+
+Test backdoor (testbench only: the product has no injection input or switch). A testbench flips
+stored bits through the hierarchical path of the storage array and lets the next read find them.
+Paths below the store's instance (``u_ctx`` in ``jice_top``; the unit test's ``dut``):
+
+=================  =============================================================================
+RAM and mapping    Storage array, word of context c, bit b
+=================  =============================================================================
+key RAM, flops     ``u_ram.u_ram.g_flops.mem_q[c][b]``
+key RAM, ASAP7     ``u_ram.u_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
+PN RAM, flops      ``u_pn.u_pn_ram.g_flops.mem_q[c][b]``
+PN RAM, ASAP7      ``u_pn.u_pn_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
+=================  =============================================================================
+
+In the ASAP7 grid (``jice_ram_1p_asap7``, built with ``JICE_ASAP7_MACROS`` and the models of
+``dv/tech/asap7``) a macro of MD words x MW bits holds column K = b / MW (bit B = b mod MW) of row
+R = c / MD (word A = c mod MD); S is the macro's index in the wrapper's candidate list.
+Zonal-gateway: key RAM S = 0 (``fakeram7_256x256``, MW = 256, one row, four columns), PN RAM
+S = 3 (``fakeram_256x128``, one macro). Body-controller: key RAM S = 1 (``fakeram7_64x256``, one
+row, three columns), PN RAM flops in both mappings (16 x 114 bits, at most 4,096). Mid (64
+contexts, q = 2): key RAM S = 1, three columns; PN RAM S = 1 (``fakeram7_64x256``, one macro).
+The macro's read-data output and the wrapper's hold register keep the last word read: a flip
+shows at the next read of the word, not in a word already read.
 
 Formatter context reads
 =======================
@@ -147,38 +271,54 @@ The PN unit runs a three-stage read-modify-write pipeline on the PN RAM:
 
 * R (request taken): a protect frame start reads the PN word, every frame start reads its key
   word in the key RAM (priority over the formatter); a frame end reads the PN word. A key-load
-  PN write (install, zeroize one) enters here too.
-* C (next cycle): both words are at the RAM outputs; the start errors, the PN, the replay check
-  and the new PN word are decided; the responses are registered.
-* W (next cycle): the new PN word is written. A write in W is forwarded to the operation in C
-  (which read the RAM one cycle before the write), so read-modify-writes of one context back to
-  back are exact; an operation reads the RAM only in a cycle without a W write (single port).
+  PN write (install, zeroize one) enters here too and reads the PN word it replaces; it is
+  announced two cycles ahead, and no frame start or end is taken in that cycle, so its own cycle
+  has no W write.
+* C (next cycle): both words are at the RAM outputs and decoded (section "ECC"); the start
+  errors, the PN, the replay check and the new PN word are decided; the responses are
+  registered. For a protect start the W stage takes the word read, the transmit next PN plus
+  one and a flag that chooses between the two.
+* W (next cycle): the new PN word (or the corrected word that was read, the transmit next PN
+  chosen by the flag) is written with its check bits. A write in W is forwarded to the
+  operation in C (which read the RAM one cycle before the write), so read-modify-writes of one
+  context back to back are exact; an operation reads the RAM only in a cycle without a W write
+  (single port).
 
 Frame start (response 2 cycles after the request; at most one per 3 cycles): the response
 carries the SCI, the PN to use (protect) and the start errors, beside the key record.
 
-* NO_KEY alone when the context holds no key; else POLICY_FAIL when the usage policy forbids
-  inline frames (``allow_inline``) or the direction (protect: ``allow_encrypt``, validate:
-  ``allow_decrypt``), and, when protecting, PN_EXHAUST when the transmit next PN is 2^32, each as
-  it applies. CTX_ERR is never raised: the RAMs have no check code.
+* CTX_ERR alone when the key word (or, protecting, the PN word) has an uncorrectable error
+  (section "ECC"); else NO_KEY alone when the context holds no key; else POLICY_FAIL when the
+  usage policy forbids inline frames (``allow_inline``) or the direction (protect:
+  ``allow_encrypt``, validate: ``allow_decrypt``), and, when protecting, PN_EXHAUST when the
+  transmit next PN is 2^32, each as it applies.
 * A frame without a start error (a frame with crypto work) gets the key, key size and H powers;
   a protect frame gets the transmit next PN, and the store writes PN + 1 (from PN 0xFFFF_FFFF the
   next PN is 2^32: exhausted). A frame with a start error gets no key and no H (zero record, the
-  ``installed`` bit as stored) and writes nothing, so it consumes no PN.
+  ``installed`` bit as stored; with CTX_ERR the record has ``ecc_error`` set and ``installed``
+  clear, and the SCI is zero) and writes nothing but a corrected PN word, so it consumes no PN.
 * The inline response register is zeroed when the inline port takes it.
 
 Frame end (validated frames with crypto work, in frame order; response 2 cycles after the
 request; at most one per 3 cycles, one cycle later when it meets a frame start): the replay
 check PN >= max(1, rx_next - window), computed as PN + window >= rx_next, PN 0 never passes;
-``rx_next`` becomes PN + 1 only when ``ok`` is set, the check passes and PN >= rx_next.
+``rx_next`` becomes PN + 1 only when ``ok`` is set, the check passes and PN >= rx_next. A PN
+word with an uncorrectable error fails the check and is not written.
 
-Install epochs: one bit per context, flipped by every install and zeroize one of the context (in
-the cycle of its write) and for every context by zeroize all. A validated frame with crypto work
-queues the epoch of its start in a FIFO (``InlFrames`` entries; frame starts wait while it is
-full); its frame end pops it. If the epoch changed, the frame used a key that has been replaced:
-the frame end fails (``replay_ok`` = 0, the frame leaves with REPLAY_FAIL) and updates nothing,
-so an in-flight frame never moves the new key's replay state. Only frames in flight across an
-install of their own context are affected.
+Frames in flight across a key-load write ("Inline stream port", section "Receive replay state"). A
+validated frame with crypto work queues its context in the frame FIFO (``jice_ctx_frames``,
+``InlFrames`` entries; frame starts wait while it is full); its frame end pops it, in frame
+order (asserted: the end's context is the head's). The write of an install or zeroize one of
+context C marks, in its cycle, every queued frame of C (a parallel compare of the entries; a
+frame queued in that cycle included): these frames started before the write and used the old
+key. The same write reads the PN word it replaces and keeps its receive next PN and window in
+the replaced-state register. A marked frame end does not read the PN RAM: it is checked against
+the replaced state and updates it (so the old key's frames see each other's updates), never the
+PN word of the new key. Zeroize all marks every queued frame and clears the replaced state:
+those frame ends fail (``replay_ok`` = 0) and update nothing. A replaced word with an
+uncorrectable error leaves no replaced state either. The key-load response waits until no
+marked frame is left (section "Drain after the write"), so the register serves one operation at
+a time.
 
 Key-load operations
 ===================
@@ -198,24 +338,36 @@ Install (cycle 0: request taken):
    receives them in order, so the products of a round are in the pipelined multiplier together
    (q = 4: H^2; then H^3 and H^4 together; q = 8: H^5..H^8 in the third round). ceil(log2 q)
    rounds, q - 1 products.
-3. Write cycle W, two cycles after the last product: the key word (key, powers, SCI, policy,
-   installed, key size) into the key RAM, the PN word (both next PNs the initial PN, 0 counting as
-   1, and the window) into the PN pipeline, the context's epoch flipped. The key and power working
-   registers are zeroed. Reads taken from W + 1 on return the new word.
-4. Drain (below) from W + 1; KLR_OK when it is complete.
+3. The cycle after the powers are done announces the write to the PN unit (no frame start or end
+   is taken in it); the next cycle keeps the port free; write cycle W, three cycles after the
+   last product: the key word (key, powers, SCI, policy, installed, key size, check bits) into
+   the key RAM, the PN word (both next PNs the initial PN, 0 counting as 1, and the window) into
+   the PN pipeline, which reads the replaced PN word; the queued validated frames of the context
+   are marked. The key and power working registers are zeroed. Reads taken from W + 1 on return
+   the new word.
+4. Drain (below) from W + 1; the key purge pulse, then KLR_OK.
 
-Zeroize one: the write of a zero key word and a zero PN word (epoch flipped) in cycle 1, then the
-drain. Jobs and frames that read the context before the write finish with their copy of the key;
-reads after it return installed = 0 (jobs end with ST_NO_KEY, frames with NO_KEY).
+Zeroize one: the announcement in cycle 1, the write of a zero key word and a zero PN word in
+cycle 3 (W), the frames marked, then the drain. Jobs and frames that read the context before the
+write finish with their copy of the key; reads after it return installed = 0 (jobs end with
+ST_NO_KEY, frames with NO_KEY).
 
 Zeroize all, and the sweep after reset: one zero key word per cycle for contexts 0..N-1 from
 cycle 1, the zero PN words two cycles behind (after the last PN write of any operation taken
-before), every epoch flipped in cycle 1 (reset: all zero). From cycle 1 until the last PN write
+before), every queued validated frame marked in cycle 1. From cycle 1 until the last PN write
 (N + 2 cycles) every formatter read and frame start is answered with the zero word without using
 the RAM, at the full rate, so no read is held and none returns an old key; frame ends of frames
-that started before are stale (no RAM access, no update). The reset sweep has no response;
-``kl_busy_o`` is high during it and no key-load request is taken. The RAM contents are never
-relied on before they are written. Zeroize all then drains like the others.
+that started before are marked (no RAM access, no update, ``replay_ok`` = 0). The RAM contents
+are never relied on before they are written. Zeroize all then drains like the others.
+
+The reset sweep has no response. Registers without reset (the key RAM output, the response
+registers, and outside the store the idle key and H registers of the formatter, crypto core and
+inline port) keep through a reset what they held before it, so the sweep ends the way an
+operation does: after the N + 2 sweep cycles, one cycle with a purge read of context 0 (lowest
+priority; a requester's read, which also returns a word written by the sweep, may take the port
+instead), then one cycle of ``key_purge_o``. The sweep takes N + 4 cycles from the first clock
+edge after reset release (260 at 256 contexts, 20 at 16); ``kl_busy_o`` is high during it and no
+key-load request is taken, so the first key-load response comes after this key purge.
 
 ``kl_busy_o`` is high from a request's acceptance until its response and during the reset sweep.
 
@@ -223,24 +375,41 @@ Drain after the write
 =====================
 
 After the write the store answers only when every job and frame that read the old word has
-finished, and no register of the store holds the replaced word:
+finished, and no register of the store holds the replaced word. Only the operation's own
+context is waited for (zeroize all: every context):
 
 * Jobs: in the cycle after the write (zeroize all: after the first sweep write) the store takes a
   snapshot of ``ctx_busy_tags_i``, the formatter's job tags whose context read was taken before
   that cycle and whose context is ``ctx_busy_query_o`` (every context with ``ctx_busy_all_o``).
   Each snapshot bit clears for good when the tag's bit drops (the tag was released, its job result
   has left the crypto core). Jobs that read after the write use the new word and do not join.
-* Frames: the store counts the frames with crypto work whose start it answered (the key left for
-  the inline port) and whose result has not yet left the crypto core (``inl_res_done_i``, the
-  core's inline result handshake, one per such frame, in frame order). The count in the cycle
-  after the write is the number of frames, of any context, that read before it; as frames finish
-  in order, the first that many results end them.
+* Frames: the open-frame FIFO (``jice_ctx_frames``, ``InlFrames`` entries) holds the context of
+  every frame with crypto work whose start the store answered (the key left for the inline
+  port), until its result leaves the crypto core (``inl_res_done_i``, the core's inline result
+  handshake, one per such frame, in frame order: it pops the oldest entry). In the cycle after
+  the write (zeroize all: the second sweep cycle) the entries of the operation's context are
+  marked (every entry for zeroize all), by a parallel compare of the entries; each mark leaves
+  with its entry. Frames of other contexts are not waited for. The inline port holds at most
+  ``inl_max_frames`` frames (16 at 128 bits), so the FIFO never stops a frame start in the
+  engine; a full FIFO holds starts back.
+* Frame ends: the validated frames marked at the write (section "Inline frame start and frame
+  end") until their frame end, as the replaced receive state serves them.
 * Purge: the cycle after the write has no key-load write, so a key RAM read takes the port in it
-  (a requester's read, or a purge read of the operation's context, which has the lowest priority):
-  the RAM output (the wrapper's read-data hold, and the macro grid's hold register) then holds a
-  word written after the operation. The response registers are zeroed when taken, and the jobs and
-  frames that took an old word are among those drained; the working registers are zeroed at the
-  write. After a zeroize response no register of the store holds the erased key or H.
+  (a requester's read, or else a purge read of the operation's context, context 0 for zeroize
+  all, which has the lowest priority): the RAM output (the wrapper's read-data hold, and the
+  macro grid's hold register) then holds a word written after the operation. The key RAM is
+  built with ``ReadAllRows``: in a macro grid of several rows (a configuration with, for
+  example, 128 contexts) every read enables every row, so this one read also replaces the
+  output of every macro, not only of the row read. The response
+  registers are zeroed when taken, and the jobs and frames that took an old word are among those
+  drained; the working registers are zeroed at the write.
+* Key purge: when the drain is complete, ``key_purge_o`` is high for one cycle (a decoded state
+  register), and the response follows in the next cycle. On it every unit clears its holding
+  registers that can hold key or H bits and hold no work in flight (the contract of the
+  integration: AES stage registers and key windows of idle stages, lent-slot registers, GHASH
+  power registers of idle sets, the formatter's and the inline port's key and H registers). The
+  store itself zeroes the working registers (key, H powers) and its free response registers on
+  it. After a zeroize response no register of the store holds the erased key or H.
 
 Interface contract of the tag vector (``jice_fmt`` meets it; the unit test's formatter stand-in
 models it): bit t of ``ctx_busy_tags_i`` in cycle X is 1 when tag t's context read was taken
@@ -255,87 +424,174 @@ Cycles from request to response
 
 Cycle 0 is the request transfer, the bound is the first cycle of ``kl_rsp_valid_o``. LA is the
 lent AES slot latency (transfer to ``hk_aes_res_valid_i``), LM the lent multiply latency
-(transfer to ``hk_mul_res_valid_i``), R the release of the last snapshot job, D the result of the
-last frame counted at the write, X the last lent-slot result of the install.
+(transfer to ``hk_mul_res_valid_i``), X the last lent-slot result of the install, W the write
+cycle (install X + 3, zeroize one 3), R the release of the last job of the context that read
+before W (zeroize all: of any context, read in or before cycle 1), D the result of the last
+frame with crypto work of the context that started before W (zeroize all: of any context,
+started in or before cycle 0), E the frame-end transfer of the last such validated frame.
 
-==============  ==========================================  ===================================
+==============  ==========================================  ====================================
 Operation       Idle engine, slots ready                    Under traffic
-==============  ==========================================  ===================================
+==============  ==========================================  ====================================
 refused         1                                           1
-install         LA + ceil(log2 q) LM + q + 5                max(X + 5, R + 3, D + 2)
-zeroize one     4                                           max(4, R + 3, D + 2)
-zeroize all     N + 5 (261 at 256 contexts, 21 at 16)       max(N + 5, R + 3, D + 2)
-==============  ==========================================  ===================================
+install         LA + ceil(log2 q) LM + q + 7                max(X + 7, R + 4, D + 3, E + 3)
+zeroize one     7                                           max(7, R + 4, D + 3, E + 3)
+zeroize all     N + 6 (262 at 256 contexts, 22 at 16)       max(N + 6, R + 4, D + 3, E + 3)
+==============  ==========================================  ====================================
 
 Under traffic X is later than in the idle case by the cycles the crypto core takes to grant the
 lent slots (the AES slot comes after inline items, the multiply shares the GHASH lend port with
-the formatter's IV hashes). R and D are bounded by the remaining time of the longest job or frame
-in flight at the write: a job of 64 KiB AAD and 64 KiB text streams for about 8,200 items plus
-its read and core latency, longer when the write DMA is back-pressured; a 16,383-byte frame takes
-about 1,024 beats plus the inline latency (about 72 cycles at zonal-gateway). Nothing else waits:
-the write never waits for a read, and reads never wait for an operation. The unit test checks
-every response against these formulas exactly.
+the formatter's IV hashes). R, D and E are bounded by the remaining time of the longest job or
+frame of the context in flight at the write: a job of 64 KiB AAD and 64 KiB text streams for
+about 8,200 items plus its read and core latency, longer when the write DMA is back-pressured; a
+16,383-byte frame takes about 1,024 beats plus the inline latency (about 72 cycles at
+zonal-gateway) and its frame end a few cycles more. Nothing else waits: the write never waits
+for a read (the two cycles before it hold frame starts and ends for one cycle at most), and
+reads never wait for an operation. The unit test checks every response against these formulas
+exactly.
 
-Measured in the unit test (``dv/unit/ctx``, ``dv/unit/ctx_bc``, stand-in latencies LA = 57 and
-LM = 6 at zonal-gateway as the core's AES-256 pipeline and GHASH lend path, LA = 90 and LM = 4 at
-body-controller): install 78 cycles idle at zonal-gateway (57 + 2 x 6 + 4 + 5; the earlier unit
-with one product at a time needed about 80 cycles with the core's latencies), 101 at
-body-controller; zeroize one 4; zeroize all 261 and 21; two products of a round in flight
-together at q = 4. Inside the engine LA and LM are those of ``jice_gcm_core`` (``core.rst``:
-the lent AES result leaves with the AES output, LA = 56 at zonal-gateway; a raw product takes the
-spill register and the multiplier, LM = L + 2 = 6), so an idle install takes about 77 cycles; this
-figure is not measured at the top level.
+Measured in the unit test (``dv/unit/ctx``, ``dv/unit/ctx_bc`` and their ``_macro`` variants,
+stand-in latencies LA = 57 and LM = 6 at zonal-gateway as the core's AES-256 pipeline and GHASH
+lend path, LA = 90 and LM = 4 at body-controller): install 80 cycles idle at zonal-gateway
+(57 + 2 x 6 + 4 + 7), 103 at body-controller; zeroize one 7; zeroize all 262 and 22; two products
+of a round in flight together at q = 4; an install of one context with frames of another open
+for 2,000 cycles: 80 to 83 cycles at zonal-gateway (the lent slots' random ready; each checked
+against max(X + 7, ...) with the X of the run), 103 at body-controller; a zeroize all with those
+frames open: about 1,950 to 1,990 cycles (D + 3). Inside the engine LA and LM are those of
+``jice_gcm_core`` ("Crypto core": the lent AES result leaves with the AES output, LA = 56 at
+zonal-gateway; a raw product takes the spill register and the multiplier, LM = L + 2 = 6), so
+an idle install takes about 79 cycles; this figure is not measured at the top level.
 
 Copies of keys and H
 ====================
 
 Every register that holds key or H bits, and when it lets them go:
 
-* install working registers (key, H powers): zeroed in the write cycle (and during the reset
-  sweep);
-* key RAM output (the wrapper's read-data hold): replaced by the purge read after every write;
-* formatter response register, inline start response register: zeroed when taken; a frame with
-  a start error receives no key;
+* install working registers (key, H powers, each a clock-gated bank): zeroed in the write cycle,
+  during the reset sweep and on the key purge;
+* key RAM output (the wrapper's read-data hold, and with the ASAP7 mapping the output of every
+  macro of the grid): replaced by the purge read after every write, the writes of the reset
+  sweep included; the ECC decode between it
+  and the response registers is combinational (no copy);
+* formatter response register, inline start response register (clock-gated banks): zeroed when
+  taken and, while free, on the key purge; a frame with a start error and a record with an
+  uncorrectable word receive no key;
 * outside the store: the lent-slot paths of the crypto core (the AES pipeline, the GHASH lend
-  spill register), the formatter's AES operand, H-power and IV-hash registers (zeroed after the
-  job's last item, its H powers and its last IV-hash block are taken, ``fmt.rst``), and the
-  crypto items in the core and the inline port, which the drain waits for.
+  spill register), the formatter's AES operand, H-power and IV-hash registers, and the crypto
+  items in the core and the inline port: the drain waits for the work that carries them, and the
+  key purge clears the idle ones (documents "Job formatter", "Crypto core", "AES pipeline" and
+  "Inline stream port").
+
+Clock gates (``jice_clk_gate``, ``test_en_i``): the request bank (SCI, window, initial PN,
+policy, key size), the key working register, each H-power register, the formatter response
+register, the inline start response register, the PN unit's C-stage and W-stage banks, the
+replaced-state register and, inside ``jice_ram_1p``, the read-data register of both RAMs (the
+hold register of the macro grid); each enable is a load condition from registers or the request
+handshake. Control state stays on ``clk_i`` with reset.
+
+Timing
+======
+
+The frame start is on the inline port's first-beat budget (context read 2 cycles, section
+"Latency and priority" of "Inline stream port"), so the key word read in R is decoded and the
+start decided in C with no cycle added. Three choices keep that cycle short:
+
+* The key word reaches the PN unit corrected but not masked, with the uncorrectable flag of each
+  code word. The start decision that lets the key through (``crypto``: installed, no flagged code
+  word in the key word nor, protecting, in the PN word, policy, not exhausted) is one AND of
+  those terms; no OR over the code words and no mask of every key bit sit in series before it.
+  The formatter's record is still masked in the key RAM unit (its path ends at the response
+  register).
+* The transmit next PN plus one is computed from the PN word alone and registered beside it in
+  W with the flag ``crypto && protect``; W chooses between the two (a 2:1 multiplexer before the
+  check-bit encoder and the forwarding to C). The start decision therefore ends at one flop
+  instead of driving the carry chain of the increment.
+* The replay check PN + window >= rx_next is the sign of PN + window + ~rx_next + 1: one
+  carry-save stage and one 35-bit carry chain, instead of an adder followed by a comparator.
+
+The store keeps at least 400 ps of setup slack before placement for the wires and buffers
+that placement adds. Measured with ``make synth UNIT=ctx CONFIG=zgw`` and ``CONFIG=bc``
+(``syn/run_synth``: ``jice_ctx`` alone, the stock flow's synthesis step, OpenSTA at the slow
+corner, ideal clocks, no wire load, 2,000 ps core clock), worst register-to-register setup slack
+of the core clock:
+
+================  ===========================  ===========================
+Configuration     Before the three changes     With them
+================  ===========================  ===========================
+zonal-gateway     +156.2 ps                    +490.2 ps
+body-controller   +282.7 ps                    +505.6 ps
+================  ===========================  ===========================
+
+Before, the worst path ran from the key RAM's read flag through the read-data multiplexer, the
+decoder of a key code word, the OR over the 14 flags, the start decision and the increment's
+carry chain into the W word (about 1,800 ps); the replay check's adder and comparator from the
+PN RAM came next (about 1,740 ps). With the changes the worst paths at zonal-gateway are the
+start decision into the push of the two frame FIFOs (``jice_ctx_frames``). The whole engine
+(``syn/run_synth top zgw``) was not synthesized again after the change.
 
 Checks
 ======
 
 Concurrent assertions on every handshake (kl_req, kl_rsp, ctx_req, ctx_rsp, frame start and end,
-hk_aes, hk_mul), lent-slot results only while requests are out (results never outnumber
-requests), at most one key RAM user per cycle, no inline read during a write, no PN read in a
-cycle with a PN write, the key word of a start aligned with it, frame ends only with a queued
-start, the response registers free when loaded, no W write during a sweep, a read in the snapshot
-cycle (purge), the response only after the drain, the install write only after the powers, a
-stable query during an operation, the snapshot only shrinking, the open-frame count without
-overflow or underflow, zero working registers between operations, one request per pipeline slot,
-address ranges, and one key-load operation at a time. Elaboration checks, each message naming
-the field: ``Cfg.NumContexts`` 1..256, ``Cfg.AesKeySizes`` nonzero, ``Cfg.GhashLanes`` 1..8,
-``Cfg.MaxJobs`` 1..32, ``InlFrames`` 4..255, word width.
+hk_aes, hk_mul), lent-slot results only while requests are out (results never outnumber requests),
+at most one key RAM user per cycle, no inline read during a write, no PN read in a cycle with a PN
+write, the key word of a start aligned with it, frame ends only with a queued start, the response
+registers free when loaded, no W write during a sweep, the key RAM output read after the last key
+RAM write whenever the store is idle and at every key purge (a flag set by every write, cleared by
+every read, set by reset), no key-load request taken and no response before the first key purge
+after reset, the response only after the drain, the install write only after the powers, a stable
+query during an operation, the snapshot only shrinking, the open-frame count without overflow or
+underflow, zero working registers between operations, every request taken (key-load write, frame
+start, frame end) in the PN pipeline slot the next cycle as itself, address ranges, and one key-load
+operation at a time. Elaboration checks, each message naming the field: ``Cfg.NumContexts`` 1..256,
+``Cfg.AesKeySizes`` nonzero, ``Cfg.GhashLanes`` 1..8, ``Cfg.MaxJobs`` 1..32, ``InlFrames`` 4..255,
+word width.
 
 Tests
 =====
 
-``dv/unit/ctx`` (zonal-gateway) and ``dv/unit/ctx_bc`` (body-controller): ``jice_ctx`` with
-stand-ins of the formatter (job tags, reads, the tag vector as specified above), of the inline
-port (frame starts, results, frame ends) and of the lent slots (the reference model's AES and
-GF(2^128) multiply, fixed latencies, random ready), all written from the interface contracts.
-Expected values come from the specification through a model of context versions: a read taken
-in cycle t returns the newest version whose operation was taken before t if that operation had
-answered, else that version or the one before, always one version whole (key, key size, H powers
-of the reference model, policy; SCI, PN and flags for a frame start). Sections: reads during the
-reset sweep; idle latencies of every key size, zeroize one, zeroize all and every refused request;
-300 random operations (installs with random SCI, policy, window and initial PN near 0 and near
-2^32, zeroize one, zeroize all, refused requests, installs queued behind an install whose powers
-are being computed) under random reads and frames on six contexts; protected frames back to back
-on one context up to exhaustion and after a new install; frame ends with chosen PNs against
-windows 0 and 4; frames in flight across an install of their context; zeroize one and all under
-traffic. Checked: every response and frame-end answer, the response cycle of every operation
-(table above), that no operation answers while a job or frame with the replaced version runs,
-and after each zeroize that the working registers, the RAM output and the response registers
-hold no erased key or H bits (zeroize all: all zero). Mutants run on copies (forwarding removed,
-tag snapshot or frame count ignored, purge read removed, response register not zeroed, epoch
-ignored, exhaustion ignored, wrong product operand, sweep zero answer removed) were each caught.
+``dv/unit/ctx`` (zonal-gateway) and ``dv/unit/ctx_bc`` (body-controller), and ``ctx_macro``,
+``ctx_bc_macro`` and ``ctx_mid_macro`` (the mid-range test configuration, where the PN RAM is on a
+fakeram7_64x256), built with ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS``: key RAM and, where it
+is over 4,096 bits, PN RAM on the macro models of ``dv/tech/asap7``, clock gates on the ICG cell
+model; the bench fails when the models are not below the store. ``jice_ctx`` runs with stand-ins of
+the formatter (job tags, reads, the tag vector as specified above), of the inline port (frame
+starts, results, frame ends) and of the lent slots (the reference model's AES and GF(2^128)
+multiply, fixed latencies, random ready), all written from the interface contracts. Expected values
+come from the specification through a model of context versions: a read taken in cycle t returns the
+newest version whose operation was taken before t if that operation had answered, else that version
+or the one before, always one version whole (key, key size, H powers of the reference model, policy;
+SCI, PN and flags for a frame start); a frame end is checked exactly against the receive state of
+the version its frame started with. Sections: reads during the reset sweep; idle latencies of every
+key size, zeroize one, zeroize all and every refused request; 300 random operations (installs with
+random SCI, policy, window and initial PN near 0 and near 2^32, zeroize one, zeroize all, refused
+requests, installs queued behind an install whose powers are being computed) under random reads and
+frames on six contexts; protected frames back to back on one context up to exhaustion and after a
+new install; frame ends with chosen PNs against windows 0 and 4; frames in flight across an install
+of their context (checked against the replaced state); an install of one context while long frames
+of another are open (answers at its idle latency) and a zeroize all that waits for them; ECC (one
+and two flipped bits in every code word of a key word and of a PN word through the backdoor above:
+corrected reads bit-exact and counted on ``ecc_corr_o``, uncorrectable reads answered with
+``ecc_error``, CTX_ERR or a failed frame end and flagged on ``ecc_uncorr_o``, never written back, PN
+words scrubbed by the next access, the word rewritten by the next install); zeroize one and all
+under traffic; a warm reset while installed keys are read and an install computes its powers (the
+test fails when the key RAM output holds no key at the reset), reads during the new sweep, an
+install after it. Checked: every response and frame-end answer, the response cycle of every
+operation (table above), the key purge pulse (one, in the cycle before the response of every
+accepted operation, and one in the last cycle of each reset sweep, which lasts N + 4 cycles with no
+request taken and no response), after each reset sweep that the RAM output, the working registers
+and the free response registers are zero, that no operation answers while a job or frame with the
+replaced version runs, and after each zeroize that the working registers, the RAM output and the
+response registers hold no erased key or H bits (zeroize all: all zero).
+
+Planted faults, each applied to a copy of the tree and run against ``dv/unit/ctx`` (a one-off run,
+not part of ``make mutants``), all caught: purge read removed (by the assertion
+``RamOutFreshPurge_A``, at the key purge of the first reset sweep), the reset sweep ending without
+its purge read and key purge (by ``ResetPurgeFirst_A``; built without assertions, by the reset-sweep
+check of the key-load agent), PN forwarding from W to C removed (a frame start's PN and the response
+cycles), open-frame marks never set (an operation answered while a frame of the old version ran),
+formatter response register not zeroed when taken (the zeroize check of the response register),
+uncorrectable key words not flagged (a CTX_ERR start expected), wrong first operand of the H-power
+products (a context read with wrong H powers), the key word's code-word flags left out of the start
+decision (by the assertion ``CtxErrAlone_A``: a CTX_ERR start with a key), the + 1 dropped from the
+replay check's carry-save stage (frame ends at PN = rx_next - window answered ``replay_ok`` = 0).

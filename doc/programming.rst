@@ -86,10 +86,15 @@ Code  Name             Meaning
                        not allowed (encryption and GMAC: ``allow_encrypt``; decryption:
                        ``allow_decrypt``), or a job with text on a ``gmac_only`` context. The
                        job does no crypto work: no key is used, nothing is authenticated.
+0x08  ST_CTX_ERR       The context's key word had an uncorrectable (double-bit) ECC error when
+                       the job read it. The job does no crypto work and uses no key; the
+                       context stays corrupt until it is installed or zeroized again, and
+                       ``IRQ_STATUS.CTX_ECC`` is set.
 ====  ===============  ==========================================================================
 
 With any status other than ST_OK the output buffer content is undefined, and no tag is written
-(a tag write already issued when a write error returns may have been done).
+(the tag is written only after every output write of the job was acknowledged without error;
+with ST_WR_ERR from the tag write itself, the tag buffer may hold part of the tag).
 A failing job ends alone; the engine takes the next descriptor.
 
 When several errors apply, the completion carries the first in this order:
@@ -102,11 +107,12 @@ When several errors apply, the completion carries the first in this order:
 3. lists (gather form), AAD then text then output list, entries in order: a read error gives
    ST_RD_ERR; a zero length, a ninth entry or a length sum past the field gives detail 7; an entry
    pointer with bits at or above AddrWidth gives detail 6; reserved bytes of entries are ignored;
-4. a context without a key (ST_NO_KEY);
-5. a usage policy that forbids the job (ST_POLICY);
-6. a read error on the IV, AAD, text or expected tag (ST_RD_ERR);
-7. a write error on the output or the tag (ST_WR_ERR);
-8. a tag mismatch of a decryption (ST_AUTH_FAIL).
+4. an uncorrectable error in the context's key word (ST_CTX_ERR);
+5. a context without a key (ST_NO_KEY);
+6. a usage policy that forbids the job (ST_POLICY);
+7. a read error on the IV, AAD, text or expected tag (ST_RD_ERR);
+8. a write error on the output or the tag (ST_WR_ERR);
+9. a tag mismatch of a decryption (ST_AUTH_FAIL).
 
 Key-load port
 =============
@@ -142,15 +148,32 @@ finished. Jobs and frames that read the context after the write use the new key;
 uses the old or the new key, never both (each job carries its key). No job of any context waits
 for an install. KL_ZERO_ONE clears one context, KL_ZERO_ALL clears every context, likewise
 without holding any job: the response comes when the jobs and frames that read the cleared key
-have finished, and then no register of the context store or of the formatter holds it (the
-crypto core's pipeline registers keep the last key that passed them; ``known-issues.rst``). A job
-on a cleared context ends with ST_NO_KEY, a frame with NO_KEY. An inline frame in flight across
-an install of its context leaves with REPLAY_FAIL and does not move the new key's replay state.
+have finished. Only the jobs and frames of the operation's own context are waited for (zeroize
+all: of every context). A job on a cleared context ends with ST_NO_KEY, a frame with NO_KEY.
+
+At the end of every install and zeroize, one cycle before its response, the context store
+pulses the key purge: every unit then clears the holding registers that can hold key or H bits
+and hold no work in flight ("Context store", section "Copies of keys and H"); registers that carry
+work of another context are overwritten as that work moves on. After a zeroize response no
+register of the engine that holds no work in flight holds the erased key or H.
+
+An inline frame in flight across an install or zeroize one of its context (started before the
+write, ending after it) was decrypted with the old key: its replay check runs against the
+receive state of the old key (the store keeps it until the last such frame has ended), and it
+never moves the new key's replay state ("Inline stream port", section "Receive replay state"). A
+frame in flight across a zeroize all leaves with REPLAY_FAIL: no receive state is kept.
+
+Every context word is stored with SECDED check bits ("Context store", section "ECC"). A single-bit
+error is corrected on every read and counted in ``CTX_ECC_CORR``; an uncorrectable error ends a
+job with ST_CTX_ERR, a frame with CTX_ERR (or, on its frame end, REPLAY_FAIL), sets
+``IRQ_STATUS.CTX_ECC``, and is never used; the next install or zeroize of the context rewrites
+the word. Software that sees CTX_ECC should zeroize and reinstall the contexts it uses.
 
 Responses: KLR_OK, KLR_BAD_CTX (context number not below NumContexts), KLR_BAD_SIZE (key size not
 built), KLR_BAD_OP. A refused request answers in the next cycle and changes nothing. Cycles from
-request to response: ``ctx.rst``, section "Cycles from request to response" (zonal-gateway, idle:
-install about 77, zeroize one 4, zeroize all 261).
+request to response: "Context store", section "Cycles from request to response" (zonal-gateway,
+idle: install about 79 with the crypto core's lent-slot latencies, zeroize one 7, zeroize all
+262).
 
 Inline stream port
 ==================
@@ -159,6 +182,6 @@ The inline port protects and validates IEEE 802.1AE (MACsec) frames between the 
 system: sideband word on the first ingress beat, IV = SCI || PN, protect with the context's
 transmit PN written into the SecTAG and the ICV appended, validate with the ICV checked and
 stripped and the replay window, status on the last egress beat. Its specification (frame format,
-GCM mapping, PN and replay state, errors, egress, latency) is ``inline.rst``; its ports are in
-``architecture.rst`` (section "Top-level ports"); the key-load install gives each context its
-SCI, replay window, initial PN and usage policy (section "Key-load port" above).
+GCM mapping, PN and replay state, errors, egress, latency) is the document "Inline stream port";
+its ports are in "Jerez-ICE architecture" (section "Top-level ports"); the key-load install gives
+each context its SCI, replay window, initial PN and usage policy (section "Key-load port" above).

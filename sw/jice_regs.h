@@ -80,6 +80,10 @@ extern "C" {
 #define JICE__IRQ_STATUS__STALE_bp 11
 #define JICE__IRQ_STATUS__STALE_bw 1
 #define JICE__IRQ_STATUS__STALE_reset 0x0
+#define JICE__IRQ_STATUS__CTX_ECC_bm 0x1000
+#define JICE__IRQ_STATUS__CTX_ECC_bp 12
+#define JICE__IRQ_STATUS__CTX_ECC_bw 1
+#define JICE__IRQ_STATUS__CTX_ECC_reset 0x0
 
 // reg - jice.IRQ_ENABLE
 #define JICE__IRQ_ENABLE__CPL_bm 0xff
@@ -102,6 +106,10 @@ extern "C" {
 #define JICE__IRQ_ENABLE__STALE_bp 11
 #define JICE__IRQ_ENABLE__STALE_bw 1
 #define JICE__IRQ_ENABLE__STALE_reset 0x0
+#define JICE__IRQ_ENABLE__CTX_ECC_bm 0x1000
+#define JICE__IRQ_ENABLE__CTX_ECC_bp 12
+#define JICE__IRQ_ENABLE__CTX_ECC_bw 1
+#define JICE__IRQ_ENABLE__CTX_ECC_reset 0x0
 
 // reg - jice.ERR_INFO
 #define JICE__ERR_INFO__STATUS_bm 0xff
@@ -184,6 +192,12 @@ extern "C" {
 #define JICE__BUS_STALE__COUNT_bp 0
 #define JICE__BUS_STALE__COUNT_bw 32
 #define JICE__BUS_STALE__COUNT_reset 0x0
+
+// reg - jice.CTX_ECC_CORR
+#define JICE__CTX_ECC_CORR__COUNT_bm 0xffffffff
+#define JICE__CTX_ECC_CORR__COUNT_bp 0
+#define JICE__CTX_ECC_CORR__COUNT_bw 32
+#define JICE__CTX_ECC_CORR__COUNT_reset 0x0
 
 // reg - jice.Q[].Q_CTRL
 #define JICE__QX__Q_CTRL__ENABLE_bm 0x1
@@ -310,7 +324,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t INL_REPLAY_FAIL;
     uint32_t INL_ERR;
     uint32_t BUS_STALE;
-    uint8_t RESERVED_78_ff[0x88];
+    uint32_t CTX_ECC_CORR;
+    uint8_t RESERVED_7c_ff[0x84];
     jice__Qx__stride40_t Q[8];
 } jice_t;
 

@@ -1,20 +1,22 @@
 // Context store: key-load port (install, zeroize one, zeroize all), the formatter's context
-// reads, the inline port's frame start and frame end, on two single-port RAMs: key words
-// (jice_ctx_ram) and PN words (jice_ctx_pn), with the H-power unit (jice_ctx_hpow).
+// reads, the inline port's frame start and frame end, on two single-port SECDED-coded RAMs: key
+// words (jice_ctx_ram) and PN words (jice_ctx_pn), with the H-power unit (jice_ctx_hpow).
 //
-// Key-load requests run one at a time; responses in request order. No read of any context is
-// ever held. Install: H and its powers are computed in working registers while the context
-// keeps serving its old key; one write stores key word and PN word; then the store waits until
-// every job and inline frame that read the context before the write has finished (a snapshot
-// of the formatter's job tags that read it, each bit cleared when its tag is released, and a
-// count of the inline frames with crypto work open at the write, which finish in order); a RAM
-// read after the write has replaced the RAM output; KLR_OK follows. Zeroize one
-// and zeroize all (one zero write per cycle, reads answered with zero meanwhile) end the same
-// way. Key and power working registers are zeroed after the write.
-// Latency (idle engine, request to response): install LA + ceil(log2 q) LM + q + 5 cycles (LA,
-// LM: lent AES and multiply latency); zeroize one 4; zeroize all NumContexts + 5; under traffic
-// until the jobs and frames that read before the write are done (doc/ctx.rst). Context reads,
-// frame starts and frame ends: response 2 cycles after the request.
+// Key-load requests run one at a time; responses in request order; no read is ever held.
+// Install: H and its powers are computed in working registers while the context serves its
+// old key; one write, announced two cycles ahead, stores key word and PN word; then the store
+// waits for the jobs and frames that read the context before the write (a snapshot of the
+// formatter's job tags that read it; the marked entries of the open-frame FIFO until their
+// results leave the crypto core; the marked validated frames until their frame end), a RAM
+// read after the write replaces the RAM output, key_purge_o pulses, KLR_OK follows. Zeroize
+// one and zeroize all (zero writes, reads answered zero meanwhile, every open frame marked) end
+// the same way. Working registers are zeroed at the write and on the purge.
+// Latency (idle engine, request to response): install LA + ceil(log2 q) LM + q + 7 cycles (LA,
+// LM: lent AES and multiply latency); zeroize one 7; zeroize all NumContexts + 6; under traffic
+// until the jobs and frames that read before the write are done (document "Context store",
+// "Cycles from request to response"). Reset sweep: NumContexts + 4 cycles, ending like a
+// zeroize (purge read, key_purge_o) without a response. Context reads, frame starts and frame
+// ends: response 2 cycles after the request.
 // Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hk_aes, hk_mul.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -34,6 +36,7 @@ module jice_ctx
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
+  input  logic                   test_en_i,  // forces the clock gates open
   // key-load port
   input  logic                   kl_req_valid_i,
   output logic                   kl_req_ready_o,
@@ -81,13 +84,21 @@ module jice_ctx
   input  logic                   hk_mul_res_valid_i,
   input  logic [127:0]           hk_mul_res_i,
   // a key-load operation or the reset sweep is running
-  output logic                   kl_busy_o
+  output logic                   kl_busy_o,
+  // one-cycle pulse at the end of every install and zeroize, before its response, and at the
+  // end of the reset sweep: every unit clears its idle key and H holding registers
+  output logic                   key_purge_o,
+  // ECC events of the cycle: reads that corrected a code word (bit 0 key RAM, bit 1 PN RAM) and
+  // reads that found an uncorrectable word
+  output logic [1:0]             ecc_corr_o,
+  output logic                   ecc_uncorr_o
 );
 
   localparam int unsigned NumContexts = Cfg.NumContexts;
   localparam bit [2:0] KeySizes = Cfg.AesKeySizes;
-  // Key word layout (jice_ctx_pkg)
-  localparam int unsigned CtxWordWidth = jice_ctx_word_width(Cfg.GhashLanes);
+  // Key word layout (jice_ctx_pkg): the data bits, check bits are added by jice_ctx_ram
+  localparam int unsigned CtxDataBits = jice_ctx_used_bits(Cfg.GhashLanes);
+  localparam int unsigned CtxEccWords = jice_ctx_ecc_words(Cfg.GhashLanes);
   localparam int unsigned CtxCtrlLsb = jice_ctx_ctrl_lsb(Cfg.GhashLanes);
   localparam int unsigned CtxSciLsb = CtxCtrlLsb + CtxSciOfs;
   localparam int unsigned CtxPolicyLsb = CtxCtrlLsb + CtxPolicyOfs;
@@ -96,35 +107,40 @@ module jice_ctx
   // Sweep steps 0..NumContexts+1: key words at steps 0..N-1, PN words two steps behind
   localparam int unsigned SweepWidth = $clog2(NumContexts + 2);
   localparam int unsigned PnSweepLag = 2;
-  // Inline frames with crypto work between frame start and frame result
-  localparam int unsigned OpenWidth = 8;
+  // Inline frames with crypto work between frame start and frame result: the inline port
+  // holds at most inl_max_frames (16 at 128 bits), so the open-frame FIFO never stops a start
+  localparam int unsigned OpenFrames = InlFrames;
 
-  typedef logic [CtxWordWidth-1:0] ctx_word_t;
+  typedef logic [CtxDataBits-1:0] ctx_data_t;
 
   `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
                       "Cfg.NumContexts must be 1..256")
   `JICE_STATIC_ASSERT(KeySizesCheck_A, KeySizes != 3'b000, "Cfg.AesKeySizes must not be empty")
   `JICE_STATIC_ASSERT(MaxJobsCheck_A, (MaxJobs >= 1) && (MaxJobs <= 32),
                       "Cfg.MaxJobs must be 1..32")
-  `JICE_STATIC_ASSERT(FramesCheck_A, (InlFrames >= 4) && (InlFrames < 2 ** OpenWidth),
-                      "InlFrames must be 4..255")
+  `JICE_STATIC_ASSERT(FramesCheck_A, (InlFrames >= 4) && (InlFrames <= 256),
+                      "InlFrames must be 4..256")
 
-  typedef enum logic [2:0] {
-    CS_INIT,      // zero sweep after reset
+  typedef enum logic [3:0] {
+    CS_INIT,        // zero sweep after reset
+    CS_INIT_READ,   // after the reset sweep: a read replaces the RAM output (as CS_SNAP does)
+    CS_INIT_PURGE,  // key purge pulse of the reset sweep; no response
     CS_IDLE,
     CS_HPOW,      // install: H powers computed, the context still serves its old key
-    CS_WRITE,     // install: key word and PN word written
-    CS_ZERO_ONE,  // zero key word and PN word written
+    CS_ZERO_ONE,  // zeroize one: the write is announced to the PN unit
+    CS_PREP,      // the PN RAM port is kept free of writes for the next cycle
+    CS_WRITE,     // key word and PN word written (install: new words, zeroize one: zero)
     CS_SWEEP,     // zeroize all: zero words written, reads answered with zero
     CS_SNAP,      // snapshot of the jobs and frames that read before the write
-    CS_DRAIN      // waiting for them and for the purge read
+    CS_DRAIN,     // waiting for them and for the purge read
+    CS_PURGE      // key purge pulse; the response follows
   } cs_state_e;
 
   // Key word of an installed context; reserved bits zero
-  function automatic ctx_word_t ctx_pack(jice_key_size_e key_size, logic [KeyBits-1:0] key,
+  function automatic ctx_data_t ctx_pack(jice_key_size_e key_size, logic [KeyBits-1:0] key,
                                          jice_hpow_t hpow, logic [CtxSciBits-1:0] sci,
                                          jice_policy_t policy);
-    ctx_word_t w;
+    ctx_data_t w;
     w = '0;
     w[CtxKeyLsb+:KeyBits] = key;
     for (int unsigned i = 0; i < Cfg.GhashLanes; i++) begin
@@ -143,6 +159,7 @@ module jice_ctx
   // Request being served; working registers of an install
   logic [CtxIdxWidth-1:0] ctx_q;
   logic all_q;  // zeroize all
+  logic install_q;  // install (else zeroize)
   jice_key_size_e key_size_q;
   logic [CtxSciBits-1:0] sci_q;
   logic [31:0] window_q;
@@ -151,6 +168,8 @@ module jice_ctx
   logic [KeyBits-1:0] key_d;
   logic [KeyBits-1:0] key_q;
   logic key_load;
+  logic key_clk;
+  logic req_clk;
 
   // Sweep step, snapshots and purge
   logic [SweepWidth-1:0] sweep_d;
@@ -159,12 +178,15 @@ module jice_ctx
   logic sweep_last;
   logic [MaxJobs-1:0] snap_tags_d;
   logic [MaxJobs-1:0] snap_tags_q;
-  logic [OpenWidth-1:0] open_d;  // inline frames with crypto work not yet finished
-  logic [OpenWidth-1:0] open_q;
-  logic [OpenWidth-1:0] snap_open_d;  // those of them that read before the write
-  logic [OpenWidth-1:0] snap_open_q;
   logic snap_load;
+  logic open_room;  // room in the open-frame FIFO
+  logic open_marked;  // frames that read before the write have not finished
+  logic stale_pending;  // validated frames that started before the write wait for their end
   logic drained;
+  logic write_now;  // the install or zeroize-one write of this cycle
+  logic set_soon;  // that write comes in two cycles
+  logic key_purge;
+  logic init_phase;  // the reset sweep and its purge
 
   // Response register
   jice_kl_rsp_t rsp_d;
@@ -182,7 +204,7 @@ module jice_ctx
   // RAM writes and reads
   logic wr_valid;
   logic [CtxIdxWidth-1:0] wr_ctx;
-  ctx_word_t wr_data;
+  ctx_data_t wr_data;
   logic force_zero;
   logic set_valid;
   jice_ctx_pn_t set_word;
@@ -191,13 +213,22 @@ module jice_ctx
   logic [CtxIdxWidth-1:0] pn_sweep_ctx;
   logic ram_rd;
   logic purge_req;
+  logic [CtxIdxWidth-1:0] purge_ctx;
   logic inl_rd;
   logic [CtxIdxWidth-1:0] inl_rd_ctx;
   logic inl_word_valid;
   jice_ctx_t inl_word_ctx;
   logic [CtxSciBits-1:0] inl_word_sci;
   jice_policy_t inl_word_policy;
+  logic [CtxEccWords-1:0] inl_word_uncorr;  // uncorrectable flag of each code word
   logic crypto_start;
+  logic [CtxIdxWidth-1:0] crypto_start_ctx;
+  logic key_ecc_corr;
+  logic key_ecc_uncorr;
+  logic pn_ecc_corr;
+  logic pn_ecc_uncorr;
+  logic [1:0] ecc_corr_q;
+  logic ecc_uncorr_q;
 
   // H-power unit
   logic hp_start;
@@ -209,7 +240,7 @@ module jice_ctx
   assign req_take       = kl_req_valid_i && kl_req_ready_o;
 
   assign ctx_ok     = ({1'b0, kl_req_i.ctx} < (CtxWidth + 1)'(NumContexts));
-  assign size_ok    = (kl_req_i.key_size != 2'd3) && KeySizes[kl_req_i.key_size];
+  assign size_ok    = (kl_req_i.key_size != CtxKeySizeReserved) && KeySizes[kl_req_i.key_size];
   assign install_ok = (kl_req_i.op == KL_INSTALL) && ctx_ok && size_ok;
 
   // Key bits that the key size does not use are stored as zero
@@ -224,7 +255,14 @@ module jice_ctx
 
   assign sweeping   = (state_q == CS_INIT) || (state_q == CS_SWEEP);
   assign sweep_last = (32'(sweep_q) == NumContexts + PnSweepLag - 1);
-  assign drained    = (snap_tags_q == '0) && (snap_open_q == '0);
+  assign drained    = (snap_tags_q == '0) && !open_marked && !stale_pending;
+  // The key-load write of an install or zeroize one reads the PN word it replaces, so its cycle
+  // has no PN RAM write: two cycles ahead the PN unit takes no request (CS_PREP in between)
+  assign write_now  = (state_q == CS_WRITE);
+  assign set_soon   = ((state_q == CS_HPOW) && hp_done) || (state_q == CS_ZERO_ONE);
+  assign key_purge  = (state_q == CS_PURGE) || (state_q == CS_INIT_PURGE);
+  assign init_phase = (state_q == CS_INIT) || (state_q == CS_INIT_READ) ||
+                      (state_q == CS_INIT_PURGE);
 
   // ---------------------------------------------------------------------------------------------
   // Operation sequence
@@ -235,10 +273,18 @@ module jice_ctx
     rsp_valid_d = rsp_valid_q && !kl_rsp_ready_i;
     hp_start    = 1'b0;
     unique case (state_q)
+      // The sweep writes leave the RAM output and the idle holding registers of every unit with
+      // what they held before the reset: the sweep ends through a purge read and a key purge
       CS_INIT: begin
         if (sweep_last) begin
-          state_d = CS_IDLE;
+          state_d = CS_INIT_READ;
         end
+      end
+      CS_INIT_READ: begin
+        state_d = CS_INIT_PURGE;
+      end
+      CS_INIT_PURGE: begin
+        state_d = CS_IDLE;
       end
       CS_IDLE: begin
         if (req_take) begin
@@ -278,10 +324,16 @@ module jice_ctx
       end
       CS_HPOW: begin
         if (hp_done) begin
-          state_d = CS_WRITE;
+          state_d = CS_PREP;
         end
       end
-      CS_WRITE, CS_ZERO_ONE: begin
+      CS_ZERO_ONE: begin
+        state_d = CS_PREP;
+      end
+      CS_PREP: begin
+        state_d = CS_WRITE;
+      end
+      CS_WRITE: begin
         state_d = CS_SNAP;
       end
       CS_SWEEP: begin
@@ -294,28 +346,32 @@ module jice_ctx
       end
       CS_DRAIN: begin
         if (drained) begin
-          rsp_valid_d = 1'b1;
-          state_d     = CS_IDLE;
+          state_d = CS_PURGE;
         end
+      end
+      CS_PURGE: begin
+        rsp_valid_d = 1'b1;
+        state_d     = CS_IDLE;
       end
       default: state_d = CS_IDLE;
     endcase
   end
 
-  // Key working register: loaded for an install, zeroed with the install write and after reset
+  // Key working register: loaded for an install, zeroed with the install write, after reset
+  // and on the key purge
   always_comb begin
     key_load = 1'b0;
     key_d    = '0;
     if (req_take && install_ok) begin
       key_load = 1'b1;
       key_d    = key_masked;
-    end else if ((state_q == CS_WRITE) || (state_q == CS_INIT)) begin
+    end else if (write_now || (state_q == CS_INIT) || key_purge) begin
       key_load = 1'b1;
     end
   end
 
-  // The powers are zeroed with the install write and after reset
-  assign hp_clear = (state_q == CS_WRITE) || (state_q == CS_INIT);
+  // The powers are zeroed with the install write, after reset and on the key purge
+  assign hp_clear = (write_now && install_q) || (state_q == CS_INIT) || key_purge;
 
   // Sweep step of the reset sweep and of zeroize all
   always_comb begin
@@ -328,52 +384,64 @@ module jice_ctx
   // ---------------------------------------------------------------------------------------------
   // Drain: the jobs and frames that read before the write, and the purge of the RAM output
   // ---------------------------------------------------------------------------------------------
-  // Inline frames with crypto work: counted when their start is answered with the key, finished
-  // when their result leaves the crypto core, in order
-  always_comb begin
-    open_d = open_q + OpenWidth'(crypto_start) - OpenWidth'(inl_res_done_i);
-  end
-
   // The snapshot is taken one cycle after the write (zeroize all: after the first sweep write,
   // while the sweep goes on): the formatter's tag vector then covers every read taken before the
-  // write, and every frame start taken before it has been answered. Later reads return the new
-  // word and do not join it, except, for zeroize all, a read taken in the first sweep cycle
-  // (answered zero). A snapshot tag clears for good once its tag is released; frames finish in
-  // order, so the first snap_open results are those of the frames in the snapshot.
+  // write, and every frame start taken before it has been answered and has its entry in the
+  // open-frame FIFO. Later reads return the new word and do not join it, except, for zeroize
+  // all, a read taken in the first sweep cycle (answered zero). A snapshot tag clears for good
+  // once its tag is released; a marked frame once its result has left the crypto core. Frames
+  // of other contexts are not marked (zeroize all marks every frame).
   assign snap_load = ((state_q == CS_SNAP) && !all_q) ||
                      ((state_q == CS_SWEEP) && (sweep_q == SweepWidth'(1)));
 
   always_comb begin
     snap_tags_d = snap_tags_q & ctx_busy_tags_i;
-    snap_open_d = snap_open_q;
-    if ((snap_open_q != '0) && inl_res_done_i) begin
-      snap_open_d = snap_open_q - 1'b1;
-    end
     if (snap_load) begin
       snap_tags_d = ctx_busy_tags_i;
-      snap_open_d = open_q - OpenWidth'(inl_res_done_i);
     end
   end
 
+  // Inline frames with crypto work, from their answered start to their result, in order
+  jice_ctx_frames #(
+    .Depth   (OpenFrames),
+    .CtxWidth(CtxIdxWidth)
+  ) u_open (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (crypto_start),
+    .push_ctx_i   (crypto_start_ctx),
+    .pop_i        (inl_res_done_i),
+    .mark_i       (snap_load),
+    .mark_all_i   (all_q),
+    .mark_ctx_i   (ctx_q),
+    /* verilator lint_off PINCONNECTEMPTY */  // results leave in order: the head is not needed
+    .head_valid_o (),
+    .head_ctx_o   (),
+    .head_marked_o(),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .any_marked_o (open_marked),
+    .room_o       (open_room)
+  );
+
   // The RAM output holds the last word read: the snapshot cycle writes nothing, so in it a read
   // takes the port (of a requester, or the purge read, which has the lowest priority) and
-  // replaces the word at the RAM output with one written after the operation's writes
-  assign purge_req = (state_q == CS_SNAP);
+  // replaces the word at the RAM output with one written after the operation's writes; the
+  // cycle after the reset sweep does the same
+  assign purge_req = (state_q == CS_SNAP) || (state_q == CS_INIT_READ);
+  // Zeroize all and the reset sweep carry no context number: their purge reads context 0 (zero
+  // after the sweep)
+  assign purge_ctx = (all_q || (state_q == CS_INIT_READ)) ? '0 : ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= CS_INIT;
       sweep_q     <= '0;
       snap_tags_q <= '0;
-      open_q      <= '0;
-      snap_open_q <= '0;
       rsp_valid_q <= 1'b0;
     end else begin
       state_q     <= state_d;
       sweep_q     <= sweep_d;
       snap_tags_q <= snap_tags_d;
-      open_q      <= open_d;
-      snap_open_q <= snap_open_d;
       rsp_valid_q <= rsp_valid_d;
     end
   end
@@ -381,27 +449,40 @@ module jice_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_q <= '0;
-      all_q <= 1'b0;
+      all_q     <= 1'b0;
+      install_q <= 1'b0;
     end else if (req_take) begin
-      ctx_q <= kl_req_i.ctx[CtxIdxWidth-1:0];
-      all_q <= (kl_req_i.op == KL_ZERO_ALL);
+      ctx_q     <= kl_req_i.ctx[CtxIdxWidth-1:0];
+      all_q     <= (kl_req_i.op == KL_ZERO_ALL);
+      install_q <= (kl_req_i.op == KL_INSTALL);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (req_take) begin
-      key_size_q <= kl_req_i.key_size;
-      sci_q      <= kl_req_i.sci;
-      window_q   <= kl_req_i.replay_window;
-      next_pn_q  <= kl_req_i.next_pn;
-      policy_q   <= kl_req_i.policy;
-    end
+  // Request bank and key working register: clock-gated, loaded with their conditions only
+  jice_clk_gate u_req_cg (
+    .clk_i    (clk_i),
+    .en_i     (req_take),
+    .test_en_i(test_en_i),
+    .clk_o    (req_clk)
+  );
+
+  always_ff @(posedge req_clk) begin
+    key_size_q <= kl_req_i.key_size;
+    sci_q      <= kl_req_i.sci;
+    window_q   <= kl_req_i.replay_window;
+    next_pn_q  <= kl_req_i.next_pn;
+    policy_q   <= kl_req_i.policy;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (key_load) begin
-      key_q <= key_d;
-    end
+  jice_clk_gate u_key_cg (
+    .clk_i    (clk_i),
+    .en_i     (key_load),
+    .test_en_i(test_en_i),
+    .clk_o    (key_clk)
+  );
+
+  always_ff @(posedge key_clk) begin
+    key_q <= key_d;
   end
 
   // The response is prepared when the request is taken; status KLR_OK unless a check failed
@@ -416,26 +497,40 @@ module jice_ctx
   assign kl_busy_o        = (state_q != CS_IDLE);
   assign ctx_busy_query_o = ctx_q;
   assign ctx_busy_all_o   = all_q;
+  assign key_purge_o      = key_purge;
+
+  // ECC events, registered for the register file
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corr_q   <= '0;
+      ecc_uncorr_q <= 1'b0;
+    end else begin
+      ecc_corr_q   <= {pn_ecc_corr, key_ecc_corr};
+      ecc_uncorr_q <= key_ecc_uncorr || pn_ecc_uncorr;
+    end
+  end
+
+  assign ecc_corr_o   = ecc_corr_q;
+  assign ecc_uncorr_o = ecc_uncorr_q;
 
   // ---------------------------------------------------------------------------------------------
   // Key RAM and PN RAM writes
   // ---------------------------------------------------------------------------------------------
   assign force_zero   = sweeping;
-  assign wr_valid     = (state_q == CS_WRITE) || (state_q == CS_ZERO_ONE) ||
-                        (sweeping && (32'(sweep_q) < NumContexts));
+  assign wr_valid     = write_now || (sweeping && (32'(sweep_q) < NumContexts));
   assign wr_ctx       = sweeping ? CtxIdxWidth'(sweep_q) : ctx_q;
-  assign wr_data      = (state_q == CS_WRITE) ?
+  assign wr_data      = install_q ?
                         ctx_pack(key_size_q, key_q, hp_pow, sci_q, policy_q) : '0;
 
   // Install: both next PNs start at the initial PN, 0 counting as 1
   assign first_pn     = (next_pn_q == '0) ? PnOne : PnStateBits'(next_pn_q);
-  assign set_valid    = (state_q == CS_WRITE) || (state_q == CS_ZERO_ONE);
+  assign set_valid    = write_now;
   assign pn_sweep_wr  = sweeping && (32'(sweep_q) >= PnSweepLag);
   assign pn_sweep_ctx = CtxIdxWidth'(sweep_q - SweepWidth'(PnSweepLag));
 
   always_comb begin
     set_word = '0;
-    if (state_q == CS_WRITE) begin
+    if (install_q) begin
       set_word.window  = window_q;
       set_word.tx_next = first_pn;
       set_word.rx_next = first_pn;
@@ -447,17 +542,19 @@ module jice_ctx
   ) u_ram (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .test_en_i        (test_en_i),
     .wr_valid_i       (wr_valid),
     .wr_ctx_i         (wr_ctx),
     .wr_data_i        (wr_data),
     .force_zero_i     (force_zero),
-    .rsp_clear_i      (state_q == CS_INIT),
+    .rsp_clear_i      ((state_q == CS_INIT) || key_purge),
     .inl_rd_i         (inl_rd),
     .inl_rd_ctx_i     (inl_rd_ctx),
     .inl_word_valid_o (inl_word_valid),
     .inl_word_ctx_o   (inl_word_ctx),
     .inl_word_sci_o   (inl_word_sci),
     .inl_word_policy_o(inl_word_policy),
+    .inl_word_uncorr_o(inl_word_uncorr),
     .fmt_req_valid_i  (ctx_req_valid_i),
     .fmt_req_ready_o  (ctx_req_ready_o),
     .fmt_req_ctx_i    (ctx_req_i),
@@ -466,16 +563,19 @@ module jice_ctx
     .fmt_rsp_o        (ctx_rsp_o),
     .fmt_rsp_policy_o (ctx_rsp_policy_o),
     .purge_req_i      (purge_req),
-    .purge_ctx_i      (ctx_q),
-    .ram_rd_o         (ram_rd)
+    .purge_ctx_i      (purge_ctx),
+    .ram_rd_o         (ram_rd),
+    .ecc_corr_o       (key_ecc_corr),
+    .ecc_uncorr_o     (key_ecc_uncorr)
   );
 
   jice_ctx_pn #(
     .Cfg      (Cfg),
     .InlFrames(InlFrames)
   ) u_pn (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .test_en_i         (test_en_i),
     .start_req_valid_i(inl_start_req_valid_i),
     .start_req_ready_o(inl_start_req_ready_o),
     .start_req_i      (inl_start_req_i),
@@ -497,14 +597,21 @@ module jice_ctx
     .key_word_ctx_i   (inl_word_ctx),
     .key_word_sci_i   (inl_word_sci),
     .key_word_policy_i(inl_word_policy),
+    .key_word_uncorr_i(inl_word_uncorr),
+    .set_soon_i        (set_soon),
     .set_valid_i      (set_valid),
     .set_ctx_i        (ctx_q),
     .set_word_i       (set_word),
-    .epoch_flip_all_i ((state_q == CS_SWEEP) && (sweep_q == '0)),
-    .rsp_clear_i      (state_q == CS_INIT),
+    .mark_all_i        ((state_q == CS_SWEEP) && (sweep_q == '0)),
+    .rsp_clear_i      ((state_q == CS_INIT) || key_purge),
     .sweep_wr_i       (pn_sweep_wr),
     .sweep_ctx_i      (pn_sweep_ctx),
-    .crypto_start_o   (crypto_start)
+    .crypto_start_o   (crypto_start),
+    .crypto_start_ctx_o(crypto_start_ctx),
+    .open_room_i       (open_room),
+    .stale_pending_o   (stale_pending),
+    .ecc_corr_o        (pn_ecc_corr),
+    .ecc_uncorr_o      (pn_ecc_uncorr)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -515,6 +622,7 @@ module jice_ctx
   ) u_hpow (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .test_en_i         (test_en_i),
     .start_i           (hp_start),
     .key_i             (key_q),
     .key_size_i        (key_size_q),
@@ -540,26 +648,57 @@ module jice_ctx
   logic kl_rsp_wait;
   logic op_running;
   logic rsp_rise;
+  logic ram_out_stale_d;
+  logic ram_out_stale_q;  // a key RAM write since the last key RAM read, or reset
+  logic purge_seen_d;
+  logic purge_seen_q;  // a key purge since reset
+
+  always_comb begin
+    ram_out_stale_d = ram_out_stale_q;
+    if (wr_valid) begin
+      ram_out_stale_d = 1'b1;
+    end else if (ram_rd) begin
+      ram_out_stale_d = 1'b0;
+    end
+  end
+
+  assign purge_seen_d = purge_seen_q || key_purge_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_out_stale_q <= 1'b1;
+      purge_seen_q    <= 1'b0;
+    end else begin
+      ram_out_stale_q <= ram_out_stale_d;
+      purge_seen_q    <= purge_seen_d;
+    end
+  end
 
   assign kl_req_wait = kl_req_valid_i && !kl_req_ready_o;
   assign kl_rsp_wait = kl_rsp_valid_o && !kl_rsp_ready_i;
-  assign op_running  = (state_q != CS_IDLE) && (state_q != CS_INIT);
+  assign op_running  = (state_q != CS_IDLE) && !init_phase;
   assign rsp_rise    = rsp_valid_d && !rsp_valid_q;
 
   `JICE_ASSERT(KlReqStable_A, kl_req_wait |=> kl_req_valid_i && $stable(kl_req_i))
   `JICE_ASSERT(KlRspStable_A, kl_rsp_wait |=> kl_rsp_valid_o && $stable(kl_rsp_o))
   `JICE_ASSERT(OneRequestAtATime_A, kl_busy_o || kl_rsp_valid_o |-> !kl_req_ready_o)
   // KLR_OK of an operation only once everything that read the old word is done
-  `JICE_ASSERT(ResponseAfterDrain_A, rsp_rise && (state_q == CS_DRAIN) |-> drained)
-  `JICE_ASSERT(PurgeRead_A, (state_q == CS_SNAP) |-> ram_rd && !wr_valid)
-  `JICE_ASSERT(InstallWriteAfterPowers_A, (state_q == CS_WRITE) |-> hp_done)
+  `JICE_ASSERT(ResponseAfterDrain_A,
+               rsp_rise && op_running |-> (snap_tags_q == '0) && !open_marked && !stale_pending)
+  `JICE_ASSERT(InstallWriteAfterPowers_A, write_now && install_q |-> hp_done)
+  // The key RAM output holds a word read after the last key RAM write whenever the store is
+  // idle and at every key purge (reset leaves it stale: flops without reset keep their word)
+  `JICE_ASSERT(RamOutFreshIdle_A, (state_q == CS_IDLE) |-> !ram_out_stale_q)
+  `JICE_ASSERT(RamOutFreshPurge_A, key_purge_o |-> !ram_out_stale_q)
+  // After reset no key-load request is taken and no response given before the first key purge
+  `JICE_ASSERT(ResetPurgeFirst_A, kl_req_ready_o || kl_rsp_valid_o |-> purge_seen_q)
+  `JICE_ASSERT(PurgeBeforeResponse_A, rsp_rise && op_running |-> key_purge_o)
+  // No frame start with crypto work in the snapshot cycle: the marks cover every earlier one
+  `JICE_ASSERT(NoStartAtSnapshot_A, snap_load |-> !crypto_start)
   `JICE_ASSERT(QueryStable_A, op_running && $past(op_running) |-> $stable(ctx_busy_query_o)
                               && $stable(ctx_busy_all_o))
   // The snapshot only shrinks while the store waits
   `JICE_ASSERT(SnapshotShrinks_A, (state_q == CS_DRAIN) |-> (snap_tags_d & ~snap_tags_q) == '0)
-  `JICE_ASSERT(OpenNoUnderflow_A, inl_res_done_i |-> (open_q != '0) || crypto_start)
-  `JICE_ASSERT(OpenNoOverflow_A, crypto_start |-> (open_q != '1) || inl_res_done_i)
-  `JICE_ASSERT(SnapWithinOpen_A, snap_open_q <= open_q)
   // No key or H bits stay in the working registers between operations
   `JICE_ASSERT(KeyZeroIdle_A, (state_q == CS_IDLE) |-> (key_q == '0) && (hp_pow == '0))
   `JICE_ASSERT(WriteRange_A, wr_valid |-> 32'(wr_ctx) < NumContexts)

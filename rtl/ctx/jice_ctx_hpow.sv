@@ -6,7 +6,8 @@
 //
 // start_i starts a computation with key_i and key_size_i, which stay stable until done_o.
 // done_o stays high, with the powers on hpow_o, until clear_i, which zeroes the power registers
-// (no H bits stay behind once they are written to the context RAM).
+// (no H bits stay behind once they are written to the context RAM; the key purge clears them
+// again). Each power register is a clock-gated bank loaded only when it takes a value.
 // Latency: LA + ceil(log2 q) LM + q + 1 cycles from start_i to done_o with ready slots (LA, LM:
 // lent AES and multiply latency, transfer to result).
 // Handshakes: hk_aes and hk_mul valid/ready from registers with stable payload; the results
@@ -22,6 +23,7 @@ module jice_ctx_hpow
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  input  logic                 test_en_i,  // forces the clock gates open
   // control
   input  logic                 start_i,
   input  logic [KeyBits-1:0]   key_i,
@@ -166,11 +168,21 @@ module jice_ctx_hpow
   end
 
   for (genvar i = 0; i < GhashLanes; i++) begin : g_pow
-    always_ff @(posedge clk_i) begin
-      if (hpow_load[i]) begin
-        hpow_q[i] <= hpow_in;
-      end
+    logic pow_clk;
+    logic [BlockBits-1:0] pow_q;
+
+    jice_clk_gate u_pow_cg (
+      .clk_i    (clk_i),
+      .en_i     (hpow_load[i]),
+      .test_en_i(test_en_i),
+      .clk_o    (pow_clk)
+    );
+
+    always_ff @(posedge pow_clk) begin
+      pow_q <= hpow_in;
     end
+
+    assign hpow_q[i] = pow_q;
   end
 
   // Requests: E(K, 0^128); H^b * H^(issued + 1). The operands come from earlier rounds and stay

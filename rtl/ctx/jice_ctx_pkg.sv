@@ -1,5 +1,6 @@
 // Context store definitions: the layout of the key word (key RAM) and of the PN word (PN RAM),
-// the operations of the PN read-modify-write pipeline and the inline policy check.
+// their SECDED code words, the operations of the PN read-modify-write pipeline and the inline
+// policy check.
 //
 // Key word, bits from the least significant end (q = Cfg.GhashLanes):
 //   [255:0]                       key, block order from bit 255 (AES-128 uses [255:128])
@@ -9,16 +10,19 @@
 //   [ctrl_lsb + 64 +: 13]         usage policy (jice_policy_t)
 //   [ctrl_lsb + 77]               installed
 //   [ctrl_lsb + 78 +: 2]          key size (jice_key_size_e)
+//   ecc_lsb = ctrl_lsb + 80:      8 check bits per 64 data bits (code word i at ecc_lsb + 8*i)
 //   the rest up to the word width reserved, written zero
-// The word width rounds the used bits up to whole 256-bit macro columns: 1024 bits at q = 4
-// (four 256x256 macros at 256 contexts), 768 bits at q = 2. The positions that depend on q are
-// functions of the lane count; the modules declare them as localparams from Cfg.GhashLanes.
-// PN word (jice_ctx_pn_t, 98 bits): replay window, transmit next PN and receive next PN.
+// The word width rounds the data and check bits up to whole 256-bit macro columns: 1024 bits at
+// q = 4 (four 256x256 macros at 256 contexts), 768 bits at q = 2.
+// PN word (jice_ctx_pn_t, 98 bits) and its 16 check bits: 114 bits in the PN RAM.
 package jice_ctx_pkg;
 
   import jice_pkg::*;
+  import jice_secded_pkg::*;
 
   localparam int unsigned CtxColumnBits = 256;
+  // The key-size encoding that jice_key_size_e leaves unused: an install with it is refused
+  localparam logic [1:0] CtxKeySizeReserved = 2'd3;
   localparam int unsigned CtxKeyLsb = 0;
   localparam int unsigned CtxHpowLsb = CtxKeyLsb + KeyBits;
   // Offsets of the control fields from the first bit after the H powers
@@ -35,18 +39,34 @@ package jice_ctx_pkg;
     return CtxHpowLsb + ghash_lanes * BlockBits;
   endfunction
 
-  // Bits a key word uses for q H powers
+  // Data bits of a key word for q H powers
   function automatic int unsigned jice_ctx_used_bits(int unsigned ghash_lanes);
     return jice_ctx_ctrl_lsb(ghash_lanes) + CtxCtrlBits;
   endfunction
 
-  // Key RAM word width for q H powers: whole macro columns
+  // SECDED code words: 64 data bits each, the last one shortened (missing data bits are zero)
+  localparam int unsigned EccDataBits = 64;
+  localparam int unsigned EccCheckBits = jice_secded_check_bits(EccDataBits);
+
+  // Code words of a key word, and the first check bit (right after the data bits)
+  function automatic int unsigned jice_ctx_ecc_words(int unsigned ghash_lanes);
+    return (jice_ctx_used_bits(ghash_lanes) + EccDataBits - 1) / EccDataBits;
+  endfunction
+
+  function automatic int unsigned jice_ctx_ecc_lsb(int unsigned ghash_lanes);
+    return jice_ctx_used_bits(ghash_lanes);
+  endfunction
+
+  // Key RAM word width for q H powers: data and check bits in whole macro columns
   function automatic int unsigned jice_ctx_word_width(int unsigned ghash_lanes);
-    return ((jice_ctx_used_bits(ghash_lanes) + CtxColumnBits - 1) / CtxColumnBits) * CtxColumnBits;
+    int unsigned bits;
+    bits = jice_ctx_used_bits(ghash_lanes) + EccCheckBits * jice_ctx_ecc_words(ghash_lanes);
+    return ((bits + CtxColumnBits - 1) / CtxColumnBits) * CtxColumnBits;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // PN state of the inline port (doc/inline.rst, "Transmit PN", "Receive replay state")
+  // PN state of the inline port (document "Inline stream port", sections "Transmit PN" and
+  // "Receive replay state")
   // ---------------------------------------------------------------------------------------------
   // Next PNs are 33 bits: 2^32 is the transmit PN after 0xFFFF_FFFF (exhausted), and the receive
   // next PN after a frame with PN 0xFFFF_FFFF
@@ -60,6 +80,9 @@ package jice_ctx_pkg;
   } jice_ctx_pn_t;
 
   localparam int unsigned PnWordWidth = $bits(jice_ctx_pn_t);
+  // PN RAM word: the PN word, then the check bits of its two code words (63:0 and 97:64)
+  localparam int unsigned PnEccWords = (PnWordWidth + EccDataBits - 1) / EccDataBits;
+  localparam int unsigned PnRamWidth = PnWordWidth + EccCheckBits * PnEccWords;
 
   // Operations of the PN read-modify-write pipeline
   typedef enum logic [1:0] {

@@ -1,18 +1,18 @@
 // PN unit of the context store: the inline port's frame start and frame end on the PN RAM
-// (jice_ram_1p, one jice_ctx_pn_t per context) through a three-stage read-modify-write pipeline,
-// with the key-load writes of the PN word in the same pipeline.
+// (jice_ram_1p, one SECDED-coded jice_ctx_pn_t per context) through a three-stage
+// read-modify-write pipeline, with the key-load writes of the PN word in the same pipeline.
 //
-// R (request taken): the PN word is read (protect start, frame end); a frame start also reads
-// its key word in the key RAM. C (next cycle): the words are at the RAM outputs; the start
-// errors (NO_KEY, POLICY_FAIL, PN_EXHAUST; CTX_ERR is never raised, the RAM has no check code),
-// the PN to use, the replay check and the new PN word are decided and registered into the
-// responses and W. W: the new word is written. A word written by W is forwarded to the
-// operation in C, so read-modify-writes of one context back to back are exact. A frame with a
-// start error writes nothing and gets a response without key or H. Install epochs: one bit per
-// context, flipped by each install and zeroize; a validated frame with crypto work queues the
-// epoch of its start, and its frame end updates nothing and fails the replay check if the
-// epoch changed since (the frame used the old key). Zeroize all writes zero words directly, two
-// cycles behind the key RAM sweep, after the last W write of the operations before it.
+// R (request taken): the PN word is read (protect start, frame end, key-load write); a frame
+// start also reads its key word in the key RAM. C (next cycle): the words are at the RAM
+// outputs and decoded; the start errors (CTX_ERR, NO_KEY, POLICY_FAIL, PN_EXHAUST), the PN, the
+// replay check and the new PN word are decided and registered into the responses and W. W: the
+// new word (or the corrected one) is written with its check bits. A word written by W is
+// forwarded to the operation in C, so read-modify-writes of one context back to back are exact.
+// A key-load write reads the word it replaces: its receive state lives on in the replaced-state
+// register for the validated frames that started before the write (marked in the frame FIFO at
+// the write); their frame ends are checked and update against it, never against the new state.
+// Zeroize all marks every open frame and keeps no state: those frame ends fail. The sweep of
+// zeroize all writes zero words directly, after the last W write of the operations before it.
 // Latency: frame start taken at t, response at t + 2; frame end taken at t, response at t + 2.
 // Handshakes: valid/ready; requests are taken while the response register is free and the
 // pipeline holds no request of the same kind, so one start and one end per 3 cycles at most.
@@ -28,10 +28,12 @@ module jice_ctx_pn
   // validated frames with crypto work between frame start and frame end
   parameter int unsigned InlFrames = 32,
   localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
-  localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg)
+  localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg),
+  localparam int unsigned CtxEccWords = jice_ctx_ecc_words(Cfg.GhashLanes)
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
+  input  logic                   test_en_i,  // forces the clock gates open
   // inline frame start
   input  logic                   start_req_valid_i,
   output logic                   start_req_ready_o,
@@ -48,6 +50,7 @@ module jice_ctx_pn
   input  logic                   end_rsp_ready_i,
   output jice_inl_end_rsp_t      end_rsp_o,
   // key RAM: port taken by a write, zero words, the start read and its word a cycle later
+  // (corrected, not masked; the uncorrectable flag of each of its code words)
   input  logic                   key_busy_i,
   input  logic                   force_zero_i,
   output logic                   key_rd_o,
@@ -56,21 +59,35 @@ module jice_ctx_pn
   input  jice_ctx_t              key_word_ctx_i,
   input  logic [CtxSciBits-1:0]  key_word_sci_i,
   input  jice_policy_t           key_word_policy_i,
-  // key-load writes: install or zeroize one (through the pipeline, epoch flipped), zeroize all
+  input  logic [CtxEccWords-1:0] key_word_uncorr_i,
+  // key-load writes: install or zeroize one (announced two cycles ahead by set_soon_i, so that
+  // its cycle has no W write), zeroize all (every open validated frame marked), the sweep's
+  // zero words
+  input  logic                   set_soon_i,
   input  logic                   set_valid_i,
   input  logic [CtxIdxWidth-1:0] set_ctx_i,
   input  jice_ctx_pn_t           set_word_i,
-  input  logic                   epoch_flip_all_i,
-  input  logic                   rsp_clear_i,  // reset sweep: zero the empty response register
+  input  logic                   mark_all_i,
+  input  logic                   rsp_clear_i,  // reset sweep, key purge: zero the free responses
   input  logic                   sweep_wr_i,
   input  logic [CtxIdxWidth-1:0] sweep_ctx_i,
-  // a frame start with crypto work was answered (key and H left for the inline port)
-  output logic                   crypto_start_o
+  // frames with crypto work: a start was answered (key and H left for the inline port), and
+  // room for one more in the store's open-frame FIFO
+  output logic                   crypto_start_o,
+  output logic [CtxIdxWidth-1:0] crypto_start_ctx_o,
+  input  logic                   open_room_i,
+  // validated frames that started before the last key-load write still wait for their end
+  output logic                   stale_pending_o,
+  // PN RAM reads of this cycle (C) whose word was used: corrected, uncorrectable
+  output logic                   ecc_corr_o,
+  output logic                   ecc_uncorr_o
 );
 
   localparam int unsigned NumContexts = Cfg.NumContexts;
   localparam int unsigned RamDepth = (NumContexts > 1) ? NumContexts : 2;
-  localparam int unsigned FrameCntWidth = $clog2(InlFrames + 1);
+  localparam int unsigned EccPadBits = PnEccWords * EccDataBits;
+  // PN + window - rx_next, from -2^33 to 2^33 (PN and window below 2^32, rx_next at most 2^32)
+  localparam int unsigned ReplaySumBits = 35;
 
   `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
                       "Cfg.NumContexts must be 1..256")
@@ -80,37 +97,36 @@ module jice_ctx_pn
   // ---------------------------------------------------------------------------------------------
   // R: requests
   // ---------------------------------------------------------------------------------------------
-  logic [NumContexts-1:0] epoch_d;
-  logic [NumContexts-1:0] epoch_q;
   logic [CtxIdxWidth-1:0] start_ctx;
   logic [CtxIdxWidth-1:0] end_ctx;
   logic start_protect;
   logic start_pn_rd;  // the start needs the PN word
   logic start_take;
   logic end_take;
-  logic end_stale;
+  logic end_stale;  // the frame started before the last key-load write of its context
   logic frame_room;
-  logic r_slot_taken;  // a key-load write or the epoch flip of zeroize all takes the R slot
-  logic fifo_in_ready;
-  logic fifo_out_valid;
-  logic fifo_out_epoch;
-  logic [FrameCntWidth-1:0] fifo_count;
-  logic fifo_push;
-  logic fifo_in_epoch;
+  logic r_slot_taken;  // a key-load write or the mark of zeroize all takes the R slot
+  logic frames_head_valid;
+  logic [CtxIdxWidth-1:0] frames_head_ctx;
+  logic frames_push;
 
   // C stage register
   logic c_valid_q;
+  logic c_load;
+  jice_ctx_pn_op_e c_op_d;
   jice_ctx_pn_op_e c_op_q;
+  logic [CtxIdxWidth-1:0] c_ctx_d;
   logic [CtxIdxWidth-1:0] c_ctx_q;
   logic c_dir_q;
   logic c_forced_q;
-  logic c_epoch_q;
   logic [31:0] c_pn_q;
   logic c_ok_q;
   logic c_stale_q;
   jice_ctx_pn_t c_set_q;
   logic c_start;
   logic c_end;
+  logic c_set;
+  logic c_clk;
 
   // W stage register
   logic w_write_d;
@@ -118,6 +134,12 @@ module jice_ctx_pn
   logic [CtxIdxWidth-1:0] w_ctx_q;
   jice_ctx_pn_t w_word_d;
   jice_ctx_pn_t w_word_q;
+  logic w_tx_inc_d;
+  logic w_tx_inc_q;
+  logic [PnStateBits-1:0] w_tx_next_inc_d;
+  logic [PnStateBits-1:0] w_tx_next_inc_q;
+  jice_ctx_pn_t w_word;  // the word W writes: w_word_q, its transmit next PN incremented or not
+  logic w_clk;
 
   // Response registers
   logic start_rsp_valid_q;
@@ -129,20 +151,17 @@ module jice_ctx_pn
   assign start_pn_rd   = start_protect && !force_zero_i;
   assign c_start       = c_valid_q && (c_op_q == PN_OP_START);
   assign c_end         = c_valid_q && (c_op_q == PN_OP_END);
-
-  // The frame end of a frame whose context was installed or zeroized since its start
-  assign end_stale  = (fifo_out_epoch != epoch_q[end_ctx]);
-  // A start in C may still push
-  assign frame_room = (32'(fifo_count) < InlFrames - 1);
+  assign c_set         = c_valid_q && (c_op_q == PN_OP_SET);
 
   // A key-load write of the PN word and the first cycle of zeroize all take the R slot; then
   // frame starts go first (their ready depends on registers and the request only, so the key
   // RAM port decision for the formatter stays short); a read needs the PN port free of W
   // writes and of the sweep. Each kind takes at most one request per 3 cycles, so a frame end
-  // waits at most one cycle behind a frame start.
-  assign r_slot_taken      = set_valid_i || epoch_flip_all_i;
+  // waits at most one cycle behind a frame start. No request is taken two cycles before a
+  // key-load write (set_soon_i), so the write finds the PN port free for its read.
+  assign r_slot_taken      = set_valid_i || mark_all_i || set_soon_i;
   assign start_req_ready_o = !r_slot_taken && !start_rsp_valid_q && !c_start && frame_room &&
-                             (force_zero_i || !key_busy_i) &&
+                             open_room_i && (force_zero_i || !key_busy_i) &&
                              (!start_pn_rd || (!w_write_q && !sweep_wr_i));
   assign start_take        = start_req_valid_i && start_req_ready_o;
   assign end_req_ready_o   = !r_slot_taken && !start_take && !end_rsp_valid_q && !c_end &&
@@ -152,98 +171,155 @@ module jice_ctx_pn
   assign key_rd_o     = start_take;
   assign key_rd_ctx_o = start_ctx;
 
-  // Install epochs: flipped when a key-load write of the context enters the pipeline
-  always_comb begin
-    epoch_d = epoch_q;
-    if (epoch_flip_all_i) begin
-      epoch_d = ~epoch_q;
-    end else if (set_valid_i) begin
-      epoch_d[set_ctx_i] = !epoch_q[set_ctx_i];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q <= '0;
-    end else begin
-      epoch_q <= epoch_d;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
-  // PN RAM port: sweep writes, W writes, then the read of the request taken
+  // PN RAM port: sweep writes, W writes, then the read of the request taken; SECDED code words
   // ---------------------------------------------------------------------------------------------
   logic pn_rd;
   logic pn_req;
   logic pn_we;
   logic [CtxIdxWidth-1:0] pn_addr;
   jice_ctx_pn_t pn_wdata;
-  jice_ctx_pn_t pn_rdata;
+  logic [PnRamWidth-1:0] pn_ram_wdata;
+  logic [PnRamWidth-1:0] pn_ram_rdata;
+  logic [EccPadBits-1:0] pn_wdata_pad;
+  logic [EccPadBits-1:0] pn_rdata_pad;
+  /* verilator lint_off UNUSEDSIGNAL */  // bits of the shortened last code word
+  logic [EccPadBits-1:0] pn_fixed_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PnEccWords-1:0] pn_cw_corr;
+  logic [PnEccWords-1:0] pn_cw_uncorr;
+  jice_ctx_pn_t pn_rdata;  // the RAM output, corrected
   logic c_rd_q;  // the operation in C read the PN RAM
 
+  // The transmit PN increment of a protect start is chosen here, in W, from registers: the
+  // start decision in C (key word decode, flags of all its code words, policy) then ends at one
+  // flop instead of running into the increment's carry chain
+  always_comb begin
+    w_word         = w_word_q;
+    w_word.tx_next = w_tx_inc_q ? w_tx_next_inc_q : w_word_q.tx_next;
+  end
+
   assign pn_we  = sweep_wr_i || w_write_q;
-  assign pn_rd  = (end_take && !end_stale) || (start_take && start_pn_rd);
+  assign pn_rd  = (end_take && !end_stale) || (start_take && start_pn_rd) || set_valid_i;
   assign pn_req = pn_we || pn_rd;
 
   always_comb begin
     pn_addr  = end_ctx;
-    pn_wdata = w_word_q;
+    pn_wdata = w_word;
     if (sweep_wr_i) begin
       pn_addr  = sweep_ctx_i;
       pn_wdata = '0;
     end else if (w_write_q) begin
       pn_addr = w_ctx_q;
+    end else if (set_valid_i) begin
+      pn_addr = set_ctx_i;
     end else if (start_take) begin
       pn_addr = start_ctx;
     end
   end
 
+  assign pn_wdata_pad = EccPadBits'(pn_wdata);
+  assign pn_rdata_pad = EccPadBits'(pn_ram_rdata[PnWordWidth-1:0]);
+
+  for (genvar i = 0; i < PnEccWords; i++) begin : g_ecc
+    jice_secded_enc #(
+      .DataWidth(EccDataBits)
+    ) u_enc (
+      .data_i (pn_wdata_pad[EccDataBits*i+:EccDataBits]),
+      .check_o(pn_ram_wdata[PnWordWidth+EccCheckBits*i+:EccCheckBits])
+    );
+
+    jice_secded_dec #(
+      .DataWidth(EccDataBits)
+    ) u_dec (
+      .data_i         (pn_rdata_pad[EccDataBits*i+:EccDataBits]),
+      .check_i        (pn_ram_rdata[PnWordWidth+EccCheckBits*i+:EccCheckBits]),
+      .data_o         (pn_fixed_pad[EccDataBits*i+:EccDataBits]),
+      .corrected_o    (pn_cw_corr[i]),
+      .uncorrectable_o(pn_cw_uncorr[i])
+    );
+  end
+
+  assign pn_ram_wdata[PnWordWidth-1:0] = pn_wdata;
+  assign pn_rdata                      = jice_ctx_pn_t'(pn_fixed_pad[PnWordWidth-1:0]);
+
   jice_ram_1p #(
     .Depth(RamDepth),
-    .Width(PnWordWidth)
+    .Width(PnRamWidth)
   ) u_pn_ram (
-    .clk_i  (clk_i),
-    .req_i  (pn_req),
-    .we_i   (pn_we),
-    .addr_i (pn_addr),
-    .wdata_i(pn_wdata),
-    .rdata_o(pn_rdata)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
+    .req_i    (pn_req),
+    .we_i     (pn_we),
+    .addr_i   (pn_addr),
+    .wdata_i  (pn_ram_wdata),
+    .rdata_o  (pn_ram_rdata)
   );
+
+  assign c_load = set_valid_i || end_take || start_take;
+
+  always_comb begin
+    c_op_d  = PN_OP_END;
+    c_ctx_d = end_ctx;
+    if (set_valid_i) begin
+      c_op_d  = PN_OP_SET;
+      c_ctx_d = set_ctx_i;
+    end else if (start_take) begin
+      c_op_d  = PN_OP_START;
+      c_ctx_d = start_ctx;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
       c_rd_q    <= 1'b0;
     end else begin
-      c_valid_q <= set_valid_i || end_take || start_take;
+      c_valid_q <= c_load;
       c_rd_q    <= pn_rd;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (set_valid_i || end_take || start_take) begin
-      c_op_q     <= set_valid_i ? PN_OP_SET : (start_take ? PN_OP_START : PN_OP_END);
-      c_ctx_q    <= set_valid_i ? set_ctx_i : (start_take ? start_ctx : end_ctx);
-      c_dir_q    <= start_req_i.dir;
-      c_forced_q <= force_zero_i;
-      c_epoch_q  <= epoch_q[start_ctx];
-      c_pn_q     <= end_req_i.pn;
-      c_ok_q     <= end_req_i.ok;
-      c_stale_q  <= end_stale;
-      c_set_q    <= set_word_i;
-    end
+  jice_clk_gate u_c_cg (
+    .clk_i    (clk_i),
+    .en_i     (c_load),
+    .test_en_i(test_en_i),
+    .clk_o    (c_clk)
+  );
+
+  always_ff @(posedge c_clk) begin
+    c_op_q     <= c_op_d;
+    c_ctx_q    <= c_ctx_d;
+    c_dir_q    <= start_req_i.dir;
+    c_forced_q <= force_zero_i;
+    c_pn_q     <= end_req_i.pn;
+    c_ok_q     <= end_req_i.ok;
+    c_stale_q  <= end_stale;
+    c_set_q    <= set_word_i;
   end
 
   // ---------------------------------------------------------------------------------------------
   // C: decisions
   // ---------------------------------------------------------------------------------------------
   jice_ctx_pn_t pn_cur;
+  logic pn_forward;
+  logic pn_used;  // the RAM output is the word of the operation in C
+  logic pn_corr;
+  logic pn_bad;  // uncorrectable PN word
+  logic key_bad;  // uncorrectable key word
+  logic key_policy_fail;  // the key word's policy forbids the frame
+  logic ctx_err;
   logic installed;
   logic protect;
   logic policy_fail;
   logic exhausted;
   logic crypto;
-  logic [33:0] pn_plus_window;
+  logic [PnStateBits-1:0] chk_rx_next;
+  logic [31:0] chk_window;
+  logic [ReplaySumBits-1:0] replay_csa_sum;
+  logic [ReplaySumBits-1:0] replay_csa_carry;
+  logic [ReplaySumBits-1:0] replay_diff;
   logic replay_pass;
   logic replay_ok;
   logic replay_update;
@@ -251,56 +327,112 @@ module jice_ctx_pn
   jice_inl_start_rsp_t start_rsp_q;
   jice_ctx_t start_ctx_d;
   jice_ctx_t start_ctx_q;
+  jice_inl_start_rsp_t start_rsp_in;
+  jice_ctx_t start_ctx_in;
   logic start_rsp_load;
   logic start_rsp_valid_d;
+  logic start_rsp_clk;
   jice_inl_end_rsp_t end_rsp_q;
   logic end_rsp_valid_d;
 
-  // The word W writes in this cycle is newer than the RAM output of the read one cycle before
-  assign pn_cur = (w_write_q && (w_ctx_q == c_ctx_q)) ? w_word_q : pn_rdata;
+  // Receive state of the context before its last key-load write (install, zeroize one), for the
+  // frames that started before that write
+  logic old_valid_d;
+  logic old_valid_q;
+  logic old_load;
+  logic [CtxIdxWidth-1:0] old_ctx_d;
+  logic [CtxIdxWidth-1:0] old_ctx_q;
+  logic [PnStateBits-1:0] old_rx_next_d;
+  logic [PnStateBits-1:0] old_rx_next_q;
+  logic [31:0] old_window_d;
+  logic [31:0] old_window_q;
+  logic old_clk;
 
-  // Frame start: NO_KEY alone; else POLICY_FAIL and, when protecting, PN_EXHAUST as they apply
-  assign installed   = key_word_ctx_i.installed;
-  assign protect     = (c_dir_q == CtxInlProtect);
-  assign policy_fail = installed && jice_ctx_inl_policy_fail(key_word_policy_i, c_dir_q);
-  assign exhausted   = installed && protect && pn_cur.tx_next[32];
-  assign crypto      = installed && !policy_fail && !exhausted;
+  // The word W writes in this cycle is newer than the RAM output of the read one cycle before
+  assign pn_forward = w_write_q && (w_ctx_q == c_ctx_q);
+  assign pn_cur     = pn_forward ? w_word : pn_rdata;
+  assign pn_used    = c_rd_q && !pn_forward;
+  assign pn_corr    = pn_used && (|pn_cw_corr) && !(|pn_cw_uncorr);
+  assign pn_bad     = pn_used && (|pn_cw_uncorr);
+
+  // Frame start: CTX_ERR alone; else NO_KEY alone; else POLICY_FAIL and, when protecting,
+  // PN_EXHAUST as they apply. The key word arrives unmasked with the flag of each code word:
+  // crypto, which lets the key through, is one AND of the flags and the fields (no OR over the
+  // code words in series with it); the word's ecc_error from the key RAM is clear.
+  assign protect         = (c_dir_q == CtxInlProtect);
+  assign key_bad         = |key_word_uncorr_i;
+  assign key_policy_fail = jice_ctx_inl_policy_fail(key_word_policy_i, c_dir_q);
+  assign ctx_err         = key_bad || (protect && pn_bad);
+  assign installed       = key_word_ctx_i.installed && !ctx_err;
+  assign policy_fail     = installed && key_policy_fail;
+  assign exhausted       = installed && protect && pn_cur.tx_next[32];
+  assign crypto          = key_word_ctx_i.installed && !key_bad && !(protect && pn_bad) &&
+                           !key_policy_fail && !(protect && pn_cur.tx_next[32]);
 
   // Frame end: PN >= max(1, rx_next - window), written as PN + window >= rx_next (no negative
-  // value); the receive next PN moves to PN + 1 only when ok and PN >= rx_next
-  assign pn_plus_window = 34'(c_pn_q) + 34'(pn_cur.window);
-  assign replay_pass    = (c_pn_q != '0) && (pn_plus_window >= 34'(pn_cur.rx_next));
-  assign replay_ok      = replay_pass && !c_stale_q;
-  assign replay_update  = c_ok_q && replay_ok && (33'(c_pn_q) >= pn_cur.rx_next);
+  // value); the receive next PN moves to PN + 1 only when ok and PN >= rx_next. A frame that
+  // started before the last key-load write of its context is checked against the replaced
+  // state; without one (zeroize all, a corrupt replaced word) it fails. A corrupt word fails.
+  assign chk_rx_next    = c_stale_q ? old_rx_next_q : pn_cur.rx_next;
+  assign chk_window     = c_stale_q ? old_window_q : pn_cur.window;
+  // The sign of PN + window - rx_next, with the subtraction as + ~rx_next + 1: one carry-save
+  // stage (sum and carry, the + 1 in the carry's free bit 0) and one carry chain, instead of an
+  // adder followed by a comparator
+  always_comb begin
+    logic [ReplaySumBits-1:0] a;
+    logic [ReplaySumBits-1:0] b;
+    logic [ReplaySumBits-1:0] c;
+    logic [ReplaySumBits-2:0] majority;  // the top carry leaves the sum
+    a                = ReplaySumBits'(c_pn_q);
+    b                = ReplaySumBits'(chk_window);
+    c                = ~ReplaySumBits'(chk_rx_next);
+    majority         = (ReplaySumBits - 1)'((a & b) | (a & c) | (b & c));
+    replay_csa_sum   = a ^ b ^ c;
+    replay_csa_carry = {majority, 1'b1};
+  end
+
+  assign replay_diff = replay_csa_sum + replay_csa_carry;
+  assign replay_pass = (c_pn_q != '0) && !replay_diff[ReplaySumBits-1];
+  assign replay_ok      = replay_pass && (c_stale_q ? old_valid_q : !pn_bad);
+  assign replay_update  = c_ok_q && replay_ok && (PnStateBits'(c_pn_q) >= chk_rx_next);
 
   always_comb begin
-    start_rsp_d            = '0;
-    start_rsp_d.sci        = key_word_sci_i;
+    start_rsp_d             = '0;
+    start_rsp_d.sci         = ctx_err ? '0 : key_word_sci_i;
     start_rsp_d.pn          = (crypto && protect) ? pn_cur.tx_next[31:0] : '0;
-    start_rsp_d.ctx_err     = 1'b0;
-    start_rsp_d.no_key      = !installed;
+    start_rsp_d.ctx_err     = ctx_err;
+    start_rsp_d.no_key      = !ctx_err && !key_word_ctx_i.installed;
     start_rsp_d.policy_fail = policy_fail;
     start_rsp_d.pn_exhaust  = exhausted;
     // A frame without crypto work gets no key and no H
-    start_ctx_d            = '0;
-    start_ctx_d.installed  = installed;
+    start_ctx_d             = '0;
+    start_ctx_d.ecc_error   = ctx_err;
+    start_ctx_d.installed   = installed;
     if (crypto) begin
       start_ctx_d = key_word_ctx_i;
     end
   end
 
+  // W: the operation's new word, or the corrected word it read; never a corrupt word, and
+  // never for a frame end of a frame that started before the last write of its context. The
+  // incremented transmit next PN is registered beside the word and chosen in W (w_word).
+  assign w_tx_next_inc_d = pn_cur.tx_next + PnOne;
+
   always_comb begin
-    w_write_d = 1'b0;
-    w_word_d  = pn_cur;
+    w_write_d  = 1'b0;
+    w_word_d   = pn_cur;
+    w_tx_inc_d = 1'b0;
     if (c_valid_q) begin
       unique case (c_op_q)
         PN_OP_START: begin
-          w_write_d        = crypto && protect;
-          w_word_d.tx_next = pn_cur.tx_next + PnOne;
+          w_write_d  = (crypto && protect) || pn_corr;
+          w_tx_inc_d = crypto && protect;
         end
         PN_OP_END: begin
-          w_write_d        = replay_update;
-          w_word_d.rx_next = 33'(c_pn_q) + PnOne;
+          w_write_d = !c_stale_q && (replay_update || pn_corr);
+          if (replay_update) begin
+            w_word_d.rx_next = PnStateBits'(c_pn_q) + PnOne;
+          end
         end
         default: begin
           w_write_d = 1'b1;
@@ -318,36 +450,92 @@ module jice_ctx_pn
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (c_valid_q) begin
-      w_ctx_q  <= c_ctx_q;
-      w_word_q <= w_word_d;
+  jice_clk_gate u_w_cg (
+    .clk_i    (clk_i),
+    .en_i     (c_valid_q),
+    .test_en_i(test_en_i),
+    .clk_o    (w_clk)
+  );
+
+  // w_tx_inc_q is used only with w_write_q, like the rest of the bank
+  always_ff @(posedge w_clk) begin
+    w_ctx_q         <= c_ctx_q;
+    w_word_q        <= w_word_d;
+    w_tx_inc_q      <= w_tx_inc_d;
+    w_tx_next_inc_q <= w_tx_next_inc_d;
+  end
+
+  // Replaced state: taken from the word a key-load write replaces (forwarding included), moved
+  // by the frame ends of the frames that started before it, cleared by zeroize all
+  always_comb begin
+    old_valid_d   = old_valid_q;
+    old_load      = 1'b0;
+    old_ctx_d     = c_ctx_q;
+    old_rx_next_d = pn_cur.rx_next;
+    old_window_d  = pn_cur.window;
+    if (mark_all_i) begin
+      old_valid_d = 1'b0;
+    end else if (c_set) begin
+      old_valid_d = !pn_bad;
+      old_load    = 1'b1;
+    end else if (c_end && c_stale_q && replay_update) begin
+      old_load      = 1'b1;
+      old_ctx_d     = old_ctx_q;
+      old_rx_next_d = PnStateBits'(c_pn_q) + PnOne;
+      old_window_d  = old_window_q;
     end
   end
 
-  // Validated frames with crypto work queue their start epoch for their frame end
-  assign fifo_push     = c_start && crypto && !protect;
-  assign fifo_in_epoch = c_epoch_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_valid_q <= 1'b0;
+    end else begin
+      old_valid_q <= old_valid_d;
+    end
+  end
 
-  jice_fifo #(
-    .T    (logic),
-    .Depth(InlFrames)
-  ) u_epoch_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (fifo_push),
-    .in_ready_o (fifo_in_ready),
-    .in_data_i  (fifo_in_epoch),
-    .out_valid_o(fifo_out_valid),
-    .out_ready_i(end_take),
-    .out_data_o (fifo_out_epoch),
-    .count_o    (fifo_count)
+  jice_clk_gate u_old_cg (
+    .clk_i    (clk_i),
+    .en_i     (old_load),
+    .test_en_i(test_en_i),
+    .clk_o    (old_clk)
   );
 
-  assign crypto_start_o = c_start && crypto;
+  always_ff @(posedge old_clk) begin
+    old_ctx_q     <= old_ctx_d;
+    old_rx_next_q <= old_rx_next_d;
+    old_window_q  <= old_window_d;
+  end
 
-  // Start response register: zeroed when the inline port takes it
+  // Validated frames with crypto work queue their context for their frame end; a key-load
+  // write marks those of its context (zeroize all: all), which are then stale
+  assign frames_push = c_start && crypto && !protect;
+
+  jice_ctx_frames #(
+    .Depth   (InlFrames),
+    .CtxWidth(CtxIdxWidth)
+  ) u_frames (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (frames_push),
+    .push_ctx_i   (c_ctx_q),
+    .pop_i        (end_take),
+    .mark_i       (set_valid_i || mark_all_i),
+    .mark_all_i   (mark_all_i),
+    .mark_ctx_i   (set_ctx_i),
+    .head_valid_o (frames_head_valid),
+    .head_ctx_o   (frames_head_ctx),
+    .head_marked_o(end_stale),
+    .any_marked_o (stale_pending_o),
+    .room_o       (frame_room)
+  );
+
+  assign crypto_start_o     = c_start && crypto;
+  assign crypto_start_ctx_o = c_ctx_q;
+  assign ecc_corr_o         = pn_corr;
+  assign ecc_uncorr_o       = pn_bad;
+
+  // Start response register: zeroed when the inline port takes it, and while free on a clear
   always_comb begin
     start_rsp_valid_d = start_rsp_valid_q;
     start_rsp_load    = 1'b0;
@@ -381,11 +569,20 @@ module jice_ctx_pn
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start_rsp_load) begin
-      start_rsp_q <= c_start ? start_rsp_d : '0;
-      start_ctx_q <= c_start ? start_ctx_d : '0;
-    end
+  jice_clk_gate u_start_rsp_cg (
+    .clk_i    (clk_i),
+    .en_i     (start_rsp_load),
+    .test_en_i(test_en_i),
+    .clk_o    (start_rsp_clk)
+  );
+
+  // Loaded with the start's answer, else zero (taken by the inline port, or a clear)
+  assign start_rsp_in = c_start ? start_rsp_d : '0;
+  assign start_ctx_in = c_start ? start_ctx_d : '0;
+
+  always_ff @(posedge start_rsp_clk) begin
+    start_rsp_q <= start_rsp_in;
+    start_ctx_q <= start_ctx_in;
   end
 
   always_ff @(posedge clk_i) begin
@@ -420,22 +617,38 @@ module jice_ctx_pn
   `JICE_ASSERT(EndRspStable_A, end_rsp_wait |=> end_rsp_valid_o && $stable(end_rsp_o))
   `JICE_ASSERT(StartRange_A, start_req_valid_i |-> 32'(start_req_i.ctx) < NumContexts)
   `JICE_ASSERT(EndRange_A, end_req_valid_i |-> 32'(end_req_i.ctx) < NumContexts)
-  // Every frame end belongs to a validated frame with crypto work answered before
-  `JICE_ASSERT(EndHasStart_A, end_req_valid_i |-> fifo_out_valid)
-  `JICE_ASSERT(EpochFifoRoom_A, fifo_push |-> fifo_in_ready)
+  // Every frame end belongs to the oldest validated frame with crypto work answered before
+  `JICE_ASSERT(EndHasStart_A, end_req_valid_i |-> frames_head_valid)
+  `JICE_ASSERT(EndInOrder_A, end_req_valid_i |-> frames_head_ctx == end_ctx)
   // The key word of a start arrives with it in C
   `JICE_ASSERT(KeyWordAligned_A, key_word_valid_i == c_start)
-  `JICE_ASSERT(OneRequestPerSlot_A, $onehot0({set_valid_i, start_take, end_take}))
-  // One user of the PN port per cycle; no W write during the sweep
+  // Every request taken reaches the pipeline slot C in the next cycle as itself: two requests
+  // taken in one cycle would lose one of them
+  `JICE_ASSERT(SetInSlot_A, set_valid_i |=> c_set && (c_ctx_q == $past(set_ctx_i)))
+  `JICE_ASSERT(StartInSlot_A, start_take |=> c_start && (c_ctx_q == $past(start_ctx)))
+  `JICE_ASSERT(EndInSlot_A, end_take |=> c_end && (c_ctx_q == $past(end_ctx)))
+  // One user of the PN port per cycle; no W write during the sweep; a key-load write reads
   `JICE_ASSERT(PnPortOneUser_A, !(pn_we && pn_rd))
+  `JICE_ASSERT(SetPortFree_A, set_valid_i |-> !w_write_q && !sweep_wr_i)
+  `JICE_ASSERT(SetAnnounced_A, set_valid_i |-> $past(set_soon_i, 2))
   `JICE_ASSERT(SweepAfterWrites_A, sweep_wr_i |-> !w_write_q && !set_valid_i)
   `JICE_ASSERT(SetNotForced_A, set_valid_i |-> !force_zero_i && !sweep_wr_i)
   // An operation in C that uses the PN word has read it; responses wait for free registers
   `JICE_ASSERT(ReadBeforeUse_A,
-               (c_start && !c_forced_q && protect) || (c_end && !c_stale_q) |-> c_rd_q)
+               (c_start && !c_forced_q && protect) || (c_end && !c_stale_q) || c_set |-> c_rd_q)
   `JICE_ASSERT(StartRspFree_A, c_start |-> !start_rsp_valid_q)
   `JICE_ASSERT(EndRspFree_A, c_end |-> !end_rsp_valid_q)
   `JICE_ASSERT(ForcedNoKey_A, c_start && c_forced_q |-> !crypto)
+  // A stale frame end is checked against the replaced state of its own context
+  `JICE_ASSERT(StaleOwnContext_A, c_end && c_stale_q && old_valid_q |-> old_ctx_q == c_ctx_q)
+  // A frame with a start error or a corrupt word writes nothing but a correction
+  `JICE_ASSERT(NoWriteFromCorrupt_A, pn_bad && !c_set |-> !w_write_d)
+  // A CTX_ERR start response carries no other flag and no key or H
+  logic start_rsp_err_only;
+  assign start_rsp_err_only = !start_rsp_o.no_key && !start_rsp_o.policy_fail &&
+                              !start_rsp_o.pn_exhaust && (start_rsp_ctx_o.key == '0) &&
+                              (start_rsp_ctx_o.hpow == '0);
+  `JICE_ASSERT(CtxErrAlone_A, start_rsp_valid_o && start_rsp_o.ctx_err |-> start_rsp_err_only)
   `JICE_ASSERT(SetRange_A, set_valid_i |-> 32'(set_ctx_i) < NumContexts)
   `JICE_ASSERT(SweepRange_A, sweep_wr_i |-> 32'(sweep_ctx_i) < NumContexts)
 

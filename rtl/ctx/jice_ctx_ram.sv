@@ -1,16 +1,18 @@
-// Key RAM of the context store (jice_ram_1p, one key word per context) and its port: writes of
-// the key-load control, frame-start reads of the inline port, context reads of the formatter
-// and purge reads, in that priority; the formatter's response register.
+// Key RAM of the context store (jice_ram_1p, one SECDED-coded key word per context) and its
+// port: writes of the key-load control, frame-start reads of the inline port, context reads of
+// the formatter and purge reads, in that priority; the formatter's response register.
 //
-// A read in cycle t has its word at the RAM output in t + 1, where it is unpacked into the
-// formatter's response register or handed to the PN unit (inline frame start) in the same
-// cycle, so the RAM output never holds a word that is still needed. While force_zero_i is high
-// (zeroize all and the sweep after reset) reads do not use the RAM and return the all-zero
-// word: they are answered at full rate while the sweep writes. A formatter read is taken only
-// while its response register and the RAM output hold none of its reads, so ready depends on
-// registers and the inline read of the cycle. A purge read takes a free port cycle: its word is
-// dropped, it only replaces what the RAM output holds. The response register is zeroed when the
-// formatter takes it.
+// Writes get their check bits on the way in; the word at the RAM output is decoded in the cycle
+// it is used (single-bit errors corrected, uncorrectable words flagged: the formatter's record
+// then has ecc_error set and nothing else; the inline word goes out corrected but unmasked, with
+// the flag of each code word, and the PN unit masks it with its own start decision). A read in
+// cycle t has its word at the RAM output in t + 1, where it goes into the formatter's response
+// register or to the PN unit (inline frame start) in the same cycle. While force_zero_i is high
+// (zeroize all, the sweep after reset) reads do not use the RAM and return the zero word. A
+// formatter read is taken only while its response register and the RAM output hold none of its
+// reads. A purge read takes a free port cycle: its word is dropped, it only replaces the RAM
+// output. The response register is zeroed when the formatter takes it, and while free on
+// rsp_clear_i.
 // Latency: read taken at t, formatter response valid at t + 2, inline word at t + 1.
 // Handshakes: valid/ready on the formatter requests and responses; the response is stable.
 `include "jice_assert.svh"
@@ -23,25 +25,29 @@ module jice_ctx_ram
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
   localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg),
-  localparam int unsigned CtxWordWidth = jice_ctx_word_width(Cfg.GhashLanes)
+  localparam int unsigned CtxDataBits = jice_ctx_used_bits(Cfg.GhashLanes),
+  localparam int unsigned CtxEccWords = jice_ctx_ecc_words(Cfg.GhashLanes)
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
-  // writes of the key-load control (the port is theirs in that cycle)
+  input  logic                    test_en_i,  // forces the clock gate open
+  // writes of the key-load control (the port is theirs in that cycle): the data bits
   input  logic                    wr_valid_i,
   input  logic [CtxIdxWidth-1:0]  wr_ctx_i,
-  input  logic [CtxWordWidth-1:0] wr_data_i,
-  // reads return the zero word without the RAM (zeroize all, reset sweep); the empty
-  // response register is zeroed during the reset sweep
+  input  logic [CtxDataBits-1:0]  wr_data_i,
+  // reads return the zero word without the RAM (zeroize all, reset sweep); the free response
+  // register is zeroed during the reset sweep and on a key purge
   input  logic                    force_zero_i,
   input  logic                    rsp_clear_i,
-  // inline frame-start read (taken when high) and its word in the next cycle
+  // inline frame-start read (taken when high) and its word in the next cycle: corrected, not
+  // masked (ecc_error clear), with the uncorrectable flag of each code word
   input  logic                    inl_rd_i,
   input  logic [CtxIdxWidth-1:0]  inl_rd_ctx_i,
   output logic                    inl_word_valid_o,
   output jice_ctx_t               inl_word_ctx_o,
   output logic [CtxSciBits-1:0]   inl_word_sci_o,
   output jice_policy_t            inl_word_policy_o,
+  output logic [CtxEccWords-1:0]  inl_word_uncorr_o,
   // formatter context reads and responses
   input  logic                    fmt_req_valid_i,
   output logic                    fmt_req_ready_o,
@@ -53,7 +59,10 @@ module jice_ctx_ram
   // purge read of the RAM output, and a RAM read of this cycle (any requester)
   input  logic                    purge_req_i,
   input  logic [CtxIdxWidth-1:0]  purge_ctx_i,
-  output logic                    ram_rd_o
+  output logic                    ram_rd_o,
+  // key RAM reads of this cycle whose word was used: corrected, uncorrectable
+  output logic                    ecc_corr_o,
+  output logic                    ecc_uncorr_o
 );
 
   localparam int unsigned NumContexts = Cfg.NumContexts;
@@ -65,16 +74,20 @@ module jice_ctx_ram
   localparam int unsigned CtxPolicyLsb = CtxCtrlLsb + CtxPolicyOfs;
   localparam int unsigned CtxInstalledBit = CtxCtrlLsb + CtxInstalledOfs;
   localparam int unsigned CtxKeySizeLsb = CtxCtrlLsb + CtxKeySizeOfs;
+  // SECDED code words of the data bits, check bits from CtxEccLsb
+  localparam int unsigned CtxWordWidth = jice_ctx_word_width(Cfg.GhashLanes);
+  localparam int unsigned CtxEccLsb = jice_ctx_ecc_lsb(Cfg.GhashLanes);
+  localparam int unsigned EccPadBits = CtxEccWords * EccDataBits;
 
-  typedef logic [CtxWordWidth-1:0] ctx_word_t;
+  typedef logic [CtxDataBits-1:0] ctx_data_t;
 
   `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
                       "Cfg.NumContexts must be 1..256")
-  `JICE_STATIC_ASSERT(WordCheck_A, CtxWordWidth >= jice_ctx_used_bits(Cfg.GhashLanes),
-                      "key word too narrow for Cfg.GhashLanes H powers")
+  `JICE_STATIC_ASSERT(WordCheck_A, CtxWordWidth >= CtxEccLsb + EccCheckBits * CtxEccWords,
+                      "key word too narrow for the check bits of Cfg.GhashLanes H powers")
 
   // The fields of a key word that the formatter and the inline port use
-  function automatic jice_ctx_t ctx_unpack(ctx_word_t w);
+  function automatic jice_ctx_t ctx_unpack(ctx_data_t w);
     jice_ctx_t c;
     c.ecc_error = 1'b0;
     c.installed = w[CtxInstalledBit];
@@ -87,8 +100,20 @@ module jice_ctx_ram
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of the word
-  ctx_word_t ram_rdata;
+  logic [CtxWordWidth-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxWordWidth-1:0] ram_wdata;
+  logic [EccPadBits-1:0] wr_data_pad;
+  logic [EccCheckBits*CtxEccWords-1:0] wr_check;
+  logic [EccPadBits-1:0] rd_data_pad;
+  /* verilator lint_off UNUSEDSIGNAL */  // bits of the shortened last code word
+  logic [EccPadBits-1:0] rd_fixed_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxEccWords-1:0] cw_corr;
+  logic [CtxEccWords-1:0] cw_uncorr;
+  ctx_data_t word_data;  // the RAM output, corrected
+  logic word_bad;  // the RAM output has an uncorrectable code word
+  logic word_used;  // a formatter or inline read uses the RAM output
   logic ram_req;
   logic [CtxIdxWidth-1:0] ram_addr;
   logic inl_ram;  // the inline read uses the RAM
@@ -102,14 +127,15 @@ module jice_ctx_ram
   logic inl_c_q;
   logic inl_c_zero_q;
 
+  jice_ctx_t word_fields;  // the corrected word unpacked, not masked
   jice_ctx_t word_ctx;
   jice_policy_t word_policy;
-  logic [CtxSciBits-1:0] word_sci;
 
   // Formatter response register
   logic rsp_valid_d;
   logic rsp_valid_q;
   logic rsp_load;
+  logic rsp_clk;
   jice_ctx_t rsp_d;
   jice_ctx_t rsp_q;
   jice_policy_t rsp_policy_d;
@@ -136,16 +162,55 @@ module jice_ctx_ram
     end
   end
 
+  // SECDED: check bits of every code word on the way in, decode of the RAM output. The write
+  // data come from registers; the decode sits between the RAM output and the response
+  // registers (an XOR tree of about 36 inputs, the syndrome compare and one XOR per bit).
+  assign wr_data_pad = EccPadBits'(wr_data_i);
+  assign rd_data_pad = EccPadBits'(ram_rdata[CtxDataBits-1:0]);
+
+  always_comb begin
+    ram_wdata                  = '0;
+    ram_wdata[CtxDataBits-1:0] = wr_data_i;
+    ram_wdata[CtxEccLsb+:EccCheckBits*CtxEccWords] = wr_check;
+  end
+
+  for (genvar i = 0; i < CtxEccWords; i++) begin : g_ecc
+    jice_secded_enc #(
+      .DataWidth(EccDataBits)
+    ) u_enc (
+      .data_i (wr_data_pad[EccDataBits*i+:EccDataBits]),
+      .check_o(wr_check[EccCheckBits*i+:EccCheckBits])
+    );
+
+    jice_secded_dec #(
+      .DataWidth(EccDataBits)
+    ) u_dec (
+      .data_i         (rd_data_pad[EccDataBits*i+:EccDataBits]),
+      .check_i        (ram_rdata[CtxEccLsb+EccCheckBits*i+:EccCheckBits]),
+      .data_o         (rd_fixed_pad[EccDataBits*i+:EccDataBits]),
+      .corrected_o    (cw_corr[i]),
+      .uncorrectable_o(cw_uncorr[i])
+    );
+  end
+
+  assign word_data = rd_fixed_pad[CtxDataBits-1:0];
+  assign word_bad  = |cw_uncorr;
+
+  // Every read refreshes the output of every macro of the grid: after the purge read no macro
+  // output keeps a word read before a zeroize (one row in the shipped configurations)
   jice_ram_1p #(
-    .Depth(RamDepth),
-    .Width(CtxWordWidth)
+    .Depth      (RamDepth),
+    .Width      (CtxWordWidth),
+    .ReadAllRows(1'b1)
   ) u_ram (
-    .clk_i  (clk_i),
-    .req_i  (ram_req),
-    .we_i   (wr_valid_i),
-    .addr_i (ram_addr),
-    .wdata_i(wr_data_i),
-    .rdata_o(ram_rdata)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
+    .req_i    (ram_req),
+    .we_i     (wr_valid_i),
+    .addr_i   (ram_addr),
+    .wdata_i  (ram_wdata),
+    .rdata_o  (ram_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,15 +227,34 @@ module jice_ctx_ram
     end
   end
 
-  // The word at the RAM output, unpacked
-  assign word_ctx    = ctx_unpack(ram_rdata);
-  assign word_policy = jice_policy_t'(ram_rdata[CtxPolicyLsb+:CtxPolicyBits]);
-  assign word_sci    = ram_rdata[CtxSciLsb+:CtxSciBits];
+  // The word at the RAM output, corrected and unpacked. The formatter's record of an
+  // uncorrectable word has ecc_error set and nothing else. The inline word is not masked here:
+  // the OR over all code words and its fanout to every key bit would sit in series with the PN
+  // unit's start decision, which masks the word anyway (no start decision lets a key through
+  // with a flagged code word); the PN unit takes the flag of each code word into that decision.
+  assign word_fields = ctx_unpack(word_data);
+
+  always_comb begin
+    word_ctx           = '0;
+    word_ctx.ecc_error = 1'b1;
+    if (!word_bad) begin
+      word_ctx = word_fields;
+    end
+  end
+
+  assign word_policy = word_bad ? '0 : jice_policy_t'(word_data[CtxPolicyLsb+:CtxPolicyBits]);
+
+  // Reads counted: those whose word is used (not the purge read, not the zero answers)
+  assign word_used    = (fmt_c_q && !fmt_c_zero_q) || (inl_c_q && !inl_c_zero_q);
+  assign ecc_corr_o   = word_used && (|cw_corr) && !word_bad;
+  assign ecc_uncorr_o = word_used && word_bad;
 
   assign inl_word_valid_o  = inl_c_q;
-  assign inl_word_ctx_o    = inl_c_zero_q ? '0 : word_ctx;
-  assign inl_word_sci_o    = inl_c_zero_q ? '0 : word_sci;
-  assign inl_word_policy_o = inl_c_zero_q ? '0 : word_policy;
+  assign inl_word_ctx_o    = inl_c_zero_q ? '0 : word_fields;
+  assign inl_word_sci_o    = inl_c_zero_q ? '0 : word_data[CtxSciLsb+:CtxSciBits];
+  assign inl_word_policy_o = inl_c_zero_q ? '0 :
+                             jice_policy_t'(word_data[CtxPolicyLsb+:CtxPolicyBits]);
+  assign inl_word_uncorr_o = inl_c_zero_q ? '0 : cw_uncorr;
 
   // Response register: loaded from the RAM output, zeroed when the formatter takes it (no copy
   // of a key stays behind its job)
@@ -202,11 +286,16 @@ module jice_ctx_ram
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rsp_load) begin
-      rsp_q        <= rsp_d;
-      rsp_policy_q <= rsp_policy_d;
-    end
+  jice_clk_gate u_rsp_cg (
+    .clk_i    (clk_i),
+    .en_i     (rsp_load),
+    .test_en_i(test_en_i),
+    .clk_o    (rsp_clk)
+  );
+
+  always_ff @(posedge rsp_clk) begin
+    rsp_q        <= rsp_d;
+    rsp_policy_q <= rsp_policy_d;
   end
 
   assign fmt_rsp_valid_o  = rsp_valid_q;
@@ -225,5 +314,9 @@ module jice_ctx_ram
   `JICE_ASSERT(ReadRange_A, fmt_take |-> 32'(fmt_req_ctx_i) < NumContexts)
   `JICE_ASSERT(InlReadRange_A, inl_rd_i |-> 32'(inl_rd_ctx_i) < NumContexts)
   `JICE_ASSERT(WriteRange_A, wr_valid_i |-> 32'(wr_ctx_i) < NumContexts)
+  // A record with an uncorrectable error carries no key, no H and no policy
+  logic rsp_empty;
+  assign rsp_empty = (fmt_rsp_o.key == '0) && (fmt_rsp_o.hpow == '0) && (fmt_rsp_policy_o == '0);
+  `JICE_ASSERT(BadRecordNoKey_A, fmt_rsp_valid_o && fmt_rsp_o.ecc_error |-> rsp_empty)
 
 endmodule : jice_ctx_ram

@@ -180,6 +180,8 @@ Q_COAL of the queue decides";
     INL_PN->desc = "an inline protect used the PN equal to INL_PN_THRESH";
     jice_w1c_f STALE[11:11] = 0;
     STALE->desc = "an AXI4 R or B response arrived that no burst was waiting for";
+    jice_w1c_f CTX_ECC[12:12] = 0;
+    CTX_ECC->desc = "a context word read for use had an uncorrectable (double-bit) ECC error";
   } IRQ_STATUS @ 0x020;
 
   reg {
@@ -195,6 +197,8 @@ Q_COAL of the queue decides";
     INL_PN->desc = "enable of IRQ_STATUS.INL_PN";
     jice_rw_f STALE[11:11] = 0;
     STALE->desc = "enable of IRQ_STATUS.STALE";
+    jice_rw_f CTX_ECC[12:12] = 0;
+    CTX_ECC->desc = "enable of IRQ_STATUS.CTX_ECC";
   } IRQ_ENABLE @ 0x024;
 
   reg {
@@ -251,6 +255,14 @@ Q_COAL of the queue decides";
   INL_ERR->desc = "Inline frames that left with any other error flag.";
   jice_counter_r BUS_STALE @ 0x074;
   BUS_STALE->desc = "AXI4 R and B responses that no burst was waiting for (dropped).";
+
+  reg {
+    desc = "Context store reads whose word had a single-bit ECC error, corrected (key RAM and
+PN RAM reads whose data were used; one per read, whatever the number of code words corrected).";
+    jice_wait_read = true;
+    jice_ro_f COUNT[31:0] = 0;
+    COUNT->desc = "count, saturates at 0xFFFFFFFF";
+  } CTX_ECC_CORR @ 0x078;
 
   // -------------------------------------------------------------------------------------------
   // Queue registers: queue n at 0x100 + 0x40 * n

@@ -3,9 +3,10 @@
 //
 // jice_regs_apb decodes the map and stores the APB-domain registers (interrupt status in
 // jice_regs_irq); jice_regs_core holds the core-domain copies, the interrupt coalescing
-// (jice_regs_coal) and the BUS_STALE counter, and collects interrupt causes. Three jice_hs_cdc
-// crossings join them, each carrying one word at a time: requests (APB to core), responses
-// (core to APB) and interrupt cause messages (core to APB). No other signal crosses.
+// (jice_regs_coal), the BUS_STALE and CTX_ECC_CORR counters, and collects interrupt causes.
+// Three jice_hs_cdc crossings join them, each carrying one word at a time: requests (APB to
+// core), responses (core to APB) and interrupt cause messages (core to APB). No other signal
+// crosses.
 // Latency: an access that needs the core domain holds PREADY low for one request crossing, one
 // core cycle and one response crossing (5 APB cycles at 100 MHz APB, 500 MHz core, measured by
 // the register test); every other access completes in the first cycle of the access phase.
@@ -64,7 +65,11 @@ module jice_regs
   input  logic [31:0]             inl_cnt_err_i,
   // one pulse per AXI4 R (read DMA) or B (write DMA) response dropped (core clock domain)
   input  logic                    rd_stale_i,
-  input  logic                    wr_stale_i
+  input  logic                    wr_stale_i,
+  // context store: reads that corrected a code word (bit 0 key RAM, bit 1 PN RAM), reads with
+  // an uncorrectable word (core clock domain)
+  input  logic [1:0]              ctx_ecc_corr_i,
+  input  logic                    ctx_ecc_uncorr_i
 );
 
   // request crossing
@@ -193,7 +198,9 @@ module jice_regs
     .inl_cnt_replay_fail_i(inl_cnt_replay_fail_i),
     .inl_cnt_err_i        (inl_cnt_err_i),
     .rd_stale_i           (rd_stale_i),
-    .wr_stale_i           (wr_stale_i)
+    .wr_stale_i           (wr_stale_i),
+    .ctx_ecc_corr_i       (ctx_ecc_corr_i),
+    .ctx_ecc_uncorr_i     (ctx_ecc_uncorr_i)
   );
 
 endmodule : jice_regs

@@ -6,9 +6,10 @@
 // crossing) is applied or read in the cycle it is taken and answered with one registered
 // response word on the response crossing; a new request is taken only after the previous
 // response has left (one access at a time, as the APB side waits for each response). Reads of
-// the queue status, the inline port's counters and BUS_STALE return their values at that cycle.
-// Interrupt causes: the coalescing of each queue (CPL), completion statuses (ERR, AUTH), PN
-// threshold events of the inline port (INL_PN) and dropped AXI4 responses (STALE) set pending
+// the queue status, the inline port's counters, BUS_STALE and CTX_ECC_CORR (saturating) return
+// their values at that cycle. Interrupt causes: the coalescing of each queue (CPL), completion
+// statuses (ERR, AUTH), PN threshold events of the inline port (INL_PN), dropped AXI4
+// responses (STALE) and uncorrectable context-word errors (CTX_ECC) set pending
 // bits, with the first pending error's and PN event's information. When the event message
 // register is empty, the pending bits move into it and are cleared in the same cycle, so every
 // cause is either pending or in the message: none is lost, and none is sent twice. The message
@@ -64,7 +65,10 @@ module jice_regs_core
   input  logic [31:0]         inl_cnt_err_i,
   // AXI4 responses dropped by the read and write DMA (no burst waiting for them)
   input  logic                rd_stale_i,
-  input  logic                wr_stale_i
+  input  logic                wr_stale_i,
+  // context store: reads that corrected a code word (two RAMs), reads of an uncorrectable word
+  input  logic [1:0]          ctx_ecc_corr_i,
+  input  logic                ctx_ecc_uncorr_i
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -101,6 +105,9 @@ module jice_regs_core
   jice_qstat_t qstat_sel;
   logic [31:0] stale_cnt_d;  // BUS_STALE
   logic [31:0] stale_cnt_q;
+  logic [32:0] ecc_sum;  // CTX_ECC_CORR
+  logic [31:0] ecc_cnt_d;
+  logic [31:0] ecc_cnt_q;
 
   assign req_ready_o = !rsp_valid_q;
   assign take        = req_valid_i && req_ready_o;
@@ -150,6 +157,10 @@ module jice_regs_core
   // BUS_STALE: both DMA engines may drop a response in the same cycle
   assign stale_cnt_d = stale_cnt_q + 32'(rd_stale_i) + 32'(wr_stale_i);
 
+  // CTX_ECC_CORR: both context RAMs may correct a read in the same cycle; saturating
+  assign ecc_sum   = 33'(ecc_cnt_q) + 33'(ctx_ecc_corr_i[0]) + 33'(ctx_ecc_corr_i[1]);
+  assign ecc_cnt_d = ecc_sum[32] ? '1 : ecc_sum[31:0];
+
   // Response: read data of the request, zero for writes
   always_comb begin
     rsp_valid_d = rsp_valid_q;
@@ -177,6 +188,7 @@ module jice_regs_core
         CDC_INL_REPLAY_RD: rsp_d = inl_cnt_replay_fail_i;
         CDC_INL_ERR_RD:    rsp_d = inl_cnt_err_i;
         CDC_STALE_RD:      rsp_d = stale_cnt_q;
+        CDC_ECC_CORR_RD:   rsp_d = ecc_cnt_q;
         default: ;
       endcase
     end
@@ -235,7 +247,8 @@ module jice_regs_core
   logic           new_auth;
   jice_status_e   new_status;
 
-  assign pend_any = (|pend_q.cpl) || pend_q.err || pend_q.auth || pend_q.inl_pn || pend_q.stale;
+  assign pend_any = (|pend_q.cpl) || pend_q.err || pend_q.auth || pend_q.inl_pn ||
+                    pend_q.stale || pend_q.ctx_ecc;
   assign load_msg = !msg_valid_q && pend_any;
   assign new_auth = cpl_evt_valid_i && (cpl_evt_i.status == ST_AUTH_FAIL);
   assign new_err  = cpl_evt_valid_i &&
@@ -251,6 +264,9 @@ module jice_regs_core
     end
     if (rd_stale_i || wr_stale_i) begin
       pend_d.stale = 1'b1;
+    end
+    if (ctx_ecc_uncorr_i) begin
+      pend_d.ctx_ecc = 1'b1;
     end
     if (inl_pn_event_i) begin
       if (!pend_d.inl_pn) begin
@@ -293,6 +309,7 @@ module jice_regs_core
       gen_q       <= 1'b0;
       pn_thresh_q <= PnThreshReset;
       stale_cnt_q <= '0;
+      ecc_cnt_q   <= '0;
       rsp_valid_q <= 1'b0;
       rsp_q       <= '0;
       pend_q      <= '0;
@@ -302,6 +319,7 @@ module jice_regs_core
       gen_q       <= gen_d;
       pn_thresh_q <= pn_thresh_d;
       stale_cnt_q <= stale_cnt_d;
+      ecc_cnt_q   <= ecc_cnt_d;
       rsp_valid_q <= rsp_valid_d;
       rsp_q       <= rsp_d;
       pend_q      <= pend_d;
@@ -343,12 +361,15 @@ module jice_regs_core
   // ---------------------------------------------------------------------------------------------
   `JICE_ASSERT(RspHold_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `JICE_ASSERT(EvtHold_A, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
-  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_STALE_RD))
+  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_ECC_CORR_RD))
   `JICE_ASSERT(ReqQueueLegal_A, !req_valid_i || (32'(req_i.qid) < NumQueues))
   `JICE_ASSERT(EvtQueueLegal_A, !cpl_evt_valid_i || (32'(cpl_evt_i.qid) < NumQueues))
-  `JICE_ASSERT(
-    MsgNotEmpty_A,
-    !msg_valid_q || (|msg_q.cpl) || msg_q.err || msg_q.auth || msg_q.inl_pn || msg_q.stale)
+  logic msg_any;  // the message holds at least one cause
+
+  assign msg_any = (|msg_q.cpl) || msg_q.err || msg_q.auth || msg_q.inl_pn || msg_q.stale ||
+                   msg_q.ctx_ecc;
+
+  `JICE_ASSERT(MsgNotEmpty_A, !msg_valid_q || msg_any)
   // An error cause always carries its information in the same message
   `JICE_ASSERT(MsgErrInfo_A, !msg_valid_q || (msg_q.err == msg_q.info_valid))
   // A PN event's context is the first one since the previous message

@@ -6,7 +6,7 @@
 // its bit stays set. ERR_INFO and INL_PN_CTX take the message's information only while their
 // VALID bit is clear, after the W1C of ERR or INL_PN in the same cycle, so each keeps the first
 // event since its status bit was cleared. Only bits that exist in the configuration are stored:
-// CPL of the built queues, ERR, AUTH, INL_PN and STALE.
+// CPL of the built queues, ERR, AUTH, INL_PN, STALE and CTX_ECC.
 // Latency: IRQ_STATUS and the captures one cycle after the message or the write; irq_o, a
 // register, one cycle after IRQ_STATUS or IRQ_ENABLE changes.
 `include "jice_assert.svh"
@@ -44,7 +44,7 @@ module jice_regs_irq
                       "Cfg.NumQueues must be 1..8")
 
   // IRQ bits that exist in this configuration: CPL of the built queues and the global causes
-  localparam logic [IrqBits-1:0] IrqImplMask = {4'b1111, IrqCplBits'((1 << NumQueues) - 1)};
+  localparam logic [IrqBits-1:0] IrqImplMask = {5'b11111, IrqCplBits'((1 << NumQueues) - 1)};
 
   logic [IrqBits-1:0] status_d;
   logic [IrqBits-1:0] status_q;
@@ -80,6 +80,7 @@ module jice_regs_irq
       irq_set[IrqAuthBit]            = evt_i.auth;
       irq_set[IrqInlPnBit]           = evt_i.inl_pn;
       irq_set[IrqStaleBit]           = evt_i.stale;
+      irq_set[IrqCtxEccBit]          = evt_i.ctx_ecc;
     end
   end
 
@@ -164,10 +165,12 @@ module jice_regs_irq
   `JICE_ASSERT(IrqBitsBuilt_A, (status_q & ~IrqImplMask) == '0, apb_clk_i, apb_rst_ni)
   `JICE_ASSERT(EnableBitsBuilt_A, (enable_q & ~IrqImplMask) == '0, apb_clk_i, apb_rst_ni)
   // Every message carries a cause, and the error information exactly with ERR
-  `JICE_ASSERT(
-    EvtNotEmpty_A,
-    !evt_valid_i || (|evt_i.cpl) || evt_i.err || evt_i.auth || evt_i.inl_pn || evt_i.stale,
-    apb_clk_i, apb_rst_ni)
+  logic evt_any;  // the message holds at least one cause
+
+  assign evt_any = (|evt_i.cpl) || evt_i.err || evt_i.auth || evt_i.inl_pn || evt_i.stale ||
+                   evt_i.ctx_ecc;
+
+  `JICE_ASSERT(EvtNotEmpty_A, !evt_valid_i || evt_any, apb_clk_i, apb_rst_ni)
   `JICE_ASSERT(EvtErrInfo_A, !evt_valid_i || (evt_i.err == evt_i.info_valid), apb_clk_i, apb_rst_ni)
   // No cause is lost: a cause of a message is set in IRQ_STATUS in the next cycle
   `JICE_ASSERT(CauseSet_A, evt_valid_i |=> ((status_q & $past(irq_set)) == $past(irq_set)),

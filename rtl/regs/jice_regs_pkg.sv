@@ -32,6 +32,7 @@ package jice_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegInlReplayFail = 12'h06C;
   localparam logic [ApbAddrWidth-1:0] RegInlErr = 12'h070;
   localparam logic [ApbAddrWidth-1:0] RegBusStale = 12'h074;
+  localparam logic [ApbAddrWidth-1:0] RegCtxEccCorr = 12'h078;
 
   localparam logic [31:0] IdValue = 32'h4A49_4345;  // "JICE"
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -54,7 +55,8 @@ package jice_regs_pkg;
   localparam int unsigned IrqAuthBit = 9;
   localparam int unsigned IrqInlPnBit = 10;
   localparam int unsigned IrqStaleBit = 11;
-  localparam int unsigned IrqBits = 12;
+  localparam int unsigned IrqCtxEccBit = 12;
+  localparam int unsigned IrqBits = 13;
   localparam int unsigned IrqCplBits = 8;
 
   // ERR_INFO fields
@@ -136,7 +138,8 @@ package jice_regs_pkg;
     CDC_INL_ICV_RD    = 5'd17,
     CDC_INL_REPLAY_RD = 5'd18,
     CDC_INL_ERR_RD    = 5'd19,
-    CDC_STALE_RD      = 5'd20
+    CDC_STALE_RD      = 5'd20,
+    CDC_ECC_CORR_RD   = 5'd21
   } jice_regs_op_e;
 
   // Response of the core-domain register block: read data, zero for writes

@@ -12,8 +12,8 @@
 //   the first error and PN threshold event among them: cpl, per queue, the coalescing of the
 //   queue raised CPL; err, a status other than ST_OK and ST_AUTH_FAIL; auth, ST_AUTH_FAIL;
 //   inl_pn, a PN threshold event of the inline port, pn_ctx the context of the first one;
-//   stale, a dropped AXI4 response; info_valid, the info_* fields hold the first error of this
-//   message.
+//   stale, a dropped AXI4 response; ctx_ecc, an uncorrectable error in a context word read;
+//   info_valid, the info_* fields hold the first error of this message.
 `ifndef JICE_REGS_TYPES_SVH
 `define JICE_REGS_TYPES_SVH
 
@@ -29,6 +29,7 @@
     logic auth; \
     logic inl_pn; \
     logic stale; \
+    logic ctx_ecc; \
     logic [CtxWidth-1:0] pn_ctx; \
     logic info_valid; \
     jice_status_e info_status; \

@@ -18,10 +18,27 @@ package jice_tb_ctx_cfg_pkg;
   localparam int unsigned MaxJobs = SpecMaxJobs;
   localparam bit [2:0] KeySizes = SpecAesKeySizes;
   localparam int unsigned CtxIdxWidth = (SpecNumContexts > 1) ? $clog2(SpecNumContexts) : 1;
-  // Key word (doc/ctx.rst, "Context word layout"): key, q H powers, 80 control bits, rounded up
-  // to whole 256-bit columns
+  // Key word (doc/ctx.rst, "Context word layout" and "ECC"): key, q H powers, 80 control bits,
+  // then 8 check bits per code word of 64 data bits, rounded up to whole 256-bit columns
   localparam int unsigned WordUsedBits = 256 + 128 * SpecGhashLanes + 80;
-  localparam int unsigned WordWidth = ((WordUsedBits + 255) / 256) * 256;
+  localparam int unsigned EccCheckBits = 8;
+  localparam int unsigned KeyEccWords = (WordUsedBits + 63) / 64;
+  localparam int unsigned KeyEccLsb = WordUsedBits;
+  localparam int unsigned WordWidth =
+      ((WordUsedBits + EccCheckBits * KeyEccWords + 255) / 256) * 256;
+  localparam int unsigned CtrlLsb = 256 + 128 * SpecGhashLanes;
+  // PN word: 98 data bits in two code words (63:0 and 97:64), check bits at 98 and 106
+  localparam int unsigned PnDataBits = 98;
+  localparam int unsigned PnEccWords = 2;
+  localparam int unsigned PnRamWidth = PnDataBits + EccCheckBits * PnEccWords;
+  // Storage of the ASAP7 mapping (doc/ctx.rst, "ECC", test backdoor): the macro index S in the
+  // wrapper's candidate list and the macro width; the PN RAM of body-controller stays in flops
+  localparam bit IsZonalGateway = (SpecNumContexts == 256);
+  localparam bit PnInMacro = (SpecNumContexts * PnRamWidth > 4096);
+  localparam int unsigned KeyMacroSel = IsZonalGateway ? 0 : 1;
+  localparam int unsigned KeyMacroWidth = 256;
+  localparam int unsigned KeyMacroCols = WordWidth / KeyMacroWidth;
+  localparam int unsigned PnMacroSel = IsZonalGateway ? 3 : 1;
   // Rounds of independent products of the H-power computation: ceil(log2 q)
   localparam int unsigned HpowRounds = (SpecGhashLanes > 1) ? $clog2(SpecGhashLanes) : 0;
   // PN state (doc/inline.rst): 33-bit next PNs, 2^32 exhausted

@@ -7,7 +7,9 @@
 // order, the read stable until taken), takes its response with random backpressure, holds its
 // tag for a random time and releases it (one release per cycle). Each response is checked
 // against the versions the model allows for the read's cycle and must equal one of them whole;
-// the job keeps the version it got, for the interlock checks of the key-load agent.
+// the job keeps the version it got, for the interlock checks of the key-load agent. A context
+// the test gave an uncorrectable key word (doc/ctx.rst, "ECC") must answer with a record that has
+// ecc_error set and nothing else, and a zero policy. read_script queues directed jobs.
 class jice_tb_ctx_fmt;
 
   typedef struct {
@@ -45,10 +47,12 @@ class jice_tb_ctx_fmt;
   int unsigned long_pct = 3;  // jobs held up to long_max cycles
   int unsigned long_max = 600;
   int unsigned hot[$];  // contexts to read; all when empty
+  int unsigned read_script[$];  // directed jobs, one context each, allocated even when disabled
   // Statistics
   longint unsigned n_reads = 0;
   longint unsigned n_two_ver = 0;  // reads with two allowed versions
   longint unsigned n_new_in_window = 0;  // of those, reads that returned the new version
+  longint unsigned n_ecc_record = 0;  // records of an uncorrectable key word
 
   function new(virtual jice_tb_ctx_if vif_i, jice_tb_ctx_model model_i);
     vif   = vif_i;
@@ -76,7 +80,7 @@ class jice_tb_ctx_fmt;
 
   function bit idle();
     foreach (tags[i]) if (tags[i].busy) return 1'b0;
-    return 1'b1;
+    return read_script.size() == 0;
   endfunction
 
   // Rising edge: the handshakes and the tag events of cycle t
@@ -109,11 +113,11 @@ class jice_tb_ctx_fmt;
       end
     end
     // Allocation of a new job (its read is presented from the next cycle)
-    if (enable && ($urandom_range(99) < alloc_pct)) begin
+    if ((read_script.size() != 0) || (enable && ($urandom_range(99) < alloc_pct))) begin
       for (int unsigned i = 0; i < MaxJobs; i++) begin
         if (!tags[i].busy) begin
           tags[i].busy     = 1'b1;
-          tags[i].ctx      = pick_ctx();
+          tags[i].ctx      = (read_script.size() != 0) ? read_script.pop_front() : pick_ctx();
           tags[i].rd_cycle = -1;
           tags[i].got      = 1'b0;
           tags[i].ver      = null;
@@ -139,6 +143,28 @@ class jice_tb_ctx_fmt;
       return;
     end
     tg = rd_q.pop_front();
+    if (model.key_bad[tags[tg].ctx]) begin
+      jice_ctx_t exp;
+      exp           = '0;
+      exp.ecc_error = 1'b1;
+      if (vif.ctx_rsp != exp || vif.ctx_rsp_policy != '0) begin
+        jice_tb_report::fail($sformatf(
+                             {
+                               "context read of ctx %0d (uncorrectable key word): the record is ",
+                               "not ecc_error alone (ecc_error %0d installed %0d key %064h)"
+                             },
+                             tags[tg].ctx,
+                             vif.ctx_rsp.ecc_error,
+                             vif.ctx_rsp.installed,
+                             vif.ctx_rsp.key
+                             ));
+      end
+      n_ecc_record++;
+      tags[tg].ver        = null;
+      tags[tg].got        = 1'b1;
+      tags[tg].release_at = t + $urandom_range(hold_max);
+      return;
+    end
     model.allowed(tags[tg].ctx, tags[tg].rd_cycle, vs);
     hit = 1'b0;
     if (vs.size() == 2) n_two_ver++;

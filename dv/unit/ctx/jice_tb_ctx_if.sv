@@ -59,6 +59,16 @@ interface jice_tb_ctx_if (
   jice_ghlend_t           mul;
   logic                   mul_res_valid;
   logic [127:0]           mul_res;
+  // key purge pulse and ECC events
+  logic                   key_purge;
+  logic [1:0]             ecc_corr;
+  logic                   ecc_uncorr;
+  // ECC backdoor: the testbench top inverts bit flip_bit of context flip_ctx's word in the key
+  // RAM (flip_ram 0) or the PN RAM (1) on flip_ev
+  event                   flip_ev;
+  int unsigned            flip_ram;
+  int unsigned            flip_ctx;
+  int unsigned            flip_bit;
   // probes of the holding registers (read only)
   logic [WordWidth-1:0]   probe_ram_out;       // key RAM output
   logic                   probe_rsp_valid;     // formatter response register
@@ -67,6 +77,16 @@ interface jice_tb_ctx_if (
   jice_ctx_t              probe_start_ctx;
   logic [255:0]           probe_key;           // install working key
   jice_hpow_t             probe_hpow;          // H-power working registers
+
+  // Invert one stored bit, between clock edges
+  task automatic flip(int unsigned ram, int unsigned ctx, int unsigned bit_idx);
+    @(negedge clk_i);
+    flip_ram = ram;
+    flip_ctx = ctx;
+    flip_bit = bit_idx;
+    ->flip_ev;
+    #1;
+  endtask
 
 endinterface : jice_tb_ctx_if
 /* verilator lint_on UNUSEDSIGNAL */

@@ -6,10 +6,13 @@
 // model allows for the start's cycle: start errors NO_KEY alone, else POLICY_FAIL and (protect)
 // PN_EXHAUST as they apply; a frame without a start error (crypto work) gets the key record and,
 // when protecting, the version's transmit next PN, which then counts up by one; a frame with a
-// start error gets no key and consumes no PN. A frame end is checked against the receive state
-// of the version its frame used: lowest acceptable PN max(1, rx_next - window), PN 0 never
-// passes, rx_next = max(rx_next, PN + 1) only when ok and the check passes; if the context was
-// installed or zeroized since the frame started, the end must fail and update nothing.
+// start error gets no key and consumes no PN; an uncorrectable key word (or PN word, protect)
+// gives CTX_ERR alone with no key and no H. A frame end is checked against the receive state
+// of the version its frame used, also when the context was installed or zeroized since the
+// frame started (doc/inline.rst, "Receive replay state"): lowest acceptable PN
+// max(1, rx_next - window), PN 0 never passes, rx_next = max(rx_next, PN + 1) only when ok and
+// the check passes; an end of a frame across a zeroize all, or one that reads an uncorrectable
+// PN word, fails and updates nothing.
 class jice_tb_ctx_inl;
 
   typedef struct {
@@ -31,8 +34,15 @@ class jice_tb_ctx_inl;
     jice_tb_ctx_version ver;
     bit [31:0]          pn;
     bit                 ok;
+    longint             t_start;
     longint             t;
   } end_t;
+
+  typedef struct {
+    int unsigned ctx;
+    longint      t_start;
+    longint      t_end;  // frame end request taken
+  } end_hist_t;
 
   typedef struct {
     bit [31:0] pn;
@@ -56,6 +66,7 @@ class jice_tb_ctx_inl;
   end_t end_pend[$];
   end_t end_taken[$];
   done_t history[$];
+  end_hist_t end_history[$];
   start_t start_script[$];  // directed starts, sent back to back
   end_choice_t end_script[$];  // directed frame-end PNs, in frame order
   // Traffic
@@ -63,7 +74,8 @@ class jice_tb_ctx_inl;
   int unsigned start_pct = 30;
   int unsigned validate_pct = 50;
   int unsigned ready_pct = 80;
-  int unsigned done_max = 80;  // frame result delay
+  int unsigned done_min = 0;  // frame result delay, done_min..done_max cycles
+  int unsigned done_max = 80;
   int unsigned ok_pct = 85;
   int unsigned max_open = 24;
   int unsigned hot[$];
@@ -80,6 +92,10 @@ class jice_tb_ctx_inl;
   longint unsigned n_update = 0;
   longint unsigned n_stale = 0;
   longint unsigned n_undecided = 0;
+  longint unsigned n_stale_pass = 0;  // ends after a newer install that passed (old state)
+  longint unsigned n_zero_all_fail = 0;
+  longint unsigned n_ctx_err = 0;
+  longint unsigned n_ecc_end = 0;
   bit [31:0] pn_log[$];  // PNs given to protected frames of log_ctx
   int log_ctx = -1;
 
@@ -128,10 +144,16 @@ class jice_tb_ctx_inl;
     if (vif.start_rsp_valid && vif.start_rsp_ready) check_start(t);
     if (vif.res_done) frame_done(t);
     if (vif.end_req_valid && vif.end_req_ready) begin
-      end_t e;
+      end_t      e;
+      end_hist_t h;
       e   = end_pend.pop_front();
       e.t = t;
       end_taken.push_back(e);
+      h.ctx     = e.ctx;
+      h.t_start = e.t_start;
+      h.t_end   = t;
+      end_history.push_back(h);
+      if (end_history.size() > HistoryMax) void'(end_history.pop_front());
     end
     if (vif.end_rsp_valid && vif.end_rsp_ready) check_end(t);
     // New frames
@@ -163,6 +185,31 @@ class jice_tb_ctx_inl;
     end
     s = start_taken.pop_front();
     n_start++;
+    if (model.key_bad[s.ctx] || (s.dir == 1'b0 && model.pn_bad[s.ctx])) begin
+      exp               = '0;
+      exp.ctx_err       = 1'b1;
+      exp_ctx           = '0;
+      exp_ctx.ecc_error = 1'b1;
+      if (vif.start_rsp != exp || vif.start_rsp_ctx != exp_ctx) begin
+        jice_tb_report::fail($sformatf(
+                             {
+                               "frame start ctx %0d dir %0d (uncorrectable context word): ",
+                               "response is not CTX_ERR alone without key (ctx_err %0d no_key %0d ",
+                               "policy %0d exhaust %0d pn %08h key %064h)"
+                             },
+                             s.ctx,
+                             s.dir,
+                             vif.start_rsp.ctx_err,
+                             vif.start_rsp.no_key,
+                             vif.start_rsp.policy_fail,
+                             vif.start_rsp.pn_exhaust,
+                             vif.start_rsp.pn,
+                             vif.start_rsp_ctx.key
+                             ));
+      end
+      n_ctx_err++;
+      return;
+    end
     model.allowed(s.ctx, s.t, vs);
     hit = 1'b0;
     for (int i = vs.size() - 1; i >= 0 && !hit; i--) begin
@@ -189,7 +236,7 @@ class jice_tb_ctx_inl;
           f.dir     = s.dir;
           f.ver     = vs[i];
           f.t_start = s.t;
-          f.due     = t + 1 + $urandom_range(done_max);
+          f.due     = t + 1 + $urandom_range(done_max, done_min);
           if (frames.size() != 0 && f.due < frames[$].due) f.due = frames[$].due;
           frames.push_back(f);
           if (s.dir == 1'b0) begin
@@ -260,9 +307,10 @@ class jice_tb_ctx_inl;
       end_t     e;
       longint   rx;
       int unsigned k;
-      e.ctx = f.ctx;
-      e.ver = f.ver;
-      e.t   = -1;
+      e.ctx     = f.ctx;
+      e.ver     = f.ver;
+      e.t_start = f.t_start;
+      e.t       = -1;
       rx    = longint'(f.ver.rx_next);
       if (end_script.size() != 0) begin
         end_choice_t c;
@@ -304,9 +352,18 @@ class jice_tb_ctx_inl;
     st   = model.end_staleness(e.ver, e.t);
     if (st == 1) n_stale++;
     if (st == 2) n_undecided++;
+    if (st != 0 && got) n_stale_pass++;
     if (got) n_pass++;
     else n_fail++;
-    if ((st == 0 && got != pass) || (st == 1 && got) || (st == 2 && got && !pass)) begin
+    // The frame's own version decides; a zeroize all in between or a corrupt PN word fails it
+    if (model.crosses_zero_all(e.t_start, e.t)) begin
+      pass = 1'b0;
+      n_zero_all_fail++;
+    end else if (st == 0 && model.pn_bad[e.ctx]) begin
+      pass = 1'b0;
+      n_ecc_end++;
+    end
+    if (got != pass) begin
       jice_tb_report::fail($sformatf(
                            {
                              "frame end ctx %0d pn %08h ok %0d (%s, rx_next %09h window %0d, ",
@@ -321,7 +378,7 @@ class jice_tb_ctx_inl;
                            st,
                            e.t,
                            got,
-                           (st == 0) ? pass : 1'b0
+                           pass
                            ));
     end
     if (got && e.ok && longint'(e.pn) >= longint'(e.ver.rx_next)) begin
@@ -330,13 +387,31 @@ class jice_tb_ctx_inl;
     end
   endfunction
 
-  // Latest result of a frame with crypto work (any context) that started in or before cycle
-  // start_by: the store waits for every frame that read before its write
-  function longint last_done(longint start_by);
+  // Latest result of a frame with crypto work of context c (any: c < 0) that started in or
+  // before cycle start_by: the store waits for every frame of the context that read before its
+  // write (zeroize all: of every context)
+  function longint last_done(int c, longint start_by);
     longint r;
     r = -1;
     foreach (history[i]) begin
-      if (history[i].t_start <= start_by && history[i].done > r) r = history[i].done;
+      if ((c < 0 || history[i].ctx == c) && history[i].t_start <= start_by &&
+          history[i].done > r) begin
+        r = history[i].done;
+      end
+    end
+    return r;
+  endfunction
+
+  // Latest frame-end request of a validated frame of context c (any: c < 0) that started in or
+  // before cycle start_by: the store keeps the replaced receive state until it has passed
+  function longint last_end(int c, longint start_by);
+    longint r;
+    r = -1;
+    foreach (end_history[i]) begin
+      if ((c < 0 || end_history[i].ctx == c) && end_history[i].t_start <= start_by &&
+          end_history[i].t_end > r) begin
+        r = end_history[i].t_end;
+      end
     end
     return r;
   endfunction

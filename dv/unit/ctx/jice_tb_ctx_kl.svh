@@ -4,11 +4,19 @@
 // * op, context and status: KLR_BAD_OP for op 3, KLR_BAD_CTX for a context not below
 //   NumContexts (install, zeroize one), KLR_BAD_SIZE for a key size not built (install); a
 //   refused request answers in the cycle after it was taken and changes nothing;
-// * the cycle of the response: install max(X + 5, R + 3, D + 2), X the last lent-slot result of
-//   the install; zeroize one max(t + 4, R + 3, D + 2); zeroize all max(t + N + 5, R + 3, D + 2);
-//   t the request cycle, R the last release of a job that read the context before the write
-//   (zeroize all: any job that read in or before t + 1), D the last result of a frame with
-//   crypto work of any context that started before the write;
+// * the cycle of the response: install max(X + 7, R + 4, D + 3, E + 3), X the last lent-slot
+//   result of the install (write W = X + 3); zeroize one max(t + 7, R + 4, D + 3, E + 3) (write
+//   W = t + 3); zeroize all max(t + N + 6, R + 4, D + 3, E + 3); t the request cycle, R the last
+//   release of a job that read the context before W (zeroize all: any job that read in or
+//   before t + 1), D the last result of a frame with crypto work of the context (zeroize
+//   all: of any context) that started before W (zeroize all: in or before t), E the last frame
+//   end of such a validated frame;
+// * the key purge pulse: one cycle, in the cycle before the response of every operation that
+//   answers KLR_OK, and in the last cycle of the reset sweep, at no other time;
+// * the reset sweep ("Context store", "Key-load operations"): kl_busy high for NumContexts + 4
+//   cycles after reset, no request taken and no response in it, one key purge pulse in its
+//   last cycle; after it the RAM output, the free response registers and the working registers
+//   are zero (no key from before the reset);
 // * after a zeroize: the holding registers (RAM output, response registers, working
 //   registers) hold none of the erased key or H bits.
 // The versions of the model are created when a request is taken and closed at its response.
@@ -35,8 +43,16 @@ class jice_tb_ctx_kl;
   int unsigned ready_pct = 70;
   bit check_time = 1'b1;
   longint last_latency;
+  longint t_purge = -1;  // the key purge pulse of the current operation
+  int unsigned n_purge = 0;
   longint unsigned n_ops = 0;
   longint unsigned n_refused = 0;
+  // Reset sweep: running from reset until kl_busy falls
+  bit sweep = 1'b1;
+  longint t_sweep_start = -1;
+  longint t_sweep_purge = -1;
+  int unsigned n_sweep_purge = 0;
+  longint unsigned n_sweeps = 0;
 
   function new(virtual jice_tb_ctx_if vif_i, jice_tb_ctx_model model_i, jice_tb_ctx_fmt fmt_i,
                jice_tb_ctx_inl inl_i, jice_tb_ctx_slots slots_i);
@@ -48,7 +64,60 @@ class jice_tb_ctx_kl;
   endfunction
 
   function bit idle();
-    return !busy && ops.size() == 0;
+    return !sweep && !busy && ops.size() == 0;
+  endfunction
+
+  // A reset: queued requests and the operation under way are dropped; a new sweep follows
+  function void reset();
+    ops.delete();
+    busy          = 1'b0;
+    rsp_seen      = 1'b0;
+    sweep         = 1'b1;
+    t_sweep_start = -1;
+    t_sweep_purge = -1;
+    n_sweep_purge = 0;
+  endfunction
+
+  // Cycle t of the reset sweep (kl_busy high since reset), or its first cycle after
+  function void sample_sweep(longint t);
+    if (vif.kl_busy) begin
+      if (t_sweep_start < 0) t_sweep_start = t;
+      if (vif.key_purge) begin
+        t_sweep_purge = t;
+        n_sweep_purge++;
+      end
+      if (vif.kl_rsp_valid || (vif.kl_req_valid && vif.kl_req_ready)) begin
+        jice_tb_report::fail($sformatf("reset sweep: key-load response or request in cycle %0d", t
+                             ));
+      end
+      return;
+    end
+    sweep = 1'b0;
+    n_sweeps++;
+    $display("INFO: reset sweep %0d: %0d cycles, key purge in cycle %0d of it", n_sweeps,
+             t - t_sweep_start, t_sweep_purge - t_sweep_start);
+    if (t_sweep_start < 0 || t - t_sweep_start != NumContexts + 4) begin
+      jice_tb_report::fail(
+        $sformatf(
+        "reset sweep: %0d cycles, the specification gives %0d", t - t_sweep_start, NumContexts + 4
+        ));
+    end
+    if (n_sweep_purge != 1 || t_sweep_purge != t - 1) begin
+      jice_tb_report::fail($sformatf(
+                           "reset sweep: %0d key purge pulses, last in cycle %0d, sweep end %0d",
+                           n_sweep_purge,
+                           t_sweep_purge,
+                           t
+                           ));
+    end
+    if (vif.probe_ram_out != '0 || vif.probe_key != '0 || vif.probe_hpow != '0 ||
+        (!vif.probe_rsp_valid && vif.probe_rsp != '0) ||
+        (!vif.probe_start_valid && vif.probe_start_ctx != '0)) begin
+      jice_tb_report::fail({
+                           "reset sweep: the RAM output, a free response register or a ",
+                           "working register is not zero after the sweep"
+                           });
+    end
   endfunction
 
   // Status the specification gives a request
@@ -71,11 +140,24 @@ class jice_tb_ctx_kl;
   // Rising edge: request and response of cycle t (before the other agents sample, so that a
   // job released in the response cycle counts as running past it)
   function void sample (longint t);
+    if (sweep) begin
+      sample_sweep(t);
+      if (sweep) return;
+    end
+    if (vif.key_purge) begin
+      if (!busy || rsp_seen || (vif.kl_req_valid && vif.kl_req_ready)) begin
+        jice_tb_report::fail($sformatf("key purge pulse in cycle %0d outside an operation", t));
+      end
+      t_purge = t;
+      n_purge++;
+    end
     if (vif.kl_req_valid && vif.kl_req_ready) begin
       cur   = ops.pop_front();
       busy  = 1'b1;
       t_req = t;
       rsp_seen = 1'b0;
+      t_purge  = -1;
+      n_purge  = 0;
       taken(t);
     end
     if (busy && !rsp_seen && vif.kl_rsp_valid) begin
@@ -93,6 +175,7 @@ class jice_tb_ctx_kl;
     erased.delete();
     if (cur.exp != KLR_OK) return;
     if (cur.req.op == KL_ZERO_ALL) begin
+      model.zero_all_t.push_back(t);
       for (int unsigned c = 0; c < NumContexts; c++) begin
         erased.push_back(model.current(c));
         cur_ver.push_back(model.add(c, t));
@@ -113,8 +196,13 @@ class jice_tb_ctx_kl;
     longint exp_t;
     longint r;
     longint d;
+    longint e;
+    longint w;
     int     c;
     n_ops++;
+    if (t <= t_sweep_purge) begin
+      jice_tb_report::fail("key-load response before the key purge of the reset sweep");
+    end
     if (vif.kl_rsp.op != cur.req.op || vif.kl_rsp.status != cur.exp ||
         (cur.req.op != KL_ZERO_ALL && vif.kl_rsp.ctx != cur.req.ctx)) begin
       jice_tb_report::fail($sformatf(
@@ -132,40 +220,64 @@ class jice_tb_ctx_kl;
     end
     foreach (cur_ver[i]) cur_ver[i].respond = t;
     last_latency = t - t_req;
+    r            = -1;
+    d            = -1;
+    e            = -1;
     if (cur.exp != KLR_OK) begin
       n_refused++;
       exp_t = t_req + 1;
+      if (n_purge != 0) jice_tb_report::fail("key purge pulse for a refused request");
     end else begin
+      if (n_purge != 1 || t_purge != t - 1) begin
+        jice_tb_report::fail($sformatf(
+                             "key load op %0d: %0d purge pulses, last in cycle %0d, response %0d",
+                             cur.req.op,
+                             n_purge,
+                             t_purge,
+                             t
+                             ));
+      end
       c = (cur.req.op == KL_ZERO_ALL) ? -1 : int'(cur.req.ctx);
-      // The write: zeroize one and zeroize all in the cycle after the request, an install two
-      // cycles after its last lent-slot result; frames of any context that started before it
+      // The write W: zeroize all from the cycle after the request, zeroize one three cycles
+      // after it, an install three cycles after its last lent-slot result; the frames of the
+      // context (zeroize all: of any context) that started before it
       if (cur.req.op == KL_ZERO_ALL) begin
         r     = fmt.last_release(-1, 0, t_req + 1);
-        d     = inl.last_done(t_req);
-        exp_t = t_req + NumContexts + 5;
+        d     = inl.last_done(-1, t_req);
+        e     = inl.last_end(-1, t_req);
+        exp_t = t_req + NumContexts + 6;
       end else if (cur.req.op == KL_ZERO_ONE) begin
-        r     = fmt.last_release(c, cur_ver[0].idx, -1);
-        d     = inl.last_done(t_req);
-        exp_t = t_req + 4;
+        w     = t_req + 3;
+        r     = fmt.last_release(c, cur_ver[0].idx, w - 1);
+        d     = inl.last_done(c, w - 1);
+        e     = inl.last_end(c, w - 1);
+        exp_t = t_req + 7;
       end else begin
-        r     = fmt.last_release(c, cur_ver[0].idx, -1);
-        d     = inl.last_done(slots.last_result + 1);
-        exp_t = slots.last_result + 5;
+        w     = slots.last_result + 3;
+        r     = fmt.last_release(c, cur_ver[0].idx, w - 1);
+        d     = inl.last_done(c, w - 1);
+        e     = inl.last_end(c, w - 1);
+        exp_t = slots.last_result + 7;
       end
-      if (r >= 0 && r + 3 > exp_t) exp_t = r + 3;
-      if (d >= 0 && d + 2 > exp_t) exp_t = d + 2;
+      if (r >= 0 && r + 4 > exp_t) exp_t = r + 4;
+      if (d >= 0 && d + 3 > exp_t) exp_t = d + 3;
+      if (e >= 0 && e + 3 > exp_t) exp_t = e + 3;
     end
     if (check_time && t != exp_t) begin
       jice_tb_report::fail($sformatf(
                            {
                              "key load op %0d ctx %0d taken in cycle %0d: response in cycle %0d, ",
-                             "the specification gives %0d"
+                             "the specification gives %0d (last job release %0d, frame result ",
+                             "%0d, frame end %0d)"
                            },
-                           cur.req.op,
-                           cur.req.ctx,
+                           int'(cur.req.op),
+                           int'(cur.req.ctx),
                            t_req,
                            t,
-                           exp_t
+                           exp_t,
+                           r,
+                           d,
+                           e
                            ));
     end
     if (cur.exp == KLR_OK && cur.req.op != KL_INSTALL) check_purged();

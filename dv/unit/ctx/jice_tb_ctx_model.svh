@@ -3,9 +3,15 @@
 // inline frame start) may return: the newest version whose operation was taken before t, if
 // that operation had responded by t; otherwise that version or the one before it (the write
 // falls between request and response). Never a mix: each read returns one version whole.
+// The ECC flags mark a context whose key word (key_bad) or PN word (pn_bad) the test has given
+// an uncorrectable error (doc/ctx.rst, "ECC"); the next key-load write of the context clears
+// them. zero_all_t holds the request cycles of the zeroize-all operations taken.
 class jice_tb_ctx_model;
 
-  jice_tb_ctx_version versions[NumContexts][$];
+  jice_tb_ctx_version versions  [NumContexts] [$];
+  bit                 key_bad   [NumContexts];
+  bit                 pn_bad    [NumContexts];
+  longint             zero_all_t[          $];
 
   function new();
     reset();
@@ -13,8 +19,11 @@ class jice_tb_ctx_model;
 
   // Reset: every context at its zero version
   function void reset();
+    zero_all_t.delete();
     for (int unsigned c = 0; c < NumContexts; c++) begin
       jice_tb_ctx_version v;
+      key_bad[c] = 1'b0;
+      pn_bad[c]  = 1'b0;
       versions[c].delete();
       v         = new(c, 0, -2);
       v.respond = -1;
@@ -29,6 +38,8 @@ class jice_tb_ctx_model;
   // A key-load operation taken in cycle t: install or zeroize one context (a new version)
   function jice_tb_ctx_version add(int unsigned c, longint t);
     jice_tb_ctx_version v;
+    key_bad[c] = 1'b0;
+    pn_bad[c]  = 1'b0;
     v = new(c, versions[c].size(), t);
     versions[c].push_back(v);
     return v;
@@ -44,6 +55,16 @@ class jice_tb_ctx_model;
       vs.push_back(versions[c][i-1]);
     end
     vs.push_back(versions[c][i]);
+  endfunction
+
+  // A validated frame whose start was taken in cycle t_start and whose end in cycle t_end
+  // crosses a zeroize all (its start before or in the request cycle, its end after it): its
+  // frame end fails, as the store keeps no receive state of erased contexts
+  function bit crosses_zero_all(longint t_start, longint t_end);
+    foreach (zero_all_t[i]) begin
+      if (t_start <= zero_all_t[i] && zero_all_t[i] < t_end) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Frame end of a frame that used version v, taken in cycle t: 0 the version is current (the

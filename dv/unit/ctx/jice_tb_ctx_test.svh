@@ -9,9 +9,21 @@
 // 4. PN: protected frames back to back on one context (consecutive PNs through the
 //    read-modify-write pipeline), up to exhaustion and restarted by an install;
 // 5. replay: frame ends with chosen PNs against windows 0 and 4;
-// 6. install epoch: validated frames that started before an install end after it;
-// 7. zeroize one and zeroize all under traffic; then the traffic drains and every counter
-//    that shows a case was reached must be nonzero.
+// 6. rekey with frames in flight: validated frames that started before an install of their
+//    context end after it and are checked against the replaced state (PNs that pass only there,
+//    updates that must not reach the new state);
+// 7. per-context drain: an install of one context while long frames of another are open
+//    answers at its idle latency; a zeroize all waits for them;
+// 8. ECC: one and two flipped bits in every code word of the key word and of the PN word,
+//    through the storage array of the RAM mapping built: corrected reads bit-exact and counted,
+//    uncorrectable reads answered with ecc_error / CTX_ERR / a failed frame end, counted as
+//    such, never written back; single errors in the PN word scrubbed by the next access;
+// 9. zeroize one and zeroize all under traffic;
+// 10. warm reset under traffic: reads and frames on installed contexts and an install computing
+//    its powers when reset comes; reads during the new sweep; the sweep ends with one key purge
+//    pulse and no old key in the store's holding registers (checked by the key-load agent); the
+//    next operation answers after it. Then every counter that shows a case was reached must be
+//    nonzero.
 // Plusargs: +ops=N (random operations of section 3), +stall_limit=N (cycles without progress),
 // +aes_latency=N and +mul_latency=N (lent slots), +no_time_check (response cycles not checked).
 class jice_tb_ctx_test;
@@ -25,6 +37,11 @@ class jice_tb_ctx_test;
   longint                cycle       = 0;
   int unsigned           n_rand_ops  = 300;
   longint                stall_limit = 50000;
+  // ECC events seen on the store's outputs
+  longint unsigned       n_key_corr  = 0;
+  longint unsigned       n_pn_corr   = 0;
+  longint unsigned       n_uncorr    = 0;
+  longint unsigned       n_ecc_flips = 0;
 
   function new(virtual jice_tb_ctx_if vif_i);
     vif   = vif_i;
@@ -45,6 +62,9 @@ class jice_tb_ctx_test;
     forever begin
       @(posedge vif.clk_i);
       if (vif.rst_ni) begin
+        n_key_corr += vif.ecc_corr[0];
+        n_pn_corr += vif.ecc_corr[1];
+        n_uncorr += vif.ecc_uncorr;
         kl.sample(cycle);
         slots.sample(cycle);
         fmt.sample(cycle);
@@ -173,6 +193,7 @@ class jice_tb_ctx_test;
 
   task reset_dut();
     vif.rst_ni <= 1'b0;
+    kl.reset();
     model.reset();
     fmt.reset();
     inl.reset();
@@ -192,12 +213,12 @@ class jice_tb_ctx_test;
       if (!KeySizes[s]) continue;
       kl.push(install_req(1, jice_key_size_e'(s), policy_all(), 0, 0));
       wait_kl("idle install");
-      formula = slots.aes_latency + HpowRounds * slots.mul_latency + GhashLanes + 5;
+      formula = slots.aes_latency + HpowRounds * slots.mul_latency + GhashLanes + 7;
       $display(
         "%s",
         $sformatf(
           {"INFO: install (key size %0d) idle: %0d cycles from request to response (doc/ctx.rst: ",
-           "LA + ceil(log2 q) LM + q + 5 = %0d with LA %0d, LM %0d); %0d products in flight at ",
+           "LA + ceil(log2 q) LM + q + 7 = %0d with LA %0d, LM %0d); %0d products in flight at ",
            "most"}, s, kl.last_latency, formula, slots.aes_latency, slots.mul_latency,
             slots.max_mul_in_flight));
       if (kl.last_latency != formula) begin
@@ -210,12 +231,12 @@ class jice_tb_ctx_test;
     kl.push(simple_req(KL_ZERO_ONE, 1));
     wait_kl("idle zeroize one");
     $display("INFO: zeroize one idle: %0d cycles", kl.last_latency);
-    if (kl.last_latency != 4) jice_tb_report::fail("idle zeroize one latency is not 4");
+    if (kl.last_latency != 7) jice_tb_report::fail("idle zeroize one latency is not 7");
     kl.push(simple_req(KL_ZERO_ALL, 0));
     wait_kl("idle zeroize all");
     $display("INFO: zeroize all idle (%0d contexts): %0d cycles", NumContexts, kl.last_latency);
-    if (kl.last_latency != NumContexts + 5) begin
-      jice_tb_report::fail("idle zeroize all latency is not NumContexts + 5");
+    if (kl.last_latency != NumContexts + 6) begin
+      jice_tb_report::fail("idle zeroize all latency is not NumContexts + 6");
     end
     // Refused requests change nothing: a refused install leaves the context as it was
     kl.push(install_req(2, size_rand(), policy_all(), 0, 0));
@@ -327,6 +348,292 @@ class jice_tb_ctx_test;
     end
   endtask
 
+  // Section 6 (continued): the replaced receive state serves the frames that started before
+  // the install; their updates never reach the new state
+  task rekey_sequence(int unsigned c);
+    jice_tb_ctx_inl::start_t      s;
+    jice_tb_ctx_inl::end_choice_t e;
+    bit [31:0]                    old_pns[$];
+    bit [31:0]                    new_pns[$];
+    longint unsigned              stale0;
+    longint unsigned              pass0;
+    s.ctx = c;
+    s.dir = 1'b1;
+    s.t   = -1;
+    // PNs that pass only against the replaced state (new state: next PN 5000, window 0)
+    old_pns = '{1000, 1001, 1001, 1003};
+    kl.push(install_req(c, size_rand(), policy_all(), 0, 1000));
+    wait_kl("rekey install 1");
+    inl.done_min = 200;
+    inl.done_max = 240;
+    stale0       = inl.n_stale + inl.n_undecided;
+    pass0        = inl.n_stale_pass;
+    foreach (old_pns[i]) begin
+      e.pn = old_pns[i];
+      e.ok = 1'b1;
+      inl.end_script.push_back(e);
+      inl.start_script.push_back(s);
+    end
+    wait_cycles(10);
+    kl.push(install_req(c, size_rand(), policy_all(), 0, 5000));
+    wait_drained("rekey across install 1", 1'b1);
+    if (inl.n_stale + inl.n_undecided != stale0 + old_pns.size() ||
+        inl.n_stale_pass != pass0 + 3) begin
+      jice_tb_report::fail($sformatf(
+                           {
+                             "rekey: %0d frame ends after the install (expected %0d), %0d passed ",
+                             "against the replaced state (expected 3)"
+                           },
+                           inl.n_stale + inl.n_undecided - stale0,
+                           old_pns.size(),
+                           inl.n_stale_pass - pass0
+                           ));
+    end
+    // Updates of the old frames (up to 31) must not move the new state (next PN 10, window 0):
+    // then PN 12 passes, PN 9 fails
+    old_pns = '{30, 31};
+    new_pns = '{12, 9};
+    foreach (old_pns[i]) begin
+      e.pn = old_pns[i];
+      e.ok = 1'b1;
+      inl.end_script.push_back(e);
+      inl.start_script.push_back(s);
+    end
+    wait_cycles(10);
+    kl.push(install_req(c, size_rand(), policy_all(), 0, 10));
+    wait_drained("rekey across install 2", 1'b1);
+    inl.done_min = 0;
+    inl.done_max = 80;
+    foreach (new_pns[i]) begin
+      e.pn = new_pns[i];
+      e.ok = 1'b1;
+      inl.end_script.push_back(e);
+      inl.start_script.push_back(s);
+    end
+    wait_drained("rekey new state", 1'b1);
+  endtask
+
+  // Section 7: an install of c does not wait for open frames of another context d; zeroize all
+  // waits for every open frame
+  task drain_sequence(int unsigned c, int unsigned d);
+    jice_tb_ctx_inl::start_t s;
+    kl.push(install_req(c, size_rand(), policy_all(), 0, 0));
+    kl.push(install_req(d, size_rand(), policy_all(), 0, 0));
+    wait_kl("drain installs");
+    inl.done_min = 2000;
+    inl.done_max = 2100;
+    s.ctx        = d;
+    s.t          = -1;
+    s.dir        = 1'b0;
+    inl.start_script.push_back(s);
+    s.dir = 1'b1;
+    inl.start_script.push_back(s);
+    wait_cycles(20);
+    kl.push(install_req(c, size_rand(), policy_all(), 0, 0));
+    wait_kl("drain install of c");
+    if (kl.last_latency > 400) begin
+      jice_tb_report::fail($sformatf(
+                           "drain: the install of ctx %0d waited %0d cycles for frames of ctx %0d",
+                           c,
+                           kl.last_latency,
+                           d
+                           ));
+    end
+    $display("INFO: install of ctx %0d with frames of ctx %0d open: %0d cycles", c, d,
+             kl.last_latency);
+    kl.push(simple_req(KL_ZERO_ONE, c));
+    wait_kl("drain zeroize one of c");
+    if (kl.last_latency > 50) begin
+      jice_tb_report::fail("drain: zeroize one waited for frames of another context");
+    end
+    kl.push(simple_req(KL_ZERO_ALL, 0));
+    wait_kl("drain zeroize all");
+    $display("INFO: zeroize all with frames open: %0d cycles", kl.last_latency);
+    if (kl.last_latency < 1000) begin
+      jice_tb_report::fail("drain: zeroize all did not wait for the open frames");
+    end
+    wait_drained("drain", 1'b1);
+    inl.done_min = 0;
+    inl.done_max = 80;
+  endtask
+
+  // Stored bits of code word i of a word with data_bits data bits and check bits at ecc_lsb
+  function automatic void code_word_bits(int unsigned i, int unsigned data_bits,
+                                         int unsigned ecc_lsb, ref int unsigned bits[$]);
+    bits.delete();
+    for (int unsigned j = 64 * i; j < 64 * i + 64 && j < data_bits; j++) bits.push_back(j);
+    for (int unsigned k = 0; k < EccCheckBits; k++) bits.push_back(ecc_lsb + EccCheckBits * i + k);
+  endfunction
+
+  function automatic void two_bits(ref int unsigned bits[$], output int unsigned b1,
+                                   output int unsigned b2);
+    b1 = bits[$urandom_range(bits.size()-1)];
+    do b2 = bits[$urandom_range(bits.size()-1)]; while (b2 == b1);
+  endfunction
+
+  // ECC events since the snapshot against the expected ones
+  task ecc_expect(string what, longint unsigned key0, longint unsigned pn0, longint unsigned un0,
+                  int unsigned key_exp, int unsigned pn_exp, int unsigned un_exp);
+    if (n_key_corr - key0 != key_exp || n_pn_corr - pn0 != pn_exp || n_uncorr - un0 != un_exp) begin
+      jice_tb_report::fail($sformatf(
+                           {
+                             "ECC %s: %0d corrected key reads, %0d corrected PN reads, %0d ",
+                             "uncorrectable reads; expected %0d, %0d, %0d"
+                           },
+                           what,
+                           n_key_corr - key0,
+                           n_pn_corr - pn0,
+                           n_uncorr - un0,
+                           key_exp,
+                           pn_exp,
+                           un_exp
+                           ));
+    end
+  endtask
+
+  task ecc_start(int unsigned c, bit dir);
+    jice_tb_ctx_inl::start_t s;
+    s.ctx = c;
+    s.dir = dir;
+    s.t   = -1;
+    inl.start_script.push_back(s);
+  endtask
+
+  // The receive next PN of the current version of c, as a frame-end PN
+  function automatic bit [31:0] rx_pn(int unsigned c);
+    jice_tb_ctx_version v;
+    v = model.current(c);
+    return v.rx_next[31:0];
+  endfunction
+
+  // A validated frame of c whose frame end gives PN pn with ok
+  task ecc_frame_end(int unsigned c, bit [31:0] pn, bit ok);
+    jice_tb_ctx_inl::end_choice_t e;
+    e.pn = pn;
+    e.ok = ok;
+    inl.end_script.push_back(e);
+    ecc_start(c, 1'b1);
+  endtask
+
+  // Section 8: every code word of the key word, one and two flipped bits
+  task ecc_key_word(int unsigned c);
+    int unsigned     bits[$];
+    int unsigned     b1;
+    int unsigned     b2;
+    longint unsigned k0;
+    longint unsigned p0;
+    longint unsigned u0;
+    for (int unsigned i = 0; i < KeyEccWords; i++) begin
+      code_word_bits(i, WordUsedBits, KeyEccLsb, bits);
+      two_bits(bits, b1, b2);
+      // One bit: the formatter read and the frame start's key read are corrected and counted
+      k0 = n_key_corr;
+      p0 = n_pn_corr;
+      u0 = n_uncorr;
+      vif.flip(0, c, b1);
+      n_ecc_flips++;
+      fmt.read_script.push_back(c);
+      ecc_start(c, 1'b0);
+      wait_drained("ECC key single");
+      ecc_expect($sformatf("key code word %0d, bit %0d", i, b1), k0, p0, u0, 2, 0, 0);
+      // The key word is not written back: the error stays until the second bit makes it
+      // uncorrectable; both reads are refused
+      k0 = n_key_corr;
+      u0 = n_uncorr;
+      vif.flip(0, c, b2);
+      n_ecc_flips++;
+      model.key_bad[c] = 1'b1;
+      fmt.read_script.push_back(c);
+      ecc_start(c, 1'b0);
+      wait_drained("ECC key double");
+      ecc_expect($sformatf("key code word %0d, bits %0d and %0d", i, b1, b2), k0, p0, u0, 0, 0, 2);
+      // Both bits back: the word reads clean
+      vif.flip(0, c, b1);
+      vif.flip(0, c, b2);
+      model.key_bad[c] = 1'b0;
+      k0 = n_key_corr;
+      u0 = n_uncorr;
+      fmt.read_script.push_back(c);
+      wait_drained("ECC key restored");
+      ecc_expect($sformatf("key code word %0d restored", i), k0, p0, u0, 0, 0, 0);
+    end
+  endtask
+
+  // Section 8: every code word of the PN word
+  task ecc_pn_word(int unsigned c);
+    int unsigned     bits[$];
+    int unsigned     b1;
+    int unsigned     b2;
+    longint unsigned k0;
+    longint unsigned p0;
+    longint unsigned u0;
+    for (int unsigned j = 0; j < PnEccWords; j++) begin
+      code_word_bits(j, PnDataBits, PnDataBits, bits);
+      two_bits(bits, b1, b2);
+      // One bit, read by a protect start (the PN it gives is checked bit-exact), then the next
+      // start finds the word rewritten
+      k0 = n_key_corr;
+      p0 = n_pn_corr;
+      u0 = n_uncorr;
+      vif.flip(1, c, b1);
+      n_ecc_flips++;
+      ecc_start(c, 1'b0);
+      wait_drained("ECC PN single, start", 1'b1);
+      ecc_start(c, 1'b0);
+      wait_drained("ECC PN single, next start", 1'b1);
+      ecc_expect($sformatf("PN code word %0d, bit %0d, protect", j, b1), k0, p0, u0, 0, 1, 0);
+      // One bit, read by a frame end that updates nothing (ok = 0): the corrected word is
+      // written back, so the next frame end reads no error
+      p0 = n_pn_corr;
+      vif.flip(1, c, b1);
+      n_ecc_flips++;
+      ecc_frame_end(c, rx_pn(c), 1'b0);
+      wait_drained("ECC PN single, end", 1'b1);
+      ecc_frame_end(c, rx_pn(c), 1'b0);
+      wait_drained("ECC PN single, next end", 1'b1);
+      ecc_expect($sformatf("PN code word %0d, bit %0d, frame end", j, b1), k0, p0, u0, 0, 1, 0);
+      // Two bits: the protect start gets CTX_ERR and consumes no PN, the frame end fails and
+      // updates nothing, the word is never written
+      p0 = n_pn_corr;
+      vif.flip(1, c, b1);
+      vif.flip(1, c, b2);
+      n_ecc_flips += 2;
+      model.pn_bad[c] = 1'b1;
+      ecc_start(c, 1'b0);
+      wait_drained("ECC PN double, start", 1'b1);
+      ecc_frame_end(c, rx_pn(c), 1'b1);
+      wait_drained("ECC PN double, end", 1'b1);
+      ecc_expect($sformatf("PN code word %0d, bits %0d and %0d", j, b1, b2), k0, p0, u0, 0, 0, 2);
+      // Both bits back: the state is the one before the errors (the next PN was not consumed)
+      vif.flip(1, c, b1);
+      vif.flip(1, c, b2);
+      model.pn_bad[c] = 1'b0;
+      u0 = n_uncorr;
+      ecc_start(c, 1'b0);
+      ecc_frame_end(c, rx_pn(c), 1'b1);
+      wait_drained("ECC PN restored", 1'b1);
+      ecc_expect($sformatf("PN code word %0d restored", j), k0, p0, u0, 0, 0, 0);
+    end
+  endtask
+
+  task ecc_sequences(int unsigned c);
+    kl.push(install_req(c, size_rand(), policy_all(), 4, 100));
+    wait_kl("ECC install");
+    fmt.enable = 1'b0;
+    wait_drained("ECC start");
+    inl.ready_pct = 100;
+    ecc_key_word(c);
+    ecc_pn_word(c);
+    inl.ready_pct = 80;
+    fmt.enable    = 1'b1;
+    // A new install rewrites the word with fresh check bits
+    kl.push(install_req(c, size_rand(), policy_all(), 4, 100));
+    wait_kl("ECC reinstall");
+    $display({"INFO: ECC: %0d bits flipped in %0d key and %0d PN code words: %0d corrected key ",
+              "reads, %0d corrected PN reads, %0d uncorrectable reads"}, n_ecc_flips, KeyEccWords,
+               PnEccWords, n_key_corr, n_pn_corr, n_uncorr);
+  endtask
+
   task run();
     reset_dut();
     // Section 1: reads during the reset sweep
@@ -366,7 +673,10 @@ class jice_tb_ctx_test;
     pn_sequences((NumContexts > 7) ? 7 : NumContexts - 1);
     replay_sequences((NumContexts > 8) ? 8 : 0);
     epoch_sequence((NumContexts > 9) ? 9 : 1);
-    // Section 7
+    rekey_sequence((NumContexts > 9) ? 9 : 1);
+    drain_sequence((NumContexts > 11) ? 11 : 2, (NumContexts > 12) ? 12 : 3);
+    ecc_sequences((NumContexts > 10) ? 10 : 4);
+    // Section 9
     inl.enable = 1'b1;
     for (int unsigned c = 0; c < 4; c++) kl.push(install_req(c, size_rand(), policy_all(), 3, 0));
     wait_cycles(300);
@@ -381,7 +691,48 @@ class jice_tb_ctx_test;
     fmt.enable = 1'b0;
     inl.enable = 1'b0;
     wait_drained("end");
+    // Section 10
+    warm_reset();
     report();
+  endtask
+
+  // Section 10: reset while installed keys are read and an install computes its powers
+  task warm_reset();
+    int unsigned n;
+    n = (NumContexts < 4) ? NumContexts : 4;
+    fmt.hot.delete();
+    inl.hot.delete();
+    for (int unsigned c = 0; c < n; c++) begin
+      kl.push(install_req(c, size_rand(), policy_all(), 3, 0));
+      fmt.hot.push_back(c);
+      inl.hot.push_back(c);
+    end
+    wait_kl("warm reset: installs");
+    fmt.enable = 1'b1;
+    inl.enable = 1'b1;
+    wait_cycles(200);
+    kl.push(install_req(n - 1, size_rand(), policy_all(), 3, 0));
+    wait_cycles(slots.aes_latency / 2 + 3);
+    // The phase only shows something when the RAM output holds an installed key at the reset
+    if (vif.probe_ram_out == '0) begin
+      jice_tb_report::fail("warm reset: the key RAM output holds no key before the reset");
+    end
+    fmt.enable = 1'b0;
+    inl.enable = 1'b0;
+    @(negedge vif.clk_i);
+    reset_dut();
+    fmt.enable = 1'b1;
+    inl.enable = 1'b1;
+    wait_cycles(NumContexts / 2 + 8);
+    fmt.enable = 1'b0;
+    inl.enable = 1'b0;
+    wait_drained("warm reset sweep");
+    if (kl.n_sweeps != 2) begin
+      jice_tb_report::fail($sformatf("warm reset: %0d reset sweeps seen, 2 expected", kl.n_sweeps));
+    end
+    kl.push(install_req(0, size_rand(), policy_all(), 3, 0));
+    wait_kl("warm reset: install after the sweep");
+    wait_drained("warm reset: end");
   endtask
 
   task report();
@@ -403,10 +754,18 @@ class jice_tb_ctx_test;
                {"INFO: %0d frame ends: %0d replay ok, %0d failed, %0d updates, %0d after a newer ",
                 "install, %0d undecided"}, inl.n_end, inl.n_pass, inl.n_fail, inl.n_update,
                  inl.n_stale, inl.n_undecided));
+    $display("%s",
+             $sformatf(
+               {"INFO: %0d ends after a newer install passed against the replaced state, %0d ",
+                "failed across a zeroize all, %0d failed on a corrupt PN word; %0d CTX_ERR ",
+                "starts, %0d ecc_error records"}, inl.n_stale_pass, inl.n_zero_all_fail,
+                 inl.n_ecc_end, inl.n_ctx_err, fmt.n_ecc_record));
     if (kl.n_refused == 0 || fmt.n_two_ver == 0 || fmt.n_new_in_window == 0 ||
         inl.n_protect == 0 || inl.n_validate == 0 || inl.n_no_key == 0 || inl.n_policy == 0 ||
         inl.n_exhaust == 0 || inl.n_pass == 0 || inl.n_fail == 0 || inl.n_update == 0 ||
-        inl.n_stale + inl.n_undecided == 0) begin
+        inl.n_stale + inl.n_undecided == 0 || inl.n_stale_pass == 0 ||
+        inl.n_zero_all_fail == 0 || inl.n_ctx_err == 0 || inl.n_ecc_end == 0 ||
+        fmt.n_ecc_record == 0 || n_key_corr == 0 || n_pn_corr == 0 || n_uncorr == 0) begin
       jice_tb_report::fail("a case of the test plan was not reached (see the INFO lines)");
     end
   endtask

@@ -55,6 +55,7 @@ class jice_tb_ctx_version;
   // The record a context read returns
   function jice_ctx_t record();
     jice_ctx_t c;
+    c           = '0;
     c.installed = installed;
     c.key_size  = key_size;
     c.key       = key;

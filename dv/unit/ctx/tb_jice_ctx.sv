@@ -3,13 +3,17 @@
 // two differ. The test (jice_tb_ctx_test) runs key-load operations with stand-ins of the
 // formatter, the inline port and the crypto core's lent slots, written from their interface
 // contracts in doc/ctx.rst and doc/inline.rst, with the design's concurrent assertions on.
-// The probes read the holding registers that a zeroize must clear. Plusargs: +seed=N and those
-// of jice_tb_ctx_test; +max_cycles=N ends the test as failed.
+// The probes read the holding registers that a zeroize must clear; the flip blocks are the ECC
+// test backdoor of doc/ctx.rst ("ECC"): they invert one stored bit of a key or PN word in the
+// storage array of the RAM mapping built (flops, or the ASAP7 macro models with
+// JICE_ASAP7_MACROS). Plusargs: +seed=N and those of jice_tb_ctx_test; +max_cycles=N ends the
+// test as failed.
 `include "jice_assert.svh"
 module tb_jice_ctx;
 
   import jice_tb_cfg_pkg::*;
   import jice_tb_ctx_pkg::*;
+  import jice_tb_ctx_cfg_pkg::*;
 
   `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
                       "TbCfg differs from the Spec* values of jice_tb_cfg_pkg")
@@ -26,6 +30,7 @@ module tb_jice_ctx;
   ) u_dut (
     .clk_i                (clk_i),
     .rst_ni               (u_if.rst_ni),
+    .test_en_i            (1'b0),
     .kl_req_valid_i       (u_if.kl_req_valid),
     .kl_req_ready_o       (u_if.kl_req_ready),
     .kl_req_i             (u_if.kl_req),
@@ -66,7 +71,10 @@ module tb_jice_ctx;
     .hk_mul_o             (u_if.mul),
     .hk_mul_res_valid_i   (u_if.mul_res_valid),
     .hk_mul_res_i         (u_if.mul_res),
-    .kl_busy_o            (u_if.kl_busy)
+    .kl_busy_o            (u_if.kl_busy),
+    .key_purge_o          (u_if.key_purge),
+    .ecc_corr_o           (u_if.ecc_corr),
+    .ecc_uncorr_o         (u_if.ecc_uncorr)
   );
 
   // Holding registers that a zeroize must leave without key or H bits
@@ -77,6 +85,80 @@ module tb_jice_ctx;
   assign u_if.probe_start_ctx   = u_dut.u_pn.start_ctx_q;
   assign u_if.probe_key         = u_dut.key_q;
   assign u_if.probe_hpow        = u_dut.u_hpow.hpow_q;
+
+  // ECC backdoor: u_if.flip(ram, ctx, bit) inverts the bit in the storage array. Each block
+  // below waits for the flip event and inverts bit IDX of word u_if.flip_ctx of storage array MEM
+  // when SEL holds (the blocks' conditions are disjoint: one block flips each request)
+  `define JICE_TB_CTX_FLIP(MEM, SEL, IDX) \
+  always @(u_if.flip_ev) begin \
+    if (SEL) begin \
+      MEM[u_if.flip_ctx][IDX] = !MEM[u_if.flip_ctx][IDX]; \
+    end \
+  end
+
+`ifdef JICE_ASAP7_MACROS
+  // Key RAM: column k of a grid of macros of kind M (g_m0 or g_m1) holds bits k * KeyMacroWidth
+  // and up; PN RAM: one macro of kind M (g_m3 or g_m1)
+  `define JICE_TB_CTX_KEY_FLIP(M) \
+  `JICE_TB_CTX_FLIP(u_dut.u_ram.u_ram.g_macro.u_macro.g_row[0].g_col[k].M.u_ram.u_model.mem_q, \
+                    (u_if.flip_ram == 0) && (u_if.flip_bit / KeyMacroWidth == k), \
+                    u_if.flip_bit % KeyMacroWidth)
+  `define JICE_TB_CTX_PN_FLIP(M) \
+  `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].M.u_ram.u_model.mem_q, \
+                    u_if.flip_ram == 1, u_if.flip_bit)
+
+  for (genvar k = 0; k < KeyMacroCols; k++) begin : g_key_flip
+    if (KeyMacroSel == 0) begin : g_m0
+      `JICE_TB_CTX_KEY_FLIP(g_m0)
+    end else begin : g_m1
+      `JICE_TB_CTX_KEY_FLIP(g_m1)
+    end
+  end
+  if (!PnInMacro) begin : g_pn_flip_flops
+    `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_flops.mem_q, u_if.flip_ram == 1, u_if.flip_bit)
+  end else if (PnMacroSel == 3) begin : g_pn_flip_m3
+    `JICE_TB_CTX_PN_FLIP(g_m3)
+  end else begin : g_pn_flip_m1
+    `JICE_TB_CTX_PN_FLIP(g_m1)
+  end
+  `undef JICE_TB_CTX_KEY_FLIP
+  `undef JICE_TB_CTX_PN_FLIP
+`else
+  `JICE_TB_CTX_FLIP(u_dut.u_ram.u_ram.g_flops.mem_q, u_if.flip_ram == 0, u_if.flip_bit)
+  `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_flops.mem_q, u_if.flip_ram != 0, u_if.flip_bit)
+`endif
+  `undef JICE_TB_CTX_FLIP
+
+  // Technology mappings built (the models of dv/tech/asap7 are in the build with
+  // JICE_ASAP7_MACROS): the key RAM, and the PN RAM where it is over 4,096 bits, must be on the
+  // macro models, and with JICE_ASAP7_CELLS the clock gates on the ICG cell model; a build that
+  // fell back to flops or latches fails here
+`ifdef JICE_ASAP7_MACROS
+  localparam int unsigned ExpMacros = KeyMacroCols + (PnInMacro ? 1 : 0);
+
+  string       dut_scope;
+  int unsigned n_macros;
+  int unsigned n_icg;
+
+  initial dut_scope = $sformatf("%m.u_dut");
+
+  initial begin
+    #1;
+    n_icg    = jice_asap7_model_pkg::count_instances("ICGx1_ASAP7_75t_R", dut_scope);
+    n_macros = jice_asap7_model_pkg::count_instances("", dut_scope) - n_icg;
+    if (n_macros != ExpMacros) begin
+      jice_tb_report::fail(
+        $sformatf("mapping: %0d RAM macro models below u_dut, expected %0d", n_macros, ExpMacros));
+    end
+`ifdef JICE_ASAP7_CELLS
+    if (n_icg == 0) jice_tb_report::fail("JICE_ASAP7_CELLS: no ICG cell model below u_dut");
+`else
+    if (n_icg != 0) jice_tb_report::fail("ICG cell models without JICE_ASAP7_CELLS");
+`endif
+    $display("INFO: mapping: %0d RAM macro models, %0d ICG cell models below u_dut", n_macros,
+             n_icg);
+  end
+`endif
 
   jice_tb_ctx_test test;
 
