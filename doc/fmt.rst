@@ -19,34 +19,50 @@ Structure
 
               +----------------------- request side ---------------------------+
    job_i ---->| intake: tag, job record, read record, context number           |
-              |   |job FIFO (JobFifoDepth)  |request FIFO (4)  |ctx FIFO (2)   |--> ctx_req
+              |   |job FIFO (JobFifoDepth,  |request FIFO (4)  |ctx FIFO       |--> ctx_req
+              |   |  RAM)                   |                  |(JobFifoDepth) |
    rseg_i --->|   |                         +-> jice_fmt_rdreq ---------------|--> rd_req
               +---|------------------------------------------------------------+
                   | head                                       ctx_rsp (held by the store)
               +---v------------------------- data side -------------v----------+
-   rd_data -->| jice_fmt_blk --RD_IV------> jice_fmt_ivh (J0) <------+ ivh_o --|--> core
-              |   (blocks)    \                 | done, J0            ivh_res <|--- core
-              |                \--AAD,TEXT,TAG-> jice_fmt_item ----------------|--> items, hpow
+   rd_data -->| input FIFO (2) -> jice_fmt_blk                                 |
+              |   RD_IV blocks ----------> jice_fmt_ivh <-----------+ ivh_o --|--> core
+              |                  status, key, H |                             |
+              |                                 v                     ivh_res |<-- core
+              |                  jice_fmt_prep (PrepDepth jobs, J0 entries) <-|
+              |                                 |                             |
+              |   AAD, TEXT, TAG -> data FIFO (16) -> jice_fmt_item ----------|--> items, hpow
               +----------------------------------------------------------------+
    jres_done ---> jice_fmt_tags (free tags, ctx_busy_tags) <-- ctx_req taken (context read)
 
 ==================  =============================================================================
 Module              Function
 ==================  =============================================================================
-jice_fmt            Intake, the three FIFOs, block routing by read client, interface assertions.
+jice_fmt            Intake, the job, request and context request FIFOs, the input and data
+                    block FIFOs, block routing by read client, usage policy, interface
+                    assertions.
 jice_fmt_tags       Job tag table: lowest free tag, release on job result, context of each tag,
                     which tags read their context, registered parallel compare for
                     ``ctx_busy_tags_o``.
 jice_fmt_rdreq      Read requests of one job per record, one request per cycle.
 jice_fmt_blk        Read words (bus order) to 16-byte blocks (block order, zero past the valid
-                    bytes); two words per block at DataWidth 64. Spill register at the output.
-jice_fmt_ivh        IV-hash sequencer: J0 of IVs other than 96 bits through ``ivh``.
+                    bytes); two words per block at DataWidth 64.
+jice_fmt_ivh        IV-hash sequencer: takes each job with its context response, decides its
+                    status, sends the IV hash of IVs other than 96 bits through ``ivh``, pushes
+                    the prepared job.
+jice_fmt_prep       Prepared-job buffer: PrepDepth jobs with their key material, and the J0
+                    results of the hashed ones in hash order.
 jice_fmt_item       Item generator: the items of each job, one per cycle; H powers on ``hpow``.
 jice_fmt_pkg        Block counts, the block record and the block-count helper.
-jice_fmt_types.svh  Job and read-request records, whose widths follow the configuration,
-                    declared in each module from its Cfg. The word mask and power helpers
-                    are functions of the modules that use them.
+jice_fmt_types.svh  Job, read-request, prepared-job and key-material records, whose widths
+                    follow the configuration, declared in each module from its Cfg. The word
+                    mask and power helpers are functions of the modules that use them.
 ==================  =============================================================================
+
+Parameters of ``jice_fmt`` besides ``Cfg``: JobFifoDepth (default MaxJobs), ReqFifoDepth (4),
+RdFifoDepth (2), DataFifoDepth (16). PrepDepth is derived: 4 prepared jobs when four job
+records and their key material fit the 4,096-bit flop limit (key, key size and q H powers:
+3,940 bits at q = 4, 2,916 at q = 2), else 3 (q = 8: 3,723 bits) or 2.
 
 Request side
 ============
@@ -55,12 +71,22 @@ The intake takes a job when a tag is free and the job FIFO, the request FIFO and
 request FIFO all have room (``job_ready_o`` depends on registers only). In that cycle it
 allocates the lowest free tag and pushes:
 
-* the job record (``fmt_job_t``) into the job FIFO: tag, status and detail, ``verify``, IV length,
+* the job record (``fmt_job_t``, about 220 bits) into the job FIFO, a ``jice_ram_fifo`` (32
+  entries at zonal-gateway, 7,100 bits: RAM storage behind a three-entry flop output stage; 8
+  entries at body-controller stay in flops): tag, status and detail, ``verify``, IV length,
   the inline IV in block order with the bytes past ``iv_len`` cleared, AAD and text lengths and
   their block counts ceil(len/16), tag length;
 * for a job with status ST_OK that reads anything, the read record into the request FIFO;
-* for a job with status ST_OK, its context number into the context request FIFO
-  (``ctx_req_o``).
+* for a job with status ST_OK, its context number and tag into the context request FIFO
+  (``ctx_req_o``; JobFifoDepth entries, a ``jice_ram_fifo`` as it is deeper than 16 at
+  zonal-gateway; its 32 x 13 bits stay flops behind ``jice_ram_2p``, which maps only arrays over
+  4,096 bits to a macro).
+
+Both RAM FIFOs pass an entry that finds them empty to the output in the next cycle, as a flop
+FIFO does; behind others an entry takes three cycles through the RAM while the output stage
+streams one entry per cycle, and the IV-hash sequencer takes at most one job per cycle, so the
+RAM adds no cycle to a job at the head. They hold JobFifoDepth + 4 entries; the job tags bound
+the jobs held to MaxJobs.
 
 ``verify`` = DIR and not GMAC. A GMAC job always produces its tag, whatever DIR says (the
 programming model writes the tag of every GMAC job); only a decryption reads and checks one.
@@ -77,8 +103,19 @@ consecutive jobs follow without a gap. A compact job needs two or three requests
 The request side runs ahead of the data side by up to JobFifoDepth jobs (default MaxJobs), so
 the reads of the following jobs are in flight while the current job streams; the context
 requests of those jobs are answered in order by the context store, which keeps one response in
-its output register and reads the next one when that is taken (one read per 3 cycles, so only
-empty jobs back to back lose a cycle each).
+its output register and reads the next one when that is taken (one read per 3 cycles). The
+IV-hash sequencer takes the responses up to PrepDepth jobs ahead of the item generator, so the
+3-cycle read rate is hidden behind the items of earlier jobs.
+
+Context requests and key installs: the context store never holds a read (context store
+specification, "Formatter context reads"): a read of a context being installed returns the old
+word before the install's write and the new word after it, and the install waits after its write
+for the jobs that read the old word (the tag vector, section "Interface timing contracts").
+So a request of a context under install never stops the requests of other contexts behind it in
+the context request FIFO, and the formatter needs no per-context queue or reordering: the
+requests leave in job order, the responses return in job order, and the jobs stay in order at the
+output. Jobs of one context on either side of the write each carry the key word they read (the
+prepared-job entries and the AES operand hold a copy per job), so no job mixes two keys.
 
 Assumption on the scheduler: it presents all read segments of a job without waiting for a read.
 The read arbiter keeps a stream's segments together until ``last``, so a segment that depended
@@ -87,36 +124,100 @@ on a list read behind the formatter's open stream would deadlock.
 Data side
 =========
 
-``jice_fmt_blk`` assembles the read stream into blocks (DataWidth 128: one word per block;
-DataWidth 64: the first word of a block waits in a register, the block leaves with the second
-word or alone when the stream ends on the first). Every stream starts on a block boundary, so a
-block never mixes streams; a block's ``err`` is the OR of its words' flags. Blocks of client
-RD_IV go to ``jice_fmt_ivh``, the others to ``jice_fmt_item``.
+The read words pass a two-entry input FIFO (its ready depends on its fill level only) into
+``jice_fmt_blk``, which assembles them into blocks (DataWidth 128: one word per block; DataWidth
+64: the first word of a block waits in a register, the block leaves with the second word or
+alone when the stream ends on the first). Every stream starts on a block boundary, so a block
+never mixes streams; a block's ``err`` is the OR of its words' flags. Blocks of client RD_IV go
+to ``jice_fmt_ivh``; AAD, text and tag blocks go into the data block FIFO (16 blocks) of
+``jice_fmt_item``. The read stream carries a job's IV before its data and the next job's IV
+behind it, so the data FIFO lets the IV blocks of the following jobs reach the IV-hash sequencer
+while the earlier jobs' data wait for their items (it also keeps the cycles of J0 and LEN items
+from stopping the read stream, which is shared in order with the scheduler's descriptors).
 
-``jice_fmt_ivh`` works on the job at the head of the job FIFO while the item generator still
-streams the jobs in front of it. For a job with status ST_OK, an installed context and
-IV_LEN != 12 it sends the IV hash blocks on ``ivh_o`` (``raw`` = 0): the IV, zero padded (from
-the descriptor for up to 16 bytes, else from the RD_IV stream), then 0^64 || [len(IV)]_64;
-block i of n has ``h`` = H^min(q, n - i), ``first`` on the first and ``last`` on the length
-block. The H powers come from the head's context response, which the store holds until the item
-generator takes it. ``ivh_res`` becomes J0. For a context without a key, or whose usage policy
-forbids the job, it drops the RD_IV stream instead. The H power in the lent-slot register is
-zeroed once the slot is taken. One IV hash is in flight at a time. A read error on the IV stream
-marks the job.
+``jice_fmt_ivh`` takes the jobs from the job FIFO head in order, each with its context response
+(a job with a scheduler status needs none), when the prepared-job buffer has room. It decides the
+job's status (below), and
 
-``jice_fmt_item`` starts a job when the job FIFO head is valid, its J0 is ready (96-bit IV: at
-once; else ``jice_fmt_ivh`` done), its context response is valid (status ST_OK) and the
-previous job's H powers have left. In that cycle it takes the context response, loads the job's
-key into the AES operand register and the H powers into the ``hpow`` register (both zero when
-the context has no key or its policy forbids the job). The key is zeroed when the job's last
-item is taken (unless the next J0 loads another in that cycle), the ``hpow`` register when the
-core takes the powers, so no copy of a key or H stays in the formatter behind its job.
+* for a job that may use its context and has IV_LEN != 12, sends the IV hash blocks on ``ivh_o``
+  (``raw`` = 0): the IV, zero padded (from the descriptor for up to 16 bytes, else from the RD_IV
+  stream), then 0^64 || [len(IV)]_64; block i of n has ``h`` = H^min(q, n - i), ``first`` on the
+  first and ``last`` on the length block. The H powers come from the context response, which the
+  store holds until the sequencer takes it with the length block. A read error on the IV stream
+  gives the job ST_RD_ERR;
+* for a job that may not use its context and reads its IV (IV_LEN > 16), drops the RD_IV stream;
+* then (in the cycle of the length block, of the last dropped block, or at once for the others)
+  pops the job, takes the context response and pushes the prepared job into ``jice_fmt_prep``:
+  the job record with its final status, ``hashed`` (J0 comes from the IV hash) and the key
+  material (key size, key, H powers; all zero for a job that may not use its context).
+
+So the sequencer works up to PrepDepth jobs ahead of the item generator and several IV hashes
+are in the GHASH pipeline at once: a 13-byte IV job needs 3 cycles in the sequencer (decide,
+IV block, length block), a 64-byte one 6, a 96-bit one 1. The IV hash results (``ivh_res``,
+valid only) return in slot order, which is the order of the hashed jobs, into the J0 entries of
+``jice_fmt_prep``; every hashed job holds a prepared-job entry from before its first block, so
+the results never find the J0 entries full (assertion).
+
+Status of a job with status ST_OK from the scheduler, first that applies: ST_CTX_ERR when the
+context response has ``ecc_error`` (an uncorrectable error in the context word: its control
+bits, ``installed`` and the policy cannot be trusted), ST_NO_KEY when the context is not
+installed, ST_POLICY when its usage policy forbids the job, ST_RD_ERR when a word of the IV
+stream had a read error (later items add ST_RD_ERR for errors on the data, below). With the
+first three the job "may not use its context": no key, no H, no IV hash. For the completion
+the programming model's precedence list holds ST_CTX_ERR between the list checks and ST_NO_KEY:
+descriptor fetch error, descriptor fields, lists, context error, no key, policy, read error,
+write error, tag mismatch.
+
+``jice_fmt_item`` starts a job when the prepared-job buffer's head is valid, its J0 is ready
+(``hashed``: the J0 head entry is valid; else J0 = IV || 0^31 || 1 from the record) and the
+previous job's H powers have left. In that cycle it pops the job (and its J0), loads the key and
+J0 into the AES operand register and the H powers into the ``hpow`` register. The AES operand
+(key and counter) is zeroed when the job's last item is taken (unless the next J0 loads another
+in that cycle), the ``hpow`` register when the core takes the powers.
 
 Usage policy (``ctx_rsp_policy_i``, checked against the job at the job FIFO head, programming
 model status ST_POLICY): the job is allowed when ``allow_lookaside`` is set, the bit of its queue
 in ``queues`` is set, its direction is allowed (``allow_decrypt`` for a decryption that verifies a
 tag, ``allow_encrypt`` for an encryption or a GMAC job) and, on a ``gmac_only`` context, it has no
 text. A job with a key and a forbidden use runs like a job without a key, with status ST_POLICY.
+The check takes the policy of the job at the job FIFO head, whose response the store holds.
+
+Key material
+============
+
+Every formatter register that can hold key or H material (J0 of an IV other than 96 bits and
+the counters from it are GHASH values under H, so they count as H material), with its
+hierarchical name under ``u_fmt`` in ``jice_top``, and when it lets go:
+
+=================================  ===========================================================
+Register                           Holds; cleared
+=================================  ===========================================================
+``u_ivh.ivh_h_q``                  H power of the lent IV-hash slot; zeroed when the core
+                                   takes the slot, and on ``key_purge_i`` while no slot waits
+``u_prep.g_entry[i].key_q``        key size, key and H powers of prepared job i; zeroed when
+                                   the job leaves with its first item, and on ``key_purge_i``
+                                   while the entry is free
+``u_prep.g_entry[i].j0_q``         J0 of a hashed job; zeroed when its job leaves, and on
+                                   ``key_purge_i`` while the entry is free
+``u_item.key_q``,                  the AES operand's key and key size; zeroed when the job's last
+``u_item.key_size_q``              item is taken (unless the next J0 loads another), and on
+                                   ``key_purge_i`` while no job's item holds them (no job
+                                   started, output register empty)
+``u_item.ctr_q``                   J0 and the counters of the job; cleared with the key
+``u_item.hpow_q``                  the job's H powers; zeroed when the core takes them, and on
+                                   ``key_purge_i`` while no set waits
+=================================  ===========================================================
+
+``key_purge_i`` is the context store's one-cycle pulse at the end of every install and zeroize
+(context store specification, section "Drain after the write"): registers that hold valid work
+at that moment belong to jobs of other contexts or to jobs that read the context after the write
+(the store's drain has waited for the others) and are left alone. Not key material: the job
+FIFO (IVs, lengths), the data block FIFO and the item register (AAD, text, expected tags), the
+lent slot's block register ``u_ivh.ivh_x_q`` (IV and length blocks). The context store's
+response register (key and H of the job at the job FIFO head) is the store's and is zeroed when
+the formatter takes it. Nothing holding key material is in a RAM. The formatter keeps no key or
+H for reuse between jobs: every job carries the copy its own context read returned, so the purge
+finds at most the registers above while they are idle.
 
 Item contract
 =============
@@ -157,8 +258,9 @@ the core's accumulators are released normally. An IV stream error marks J0 and a
 A job whose context has no key still has its reads in flight (the request side runs ahead of
 the context response), and the write DMA expects its output bytes. The item generator runs the
 job's normal sequence with status ST_NO_KEY on every item (ST_POLICY when the context has a key
-but its policy forbids the job), with a zero key and zero powers; the crypto core writes zero
-output blocks for items with an error status and the tag unit reports the status.
+but its policy forbids the job, ST_CTX_ERR when the context word had an uncorrectable error),
+with a zero key and zero powers; the crypto core writes zero output blocks for items with an
+error status and the tag unit reports the status.
 ``jice_fmt_ivh`` drops the IV stream of such a job (J0 is not needed).
 
 Item sequences
@@ -209,7 +311,9 @@ ST_MALFORMED or ST_DESC_RD_ERR from the scheduler: one END item with that status
 no context read and no read request.
 
 Context without a key: the job's reads are issued; J0, AAD, TEXT, LEN (and TAG) items as for a
-normal job, each with status ST_NO_KEY; a long IV stream is dropped.
+normal job, each with status ST_NO_KEY; a long IV stream is dropped. Likewise with ST_CTX_ERR
+for a context response with ``ecc_error`` (whatever its ``installed`` bit and policy say), and
+with ST_POLICY.
 
 Read error on the third of five text blocks of an encryption: J0, AAD and the first two TEXT
 items have ST_OK; the last three TEXT items and LEN have ST_RD_ERR.
@@ -228,18 +332,21 @@ in block order.
 Timing and throughput
 =====================
 
-Latencies: job in to first item (96-bit IV) 2 cycles when its context response is waiting, 4
-with the context store's 2-cycle read; read request 1 cycle after its record reaches the head;
-read word to item 2 cycles (assembler spill register, item register).
+Latencies: job in to first item (96-bit IV) 3 cycles when its context response is waiting, 5
+with the context store's 2-cycle read (job FIFO, IV-hash sequencer, prepared-job buffer, item
+register); read request 1 cycle after its record reaches the head; read word to item 3 cycles
+(input FIFO, data block FIFO, item register). A 13-byte IV job alone: its J0 item follows the
+IV-hash sequencer's push by about L + 5 cycles (lent-slot register, the core's arbiter and
+spill register, GHASH L + 1, J0 entry).
 
 One item per cycle: the item generator issues one item in every cycle in which its input is
 present and ``item_ready_i`` (or the empty output register) allows, and the first item of the
-next job follows the last item of the current job in the next cycle: the next job's record is
-at the job FIFO head, its context response waits in the store's output register (requested
-long before by the request side), J0 of a 96-bit IV is formed from the record without delay,
-and the previous H powers have been taken. Items per job: 1 + ceil(A/16) + ceil(C/16) + 1, plus
-1 for a decryption. The request side issues one read request per cycle (two for a compact job)
-and one context request per cycle, far above the item rate for the target jobs.
+next job follows the last item of the current job in the next cycle: the next job waits at the
+head of the prepared-job buffer (the IV-hash sequencer took its context response and sent its
+IV hash ahead of time), J0 of a 96-bit IV is formed from the record without delay, and the
+previous H powers have been taken. Items per job: 1 + ceil(A/16) + ceil(C/16) + 1, plus 1 for a
+decryption. The request side issues one read request per cycle (two for a compact job) and one
+context request per cycle, far above the item rate for the target jobs.
 
 Job tags: a tag is held from the intake (its read requests carry it) until the job result
 leaves the crypto core, T_tag = read latency to the job's first data + items + core latency
@@ -248,54 +355,98 @@ latency and a 60-cycle core latency, 16 tags give about 7.7 cycles per 64-byte j
 10-cycle target, but not 7. At DataWidth 64 (body-controller) a block takes two bus words and
 8 tags bound such jobs to about 16 cycles.
 
-IVs other than 96 bits cost a bounded bubble. With T_ivh the core's IV-hash latency (last block
-taken to ``ivh_res``): an inline IV (1..16 bytes) starts hashing 2 cycles after the previous job
-started and needs 2 blocks, the output register, T_ivh and 2 cycles of hand-over, about
-T_ivh + 6 cycles from one such job's J0 to the next; it is hidden behind a previous job of at
-least that many items. An IV read through its pointer arrives behind the previous job's data,
-so the bubble after that job's last data word is about ceil(IV_LEN/16) + 1 + T_ivh + 3 cycles.
-The items of such a job wait for J0; AAD items are not issued before J0.
+IVs other than 96 bits: the IV-hash sequencer runs up to PrepDepth jobs ahead of the item
+generator, so the IV hashes of the following jobs are in the GHASH pipeline while the current
+job streams, and a job's J0 is ready when its turn comes whenever the sequencer is at least
+about L + 5 cycles ahead (two jobs of the target size). The sequencer needs 3 cycles per job
+with an inline IV other than 96 bits (decide, IV block, length block) and ceil(IV_LEN / 16) + 2
+for an IV read through its pointer (6 for 64 bytes); it holds the job's context response
+meanwhile, and the store's next response is valid 3 cycles after one is taken, so it sustains
+one such job per 5 (inline IV) to 8 (64-byte IV) cycles, and a 96-bit job per 3: below the item
+rate of the target-size jobs (8 items). What bounds the rate of the
+target-size jobs is shared with the 96-bit jobs: the read channel and the multiplier. Per
+64-byte job with 16 bytes of AAD, the R channel carries 9 beats (4 descriptor, 1 AAD, 4 text)
+plus ceil(IV_LEN / 16) for an IV read through its pointer (one more read burst per job), and
+the multiplier takes 6 data blocks plus the IV hash's ceil(IV_LEN / 16) + 1 lent slots. A
+13-byte IV: 9 beats and 8 multiplier slots per job, the bound of a 96-bit job; a 64-byte IV:
+13 beats and 11 slots, so the read channel bounds it to 13 cycles per job.
 
-Unit-level smoke simulation (models of the scheduler, read DMA, context store and core; not one
-of the project's tests): zonal-gateway, 96-bit IV, 16-byte AAD, 64-byte text, a different
-context per job, no back-pressure: 7.0 cycles per job with a 20-cycle read latency and 7.9 with
-50 cycles (tag bound above); 4 KiB jobs with 32-byte AAD: 5200 items in 5250 cycles (one item
-per cycle after the first read latency). With T_ivh = 8: 14 cycles per 64-byte job with a
-16-byte inline IV, 19 with a 32-byte and 21 with a 64-byte IV pointer.
+Measured by ``make perf`` (``top_perf``, zonal-gateway, 50-cycle reads, 8 queues of 40 jobs of
+one context, steady state between completions; INFO lines, the requirements give no target for
+these shapes): ``iv12_64b_cycles_per_job`` 9.169, ``iv13_64b_cycles_per_job`` 9.343,
+``iv64_64b_cycles_per_job`` 12.966 cycles per job.
 
 Interface timing contracts
 ==========================
 
-* ``ctx_busy_tags_o`` (the contract of ``ctx.rst``, "Drain after the write"): bit t in cycle X
-  is set when the store took tag t's context read before X (the request carries the tag through
-  the context request FIFO), the tag was not released before X, and in cycle X - 1
-  ``ctx_busy_all_i`` was set or the tag's context equalled ``ctx_busy_query_i`` (registered
-  compare). A job counts from its context read, not from its response, so a response that waits
-  in the store's register is covered.
+* ``ctx_busy_tags_o`` (the contract of the context store specification, section "Drain after
+  the write"): bit t in cycle X is set when the store took tag t's context read before X (the
+  request carries the tag through the context request FIFO), the tag was not released before X,
+  and in cycle X - 1 ``ctx_busy_all_i`` was set or the tag's context equalled
+  ``ctx_busy_query_i`` (registered compare). A job counts from its context read, not from its
+  response, so a response that waits in the store's register is covered.
 * ``hpow``: one set per normal job, in job order, no later than the first hash item.
-* ``ivh``: blocks of one IV hash at a time; ``ivh_res_valid_i`` is expected only after the last
-  block and before the next IV hash.
+* ``ivh``: the blocks of each IV hash in order, ``first`` to ``last``, hashes back to back
+  (a hash may start in the cycle after the previous one's last block); ``ivh_res_valid_i``
+  returns one result per hash in the order the hashes were sent, at most PrepDepth outstanding.
+  GHASH keeps the IV lanes apart per hash (its single IV accumulator set is written by the next
+  hash only after the previous one is combined: GHASH unit specification, section "Accumulator
+  sets").
 * ``jres_done_i`` frees the tag; freeing a tag that is not allocated is an assertion failure.
 
 Checks
 ======
 
 Concurrent assertions cover every handshake (payload stable while valid and not ready, on the
-inputs as well as the outputs), the job FIFO against the context request FIFO, the tag table
+inputs as well as the outputs), the job FIFO against the context request FIFO, the prepared-job
+buffer (push only with room into a free entry, pop only a valid entry, a hashed job only with its
+J0, a J0 result only into a free entry, no more J0 entries than jobs), zero key material for a
+job that may not use its context (at the push and in the AES operand and ``hpow`` registers), the
+key zeroed after a job's last item and the lent-slot power after its slot, the tag table
 (allocate a free tag, release an allocated one, one-hot allocation), the one-hot selects of the
 read-request sequencer and the item generator, the read stream against the job (client, tag in
 the user field, ``last`` on the expected block, byte counts of the last text block and of the
 tag) and the job records (IV length, segment counts, tag length, context range). Elaboration
-checks: MaxJobs (4..32, power of two), JobFifoDepth, NumContexts (1..256), GhashLanes (1..8),
-DataWidth (64 or 128), user field width.
+checks: MaxJobs (4..32, power of two), JobFifoDepth, RdFifoDepth, DataFifoDepth, PrepDepth,
+NumContexts (1..256), GhashLanes (1..8), DataWidth (64 or 128), user field width.
+
+Clock gates
+===========
+
+Each wide datapath bank whose enable is a valid or load condition has its own
+``jice_clk_gate`` (``test_en_i`` opens them all): the item register (load: an item is made), the
+AES operand's counter and key banks, the ``hpow`` register, the lent slot's block and power
+registers, per prepared-job entry the record, key material and J0 banks, the read-request
+sequencer's job and request registers, the block assembler's lower half (DataWidth 64), and the
+entries of the input and data block FIFOs (``jice_gated_fifo``). The enables are the handshakes
+and load conditions of the cycle, from registers and shallow logic. The control state (phases,
+counters, valid bits, pointers) stays on ``clk_i`` with reset. The item generator's job
+registers (tag, verify, tag length, AAD and text lengths: 43 bits at zonal-gateway) have their
+own gate too; the tag table's context numbers (8 bits per tag, loaded at allocation) keep
+enables. The flop output stages of the job FIFO and the context request FIFO (and the whole job
+FIFO at body-controller, where it is built of flops) are ``jice_ram_fifo``'s ``jice_fifo``
+entries: enables without a clock gate (common cells).
 
 What was run
 ============
 
-Lint with the configuration as the parameter Cfg: Verilator ``-Wall``, slang and Yosys
-``hierarchy; proc; check -assert`` on a wrapper holding the scheduler, the register file and the
-formatter at zonal-gateway, body-controller, the mid-range test configuration, NumQueues = 1 and
-NumContexts = 1, clean; slang also at eight corner configurations (NumQueues 1 to 8, NumContexts
-1 to 256, PrefetchDepth 1, 2 and 4, MaxJobs 4 to 32, GhashLanes 1 to 8, both bus widths): slang
-clean, Verilator ``-Wall`` clean but for two constant comparisons of the fetch count at
-PrefetchDepth = 1.
+On this RTL: Verilator ``-Wall`` and slang (``-Winferred-latch``) on the tops of ``make lint``
+(``jice_top`` at zonal-gateway and the wrapper with a zonal-gateway, a body-controller and a
+mid-range engine), clean; Yosys ``read_slang``, ``hierarchy``, ``proc``, ``check -assert`` on
+``jice_top`` (the first top of ``make elab``), clean; slang and Verilator ``-Wall`` on the
+formatter alone at three corner configurations (q = 8 with MaxJobs 4, one queue, one context
+and DataWidth 64, so PrepDepth 3; q = 1 with MaxJobs 32 and 256 contexts; q = 8 at DataWidth
+128 with MaxJobs 16), clean but for the open ports of the stand-alone instances; Verible's
+format check on every formatter file.
+Top-level tests (``make test`` runs them), all passed: ``top_smoke``, ``top_directed``,
+``top_random``, ``top_vectors``, ``top_keys_policy``, ``top_keys_ecc``, ``top_keys_zeroize``,
+``top_keys_rotate``, ``top_perf``, and at body-controller ``top_smoke_bc``, ``top_directed_bc``,
+``top_random_bc``, ``top_keys_policy_bc``, ``top_keys_ecc_bc``, at the mid-range
+configuration ``top_smoke_mid``, ``top_directed_mid``, and with the ASAP7 macro and clock-gate
+models (the job FIFO's RAM on the register-file macro models)
+``top_smoke_macro``, ``top_random_macro``.
+``make perf`` (``top_perf``) gave the look-aside targets as met: 0.969 output beats per cycle on
+4 KiB AES-256 jobs (``aes256_4k_output_beats_per_cycle``, target 0.92) and 9.217 cycles per
+64-byte job with the key changing on every job (``key_change_cycles_per_job``, target 10).
+Not run on this RTL: Yosys on the multi-configuration wrapper, the mutants, coverage and
+synthesis of the formatter; the formatter has no unit testbench.

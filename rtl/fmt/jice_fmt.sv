@@ -1,17 +1,17 @@
 // Job formatter: turns jobs and their read data into the crypto core's items.
 //
 // Request side: the intake takes a job when a job tag and room in the three FIFOs are free,
-// allocates the tag and pushes the job record (job FIFO), the read-request record (request
-// FIFO) and the context number (context request FIFO). jice_fmt_rdreq issues the job's IV, AAD,
-// text and tag reads; the context store answers the context requests in order. The request side
-// runs up to JobFifoDepth jobs ahead of the data side.
+// allocates the tag and pushes the job record (job FIFO, RAM storage), the read-request record
+// (request FIFO) and the context number (context request FIFO). jice_fmt_rdreq issues the job's
+// IV, AAD, text and tag reads; the context store answers the context requests in order.
 // Data side: jice_fmt_blk assembles the read stream into blocks; RD_IV blocks go to the IV-hash
-// sequencer (jice_fmt_ivh, J0 of IVs other than 96 bits), the others to the item generator
-// (jice_fmt_item). The tag table (jice_fmt_tags) frees a tag when the job result leaves the
+// sequencer (jice_fmt_ivh), the others to the data block FIFO of the item generator. The IV-hash
+// sequencer takes each job with its context response, decides its status (usage policy, context
+// error, key), sends its IV hash into lent GHASH slots and pushes it to the prepared-job buffer
+// (jice_fmt_prep) up to PrepDepth jobs ahead of the item generator (jice_fmt_item), so several IV
+// hashes are in flight. The tag table (jice_fmt_tags) frees a tag when the job result leaves the
 // crypto core and gives the context store the tags that read a context (install interlock).
-// The usage policy of the context response is checked against the job at the job FIFO head: a
-// job the policy forbids runs with ST_POLICY, without key or H powers.
-// Latency: job in to first item (96-bit IV) 2 cycles if its context response is waiting, 4 with
+// Latency: job in to first item (96-bit IV) 3 cycles if its context response is waiting, 5 with
 // the context store's read; then one item per cycle, jobs back to back.
 // Handshakes: valid/ready on every stream; every valid output comes from a register.
 `include "jice_assert.svh"
@@ -23,9 +23,10 @@ module jice_fmt
   import jice_fmt_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
-  parameter int unsigned JobFifoDepth = Cfg.MaxJobs,  // jobs between intake and item generator
+  parameter int unsigned JobFifoDepth = Cfg.MaxJobs,  // jobs between intake and IV-hash sequencer
   parameter int unsigned ReqFifoDepth = 4,  // jobs waiting for their read requests
-  parameter int unsigned RdFifoDepth = 8,  // read words buffered ahead of the blocks
+  parameter int unsigned RdFifoDepth = 2,  // read words: the registered input of the data side
+  parameter int unsigned DataFifoDepth = 16,  // AAD, text and tag blocks ahead of the items
   localparam type jice_rd_data_t = `JICE_RD_DATA_T(Cfg),
   localparam type jice_job_t = `JICE_JOB_T(Cfg),
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
@@ -33,13 +34,22 @@ module jice_fmt
   localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
   localparam type fmt_job_t = `JICE_FMT_JOB_T(Cfg),
   localparam type fmt_rdjob_t = `JICE_FMT_RDJOB_T(Cfg),
+  localparam type fmt_prep_t = `JICE_FMT_PREP_T(Cfg),
+  localparam type fmt_key_t = `JICE_FMT_KEY_T(Cfg),
   localparam int unsigned NumContexts = Cfg.NumContexts,
   localparam int unsigned MaxJobs = Cfg.MaxJobs,
   localparam int unsigned CtxIdxWidth = jice_ctx_idx_width(Cfg),
-  localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
+  localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg),
+  // Prepared jobs: as many as keep their key material within the 4,096-bit flop limit, up to 4
+  localparam int unsigned PrepBits = $bits(fmt_prep_t) + $bits(fmt_key_t),
+  localparam int unsigned PrepDepth = (4 * PrepBits <= 4096) ? 4 :
+                                      ((3 * PrepBits <= 4096) ? 3 : 2)
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
+  input  logic                   test_en_i,    // clock gates open for scan
+  // end of a key install or zeroize: clear the idle key and H registers
+  input  logic                   key_purge_i,
   // jobs and read segments from the scheduler
   input  logic                   job_valid_i,
   output logic                   job_ready_o,
@@ -77,6 +87,7 @@ module jice_fmt
   output jice_aes_op_t           aes_op_o,
   output logic                   hpow_valid_o,
   input  logic                   hpow_ready_i,
+  output logic [JobTagWidth-1:0] hpow_job_o,   // job tag of the set (the core's table index)
   output jice_hpow_t             hpow_o,
   output logic                   ivh_valid_o,
   input  logic                   ivh_ready_i,
@@ -93,6 +104,9 @@ module jice_fmt
   `JICE_STATIC_ASSERT(JobFifoCheck_A, (JobFifoDepth >= 2) && (JobFifoDepth <= MaxJobs),
                       "JobFifoDepth must be 2..Cfg.MaxJobs")
   `JICE_STATIC_ASSERT(ReqFifoCheck_A, ReqFifoDepth >= 1, "ReqFifoDepth must be at least 1")
+  `JICE_STATIC_ASSERT(RdFifoCheck_A, RdFifoDepth >= 2, "RdFifoDepth must be at least 2")
+  `JICE_STATIC_ASSERT(DataFifoCheck_A, (DataFifoDepth >= 2) && (DataFifoDepth <= 16),
+                      "DataFifoDepth must be 2..16")
   `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
                       "Cfg.NumContexts must be 1..256")
 
@@ -112,21 +126,21 @@ module jice_fmt
   logic job_verify;
   logic job_reads;
 
-  fmt_job_t jq_in;
-  logic jq_in_ready;
-  logic jq_out_valid;
-  fmt_job_t jq_out;
-  logic jq_pop;
+  fmt_job_t job_fifo_in;
+  logic job_fifo_ready;
+  logic job_head_valid;
+  fmt_job_t job_head;
+  logic job_pop;
 
-  fmt_rdjob_t rq_in;
-  logic rq_in_ready;
-  logic rq_out_valid;
-  logic rq_out_ready;
-  fmt_rdjob_t rq_out;
+  fmt_rdjob_t req_fifo_in;
+  logic req_fifo_ready;
+  logic rdjob_valid;
+  logic rdjob_ready;
+  fmt_rdjob_t rdjob;
 
-  logic cq_in_ready;
-  logic [$clog2(JobFifoDepth+1)-1:0] jq_count;
-  logic [$clog2(JobFifoDepth+1)-1:0] cq_count;
+  logic ctx_fifo_ready;
+  logic [$clog2(JobFifoDepth+4)-1:0] job_fifo_count;
+  logic [$clog2(JobFifoDepth+4)-1:0] ctx_fifo_count;
   logic [127:0] iv_masked;
 
   assign job_ok     = (job_i.status == ST_OK);
@@ -136,7 +150,7 @@ module jice_fmt
                       (job_i.text_segs != '0) || job_verify;
 
   // The intake waits for a free tag and room everywhere, so that no FIFO push can fail
-  assign job_ready_o = tag_free_any && jq_in_ready && rq_in_ready && cq_in_ready;
+  assign job_ready_o = tag_free_any && job_fifo_ready && req_fifo_ready && ctx_fifo_ready;
   assign intake      = job_valid_i && job_ready_o;
 
   // Inline IV bytes past iv_len are cleared
@@ -147,46 +161,46 @@ module jice_fmt
   end
 
   always_comb begin
-    jq_in.job       = tag_alloc;
-    jq_in.qid       = job_i.qid;
-    jq_in.status    = job_i.status;
-    jq_in.detail    = job_i.detail;
-    jq_in.verify    = job_verify;
-    jq_in.iv_len    = job_i.iv_len;
-    jq_in.iv_blk    = jice_bswap128(iv_masked);
-    jq_in.aad_len   = job_i.aad_len;
-    jq_in.text_len  = job_i.gmac ? '0 : job_i.text_len;
-    jq_in.aad_blks  = fmt_blocks(job_i.aad_len);
-    jq_in.text_blks = job_i.gmac ? '0 : fmt_blocks(job_i.text_len);
-    jq_in.tag_len   = job_i.tag_len;
+    job_fifo_in.job       = tag_alloc;
+    job_fifo_in.qid       = job_i.qid;
+    job_fifo_in.status    = job_i.status;
+    job_fifo_in.detail    = job_i.detail;
+    job_fifo_in.verify    = job_verify;
+    job_fifo_in.iv_len    = job_i.iv_len;
+    job_fifo_in.iv_blk    = jice_bswap128(iv_masked);
+    job_fifo_in.aad_len   = job_i.aad_len;
+    job_fifo_in.text_len  = job_i.gmac ? '0 : job_i.text_len;
+    job_fifo_in.aad_blks  = fmt_blocks(job_i.aad_len);
+    job_fifo_in.text_blks = job_i.gmac ? '0 : fmt_blocks(job_i.text_len);
+    job_fifo_in.tag_len   = job_i.tag_len;
   end
 
   always_comb begin
-    rq_in.job       = tag_alloc;
-    rq_in.iv_rd     = (job_i.iv_len > IvLenInlineMax);
-    rq_in.iv_len    = job_i.iv_len;
-    rq_in.iv_ptr    = job_i.iv_ptr;
-    rq_in.aad_segs  = job_i.aad_segs;
-    rq_in.text_segs = job_i.text_segs;
-    rq_in.tag_rd    = job_verify;
-    rq_in.tag_len   = job_i.tag_len;
-    rq_in.tag_ptr   = job_i.tag_ptr;
+    req_fifo_in.job       = tag_alloc;
+    req_fifo_in.iv_rd     = (job_i.iv_len > IvLenInlineMax);
+    req_fifo_in.iv_len    = job_i.iv_len;
+    req_fifo_in.iv_ptr    = job_i.iv_ptr;
+    req_fifo_in.aad_segs  = job_i.aad_segs;
+    req_fifo_in.text_segs = job_i.text_segs;
+    req_fifo_in.tag_rd    = job_verify;
+    req_fifo_in.tag_len   = job_i.tag_len;
+    req_fifo_in.tag_ptr   = job_i.tag_ptr;
   end
 
-  jice_fifo #(
+  // Job records (about 220 bits each): RAM storage behind a three-entry flop output stage
+  jice_ram_fifo #(
     .T    (fmt_job_t),
     .Depth(JobFifoDepth)
   ) u_job_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (intake),
-    .in_ready_o (jq_in_ready),
-    .in_data_i  (jq_in),
-    .out_valid_o(jq_out_valid),
-    .out_ready_i(jq_pop),
-    .out_data_o (jq_out),
-    .count_o    (jq_count)
+    .in_ready_o (job_fifo_ready),
+    .in_data_i  (job_fifo_in),
+    .out_valid_o(job_head_valid),
+    .out_ready_i(job_pop),
+    .out_data_o (job_head),
+    .count_o    (job_fifo_count)
   );
 
   jice_fifo #(
@@ -197,11 +211,11 @@ module jice_fmt
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
     .in_valid_i (intake && job_ok && job_reads),
-    .in_ready_o (rq_in_ready),
-    .in_data_i  (rq_in),
-    .out_valid_o(rq_out_valid),
-    .out_ready_i(rq_out_ready),
-    .out_data_o (rq_out),
+    .in_ready_o (req_fifo_ready),
+    .in_data_i  (req_fifo_in),
+    .out_valid_o(rdjob_valid),
+    .out_ready_i(rdjob_ready),
+    .out_data_o (rdjob),
     /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
     .count_o    ()
     /* verilator lint_on PINCONNECTEMPTY */
@@ -212,29 +226,28 @@ module jice_fmt
   // would stop the intake (and with it the read requests of later jobs) behind the context path.
   // Each request carries its job tag, which the tag table marks as having read when the store
   // takes the request.
-  ctx_req_rec_t cq_in;
-  ctx_req_rec_t cq_out;
+  ctx_req_rec_t ctx_fifo_in;
+  ctx_req_rec_t ctx_fifo_out;
 
-  assign cq_in.job = tag_alloc;
-  assign cq_in.ctx = job_i.ctx;
+  assign ctx_fifo_in.job = tag_alloc;
+  assign ctx_fifo_in.ctx = job_i.ctx;
 
-  jice_fifo #(
+  jice_ram_fifo #(
     .T    (ctx_req_rec_t),
     .Depth(JobFifoDepth)
   ) u_ctx_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (intake && job_ok),
-    .in_ready_o (cq_in_ready),
-    .in_data_i  (cq_in),
+    .in_ready_o (ctx_fifo_ready),
+    .in_data_i  (ctx_fifo_in),
     .out_valid_o(ctx_req_valid_o),
     .out_ready_i(ctx_req_ready_i),
-    .out_data_o (cq_out),
-    .count_o    (cq_count)
+    .out_data_o (ctx_fifo_out),
+    .count_o    (ctx_fifo_count)
   );
 
-  assign ctx_req_o = cq_out.ctx;
+  assign ctx_req_o = ctx_fifo_out.ctx;
 
   // ---------------------------------------------------------------------------------------------
   // Job tags and the tag vector of the install interlock
@@ -250,7 +263,7 @@ module jice_fmt
     .alloc_i    (intake),
     .alloc_ctx_i(job_i.ctx),
     .read_i     (ctx_req_valid_o && ctx_req_ready_i),
-    .read_tag_i (cq_out.job),
+    .read_tag_i (ctx_fifo_out.job),
     .rel_i      (jres_done_i),
     .rel_tag_i  (jres_job_i),
     .query_i    (ctx_busy_query_i),
@@ -267,9 +280,10 @@ module jice_fmt
   ) u_rdreq (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .job_valid_i   (rq_out_valid),
-    .job_ready_o   (rq_out_ready),
-    .job_i         (rq_out),
+    .test_en_i     (test_en_i),
+    .job_valid_i   (rdjob_valid),
+    .job_ready_o   (rdjob_ready),
+    .job_i         (rdjob),
     .rseg_valid_i  (rseg_valid_i),
     .rseg_ready_o  (rseg_ready_o),
     .rseg_i        (rseg_i),
@@ -285,29 +299,31 @@ module jice_fmt
   logic blk_ready;
   fmt_blk_t blk;
   logic blk_is_iv;
-  logic ivh_blk_ready;
-  logic item_blk_ready;
+  logic iv_blk_ready;
+  logic data_fifo_ready;
+  logic data_blk_valid;
+  logic data_blk_ready;
+  fmt_blk_t data_blk;
 
-  // Read words wait here while the item generator spends cycles on items without data (J0, LEN):
-  // the read stream is shared in order with the scheduler's descriptors, so a stalled head word
-  // would also stop the descriptors behind it.
-  logic          rdq_valid;
-  logic          rdq_ready;
-  jice_rd_data_t rdq_data;
+  // The input FIFO registers the read words (its ready depends on its fill level only)
+  logic          rd_word_valid;
+  logic          rd_word_ready;
+  jice_rd_data_t rd_word;
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_rd_data_t),
     .Depth(RdFifoDepth)
   ) u_rd_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (rd_data_valid_i),
     .in_ready_o (rd_data_ready_o),
     .in_data_i  (rd_data_i),
-    .out_valid_o(rdq_valid),
-    .out_ready_i(rdq_ready),
-    .out_data_o (rdq_data),
+    .out_valid_o(rd_word_valid),
+    .out_ready_i(rd_word_ready),
+    .out_data_o (rd_word),
     /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
     .count_o    ()
     /* verilator lint_on PINCONNECTEMPTY */
@@ -318,16 +334,40 @@ module jice_fmt
   ) u_blk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .rd_data_valid_i(rdq_valid),
-    .rd_data_ready_o(rdq_ready),
-    .rd_data_i      (rdq_data),
+    .test_en_i      (test_en_i),
+    .rd_data_valid_i(rd_word_valid),
+    .rd_data_ready_o(rd_word_ready),
+    .rd_data_i      (rd_word),
     .blk_valid_o    (blk_valid),
     .blk_ready_i    (blk_ready),
     .blk_o          (blk)
   );
 
   assign blk_is_iv = (blk.client == RD_IV);
-  assign blk_ready = blk_is_iv ? ivh_blk_ready : item_blk_ready;
+  assign blk_ready = blk_is_iv ? iv_blk_ready : data_fifo_ready;
+
+  // AAD, text and tag blocks wait here for their items, so that the IV blocks of the following
+  // jobs, which the read stream carries behind them, reach the IV-hash sequencer ahead of time.
+  // The read stream is shared in order with the scheduler's descriptors, so the FIFO also keeps
+  // the cycles the item generator spends on J0 and LEN items from stopping the descriptors.
+  jice_gated_fifo #(
+    .T    (fmt_blk_t),
+    .Depth(DataFifoDepth)
+  ) u_data_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .flush_i    (1'b0),
+    .in_valid_i (blk_valid && !blk_is_iv),
+    .in_ready_o (data_fifo_ready),
+    .in_data_i  (blk),
+    .out_valid_o(data_blk_valid),
+    .out_ready_i(data_blk_ready),
+    .out_data_o (data_blk),
+    /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
+    .count_o    ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Usage policy of the head job's context (programming model, status ST_POLICY): look-aside
@@ -335,44 +375,74 @@ module jice_fmt
   // gmac_only context no text
   // ---------------------------------------------------------------------------------------------
   logic ctx_policy_ok;
-
   logic policy_dir_ok;
 
-  assign policy_dir_ok = jq_out.verify ? ctx_rsp_policy_i.allow_decrypt :
+  assign policy_dir_ok = job_head.verify ? ctx_rsp_policy_i.allow_decrypt :
                          ctx_rsp_policy_i.allow_encrypt;
   assign ctx_policy_ok = ctx_rsp_policy_i.allow_lookaside &&
-                         ctx_rsp_policy_i.queues[3'(jq_out.qid)] && policy_dir_ok &&
-                         !(ctx_rsp_policy_i.gmac_only && (jq_out.text_len != '0));
+                         ctx_rsp_policy_i.queues[3'(job_head.qid)] && policy_dir_ok &&
+                         !(ctx_rsp_policy_i.gmac_only && (job_head.text_len != '0));
 
   // ---------------------------------------------------------------------------------------------
-  // J0 of IVs other than 96 bits
+  // Status, key material and J0 of each job, ahead of the item generator
   // ---------------------------------------------------------------------------------------------
-  logic iv_done;
-  logic [127:0] iv_j0;
-  logic iv_err;
+  logic      prep_room;
+  logic      prep_push;
+  fmt_prep_t prep_in;
+  fmt_key_t  prep_key_in;
+  logic      prep_valid;
+  fmt_prep_t prep_head;
+  fmt_key_t  prep_head_key;
+  logic      prep_pop;
+  logic      j0_valid;
+  logic [127:0] j0;
 
   jice_fmt_ivh #(
     .Cfg(Cfg)
   ) u_ivh (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .head_valid_i   (jq_out_valid),
-    .head_i         (jq_out),
-    .pop_i          (jq_pop),
+    .test_en_i      (test_en_i),
+    .key_purge_i    (key_purge_i),
+    .head_valid_i   (job_head_valid),
+    .head_i         (job_head),
+    .pop_o          (job_pop),
     .ctx_valid_i    (ctx_rsp_valid_i),
+    .ctx_ready_o    (ctx_rsp_ready_o),
     .ctx_i          (ctx_rsp_i),
     .ctx_policy_ok_i(ctx_policy_ok),
     .blk_valid_i    (blk_valid && blk_is_iv),
-    .blk_ready_o    (ivh_blk_ready),
+    .blk_ready_o    (iv_blk_ready),
     .blk_i          (blk),
     .ivh_valid_o    (ivh_valid_o),
     .ivh_ready_i    (ivh_ready_i),
     .ivh_o          (ivh_o),
-    .ivh_res_valid_i(ivh_res_valid_i),
-    .ivh_res_i      (ivh_res_i),
-    .done_o         (iv_done),
-    .j0_o           (iv_j0),
-    .err_o          (iv_err)
+    .prep_room_i    (prep_room),
+    .prep_push_o    (prep_push),
+    .prep_o         (prep_in),
+    .prep_key_o     (prep_key_in)
+  );
+
+  jice_fmt_prep #(
+    .Cfg  (Cfg),
+    .Depth(PrepDepth)
+  ) u_prep (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
+    .key_purge_i (key_purge_i),
+    .push_i      (prep_push),
+    .room_o      (prep_room),
+    .push_rec_i  (prep_in),
+    .push_key_i  (prep_key_in),
+    .j0_push_i   (ivh_res_valid_i),
+    .j0_i        (ivh_res_i),
+    .head_valid_o(prep_valid),
+    .head_o      (prep_head),
+    .head_key_o  (prep_head_key),
+    .j0_valid_o  (j0_valid),
+    .j0_o        (j0),
+    .pop_i       (prep_pop)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -383,25 +453,24 @@ module jice_fmt
   ) u_item (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .head_valid_i(jq_out_valid),
-    .head_i      (jq_out),
-    .pop_o       (jq_pop),
-    .iv_done_i   (iv_done),
-    .j0_i        (iv_j0),
-    .iv_err_i    (iv_err),
-    .ctx_valid_i (ctx_rsp_valid_i),
-    .ctx_ready_o (ctx_rsp_ready_o),
-    .ctx_i       (ctx_rsp_i),
-    .ctx_policy_ok_i(ctx_policy_ok),
-    .blk_valid_i (blk_valid && !blk_is_iv),
-    .blk_ready_o (item_blk_ready),
-    .blk_i       (blk),
+    .test_en_i   (test_en_i),
+    .key_purge_i (key_purge_i),
+    .head_valid_i(prep_valid),
+    .head_i      (prep_head),
+    .head_key_i  (prep_head_key),
+    .j0_valid_i  (j0_valid),
+    .j0_i        (j0),
+    .pop_o       (prep_pop),
+    .blk_valid_i (data_blk_valid),
+    .blk_ready_o (data_blk_ready),
+    .blk_i       (data_blk),
     .item_valid_o(item_valid_o),
     .item_ready_i(item_ready_i),
     .item_o      (item_o),
     .aes_op_o    (aes_op_o),
     .hpow_valid_o(hpow_valid_o),
     .hpow_ready_i(hpow_ready_i),
+    .hpow_job_o  (hpow_job_o),
     .hpow_o      (hpow_o)
   );
 
@@ -433,7 +502,7 @@ module jice_fmt
   `JICE_ASSERT(CtxReqStable_A, ctx_req_wait |=> ctx_req_valid_o && $stable(ctx_req_o))
   // A job's context request leaves before the job leaves the job FIFO (its response is taken
   // when the job's first item is made)
-  `JICE_ASSERT(CtxReqWithinJobs_A, 32'(cq_count) <= 32'(jq_count))
+  `JICE_ASSERT(CtxReqWithinJobs_A, 32'(ctx_fifo_count) <= 32'(job_fifo_count))
   `JICE_ASSERT(JobIvLen_A, job_chk |-> job_iv_ok)
   `JICE_ASSERT(JobAadSegs_A, job_chk |-> job_aad_ok)
   `JICE_ASSERT(JobTextSegs_A, job_chk |-> job_text_ok)

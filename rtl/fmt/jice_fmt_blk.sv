@@ -4,9 +4,12 @@
 // DataWidth 128: one word is one block. DataWidth 64: the first word of a block is held in a
 // register and the block leaves with the second word, or alone when the stream ends on it.
 // Every stream starts on a block boundary (the read DMA packs each stream from byte 0), so a
-// block never mixes two streams. err of a block is the OR of its words' error flags.
-// Latency: one cycle (spill register at the output). Throughput: one block per cycle.
-// Handshakes: valid/ready; rd_data_ready_o does not depend on blk_ready_i (spill register).
+// block never mixes two streams. err of a block is the OR of its words' error flags. The lower
+// half register has its own clock gate.
+// Latency: none (a block leaves with its last word; the formatter's input FIFO registers the
+// words). Throughput: one block per cycle.
+// Handshakes: valid/ready; rd_data_ready_o follows blk_ready_i for a word that completes a
+// block.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_fmt_blk
@@ -22,6 +25,7 @@ module jice_fmt_blk
 ) (
   input  logic          clk_i,
   input  logic          rst_ni,
+  input  logic          test_en_i,  // clock gate open for scan
   // read stream words (IV, AAD, text and tag clients)
   input  logic          rd_data_valid_i,
   output logic          rd_data_ready_o,
@@ -45,22 +49,23 @@ module jice_fmt_blk
     return y;
   endfunction
 
-  logic spill_valid;
-  logic spill_ready;
-  fmt_blk_t spill_blk;
   logic [DataWidth-1:0] word_masked;
 
   assign word_masked = fmt_mask_word(rd_data_i.data, rd_data_i.nbytes);
 
   if (DataWidth == 128) begin : g_w128
-    assign spill_valid      = rd_data_valid_i;
-    assign rd_data_ready_o  = spill_ready;
-    assign spill_blk.data   = jice_bswap128(word_masked);
-    assign spill_blk.nbytes = BlkCntWidth'(rd_data_i.nbytes);
-    assign spill_blk.last   = rd_data_i.last;
-    assign spill_blk.err    = rd_data_i.err;
-    assign spill_blk.client = rd_data_i.client;
-    assign spill_blk.user   = rd_data_i.user;
+    /* verilator lint_off UNUSEDSIGNAL */  // no register at DataWidth 128
+    logic unused_clk;
+    assign unused_clk = ^{clk_i, rst_ni, test_en_i};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign blk_valid_o   = rd_data_valid_i;
+    assign rd_data_ready_o = blk_ready_i;
+    assign blk_o.data    = jice_bswap128(word_masked);
+    assign blk_o.nbytes  = BlkCntWidth'(rd_data_i.nbytes);
+    assign blk_o.last    = rd_data_i.last;
+    assign blk_o.err     = rd_data_i.err;
+    assign blk_o.client  = rd_data_i.client;
+    assign blk_o.user    = rd_data_i.user;
   end else begin : g_w64
     // Lower half of a block: bytes 0..7 of the block, bus order
     logic half_d;
@@ -69,25 +74,26 @@ module jice_fmt_blk
     logic lo_err_q;
     logic emit;
     logic hold_lo;
+    logic lo_clk;
 
     // A word completes a block when it is the upper half or the stream's last word
     assign emit            = half_q || rd_data_i.last;
-    assign spill_valid     = rd_data_valid_i && emit;
-    assign rd_data_ready_o = emit ? spill_ready : 1'b1;
+    assign blk_valid_o     = rd_data_valid_i && emit;
+    assign rd_data_ready_o = emit ? blk_ready_i : 1'b1;
     assign hold_lo         = rd_data_valid_i && !emit;
 
     always_comb begin
-      spill_blk.client = rd_data_i.client;
-      spill_blk.user   = rd_data_i.user;
-      spill_blk.last   = rd_data_i.last;
+      blk_o.client = rd_data_i.client;
+      blk_o.user   = rd_data_i.user;
+      blk_o.last   = rd_data_i.last;
       if (half_q) begin
-        spill_blk.data   = jice_bswap128({word_masked, lo_q});
-        spill_blk.nbytes = BlkCntWidth'(8) + BlkCntWidth'(rd_data_i.nbytes);
-        spill_blk.err    = lo_err_q || rd_data_i.err;
+        blk_o.data   = jice_bswap128({word_masked, lo_q});
+        blk_o.nbytes = BlkCntWidth'(8) + BlkCntWidth'(rd_data_i.nbytes);
+        blk_o.err    = lo_err_q || rd_data_i.err;
       end else begin
-        spill_blk.data   = jice_bswap128({64'h0, word_masked});
-        spill_blk.nbytes = BlkCntWidth'(rd_data_i.nbytes);
-        spill_blk.err    = rd_data_i.err;
+        blk_o.data   = jice_bswap128({64'h0, word_masked});
+        blk_o.nbytes = BlkCntWidth'(rd_data_i.nbytes);
+        blk_o.err    = rd_data_i.err;
       end
     end
 
@@ -95,7 +101,7 @@ module jice_fmt_blk
       half_d = half_q;
       if (hold_lo) begin
         half_d = 1'b1;
-      end else if (spill_valid && spill_ready) begin
+      end else if (blk_valid_o && blk_ready_i) begin
         half_d = 1'b0;
       end
     end
@@ -108,29 +114,21 @@ module jice_fmt_blk
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (hold_lo) begin
-        lo_q     <= word_masked;
-        lo_err_q <= rd_data_i.err;
-      end
+    jice_clk_gate u_lo_cg (
+      .clk_i    (clk_i),
+      .en_i     (hold_lo),
+      .test_en_i(test_en_i),
+      .clk_o    (lo_clk)
+    );
+
+    always_ff @(posedge lo_clk) begin
+      lo_q     <= word_masked;
+      lo_err_q <= rd_data_i.err;
     end
 
     // The lower half is a full word; the upper half belongs to the same stream
     `JICE_ASSERT(LoFull_A, hold_lo |-> rd_data_i.nbytes == BeatCntWidth'(DataBytes))
   end
-
-  jice_spill_reg #(
-    .T(fmt_blk_t)
-  ) u_out (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (spill_valid),
-    .in_ready_o (spill_ready),
-    .in_data_i  (spill_blk),
-    .out_valid_o(blk_valid_o),
-    .out_ready_i(blk_ready_i),
-    .out_data_o (blk_o)
-  );
 
   logic data_wait;
   logic data_client_ok;

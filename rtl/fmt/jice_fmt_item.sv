@@ -1,18 +1,18 @@
-// Item generator of the formatter (data side): turns each job and its read blocks into crypto
-// items, one item per cycle, with no gap between jobs.
+// Item generator of the formatter (data side): turns each prepared job and its read blocks into
+// crypto items, one item per cycle, with no gap between jobs.
 //
 // Normal job: J0 (ctr = J0, the job's key), AAD blocks, TEXT blocks (ctr = inc32 of the previous
 // counter from inc32(J0)), LEN ([len(A)]_64 || [len(C)]_64 in bits, hash_last), and for a
 // decryption TAG (expected tag). hash_first and hash_last frame the hash blocks (AAD, TEXT, LEN);
 // the crypto core selects their powers. The job's H powers go out on hpow with the J0 item; the
 // first hash item waits until they are taken. A job with a status other than ST_OK from the
-// scheduler gives one END item (it has no reads and no output bytes). A job whose context holds
-// no key (ST_NO_KEY) or whose context's usage policy forbids it (ST_POLICY) runs its full item
-// sequence with that status and a zero key and zero powers, so that the write DMA receives every
-// output byte it was told to expect; the crypto core writes zeros for items with an error status.
-// The AES operand's key is zeroed once the job's last item is taken, the hpow register once the
-// powers are taken: no copy stays behind its job. A read error sets ST_RD_ERR on the item that
-// holds it and all later items of the job; the first error status of a job wins.
+// scheduler gives one END item (it has no reads and no output bytes). A job that may not use its
+// context (ST_CTX_ERR, ST_NO_KEY, ST_POLICY, decided by jice_fmt_ivh) runs its full item sequence
+// with that status and zero key material, so that the write DMA receives every output byte it
+// was told to expect; the crypto core writes zeros for items with an error status.
+// The AES operand (key and counter) is zeroed once the job's last item is taken, the hpow
+// register once the powers are taken, and both, while idle, on key_purge_i. A read error sets
+// ST_RD_ERR on the item that holds it and all later items of the job.
 // Latency: an item leaves the output register one cycle after its inputs are present.
 // Handshakes: valid/ready; item and hpow valid come from registers.
 `include "jice_assert.svh"
@@ -26,28 +26,22 @@ module jice_fmt_item
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
   localparam type jice_hpow_t = `JICE_HPOW_T(Cfg),
-  localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
-  localparam type fmt_job_t = `JICE_FMT_JOB_T(Cfg),
+  localparam type fmt_prep_t = `JICE_FMT_PREP_T(Cfg),
+  localparam type fmt_key_t = `JICE_FMT_KEY_T(Cfg),
   localparam int unsigned GhashLanes = Cfg.GhashLanes,
   localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
-  // head of the job FIFO
+  input  logic                   test_en_i,    // clock gates open for scan
+  input  logic                   key_purge_i,  // clear the idle key, counter and H registers
+  // prepared jobs and the J0 of the hashed ones
   input  logic                   head_valid_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // the queue is for the policy check of jice_fmt
-  input  fmt_job_t               head_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                   pop_o,
-  // J0 of the head from the IV-hash sequencer
-  input  logic                   iv_done_i,
+  input  fmt_prep_t              head_i,
+  input  fmt_key_t               head_key_i,
+  input  logic                   j0_valid_i,
   input  logic [127:0]           j0_i,
-  input  logic                   iv_err_i,
-  // context responses, one per job with status ST_OK
-  input  logic                   ctx_valid_i,
-  output logic                   ctx_ready_o,
-  input  jice_ctx_t              ctx_i,
-  input  logic                   ctx_policy_ok_i,  // the usage policy allows the head job
+  output logic                   pop_o,
   // AAD, text and tag blocks
   input  logic                   blk_valid_i,
   output logic                   blk_ready_o,
@@ -60,6 +54,7 @@ module jice_fmt_item
   // H powers, one set per data hash
   output logic                   hpow_valid_o,
   input  logic                   hpow_ready_i,
+  output logic [JobTagWidth-1:0] hpow_job_o,   // job tag of the set (the core's table index)
   output jice_hpow_t             hpow_o
 );
 
@@ -88,8 +83,6 @@ module jice_fmt_item
   logic [BlkNumWidth-1:0] aad_left_q;
   logic [BlkNumWidth-1:0] text_left_d;
   logic [BlkNumWidth-1:0] text_left_q;
-  logic [HashNumWidth-1:0] hash_left_d;
-  logic [HashNumWidth-1:0] hash_left_q;
   logic first_d;  // no hash item of the job issued yet
   logic first_q;
   logic job_load;
@@ -97,14 +90,21 @@ module jice_fmt_item
   // Output registers
   jice_item_t item_d;
   jice_item_t item_q;
-  jice_aes_op_t aes_op_d;
-  jice_aes_op_t aes_op_q;
-  logic aes_op_load;
+  logic [127:0] ctr_d;
+  logic [127:0] ctr_q;
+  logic ctr_en;
+  logic [255:0] key_d;
+  logic [255:0] key_q;
+  jice_key_size_e key_size_d;
+  jice_key_size_e key_size_q;
+  logic key_en;
+  logic key_clear;  // the job's last item is taken and no J0 loads another key
+  logic key_idle;  // no item of a job holds the key
   logic item_valid_d;
   logic item_valid_q;
   jice_hpow_t hpow_d;
   jice_hpow_t hpow_q;
-  logic hpow_load;
+  logic hpow_en;
   logic hpow_valid_d;
   logic hpow_valid_q;
 
@@ -121,19 +121,19 @@ module jice_fmt_item
   logic [BlkCntWidth-1:0] text_nbytes;
   logic blk_rd_err;
   jice_status_e status_cur;
-  logic ctx_usable;
-  jice_status_e ctx_status;
+  logic j0_ready;
 
   assign adv       = !item_valid_q || item_ready_i;
   assign hpow_free = !hpow_valid_q || hpow_ready_i;
   // The first hash item of a job goes only once its H powers are taken (or taken this cycle)
   assign hash_ok   = !first_q || hpow_free;
 
-  assign start_end   = (phase_q == PH_START) && adv && head_valid_i && iv_done_i &&
-                       (head_i.status != ST_OK);
-  // A context without a key takes the normal sequence with status ST_NO_KEY
-  assign start_j0    = (phase_q == PH_START) && adv && head_valid_i && iv_done_i &&
-                       (head_i.status == ST_OK) && ctx_valid_i && hpow_free;
+  // J0 of a hashed job waits in the J0 entries of jice_fmt_prep
+  assign j0_ready    = !head_i.hashed || j0_valid_i;
+  assign start_end   = (phase_q == PH_START) && adv && head_valid_i && head_i.sched_end;
+  // A job that may not use its context takes the normal sequence with its error status
+  assign start_j0    = (phase_q == PH_START) && adv && head_valid_i && !head_i.sched_end &&
+                       j0_ready && hpow_free;
   assign job_load    = start_j0;
 
   always_comb begin
@@ -156,16 +156,11 @@ module jice_fmt_item
   end
 
   assign pop_o       = start_end || start_j0;
-  assign ctx_ready_o = start_j0;
   assign blk_ready_o = take;
 
-  // Status of a normal job from its context: no key first, then the usage policy
-  assign ctx_usable = ctx_i.installed && ctx_policy_ok_i;
-  assign ctx_status = !ctx_i.installed ? ST_NO_KEY : (!ctx_policy_ok_i ? ST_POLICY :
-                      (iv_err_i ? ST_RD_ERR : ST_OK));
-
-  // J0 of the head: 96-bit IV || 0^31 || 1, else the IV hash
-  assign j0 = (head_i.iv_len == IvLen96) ? (head_i.iv_blk | 128'h1) : j0_i;
+  // J0 of the head: the IV hash, else 96-bit IV || 0^31 || 1 (a job without an IV hash and a
+  // usable context has a 96-bit IV; for the others the counter does not matter)
+  assign j0 = head_i.hashed ? j0_i : (head_i.iv_blk | 128'h1);
 
   // Length block [len(A)]_64 || [len(C)]_64 in bits
   assign len_blk = {32'h0, 13'h0, aad_len_q, 3'b000, 32'h0, 13'h0, text_len_q, 3'b000};
@@ -173,7 +168,6 @@ module jice_fmt_item
   // Valid bytes of the current text block: 16, or the remainder on the last block
   assign text_nbytes = ((text_left_q == BlkNumWidth'(1)) && (text_len_q[3:0] != 4'h0)) ?
                        BlkCntWidth'(text_len_q[3:0]) : BlkCntWidth'(BlockBytes);
-
 
   assign blk_rd_err = take && blk_i.err;
   assign status_cur = ((status_q == ST_OK) && blk_rd_err) ? ST_RD_ERR : status_q;
@@ -217,20 +211,17 @@ module jice_fmt_item
     endcase
   end
 
-  // Block and hash counters
+  // Block counters
   always_comb begin
     aad_left_d  = aad_left_q;
     text_left_d = text_left_q;
-    hash_left_d = hash_left_q;
     first_d     = first_q;
     status_d    = status_q;
     if (job_load) begin
       aad_left_d  = head_i.aad_blks;
       text_left_d = head_i.text_blks;
-      hash_left_d = HashNumWidth'(head_i.aad_blks) + HashNumWidth'(head_i.text_blks) +
-                    HashNumWidth'(1);
       first_d     = 1'b1;
-      status_d    = ctx_status;
+      status_d    = head_i.status;
     end else if (emit) begin
       status_d = status_cur;
       if (phase_q == PH_AAD) begin
@@ -240,69 +231,62 @@ module jice_fmt_item
         text_left_d = text_left_q - 1'b1;
       end
       if ((phase_q == PH_AAD) || (phase_q == PH_TEXT) || (phase_q == PH_LEN)) begin
-        hash_left_d = hash_left_q - 1'b1;
-        first_d     = 1'b0;
+        first_d = 1'b0;
       end
     end
   end
 
-  // Item fields
+  // Item fields (loaded only with emit)
   always_comb begin
-    item_d = item_q;
-    if (emit) begin
-      item_d.job        = job_q;
-      item_d.dir        = verify_q;
-      item_d.tag_len    = tag_len_q;
-      item_d.status     = status_cur;
-      item_d.detail     = MAL_NONE;
-      item_d.nbytes     = BlkCntWidth'(BlockBytes);
-      item_d.hash_first = 1'b0;
-      item_d.hash_last  = 1'b0;
-      item_d.text_last  = 1'b0;
-      item_d.job_last   = 1'b0;
-      unique case (phase_q)
-        PH_START: begin
-          item_d.job     = head_i.job;
-          item_d.dir     = head_i.verify;
-          item_d.tag_len = head_i.tag_len;
-          if (start_end) begin
-            item_d.kind     = ITEM_END;
-            item_d.status   = head_i.status;
-            item_d.detail   = head_i.detail;
-            item_d.job_last = 1'b1;
-          end else begin
-            item_d.kind   = ITEM_J0;
-            item_d.status = ctx_status;
-          end
-        end
-        PH_AAD: begin
-          item_d.kind       = ITEM_AAD;
-          item_d.data       = blk_i.data;
-          item_d.nbytes     = blk_i.nbytes;
-          item_d.hash_first = first_q;
-        end
-        PH_TEXT: begin
-          item_d.kind       = ITEM_TEXT;
-          item_d.data       = blk_i.data;
-          item_d.nbytes     = text_nbytes;
-          item_d.hash_first = first_q;
-          item_d.text_last  = (text_left_q == BlkNumWidth'(1));
-        end
-        PH_LEN: begin
-          item_d.kind       = ITEM_LEN;
-          item_d.data       = len_blk;
-          item_d.hash_first = first_q;
-          item_d.hash_last  = 1'b1;
-          item_d.job_last   = !verify_q;
-        end
-        default: begin
-          item_d.kind     = ITEM_TAG;
-          item_d.data     = blk_i.data;
-          item_d.nbytes   = blk_i.nbytes;
+    item_d = '0;
+    item_d.job        = job_q;
+    item_d.dir        = verify_q;
+    item_d.tag_len    = tag_len_q;
+    item_d.status     = status_cur;
+    item_d.detail     = MAL_NONE;
+    item_d.nbytes     = BlkCntWidth'(BlockBytes);
+    unique case (phase_q)
+      PH_START: begin
+        item_d.job     = head_i.job;
+        item_d.dir     = head_i.verify;
+        item_d.tag_len = head_i.tag_len;
+        if (start_end) begin
+          item_d.kind     = ITEM_END;
+          item_d.status   = head_i.status;
+          item_d.detail   = head_i.detail;
           item_d.job_last = 1'b1;
+        end else begin
+          item_d.kind   = ITEM_J0;
+          item_d.status = head_i.status;
         end
-      endcase
-    end
+      end
+      PH_AAD: begin
+        item_d.kind       = ITEM_AAD;
+        item_d.data       = blk_i.data;
+        item_d.nbytes     = blk_i.nbytes;
+        item_d.hash_first = first_q;
+      end
+      PH_TEXT: begin
+        item_d.kind       = ITEM_TEXT;
+        item_d.data       = blk_i.data;
+        item_d.nbytes     = text_nbytes;
+        item_d.hash_first = first_q;
+        item_d.text_last  = (text_left_q == BlkNumWidth'(1));
+      end
+      PH_LEN: begin
+        item_d.kind       = ITEM_LEN;
+        item_d.data       = len_blk;
+        item_d.hash_first = first_q;
+        item_d.hash_last  = 1'b1;
+        item_d.job_last   = !verify_q;
+      end
+      default: begin
+        item_d.kind     = ITEM_TAG;
+        item_d.data     = blk_i.data;
+        item_d.nbytes   = blk_i.nbytes;
+        item_d.job_last = 1'b1;
+      end
+    endcase
   end
 
   always_comb begin
@@ -331,7 +315,6 @@ module jice_fmt_item
       hpow_valid_q <= 1'b0;
       aad_left_q   <= '0;
       text_left_q  <= '0;
-      hash_left_q  <= '0;
       first_q      <= 1'b0;
       status_q     <= ST_OK;
     end else begin
@@ -340,108 +323,205 @@ module jice_fmt_item
       hpow_valid_q <= hpow_valid_d;
       aad_left_q   <= aad_left_d;
       text_left_q  <= text_left_d;
-      hash_left_q  <= hash_left_d;
       first_q      <= first_d;
       status_q     <= status_d;
     end
   end
 
-  // Job registers, loaded with the J0 item
-  always_ff @(posedge clk_i) begin
-    if (job_load) begin
-      job_q      <= head_i.job;
-      verify_q   <= head_i.verify;
-      tag_len_q  <= head_i.tag_len;
-      aad_len_q  <= head_i.aad_len;
-      text_len_q <= head_i.text_len;
-    end
+  // Job registers (tag, verify, tag length, AAD and text lengths), loaded with the J0 item through
+  // their own clock gate
+  logic job_clk;
+
+  jice_clk_gate u_job_cg (
+    .clk_i    (clk_i),
+    .en_i     (job_load),
+    .test_en_i(test_en_i),
+    .clk_o    (job_clk)
+  );
+
+  always_ff @(posedge job_clk) begin
+    job_q      <= head_i.job;
+    verify_q   <= head_i.verify;
+    tag_len_q  <= head_i.tag_len;
+    aad_len_q  <= head_i.aad_len;
+    text_len_q <= head_i.text_len;
   end
 
-  // H powers of the job: loaded with J0 (zero when the context is not usable), zeroed once taken
+  // H powers of the job: loaded with J0 (zero when the job may not use its context), zeroed
+  // once taken and, while no set waits, on a key purge
+  assign hpow_en = job_load || (hpow_valid_q && hpow_ready_i) || (key_purge_i && !hpow_valid_q);
+  assign hpow_d  = job_load ? head_key_i.hpow : '0;
+
+  logic hpow_clk;
+  logic item_clk;
+  logic ctr_clk;
+  logic key_clk;
+
+  jice_clk_gate u_hpow_cg (
+    .clk_i    (clk_i),
+    .en_i     (hpow_en),
+    .test_en_i(test_en_i),
+    .clk_o    (hpow_clk)
+  );
+
+  always_ff @(posedge hpow_clk) begin
+    hpow_q <= hpow_d;
+  end
+
+  jice_clk_gate u_item_cg (
+    .clk_i    (clk_i),
+    .en_i     (emit),
+    .test_en_i(test_en_i),
+    .clk_o    (item_clk)
+  );
+
+  always_ff @(posedge item_clk) begin
+    item_q <= item_d;
+  end
+
+  // AES operand: the counter changes with J0 and TEXT items, the key with J0 (zero when the job
+  // may not use its context). Both are zeroed when the job's last item is taken without a J0
+  // behind it (a counter of a hashed IV is derived from H), and on a key purge while no item
+  // holds them.
+  assign key_idle  = (phase_q == PH_START) && !item_valid_q;
+  assign key_clear = (item_valid_q && item_ready_i && item_q.job_last && !start_j0) ||
+                     (key_purge_i && key_idle && !start_j0);
+
   always_comb begin
-    hpow_load = job_load || (hpow_valid_q && hpow_ready_i);
-    hpow_d    = '0;
-    if (job_load && ctx_usable) begin
-      hpow_d = ctx_i.hpow;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hpow_load) begin
-      hpow_q <= hpow_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (emit) begin
-      item_q <= item_d;
-    end
-  end
-
-  // AES operand: the counter changes with J0 and TEXT items, the key with J0 (zero when the
-  // context is not usable); the key is zeroed when the job's last item is taken without a J0
-  // behind it
-  always_comb begin
-    aes_op_d    = aes_op_q;
-    aes_op_load = 1'b0;
+    ctr_en = start_j0 || key_clear || (emit && (phase_q == PH_TEXT));
+    ctr_d  = '0;
     if (start_j0) begin
-      aes_op_load       = 1'b1;
-      aes_op_d.ctr      = j0;
-      aes_op_d.key      = ctx_usable ? ctx_i.key : '0;
-      aes_op_d.key_size = ctx_i.key_size;
-    end else begin
-      if (emit && (phase_q == PH_TEXT)) begin
-        // inc32: the low 32 bits wrap, the upper 96 bits stay
-        aes_op_load        = 1'b1;
-        aes_op_d.ctr[31:0] = aes_op_q.ctr[31:0] + 32'd1;
-      end
-      if (item_valid_q && item_ready_i && item_q.job_last) begin
-        aes_op_load  = 1'b1;
-        aes_op_d.key = '0;
-      end
+      ctr_d = j0;
+    end else if (emit && (phase_q == PH_TEXT)) begin
+      // inc32: the low 32 bits wrap, the upper 96 bits stay
+      ctr_d = {ctr_q[127:32], ctr_q[31:0] + 32'd1};
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (aes_op_load) begin
-      aes_op_q <= aes_op_d;
-    end
+  assign key_en     = start_j0 || key_clear;
+  assign key_d      = start_j0 ? head_key_i.key : '0;
+  assign key_size_d = start_j0 ? head_key_i.key_size : KEY_128;
+
+  jice_clk_gate u_ctr_cg (
+    .clk_i    (clk_i),
+    .en_i     (ctr_en),
+    .test_en_i(test_en_i),
+    .clk_o    (ctr_clk)
+  );
+
+  always_ff @(posedge ctr_clk) begin
+    ctr_q <= ctr_d;
+  end
+
+  jice_clk_gate u_key_cg (
+    .clk_i    (clk_i),
+    .en_i     (key_en),
+    .test_en_i(test_en_i),
+    .clk_o    (key_clk)
+  );
+
+  always_ff @(posedge key_clk) begin
+    key_q      <= key_d;
+    key_size_q <= key_size_d;
   end
 
   assign item_valid_o = item_valid_q;
   assign item_o       = item_q;
-  assign aes_op_o     = aes_op_q;
+  always_comb begin
+    aes_op_o.ctr      = ctr_q;
+    aes_op_o.key      = key_q;
+    aes_op_o.key_size = key_size_q;
+  end
   assign hpow_valid_o = hpow_valid_q;
   assign hpow_o       = hpow_q;
+  assign hpow_job_o   = job_q;
 
+`ifndef JICE_NO_ASSERT
   logic item_wait;
   logic hpow_wait;
-  logic ctx_wait;
   logic blk_wait;
   logic take_data;
   jice_rd_client_e blk_client_exp;
   logic aad_last_exp;
   logic text_last_exp;
+  logic unusable_start;
+  logic item_take;
+  logic hpow_take;
+  logic item_starts_job;
+  logic [HashNumWidth-1:0] hash_left_d;  // hash items of the job still to issue
+  logic [HashNumWidth-1:0] hash_left_q;
+  logic [1:0] pop_ahead_d;  // jobs popped minus J0 and END items taken
+  logic [1:0] pop_ahead_q;
+  logic [1:0] hpow_ahead_d;  // H-power sets taken minus first hash items taken
+  logic [1:0] hpow_ahead_q;
+  logic in_job_d;  // a J0 item was taken and the job's last item not yet
+  logic in_job_q;
 
-  assign item_wait      = item_valid_o && !item_ready_i;
-  assign hpow_wait      = hpow_valid_o && !hpow_ready_i;
-  assign ctx_wait       = ctx_valid_i && !ctx_ready_o;
-  assign blk_wait       = blk_valid_i && !blk_ready_o;
-  assign take_data      = take;
-  assign blk_client_exp = (phase_q == PH_AAD) ? RD_AAD : (phase_q == PH_TEXT) ? RD_TEXT : RD_TAG;
-  assign aad_last_exp   = (aad_left_q == BlkNumWidth'(1));
-  assign text_last_exp  = (text_left_q == BlkNumWidth'(1));
+  assign item_wait       = item_valid_o && !item_ready_i;
+  assign hpow_wait       = hpow_valid_o && !hpow_ready_i;
+  assign blk_wait        = blk_valid_i && !blk_ready_o;
+  assign take_data       = take;
+  assign blk_client_exp  = (phase_q == PH_AAD) ? RD_AAD : (phase_q == PH_TEXT) ? RD_TEXT : RD_TAG;
+  assign aad_last_exp    = (aad_left_q == BlkNumWidth'(1));
+  assign text_last_exp   = (text_left_q == BlkNumWidth'(1));
+  assign unusable_start  = start_j0 && (head_i.status inside {ST_CTX_ERR, ST_NO_KEY, ST_POLICY});
+  assign item_take       = item_valid_o && item_ready_i;
+  assign hpow_take       = hpow_valid_o && hpow_ready_i;
+  assign item_starts_job = (item_o.kind == ITEM_J0) || (item_o.kind == ITEM_END);
+
+  // Bookkeeping from the ports only: the hash items of a job (AAD + TEXT + LEN), the pops of
+  // the prepared-job buffer against the job-opening items, the H-power sets against the first
+  // hash items, and the job framing of the item stream
+  always_comb begin : p_assert_count
+    hash_left_d  = hash_left_q;
+    pop_ahead_d  = pop_ahead_q + 2'(pop_o) - 2'(item_take && item_starts_job);
+    hpow_ahead_d = hpow_ahead_q + 2'(hpow_take) - 2'(item_take && item_o.hash_first);
+    in_job_d     = in_job_q;
+    if (job_load) begin
+      hash_left_d = HashNumWidth'(head_i.aad_blks) + HashNumWidth'(head_i.text_blks) +
+                    HashNumWidth'(1);
+    end else if (emit && ((phase_q == PH_AAD) || (phase_q == PH_TEXT) || (phase_q == PH_LEN))) begin
+      hash_left_d = hash_left_q - 1'b1;
+    end
+    if (item_take && (item_o.kind == ITEM_J0)) begin
+      in_job_d = 1'b1;
+    end else if (item_take && item_o.job_last) begin
+      in_job_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hash_left_q  <= '0;
+      pop_ahead_q  <= '0;
+      hpow_ahead_q <= '0;
+      in_job_q     <= 1'b0;
+    end else begin
+      hash_left_q  <= hash_left_d;
+      pop_ahead_q  <= pop_ahead_d;
+      hpow_ahead_q <= hpow_ahead_d;
+      in_job_q     <= in_job_d;
+    end
+  end
 
   `JICE_ASSERT(ItemStable_A, item_wait |=> item_valid_o && $stable(item_o) && $stable(aes_op_o))
   `JICE_ASSERT(HpowStable_A, hpow_wait |=> hpow_valid_o && $stable(hpow_o))
-  `JICE_ASSERT(CtxStable_A, ctx_wait |=> ctx_valid_i && $stable(ctx_i))
   `JICE_ASSERT(BlkStable_A, blk_wait |=> blk_valid_i && $stable(blk_i))
-  `JICE_ASSERT(PopValid_A, pop_o |-> head_valid_i)
-  `JICE_ASSERT(CtxTakenValid_A, ctx_ready_o |-> ctx_valid_i)
-  `JICE_ASSERT(StartOneHot_A, $onehot0({start_end, start_j0}))
-  `JICE_ASSERT(HashFirstAfterHpow_A, emit && item_d.hash_first |-> hpow_free)
-  // A job without a key or forbidden by its context's policy gets no key and no H powers
-  `JICE_ASSERT(NoKeyUnusable_A, start_j0 && !ctx_usable |=> (aes_op_q.key == '0) && (hpow_q == '0))
+  // Each popped job gives exactly one J0 or END item, and that item follows its pop
+  `JICE_ASSERT(PopAhead_A, pop_ahead_q <= 2'd1)
+  `JICE_ASSERT(PopBeforeStart_A, item_valid_o && item_starts_job |-> pop_ahead_q == 2'd1)
+  // Job framing: J0 and END open no job inside another; every other item lies inside a J0 job
+  `JICE_ASSERT(StartOutsideJob_A, item_valid_o && item_starts_job |-> !in_job_q)
+  `JICE_ASSERT(ItemInsideJob_A, item_valid_o && !item_starts_job |-> in_job_q)
+  // The job's H-power set is taken before (or with) its first hash item; one set per job
+  `JICE_ASSERT(HpowAhead_A, hpow_ahead_q <= 2'd1)
+  `JICE_ASSERT(HashFirstAfterHpow_A, item_valid_o && item_o.hash_first |-> hpow_ahead_q == 2'd1)
+  // A job that may not use its context gets no key and no H powers
+  `JICE_ASSERT(NoKeyUnusable_A, unusable_start |=> (aes_op_o.key == '0) && (hpow_q == '0))
+  // The key leaves the operand register with the job's last item
+  `JICE_ASSERT(
+    KeyClearedAfterJob_A,
+    item_valid_q && item_ready_i && item_q.job_last && !start_j0 |=> (aes_op_o.key == '0))
   // The read stream matches the job: client, tag, stream ends and byte counts
   `JICE_ASSERT(BlkClient_A, take_data |-> blk_i.client == blk_client_exp)
   `JICE_ASSERT(BlkUser_A, take_data |-> blk_i.user == UserWidth'(job_q))
@@ -451,5 +531,6 @@ module jice_fmt_item
   `JICE_ASSERT(TagLast_A, take && (phase_q == PH_TAG) |-> blk_i.last)
   `JICE_ASSERT(TagBytes_A, take && (phase_q == PH_TAG) |-> blk_i.nbytes == 5'(tag_len_q))
   `JICE_ASSERT(LenIsLastHash_A, (phase_q == PH_LEN) |-> hash_left_q == HashNumWidth'(1))
+`endif
 
 endmodule : jice_fmt_item

@@ -1,17 +1,20 @@
-// IV-hash sequencer of the formatter: J0 of IVs other than 96 bits (NIST SP 800-38D, section
-// 7.1): J0 = GHASH_H(IV || 0^s || 0^64 || [len(IV)]_64), computed in lent GHASH slots.
+// IV-hash sequencer of the formatter: takes each job from the job FIFO head with its context
+// response, decides the job's status, sends the IV hash of IVs other than 96 bits (NIST SP
+// 800-38D, section 7.1: J0 = GHASH_H(IV || 0^s || 0^64 || [len(IV)]_64)) into lent GHASH slots
+// and pushes the prepared job (record and key material) to jice_fmt_prep.
 //
-// It works on the job at the head of the job FIFO while the item generator still streams the
-// jobs before it, and uses the H powers of the head's context response (held by the context
-// store until the item generator takes it). Blocks: the IV, from the descriptor (IVs of up to
-// 16 bytes) or from the RD_IV read stream, then the length block; block i of n carries
-// h = H^min(q, n - i). The result (ivh_res) becomes J0; done_o tells the item generator that
-// the head's J0 is ready or that the head needs none (96-bit IV, job status not OK). For a
-// context without a key, or whose usage policy forbids the job, the IV read stream is dropped.
-// The H power of the lent-slot register is zeroed once the slot is taken. One IV hash is in
-// flight at a time.
-// Latency: 2 + n cycles plus the GHASH latency of the lent slot from a new head to done_o.
-// Handshakes: ivh valid/ready with a registered valid; blocks valid/ready; result valid only.
+// It works ahead of the item generator by up to the prepared-job buffer's depth, so several IV
+// hashes are in the GHASH pipeline at once; their results return in slot order into the J0
+// entries of jice_fmt_prep. Status: the scheduler's, else ST_CTX_ERR (uncorrectable error in the
+// context word), ST_NO_KEY, ST_POLICY, then ST_RD_ERR for a read error on the IV stream. A job
+// that may not use its context gets zero key material and its IV read stream is dropped.
+// Blocks: the IV (from the descriptor for up to 16 bytes, else from the RD_IV stream), then the
+// length block; block i of n carries h = H^min(q, n - i) from the context response, which the
+// store holds until the job is pushed. The lent-slot power register is zeroed once the slot is
+// taken and, while idle, on key_purge_i.
+// Latency: a job without an IV hash is pushed in the cycle it and its context response are
+// present; a job with one n + 1 cycles later (n blocks through the output register).
+// Handshakes: ivh valid/ready with a registered valid; blocks valid/ready; push with room only.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_fmt_types.svh"
@@ -23,34 +26,40 @@ module jice_fmt_ivh
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
   localparam type fmt_job_t = `JICE_FMT_JOB_T(Cfg),
+  localparam type fmt_prep_t = `JICE_FMT_PREP_T(Cfg),
+  localparam type fmt_key_t = `JICE_FMT_KEY_T(Cfg),
   localparam int unsigned GhashLanes = Cfg.GhashLanes,
   localparam int unsigned PowWidth = jice_pow_width(Cfg)
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
+  input  logic         test_en_i,    // clock gates open for scan
+  input  logic         key_purge_i,  // clear the idle lent-slot power register
   // head of the job FIFO and its context response
   input  logic         head_valid_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // the lengths and the key belong to the item generator
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue is for the policy check of jice_fmt
   input  fmt_job_t     head_i,
-  input  logic         pop_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic         pop_o,
   input  logic         ctx_valid_i,
+  output logic         ctx_ready_o,
   input  jice_ctx_t    ctx_i,
   input  logic         ctx_policy_ok_i,  // the usage policy allows the head job
   // RD_IV blocks
   input  logic         blk_valid_i,
   output logic         blk_ready_o,
-  input  fmt_blk_t     blk_i,  // the byte count is not needed: the IV length is known
+  /* verilator lint_off UNUSEDSIGNAL */  // the byte count is not needed: the IV length is known
+  input  fmt_blk_t     blk_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  // lent GHASH slots and the IV hash
+  // lent GHASH slots of the IV hashes
   output logic         ivh_valid_o,
   input  logic         ivh_ready_i,
   output jice_ghlend_t ivh_o,
-  input  logic         ivh_res_valid_i,
-  input  logic [127:0] ivh_res_i,
-  // J0 of the head
-  output logic         done_o,
-  output logic [127:0] j0_o,
-  output logic         err_o
+  // prepared jobs
+  input  logic         prep_room_i,
+  output logic         prep_push_o,
+  output fmt_prep_t    prep_o,
+  output fmt_key_t     prep_key_o
 );
 
   `JICE_STATIC_ASSERT(LanesCheck_A, (GhashLanes >= 1) && (GhashLanes <= 8),
@@ -69,12 +78,10 @@ module jice_fmt_ivh
     return p;
   endfunction
 
-  typedef enum logic [2:0] {
-    IVH_IDLE,  // no IV work started for the head
-    IVH_SEND,  // sending IV and length blocks
-    IVH_WAIT,  // waiting for the IV hash
-    IVH_DROP,  // dropping the IV read stream of a job without a key
-    IVH_DONE   // J0 of the head is ready
+  typedef enum logic [1:0] {
+    IVH_START,  // decide the head job: push it, or start its IV hash or its IV drop
+    IVH_SEND,   // sending IV and length blocks
+    IVH_DROP    // dropping the IV read stream of a job that may not use its context
   } ivh_state_e;
 
   ivh_state_e state_d;
@@ -85,18 +92,52 @@ module jice_fmt_ivh
   logic first_q;
   logic stream_d;  // IV blocks come from the read stream
   logic stream_q;
-  logic err_d;
+  logic err_d;  // read error on the IV stream
   logic err_q;
-  logic [127:0] j0_q;
-  logic j0_load;
 
-  jice_ghlend_t ivh_d;
-  jice_ghlend_t ivh_q;
-  logic ivh_load;
+  // Decisions on the head job
+  logic sched_end;  // status from the scheduler: one END item, no context
+  logic iv_stream;
+  logic usable;
+  jice_status_e ctx_status;
+  jice_status_e job_status;
+  logic can_start;
+  logic start_hash;
+  logic start_drop;
+  logic finish;
+
+  assign sched_end = (head_i.status != ST_OK);
+  assign iv_stream = (head_i.iv_len > IvLenInlineMax);
+  // An uncorrectable error in the context word comes first: its control bits cannot be trusted
+  assign usable    = !ctx_i.ecc_error && ctx_i.installed && ctx_policy_ok_i;
+  always_comb begin
+    ctx_status = ST_OK;
+    if (ctx_i.ecc_error) begin
+      ctx_status = ST_CTX_ERR;
+    end else if (!ctx_i.installed) begin
+      ctx_status = ST_NO_KEY;
+    end else if (!ctx_policy_ok_i) begin
+      ctx_status = ST_POLICY;
+    end
+  end
+
+  always_comb begin
+    job_status = ctx_status;
+    if (sched_end) begin
+      job_status = head_i.status;
+    end else if ((ctx_status == ST_OK) && err_q) begin
+      job_status = ST_RD_ERR;
+    end
+  end
+
+  assign can_start  = (state_q == IVH_START) && head_valid_i && prep_room_i &&
+                      (sched_end || ctx_valid_i);
+  assign start_hash = can_start && !sched_end && usable && (head_i.iv_len != IvLen96);
+  assign start_drop = can_start && !sched_end && !usable && iv_stream;
+
+  // Lent slot output
   logic ivh_valid_d;
   logic ivh_valid_q;
-
-  logic head_work;
   logic out_free;
   logic len_blk;
   logic send;
@@ -105,13 +146,11 @@ module jice_fmt_ivh
   logic [LaneIdxWidth-1:0] lane;
   logic [127:0] len_data;
 
-  // The head needs IV work once its context is known: every OK job without a 96-bit IV
-  assign head_work = head_valid_i && (head_i.status == ST_OK) && (head_i.iv_len != IvLen96);
-  assign out_free  = !ivh_valid_q || ivh_ready_i;
-  assign len_blk   = (left_q == IvBlkNumWidth'(1));
-  assign send      = (state_q == IVH_SEND) && out_free && (len_blk || !stream_q || blk_valid_i);
-  assign take      = ((state_q == IVH_SEND) && send && stream_q && !len_blk) ||
-                     ((state_q == IVH_DROP) && blk_valid_i);
+  assign out_free = !ivh_valid_q || ivh_ready_i;
+  assign len_blk  = (left_q == IvBlkNumWidth'(1));
+  assign send     = (state_q == IVH_SEND) && out_free && (len_blk || !stream_q || blk_valid_i);
+  assign take     = ((state_q == IVH_SEND) && send && stream_q && !len_blk) ||
+                    ((state_q == IVH_DROP) && blk_valid_i);
 
   assign blk_ready_o = ((state_q == IVH_SEND) && out_free && stream_q && !len_blk) ||
                        (state_q == IVH_DROP);
@@ -120,6 +159,39 @@ module jice_fmt_ivh
   assign lane     = LaneIdxWidth'(pow - 1'b1);
   assign len_data = {64'h0, 54'h0, head_i.iv_len, 3'b000};
 
+  // The job leaves for the prepared-job buffer with its context response
+  assign finish = (can_start && !start_hash && !start_drop) || (send && len_blk) ||
+                  (take && (state_q == IVH_DROP) && blk_i.last);
+
+  assign pop_o       = finish;
+  assign ctx_ready_o = finish && !sched_end;
+  assign prep_push_o = finish;
+
+  always_comb begin
+    prep_o.job       = head_i.job;
+    prep_o.verify    = head_i.verify;
+    prep_o.tag_len   = head_i.tag_len;
+    prep_o.status    = job_status;
+    prep_o.detail    = head_i.detail;
+    prep_o.sched_end = sched_end;
+    prep_o.hashed    = (state_q == IVH_SEND);
+    prep_o.iv_blk    = head_i.iv_blk;
+    prep_o.aad_len   = head_i.aad_len;
+    prep_o.text_len  = head_i.text_len;
+    prep_o.aad_blks  = head_i.aad_blks;
+    prep_o.text_blks = head_i.text_blks;
+  end
+
+  // Key material only for a job that may use its context
+  always_comb begin
+    prep_key_o = '0;
+    if (!sched_end && usable) begin
+      prep_key_o.key_size = ctx_i.key_size;
+      prep_key_o.key      = ctx_i.key;
+      prep_key_o.hpow     = ctx_i.hpow;
+    end
+  end
+
   // Sequence
   always_comb begin
     state_d  = state_q;
@@ -127,25 +199,20 @@ module jice_fmt_ivh
     first_d  = first_q;
     stream_d = stream_q;
     err_d    = err_q || (take && blk_i.err);
-    j0_load  = 1'b0;
     unique case (state_q)
-      IVH_IDLE: begin
-        if (head_work && ctx_valid_i) begin
-          err_d    = 1'b0;
+      IVH_START: begin
+        err_d = 1'b0;
+        if (start_hash) begin
+          state_d  = IVH_SEND;
           first_d  = 1'b1;
-          stream_d = (head_i.iv_len > IvLenInlineMax);
-          if (ctx_i.installed && ctx_policy_ok_i) begin
-            state_d = IVH_SEND;
-            if (head_i.iv_len > IvLenInlineMax) begin
-              left_d = IvBlkNumWidth'(fmt_blocks(LenWidth'(head_i.iv_len))) + 1'b1;
-            end else begin
-              left_d = IvBlkNumWidth'(2);
-            end
-          end else if (head_i.iv_len > IvLenInlineMax) begin
-            state_d = IVH_DROP;
+          stream_d = iv_stream;
+          if (iv_stream) begin
+            left_d = IvBlkNumWidth'(fmt_blocks(LenWidth'(head_i.iv_len))) + 1'b1;
           end else begin
-            state_d = IVH_DONE;
+            left_d = IvBlkNumWidth'(2);
           end
+        end else if (start_drop) begin
+          state_d = IVH_DROP;
         end
       end
       IVH_SEND: begin
@@ -153,52 +220,42 @@ module jice_fmt_ivh
           left_d  = left_q - 1'b1;
           first_d = 1'b0;
           if (len_blk) begin
-            state_d = IVH_WAIT;
+            state_d = IVH_START;
           end
         end
       end
-      IVH_WAIT: begin
-        if (ivh_res_valid_i) begin
-          j0_load = 1'b1;
-          state_d = IVH_DONE;
-        end
-      end
       IVH_DROP: begin
-        if (take && blk_i.last) begin
-          state_d = IVH_DONE;
+        if (finish) begin
+          state_d = IVH_START;
         end
       end
-      IVH_DONE: begin
-        if (pop_i) begin
-          state_d = IVH_IDLE;
-        end
-      end
-      default: state_d = IVH_IDLE;
+      default: state_d = IVH_START;
     endcase
   end
 
-  // Lent slot: IV block or length block, h = H^min(q, blocks left); h is zeroed once taken
+  // Lent-slot registers: the block and its flags, and its power h = H^min(q, blocks left). The
+  // power is zeroed once the slot is taken, and on a key purge while no slot waits.
+  logic [127:0] ivh_x_q;
+  logic ivh_first_q;
+  logic ivh_last_q;
+  logic [127:0] ivh_x_d;
+  logic [127:0] ivh_h_d;
+  logic [127:0] ivh_h_q;
+  logic ivh_h_en;
+  logic ivh_x_clk;
+  logic ivh_h_clk;
+
   always_comb begin
-    ivh_d    = ivh_q;
-    ivh_load = send;
-    if (!send && ivh_valid_q && ivh_ready_i) begin
-      ivh_load = 1'b1;
-      ivh_d.h  = '0;
-    end
-    if (send) begin
-      ivh_d.raw   = 1'b0;
-      ivh_d.first = first_q;
-      ivh_d.last  = len_blk;
-      ivh_d.h     = ctx_i.hpow[lane];
-      if (len_blk) begin
-        ivh_d.x = len_data;
-      end else if (stream_q) begin
-        ivh_d.x = blk_i.data;
-      end else begin
-        ivh_d.x = head_i.iv_blk;
-      end
+    ivh_x_d = head_i.iv_blk;
+    if (len_blk) begin
+      ivh_x_d = len_data;
+    end else if (stream_q) begin
+      ivh_x_d = blk_i.data;
     end
   end
+
+  assign ivh_h_en = send || (ivh_valid_q && ivh_ready_i) || (key_purge_i && !ivh_valid_q);
+  assign ivh_h_d  = send ? ctx_i.hpow[lane] : '0;
 
   always_comb begin
     ivh_valid_d = ivh_valid_q;
@@ -211,7 +268,7 @@ module jice_fmt_ivh
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= IVH_IDLE;
+      state_q     <= IVH_START;
       left_q      <= '0;
       first_q     <= 1'b0;
       stream_q    <= 1'b0;
@@ -227,24 +284,38 @@ module jice_fmt_ivh
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ivh_load) begin
-      ivh_q <= ivh_d;
-    end
+  jice_clk_gate u_ivh_x_cg (
+    .clk_i    (clk_i),
+    .en_i     (send),
+    .test_en_i(test_en_i),
+    .clk_o    (ivh_x_clk)
+  );
+
+  always_ff @(posedge ivh_x_clk) begin
+    ivh_x_q     <= ivh_x_d;
+    ivh_first_q <= first_q;
+    ivh_last_q  <= len_blk;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (j0_load) begin
-      j0_q <= ivh_res_i;
-    end
+  jice_clk_gate u_ivh_h_cg (
+    .clk_i    (clk_i),
+    .en_i     (ivh_h_en),
+    .test_en_i(test_en_i),
+    .clk_o    (ivh_h_clk)
+  );
+
+  always_ff @(posedge ivh_h_clk) begin
+    ivh_h_q <= ivh_h_d;
   end
 
   assign ivh_valid_o = ivh_valid_q;
-  assign ivh_o       = ivh_q;
-  assign done_o      = (state_q == IVH_DONE) ||
-                       ((state_q == IVH_IDLE) && head_valid_i && !head_work);
-  assign j0_o        = j0_q;
-  assign err_o       = (state_q == IVH_DONE) && err_q;
+  always_comb begin
+    ivh_o.x     = ivh_x_q;
+    ivh_o.h     = ivh_h_q;
+    ivh_o.raw   = 1'b0;
+    ivh_o.first = ivh_first_q;
+    ivh_o.last  = ivh_last_q;
+  end
 
   logic ivh_wait;
   logic sending;
@@ -252,17 +323,24 @@ module jice_fmt_ivh
   logic left_ok;
 
   assign ivh_wait = ivh_valid_o && !ivh_ready_i;
-  assign sending  = (state_q == IVH_SEND);
+  assign sending  = (state_q != IVH_START);
   assign blk_ok   = (blk_i.client == RD_IV) && (blk_i.user == UserWidth'(head_i.job));
   assign left_ok  = (left_q >= IvBlkNumWidth'(1)) && (left_q <= IvBlkNumWidth'(5));
 
   `JICE_ASSERT(IvhStable_A, ivh_wait |=> ivh_valid_o && $stable(ivh_o))
-  `JICE_ASSERT(ResOnlyWaiting_A, ivh_res_valid_i |-> state_q == IVH_WAIT)
-  `JICE_ASSERT(PopOnlyDone_A, pop_i |-> done_o)
-  `JICE_ASSERT(CtxHeldWhileSending_A, sending |-> ctx_valid_i && head_valid_i)
+  // The job and its context response stay at their heads until the job is pushed
+  `JICE_ASSERT(HeldWhileSending_A, sending |-> ctx_valid_i && head_valid_i && !sched_end)
+  `JICE_ASSERT(PushRoom_A, prep_push_o |-> prep_room_i)
   `JICE_ASSERT(BlkClient_A, take |-> blk_ok)
   // The IV stream ends on the last IV block (the one before the length block)
-  `JICE_ASSERT(BlkLast_A, sending && take |-> blk_i.last == (left_q == IvBlkNumWidth'(2)))
-  `JICE_ASSERT(LeftRange_A, sending |-> left_ok)
+  `JICE_ASSERT(BlkLast_A,
+               (state_q == IVH_SEND) && take |-> blk_i.last == (left_q == IvBlkNumWidth'(2)))
+  `JICE_ASSERT(LeftRange_A, (state_q == IVH_SEND) |-> left_ok)
+  // No key material leaves for a job that may not use its context
+  `JICE_ASSERT(
+    NoKeyUnusable_A,
+    prep_push_o && (prep_o.status inside {ST_CTX_ERR, ST_NO_KEY, ST_POLICY}) |-> (prep_key_o == '0))
+  // A slot that was taken leaves no H power behind in the register
+  `JICE_ASSERT(TakenSlotNoH_A, ivh_valid_q && ivh_ready_i && !send |=> ivh_o.h == '0)
 
 endmodule : jice_fmt_ivh

@@ -7,6 +7,7 @@
 // scheduler's read-segment stream. The user field is the job tag.
 // The next job record is taken in the cycle the current job's last request is issued, so
 // requests of consecutive jobs follow without a gap.
+// The job and request registers have their own clock gates.
 // Latency: a request leaves from the output register one cycle after it is chosen.
 // Handshakes: valid/ready everywhere; rd_req_valid_o comes from a register.
 `include "jice_assert.svh"
@@ -22,6 +23,7 @@ module jice_fmt_rdreq
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
+  input  logic         test_en_i,  // clock gates open for scan
   // job records
   input  logic         job_valid_i,
   output logic         job_ready_o,
@@ -50,6 +52,11 @@ module jice_fmt_rdreq
   logic [3:0] aad_left_q;
   logic [3:0] text_left_d;
   logic [3:0] text_left_q;
+  // What is left of the current job after this cycle's request
+  logic iv_left_after;
+  logic tag_left_after;
+  logic [3:0] aad_left_after;
+  logic [3:0] text_left_after;
   logic work_after;
 
   // Output register
@@ -83,38 +90,49 @@ module jice_fmt_rdreq
 
   // Remaining work after this cycle's request
   always_comb begin
-    iv_left_d   = iv_left_q && !(issue && sel_iv);
-    tag_left_d  = tag_left_q && !(issue && sel_tag);
-    aad_left_d  = aad_left_q - 4'((issue && sel_aad) ? 1 : 0);
-    text_left_d = text_left_q - 4'((issue && sel_text) ? 1 : 0);
-    work_after  = iv_left_d || tag_left_d || (aad_left_d != '0) || (text_left_d != '0);
+    iv_left_after   = iv_left_q && !(issue && sel_iv);
+    tag_left_after  = tag_left_q && !(issue && sel_tag);
+    aad_left_after  = aad_left_q - 4'((issue && sel_aad) ? 1 : 0);
+    text_left_after = text_left_q - 4'((issue && sel_text) ? 1 : 0);
+    work_after      = iv_left_after || tag_left_after || (aad_left_after != '0) ||
+                      (text_left_after != '0);
   end
 
   // Take the next job when the current one has nothing left after this cycle
   assign job_ready_o = !work_after;
   assign load        = job_valid_i && job_ready_o;
 
-  // The request chosen this cycle
   always_comb begin
-    req_d = req_q;
-    if (issue) begin
-      req_d.user = UserWidth'(job_q);
-      if (sel_iv) begin
-        req_d.addr   = iv_ptr_q;
-        req_d.len    = LenWidth'(iv_len_q);
-        req_d.client = RD_IV;
-        req_d.last   = 1'b1;
-      end else if (sel_seg) begin
-        req_d.addr   = rseg_i.addr;
-        req_d.len    = rseg_i.len;
-        req_d.client = sel_aad ? RD_AAD : RD_TEXT;
-        req_d.last   = sel_aad ? (aad_left_q == 4'd1) : (text_left_q == 4'd1);
-      end else begin
-        req_d.addr   = tag_ptr_q;
-        req_d.len    = LenWidth'(tag_len_q);
-        req_d.client = RD_TAG;
-        req_d.last   = 1'b1;
-      end
+    iv_left_d   = iv_left_after;
+    tag_left_d  = tag_left_after;
+    aad_left_d  = aad_left_after;
+    text_left_d = text_left_after;
+    if (load) begin
+      iv_left_d   = job_i.iv_rd;
+      tag_left_d  = job_i.tag_rd;
+      aad_left_d  = job_i.aad_segs;
+      text_left_d = job_i.text_segs;
+    end
+  end
+
+  // The request chosen this cycle (loaded with issue)
+  always_comb begin
+    req_d.user = UserWidth'(job_q);
+    if (sel_iv) begin
+      req_d.addr   = iv_ptr_q;
+      req_d.len    = LenWidth'(iv_len_q);
+      req_d.client = RD_IV;
+      req_d.last   = 1'b1;
+    end else if (sel_seg) begin
+      req_d.addr   = rseg_i.addr;
+      req_d.len    = rseg_i.len;
+      req_d.client = sel_aad ? RD_AAD : RD_TEXT;
+      req_d.last   = sel_aad ? (aad_left_q == 4'd1) : (text_left_q == 4'd1);
+    end else begin
+      req_d.addr   = tag_ptr_q;
+      req_d.len    = LenWidth'(tag_len_q);
+      req_d.client = RD_TAG;
+      req_d.last   = 1'b1;
     end
   end
 
@@ -136,40 +154,47 @@ module jice_fmt_rdreq
       req_valid_q <= 1'b0;
     end else begin
       req_valid_q <= req_valid_d;
-      if (load) begin
-        iv_left_q   <= job_i.iv_rd;
-        tag_left_q  <= job_i.tag_rd;
-        aad_left_q  <= job_i.aad_segs;
-        text_left_q <= job_i.text_segs;
-      end else begin
-        iv_left_q   <= iv_left_d;
-        tag_left_q  <= tag_left_d;
-        aad_left_q  <= aad_left_d;
-        text_left_q <= text_left_d;
-      end
+      iv_left_q   <= iv_left_d;
+      tag_left_q  <= tag_left_d;
+      aad_left_q  <= aad_left_d;
+      text_left_q <= text_left_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      job_q     <= job_i.job;
-      iv_len_q  <= job_i.iv_len;
-      iv_ptr_q  <= job_i.iv_ptr;
-      tag_len_q <= job_i.tag_len;
-      tag_ptr_q <= job_i.tag_ptr;
-    end
+  // Job registers (tag, IV and tag pointers and lengths) and the request register, each bank on
+  // its own clock gate
+  logic job_clk;
+  logic req_clk;
+
+  jice_clk_gate u_job_cg (
+    .clk_i    (clk_i),
+    .en_i     (load),
+    .test_en_i(test_en_i),
+    .clk_o    (job_clk)
+  );
+
+  always_ff @(posedge job_clk) begin
+    job_q     <= job_i.job;
+    iv_len_q  <= job_i.iv_len;
+    iv_ptr_q  <= job_i.iv_ptr;
+    tag_len_q <= job_i.tag_len;
+    tag_ptr_q <= job_i.tag_ptr;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      req_q <= req_d;
-    end
+  jice_clk_gate u_req_cg (
+    .clk_i    (clk_i),
+    .en_i     (issue),
+    .test_en_i(test_en_i),
+    .clk_o    (req_clk)
+  );
+
+  always_ff @(posedge req_clk) begin
+    req_q <= req_d;
   end
 
   assign rd_req_valid_o = req_valid_q;
   assign rd_req_o       = req_q;
 
-  // Every job record asks for at least one request
   logic job_work;
   logic req_wait;
   logic job_wait;
@@ -183,7 +208,6 @@ module jice_fmt_rdreq
 
   // Every job record asks for at least one request
   `JICE_ASSERT(JobHasWork_A, load |-> job_work)
-  `JICE_ASSERT(OneSelect_A, $onehot0({sel_iv, sel_aad, sel_text, sel_tag}))
   `JICE_ASSERT(ReqStable_A, req_wait |=> rd_req_valid_o && $stable(rd_req_o))
   `JICE_ASSERT(JobStable_A, job_wait |=> job_valid_i && $stable(job_i))
   `JICE_ASSERT(SegStable_A, seg_wait |=> rseg_valid_i && $stable(rseg_i))

@@ -6,9 +6,14 @@
 // crypto core (rel_i). Between the two the entry holds the job's context number; it has read its
 // context from the cycle after the context store took its context read (read_i) until the
 // release.
-// Tag vector (doc/ctx.rst, "Drain after the write"): busy_tags_o[t] in cycle X is set when tag t
-// read its context before X and was not released before X, and in cycle X - 1 query_all_i was
-// set or the entry's context equalled query_i (a registered compare, per tag).
+// Tag vector (context store specification, section "Drain after the write"): busy_tags_o[t] in
+// cycle X is set when tag t read its context before X and was not released before X, and in
+// cycle X - 1 query_all_i was set or the entry's context equalled query_i (a registered compare,
+// per tag).
+// Latency: a tag released in cycle X can be allocated from X + 1; busy_tags_o answers a query
+// one cycle later.
+// Handshakes: no ready; alloc_i only while free_any_o, read_i once per allocated tag, rel_i
+// only for an allocated tag (assertions).
 `include "jice_assert.svh"
 module jice_fmt_tags
   import jice_cfg_pkg::*;
@@ -115,7 +120,19 @@ module jice_fmt_tags
   assign busy_tags_o = read_q & match_q;
 
   `JICE_ASSERT(AllocFree_A, alloc_i |-> free_any_o)
-  `JICE_ASSERT(AllocOneHot_A, $onehot0(alloc_oh))
+  // An allocation takes exactly the offered free tag, a release frees exactly its own: the free
+  // count moves by one per event
+  `JICE_ASSERT(AllocTagFree_A, alloc_i |-> free_q[alloc_tag_o])
+  `JICE_ASSERT(AllocTaken_A, alloc_i |=> !free_q[$past(alloc_tag_o)])
+`ifndef JICE_NO_ASSERT
+  int free_cnt;
+  int free_step;
+
+  assign free_cnt  = $countones(free_q);
+  assign free_step = int'(rel_i) - int'(alloc_i);
+
+  `JICE_ASSERT(FreeCount_A, ##1 free_cnt == $past(free_cnt + free_step))
+`endif
   `JICE_ASSERT(ReleaseAllocated_A, rel_i |-> !free_q[rel_tag_i])
   // A job reads its context once, after its allocation and before its release
   `JICE_ASSERT(ReadAllocated_A, read_i |-> !free_q[read_tag_i] && !read_q[read_tag_i])

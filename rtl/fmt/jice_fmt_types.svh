@@ -12,6 +12,12 @@
 // fmt_rdjob_t, job record of the read-request sequencer: job tag, iv_rd (IV longer than the
 //   inline field: read it at iv_ptr), segment counts, tag_rd (decryption: read the expected tag
 //   at tag_ptr).
+// fmt_prep_t, job record from the IV-hash sequencer to the item generator: job tag, verify, tag
+//   length, the job's status (scheduler status, or the context's and the IV read's), detail,
+//   sched_end (one END item), hashed (J0 is the IV hash, in the J0 queue), the 96-bit IV block,
+//   AAD and text lengths and block counts.
+// fmt_key_t, key material of a prepared job: key size, key and H powers (all zero when the job
+//   may not use its context).
 `ifndef JICE_FMT_TYPES_SVH
 `define JICE_FMT_TYPES_SVH
 
@@ -40,6 +46,27 @@
     logic tag_rd; \
     logic [4:0] tag_len; \
     logic [AddrWidth-1:0] tag_ptr; \
+  }
+
+`define JICE_FMT_PREP_T(Cfg) struct packed { \
+    logic [jice_job_tag_width(Cfg)-1:0] job; \
+    logic verify; \
+    logic [4:0] tag_len; \
+    jice_status_e status; \
+    jice_mal_e detail; \
+    logic sched_end; \
+    logic hashed; \
+    logic [127:0] iv_blk; \
+    logic [LenWidth-1:0] aad_len; \
+    logic [LenWidth-1:0] text_len; \
+    logic [BlkNumWidth-1:0] aad_blks; \
+    logic [BlkNumWidth-1:0] text_blks; \
+  }
+
+`define JICE_FMT_KEY_T(Cfg) struct packed { \
+    jice_key_size_e key_size; \
+    logic [255:0] key; \
+    logic [(Cfg).GhashLanes-1:0][127:0] hpow; \
   }
 
 `endif
