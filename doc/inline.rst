@@ -86,6 +86,18 @@ The check and the update are one read-modify-write at the end of the frame, afte
 compare, in frame order, so frames of one context back to back see each other's updates. The
 result sets REPLAY_FAIL on the frame's last beat.
 
+Rekey with frames in flight. A frame is checked against the state of the security association
+it was received on (IEEE 802.1AE): a validated frame whose start read the context before an
+install or zeroize one of that context wrote it (so it was decrypted and its ICV checked with
+the old key) and whose frame end comes after the write is checked against the old key's receive
+state, and only that state is updated by it. The context store keeps that state (next PN and
+window, taken from the PN word the write replaces) from the write until the last such frame has
+ended, and the key-load response waits for those frame ends; the new key's state starts at the
+install's initial PN and is moved only by frames that started after the write. A frame in
+flight across a zeroize all fails its replay check (REPLAY_FAIL) and updates nothing: the store
+keeps no state of the erased contexts. A frame end that reads a PN word with an uncorrectable
+ECC error fails (REPLAY_FAIL) and writes nothing (``ctx.rst``, section "ECC").
+
 Errors
 ======
 
@@ -94,7 +106,9 @@ Start errors are known from the sideband and the context before any data is proc
 * MALFORMED: MODE = 3, CONF_OFFSET nonzero outside INL_CONF_OFS, AAD_LEN below 20 or above 64,
   CTX not below NumContexts, reserved bits set.
 * NO_KEY: the context holds no key. POLICY_FAIL: the context's usage policy forbids inline frames
-  or this direction. PN_EXHAUST (protect). CTX_ERR: uncorrectable context-word error.
+  or this direction. PN_EXHAUST (protect). CTX_ERR: uncorrectable context-word error (the store's
+  ``ctx_err`` flag or the record's ``ecc_error``; the port takes either as the error, so a record
+  read with an error never gives its key, H powers or SCI to an item).
 
 End errors are known at the last beat: MALFORMED when the frame is shorter than AAD_LEN (protect)
 or AAD_LEN + 16 (validate), or longer than 16,383 bytes; ICV_FAIL; REPLAY_FAIL.
@@ -114,6 +128,12 @@ nothing left and leaves as one null beat (``tkeep`` all zero, ``tlast``, its fla
 beat with no byte; a validated frame with ICV_FAIL or REPLAY_FAIL has already sent its decrypted
 bytes, flagged on the last beat, as a MAC receive path expects: the receiver drops flagged
 frames. The next frame is never affected.
+
+A frame refused by the policy (POLICY_FAIL) or by a context error (CTX_ERR) is forwarded: it
+leaves in its place in the frame order, with the ingress length, every byte zero and its flag,
+so the MAC drops it; the port never drops a frame itself. It sends no item to the crypto core,
+no frame end to the store and no replay update, and the frames before and after it (of its
+context or of others) pass as if it were not there.
 
 Egress
 ======
@@ -171,9 +191,10 @@ of 17 bytes, for example). The first beat must therefore leave 1 + 2 + 64 + 1 = 
 (EgressDelay, section "Microarchitecture"), at 4 + 68 = 72 cycles: the target, with no cycle to
 spare. The ICV leaves in the beat of the last payload byte or the next one. ``make perf``
 (``top_perf``) measures both targets in ``jice_top``, idle and under AES-256 look-aside
-saturation: 72 and 72 cycles to the first egress beat (76 for a validated frame), the ICV 1 cycle
-after the last payload beat. The unit test (``dv/unit/inline``) runs with a crypto-core stand-in
-of the same latencies.
+saturation: 72 and 72 cycles to the first egress beat (76 for a validated frame, measured with
+the earlier EndRspLatency of 2; the unit test measures 78 with 4, ``make perf`` was not rerun),
+the ICV 1 cycle after the last payload beat. The unit test (``dv/unit/inline``) runs with a
+crypto-core stand-in of the same latencies.
 
 Body-controller (64-bit, iterative AES): the same function; a frame leaves once it is whole and
 its result is in (or once it fills the egress buffer), so its latency grows with its length
@@ -188,10 +209,11 @@ Module             Function
 =================  ============================================================================
 jice_inl           The port: instances below, the context-response handshake shared by the
                    ingress and the assembler, ``inl_busy_o``.
-jice_inl_ingress   Intake FIFO, credits of the egress buffer and of frames, sideband checks,
-                   context request, start errors, PN insertion, zeroing, ICV strip, frame byte
+jice_inl_ingress   Head stage: start errors, PN insertion, zeroing, ICV strip, frame byte
                    count and end errors; data beats to the assembler and the egress, frame
-                   records, PN threshold event.
+                   records, PN threshold event; holds ``jice_inl_intake``.
+jice_inl_intake    Intake FIFO, credits of the egress buffer and of frames, sideband checks,
+                   context request FIFO.
 jice_inl_asm       Block assembler: AAD and text bytes into 128-bit blocks (block order, zero
                    padded), J0, counter blocks (inc32), the length block, the TAG item, the
                    items and H powers for the crypto core.
@@ -206,8 +228,10 @@ jice_inl_pkg       Limits of the frame format, the context-store records, the re
                    the modules, the latency and size functions of a configuration.
 =================  ============================================================================
 
-``jice_inl_types.svh`` declares the one record whose width follows the configuration, the data
-beat ``jice_inl_beat_t`` (``DataWidth`` data bits, byte count, last, MALFORMED).
+``jice_inl_types.svh`` declares the records whose width follows the configuration: the data beat
+``jice_inl_beat_t`` (``DataWidth`` data bits, byte count, last, MALFORMED) and the intake FIFO
+entry ``jice_inl_intake_t`` (the beat as taken from the port, first-beat flag, sideband word and
+its MALFORMED check).
 
 Interfaces
 ==========
@@ -221,6 +245,17 @@ Inline port to context store (``jice_ctx``; the inline port has priority on the 
   the policy); the port applies their precedence (above). One request per frame, responses in
   request order. The replay window is not part of the response: the replay check is the store's
   frame-end read-modify-write, and the port never needs the window.
+* Frames in flight (the drain of an install or zeroize, ``ctx.rst``, section "Drain after the
+  write"): the port has no drain port of its own. Every frame whose start response has no start
+  error (a frame with crypto work, the only ones that receive a key) gives exactly one frame
+  result of the crypto core on ``inl_res``, in frame order; the store counts these frames per
+  context from its own start responses and retires each at the core's result handshake
+  (``inl_res_done_i`` of ``jice_ctx``, which ``jice_top`` connects to ``inl_res_valid_i`` and
+  ``inl_res_ready_o`` of the port). A key-load write of context C therefore waits only for the
+  frames of C that took the old key; the other contexts' frames keep flowing. A frame's items all
+  carry the key of its own start response (taken with its J0 item into ``key_q``), so a frame
+  that started before the write finishes with the old key and one that started after it uses the
+  new key: no frame mixes keys.
 * Frame end (validate; valid/ready request ``{ctx, pn, ok}``, valid/ready response
   ``{replay_ok}``): the replay read-modify-write; ``ok`` = ICV matched and no other error, the
   only case that updates the state. Responses in request order. Every validated frame that
@@ -273,10 +308,14 @@ Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
   is high, so that a frame's J0 item does not wait for the gate to open (one cycle after an idle
   period).
 * Latencies the egress hold assumes (fixed-latency AES): an output block LA + 1 cycles after its
-  TEXT item was taken, a frame result LA + q + L + 1 cycles after its LEN item (at least LA + 2
+  TEXT item was taken, a frame result LA + q + L cycles after its LEN item (at least LA + 2
   after a TAG item), where LA is ``jice_aes_latency`` of ``jice_aes_pkg``; the frame end response
-  ``EndRspLatency`` cycles (a parameter of ``jice_inl``, 2) after the store took the request. A
-  slower answer only makes the egress pause inside a frame; a faster one shortens nothing.
+  ``EndRspLatency`` cycles (a parameter of ``jice_inl``, 4) after the port offered the request:
+  the store's read-modify-write answers 2 cycles after it takes a request, and it takes none in
+  a cycle with a frame start or a PN write of an earlier operation, which can hold a request for
+  two cycles (``ctx.rst``, "Inline frame start and frame end"). With 2, three validated frames
+  of the top-level vector test paused for one cycle; with 4 none does. A slower answer
+  only makes the egress pause inside a frame; a faster one shortens nothing.
   The port always takes ``inl_oblk`` (its text buffer has room by construction); it takes
   ``inl_res`` while its four-entry result FIFO has room, which only fails under egress
   backpressure (the core then holds the inline results and stops inline items, never the
@@ -317,9 +356,13 @@ Microarchitecture
                      crypto core --------------------------------------------->+  |   inl_res
                                                                    m_axis   ctx end req / rsp
 
-Ingress (``jice_inl_ingress``)
-  A beat is taken (``s_axis_tready_o``, from registers only) when the intake FIFO has room, a credit
-  of the egress buffer is left and, on a first beat, a frame credit and room in the request FIFO. So
+Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
+  The intake (credits, sideband check, request FIFO, intake FIFO) is the module
+  ``jice_inl_intake``; the head stage is the rest of ``jice_inl_ingress``. The two are joined by
+  the intake FIFO's output handshake and the credit return of the ICV strip, without a register
+  between them. A beat is taken (``s_axis_tready_o``, from registers only) when the intake FIFO
+  has room, a credit of the egress buffer is left and, on a first beat, a frame credit and room
+  in the request FIFO. So
   every beat behind the intake has its egress entry and every frame its records. The sideband check
   (MALFORMED) is made on the port; a frame that passes sends ``{ctx, dir}`` through the two-entry
   request FIFO (a register toward the store). The head stage takes one beat per cycle from the
@@ -390,7 +433,7 @@ Egress (``jice_inl_egress``)
 
 EgressDelay
   Cycles from the J0 item taken by the core to the first egress beat on the port, with
-  R = ``inl_res_latency`` = LA + q + L + 1 (the frame result after LEN):
+  R = ``inl_res_latency`` = LA + q + L (the frame result after LEN):
 
   * protect: R + 4. The LEN item follows J0 by 1 + ceil(A/16) + ceil(T/16) cycles at 128 bits
     (items are one per cycle and never wait for beats, as the intake runs ahead); at 64 bits by
@@ -407,7 +450,7 @@ EgressDelay
 =====================  ===============  ===============  ===============================
 Size                   zonal-gateway    body-controller  mid (128-bit, iterative AES-128)
 =====================  ===============  ===============  ===============================
-EgressDelay P / V      68 / 71          (whole frame)    (whole frame)
+EgressDelay P / V      68 / 73          (whole frame)    (whole frame)
 BufDepth (beats)       128              128              64
 beat buffer bits       128 x 135        128 x 70         64 x 135
 text buffer bits       128 x 129        128 x 129        64 x 129
@@ -443,6 +486,22 @@ path with port delays +535 ps (``inl_res_valid_i`` through the result bypass); 5
 The run used a copy of the flow settings in the build folder (``syn/run_synth`` has no inline
 unit yet); it is not part of ``make synth``.
 
+Clock gates: every register bank of 64 bits or more whose enable is a valid or a load
+condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) instead of an
+enable multiplexer; its enable is the load condition, from registers and the handshakes of the
+cycle. Banks: the intake FIFO entries (``jice_gated_fifo``, one gate per entry), the frame header
+(``f_pn_q``, ``f_ctx_q``, ``f_aad_len_q``, ``f_hdr_q``), the held beats of the ICV strip
+(``st_data_q``) and, at 64 bits, the drain beat in the ingress; the window ``win_q``, the received
+ICV ``icv_q``, the frame header (``frm_pn_q``, ``frm_dir_q``, ``frm_has_text_q``), the tail
+(``tail_len_blk_q``, ``tail_icv_q``), the key (``key_q``), the H powers (``hpow_q``), the counter
+(``ctr_q``) and both entries of the item register (``jice_gated_spill_reg``) in the assembler;
+the tail FIFO entries, the frame end request ``req_q`` and the result FIFO entries in the result
+stage; the last text block
+``cblk_q``, the ICV bytes still to send ``icv_rem_q`` and the output FIFO entries in the egress.
+The egress and text buffers are ``jice_ram_2p`` arrays behind ``jice_ram_fifo`` and stay there;
+narrow control registers stay on ``clk_i``. ``test_en_i`` opens every gate for scan. No gate adds
+a cycle: each bank loads in the same cycle as before.
+
 Checks: concurrent assertions on every handshake (inputs and outputs stable while valid and not
 ready), on the MAC's tkeep contract, on the beat and frame credits (taken only with a credit,
 never above the depth), on the room of every FIFO written without a ready (egress buffer, text
@@ -451,6 +510,53 @@ buffer, frame, tail, result and answer FIFOs), on the one-hot item select, on th
 a consumed beat, pointer range), on the result order (a result only with its tail record, an
 answer only for a request), on the text blocks (none after a frame's last one, the last one
 taken by the frame's last beat) and on the hold counts.
+
+Key material
+============
+
+The port holds key, H and SCI material only in the assembler (``jice_inl_asm``, instance
+``u_asm`` of ``jice_inl``):
+
+=============================  ================================================================
+Register                       Contents
+=============================  ================================================================
+``key_q``, ``key_size_q``      the key of the frame being assembled, loaded from the context
+                               response with the J0 item and put on every later item of the
+                               frame
+``ctr_q``                      the counter, SCI || PN || counter, loaded with J0 (the SCI of the
+                               response) and incremented (inc32) by each TEXT item
+``hpow_q``                     the frame's H powers, loaded with J0 and offered to the core
+                               until it takes them (``hpow_valid_q``)
+``u_out.a_data_q``,            the two entries of the item register (``jice_gated_spill_reg``):
+``u_out.b_data_q``             every item carries its frame's key and counter in ``aes_op``
+=============================  ================================================================
+
+No other register of the port holds key, H or SCI bits: the ingress, the result stage and the
+egress see frame bytes, the PN, the context number and the ICV; the context response is read at
+the store's output and not copied (the J0 item takes its key and SCI from it into the item
+register, ``key_q`` and ``ctr_q``).
+
+On ``key_purge_i``, the context store's one-cycle pulse at the end of every zeroize and install
+(after the drain of the frames of that context that read the old word, before the key-load
+response), the assembler clears in the same cycle:
+
+* ``key_q``, ``key_size_q`` and ``ctr_q``, unless a frame still emits items with them (its J0
+  has left and its data is not done, or its LEN and TAG wait);
+* ``hpow_q``, unless the H powers wait for the core (``hpow_valid_q``);
+* each entry of the item register that holds no item after that cycle.
+
+A register that is left holds the work of a frame in flight: the drain has ended every frame of
+the operation's context that read the old word before the pulse, so that frame is of another
+context or read its context after the store's write; it is not the erased key, and the next
+frame's J0 overwrites it. Assertions: ``PurgeIdle_A`` (a purge in an assembler without a frame,
+tail, item or H powers leaves ``key_q``, ``key_size_q``, ``ctr_q`` and ``hpow_q`` zero),
+``PurgeKeepsFrame_A`` (a purge never changes the key or the SCI of a frame that emits items),
+``ClearA_A`` and ``ClearB_A`` (``jice_gated_spill_reg``, the empty entries). The unit test probes
+the registers (hierarchical references ``u_dut.u_asm.key_q``, ``u_dut.u_asm.hpow_q``,
+``u_dut.u_asm.ctr_q`` and the ``aes_op.key`` and ``aes_op.ctr`` fields of
+``u_dut.u_asm.u_out.a_data_q`` and ``b_data_q``): purge pulses at random under all traffic must
+leave every frame intact, and in an idle port, with the last frame's key, SCI and H powers in
+the registers (checked first), one pulse must zero all of them.
 
 What was run
 ============
@@ -462,7 +568,7 @@ contexts with key, H powers, SCI, policy, replay window and both next PNs; the s
 read-modify-writes as specified; optional request stalls and extra answer delays) and a crypto
 core (AES and GHASH of the reference model classes; the item contract checked item by item,
 including J0, counters, key, byte counts, flags, the length block and the H powers; an output
-block LA + 1 and a result LA + q + L + 1 cycles after their items, LA = 56 at zonal-gateway, 64
+block LA + 1 and a result LA + q + L cycles after their items, LA = 56 at zonal-gateway, 64
 at body-controller and 44 at mid, the latter two with at most 4 items per LA window as an
 iterative AES; random input stalls; the clock-gate cycle after an idle period). Expected egress
 frames come from the testbench's own frame transform (GCM of the reference model over the AAD
@@ -479,18 +585,55 @@ MALFORMED frames that must not move the replay state), forged frames (ICV, text,
 SecTAG PN byte flipped, sideband PN different), replayed frames (same PN, below the window,
 PN 0), frames of one context back to back, jumbo frames of 9,216 bytes, random traffic (1,500
 frames at zonal-gateway) with ingress gaps, egress backpressure and stand-in stalls, long egress
-backpressure (3,000 cycles), reset under traffic. The context-store stand-in gives its flags
-without precedence (POLICY_FAIL from the policy bits also on a context without a key, PN_EXHAUST
-also with a context error), so the port's precedence is checked. Results: PASS at all three
-configurations: zonal-gateway 7,456 frames in 165,299 cycles, body-controller 6,730 frames in
-1,570,985 cycles, mid 4,805 frames in 857,362 cycles; first ingress beat to first egress beat 73
-cycles (protect) and 77 (validate) at zonal-gateway, the last ICV byte one beat after the last
-payload byte (two at 64 bits). These figures were measured with a frame result LA + q + L + 1
-cycles after LEN; with the crypto core's LA + q + L the hold is one cycle shorter (EgressDelay
-68 / 71) and ``make perf`` measures 72 and 76 cycles; the unit test passes with that latency.
+backpressure (3,000 cycles), reset under traffic, rekey with frames in flight, policy and context
+errors among traffic, key purge (section "Key material": pulses at random in five of every
+thousand cycles through every phase, one in five cycles over 200 short frames under core stalls,
+then the check in an idle port). The context-store stand-in gives its flags without precedence
+(POLICY_FAIL from the policy bits also on a context without a key, PN_EXHAUST also with a context
+error), so the port's precedence is checked; with a context error it leaves the key and H powers
+in the record (the store zeroes them), so a frame that used them would reach the core stand-in.
 
-Planted faults, each on a copy of ``rtl/inline`` against this test at zonal-gateway or
-body-controller (build folder only, not a project target): 34 one-line faults in the six
+* Rekey with frames in flight: eight key-load writes (six installs, two zeroizes, each followed
+  by an install), alternately on contexts with replay windows 100 and 32, each issued once the
+  stand-in has answered the frame start of the last of six to seven long frames of the context
+  (validated and protected, 300 to 1,500 bytes, among validated frames of another context). The
+  stand-in marks the validated frames of the context past their start and serves their frame
+  ends from the replaced receive state, as ``ctx.rst`` specifies. The new initial PN is far above
+  or far below the old state, so the frames in flight pass (or, below the old window, fail) only
+  against the old state; the frames after the write use the new key (the core stand-in checks the
+  key of every item of every frame), a PN below the new window or a PN of the old key is
+  REPLAY_FAIL, and after a zeroize the frames get NO_KEY. The phase fails if no frame of the
+  context was in the port at a write or no frame end used a replaced state.
+* Policy and context errors among traffic: 240 frames, about a third of them on contexts that
+  forbid inline frames, protect or validate, or with a context error (with a key and without),
+  back to back with good frames of every mode; the context error of the keyed context comes in
+  the record's ``ecc_error`` alone, without the flag. Every refused frame leaves zeroed with its
+  flag and the frames around it are unchanged.
+
+Results (``dv/bin/run_test``, this RTL): PASS at all four builds: ``dv/unit/inline``
+(zonal-gateway) 8,083 frames out in 180,113 cycles, 1,557 purge pulses, 22 frames of the context
+in the port at the eight key-load writes, 13 frame ends served by a replaced state;
+``dv/unit/inline_bc`` 7,361 frames in 1,773,241 cycles (15,128 pulses; 10 and 8);
+``dv/unit/inline_mid`` 5,433 frames in 976,708 cycles (8,811; 10 and 8); ``dv/unit/inline_macro``
+(zonal-gateway with ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS``: the platform macro and ICG
+cell models, 44 ICG instances in the port) 7,083 frames in 131,099 cycles (1,306; 22 and 12).
+First ingress beat to first egress beat at zonal-gateway 72 cycles (protect, target 72) and 78
+(validate, EndRspLatency 4), the last ICV byte one beat after the last payload byte (target 16),
+with the core stand-in's frame result at LA + q + L.
+
+Planted faults on this RTL, each on a copy of the tree in the build folder, against
+``dv/unit/inline`` at zonal-gateway, all caught: the counter (SCI) never cleared by a purge
+("purge: ctr_q (SCI) not cleared"); the key never cleared, with ``PurgeIdle_A`` removed (the idle
+check reports ``key_q`` and ``ctr_q``); the key cleared by a purge while a frame's LEN and TAG
+wait (the core stand-in reports a LEN item whose key differs from the frame's J0 key; caught only
+once the purges under core stalls were added); the record's ``ecc_error`` ignored (``J0Rsp_A``
+fires; with ``J0Rsp_A`` and ``J0EccError_A`` removed, the core stand-in reports J0 items of
+frames that must send none); and, in the testbench, a context-store stand-in that serves the
+frames in flight from the new receive state (the rekey phase reports their REPLAY_FAIL flags).
+
+Planted faults on the earlier RTL (before the intake split, the clock gates and the key purge),
+each on a copy of ``rtl/inline`` against this test at zonal-gateway or body-controller (build
+folder only, not a project target): 34 one-line faults in the six
 modules (PN byte order, ICV and text offsets, tkeep of the ICV beat, credit returns, the strip
 window and its short-frame cases, the hold one cycle short in each direction, the release rule,
 start-error precedence, the MALFORMED and replay rules, the frame end of every validated frame,
@@ -503,7 +646,14 @@ context without a key; the stand-in's raw POLICY_FAIL and PN_EXHAUST flags; MALF
 frames with PN 0; a release term that a frame's result already implies (removed, now an
 assertion). The credit-leak fault was caught only by the cycle limit.
 
-Top level (``make test``): ``top_inline_vectors``, ``top_inline_replay``, ``top_inline_errors``
-and ``top_inline_random`` at zonal-gateway and body-controller, with the real context store and
-crypto core, pass (see ``testplan.rst``). Not run: formal proofs of the port's control blocks,
-a coverage run after the inline random test passed.
+Top level, with the real context store and crypto core (``dv/bin/run_test`` on each folder, this
+RTL): ``top_inline_vectors`` (326 of 326 vector cases), ``top_inline_replay``,
+``top_inline_errors`` and ``top_inline_random`` at zonal-gateway, and the same four with
+``_bc`` at body-controller, pass; ``top_inline_errors_bc``, ``top_inline_vectors_bc`` ran before
+EndRspLatency became 4, which changes nothing at body-controller (no EgressDelay there).
+``top_inline_replay`` also installs and zeroizes a context while its frames are in the port,
+among frames of another context (test header): the frames in flight are checked against the old
+receive state and the frames after the write against the new one; on a copy of the context store
+whose key-load writes mark no frame, the test fails (a frame in flight leaves without its
+REPLAY_FAIL). Not run: formal proofs of the port's control blocks, ``make perf`` and a coverage
+run on this RTL.

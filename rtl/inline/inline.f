@@ -1,6 +1,7 @@
 +incdir+rtl/inline
 rtl/inline/jice_inl_pkg.sv
 rtl/inline/jice_inl_hold.sv
+rtl/inline/jice_inl_intake.sv
 rtl/inline/jice_inl_ingress.sv
 rtl/inline/jice_inl_asm.sv
 rtl/inline/jice_inl_result.sv

@@ -1,15 +1,17 @@
 // Inline stream port: MACsec frame protection and validation between an AXI4-Stream ingress and
-// egress (doc/inline.rst), with the context store and the crypto core beside it.
+// egress ("Inline stream port"), with the context store and the crypto core beside it.
 //
 // jice_inl_ingress takes the frames (credits of the egress buffer and frame records), asks the
 // context store for each frame's context and PN, writes the PN, strips a received ICV and hands
 // the data beats to jice_inl_asm (items for the core) and jice_inl_egress (frame buffer). The
 // core's text blocks and frame results return to the egress, through jice_inl_result for the
 // replay read-modify-write of validated frames. Frames leave in ingress order.
-// Latency (zonal-gateway, AES-256 bound LA = 56, q = L = 4, frame result LA + q + L + 1 after
-// LEN): first ingress beat -> J0 item 4 cycles; J0 taken -> first egress beat ProtectDelay = 69
-// (protect) or ValidateDelay = 72 cycles (validate, EndRspLatency = 2); the ICV leaves with the
+// Latency (zonal-gateway, AES-256 bound LA = 56, q = L = 4, frame result LA + q + L after LEN):
+// first ingress beat -> J0 item 4 cycles; J0 taken -> first egress beat ProtectDelay = 68
+// (protect) or ValidateDelay = 73 cycles (validate, EndRspLatency = 4); the ICV leaves with the
 // last payload beat or on the next cycle. inl_busy_o keeps the core's clock gate open.
+// key_purge_i (end of a zeroize or install) clears the assembler's key and H registers that hold
+// no frame's work.
 // Handshakes: valid/ready everywhere; a context response is taken one cycle after the ingress
 // (start error) or the assembler (J0) used it.
 `include "jice_assert.svh"
@@ -21,9 +23,11 @@ module jice_inl
   import jice_inl_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
-  // Cycles from a frame end request taken by the context store to its response (a property of
-  // jice_ctx that the validate hold assumes; a slower store only makes the egress pause)
-  parameter int unsigned EndRspLatency = 2,
+  // Cycles from a frame end request offered to the context store to its response, as the
+  // validate hold assumes: the store's read-modify-write (2) and up to 2 cycles in which it takes
+  // no request (behind a frame start and the PN write of an earlier operation, jice_ctx); a
+  // slower store only makes the egress pause
+  parameter int unsigned EndRspLatency = 4,
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
   localparam type jice_hpow_t = `JICE_HPOW_T(Cfg),
   localparam type jice_jres_t = `JICE_JRES_T(Cfg),
@@ -34,6 +38,9 @@ module jice_inl
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  input  logic                 test_en_i,  // opens the clock gates for scan
+  // context store: end of a zeroize or install; the key and H registers without work clear
+  input  logic                 key_purge_i,
   // AXI4-Stream ingress from the MAC; tuser is the sideband word on the first beat of a frame
   input  logic                 s_axis_tvalid_i,
   output logic                 s_axis_tready_o,
@@ -140,6 +147,7 @@ module jice_inl
   ) u_ingress (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .test_en_i        (test_en_i),
     .s_axis_tvalid_i  (s_axis_tvalid_i),
     .s_axis_tready_o  (s_axis_tready_o),
     .s_axis_tdata_i   (s_axis_tdata_i),
@@ -152,6 +160,7 @@ module jice_inl
     .start_rsp_valid_i(ctx_start_rsp_valid_i),
     .start_rsp_pop_o  (start_rsp_pop),
     .start_rsp_i      (ctx_start_rsp_i),
+    .start_rsp_ecc_i  (ctx_start_rsp_ctx_i.ecc_error),
     .start_rsp_taken_i(start_rsp_take),
     .start_rsp_done_i (rsp_pop_q),
     .asm_valid_o      (asm_valid),
@@ -193,6 +202,8 @@ module jice_inl
   ) u_asm (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
+    .key_purge_i (key_purge_i),
     .beat_valid_i(asm_valid),
     .beat_ready_o(asm_ready),
     .beat_i      (asm_beat),
@@ -221,6 +232,7 @@ module jice_inl
   ) u_result (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .test_en_i      (test_en_i),
     .tail_push_i    (tail_push),
     .tail_i         (tail),
     .res_valid_i    (inl_res_valid_i),
@@ -247,6 +259,7 @@ module jice_inl
   ) u_egress (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .test_en_i        (test_en_i),
     .ebuf_push_i      (ebuf_push),
     .ebuf_beat_i      (ebuf_beat),
     .efrm_push_i      (efrm_push),

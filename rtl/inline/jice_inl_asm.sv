@@ -12,6 +12,9 @@
 // ICV. The next frame's first beat may enter while the LEN and TAG of the previous one wait.
 // Latency: J0 leaves one cycle after the frame's first beat is offered (when the previous frame
 // is done); a block one cycle after the beat that completes it entered the window.
+// Key material: key_q, ctr_q (SCI || PN || counter) and hpow_q (the frame's key and H powers) and
+// the two item register entries (key and counter of each item) are zeroed on key_purge_i where no
+// frame holds them.
 // Handshakes: valid/ready on the beats, items and H powers; the item of a hash's first block
 // is offered only after the frame's H powers were taken.
 `include "jice_assert.svh"
@@ -32,6 +35,9 @@ module jice_inl_asm
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
+  input  logic                test_en_i,  // opens the clock gates for scan
+  // end of a zeroize or install: clear the key and H registers that hold no frame's work
+  input  logic                key_purge_i,
   // data beats of frames with crypto work
   input  logic                beat_valid_i,
   output logic                beat_ready_o,
@@ -121,6 +127,7 @@ module jice_inl_asm
   jice_key_size_e          key_size_q;
   logic [127:0]            ctr_q;
   logic [127:0]            ctr_d;
+  logic                    ctr_clear;  // key purge: the counter (SCI) clears with the key
   // H powers
   jice_hpow_t              hpow_q;
   logic                    hpow_valid_q;
@@ -248,6 +255,9 @@ module jice_inl_asm
       ctr_d = {rsp_sci_i, j0_pn, 32'h0000_0001};
     end else if (sel_data && text_phase_q) begin
       ctr_d = {ctr_q[127:32], ctr_q[31:0] + 32'd1};
+    end else if (ctr_clear) begin
+      // key purge: the SCI leaves with the key
+      ctr_d = '0;
     end
   end
 
@@ -389,63 +399,147 @@ module jice_inl_asm
     end
   end
 
-  // Datapath registers
-  always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      win_q <= win_d;
-    end
+  // Datapath registers, each bank clocked only when it loads (or, for the key and the H powers,
+  // when a purge clears it)
+  logic win_clk;
+  logic icv_en;
+  logic icv_clk;
+  logic tail_clk;
+  logic ctr_en;
+  logic ctr_clk;
+
+  jice_clk_gate u_win_cg (
+    .clk_i    (clk_i),
+    .en_i     (beat_take),
+    .test_en_i(test_en_i),
+    .clk_o    (win_clk)
+  );
+
+  always_ff @(posedge win_clk) begin
+    win_q <= win_d;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_take && beat_i.last) begin
-      icv_q <= icv_i;
-    end
+  assign icv_en = beat_take && beat_i.last;
+
+  jice_clk_gate u_icv_cg (
+    .clk_i    (clk_i),
+    .en_i     (icv_en),
+    .test_en_i(test_en_i),
+    .clk_o    (icv_clk)
+  );
+
+  always_ff @(posedge icv_clk) begin
+    icv_q <= icv_i;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (first_take) begin
-      frm_dir_q      <= hdr_i.dir;
-      frm_has_text_q <= hdr_i.has_text;
-      frm_pn_q       <= hdr_i.pn;
-    end
+  // Header of the frame in the window (34 bits), loaded with its first beat
+  logic frm_clk;
+
+  jice_clk_gate u_frm_cg (
+    .clk_i    (clk_i),
+    .en_i     (first_take),
+    .test_en_i(test_en_i),
+    .clk_o    (frm_clk)
+  );
+
+  always_ff @(posedge frm_clk) begin
+    frm_dir_q      <= hdr_i.dir;
+    frm_has_text_q <= hdr_i.has_text;
+    frm_pn_q       <= hdr_i.pn;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (tail_load) begin
-      tail_first_q   <= tail_first_in;
-      tail_dir_q     <= frm_dir_q;
-      tail_len_blk_q <= tail_len_blk_in;
-      tail_icv_q     <= icv_q;
-    end
+  jice_clk_gate u_tail_cg (
+    .clk_i    (clk_i),
+    .en_i     (tail_load),
+    .test_en_i(test_en_i),
+    .clk_o    (tail_clk)
+  );
+
+  always_ff @(posedge tail_clk) begin
+    tail_first_q   <= tail_first_in;
+    tail_dir_q     <= frm_dir_q;
+    tail_len_blk_q <= tail_len_blk_in;
+    tail_icv_q     <= icv_q;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (emit_j0) begin
-      key_q      <= ctx_i.key;
-      key_size_q <= ctx_i.key_size;
-      hpow_q     <= ctx_i.hpow;
-    end
+  // Key, counter (it holds the SCI) and H powers: loaded with J0. A purge clears the key and the
+  // counter unless a frame still emits items with them (after its J0, or its LEN and TAG
+  // waiting), and the H powers unless they wait for the core; a register of a frame in flight
+  // belongs to another context than the purged one (installs and zeroizes wait for the
+  // context's frames) and is overwritten by the next J0.
+  logic           key_hold;
+  logic           key_clear;
+  logic           key_en;
+  logic           key_clk;
+  logic [255:0]   key_d;
+  jice_key_size_e key_size_d;
+  logic           hpow_clear;
+  logic           hpow_en;
+  logic           hpow_clk;
+  jice_hpow_t     hpow_d;
+
+  assign key_hold   = (frm_busy_q && !j0_pend_q) || tail_busy;
+  assign key_clear  = key_purge_i && !key_hold && !emit_j0;
+  assign key_en     = emit_j0 || key_clear;
+  assign key_d      = emit_j0 ? ctx_i.key : '0;
+  assign key_size_d = emit_j0 ? ctx_i.key_size : jice_key_size_e'('0);
+  assign hpow_clear = key_purge_i && !hpow_valid_q && !emit_j0;
+  assign hpow_en    = emit_j0 || hpow_clear;
+  assign hpow_d     = emit_j0 ? ctx_i.hpow : '0;
+
+  jice_clk_gate u_key_cg (
+    .clk_i    (clk_i),
+    .en_i     (key_en),
+    .test_en_i(test_en_i),
+    .clk_o    (key_clk)
+  );
+
+  always_ff @(posedge key_clk) begin
+    key_q      <= key_d;
+    key_size_q <= key_size_d;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (emit_j0 || (emit_data && text_phase_q)) begin
-      ctr_q <= ctr_d;
-    end
+  jice_clk_gate u_hpow_cg (
+    .clk_i    (clk_i),
+    .en_i     (hpow_en),
+    .test_en_i(test_en_i),
+    .clk_o    (hpow_clk)
+  );
+
+  always_ff @(posedge hpow_clk) begin
+    hpow_q <= hpow_d;
+  end
+
+  assign ctr_clear = key_clear;
+  assign ctr_en    = emit_j0 || (emit_data && text_phase_q) || ctr_clear;
+
+  jice_clk_gate u_ctr_cg (
+    .clk_i    (clk_i),
+    .en_i     (ctr_en),
+    .test_en_i(test_en_i),
+    .clk_o    (ctr_clk)
+  );
+
+  always_ff @(posedge ctr_clk) begin
+    ctr_q <= ctr_d;
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Output registers: the items through a spill register (ready from a register)
+  // Output registers: the items through a spill register (ready from a register), one clock
+  // gate per entry; a purge clears the entries that hold no item (their key fields)
   // -----------------------------------------------------------------------------------------------
   logic     spill_out_valid;
   logic     spill_out_ready;
   asm_out_t spill_out;
   logic     hpow_gate;  // a hash's first block waits until the frame's H powers are taken
 
-  jice_spill_reg #(
+  jice_gated_spill_reg #(
     .T(asm_out_t)
   ) u_out (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .clear_i    (key_purge_i),
     .in_valid_i (emit),
     .in_ready_o (spill_in_ready),
     .in_data_i  (out_d),
@@ -489,5 +583,14 @@ module jice_inl_asm
   `JICE_ASSERT(ShiftConsumed_A, beat_take && frm_busy_q |-> shift_ok)
   `JICE_ASSERT(TailFree_A, tail_load |-> !tail_busy)
   `JICE_ASSERT(HashFirstAfterHpow_A, item_valid_o && item_o.hash_first |-> !hpow_valid_q)
+  // A purge in an assembler without a frame, a tail, an item or H powers (and no J0 in that
+  // cycle) leaves no key, SCI or H powers in it
+  logic key_material_zero;  // no key, SCI or H powers in the assembler's registers
+  assign key_material_zero = (key_q == '0) && (key_size_q == jice_key_size_e'('0)) &&
+                             (ctr_q == '0) && (hpow_q == '0);
+  `JICE_ASSERT(PurgeIdle_A, key_purge_i && idle_o && !emit_j0 |=> key_material_zero)
+  // Key and H powers stay while a frame emits items with them (its J0 has left)
+  `JICE_ASSERT(PurgeKeepsFrame_A, key_purge_i && frm_busy_q && !j0_pend_q |=> $stable(key_q)
+                                  && $stable(ctr_q[127:32]))
 
 endmodule : jice_inl_asm

@@ -28,8 +28,8 @@ module jice_inl_egress
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   parameter int unsigned BufDepth = 128,  // egress buffer and text buffer entries
   parameter int unsigned MaxFrames = 16,  // frames in the port
-  parameter int unsigned ProtectDelay = 69,  // J0 taken -> first egress beat, protect
-  parameter int unsigned ValidateDelay = 72,  // J0 taken -> first egress beat, validate
+  parameter int unsigned ProtectDelay = 68,  // J0 taken -> first egress beat, protect
+  parameter int unsigned ValidateDelay = 73,  // J0 taken -> first egress beat, validate
   localparam type jice_inl_beat_t = `JICE_INL_BEAT_T(Cfg),
   localparam int unsigned DataWidth = Cfg.DataWidth,
   localparam int unsigned DataBytes = jice_data_bytes(Cfg),
@@ -37,6 +37,7 @@ module jice_inl_egress
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  input  logic                 test_en_i,  // opens the clock gates for scan
   // data beats and frame info from the ingress
   input  logic                 ebuf_push_i,
   input  jice_inl_beat_t       ebuf_beat_i,
@@ -413,16 +414,35 @@ module jice_inl_egress
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (go && load) begin
-      cblk_q <= tb.data;
-    end
+  // The last text block and the ICV bytes still to send, each clocked only when it loads
+  logic cblk_en;
+  logic cblk_clk;
+  logic icv_rem_en;
+  logic icv_rem_clk;
+
+  assign cblk_en    = go && load;
+  assign icv_rem_en = x_go || (go && append);
+
+  jice_clk_gate u_cblk_cg (
+    .clk_i    (clk_i),
+    .en_i     (cblk_en),
+    .test_en_i(test_en_i),
+    .clk_o    (cblk_clk)
+  );
+
+  always_ff @(posedge cblk_clk) begin
+    cblk_q <= tb.data;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (x_go || (go && append)) begin
-      icv_rem_q <= icv_rem_d;
-    end
+  jice_clk_gate u_icv_rem_cg (
+    .clk_i    (clk_i),
+    .en_i     (icv_rem_en),
+    .test_en_i(test_en_i),
+    .clk_o    (icv_rem_clk)
+  );
+
+  always_ff @(posedge icv_rem_clk) begin
+    icv_rem_q <= icv_rem_d;
   end
 
   always_ff @(posedge clk_i) begin
@@ -439,12 +459,13 @@ module jice_inl_egress
 
   assign out_push = go || x_go;
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (axis_beat_t),
     .Depth(2)
   ) u_out_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (out_push),
     .in_ready_o (out_room),

@@ -12,8 +12,8 @@
 // Handshakes: none (pulses).
 `include "jice_assert.svh"
 module jice_inl_hold #(
-  parameter int unsigned ProtectDelay = 69,  // J0 taken -> first egress beat, protect
-  parameter int unsigned ValidateDelay = 72,  // J0 taken -> first egress beat, validate
+  parameter int unsigned ProtectDelay = 68,  // J0 taken -> first egress beat, protect
+  parameter int unsigned ValidateDelay = 73,  // J0 taken -> first egress beat, validate
   parameter int unsigned MaxFrames = 16,  // frames in the port
   localparam int unsigned CntWidth = $clog2(MaxFrames + 1) + 1  // signed count
 ) (

@@ -1,15 +1,14 @@
-// Ingress of the inline port: AXI4-Stream intake, sideband checks, frame start requests to the
-// context store, start errors, PN insertion, ICV strip, frame byte count and end errors.
+// Ingress of the inline port: the intake (jice_inl_intake: credits, sideband checks, context
+// requests, intake FIFO) and the head stage: start errors, PN insertion, ICV strip, frame byte
+// count and end errors.
 //
-// A beat is taken only with a credit of the egress buffer (and, on a first beat, a frame credit
-// and room for its context request), so every beat behind the intake has its egress entry. The
-// head stage takes one beat per cycle from the intake FIFO: on a first beat it decides the frame
-// (MALFORMED from the sideband needs no context; otherwise it waits for the frame's response
-// from the store, which it only reads: the assembler uses it with the J0 item, or this stage
-// for a frame with a start error), then it writes the PN into bytes 16..19 (protect), zeroes a
-// frame with a start error, and hands each data beat to the egress buffer and, for a frame with
-// crypto work, to the assembler. A validated frame is delayed by IcvBeats beats so that its last
-// data beat is known when the ICV arrives; the ICV goes to the assembler with it.
+// The head stage takes one beat per cycle from the intake FIFO: on a first beat it decides the
+// frame (MALFORMED from the sideband needs no context; otherwise it waits for the frame's
+// response from the store, which it only reads: the assembler uses it with the J0 item, or this
+// stage for a frame with a start error), then it writes the PN into bytes 16..19 (protect),
+// zeroes a frame with a start error, and hands each data beat to the egress buffer and, for a
+// frame with crypto work, to the assembler. A validated frame is delayed by IcvBeats beats so
+// that its last data beat is known when the ICV arrives; the ICV goes to the assembler with it.
 // Latency: a first beat on the port is in the head stage 1 cycle later; its context request
 // leaves 1 cycle after the port; a beat leaves the head stage in the cycle it is processed.
 // Handshakes: valid/ready on s_axis, start_req and asm; the response is read while valid, used by
@@ -27,12 +26,14 @@ module jice_inl_ingress
   parameter int unsigned BufDepth = 128,  // egress buffer entries (beat credits)
   parameter int unsigned MaxFrames = 16,  // frames in the port (frame credits)
   localparam type jice_inl_beat_t = `JICE_INL_BEAT_T(Cfg),
+  localparam type jice_inl_intake_t = `JICE_INL_INTAKE_T(Cfg),
   localparam int unsigned DataWidth = Cfg.DataWidth,
   localparam int unsigned DataBytes = jice_data_bytes(Cfg),
   localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg)
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
+  input  logic                     test_en_i,  // opens the clock gates for scan
   // AXI4-Stream ingress; tuser is the sideband word on the first beat of a frame
   input  logic                     s_axis_tvalid_i,
   output logic                     s_axis_tready_o,
@@ -47,6 +48,7 @@ module jice_inl_ingress
   input  logic                     start_rsp_valid_i,
   output logic                     start_rsp_pop_o,
   input  jice_inl_start_rsp_t      start_rsp_i,
+  input  logic                     start_rsp_ecc_i,  // the record read had an ECC error
   input  logic                     start_rsp_taken_i,  // the assembler used it (J0 item)
   input  logic                     start_rsp_done_i,  // the response is taken from the store
   // data beats of frames with crypto work to the assembler
@@ -78,13 +80,6 @@ module jice_inl_ingress
 
   localparam int unsigned IcvBeats = InlIcvBytes / DataBytes;
   localparam int unsigned PnBeat = InlPnOffset / DataBytes;
-  // The intake absorbs the context read of a frame (3 beats) and the items of a frame that take
-  // no beat (J0, LEN, TAG, a block split at the text start): 8 beats, so that a frame alone in
-  // the port is taken at one beat per cycle
-  localparam int unsigned IntakeDepth = 8;
-  localparam int unsigned ReqDepth = 2;
-  localparam int unsigned BufCntWidth = $clog2(BufDepth + 1);
-  localparam int unsigned FrmCntWidth = $clog2(MaxFrames + 1);
   localparam int unsigned HeldWidth = $clog2(IcvBeats + 1);
   localparam int unsigned StripBits = (IcvBeats + 1) * DataWidth;
 
@@ -92,159 +87,41 @@ module jice_inl_ingress
                       "Cfg.DataWidth must be 64 or 128")
   `JICE_STATIC_ASSERT(PnAlignCheck_A, (InlPnOffset % DataBytes) == 0,
                       "the PN field must start a beat (Cfg.DataWidth)")
-  `JICE_STATIC_ASSERT(BufDepthCheck_A, BufDepth >= 16, "BufDepth must be at least 16")
-  `JICE_STATIC_ASSERT(MaxFramesCheck_A, MaxFrames >= 2, "MaxFrames must be at least 2")
-
-  typedef struct packed {
-    logic [DataWidth-1:0]    data;
-    logic [BeatCntWidth-1:0] cnt;
-    logic                    last;
-    logic                    first;
-    jice_sb_t                sb;
-    logic                    sb_bad;  // MALFORMED start error from the sideband word
-  } intake_t;
 
   // -----------------------------------------------------------------------------------------------
-  // Intake: credits, sideband checks, context requests
+  // Intake: credits, sideband checks, context requests, intake FIFO
   // -----------------------------------------------------------------------------------------------
-  logic                   at_first_q;  // the next beat on the port starts a frame
-  logic                   at_first_d;
-  logic                   take;
-  logic                   intake_ready;
-  logic                   req_ready;
-  logic                   req_push;
-  logic                   sb_bad;
-  logic [BeatCntWidth-1:0] port_cnt;
-  intake_t                intake_in;
-  logic [BufCntWidth-1:0] beat_cred_q;
-  logic [BufCntWidth-1:0] beat_cred_d;
-  logic [FrmCntWidth-1:0] frame_cred_q;
-  logic [FrmCntWidth-1:0] frame_cred_d;
-  logic [1:0]             drops;  // beats of a validated frame that leave no egress entry
-  logic                   head_pop;  // the head stage takes the intake FIFO's head
-  logic                   beat_cred_avail;
-  logic                   frame_cred_avail;
+  logic             head_valid;
+  logic             head_pop;  // the head stage takes the intake FIFO's head
+  jice_inl_intake_t head;
+  logic [1:0]       drops;  // beats of a validated frame that leave no egress entry
+  logic             intake_idle;
 
-  // Sideband checks of doc/inline.rst, section "Errors" (MALFORMED start error)
-  always_comb begin : p_sb_check
-    sb_bad = 1'b0;
-    if (s_axis_tuser_i.mode == jice_inl_mode_e'(2'd3)) begin
-      sb_bad = 1'b1;
-    end
-    if ((s_axis_tuser_i.conf_offset != '0) && (s_axis_tuser_i.mode != INL_CONF_OFS)) begin
-      sb_bad = 1'b1;
-    end
-    if ((s_axis_tuser_i.aad_len < 8'(InlAadLenMin)) ||
-        (s_axis_tuser_i.aad_len > 8'(InlAadLenMax))) begin
-      sb_bad = 1'b1;
-    end
-    if (32'(s_axis_tuser_i.ctx) >= Cfg.NumContexts) begin
-      sb_bad = 1'b1;
-    end
-    if (s_axis_tuser_i.reserved != '0) begin
-      sb_bad = 1'b1;
-    end
-  end
-
-  // Valid bytes of a beat: tkeep is contiguous from bit 0, so the count is the first zero
-  always_comb begin : p_port_cnt
-    port_cnt = BeatCntWidth'(DataBytes);
-    for (int i = DataBytes - 1; i >= 0; i--) begin
-      if (!s_axis_tkeep_i[i]) begin
-        port_cnt = BeatCntWidth'(i);
-      end
-    end
-  end
-
-  assign beat_cred_avail  = (beat_cred_q != '0);
-  assign frame_cred_avail = (frame_cred_q != '0);
-  // tready depends on registers only
-  assign s_axis_tready_o  = intake_ready && beat_cred_avail &&
-                            (!at_first_q || (frame_cred_avail && req_ready));
-  assign take             = s_axis_tvalid_i && s_axis_tready_o;
-  assign req_push         = take && at_first_q && !sb_bad;
-  assign credits_empty_o  = !beat_cred_avail;
-
-  always_comb begin : p_intake_in
-    intake_in.data   = s_axis_tdata_i;
-    intake_in.cnt    = port_cnt;
-    intake_in.last   = s_axis_tlast_i;
-    intake_in.first  = at_first_q;
-    intake_in.sb     = s_axis_tuser_i;
-    intake_in.sb_bad = sb_bad;
-  end
-
-  always_comb begin : p_at_first
-    at_first_d = at_first_q;
-    if (take) begin
-      at_first_d = s_axis_tlast_i;
-    end
-  end
-
-  // Beat credits: taken by every beat on the port, returned when a beat leaves the egress
-  // buffer or when the ICV strip drops it
-  always_comb begin : p_beat_cred
-    beat_cred_d = beat_cred_q - BufCntWidth'(take) + BufCntWidth'(beat_done_i) +
-                  (head_pop ? BufCntWidth'(drops) : '0);
-  end
-
-  // Frame credits: taken by a first beat, returned when the frame's last beat leaves the egress
-  always_comb begin : p_frame_cred
-    frame_cred_d = frame_cred_q - FrmCntWidth'(take && at_first_q) + FrmCntWidth'(frame_done_i);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      at_first_q   <= 1'b1;
-      beat_cred_q  <= BufCntWidth'(BufDepth);
-      frame_cred_q <= FrmCntWidth'(MaxFrames);
-    end else begin
-      at_first_q   <= at_first_d;
-      beat_cred_q  <= beat_cred_d;
-      frame_cred_q <= frame_cred_d;
-    end
-  end
-
-  jice_inl_start_req_t req_in;
-  assign req_in.ctx = s_axis_tuser_i.ctx;
-  assign req_in.dir = s_axis_tuser_i.dir;
-
-  jice_fifo #(
-    .T    (jice_inl_start_req_t),
-    .Depth(ReqDepth)
-  ) u_req_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (req_push),
-    .in_ready_o (req_ready),
-    .in_data_i  (req_in),
-    .out_valid_o(start_req_valid_o),
-    .out_ready_i(start_req_ready_i),
-    .out_data_o (start_req_o),
-    /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-    .count_o    ()
-    /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  logic    head_valid;
-  intake_t head;
-  logic [$clog2(IntakeDepth+1)-1:0] intake_count;
-
-  jice_fifo #(
-    .T    (intake_t),
-    .Depth(IntakeDepth)
-  ) u_intake_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (take),
-    .in_ready_o (intake_ready),
-    .in_data_i  (intake_in),
-    .out_valid_o(head_valid),
-    .out_ready_i(head_pop),
-    .out_data_o (head),
-    .count_o    (intake_count)
+  jice_inl_intake #(
+    .Cfg      (Cfg),
+    .BufDepth (BufDepth),
+    .MaxFrames(MaxFrames)
+  ) u_intake (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .test_en_i        (test_en_i),
+    .s_axis_tvalid_i  (s_axis_tvalid_i),
+    .s_axis_tready_o  (s_axis_tready_o),
+    .s_axis_tdata_i   (s_axis_tdata_i),
+    .s_axis_tkeep_i   (s_axis_tkeep_i),
+    .s_axis_tlast_i   (s_axis_tlast_i),
+    .s_axis_tuser_i   (s_axis_tuser_i),
+    .start_req_valid_o(start_req_valid_o),
+    .start_req_ready_i(start_req_ready_i),
+    .start_req_o      (start_req_o),
+    .head_valid_o     (head_valid),
+    .head_ready_i     (head_pop),
+    .head_o           (head),
+    .strip_drops_i    (drops),
+    .beat_done_i      (beat_done_i),
+    .frame_done_i     (frame_done_i),
+    .credits_empty_o  (credits_empty_o),
+    .idle_o           (intake_idle)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -259,18 +136,22 @@ module jice_inl_ingress
   jice_es_t start_err;
   logic     is_first;
 
-  assign is_first   = head.first;
-  assign need_rsp   = !head.sb_bad;
-  assign rsp_ok     = start_rsp_valid_i && !owed_q;
+  logic     rsp_ctx_err;
+
+  assign is_first    = head.first;
+  assign need_rsp    = !head.sb_bad;
+  assign rsp_ok      = start_rsp_valid_i && !owed_q;
   // The store decides the start errors; CTX_ERR and NO_KEY each come alone, POLICY_FAIL and
-  // PN_EXHAUST (protect only) together when both apply
-  assign ctx_usable = !start_rsp_i.ctx_err && !start_rsp_i.no_key;
+  // PN_EXHAUST (protect only) together when both apply. A record read with an uncorrectable ECC
+  // error is a context error whatever the flags say: its key is never used.
+  assign rsp_ctx_err = start_rsp_i.ctx_err || start_rsp_ecc_i;
+  assign ctx_usable  = !rsp_ctx_err && !start_rsp_i.no_key;
 
   always_comb begin : p_start_err
     start_err             = '0;
     start_err.malformed   = head.sb_bad;
-    start_err.ctx_err     = need_rsp && start_rsp_i.ctx_err;
-    start_err.no_key      = need_rsp && !start_rsp_i.ctx_err && start_rsp_i.no_key;
+    start_err.ctx_err     = need_rsp && rsp_ctx_err;
+    start_err.no_key      = need_rsp && !rsp_ctx_err && start_rsp_i.no_key;
     start_err.policy_fail = need_rsp && ctx_usable && start_rsp_i.policy_fail;
     start_err.pn_exhaust  = need_rsp && ctx_usable && (head.sb.dir == InlDirProtect) &&
                             start_rsp_i.pn_exhaust;
@@ -561,26 +442,62 @@ module jice_inl_ingress
     end
   end
 
-  // Datapath registers
-  always_ff @(posedge clk_i) begin
-    if (frame_load) begin
-      f_pn_q      <= first_hdr.pn;
-      f_ctx_q     <= head.sb.ctx;
-      f_aad_len_q <= head.sb.aad_len;
-      f_hdr_q     <= first_hdr;
-    end
+  // Datapath registers, each bank clocked only when it loads: the frame header (90 bits) on a
+  // frame's first beat, the held beats of the ICV strip, the drain beat (64 bits only)
+  logic hdr_clk;
+  logic strip_en;
+  logic strip_clk;
+
+  jice_clk_gate u_hdr_cg (
+    .clk_i    (clk_i),
+    .en_i     (frame_load),
+    .test_en_i(test_en_i),
+    .clk_o    (hdr_clk)
+  );
+
+  always_ff @(posedge hdr_clk) begin
+    f_pn_q      <= first_hdr.pn;
+    f_ctx_q     <= head.sb.ctx;
+    f_aad_len_q <= head.sb.aad_len;
+    f_hdr_q     <= first_hdr;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (go && cur_strip) begin
-      st_data_q <= st_data_d;
-    end
+  assign strip_en = go && cur_strip;
+
+  jice_clk_gate u_strip_cg (
+    .clk_i    (clk_i),
+    .en_i     (strip_en),
+    .test_en_i(test_en_i),
+    .clk_o    (strip_clk)
+  );
+
+  always_ff @(posedge strip_clk) begin
+    st_data_q <= st_data_d;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (go && short_two) begin
+  if (IcvBeats > 1) begin : g_drain_beat
+    logic drain_en;
+    logic drain_clk;
+
+    assign drain_en = go && short_two;
+
+    jice_clk_gate u_drain_cg (
+      .clk_i    (clk_i),
+      .en_i     (drain_en),
+      .test_en_i(test_en_i),
+      .clk_o    (drain_clk)
+    );
+
+    always_ff @(posedge drain_clk) begin
       drain_beat_q <= drain_beat_d;
     end
+  end else begin : g_no_drain_beat
+    // One held beat (128 bits): a validated frame shorter than 16 bytes is a single beat and
+    // never needs a drain cycle
+    logic unused_drain_beat;
+
+    assign unused_drain_beat = ^drain_beat_d;
+    assign drain_beat_q      = '0;
   end
 
   // PN exhaustion threshold event: a protect that takes PN = INL_PN_THRESH
@@ -608,30 +525,12 @@ module jice_inl_ingress
   assign pn_event_o     = pn_event_q;
   assign pn_event_ctx_o = pn_event_ctx_q;
 
-  assign idle_o = (intake_count == '0) && !start_req_valid_o && !owed_q && !drain_q &&
-                  (beat_cred_q == BufCntWidth'(BufDepth)) &&
-                  (frame_cred_q == FrmCntWidth'(MaxFrames));
+  assign idle_o = intake_idle && !owed_q && !drain_q;
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------------
-  logic [DataBytes-1:0] keep_expect;
-  always_comb begin : p_keep_expect
-    for (int unsigned i = 0; i < DataBytes; i++) begin
-      keep_expect[i] = (BeatCntWidth'(i) < port_cnt);
-    end
-  end
-
-  // Port contract of the MAC side
-  `JICE_ASSERT(AxisStable_A, s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i && $stable
-                             (s_axis_tdata_i) && $stable(s_axis_tkeep_i) && $stable(s_axis_tlast_i)
-                             && $stable(s_axis_tuser_i))
-  `JICE_ASSERT(AxisKeepContig_A, s_axis_tvalid_i |-> s_axis_tkeep_i == keep_expect)
-  `JICE_ASSERT(AxisKeepFull_A, s_axis_tvalid_i && !s_axis_tlast_i |-> &s_axis_tkeep_i)
-  `JICE_ASSERT(AxisKeepLast_A, s_axis_tvalid_i |-> s_axis_tkeep_i[0])
-  // Requests and responses of the context store
-  `JICE_ASSERT(ReqStable_A, start_req_valid_o && !start_req_ready_i |=> start_req_valid_o && $stable
-                            (start_req_o))
+  // Responses of the context store
   `JICE_ASSERT(RspStable_A, start_rsp_valid_i && !start_rsp_done_i |=> start_rsp_valid_i && $stable
                             (start_rsp_i))
   `JICE_ASSERT(RspPopValid_A, start_rsp_pop_o |-> start_rsp_valid_i && !owed_q)
@@ -641,12 +540,6 @@ module jice_inl_ingress
   // Assembler handshake
   `JICE_ASSERT(AsmStable_A, asm_valid_o && !asm_ready_i |=> asm_valid_o && $stable(asm_beat_o)
                             && $stable(asm_first_o) && $stable(asm_hdr_o) && $stable(asm_icv_o))
-  // Credits: a beat is taken only with a credit; returns never exceed the depth
-  `JICE_ASSERT(BeatCredTake_A, take |-> beat_cred_avail)
-  `JICE_ASSERT(BeatCredRange_A, beat_cred_q <= BufCntWidth'(BufDepth))
-  `JICE_ASSERT(FrameCredTake_A, take && at_first_q |-> frame_cred_avail)
-  `JICE_ASSERT(FrameCredRange_A, frame_cred_q <= FrmCntWidth'(MaxFrames))
-  `JICE_ASSERT(ReqRoom_A, req_push |-> req_ready)
   // A drain cycle belongs to a validated frame with crypto work
   `JICE_ASSERT(DrainOnlyValidate_A, drain_q |-> f_crypto_q && (f_dir_q == InlDirValidate))
 

@@ -2,7 +2,7 @@
 // the records exchanged with the context store, the frame records between the port's modules,
 // and the latency and buffer functions of a configuration.
 //
-// Interfaces of doc/inline.rst, section "Interfaces": a frame start request {ctx, dir} is
+// Interfaces of "Inline stream port", section "Interfaces": a frame start request {ctx, dir} is
 // answered with jice_inl_start_rsp_t beside the context record (jice_ctx_t); a frame end request
 // {ctx, pn, ok} of a validated frame is answered with {replay_ok}. Byte order as jice_pkg: bus
 // order on the stream, block order on crypto blocks.
@@ -13,7 +13,7 @@ package jice_inl_pkg;
   import jice_aes_pkg::*;
 
   // ---------------------------------------------------------------------------------------------
-  // Frame format (doc/inline.rst, section "Frame format")
+  // Frame format ("Inline stream port", section "Frame format")
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned InlPnOffset = 16;  // PN field: bytes 16 to 19, big-endian
   localparam int unsigned InlPnBytes = 4;
@@ -36,7 +36,7 @@ package jice_inl_pkg;
   // Context store interface
   // ---------------------------------------------------------------------------------------------
   // Frame start: the context of the frame and its direction (the store writes PN + 1 back only
-  // for a protected frame that can use its PN: see doc/inline.rst, section "Interfaces")
+  // for a protected frame that can use its PN: see "Inline stream port", section "Interfaces")
   typedef struct packed {
     logic [CtxWidth-1:0] ctx;
     logic                dir;
@@ -100,7 +100,7 @@ package jice_inl_pkg;
   } jice_inl_res_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Latencies and buffer sizes of a configuration (doc/inline.rst, "Microarchitecture")
+  // Latencies and buffer sizes of a configuration ("Inline stream port", "Microarchitecture")
   // ---------------------------------------------------------------------------------------------
   // Each function reads the configuration fields it needs and not the others
   /* verilator lint_off UNUSEDSIGNAL */

@@ -28,6 +28,7 @@ module jice_inl_result
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
+  input  logic              test_en_i,  // opens the clock gates for scan
   // tail records of frames with crypto work
   input  logic              tail_push_i,
   input  jice_inl_tail_t    tail_i,
@@ -74,12 +75,14 @@ module jice_inl_result
   jice_inl_tail_t      tail;
   logic [CntWidth-1:0] tail_count;
 
-  jice_fifo #(
+  // Entries of 42 bits: one clock gate per entry
+  jice_gated_fifo #(
     .T    (jice_inl_tail_t),
     .Depth(MaxFrames)
   ) u_tail_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (tail_push_i),
     .in_ready_o (tail_in_ready),
@@ -133,12 +136,28 @@ module jice_inl_result
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (res_take && is_validate) begin
-      req_q.ctx <= tail.ctx;
-      req_q.pn  <= tail.pn;
-      req_q.ok  <= checked && (res_i.status == ST_OK);
-    end
+  // The frame end request (41 bits), clocked only when a validated frame's result is taken
+  jice_inl_end_req_t req_d;
+  logic              req_en;
+  logic              req_clk;
+
+  always_comb begin : p_req_data
+    req_d.ctx = tail.ctx;
+    req_d.pn  = tail.pn;
+    req_d.ok  = checked && (res_i.status == ST_OK);
+  end
+
+  assign req_en = res_take && is_validate;
+
+  jice_clk_gate u_req_cg (
+    .clk_i    (clk_i),
+    .en_i     (req_en),
+    .test_en_i(test_en_i),
+    .clk_o    (req_clk)
+  );
+
+  always_ff @(posedge req_clk) begin
+    req_q <= req_d;
   end
 
   assign end_req_valid_o = req_valid_q;
@@ -185,12 +204,14 @@ module jice_inl_result
   assign rpl_fifo_pop  = out_pop_i && head.validate && rpl_fifo_valid;
   assign rpl_fifo_push = rpl_take && !(out_pop_i && head.validate && !rpl_fifo_valid);
 
-  jice_fifo #(
+  // Entries of 131 bits: one clock gate per entry
+  jice_gated_fifo #(
     .T    (res_entry_t),
     .Depth(ResDepth)
   ) u_res_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (res_fifo_push),
     .in_ready_o (res_fifo_ready),
@@ -248,8 +269,9 @@ module jice_inl_result
   // Every result has its tail record: the core never answers a frame the ingress has not closed
   `JICE_ASSERT(ResHasTail_A, res_valid_i |-> tail_valid)
   `JICE_ASSERT(TailRoom_A, tail_push_i |-> tail_in_ready)
-  `JICE_ASSERT(ResRoom_A, res_fifo_push |-> res_fifo_ready)
-  `JICE_ASSERT(RplRoom_A, rpl_fifo_push |-> rpl_fifo_ready)
+  // A stored replay answer waits for its validated result, which is stored too (the result of a
+  // validated frame leaves only with its answer): the store answers in request order and once
+  `JICE_ASSERT(RplHasResult_A, 32'(rpl_count) <= 32'(res_count))
   `JICE_ASSERT(RplAnswered_A, rpl_take |-> (outst_q != '0))
   `JICE_ASSERT(PopValid_A, out_pop_i |-> out_valid_o)
   // Protect results carry the ICV with status ST_OK (the port sends no job with an error status)

@@ -8,6 +8,9 @@
 //   zeroed, the received ICV of a validated frame stripped): data in bus order, cnt valid bytes
 //   from byte 0 (DataBytes except on the last beat; 0 only on the null beat of a validated frame
 //   of exactly 16 bytes), last, and on the last beat the MALFORMED end error.
+// jice_inl_intake_t, one beat as taken from the port, intake FIFO to the head stage of the
+//   ingress: data in bus order, cnt valid bytes, last, first (the beat starts a frame), the
+//   sideband word of the frame's first beat and its MALFORMED start error (sb_bad).
 `ifndef JICE_INL_TYPES_SVH
 `define JICE_INL_TYPES_SVH
 
@@ -16,6 +19,15 @@
     logic [jice_beat_cnt_width(Cfg)-1:0] cnt; \
     logic last; \
     logic malformed; \
+  }
+
+`define JICE_INL_INTAKE_T(Cfg) struct packed { \
+    logic [(Cfg).DataWidth-1:0] data; \
+    logic [jice_beat_cnt_width(Cfg)-1:0] cnt; \
+    logic last; \
+    logic first; \
+    jice_sb_t sb; \
+    logic sb_bad; \
   }
 
 `endif

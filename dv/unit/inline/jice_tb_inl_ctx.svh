@@ -8,10 +8,21 @@
 // otherwise nothing is written. Frame end: the request {ctx, pn, ok} is one read-modify-write of
 // the receive state when it is taken (replay check; update only when ok and the check passes),
 // answered end_latency cycles later; every validated frame that passed its start sends exactly one
-// frame end, in order (checked: the store pairs frame ends with frame starts). Optional random
+// frame end, in order (checked: the store pairs frame ends with frame starts). A context error
+// answers as ctx.rst, section "ECC", says (CTX_ERR, the record's ecc_error set, installed clear,
+// no SCI) but leaves the key and H powers in the record, so that a port that used them would be
+// seen; a context marked ecc_only gives the error in the record's ecc_error alone. A key-load
+// write (install, zeroize) while frames are in flight follows ctx.rst, "Frames in flight across a
+// key-load write": the validated frames of the context past their start are marked, and their
+// frame ends are checked against, and update, the replaced receive state. Optional random
 // stalls of the request ready and extra response delays. Handshakes are driven on the falling edge
 // (drive) and sampled before the rising edge (sample).
 class jice_tb_inl_ctx;
+
+  typedef struct {
+    int unsigned ctx;
+    bit          marked;  // started before a key-load write of its context
+  } open_t;
 
   typedef struct {
     longint unsigned     due;
@@ -33,7 +44,9 @@ class jice_tb_inl_ctx;
   int unsigned max_extra_delay = 0;  // random extra response delay
   start_rsp_t start_q[$];
   end_rsp_t end_q[$];
-  int unsigned open_q[$];  // validated frames past their start
+  open_t open_q[$];  // validated frames past their start
+  jice_tb_inl_sa replaced[int];  // receive state replaced by a key-load write, per context
+  int unsigned n_marked = 0;  // frame ends checked against a replaced state
   int unsigned n_start_req = 0;
   int unsigned n_end_req = 0;
   bit start_req_ready = 1'b1;
@@ -54,12 +67,36 @@ class jice_tb_inl_ctx;
     start_q.delete();
     end_q.delete();
     open_q.delete();
+    replaced.delete();
+  endfunction
+
+  // Key-load write of context ctx: the validated frames of the context past their start are
+  // marked and keep the replaced receive state (next PN and window)
+  function void mark_frames(int unsigned ctx);
+    bit any;
+    any = 1'b0;
+    foreach (open_q[i]) begin
+      if (open_q[i].ctx == ctx && !open_q[i].marked) begin
+        open_q[i].marked = 1'b1;
+        any              = 1'b1;
+      end
+    end
+    if (any) replaced[ctx] = sa[ctx].copy();
+  endfunction
+
+  function void zeroize(int unsigned ctx);
+    mark_frames(ctx);
+    sa[ctx]   = new();
+    hpow[ctx] = '0;
   endfunction
 
   function void install(int unsigned ctx, jice_key_size_e size, bit [255:0] key, bit [63:0] sci,
-                        jice_policy_t policy, bit [31:0] window);
+                        jice_policy_t policy, bit [31:0] window, bit [31:0] init_pn = 32'd1);
     jice_ref_gcm g;
+    mark_frames(ctx);
     sa[ctx]           = new();
+    sa[ctx].tx_next   = {1'b0, (init_pn == 0) ? 32'd1 : init_pn};
+    sa[ctx].rx_next   = sa[ctx].tx_next;
     sa[ctx].installed = 1'b1;
     sa[ctx].key_size  = size;
     sa[ctx].key       = jice_ref_aes::key_used(key, size);
@@ -112,23 +149,25 @@ class jice_tb_inl_ctx;
     end
     s                = sa[req.ctx];
     r.rsp            = '0;
-    r.rsp.sci        = s.sci;
-    r.rsp.ctx_err    = s.ctx_err;
+    r.rsp.sci        = s.ctx_err ? '0 : s.sci;
+    r.rsp.ctx_err    = s.ctx_err && !s.ecc_only;
     r.rsp.no_key     = !s.installed;
     // raw flags: the port applies their precedence (a context without a key has no policy)
     r.rsp.policy_fail = !s.policy.allow_inline || (req.dir == 1'b0 && !s.policy.allow_encrypt) ||
                         (req.dir == 1'b1 && !s.policy.allow_decrypt);
     r.rsp.pn_exhaust = (req.dir == 1'b0) && s.tx_next[32];
     r.rsp.pn         = s.tx_next[31:0];
-    r.ctx.installed  = s.installed;
+    r.ctx.ecc_error  = s.ctx_err;
+    r.ctx.installed  = s.installed && !s.ctx_err;
     r.ctx.key_size   = s.key_size;
+    // with a context error the key and H powers stay in the record: the port must not use them
     r.ctx.key        = s.installed ? s.key : '0;
     r.ctx.hpow       = s.installed ? hpow[req.ctx] : '0;
     use_pn = (req.dir == 1'b0) && s.installed && !s.ctx_err && !s.tx_next[32] &&
              s.policy.allow_inline && s.policy.allow_encrypt;
     if (use_pn) s.tx_next = s.tx_next + 33'd1;
     if (req.dir == 1'b1 && s.installed && !s.ctx_err && !r.rsp.policy_fail) begin
-      open_q.push_back(req.ctx);
+      open_q.push_back('{ctx: req.ctx, marked: 1'b0});
     end
     r.due          = due(start_latency, last_start_due);
     last_start_due = r.due;
@@ -138,18 +177,26 @@ class jice_tb_inl_ctx;
   function void on_end(jice_inl_end_req_t req);
     end_rsp_t      r;
     jice_tb_inl_sa s;
+    bit            marked;
     n_end_req++;
+    marked = 1'b0;
     if (open_q.size() == 0) begin
       jice_tb_inl_util::fail($sformatf("frame end of context %0d without a validated frame", req.ctx
                              ));
     end else begin
-      if (open_q[0] != req.ctx) begin
+      if (open_q[0].ctx != req.ctx) begin
         jice_tb_inl_util::fail(
-          $sformatf("frame end of context %0d, next validated frame: %0d", req.ctx, open_q[0]));
+          $sformatf("frame end of context %0d, next validated frame: %0d", req.ctx, open_q[0].ctx));
       end
+      marked = open_q[0].marked;
       void'(open_q.pop_front());
     end
-    s               = sa[req.ctx];
+    s = sa[req.ctx];
+    if (marked) begin
+      // started before a key-load write: the replaced state serves it
+      n_marked++;
+      s = replaced[req.ctx];
+    end
     r.rsp.replay_ok = s.replay_ok(req.pn);
     if (req.ok && r.rsp.replay_ok) s.replay_update(req.pn);
     r.due        = due(end_latency, last_end_due);

@@ -14,6 +14,18 @@ interface jice_tb_inl_if (
   import jice_tb_inl_cfg_pkg::*;
 
   logic                       rst_ni;
+  logic                       test_en;
+  // key purge pulse of the context store, and read-only probes of the port's key, H and SCI
+  // registers (doc/inline.rst, "Key material"): key_q, hpow_q, ctr_q, the key and counter
+  // fields of both item register entries
+  logic                       key_purge;
+  logic [255:0]               probe_key;
+  jice_hpow_t                 probe_hpow;
+  logic [255:0]               probe_item_a_key;
+  logic [255:0]               probe_item_b_key;
+  logic [127:0]               probe_ctr;  // counter register: SCI || PN || counter
+  logic [127:0]               probe_item_a_ctr;
+  logic [127:0]               probe_item_b_ctr;
   // AXI4-Stream ingress and egress
   logic                       s_tvalid;
   logic                       s_tready;

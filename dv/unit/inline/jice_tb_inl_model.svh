@@ -35,16 +35,23 @@ class jice_tb_inl_model;
     cnt_malformed   = '0;
   endfunction
 
-  // Install through the key-load port: both next PNs restart at 1
+  // Install through the key-load port: both next PNs start at the initial PN (0 counts as 1)
   function void install(int unsigned ctx, jice_key_size_e size, bit [255:0] key, bit [63:0] sci,
-                        jice_policy_t policy, bit [31:0] window);
+                        jice_policy_t policy, bit [31:0] window, bit [31:0] init_pn = 32'd1);
     sa[ctx]           = new();
+    sa[ctx].tx_next   = {1'b0, (init_pn == 0) ? 32'd1 : init_pn};
+    sa[ctx].rx_next   = sa[ctx].tx_next;
     sa[ctx].installed = 1'b1;
     sa[ctx].key_size  = size;
     sa[ctx].key       = jice_ref_aes::key_used(key, size);
     sa[ctx].sci       = sci;
     sa[ctx].policy    = policy;
     sa[ctx].window    = window;
+  endfunction
+
+  // Zeroize one: the context holds no key; frames that read it before keep their state
+  function void zeroize(int unsigned ctx);
+    sa[ctx] = new();
   endfunction
 
   function bit sb_malformed(jice_sb_t sb);

@@ -13,6 +13,7 @@ class jice_tb_inl_sa;
   bit             [ 32:0] tx_next   = 33'd1;
   bit             [ 32:0] rx_next   = 33'd1;
   bit                     ctx_err   = 1'b0;
+  bit                     ecc_only  = 1'b0;  // the error only in the record (stand-in)
 
   function jice_tb_inl_sa copy();
     jice_tb_inl_sa c;
@@ -26,6 +27,7 @@ class jice_tb_inl_sa;
     c.tx_next   = tx_next;
     c.rx_next   = rx_next;
     c.ctx_err   = ctx_err;
+    c.ecc_only  = ecc_only;
     return c;
   endfunction
 

@@ -3,11 +3,15 @@
 // over lengths 1..sweep_len and larger ones, back to back and with gaps; random traffic with
 // ingress gaps, egress backpressure and stalls of the stand-ins; start and end errors; forged
 // and replayed frames and PN exhaustion; back-to-back frames of one context; jumbo frames; long
-// egress backpressure; reset under traffic. After each phase the port drains and its frame
-// counters must equal the model's. Watchdogs: a cycle limit and an egress stall limit (cycles
-// with tready high and no egress beat while frames are expected).
+// egress backpressure; reset under traffic; rekey with frames in flight; policy and context
+// errors among traffic; key purge. After each phase the port drains and its
+// frame counters must equal the model's. Watchdogs: a cycle limit and an egress stall limit
+// (cycles with tready high and no egress beat while frames are expected). Key purge pulses come
+// at random through every phase (purge_pm per mille of the cycles): frames in flight belong to
+// contexts that are not purged and must pass unchanged; the last phase checks that a purge in
+// an idle port zeroes every key and H register named in doc/inline.rst, "Key material".
 // Plusargs: +seed=N (top), +frames=N (random phase), +sweep_len=N, +jumbo=N, +max_cycles=N,
-// +stall_limit=N, +core_latency=N, +core_slots=N.
+// +stall_limit=N, +core_latency=N, +core_slots=N, +purge_pm=N, +rekey=N, +policy_frames=N.
 class jice_tb_inl_test;
 
   virtual jice_tb_inl_if vif;
@@ -28,6 +32,11 @@ class jice_tb_inl_test;
   longint unsigned max_cycles = 20_000_000;
   int unsigned stall_limit = 30_000;
   longint unsigned quiet_cycles = 0;
+  int unsigned n_rekey = 8;  // key-load writes with frames in flight
+  int unsigned n_policy = 240;  // frames of the policy and context-error phase
+  int unsigned purge_pm = 5;  // key purge pulses per thousand cycles
+  bit purge_on = 1'b1;
+  int unsigned n_purges = 0;
   // contexts: 0..7 good, then one of each start error and PN state
   localparam int unsigned NumGood = 8;
   localparam int unsigned CtxNoInline = 8;
@@ -50,6 +59,9 @@ class jice_tb_inl_test;
     void'($value$plusargs("jumbo=%d", n_jumbo));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("stall_limit=%d", stall_limit));
+    void'($value$plusargs("purge_pm=%d", purge_pm));
+    void'($value$plusargs("rekey=%d", n_rekey));
+    void'($value$plusargs("policy_frames=%d", n_policy));
     model      = new(SpecNumContexts);
     ctx        = new(vif);
     core       = new(vif, la);
@@ -78,15 +90,16 @@ class jice_tb_inl_test;
     return p;
   endfunction
 
-  function void install(int unsigned c, jice_key_size_e size, jice_policy_t p, bit [31:0] w);
+  function void install(int unsigned c, jice_key_size_e size, jice_policy_t p, bit [31:0] w,
+                        bit [31:0] init_pn = 32'd1);
     bit [255:0] key;
     bit [63:0]  sci;
     key = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
            $urandom()};
     sci = {$urandom(), $urandom()};
-    model.install(c, size, key, sci, p, w);
-    ctx.install(c, size, key, sci, p, w);
-    rx_pn[c] = 32'd1;
+    model.install(c, size, key, sci, p, w, init_pn);
+    ctx.install(c, size, key, sci, p, w, init_pn);
+    rx_pn[c] = (init_pn == 0) ? 32'd1 : init_pn;
   endfunction
 
   function void install_all();
@@ -252,9 +265,12 @@ class jice_tb_inl_test;
       vif.hpow_ready      = 1'b0;
       vif.oblk_valid      = 1'b0;
       vif.res_valid       = 1'b0;
+      vif.key_purge       = 1'b0;
       #1;
       return;
     end
+    vif.key_purge = purge_on && ($urandom_range(999) < purge_pm);
+    if (vif.key_purge) n_purges++;
     src.drive();
     sink.drive();
     ctx.drive();
@@ -719,6 +735,207 @@ class jice_tb_inl_test;
     phase_random(100, "after reset", 600);
   endtask
 
+  // Rekey with frames in flight (inline.rst, "Receive replay state"; ctx.rst, "Frames in flight
+  // across a key-load write"): an install or zeroize of context c lands while frames of c, whose
+  // starts the store has answered, are still in the port, among frames of another context. Those
+  // frames finish with the old key (the core stand-in checks every frame's key) and are checked
+  // against the old receive state, where an old PN still passes and a repeated one fails; the
+  // frames after the write use the new key and the new state from its initial PN, in which an old
+  // PN and a PN just below the window are replays; after a zeroize they leave with NO_KEY.
+  task automatic phase_rekey(int unsigned rounds);
+    int unsigned n_inflight;
+    int unsigned marked_before;
+    n_inflight    = 0;
+    marked_before = ctx.n_marked;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      jice_tb_inl_frame f;
+      int unsigned      c;
+      int unsigned      other;
+      int unsigned      target;
+      int unsigned      n_c;
+      bit               zero;
+      bit [31:0]        init_pn;
+      bit [31:0]        w;
+      bit [31:0]        old_p;
+      longint           old_low;
+      jice_key_size_e   size;
+      // contexts 5 and 1 (windows 100 and 32); half of the rounds with stalls of the stand-ins
+      c     = (r % 2 == 0) ? 5 : 1;
+      other = (c + 2) % NumGood;
+      zero  = (r % 4 == 3);
+      w     = model.sa[c].window;
+      size  = model.sa[c].key_size;
+      if (r % 4 < 2) knobs(100, 0, 0);
+      else knobs($urandom_range(100, 70), $urandom_range(10, 1), $urandom_range(2, 0));
+      target = ctx.n_start_req;
+      old_p  = rx_pn[c];
+      for (int unsigned k = 0; k < 6; k++) begin
+        case (k % 3)
+          0: f = validate_frame(c, random_mode(), 0, 20, $urandom_range(1500, 300));
+          1: f = protect_frame(c, random_mode(), 0, 28, $urandom_range(1500, 300));
+          default: f = validate_frame(other, INL_CONF, 0, 20, $urandom_range(400, 60));
+        endcase
+        f.kind = "rekey: old key";
+        submit(f);
+      end
+      target += 6;
+      // below the old window (when it has one above PN 1): REPLAY_FAIL against the old state,
+      // while the new state, started lower, would pass it
+      old_low = longint'(model.sa[c].rx_next) - longint'(w) - 1;
+      if (old_low >= 1) begin
+        f      = validate_frame(c, INL_CONF, 0, 20, 300, 1'b1, 32'(old_low));
+        f.kind = "rekey: old key, PN below the old window";
+        submit(f);
+        target++;
+      end
+      // the key-load write comes once the store has answered the last old frame's start
+      while (ctx.n_start_req < target) cycle();
+      n_c = 0;
+      foreach (sink.exp_q[i]) if (int'(sink.exp_q[i].sb.ctx) == c) n_c++;
+      n_inflight += n_c;
+      // the new state starts far above or far below the old one, so that the frames in flight
+      // pass or fail only against the old state
+      if (model.sa[c].rx_next > 33'd3000) init_pn = 32'd200 + $urandom_range(100, 0);
+      else init_pn = 32'd5000 + $urandom_range(1000, 0);
+      if (zero) begin
+        model.zeroize(c);
+        ctx.zeroize(c);
+        f      = protect_frame(c, INL_CONF, 0, 20, 200);
+        f.kind = "rekey: after zeroize";
+        submit(f);
+        f      = validate_frame(c, INL_CONF, 0, 20, 200, 1'b1, old_p + 1);
+        f.kind = "rekey: after zeroize";
+        submit(f);
+        drain("rekey: zeroize with frames in flight");
+      end
+      install(c, size, policy(1, 1, 1), w, init_pn);
+      f      = validate_frame(c, INL_CONF, 0, 20, 200, 1'b1, old_p + 1);
+      f.kind = "rekey: new key, a PN of the old key";
+      submit(f);
+      f      = validate_frame(c, INL_CONF_OFS, 30, 28, 250, 1'b1, init_pn - w - 1);
+      f.kind = "rekey: new key, PN below the window";
+      submit(f);
+      f      = validate_frame(c, INL_CONF, 0, 20, 120, 1'b1, init_pn - w);
+      f.kind = "rekey: new key, lowest PN of the window";
+      submit(f);
+      f      = validate_frame(c, INL_INTEGRITY, 0, 20, 90, 1'b1, init_pn);
+      f.kind = "rekey: new key, initial PN";
+      submit(f);
+      rx_pn[c] = init_pn + 1;
+      for (int unsigned k = 0; k < 3; k++) begin
+        f      = protect_frame(c, random_mode(), 0, 20, $urandom_range(600, 40));
+        f.kind = "rekey: new key, protect";
+        submit(f);
+        f      = validate_frame(other, INL_CONF, 0, 20, $urandom_range(400, 60));
+        f.kind = "rekey: other context";
+        submit(f);
+      end
+      drain("rekey");
+    end
+    begin
+      string msg;
+      msg = $sformatf("rekey: %0d frames of the context in flight at %0d key-load writes,",
+                      n_inflight, rounds);
+      msg = $sformatf("%s %0d frame ends against the replaced state", msg,
+                      ctx.n_marked - marked_before);
+      jice_tb_inl_util::info(msg);
+    end
+    if (rounds != 0 && n_inflight == 0) begin
+      jice_tb_inl_util::fail("rekey: no frame of the context in flight at a key-load write");
+    end
+    if (rounds != 0 && ctx.n_marked == marked_before) begin
+      jice_tb_inl_util::fail("rekey: no validated frame crossed a key-load write");
+    end
+  endtask
+
+  // Policy and context errors among good traffic (inline.rst, "Errors"): a refused frame leaves
+  // with the ingress length, zero bytes and its flag, and the frames around it are unaffected.
+  // Context CtxErr gives its error in the record's ecc_error alone here: still CTX_ERR, and its
+  // key (left in the record by the stand-in) must never reach the core.
+  task automatic phase_policy_ecc(int unsigned n);
+    int unsigned bad[5] = '{CtxNoInline, CtxNoProtect, CtxNoValidate, CtxErr, CtxErrNoKey};
+    ctx.sa[CtxErr].ecc_only = 1'b1;
+    for (int unsigned i = 0; i < n; i++) begin
+      jice_tb_inl_frame f;
+      if (i % 60 == 0) begin
+        while (!all_quiet()) cycle();
+        if (jice_tb_inl_util::chance(50)) knobs(100, 0, 0);
+        else knobs($urandom_range(100, 60), $urandom_range(10, 1), $urandom_range(2, 0));
+      end
+      if (jice_tb_inl_util::chance(35)) begin
+        int unsigned    c;
+        int unsigned    len;
+        jice_inl_mode_e m;
+        c   = bad[$urandom_range(4, 0)];
+        len = $urandom_range(600, 40);
+        m   = random_mode();
+        if (jice_tb_inl_util::chance(50)) f = protect_frame(c, m, 0, 20, len);
+        else f = validate_frame(c, m, 0, 20, len);
+        f.kind = "policy or context error among traffic";
+      end else begin
+        f      = random_frame(800);
+        f.kind = "traffic around policy and context errors";
+      end
+      f.gap_before = jice_tb_inl_util::chance(70) ? 0 : $urandom_range(5, 1);
+      submit(f);
+      while (src.q.size() > 16) cycle();
+    end
+    drain("policy and context errors among traffic");
+    ctx.sa[CtxErr].ecc_only = 1'b0;
+  endtask
+
+  // Key purge: frequent purges under core stalls, then a purge in an idle port: the last frame's
+  // key, SCI and H powers are in the named registers (checked first, so the check can fail),
+  // then one purge pulse must zero all of them
+  task automatic phase_purge();
+    jice_tb_inl_frame f;
+    int unsigned      pm;
+    // purges in one cycle of five while the core stand-in stalls the items: a purge then often
+    // meets a frame whose LEN and TAG wait, whose key and SCI it must leave in place
+    pm       = purge_pm;
+    purge_pm = 200;
+    knobs(100, 40, 0);
+    for (int unsigned i = 0; i < 200; i++) begin
+      f            = random_frame(200);
+      f.kind       = "purges under core stalls";
+      f.gap_before = jice_tb_inl_util::chance(50) ? 0 : $urandom_range(3, 1);
+      submit(f);
+      while (src.q.size() > 16) cycle();
+    end
+    drain("purges under core stalls");
+    purge_pm = pm;
+    purge_on = 1'b0;
+    knobs(100, 0, 0);
+    f = protect_frame(ctx256, INL_CONF, 0, 20, 100);
+    submit(f);
+    drain("purge");
+    run_cycles(5);
+    if (vif.probe_key == '0 || vif.probe_hpow == '0 || vif.probe_ctr == '0 ||
+        (vif.probe_item_a_key == '0 && vif.probe_item_b_key == '0)) begin
+      jice_tb_inl_util::fail(
+        "purge: the last frame's key, SCI or H powers are not in the registers");
+    end
+    @(negedge vif.clk_i);
+    vif.key_purge = 1'b1;
+    @(negedge vif.clk_i);
+    vif.key_purge = 1'b0;
+    @(negedge vif.clk_i);
+    if (vif.probe_key != '0) jice_tb_inl_util::fail("purge: key_q not cleared");
+    if (vif.probe_hpow != '0) jice_tb_inl_util::fail("purge: hpow_q not cleared");
+    if (vif.probe_ctr != '0) jice_tb_inl_util::fail("purge: ctr_q (SCI) not cleared");
+    if (vif.probe_item_a_key != '0 || vif.probe_item_b_key != '0) begin
+      jice_tb_inl_util::fail("purge: a key field of the item register not cleared");
+    end
+    if (vif.probe_item_a_ctr != '0 || vif.probe_item_b_ctr != '0) begin
+      jice_tb_inl_util::fail("purge: a counter (SCI) field of the item register not cleared");
+    end
+    jice_tb_inl_util::info($sformatf("purge: %0d random purge pulses under traffic", n_purges));
+    if (purge_pm != 0 && n_purges == 0) jice_tb_inl_util::fail("purge: no purge under traffic");
+    // frames after the purge still pass
+    purge_on = 1'b1;
+    phase_random(50, "after purge", 400);
+  endtask
+
   task automatic run();
     vif.pn_thresh = SpecPnThreshReset;
     do_reset(5);
@@ -728,10 +945,13 @@ class jice_tb_inl_test;
     phase_errors();
     phase_forge_replay();
     phase_one_context();
+    phase_rekey(n_rekey);
+    phase_policy_ecc(n_policy);
     phase_jumbo();
     phase_random(n_random, "random");
     phase_backpressure();
     phase_reset();
+    phase_purge();
     report();
     jice_tb_inl_util::final_report("inline");
   endtask
@@ -753,12 +973,46 @@ class jice_tb_inl_test;
       $sformatf("min %0d max %0d cycles (%0d frames)", sink.icv_min, sink.icv_max, sink.icv_n));
     $display("PERF inline ICV: last ingress beat -> last ICV beat, isolated frames: max %0d",
              sink.icv_in_max);
+    // The targets (AES-256 protect, every mode; ICV) at the configurations they are given for:
+    // a MISSED target fails, and so does a target with no frame measured
     if (SpecAesKeySizes[2] && SpecDataWidth == 128 && SpecAesUnrolled) begin
-      $display("PERF target first beat <= %0d cycles (protect, AES-256): %s (max %0d)",
-               SpecFirstBeatTarget, (sink.lat_max[0][1] <= SpecFirstBeatTarget) ? "met" : "MISSED",
-               sink.lat_max[0][1]);
-      $display("PERF target ICV <= %0d cycles after the last payload beat: %s (max %0d)",
-               SpecIcvTarget, (sink.icv_max <= SpecIcvTarget) ? "met" : "MISSED", sink.icv_max);
+      int unsigned lat_worst;
+      int unsigned lat_frames;
+      bit          lat_all_modes;
+      lat_worst     = 0;
+      lat_frames    = 0;
+      lat_all_modes = 1'b1;
+      for (int unsigned m = 0; m < 3; m++) begin
+        if (sink.lat_n[0][m] == 0) lat_all_modes = 1'b0;
+        if (sink.lat_max[0][m] > lat_worst) lat_worst = sink.lat_max[0][m];
+        lat_frames += sink.lat_n[0][m];
+      end
+      if (!lat_all_modes) begin
+        jice_tb_inl_util::fail(
+          "PERF target first beat: a protect mode has no AES-256 frame measured");
+      end else begin
+        $display(
+          "PERF target first beat <= %0d cycles (protect, AES-256): %s (max %0d, %0d frames)",
+          SpecFirstBeatTarget, (lat_worst <= SpecFirstBeatTarget) ? "met" : "MISSED", lat_worst,
+          lat_frames);
+        if (lat_worst > SpecFirstBeatTarget) begin
+          jice_tb_inl_util::fail(
+            $sformatf(
+            "PERF target first beat MISSED: %0d cycles, target %0d", lat_worst, SpecFirstBeatTarget
+            ));
+        end
+      end
+      if (sink.icv_n == 0) begin
+        jice_tb_inl_util::fail("PERF target ICV: no protected frame measured");
+      end else begin
+        $display("PERF target ICV <= %0d cycles after the last payload beat: %s (max %0d)",
+                 SpecIcvTarget, (sink.icv_max <= SpecIcvTarget) ? "met" : "MISSED", sink.icv_max);
+        if (sink.icv_max > SpecIcvTarget) begin
+          jice_tb_inl_util::fail(
+            $sformatf("PERF target ICV MISSED: %0d cycles, target %0d", sink.icv_max, SpecIcvTarget
+            ));
+        end
+      end
     end
     jice_tb_inl_util::info(
       $sformatf("%0d frames, %0d beats in; %0d frames out", src.n_frames, src.n_beats, sink.n_frames

@@ -26,6 +26,8 @@ module tb_jice_inl;
   ) u_dut (
     .clk_i                (clk_i),
     .rst_ni               (u_if.rst_ni),
+    .test_en_i            (u_if.test_en),
+    .key_purge_i          (u_if.key_purge),
     .s_axis_tvalid_i      (u_if.s_tvalid),
     .s_axis_tready_o      (u_if.s_tready),
     .s_axis_tdata_i       (u_if.s_tdata),
@@ -75,6 +77,35 @@ module tb_jice_inl;
     .cnt_malformed_o      (u_if.cnt_malformed),
     .idle_o               (u_if.idle)
   );
+
+  // Read-only probes of the key material (hierarchical references)
+  assign u_if.test_en          = 1'b0;
+  assign u_if.probe_key        = u_dut.u_asm.key_q;
+  assign u_if.probe_hpow       = u_dut.u_asm.hpow_q;
+  assign u_if.probe_item_a_key = u_dut.u_asm.u_out.a_data_q.aes_op.key;
+  assign u_if.probe_item_b_key = u_dut.u_asm.u_out.b_data_q.aes_op.key;
+  assign u_if.probe_ctr        = u_dut.u_asm.ctr_q;
+  assign u_if.probe_item_a_ctr = u_dut.u_asm.u_out.a_data_q.aes_op.ctr;
+  assign u_if.probe_item_b_ctr = u_dut.u_asm.u_out.b_data_q.aes_op.ctr;
+
+  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7):
+  // the gated register banks then run through that model, which must be there
+`ifdef JICE_ASAP7_CELLS
+  string       dut_scope;
+  int unsigned n_icg;
+
+  initial dut_scope = $sformatf("%m.u_dut");
+
+  initial begin
+    #1;
+    n_icg = jice_asap7_model_pkg::count_instances("ICGx1_ASAP7_75t_R", dut_scope);
+    if (n_icg == 0) begin
+      jice_tb_inl_util::fail("JICE_ASAP7_CELLS: no ICG cell model below u_dut");
+    end else begin
+      jice_tb_inl_util::info($sformatf("JICE_ASAP7_CELLS: %0d ICG cell models below u_dut", n_icg));
+    end
+  end
+`endif
 
   jice_tb_inl_test test;
 

@@ -1,0 +1,242 @@
+// Intake of the inline port's ingress: AXI4-Stream beats into the intake FIFO, the beat and frame
+// credits of the egress, the sideband checks and the frame start requests to the context store.
+//
+// A beat is taken only with a credit of the egress buffer and, on a first beat, a frame credit
+// and room for its context request, so every beat behind the intake has its egress entry.
+// s_axis_tready_o depends on registers only. The sideband word of a first beat is checked here
+// (MALFORMED start error) and travels with the beat; a frame without it sends its context
+// request {ctx, dir} in the cycle its first beat is taken (request FIFO, out one cycle later).
+// Beat credits return when a beat leaves the egress buffer or when the ICV strip of the head
+// stage drops held beats (strip_drops_i with head_ready_i); frame credits when a frame leaves.
+// Latency: a beat on the port is at the FIFO output one cycle later.
+// Handshakes: valid/ready on s_axis, start_req and the intake FIFO output (head).
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+`include "jice_inl_types.svh"
+module jice_inl_intake
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_inl_pkg::*;
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  parameter int unsigned BufDepth = 128,  // egress buffer entries (beat credits)
+  parameter int unsigned MaxFrames = 16,  // frames in the port (frame credits)
+  localparam type jice_inl_intake_t = `JICE_INL_INTAKE_T(Cfg),
+  localparam int unsigned DataWidth = Cfg.DataWidth,
+  localparam int unsigned DataBytes = jice_data_bytes(Cfg),
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg)
+) (
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 test_en_i,  // opens the clock gates for scan
+  // AXI4-Stream ingress; tuser is the sideband word on the first beat of a frame
+  input  logic                 s_axis_tvalid_i,
+  output logic                 s_axis_tready_o,
+  input  logic [DataWidth-1:0] s_axis_tdata_i,
+  input  logic [DataBytes-1:0] s_axis_tkeep_i,
+  input  logic                 s_axis_tlast_i,
+  input  jice_sb_t             s_axis_tuser_i,
+  // frame start requests to the context store
+  output logic                 start_req_valid_o,
+  input  logic                 start_req_ready_i,
+  output jice_inl_start_req_t  start_req_o,
+  // intake FIFO output to the head stage
+  output logic                 head_valid_o,
+  input  logic                 head_ready_i,
+  output jice_inl_intake_t     head_o,
+  input  logic [1:0]           strip_drops_i,  // beats the ICV strip drops with this head
+  // credit returns: a beat left the egress buffer, a frame left the egress
+  input  logic                 beat_done_i,
+  input  logic                 frame_done_i,
+  output logic                 credits_empty_o,  // no egress buffer credit left
+  // no beat or request inside, every credit home
+  output logic                 idle_o
+);
+
+  // The intake absorbs the context read of a frame (3 beats) and the items of a frame that take
+  // no beat (J0, LEN, TAG, a block split at the text start): 8 beats, so that a frame alone in
+  // the port is taken at one beat per cycle
+  localparam int unsigned IntakeDepth = 8;
+  localparam int unsigned ReqDepth = 2;
+  localparam int unsigned BufCntWidth = $clog2(BufDepth + 1);
+  localparam int unsigned FrmCntWidth = $clog2(MaxFrames + 1);
+
+  `JICE_STATIC_ASSERT(DataWidthCheck_A, (DataWidth == 64) || (DataWidth == 128),
+                      "Cfg.DataWidth must be 64 or 128")
+  `JICE_STATIC_ASSERT(BufDepthCheck_A, BufDepth >= 16, "BufDepth must be at least 16")
+  `JICE_STATIC_ASSERT(MaxFramesCheck_A, MaxFrames >= 2, "MaxFrames must be at least 2")
+
+  logic                    at_first_q;  // the next beat on the port starts a frame
+  logic                    at_first_d;
+  logic                    take;
+  logic                    intake_ready;
+  logic                    req_ready;
+  logic                    req_push;
+  logic                    sb_bad;
+  logic [BeatCntWidth-1:0] port_cnt;
+  jice_inl_intake_t        intake_in;
+  logic [BufCntWidth-1:0]  beat_cred_q;
+  logic [BufCntWidth-1:0]  beat_cred_d;
+  logic [FrmCntWidth-1:0]  frame_cred_q;
+  logic [FrmCntWidth-1:0]  frame_cred_d;
+  logic                    head_pop;
+  logic                    beat_cred_avail;
+  logic                    frame_cred_avail;
+
+  // Sideband checks of "Inline stream port", section "Errors" (MALFORMED start error)
+  always_comb begin : p_sb_check
+    sb_bad = 1'b0;
+    if (s_axis_tuser_i.mode == jice_inl_mode_e'(2'd3)) begin
+      sb_bad = 1'b1;
+    end
+    if ((s_axis_tuser_i.conf_offset != '0) && (s_axis_tuser_i.mode != INL_CONF_OFS)) begin
+      sb_bad = 1'b1;
+    end
+    if ((s_axis_tuser_i.aad_len < 8'(InlAadLenMin)) ||
+        (s_axis_tuser_i.aad_len > 8'(InlAadLenMax))) begin
+      sb_bad = 1'b1;
+    end
+    if (32'(s_axis_tuser_i.ctx) >= Cfg.NumContexts) begin
+      sb_bad = 1'b1;
+    end
+    if (s_axis_tuser_i.reserved != '0) begin
+      sb_bad = 1'b1;
+    end
+  end
+
+  // Valid bytes of a beat: tkeep is contiguous from bit 0, so the count is the first zero
+  always_comb begin : p_port_cnt
+    port_cnt = BeatCntWidth'(DataBytes);
+    for (int i = DataBytes - 1; i >= 0; i--) begin
+      if (!s_axis_tkeep_i[i]) begin
+        port_cnt = BeatCntWidth'(i);
+      end
+    end
+  end
+
+  assign beat_cred_avail  = (beat_cred_q != '0);
+  assign frame_cred_avail = (frame_cred_q != '0);
+  // tready depends on registers only
+  assign s_axis_tready_o  = intake_ready && beat_cred_avail &&
+                            (!at_first_q || (frame_cred_avail && req_ready));
+  assign take             = s_axis_tvalid_i && s_axis_tready_o;
+  assign req_push         = take && at_first_q && !sb_bad;
+  assign credits_empty_o  = !beat_cred_avail;
+  assign head_pop         = head_valid_o && head_ready_i;
+
+  always_comb begin : p_intake_in
+    intake_in.data   = s_axis_tdata_i;
+    intake_in.cnt    = port_cnt;
+    intake_in.last   = s_axis_tlast_i;
+    intake_in.first  = at_first_q;
+    intake_in.sb     = s_axis_tuser_i;
+    intake_in.sb_bad = sb_bad;
+  end
+
+  always_comb begin : p_at_first
+    at_first_d = at_first_q;
+    if (take) begin
+      at_first_d = s_axis_tlast_i;
+    end
+  end
+
+  // Beat credits: taken by every beat on the port, returned when a beat leaves the egress
+  // buffer or when the ICV strip drops it
+  always_comb begin : p_beat_cred
+    beat_cred_d = beat_cred_q - BufCntWidth'(take) + BufCntWidth'(beat_done_i) +
+                  (head_pop ? BufCntWidth'(strip_drops_i) : '0);
+  end
+
+  // Frame credits: taken by a first beat, returned when the frame's last beat leaves the egress
+  always_comb begin : p_frame_cred
+    frame_cred_d = frame_cred_q - FrmCntWidth'(take && at_first_q) + FrmCntWidth'(frame_done_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_first_q   <= 1'b1;
+      beat_cred_q  <= BufCntWidth'(BufDepth);
+      frame_cred_q <= FrmCntWidth'(MaxFrames);
+    end else begin
+      at_first_q   <= at_first_d;
+      beat_cred_q  <= beat_cred_d;
+      frame_cred_q <= frame_cred_d;
+    end
+  end
+
+  jice_inl_start_req_t req_in;
+  assign req_in.ctx = s_axis_tuser_i.ctx;
+  assign req_in.dir = s_axis_tuser_i.dir;
+
+  jice_fifo #(
+    .T    (jice_inl_start_req_t),
+    .Depth(ReqDepth)
+  ) u_req_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (req_push),
+    .in_ready_o (req_ready),
+    .in_data_i  (req_in),
+    .out_valid_o(start_req_valid_o),
+    .out_ready_i(start_req_ready_i),
+    .out_data_o (start_req_o),
+    /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+    .count_o    ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  logic [$clog2(IntakeDepth+1)-1:0] intake_count;
+
+  // Beats of 140 to 206 bits: one clock gate per entry
+  jice_gated_fifo #(
+    .T    (jice_inl_intake_t),
+    .Depth(IntakeDepth)
+  ) u_intake_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .flush_i    (1'b0),
+    .in_valid_i (take),
+    .in_ready_o (intake_ready),
+    .in_data_i  (intake_in),
+    .out_valid_o(head_valid_o),
+    .out_ready_i(head_ready_i),
+    .out_data_o (head_o),
+    .count_o    (intake_count)
+  );
+
+  assign idle_o = (intake_count == '0) && !start_req_valid_o &&
+                  (beat_cred_q == BufCntWidth'(BufDepth)) &&
+                  (frame_cred_q == FrmCntWidth'(MaxFrames));
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+  logic [DataBytes-1:0] keep_expect;
+  always_comb begin : p_keep_expect
+    for (int unsigned i = 0; i < DataBytes; i++) begin
+      keep_expect[i] = (BeatCntWidth'(i) < port_cnt);
+    end
+  end
+
+  // Port contract of the MAC side
+  `JICE_ASSERT(AxisStable_A, s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i && $stable
+                             (s_axis_tdata_i) && $stable(s_axis_tkeep_i) && $stable(s_axis_tlast_i)
+                             && $stable(s_axis_tuser_i))
+  `JICE_ASSERT(AxisKeepContig_A, s_axis_tvalid_i |-> s_axis_tkeep_i == keep_expect)
+  `JICE_ASSERT(AxisKeepFull_A, s_axis_tvalid_i && !s_axis_tlast_i |-> &s_axis_tkeep_i)
+  `JICE_ASSERT(AxisKeepLast_A, s_axis_tvalid_i |-> s_axis_tkeep_i[0])
+  // Requests of the context store
+  `JICE_ASSERT(ReqStable_A, start_req_valid_o && !start_req_ready_i |=> start_req_valid_o && $stable
+                            (start_req_o))
+  // Credits: returns never exceed the depth, and the egress returns only credits it holds
+  `JICE_ASSERT(BeatCredRange_A, beat_cred_q <= BufCntWidth'(BufDepth))
+  `JICE_ASSERT(FrameCredRange_A, frame_cred_q <= FrmCntWidth'(MaxFrames))
+  `JICE_ASSERT(BeatDoneHeld_A, beat_done_i |-> (beat_cred_q != BufCntWidth'(BufDepth)))
+  `JICE_ASSERT(FrameDoneHeld_A, frame_done_i |-> (frame_cred_q != FrmCntWidth'(MaxFrames)))
+  // Every beat in the intake FIFO holds a beat credit, so its egress buffer entry is reserved:
+  // a credit returned early by the egress or the ICV strip shows here as a deficit
+  `JICE_ASSERT(IntakeBeatsHeld_A, 32'(intake_count) <= (BufDepth - 32'(beat_cred_q)))
+
+endmodule : jice_inl_intake
