@@ -118,8 +118,9 @@ The instances at the shipped configurations are listed in the common cells docum
 (``common.rst``, "Macro mapping") and in the unit documents. At zonal-gateway: the context
 store's key RAM (256 x 1024 bits, four fakeram7_256x256) and PN RAM (256 x 98 bits, one
 fakeram_256x128; ``ctx.rst``); the read DMA's reorder buffer (256 x 128 bits, four
-fakeregfile_128x64; ``rdma.rst``); the scheduler's prefetch buffer (128 x 128 bits,
-``sched.rst``); the write DMA's completion-field RAM (64 x 100 bits, two fakeregfile_64x64) and
+fakeregfile_128x64; ``rdma.rst``); the scheduler's prefetch buffer (128 x 128 bits, two
+fakeregfile_128x64) and list buffer (128 x 64 bits, one fakeregfile_128x64; ``sched.rst``); the
+write DMA's completion-field RAM (64 x 100 bits, two fakeregfile_64x64) and
 burst buffer (32 x 145 bits, four fakeregfile_32x46; ``wdma.rst``); the crypto core's RAM FIFOs
 (``core.rst``) and the inline port's egress and text buffers (fakeregfile_32x46, ``inline.rst``).
 At body-controller the key RAM (16 x 768 bits) maps to three fakeram7_64x256; the PN RAM, the

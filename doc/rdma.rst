@@ -158,8 +158,13 @@ data.
 The buffer is one ``jice_ram_2p`` of RobDepth x DataWidth (256 x 128 bits, 32,768 bits, at
 zonal-gateway: over 4,096 bits, so it maps to a grid of four fakeregfile_128x64 macros, two rows
 of two; 64 x 64 bits at body-controller, 4,096 bits, flops) plus a RobDepth x 1 error RAM
-(flops). The slot table (2 x MaxBursts entries of 37 bits at zonal-gateway, 1,184 bits) and the
-per-ID registers are flops; no other array of the unit comes near 4,096 bits. A position is read
+(flops). The slot table (2 x MaxBursts entries of 37 bits at zonal-gateway, 1,184 bits: buffer
+base and burst attributes, one clock gate per slot; the received counts and flags on ``clk_i``)
+and the per-ID registers are flops; no other array of the unit comes near 4,096 bits. The
+memories that Yosys infers from the unit at zonal-gateway (``read_slang``, ``proc``, ``memory
+-nomap``, without the macro mapping) are the buffer (32,768 bits) and the error flags (256), both
+inside ``jice_ram_2p``, and the ID-to-slot table (16 x 5 bits); every FIFO of the unit has at most
+three entries. A position is read
 only in a cycle after its write (the received count shows the beat only then) and rewritten only
 after its read, so the old-data behaviour of a same-address read and write never shows. One
 write and one read per cycle sustain one beat per cycle in and out.
@@ -281,6 +286,20 @@ register, the page register into ``page_inc_q``) run register to register with n
 series. ``data_ready_i`` reaches the packer's output enable and input ready and the beat FIFO's
 pop; ``ar_ready_i`` and ``req_valid_i`` end in spill registers.
 
+Clock gates: each register bank of about 32 bits or more whose enable is a valid or a load
+condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) in place of an
+enable multiplexer, opened by that condition in the cycle the bank loads, so no cycle is added;
+the bank is written without an enable on the gated clock. Gated banks: the request spill
+register's two entries (``jice_gated_spill_reg``); the splitter's segment registers (76 bits,
+opened by a load or a burst) and its page increment (``page_inc_q``, 36 bits, opened while a
+segment is loaded); the command FIFO entries (``jice_gated_fifo``); the AR spill register
+(address, length, ID: 65 bits); the base and attributes of each burst slot (37 bits, one gate
+per slot, opened by the allocation into it); the R register (``r_q``, opened by ``r_valid_i``);
+the beat FIFO entries behind the buffer RAM; the packer's carry (``carry_q``) and output
+register (``out_q``). The reorder buffer RAMs stay behind ``jice_ram_2p``; the beat attributes
+of the read in flight (``rd_meta_q``, under 32 bits), the per-slot counts, the per-ID registers
+and the other control state stay on ``clk_i``. ``test_en_i`` opens every gate for scan.
+
 Assertions
 ==========
 
@@ -308,4 +327,9 @@ reorder buffer on the platform's register-file models) is written separately fro
 offsets, lengths, page ends, gathers, error beats on every burst position, random traffic,
 reset under traffic, a reset of the design alone with bursts outstanding (every later beat
 dropped and counted on ``stale_rsp_o``, streams after it correct), and the benchmark above.
-Not run: synthesis to ASAP7 cells and timing, formal proofs.
+On the RTL with the clock gates above: ``rdma``, ``rdma_bc`` and ``rdma_macro`` (the buffer on
+the register-file models and every clock gate on the ICG cell model, 46 ICG instances below the
+unit at zonal-gateway) pass, each with the 200-cycle benchmark reaching MaxReadBursts
+outstanding bursts (16 at zonal-gateway). Yosys (``read_slang``, ``proc``, ``memory -nomap``)
+lists the memories of section "R path and reorder buffer". Not run: synthesis to ASAP7 cells
+and timing, formal proofs, scan (``test_en_i`` high) in simulation.

@@ -1,6 +1,6 @@
-=============================================
+==============================================
 Queue scheduler (jice_sched) microarchitecture
-=============================================
+==============================================
 
 ``jice_sched`` takes descriptors from the rings, checks them and issues one job per descriptor
 to the formatter (``jice_job_t`` and read segments) and to the write DMA (``jice_wjob_t`` and
@@ -142,7 +142,8 @@ hand-over and the FIFO output, so the pipeline never stalls. A gather descriptor
 also starts its list walk in the cycle it enters the FIFO (below), while the jobs ahead of it
 are still issuing.
 
-Checks, in the order of the detail codes (the first failing one gives the detail):
+Checks, in the order of the detail codes (the first failing one gives the detail), as the
+programming model orders them (section "Status codes"):
 
 =====================  =======================================================================
 Status / detail        Condition
@@ -157,6 +158,35 @@ MAL_ADDR               a bit at or above AddrWidth in a pointer that is used: AA
                        text and output (TEXT_LEN > 0), tag (always), IV (IV_LEN > 16)
 MAL_LIST               gather form: a used list pointer not 16-byte aligned
 =====================  =======================================================================
+
+List entry
+==========
+
+A gather or scatter list entry is 16 bytes (programming model, section "Descriptor"):
+
+=========  =======================================================================
+Bytes      Field
+=========  =======================================================================
+0..7       buffer pointer (any byte alignment; bits at or above AddrWidth zero)
+8..9       length in bytes, 1..65535
+10..15     reserved: ignored (neither checked nor used)
+=========  =======================================================================
+
+A list has as many entries as its lengths need to sum to its field (AAD_LEN for the AAD list,
+TEXT_LEN for the text and output lists), at most MaxListEntries = 8. The checks of one entry,
+in this order (the first failing one ends the walk; the reserved bytes take no part):
+
+1. a read error on any bus word of the entry: ST_RD_ERR;
+2. the length: zero, or the running sum passing the field: ST_MALFORMED, MAL_LIST (detail 7);
+3. the pointer: a bit at or above AddrWidth: ST_MALFORMED, MAL_ADDR (detail 6).
+
+The length is checked before the pointer, so an entry with both faults gives detail 7, against
+the order of the descriptor checks (where MAL_ADDR, detail 6, comes before MAL_LIST): the
+programming model orders the list checks by entry, then within an entry in the order above.
+Eight entries that sum short of the field give MAL_LIST at the eighth (no ninth entry is
+read). The entry whose length reaches the sum ends the list: entries after it, even when the
+same read fetched them, are never checked, so a read error on them does not count. The lists
+are walked AAD, text, then output, so a fault in an earlier list hides any in a later one.
 
 List walk
 =========
@@ -283,8 +313,6 @@ jobs, 31 cycles per job).
 
 Timing (500 MHz)
 ================
-Timing (500 MHz)
-================
 
 The longest paths, by construction: the fetch count (16-bit subtract, clamps and three small
 minimums from registers, the credit compare and the other queues' work, into the count
@@ -297,6 +325,31 @@ into the walker state). Address adds (48 bits) each have a register stage of the
 descriptor address between the request register and the request FIFO, completion address
 during the read-out, continuation address in the walker (``base + fetched * 16``, registered
 before the request).
+
+Clock gates: each register bank of about 32 bits or more whose enable is a valid or a load
+condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) in place of an
+enable multiplexer, opened by that condition in the cycle the bank loads, so no cycle is added;
+the bank is written without an enable on the gated clock. Gated banks: in the fetch stage, the
+fetch request fields (queue, count, ring base address, ring slot, opened by the request load)
+and the descriptor read request FIFO; the read request FIFO of ``jice_sched``
+(``jice_gated_fifo``); in the read-out, the record being read (``meta_rd_q``), its completion
+address (``cpl_addr_rd_q``, 48 bits, opened while the descriptor is read), the assembly record
+(queue, index, completion address) and each bus word of the 64-byte descriptor (one gate per
+word, opened by the registered read-data valid and word index), and the decode FIFO entries;
+the walk request of each list slot (``slot_walk_q``), the first word of a list entry at 64 bits
+(``word0_q``), the walker's continuation address (``cont_addr_q``, 48 bits, opened in the check
+cycle of an entry) and the entry presented by the emit stage (``seg_q``); the four output FIFOs
+of the issue stage. The prefetch buffer and the list buffers stay behind ``jice_ram_2p``; the
+walk results (28 bits a slot, in the walker and in issue), counts, pointers and the other
+control state stay on ``clk_i``. ``test_en_i`` opens every gate for scan.
+
+Arrays: the memories that Yosys infers from the scheduler at zonal-gateway (``read_slang``,
+``proc``, ``memory -nomap``, without the macro mapping) are, in bits, the prefetch buffer
+(16,384) and the list buffer (8,192), both over 4,096 and inside ``jice_ram_2p``, the list
+high-pointer flags (128, also a ``jice_ram_2p``), the list read record FIFO (13 x 11) and the
+walk results (4 x 28). The largest flop banks are the decode FIFO entries (1,964 bits in all),
+the walk requests of the four list slots (716) and the issue stage's job FIFO (642); no FIFO of
+the scheduler is deeper than 16 entries.
 
 Checks
 ======
@@ -352,6 +405,13 @@ at zonal-gateway, body-controller and the mid-range configuration; the WRR share
 64-byte jobs, sinks always ready: 4.8 cycles per job at zonal-gateway, 12.6 at body-controller,
 set by the prefetch of two queues against the read latency). One-line faults in the walker were
 caught by it.
+
+On the RTL with the clock gates of section "Timing (500 MHz)": ``top_lists``, ``top_lists_bc``,
+``top_errors``, ``top_errors_bc``, ``top_flush``, ``top_wrr`` and ``top_smoke_macro`` (every
+clock gate on the ICG cell model, the prefetch and list buffers on the register-file models)
+pass; Verilator ``-Wall`` and slang on ``jice_top`` and the three-configuration wrapper, and
+Yosys ``hierarchy; proc; check -assert`` on the scheduler alone, are clean. Not run: scan
+(``test_en_i`` high) in simulation.
 
 Not run: a formal proof of ``jice_sched_wrr`` (the proven ``jice_wrr_arb`` is no longer used by
 the scheduler); synthesis and timing of the scheduler; the mid-range configuration at the top

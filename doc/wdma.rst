@@ -53,11 +53,14 @@ BurstBytes       bytes of a full 16-beat burst                  256            1
 ShortBeats       beats of the 32-byte tag/completion window     2              4
 BufBeats         burst buffer: W beats of data bursts held      32             32
                  until their AW, two maximum bursts
+JresDepth        job results waiting for their jobs' data       16             8
+                 responses, MaxJobs but at most 16
 ===============  =============================================  =============  ===============
 
 The job table is split by the stage that reads it, so that each array has one read port
-(section "Job table and stages"). Arrays over 4,096 bits go through ``jice_ram_2p``; the others
-are flops:
+(section "Job table and stages"). Arrays over 4,096 bits, and the storage of every FIFO deeper
+than 16 entries, go through ``jice_ram_2p``; the others are flops (a slot's fields that are
+written together, 36 bits or more, behind one clock gate per slot):
 
 ==========================  ====================  ==============  ==============  ==========
 Array                       Written by, read by   zonal-gateway   body-ctrl.      Storage
@@ -65,25 +68,43 @@ Array                       Written by, read by   zonal-gateway   body-ctrl.    
 completion fields: queue,   acceptance, C stage   64 x 100 bits   16 x 98 bits    RAM wrapper
 index, cookie, completion                         (6,400)         (1,568)
 address, interrupt flag
-tag fields: pointer,        acceptance, T stage   64 x 54 bits    16 x 54         flops
-length, tag_wr                                    (3,456)
-segment count               acceptance, address   64 x 4          16 x 4          flops
-                            generator
+tag fields: pointer,        acceptance, T stage   64 x 54 bits    16 x 54         flops, gate
+length, tag_wr; segment     (segment count:       and 64 x 4      and 16 x 4      per slot
+count                       address generator)    (3,712)
 result status and detail    T stage, C stage      64 x 16         16 x 16         flops
-event fields: queue,        C stage, completion   64 x 36         16 x 34         flops
-index, status, detail,      B response            (2,304)
+event fields: queue,        C stage, completion   64 x 36         16 x 34         flops, gate
+index, status, detail,      B response            (2,304)                         per slot
 interrupt flag
 per-slot flags (data,       several               64 x 5          16 x 5          flops
 tag sent, error, data B,
 tag B)
+job result FIFO             crypto core, T stage  16 x 154 bits   8 x 152 bits    gated flops
+(JresDepth entries)                               (2,464)         (1,216)         (one gate
+                                                                                  per entry)
 burst buffer (W beats)      data path, W channel  32 x 145 bits   32 x 73 bits    RAM wrapper
                                                   (4,640)         (2,336)
+segment FIFO (output        scheduler, address    32 x 64 bits    8 x 64 bits     RAM wrapper
+segments, MaxJobs entries)  generator             (2,048)         (512)           / gated
+                                                                                  flops
+B-record FIFO               AW commit, B          64 x 9 bits     16 x 9 bits     RAM wrapper
+(MaxWriteBursts entries)    response              (576)           (144)           / flops
 ==========================  ====================  ==============  ==============  ==========
 
 With the platform's macros (``JICE_ASAP7_MACROS``) the completion-field RAM at zonal-gateway
 maps to two fakeregfile_64x64 and the burst buffer to four fakeregfile_32x46; at
-body-controller both stay flops. Every other array of the unit is below 4,096 bits (the largest,
-the segment FIFO, 32 x 64 bits at zonal-gateway).
+body-controller both stay flops. The two FIFOs are ``jice_ram_fifo`` where they are deeper than
+16 entries (zonal-gateway: a ``jice_ram_2p`` of 2,048 and 576 bits, flops in the synthesis flow,
+behind a three-entry flop output stage); at body-controller the segment FIFO is a
+``jice_gated_fifo`` and the record FIFO the flop build of ``jice_ram_fifo``. Every other array
+of the unit is below 4,096 bits. The list of memories that Yosys infers from the unit at
+zonal-gateway (``read_slang``, ``proc``, ``memory -nomap``, without the macro mapping) is, in
+bits: the completion-field RAM (6,400) and the burst buffer (4,640), the only two over 4,096,
+the segment FIFO RAM (2,048) and the B-record RAM (576), all four inside ``jice_ram_2p``; the
+result status and detail tables (512 each); the command FIFOs of the address generator (220,
+92) and of the short-write formatter (122), the two RAM FIFOs' output stages (192, 27) and the
+W-order FIFO (20). The per-slot tag and event fields are gated registers, not memories. The
+record FIFO holds up to three records more than MaxWriteBursts (its output stage); nothing
+else is sized by that count.
 
 Twice MaxJobs slots are needed because a job holds its slot from the moment the scheduler issues
 it (long before its data) until its completion's write response: with a 50-cycle write response
@@ -139,11 +160,12 @@ Pointer     Advances when
 ==========  ===============================================================================
 alloc       the write job is accepted (``wjob_ready_o`` is low when alloc is one lap ahead of e)
 ag          the address generator takes the job's header (slot, segment count)
-t           T stage: the job result is taken; the tag write is requested when ``tag_wr`` is
-            set, the result is ST_OK, ``tag_len`` is not 0 and no data write of the job has
-            returned an error so far. A job with data waits until its last data burst has
-            been committed to AW (a credit counter of committed last data bursts), so the tag
-            AW follows the job's data AWs.
+t           T stage: the job result is taken. A job with data waits until its last data
+            burst has been committed to AW (a credit counter of committed last data bursts).
+            A job whose tag is due (``tag_wr`` set, result ST_OK, ``tag_len`` not 0) and that
+            has data also waits until the B of its last data burst has been processed
+            (``data_bd``); the tag write is then requested only when none of the job's data
+            writes returned an error. A job whose tag is not due does not wait.
 c           C stage: the B responses of the job's last data burst and, when a tag was written,
             of its last tag burst have been processed; the completion record is requested.
 e           the completion's B response arrived: the completion event pulses, the slot is free
@@ -266,16 +288,22 @@ crosses a 4 KiB boundary is written as two bursts; the completion event waits fo
 of the second.
 
 The output data of a job is written whatever its result (the result arrives after the data); the
-tag is written only when the result is ST_OK and no data write of the job has failed by the time
-the T stage takes the job's result: once a data write has returned SLVERR or DECERR, the job
-ends with ST_WR_ERR and its tag, which would vouch for output that is not in memory, is not
-written. The T stage does not wait for the data responses (that would hold every later job's
-result behind a write response round trip), so an error response still on its way when the
-result is taken cannot stop the tag; the job still ends with ST_WR_ERR. A write error ends only
-its job: the job's remaining writes still go out, its completion carries the status, and the
-engine continues with the next job. When the completion record's own write fails, the completion
-event carries ``cpl_err`` (the record in memory is then not trustworthy) and the status the
-record would have held. EXOKAY counts as OKAY.
+tag is not written once a data write of its job has failed. The T stage takes a job whose tag is
+due only after the B response of the job's last data burst has been processed; responses return
+in AW order, so by then every data response of the job is in and the error flag holds all of
+them (it is set in the same cycle as ``data_bd``). When one of them was SLVERR or DECERR, the
+tag, which would vouch for output that is not in memory, is not written (no AW, no W), and the
+job ends with ST_WR_ERR; its completion record follows as usual. The wait is a pipeline across
+jobs, not a stall: the address generator, the data path and the bus keep taking the data of
+later jobs (of any queue), their data responses keep arriving, and the results of the jobs
+behind the waiting one are held in the job result FIFO (JresDepth entries, which the crypto core
+fills without waiting while it has room). The cost is one write response round trip more per
+job with a tag, in latency and in job table occupancy (section "Throughput and latency").
+
+A write error ends only its job: the job's remaining writes still go out, its completion carries
+the status, and the engine continues with the next job. When the completion record's own write
+fails, the completion event carries ``cpl_err`` (the record in memory is then not trustworthy)
+and the status the record would have held. EXOKAY counts as OKAY.
 
 ID use and ordering argument
 ============================
@@ -308,7 +336,8 @@ Why a completion is written only after all data and tag writes of its job are ac
   ``tag_bd`` (if a tag was written) of slot N are set, that is after those Bs were processed;
   the completion's AW is committed later still.
 * The T stage decides the tag write before the C stage looks at the job (pointer order t > c),
-  so ``tag_bd`` is never needed for a job whose tag is still undecided.
+  so ``tag_bd`` is never needed for a job whose tag is still undecided. A tag is committed only
+  after the B of its job's last data burst, so the tag's B follows every data B of the job.
 * Completions are requested in job order (pointer c), committed in request order (one request
   register, one formatter, one command FIFO) and acknowledged in AW order, so the events leave
   in job order.
@@ -356,7 +385,10 @@ Throughput and latency
 * Address generator: one burst per cycle; data path: one beat per cycle (one block per cycle
   at DataWidth 128, one per two cycles at 64).
 * Jobs in flight: up to WdmaJobs; the sustainable job rate is WdmaJobs divided by the time a job
-  holds its slot.
+  holds its slot, which for a job with a tag spans three write response round trips (data, tag,
+  completion). Jobs whose results wait for their data responses: up to JresDepth; beyond that
+  the crypto core waits to deliver a result. With 50-cycle write responses and 64-byte jobs at
+  one per 10 cycles, an estimated six results wait and 28 slots are held (not measured).
 
 Latency with no stalls, in cycles at the named ports (row one: the AW measured by the unit
 test, the least lag from a block to its burst's AW, and the W beat counted from the pipeline
@@ -368,16 +400,20 @@ From                                                   To
 =====================================================  ======================================
 last output block of a burst at ``oblk_i``, cycle t    the burst's AW at ``aw_o``, t+5; its
                                                        last data beat at ``w_o``, t+6
-job result at ``jres_i`` (data already committed), t   tag AW at ``aw_o``, t+5
+job result at ``jres_i`` (data responses in), t        tag AW at ``aw_o``, t+5
+B of the job's last data write at ``b_i`` (result      tag AW at ``aw_o``, u+5
+waiting, tag due), u
 B of the job's last data or tag write at ``b_i``, u    completion AW at ``aw_o``, u+5
 B of the completion at ``b_i``, v                      ``cpl_evt_valid_o``, v+1
 =====================================================  ======================================
 
 So from the last output block to the completion AW: 6 + (write response latency of the last data
-or tag burst, counted from its last W beat) + 5 cycles. Whole-burst buffering adds 3 cycles to
+burst, counted from its last W beat) + 5 cycles for a job without a tag write, and for a job
+with one another 5 + 1 + (write response latency of the tag burst) cycles, as the tag waits for
+the job's data responses. Whole-burst buffering adds 3 cycles to
 the first row (the AW used to leave with the burst's first beat; a burst's last beat now waits
 for its buffer write and the whole-burst count) and nothing to the rate. The tag burst follows
-the data on W, so its B is normally the last one.
+the job's last data B, so its B is the job's last one.
 
 Pipelining for 500 MHz
 ======================
@@ -390,6 +426,26 @@ alone in front of a register. The widest logic cones are the 64-slot table read 
 4-bit subtraction. The data AW commit takes the burst buffer's whole-burst count from a
 register. The completion fields come from the RAM's output (the macro's clock-to-output, or its
 hold register) through the record multiplexer into the request register.
+
+Clock gates: each register bank of about 32 bits or more whose enable is a valid or a load
+condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) in place of an
+enable multiplexer, opened by that condition in the cycle the bank loads, so no cycle is added;
+the bank is written without an enable on the gated clock, and its next value has no hold path.
+Gated banks: in the address generator, the segment FIFO entries (``jice_gated_fifo`` where the
+FIFO is in flops), the P stage segment (address, length, slot: 71 bits, opened by the segment
+take) and the G stage burst position (two page numbers, burst index, bursts left: 86 bits,
+opened by a segment load or a burst step); in the data path, the output block FIFO, the carry
+word (``cur_q``) and the beat FIFO (data and strobes); the burst buffer's read FIFO; the
+short-write window register (``r2_data_q``, ``r2_strb_q`` and the address) and beat FIFO; in
+the job table, the tag fields and segment count of each slot (58 bits, one gate per slot opened
+by the acceptance into that slot), the event fields of each slot (36 bits, opened by the C
+stage of that slot), the job result FIFO, the short-write request register (``swr_q``) and the
+completion event register (``evt_q``, opened by a completion's last B); the AW and W spill
+registers of the bus side (``jice_gated_spill_reg``). The burst buffer, the completion-field RAM
+and the RAMs of the FIFOs over 16 entries stay behind ``jice_ram_2p``; the result status and
+detail tables (16 bits a slot), the command FIFOs and the B-record FIFO's output stage (under 32
+bits an entry), the G stage's segment offsets (23 bits) and the control state stay on
+``clk_i``. ``test_en_i`` opens every gate for scan.
 
 Assertions
 ==========
@@ -406,9 +462,9 @@ The other modules check their input contracts (stable payloads, byte counts, seg
 job ends on word boundaries), burst properties at the source (no page crossing, ordered
 offsets), the pointer order ``e <= c <= t <= ag <= alloc`` within one lap, the data-burst
 credit bounds, that data and tag B responses belong to live jobs and completion Bs to the oldest
-job, that a completion is requested only with ``data_bd`` and ``tag_bd`` set, no tag after a
-data write error, the completion-field RAM read only for an accepted job and never at the
-address written in the same cycle, and ``idle_o``.
+job, that a completion is requested only with ``data_bd`` and ``tag_bd`` set, that no data B
+arrives for a job whose tag was requested (``TagAfterDataB_A``), the completion-field RAM read
+only for an accepted job and never at the address written in the same cycle, and ``idle_o``.
 
 Verification status
 ===================
@@ -423,8 +479,15 @@ kind, random traffic, reset under traffic, and:
   accepted AW waits for its burst, and the write slave requires every data byte of a burst to
   have been accepted at ``oblk_i`` before the burst's AW became valid;
 * tag rule: jobs whose data writes all fail, each job result given only after the design has
-  taken an error response of its data: no tag written, ST_WR_ERR; and for every job, the whole
-  tag written when no data write failed;
+  taken an error response of its data; and jobs whose last data write alone fails, with write
+  responses 150 to 300 cycles late and the job result given with the data (phase ``tag_last``):
+  no tag written, ST_WR_ERR; in every phase, the write slave fails on a tag AW that comes before
+  the B of every data burst of its job or after a data error response, and checks that the
+  whole tag is written when no data write of the job failed;
+* small jobs (phase ``small``): 400 jobs of 64 bytes with 16-byte tags, AW and W always ready,
+  inputs always valid, 50-cycle write responses; the cycles per job from the first input to the
+  last completion event must be at most 10 at zonal-gateway (the requirements' look-aside
+  small-job rate; reported only at body-controller);
 * a reset of the design alone while write responses are due (the slave keeps them and answers,
   and drops its half-written bursts): every response after the reset dropped and counted on
   ``stale_rsp_o``, later jobs correct.
@@ -435,13 +498,34 @@ and 0.996 at body-controller, as before the burst buffer; the least lag from a b
 burst's AW is 5 cycles. A throwaway smoke bench outside the repository measured earlier 64-byte
 jobs at one per 7 cycles with a 50-cycle write response latency (zonal-gateway), before the
 burst buffer (which adds 3 cycles of latency per job, not rate); it is not part of the test
-suite. Not run: synthesis to ASAP7 cells and timing, formal proofs.
+suite.
+
+On the RTL with the clock gates and RAM FIFOs above: ``wdma``, ``wdma_bc`` and ``wdma_macro``
+(the RAMs on the register-file models and every clock gate on the ICG cell model, 163 ICG
+instances below the unit at zonal-gateway) pass. With the tag waiting for its job's data
+responses (and the 16-entry result FIFO), the benchmark gives 0.985 W beats per cycle at
+zonal-gateway (7,180 beats in 7,290 cycles) and 0.992 at body-controller: the measured span
+now ends with the last job's tag and completion beats, one write response round trip after its
+data. The small-job phase gives 8.88 cycles per job at zonal-gateway (8.86 run alone, 8.81 in
+``wdma_macro``) and 15.83 at body-controller; a copy of the RTL without the wait (``build/``
+only), run alone at zonal-gateway, gives 8.88, so the wait costs no rate there. At the top
+level (the rest of the engine as it stood), the test ``top_perf`` of ``make perf`` at
+zonal-gateway reports 0.969 output beats per cycle on 4 KiB AES-256 jobs (target 0.92) and 9.217
+cycles per job with the key changing on every job (target 10), against 0.969 and 9.227 before
+the wait, and ``lookaside_tag_aw_after_last_output_w`` 7 cycles worst and mean (it was -7: the
+tag AW used to leave before the job's last data beat); ``top_perf_bc``, ``top_errors`` and
+``top_errors_bc`` pass. Yosys (``read_slang``, ``proc``, ``memory -nomap``), run before the
+result FIFO was deepened (it is gated registers, not a memory), lists the memories of section
+"Parameters". Not run: synthesis to ASAP7 cells and timing, formal proofs, scan
+(``test_en_i`` high) in simulation.
 
 Known limitations
 =================
 
 * The unit pairs output blocks with jobs by byte count only (see Inputs).
-* A job holds a table slot from acceptance to its completion event; with write response
-  latencies far above 50 cycles the job table, not the bus, limits the rate of small jobs.
+* A job holds a table slot from acceptance to its completion event, three write response round
+  trips for a job with a tag; with write response latencies far above 50 cycles the job table
+  and the job result FIFO (JresDepth results waiting for their data responses), not the bus,
+  limit the rate of small jobs.
 * AWCACHE, AWPROT, AWLOCK and AWQOS are constants driven by ``jice_top`` (not in
   ``jice_axi_ax_t``).

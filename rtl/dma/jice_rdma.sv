@@ -32,6 +32,7 @@ module jice_rdma
 ) (
   input  logic          clk_i,
   input  logic          rst_ni,
+  input  logic          test_en_i,  // opens the clock gates for scan
   // Read segments from the requester arbiter
   input  logic          req_valid_i,
   output logic          req_ready_o,
@@ -84,11 +85,13 @@ module jice_rdma
   assign req_in.req      = req_i;
   assign req_in.page_inc = req_i.addr[AddrWidth-1:PageOffWidth] + PageNumWidth'(1);
 
-  jice_spill_reg #(
+  jice_gated_spill_reg #(
     .T(jice_rdma_seg_t)
   ) u_req_spill (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .clear_i    (1'b0),
     .in_valid_i (req_valid_i),
     .in_ready_o (req_ready_o),
     .in_data_i  (req_in),
@@ -102,6 +105,7 @@ module jice_rdma
   ) u_split (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .test_en_i     (test_en_i),
     .req_valid_i   (seg_valid),
     .req_ready_o   (seg_ready),
     .req_i         (seg.req),
@@ -112,12 +116,13 @@ module jice_rdma
     .idle_o        (split_idle)
   );
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_rdma_cmd_t),
     .Depth(CmdFifoDepth)
   ) u_cmd_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (split_cmd_valid),
     .in_ready_o (split_cmd_ready),
@@ -133,6 +138,7 @@ module jice_rdma
   ) u_rob (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
     .cmd_valid_i (cmd_valid),
     .cmd_ready_o (cmd_ready),
     .cmd_i       (cmd),
@@ -154,6 +160,7 @@ module jice_rdma
   ) u_pack (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
     .beat_valid_i(beat_valid),
     .beat_ready_o(beat_ready),
     .beat_i      (beat),

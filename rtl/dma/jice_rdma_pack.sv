@@ -27,6 +27,7 @@ module jice_rdma_pack
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
+  input  logic            test_en_i,  // opens the clock gates for scan
   // Beats in request order
   input  logic            beat_valid_i,
   output logic            beat_ready_o,
@@ -212,16 +213,33 @@ module jice_rdma_pack
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      carry_q <= carry_d;
-    end
+  // The carry and the output register, each clocked only when it loads
+  logic carry_clk;
+  logic out_en;
+  logic out_clk;
+
+  assign out_en = adv && emit;
+
+  jice_clk_gate u_carry_cg (
+    .clk_i    (clk_i),
+    .en_i     (take),
+    .test_en_i(test_en_i),
+    .clk_o    (carry_clk)
+  );
+
+  always_ff @(posedge carry_clk) begin
+    carry_q <= carry_d;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (adv && emit) begin
-      out_q <= out_d;
-    end
+  jice_clk_gate u_out_cg (
+    .clk_i    (clk_i),
+    .en_i     (out_en),
+    .test_en_i(test_en_i),
+    .clk_o    (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    out_q <= out_d;
   end
 
   // -------------------------------------------------------------------------------------------

@@ -30,6 +30,7 @@ module jice_rdma_rob
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
+  input  logic            test_en_i,  // opens the clock gates for scan
   // Burst commands from the splitter (command FIFO)
   input  logic            cmd_valid_i,
   output logic            cmd_ready_o,
@@ -185,11 +186,13 @@ module jice_rdma_rob
     ar_in.burst = AxiBurstIncr;
   end
 
-  jice_spill_reg #(
+  jice_gated_spill_reg #(
     .T(jice_axi_ax_t)
   ) u_ar_spill (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .clear_i    (1'b0),
     .in_valid_i (alloc),
     .in_ready_o (ar_in_ready),
     .in_data_i  (ar_in),
@@ -308,10 +311,18 @@ module jice_rdma_rob
 
   assign stale_rsp_o = stale_q;
 
-  always_ff @(posedge clk_i) begin
-    if (r_valid_i) begin
-      r_q <= r_i;
-    end
+  // R register (data, ID, response), clocked only for a beat on the bus
+  logic r_clk;
+
+  jice_clk_gate u_r_cg (
+    .clk_i    (clk_i),
+    .en_i     (r_valid_i),
+    .test_en_i(test_en_i),
+    .clk_o    (r_clk)
+  );
+
+  always_ff @(posedge r_clk) begin
+    r_q <= r_i;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -348,12 +359,26 @@ module jice_rdma_rob
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (slot_alloc[s]) begin
-        slot_base_q[s]  <= alloc_ptr_q;
-        slot_burst_q[s] <= cmd_i.burst;
-      end
+    // Buffer base and burst attributes of the slot (37 bits at zonal-gateway), clocked only
+    // when the slot is allocated
+    logic                    slot_clk;
+    logic [RobAddrWidth-1:0] base_q;
+    jice_rdma_burst_t        burst_q;
+
+    jice_clk_gate u_slot_cg (
+      .clk_i    (clk_i),
+      .en_i     (slot_alloc[s]),
+      .test_en_i(test_en_i),
+      .clk_o    (slot_clk)
+    );
+
+    always_ff @(posedge slot_clk) begin
+      base_q  <= alloc_ptr_q;
+      burst_q <= cmd_i.burst;
     end
+
+    assign slot_base_q[s]  = base_q;
+    assign slot_burst_q[s] = burst_q;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -458,12 +483,13 @@ module jice_rdma_rob
     fifo_in.err  = rd_err;
   end
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_rdma_beat_t),
     .Depth(BeatFifoDepth)
   ) u_beat_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (rd_pend_q),
     .in_ready_o (fifo_in_ready),

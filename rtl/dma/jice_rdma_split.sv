@@ -28,6 +28,7 @@ module jice_rdma_split
 ) (
   input  logic           clk_i,
   input  logic           rst_ni,
+  input  logic           test_en_i,  // opens the clock gates for scan
   // Read segments, in stream order
   input  logic           req_valid_i,
   output logic           req_ready_o,
@@ -190,24 +191,47 @@ module jice_rdma_split
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load || seg_valid_q) begin
-      page_inc_q <= page_inc_d;
-    end
+  // Page number plus one (36 bits at 128-bit data), clocked while a segment is loaded or loads
+  logic page_inc_en;
+  logic page_inc_clk;
+
+  assign page_inc_en = load || seg_valid_q;
+
+  jice_clk_gate u_page_inc_cg (
+    .clk_i    (clk_i),
+    .en_i     (page_inc_en),
+    .test_en_i(test_en_i),
+    .clk_o    (page_inc_clk)
+  );
+
+  always_ff @(posedge page_inc_clk) begin
+    page_inc_q <= page_inc_d;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load || emit) begin
-      page_q   <= page_d;
-      beat_q   <= beat_d;
-      rem_m1_q <= rem_m1_d;
-      first_q  <= first_d;
-      lo_q     <= lo_d;
-      hi_q     <= hi_d;
-      last_q   <= last_d;
-      client_q <= client_d;
-      user_q   <= user_d;
-    end
+  // Segment registers (76 bits at 128-bit data), clocked only when a segment loads or a burst
+  // leaves
+  logic seg_en;
+  logic seg_clk;
+
+  assign seg_en = load || emit;
+
+  jice_clk_gate u_seg_cg (
+    .clk_i    (clk_i),
+    .en_i     (seg_en),
+    .test_en_i(test_en_i),
+    .clk_o    (seg_clk)
+  );
+
+  always_ff @(posedge seg_clk) begin
+    page_q   <= page_d;
+    beat_q   <= beat_d;
+    rem_m1_q <= rem_m1_d;
+    first_q  <= first_d;
+    lo_q     <= lo_d;
+    hi_q     <= hi_d;
+    last_q   <= last_d;
+    client_q <= client_d;
+    user_q   <= user_d;
   end
 
   // -------------------------------------------------------------------------------------------

@@ -37,6 +37,7 @@ module jice_wdma
 ) (
   input  logic          clk_i,
   input  logic          rst_ni,
+  input  logic          test_en_i,  // opens the clock gates for scan
   // Write jobs and output segments from the scheduler, in job order
   input  logic          wjob_valid_i,
   output logic          wjob_ready_o,
@@ -132,6 +133,7 @@ module jice_wdma
   ) u_job (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .test_en_i      (test_en_i),
     .wjob_valid_i   (wjob_valid_i),
     .wjob_ready_o   (wjob_ready_o),
     .wjob_i         (wjob_i),
@@ -159,6 +161,7 @@ module jice_wdma
   ) u_agen (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .job_valid_i(ag_valid),
     .job_ready_o(ag_ready),
     .job_seq_i  (ag_seq),
@@ -180,6 +183,7 @@ module jice_wdma
   ) u_wdata (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .test_en_i    (test_en_i),
     .oblk_valid_i (oblk_valid_i),
     .oblk_ready_o (oblk_ready_o),
     .oblk_i       (oblk_i),
@@ -197,6 +201,7 @@ module jice_wdma
   ) u_wbuf (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .test_en_i     (test_en_i),
     .beat_valid_i  (p_w_valid),
     .beat_ready_o  (p_w_ready),
     .beat_i        (p_w),
@@ -213,6 +218,7 @@ module jice_wdma
   ) u_swr (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
     .req_valid_i (swr_valid),
     .req_ready_o (swr_ready),
     .req_i       (swr),
@@ -230,6 +236,7 @@ module jice_wdma
   ) u_axi (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .test_en_i    (test_en_i),
     .d_aw_valid_i (d_aw_valid),
     .d_aw_ready_o (d_aw_ready),
     .d_aw_i       (d_aw),

@@ -8,7 +8,8 @@
 // precomputed one cycle earlier) -> two command FIFOs. Address math is split into the bits
 // below BurstBytes, the burst index inside the page and the page number, so no add is wider
 // than 17 bits except the page increment, which sits alone in front of a register.
-// Latency: segment accepted in cycle t -> first command at the FIFO outputs in t+4.
+// Latency: segment accepted in cycle t -> first command at the FIFO outputs in t+4 (t+6 for a
+// segment that queued behind others in the RAM of a segment FIFO over 16 entries).
 // Handshakes: job, seg and both command outputs are valid/ready. A job with zero segments is
 // accepted and dropped.
 `include "jice_assert.svh"
@@ -26,6 +27,7 @@ module jice_wdma_agen
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
+  input  logic              test_en_i,  // opens the clock gates for scan
   // Jobs in job order: job slot and number of output segments
   input  logic              job_valid_i,
   output logic              job_ready_o,
@@ -57,7 +59,11 @@ module jice_wdma_agen
   localparam int unsigned BurstIdxWidth = PageOffWidth - BurstOffWidth;
   localparam int unsigned SegBurstWidth = LenWidth + 1 - BurstOffWidth;
   localparam int unsigned CmdFifoDepth = 4;
-  localparam int unsigned SegCntWidth = $clog2(SegFifoDepth + 1);
+  // Fill level of the segment FIFO; the RAM-backed build holds up to three more entries in its
+  // output stage
+  localparam int unsigned SegCntWidth = $clog2(SegFifoDepth + 4);
+  // Deeper FIFOs keep their entries in RAM (jice_ram_fifo), shallower ones in gated flops
+  localparam int unsigned FlopFifoMaxDepth = 16;
   localparam int unsigned CmdCntWidth = $clog2(CmdFifoDepth + 1);
   localparam int unsigned BeatIdxWidth = BurstOffWidth - BeatOffWidth;  // beat index in a burst
 
@@ -129,21 +135,47 @@ module jice_wdma_agen
   logic [CmdCntWidth-1:0] awf_count;
   logic [CmdCntWidth-1:0] wf_count;
 
-  jice_fifo #(
-    .T    (jice_seg_t),
-    .Depth(SegFifoDepth)
-  ) u_seg_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (seg_valid_i),
-    .in_ready_o (seg_ready_o),
-    .in_data_i  (seg_i),
-    .out_valid_o(sfifo_valid),
-    .out_ready_i(sfifo_ready),
-    .out_data_o (sfifo_seg),
-    .count_o    (sfifo_count)
-  );
+  // Segment FIFO: MaxJobs entries. Over 16 entries the storage is a RAM behind a three-entry
+  // output stage (an entry through the RAM reaches the output two cycles later than through
+  // flops; the FIFO fills only while the burst loop is busy, so no cycle is lost)
+  if (SegFifoDepth > FlopFifoMaxDepth) begin : g_seg_ram
+    jice_ram_fifo #(
+      .T           (jice_seg_t),
+      .Depth       (SegFifoDepth),
+      .FlopMaxDepth(FlopFifoMaxDepth)
+    ) u_seg_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (seg_valid_i),
+      .in_ready_o (seg_ready_o),
+      .in_data_i  (seg_i),
+      .out_valid_o(sfifo_valid),
+      .out_ready_i(sfifo_ready),
+      .out_data_o (sfifo_seg),
+      .count_o    (sfifo_count)
+    );
+  end else begin : g_seg_flops
+    logic [$clog2(SegFifoDepth + 1)-1:0] seg_count;
+
+    jice_gated_fifo #(
+      .T    (jice_seg_t),
+      .Depth(SegFifoDepth)
+    ) u_seg_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
+      .flush_i    (1'b0),
+      .in_valid_i (seg_valid_i),
+      .in_ready_o (seg_ready_o),
+      .in_data_i  (seg_i),
+      .out_valid_o(sfifo_valid),
+      .out_ready_i(sfifo_ready),
+      .out_data_o (sfifo_seg),
+      .count_o    (seg_count)
+    );
+
+    assign sfifo_count = SegCntWidth'(seg_count);
+  end
 
   // -------------------------------------------------------------------------------------------
   // Job header and segment intake
@@ -270,23 +302,47 @@ module jice_wdma_agen
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (seg_take) begin
-      p_addr_q     <= sfifo_seg.addr;
-      p_len_m1_q   <= p_len_m1_d;
-      p_seq_q      <= hdr_seq_q;
-      p_seg_last_q <= p_seg_last_d;
-    end
+  // P stage segment (address, length, slot: 71 bits at zonal-gateway), clocked only when a
+  // segment is taken
+  logic p_clk;
+
+  jice_clk_gate u_p_cg (
+    .clk_i    (clk_i),
+    .en_i     (seg_take),
+    .test_en_i(test_en_i),
+    .clk_o    (p_clk)
+  );
+
+  always_ff @(posedge p_clk) begin
+    p_addr_q     <= sfifo_seg.addr;
+    p_len_m1_q   <= p_len_m1_d;
+    p_seq_q      <= hdr_seq_q;
+    p_seg_last_q <= p_seg_last_d;
+  end
+
+  // G stage burst position (two page numbers, burst index, bursts left: 86 bits at
+  // zonal-gateway), clocked only when a segment loads or a burst leaves
+  logic g_pos_en;
+  logic g_pos_clk;
+
+  assign g_pos_en = g_load || g_step;
+
+  jice_clk_gate u_g_pos_cg (
+    .clk_i    (clk_i),
+    .en_i     (g_pos_en),
+    .test_en_i(test_en_i),
+    .clk_o    (g_pos_clk)
+  );
+
+  always_ff @(posedge g_pos_clk) begin
+    g_page_q    <= g_page_d;
+    g_page_p1_q <= g_page_p1_d;
+    g_blk_q     <= g_blk_d;
+    g_left_q    <= g_left_d;
+    g_first_q   <= g_first_d;
   end
 
   always_ff @(posedge clk_i) begin
-    if (g_load || g_step) begin
-      g_page_q    <= g_page_d;
-      g_page_p1_q <= g_page_p1_d;
-      g_blk_q     <= g_blk_d;
-      g_left_q    <= g_left_d;
-      g_first_q   <= g_first_d;
-    end
     if (g_load) begin
       g_lo_off_q   <= p_addr_q[BurstOffWidth-1:0];
       g_hi_off_q   <= g_end_sum[BurstOffWidth-1:0];

@@ -31,6 +31,7 @@ module jice_wdma_axi
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
+  input  logic              test_en_i,  // opens the clock gates for scan
   // Data bursts from the address generator
   input  logic              d_aw_valid_i,
   output logic              d_aw_ready_o,
@@ -78,7 +79,9 @@ module jice_wdma_axi
   localparam int unsigned MaxWriteBursts = jice_wdma_max_write_bursts(Cfg);
   localparam int unsigned WordDepth = 4;  // bursts committed ahead of their W beats
   localparam int unsigned WordCntWidth = $clog2(WordDepth + 1);
-  localparam int unsigned BrecCntWidth = $clog2(MaxWriteBursts + 1);
+  // Burst records held; over 16 entries the record FIFO keeps them in RAM behind a three-entry
+  // output stage, which can hold up to three records more
+  localparam int unsigned BrecCntWidth = $clog2(MaxWriteBursts + 4);
 
   `JICE_STATIC_ASSERT(MaxWriteBurstsLegal_A, MaxWriteBursts >= 2,
                       "Cfg.MaxJobs must be at least 1 (MaxWriteBursts = 2 x MaxJobs)")
@@ -144,11 +147,13 @@ module jice_wdma_axi
     brec_in.last = sel.last;
   end
 
-  jice_spill_reg #(
+  jice_gated_spill_reg #(
     .T(jice_axi_ax_t)
   ) u_aw_spill (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .clear_i    (1'b0),
     .in_valid_i (take_s || take_d),
     .in_ready_o (awsp_ready),
     .in_data_i  (ax),
@@ -183,11 +188,13 @@ module jice_wdma_axi
   assign s_w_ready_o = wo_valid && wo.short_src && wsp_ready;
   assign wo_pop      = w_move && src_beat.last;
 
-  jice_spill_reg #(
+  jice_gated_spill_reg #(
     .T(jice_axi_w_t)
   ) u_w_spill (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .clear_i    (1'b0),
     .in_valid_i (wo_valid && src_valid),
     .in_ready_o (wsp_ready),
     .in_data_i  (src_beat),
@@ -205,13 +212,15 @@ module jice_wdma_axi
   assign b_stale   = b_valid_i && !b_take;
   assign stale_rsp_o = stale_q;
 
-  jice_fifo #(
+  // The record of a burst is pushed when the burst enters the AW spill register, a cycle or more
+  // before its AW handshake, and records leave one per B response: the output stage refills one
+  // record per cycle, so the record of a B is always at the output (BHasRecord_A)
+  jice_ram_fifo #(
     .T    (jice_wdma_brec_t),
     .Depth(MaxWriteBursts)
   ) u_brec_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (take_s || take_d),
     .in_ready_o (brec_ready),
     .in_data_i  (brec_in),

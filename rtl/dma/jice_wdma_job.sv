@@ -5,16 +5,18 @@
 // order: alloc (job accepted), ag (header taken by the address generator), t (job result taken,
 // tag write requested), c (completion requested), e (completion acknowledged, slot freed).
 // T stage: waits for the job result and, for a job with data, for the commit of its last data
-// burst; writes the tag when tag_wr is set, the result is ST_OK and no data write of the job has
-// returned an error. C stage: waits until the B responses of the job's last data burst and of
-// its last tag burst have been processed (B returns in AW order), then requests the completion
-// record. The completion's B response pulses the event. The table is split by reader: the
-// completion fields in a RAM read ahead for the C stage, small flop tables for the others.
+// burst; a job whose tag is due (tag_wr, ST_OK, tag_len not 0) and that has data also waits for
+// the B response of its last data burst (B returns in AW order, so all its data Bs are in), then
+// writes the tag only when none of them was an error. C stage: waits until the B responses of
+// the job's last data burst and of its last tag burst have been processed, then requests the
+// completion record. The completion's B response pulses the event. The table is split by
+// reader: completion fields in a RAM read ahead for the C stage, small flop tables elsewhere.
 // Completion status: the job result's status when neither ST_OK nor ST_AUTH_FAIL, else ST_WR_ERR
 // when a data or tag write returned SLVERR or DECERR, else the result's status.
-// Latency: result at jres_i in cycle t -> tag request at swr_o in t+2; last B of the job in
-// cycle u (at bdone_i) -> completion request at swr_o in u+2; completion B at bdone_i in cycle
-// v -> cpl_evt_valid_o in v+1.
+// Latency: result at jres_i in cycle t, data Bs already in -> tag request at swr_o in t+2;
+// last data B of a job with a due tag at bdone_i in cycle u, result waiting -> tag request in
+// u+2; last B of the job in cycle u -> completion request at swr_o in u+2; completion B at
+// bdone_i in cycle v -> cpl_evt_valid_o in v+1.
 // Handshakes: wjob, jres, ag and swr are valid/ready; bdone_i and cpl_evt_o have no ready.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -35,6 +37,7 @@ module jice_wdma_job
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
+  input  logic            test_en_i,  // opens the clock gates for scan
   // Write jobs from the scheduler
   input  logic            wjob_valid_i,
   output logic            wjob_ready_o,
@@ -71,7 +74,7 @@ module jice_wdma_job
   localparam int unsigned WdmaJobs = jice_wdma_jobs(Cfg);
   localparam int unsigned SeqWidth = jice_wdma_seq_width(Cfg);
   localparam int unsigned SeqPtrWidth = SeqWidth + 1;
-  localparam int unsigned JresDepth = 2;
+  localparam int unsigned JresDepth = jice_wdma_jres_depth(Cfg);
   localparam int unsigned JresCntWidth = $clog2(JresDepth + 1);
 
   `JICE_STATIC_ASSERT(WdmaJobsPow2_A, (WdmaJobs >= 2) && ((WdmaJobs & (WdmaJobs - 1)) == 0),
@@ -110,6 +113,7 @@ module jice_wdma_job
   // Job table
   logic [3:0]          segs_q      [WdmaJobs];  // output segments (address generator)
   jice_wdma_tag_info_t tag_info_q  [WdmaJobs];  // T stage
+  jice_wdma_tag_info_t tag_info_in;
   jice_status_e        res_status_q[WdmaJobs];  // job result, written by T, read by C
   jice_mal_e           res_detail_q[WdmaJobs];
   jice_wdma_evt_info_t evt_info_q  [WdmaJobs];  // written by C, read at the completion's B
@@ -168,6 +172,7 @@ module jice_wdma_job
   jice_wdma_tag_info_t t_info;
   logic           t_avail;
   logic           t_has_data;
+  logic           t_tag_due;
   logic           t_cond;
   logic           t_tag;
   logic           t_grant;
@@ -213,13 +218,36 @@ module jice_wdma_job
   assign wjob_ready_o = (alloc_q != {~e_q[SeqWidth], e_q[SeqWidth-1:0]});
   assign accept       = wjob_valid_i && wjob_ready_o;
 
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      segs_q[alloc_idx]             <= wjob_i.dst_segs;
-      tag_info_q[alloc_idx].tag_ptr <= wjob_i.tag_ptr;
-      tag_info_q[alloc_idx].tag_len <= wjob_i.tag_len;
-      tag_info_q[alloc_idx].tag_wr  <= wjob_i.tag_wr;
+  always_comb begin
+    tag_info_in         = '0;
+    tag_info_in.tag_ptr = wjob_i.tag_ptr;
+    tag_info_in.tag_len = wjob_i.tag_len;
+    tag_info_in.tag_wr  = wjob_i.tag_wr;
+  end
+
+  // Segment count and tag fields of each slot (58 bits), clocked only when the slot is taken
+  for (genvar j = 0; j < WdmaJobs; j++) begin : g_alloc_slot
+    logic                alloc_en;
+    logic                alloc_clk;
+    logic [3:0]          slot_segs_q;
+    jice_wdma_tag_info_t slot_tag_info_q;
+
+    assign alloc_en = accept && (alloc_idx == jice_wdma_seq_t'(j));
+
+    jice_clk_gate u_alloc_cg (
+      .clk_i    (clk_i),
+      .en_i     (alloc_en),
+      .test_en_i(test_en_i),
+      .clk_o    (alloc_clk)
+    );
+
+    always_ff @(posedge alloc_clk) begin
+      slot_segs_q     <= wjob_i.dst_segs;
+      slot_tag_info_q <= tag_info_in;
     end
+
+    assign segs_q[j]     = slot_segs_q;
+    assign tag_info_q[j] = slot_tag_info_q;
   end
 
   always_comb begin
@@ -239,12 +267,14 @@ module jice_wdma_job
   // -------------------------------------------------------------------------------------------
   // T stage: job result and tag write
   // -------------------------------------------------------------------------------------------
-  jice_fifo #(
+  // Results of jobs waiting for their data responses (about one write response round trip each)
+  jice_gated_fifo #(
     .T    (jice_jres_t),
     .Depth(JresDepth)
   ) u_jres_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (jres_valid_i),
     .in_ready_o (jres_ready_o),
@@ -258,13 +288,15 @@ module jice_wdma_job
   assign t_info     = tag_info_q[t_idx];
   assign t_avail    = (t_q != ag_q);
   assign t_has_data = has_data_q[t_idx];
-  // The tag goes out after the job's last data burst has been committed to AW
-  assign t_cond     = t_avail && jr_valid && (!t_has_data || (dcred_q != '0));
-  // No tag once a data write of the job has returned an error: the job ends with ST_WR_ERR and
-  // the tag of partly written output is not published (an error response still on its way
-  // when the result is taken cannot stop the tag)
-  assign t_tag      = t_info.tag_wr && (jr.status == ST_OK) && (t_info.tag_len != 5'd0) &&
-                      !err_q[t_idx];
+  assign t_tag_due  = t_info.tag_wr && (jr.status == ST_OK) && (t_info.tag_len != 5'd0);
+  // The job takes its result after its last data burst has been committed to AW; a job with a
+  // due tag also waits for the B of that burst. Responses return in AW order, so err_q then
+  // holds every data response of the job (set in the same cycle as data_bd_q): a tag that would
+  // vouch for output not in memory is never written (no AW, no W) and the job ends with
+  // ST_WR_ERR. Later jobs keep committing data meanwhile; their results wait in the result FIFO.
+  assign t_cond     = t_avail && jr_valid && (!t_has_data || (dcred_q != '0)) &&
+                      (!t_has_data || !t_tag_due || data_bd_q[t_idx]);
+  assign t_tag      = t_tag_due && !err_q[t_idx];
   // Completion requests take the request register first
   assign t_grant    = swr_load_ok && !c_cond;
   assign t_fire     = t_cond && (!t_tag || t_grant);
@@ -341,10 +373,27 @@ module jice_wdma_job
     c_evt.irq    = cpl_info.irq;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (c_fire) begin
-      evt_info_q[c_idx] <= c_evt;
+  // Completion event fields of each slot (36 bits), clocked only when the slot's completion is
+  // requested
+  for (genvar j = 0; j < WdmaJobs; j++) begin : g_evt_slot
+    logic                evt_info_en;
+    logic                evt_info_clk;
+    jice_wdma_evt_info_t slot_evt_info_q;
+
+    assign evt_info_en = c_fire && (c_idx == jice_wdma_seq_t'(j));
+
+    jice_clk_gate u_evt_info_cg (
+      .clk_i    (clk_i),
+      .en_i     (evt_info_en),
+      .test_en_i(test_en_i),
+      .clk_o    (evt_info_clk)
+    );
+
+    always_ff @(posedge evt_info_clk) begin
+      slot_evt_info_q <= c_evt;
     end
+
+    assign evt_info_q[j] = slot_evt_info_q;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -356,7 +405,7 @@ module jice_wdma_job
 
   always_comb begin
     swr_valid_d = swr_valid_q && !swr_ready_i;
-    swr_d       = swr_q;
+    swr_d       = '0;  // loaded only through its clock gate (swr_en)
     if (c_fire) begin
       swr_valid_d  = 1'b1;
       swr_d.kind   = WR_CPL;
@@ -374,10 +423,21 @@ module jice_wdma_job
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (c_fire || (t_fire && t_tag)) begin
-      swr_q <= swr_d;
-    end
+  // Short-write request register (tag or completion record), clocked only when it loads
+  logic swr_en;
+  logic swr_clk;
+
+  assign swr_en = c_fire || (t_fire && t_tag);
+
+  jice_clk_gate u_swr_cg (
+    .clk_i    (clk_i),
+    .en_i     (swr_en),
+    .test_en_i(test_en_i),
+    .clk_o    (swr_clk)
+  );
+
+  always_ff @(posedge swr_clk) begin
+    swr_q <= swr_d;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -428,26 +488,34 @@ module jice_wdma_job
 
   assign e_info = evt_info_q[e_idx];
 
+  // The event register loads only for a completion's B (its clock gate), so its next value
+  // needs no hold path
   always_comb begin
-    evt_valid_d = bd_cpl;
-    evt_d       = evt_q;
-    if (bd_cpl) begin
-      evt_d.qid     = e_info.qid;
-      evt_d.idx     = e_info.idx;
-      evt_d.status  = e_info.status;
-      evt_d.detail  = e_info.detail;
-      evt_d.irq     = e_info.irq;
-      evt_d.cpl_err = cpl_err_q || bdone_err_i;
-    end
+    evt_valid_d   = bd_cpl;
+    evt_d         = '0;
+    evt_d.qid     = e_info.qid;
+    evt_d.idx     = e_info.idx;
+    evt_d.status  = e_info.status;
+    evt_d.detail  = e_info.detail;
+    evt_d.irq     = e_info.irq;
+    evt_d.cpl_err = cpl_err_q || bdone_err_i;
   end
 
   assign cpl_evt_valid_o = evt_valid_q;
   assign cpl_evt_o       = evt_q;
 
-  always_ff @(posedge clk_i) begin
-    if (bd_cpl) begin
-      evt_q <= evt_d;
-    end
+  // Completion event register (37 bits at zonal-gateway), clocked only for a completion's B
+  logic evt_clk;
+
+  jice_clk_gate u_evt_cg (
+    .clk_i    (clk_i),
+    .en_i     (bd_cpl),
+    .test_en_i(test_en_i),
+    .clk_o    (evt_clk)
+  );
+
+  always_ff @(posedge evt_clk) begin
+    evt_q <= evt_d;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -543,6 +611,10 @@ module jice_wdma_job
   // A completion is requested only after the B responses of the job's writes
   `JICE_ASSERT(CplAfterData_A, c_fire && has_data_q[c_idx] |-> data_bd_q[c_idx])
   `JICE_ASSERT(CplAfterTag_A, c_fire && tag_sent_q[c_idx] |-> tag_bd_q[c_idx])
+  // A tag is requested only after every data response of its job: no data B arrives for a job
+  // whose tag was sent
+  `JICE_ASSERT(TagAfterDataB_A,
+               bdone_valid_i && (bdone_i.kind == WR_DATA) |-> !tag_sent_q[bdone_i.seq])
   // The completion fields are read only for an accepted job (the RAM wrapper checks that the
   // read never meets the write of its address)
   `JICE_ASSERT(CplReadWritten_A, cpl_rd_en |-> (cpl_rd_ptr != alloc_q) && (ptr_dist(

@@ -29,6 +29,13 @@ package jice_wdma_pkg;
     return cfg.MaxJobs;
   endfunction
 
+  // Job results held ahead of the tag stage: a result waits there until the B responses of its
+  // job's data writes are in (about one write response round trip). At most 16 entries, so the
+  // FIFO stays in gated flops.
+  function automatic int unsigned jice_wdma_jres_depth(jice_cfg_t cfg);
+    return (cfg.MaxJobs < 16) ? cfg.MaxJobs : 16;
+  endfunction
+
   // Bursts committed to AW whose B response has not been processed (all use AWID 0)
   function automatic int unsigned jice_wdma_max_write_bursts(jice_cfg_t cfg);
     return 2 * cfg.MaxJobs;

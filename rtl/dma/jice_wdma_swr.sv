@@ -29,6 +29,7 @@ module jice_wdma_swr
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
+  input  logic              test_en_i,  // opens the clock gates for scan
   // Tag and completion write requests
   input  logic              req_valid_i,
   output logic              req_ready_o,
@@ -201,18 +202,26 @@ module jice_wdma_swr
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r2_load) begin
-      r2_data_q    <= w_data;
-      r2_strb_q    <= w_strb;
-      r2_first_q   <= w_first;
-      r2_last_q    <= w_last;
-      r2_cross_q   <= w_cross;
-      r2_addr_q    <= w_addr;
-      r2_page_p1_q <= w_page_p1;
-      r2_kind_q    <= req_i.kind;
-      r2_seq_q     <= req_i.seq;
-    end
+  // Window register (data, strobes, address), clocked only when a request loads
+  logic r2_clk;
+
+  jice_clk_gate u_r2_cg (
+    .clk_i    (clk_i),
+    .en_i     (r2_load),
+    .test_en_i(test_en_i),
+    .clk_o    (r2_clk)
+  );
+
+  always_ff @(posedge r2_clk) begin
+    r2_data_q    <= w_data;
+    r2_strb_q    <= w_strb;
+    r2_first_q   <= w_first;
+    r2_last_q    <= w_last;
+    r2_cross_q   <= w_cross;
+    r2_addr_q    <= w_addr;
+    r2_page_p1_q <= w_page_p1;
+    r2_kind_q    <= req_i.kind;
+    r2_seq_q     <= req_i.seq;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -234,12 +243,13 @@ module jice_wdma_swr
     .count_o    (af_count)
   );
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_axi_w_t),
     .Depth(FifoDepth)
   ) u_beat_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (emit),
     .in_ready_o (bf_ready),

@@ -23,6 +23,7 @@ module jice_wdma_wbuf
 ) (
   input  logic        clk_i,
   input  logic        rst_ni,
+  input  logic        test_en_i,  // opens the clock gates for scan
   // W beats of the data bursts from the data path (last: last beat of its burst)
   input  logic        beat_valid_i,
   output logic        beat_ready_o,
@@ -135,12 +136,13 @@ module jice_wdma_wbuf
 
   assign rd_beat = jice_axi_w_t'(rd_data);
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_axi_w_t),
     .Depth(RdFifoDepth)
   ) u_rd_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (rd_pend_q),
     .in_ready_o (fifo_in_ready),

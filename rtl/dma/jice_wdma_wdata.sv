@@ -25,6 +25,7 @@ module jice_wdma_wdata
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
+  input  logic             test_en_i,  // opens the clock gates for scan
   // Output blocks from the crypto core
   input  logic             oblk_valid_i,
   output logic             oblk_ready_o,
@@ -105,12 +106,13 @@ module jice_wdma_wdata
   logic                      bf_ready;
   logic [FifoCntWidth-1:0]   bf_count;
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_oblk_t),
     .Depth(FifoDepth)
   ) u_oblk_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (oblk_valid_i),
     .in_ready_o (oblk_ready_o),
@@ -215,19 +217,28 @@ module jice_wdma_wdata
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (word_pop) begin
-      cur_q      <= word;
-      cur_last_q <= word_last;
-    end
+  // Carry word, clocked only when a word is taken
+  logic cur_clk;
+
+  jice_clk_gate u_cur_cg (
+    .clk_i    (clk_i),
+    .en_i     (word_pop),
+    .test_en_i(test_en_i),
+    .clk_o    (cur_clk)
+  );
+
+  always_ff @(posedge cur_clk) begin
+    cur_q      <= word;
+    cur_last_q <= word_last;
   end
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_axi_w_t),
     .Depth(FifoDepth)
   ) u_beat_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (fire),
     .in_ready_o (bf_ready),

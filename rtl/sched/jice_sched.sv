@@ -40,6 +40,7 @@ module jice_sched
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
+  input  logic                test_en_i,  // opens the clock gates for scan
   // configuration and status (from and to the register file)
   input  logic                global_enable_i,
   input  jice_qcfg_t          qcfg_i   [NumQueues],
@@ -129,6 +130,7 @@ module jice_sched
   ) u_fetch (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .test_en_i      (test_en_i),
     .global_enable_i(global_enable_i),
     .qcfg_i         (qcfg_i),
     .qprod_i        (qprod_i),
@@ -168,6 +170,7 @@ module jice_sched
   ) u_decode (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
     .pop_valid_i (pop_valid),
     .pop_ready_o (pop_ready),
     .pop_i       (pop),
@@ -188,6 +191,7 @@ module jice_sched
   ) u_issue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .test_en_i    (test_en_i),
     .dec_valid_i  (dec_valid),
     .dec_ready_o  (dec_ready),
     .dec_i        (dec),
@@ -219,6 +223,7 @@ module jice_sched
   ) u_list (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
     .walk_valid_i(walk_valid),
     .walk_i      (walk),
     .res_valid_o (lres_valid),
@@ -246,12 +251,13 @@ module jice_sched
   assign lreq_ready  = rq_in_ready;
   assign freq_ready  = rq_in_ready && !lreq_valid;
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_rd_req_t),
     .Depth(2)
   ) u_rd_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (rq_in_valid),
     .in_ready_o (rq_in_ready),

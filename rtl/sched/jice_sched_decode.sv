@@ -38,6 +38,7 @@ module jice_sched_decode
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
+  input  logic                      test_en_i,  // opens the clock gates for scan
   // hand-over from fetch
   input  logic                      pop_valid_i,
   output logic                      pop_ready_o,
@@ -89,7 +90,7 @@ module jice_sched_decode
   logic [DescBeatWidth-1:0] rdb_q;          // beat of the read data
   logic a_done_d;
   logic a_done_q;
-  logic [DescBits-1:0] a_q;  // assembled descriptor, bus order
+  logic [DescBits-1:0] a_q;  // assembled descriptor, bus order (the word registers below)
   logic [CreditWidth-1:0] credit_d;
   logic [CreditWidth-1:0] credit_q;
   logic                     pop_fire;
@@ -153,27 +154,68 @@ module jice_sched_decode
   // Datapath registers. The completion address add runs while the descriptor is read; the
   // assembly copy of the record is taken in the last read cycle, before the next hand-over
   // overwrites meta_rd_q.
-  always_ff @(posedge clk_i) begin
-    if (pop_fire) begin
-      meta_rd_q <= pop_i;
-    end
-    if (rd_active_q) begin
-      cpl_addr_rd_q <= cpl_addr_rd_d;
-    end
-    if (rd_last) begin
-      qid_a_q      <= meta_rd_q.qid;
-      idx_a_q      <= meta_rd_q.idx;
-      err_a_q      <= meta_rd_q.err;
-      cpl_addr_a_q <= cpl_addr_rd_q;
-    end
+  // The wide banks (the record being read, the assembly record, each bus word of the assembled
+  // descriptor) have their own clock gates; the enables come from registers and the pop.
+  logic meta_clk;
+  logic asm_hdr_clk;
+
+  jice_clk_gate u_meta_cg (
+    .clk_i    (clk_i),
+    .en_i     (pop_fire),
+    .test_en_i(test_en_i),
+    .clk_o    (meta_clk)
+  );
+
+  always_ff @(posedge meta_clk) begin
+    meta_rd_q <= pop_i;
+  end
+
+  logic cpl_addr_clk;
+
+  jice_clk_gate u_cpl_addr_cg (
+    .clk_i    (clk_i),
+    .en_i     (rd_active_q),
+    .test_en_i(test_en_i),
+    .clk_o    (cpl_addr_clk)
+  );
+
+  always_ff @(posedge cpl_addr_clk) begin
+    cpl_addr_rd_q <= cpl_addr_rd_d;
+  end
+
+  jice_clk_gate u_asm_hdr_cg (
+    .clk_i    (clk_i),
+    .en_i     (rd_last),
+    .test_en_i(test_en_i),
+    .clk_o    (asm_hdr_clk)
+  );
+
+  always_ff @(posedge asm_hdr_clk) begin
+    qid_a_q      <= meta_rd_q.qid;
+    idx_a_q      <= meta_rd_q.idx;
+    err_a_q      <= meta_rd_q.err;
+    cpl_addr_a_q <= cpl_addr_rd_q;
   end
 
   for (genvar b = 0; b < DescBeats; b++) begin : g_asm
-    always_ff @(posedge clk_i) begin
-      if (rdv_q && (rdb_q == DescBeatWidth'(b))) begin
-        a_q[b*DataWidth+:DataWidth] <= pf_rd_data_i;
-      end
+    logic                 word_en;
+    logic                 word_clk;
+    logic [DataWidth-1:0] word_q;
+
+    assign word_en = rdv_q && (rdb_q == DescBeatWidth'(b));
+
+    jice_clk_gate u_word_cg (
+      .clk_i    (clk_i),
+      .en_i     (word_en),
+      .test_en_i(test_en_i),
+      .clk_o    (word_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      word_q <= pf_rd_data_i;
     end
+
+    assign a_q[b*DataWidth+:DataWidth] = word_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -282,12 +324,13 @@ module jice_sched_decode
     end
   end
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_sched_desc_t),
     .Depth(DecDepth)
   ) u_dec_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (a_done_q),
     .in_ready_o (fifo_in_ready),

@@ -9,14 +9,15 @@
 // picked queue is blocked for the following cycle so a stale count is never used) gives the
 // descriptors to read: every free slot, up to PrefetchDepth, never across the ring end; as soon
 // as one frees while the queue's WRR credit exceeds the descriptors it holds (or no other queue
-// has work), else once the read takes half the buffer or all that is available. A round-robin
-// pick loads the request register; the address add follows in the next cycle into a two-entry
-// request FIFO.
+// has work), else once the read takes half the buffer or all that is available.
+// Latency: a round-robin pick loads the request register; the address add follows in the next
+// cycle into a two-entry request FIFO.
 // Pop: jice_sched_wrr over queues with a landed descriptor (credit rounds; a queue whose
 // descriptors are still in flight keeps its credit); an accepted grant hands {queue, index, slot,
 // error, completion address parts} to decode and advances take.
 // Flush (queue disabled): waits for the queue's outstanding reads and jobs, then sets req, land,
 // take and cpl to PROD, which drops the prefetched descriptors, and sets FLUSHED.
+// Handshakes: valid/ready on req and pop; read data and completion events are always accepted.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_sched_types.svh"
@@ -44,6 +45,7 @@ module jice_sched_fetch
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
+  input  logic                      test_en_i,  // opens the clock gates for scan
   // configuration and status
   input  logic                      global_enable_i,
   input  jice_qcfg_t                qcfg_i   [NumQueues],
@@ -234,12 +236,13 @@ module jice_sched_fetch
     f_req.last   = 1'b1;
   end
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_rd_req_t),
     .Depth(2)
   ) u_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (f_valid_q),
     .in_ready_o (rq_in_ready),
@@ -444,13 +447,22 @@ module jice_sched_fetch
   end
 
   // Request register: datapath, loaded with the pick
-  always_ff @(posedge clk_i) begin
-    if (f_load) begin
-      f_qid_q   <= f_qid_d;
-      f_cnt_q   <= f_cnt_d;
-      f_dbase_q <= f_dbase_d;
-      f_slot_q  <= f_slot_d;
-    end
+  // Fetch request fields (queue, count, ring base address, ring slot), clocked only when a
+  // request loads
+  logic f_clk;
+
+  jice_clk_gate u_f_cg (
+    .clk_i    (clk_i),
+    .en_i     (f_load),
+    .test_en_i(test_en_i),
+    .clk_o    (f_clk)
+  );
+
+  always_ff @(posedge f_clk) begin
+    f_qid_q   <= f_qid_d;
+    f_cnt_q   <= f_cnt_d;
+    f_dbase_q <= f_dbase_d;
+    f_slot_q  <= f_slot_d;
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -11,6 +11,8 @@
 // through. A job with a status other than ST_OK has no segments, zero AAD and text lengths and
 // no tag write.
 // Completion address: cpl_addr from decode. tag_wr = status ST_OK and (encryption or GMAC).
+// Latency: a record pushed in cycle t is at its FIFO output in cycle t + 1.
+// Handshakes: valid/ready on dec, lres, lrseg, lwseg, job, rseg, wjob and wseg.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_sched_types.svh"
@@ -26,6 +28,7 @@ module jice_sched_issue
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
+  input  logic             test_en_i,  // opens the clock gates for scan
   // checked descriptors
   input  logic             dec_valid_i,
   output logic             dec_ready_o,
@@ -245,12 +248,13 @@ module jice_sched_issue
   // ---------------------------------------------------------------------------------------------
   // Output FIFOs
   // ---------------------------------------------------------------------------------------------
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_job_t),
     .Depth(OutDepth)
   ) u_job_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (job_push),
     .in_ready_o (job_in_ready),
@@ -263,12 +267,13 @@ module jice_sched_issue
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_seg_t),
     .Depth(OutDepth)
   ) u_rseg_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (rseg_push),
     .in_ready_o (rseg_in_ready),
@@ -281,12 +286,13 @@ module jice_sched_issue
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_wjob_t),
     .Depth(OutDepth)
   ) u_wjob_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (wjob_push),
     .in_ready_o (wjob_in_ready),
@@ -299,12 +305,13 @@ module jice_sched_issue
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_fifo #(
+  jice_gated_fifo #(
     .T    (jice_seg_t),
     .Depth(OutDepth)
   ) u_wseg_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (wseg_push),
     .in_ready_o (wseg_in_ready),

@@ -33,6 +33,7 @@ module jice_sched_list
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
+  input  logic             test_en_i,  // opens the clock gates for scan
   // walk request of a gather job, always accepted
   input  logic             walk_valid_i,
   input  jice_sched_walk_t walk_i,
@@ -251,11 +252,21 @@ module jice_sched_list
     assign ent_len     = data_i.data[0+:LenWidth];
     assign ent_err     = err0_q || data_i.err;
     assign land_beat_d = data_valid_i ? !land_beat_q : land_beat_q;
-    always_ff @(posedge clk_i) begin
-      if (data_valid_i && !land_beat_q) begin
-        word0_q <= data_i.data[63:0];
-        err0_q  <= data_i.err;
-      end
+    logic word0_en;
+    logic word0_clk;
+
+    assign word0_en = data_valid_i && !land_beat_q;
+
+    jice_clk_gate u_word0_cg (
+      .clk_i    (clk_i),
+      .en_i     (word0_en),
+      .test_en_i(test_en_i),
+      .clk_o    (word0_clk)
+    );
+
+    always_ff @(posedge word0_clk) begin
+      word0_q <= data_i.data[63:0];
+      err0_q  <= data_i.err;
     end
   end
 
@@ -341,6 +352,7 @@ module jice_sched_list
   ) u_walk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
     .slot_valid_i(walk_ptr_q != req_ptr_q),
     .walk_i      (slot_walk_q[walk_slot]),
     .fetched_i   (fetched_q[walk_slot]),
@@ -364,6 +376,7 @@ module jice_sched_list
   jice_sched_list_emit u_emit (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .test_en_i   (test_en_i),
     .slot_valid_i(emit_ptr_q != walk_ptr_q),
     .slot_res_i  (slot_res_q[emit_slot]),
     .res_valid_o (res_valid_o),
@@ -459,12 +472,29 @@ module jice_sched_list
     end
   end
 
-  // Datapath: the walk request and the result of each slot
+  // Datapath: the walk request of each slot (three pointers and two lengths, behind a clock
+  // gate) and its result
   for (genvar s = 0; s < Slots; s++) begin : g_slot
+    logic             walk_en;
+    logic             walk_clk;
+    jice_sched_walk_t walk_q;
+
+    assign walk_en = walk_valid_i && (alloc_slot == ListSlotWidth'(s));
+
+    jice_clk_gate u_walk_cg (
+      .clk_i    (clk_i),
+      .en_i     (walk_en),
+      .test_en_i(test_en_i),
+      .clk_o    (walk_clk)
+    );
+
+    always_ff @(posedge walk_clk) begin
+      walk_q <= walk_i;
+    end
+
+    assign slot_walk_q[s] = walk_q;
+
     always_ff @(posedge clk_i) begin
-      if (walk_valid_i && (alloc_slot == ListSlotWidth'(s))) begin
-        slot_walk_q[s] <= walk_i;
-      end
       if (walk_done && (walk_slot == ListSlotWidth'(s))) begin
         slot_res_q[s] <= walk_res;
       end

@@ -12,6 +12,8 @@
 // in the next; it is kept in a register while the segment waits, because the walker may read
 // the buffer meanwhile. With a ready sink one segment leaves per cycle (the next entry is read
 // in the cycle the previous segment is taken).
+// Latency: an entry read in cycle t is a segment from cycle t + 1.
+// Handshakes: valid/ready on res, rseg and wseg; free_o is a pulse.
 `include "jice_assert.svh"
 module jice_sched_list_emit
   import jice_pkg::*;
@@ -19,6 +21,7 @@ module jice_sched_list_emit
 (
   input  logic                    clk_i,
   input  logic                    rst_ni,
+  input  logic                    test_en_i,  // opens the clock gates for scan
   // slot at the emit pointer: walk done, its result
   input  logic                    slot_valid_i,
   input  jice_sched_lres_t        slot_res_i,
@@ -160,10 +163,17 @@ module jice_sched_list_emit
   end
 
   // Datapath: the entry presented, taken from the buffer output in its first cycle
-  always_ff @(posedge clk_i) begin
-    if (fresh_q) begin
-      seg_q <= rd_data_i;
-    end
+  logic seg_clk;
+
+  jice_clk_gate u_seg_cg (
+    .clk_i    (clk_i),
+    .en_i     (fresh_q),
+    .test_en_i(test_en_i),
+    .clk_o    (seg_clk)
+  );
+
+  always_ff @(posedge seg_clk) begin
+    seg_q <= rd_data_i;
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -12,6 +12,8 @@
 // (pend_i = 0), so that the slot can be freed as soon as its segments are emitted.
 // Buffer reads: rd_en_o only with rd_gnt_i (the emitter has the port first); the entry read is
 // used in the next cycle, before any later read replaces the buffer output.
+// Latency: two cycles per landed entry; done_o once the walk ends and every read has landed.
+// Handshakes: valid/ready on cont; rd_en_o only with rd_gnt_i; done_o is a pulse.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_sched_types.svh"
@@ -26,6 +28,7 @@ module jice_sched_list_walk
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
+  input  logic                    test_en_i,  // opens the clock gate for scan
   // slot at the walk pointer: present, its walk request and read state
   input  logic                    slot_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */  // queue: read requests only
@@ -237,11 +240,22 @@ module jice_sched_list_walk
     end
   end
 
-  // Datapath: the address of the next entries of the list being walked
-  always_ff @(posedge clk_i) begin
-    if (state_q == WK_CHK) begin
-      cont_addr_q <= cont_addr_d;
-    end
+  // Datapath: the address of the next entries of the list being walked, clocked only in the
+  // check cycle of an entry
+  logic cont_addr_en;
+  logic cont_addr_clk;
+
+  assign cont_addr_en = (state_q == WK_CHK);
+
+  jice_clk_gate u_cont_addr_cg (
+    .clk_i    (clk_i),
+    .en_i     (cont_addr_en),
+    .test_en_i(test_en_i),
+    .clk_o    (cont_addr_clk)
+  );
+
+  always_ff @(posedge cont_addr_clk) begin
+    cont_addr_q <= cont_addr_d;
   end
 
   // ---------------------------------------------------------------------------------------------

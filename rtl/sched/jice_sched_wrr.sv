@@ -14,6 +14,7 @@
 // selects is stable until the transfer.
 // credit_o: credit left in the round per queue (fetch refills a queue at once while it is more
 // than the descriptors the queue holds).
+// Handshakes: gnt_valid_o with gnt_accept_i (one hand-over per accepted grant).
 `include "jice_assert.svh"
 module jice_sched_wrr #(
   parameter int unsigned N = 8,
@@ -158,5 +159,48 @@ module jice_sched_wrr #(
     // Credit rises only at a round end; within a round it falls by the queue's hand-overs
     `JICE_ASSERT(CreditRisesAtReload_A, (credit_d[q] <= credit_q[q]) || round_end)
   end
+  // Work conserving: a grant whenever a queue has a landed descriptor and credit
+  `JICE_ASSERT(GntWhenCandidate_A, gnt_valid_o == (|cand))
+  // A credit never goes below zero: no hand-over is accepted from a queue without credit
+  `JICE_ASSERT(CreditNotNegative_A, gnt_valid_o && gnt_accept_i |-> credit_q[gnt_idx] != '0)
+
+`ifndef JICE_NO_ASSERT
+  // Starvation bound: a queue that keeps a landed descriptor sees at most MaxWait accepted
+  // grants of other queues before its own: the rest of the round (15 per other queue), then the
+  // queues ahead of it in the next round (at most N - 2, as the round starts after the last
+  // holder). dv/formal/sched_wrr proves the same bound through the ports.
+  localparam int unsigned MaxWait = (N > 1) ? ((2 ** WeightWidth) - 1) * (2 * N - 3) : 0;
+  localparam int unsigned WaitWidth = $clog2(MaxWait + 2);
+
+  logic [WaitWidth-1:0] chk_wait_d[N];
+  logic [WaitWidth-1:0] chk_wait_q[N];
+
+  always_comb begin
+    for (int unsigned q = 0; q < N; q++) begin
+      chk_wait_d[q] = chk_wait_q[q];
+      if (!landed_i[q] || (gnt_valid_o && gnt_accept_i && 32'(gnt_idx) == q)) begin
+        chk_wait_d[q] = '0;
+      end else if (gnt_valid_o && gnt_accept_i && 32'(chk_wait_q[q]) <= MaxWait) begin
+        chk_wait_d[q] = chk_wait_q[q] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < N; q++) begin
+        chk_wait_q[q] <= '0;
+      end
+    end else begin
+      for (int unsigned q = 0; q < N; q++) begin
+        chk_wait_q[q] <= chk_wait_d[q];
+      end
+    end
+  end
+
+  for (genvar q = 0; q < N; q++) begin : g_wait_chk
+    `JICE_ASSERT(WaitBound_A, 32'(chk_wait_q[q]) <= MaxWait)
+  end
+`endif
 
 endmodule : jice_sched_wrr

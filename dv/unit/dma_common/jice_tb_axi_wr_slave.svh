@@ -9,14 +9,15 @@
 // delivered to the design (data_avail, set by the test) in a cycle before its burst's AW became
 // valid (write DMA specification: an AW waits until all its beats are buffered). Its response
 // is SLVERR or DECERR with probability err_pm[kind] per mille, or always for the data bursts of
-// an owner in force_data_err (memory then keeps its old bytes), else OKAY; it leaves
+// an owner in force_data_err, or for the burst with the last data byte of an owner in
+// force_last_data_err (memory then keeps its old bytes), else OKAY; it leaves
 // b_lat_min..b_lat_max cycles later, in AW order per ID (reorder_b lets different IDs overtake
 // each other), held until b_ready.
 // Ordering check: when a completion burst of owner J is paired, every data byte and every
 // written tag byte of J must have been acknowledged by a B transferred in a cycle before the
 // completion's AW handshake, completion owners never decrease (completions in job order), and
-// the tag rule holds: the whole tag is written when no data write of J failed, none when a data
-// error response reached the design before J's job result (jres_cyc, set by the test).
+// the tag rule holds: the whole tag is written when no data write of J failed, none when one
+// did; a tag burst's AW comes after the B transfers of all of J's data bursts.
 // Responses for owners abandoned at a reset of the design alone (dropped) are counted only.
 class jice_tb_axi_wr_slave;
 
@@ -67,6 +68,7 @@ class jice_tb_axi_wr_slave;
   bit reorder_b = 1'b0;
   bit trace = 1'b0;  // print every burst and response
   bit force_data_err[int];  // owners whose data bursts all get an error response
+  bit force_last_data_err[int];  // owners whose burst with the last data byte gets an error
 
   // writable bytes and what became of them (1 written with OKAY, 2 with an error response)
   region_t region[longint unsigned];
@@ -78,13 +80,14 @@ class jice_tb_axi_wr_slave;
   int unsigned exp_bytes[int];  // data bytes
   int unsigned tag_bytes[int];  // bytes of a tag that may be written
   int unsigned acked[int];  // data bytes acknowledged
+  int unsigned paired[int];  // data bytes in bursts paired so far
   int unsigned tag_written[int];
   int unsigned tag_acked[int];
   longint unsigned last_ack[int];
+  longint unsigned last_data_ack[int];  // cycle of the last data write response
   bit wr_err[int];  // a data or tag write got an error response
   bit data_err[int];  // a data write got an error response
   longint unsigned data_err_cyc[int];  // cycle of the first data error response
-  longint unsigned jres_cyc[int];  // cycle in which the job result was transferred
   bit cpl_err[int];
   int unsigned cpl_acked[int];
   longint unsigned cpl_b_cyc[int];
@@ -135,9 +138,11 @@ class jice_tb_axi_wr_slave;
     exp_bytes[owner] = data_n;
     tag_bytes[owner] = tag_n;
     acked[owner] = 0;
+    paired[owner] = 0;
     tag_written[owner] = 0;
     tag_acked[owner] = 0;
     last_ack[owner] = 0;
+    last_data_ack[owner] = 0;
     wr_err[owner] = 1'b0;
     data_err[owner] = 1'b0;
     cpl_err[owner] = 1'b0;
@@ -158,17 +163,19 @@ class jice_tb_axi_wr_slave;
     exp_bytes.delete(owner);
     tag_bytes.delete(owner);
     acked.delete(owner);
+    paired.delete(owner);
     tag_written.delete(owner);
     tag_acked.delete(owner);
     last_ack.delete(owner);
+    last_data_ack.delete(owner);
     wr_err.delete(owner);
     data_err.delete(owner);
     data_err_cyc.delete(owner);
-    jres_cyc.delete(owner);
     cpl_err.delete(owner);
     cpl_acked.delete(owner);
     cpl_b_cyc.delete(owner);
     force_data_err.delete(owner);
+    force_last_data_err.delete(owner);
     if (abandoned) dropped[owner] = 1'b1;
   endfunction
 
@@ -243,8 +250,9 @@ class jice_tb_axi_wr_slave;
                            last_ack[owner]
                            ));
     end
-    // Tag rule: all of it, or nothing after a data write error
-    forbid = data_err[owner] && jres_cyc.exists(owner) && data_err_cyc[owner] < jres_cyc[owner];
+    // Tag rule: all of it, or nothing after a data write error (every data response of the job
+    // is in by now)
+    forbid = data_err[owner];
     if (tag_written[owner] != 0 && tag_written[owner] != tag_bytes[owner]) begin
       jice_tb_report::fail(
         $sformatf(
@@ -259,12 +267,11 @@ class jice_tb_axi_wr_slave;
       if (tag_written[owner] != 0) begin
         jice_tb_report::fail($sformatf(
                              {
-                               "job %0d: tag written although a data write error response ",
-                               "(cycle %0d) came before the job result (cycle %0d)"
+                               "job %0d: tag written although a data write failed ",
+                               "(error response in cycle %0d)"
                              },
                              owner,
-                             data_err_cyc[owner],
-                             jres_cyc[owner]
+                             data_err_cyc[owner]
                              ));
       end
     end
@@ -274,6 +281,29 @@ class jice_tb_axi_wr_slave;
         ));
     end
     last_cpl_owner = owner;
+  endfunction
+
+  function void tag_order_check(int owner, aw_t a);
+    if (acked[owner] != exp_bytes[owner] ||
+        (exp_bytes[owner] > 0 && last_data_ack[owner] >= a.cyc)) begin
+      jice_tb_report::fail($sformatf(
+                           {
+                             "tag AW of job %0d (cycle %0d) before the responses of all its ",
+                             "data writes: %0d of %0d data bytes acknowledged"
+                           },
+                           owner,
+                           a.cyc,
+                           acked[owner],
+                           exp_bytes[owner]
+                           ));
+    end else if (data_err[owner]) begin
+      jice_tb_report::fail($sformatf(
+                           "tag AW of job %0d (cycle %0d) after a data write error (cycle %0d)",
+                           owner,
+                           a.cyc,
+                           data_err_cyc[owner]
+                           ));
+    end
   endfunction
 
   // Pairs the oldest AW with the W beats up to its last beat and applies the burst
@@ -290,10 +320,12 @@ class jice_tb_axi_wr_slave;
     bit [1:0]        resp;
     b_t              e;
     bit              early_aw;
+    bit              last_data;
     bit              avail;
     string           when;
     longint unsigned last_avail;  // last delivery of the burst's data bytes
     early_aw   = 1'b0;
+    last_data  = 1'b0;
     last_avail = 0;
     a = aws.pop_front();
     for (int i = 0; i <= a.len; i++) begin
@@ -379,8 +411,15 @@ class jice_tb_axi_wr_slave;
         vs.push_back(beats[i].data[8*j+:8]);
       end
     end
+    if (owner >= 0 && kind == KindData && exp_bytes.exists(owner)) begin
+      paired[owner] += xs.size();
+      last_data = (paired[owner] == exp_bytes[owner]) && force_last_data_err.exists(owner);
+    end
+    // A tag is written only once every data write of its job has been answered, none with an
+    // error: its AW handshake comes after the B transfer of the job's last data burst
+    if (owner >= 0 && kind == KindTag && exp_bytes.exists(owner)) tag_order_check(owner, a);
     resp = AxiRespOkay;
-    if (owner >= 0 && ($urandom_range(
+    if (owner >= 0 && (last_data || $urandom_range(
         999, 0
       ) < err_pm[kind] || (kind == KindData && force_data_err.exists(
         owner
@@ -445,7 +484,10 @@ class jice_tb_axi_wr_slave;
       if (e.resp != AxiRespOkay) cpl_err[e.owner] = 1'b1;
     end else begin
       if (e.kind == KindTag) tag_acked[e.owner] += e.nbytes;
-      else acked[e.owner] += e.nbytes;
+      else begin
+        acked[e.owner] += e.nbytes;
+        last_data_ack[e.owner] = jice_tb_report::cycle;
+      end
       last_ack[e.owner] = jice_tb_report::cycle;
       if (e.resp != AxiRespOkay) wr_err[e.owner] = 1'b1;
       if (e.resp != AxiRespOkay && e.kind == KindData && !data_err[e.owner]) begin

@@ -1,7 +1,8 @@
 // Shared testbench classes of the read and write DMA unit tests: report and cycle count,
-// byte-addressed memory, address allocator, valid/ready stream source, AXI4 read slave and AXI4
-// write slave. Plain classes, one per included file; every component has drive() for the
-// falling clock edge and sample() for the transfers of the following rising edge.
+// byte-addressed memory, address allocator, valid/ready stream source, AXI4 read slave, AXI4
+// write slave and the ICG model check of the ASAP7 cell mapping (with JICE_ASAP7_CELLS).
+// Plain classes, one per included file; every component has drive() for the falling clock edge
+// and sample() for the transfers of the following rising edge.
 // Testbench arithmetic on 64-bit addresses and cycle counts takes 32-bit lengths, offsets and
 // counters; their zero extension is intended.
 /* verilator lint_off WIDTHEXPAND */
@@ -26,6 +27,9 @@ package jice_tb_dma_pkg;
   `include "jice_tb_hs_src.svh"
   `include "jice_tb_axi_rd_slave.svh"
   `include "jice_tb_axi_wr_slave.svh"
+`ifdef JICE_ASAP7_CELLS
+  `include "jice_tb_icg_check.svh"
+`endif
 
 endpackage : jice_tb_dma_pkg
 /* verilator lint_on UNUSEDPARAM */

@@ -29,6 +29,7 @@ module tb_jice_rdma;
   ) u_dut (
     .clk_i       (clk_i),
     .rst_ni      (u_rst_if.rst_ni),
+    .test_en_i   (1'b0),
     .req_valid_i (u_port_if.req_valid),
     .req_ready_o (u_port_if.req_ready),
     .req_i       (u_port_if.req),
@@ -57,6 +58,16 @@ module tb_jice_rdma;
     .r_ready_i (u_axi_if.r_ready),
     .r_i       (u_axi_if.r)
   );
+
+  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7):
+  // the gated register banks then run through that model, which must be there (checked by the
+  // shared jice_tb_icg_check)
+`ifdef JICE_ASAP7_CELLS
+  initial begin
+    #1;
+    jice_tb_dma_pkg::jice_tb_icg_check::models_below($sformatf("%m.u_dut"));
+  end
+`endif
 
   jice_tb_rdma_test test;
 

@@ -1,6 +1,7 @@
 // Job-side ports of jice_wdma as seen by its unit testbench: write jobs and output segments (from
 // the scheduler), output blocks and job results (from the crypto core), completion events,
-// dropped write responses and idle. The testbench drives the four input streams on the falling clock edge.
+// dropped write responses and idle. The testbench drives the four input streams on the falling
+// clock edge.
 // The test classes drive and read the signals through virtual interfaces, which lint does not
 // follow; the design ports connected to them are checked where they are declared.
 /* verilator lint_off UNDRIVEN */

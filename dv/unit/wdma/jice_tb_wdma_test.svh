@@ -7,6 +7,9 @@
 //             each kind was hit
 //   tag_err   jobs whose data writes fail, the job result given only after the error response:
 //             no tag written, ST_WR_ERR; clean jobs between them write their tags
+//   tag_last  jobs whose last data write fails, with write responses 150..300 cycles late and
+//             the job result given with the data: no tag write of such a job on the bus, the
+//             tag AW of every job after all its data responses; clean jobs between them
 //   random    random jobs under changing AW/W/B backpressure, write response latency 1..150 and
 //             input gaps on all four streams, with occasional write errors
 //   reset     reset asserted in the middle of traffic, three times, then fresh traffic
@@ -14,6 +17,10 @@
 //             answers, and drops the half-written bursts): each response is dropped and pulses
 //             stale_rsp_o, then fresh traffic is correct
 //   bench     AW and W always ready, inputs always valid, 50-cycle write responses, long jobs
+//   small     400 jobs of 64 bytes with 16-byte tags, aligned, as bench: cycles per job from the
+//             first input to the last completion event, at most +small_max_cpj (the look-aside
+//             small-job target of the requirements, one job per 10 cycles at zonal-gateway; 0
+//             reports only): the tag's wait for its job's data responses overlaps other jobs
 //   cpl_page  completion records straddling a 4 KiB boundary (two bursts), with random jobs
 // Other phases place records 16-byte aligned (ring slots) or unaligned within one page.
 // The four input streams are fed independently (random valid gaps), in job order. The write
@@ -21,8 +28,9 @@
 // tag rule and the completion ordering; jice_tb_wdma_sb checks events and memory. Checks in
 // every cycle: idle_o low while an accepted job has no event, stale_rsp_o only in the stale
 // phase, watchdog. Plusargs: +seed=N, +max_cycles=N, +bench_min_pm=N (fail the benchmark below
-// N/1000 beats per cycle; 0 reports only), +phases=MASK (bit 0 directed, 1 errors, 2 random,
-// 3 reset, 4 bench, 5 cpl_page (not in the default mask), 6 tag_err, 7 stale), +trace.
+// N/1000 beats per cycle; 0 reports only), +small_max_cpj=N, +phases=MASK (bit 0 directed,
+// 1 errors, 2 random, 3 reset, 4 bench, 5 cpl_page (not in the default mask), 6 tag_err,
+// 7 stale, 8 tag_last, 9 small), +trace.
 class jice_tb_wdma_test;
 
   virtual jice_tb_rst_if rst_vif;
@@ -45,12 +53,12 @@ class jice_tb_wdma_test;
   bit shuffle = 1'b0;
   int unsigned shuffle_period = 900;
   int unsigned bench_min_pm = 950;
-  bit [7:0] phases = 8'hdf;
+  int unsigned small_max_cpj = 10;
+  bit [9:0] phases = 10'h3df;
   bit cpl_page = 1'b0;  // completion records may straddle a 4 KiB boundary
-  // output blocks and job results not yet transferred, with their jobs (block index in the job)
+  // output blocks not yet transferred, with their jobs (block index in the job)
   jice_tb_wjob blk_job[$];
   int unsigned blk_idx[$];
-  int unsigned jres_seq[$];
   // reset of the design alone: the slave keeps running and its responses are stale
   bit dut_reset_only = 1'b0;
   bit stale_window = 1'b0;  // stale responses expected
@@ -74,6 +82,7 @@ class jice_tb_wdma_test;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("bench_min_pm=%d", bench_min_pm));
     void'($value$plusargs("phases=%d", phases));
+    void'($value$plusargs("small_max_cpj=%d", small_max_cpj));
     slv.trace = $test$plusargs("trace");
   endfunction
 
@@ -216,10 +225,7 @@ class jice_tb_wdma_test;
       on_oblk();
       moved = 1'b1;
     end
-    if (jres_src.sample(vif.jres_ready)) begin
-      slv.jres_cyc[jres_seq.pop_front()] = jice_tb_report::cycle;
-      moved = 1'b1;
-    end
+    if (jres_src.sample(vif.jres_ready)) moved = 1'b1;
     b_xfer = slv.vif.b_valid && slv.vif.b_ready;
     slv.sample();
     if (vif.cpl_evt_valid) begin
@@ -266,7 +272,6 @@ class jice_tb_wdma_test;
     jres_src.reset();
     blk_job.delete();
     blk_idx.delete();
-    jres_seq.delete();
     if (dut_only) slv.dut_reset();
     else slv.reset();
     sb.drop_all(dut_only);
@@ -413,7 +418,6 @@ class jice_tb_wdma_test;
 
   function void push_result(jice_tb_wjob j);
     jres_src.push(j.jr);
-    jres_seq.push_back(j.seq);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -574,9 +578,9 @@ class jice_tb_wdma_test;
     shuffle = 1'b0;
   endtask
 
-  // Data writes that fail before the job result arrives: the tag is not written (doc/wdma.rst,
-  // section "Completion status and error handling"). Each such job is fed alone: its result
-  // waits until the design has taken an error response of its data.
+  // Data writes that fail before the job result arrives: the tag is not written (write DMA
+  // specification, section "Completion status and error handling"). Each such job is fed
+  // alone: its result waits until the design has taken an error response of its data.
   task automatic phase_tag_err();
     jice_tb_wjob     j;
     int unsigned     n0;
@@ -619,10 +623,46 @@ class jice_tb_wdma_test;
                          ));
   endtask
 
+  // An error response on the last data write of a job, arriving long after the job result: the
+  // tag waits for the job's data responses and is not written (no AW, no W; the write slave
+  // fails on a tag AW before the job's last data response or after a data error), the job ends
+  // with ST_WR_ERR, and other jobs keep flowing and write their tags.
+  task automatic phase_tag_last();
+    jice_tb_wjob j;
+    int unsigned n0;
+    int unsigned n_forced;
+    jice_tb_report::info("phase tag_last");
+    knobs_random();
+    slv.pct_b_valid = 100;
+    slv.b_lat_min = 150;
+    slv.b_lat_max = 300;
+    wjob_src.pct_valid = 100;
+    jres_src.pct_valid = 100;
+    set_errors(0, 0, 0);
+    n0 = slv.n_tag_forbidden;
+    n_forced = 0;
+    for (int unsigned i = 0; i < 40; i++) begin
+      j = make_job($urandom_range(1500, 1), $urandom_range(3, 1), ST_OK, MAL_NONE, 1'b1);
+      slv.force_last_data_err[j.seq] = 1'b1;
+      n_forced++;
+      issue(j);
+      repeat ($urandom_range(2, 0)) issue(rand_job());
+    end
+    drain("tag_last");
+    if (slv.n_tag_forbidden - n0 != n_forced) begin
+      jice_tb_report::fail($sformatf(
+                           "tag_last: %0d of %0d jobs with a failed last data write checked",
+                           slv.n_tag_forbidden - n0,
+                           n_forced
+                           ));
+    end
+  endtask
+
   // Reset of the design alone with write responses due: the slave (the interconnect) keeps them
   // and answers after the reset. Each one is dropped and counted (stale_rsp_o), and traffic
   // after the responses have drained is correct. Assertions are off during the stale responses,
-  // as the design flags each one (BStale_A); $assertoff takes no scope in Verilator, so all are off.
+  // as the design flags each one (BStale_A); $assertoff takes no scope in Verilator, so all are
+  // off.
   task automatic phase_stale();
     int unsigned     k;
     int unsigned     due;
@@ -678,8 +718,9 @@ class jice_tb_wdma_test;
     if (slv.n_dropped_b == 0) jice_tb_report::fail("stale: no response of an abandoned job");
   endtask
 
-  // Completion records straddling a 4 KiB boundary (written as two bursts; doc/wdma.rst, section
-  // "Tag and completion writes": addresses other than 16-byte aligned are written correctly too)
+  // Completion records straddling a 4 KiB boundary (written as two bursts; write DMA
+  // specification, section "Tag and completion writes": addresses other than 16-byte aligned
+  // are written correctly too)
   task automatic phase_cpl_page();
     jice_tb_report::info("phase cpl_page");
     cpl_page = 1'b1;
@@ -738,6 +779,53 @@ class jice_tb_wdma_test;
     end
   endtask
 
+  // Small jobs back to back: a tag waits one write response round trip for its job's data
+  // responses while the data of the next jobs keeps flowing
+  task automatic phase_small();
+    localparam int unsigned NumJobs = 400;
+    int unsigned     n0;
+    longint unsigned t0;
+    real             cpj;
+    string           msg;
+    jice_tb_report::info("phase small");
+    knobs_fast();
+    set_errors(0, 0, 0);
+    run_cycles(4);
+    n0 = sb.n_evt;
+    for (int unsigned i = 0; i < NumJobs; i++) begin
+      issue(make_job(
+            64,
+            1,
+            ST_OK,
+            MAL_NONE,
+            1'b1,
+            jice_tb_addr_alloc::PLACE_ALIGNED,
+            jice_tb_addr_alloc::PLACE_ALIGNED,
+            jice_tb_addr_alloc::PLACE_ALIGNED,
+            -1,
+            16
+            ));
+    end
+    t0 = jice_tb_report::cycle;
+    while (sb.n_evt - n0 < NumJobs && jice_tb_report::cycle - t0 < 100 * NumJobs) cycle();
+    if (sb.n_evt - n0 < NumJobs) begin
+      jice_tb_report::fail($sformatf("small: %0d of %0d jobs completed", sb.n_evt - n0, NumJobs));
+    end
+    cpj = real'(jice_tb_report::cycle - t0) / real'(NumJobs);
+    drain("small");
+    msg = $sformatf(
+      "BENCH wdma small_job_cycles=%0.2f (%s: %0d jobs of 64 bytes, 16-byte tags,",
+      cpj,
+      ConfigName,
+      NumJobs
+    );
+    $display("%s 50-cycle write responses, AW/W always ready)", msg);
+    if (small_max_cpj > 0 && cpj > real'(small_max_cpj)) begin
+      jice_tb_report::fail($sformatf(
+                           "small jobs: %0.2f cycles per job, above %0d", cpj, small_max_cpj));
+    end
+  endtask
+
   task automatic run();
     string msg;
     msg = $sformatf("jice_wdma test: %s, DataBytes %0d, MaxJobs %0d", ConfigName, DataBytes,
@@ -758,10 +846,12 @@ class jice_tb_wdma_test;
     if (phases[0]) phase_directed();
     if (phases[1]) phase_errors();
     if (phases[6]) phase_tag_err();
+    if (phases[8]) phase_tag_last();
     if (phases[2]) phase_random();
     if (phases[3]) phase_reset();
     if (phases[7]) phase_stale();
     if (phases[4]) phase_bench();
+    if (phases[9]) phase_small();
     if (phases[5]) phase_cpl_page();
     jice_tb_report::info($sformatf(
                          {

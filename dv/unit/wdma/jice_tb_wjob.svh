@@ -1,18 +1,18 @@
 // One job of the write DMA test and its expected effect, from the specification alone
-// (doc/programming.rst "Completion record", doc/wdma.rst "Inputs", "Tag and completion writes",
-// "Completion status and error handling"):
+// (programming model, section "Completion record"; write DMA specification, sections "Inputs",
+// "Tag and completion writes", "Completion status and error handling"):
 // * output: text_len bytes, written in order across the segments (segment lengths add up to
 //   text_len; none when text_len is 0), delivered as 16-byte blocks in bus order, the last one
 //   with 1..16 bytes, zeros above, and last set;
 // * tag: tag_len bytes of the job result's tag (bus order) at tag_ptr, only when tag_wr is set
 //   and the result is ST_OK (tag_exp), and not once a data write of the job has failed: never
-//   when a data error response reached the design before the job result, always when no data
-//   write failed (checked by jice_tb_axi_wr_slave);
-// * completion record: 16 bytes at cpl_addr, word 0 STATUS, DETAIL, QUEUE, IDX at the Cpl*Lsb
-//   positions of jice_pkg, word 1 COOKIE, other bits zero; STATUS follows the precedence of the
-//   programming model: the result's status when it is neither ST_OK nor ST_AUTH_FAIL (DETAIL the
-//   result's detail), else ST_WR_ERR when a data or tag write returned an error (DETAIL 0), else
-//   the result's status (ST_OK or ST_AUTH_FAIL).
+//   when any data write got an error response, always when none did, and only after the B of
+//   every data write of the job (checked by jice_tb_axi_wr_slave);
+// * completion record: 16 bytes at cpl_addr, word 0 STATUS [7:0], DETAIL [15:8], QUEUE [23:16],
+//   IDX [47:32] (typed in from the programming model), word 1 COOKIE, other bits zero; STATUS
+//   follows the precedence of the programming model: the result's status when it is neither
+//   ST_OK nor ST_AUTH_FAIL (DETAIL the result's detail), else ST_WR_ERR when a data or tag write
+//   returned an error (DETAIL 0), else the result's status (ST_OK or ST_AUTH_FAIL).
 class jice_tb_wjob;
 
   int unsigned           seq;
@@ -23,6 +23,12 @@ class jice_tb_wjob;
   bit              [7:0] out     [$];
   longint unsigned       oaddr   [$];  // address of each output byte
   bit                    tag_exp;
+
+  // Completion record word 0 fields (programming model, section "Completion record")
+  localparam int unsigned RecStatusLsb = 0;
+  localparam int unsigned RecDetailLsb = 8;
+  localparam int unsigned RecQueueLsb = 16;
+  localparam int unsigned RecIdxLsb = 32;
 
   function new(int unsigned seq_i);
     seq = seq_i;
@@ -82,10 +88,10 @@ class jice_tb_wjob;
     bit [63:0]    w1;
     exp_status(wr_err, st, det);
     w0 = '0;
-    w0[CplStatusLsb+:8] = st;
-    w0[CplDetailLsb+:8] = det;
-    w0[CplQueueLsb+:8] = 8'(wj.qid);
-    w0[CplIdxLsb+:16] = wj.idx;
+    w0[RecStatusLsb+:8] = st;
+    w0[RecDetailLsb+:8] = det;
+    w0[RecQueueLsb+:8] = 8'(wj.qid);
+    w0[RecIdxLsb+:16] = wj.idx;
     w1 = {32'h0, wj.cookie};
     return {w1, w0};
   endfunction

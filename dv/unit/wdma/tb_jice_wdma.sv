@@ -30,6 +30,7 @@ module tb_jice_wdma;
   ) u_dut (
     .clk_i          (clk_i),
     .rst_ni         (u_rst_if.rst_ni),
+    .test_en_i      (1'b0),
     .wjob_valid_i   (u_port_if.wjob_valid),
     .wjob_ready_o   (u_port_if.wjob_ready),
     .wjob_i         (u_port_if.wjob),
@@ -70,6 +71,16 @@ module tb_jice_wdma;
     .b_ready_i (u_axi_if.b_ready),
     .b_i       (u_axi_if.b)
   );
+
+  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7):
+  // the gated register banks then run through that model, which must be there (checked by the
+  // shared jice_tb_icg_check)
+`ifdef JICE_ASAP7_CELLS
+  initial begin
+    #1;
+    jice_tb_dma_pkg::jice_tb_icg_check::models_below($sformatf("%m.u_dut"));
+  end
+`endif
 
   jice_tb_wdma_test test;
 
