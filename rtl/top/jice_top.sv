@@ -10,6 +10,10 @@
 // released synchronously inside by jice_rst_sync. Configuration: the parameter Cfg sizes the
 // AXI4 and stream data ports and is passed to every unit; each field is checked against the
 // legal range of the architecture specification at elaboration.
+// Latency: targets of the specification: first inline egress beat at most 72 cycles after the
+// first ingress beat (AES-256), ICV within 16 cycles of the last payload beat.
+// Handshakes: valid/ready on every AXI4 and AXI4-Stream channel and on the key-load request and
+// response; APB4 with pready_o and pslverr_o; irq_o is a level.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_top
@@ -250,6 +254,7 @@ module jice_top
   jice_aes_op_t        aes_op;
   logic                hpow_valid;
   logic                hpow_ready;
+  logic [jice_job_tag_width(Cfg)-1:0] hpow_job;
   jice_hpow_t          hpow;
   logic                ivh_valid;
   logic                ivh_ready;
@@ -298,6 +303,11 @@ module jice_top
   jice_kl_req_t        kl_req;
   jice_kl_rsp_t        kl_rsp;
   logic                kl_busy;
+  // End of every install and zeroize (context store -> every unit holding key or H bits)
+  logic                key_purge;
+  // ECC events of the context store (-> register file CTX_ECC_CORR, IRQ_STATUS.CTX_ECC)
+  logic [1:0]          ctx_ecc_corr;
+  logic                ctx_ecc_uncorr;
 
   // Idle flags
   logic                sched_idle;
@@ -392,7 +402,9 @@ module jice_top
     .inl_cnt_replay_fail_i(inl_cnt_replay_fail),
     .inl_cnt_err_i        (inl_cnt_err),
     .rd_stale_i           (rd_stale),
-    .wr_stale_i           (wr_stale)
+    .wr_stale_i           (wr_stale),
+    .ctx_ecc_corr_i       (ctx_ecc_corr),
+    .ctx_ecc_uncorr_i     (ctx_ecc_uncorr)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -403,6 +415,7 @@ module jice_top
   ) u_sched (
     .clk_i          (clk_i),
     .rst_ni         (core_rst_n),
+    .test_en_i      (test_en_i),
     .global_enable_i(global_enable),
     .qcfg_i         (qcfg),
     .qprod_i        (qprod),
@@ -485,6 +498,7 @@ module jice_top
   ) u_rdma (
     .clk_i       (clk_i),
     .rst_ni      (core_rst_n),
+    .test_en_i   (test_en_i),
     .req_valid_i (rdma_req_valid),
     .req_ready_o (rdma_req_ready),
     .req_i       (rdma_req),
@@ -514,6 +528,8 @@ module jice_top
   ) u_fmt (
     .clk_i           (clk_i),
     .rst_ni          (core_rst_n),
+    .test_en_i       (test_en_i),
+    .key_purge_i     (key_purge),
     .job_valid_i     (job_valid),
     .job_ready_o     (job_ready),
     .job_i           (job),
@@ -542,6 +558,7 @@ module jice_top
     .aes_op_o        (aes_op),
     .hpow_valid_o    (hpow_valid),
     .hpow_ready_i    (hpow_ready),
+    .hpow_job_o      (hpow_job),
     .hpow_o          (hpow),
     .ivh_valid_o     (ivh_valid),
     .ivh_ready_i     (ivh_ready),
@@ -574,6 +591,7 @@ module jice_top
   ) u_ctx (
     .clk_i             (clk_i),
     .rst_ni            (core_rst_n),
+    .test_en_i         (test_en_i),
     .kl_req_valid_i    (kl_req_valid_i),
     .kl_req_ready_o    (kl_req_ready_o),
     .kl_req_i          (kl_req),
@@ -615,7 +633,10 @@ module jice_top
     .hk_mul_o          (hk_mul),
     .hk_mul_res_valid_i(hk_mul_res_valid),
     .hk_mul_res_i      (hk_mul_res),
-    .kl_busy_o         (kl_busy)
+    .kl_busy_o         (kl_busy),
+    .key_purge_o       (key_purge),
+    .ecc_corr_o        (ctx_ecc_corr),
+    .ecc_uncorr_o      (ctx_ecc_uncorr)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -627,12 +648,14 @@ module jice_top
     .clk_i             (clk_i),
     .rst_ni            (core_rst_n),
     .test_en_i         (test_en_i),
+    .key_purge_i       (key_purge),
     .item_valid_i      (item_valid),
     .item_ready_o      (item_ready),
     .item_i            (item),
     .aes_op_i          (aes_op),
     .hpow_valid_i      (hpow_valid),
     .hpow_ready_o      (hpow_ready),
+    .hpow_job_i        (hpow_job),
     .hpow_i            (hpow),
     .ivh_valid_i       (ivh_valid),
     .ivh_ready_o       (ivh_ready),
@@ -681,6 +704,7 @@ module jice_top
   ) u_wdma (
     .clk_i          (clk_i),
     .rst_ni         (core_rst_n),
+    .test_en_i      (test_en_i),
     .wjob_valid_i   (wjob_valid),
     .wjob_ready_o   (wjob_ready),
     .wjob_i         (wjob),
@@ -767,6 +791,8 @@ module jice_top
   ) u_inl (
     .clk_i                (clk_i),
     .rst_ni               (core_rst_n),
+    .test_en_i            (test_en_i),
+    .key_purge_i          (key_purge),
     .s_axis_tvalid_i      (s_axis_tvalid_i),
     .s_axis_tready_o      (s_axis_tready_o),
     .s_axis_tdata_i       (s_axis_tdata_i),
