@@ -6,8 +6,8 @@
 #   make test      every unit and top-level test, closing "N passed, N failed" line
 #   make sim       the default top-level simulation at zonal-gateway
 #   make vectors VECTORS=FILE   JSON Lines vectors through the top level as look-aside jobs
-#   make perf      cycle measurements of the zonal-gateway targets (a MISSED target not in
-#                  doc/known-issues.rst fails), the inline figures at body-controller as INFO
+#   make perf      cycle measurements of the zonal-gateway targets (a MISSED target fails),
+#                  the inline figures at body-controller as INFO
 #   make regress   the 10,000-job random acceptance run
 #   make formal    SymbiYosys proofs of the small control cells
 #   make mutants   deliberate test bugs, each on a copy, against the test that should catch it

@@ -13,7 +13,8 @@ What is run
 The testbench ``tb_jice_top`` is built once per shipped configuration from the union of the file
 lists and flags of the tests' ``test.conf`` (the error and flush tests add the idle probe
 ``jice_idle_bind``), with the flags of ``dv/bin/run_test`` (``--assert``, ``--x-assign unique``,
-``--x-initial unique``), plus Verilator ``--coverage-line --coverage-user``. The model goes to
+``--x-initial unique``), plus Verilator ``--coverage-line --coverage-user``, with
+``VERILATOR_JOBS`` C++ build jobs (at most eight when unset). The model goes to
 ``build/cov/model_<config>/``. These tests then run on it, up to four at once (``COV_JOBS``), with
 the plusargs of their own ``test.conf`` and ``+verilator+rand+reset+2``, each writing
 ``build/cov/<test>/coverage.dat``:
@@ -34,12 +35,17 @@ zonal-gateway     top_directed            registers, key-load port, every key si
                   top_inline_random,      look-aside traffic, start and end errors, replay window
                   top_inline_errors,
                   top_inline_replay
+                  top_keys_rotate         installs, re-installs and zeroizes under traffic
+                                          (``cg_keyload``)
+                  top_keys_hpow           installs during the H-power computation (``cg_hpow``)
 body-controller   the same but            same tests, seeds of the ``_bc`` test directories
-                  top_vectors, ``_bc``
+                  top_vectors and
+                  top_keys_hpow, ``_bc``
 ================  ======================  ==========================================================
 
-``COV_ZGW_TESTS`` and ``COV_BC_TESTS`` replace the lists for a partial run, ``COV_OUT`` the
-output folder. A test passes by the rule of ``dv/bin/run_test`` (exit code 0, a ``TEST PASSED``
+``COV_ZGW_TESTS`` and ``COV_BC_TESTS`` replace the lists for a partial run (an empty list
+leaves its configuration out), ``COV_OUT`` the output folder. A partial run checks the same goals
+on what it ran and never ends with ``COVERAGE all goals met``. A test passes by the rule of ``dv/bin/run_test`` (exit code 0, a ``TEST PASSED``
 line, no ``TEST FAILED`` or ``%Error`` line) and must also write its ``coverage.dat``; the
 wall-clock limit of each test is twice that of its ``test.conf``. ``verilator_coverage --write``
 merges the files into ``build/cov/merged.dat``, and ``--write-info`` turns that into the LCOV
@@ -63,22 +69,33 @@ The script prints ``UNIT`` lines, ``COVERAGE branch <pct> target 90 MET|MISSED``
 reasons, ``COVERAGE user <pct>`` and the first 60 missed bins (``COVERPOINT MISSED``; all of
 them in ``build/cov/missed_bins.txt``), and keeps them in ``build/cov/summary.txt``. It exits
 non-zero when a build or a test fails, when ``verilator_coverage`` fails, when a figure cannot
-be read from the merged data, or when a goal is missed: line or branch coverage below 90 %, or a
-cover-point bin not hit and not excluded. Each missed goal has a ``GOAL MISSED`` line; the run
-ends with ``COVERAGE all goals met`` or ``COVERAGE FAILED``.
+be read from the merged data, when a section of the report is missing (a covergroup of the test
+plan's cover points with no bin in the data, a unit folder of ``rtl/`` holding a module without
+its ``UNIT`` line: a ``SECTION MISSING`` line each), or when a goal is missed: line or branch
+coverage below 90 %, or a cover-point bin not hit and not excluded. Each missed goal has a
+``GOAL MISSED`` line; the run ends with ``COVERAGE all goals met``, ``COVERAGE FAILED`` or, for a
+partial run that missed nothing, ``COVERAGE partial run``.
 
 Exclusions
 ==========
 
 No line, branch, file or unit is excluded from the figures below. One cover-point bin is
 excluded, with the reason printed by the script: ``cg_inl_flags.cp_flag.ctx_err`` (the inline
-CTX_ERR flag; no context-word error injection is reachable from the top level, test plan "Not
-covered yet").
+CTX_ERR flag; the tests of the run inject no context-word error: ``top_keys_ecc`` does, through
+its RAM backdoor, and is not in the lists).
 
 Results
 =======
 
-One run of the script with these test lists (``COV_JOBS=3``, on a machine loaded by other
+Failure path, checked on a small run (``COV_ZGW_TESTS="" COV_BC_TESTS=top_smoke_bc``): the
+script built the body-controller model, ran the test, printed every section, three ``GOAL
+MISSED`` lines (line 84.4 %, branch 80.8 %, 239 bins) and ``COVERAGE FAILED``, and exited 1;
+with both lists empty it exited 1 on "no coverage.dat was written"; with a covergroup name
+added to its required list that the data does not hold it printed ``SECTION MISSING`` for it.
+
+The figures below are from a run before the key tests joined the lists and before the key-load
+covergroups existed; the full run has not been repeated since. One run of the script with the
+test lists of that time (``COV_JOBS=3``, on a machine loaded by other
 builds): the coverage builds took 509 s (zonal-gateway) and 554 s (body-controller), the whole
 run 1,310 s. Every test passed but ``top_inline_random`` at zonal-gateway, which stopped on its
 own check "no inline frame in the port at the reset" (the test resets after its frame, job and

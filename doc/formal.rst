@@ -1,13 +1,20 @@
-===========================================
-Formal proofs of the common control cells
-===========================================
+=====================================
+Formal proofs of the control cells
+=====================================
 
-SymbiYosys proves the contract of ``doc/common.rst`` for the small control cells of
-``rtl/common/``: ``jice_fifo``, ``jice_spill_reg``, ``jice_rr_arb``, ``jice_wrr_arb`` and
-``jice_hs_cdc``. Every property is written twice: once as a single-expression assertion for the
-proof (``dv/formal/<cell>/jice_<cell>_fv.sv``), once as concurrent SVA with ``|->`` and ``|=>``
-(``dv/formal/<cell>/jice_<cell>_sva.sv``) run in Verilator on random stimulus by
-``dv/formal/<cell>/tb_jice_<cell>_sva.sv``.
+SymbiYosys proves the contract of the common cells document for the small control cells of
+``rtl/common/``: ``jice_fifo`` and its clock-gated form ``jice_gated_fifo``, ``jice_spill_reg`` and
+``jice_gated_spill_reg``, ``jice_rr_arb``, ``jice_wrr_arb`` and ``jice_hs_cdc``; and the credit
+rounds of the scheduler's weighted round robin ``jice_sched_wrr`` (``rtl/sched``; scheduler
+document, section "Queue selection and inline priority"). The scheduler no longer uses
+``jice_wrr_arb``; its proof stays, for the common cell. Every property is written twice: once as a
+single-expression assertion for the proof (``dv/formal/<cell>/jice_<cell>_fv.sv``), once as
+concurrent SVA with ``|->`` and ``|=>`` (``dv/formal/<cell>/jice_<cell>_sva.sv``) run in Verilator
+on random stimulus by ``dv/formal/<cell>/tb_jice_<cell>_sva.sv``. The gated cells share the wrapper,
+checker and test bench of their flop forms (parameter ``Gated``). ``jice_sched_wrr`` also carries
+concurrent assertions of its own in the RTL (grant one-hot and to a candidate, no grant in the
+reload cycle, a refused grant held, credit rising only at a reload, the waiting bound), which every
+top-level test runs.
 
 Running
 =======
@@ -31,12 +38,24 @@ Method
   ``JICE_ASSERT`` checks are compiled out (``read_slang -DJICE_NO_ASSERT``); they run in the
   Verilator tests.
 * **Frontend limits.** Through ``read_slang`` a proof takes immediate assertions and clocked
-  assertions of one expression: ``|=>`` is written with ``$past``; ``$stable`` and ``$onehot0``
-  are not available and are written out (``x == $past(x)``, ``(v & (v - 1)) == 0``). Neither an
-  ``initial`` assumption nor ``$initstate`` is read, so a register with an initializer marks the
-  first cycle (``init_q``) and the reset is assumed low there.
+  assertions of one expression: ``|=>`` is written with ``$past`` or, in the FIFO and spill
+  register wrappers, with a register of the last cycle's value that the reset clears;
+  ``$stable`` and ``$onehot0`` are not available and are written out (``x == $past(x)``,
+  ``(v & (v - 1)) == 0``). Neither an ``initial`` assumption nor ``$initstate`` is read, so a
+  register with an initializer marks the first cycle (``init_q``) and the reset is assumed low
+  there.
 * **Reset.** Reset is asserted in the first cycle and then free (any cycle, any length) for the
   single-clock cells; the properties are disabled while it is low.
+* **Clock gates.** ``jice_gated_fifo`` and ``jice_gated_spill_reg`` clock each entry through a
+  ``jice_clk_gate``, read in its latch-and-AND form (the platform's ICG cell has the same
+  function; its mapping is simulated by the clock gate unit test ``clk_gate_asap7``). Their
+  proofs run with ``multiclock on``: the clock is a free input, every solver step is half a
+  period or longer, and the latch and the gated clocks are modelled as in silicon, so a gate
+  that opens in the wrong cycle or never closes fails the proof. Because the solver may then
+  place an asynchronous reset pulse between two clock edges, a ``$past`` of a wait before that
+  pulse would bind the cycle after it; the last cycle's values are therefore kept in registers
+  that the reset clears. ``test_en_i`` is tied low (scan is not a functional mode of the
+  gated cells: with every gate open an entry takes the input on every edge).
 * **Data.** The payload type is ``logic [7:0]``. The cells move the payload without looking at
   it, so eight bits stand for any width; the tracked-word check catches any mix-up of words.
 * **No loss, duplication or reordering** (FIFO, spill register): a reference count follows pushes
@@ -49,6 +68,14 @@ Method
   ``smtbmc yices`` in prove mode (k-induction, depth 20) was tried on the FIFO, spill register and
   both arbiters and returned UNKNOWN: through the ports only, the properties are not k-inductive
   without invariants on the cells' internal registers, which the wrappers do not read.
+* **Lemma.** The waiting bound of ``jice_sched_wrr`` (45 accepted grants at N = 3, counters up to
+  15 per queue) was left undecided by ``abc pdr`` on its own at N = 3 (three outputs still open
+  after 9 minutes, when the run was stopped). The wrapper therefore also asserts its inductive
+  form, ``WaitCredit_A``, on the reference state only (credits, holder, waiting counts): a queue
+  with credit waits at most for the credit of the queues from the holder up to it in round-robin
+  order; without credit, its waiting count plus the other queues' credit is at most 15 (N - 1);
+  as the last holder without credit it has waited for no grant. With it, every property is
+  proved at N = 2 and 3.
 * **Non-vacuity.** A cover run per cell (``*_cover.sby``, ``smtbmc yices``, bounded to the given
   depth) must reach every cover point under the same assumptions: full levels, a tracked word
   behind Depth - 1 entries leaving, the longest allowed wait, a lock blocking another input, a full
@@ -64,26 +91,48 @@ Method
 Results
 =======
 
-Run on Yosys 0.69 with SymbiYosys 0.68 (``dv/formal/run_formal``, about 40 s in all):
+Run on Yosys 0.69 with SymbiYosys 0.68 (``dv/formal/run_formal``, 3 minutes in all on a loaded
+machine; times are wall clock):
 
-=============================  ==============================  ========  ============  ======
+=============================  ==============================  ========  ============  =======
 Proof (``.sby``)               Configuration                   Engine    Result        Time
-=============================  ==============================  ========  ============  ======
-fifo_d1 .. fifo_d4             Depth 1, 2, 3, 4; T 8 bits      abc pdr   PROVED (4)    0-2 s
+=============================  ==============================  ========  ============  =======
+fifo_d1 .. fifo_d4             Depth 1, 2, 3, 4; T 8 bits      abc pdr   PROVED (4)    0-6 s
+gated_fifo_d1 .. d4            jice_gated_fifo, as above,      abc pdr   PROVED (4)    2-33 s
+                               clock free
 spill_reg                      T 8 bits                        abc pdr   PROVED        < 1 s
-rr_arb_n2_lock0 .. n3_lock1    N 2, 3; Lock 0, 1; T 8 bits     abc pdr   PROVED (4)    0-1 s
+gated_spill_reg                jice_gated_spill_reg, clock     abc pdr   PROVED        1 s
+                               free
+rr_arb_n2_lock0 .. n3_lock1    N 2, 3; Lock 0, 1; T 8 bits     abc pdr   PROVED (4)    1-2 s
 wrr_arb_n3_w2                  N 3, WeightWidth 2              abc pdr   PROVED        1 s
 wrr_arb_n3_w2_stable           as above, CheckStable 1         abc pdr   PROVED        1 s
-hs_cdc                         T 8 bits, two free clocks       abc pdr   PROVED        2 s
-=============================  ==============================  ========  ============  ======
+sched_wrr_n2, sched_wrr_n3     jice_sched_wrr, N 2, 3          abc pdr   PROVED (2)    2, 57 s
+hs_cdc                         T 8 bits, two free clocks       abc pdr   PROVED        6 s
+=============================  ==============================  ========  ============  =======
 
-Closing line: ``12 proved, 0 failed``. The eleven cover runs (FIFO Depth 1 to 4 at depth 16,
-spill register 16, rr_arb four configurations 20, wrr_arb 24, hs_cdc 100 solver steps) reached
-every cover point.
+Closing line: ``19 proved, 0 failed``. The 17 cover runs (FIFO and gated FIFO Depth 1 to 4 at
+depth 16 and 32 solver steps, spill register 16 and gated spill register 32, rr_arb four
+configurations 20, wrr_arb 24, sched_wrr at N = 3 60, hs_cdc 100) reached every cover point.
+``jice_sched_wrr`` at N = 4 was also tried (``abc pdr``, the same wrapper): 15 of its 23
+assertions were proved and the rest still open when the 20-minute limit ended the run; it is
+not in the suite, as an undecided proof would fail ``make formal``.
+
+Fault check of the new proofs (copies in ``build/`` only): ``jice_gated_fifo`` with every entry
+written on a push, and with the entry gates always open, failed ``OutStable_A`` and
+``TrackedHead_A``; ``jice_gated_spill_reg`` without the clear of entry A failed ``ClearOut_A``,
+with entry B cleared while full ``TrackedHead_A``; ``jice_sched_wrr`` with the new round starting
+at the last holder, with weight 0 giving no credit, with a held grant kept without credit, with
+the round end counting landed descriptors instead of work, and with the holder searched last,
+failed ``Order_A``, ``CreditMatch_A``, ``GntToCandidate_A``, ``CreditMatch_A`` and ``Order_A``
+respectively at N = 3. Three of these run in Verilator (``formal_sched_wrr_sva``) failed there
+too (``Order_A`` of the checker twice, the cell's own ``GntToCandidate_A`` once).
 
 The Verilator runs (``make test``; 200,000 cycles each, seeds fixed in ``test.conf``, resets in
-the middle of traffic) pass for all five cells, ``formal_wrr_arb_stable_sva`` (the SVA form of
-``wrr_arb_n3_w2_stable``) included. The runs also passed seeds 11 to 13 at 300,000 cycles.
+the middle of traffic) pass for all cells: ``formal_fifo_sva``, ``formal_spill_reg_sva``,
+``formal_gated_spill_reg_sva``, ``formal_rr_arb_sva``, ``formal_wrr_arb_sva``,
+``formal_wrr_arb_stable_sva`` (the SVA form of ``wrr_arb_n3_w2_stable``), ``formal_hs_cdc_sva``,
+``formal_sched_wrr_sva`` and ``formal_sched_wrr_n8_sva``. Seeds 11 to 13 at 300,000 cycles were
+run on the cells before the gated forms and ``jice_sched_wrr`` were added.
 
 Properties and assumptions per cell
 ===================================
@@ -104,6 +153,36 @@ jice_spill_reg
   empty and ``in_ready_o`` iff fewer than two words: both are functions of the reference count,
   a register, so neither follows the other side combinationally (the cell cuts valid and ready)
   and a word moves every cycle in steady flow; tracked word; output stability.
+
+jice_gated_fifo (Depth 1 to 4)
+  The wrapper, assumptions and assertions of ``jice_fifo`` (``Gated = 1``), with the clock free
+  (section "Method", clock gates). The same properties hold: the gated storage adds no latency,
+  keeps the ready-from-level behaviour, and writes exactly the entry at the write pointer on a
+  push.
+
+jice_gated_spill_reg
+  The wrapper, assumptions and assertions of ``jice_spill_reg`` (``Gated = 1``), with the clock
+  free and ``clear_i`` free on every cycle, and one more assertion: ``ClearOut_A`` (after a cycle
+  with ``clear_i``, an empty output shows zero: the clear reaches the output entry without
+  touching a valid word, which the tracked-word and stability assertions check).
+
+jice_sched_wrr (N 2, 3 and 4; weights of 4 bits)
+  Assumptions: reset first; a landed descriptor is work (``LandedIsWork_M``); an acceptance
+  only with a grant (``AcceptWithGrant_M``). Landed and work bits, weights (any change on any
+  cycle) and acceptance are otherwise free. The reference follows the specification's rounds:
+  at a round end (no queue with work has credit left, some queue has work) every queue gets
+  max(weight, 1) credits and the holder moves to the queue after it; an accepted grant takes one
+  credit of its queue and makes it the holder. Assertions: ``GntOneHot_A``, ``GntMatch_A``,
+  ``GntToCandidate_A`` (a landed descriptor and credit), ``GntWhenCandidate_A`` (work
+  conserving), ``NoGntAtRoundEnd_A``, ``Hold_A`` (a refused grant stays while its queue has a
+  landed descriptor), ``Order_A`` (otherwise the grant is the first queue with a landed
+  descriptor and credit in round-robin order from the holder, the holder first),
+  ``CreditMatch_A`` (``credit_o`` equals the reference), ``CreditNotNegative_A``,
+  ``WaitBound_A`` (a queue that keeps a landed descriptor sees at most 15 (2N - 3) accepted
+  grants of others before its own: 15, 45 and 75 at N = 2, 3, 4) and its inductive form
+  ``WaitCredit_A`` (section "Method"). Cover points: ``WaitMax_C`` (the bound is reached, so
+  it is tight), ``FullTurn_C`` (15 grants in a row to one queue while another waits),
+  ``HeldAccept_C``, ``RoundEnd_C``.
 
 jice_rr_arb (N 2 and 3, Lock 0 and 1)
   Assumptions: reset first; each input holds valid, data and last from a refused offer until its
@@ -161,7 +240,14 @@ with rare flushes (FIFO) and resets in the middle of traffic, and checks it with
 ``jice_<cell>_sva`` and a queue scoreboard (FIFO, spill register, CDC). The checkers also assert
 the stimulus side of the contract (``InHold_A``, ``SrcHold_A``, ``AcceptWithGrant_A``), so the
 assumptions of the proofs are checked to hold for the stimulus. The CDC bench has two clock pairs
-(destination slower and faster) and releases the resets through ``jice_rst_sync``. A test passes
+(destination slower and faster) and releases the resets through ``jice_rst_sync``. The FIFO
+bench runs Depth 1 to 4 of both ``jice_fifo`` and ``jice_gated_fifo`` (eight instances); the
+spill register bench runs ``jice_spill_reg`` (``formal_spill_reg_sva``) or, with ``-GGated=1``,
+``jice_gated_spill_reg`` with ``clear_i`` high in one cycle of eight
+(``formal_gated_spill_reg_sva``); the scheduler's WRR bench runs N = 3 (``formal_sched_wrr_sva``)
+and N = 8 (``formal_sched_wrr_n8_sva``, the zonal-gateway queue count, beyond the proofs), with
+work and landed descriptors after random read latencies, weights changing per phase and on any
+cycle, random acceptance and resets in traffic. A test passes
 only if it also reached its coverage goals (full levels, tracked words out, longest waits, a lock
 blocking another input, a full weighted turn, a minimum number of transfers).
 
@@ -195,17 +281,23 @@ Not proved
 ==========
 
 * Liveness: the proofs are safety properties. Fairness is proved as a bound in grants (ended
-  grants of others for ``jice_rr_arb``, accepted grants for ``jice_wrr_arb``), not in cycles; a
+  grants of others for ``jice_rr_arb``, accepted grants for ``jice_wrr_arb`` and
+  ``jice_sched_wrr``), not in cycles; a
   grant needs the consumer to take transfers, and under Lock an endless packet blocks the other
   inputs by design. That a word put into ``jice_hs_cdc`` eventually arrives is not proved (it
   needs both clocks to keep running); the cover run shows that words do cross.
 * Only the configurations in the table; other Depth, N, Lock and WeightWidth values and payload
-  types other than 8 bits (see Data above) are not proved.
+  types other than 8 bits (see Data above) are not proved. ``jice_sched_wrr`` is proved at N = 2,
+  3 and 4; the shipped configurations use N = 8 (zonal-gateway) and 2 (body-controller), so
+  zonal-gateway's eight queues rest on the Verilator run at N = 8 (``formal_sched_wrr_n8_sva``)
+  and on the top-level tests, not on a proof.
+* The gated cells with ``test_en_i`` high (scan), and the ICG cell mapping
+  (``JICE_ASAP7_CELLS``): the proofs read the latch-and-AND model of ``jice_clk_gate``.
 * ``jice_hs_cdc``: no metastability model (the synchronizers are ideal two-flop delays, so their
   depth is not checked), and a reset of one clock domain alone during a crossing is not covered;
   the integration guide requires both resets asserted together.
 * Inputs outside the contract (a producer withdrawing an offer, ``gnt_accept_i`` without a
   grant) are not covered; the cells' behaviour for them is unspecified.
 * X propagation, the cells' own ``JICE_ASSERT`` checks (compiled out in the proofs; they run in the
-  Verilator tests), synthesized netlists, and the other common cells (RAMs, clock gate,
-  ``jice_sync``, ``jice_rst_sync``) are not proved.
+  Verilator tests), synthesized netlists, and the other common cells (RAMs, the clock gate
+  itself, ``jice_sync``, ``jice_rst_sync``) are not proved.

@@ -22,7 +22,12 @@ checker take the descriptor, list-entry and completion layouts, the status and d
 tag-length rule, the reserved masks, the IV limits and the AXI4 limits and attributes from
 ``jice_ref_spec`` (``dv/model``), typed in from the programming model and the architecture
 specification; of ``jice_pkg`` they use only port widths and the key-size and key-load
-encodings that the environment drives. The environment ``dv/env`` (package ``jice_env_pkg``,
+encodings that the environment drives. The environment and the top-level tests (job builder,
+software driver, scoreboard, vector test) take the same constants under the names
+``jice_env_spec_pkg`` gives them (``ST_*``, ``MAL_*``, ``DescBytes``, ``IvMaxBytes`` and so on,
+each set from ``jice_ref_spec``, and the usage-policy layout of the key-load request); they
+import from ``jice_pkg`` by name only port widths and the key-size and key-load encodings, and
+the inline sideband word is built from the model's field layout. The environment ``dv/env`` (package ``jice_env_pkg``,
 plain classes, one per file, no UVM) holds:
 
 * ``jice_apb_master``: APB4 transfers with PSLVERR expectations; protocol properties in
@@ -40,8 +45,11 @@ plain classes, one per file, no UVM) holds:
   strobes within the lanes of the beat address, valids low in reset) and of the memory side
   (stable R and B, RLAST, responses only for outstanding IDs, B only after the last W beat). Its
   limits and attribute values are the specification's constants of ``jice_ref_spec``.
-* ``jice_kl_driver``: key-load requests with random response backpressure; checks op, context
-  and status of each response. ``jice_kl_if`` carries the valid/ready properties.
+* ``jice_kl_driver``: key-load requests, one offered at a time (a request sent while another
+  operation is served waits in the port, offered); responses taken on their own with random
+  backpressure, paired with the requests in order and checked for op, context and status; the
+  cycles of each request's offer and transfer and of its response are kept for the tests.
+  ``jice_kl_if`` carries the valid/ready properties and a cycle count.
 * ``jice_axis_src_agent``: the inline ingress as a MAC receive path: frames in order, one beat
   per cycle, random idle cycles between frames and, for frames that ask for it, inside them; the
   sideband word on the first beat, random tuser on the others; every beat's cycle recorded.
@@ -69,13 +77,32 @@ plain classes, one per file, no UVM) holds:
   checks of the completion record (and that a slot the engine could not write stays unchanged),
   output bytes, written tag or untouched tag buffer, 32 guard bytes around every buffer, and that
   every data and tag write had its B response before the completion record write started.
-  During a key install on the job's context every possible key state gives one predicted
-  outcome, and the job must match one of them completely (a job never mixes keys).
+  Key-load operations form a timeline of key versions per context (key, key size, usage
+  policy, the uncorrectable-ECC flag of an injected error), each bounded by its request (offered)
+  and its response (taken). The programming model says a job uses the version of the last write
+  before its context read, which lies after the job's posting and before its first output or
+  tag write (crypto work needs the key), or before its completion record write when the job
+  wrote neither; the scoreboard admits exactly the versions such a read can return (a job whose
+  output, tag or completion was written before a request: the old version only; posted after a
+  response: that version or a later one; in between: either) and predicts each one wholly; the
+  job must match one of them completely (a job never mixes keys). It counts the jobs whose
+  admitted versions gave different outcomes and which one they matched. Two wrong expectations
+  planted in copies of the scoreboard (only the oldest recorded version admitted; only the
+  newest) each made ``top_keys_rotate`` fail; neither is in the tree. The model's usage policy
+  check (ST_POLICY) and uncorrectable context error (ST_CTX_ERR, taken before ST_NO_KEY) follow
+  the programming model's order.
 * ``jice_coverage``: the covergroups below, sampled per checked job.
 
 Every test has a cycle watchdog (``+max_cycles`` overrides it) and ends with ``TEST PASSED`` or
 ``TEST FAILED``; the runner builds with random initial state and runs with
-``+verilator+rand+reset+2``. ``+seed=N`` seeds the generators; each test directory fixes its seed.
+``+verilator+rand+reset+2``: every model starts from Verilator's one default pattern, except a
+test whose ``test.conf`` sets ``SEED_INIT=1`` (``top_smoke_seeded_init``), which also gets
+``+verilator+seed+N``, N the test's ``+seed=N``, and so its own initial state. ``+seed=N`` seeds
+the generators; each test directory fixes its seed. A test listed as a known failure sets
+``KNOWN_FAIL`` (the reason) and ``KNOWN_FAIL_MSG`` (a pattern of its failure) in its
+``test.conf``: the runner reports KNOWN-FAIL only for a run that ended with a failure line
+matching the pattern and no error line that the pattern does not match; a build failure, a
+time-out, a crash or another failure is a FAIL.
 
 Cover points
 ============
@@ -108,6 +135,13 @@ inline events              frames of one context back to back (first beat in the
                            cycle after the last beat of the one before); an inline
                            J0 item taken by the core while a look-aside job is
                            between its first and last item
+key-load under traffic     install of each built key size, zeroize one, zeroize      cg_keyload
+                           all, each answered after it began with look-aside jobs
+                           outstanding
+install during H powers    the store in its H-power state (probe) with jobs of the   cg_hpow
+                           installed context outstanding, with jobs of other
+                           contexts outstanding, with another request waiting in
+                           the port
 =========================  ========================================================  =========
 
 The crypto, length and IV groups are sampled only for jobs that ran the cipher (ST_OK or
@@ -115,12 +149,14 @@ ST_AUTH_FAIL). ``get_inst_coverage()`` of each group is printed at the end of ev
 ``--coverage-user`` the bins and crosses go to ``coverage.dat``.
 
 ``make coverage`` (``dv/bin/run_coverage``) builds one coverage model per shipped configuration
-from the union of the tests' file lists, runs the look-aside, error, flush, reset, list, vector
-and inline top-level tests on it, merges both configurations and fails (exit code 1, a ``GOAL
-MISSED`` line each) when line or branch coverage of ``rtl/`` is below 90 % or a bin of the cover
-points above is not hit; the missed bins are listed (all of them in ``build/cov/missed_bins.txt``).
-Excluded, with the reason printed: the inline CTX_ERR flag (no context-word error injection is
-reachable from the top level, below).
+from the union of the tests' file lists, runs the look-aside, error, flush, reset, list, vector,
+inline and key-rotation top-level tests on it, merges both configurations and fails (exit code 1,
+a ``GOAL MISSED`` line each) when line or branch coverage of ``rtl/`` is below 90 % or a bin of
+the cover points above is not hit, and (a ``SECTION MISSING`` line each) when a covergroup of the
+table above has no bins in the data or a unit folder of ``rtl/`` has no line figure; the missed
+bins are listed (all of them in ``build/cov/missed_bins.txt``).
+Excluded, with the reason printed: the inline CTX_ERR flag (the run has no context-word error
+injection; ``top_keys_ecc`` produces it but is not in the run's test list).
 
 Features and tests
 ==================
@@ -169,6 +205,60 @@ Completion after data              B of every data and tag write before the     
                                    completion record write
 Key install and rotation           installs under traffic on contexts in use;   top_random,
                                    one key state per job                        top_directed
+Strict install ordering, rotation  random installs (every built size, re-        top_keys_rotate(_bc)
+under traffic                      installs changing the size), two installs
+                                   in a row on one context, zeroize one and
+                                   all, while jobs of every kind run on every
+                                   queue and inline frames on other contexts
+                                   (rotated between their frames); every job
+                                   against the versions its window admits;
+                                   fails without jobs between a request and
+                                   its response, without ST_NO_KEY jobs,
+                                   without jobs decided by each side of the
+                                   rule (written before a request: old
+                                   version; posted after an install's
+                                   response: new key; after a zeroize's:
+                                   ST_NO_KEY), or when
+                                   an operation of cg_keyload was never
+                                   answered with jobs outstanding
+Install during the H-power         idle latencies (install LA + ceil(log2 q)    top_keys_hpow
+computation                        LM + q + 7, zeroize one 7, zeroize all
+                                   N + 6 cycles, each checked); an
+                                   install with a backlog of jobs of its own
+                                   and another context, more posted while the
+                                   probe shows the H-power state; an install
+                                   offered during another's H powers (other
+                                   and same context): taken only after the
+                                   first response, responses in order, later
+                                   jobs on the second key; cg_hpow
+Zeroize leaves no copy             scan of the holding registers (list below)   top_keys_zeroize(_bc)
+                                   for the erased keys, their schedules and H
+                                   powers (whole or 64-bit halves) after
+                                   zeroize one (with traffic of another
+                                   context) and zeroize all (idle); the scan
+                                   sees: every scanner group finds live key
+                                   material in the scans during traffic, and
+                                   every round scans exactly the registered
+                                   words
+Usage policy (ST_POLICY,           a context per denial (decryption,            top_keys_policy(_bc)
+POLICY_FAIL)                       encryption and GMAC, look-aside use, text
+                                   on gmac_only, queues, inline use) and a
+                                   random one; every job kind on every queue
+                                   with the test's expected status; inline
+                                   frames both ways; precedence against
+                                   ST_MALFORMED, ST_NO_KEY and ST_RD_ERR; a
+                                   policy lifted by an install under traffic
+                                   (its own jobs end both ST_POLICY and ST_OK)
+Context ECC (single-bit            backdoor flips of the store's RAMs (flops    top_keys_ecc(_bc),
+corrected, double-bit detected)    and macro models): single-bit errors in      top_keys_ecc_macro(_bc)
+                                   key and PN words (results exact,
+                                   CTX_ECC_CORR by the counting rule),
+                                   double-bit errors in key words (ST_CTX_ERR
+                                   jobs, CTX_ERR frames, IRQ_STATUS.CTX_ECC,
+                                   counter unchanged) and in a PN word
+                                   (protect starts CTX_ERR, jobs exact; the
+                                   install that replaces it reads it and sets
+                                   CTX_ECC again), cleared by a new install
 Key-load port responses            KLR_BAD_OP, KLR_BAD_SIZE (and KLR_BAD_CTX    top_directed
                                    where NumContexts < 256)
 Registers                          ID, VERSION, CONFIG; PSLVERR on unmapped,    top_directed,
@@ -197,7 +287,8 @@ Backpressure, memory latency       random ready and gaps on every channel,      
                                    out-of-order R and B                         top_reset
 Reset under traffic                both resets with reads and writes in         top_reset
                                    flight; clean state and clean jobs after
-Random initial state               +verilator+rand+reset+2 in every run         every test
+Random initial state               +verilator+rand+reset+2 (one pattern);       every test,
+                                   seeded by +seed with SEED_INIT=1             top_smoke_seeded_init
 AXI4 protocol                      jice_axi_checker properties                  every test
 Performance targets                PERF lines (below)                           top_perf,
                                                                                 top_perf_bc
@@ -251,29 +342,45 @@ dv/top/top_lists (_bc)             gather and scatter list entries: reserved byt
                                    order of the list checks and their detail codes
 dv/top/top_inline_errors,          inline start and end errors, replay window, random frames
 replay, random, vectors (_bc)      and MACsec vectors (see the inline rows above)
-dv/top/top_perf_bc                 the inline first-beat and ICV figures at body-controller as
-                                   INFO lines (section "Performance measurement")
+dv/top/top_perf_bc                 the information figures and the inline first-beat and ICV
+                                   figures at body-controller as INFO lines (section
+                                   "Performance measurement")
+dv/top/top_keys_rotate (_bc),      the key lifecycle tests (see the rows above); they list the
+top_keys_hpow, top_keys_policy     probes ``jice_ctx_bind.sv`` (the store's H-power state,
+(_bc), top_keys_ecc (_bc,          read-only) and ``jice_ecc_bind.sv`` (the RAM backdoor of the
+_macro, _macro_bc),                context store's specification, section "ECC");
+top_keys_zeroize (_bc)             both list ``jice_key_scan_bind.sv`` (below)
 dv/top/top_smoke_macro (_bc),      top_smoke and top_random with the ASAP7 mappings: RAM
 top_random_macro (_bc)             wrappers over 4,096 bits on the macro models, clock gates on
                                    the ICG cell model (``dv/tech/asap7``)
-dv/unit/ctx (_bc)                  ``jice_ctx`` key-load operations with stand-ins of the
-                                   formatter, the inline port and the lent slots, from their
-                                   interface contracts, with the design's assertions
+dv/unit/ctx (_bc, _macro,          ``jice_ctx`` key-load operations with stand-ins of the
+_bc_macro, _mid_macro)             formatter, the inline port and the lent slots, from their
+                                   interface contracts, with the design's assertions; ECC
+                                   errors injected through the RAM model; ``_macro`` builds on
+                                   the ASAP7 macro and ICG models
 dv/unit/core (_bc)                 ``jice_gcm_core`` with the look-aside and inline item streams
                                    as their senders give them, against the reference model
-dv/unit/inline (_bc, _mid)         ``jice_inl`` with stand-ins of the context store and the
-                                   crypto core; every egress frame against a model of the frame
-                                   transform
-dv/unit/aes (_bc, _mid),           the AES and GHASH units at each configuration;
-ghash (_bc, _mid)                  ``ghash_badparam``: elaboration stops on L > q with the message
-                                   naming both fields
+dv/unit/inline (_bc, _mid,         ``jice_inl`` with stand-ins of the context store and the
+_macro)                            crypto core; every egress frame against a model of the frame
+                                   transform; phases of key installs and zeroizes with frames of
+                                   that context in the port, policy and context-error frames
+                                   among good traffic, and key purges while the core stalls;
+                                   ``_macro`` on the ASAP7 macro and ICG models
+dv/unit/aes (_bc, _mid, _asap7),   the AES and GHASH units at each configuration, with key
+ghash (_bc, _mid, _asap7)          purges in traffic and idle (every idle bank zero after each
+                                   edge); ``_asap7`` on the platform's ICG cell model, counting
+                                   the ICG instances; ``ghash_badparam``: elaboration stops on
+                                   L > q with the message naming both fields
 dv/unit/ram, ram_asap7             ``jice_ram_1p`` and ``jice_ram_2p`` as flops and as ASAP7
                                    macro grids (every macro kind, several rows and columns)
 dv/unit/clk_gate, clk_gate_asap7   ``jice_clk_gate`` as its latch model and as the platform's ICG
                                    cell, enables changing away from the clock edges
 dv/unit/rdma (_bc, _macro),        the read and write DMA unit testbenches (``rdma.rst``,
 wdma (_bc, _macro), cpl_page       ``wdma.rst``); ``_macro`` with the RAMs on the platform's
-                                   models
+                                   models; the write DMA phases ``tag_last`` (a job's last data
+                                   write alone fails, B latency 150 to 300 cycles: no tag write
+                                   of that job on the bus, ST_WR_ERR) and ``small`` (400 jobs of
+                                   64 bytes, fails above 10 cycles per job at zonal-gateway)
 dv/unit/model_inline               self-test of the reference model's inline frame transform:
                                    the specification's cases, then every MACsec vector
 dv/formal/*                        the proofs of ``formal.rst`` (``make formal``)
@@ -281,6 +388,44 @@ dv/formal/*                        the proofs of ``formal.rst`` (``make formal``
 
 None of these was run for this document; the list was read from the test directories and the
 headers of their tests.
+
+Registers scanned after a zeroize
+=================================
+
+``top_keys_zeroize`` and ``top_keys_zeroize_bc`` bind the scanners of
+``dv/top/tests/jice_key_scan_bind.sv`` (read-only hierarchical references) into every instance
+of the following, in seven groups:
+
+* common cells: ``jice_fifo`` and ``jice_gated_fifo`` (every entry), ``jice_spill_reg`` and
+  ``jice_gated_spill_reg`` (both data registers), ``jice_ram_1p`` and ``jice_ram_2p`` (every
+  word of the flop storage and the read-data hold, generated with the flop mapping only; the key
+  RAM and the PN RAM among them);
+* context store: ``jice_ctx`` ``key_q`` and ``hp_pow`` (the install working key and the H
+  powers of ``jice_ctx_hpow``), ``jice_ctx_ram`` ``rsp_q`` (formatter response), ``jice_ctx_pn``
+  ``start_ctx_q`` (inline start response record);
+* formatter: ``jice_fmt_prep`` ``g_entry[i].key_q``, ``jice_fmt_item`` ``key_q`` and
+  ``hpow_q``, ``jice_fmt_ivh`` ``ivh_h_q``;
+* AES key windows: ``jice_aes_round`` ``s1_key_win_q`` .. ``s4_key_win_q``, ``s1_key_sbox_q``,
+  ``s2_key_sbox_q`` (every round unit, unrolled and iterative); the lent slots of
+  ``jice_gcm_lend`` are a ``jice_gated_spill_reg`` (common cells);
+* GHASH powers: ``jice_ghash_lookahead`` ``hpow_q`` (GHASH power registers), ``jice_ghash``
+  ``res_q`` (lent product result);
+* GHASH multiplier: every registered operand stage of ``jice_gf128_mul`` (``g_exp[k].a_q`` and
+  ``b_q``, each stage's pairs reassembled into its two 128-bit operands) and ``p_q`` (product);
+* inline port: ``jice_inl_asm`` ``key_q`` and ``hpow_q`` (its item register is a
+  ``jice_gated_spill_reg``, above).
+
+A register or word fails when any 128 consecutive bits equal a pattern, or any 64 consecutive
+bits equal a half of one: a 128-bit run of four consecutive words of an erased key's schedule
+(FIPS 197 key expansion, so the key itself and every round key), the low half of an AES-256 key,
+or one of its H powers H^1..H^q, each in block order, byte-reversed, bit-reversed and
+bit-reversed within each byte. The patterns come from the reference model. Every scanner
+registers its group and word count at time 0; a round fails unless it scans exactly the
+registered words and bits, and the test fails when a group has no scanner. During the traffic
+before the zeroize the registers are scanned now and then with the keys installed at that time;
+the test fails unless every group found key material in some of those scans, and unless the scan
+of the idle engine with a live context's patterns finds it. A macro-mapped RAM (ASAP7 mapping)
+has no flops and is not scanned.
 
 Performance measurement
 =======================
@@ -303,10 +448,40 @@ prints one line per target, ``PERF <name> <measured> <target> MET|MISSED``:
   the last ingress beat, the first-beat latency of validated frames, and the look-aside tag write
   AW after the job's last output W beat.
 
-A MISSED target fails the test unless ``doc/known-issues.rst`` names it (the test reads the file;
-a missed target stands there with its reason). The test also fails when a measurement could not
-be taken. ``top_perf_bc`` measures the two inline figures at body-controller and prints them as
-INFO lines (the targets are zonal-gateway's). ``make perf`` runs both.
+Information lines, ``PERF <name> <measured> - INFO (...)``, at both configurations (the
+requirements give these figures no target), the memory at a 50-cycle latency unless noted:
+
+* ``empty_job_cycles_per_job``, ``gmac_64b_aad_cycles_per_job``: jobs without AAD and text
+  (12-byte IV), and GMAC-only jobs of 64 bytes of AAD, AES-256, one context, 40 jobs on every
+  queue back to back: cycles between completion record writes in steady state (as the
+  key-change target).
+* ``iv12_64b_cycles_per_job``, ``iv13_64b_cycles_per_job``, ``iv64_64b_cycles_per_job``: the
+  same for 64 bytes of text and 16 of AAD with a 12-, 13- (GHASH(IV) of an IV inside the
+  descriptor) and 64-byte IV (GHASH(IV) of an IV read through its pointer).
+* ``rdma_read_beats_per_cycle_lat100``, ``..._lat200``: 16 AES-256 jobs of 4 KiB text and 32
+  bytes of AAD at a fixed 100- and 200-cycle read latency: R beats divided by the cycles from
+  the first to the last R beat; ``rdma_peak_outstanding_reads_lat100``, ``..._lat200``: the most
+  read bursts outstanding at the memory (AR taken, last R beat not yet sent) and the longest
+  burst. More bursts outstanding than the configuration's MaxReadBursts, or a burst over 16
+  beats, fails the test.
+* ``key_install_aes128_cycles`` (and ``aes192``, ``aes256`` where built),
+  ``key_zeroize_one_cycles``, ``key_zeroize_all_cycles``: cycles from the key-load request
+  transfer to the KLR_OK response transfer, the response side always ready, no job or frame in
+  flight.
+* ``wrr_share_q<n>`` and the gather-job rates (``jice_sched_probe``), and at zonal-gateway the
+  INFO lines of the inline and tag bullets above.
+
+A MISSED target always fails the test (a miss listed in the known issues is a KNOWN_FAIL of the
+test's folder, never a pass). The test also fails when a measurement could not be taken: a job
+not completed (the driver's time-out), fewer than 16 completions, no read beat, a key-load
+request without a KLR_OK response, no protected frame measured (idle or under load), or a
+look-aside load that has not sent 8 write bursts within 100,000 cycles; no figure is then printed
+as a value. Under load the look-aside share of the core's input cycles while the frames ran must
+be at least 0.5 at zonal-gateway (about 0.68 measured), so the frames met a busy core; at
+body-controller only 0.01 (0.024 measured: the iterative AES serves the inline stream first).
+``top_perf_bc`` prints the information lines and the two inline figures at body-controller, all
+as INFO lines (the targets are zonal-gateway's; the look-aside targets are not run there).
+``make perf`` runs both.
 
 Vectors
 =======
@@ -335,14 +510,18 @@ generator (``gen_macsec.py --check``).
 Not covered yet
 ===============
 
-* Inline CTX_ERR (an uncorrectable context-word error): the context store has no error
-  injection reachable from the top level, so no test produces it; the model and the scoreboard
-  handle it.
+* Double-bit errors in the PN word at a frame end (REPLAY_FAIL without an update) are not
+  injected: ``top_keys_ecc`` corrupts the PN word with single-bit errors and, for protect starts
+  only (CTX_ERR), with a double-bit error; the inline model does not predict a frame end on a
+  corrupt PN word.
 * Inline POLICY_FAIL and PN_EXHAUST on one frame: an exhausted context must have protected at
   PN 0xFFFF_FFFF, which its policy then allowed, and an install restarts the PN, so the pair
   cannot be reached through the ports.
 * Inline installs and zeroizes land between the frames of their context (never while a frame
   of that context is in the port); frames of other contexts and look-aside jobs run meanwhile.
+  ``top_keys_rotate`` follows the same rule: its inline contexts are rotated between their
+  frames, so no frame crosses an install of its own context (the inline model would need the
+  frame's context read time to predict such a frame).
 * Interrupt coalescing is exercised by ``top_driver`` (the driver sets it per queue); no test
   compares the interrupt times against a coalescing model.
 * Detail 4 (context number) and KLR_BAD_CTX cannot occur in the zonal-gateway configuration
@@ -359,11 +538,14 @@ Not covered yet
 * The RTL has no output that says the GHASH accumulator sets are free (a look-ahead holding an
   open hash still reads idle): after their errors top_errors and top_flush run jobs of every
   block count residue, whose tags would be wrong if an error job had left a set or lane dirty.
-* ST_POLICY: the reference model has no usage policy; every key is installed with a policy that
-  allows every job, so no look-aside test ends a job with ST_POLICY.
 * test_en_i (scan) stays low in every test.
-* A key install landing during the H-power computation of another install, and zeroize under
-  traffic, are not directed cases; installs under traffic come at random times in top_random.
+* The key-version window of a job is bounded by its posting and its first output, tag or
+  completion record write (observable events), not by its context read: a job posted before a
+  request but read after the write may use the new key, which the programming model allows, so
+  it is admitted with both versions.
+* Of the key tests, ``make coverage`` runs ``top_keys_rotate`` (both configurations) and
+  ``top_keys_hpow`` (zonal-gateway), which sample ``cg_keyload`` and ``cg_hpow``; the policy,
+  ECC and zeroize tests are not in its lists (``dv/bin/run_coverage``).
 * Reset of one clock domain alone is not tested (both resets are asserted together, as the
   integration guide requires at power-up).
 * The 10,000-job acceptance run is not part of CI: ``top_random`` runs a few hundred jobs on a

@@ -9,7 +9,8 @@ interface jice_axi_if (
   input logic rst_n
 );
 
-  import jice_pkg::*;
+  import jice_pkg::IdWidth;
+  import jice_pkg::AddrWidth;
   import jice_tb_cfg_pkg::*;
 
   localparam int unsigned StrbWidth = SpecDataWidth / 8;

@@ -11,7 +11,9 @@
 // channel has long stalls: in a cycle without one, a stall starts with the chance
 // stall_per_million / 10^6 and holds READY (AR, AW, W) low, or offers no new beat (R, B; a beat
 // already offered stays valid, as AXI4 requires), for stall_min..stall_max cycles. Responses
-// use the AXI4 encodings of the specification's constants (jice_ref_spec).
+// use the AXI4 encodings of the specification's constants (jice_ref_spec). For the performance
+// test it counts, from perf_clear() on, the R beats with the cycles of the first and last, and
+// the most read bursts outstanding (AR taken, last R beat not yet sent).
 class jice_axi_slave;
 
   localparam int unsigned NumIds = 2 ** IdWidth;
@@ -92,6 +94,15 @@ class jice_axi_slave;
   longint unsigned    wr_bursts;
   longint unsigned    wr_beats;
   longint unsigned    now;
+  // Read measurement window (perf_clear() opens it): R beats and the cycles of the first and
+  // last of them, bursts outstanding (AR taken, last R beat not yet sent) now and at most, and
+  // the longest burst seen
+  longint unsigned    rd_outstanding;
+  longint unsigned    rd_outstanding_peak;
+  longint unsigned    rd_win_beats;
+  longint unsigned    rd_win_first;
+  longint unsigned    rd_win_last;
+  int unsigned        rd_burst_beats_max;
   int unsigned        stall_left                         [NumChans];
   longint unsigned    long_stalls                        [NumChans];
   longint unsigned    long_stall_cycles                  [NumChans];
@@ -104,6 +115,16 @@ class jice_axi_slave;
       long_stall_cycles[c] = 0;
     end
     clear_state();
+    perf_clear();
+  endfunction
+
+  // Open a new read measurement window (the bursts outstanding now count towards its peak)
+  function void perf_clear();
+    rd_outstanding_peak = rd_outstanding;
+    rd_win_beats        = 0;
+    rd_win_first        = '1;
+    rd_win_last         = 0;
+    rd_burst_beats_max  = 0;
   endfunction
 
   // Backpressure and latency presets
@@ -143,7 +164,8 @@ class jice_axi_slave;
     foreach (b_q[i]) b_q[i].delete();
     aw_q.delete();
     w_q.delete();
-    w_lasts = 0;
+    w_lasts        = 0;
+    rd_outstanding = 0;
     foreach (stall_left[c]) stall_left[c] = 0;
   endfunction
 
@@ -251,6 +273,9 @@ class jice_axi_slave;
     mem.burst_resp(1'b0, lo, hi, b.resp);
     rd_q[b.id].push_back(b);
     rd_bursts++;
+    rd_outstanding++;
+    if (rd_outstanding > rd_outstanding_peak) rd_outstanding_peak = rd_outstanding;
+    if (b.len + 1 > rd_burst_beats_max) rd_burst_beats_max = b.len + 1;
   endfunction
 
   task r_loop();
@@ -272,9 +297,13 @@ class jice_axi_slave;
       if (presenting && vif.slv_cb.rready) begin
         presenting = 1'b0;
         rd_beats++;
+        rd_win_beats++;
+        if (vif.slv_cb.cycle < rd_win_first) rd_win_first = vif.slv_cb.cycle;
+        rd_win_last = vif.slv_cb.cycle;
         id = IdWidth'(cur_id);
         if (rd_q[id][0].beat == rd_q[id][0].len) begin
           void'(rd_q[id].pop_front());
+          rd_outstanding--;
           cur_id = -1;
         end else begin
           rd_q[id][0].beat++;

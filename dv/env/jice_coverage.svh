@@ -3,7 +3,11 @@
 // Cover points: key size x direction x tag length; AAD and text block counts modulo q (q from
 // jice_tb_cfg_pkg) crossed, and the bytes of their partial last blocks; IV length classes (12,
 // below 12, 13 to 16, over 16); segments per list and buffer alignment (compact or gather,
-// aligned or not); completion status, malformed detail and bus error phase. get_inst_coverage()
+// aligned or not); completion status, malformed detail and bus error phase. Key-load port: each
+// operation (install of each built key size, zeroize one, zeroize all) taken while look-aside
+// jobs are outstanding, and the events of an install during the H-power computation (jobs of
+// the context and of other contexts waiting, another request waiting in the port), sampled by
+// the key tests from the context store's state. get_inst_coverage()
 // of each group is printed at the end of a test; bins and crosses go to coverage.dat when the
 // testbench is built with --coverage-user.
 class jice_coverage;
@@ -28,6 +32,13 @@ class jice_coverage;
   int unsigned detail;
   int unsigned err_phase;
   int unsigned queue;
+  // key-load port
+  int unsigned key_op;  // install: index of the key size among the built ones; or below
+  int unsigned hpow_event;  // 0 jobs of the context, 1 jobs of others, 2 a request queued
+
+  localparam int unsigned NumKeySizes = $countones(SpecAesKeySizes);
+  localparam int unsigned OpZeroOne = 8;
+  localparam int unsigned OpZeroAll = 9;
 
   covergroup cg_crypto;
     cp_key_size: coverpoint key_size {bins k128 = {0}; bins k192 = {1}; bins k256 = {2};}
@@ -77,7 +88,25 @@ class jice_coverage;
     cp_queue: coverpoint queue {bins q[] = {[0 : SpecNumQueues - 1]};}
   endgroup
 
+  // Key-load operations under traffic; the key sizes this configuration builds
+  covergroup cg_keyload;
+    cp_key_op: coverpoint key_op {
+      bins install[] = {[0 : NumKeySizes - 1]};
+      bins zero_one = {OpZeroOne};
+      bins zero_all = {OpZeroAll};
+    }
+  endgroup
+
+  // An install whose H powers are being computed while work waits
+  covergroup cg_hpow;
+    cp_hpow_event: coverpoint hpow_event {
+      bins jobs_same_ctx = {0}; bins jobs_other_ctx = {1}; bins request_queued = {2};
+    }
+  endgroup
+
   function new();
+    cg_keyload = new();
+    cg_hpow    = new();
     cg_crypto  = new();
     cg_lengths = new();
     cg_iv      = new();
@@ -127,6 +156,24 @@ class jice_coverage;
     cg_status.sample();
   endfunction
 
+  // A key-load operation answered that began while jobs were outstanding
+  function void sample_key_op(jice_kl_op_e op, jice_key_size_e size);
+    case (op)
+      KL_INSTALL: begin
+        key_op = 0;
+        for (int unsigned k = 0; k < int'(size); k++) key_op += int'(SpecAesKeySizes[k]);
+      end
+      KL_ZERO_ONE: key_op = OpZeroOne;
+      default:     key_op = OpZeroAll;
+    endcase
+    cg_keyload.sample();
+  endfunction
+
+  function void sample_hpow(int unsigned ev);
+    hpow_event = ev;
+    cg_hpow.sample();
+  endfunction
+
   function void report();
     string msg;
     msg = $sformatf("coverage: crypto %0.1f%%, lengths %0.1f%%, iv %0.1f%%",
@@ -135,6 +182,11 @@ class jice_coverage;
     msg = {msg, $sformatf(", layout %0.1f%%, status %0.1f%%", cg_layout.get_inst_coverage(),
                           cg_status.get_inst_coverage())};
     jice_env_report::info(msg);
+    jice_env_report::info($sformatf(
+                          "coverage: key-load under traffic %0.1f%%, H-power events %0.1f%%",
+                          cg_keyload.get_inst_coverage(),
+                          cg_hpow.get_inst_coverage()
+                          ));
   endfunction
 
 endclass : jice_coverage

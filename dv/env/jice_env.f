@@ -8,4 +8,5 @@ dv/env/jice_axis_snk_if.sv
 dv/env/jice_inl_probe_if.sv
 dv/env/jice_axi_checker.sv
 dv/env/jice_axis_checker.sv
+dv/env/jice_env_spec_pkg.sv
 dv/env/jice_env_pkg.sv

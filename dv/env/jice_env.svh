@@ -17,34 +17,38 @@ class jice_env;
   localparam longint unsigned BufArena = 64'h0000_7a00_0000_0000;
   localparam longint unsigned BufArenaLen = 64'h0000_0000_0400_0000;
 
-  virtual jice_rst_if                                          rst_vif;
-  virtual jice_apb_if                                          apb_vif;
-  virtual jice_axi_if                                          axi_vif;
-  virtual jice_kl_if                                           kl_vif;
-  virtual jice_axis_src_if #(SpecDataWidth, SidebandWidth)     ingress_vif;
+  virtual jice_rst_if rst_vif;
+  virtual jice_apb_if apb_vif;
+  virtual jice_axi_if axi_vif;
+  virtual jice_kl_if kl_vif;
+  virtual jice_axis_src_if #(SpecDataWidth, SidebandWidth) ingress_vif;
   virtual jice_axis_snk_if #(SpecDataWidth, EgressStatusWidth) egress_vif;
-  virtual jice_inl_probe_if                                    probe_vif;
+  virtual jice_inl_probe_if probe_vif;
 
-  jice_ref_cfg                                                 cfg;
-  jice_ref_ctx_table                                           ctxs;
-  jice_axi_mem                                                 mem;
-  jice_mem_alloc                                               ring_alloc;
-  jice_mem_alloc                                               alloc;
-  jice_axi_slave                                               slv;
-  jice_apb_master                                              apb;
-  jice_kl_driver                                               kl;
-  jice_coverage                                                cov;
-  jice_scoreboard                                              sb;
-  jice_sw                                                      sw;
+  jice_ref_cfg cfg;
+  jice_ref_ctx_table ctxs;
+  jice_axi_mem mem;
+  jice_mem_alloc ring_alloc;
+  jice_mem_alloc alloc;
+  jice_axi_slave slv;
+  jice_apb_master apb;
+  jice_kl_driver kl;
+  jice_coverage cov;
+  jice_scoreboard sb;
+  jice_sw sw;
   // inline stream port
-  jice_ref_inline                                              inl_model;
-  jice_inl_coverage                                            inl_cov;
-  jice_inl_scoreboard                                          inl_sb;
-  jice_axis_src_agent                                          src;
-  jice_axis_snk_agent                                          snk;
-  bit                                                          sa_busy     [SpecNumContexts];
-  bit                                                          sa_all_busy;
-  int unsigned                                                 frame_ids;
+  jice_ref_inline inl_model;
+  jice_inl_coverage inl_cov;
+  jice_inl_scoreboard inl_sb;
+  jice_axis_src_agent src;
+  jice_axis_snk_agent snk;
+  bit sa_busy[SpecNumContexts];
+  bit sa_all_busy;
+  int unsigned frame_ids;
+  longint unsigned key_serial[int unsigned];
+  // Posted jobs the scoreboard is told never to see completed: those in flight at a reset and
+  // any a test declares dropped. The end of test requires checked = posted - jobs_declared_dropped.
+  int unsigned jobs_declared_dropped;
 
   function new(virtual jice_rst_if rst_vif, virtual jice_apb_if apb_vif,
                virtual jice_axi_if axi_vif, virtual jice_kl_if kl_vif,
@@ -77,12 +81,14 @@ class jice_env;
     foreach (sa_busy[c]) sa_busy[c] = 1'b0;
     sa_all_busy = 1'b0;
     frame_ids   = 0;
+    jobs_declared_dropped = 0;
   endfunction
 
   // Drive every input idle and start the agents (before reset is released)
   task start();
     apb.init();
     kl.init();
+    kl.run();
     slv.run();
     src.run();
     snk.run();
@@ -146,6 +152,7 @@ class jice_env;
     src.abort();
     snk.flush();
     repeat (hold_apb_cycles) @(posedge rst_vif.apb_clk);
+    jobs_declared_dropped += sb.outstanding();
     sb.drop_all();
     inl_sb.drop_all();
     inl_model.reset();
@@ -164,52 +171,82 @@ class jice_env;
   // ---------------------------------------------------------------------------------------------
   // Key-load operations (the scoreboard learns the new state before the request goes out)
   // ---------------------------------------------------------------------------------------------
-  // sa: the security-association fields of an install (SCI, replay window, initial PN, policy)
+  // sa: the security-association fields of an install (SCI, replay window, initial PN, policy).
+  // The scoreboard records the operation while the port's request lock is held, so that its key
+  // versions follow the request order even when several threads use the port.
   task key_op(jice_kl_op_e op, bit [7:0] ctx, jice_key_size_e size, bit [255:0] key,
               output jice_kl_status_e status, input jice_sa_t sa = jice_sa_default());
+    int unsigned ticket;
+    key_op_send(op, ctx, size, key, ticket, sa);
+    key_op_wait(op, ctx, size, key, ticket, status, sa);
+  endtask
+
+  // The scoreboard's form of a usage policy (the field names of the programming model)
+  static function jice_ref_spec::policy_t model_policy(jice_policy_t p);
+    jice_ref_spec::policy_t m;
+    m.queues          = p.queues;
+    m.gmac_only       = p.gmac_only;
+    m.allow_inline    = p.allow_inline;
+    m.allow_lookaside = p.allow_lookaside;
+    m.allow_decrypt   = p.allow_decrypt;
+    m.allow_encrypt   = p.allow_encrypt;
+    return m;
+  endfunction
+
+  // Expected status of a request, from a copy of the context table
+  function jice_kl_status_e key_op_status(jice_kl_op_e op, bit [7:0] ctx, jice_key_size_e size,
+                                          bit [255:0] key);
     jice_ref_ctx_table probe;
-    jice_kl_status_e   exp;
-    jice_key_state_t   s;
-    // expected status from a copy of the context table
     probe = new(cfg);
     probe.installed = ctxs.installed;
     probe.key_size  = ctxs.key_size;
     probe.key       = ctxs.key;
-    exp = probe.request(op, ctx, size, key);
+    return probe.request(op, ctx, size, key);
+  endfunction
+
+  // First half of key_op: the request is offered and taken (it may then wait in the port behind
+  // an operation in progress); ticket names it for key_op_wait
+  task key_op_send(jice_kl_op_e op, bit [7:0] ctx, jice_key_size_e size, bit [255:0] key,
+                   output int unsigned ticket, input jice_sa_t sa = jice_sa_default());
+    jice_kl_status_e exp;
+    jice_key_state_t s;
+    longint unsigned sn;
+    exp = key_op_status(op, ctx, size, key);
+    s.installed = (op == KL_INSTALL);
+    s.key_size  = (op == KL_INSTALL) ? size : KEY_128;
+    s.key       = (op == KL_INSTALL) ? key : '0;
+    kl.lock.get(1);
+    sn = 0;
     if (exp == KLR_OK) begin
-      if (op == KL_ZERO_ALL) begin
-        s.installed = 1'b0;
-        s.key_size  = KEY_128;
-        s.key       = '0;
-        for (int unsigned c = 0; c < SpecNumContexts; c++) sb.install_begin(8'(c), s);
-      end else begin
-        s.installed = (op == KL_INSTALL);
-        s.key_size  = size;
-        s.key       = (op == KL_INSTALL) ? key : '0;
-        sb.install_begin(ctx, s);
-      end
+      sn = sb.key_op_begin(op, ctx, s, (op == KL_INSTALL) ? model_policy(sa.policy) : '0);
     end
-    // the driver sends its install fields with the request (one key-load thread at a time)
+    // the driver sends its install fields with the request
     kl.sci           = sa.sci;
     kl.replay_window = sa.replay_window;
     kl.next_pn       = sa.next_pn;
     kl.policy        = sa.policy;
-    kl.request(op, ctx, size, key, exp, status);
-    if (exp == KLR_OK) begin
-      if (op == KL_ZERO_ALL) begin
-        for (int unsigned c = 0; c < SpecNumContexts; c++) begin
-          sb.install_end(8'(c), s, 1'b1);
-          inl_model.zeroize(8'(c));
-        end
-      end else begin
-        sb.install_end(ctx, s, 1'b1);
-        if (op == KL_INSTALL) begin
-          inl_model.install(ctx, size, key, sa.sci, jice_sa_inline_policy(sa.policy),
-                            sa.replay_window, sa.next_pn);
-        end else begin
-          inl_model.zeroize(ctx);
-        end
-      end
+    kl.send_locked(op, ctx, size, key, exp, ticket);
+    key_serial[ticket] = sn;
+    kl.lock.put(1);
+  endtask
+
+  // Second half of key_op: the response, then the scoreboards learn the new state
+  task key_op_wait(jice_kl_op_e op, bit [7:0] ctx, jice_key_size_e size, bit [255:0] key,
+                   int unsigned ticket, output jice_kl_status_e status,
+                   input jice_sa_t sa = jice_sa_default());
+    longint unsigned sn;
+    kl.wait_rsp(ticket, status);
+    sn = key_serial[ticket];
+    key_serial.delete(ticket);
+    if (sn == 0) return;
+    sb.key_op_end(sn);
+    if (op == KL_ZERO_ALL) begin
+      for (int unsigned c = 0; c < SpecNumContexts; c++) inl_model.zeroize(8'(c));
+    end else if (op == KL_INSTALL) begin
+      inl_model.install(ctx, size, key, sa.sci, jice_sa_inline_policy(sa.policy), sa.replay_window,
+                        sa.next_pn);
+    end else begin
+      inl_model.zeroize(ctx);
     end
   endtask
 
@@ -289,6 +326,21 @@ class jice_env;
     jice_env_report::info(msg);
     if (mem.stray_writes != 0) begin
       jice_env_report::error($sformatf("%0d bytes written outside every buffer", mem.stray_writes));
+    end
+    // A test that posted jobs must have had them checked: none checked means the completions
+    // never reached the scoreboard, and any other shortfall is a job that escaped its check.
+    if (sb.posted != 0 && sb.checked == 0) begin
+      msg = $sformatf("scoreboard: none of the %0d jobs posted was checked", sb.posted);
+      jice_env_report::error(msg);
+    end
+    if (sb.checked + jobs_declared_dropped != sb.posted) begin
+      jice_env_report::error($sformatf(
+                             "scoreboard checked %0d jobs, expected %0d (%0d posted, %0d dropped)",
+                             sb.checked,
+                             sb.posted - jobs_declared_dropped,
+                             sb.posted,
+                             jobs_declared_dropped
+                             ));
     end
   endfunction
 

@@ -79,17 +79,15 @@ class jice_inl_frame;
     return in_beats != 0 && (in_last - in_first + 1 == longint'(in_beats));
   endfunction
 
-  // Sideband word as the port takes it (jice_sb_t layout)
-  function jice_sb_t sideband();
-    jice_sb_t s;
-    s.ctx         = sb.ctx;
-    s.dir         = sb.dir;
-    s.mode        = jice_inl_mode_e'(sb.mode);
-    s.conf_offset = sb.conf_offset;
-    s.aad_len     = sb.aad_len;
-    s.pn          = sb.pn;
-    s.reserved    = sb.reserved;
-    return s;
+  // Sideband word as the port takes it: the fields in the order and widths of the
+  // specification (jice_ref_inline::sb_t), so the RTL's sideband struct is never copied
+  function bit [SidebandWidth-1:0] sideband();
+    if ($bits(sb_t) != SidebandWidth) begin
+      jice_env_report::error(
+        $sformatf(
+        "sideband port of %0d bits, the specification's word has %0d", SidebandWidth, $bits(sb_t)));
+    end
+    return SidebandWidth'(sb);
   endfunction
 
   function void expect_flags(flags_t f);

@@ -6,7 +6,9 @@
 // guard bytes around every buffer and write regions on the buffers the engine may write. After
 // the software driver posts the job, idx, desc_addr and cpl_addr say where it sits in its ring,
 // and cands holds the outcomes predicted by the reference model (one per key state the job may
-// see while a key install on its context is in progress).
+// see while a key install on its context is in progress). Field positions, reserved masks,
+// limits, detail and status codes are the specification's (jice_env_spec_pkg, through
+// jice_ref_spec and its descriptor codec), never the RTL's.
 class jice_job;
 
   typedef struct {

@@ -1,7 +1,8 @@
 // Key-load port of jice_top (core clock domain): request from the HSM side, response back. An
 // install also carries the SCI, the replay window, the initial PN and the usage policy.
 //
-// The testbench drives the request and the response ready through the clocking block cb. The
+// The testbench drives the request and the response ready through the clocking block cb, which
+// also samples a cycle count (the cycle of the edge before the sample). The
 // properties check the valid/ready contract on both directions: a request or response that is
 // offered stays offered, with a stable payload, until it is taken.
 interface jice_kl_if (
@@ -28,12 +29,15 @@ interface jice_kl_if (
   logic [  1:0] rsp_op;
   logic [  7:0] rsp_ctx;
   logic [  1:0] rsp_status;
+  // core clock cycles since time 0 (the same count as the AXI4 interface's), for time stamps
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
   clocking cb @(posedge clk);
     default input #1step output #0;
     output req_valid, req_op, req_ctx, req_key_size, req_key, req_sci, req_replay_window;
     output req_next_pn, req_policy, rsp_ready;
-    input req_ready, rsp_valid, rsp_op, rsp_ctx, rsp_status, rst_n;
+    input req_ready, rsp_valid, rsp_op, rsp_ctx, rsp_status, rst_n, cycle;
   endclocking
 
   `JICE_ASSERT(

@@ -5,7 +5,8 @@
 //
 // Before a descriptor is posted its completion slot is filled with a stale pattern, so that a
 // record the engine never wrote is recognised. Software keeps PROD - CPL at or below the ring
-// size. Register offsets are those of the register map.
+// size. Register offsets and fields are typed in from the register map; descriptor and
+// completion sizes are the programming model's (jice_env_spec_pkg), never the RTL's.
 class jice_sw;
 
   // Global registers
@@ -287,7 +288,9 @@ class jice_sw;
   task report_queues();
     foreach (qs[q]) begin
       if (qs[q].enabled) begin
-        bit [31:0] cons, cpl, st;
+        bit [31:0] cons;
+        bit [31:0] cpl;
+        bit [31:0] st;
         apb.read(qreg(q, QCons), cons);
         apb.read(qreg(q, QCpl), cpl);
         apb.read(qreg(q, QStatus), st);

@@ -94,8 +94,14 @@ class jice_ref_aes;
 
   // Cipher(in) with the expanded key (FIPS 197, section 5.1)
   function bit [127:0] encrypt(bit [127:0] blk);
-    bit [31:0] s0, s1, s2, s3;
-    bit [31:0] t0, t1, t2, t3;
+    bit [31:0] s0;
+    bit [31:0] s1;
+    bit [31:0] s2;
+    bit [31:0] s3;
+    bit [31:0] t0;
+    bit [31:0] t1;
+    bit [31:0] t2;
+    bit [31:0] t3;
     s0 = blk[127:96] ^ w[0];
     s1 = blk[95:64] ^ w[1];
     s2 = blk[63:32] ^ w[2];

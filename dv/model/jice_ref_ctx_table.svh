@@ -1,14 +1,19 @@
 // Context table as the key-load port leaves it (programming model, "Key-load port"): per context
-// whether a key is installed, its size and its key field. request() applies one key-load request
-// and returns the response status the engine gives: KLR_BAD_OP for an unknown operation,
-// KLR_BAD_CTX for a context number not below NumContexts, KLR_BAD_SIZE for a key size not built
-// (checked for installs only); a failing request changes nothing. Zeroize clears the key.
+// whether a key is installed, its size, its key field and its usage policy. request() applies one
+// key-load request and returns the response status the engine gives: KLR_BAD_OP for an unknown
+// operation, KLR_BAD_CTX for a context number not below NumContexts, KLR_BAD_SIZE for a key size
+// not built (checked for installs only); a failing request changes nothing. Zeroize clears the
+// key and the policy. ctx_err marks a context whose key word has an uncorrectable ECC error
+// (context store specification, "ECC": set by a test's error injection, cleared by the next
+// install or zeroize, which rewrites the word).
 class jice_ref_ctx_table;
 
-  jice_ref_cfg            cfg;
-  bit                     installed[256];
-  jice_key_size_e         key_size [256];
-  bit             [255:0] key      [256];
+  jice_ref_cfg                    cfg;
+  bit                             installed[256];
+  jice_key_size_e                 key_size [256];
+  bit                     [255:0] key      [256];
+  jice_ref_spec::policy_t         policy   [256];
+  bit                             ctx_err  [256];
 
   function new(jice_ref_cfg cfg_i);
     cfg = cfg_i;
@@ -20,10 +25,13 @@ class jice_ref_ctx_table;
       installed[i] = 1'b0;
       key_size[i]  = KEY_128;
       key[i]       = '0;
+      policy[i]    = '0;
+      ctx_err[i]   = 1'b0;
     end
   endfunction
 
-  function jice_kl_status_e request(bit [1:0] op, bit [7:0] ctx, bit [1:0] size, bit [255:0] key_i);
+  function jice_kl_status_e request(bit [1:0] op, bit [7:0] ctx, bit [1:0] size, bit [255:0] key_i,
+                                    jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll);
     if (op > 2'(KL_ZERO_ALL)) return KLR_BAD_OP;
     if (op == 2'(KL_ZERO_ALL)) begin
       zero_all();
@@ -33,20 +41,27 @@ class jice_ref_ctx_table;
     if (op == 2'(KL_ZERO_ONE)) begin
       installed[ctx] = 1'b0;
       key[ctx]       = '0;
+      policy[ctx]    = '0;
+      ctx_err[ctx]   = 1'b0;
       return KLR_OK;
     end
     if (size > 2'(KEY_256) || !cfg.key_size_built(jice_key_size_e'(size))) return KLR_BAD_SIZE;
     installed[ctx] = 1'b1;
     key_size[ctx]  = jice_key_size_e'(size);
     key[ctx]       = key_i;
+    policy[ctx]    = policy_i;
+    ctx_err[ctx]   = 1'b0;
     return KLR_OK;
   endfunction
 
   // Install a key directly (test set-up without the port)
-  function void install(bit [7:0] ctx, jice_key_size_e size, bit [255:0] key_i);
+  function void install(bit [7:0] ctx, jice_key_size_e size, bit [255:0] key_i,
+                        jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll);
     installed[ctx] = 1'b1;
     key_size[ctx]  = size;
     key[ctx]       = key_i;
+    policy[ctx]    = policy_i;
+    ctx_err[ctx]   = 1'b0;
   endfunction
 
   // H powers H^1..H^q the install writes into the context

@@ -16,9 +16,13 @@
 //      a read error gives ST_RD_ERR; a ninth entry, a zero length or a length sum past the
 //      field gives detail 7; then an entry pointer with bits at or above AddrWidth gives detail
 //      6; reserved bytes of entries are ignored
-//   4. context without a key (ST_NO_KEY)
-//   5. (usage policy, ST_POLICY: not modelled; the environment installs every key with a
-//      policy that allows every job)
+//   4. an uncorrectable ECC error in the context's key word (ST_CTX_ERR; the context store
+//      specification, "ECC", answers the read with a zero record flagged ecc_error; taken
+//      here before the key check, as the inline port's CTX_ERR comes before NO_KEY), else a
+//      context without a key (ST_NO_KEY)
+//   5. usage policy of the context forbids the job (ST_POLICY, jice_ref_spec::policy_allows:
+//      look-aside use, the queue's bit, the direction, text on a gmac_only context); the job
+//      does no crypto work
 //   6. read error on the IV, AAD, text or expected tag (ST_RD_ERR)
 //   7. write error on the output or the tag (ST_WR_ERR)
 //   8. decryption tag mismatch (ST_AUTH_FAIL)
@@ -143,8 +147,13 @@ class jice_ref_engine;
     jice_ref_spec::status_e st;
     jice_ref_spec::detail_e det;
     longint unsigned aad_a[$], text_a[$], out_a[$];
-    int unsigned aad_l[$], text_l[$], out_l[$];
-    jice_ref_bytes_t iv, aad, text, exp_tag;
+    int unsigned aad_l[$];
+    int unsigned text_l[$];
+    int unsigned out_l[$];
+    jice_ref_bytes_t iv;
+    jice_ref_bytes_t aad;
+    jice_ref_bytes_t text;
+    jice_ref_bytes_t exp_tag;
     bit              err;
     bit              rd_fail;
     bit              match;
@@ -187,8 +196,19 @@ class jice_ref_engine;
       return r;
     end
 
+    if (ctxs.ctx_err[d.ctx]) begin
+      r.status = jice_ref_spec::ST_CTX_ERR;
+      return r;
+    end
     if (!ctxs.installed[d.ctx]) begin
       r.status = jice_ref_spec::ST_NO_KEY;
+      return r;
+    end
+
+    if (!jice_ref_spec::policy_allows(
+        ctxs.policy[d.ctx], int'(qid), d.dir, d.gmac, 32'(d.text_len)
+      )) begin
+      r.status = jice_ref_spec::ST_POLICY;
       return r;
     end
 
@@ -225,6 +245,7 @@ class jice_ref_engine;
 
     err = 1'b0;
     foreach (out_a[s]) err |= mem.wr_err(out_a[s], 64'(out_l[s]));
+    r.out_wr_err = err;
     if (!d.dir || d.gmac) err |= mem.wr_err(d.tag_ptr, 64'(d.tag_len));
     if (err) begin
       r.status = jice_ref_spec::ST_WR_ERR;

@@ -22,6 +22,7 @@ class jice_ref_result;
   int unsigned out_len[$];
 
   bit tag_write;  // the engine writes tag_bytes at tag_addr
+  bit out_wr_err;  // an output write fails: the tag is then never written
   longint unsigned tag_addr;
   jice_ref_bytes_t tag_bytes;  // the computed tag, TAG_LEN bytes (also for decryption)
 
@@ -50,9 +51,9 @@ class jice_ref_result;
   endfunction
 
   // The tag area must keep its old bytes: no tag write is expected and none can have started
-  // (after ST_WR_ERR a tag write may have gone out before the error response came back)
+  // (after ST_WR_ERR from the tag write itself, that write has gone out)
   function bit tag_unchanged();
-    return !tag_write && status != jice_ref_spec::ST_WR_ERR;
+    return !tag_write && (status != jice_ref_spec::ST_WR_ERR || out_wr_err);
   endfunction
 
   // Apply the expected writes of the job to a memory image

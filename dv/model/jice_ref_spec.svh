@@ -79,7 +79,8 @@ class jice_ref_spec;
     ST_MALFORMED   = 8'h04,
     ST_NO_KEY      = 8'h05,
     ST_DESC_RD_ERR = 8'h06,
-    ST_POLICY      = 8'h07
+    ST_POLICY      = 8'h07,
+    ST_CTX_ERR     = 8'h08
   } status_e;
 
   // DETAIL of ST_MALFORMED
@@ -93,6 +94,43 @@ class jice_ref_spec;
     MAL_ADDR      = 8'h06,  // a pointer in use with bits at or above AddrWidth
     MAL_LIST      = 8'h07   // list pointer, over eight entries, zero length or sum mismatch
   } detail_e;
+
+  // -----------------------------------------------------------------------------------------------
+  // Usage policy of a context (programming model, "Key-load port", field POLICY; "Status codes",
+  // ST_POLICY): set with the key by an install, cleared by a zeroize
+  // -----------------------------------------------------------------------------------------------
+  typedef struct packed {
+    bit [7:0] queues;           // a bit per look-aside queue allowed to use the context
+    bit       gmac_only;        // look-aside jobs without text only
+    bit       allow_inline;     // inline frames
+    bit       allow_lookaside;  // look-aside jobs
+    bit       allow_decrypt;    // look-aside decryption, inline validate
+    bit       allow_encrypt;    // look-aside encryption and GMAC, inline protect
+  } policy_t;
+
+  localparam policy_t PolicyAll = '{
+    queues: 8'hff,
+    gmac_only: 1'b0,
+    allow_inline: 1'b1,
+    allow_lookaside: 1'b1,
+    allow_decrypt: 1'b1,
+    allow_encrypt: 1'b1
+  };
+
+  // The policy lets a look-aside job run: look-aside use allowed, the queue's bit set, the
+  // direction allowed (a decryption is DIR set without GMAC; encryption and GMAC need
+  // allow_encrypt), and no text on a gmac_only context
+  static function bit policy_allows(policy_t p, int unsigned queue_idx, bit dir, bit gmac,
+                                    int unsigned text_len);
+    bit decrypt;
+    decrypt = dir && !gmac;
+    if (!p.allow_lookaside) return 1'b0;
+    if (queue_idx >= 8 || !p.queues[queue_idx]) return 1'b0;
+    if (decrypt && !p.allow_decrypt) return 1'b0;
+    if (!decrypt && !p.allow_encrypt) return 1'b0;
+    if (p.gmac_only && text_len != 0) return 1'b0;
+    return 1'b1;
+  endfunction
 
   // -----------------------------------------------------------------------------------------------
   // AXI4 master

@@ -3,9 +3,23 @@
 package jice_top_test_pkg;
 
   import jice_tb_cfg_pkg::*;
-  import jice_pkg::*;
+  import jice_env_spec_pkg::*;
   import jice_ref_pkg::*;
   import jice_env_pkg::*;
+  // what the tests drive on the key-load port (the specification constants: jice_env_spec_pkg)
+  import jice_pkg::jice_key_size_e;
+  import jice_pkg::KEY_128;
+  import jice_pkg::KEY_192;
+  import jice_pkg::KEY_256;
+  import jice_pkg::jice_kl_op_e;
+  import jice_pkg::KL_INSTALL;
+  import jice_pkg::KL_ZERO_ONE;
+  import jice_pkg::KL_ZERO_ALL;
+  import jice_pkg::jice_kl_status_e;
+  import jice_pkg::KLR_OK;
+  import jice_pkg::KLR_BAD_CTX;
+  import jice_pkg::KLR_BAD_SIZE;
+  import jice_pkg::KLR_BAD_OP;
 
   `include "jice_test_base.svh"
   `include "jice_sched_probe.svh"
@@ -27,6 +41,15 @@ package jice_top_test_pkg;
   `include "jice_test_regs.svh"
   `include "jice_test_wrr.svh"
   `include "jice_test_lists.svh"
+  `include "jice_ctx_probe.svh"
+  `include "jice_test_keys_base.svh"
+  `include "jice_test_keys_rotate.svh"
+  `include "jice_test_keys_hpow.svh"
+  `include "jice_test_keys_policy.svh"
+  `include "jice_ecc_probe.svh"
+  `include "jice_key_scan.svh"
+  `include "jice_test_keys_ecc.svh"
+  `include "jice_test_keys_zeroize.svh"
   // the driver test links the C driver and its DPI-C glue, built only for it (test.conf)
 `ifdef JICE_TB_DRIVER
   `include "jice_test_driver.svh"
@@ -48,6 +71,11 @@ package jice_top_test_pkg;
     jice_test_regs t_regs;
     jice_test_wrr t_wrr;
     jice_test_lists t_lists;
+    jice_test_keys_rotate t_keys_rotate;
+    jice_test_keys_hpow t_keys_hpow;
+    jice_test_keys_policy t_keys_policy;
+    jice_test_keys_ecc t_keys_ecc;
+    jice_test_keys_zeroize t_keys_zeroize;
 `ifdef JICE_TB_DRIVER
     jice_test_driver t_driver;
     if (name == "top_driver") begin
@@ -115,6 +143,26 @@ package jice_top_test_pkg;
       "top_lists": begin
         t_lists = new(env);
         return t_lists;
+      end
+      "top_keys_rotate": begin
+        t_keys_rotate = new(env);
+        return t_keys_rotate;
+      end
+      "top_keys_hpow": begin
+        t_keys_hpow = new(env);
+        return t_keys_hpow;
+      end
+      "top_keys_policy": begin
+        t_keys_policy = new(env);
+        return t_keys_policy;
+      end
+      "top_keys_ecc": begin
+        t_keys_ecc = new(env);
+        return t_keys_ecc;
+      end
+      "top_keys_zeroize": begin
+        t_keys_zeroize = new(env);
+        return t_keys_zeroize;
       end
       default: return null;
     endcase

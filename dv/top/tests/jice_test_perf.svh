@@ -9,15 +9,19 @@
 //       port otherwise idle and again while AES-256 look-aside jobs saturate the crypto core
 //   (d) inline: cycles from the egress beat of a protected frame's last payload byte to the
 //       egress beat of its last ICV byte, <= 16, idle and under look-aside saturation
-// Information lines: the look-aside tag write after the last output beat, the validate
-// latency, the ICV after the last ingress beat, and the look-aside share of the core's input
-// cycles while the loaded frames ran. At another configuration than zonal-gateway the test
-// measures (c) and (d) only and prints them as INFO lines (the targets are zonal-gateway's).
-// Scheduler information lines, at every configuration: each queue's WRR share under saturation
-// and the cycles per job of 64-byte gather jobs (sched_info).
-// A MISSED target fails the test unless the known-issues list (+known_issues=PATH, default
-// doc/known-issues.rst) names it: a missed target stands there with its reason. The test also
-// fails when a measurement could not be taken or the file cannot be read.
+// Information lines (PERF <name> <measured> - INFO), at every configuration: cycles per job of
+// empty jobs, of GMAC-only jobs and of 64-byte jobs with 12-, 13- and 64-byte IVs back to back;
+// read beats per cycle of 4 KiB jobs at 100- and 200-cycle read latency and the most read
+// bursts outstanding; cycles from a key-load request to its response (install of every built
+// key size, zeroize one, zeroize all); the WRR shares and gather-job rates (sched_info); the
+// validate latency, the ICV after the last ingress beat and the look-aside share of the core's
+// input cycles while the loaded frames ran; at zonal-gateway also the look-aside tag write after
+// the last output beat. At another configuration than zonal-gateway (a) and (b) are not run and
+// (c) and (d) are INFO lines (the targets are zonal-gateway's).
+// A MISSED target always fails the test (a listed miss is a known failure of the test's folder,
+// never a pass). The test also fails when a measurement could not be taken (no job or frame, a
+// time-out, a job not completed), when the look-aside load did not hold the core during the loaded
+// inline frames, and when more read bursts are outstanding than the configuration allows.
 class jice_test_perf extends jice_test_inline_base;
 
   function new(jice_env env);
@@ -26,11 +30,16 @@ class jice_test_perf extends jice_test_inline_base;
   endfunction
 
   localparam bit Targets = (ConfigName == "zonal-gateway");
+  // Cycles the look-aside load may take to have 8 write bursts out before the loaded frames
+  localparam int unsigned LoadStartCycles = 100_000;
+  // Least share of the core's input cycles that carry a look-aside item while the loaded frames
+  // run: the frames must find the core busy. Measured at zonal-gateway about 0.68 (the frames
+  // and the gaps between them take the rest): 0.5 leaves margin while an idle or stalled load
+  // fails. At body-controller the iterative AES gives the inline stream nearly every slot, and
+  // 0.024 is measured: 0.01 there only proves that look-aside items were in the core at all.
+  localparam real MinLookasideShare = Targets ? 0.5 : 0.01;
 
-  string known_issues;  // text of the known-issues list
-
-  // A target line; at another configuration an INFO line. A MISSED target must be listed in the
-  // known-issues file by its name.
+  // A target line; at another configuration an INFO line. A MISSED target is an error.
   function void perf_line(string name, real measured, real target, bit higher_better, string unit);
     bit met;
     met = higher_better ? (measured >= target) : (measured <= target);
@@ -41,42 +50,12 @@ class jice_test_perf extends jice_test_inline_base;
     end
     $display("PERF %s %0.3f %0.3f %s (%s)", name, measured, target, jice_env_report::pick(
              met, "MET", "MISSED"), unit);
-    if (!met && !listed(name)) begin
-      jice_env_report::error($sformatf("target %s MISSED and not listed in the known issues", name
-                             ));
-    end
-  endfunction
-
-  // The known-issues text names the target
-  function bit listed(string name);
-    int n;
-    n = name.len();
-    for (int i = 0; i + n <= known_issues.len(); i++) begin
-      if (known_issues.substr(i, i + n - 1) == name) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function void read_known_issues();
-    string path;
-    string line;
-    int    fd;
-    path = "doc/known-issues.rst";
-    void'($value$plusargs("known_issues=%s", path));
-    known_issues = "";
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      jice_env_report::error($sformatf("cannot read the known-issues list %s", path));
-      return;
-    end
-    while ($fgets(line, fd) > 0) known_issues = {known_issues, line};
-    $fclose(fd);
+    if (!met) jice_env_report::error($sformatf("target %s MISSED", name));
   endfunction
 
   virtual task body();
     int unsigned nq;
     nq = SpecNumQueues;
-    read_known_issues();
     bring_up(nq, 6);
     env.slv.set_ideal(50);
     env.kl.rsp_ready_pct = 100;
@@ -84,8 +63,195 @@ class jice_test_perf extends jice_test_inline_base;
       throughput(nq);
       key_change(nq);
     end
+    job_rates(nq);
+    read_rates(nq);
+    env.slv.set_ideal(50);
     sched_info(nq);
+    key_load_cycles();
     inline_latency(nq);
+  endtask
+
+  // An information line: a figure the requirements give no target for
+  function void info_line(string name, real measured, string what);
+    $display("PERF %s %0.3f - INFO (%s; %s)", name, measured, what, ConfigName);
+  endfunction
+
+  // Cycles per job in steady state from the start cycles of the completion record writes: the
+  // first quarter (doorbells, ramp) and the last tenth are left out. 0 when too few were seen.
+  function bit steady_cycles_per_job(longint unsigned cpl[$], output real cpj);
+    longint unsigned t[$];
+    int unsigned     lo;
+    int unsigned     hi;
+    t = cpl;
+    t.sort();
+    cpj = 0.0;
+    if (t.size() < 16) return 1'b0;
+    lo  = t.size() / 4;
+    hi  = t.size() - t.size() / 10 - 1;
+    cpj = real'(t[hi] - t[lo]) / real'(hi - lo);
+    jice_env_report::info($sformatf(
+                          "%0d completions in cycles %0d..%0d, steady state %0d..%0d",
+                          t.size(),
+                          t[0],
+                          t[$],
+                          t[lo],
+                          t[hi]
+                          ));
+    return 1'b1;
+  endfunction
+
+  // Post per_q jobs of one shape on each queue (context ctx), ring the doorbells and wait for
+  // every completion; 0 (and an error) when not every job completed
+  task run_batch(int unsigned nq, int unsigned per_q, bit [7:0] ctx, int unsigned iv_len,
+                 int unsigned aad_len, int unsigned text_len, bit gmac, string what, output bit ok);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = 0; i < per_q; i++) begin
+      for (int unsigned q = 0; q < nq; q++) begin
+        jice_job j;
+        j         = new_job(q, ctx, 1'b0, iv_len, aad_len, text_len, 16, gmac);
+        j.aligned = 1'b1;
+        j.build(env.mem, env.alloc);
+        env.sw.post(j);
+        n++;
+      end
+    end
+    env.sb.perf_clear();
+    env.slv.perf_clear();
+    env.sw.wait_all();
+    ok = (env.sb.outstanding() == 0) && (env.sb.cpl_cycles.size() == n);
+    if (!ok) begin
+      jice_env_report::error($sformatf(
+                             "%s: %0d of %0d jobs completed, %0d outstanding",
+                             what,
+                             env.sb.cpl_cycles.size(),
+                             n,
+                             env.sb.outstanding()
+                             ));
+    end
+  endtask
+
+  // Cycles per job of back-to-back jobs of one shape on every queue, one context (no key change)
+  task job_rate(string name, int unsigned nq, int unsigned iv_len, int unsigned aad_len,
+                int unsigned text_len, bit gmac, string what);
+    bit  ok;
+    real cpj;
+    run_batch(nq, 40, 8'd1, iv_len, aad_len, text_len, gmac, name, ok);
+    if (!ok) return;
+    if (!steady_cycles_per_job(env.sb.cpl_cycles, cpj)) begin
+      jice_env_report::error($sformatf("%s: too few completions measured", name));
+      return;
+    end
+    info_line(name, cpj, $sformatf("cycles/job, %s, AES-256, %0d queues of 40 jobs", what, nq));
+  endtask
+
+  // Job rates of the short job shapes: empty jobs (J0 and the length block only), GMAC-only
+  // jobs, and 64-byte jobs with a 96-bit IV and with IVs that need GHASH(IV)
+  task job_rates(int unsigned nq);
+    env.slv.set_ideal(50);
+    env.install(8'd1, KEY_256, jice_env::rand_key(KEY_256));
+    job_rate("empty_job_cycles_per_job", nq, 12, 0, 0, 1'b0, "no AAD, no text, 12-byte IV");
+    job_rate("gmac_64b_aad_cycles_per_job", nq, 12, 64, 0, 1'b1, "GMAC, 64 bytes of AAD");
+    job_rate("iv12_64b_cycles_per_job", nq, 12, 16, 64, 1'b0, "64-byte text, 16-byte AAD");
+    job_rate("iv13_64b_cycles_per_job", nq, 13, 16, 64, 1'b0,
+             "64-byte text, 16-byte AAD, 13-byte IV");
+    job_rate("iv64_64b_cycles_per_job", nq, 64, 16, 64, 1'b0,
+             "64-byte text, 16-byte AAD, 64-byte IV");
+  endtask
+
+  // Read DMA: R beats per cycle from the first to the last R beat of 16 AES-256 jobs of 4 KiB
+  // text and 32 bytes of AAD at a fixed read latency, and the most read bursts outstanding;
+  // more outstanding bursts than the configuration's MaxReadBursts fail
+  task read_rate(int unsigned nq, int unsigned lat);
+    bit  ok;
+    real rate;
+    env.slv.set_ideal(lat);
+    run_batch(nq, (16 + nq - 1) / nq, 8'd1, 12, 32, 4096, 1'b0, "read rate", ok);
+    if (!ok) return;
+    if (env.slv.rd_win_beats == 0 || env.slv.rd_win_last <= env.slv.rd_win_first) begin
+      jice_env_report::error($sformatf("read rate at %0d cycles: no read beats measured", lat));
+      return;
+    end
+    rate = real'(env.slv.rd_win_beats) / real'(env.slv.rd_win_last - env.slv.rd_win_first + 1);
+    info_line($sformatf("rdma_read_beats_per_cycle_lat%0d", lat), rate, $sformatf(
+              "R beats/cycle, %0d beats, 4 KiB AES-256 jobs, %0d-cycle read latency",
+              env.slv.rd_win_beats,
+              lat
+              ));
+    info_line($sformatf("rdma_peak_outstanding_reads_lat%0d", lat),
+              real'(env.slv.rd_outstanding_peak), $sformatf(
+              "read bursts, MaxReadBursts %0d, longest burst %0d beats",
+              SpecMaxReadBursts,
+              env.slv.rd_burst_beats_max
+              ));
+    if (env.slv.rd_outstanding_peak > SpecMaxReadBursts) begin
+      jice_env_report::error($sformatf(
+                             "%0d read bursts outstanding, the configuration allows %0d",
+                             env.slv.rd_outstanding_peak,
+                             SpecMaxReadBursts
+                             ));
+    end
+    if (env.slv.rd_burst_beats_max > AxiMaxBurstBeats) begin
+      jice_env_report::error($sformatf("a read burst of %0d beats", env.slv.rd_burst_beats_max));
+    end
+  endtask
+
+  task read_rates(int unsigned nq);
+    read_rate(nq, 100);
+    read_rate(nq, 200);
+  endtask
+
+  // One key-load request on an idle engine: cycles from the request transfer to the response
+  // transfer (the response side always ready); 0 and an error when it did not answer KLR_OK
+  task key_load_op(jice_kl_op_e op, bit [7:0] ctx, jice_key_size_e ks, output longint cycles);
+    int unsigned     ticket;
+    jice_kl_status_e st;
+    bit [255:0]      key;
+    key = (op == KL_INSTALL) ? jice_env::rand_key(ks) : '0;
+    env.key_op_send(op, ctx, ks, key, ticket);
+    env.key_op_wait(op, ctx, ks, key, ticket, st);
+    cycles = 0;
+    if (st != KLR_OK || !env.kl.rsp_cycle.exists(ticket) || !env.kl.take_cycle.exists(ticket)) begin
+      jice_env_report::error($sformatf(
+                             "key load %s ctx %0d: no KLR_OK response measured", op.name(), ctx));
+      return;
+    end
+    cycles = longint'(env.kl.rsp_cycle[ticket]) - longint'(env.kl.take_cycle[ticket]);
+    if (cycles <= 0) begin
+      jice_env_report::error(
+        $sformatf(
+        "key load %s ctx %0d: response %0d cycles after the request", op.name(), ctx, cycles));
+    end
+  endtask
+
+  // Key-load cycles with no job or frame in flight: install of every built key size, zeroize
+  // one, zeroize all (last: it clears the contexts the other measurements installed)
+  task key_load_cycles();
+    jice_key_size_e sizes[3] = '{KEY_128, KEY_192, KEY_256};
+    longint         cycles;
+    bit [7:0]       ctx;
+    env.sw.wait_all();
+    env.wait_frames();
+    repeat (100) @(posedge env.rst_vif.clk);
+    env.kl.rsp_ready_pct = 100;
+    ctx = 8'(SpecNumContexts / 2);
+    foreach (sizes[k]) begin
+      if (!SpecAesKeySizes[k]) continue;
+      key_load_op(KL_INSTALL, ctx, sizes[k], cycles);
+      if (cycles > 0) begin
+        info_line($sformatf("key_install_aes%0d_cycles", 128 + 64 * k), real'(cycles),
+                  "cycles from the install request to KLR_OK, idle engine");
+      end
+      repeat (20) @(posedge env.rst_vif.clk);
+    end
+    key_load_op(KL_ZERO_ONE, ctx, KEY_128, cycles);
+    if (cycles > 0) info_line("key_zeroize_one_cycles", real'(cycles), "cycles to KLR_OK, idle");
+    repeat (20) @(posedge env.rst_vif.clk);
+    key_load_op(KL_ZERO_ALL, 8'd0, KEY_128, cycles);
+    if (cycles > 0) begin
+      info_line("key_zeroize_all_cycles", real'(cycles), $sformatf(
+                "cycles to KLR_OK, %0d contexts, idle", SpecNumContexts));
+    end
   endtask
 
   // Scheduler information lines (jice_sched_probe): each queue's WRR share under saturation
@@ -164,6 +330,7 @@ class jice_test_perf extends jice_test_inline_base;
     longint unsigned la0;
     longint unsigned cyc0;
     real             la_share;
+    int unsigned     t_wait;
     ctx = 8'(SpecNumContexts - 1);
     env.snk.set_ready_always();
     env.src.gap_pct = 0;
@@ -192,8 +359,20 @@ class jice_test_perf extends jice_test_inline_base;
       env.sw.post(j);
     end
     foreach (env.sw.qs[q]) if (q < nq) env.sw.doorbell(q);
-    for (int unsigned t = 0; t < 100000 && env.slv.wr_bursts < 8; t++) begin
+    // The loaded frames start once the look-aside output is streaming (8 write bursts out)
+    t_wait = 0;
+    while (t_wait < LoadStartCycles && env.slv.wr_bursts < 8) begin
       @(posedge env.rst_vif.clk);
+      t_wait++;
+    end
+    if (env.slv.wr_bursts < 8) begin
+      jice_env_report::error($sformatf(
+                             "look-aside load: %0d write bursts after %0d cycles, 8 expected",
+                             env.slv.wr_bursts,
+                             LoadStartCycles
+                             ));
+      env.sw.wait_all();
+      return;
     end
     la0  = env.probe_vif.la_cycles;
     cyc0 = env.axi_vif.cycle;
@@ -201,6 +380,18 @@ class jice_test_perf extends jice_test_inline_base;
     la_share = real'(env.probe_vif.la_cycles - la0) / real'(env.axi_vif.cycle - cyc0);
     if (env.sb.outstanding() == 0) begin
       jice_env_report::error("look-aside jobs finished before the loaded inline frames");
+    end
+    if (n == 0 || icv < 0) begin
+      jice_env_report::error("inline latency under look-aside load: no protected frame measured");
+      env.sw.wait_all();
+      return;
+    end
+    if (la_share < MinLookasideShare) begin
+      jice_env_report::error($sformatf(
+                             "look-aside item share %0.3f during the loaded frames, at least %0.2f",
+                             la_share,
+                             MinLookasideShare
+                             ));
     end
     perf_line("inline_first_beat_latency_under_lookaside", real'(lat), 72.0, 1'b0, $sformatf(
               "cycles, AES-256 protect, %0d frames, look-aside AES-256 4 KiB jobs", n));
@@ -251,18 +442,15 @@ class jice_test_perf extends jice_test_inline_base;
       tmean += real'(env.sb.tag_after_out[k]);
     end
     tmean = tmean / env.sb.tag_after_out.size();
-    $display("PERF lookaside_tag_aw_after_last_output_w %0d 16 INFO (%s; mean %0.1f over %0d jobs)",
+    $display("PERF lookaside_tag_aw_after_last_output_w %0d - INFO (%s; mean %0.1f over %0d jobs)",
              tmax, "look-aside, not the inline ICV target", tmean, env.sb.tag_after_out.size());
   endtask
 
   // (b) key change on every job
   task key_change(int unsigned nq);
-    int unsigned     per_q;
-    int unsigned     n;
-    longint unsigned t[$];
-    int unsigned     lo;
-    int unsigned     hi;
-    real             cpj;
+    int unsigned per_q;
+    int unsigned n;
+    real         cpj;
     per_q = 40;
     for (int unsigned c = 0; c < SpecNumContexts; c++) begin
       jice_key_size_e ks;
@@ -283,25 +471,11 @@ class jice_test_perf extends jice_test_inline_base;
     end
     env.sb.perf_clear();
     env.sw.wait_all();
-    t = env.sb.cpl_cycles;
-    t.sort();
-    if (t.size() < 16) begin
+    if (!steady_cycles_per_job(env.sb.cpl_cycles, cpj)) begin
       jice_env_report::error("key change: too few completions measured");
       $display("PERF key_change_cycles_per_job n/a 10 MISSED (not measured)");
       return;
     end
-    // steady state: leave out the first quarter (doorbells, ramp) and the last tenth
-    lo  = t.size() / 4;
-    hi  = t.size() - t.size() / 10 - 1;
-    cpj = real'(t[hi] - t[lo]) / real'(hi - lo);
-    jice_env_report::info($sformatf(
-                          "key change: %0d jobs, completions %0d..%0d, steady %0d..%0d",
-                          t.size(),
-                          t[0],
-                          t[$],
-                          t[lo],
-                          t[hi]
-                          ));
     perf_line("key_change_cycles_per_job", cpj, 10.0, 1'b0, "cycles/job");
   endtask
 

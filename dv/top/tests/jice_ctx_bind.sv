@@ -1,0 +1,32 @@
+// Probe of the context store's key-load state, bound into every instance of jice_ctx by the
+// bind statement below (read-only hierarchical references into the store): the store is in its
+// H-power state (an install computes H = E(K, 0^128) and the powers while the context keeps
+// serving its old key) and the context of the operation in progress. Copied into the static
+// members of jice_top_test_pkg::jice_ctx_probe on every core clock edge. Testbench only; listed
+// in the FILES of the key tests.
+module jice_ctx_bind (
+  input logic       clk_i,
+  input logic       rst_ni,
+  // store state
+  input logic       hpow_i,
+  input logic [7:0] op_ctx_i
+);
+
+  import jice_top_test_pkg::jice_ctx_probe;
+
+  initial jice_ctx_probe::present = 1'b1;
+
+  always @(posedge clk_i) begin
+    jice_ctx_probe::hpow   = rst_ni && hpow_i;
+    jice_ctx_probe::op_ctx = op_ctx_i;
+    if (rst_ni && hpow_i) jice_ctx_probe::hpow_cycles++;
+  end
+
+endmodule : jice_ctx_bind
+
+bind jice_ctx jice_ctx_bind u_ctx_bind (
+  .clk_i   (clk_i),
+  .rst_ni  (rst_ni),
+  .hpow_i  (state_q == CS_HPOW),
+  .op_ctx_i(8'(ctx_q))
+);

@@ -1,0 +1,96 @@
+// Backdoor of the context store's RAMs for ECC error injection, bound into every instance of
+// jice_ctx by the bind statement below. When jice_top_test_pkg::jice_ecc_probe::req is set, it
+// flips the requested bits of one stored word within two core clock edges through the storage
+// array paths of the store's specification (section "ECC", "Test backdoor"), then clears req:
+//   key RAM, flops:  u_ram.u_ram.g_flops.mem_q[c][b]
+//   key RAM, ASAP7:  u_ram.u_ram.g_macro.u_macro.g_row[0].g_col[K].g_mS.u_ram.u_model.mem_q[c][B]
+//   PN RAM, flops:   u_pn.u_pn_ram.g_flops.mem_q[c][b]
+//   PN RAM, ASAP7:   u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].g_m3.u_ram.u_model.mem_q[c][b]
+// with K = b / 256, B = b mod 256; zonal-gateway: key RAM S = 0 (256x256 macros, four columns),
+// PN RAM S = 3; body-controller: key RAM S = 1 (64x256 macros, three columns), PN RAM flops in
+// both mappings. One row in each (the contexts fit one macro's words). Testbench only.
+module jice_ecc_bind (
+  input logic clk_i
+);
+
+  import jice_tb_cfg_pkg::*;
+  import jice_top_test_pkg::jice_ecc_probe;
+
+  localparam int unsigned MacroBits = 256;  // key RAM macro width, both configurations
+  localparam int unsigned KeyCols = (SpecGhashLanes > 2) ? 4 : 3;
+
+  logic go = 1'b0;
+
+  initial jice_ecc_probe::present = 1'b1;
+
+  // Flips, in the word of context jice_ecc_probe::ctx of storage array MEM, every requested bit b
+  // for which SEL holds, at bit IDX (SEL and IDX are expressions of b)
+  `define JICE_ECC_FLIP(MEM, SEL, IDX) \
+  foreach (jice_ecc_probe::bits[i]) begin \
+    automatic int unsigned b = jice_ecc_probe::bits[i]; \
+    automatic int unsigned c = jice_ecc_probe::ctx; \
+    if (SEL) MEM[c][IDX] = ~MEM[c][IDX]; \
+  end
+
+`ifdef JICE_ASAP7_MACROS
+  // One block per column K of the key RAM's macro grid of kind M (g_m0 or g_m1): it takes the
+  // requested bits b with b / MacroBits == K, at bit b mod MacroBits of that column's macro
+  `define JICE_ECC_KEY_COLUMNS(M) \
+  for (genvar k = 0; k < KeyCols; k++) begin : g_key_col \
+    always @(posedge clk_i) begin \
+      if (go && !jice_ecc_probe::pn_ram) begin \
+        `JICE_ECC_FLIP(u_ram.u_ram.g_macro.u_macro.g_row[0].g_col[k].M.u_ram.u_model.mem_q, \
+                       b / MacroBits == k, b % MacroBits) \
+      end \
+    end \
+  end
+
+  // macro kind S = 0 at 256 contexts, else S = 1
+  if (SpecNumContexts > 64) begin : g_key_m0
+    `JICE_ECC_KEY_COLUMNS(g_m0)
+  end else begin : g_key_m1
+    `JICE_ECC_KEY_COLUMNS(g_m1)
+  end
+  `undef JICE_ECC_KEY_COLUMNS
+  // PN RAM: one fakeram_256x128 macro (S = 3) at 256 contexts; flops at 16 contexts
+  if (SpecNumContexts > 64) begin : g_pn_macro
+    always @(posedge clk_i) begin
+      if (go && jice_ecc_probe::pn_ram) begin
+        `JICE_ECC_FLIP(u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].g_m3.u_ram.u_model.mem_q,
+                       1'b1, b)
+      end
+    end
+  end else begin : g_pn_flops
+    always @(posedge clk_i) begin
+      if (go && jice_ecc_probe::pn_ram) begin
+        `JICE_ECC_FLIP(u_pn.u_pn_ram.g_flops.mem_q, 1'b1, b)
+      end
+    end
+  end
+`else
+  // flop mapping of both RAMs
+  always @(posedge clk_i) begin
+    if (go && jice_ecc_probe::pn_ram) begin
+      `JICE_ECC_FLIP(u_pn.u_pn_ram.g_flops.mem_q, 1'b1, b)
+    end else if (go) begin
+      `JICE_ECC_FLIP(u_ram.u_ram.g_flops.mem_q, 1'b1, b)
+    end
+  end
+`endif
+  `undef JICE_ECC_FLIP
+
+  // A request is taken at a falling edge (go), the bits flip at the next rising edge in every
+  // block above, and the request is cleared at the falling edge after it
+  always @(negedge clk_i) begin
+    if (go) begin
+      jice_ecc_probe::flips += jice_ecc_probe::bits.size();
+      jice_ecc_probe::req = 1'b0;
+      go = 1'b0;
+    end else if (jice_ecc_probe::req) begin
+      go = 1'b1;
+    end
+  end
+
+endmodule : jice_ecc_bind
+
+bind jice_ctx jice_ecc_bind u_ecc_bind (.clk_i(clk_i));

@@ -1,0 +1,264 @@
+// top_keys_ecc: SECDED errors in the context store's RAMs, injected through the test backdoor of
+// the store's specification (section "ECC"; jice_ecc_bind flips stored bits, in the flop or
+// the ASAP7 macro mapping that the build has), with look-aside jobs and inline frames of clean
+// contexts running between them.
+//   1. Single-bit errors in several code words of a look-aside context's key word (key, H^1,
+//      SCI, a check bit): every job of the context is exact (model without error), and
+//      CTX_ECC_CORR counts one per job (every formatter read corrects; the key word is not
+//      written back).
+//   2. Single-bit errors in an inline context's key word and PN word: every frame exact;
+//      CTX_ECC_CORR counts one per frame start (key word) plus one for the PN word, which the
+//      first PN read corrects and writes back.
+//   3. A double-bit error in one code word of a look-aside context's key word: its jobs end with
+//      ST_CTX_ERR (the model's prediction for a context whose word is uncorrectable), jobs of
+//      other contexts run, IRQ_STATUS.CTX_ECC is set (W1C), CTX_ECC_CORR does not move; a new
+//      install of the context rewrites the word and its jobs run again.
+//   4. The same on an inline context: its frames leave flagged CTX_ERR alone (inline model), its
+//      jobs end ST_CTX_ERR; a new install clears it.
+//   5. A double-bit error in code word 0 of an inline context's PN word: protect frames leave
+//      flagged CTX_ERR alone and consume no PN, look-aside jobs of the context (clean key word)
+//      run exact, IRQ_STATUS.CTX_ECC is set, CTX_ECC_CORR does not move; a new install rewrites
+//      the word (its read of the replaced word finds the error and sets CTX_ECC once more) and
+//      protect frames run again from its initial PN, CTX_ECC clear. (Frame ends on such a word,
+//      REPLAY_FAIL without an update, are not predicted by the inline model and not sent.)
+// Expected counter values come from the specification's counting rule, never from the design.
+class jice_test_keys_ecc extends jice_test_keys_base;
+
+  // Context word layout (context store specification, "Context word layout" and "ECC")
+  localparam int unsigned Q = SpecGhashLanes;
+  localparam int unsigned KeyDataBits = 256 + 128 * Q + 80;  // U
+  localparam int unsigned CheckLsb = KeyDataBits;  // check bits of code word i at U + 8 i
+  localparam int unsigned SciLsb = 256 + 128 * Q;
+  localparam int unsigned PnCheckLsb = 98;
+
+  localparam bit [7:0] CtxClean = 8'd0;  // look-aside, never corrupted
+  localparam bit [7:0] CtxCorr = 8'd1;  // look-aside, single-bit errors
+  localparam bit [7:0] CtxUncorr = 8'd2;  // look-aside, double-bit error
+  localparam bit [7:0] CtxInlCorr = 8'd4;  // inline, single-bit errors
+  localparam bit [7:0] CtxInlUncorr = 8'd5;  // inline, double-bit error
+  localparam bit [7:0] CtxInlClean = 8'd6;  // inline, never corrupted
+  localparam bit [7:0] CtxInlPn = 8'd7;  // inline, double-bit error in the PN word
+
+  bit [31:0] corr_count;  // CTX_ECC_CORR as the specification's rule gives it
+
+  function new(jice_env env);
+    super.new("top_keys_ecc", env);
+    max_cycles = 4_000_000;
+    corr_count = '0;
+  endfunction
+
+  virtual task body();
+    if (!jice_ecc_probe::present) begin
+      jice_env_report::error({name, ": the RAM backdoor (jice_ecc_bind) is not in the build"});
+      return;
+    end
+    la_ctx.delete();
+    la_ctx.push_back(CtxClean);
+    inl_ctx.delete();
+    inl_ctx.push_back(CtxInlClean);
+    bring_up(SpecNumQueues, 5);
+    env.slv.set_random(30, 80);
+    env.snk.set_backpressure(85);
+    install_keys(3);
+    new_sa(CtxInlCorr);
+    new_sa(CtxInlUncorr);
+    new_sa(CtxInlClean);
+    new_sa(CtxInlPn);
+    check_counter("after the installs");
+    single_key();
+    single_inline();
+    double_key();
+    double_inline();
+    double_pn();
+    drain();
+    finish_inline(name);
+    check_counter("at the end");
+    env.sw.check_irq();
+    jice_env_report::info(
+      $sformatf("%s: %0d bits flipped, CTX_ECC_CORR %0d", name, jice_ecc_probe::flips, corr_count));
+  endtask
+
+  // CTX_ECC_CORR against the count of the specification's rule
+  task check_counter(string what);
+    env.sw.wait_all();
+    repeat (30) @(posedge env.rst_vif.clk);
+    env.apb.read_check(jice_regmap_pkg::RegCtxEccCorr, corr_count, '1, {
+                       name, ": CTX_ECC_CORR ", what});
+  endtask
+
+  // IRQ_STATUS.CTX_ECC against exp, then cleared (W1C)
+  task check_ecc_irq(bit exp, string what);
+    bit [31:0] v;
+    repeat (30) @(posedge env.rst_vif.clk);
+    env.apb.read(jice_regmap_pkg::RegIrqStatus, v);
+    if (v[jice_regmap_pkg::IrqStatusCtxEccLsb] != exp) begin
+      jice_env_report::error($sformatf(
+                             "%s: IRQ_STATUS.CTX_ECC is %0d %s, expected %0d",
+                             name,
+                             v[jice_regmap_pkg::IrqStatusCtxEccLsb],
+                             what,
+                             exp
+                             ));
+    end
+    env.apb.write(jice_regmap_pkg::RegIrqStatus, 32'd1 << jice_regmap_pkg::IrqStatusCtxEccLsb);
+    env.apb.read(jice_regmap_pkg::RegIrqStatus, v);
+    if (v[jice_regmap_pkg::IrqStatusCtxEccLsb]) begin
+      jice_env_report::error({name, ": IRQ_STATUS.CTX_ECC still set after its W1C write"});
+    end
+  endtask
+
+  // A job of every kind in turn (i) on ctx, with the status it must end with
+  function jice_job kind_job(int unsigned i, bit [7:0] ctx, jice_status_e exp);
+    jice_job j;
+    j = new_job(
+      i % SpecNumQueues,
+      ctx,
+      1'b0,
+      (i % 3 == 0) ? 20 : 12,
+      $urandom_range(
+        80
+      ),
+      (i % 4 == 2) ? 0 : $urandom_range(
+        600, 1
+      ),
+      16,
+      i % 4 == 2,
+      1'b0
+    );
+    if (i % 4 == 1) make_decrypt(j);
+    j.expect_status(exp);
+    return j;
+  endfunction
+
+  // Jobs on ctx over every queue, each followed by a job of the clean context; wait for all
+  task jobs_on(bit [7:0] ctx, int unsigned n, jice_status_e exp);
+    for (int unsigned i = 0; i < n; i++) begin
+      post_job(kind_job(i, ctx, exp), 1'b1);
+      if (ctx != CtxClean) post_job(kind_job(i + 1, CtxClean, ST_OK), 1'b1);
+    end
+    env.sw.wait_all();
+  endtask
+
+  // Frames on an inline context, with the flags they must leave with, between frames of the
+  // clean inline context; wait for all of them
+  task frames_on(bit [7:0] ctx, int unsigned n, flags_t exp);
+    for (int unsigned i = 0; i < n; i++) begin
+      send(good_frame(ctx, 300), exp);
+      send(good_frame(CtxInlClean, 300), '0);
+      while (env.src.pending() > 4) @(posedge env.rst_vif.clk);
+    end
+    env.wait_frames();
+  endtask
+
+  // Wait until no job of ctx is outstanding (the flip then lands between its jobs)
+  task quiet(bit [7:0] ctx);
+    env.sw.wait_all();
+  endtask
+
+  // 1. Single-bit errors in four code words of a look-aside key word and one check bit
+  task single_key();
+    int unsigned bits[$];
+    int unsigned n;
+    quiet(CtxCorr);
+    bits = '{10, 200, 256 + 77, SciLsb + 5, CheckLsb + 8 * 1 + 2};
+    jice_ecc_probe::flip(1'b0, CtxCorr, bits);
+    n = 4 * SpecNumQueues;
+    jobs_on(CtxCorr, n, ST_OK);
+    corr_count += n;  // one corrected read per job, the word stays corrupt in the RAM
+    check_counter("after jobs on a key word with single-bit errors");
+    check_ecc_irq(1'b0, "after single-bit errors only");
+  endtask
+
+  // 2. Single-bit errors in an inline context's key word and PN word
+  task single_inline();
+    int unsigned kbits[$];
+    int unsigned pbits[$];
+    int unsigned n;
+    env.sa_busy[CtxInlCorr] = 1'b1;
+    env.wait_frames_ctx(CtxInlCorr);
+    kbits = '{77, 256 + 128 + 9};
+    pbits = '{40, PnCheckLsb + 9};  // code word 0 data bit, code word 1 check bit
+    jice_ecc_probe::flip(1'b0, CtxInlCorr, kbits);
+    jice_ecc_probe::flip(1'b1, CtxInlCorr, pbits);
+    env.sa_busy[CtxInlCorr] = 1'b0;
+    n = 12;
+    frames_on(CtxInlCorr, n, '0);
+    // one per frame start (key word); the two PN code words are corrected by the first PN read
+    // and written back, which counts once
+    corr_count += n + 1;
+    check_counter("after frames on words with single-bit errors");
+  endtask
+
+  // 3. A double-bit error in one code word of a look-aside key word
+  task double_key();
+    int unsigned bits[$];
+    quiet(CtxUncorr);
+    bits = '{130, 150};  // both in code word 2
+    jice_ecc_probe::flip(1'b0, CtxUncorr, bits);
+    env.sb.set_ctx_err(CtxUncorr, 1'b1);
+    jobs_on(CtxUncorr, 2 * SpecNumQueues, ST_CTX_ERR);
+    jobs_on(CtxClean, SpecNumQueues, ST_OK);
+    check_counter("after jobs on a key word with a double-bit error");
+    check_ecc_irq(1'b1, "after reads of an uncorrectable key word");
+    // a new install rewrites the word
+    install_keys(1, CtxUncorr);
+    jobs_on(CtxUncorr, SpecNumQueues, ST_OK);
+    check_ecc_irq(1'b0, "after the new install");
+  endtask
+
+  // 4. A double-bit error in an inline context's key word: frames CTX_ERR, jobs ST_CTX_ERR
+  task double_inline();
+    int unsigned bits[$];
+    env.sa_busy[CtxInlUncorr] = 1'b1;
+    env.wait_frames_ctx(CtxInlUncorr);
+    quiet(CtxInlUncorr);
+    bits = '{256 + 64 + 3, 256 + 64 + 60};  // both in code word 5 (H^1 bits 127:64)
+    jice_ecc_probe::flip(1'b0, CtxInlUncorr, bits);
+    env.inl_model.ctx_err[CtxInlUncorr] = 1'b1;
+    env.sb.set_ctx_err(CtxInlUncorr, 1'b1);
+    env.sa_busy[CtxInlUncorr] = 1'b0;
+    frames_on(CtxInlUncorr, 8, flags_t'(1 << jice_ref_inline::EsCtxErr));
+    jobs_on(CtxInlUncorr, SpecNumQueues, ST_CTX_ERR);
+    check_counter("after frames on a key word with a double-bit error");
+    check_ecc_irq(1'b1, "after frame starts on an uncorrectable key word");
+    new_sa(CtxInlUncorr);
+    frames_on(CtxInlUncorr, 4, '0);
+    check_ecc_irq(1'b0, "after the new install of the inline context");
+  endtask
+
+  // 5. A double-bit error in code word 0 of an inline context's PN word: protect frames only
+  task double_pn();
+    int unsigned bits[$];
+    env.sa_busy[CtxInlPn] = 1'b1;
+    env.wait_frames_ctx(CtxInlPn);
+    quiet(CtxInlPn);
+    bits = '{3, 50};  // both in code word 0 (rx_next bits 3 and tx_next bit 17)
+    jice_ecc_probe::flip(1'b1, CtxInlPn, bits);
+    // the inline model's uncorrectable-context flag gives a protect start CTX_ERR alone
+    env.inl_model.ctx_err[CtxInlPn] = 1'b1;
+    env.sa_busy[CtxInlPn] = 1'b0;
+    protect_on(CtxInlPn, 6, flags_t'(1 << jice_ref_inline::EsCtxErr));
+    // the key word is clean: look-aside jobs of the context are not affected
+    jobs_on(CtxInlPn, SpecNumQueues, ST_OK);
+    check_counter("after protect starts on a PN word with a double-bit error");
+    check_ecc_irq(1'b1, "after protect starts on an uncorrectable PN word");
+    // the install's write reads the PN word it replaces (for the replaced receive state): a read
+    // of the uncorrectable word, which sets CTX_ECC again and leaves no replaced state
+    new_sa(CtxInlPn);
+    check_ecc_irq(1'b1, "after the install that read the replaced uncorrectable PN word");
+    protect_on(CtxInlPn, 4, '0);
+    check_ecc_irq(1'b0, "after protect frames on the rewritten PN word");
+  endtask
+
+  // Protect frames on ctx with the flags they must leave with, between good frames of the clean
+  // inline context; wait for all of them
+  task protect_on(bit [7:0] ctx, int unsigned n, flags_t exp);
+    for (int unsigned i = 0; i < n; i++) begin
+      send(protect_frame(ctx, 2'($urandom_range(2)), 0, 20, $urandom_range(300, 1)), exp);
+      send(good_frame(CtxInlClean, 300), '0);
+      while (env.src.pending() > 4) @(posedge env.rst_vif.clk);
+    end
+    env.wait_frames();
+  endtask
+
+endclass : jice_test_keys_ecc
