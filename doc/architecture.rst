@@ -322,16 +322,19 @@ jice_ghash (``rtl/ghash``)::
 
 jice_tag (``rtl/tag``)::
 
-  input  ekj0_valid_i, output ekj0_ready_o, input [127:0] ekj0_i,       // E(K,J0), block order
-  input  hash_valid_i, output hash_ready_o, input [127:0] hash_i,       // final GHASH
+  input  test_en_i, input key_purge_i,                                  // scan; zero free entries
+  input  enc_j0_valid_i, input [127:0] enc_j0_i,                        // E(K,J0), block order
+  input  hash_valid_i, input [127:0] hash_i,                            // final GHASH
   input  info_valid_i, output info_ready_o, input jice_item_t info_i,   // job_last item
-  output jres_valid_o, input jres_ready_i, output jice_jres_t jres_o
+  output jres_valid_o, input jres_ready_i, output jice_jres_t jres_o,
+  output entry_free_o, output idle_o
+  // E(K,J0) and the hash have no ready: the caller holds a credit per entry (entry_free_o)
 
 jice_gcm_core (``rtl/core``)::
 
-  input  test_en_i,
+  input  test_en_i, input key_purge_i,
   input  item_valid_i, output item_ready_o, input jice_item_t item_i, input jice_aes_op_t aes_op_i,
-  input  hpow_valid_i, output hpow_ready_o, input jice_hpow_t hpow_i,
+  input  hpow_valid_i, output hpow_ready_o, input hpow_job_i, input jice_hpow_t hpow_i,
   input  ivh_valid_i, output ivh_ready_o, input jice_ghlend_t ivh_i,
   output ivh_res_valid_o, output [127:0] ivh_res_o,
   input  hk_aes_valid_i, output hk_aes_ready_o, input jice_aeslend_t hk_aes_i,
@@ -390,6 +393,7 @@ jice_sched (``rtl/sched``)::
 
 jice_fmt (``rtl/fmt``)::
 
+  input  test_en_i, input key_purge_i,       // scan; clear the idle key and H copies
   input  job_valid_i, output job_ready_o, input jice_job_t job_i,
   input  rseg_valid_i, output rseg_ready_o, input jice_seg_t rseg_i,
   output rd_req_valid_o, input rd_req_ready_i, output jice_rd_req_t rd_req_o,
@@ -400,7 +404,7 @@ jice_fmt (``rtl/fmt``)::
   input  [CtxIdxWidth-1:0] ctx_busy_query_i, input ctx_busy_all_i,
   output [Cfg.MaxJobs-1:0] ctx_busy_tags_o,
   output item_valid_o, input item_ready_i, output jice_item_t item_o, output jice_aes_op_t aes_op_o,
-  output hpow_valid_o, input hpow_ready_i, output jice_hpow_t hpow_o,
+  output hpow_valid_o, input hpow_ready_i, output hpow_job_o, output jice_hpow_t hpow_o,
   output ivh_valid_o, input ivh_ready_i, output jice_ghlend_t ivh_o,
   input  ivh_res_valid_i, input [127:0] ivh_res_i,
   input  jres_done_i, input [JobTagWidth-1:0] jres_job_i,   // job result left the crypto core
@@ -408,6 +412,7 @@ jice_fmt (``rtl/fmt``)::
 
 jice_ctx (``rtl/ctx``)::
 
+  input  test_en_i,
   input  kl_req_valid_i, output kl_req_ready_o, input jice_kl_req_t kl_req_i,
   output kl_rsp_valid_o, input kl_rsp_ready_i, output jice_kl_rsp_t kl_rsp_o,
   input  ctx_req_valid_i, output ctx_req_ready_o, input [CtxIdxWidth-1:0] ctx_req_i,
@@ -428,7 +433,12 @@ jice_ctx (``rtl/ctx``)::
   input  hk_aes_res_valid_i, input [127:0] hk_aes_res_i,
   output hk_mul_valid_o, input hk_mul_ready_i, output jice_ghlend_t hk_mul_o,
   input  hk_mul_res_valid_i, input [127:0] hk_mul_res_i,
-  output kl_busy_o
+  output kl_busy_o,
+  // one-cycle pulse at the end of every install and zeroize, before KLR_OK: every unit that
+  // holds an idle copy of a key or H clears it (context store, "Copies of keys and H")
+  output key_purge_o,
+  // ECC events: corrected single-bit errors (key word, PN word), an uncorrectable read
+  output [1:0] ecc_corr_o, output ecc_uncorr_o
 
 jice_regs (``rtl/regs``)::
 
@@ -448,10 +458,13 @@ jice_regs (``rtl/regs``)::
                                                        // egress status (any flag but ICV
                                                        // and replay failures)
   // one pulse per AXI4 R (read DMA) or B (write DMA) response dropped (core clock domain)
-  input  rd_stale_i, input wr_stale_i
+  input  rd_stale_i, input wr_stale_i,
+  // context store ECC events (CTX_ECC_CORR counter, IRQ_STATUS.CTX_ECC)
+  input  [1:0] ctx_ecc_corr_i, input ctx_ecc_uncorr_i
 
 jice_inl (``rtl/inline``)::
 
+  input  test_en_i, input key_purge_i,       // scan; clear idle key, H and SCI copies
   // AXI4-Stream ingress (tuser: jice_sb_t on the first beat) and egress (tuser: jice_es_t on
   // the last beat), data Cfg.DataWidth, keep Cfg.DataWidth / 8
   input  s_axis_tvalid_i, output s_axis_tready_o, input s_axis_tdata_i, s_axis_tkeep_i,

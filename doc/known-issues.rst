@@ -8,18 +8,9 @@ name the make target that measured them.
 Features not built
 ==================
 
-* Usage policy of look-aside jobs (ST_POLICY): built in the formatter, but no top-level test runs
-  a job that a policy forbids (the reference model has no policy, the top-level key-load driver
-  installs every key with a policy that allows everything).
-* ECC of the context store (SECDED over key, H powers, SCI, PN and replay state, with a
-  corrected-error counter): not built. CTX_ERR (uncorrectable context-word error) is therefore
-  never raised.
-* The top-level scoreboard accepts the old or the new key for every job pending at an install;
-  it does not yet check that a job posted after the install response uses the new key, nor that
-  jobs posted after a zeroize response end with ST_NO_KEY under random traffic.
-* Key rotation under traffic is built (install interlock) and checked by the context store's
-  unit tests (``dv/unit/ctx``, ``dv/unit/ctx_bc``) with stand-ins of the formatter and the
-  inline port, but no top-level test installs keys while jobs of the same context run.
+* None listed. The usage policy (ST_POLICY, POLICY_FAIL) and the context store's ECC (ST_CTX_ERR,
+  CTX_ERR, ``CTX_ECC_CORR``) are built and run at the top level (``top_keys_policy(_bc)``,
+  ``top_keys_ecc(_bc, _macro, _macro_bc)``).
 
 Targets
 =======
@@ -27,29 +18,46 @@ Targets
 * None missed at zonal-gateway (``make perf``): the inline first-beat latency meets its 72
   cycles with no cycle to spare, so any added register on the inline path misses it.
 
+Failing tests
+=============
+
+* ``top_keys_hpow`` (KNOWN_FAIL): an idle install takes 80 cycles from request to response, the
+  context store's table gives LA + ceil(log2 q) LM + q + 7 = 79 at zonal-gateway (LA 56, LM 6);
+  the crypto core's clock gate of an idle core opens a cycle after the lent AES request, so the
+  slot is not ready at once (suspected cause, not confirmed in a waveform).
+* ``top_smoke_seeded_init`` (KNOWN_FAIL): the smoke test with its random initial state drawn
+  from its own seed (11; ``SEED_INIT=1``, the other tests start from Verilator's one default
+  pattern): the crypto core's H-power table (``jice_ram_2p``, whose address assertions are active
+  in reset) is read at an out-of-range address on the first clock edge (``RdAddrRange_A``;
+  suspected: random state of a read pointer before the reset takes it, not confirmed). Of 18
+  other initial-state seeds of the smoke test 7 fail on an assertion: the address assertions of
+  the H-power table and of the delay FIFO's RAM, ``EvtErrInfo_A`` of the interrupt unit,
+  ``BStale_A`` of the write DMA's AXI side. Only the smoke test was run over seeds; the rest of
+  the suite does not draw its initial state from its seed.
+
 Verification and sign-off not run yet
 =====================================
 
 * ``make pnr`` (layout of body-controller) does not exist yet; ``make mutants`` runs six
-  hand-chosen faults, not the 30 drawn at random that the
-  requirements ask for, and no survivor analysis with eqy or mcy exists.
-* ``make synth`` has timed the AES, GHASH and tag units and, at body-controller, the crypto
-  core (``synthesis.rst``, "Results"); the whole top is not synthesized by ``make synth`` at any
-  configuration on the current RTL (only a body-controller probe on earlier RTL, "Top level:
-  probe, not a result"). At zonal-gateway ``make synth UNIT=core`` stopped at the flow's 4,096-bit
-  memory limit on two flop FIFOs of the crypto core, the job-info FIFO ``u_info_fifo``
-  (32 x 170 = 5,440 bits) and the H-power FIFO ``u_hpow_fifo`` (10 x 512 = 5,120 bits); the
-  crypto core document lists both on ``jice_ram_fifo`` (RAM storage), and the run has not
-  been repeated on that RTL. The formatter job FIFO (``jice_fifo``, JobFifoDepth = MaxJobs
-  entries, flops) is still outside the RAM wrappers. The write DMA job table is behind
-  ``jice_ram_2p`` where an array is over 4,096 bits (``wdma.rst``).
+  hand-chosen faults, not the 30 drawn at random that the requirements ask for, and no survivor
+  analysis with eqy or mcy exists.
+* ``make synth UNIT=top`` runs with the stock flow at both configurations ("Synthesis and timing",
+  "Whole engine"), but its figures and those of ``UNIT=core`` were measured on the RTL
+  before its last change (the context store's reset sweep now ends with a purge read and a key
+  purge, two more FSM states of ``jice_ctx``; ``UNIT=ctx`` was measured after it). Synthesis is
+  timed at the slow corner before placement only: no fast corner, no placement, clock tree or
+  routing.
 * ``make coverage`` was last run before ``top_inline_random`` passed: line 96.5 % and branch
   96.8 % (goals met), 339 of 375 cover-point bins, so it exited non-zero (goal missed: 35 inline
-  frame-cross bins that the failing random test did not reach); not rerun since. ``make regress``
-  and ``make mutants`` were not rerun on this RTL.
+  frame-cross bins that the failing random test did not reach); not rerun since, and the key
+  lifecycle tests added to its lists (``top_keys_rotate(_bc)``, ``top_keys_hpow``) have never
+  run under it. ``make regress`` and ``make mutants`` were not rerun on this RTL.
 * ``make coverage`` merges both configurations and runs only the top-level tests; the AES
   package alone is at 72.9 % of its lines (its elaboration-time functions never run in
   simulation), and toggle, expression and FSM coverage are not measured.
+* ``make formal`` proves the scheduler's round robin ``jice_sched_wrr`` with two and three
+  queues only: the proof with four queues was undecided after 20 minutes (15 of 23 properties
+  proved) and is not in the suite; eight queues are covered by simulation (``top_wrr``).
 
 Weaknesses found by review and by the unit checks
 =================================================
@@ -57,47 +65,60 @@ Weaknesses found by review and by the unit checks
 * The scheduler walks the lists of up to four gather jobs at once, but issues jobs in order:
   gather jobs mixed with compact jobs overlap about two walks (``make perf``,
   ``gather_compact_64b_cycles_per_job`` 23.8 against 22.0 for gather jobs alone, INFO).
-* The scheduler's round robin is ``jice_sched_wrr`` (per-round credits); the formal proofs of
-  ``make formal`` cover the common-cell arbiter ``jice_wrr_arb``, which the scheduler no longer
-  uses: the new arbiter has simulation tests (``top_wrr``, ``top_wrr_bc``) and no proof.
 * Verilator 5.052 evaluates a ``$past`` or ``|=>`` assertion inside a for-generate loop, on
   signals declared in that loop, with another iteration's signals (reproduced in a small
   example); the register file's assertions were rewritten on module-level vectors, but other
   modules' assertions of that shape have not been reviewed and may check the wrong signals.
-* Clock gating: only the crypto core's AES and GHASH have a clock gate; the valid-driven enables of
-  the other register banks become feedback multiplexers in synthesis (about 99 % of the flops,
-  ``doc/synthesis.rst``).
-* The crypto core's FIFOs are not sized from the configuration's AES variant (the iterative AES
-  holds at most four blocks, its delay and output FIFOs eight), and the H powers of each hash are
-  copied into a FIFO rather than passed by reference.
-* The context store answers one formatter read per 3 cycles: empty jobs (J0 and LEN only)
-  back to back lose a cycle each.
-* The install drain counts the inline frames of every context that started before the write:
-  an install or zeroize also waits for frames of other contexts in flight (at most the longest
-  frame, about 1,100 cycles).
-* An inline frame in flight across an install or zeroize of its own context leaves with
-  REPLAY_FAIL (its replay state was replaced), so a rekey drops the frames of that context in
-  flight at that moment.
-* A zeroize clears the copies of the context store and the formatter; the crypto core's AES
-  pipeline and lent-slot registers keep the last key or H that passed them until overwritten.
-* One IV hash is in flight at a time in the formatter: short jobs with IVs other than 96 bits
-  run at about one per 14 to 21 cycles.
+* Clock gating: the wide register banks of the AES, GHASH, crypto core, formatter, DMA engines,
+  scheduler and inline port are clocked through ``jice_clk_gate``; the flop builds of
+  ``jice_ram_1p`` and ``jice_ram_2p`` (arrays of up to 4,096 bits, for example the
+  body-controller PN RAM), the three output entries of ``jice_ram_fifo``,
+  the APB register file and narrow control keep enables that synthesis builds as feedback
+  multiplexers (counts in "Synthesis and timing"). Adding gates there needs a ``test_en_i`` port
+  at every instance of the two RAM cells.
+* ``test_en_i`` (scan) is not a functional mode: it opens every clock gate, so a gated register
+  without its own enable loads on every cycle while it is high. It must be low in function.
+* The context store answers one formatter read per 3 cycles: empty jobs back to back run at
+  5.3 cycles per job and GMAC-only jobs of 64 bytes of AAD at 8.2 (``make perf``,
+  ``empty_job_cycles_per_job``, ``gmac_64b_aad_cycles_per_job``, INFO); the crypto core alone takes
+  them at 2.5 (``dv/unit/core``).
+* The formatter's IV-hash unit holds the context response while it hashes an IV: it takes one
+  hashed job per 5 (short IV) to 8 cycles (64-byte IV), hidden today by the items of a 64-byte
+  job; 64-byte jobs with a 64-byte IV run at 13.0 cycles per job, the read channel's 13 beats
+  (``make perf``, INFO).
+* An inline frame in flight across a zeroize of all contexts leaves with REPLAY_FAIL (its replay
+  state was erased), as the context store specification states; an install or a zeroize of one
+  context lets that context's frames in flight finish on the replaced state.
+* A key-load operation can hold an inline frame end for more than the port's 4 cycles of frame-end
+  response latency; that validated frame then pauses in the egress (no data lost). The
+  frame-end allowance of 4 cycles makes the validate first-beat latency 78 cycles (``make perf``,
+  INFO; no target), where it was 76 with 2 cycles, which let 3 of the 326 MACsec vectors pause
+  inside a validated frame.
+* A single-bit error in a key word of the context store is corrected on every read but not
+  written back: it stays until the next install or zeroize of that context.
+* The tag unit's fail-safe (a decryption whose tag length is outside NIST SP 800-38D fails with
+  ST_AUTH_FAIL) is not reached by any test: the scheduler rejects such descriptors and the
+  ``TagLenLegal_A`` assertion fires first.
 * A decryption writes its plaintext before the tag check finishes (the output of a job with
-  ST_AUTH_FAIL must be discarded by software, see ``programming.rst``).
+  ST_AUTH_FAIL must be discarded by software, see the programming model).
 * GHASH builds a second data accumulator set that a single in-order pipeline does not need
   (about 128 x q flops).
 * More than six lent GHASH slots in a row during a saturated item stream proceed only in the
   stream's gaps.
-* At body-controller, items that need no cipher still take a slot of the iterative AES loop.
-* The write DMA writes the tag even when a data write of the same job has already failed but its
-  response is not yet back (the completion then says ST_WR_ERR).
-* The top-level tests do not cover: scan (``test_en_i``), a reset of one clock domain alone, a
-  key install during another install's H-power computation and zeroize under traffic (both in the
-  context store's unit tests only), write responses out of order (every write uses AWID 0), and the
-  look-aside vector test at body-controller.
-* Inline port, not covered by the top-level tests: an install or zeroize of a context while
-  frames of that context are in the port (the tests change a context's key between its frames;
-  frames of other contexts and look-aside jobs run meanwhile), CTX_ERR (never raised), and
+* At body-controller, items that need no cipher still take a slot of the iterative AES loop:
+  empty jobs run at 28.3 cycles per job and GMAC-only jobs at 60.0 (``make perf``,
+  ``top_perf_bc``, INFO).
+* The write DMA holds a job's tag until the B responses of all its data writes are back; its
+  result FIFO of 16 entries (about 2,464 flops at zonal-gateway) covers that wait, and with write
+  responses far above about 150 cycles small jobs are limited by it and by the job table.
+* The top-level tests do not cover: scan (``test_en_i``), a reset of one clock domain alone,
+  write responses out of order (every write uses AWID 0), a write error response that arrives
+  after its job's result (``dv/unit/wdma`` only), and the look-aside vector test at
+  body-controller.
+* Inline port, not covered by the top-level tests: REPLAY_FAIL of a frame end on a PN word with a
+  double-bit error (``top_keys_ecc`` sends only protect frames on such a word; the inline model
+  cannot predict it), key changes inside random inline traffic (``top_inline_random`` changes
+  keys between frames; ``top_inline_replay`` installs and zeroizes with frames in flight), and
   POLICY_FAIL with PN_EXHAUST on one frame (not reachable through the ports). The inline tests
   compare the frame counters only at the end of each test.
 * Inline port at body-controller: a frame leaves once it is whole (iterative AES), so the first
@@ -105,3 +126,34 @@ Weaknesses found by review and by the unit checks
   (``make perf``, ``top_perf_bc``, INFO; no target at that configuration).
 * Read DMA at body-controller: 0.915 words per cycle for a long stream at a 50-cycle latency,
   limited by its four outstanding bursts (unit benchmark of ``dv/unit/rdma_bc``).
+* Testbench constants: the write DMA unit testbench takes status and malformed-reason codes
+  (ST_WR_ERR among them) from the RTL enums; the reference model, the environment and the
+  context store unit testbench take the key-size encoding, the key-load operations and the KLR
+  response codes from the RTL package, so an error in those encodings would hit design and
+  checks alike; the inline unit testbench builds the expected egress status and the sideband in
+  the RTL's structure types (the top-level tests check them against the model's own field
+  positions); the usage-policy width of the RTL is not compared with the specification's 13 bits,
+  and a sideband-width mismatch is reported per frame at run time, not at elaboration.
+* For jobs that end with ST_NO_KEY, ST_POLICY, ST_CTX_ERR or ST_MALFORMED the scoreboard checks
+  only the guard bytes around the output and tag buffers, not what the engine wrote inside them
+  (the programming model does not define those bytes).
+* ``make coverage`` runs a subset of the top-level tests: ``top_keys_ecc``, ``top_keys_policy``,
+  ``top_keys_zeroize``, ``top_perf``, ``top_wrr``, ``top_regs`` and the macro-mapping tests are
+  not in its lists, and the inline CTX_ERR bin is excluded for that reason only.
+* The inline port's assembler puts the frame's key into the operand of every item, also of the
+  AAD, LEN and TAG items that need no cipher, so copies of the key travel through the crypto
+  core's item path more often than needed (each is consumed in flight; none survives a purge).
+* The INL_ERR frame counter is counted in ``jice_top`` from the egress status, while the inline
+  port's own malformed-frame counter output is left unused.
+* Names: the lent-slot and IV-hash interfaces keep the abbreviations ``hk_aes_*``, ``hk_mul_*``
+  and ``ivh_*`` across the context store, formatter, crypto core and top level (new code uses
+  ``iv_hash`` and ``enc_j0``), and a few formatter record widths (IV length, tag length, segment
+  counts) are written as literal bit ranges instead of named widths.
+* The ICG checks of the read DMA, write DMA and inline unit testbenches in their ASAP7 builds
+  only require at least one ICG cell model below the unit (the AES and GHASH testbenches check
+  the specification's exact count), so a clock gate missing from one of their banks would go
+  unnoticed there.
+* Repeated logic: the clock-gated common cells ``jice_gated_fifo`` and ``jice_gated_spill_reg``
+  repeat the pointer and full-flag logic of ``jice_fifo`` and ``jice_spill_reg`` (they differ in
+  how the storage is clocked); the ungated cells remain for narrow entries and are not yet one
+  cell with a parameter.

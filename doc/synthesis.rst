@@ -15,7 +15,8 @@ UNIT   Top module        Contents
 aes    jice_aes          AES pipeline (unrolled or iterative, as the configuration)
 ghash  jice_ghash        q-lane GHASH with its multiplier
 tag    jice_tag          tag combine, truncation and compare
-core   jice_gcm_core     AES, GHASH, tag unit, their FIFOs and the clock gate
+core   jice_gcm_core     AES, GHASH, tag unit, H-power tables, their FIFOs and clock gates
+ctx    jice_ctx          context store: key and PN RAMs with SECDED, H-power unit
 top    jice_top          the whole engine
 =====  ================  ==========================================================
 
@@ -164,10 +165,10 @@ Flops with an enable and no ICG
   Flops that Yosys had as a flop with an enable before flop mapping: the flow names each flop
   after its register and that cell type (``$_DFFE_``, ``$_SDFFE_``, ``$_SDFFCE_`` have an enable),
   and ``dfflibmap`` turns each into a plain flop whose D input is a feedback multiplexer. The flow
-  inserts no clock gates: the only ICG is the one ``jice_gcm_core`` instantiates for the AES and
-  GHASH as a whole, and their flops keep their own enables, so every such flop counts. Flops the
-  flow left without a name (the output registers of small constant tables that Yosys turns into
-  ROMs) are counted apart as not classified.
+  inserts no clock gates: every ICG of the netlist is a ``jice_clk_gate`` of the RTL, and a flop
+  behind one has no enable of its own, so it is not counted. Flops the flow left without a name
+  (the output registers of small constant tables that Yosys turns into ROMs) are counted apart
+  as not classified.
 ICG cells, latches, macros
   Cell counts by type from the netlist.
 
@@ -175,7 +176,71 @@ Results
 =======
 
 All at the slow corner, 2.0 ns core clock, before placement, with the settings above, on the
-RTL configured by the ``Cfg`` parameter (one file list).
+RTL configured by the ``Cfg`` parameter (one file list), with the stock memory limit of the flow
+(4,096 bits). Every figure below was measured by the make target named in its row, on one
+snapshot of the RTL; one change came after that snapshot and is not in the figures of the
+``top`` and ``core`` rows: the context store's reset sweep now ends with a purge read and a
+key-purge pulse (two more states of the control FSM of ``jice_ctx``; context store, "Copies of
+keys and H"). The ``ctx`` rows were measured after that change.
+
+Whole engine
+------------
+
+==================================================  ==========================  ==========================
+Figure                                              zonal-gateway               body-controller
+                                                    (``make synth UNIT=top``)   (``make synth UNIT=top
+                                                                                CONFIG=bc``)
+==================================================  ==========================  ==========================
+Worst setup slack, core_clk, register to register   +424.8 ps                   +451.3 ps
+Worst setup slack, apb_clk, register to register    +9,382.1 ps                 +9,399.9 ps
+Clock-domain crossings (bound 2,000 ps)             +1,832.0 ps                 +1,832.5 ps
+All paths with port delays                          +424.8 ps                   +451.3 ps
+Cells                                               557,099                     329,574
+Area (um^2)                                         95,635.1 (standard cells    50,696.5 (standard cells
+                                                    74,191.2, macros 21,443.9)  44,220.9, macros 6,475.7)
+Standard cells (kGE)                                848.1                       505.5
+Flops                                               100,237 (6,821 with         66,132 (2,926 with
+                                                    asynchronous reset)         asynchronous reset)
+Flops with an enable and no ICG                     16,952                      25,365
+ICG cells                                           555                         294
+Latches                                             0                           0
+Macros                                              4 fakeram7_256x256, 1       3 fakeram7_64x256, 1
+                                                    fakeram_256x128, 7          fakeregfile_128x64, 20
+                                                    fakeregfile_128x64, 81      fakeregfile_32x46
+                                                    fakeregfile_32x46, 2
+                                                    fakeregfile_64x64
+Yosys run time                                      62 min 17 s                 42 min 14 s
+==================================================  ==========================  ==========================
+
+The Yosys run times are those of a machine shared with other builds.
+
+Area by top-level submodule (with its submodules), in percent of the whole:
+
+============================================  =============  ===============
+Submodule                                     zonal-gateway  body-controller
+============================================  =============  ===============
+crypto core ``u_core``                        46.4           26.4
+context store ``u_ctx``                       17.3           17.3
+formatter ``u_fmt``                           6.8            10.8
+write DMA job table ``u_wdma.u_job``          5.8            5.4
+inline egress ``u_inl.u_egress``              4.2            6.1
+read DMA ``u_rdma``                           3.3            7.2
+scheduler prefetch RAM ``u_sched.u_pf_ram``   0.6            5.4
+============================================  =============  ===============
+
+Worst register-to-register paths: at body-controller, the iterative AES round output
+(``out_round_o``) into the read register of the crypto core's look-aside H-power table
+(``u_core.u_hpow.u_la_table``, a flop RAM at that configuration). At zonal-gateway, the read pointer of the crypto core's delay FIFO output stage
+(``u_core.u_dly_fifo``) into the read enable of the look-aside H-power table's register-file
+macro (``u_core.u_hpow.u_la_table``).
+
+Flops with an enable and no ICG: the flop builds of ``jice_ram_1p`` and ``jice_ram_2p`` (arrays
+of up to 4,096 bits: at body-controller the prefetch, reorder-buffer, write-buffer and
+H-power-table RAMs), the output entries of ``jice_ram_fifo``, the APB register file and narrow
+control (known issues).
+
+Units
+-----
 
 Timing and area: worst setup slack in ps, register to register (R2R, core_clk) and of all paths
 with port delays (All); area in um^2 with the macros; kGE of the standard cells.
@@ -183,110 +248,46 @@ with port delays (All); area in um^2 with the macros; kGE of the standard cells.
 ======  ======  ========  ========  =======  ========  =====  ===================================
 Unit    Config  R2R       All       Cells    Area      kGE    Measured by
 ======  ======  ========  ========  =======  ========  =====  ===================================
-aes     zgw     +1,252.3  +748.3    215,110  26,897.1  307.5  ``make synth UNIT=aes``
-aes     bc      +1,094.6  +673.8    16,181   1,999.6   22.9   ``make synth UNIT=aes CONFIG=bc``
-ghash   zgw     +1,388.3  +612.8    43,310   5,451.5   62.3   ``make synth UNIT=ghash``
-ghash   bc      +1,154.2  +612.9    33,062   4,089.3   46.7   ``make synth UNIT=ghash CONFIG=bc``
-core    bc      +710.8    +477.7    96,966   12,052.7  137.8  ``make synth UNIT=core CONFIG=bc``
-tag     mid     +1,556.4  +566.3    1,810    238.9     2.7    ``syn/run_synth tag mid``
+aes     zgw     +1,169.8  +754.2    183,598  23,619.9  270.0  ``make synth UNIT=aes``
+aes     bc      +1,046.8  +704.6    14,002   1,797.5   20.5   ``make synth UNIT=aes CONFIG=bc``
+ghash   zgw     +977.5    +173.6    51,207   6,630.4   75.8   ``make synth UNIT=ghash``
+ghash   bc      +1,013.7  +334.0    35,881   4,664.1   53.3   ``make synth UNIT=ghash CONFIG=bc``
+core    zgw     +236.5    +236.5    309,373  44,249.2  460.6  ``make synth UNIT=core``
+core    bc      +461.3    +374.0    99,853   13,398.6  153.2  ``make synth UNIT=core CONFIG=bc``
+ctx     zgw     +436.2    +436.2    30,717   16,606.1  48.3   ``make synth UNIT=ctx``
+ctx     bc      +535.9    +535.9    32,023   8,825.9   48.9   ``make synth UNIT=ctx CONFIG=bc``
+tag     mid     +1,364.2  +537.8    4,844    652.7     7.5    ``syn/run_synth tag mid``
 ======  ======  ========  ========  =======  ========  =====  ===================================
 
-Flops (none of these units has a macro; the units have no APB clock, so the apb_clk and
-crossing figures are "none"):
+Flops and clock gates (the units have no APB clock, so the apb_clk and crossing figures are
+"none"; the crypto core at zonal-gateway has 48 fakeregfile_32x46 macros, the context store
+4 fakeram7_256x256 and 1 fakeram_256x128 at zonal-gateway, 3 fakeram7_64x256 at body-controller, the other units none):
 
-======  ======  ======  ===================  ====  ========  ===========  ===========
-Unit    Config  Flops   With an enable, no   ICG   DFFHQNx1  DFFASRHQNx1  Yosys run
-                        ICG (unclassified)                                time
-======  ======  ======  ===================  ====  ========  ===========  ===========
-aes     zgw     25,844  25,788               0     25,788    56           12 min 30 s
-aes     bc      1,866   1,838 (24)           0     1,858     8            1 min 7 s
-ghash   zgw     4,603   4,587                0     4,585     18           2 min 46 s
-ghash   bc      2,989   2,979                0     2,977     12           1 min 56 s
-core    bc      13,395  13,354 (24)          1     13,275    120          4 min 36 s
-tag     mid     308     308                  0     306       2            12 s
-======  ======  ======  ===================  ====  ========  ===========  ===========
+======  ======  ======  ===================  ====  ==================
+Unit    Config  Flops   With an enable, no   ICG   Yosys run time
+                        ICG
+======  ======  ======  ===================  ====  ==================
+aes     zgw     25,569  265                  111   13 min 54 s
+aes     bc      1,843   47                   8     1 min 28 s
+ghash   zgw     6,937   60                   36    7 min 38 s
+ghash   bc      4,030   28                   20    2 min 53 s
+core    zgw     46,415  2,463                220   46 min 2 s
+core    bc      17,220  3,566                82    13 min 45 s
+ctx     zgw     4,834   594                  13    2 min 24 s
+ctx     bc      5,334   2,157                11    2 min 21 s
+tag     mid     836     14                   6     24 s
+======  ======  ======  ===================  ====  ==================
 
-``DFFASRHQNx1`` are the flops with asynchronous reset. Nearly every flop has an enable
-built as a feedback multiplexer: the valid-driven enables are register enables, and only the
-one ``jice_gcm_core`` clock gate is an ICG.
-
-Worst paths (``sta.log`` of each run):
-
-* ``jice_aes`` at zonal-gateway: register to register, ``s3_size_q`` to ``s4_data_q`` of round 1
-  (718 ps); with port delays, the input ``in_op_i`` into the key schedule's first S-box stage of
-  round 1 (600 ps of input delay and 623 ps of logic).
-* ``jice_aes`` at body-controller: register to register, the output sequence counter
-  ``out_seq_q`` of ``jice_aes_iter`` into the round unit's first data stage ``s1_data_q``.
-* ``jice_gcm_core`` at body-controller: register to register, the iterative round unit's loop,
-  ``out_round_o`` back into the key schedule's first stage ``s1_ksb_q``; with port delays,
-  ``item_i`` into the round unit's first data stage.
-* Area of ``jice_gcm_core`` at body-controller: GHASH 34 %, iterative AES 17 %, its six
-  FIFOs 39 %, tag unit 2 %.
-
-``jice_gcm_core`` at zonal-gateway does not pass the flow's memory limit
-(``make synth UNIT=core``): two flop FIFOs that do not go through the RAM wrappers are over
-4,096 bits, ``u_info_fifo`` (32 x 170 = 5,440 bits) and ``u_hpow_fifo`` (10 x 512 = 5,120 bits).
+Worst paths of the units (``sta.log`` of each run): the crypto core at zonal-gateway, from the
+GHASH issue decision through the H-power take into the read enable of the look-aside H-power
+table (``u_hpow.u_la_table``, a register-file macro); at body-controller the iterative AES round
+output into the H-power table's read register; GHASH with port delays, from the inline block
+input to the look-aside ready (in the core that path starts and ends at registers).
 
 Hierarchy costs area: the flow does not optimize across the kept module boundaries. Measured
-once on ``jice_ghash`` at zonal-gateway with a copy of ``syn/config.mk`` with
-``SYNTH_HIERARCHICAL = 0``, in a scratch folder: 39,754 cells, 5,120.5 um^2 (6.1 % less),
-register-to-register slack +1,394.6 ps, all paths +644.9 ps. The figures above are hierarchical;
-a flat run gives the smaller area but no area by submodule.
+once on ``jice_ghash`` at zonal-gateway (before its clock gates) with a copy of
+``syn/config.mk`` with ``SYNTH_HIERARCHICAL = 0``, in a scratch folder: 6.1 % less area than the
+hierarchical run. The figures above are hierarchical.
 
-Not run: ``aes``, ``ghash`` and ``core`` at the mid configuration; the top at any configuration
-on this RTL; the fast (BC) corner; anything after synthesis (placement, clock tree, routing).
-
-Top level: probe, not a result
-==============================
-
-The whole top is not synthesized by ``make synth`` yet. At zonal-gateway it cannot pass the
-flow's memory limit: flop arrays over 4,096 bits that do not go through the RAM wrappers (see
-the known issues) must first move behind ``jice_ram_1p``/``jice_ram_2p``, which map them to
-macros.
-
-The figures below come from one probe run, not a result: ``jice_top`` at body-controller,
-synthesized with the flow settings before this configuration change (the RTL selected by file
-list, plain flops mapped to ``DFFHQx4``), ``SYNTH_HIERARCHICAL = 1`` and the memory limit raised,
-then timed and counted with this ``syn/sta.tcl``, ``syn/jice.sdc`` and
-``syn/synth_report.py``. Yosys run time 7 min 43 s, 487 MB.
-
-==========================================================  ==================================
-Figure                                                      Probe value
-==========================================================  ==================================
-Register to register, core_clk                              +656.1 ps (formatter job FIFO
-                                                            read pointer to the block
-                                                            packer's output register)
-Register to register, apb_clk                               +9,356.7 ps
-Clock-domain crossings (bound 2,000 ps)                     +1,830.8 ps
-All paths with port delays                                  +656.1 ps
-Cells                                                       241,093
-Area                                                        38,380.9 um^2: standard cells
-                                                            33,828.7 (386.7 kGE), macros
-                                                            4,552.2 (three fakeram7_64x256,
-                                                            the context store)
-Flops                                                       42,096 (40,459 DFFHQx4, 1,637
-                                                            DFFASRHQNx1)
-Flops with an enable and no ICG                             41,773 (297 without enable, 26 not
-                                                            classified)
-ICG cells                                                   1
-==========================================================  ==================================
-
-Area by top-level submodule: crypto core 33.0 %, context store 13.8 % (of which the macros
-11.9 %), read DMA 10.9 % (its reorder-buffer RAM as flops 7.9 %), formatter 8.9 %, prefetch
-RAM as flops 7.9 %, write DMA job table 6.6 %, scheduler lists 5.2 %, the rest under 3 % each.
-
-On the probe's netlist the constraints find the six synchronizer first stages, and the 91
-endpoints bounded as crossings are all destination data registers of ``jice_hs_cdc`` (listed
-once with OpenSTA's ``find_timing_paths`` on the ``path delay`` group): no other path joins the
-clock domains.
-
-The body-controller probe passes the flow's stock check: the largest memory it inferred is 4,096
-bits (the reorder-buffer data RAM and the prefetch RAM, ``jice_ram_2p`` instances kept as
-flops), and the flow refuses only memories of over 4,096 bits; the raised limit was not needed
-at this configuration. The limit matters at zonal-gateway.
-
-The flow scripts before this change reported this run as a worst slack of -5,599 ps with 1,673
-cells and 170 um^2: the slack was the recovery check of the core reset synchronizer's output, one
-unbuffered net of 1,227 loads (5,588 ps), and the cells and area were those of the first module
-of the hierarchical statistics. The report now leaves recovery checks out and sums the
-hierarchy.
+Not run: the units at the mid configuration except ``tag``; the fast (BC) corner; anything
+after synthesis (placement, clock tree, routing).

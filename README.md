@@ -53,9 +53,17 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   iterative AES with four interleaved blocks for body-controller; q-lane GHASH in the modified
   Horner form on one Karatsuba-Ofman multiplier pipelined in L stages (L > q rejected at
   elaboration), with tail powers and lent slots.
-- 256 key contexts in a single-port SRAM, loaded only through the key-load port (install with
-  the H-power computation and its interlock, zeroize one, zeroize all); no register returns key
-  or H bits.
+- 256 key contexts in single-port SRAM with SECDED ECC per word (single-bit errors corrected and
+  counted, double-bit errors end the job with ST_CTX_ERR, flag the frame and raise an
+  interrupt), loaded only through the key-load port: install with the H-power computation
+  pipelined through the lent multiplier and an interlock that waits only for that context's jobs
+  and frames, zeroize one, zeroize all (NumContexts + 6 cycles); a usage policy set with the key
+  (directions, look-aside or inline path, GMAC only, queues) that ends a violating job with
+  ST_POLICY and flags a violating frame. After every install and zeroize a key purge clears the
+  idle copies of key and H in the context store, formatter, crypto core and inline port; no
+  register returns key or H bits.
+- Clock gating: the valid-driven enables of the wide register banks drive the platform's ICG
+  through `jice_clk_gate` (one gate per bank; test_en_i opens them for scan).
 - APB4 register file in its own clock domain behind handshake clock-domain crossings, with
   interrupt status, enable and error capture.
 - Inline MACsec port (IEEE 802.1AE frame format; GCM-AES-128 and GCM-AES-256, and AES-192 keys where
@@ -68,10 +76,8 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   file round-trips bit-exactly in both directions at both shipped configurations, and forged and
   replayed frames are flagged (`make test`: `top_inline_vectors`, `top_inline_vectors_bc`).
 
-Built but not tested at the top level, or not built (see `doc/known-issues.rst`): the usage
-policy of look-aside jobs is built but no top-level test runs a job that a policy forbids; ECC of
-the context store is not built (CTX_ERR is never raised). Interrupt coalescing is built
-(`doc/regs.rst`).
+Interrupt coalescing per queue (completion-count threshold and time-out) is built and tested
+(`doc/regs.rst`). What is not built, missed or not run is in `doc/known-issues.rst`.
 
 ## Configurations
 
@@ -110,31 +116,30 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 
 | What | Target | Measured | Make target |
 |------|--------|----------|-------------|
-| AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.938 | `make perf` |
-| 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.121 | `make perf` |
-| WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | equal to the ratio on all eight queues (zonal-gateway) and both (body-controller) | `make perf` (INFO), `make test` (`top_wrr`, `top_wrr_bc`) |
-| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside AES-256 saturation | <= 72 cycles | 72 and 72 (met, no cycle to spare); validate 76; body-controller 797 idle and 1,104 loaded (whole-frame release, frames up to 1,514 bytes, INFO) | `make perf` |
-| ICV after the last payload beat (egress beat of the last payload byte to that of the last ICV byte) | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
+| AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.969 | `make perf` |
+| 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.217 | `make perf` |
+| WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
+| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 78; body-controller 797 idle and 1,104 loaded (whole-frame release, frames up to 1,514 bytes, INFO) | `make perf` |
+| ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
-| Random inline frames (every mode and direction, 1 to 1,600 and 9,216 bytes, errors, forgeries, replays) with look-aside jobs, key changes, a reset under traffic and egress stalls, against the inline model | all match | zonal-gateway 994 frames checked (17 dropped by the reset), body-controller 992, 0 mismatches; inline frame cover cross 93.7 % and 100 % | `make test` (`top_inline_random`, `top_inline_random_bc`) |
-| Read DMA, 16 outstanding 16-beat bursts, 50-, 100- and 200-cycle latency | 1 beat/cycle | 1.000, 1.000, 1.000 words/cycle | `make test` (`dv/unit/rdma`) |
-| Write DMA, long job | 1 beat/cycle | 0.992 beats/cycle | `make test` (`dv/unit/wdma`) |
-| AES pipeline on ASAP7, slow corner, 2.0 ns, before placement | positive slack | +748.3 ps with port delays (register to register +1,252.3 ps); 215,110 cells; 26,897.1 um^2 | `make synth UNIT=aes` |
-| AES pipeline, body-controller (iterative) | positive slack | +673.8 ps (register to register +1,094.6 ps); 16,181 cells; 1,999.6 um^2 | `make synth UNIT=aes CONFIG=bc` |
-| GHASH (q = 4, L = 4) on ASAP7, slow corner, 2.0 ns, before placement | positive slack | +612.8 ps with port delays (register to register +1,388.3 ps); 43,310 cells; 5,451.5 um^2 | `make synth UNIT=ghash` |
-| GHASH, body-controller (q = 2, L = 2) | positive slack | +612.9 ps (register to register +1,154.2 ps); 33,062 cells; 4,089.3 um^2 | `make synth UNIT=ghash CONFIG=bc` |
-| Crypto core, body-controller | positive slack | +477.7 ps (register to register +710.8 ps); 96,966 cells; 12,052.7 um^2 | `make synth UNIT=core CONFIG=bc` |
-| Tag unit, mid-range configuration | positive slack | +566.3 ps (register to register +1,556.4 ps); 1,810 cells; 238.9 um^2 | `syn/run_synth tag mid` |
-| Random look-aside jobs against the reference model | all match | not rerun on this RTL (10,000 of 10,000 matched on the previous RTL) | `make regress` |
-| Independent vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make vectors` |
-| Proofs of FIFO, spill register, arbiters, handshake CDC | proved | 12 proved, 0 failed | `make formal` |
-| Deliberate test bugs on copies | caught | not rerun on this RTL (6 killed, 0 survived on the previous RTL) | `make mutants` |
-| RTL line and branch coverage, top-level tests, both configurations merged | 90 % and every cover point | line 96.5 %, branch 96.8 %, 339 of 375 cover-point bins: goal MISSED in that run, taken while `top_inline_random` still failed (it passes now; not rerun) | `make coverage` |
+| Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
+| Key install to response, idle (INFO) | none | 80 cycles for AES-128, -192 and -256 (the context store document gives 79: a listed known failure of `top_keys_hpow`); body-controller 54 and 70 | `make perf` |
+| Zeroize one / all 256 contexts (INFO) | none | 7 / 262 cycles | `make perf` |
+| Empty jobs / GMAC-only jobs (64 B AAD) back to back (INFO) | none | 5.304 / 8.193 cycles per job (the crypto core alone: 2.5) | `make perf` |
+| 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.343 and 12.966 cycles per job (12-byte IV: 9.169) | `make perf` |
+| Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.960 and 0.938 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
+| Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
+| Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | register to register +424.8 ps (worst: crypto core delay-FIFO read pointer into the H-power table macro); 557,099 cells; 95,635.1 um^2 (848.1 kGE standard cells, macros 21,443.9 um^2); 100,237 flops, 555 ICGs, 16,952 flops with an enable and no ICG | `make synth UNIT=top` |
+| Whole engine, body-controller | positive slack | register to register +451.3 ps; 329,574 cells; 50,696.5 um^2 (505.5 kGE standard cells); 66,132 flops, 294 ICGs | `make synth UNIT=top CONFIG=bc` |
+| Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | all positive, worst the crypto core at zonal-gateway +236.5 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
+| Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC | proved | 19 proved, 0 failed | `make formal` |
+| Random look-aside jobs against the reference model | all match | not rerun on this RTL (10,000 of 10,000 matched on an earlier RTL) | `make regress` |
+| Deliberate test bugs on copies | caught | not rerun on this RTL (6 killed, 0 survived on an earlier RTL) | `make mutants` |
+| RTL line and branch coverage, top-level tests, both configurations merged | 90 % and every cover point | not rerun on this RTL (on an earlier RTL: line 96.5 %, branch 96.8 %, 339 of 375 cover-point bins, goal missed) | `make coverage` |
 
-Not run yet: the 30-fault mutant run, layout (`make pnr`), synthesis of the whole top level on
-the current RTL, and `make synth UNIT=core` at zonal-gateway since its FIFOs moved to RAM storage
-(it stopped at the flow's memory limit before); see `doc/synthesis.rst` and
-`doc/known-issues.rst`.
+The synthesis figures were measured on the RTL before its last change (the context store's reset
+sweep ends with a key purge); `doc/synthesis.rst` says which. Not run yet: the 30-fault mutant
+run and layout (`make pnr`); see `doc/known-issues.rst`.
 
 ## Running
 
