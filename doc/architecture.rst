@@ -335,12 +335,12 @@ jice_gcm_core (``rtl/core``)::
   input  test_en_i, input key_purge_i,
   input  item_valid_i, output item_ready_o, input jice_item_t item_i, input jice_aes_op_t aes_op_i,
   input  hpow_valid_i, output hpow_ready_o, input hpow_job_i, input jice_hpow_t hpow_i,
-  input  ivh_valid_i, output ivh_ready_o, input jice_ghlend_t ivh_i,
-  output ivh_res_valid_o, output [127:0] ivh_res_o,
-  input  hk_aes_valid_i, output hk_aes_ready_o, input jice_aeslend_t hk_aes_i,
-  output hk_aes_res_valid_o, output [127:0] hk_aes_res_o,
-  input  hk_mul_valid_i, output hk_mul_ready_o, input jice_ghlend_t hk_mul_i,
-  output hk_mul_res_valid_o, output [127:0] hk_mul_res_o,
+  input  iv_hash_valid_i, output iv_hash_ready_o, input jice_ghlend_t iv_hash_i,
+  output iv_hash_res_valid_o, output [127:0] iv_hash_res_o,
+  input  hkey_aes_valid_i, output hkey_aes_ready_o, input jice_aeslend_t hkey_aes_i,
+  output hkey_aes_res_valid_o, output [127:0] hkey_aes_res_o,
+  input  hkey_mul_valid_i, output hkey_mul_ready_o, input jice_ghlend_t hkey_mul_i,
+  output hkey_mul_res_valid_o, output [127:0] hkey_mul_res_o,
   output oblk_valid_o, input oblk_ready_i, output jice_oblk_t oblk_o,
   output jres_valid_o, input jres_ready_i, output jice_jres_t jres_o,
   // inline port: items with priority at the AES input, H powers (one per frame, no later
@@ -405,8 +405,8 @@ jice_fmt (``rtl/fmt``)::
   output [Cfg.MaxJobs-1:0] ctx_busy_tags_o,
   output item_valid_o, input item_ready_i, output jice_item_t item_o, output jice_aes_op_t aes_op_o,
   output hpow_valid_o, input hpow_ready_i, output hpow_job_o, output jice_hpow_t hpow_o,
-  output ivh_valid_o, input ivh_ready_i, output jice_ghlend_t ivh_o,
-  input  ivh_res_valid_i, input [127:0] ivh_res_i,
+  output iv_hash_valid_o, input iv_hash_ready_i, output jice_ghlend_t iv_hash_o,
+  input  iv_hash_res_valid_i, input [127:0] iv_hash_res_i,
   input  jres_done_i, input [JobTagWidth-1:0] jres_job_i,   // job result left the crypto core
   output idle_o
 
@@ -429,10 +429,10 @@ jice_ctx (``rtl/ctx``)::
   input  inl_end_req_valid_i, output inl_end_req_ready_o, input jice_inl_end_req_t inl_end_req_i,
   output inl_end_rsp_valid_o, input inl_end_rsp_ready_i, output jice_inl_end_rsp_t inl_end_rsp_o,
   input  inl_res_done_i,
-  output hk_aes_valid_o, input hk_aes_ready_i, output jice_aeslend_t hk_aes_o,
-  input  hk_aes_res_valid_i, input [127:0] hk_aes_res_i,
-  output hk_mul_valid_o, input hk_mul_ready_i, output jice_ghlend_t hk_mul_o,
-  input  hk_mul_res_valid_i, input [127:0] hk_mul_res_i,
+  output hkey_aes_valid_o, input hkey_aes_ready_i, output jice_aeslend_t hkey_aes_o,
+  input  hkey_aes_res_valid_i, input [127:0] hkey_aes_res_i,
+  output hkey_mul_valid_o, input hkey_mul_ready_i, output jice_ghlend_t hkey_mul_o,
+  input  hkey_mul_res_valid_i, input [127:0] hkey_mul_res_i,
   output kl_busy_o,
   // one-cycle pulse at the end of every install and zeroize, before KLR_OK: every unit that
   // holds an idle copy of a key or H clears it (context store, "Copies of keys and H")

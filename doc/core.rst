@@ -40,7 +40,7 @@ Data flow
 ::
 
    inl_item ---+  inline first (when its credits allow)
-   hk_aes -----+--> AES input --> jice_aes (LA cycles) --+--> hk_aes_res (lent slot)
+   hkey_aes -----+--> AES input --> jice_aes (LA cycles) --+--> hkey_aes_res (lent slot)
    item -------+  look-aside last      |                  | keystream
                                        +--> delay FIFO (stream, item) --> dispatch by stream
                                                                               |
@@ -58,7 +58,7 @@ Data flow
       hpow (job tag) -> look-aside H-power table --+--> GHASH H-power port (stream 0)
         first-block tags (AES output) -------------+
       inl_hpow -> inline H-power ring -------------> GHASH H-power port (stream 1)
-      ivh, hk_mul --> jice_gcm_lend (round robin, slot register) --> lent slots of jice_ghash
+      iv_hash, hkey_mul --> jice_gcm_lend (round robin, slot register) --> lent slots of jice_ghash
       jice_ghash hash of stream s --> tag unit of the stream's output side
 
 Each admitted item enters the AES (its counter block and key; the cipher datapath is enabled for
@@ -91,12 +91,12 @@ One item per cycle enters the AES, by priority:
    block granularity: a look-aside job in flight is paused between two of its items, never
    drained first; an inline item without credits lets the others go, so a stalled inline egress
    never stops the look-aside path);
-2. the lent AES slot ``hk_aes`` (E(K, 0^128) of a key install), marked by the AES meta bit; it
-   takes no delay-FIFO entry and returns on ``hk_aes_res`` in the cycle it leaves the AES;
+2. the lent AES slot ``hkey_aes`` (E(K, 0^128) of a key install), marked by the AES meta bit; it
+   takes no delay-FIFO entry and returns on ``hkey_aes_res`` in the cycle it leaves the AES;
 3. a look-aside item with its credits and a delay-FIFO entry.
 
 ``inl_item_ready_o`` depends on registers (gate, delay FIFO, AES, credit counters) and on the
-kind and flags of ``inl_item_i`` (the credits it needs); ``item_ready_o`` and ``hk_aes_ready_o``
+kind and flags of ``inl_item_i`` (the credits it needs); ``item_ready_o`` and ``hkey_aes_ready_o``
 also on ``inl_item_valid_i``, a valid of another port, never on their own.
 
 GHASH and the lent slots
@@ -107,10 +107,10 @@ selects the tail powers. The multiplier takes an inline block first, then a lent
 look-aside block ("GHASH unit", section "Streams and slot priority"). An inline block therefore
 never waits at GHASH and the inline stream has no pending FIFO (an assertion checks that GHASH takes
 every inline block in the cycle it leaves the AES). Look-aside blocks wait in the pending FIFO. The
-lent GHASH sources ``ivh`` (formatter IV hash, lend id 0) and ``hk_mul`` (H-power raw product, lend
-id 1) share the GHASH lend port through ``jice_gcm_lend`` (``jice_rr_arb`` and a two-entry slot
+lent GHASH sources ``iv_hash`` (formatter IV hash, lend id 0) and ``hkey_mul`` (H-power raw product,
+lend id 1) share the GHASH lend port through ``jice_gcm_lend`` (``jice_rr_arb`` and a two-entry slot
 register, the common ``jice_gated_spill_reg`` with ``key_purge_i`` as its clear); the results
-return on ``ivh_res`` and ``hk_mul_res`` by id.
+return on ``iv_hash_res`` and ``hkey_mul_res`` by id.
 
 H powers by reference
 ---------------------
@@ -312,13 +312,13 @@ credits, the arbiter, the lent-slot register, the H-power tables and the output 
 ``clk_i``. ``gate_en_q`` (a register, reset 1) enables the edge at the end of the current cycle;
 ``key_purge_i`` (a register of the context store) opens the edge of its own cycle too, so the
 gated units clear their idle registers even while the core sleeps. The core is active while an
-item of either stream, ``hk_aes`` or an offered lent slot is valid, ``inl_busy_i`` is set (the
+item of either stream, ``hkey_aes`` or an offered lent slot is valid, ``inl_busy_i`` is set (the
 inline port holds a frame), an AES slot is in flight (counter of slots in minus slots out), the
 pending FIFO holds a block, or GHASH is busy (``busy_o``: a complete hash in a look-ahead, a slot
 in the multiplier, a result register set). A look-ahead that holds only an open hash keeps its
 blocks with the clock stopped. After IdleCycles = 4 quiet cycles the gate closes. Wake-up: an
 input valid makes the core active; ``gate_en_q`` rises the next cycle, and the inputs into the
-gated units (the item readies, ``hk_aes_ready_o``, the lent-slot offer) are held low while it is
+gated units (the item readies, ``hkey_aes_ready_o``, the lent-slot offer) are held low while it is
 clear, so the first item waits one cycle after an idle period of at least five cycles and never
 enters a stopped pipeline. The inline port raises ``inl_busy_i`` from a frame's first ingress
 beat, a few cycles before its J0 item, so an inline item never waits for the gate. Assertions: no
@@ -430,13 +430,13 @@ Ports
   input  item_valid_i, output item_ready_o, input jice_item_t item_i, input jice_aes_op_t aes_op_i,
   input  hpow_valid_i, output hpow_ready_o, input [JobTagWidth-1:0] hpow_job_i,
   input  jice_hpow_t hpow_i,
-  input  ivh_valid_i, output ivh_ready_o, input jice_ghlend_t ivh_i,
-  output ivh_res_valid_o, output [127:0] ivh_res_o,
+  input  iv_hash_valid_i, output iv_hash_ready_o, input jice_ghlend_t iv_hash_i,
+  output iv_hash_res_valid_o, output [127:0] iv_hash_res_o,
   // H-power unit (context store)
-  input  hk_aes_valid_i, output hk_aes_ready_o, input jice_aeslend_t hk_aes_i,
-  output hk_aes_res_valid_o, output [127:0] hk_aes_res_o,
-  input  hk_mul_valid_i, output hk_mul_ready_o, input jice_ghlend_t hk_mul_i,
-  output hk_mul_res_valid_o, output [127:0] hk_mul_res_o,
+  input  hkey_aes_valid_i, output hkey_aes_ready_o, input jice_aeslend_t hkey_aes_i,
+  output hkey_aes_res_valid_o, output [127:0] hkey_aes_res_o,
+  input  hkey_mul_valid_i, output hkey_mul_ready_o, input jice_ghlend_t hkey_mul_i,
+  output hkey_mul_res_valid_o, output [127:0] hkey_mul_res_o,
   // look-aside outputs (write DMA)
   output oblk_valid_o, input oblk_ready_i, output jice_oblk_t oblk_o,
   output jres_valid_o, input jres_ready_i, output jice_jres_t jres_o,
@@ -450,7 +450,7 @@ Ports
   output idle_o
 
 ``jice_item_t`` has no power field: the items carry ``hash_first`` and ``hash_last`` and GHASH
-selects the powers. The lent IV-hash slots (``ivh``) keep the power the formatter gives in
+selects the powers. The lent IV-hash slots (``iv_hash``) keep the power the formatter gives in
 ``lend.h``, as the IV length is known before the IV hash starts.
 
 Latencies and throughput
@@ -476,8 +476,8 @@ test ``dv/unit/core``:
   a look-aside item at the AES input: about 1,000 collisions), every inline item entered the AES
   in the cycle it was offered, and so did the first item of a frame after idle periods that had
   closed the clock gate, with ``inl_busy_i`` raised three cycles ahead.
-* IV hash (``ivh``): last block taken -> ``ivh_res`` L + 2 cycles (slot register, GHASH L + 1),
-  longer while inline blocks take the multiplier.
+* IV hash (``iv_hash``): last block taken -> ``iv_hash_res`` L + 2 cycles (slot register,
+  GHASH L + 1), longer while inline blocks take the multiplier.
 * throughput: one item per cycle for the two streams together; back-to-back jobs and frames add
   no bubble (GHASH look-ahead and ping-pong accumulator sets per stream).
 

@@ -37,10 +37,10 @@ start and their result, and validated frames between their frame start and their
   output inl_end_rsp_valid_o, input inl_end_rsp_ready_i, output jice_inl_end_rsp_t ...,
   input  inl_res_done_i,          // an inline frame result left the crypto core (its handshake)
   // crypto core: lent AES slot and lent GHASH raw multiply
-  output hk_aes_valid_o, input hk_aes_ready_i, output jice_aeslend_t hk_aes_o,
-  input  hk_aes_res_valid_i, input [127:0] hk_aes_res_i,
-  output hk_mul_valid_o, input hk_mul_ready_i, output jice_ghlend_t hk_mul_o,
-  input  hk_mul_res_valid_i, input [127:0] hk_mul_res_i,
+  output hkey_aes_valid_o, input hkey_aes_ready_i, output jice_aeslend_t hkey_aes_o,
+  input  hkey_aes_res_valid_i, input [127:0] hkey_aes_res_i,
+  output hkey_mul_valid_o, input hkey_mul_ready_i, output jice_ghlend_t hkey_mul_o,
+  input  hkey_mul_res_valid_i, input [127:0] hkey_mul_res_i,
   output kl_busy_o,               // a key-load operation or the reset sweep runs
   // key purge and ECC events
   output key_purge_o,             // one cycle at the end of every install and zeroize,
@@ -54,7 +54,7 @@ ctx_err, no_key, policy_fail, pn_exhaust}, ``jice_inl_end_req_t`` {ctx, pn, ok},
 ``jice_policy_t`` are in ``jice_pkg``.
 
 Key and H bits leave the unit only on ``ctx_rsp_o`` (formatter), ``inl_start_rsp_ctx_o``
-(inline port, frames with crypto work only) and ``hk_aes_o`` / ``hk_mul_o`` (the lent slots of
+(inline port, frames with crypto work only) and ``hkey_aes_o`` / ``hkey_mul_o`` (the lent slots of
 the crypto core); the key-load response carries operation, context and status only.
 
 Structure
@@ -423,8 +423,8 @@ Cycles from request to response
 ===============================
 
 Cycle 0 is the request transfer, the bound is the first cycle of ``kl_rsp_valid_o``. LA is the
-lent AES slot latency (transfer to ``hk_aes_res_valid_i``), LM the lent multiply latency
-(transfer to ``hk_mul_res_valid_i``), X the last lent-slot result of the install, W the write
+lent AES slot latency (transfer to ``hkey_aes_res_valid_i``), LM the lent multiply latency
+(transfer to ``hkey_mul_res_valid_i``), X the last lent-slot result of the install, W the write
 cycle (install X + 3, zeroize one 3), R the release of the last job of the context that read
 before W (zeroize all: of any context, read in or before cycle 1), D the result of the last
 frame with crypto work of the context that started before W (zeroize all: of any context,
@@ -533,8 +533,8 @@ Checks
 ======
 
 Concurrent assertions on every handshake (kl_req, kl_rsp, ctx_req, ctx_rsp, frame start and end,
-hk_aes, hk_mul), lent-slot results only while requests are out (results never outnumber requests),
-at most one key RAM user per cycle, no inline read during a write, no PN read in a cycle with a PN
+hkey_aes, hkey_mul), lent-slot results only while requests are out (results never outnumber
+requests), at most one key RAM user per cycle, no inline read during a write, no PN read in a cycle with a PN
 write, the key word of a start aligned with it, frame ends only with a queued start, the response
 registers free when loaded, no W write during a sweep, the key RAM output read after the last key
 RAM write whenever the store is idle and at every key purge (a flag set by every write, cleared by

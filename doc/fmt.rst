@@ -26,9 +26,9 @@ Structure
                   | head                                       ctx_rsp (held by the store)
               +---v------------------------- data side -------------v----------+
    rd_data -->| input FIFO (2) -> jice_fmt_blk                                 |
-              |   RD_IV blocks ----------> jice_fmt_ivh <-----------+ ivh_o --|--> core
+              |   RD_IV blocks ----------> jice_fmt_iv_hash <-----------+ iv_hash_o --|--> core
               |                  status, key, H |                             |
-              |                                 v                     ivh_res |<-- core
+              |                                 v                     iv_hash_res |<-- core
               |                  jice_fmt_prep (PrepDepth jobs, J0 entries) <-|
               |                                 |                             |
               |   AAD, TEXT, TAG -> data FIFO (16) -> jice_fmt_item ----------|--> items, hpow
@@ -47,8 +47,8 @@ jice_fmt_tags       Job tag table: lowest free tag, release on job result, conte
 jice_fmt_rdreq      Read requests of one job per record, one request per cycle.
 jice_fmt_blk        Read words (bus order) to 16-byte blocks (block order, zero past the valid
                     bytes); two words per block at DataWidth 64.
-jice_fmt_ivh        IV-hash sequencer: takes each job with its context response, decides its
-                    status, sends the IV hash of IVs other than 96 bits through ``ivh``, pushes
+jice_fmt_iv_hash        IV-hash sequencer: takes each job with its context response, decides its
+                    status, sends the IV hash of IVs other than 96 bits through ``iv_hash``, pushes
                     the prepared job.
 jice_fmt_prep       Prepared-job buffer: PrepDepth jobs with their key material, and the J0
                     results of the hashed ones in hash order.
@@ -129,17 +129,17 @@ The read words pass a two-entry input FIFO (its ready depends on its fill level 
 64: the first word of a block waits in a register, the block leaves with the second word or
 alone when the stream ends on the first). Every stream starts on a block boundary, so a block
 never mixes streams; a block's ``err`` is the OR of its words' flags. Blocks of client RD_IV go
-to ``jice_fmt_ivh``; AAD, text and tag blocks go into the data block FIFO (16 blocks) of
+to ``jice_fmt_iv_hash``; AAD, text and tag blocks go into the data block FIFO (16 blocks) of
 ``jice_fmt_item``. The read stream carries a job's IV before its data and the next job's IV
 behind it, so the data FIFO lets the IV blocks of the following jobs reach the IV-hash sequencer
 while the earlier jobs' data wait for their items (it also keeps the cycles of J0 and LEN items
 from stopping the read stream, which is shared in order with the scheduler's descriptors).
 
-``jice_fmt_ivh`` takes the jobs from the job FIFO head in order, each with its context response
+``jice_fmt_iv_hash`` takes the jobs from the job FIFO head in order, each with its context response
 (a job with a scheduler status needs none), when the prepared-job buffer has room. It decides the
 job's status (below), and
 
-* for a job that may use its context and has IV_LEN != 12, sends the IV hash blocks on ``ivh_o``
+* for a job that may use its context and has IV_LEN != 12, sends the IV hash blocks on ``iv_hash_o``
   (``raw`` = 0): the IV, zero padded (from the descriptor for up to 16 bytes, else from the RD_IV
   stream), then 0^64 || [len(IV)]_64; block i of n has ``h`` = H^min(q, n - i), ``first`` on the
   first and ``last`` on the length block. The H powers come from the context response, which the
@@ -153,7 +153,7 @@ job's status (below), and
 
 So the sequencer works up to PrepDepth jobs ahead of the item generator and several IV hashes
 are in the GHASH pipeline at once: a 13-byte IV job needs 3 cycles in the sequencer (decide,
-IV block, length block), a 64-byte one 6, a 96-bit one 1. The IV hash results (``ivh_res``,
+IV block, length block), a 64-byte one 6, a 96-bit one 1. The IV hash results (``iv_hash_res``,
 valid only) return in slot order, which is the order of the hashed jobs, into the J0 entries of
 ``jice_fmt_prep``; every hashed job holds a prepared-job entry from before its first block, so
 the results never find the J0 entries full (assertion).
@@ -192,7 +192,7 @@ hierarchical name under ``u_fmt`` in ``jice_top``, and when it lets go:
 =================================  ===========================================================
 Register                           Holds; cleared
 =================================  ===========================================================
-``u_ivh.ivh_h_q``                  H power of the lent IV-hash slot; zeroed when the core
+``u_iv_hash.iv_hash_h_q``                  H power of the lent IV-hash slot; zeroed when the core
                                    takes the slot, and on ``key_purge_i`` while no slot waits
 ``u_prep.g_entry[i].key_q``        key size, key and H powers of prepared job i; zeroed when
                                    the job leaves with its first item, and on ``key_purge_i``
@@ -213,7 +213,7 @@ Register                           Holds; cleared
 at that moment belong to jobs of other contexts or to jobs that read the context after the write
 (the store's drain has waited for the others) and are left alone. Not key material: the job
 FIFO (IVs, lengths), the data block FIFO and the item register (AAD, text, expected tags), the
-lent slot's block register ``u_ivh.ivh_x_q`` (IV and length blocks). The context store's
+lent slot's block register ``u_iv_hash.iv_hash_x_q`` (IV and length blocks). The context store's
 response register (key and H of the job at the job FIFO head) is the store's and is zeroed when
 the formatter takes it. Nothing holding key material is in a RAM. The formatter keeps no key or
 H for reuse between jobs: every job carries the copy its own context read returned, so the purge
@@ -261,7 +261,7 @@ job's normal sequence with status ST_NO_KEY on every item (ST_POLICY when the co
 but its policy forbids the job, ST_CTX_ERR when the context word had an uncorrectable error),
 with a zero key and zero powers; the crypto core writes zero output blocks for items with an
 error status and the tag unit reports the status.
-``jice_fmt_ivh`` drops the IV stream of such a job (J0 is not needed).
+``jice_fmt_iv_hash`` drops the IV stream of such a job (J0 is not needed).
 
 Item sequences
 ==============
@@ -287,7 +287,7 @@ Lane 0 takes blocks 0 and 4 (A0 H^4, then times H^2), lane 1 blocks 1 and 5, lan
 blocks 2 and 3: the XOR of the lanes is A0 H^6 + P0' H^5 + ... + L H, the GHASH of SP 800-38D.
 
 Decryption, 20-byte IV (pointer), no AAD, 20-byte text, 12-byte tag. Reads: RD_IV (20 bytes),
-RD_TEXT, RD_TAG (12 bytes). IV hash on ``ivh``: IV bytes 0..15 with h = H^3 (first), IV bytes
+RD_TEXT, RD_TAG (12 bytes). IV hash on ``iv_hash``: IV bytes 0..15 with h = H^3 (first), IV bytes
 16..19 || 0^96 with h = H^2, 0^64 || [160]_64 with h = H (last). Items:
 
 ===  =====  ======================  ====================  ======  ===  ====================
@@ -386,8 +386,8 @@ Interface timing contracts
   ``ctx_busy_query_i`` (registered compare). A job counts from its context read, not from its
   response, so a response that waits in the store's register is covered.
 * ``hpow``: one set per normal job, in job order, no later than the first hash item.
-* ``ivh``: the blocks of each IV hash in order, ``first`` to ``last``, hashes back to back
-  (a hash may start in the cycle after the previous one's last block); ``ivh_res_valid_i``
+* ``iv_hash``: the blocks of each IV hash in order, ``first`` to ``last``, hashes back to back
+  (a hash may start in the cycle after the previous one's last block); ``iv_hash_res_valid_i``
   returns one result per hash in the order the hashes were sent, at most PrepDepth outstanding.
   GHASH keeps the IV lanes apart per hash (its single IV accumulator set is written by the next
   hash only after the previous one is combined: GHASH unit specification, section "Accumulator

@@ -145,10 +145,8 @@ Weaknesses found by review and by the unit checks
   core's item path more often than needed (each is consumed in flight; none survives a purge).
 * The INL_ERR frame counter is counted in ``jice_top`` from the egress status, while the inline
   port's own malformed-frame counter output is left unused.
-* Names: the lent-slot and IV-hash interfaces keep the abbreviations ``hk_aes_*``, ``hk_mul_*``
-  and ``ivh_*`` across the context store, formatter, crypto core and top level (new code uses
-  ``iv_hash`` and ``enc_j0``), and a few formatter record widths (IV length, tag length, segment
-  counts) are written as literal bit ranges instead of named widths.
+* Names: a few formatter record widths (IV length, tag length, segment counts) are written as
+  literal bit ranges instead of named widths.
 * The ICG checks of the read DMA, write DMA and inline unit testbenches in their ASAP7 builds
   only require at least one ICG cell model below the unit (the AES and GHASH testbenches check
   the specification's exact count), so a clock gate missing from one of their banks would go

@@ -404,7 +404,7 @@ of the following, in seven groups:
   powers of ``jice_ctx_hpow``), ``jice_ctx_ram`` ``rsp_q`` (formatter response), ``jice_ctx_pn``
   ``start_ctx_q`` (inline start response record);
 * formatter: ``jice_fmt_prep`` ``g_entry[i].key_q``, ``jice_fmt_item`` ``key_q`` and
-  ``hpow_q``, ``jice_fmt_ivh`` ``ivh_h_q``;
+  ``hpow_q``, ``jice_fmt_iv_hash`` ``iv_hash_h_q``;
 * AES key windows: ``jice_aes_round`` ``s1_key_win_q`` .. ``s4_key_win_q``, ``s1_key_sbox_q``,
   ``s2_key_sbox_q`` (every round unit, unrolled and iterative); the lent slots of
   ``jice_gcm_lend`` are a ``jice_gated_spill_reg`` (common cells);

@@ -3,11 +3,11 @@
 // Priority: an inline item, in the cycle it is valid, when the gate is open and its stream holds a
 // credit for every entry it will write (strict priority at block granularity: a look-aside job
 // is paused between two items, never drained first; an inline item without credits lets the
-// others go); then the lent AES slot hk_aes (marked by the AES meta bit, no delay-FIFO entry);
+// others go); then the lent AES slot hkey_aes (marked by the AES meta bit, no delay-FIFO entry);
 // then a look-aside item with its credits. An admitted item also enters the delay FIFO with its
 // stream; the FIFO holds one entry more than the AES holds blocks, so it never refuses one.
 // inl_item_ready_o depends on registers (gate, AES, credits) and on the inline item's kind and
-// flags; item_ready_o and hk_aes_ready_o also on inl_item_valid_i, never on their own valid.
+// flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i, never on their own valid.
 // Latency: none (combinational selection into the AES input; clk_i only for the assertions).
 // Handshakes: valid/ready on the three sources.
 `include "jice_assert.svh"
@@ -39,9 +39,9 @@ module jice_gcm_admit
   input  logic          inl_cred_ok_i,
   output logic          inl_take_o,
   // lent AES slot of the H-power unit
-  input  logic          hk_aes_valid_i,
-  output logic          hk_aes_ready_o,
-  input  jice_aeslend_t hk_aes_i,
+  input  logic          hkey_aes_valid_i,
+  output logic          hkey_aes_ready_o,
+  input  jice_aeslend_t hkey_aes_i,
   // AES input
   output logic          aes_valid_o,
   input  logic          aes_ready_i,
@@ -65,13 +65,13 @@ module jice_gcm_admit
   // in_ready of the AES comes from registers: the AES sees a valid only when it can take it
   assign inl_ok           = gate_en_i && inl_cred_ok_i;
   assign inl_go           = inl_ok && inl_item_valid_i;
-  assign hk_sel           = gate_en_i && hk_aes_valid_i && !inl_go;
-  assign la_ok            = gate_en_i && la_cred_ok_i && !hk_aes_valid_i && !inl_go;
+  assign hk_sel           = gate_en_i && hkey_aes_valid_i && !inl_go;
+  assign la_ok            = gate_en_i && la_cred_ok_i && !hkey_aes_valid_i && !inl_go;
   assign inl_item_ready_o = inl_ok && aes_ready_i;
-  assign hk_aes_ready_o   = hk_sel && aes_ready_i;
+  assign hkey_aes_ready_o   = hk_sel && aes_ready_i;
   assign item_ready_o     = la_ok && aes_ready_i;
   assign inl_take         = inl_item_valid_i && inl_item_ready_o;
-  assign hk_take          = hk_aes_valid_i && hk_aes_ready_o;
+  assign hk_take          = hkey_aes_valid_i && hkey_aes_ready_o;
   assign la_take          = item_valid_i && item_ready_o;
   assign inl_take_o       = inl_take;
   assign la_take_o        = la_take;
@@ -83,9 +83,9 @@ module jice_gcm_admit
       aes_op_o     = inl_aes_op_i;
       aes_active_o = (inl_item_i.kind == ITEM_J0) || (inl_item_i.kind == ITEM_TEXT);
     end else if (hk_sel) begin
-      aes_op_o.ctr      = hk_aes_i.blk;
-      aes_op_o.key      = hk_aes_i.key;
-      aes_op_o.key_size = hk_aes_i.key_size;
+      aes_op_o.ctr      = hkey_aes_i.blk;
+      aes_op_o.key      = hkey_aes_i.key;
+      aes_op_o.key_size = hkey_aes_i.key_size;
       aes_active_o      = 1'b1;
     end else begin
       aes_op_o     = aes_op_i;
@@ -103,8 +103,8 @@ module jice_gcm_admit
   `JICE_ASSERT(InlItemStable_A,
                inl_item_valid_i && !inl_item_ready_o |=> inl_item_valid_i && $stable(inl_item_i)
                && $stable(inl_aes_op_i))
-  `JICE_ASSERT(HkAesStable_A, hk_aes_valid_i && !hk_aes_ready_o |=> hk_aes_valid_i && $stable
-                              (hk_aes_i))
+  `JICE_ASSERT(HkAesStable_A, hkey_aes_valid_i && !hkey_aes_ready_o |=> hkey_aes_valid_i && $stable
+                              (hkey_aes_i))
   // Inline contract: every frame has J0, a hash and a 16-byte tag (no END item)
   `JICE_ASSERT(InlKind_A,
                inl_item_valid_i |-> (inl_item_i.kind != ITEM_END) && (inl_item_i.tag_len == 5'd16))
@@ -120,13 +120,13 @@ module jice_gcm_admit
   assign inl_routed  = aes_valid_o && !aes_lent_o && (aes_op_o == inl_aes_op_i) && dly_push_o &&
                        (dly_stream_o == 1'(StreamInline)) && (dly_item_o == inl_item_i);
   assign lent_routed = aes_valid_o && aes_lent_o && aes_active_o && !dly_push_o &&
-                       (aes_op_o.ctr == hk_aes_i.blk) && (aes_op_o.key == hk_aes_i.key) &&
-                       (aes_op_o.key_size == hk_aes_i.key_size);
+                       (aes_op_o.ctr == hkey_aes_i.blk) && (aes_op_o.key == hkey_aes_i.key) &&
+                       (aes_op_o.key_size == hkey_aes_i.key_size);
   assign la_routed   = aes_valid_o && !aes_lent_o && (aes_op_o == aes_op_i) && dly_push_o &&
                        (dly_stream_o == 1'(StreamLookaside)) && (dly_item_o == item_i);
 
   `JICE_ASSERT(InlRoute_A, inl_take_o |-> inl_routed)
-  `JICE_ASSERT(LentRoute_A, hk_aes_valid_i && hk_aes_ready_o |-> lent_routed)
+  `JICE_ASSERT(LentRoute_A, hkey_aes_valid_i && hkey_aes_ready_o |-> lent_routed)
   `JICE_ASSERT(LaRoute_A, la_take_o |-> la_routed)
 `endif
 

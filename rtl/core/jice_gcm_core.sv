@@ -2,7 +2,7 @@
 // look-aside and inline item streams of Jerez-ICE.
 //
 // AES input (jice_gcm_admit), one item per cycle by priority: an inline item (if its credits
-// allow), the lent hk_aes slot, a look-aside item. Each item enters the AES (counter block and
+// allow), the lent hkey_aes slot, a look-aside item. Each item enters the AES (counter block and
 // key; cipher enabled for J0 and TEXT only) and the delay FIFO with its stream; each AES output
 // pops one delay entry. TEXT: out = data XOR keystream, bytes past nbytes zeroed (all zero for an
 // error status), to the stream's output FIFO (bus order) and, as ciphertext, to GHASH; AAD and
@@ -45,23 +45,23 @@ module jice_gcm_core
   input  logic [JobTagWidth-1:0] hpow_job_i,  // job tag of the set
   input  jice_hpow_t    hpow_i,
   // formatter IV hash (lent GHASH slots) and its result
-  input  logic          ivh_valid_i,
-  output logic          ivh_ready_o,
-  input  jice_ghlend_t  ivh_i,
-  output logic          ivh_res_valid_o,
-  output logic [127:0]  ivh_res_o,
+  input  logic          iv_hash_valid_i,
+  output logic          iv_hash_ready_o,
+  input  jice_ghlend_t  iv_hash_i,
+  output logic          iv_hash_res_valid_o,
+  output logic [127:0]  iv_hash_res_o,
   // H-power unit: lent AES slot and result
-  input  logic          hk_aes_valid_i,
-  output logic          hk_aes_ready_o,
-  input  jice_aeslend_t hk_aes_i,
-  output logic          hk_aes_res_valid_o,
-  output logic [127:0]  hk_aes_res_o,
+  input  logic          hkey_aes_valid_i,
+  output logic          hkey_aes_ready_o,
+  input  jice_aeslend_t hkey_aes_i,
+  output logic          hkey_aes_res_valid_o,
+  output logic [127:0]  hkey_aes_res_o,
   // H-power unit: lent GHASH raw product and result
-  input  logic          hk_mul_valid_i,
-  output logic          hk_mul_ready_o,
-  input  jice_ghlend_t  hk_mul_i,
-  output logic          hk_mul_res_valid_o,
-  output logic [127:0]  hk_mul_res_o,
+  input  logic          hkey_mul_valid_i,
+  output logic          hkey_mul_ready_o,
+  input  jice_ghlend_t  hkey_mul_i,
+  output logic          hkey_mul_res_valid_o,
+  output logic [127:0]  hkey_mul_res_o,
   // look-aside output blocks to the write DMA
   output logic          oblk_valid_o,
   input  logic          oblk_ready_i,
@@ -204,9 +204,9 @@ module jice_gcm_core
     .inl_aes_op_i    (inl_aes_op_i),
     .inl_cred_ok_i   (inl_cred_ok),
     .inl_take_o      (inl_take),
-    .hk_aes_valid_i  (hk_aes_valid_i),
-    .hk_aes_ready_o  (hk_aes_ready_o),
-    .hk_aes_i        (hk_aes_i),
+    .hkey_aes_valid_i  (hkey_aes_valid_i),
+    .hkey_aes_ready_o  (hkey_aes_ready_o),
+    .hkey_aes_i        (hkey_aes_i),
     .aes_valid_o     (aes_in_valid),
     .aes_ready_i     (aes_in_ready),
     .aes_active_o    (aes_in_active),
@@ -235,8 +235,8 @@ module jice_gcm_core
     .out_meta_o (aes_out_lent)
   );
 
-  assign hk_aes_res_valid_o = aes_out_valid && aes_out_lent;
-  assign hk_aes_res_o       = aes_out_block;
+  assign hkey_aes_res_valid_o = aes_out_valid && aes_out_lent;
+  assign hkey_aes_res_o       = aes_out_block;
 
   // Delay FIFO: the item and its stream beside the AES, popped by the item's AES output
   logic       dly_in_ready;
@@ -443,12 +443,12 @@ module jice_gcm_core
     .key_purge_i   (key_purge_i),
     .gate_en_i     (gate_en_q),
     .pend_count_i  (pend_count),
-    .ivh_valid_i   (ivh_valid_i),
-    .ivh_ready_o   (ivh_ready_o),
-    .ivh_i         (ivh_i),
-    .hk_mul_valid_i(hk_mul_valid_i),
-    .hk_mul_ready_o(hk_mul_ready_o),
-    .hk_mul_i      (hk_mul_i),
+    .iv_hash_valid_i   (iv_hash_valid_i),
+    .iv_hash_ready_o   (iv_hash_ready_o),
+    .iv_hash_i         (iv_hash_i),
+    .hkey_mul_valid_i(hkey_mul_valid_i),
+    .hkey_mul_ready_o(hkey_mul_ready_o),
+    .hkey_mul_i      (hkey_mul_i),
     .gh_valid_o    (lend_valid),
     .gh_ready_i    (gh_lend_ready),
     .gh_lend_o     (lend),
@@ -486,10 +486,10 @@ module jice_gcm_core
     .busy_o          (gh_busy)
   );
 
-  assign ivh_res_valid_o    = gh_res_valid && (gh_res_id == LendIdIvh);
-  assign ivh_res_o          = gh_res;
-  assign hk_mul_res_valid_o = gh_res_valid && (gh_res_id == LendIdMul);
-  assign hk_mul_res_o       = gh_res;
+  assign iv_hash_res_valid_o    = gh_res_valid && (gh_res_id == LendIdIvh);
+  assign iv_hash_res_o          = gh_res;
+  assign hkey_mul_res_valid_o = gh_res_valid && (gh_res_id == LendIdMul);
+  assign hkey_mul_res_o       = gh_res;
 
   // -----------------------------------------------------------------------------------------------
   // Activity, clock gate enable and idle
@@ -511,7 +511,7 @@ module jice_gcm_core
   // GHASH is busy until its last result register has cleared, and while a look-ahead holds a
   // complete hash; a look-ahead holding only an open hash keeps its blocks with the clock off.
   // A lent request counts from its arrival: the slot register is offered only with the gate open.
-  assign active = item_valid_i || inl_item_valid_i || inl_busy_i || hk_aes_valid_i || lend_busy ||
+  assign active = item_valid_i || inl_item_valid_i || inl_busy_i || hkey_aes_valid_i || lend_busy ||
                   (aes_cnt_q != '0) || pend_out_valid || gh_busy;
 
   always_comb begin : p_gate

@@ -25,13 +25,13 @@ module jice_gcm_lend
   input  logic                    gate_en_i,     // the GHASH clock runs in this cycle
   input  logic [PendCntWidth-1:0] pend_count_i,  // blocks in the GHASH pending FIFO
   // formatter IV hash blocks
-  input  logic                    ivh_valid_i,
-  output logic                    ivh_ready_o,
-  input  jice_ghlend_t            ivh_i,
+  input  logic                    iv_hash_valid_i,
+  output logic                    iv_hash_ready_o,
+  input  jice_ghlend_t            iv_hash_i,
   // H-power unit raw products
-  input  logic                    hk_mul_valid_i,
-  output logic                    hk_mul_ready_o,
-  input  jice_ghlend_t            hk_mul_i,
+  input  logic                    hkey_mul_valid_i,
+  output logic                    hkey_mul_ready_o,
+  input  jice_ghlend_t            hkey_mul_i,
   // lent slot towards GHASH
   output logic                    gh_valid_o,
   input  logic                    gh_ready_i,
@@ -53,11 +53,11 @@ module jice_gcm_lend
   logic           arb_idx;
   jice_gcm_lend_t in_entry;
 
-  assign arb_valid      = {hk_mul_valid_i, ivh_valid_i};
-  assign arb_data[0]    = ivh_i;
-  assign arb_data[1]    = hk_mul_i;
-  assign ivh_ready_o    = arb_ready[0];
-  assign hk_mul_ready_o = arb_ready[1];
+  assign arb_valid      = {hkey_mul_valid_i, iv_hash_valid_i};
+  assign arb_data[0]    = iv_hash_i;
+  assign arb_data[1]    = hkey_mul_i;
+  assign iv_hash_ready_o    = arb_ready[0];
+  assign hkey_mul_ready_o = arb_ready[1];
 
   jice_rr_arb #(
     .N   (2),
@@ -115,7 +115,7 @@ module jice_gcm_lend
   assign gh_valid_o = out_valid && lend_ok;
   assign gh_lend_o  = out_entry.lend;
   assign gh_id_o    = out_entry.id;
-  assign busy_o     = ivh_valid_i || hk_mul_valid_i || arb_out_valid || out_valid;
+  assign busy_o     = iv_hash_valid_i || hkey_mul_valid_i || arb_out_valid || out_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,8 +127,9 @@ module jice_gcm_lend
 
   `JICE_ASSERT(OfferStable_A, gh_valid_o && !gh_ready_i |=> gh_valid_o && $stable
                               ({gh_lend_o, gh_id_o}))
-  `JICE_ASSERT(IvhStable_A, ivh_valid_i && !ivh_ready_o |=> ivh_valid_i && $stable(ivh_i))
-  `JICE_ASSERT(HkMulStable_A, hk_mul_valid_i && !hk_mul_ready_o |=> hk_mul_valid_i && $stable
-                              (hk_mul_i))
+  `JICE_ASSERT(IvhStable_A, iv_hash_valid_i && !iv_hash_ready_o |=> iv_hash_valid_i && $stable
+                            (iv_hash_i))
+  `JICE_ASSERT(HkMulStable_A, hkey_mul_valid_i && !hkey_mul_ready_o |=> hkey_mul_valid_i && $stable
+                              (hkey_mul_i))
 
 endmodule : jice_gcm_lend

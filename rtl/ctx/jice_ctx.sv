@@ -17,7 +17,7 @@
 // "Cycles from request to response"). Reset sweep: NumContexts + 4 cycles, ending like a
 // zeroize (purge read, key_purge_o) without a response. Context reads, frame starts and frame
 // ends: response 2 cycles after the request.
-// Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hk_aes, hk_mul.
+// Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hkey_aes, hkey_mul.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_ctx
@@ -72,17 +72,17 @@ module jice_ctx
   output jice_inl_end_rsp_t      inl_end_rsp_o,
   input  logic                   inl_res_done_i,
   // lent AES slot
-  output logic                   hk_aes_valid_o,
-  input  logic                   hk_aes_ready_i,
-  output jice_aeslend_t          hk_aes_o,
-  input  logic                   hk_aes_res_valid_i,
-  input  logic [127:0]           hk_aes_res_i,
+  output logic                   hkey_aes_valid_o,
+  input  logic                   hkey_aes_ready_i,
+  output jice_aeslend_t          hkey_aes_o,
+  input  logic                   hkey_aes_res_valid_i,
+  input  logic [127:0]           hkey_aes_res_i,
   // lent GHASH raw multiply
-  output logic                   hk_mul_valid_o,
-  input  logic                   hk_mul_ready_i,
-  output jice_ghlend_t           hk_mul_o,
-  input  logic                   hk_mul_res_valid_i,
-  input  logic [127:0]           hk_mul_res_i,
+  output logic                   hkey_mul_valid_o,
+  input  logic                   hkey_mul_ready_i,
+  output jice_ghlend_t           hkey_mul_o,
+  input  logic                   hkey_mul_res_valid_i,
+  input  logic [127:0]           hkey_mul_res_i,
   // a key-load operation or the reset sweep is running
   output logic                   kl_busy_o,
   // one-cycle pulse at the end of every install and zeroize, before its response, and at the
@@ -629,16 +629,16 @@ module jice_ctx
     .clear_i           (hp_clear),
     .done_o            (hp_done),
     .hpow_o            (hp_pow),
-    .hk_aes_valid_o    (hk_aes_valid_o),
-    .hk_aes_ready_i    (hk_aes_ready_i),
-    .hk_aes_o          (hk_aes_o),
-    .hk_aes_res_valid_i(hk_aes_res_valid_i),
-    .hk_aes_res_i      (hk_aes_res_i),
-    .hk_mul_valid_o    (hk_mul_valid_o),
-    .hk_mul_ready_i    (hk_mul_ready_i),
-    .hk_mul_o          (hk_mul_o),
-    .hk_mul_res_valid_i(hk_mul_res_valid_i),
-    .hk_mul_res_i      (hk_mul_res_i)
+    .hkey_aes_valid_o    (hkey_aes_valid_o),
+    .hkey_aes_ready_i    (hkey_aes_ready_i),
+    .hkey_aes_o          (hkey_aes_o),
+    .hkey_aes_res_valid_i(hkey_aes_res_valid_i),
+    .hkey_aes_res_i      (hkey_aes_res_i),
+    .hkey_mul_valid_o    (hkey_mul_valid_o),
+    .hkey_mul_ready_i    (hkey_mul_ready_i),
+    .hkey_mul_o          (hkey_mul_o),
+    .hkey_mul_res_valid_i(hkey_mul_res_valid_i),
+    .hkey_mul_res_i      (hkey_mul_res_i)
   );
 
   // ---------------------------------------------------------------------------------------------

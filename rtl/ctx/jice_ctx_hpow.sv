@@ -10,7 +10,7 @@
 // again). Each power register is a clock-gated bank loaded only when it takes a value.
 // Latency: LA + ceil(log2 q) LM + q + 1 cycles from start_i to done_o with ready slots (LA, LM:
 // lent AES and multiply latency, transfer to result).
-// Handshakes: hk_aes and hk_mul valid/ready from registers with stable payload; the results
+// Handshakes: hkey_aes and hkey_mul valid/ready from registers with stable payload; the results
 // have no ready, return in request order and are expected only while requests are out.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -32,17 +32,17 @@ module jice_ctx_hpow
   output logic                 done_o,
   output jice_hpow_t           hpow_o,
   // lent AES slot
-  output logic                 hk_aes_valid_o,
-  input  logic                 hk_aes_ready_i,
-  output jice_aeslend_t        hk_aes_o,
-  input  logic                 hk_aes_res_valid_i,
-  input  logic [BlockBits-1:0] hk_aes_res_i,
+  output logic                 hkey_aes_valid_o,
+  input  logic                 hkey_aes_ready_i,
+  output jice_aeslend_t        hkey_aes_o,
+  input  logic                 hkey_aes_res_valid_i,
+  input  logic [BlockBits-1:0] hkey_aes_res_i,
   // lent GHASH raw multiply
-  output logic                 hk_mul_valid_o,
-  input  logic                 hk_mul_ready_i,
-  output jice_ghlend_t         hk_mul_o,
-  input  logic                 hk_mul_res_valid_i,
-  input  logic [BlockBits-1:0] hk_mul_res_i
+  output logic                 hkey_mul_valid_o,
+  input  logic                 hkey_mul_ready_i,
+  output jice_ghlend_t         hkey_mul_o,
+  input  logic                 hkey_mul_res_valid_i,
+  input  logic [BlockBits-1:0] hkey_mul_res_i
 );
 
   localparam int unsigned GhashLanes = Cfg.GhashLanes;
@@ -84,8 +84,8 @@ module jice_ctx_hpow
   assign round_len  = (base_q <= CntWidth'(GhashLanes) - base_q) ? base_q :
                       CntWidth'(GhashLanes) - base_q;
   assign next_base  = base_q + base_q;
-  assign round_last = hk_mul_res_valid_i && (recv_q + 1'b1 == round_len);
-  assign mul_take   = hk_mul_valid_o && hk_mul_ready_i;
+  assign round_last = hkey_mul_res_valid_i && (recv_q + 1'b1 == round_len);
+  assign mul_take   = hkey_mul_valid_o && hkey_mul_ready_i;
   assign res_idx    = PowIdxWidth'(base_q + recv_q);
   assign x_idx      = PowIdxWidth'(base_q - 1'b1);
   assign h_idx      = PowIdxWidth'(issued_q);
@@ -99,12 +99,12 @@ module jice_ctx_hpow
         end
       end
       HP_AES_REQ: begin
-        if (hk_aes_ready_i) begin
+        if (hkey_aes_ready_i) begin
           state_d = HP_AES_WAIT;
         end
       end
       HP_AES_WAIT: begin
-        if (hk_aes_res_valid_i) begin
+        if (hkey_aes_res_valid_i) begin
           state_d = (GhashLanes == 1) ? HP_DONE : HP_MUL;
         end
       end
@@ -126,7 +126,7 @@ module jice_ctx_hpow
   always_comb begin
     base_d   = base_q;
     issued_d = issued_q + CntWidth'(mul_take);
-    recv_d   = recv_q + CntWidth'(hk_mul_res_valid_i);
+    recv_d   = recv_q + CntWidth'(hkey_mul_res_valid_i);
     if (state_q != HP_MUL) begin
       base_d   = CntWidth'(1);
       issued_d = '0;
@@ -141,14 +141,14 @@ module jice_ctx_hpow
   // Power registers: H from the AES slot, products from the multiplier, zero on clear
   always_comb begin
     hpow_load = '0;
-    hpow_in   = hk_mul_res_i;
+    hpow_in   = hkey_mul_res_i;
     if (clear_i) begin
       hpow_load = '1;
       hpow_in   = '0;
-    end else if ((state_q == HP_AES_WAIT) && hk_aes_res_valid_i) begin
+    end else if ((state_q == HP_AES_WAIT) && hkey_aes_res_valid_i) begin
       hpow_load[0] = 1'b1;
-      hpow_in      = hk_aes_res_i;
-    end else if ((state_q == HP_MUL) && hk_mul_res_valid_i) begin
+      hpow_in      = hkey_aes_res_i;
+    end else if ((state_q == HP_MUL) && hkey_mul_res_valid_i) begin
       hpow_load[res_idx] = 1'b1;
     end
   end
@@ -187,17 +187,17 @@ module jice_ctx_hpow
 
   // Requests: E(K, 0^128); H^b * H^(issued + 1). The operands come from earlier rounds and stay
   // stable while a request waits.
-  assign hk_aes_valid_o    = (state_q == HP_AES_REQ);
-  assign hk_aes_o.blk      = '0;
-  assign hk_aes_o.key      = key_i;
-  assign hk_aes_o.key_size = key_size_i;
+  assign hkey_aes_valid_o    = (state_q == HP_AES_REQ);
+  assign hkey_aes_o.blk      = '0;
+  assign hkey_aes_o.key      = key_i;
+  assign hkey_aes_o.key_size = key_size_i;
 
-  assign hk_mul_valid_o = (state_q == HP_MUL) && (issued_q < round_len);
-  assign hk_mul_o.x     = hpow_q[x_idx];
-  assign hk_mul_o.h     = hpow_q[h_idx];
-  assign hk_mul_o.raw   = 1'b1;
-  assign hk_mul_o.first = 1'b0;
-  assign hk_mul_o.last  = 1'b0;
+  assign hkey_mul_valid_o = (state_q == HP_MUL) && (issued_q < round_len);
+  assign hkey_mul_o.x     = hpow_q[x_idx];
+  assign hkey_mul_o.h     = hpow_q[h_idx];
+  assign hkey_mul_o.raw   = 1'b1;
+  assign hkey_mul_o.first = 1'b0;
+  assign hkey_mul_o.last  = 1'b0;
 
   assign done_o = (state_q == HP_DONE);
   assign hpow_o = hpow_q;
@@ -207,19 +207,20 @@ module jice_ctx_hpow
   logic running;
   logic base_ok;
 
-  assign aes_wait = hk_aes_valid_o && !hk_aes_ready_i;
-  assign mul_wait = hk_mul_valid_o && !hk_mul_ready_i;
+  assign aes_wait = hkey_aes_valid_o && !hkey_aes_ready_i;
+  assign mul_wait = hkey_mul_valid_o && !hkey_mul_ready_i;
   assign running  = (state_q != HP_IDLE) && (state_q != HP_DONE);
   assign base_ok  = (base_q != '0) && (base_q < CntWidth'(GhashLanes)) &&
                     ((base_q & (base_q - 1'b1)) == '0);
 
   `JICE_ASSERT(StartIdle_A, start_i |-> state_q == HP_IDLE)
   `JICE_ASSERT(ClearDone_A, clear_i |-> (state_q == HP_DONE) || (state_q == HP_IDLE))
-  `JICE_ASSERT(AesResExpected_A, hk_aes_res_valid_i |-> state_q == HP_AES_WAIT)
+  `JICE_ASSERT(AesResExpected_A, hkey_aes_res_valid_i |-> state_q == HP_AES_WAIT)
   // A product returns only after its request: results never outnumber requests
-  `JICE_ASSERT(MulResExpected_A, hk_mul_res_valid_i |-> (state_q == HP_MUL) && (recv_q < issued_q))
-  `JICE_ASSERT(AesStable_A, aes_wait |=> hk_aes_valid_o && $stable(hk_aes_o))
-  `JICE_ASSERT(MulStable_A, mul_wait |=> hk_mul_valid_o && $stable(hk_mul_o))
+  `JICE_ASSERT(MulResExpected_A,
+               hkey_mul_res_valid_i |-> (state_q == HP_MUL) && (recv_q < issued_q))
+  `JICE_ASSERT(AesStable_A, aes_wait |=> hkey_aes_valid_o && $stable(hkey_aes_o))
+  `JICE_ASSERT(MulStable_A, mul_wait |=> hkey_mul_valid_o && $stable(hkey_mul_o))
   `JICE_ASSERT(KeyStable_A, running |=> $stable(key_i) && $stable(key_size_i))
   `JICE_ASSERT(BaseRange_A, (state_q == HP_MUL) |-> base_ok)
   `JICE_ASSERT(IssueRange_A,

@@ -5,7 +5,7 @@
 // (request FIFO) and the context number (context request FIFO). jice_fmt_rdreq issues the job's
 // IV, AAD, text and tag reads; the context store answers the context requests in order.
 // Data side: jice_fmt_blk assembles the read stream into blocks; RD_IV blocks go to the IV-hash
-// sequencer (jice_fmt_ivh), the others to the data block FIFO of the item generator. The IV-hash
+// sequencer (jice_fmt_iv_hash), the others to the data block FIFO of the item generator. The IV-hash
 // sequencer takes each job with its context response, decides its status (usage policy, context
 // error, key), sends its IV hash into lent GHASH slots and pushes it to the prepared-job buffer
 // (jice_fmt_prep) up to PrepDepth jobs ahead of the item generator (jice_fmt_item), so several IV
@@ -89,11 +89,11 @@ module jice_fmt
   input  logic                   hpow_ready_i,
   output logic [JobTagWidth-1:0] hpow_job_o,   // job tag of the set (the core's table index)
   output jice_hpow_t             hpow_o,
-  output logic                   ivh_valid_o,
-  input  logic                   ivh_ready_i,
-  output jice_ghlend_t           ivh_o,
-  input  logic                   ivh_res_valid_i,
-  input  logic [127:0]           ivh_res_i,
+  output logic                   iv_hash_valid_o,
+  input  logic                   iv_hash_ready_i,
+  output jice_ghlend_t           iv_hash_o,
+  input  logic                   iv_hash_res_valid_i,
+  input  logic [127:0]           iv_hash_res_i,
   // job result left the crypto core: free its tag
   input  logic                   jres_done_i,
   input  logic [JobTagWidth-1:0] jres_job_i,
@@ -397,9 +397,9 @@ module jice_fmt
   logic      j0_valid;
   logic [127:0] j0;
 
-  jice_fmt_ivh #(
+  jice_fmt_iv_hash #(
     .Cfg(Cfg)
-  ) u_ivh (
+  ) u_iv_hash (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .test_en_i      (test_en_i),
@@ -414,9 +414,9 @@ module jice_fmt
     .blk_valid_i    (blk_valid && blk_is_iv),
     .blk_ready_o    (iv_blk_ready),
     .blk_i          (blk),
-    .ivh_valid_o    (ivh_valid_o),
-    .ivh_ready_i    (ivh_ready_i),
-    .ivh_o          (ivh_o),
+    .iv_hash_valid_o    (iv_hash_valid_o),
+    .iv_hash_ready_i    (iv_hash_ready_i),
+    .iv_hash_o          (iv_hash_o),
     .prep_room_i    (prep_room),
     .prep_push_o    (prep_push),
     .prep_o         (prep_in),
@@ -435,8 +435,8 @@ module jice_fmt
     .room_o      (prep_room),
     .push_rec_i  (prep_in),
     .push_key_i  (prep_key_in),
-    .j0_push_i   (ivh_res_valid_i),
-    .j0_i        (ivh_res_i),
+    .j0_push_i   (iv_hash_res_valid_i),
+    .j0_i        (iv_hash_res_i),
     .head_valid_o(prep_valid),
     .head_o      (prep_head),
     .head_key_o  (prep_head_key),

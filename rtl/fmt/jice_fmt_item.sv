@@ -7,7 +7,7 @@
 // the crypto core selects their powers. The job's H powers go out on hpow with the J0 item; the
 // first hash item waits until they are taken. A job with a status other than ST_OK from the
 // scheduler gives one END item (it has no reads and no output bytes). A job that may not use its
-// context (ST_CTX_ERR, ST_NO_KEY, ST_POLICY, decided by jice_fmt_ivh) runs its full item sequence
+// context (ST_CTX_ERR, ST_NO_KEY, ST_POLICY, decided by jice_fmt_iv_hash) runs its full item sequence
 // with that status and zero key material, so that the write DMA receives every output byte it
 // was told to expect; the crypto core writes zeros for items with an error status.
 // The AES operand (key and counter) is zeroed once the job's last item is taken, the hpow

@@ -3,7 +3,7 @@
 // key material, and the J0 results of the hashed ones wait beside them in hash order.
 //
 // Depth entries of a job record (fmt_prep_t) and its key material (fmt_key_t: key size, key, H
-// powers), and Depth J0 entries filled by the IV hash results (ivh_res, in the order the hashes
+// powers), and Depth J0 entries filled by the IV hash results (iv_hash_res, in the order the hashes
 // were sent, which is job order among the hashed jobs). The item generator pops a job with its
 // first item; a hashed job pops the J0 head with it. Key material and J0 are zeroed in the
 // cycle their entry is popped, and on key_purge_i every free entry is cleared, so no free entry

@@ -256,23 +256,23 @@ module jice_top
   logic                hpow_ready;
   logic [jice_job_tag_width(Cfg)-1:0] hpow_job;
   jice_hpow_t          hpow;
-  logic                ivh_valid;
-  logic                ivh_ready;
-  jice_ghlend_t        ivh;
-  logic                ivh_res_valid;
-  logic [127:0]        ivh_res;
+  logic                iv_hash_valid;
+  logic                iv_hash_ready;
+  jice_ghlend_t        iv_hash;
+  logic                iv_hash_res_valid;
+  logic [127:0]        iv_hash_res;
 
   // Context store (H-power unit) <-> crypto core
-  logic                hk_aes_valid;
-  logic                hk_aes_ready;
-  jice_aeslend_t       hk_aes;
-  logic                hk_aes_res_valid;
-  logic [127:0]        hk_aes_res;
-  logic                hk_mul_valid;
-  logic                hk_mul_ready;
-  jice_ghlend_t        hk_mul;
-  logic                hk_mul_res_valid;
-  logic [127:0]        hk_mul_res;
+  logic                hkey_aes_valid;
+  logic                hkey_aes_ready;
+  jice_aeslend_t       hkey_aes;
+  logic                hkey_aes_res_valid;
+  logic [127:0]        hkey_aes_res;
+  logic                hkey_mul_valid;
+  logic                hkey_mul_ready;
+  jice_ghlend_t        hkey_mul;
+  logic                hkey_mul_res_valid;
+  logic [127:0]        hkey_mul_res;
 
   // Crypto core -> write DMA
   logic                oblk_valid;
@@ -560,11 +560,11 @@ module jice_top
     .hpow_ready_i    (hpow_ready),
     .hpow_job_o      (hpow_job),
     .hpow_o          (hpow),
-    .ivh_valid_o     (ivh_valid),
-    .ivh_ready_i     (ivh_ready),
-    .ivh_o           (ivh),
-    .ivh_res_valid_i (ivh_res_valid),
-    .ivh_res_i       (ivh_res),
+    .iv_hash_valid_o     (iv_hash_valid),
+    .iv_hash_ready_i     (iv_hash_ready),
+    .iv_hash_o           (iv_hash),
+    .iv_hash_res_valid_i (iv_hash_res_valid),
+    .iv_hash_res_i       (iv_hash_res),
     .jres_done_i     (jres_valid && jres_ready),
     .jres_job_i      (jres.job),
     .idle_o          (fmt_idle)
@@ -623,16 +623,16 @@ module jice_top
     .inl_end_rsp_ready_i  (inl_end_rsp_ready),
     .inl_end_rsp_o        (inl_end_rsp),
     .inl_res_done_i       (inl_res_valid && inl_res_ready),
-    .hk_aes_valid_o    (hk_aes_valid),
-    .hk_aes_ready_i    (hk_aes_ready),
-    .hk_aes_o          (hk_aes),
-    .hk_aes_res_valid_i(hk_aes_res_valid),
-    .hk_aes_res_i      (hk_aes_res),
-    .hk_mul_valid_o    (hk_mul_valid),
-    .hk_mul_ready_i    (hk_mul_ready),
-    .hk_mul_o          (hk_mul),
-    .hk_mul_res_valid_i(hk_mul_res_valid),
-    .hk_mul_res_i      (hk_mul_res),
+    .hkey_aes_valid_o    (hkey_aes_valid),
+    .hkey_aes_ready_i    (hkey_aes_ready),
+    .hkey_aes_o          (hkey_aes),
+    .hkey_aes_res_valid_i(hkey_aes_res_valid),
+    .hkey_aes_res_i      (hkey_aes_res),
+    .hkey_mul_valid_o    (hkey_mul_valid),
+    .hkey_mul_ready_i    (hkey_mul_ready),
+    .hkey_mul_o          (hkey_mul),
+    .hkey_mul_res_valid_i(hkey_mul_res_valid),
+    .hkey_mul_res_i      (hkey_mul_res),
     .kl_busy_o         (kl_busy),
     .key_purge_o       (key_purge),
     .ecc_corr_o        (ctx_ecc_corr),
@@ -657,21 +657,21 @@ module jice_top
     .hpow_ready_o      (hpow_ready),
     .hpow_job_i        (hpow_job),
     .hpow_i            (hpow),
-    .ivh_valid_i       (ivh_valid),
-    .ivh_ready_o       (ivh_ready),
-    .ivh_i             (ivh),
-    .ivh_res_valid_o   (ivh_res_valid),
-    .ivh_res_o         (ivh_res),
-    .hk_aes_valid_i    (hk_aes_valid),
-    .hk_aes_ready_o    (hk_aes_ready),
-    .hk_aes_i          (hk_aes),
-    .hk_aes_res_valid_o(hk_aes_res_valid),
-    .hk_aes_res_o      (hk_aes_res),
-    .hk_mul_valid_i    (hk_mul_valid),
-    .hk_mul_ready_o    (hk_mul_ready),
-    .hk_mul_i          (hk_mul),
-    .hk_mul_res_valid_o(hk_mul_res_valid),
-    .hk_mul_res_o      (hk_mul_res),
+    .iv_hash_valid_i       (iv_hash_valid),
+    .iv_hash_ready_o       (iv_hash_ready),
+    .iv_hash_i             (iv_hash),
+    .iv_hash_res_valid_o   (iv_hash_res_valid),
+    .iv_hash_res_o         (iv_hash_res),
+    .hkey_aes_valid_i    (hkey_aes_valid),
+    .hkey_aes_ready_o    (hkey_aes_ready),
+    .hkey_aes_i          (hkey_aes),
+    .hkey_aes_res_valid_o(hkey_aes_res_valid),
+    .hkey_aes_res_o      (hkey_aes_res),
+    .hkey_mul_valid_i    (hkey_mul_valid),
+    .hkey_mul_ready_o    (hkey_mul_ready),
+    .hkey_mul_i          (hkey_mul),
+    .hkey_mul_res_valid_o(hkey_mul_res_valid),
+    .hkey_mul_res_o      (hkey_mul_res),
     .oblk_valid_o      (oblk_valid),
     .oblk_ready_i      (oblk_ready),
     .oblk_o            (oblk),

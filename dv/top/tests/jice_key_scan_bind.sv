@@ -12,7 +12,7 @@
 //     registers of jice_ctx_hpow), formatter response (jice_ctx_ram rsp_q), inline start
 //     response (jice_ctx_pn start_ctx_q);
 //   formatter: per-entry key banks (jice_fmt_prep g_entry[].key_q), item key and H powers
-//     (jice_fmt_item key_q, hpow_q), IV-hash H (jice_fmt_ivh ivh_h_q);
+//     (jice_fmt_item key_q, hpow_q), IV-hash H (jice_fmt_iv_hash iv_hash_h_q);
 //   AES key windows: key windows and key S-box stages of every round unit (jice_aes_round
 //     s1..s4_key_win_q, s1, s2_key_sbox_q), unrolled and iterative;
 //   GHASH powers: power registers (jice_ghash_lookahead hpow_q), lent product result
@@ -309,7 +309,8 @@ bind jice_fmt_prep jice_key_scan_fmt_prep #(
 
 `JICE_KEY_SCAN_BIND_REG(jice_fmt_item, u_key_scan, $bits({key_q, hpow_q}), "item key and H powers",
                         {key_q, hpow_q}, "formatter")
-`JICE_KEY_SCAN_BIND_REG(jice_fmt_ivh, u_key_scan, $bits(ivh_h_q), "IV-hash H", ivh_h_q, "formatter")
+`JICE_KEY_SCAN_BIND_REG(jice_fmt_iv_hash, u_key_scan, $bits(iv_hash_h_q), "IV-hash H", iv_hash_h_q,
+                        "formatter")
 
 // ---------------------------------------------------------------------------------------------
 // Crypto core

@@ -5,8 +5,8 @@
 // "Interfaces"): look-aside jobs (any IV length through J0, AAD and text, encryption, GMAC and
 // decryption with forged tags, every tag length, read errors, no key, END items) and inline
 // frames (96-bit IV, 16-byte tag, protect and validate). The H powers of each hash go ahead of
-// its first hash item. Lent slots at random: AES slots (hk_aes), raw products (hk_mul) and IV
-// hashes (ivh). Random gaps, random priority collisions, random backpressure on the four outputs,
+// its first hash item. Lent slots at random: AES slots (hkey_aes), raw products (hkey_mul) and IV
+// hashes (iv_hash). Random gaps, random priority collisions, random backpressure on the four outputs,
 // idle periods that close the clock gate. Expected output blocks, results and lent results come
 // from the reference model (jice_ref_gcm, jice_ref_ghash, jice_ref_gf128), never from the
 // design. Sections measure, with the look-aside stream saturating the core: the wait of each
@@ -48,21 +48,21 @@ module tb_jice_gcm_core;
   logic          hpow_valid;
   logic          hpow_ready;
   jice_hpow_t    hpow;
-  logic          ivh_valid;
-  logic          ivh_ready;
-  jice_ghlend_t  ivh;
-  logic          ivh_res_valid;
-  logic [127:0]  ivh_res;
-  logic          hk_aes_valid;
-  logic          hk_aes_ready;
-  jice_aeslend_t hk_aes;
-  logic          hk_aes_res_valid;
-  logic [127:0]  hk_aes_res;
-  logic          hk_mul_valid;
-  logic          hk_mul_ready;
-  jice_ghlend_t  hk_mul;
-  logic          hk_mul_res_valid;
-  logic [127:0]  hk_mul_res;
+  logic          iv_hash_valid;
+  logic          iv_hash_ready;
+  jice_ghlend_t  iv_hash;
+  logic          iv_hash_res_valid;
+  logic [127:0]  iv_hash_res;
+  logic          hkey_aes_valid;
+  logic          hkey_aes_ready;
+  jice_aeslend_t hkey_aes;
+  logic          hkey_aes_res_valid;
+  logic [127:0]  hkey_aes_res;
+  logic          hkey_mul_valid;
+  logic          hkey_mul_ready;
+  jice_ghlend_t  hkey_mul;
+  logic          hkey_mul_res_valid;
+  logic [127:0]  hkey_mul_res;
   logic          oblk_valid;
   logic          oblk_ready;
   jice_oblk_t    oblk;
@@ -102,21 +102,21 @@ module tb_jice_gcm_core;
     .hpow_ready_o      (hpow_ready),
     .hpow_job_i        (hpow_job),
     .hpow_i            (hpow),
-    .ivh_valid_i       (ivh_valid),
-    .ivh_ready_o       (ivh_ready),
-    .ivh_i             (ivh),
-    .ivh_res_valid_o   (ivh_res_valid),
-    .ivh_res_o         (ivh_res),
-    .hk_aes_valid_i    (hk_aes_valid),
-    .hk_aes_ready_o    (hk_aes_ready),
-    .hk_aes_i          (hk_aes),
-    .hk_aes_res_valid_o(hk_aes_res_valid),
-    .hk_aes_res_o      (hk_aes_res),
-    .hk_mul_valid_i    (hk_mul_valid),
-    .hk_mul_ready_o    (hk_mul_ready),
-    .hk_mul_i          (hk_mul),
-    .hk_mul_res_valid_o(hk_mul_res_valid),
-    .hk_mul_res_o      (hk_mul_res),
+    .iv_hash_valid_i       (iv_hash_valid),
+    .iv_hash_ready_o       (iv_hash_ready),
+    .iv_hash_i             (iv_hash),
+    .iv_hash_res_valid_o   (iv_hash_res_valid),
+    .iv_hash_res_o         (iv_hash_res),
+    .hkey_aes_valid_i    (hkey_aes_valid),
+    .hkey_aes_ready_o    (hkey_aes_ready),
+    .hkey_aes_i          (hkey_aes),
+    .hkey_aes_res_valid_o(hkey_aes_res_valid),
+    .hkey_aes_res_o      (hkey_aes_res),
+    .hkey_mul_valid_i    (hkey_mul_valid),
+    .hkey_mul_ready_o    (hkey_mul_ready),
+    .hkey_mul_i          (hkey_mul),
+    .hkey_mul_res_valid_o(hkey_mul_res_valid),
+    .hkey_mul_res_o      (hkey_mul_res),
     .oblk_valid_o      (oblk_valid),
     .oblk_ready_i      (oblk_ready),
     .oblk_o            (oblk),
@@ -154,9 +154,9 @@ module tb_jice_gcm_core;
   jice_core_tb_job wait_res [2][$];  // jobs sent, result awaited, in order
   jice_oblk_t      exp_oblk [2][$];  // expected output blocks per stream
   longint          text_taken[2][$];  // cycle each TEXT item was taken (output-block latency)
-  bit [127:0]      exp_hk_aes[$];
-  bit [127:0]      exp_hk_mul[$];
-  bit [127:0]      exp_ivh[$];
+  bit [127:0]      exp_hkey_aes[$];
+  bit [127:0]      exp_hkey_mul[$];
+  bit [127:0]      exp_iv_hash[$];
 
   int unsigned item_gap_pct[2];  // chance of a gap before an item
   int unsigned job_gap_max[2];   // largest gap before a job (cycles)
@@ -164,7 +164,7 @@ module tb_jice_gcm_core;
   bit          stall[4];         // ready held low
   int unsigned hpow_delay_max;   // random delay of each H-power push
   bit          lend_on;
-  bit          hk_aes_off;       // lent AES slots paused (the other lent traffic runs)
+  bit          hkey_aes_off;       // lent AES slots paused (the other lent traffic runs)
   bit          use_busy;         // raise inl_busy ahead of a frame after a gap
   bit          measure;          // record inline latencies and require zero waits
 
@@ -313,54 +313,54 @@ module tb_jice_gcm_core;
   endtask
 
   // Lent AES slots: E(key, blk) of a random key of a built size
-  task automatic hk_aes_driver();
+  task automatic hkey_aes_driver();
     forever begin
       jice_aeslend_t l;
       jice_ref_gcm   g;
-      hk_aes_valid <= 1'b0;
+      hkey_aes_valid <= 1'b0;
       repeat ($urandom_range(40, 1)) @(posedge clk_i);
-      while (!lend_on || hk_aes_off) @(posedge clk_i);
+      while (!lend_on || hkey_aes_off) @(posedge clk_i);
       l.blk      = {$urandom(), $urandom(), $urandom(), $urandom()};
       l.key      = jice_core_tb_job::rand_key();
       l.key_size = jice_core_tb_job::rand_key_size();
       g          = jice_ref_gcm::get(l.key, l.key_size);
-      hk_aes_valid <= 1'b1;
-      hk_aes       <= l;
+      hkey_aes_valid <= 1'b1;
+      hkey_aes       <= l;
       @(posedge clk_i);
-      while (!hk_aes_ready) @(posedge clk_i);
-      exp_hk_aes.push_back(g.aes.encrypt(l.blk));
+      while (!hkey_aes_ready) @(posedge clk_i);
+      exp_hkey_aes.push_back(g.aes.encrypt(l.blk));
     end
   endtask
 
   // Lent raw products x * h
-  task automatic hk_mul_driver();
+  task automatic hkey_mul_driver();
     forever begin
       jice_ghlend_t l;
-      hk_mul_valid <= 1'b0;
+      hkey_mul_valid <= 1'b0;
       repeat ($urandom_range(30, 1)) @(posedge clk_i);
       while (!lend_on) @(posedge clk_i);
       l       = '0;
       l.x     = {$urandom(), $urandom(), $urandom(), $urandom()};
       l.h     = {$urandom(), $urandom(), $urandom(), $urandom()};
       l.raw   = 1'b1;
-      hk_mul_valid <= 1'b1;
-      hk_mul       <= l;
+      hkey_mul_valid <= 1'b1;
+      hkey_mul       <= l;
       @(posedge clk_i);
-      while (!hk_mul_ready) @(posedge clk_i);
-      exp_hk_mul.push_back(jice_ref_gf128::mul(l.x, l.h));
+      while (!hkey_mul_ready) @(posedge clk_i);
+      exp_hkey_mul.push_back(jice_ref_gf128::mul(l.x, l.h));
     end
   endtask
 
   // IV hashes, one at a time: the IV (not 96 bits) zero padded and the length block, block i of
   // n with H^min(q, n - i) in the slot; the result is awaited before the next
-  task automatic ivh_driver();
+  task automatic iv_hash_driver();
     forever begin
       jice_ref_bytes_t  iv;
       jice_ref_blocks_t blks;
       jice_ref_hpow     hp;
       jice_ref_ghash    gh;
       bit [127:0]       h;
-      ivh_valid <= 1'b0;
+      iv_hash_valid <= 1'b0;
       repeat ($urandom_range(60, 1)) @(posedge clk_i);
       while (!lend_on) @(posedge clk_i);
       iv = jice_core_tb_job::rand_bytes($urandom_range(1, 0) ? $urandom_range(11, 1) :
@@ -370,7 +370,7 @@ module tb_jice_gcm_core;
       h  = {$urandom(), $urandom(), $urandom(), $urandom()};
       hp = new(h, Lanes);
       gh = new(h);
-      exp_ivh.push_back(gh.hash_blocks(blks));
+      exp_iv_hash.push_back(gh.hash_blocks(blks));
       foreach (blks[i]) begin
         jice_ghlend_t l;
         l.x     = blks[i];
@@ -378,13 +378,13 @@ module tb_jice_gcm_core;
         l.raw   = 1'b0;
         l.first = (i == 0);
         l.last  = (i == blks.size() - 1);
-        ivh_valid <= 1'b1;
-        ivh       <= l;
+        iv_hash_valid <= 1'b1;
+        iv_hash       <= l;
         @(posedge clk_i);
-        while (!ivh_ready) @(posedge clk_i);
+        while (!iv_hash_ready) @(posedge clk_i);
       end
-      ivh_valid <= 1'b0;
-      while (exp_ivh.size() != 0) @(posedge clk_i);
+      iv_hash_valid <= 1'b0;
+      while (exp_iv_hash.size() != 0) @(posedge clk_i);
     end
   endtask
 
@@ -457,7 +457,7 @@ module tb_jice_gcm_core;
   always @(posedge clk_i) begin
     if (verbose && rst_ni) begin
       $display("@%0d la %0d/%0d inl %0d/%0d hk %0d/%0d idle %0d", cycle, item_valid, item_ready,
-               inl_item_valid, inl_item_ready, hk_aes_valid, hk_aes_ready, idle);
+               inl_item_valid, inl_item_ready, hkey_aes_valid, hkey_aes_ready, idle);
       $display("    oblk %0d/%0d jres %0d/%0d inl oblk %0d/%0d inl res %0d/%0d", oblk_valid,
                oblk_ready, jres_valid, jres_ready, inl_oblk_valid, inl_oblk_ready, inl_res_valid,
                inl_res_ready);
@@ -512,20 +512,20 @@ module tb_jice_gcm_core;
         n_res[Inl]++;
         check_res(Inl, inl_res);
       end
-      if (hk_aes_res_valid) begin
+      if (hkey_aes_res_valid) begin
         n_lend_res++;
-        if (exp_hk_aes.size() == 0) fail("hk_aes result without a slot");
-        else if (hk_aes_res !== exp_hk_aes.pop_front()) fail("hk_aes result differs");
+        if (exp_hkey_aes.size() == 0) fail("hkey_aes result without a slot");
+        else if (hkey_aes_res !== exp_hkey_aes.pop_front()) fail("hkey_aes result differs");
       end
-      if (hk_mul_res_valid) begin
+      if (hkey_mul_res_valid) begin
         n_lend_res++;
-        if (exp_hk_mul.size() == 0) fail("hk_mul result without a slot");
-        else if (hk_mul_res !== exp_hk_mul.pop_front()) fail("hk_mul result differs");
+        if (exp_hkey_mul.size() == 0) fail("hkey_mul result without a slot");
+        else if (hkey_mul_res !== exp_hkey_mul.pop_front()) fail("hkey_mul result differs");
       end
-      if (ivh_res_valid) begin
+      if (iv_hash_res_valid) begin
         n_lend_res++;
-        if (exp_ivh.size() == 0) fail("ivh result without an IV hash");
-        else if (ivh_res !== exp_ivh.pop_front()) fail("ivh result differs");
+        if (exp_iv_hash.size() == 0) fail("iv_hash result without an IV hash");
+        else if (iv_hash_res !== exp_iv_hash.pop_front()) fail("iv_hash result differs");
       end
     end
   end
@@ -577,7 +577,7 @@ module tb_jice_gcm_core;
   endfunction
 
   function automatic bit lend_done();
-    return (exp_hk_aes.size() == 0) && (exp_hk_mul.size() == 0) && (exp_ivh.size() == 0);
+    return (exp_hkey_aes.size() == 0) && (exp_hkey_mul.size() == 0) && (exp_iv_hash.size() == 0);
   endfunction
 
   // Wait for every job of the section, then stop the lent traffic until its results are back
@@ -601,13 +601,13 @@ module tb_jice_gcm_core;
       fail($sformatf(
            "section %s: lent results missing: %0d AES, %0d products, %0d IV hashes",
            name,
-           exp_hk_aes.size(),
-           exp_hk_mul.size(),
-           exp_ivh.size()
+           exp_hkey_aes.size(),
+           exp_hkey_mul.size(),
+           exp_iv_hash.size()
            ));
-      exp_hk_aes.delete();
-      exp_hk_mul.delete();
-      exp_ivh.delete();
+      exp_hkey_aes.delete();
+      exp_hkey_mul.delete();
+      exp_iv_hash.delete();
     end
     lend_on = lends;
   endtask
@@ -733,12 +733,12 @@ module tb_jice_gcm_core;
     aes_op         = '0;
     hpow_valid     = 1'b0;
     hpow           = '0;
-    ivh_valid      = 1'b0;
-    ivh            = '0;
-    hk_aes_valid   = 1'b0;
-    hk_aes         = '0;
-    hk_mul_valid   = 1'b0;
-    hk_mul         = '0;
+    iv_hash_valid      = 1'b0;
+    iv_hash            = '0;
+    hkey_aes_valid   = 1'b0;
+    hkey_aes         = '0;
+    hkey_mul_valid   = 1'b0;
+    hkey_mul         = '0;
     oblk_ready     = 1'b0;
     jres_ready     = 1'b0;
     inl_item_valid = 1'b0;
@@ -750,7 +750,7 @@ module tb_jice_gcm_core;
     inl_res_ready  = 1'b0;
     inl_busy       = 1'b0;
     hpow_job       = '0;
-    hk_aes_off     = 1'b0;
+    hkey_aes_off     = 1'b0;
     purge_on       = 1'b0;
     purge_force    = 1'b0;
     foreach (tag_busy[i]) tag_busy[i] = 1'b0;
@@ -773,9 +773,9 @@ module tb_jice_gcm_core;
       hpow_driver(La);
       hpow_driver(Inl);
       ready_driver();
-      hk_aes_driver();
-      hk_mul_driver();
-      ivh_driver();
+      hkey_aes_driver();
+      hkey_mul_driver();
+      iv_hash_driver();
     join_none
 
     // Each stream alone, then both, no backpressure
@@ -831,14 +831,14 @@ module tb_jice_gcm_core;
     // block that arrives while the gate is closed must open it
     t0 = cycle;
     knobs(0, 0, 0, 0, 100, 0, 1'b1);
-    hk_aes_off = 1'b1;
+    hkey_aes_off = 1'b1;
     repeat (1500) @(posedge clk_i);
     lend_on = 1'b0;
     repeat (200) @(posedge clk_i);
-    if (!lend_done() || hk_mul_valid || ivh_valid) begin
+    if (!lend_done() || hkey_mul_valid || iv_hash_valid) begin
       fail("lent slots alone: a lent request waited behind the closed clock gate");
     end
-    hk_aes_off = 1'b0;
+    hkey_aes_off = 1'b0;
     report("lent slots alone", t0);
 
     // A stalled write DMA does not stop the inline stream, nor a stalled inline egress the
@@ -987,9 +987,9 @@ module tb_jice_gcm_core;
     force inl_item_valid = 1'b0;
     force hpow_valid = 1'b0;
     force inl_hpow_valid = 1'b0;
-    force ivh_valid = 1'b0;
-    force hk_aes_valid = 1'b0;
-    force hk_mul_valid = 1'b0;
+    force iv_hash_valid = 1'b0;
+    force hkey_aes_valid = 1'b0;
+    force hkey_mul_valid = 1'b0;
     rst_ni = 1'b0;
     repeat (3) @(posedge clk_i);
     rst_ni <= 1'b1;

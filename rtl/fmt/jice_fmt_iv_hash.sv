@@ -14,11 +14,11 @@
 // taken and, while idle, on key_purge_i.
 // Latency: a job without an IV hash is pushed in the cycle it and its context response are
 // present; a job with one n + 1 cycles later (n blocks through the output register).
-// Handshakes: ivh valid/ready with a registered valid; blocks valid/ready; push with room only.
+// Handshakes: iv_hash valid/ready with a registered valid; blocks valid/ready; push with room only.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_fmt_types.svh"
-module jice_fmt_ivh
+module jice_fmt_iv_hash
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_fmt_pkg::*;
@@ -52,9 +52,9 @@ module jice_fmt_ivh
   input  fmt_blk_t     blk_i,
   /* verilator lint_on UNUSEDSIGNAL */
   // lent GHASH slots of the IV hashes
-  output logic         ivh_valid_o,
-  input  logic         ivh_ready_i,
-  output jice_ghlend_t ivh_o,
+  output logic         iv_hash_valid_o,
+  input  logic         iv_hash_ready_i,
+  output jice_ghlend_t iv_hash_o,
   // prepared jobs
   input  logic         prep_room_i,
   output logic         prep_push_o,
@@ -82,10 +82,10 @@ module jice_fmt_ivh
     IVH_START,  // decide the head job: push it, or start its IV hash or its IV drop
     IVH_SEND,   // sending IV and length blocks
     IVH_DROP    // dropping the IV read stream of a job that may not use its context
-  } ivh_state_e;
+  } iv_hash_state_e;
 
-  ivh_state_e state_d;
-  ivh_state_e state_q;
+  iv_hash_state_e state_d;
+  iv_hash_state_e state_q;
   logic [IvBlkNumWidth-1:0] left_d;  // blocks left, the length block included
   logic [IvBlkNumWidth-1:0] left_q;
   logic first_d;
@@ -136,8 +136,8 @@ module jice_fmt_ivh
   assign start_drop = can_start && !sched_end && !usable && iv_stream;
 
   // Lent slot output
-  logic ivh_valid_d;
-  logic ivh_valid_q;
+  logic iv_hash_valid_d;
+  logic iv_hash_valid_q;
   logic out_free;
   logic len_blk;
   logic send;
@@ -146,7 +146,7 @@ module jice_fmt_ivh
   logic [LaneIdxWidth-1:0] lane;
   logic [127:0] len_data;
 
-  assign out_free = !ivh_valid_q || ivh_ready_i;
+  assign out_free = !iv_hash_valid_q || iv_hash_ready_i;
   assign len_blk  = (left_q == IvBlkNumWidth'(1));
   assign send     = (state_q == IVH_SEND) && out_free && (len_blk || !stream_q || blk_valid_i);
   assign take     = ((state_q == IVH_SEND) && send && stream_q && !len_blk) ||
@@ -235,34 +235,34 @@ module jice_fmt_ivh
 
   // Lent-slot registers: the block and its flags, and its power h = H^min(q, blocks left). The
   // power is zeroed once the slot is taken, and on a key purge while no slot waits.
-  logic [127:0] ivh_x_q;
-  logic ivh_first_q;
-  logic ivh_last_q;
-  logic [127:0] ivh_x_d;
-  logic [127:0] ivh_h_d;
-  logic [127:0] ivh_h_q;
-  logic ivh_h_en;
-  logic ivh_x_clk;
-  logic ivh_h_clk;
+  logic [127:0] iv_hash_x_q;
+  logic iv_hash_first_q;
+  logic iv_hash_last_q;
+  logic [127:0] iv_hash_x_d;
+  logic [127:0] iv_hash_h_d;
+  logic [127:0] iv_hash_h_q;
+  logic iv_hash_h_en;
+  logic iv_hash_x_clk;
+  logic iv_hash_h_clk;
 
   always_comb begin
-    ivh_x_d = head_i.iv_blk;
+    iv_hash_x_d = head_i.iv_blk;
     if (len_blk) begin
-      ivh_x_d = len_data;
+      iv_hash_x_d = len_data;
     end else if (stream_q) begin
-      ivh_x_d = blk_i.data;
+      iv_hash_x_d = blk_i.data;
     end
   end
 
-  assign ivh_h_en = send || (ivh_valid_q && ivh_ready_i) || (key_purge_i && !ivh_valid_q);
-  assign ivh_h_d  = send ? ctx_i.hpow[lane] : '0;
+  assign iv_hash_h_en = send || (iv_hash_valid_q && iv_hash_ready_i) || (key_purge_i && !iv_hash_valid_q);
+  assign iv_hash_h_d  = send ? ctx_i.hpow[lane] : '0;
 
   always_comb begin
-    ivh_valid_d = ivh_valid_q;
+    iv_hash_valid_d = iv_hash_valid_q;
     if (send) begin
-      ivh_valid_d = 1'b1;
-    end else if (ivh_ready_i) begin
-      ivh_valid_d = 1'b0;
+      iv_hash_valid_d = 1'b1;
+    end else if (iv_hash_ready_i) begin
+      iv_hash_valid_d = 1'b0;
     end
   end
 
@@ -273,61 +273,61 @@ module jice_fmt_ivh
       first_q     <= 1'b0;
       stream_q    <= 1'b0;
       err_q       <= 1'b0;
-      ivh_valid_q <= 1'b0;
+      iv_hash_valid_q <= 1'b0;
     end else begin
       state_q     <= state_d;
       left_q      <= left_d;
       first_q     <= first_d;
       stream_q    <= stream_d;
       err_q       <= err_d;
-      ivh_valid_q <= ivh_valid_d;
+      iv_hash_valid_q <= iv_hash_valid_d;
     end
   end
 
-  jice_clk_gate u_ivh_x_cg (
+  jice_clk_gate u_iv_hash_x_cg (
     .clk_i    (clk_i),
     .en_i     (send),
     .test_en_i(test_en_i),
-    .clk_o    (ivh_x_clk)
+    .clk_o    (iv_hash_x_clk)
   );
 
-  always_ff @(posedge ivh_x_clk) begin
-    ivh_x_q     <= ivh_x_d;
-    ivh_first_q <= first_q;
-    ivh_last_q  <= len_blk;
+  always_ff @(posedge iv_hash_x_clk) begin
+    iv_hash_x_q     <= iv_hash_x_d;
+    iv_hash_first_q <= first_q;
+    iv_hash_last_q  <= len_blk;
   end
 
-  jice_clk_gate u_ivh_h_cg (
+  jice_clk_gate u_iv_hash_h_cg (
     .clk_i    (clk_i),
-    .en_i     (ivh_h_en),
+    .en_i     (iv_hash_h_en),
     .test_en_i(test_en_i),
-    .clk_o    (ivh_h_clk)
+    .clk_o    (iv_hash_h_clk)
   );
 
-  always_ff @(posedge ivh_h_clk) begin
-    ivh_h_q <= ivh_h_d;
+  always_ff @(posedge iv_hash_h_clk) begin
+    iv_hash_h_q <= iv_hash_h_d;
   end
 
-  assign ivh_valid_o = ivh_valid_q;
+  assign iv_hash_valid_o = iv_hash_valid_q;
   always_comb begin
-    ivh_o.x     = ivh_x_q;
-    ivh_o.h     = ivh_h_q;
-    ivh_o.raw   = 1'b0;
-    ivh_o.first = ivh_first_q;
-    ivh_o.last  = ivh_last_q;
+    iv_hash_o.x     = iv_hash_x_q;
+    iv_hash_o.h     = iv_hash_h_q;
+    iv_hash_o.raw   = 1'b0;
+    iv_hash_o.first = iv_hash_first_q;
+    iv_hash_o.last  = iv_hash_last_q;
   end
 
-  logic ivh_wait;
+  logic iv_hash_wait;
   logic sending;
   logic blk_ok;
   logic left_ok;
 
-  assign ivh_wait = ivh_valid_o && !ivh_ready_i;
+  assign iv_hash_wait = iv_hash_valid_o && !iv_hash_ready_i;
   assign sending  = (state_q != IVH_START);
   assign blk_ok   = (blk_i.client == RD_IV) && (blk_i.user == UserWidth'(head_i.job));
   assign left_ok  = (left_q >= IvBlkNumWidth'(1)) && (left_q <= IvBlkNumWidth'(5));
 
-  `JICE_ASSERT(IvhStable_A, ivh_wait |=> ivh_valid_o && $stable(ivh_o))
+  `JICE_ASSERT(IvhStable_A, iv_hash_wait |=> iv_hash_valid_o && $stable(iv_hash_o))
   // The job and its context response stay at their heads until the job is pushed
   `JICE_ASSERT(HeldWhileSending_A, sending |-> ctx_valid_i && head_valid_i && !sched_end)
   `JICE_ASSERT(PushRoom_A, prep_push_o |-> prep_room_i)
@@ -341,6 +341,6 @@ module jice_fmt_ivh
     NoKeyUnusable_A,
     prep_push_o && (prep_o.status inside {ST_CTX_ERR, ST_NO_KEY, ST_POLICY}) |-> (prep_key_o == '0))
   // A slot that was taken leaves no H power behind in the register
-  `JICE_ASSERT(TakenSlotNoH_A, ivh_valid_q && ivh_ready_i && !send |=> ivh_o.h == '0)
+  `JICE_ASSERT(TakenSlotNoH_A, iv_hash_valid_q && iv_hash_ready_i && !send |=> iv_hash_o.h == '0)
 
-endmodule : jice_fmt_ivh
+endmodule : jice_fmt_iv_hash
