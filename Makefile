@@ -52,7 +52,8 @@ lint-slang:
 	done
 
 # --verify exits 0 on a file that Verible cannot parse (it leaves such a file unchanged), so
-# each file is parsed first: a file the formatter cannot read fails the check.
+# each file is parsed first: a file the formatter cannot read fails the check. The formatter
+# leaves long comments alone, so the 100-column limit is checked on every line as well.
 lint-format:
 	@echo "lint: verible-verilog-format --verify on $(words $(SV_SRCS)) files"
 	@fail=0; for f in $(SV_SRCS); do \
@@ -61,7 +62,10 @@ lint-format:
 	  elif ! verible-verilog-format $(VERIBLE_FLAGS) --verify $$f >/dev/null 2>&1; then \
 	    echo "needs formatting: $$f"; fail=1; \
 	  fi; \
-	done; exit $$fail
+	done; \
+	long=$$(awk 'length > 100 { print FILENAME ":" FNR ": " length " columns" }' $(SV_SRCS)); \
+	if [ -n "$$long" ]; then echo "lines over 100 columns:"; echo "$$long"; fail=1; fi; \
+	exit $$fail
 
 elab:
 	@set -e; mkdir -p build/elab; for t in $(LINT_TOPS); do \

@@ -250,8 +250,9 @@ Inline port to context store, crypto core and register file
   taken at the crypto core input instead.
 
 AXI4 master
-  The read DMA owns AR and R; the write DMA owns AW, W and B. Read IDs are burst slots
-  0..MaxReadBursts-1; the write DMA uses AWID 0 for every write, so write responses return in
+  The read DMA owns AR and R; the write DMA owns AW, W and B. Read IDs are
+  0..MaxReadBursts-1, the lowest free one for each burst (the read DMA's slot table of
+  2 x MaxReadBursts entries maps them to reorder-buffer positions); the write DMA uses AWID 0 for every write, so write responses return in
   issue order (see ``wdma.rst``). ARCACHE,
   AWCACHE = 4'b0011 (normal, non-cacheable, bufferable), ARPROT, AWPROT = 3'b010 (non-secure data,
   unprivileged), no locks, no QoS.

@@ -12,8 +12,9 @@ printed by ``make perf`` (``PERF`` lines) and listed in the README; a missed tar
 Resources per job
 =================
 
-"Slot" is one of the 16 outstanding-read slots; a slot is held from AR issue until the burst's
-last beat has left the reorder buffer, about 50 + beats + 4 cycles. Items are the crypto core's
+"Slot" is one of the 16 read IDs (outstanding bursts); an ID is held from AR issue until the
+burst's last beat arrives, about 50 + beats cycles against the 50-cycle memory model (the ID is
+free before the data drains from the reorder buffer). Items are the crypto core's
 input slots (one per cycle).
 
 ============================  =========================  ==========================
@@ -24,7 +25,7 @@ R beats: AAD + text           2 + 256                    1 + 4
 R beats: total                262                        9
 Read bursts                   0.25 (descriptor, 4 per    0.25 + 1 + 1 = 2.25
                               burst) + 1 + 16 = 17.25
-Slot-cycles held              17.25 x ~66 = 1,139        2.25 x ~56 = 126
+Slot-cycles held              17.25 x ~65 = 1,121        2.25 x ~53 = 119
 Items (J0, AAD, TEXT, LEN)    1 + 2 + 256 + 1 = 260      1 + 1 + 4 + 1 = 7
 W beats (data, tag, cpl)      256 + 1 + 1 = 258          4 + 1 + 1 = 6
 AW bursts                     16 + 1 + 1 = 18            3
@@ -46,14 +47,14 @@ Target 2: one 64 B job (16 B AAD) per 10 cycles, key change on every job, eight 
 ======================================================================================
 
 Per job the R channel carries 9 beats and the crypto core 7 items: both fit in 10 cycles. Reads
-in flight: 2.25 bursts per job held about 56 cycles each give 12.6 slots of 16.
+in flight: 2.25 bursts per job held about 53 cycles each give 11.9 slots of 16.
 
 Two design decisions come from this budget:
 
 * The IV of up to 16 bytes sits in the descriptor (words 6 and 7). With an IV pointer the job
-  needs 10 R beats (the whole budget) and 3.25 bursts, 3.25 x 56 / 10 = 18 slots: over 16.
+  needs 10 R beats (the whole budget) and 3.25 bursts, 3.25 x 53 / 10 = 17 slots: over 16.
 * Descriptors are prefetched four per burst (one 256-byte read). One burst per descriptor gives
-  3 bursts per job, 16.8 slots: over 16.
+  3 bursts per job, 3 x 53 / 10 = 15.9 slots: all 16, with no margin.
 
 Three more decisions came from measuring this target (``make perf``, probe of the stream
 handshakes): the read DMA frees a bus ID when the burst's last beat arrives, not when its data

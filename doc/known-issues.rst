@@ -65,10 +65,6 @@ Weaknesses found by review and by the unit checks
 * The scheduler walks the lists of up to four gather jobs at once, but issues jobs in order:
   gather jobs mixed with compact jobs overlap about two walks (``make perf``,
   ``gather_compact_64b_cycles_per_job`` 23.8 against 22.0 for gather jobs alone, INFO).
-* Verilator 5.052 evaluates a ``$past`` or ``|=>`` assertion inside a for-generate loop, on
-  signals declared in that loop, with another iteration's signals (reproduced in a small
-  example); the register file's assertions were rewritten on module-level vectors, but other
-  modules' assertions of that shape have not been reviewed and may check the wrong signals.
 * Clock gating: the wide register banks of the AES, GHASH, crypto core, formatter, DMA engines,
   scheduler and inline port are clocked through ``jice_clk_gate``; the flop builds of
   ``jice_ram_1p`` and ``jice_ram_2p`` (arrays of up to 4,096 bits, for example the

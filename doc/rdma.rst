@@ -46,7 +46,7 @@ The address generator is apart from the data path and joined to it by a command 
 
    req_i -> request spill -> jice_rdma_split -> command FIFO -> jice_rdma_rob ------> ar_o
             (page + 1)        segment registers   (2 bursts)      allocation, AR spill
-                              one burst/cycle                     slot table (MaxBursts)
+                              one burst/cycle                     slot table (2 x MaxBursts)
    r_i  ------------------------------------------------------>  R register -> ROB RAM write
                                                                   drain -> ROB RAM read
                                                                   -> beat FIFO (3 entries)

@@ -87,7 +87,7 @@ module jice_wdma
   logic              ag_valid;
   logic              ag_ready;
   jice_wdma_seq_t    ag_seq;
-  logic [3:0]        ag_segs;
+  logic [SegCountWidth-1:0] ag_segs;
   // Address generator to bus side and data path
   logic              d_aw_valid;
   logic              d_aw_ready;

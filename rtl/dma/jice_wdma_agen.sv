@@ -32,7 +32,7 @@ module jice_wdma_agen
   input  logic              job_valid_i,
   output logic              job_ready_o,
   input  jice_wdma_seq_t    job_seq_i,
-  input  logic [3:0]        job_segs_i,
+  input  logic [SegCountWidth-1:0] job_segs_i,
   // Output segments, job after job
   input  logic              seg_valid_i,
   output logic              seg_ready_o,
@@ -191,7 +191,7 @@ module jice_wdma_agen
     hdr_seq_d   = hdr_seq_q;
     hdr_left_d  = hdr_left_q;
     if (job_valid_i && job_ready_o) begin
-      hdr_valid_d = (job_segs_i != 4'd0);
+      hdr_valid_d = (job_segs_i != '0);
       hdr_seq_d   = job_seq_i;
       hdr_left_d  = job_segs_i;
     end else if (hdr_done) begin

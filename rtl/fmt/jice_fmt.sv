@@ -5,12 +5,13 @@
 // (request FIFO) and the context number (context request FIFO). jice_fmt_rdreq issues the job's
 // IV, AAD, text and tag reads; the context store answers the context requests in order.
 // Data side: jice_fmt_blk assembles the read stream into blocks; RD_IV blocks go to the IV-hash
-// sequencer (jice_fmt_iv_hash), the others to the data block FIFO of the item generator. The IV-hash
-// sequencer takes each job with its context response, decides its status (usage policy, context
-// error, key), sends its IV hash into lent GHASH slots and pushes it to the prepared-job buffer
-// (jice_fmt_prep) up to PrepDepth jobs ahead of the item generator (jice_fmt_item), so several IV
-// hashes are in flight. The tag table (jice_fmt_tags) frees a tag when the job result leaves the
-// crypto core and gives the context store the tags that read a context (install interlock).
+// sequencer (jice_fmt_iv_hash), the others to the data block FIFO of the item generator. The
+// IV-hash sequencer takes each job with its context response, decides its status (usage policy,
+// context error, key), sends its IV hash into lent GHASH slots and pushes it to the prepared-job
+// buffer (jice_fmt_prep) up to PrepDepth jobs ahead of the item generator (jice_fmt_item), so
+// several IV hashes are in flight. The tag table (jice_fmt_tags) frees a tag when the job result
+// leaves the crypto core and gives the context store the tags that read a context (install
+// interlock).
 // Latency: job in to first item (96-bit IV) 3 cycles if its context response is waiting, 5 with
 // the context store's read; then one item per cycle, jobs back to back.
 // Handshakes: valid/ready on every stream; every valid output comes from a register.
@@ -156,7 +157,7 @@ module jice_fmt
   // Inline IV bytes past iv_len are cleared
   always_comb begin
     for (int unsigned i = 0; i < IvInlineBytes; i++) begin
-      iv_masked[8*i+:8] = (7'(i) < job_i.iv_len) ? job_i.iv_inline[8*i+:8] : 8'h00;
+      iv_masked[8*i+:8] = (IvLenWidth'(i) < job_i.iv_len) ? job_i.iv_inline[8*i+:8] : 8'h00;
     end
   end
 
@@ -492,7 +493,8 @@ module jice_fmt
   assign ctx_req_wait = ctx_req_valid_o && !ctx_req_ready_i;
   assign job_chk      = job_valid_i && (job_i.status == ST_OK);
   assign job_err      = job_valid_i && (job_i.status != ST_OK);
-  assign job_iv_ok    = (job_i.iv_len >= 7'(IvMinBytes)) && (job_i.iv_len <= 7'(IvMaxBytes));
+  assign job_iv_ok    = (job_i.iv_len >= IvLenWidth'(IvMinBytes)) &&
+                        (job_i.iv_len <= IvLenWidth'(IvMaxBytes));
   assign job_aad_ok   = ((job_i.aad_len == '0) == (job_i.aad_segs == '0));
   assign job_text_ok  = (((job_i.text_len == '0) || job_i.gmac) == (job_i.text_segs == '0));
   assign job_err_ok   = (job_i.aad_segs == '0) && (job_i.text_segs == '0);

@@ -7,9 +7,9 @@
 // the crypto core selects their powers. The job's H powers go out on hpow with the J0 item; the
 // first hash item waits until they are taken. A job with a status other than ST_OK from the
 // scheduler gives one END item (it has no reads and no output bytes). A job that may not use its
-// context (ST_CTX_ERR, ST_NO_KEY, ST_POLICY, decided by jice_fmt_iv_hash) runs its full item sequence
-// with that status and zero key material, so that the write DMA receives every output byte it
-// was told to expect; the crypto core writes zeros for items with an error status.
+// context (ST_CTX_ERR, ST_NO_KEY, ST_POLICY, decided by jice_fmt_iv_hash) runs its full item
+// sequence with that status and zero key material, so that the write DMA receives every output
+// byte it was told to expect; the crypto core writes zeros for items with an error status.
 // The AES operand (key and counter) is zeroed once the job's last item is taken, the hpow
 // register once the powers are taken, and both, while idle, on key_purge_i. A read error sets
 // ST_RD_ERR on the item that holds it and all later items of the job.
@@ -74,7 +74,7 @@ module jice_fmt_item
   phase_e phase_q;
   logic [JobTagWidth-1:0] job_q;
   logic verify_q;
-  logic [4:0] tag_len_q;
+  logic [TagLenWidth-1:0] tag_len_q;
   jice_status_e status_d;
   jice_status_e status_q;
   logic [LenWidth-1:0] aad_len_q;

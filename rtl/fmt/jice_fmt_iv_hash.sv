@@ -157,7 +157,7 @@ module jice_fmt_iv_hash
 
   assign pow      = fmt_pow(HashNumWidth'(left_q));
   assign lane     = LaneIdxWidth'(pow - 1'b1);
-  assign len_data = {64'h0, 54'h0, head_i.iv_len, 3'b000};
+  assign len_data = {64'h0, 64'({head_i.iv_len, 3'b000})};  // len(A) = 0, len(IV) in bits
 
   // The job leaves for the prepared-job buffer with its context response
   assign finish = (can_start && !start_hash && !start_drop) || (send && len_blk) ||
@@ -254,7 +254,8 @@ module jice_fmt_iv_hash
     end
   end
 
-  assign iv_hash_h_en = send || (iv_hash_valid_q && iv_hash_ready_i) || (key_purge_i && !iv_hash_valid_q);
+  assign iv_hash_h_en = send || (iv_hash_valid_q && iv_hash_ready_i)
+                        || (key_purge_i && !iv_hash_valid_q);
   assign iv_hash_h_d  = send ? ctx_i.hpow[lane] : '0;
 
   always_comb begin

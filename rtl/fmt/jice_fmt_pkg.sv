@@ -15,8 +15,8 @@ package jice_fmt_pkg;
   // Blocks of one IV hash: IV blocks (1..4) + the length block, 2..5
   localparam int unsigned IvBlkNumWidth = 3;
   // IV lengths
-  localparam logic [6:0] IvLen96 = 7'd12;  // 96-bit IV: J0 = IV || 0^31 || 1
-  localparam logic [6:0] IvLenInlineMax = 7'(IvInlineBytes);
+  localparam logic [IvLenWidth-1:0] IvLen96 = IvLenWidth'(12);  // 96-bit IV: J0 = IV || 0^31 || 1
+  localparam logic [IvLenWidth-1:0] IvLenInlineMax = IvLenWidth'(IvInlineBytes);
 
   // One 16-byte block of a read stream, assembled from one or two bus words
   typedef struct packed {

@@ -40,23 +40,23 @@ module jice_fmt_rdreq
 
   // Current job: addresses and what is left to request
   logic [JobTagWidth-1:0] job_q;
-  logic [6:0] iv_len_q;
+  logic [IvLenWidth-1:0] iv_len_q;
   logic [AddrWidth-1:0] iv_ptr_q;
-  logic [4:0] tag_len_q;
+  logic [TagLenWidth-1:0] tag_len_q;
   logic [AddrWidth-1:0] tag_ptr_q;
   logic iv_left_d;
   logic iv_left_q;
   logic tag_left_d;
   logic tag_left_q;
-  logic [3:0] aad_left_d;
-  logic [3:0] aad_left_q;
-  logic [3:0] text_left_d;
-  logic [3:0] text_left_q;
+  logic [SegCountWidth-1:0] aad_left_d;
+  logic [SegCountWidth-1:0] aad_left_q;
+  logic [SegCountWidth-1:0] text_left_d;
+  logic [SegCountWidth-1:0] text_left_q;
   // What is left of the current job after this cycle's request
   logic iv_left_after;
   logic tag_left_after;
-  logic [3:0] aad_left_after;
-  logic [3:0] text_left_after;
+  logic [SegCountWidth-1:0] aad_left_after;
+  logic [SegCountWidth-1:0] text_left_after;
   logic work_after;
 
   // Output register
@@ -92,8 +92,8 @@ module jice_fmt_rdreq
   always_comb begin
     iv_left_after   = iv_left_q && !(issue && sel_iv);
     tag_left_after  = tag_left_q && !(issue && sel_tag);
-    aad_left_after  = aad_left_q - 4'((issue && sel_aad) ? 1 : 0);
-    text_left_after = text_left_q - 4'((issue && sel_text) ? 1 : 0);
+    aad_left_after  = aad_left_q - SegCountWidth'((issue && sel_aad) ? 1 : 0);
+    text_left_after = text_left_q - SegCountWidth'((issue && sel_text) ? 1 : 0);
     work_after      = iv_left_after || tag_left_after || (aad_left_after != '0) ||
                       (text_left_after != '0);
   end

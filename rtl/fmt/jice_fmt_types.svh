@@ -27,31 +27,31 @@
     jice_status_e status; \
     jice_mal_e detail; \
     logic verify; \
-    logic [6:0] iv_len; \
+    logic [IvLenWidth-1:0] iv_len; \
     logic [127:0] iv_blk; \
     logic [LenWidth-1:0] aad_len; \
     logic [LenWidth-1:0] text_len; \
     logic [BlkNumWidth-1:0] aad_blks; \
     logic [BlkNumWidth-1:0] text_blks; \
-    logic [4:0] tag_len; \
+    logic [TagLenWidth-1:0] tag_len; \
   }
 
 `define JICE_FMT_RDJOB_T(Cfg) struct packed { \
     logic [jice_job_tag_width(Cfg)-1:0] job; \
     logic iv_rd; \
-    logic [6:0] iv_len; \
+    logic [IvLenWidth-1:0] iv_len; \
     logic [AddrWidth-1:0] iv_ptr; \
-    logic [3:0] aad_segs; \
-    logic [3:0] text_segs; \
+    logic [SegCountWidth-1:0] aad_segs; \
+    logic [SegCountWidth-1:0] text_segs; \
     logic tag_rd; \
-    logic [4:0] tag_len; \
+    logic [TagLenWidth-1:0] tag_len; \
     logic [AddrWidth-1:0] tag_ptr; \
   }
 
 `define JICE_FMT_PREP_T(Cfg) struct packed { \
     logic [jice_job_tag_width(Cfg)-1:0] job; \
     logic verify; \
-    logic [4:0] tag_len; \
+    logic [TagLenWidth-1:0] tag_len; \
     jice_status_e status; \
     jice_mal_e detail; \
     logic sched_end; \

@@ -39,15 +39,15 @@
     logic [jice_ctx_idx_width(Cfg)-1:0] ctx; \
     logic dir; \
     logic gmac; \
-    logic [6:0] iv_len; \
+    logic [IvLenWidth-1:0] iv_len; \
     logic [127:0] iv_inline; \
     logic [AddrWidth-1:0] iv_ptr; \
     logic [LenWidth-1:0] aad_len; \
     logic [LenWidth-1:0] text_len; \
-    logic [4:0] tag_len; \
+    logic [TagLenWidth-1:0] tag_len; \
     logic [AddrWidth-1:0] tag_ptr; \
-    logic [3:0] aad_segs; \
-    logic [3:0] text_segs; \
+    logic [SegCountWidth-1:0] aad_segs; \
+    logic [SegCountWidth-1:0] text_segs; \
     jice_status_e status; \
     jice_mal_e detail; \
   }
@@ -56,13 +56,13 @@
 `define JICE_WJOB_T(Cfg) struct packed { \
     logic [jice_queue_width(Cfg)-1:0] qid; \
     logic [IdxWidth-1:0] idx; \
-    logic [31:0] cookie; \
+    logic [CookieWidth-1:0] cookie; \
     logic [AddrWidth-1:0] cpl_addr; \
     logic [AddrWidth-1:0] tag_ptr; \
-    logic [4:0] tag_len; \
+    logic [TagLenWidth-1:0] tag_len; \
     logic tag_wr; \
     logic [LenWidth-1:0] text_len; \
-    logic [3:0] dst_segs; \
+    logic [SegCountWidth-1:0] dst_segs; \
     logic irq; \
   }
 
@@ -87,7 +87,7 @@
     logic job_last; \
     logic [jice_job_tag_width(Cfg)-1:0] job; \
     logic dir; \
-    logic [4:0] tag_len; \
+    logic [TagLenWidth-1:0] tag_len; \
     jice_status_e status; \
     jice_mal_e detail; \
   }
@@ -101,7 +101,7 @@
     jice_status_e status; \
     jice_mal_e detail; \
     logic [127:0] tag; \
-    logic [4:0] tag_len; \
+    logic [TagLenWidth-1:0] tag_len; \
   }
 
 // Context record (context store to formatter)

@@ -29,9 +29,12 @@ package jice_pkg;
   localparam int unsigned IvMaxBytes = 64;
   localparam int unsigned IvInlineBytes = 16;  // IVs up to this length sit in the descriptor
   localparam int unsigned MaxListEntries = 8;  // entries per gather or scatter list
+  localparam int unsigned SegCountWidth = $clog2(MaxListEntries + 1);  // entries of one list, 0..8
   localparam int unsigned ListEntryBytes = 16;
   localparam int unsigned DescBytes = 64;
   localparam int unsigned CplBytes = 16;
+  localparam int unsigned WrrWeightWidth = 4;  // queue weight, jobs per round (0 counts as 1)
+  localparam int unsigned RingLog2Width = 4;  // ring size exponent field
   localparam int unsigned MinRingLog2 = 2;  // ring of 4 entries
   localparam int unsigned MaxRingLog2 = 12;  // ring of 4096 entries
 
@@ -126,6 +129,10 @@ package jice_pkg;
   localparam int unsigned DescAadLenLsb = 32;  // [47:32] AAD bytes
   localparam int unsigned DescTextLenLsb = 48;  // [63:48] text bytes
   localparam logic [63:0] DescW0Reserved = 64'h0000_0000_80E0_F000;
+  localparam int unsigned IvLenWidth = 7;  // IV bytes, 1..64
+  localparam int unsigned TagLenWidth = 5;  // tag bytes, 4, 8, 12..16
+  localparam int unsigned CookieWidth = 32;  // word 1 [31:0]
+  localparam int unsigned ListAlignBits = 4;  // list pointers: 16-byte aligned list entries
   // word 1: [31:0] cookie, returned in the completion; [63:32] reserved
   // word 2: AAD pointer (compact) or AAD gather list pointer (gather)
   // word 3: text pointer or text gather list pointer
@@ -250,8 +257,8 @@ package jice_pkg;
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic                 enable;     // fetch and run descriptors
-    logic [3:0]           weight;     // WRR weight: jobs per round, 0 counts as 1
-    logic [3:0]           ring_log2;  // ring entries = 2^ring_log2, MinRingLog2..MaxRingLog2
+    logic [WrrWeightWidth-1:0] weight;     // WRR weight: jobs per round, 0 counts as 1
+    logic [RingLog2Width-1:0]  ring_log2;  // ring entries = 2^ring_log2, MinRingLog2..MaxRingLog2
     logic [AddrWidth-1:0] dbase;      // descriptor ring base, 64-byte aligned
     logic [AddrWidth-1:0] cbase;      // completion ring base, 16-byte aligned
   } jice_qcfg_t;
@@ -310,7 +317,7 @@ package jice_pkg;
   endfunction
 
   // Legal tag lengths of SP 800-38D: 4, 8, 12, 13, 14, 15 and 16 bytes
-  function automatic logic jice_tag_len_ok(logic [4:0] len);
+  function automatic logic jice_tag_len_ok(logic [TagLenWidth-1:0] len);
     return (len == 5'd4) || (len == 5'd8) || ((len >= 5'd12) && (len <= 5'd16));
   endfunction
 

@@ -203,4 +203,11 @@ module jice_regs
     .ctx_ecc_uncorr_i     (ctx_ecc_uncorr_i)
   );
 
+  // APB4: PSLVERR is valid only in the cycle that completes an access; a core-domain response
+  // arrives only while its access waits in the access phase (one word in flight per crossing)
+  `JICE_ASSERT(PslverrWithReady_A, pslverr_o |-> (psel_i && penable_i && pready_o), apb_clk_i,
+               apb_rst_ni)
+  `JICE_ASSERT(RspForWaitingAccess_A, rsp_dst_valid |-> (psel_i && penable_i), apb_clk_i,
+               apb_rst_ni)
+
 endmodule : jice_regs

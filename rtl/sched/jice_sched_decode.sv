@@ -229,8 +229,8 @@ module jice_sched_decode
   logic [63:0] w5;
   logic [63:0] w6;
   logic [63:0] w7;
-  logic [6:0]       iv_len;
-  logic [4:0]       tag_len;
+  logic [IvLenWidth-1:0]  iv_len;
+  logic [TagLenWidth-1:0] tag_len;
   logic [LenWidth-1:0] aad_len;
   logic [LenWidth-1:0] text_len;
   logic             gather;
@@ -254,24 +254,25 @@ module jice_sched_decode
   assign w6 = a_q[6*64+:64];
   assign w7 = a_q[7*64+:64];
 
-  assign iv_len      = w0[DescIvLenLsb+:7];
-  assign tag_len     = w0[DescTagLenLsb+:5];
+  assign iv_len      = w0[DescIvLenLsb+:IvLenWidth];
+  assign tag_len     = w0[DescTagLenLsb+:TagLenWidth];
   assign aad_len     = w0[DescAadLenLsb+:LenWidth];
   assign text_len    = w0[DescTextLenLsb+:LenWidth];
   assign gather      = w0[DescGatherBit];
   assign gmac        = w0[DescGmacBit];
-  assign iv_ptr_form = (iv_len > 7'(IvInlineBytes));
+  assign iv_ptr_form = (iv_len > IvLenWidth'(IvInlineBytes));
 
-  assign rsv_bad  = (|(w0 & DescW0Reserved)) || (|w1[63:32]) || (iv_ptr_form && (|w7));
-  assign iv_bad   = (iv_len < 7'(IvMinBytes)) || (iv_len > 7'(IvMaxBytes));
+  assign rsv_bad  = (|(w0 & DescW0Reserved)) || (|w1[63:CookieWidth]) || (iv_ptr_form && (|w7));
+  assign iv_bad   = (iv_len < IvLenWidth'(IvMinBytes)) || (iv_len > IvLenWidth'(IvMaxBytes));
   assign tag_bad  = !jice_tag_len_ok(tag_len);
-  assign ctx_bad  = ({1'b0, w0[DescCtxLsb+:CtxWidth]} >= 9'(NumContexts));
+  assign ctx_bad  = ({1'b0, w0[DescCtxLsb+:CtxWidth]} >= (CtxWidth + 1)'(NumContexts));
   assign gmac_bad = gmac && (text_len != '0);
   assign addr_bad = ((aad_len != '0) && jice_ptr_high(w2)) ||
                     ((text_len != '0) && (jice_ptr_high(w3) || jice_ptr_high(w4))) ||
                     jice_ptr_high(w5) || (iv_ptr_form && jice_ptr_high(w6));
-  assign list_bad = gather && (((aad_len != '0) && (w2[3:0] != 4'h0)) ||
-                    ((text_len != '0) && ((w3[3:0] != 4'h0) || (w4[3:0] != 4'h0))));
+  assign list_bad = gather && (((aad_len != '0) && (w2[ListAlignBits-1:0] != '0)) ||
+                    ((text_len != '0) && ((w3[ListAlignBits-1:0] != '0) ||
+                                          (w4[ListAlignBits-1:0] != '0))));
 
   always_comb begin
     desc          = '0;
@@ -286,7 +287,7 @@ module jice_sched_decode
     desc.tag_len  = tag_len;
     desc.aad_len  = aad_len;
     desc.text_len = text_len;
-    desc.cookie   = w1[31:0];
+    desc.cookie   = w1[CookieWidth-1:0];
     desc.aad_ptr  = w2[AddrWidth-1:0];
     desc.text_ptr = w3[AddrWidth-1:0];
     desc.out_ptr  = w4[AddrWidth-1:0];

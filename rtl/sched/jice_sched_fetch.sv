@@ -115,7 +115,7 @@ module jice_sched_fetch
   logic [NumQueues-1:0]     flush_end;
   logic [NumQueues-1:0]     popable;     // a landed descriptor may be handed over
   logic [NumQueues-1:0]     has_work;    // a descriptor of the ring is not yet handed over
-  logic [3:0]               credit [NumQueues];  // WRR credit left in the round
+  logic [WrrWeightWidth-1:0] credit [NumQueues];  // WRR credit left in the round
 
   // ---------------------------------------------------------------------------------------------
   // Fetch count per queue (registered)
@@ -154,7 +154,7 @@ module jice_sched_fetch
                 PfCntWidth'(to_end) + PfCntWidth'(1);
       // zero when nothing is available or no slot is free (to_end is at least one slot)
       count   = min2(min2(avail_c, wrap_c), free);
-      urgent  = (credit[q] > 4'(used)) || ((has_work & ~(NumQueues'(1) << q)) == '0);
+      urgent  = (credit[q] > WrrWeightWidth'(used)) || ((has_work & ~(NumQueues'(1) << q)) == '0);
       batch   = (free >= min2(min2(avail_c, wrap_c), PfHalf));
       fcnt_d[q] = (urgent || batch) ? count : '0;
     end
@@ -290,7 +290,7 @@ module jice_sched_fetch
   logic [QueueWidth-1:0] gnt_idx;
   logic                  gnt_valid;
   logic                  pop_fire;
-  logic [3:0]            weight [NumQueues];
+  logic [WrrWeightWidth-1:0] weight [NumQueues];
   logic                  q_active [NumQueues];  // enabled, engine enabled, no flush
 
   always_comb begin

@@ -153,8 +153,8 @@ module jice_sched_issue
     job.text_len  = ok ? dec_i.text_len : '0;
     job.tag_len   = dec_i.tag_len;
     job.tag_ptr   = dec_i.tag_ptr;
-    job.aad_segs  = 4'(aad_n);
-    job.text_segs = 4'(text_n);
+    job.aad_segs  = SegCountWidth'(aad_n);
+    job.text_segs = SegCountWidth'(text_n);
     job.status    = status;
     job.detail    = detail;
   end
@@ -169,7 +169,7 @@ module jice_sched_issue
     wjob.tag_len  = dec_i.tag_len;
     wjob.tag_wr   = ok && (!dec_i.dir || dec_i.gmac);
     wjob.text_len = ok ? dec_i.text_len : '0;
-    wjob.dst_segs = 4'(out_n);
+    wjob.dst_segs = SegCountWidth'(out_n);
     wjob.irq      = dec_i.irq;
   end
 

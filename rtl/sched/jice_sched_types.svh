@@ -33,11 +33,11 @@
     logic gmac; \
     logic gather; \
     logic irq; \
-    logic [6:0] iv_len; \
-    logic [4:0] tag_len; \
+    logic [IvLenWidth-1:0] iv_len; \
+    logic [TagLenWidth-1:0] tag_len; \
     logic [LenWidth-1:0] aad_len; \
     logic [LenWidth-1:0] text_len; \
-    logic [31:0] cookie; \
+    logic [CookieWidth-1:0] cookie; \
     logic [AddrWidth-1:0] aad_ptr; \
     logic [AddrWidth-1:0] text_ptr; \
     logic [AddrWidth-1:0] out_ptr; \

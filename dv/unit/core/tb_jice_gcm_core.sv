@@ -6,13 +6,14 @@
 // decryption with forged tags, every tag length, read errors, no key, END items) and inline
 // frames (96-bit IV, 16-byte tag, protect and validate). The H powers of each hash go ahead of
 // its first hash item. Lent slots at random: AES slots (hkey_aes), raw products (hkey_mul) and IV
-// hashes (iv_hash). Random gaps, random priority collisions, random backpressure on the four outputs,
-// idle periods that close the clock gate. Expected output blocks, results and lent results come
-// from the reference model (jice_ref_gcm, jice_ref_ghash, jice_ref_gf128), never from the
-// design. Sections measure, with the look-aside stream saturating the core: the wait of each
-// inline item (zero at an unrolled AES: it enters in the cycle it is offered), its output-block
-// latency and the frame result latency after the LEN item; and check that a stalled output of
-// one stream does not stop the other. Plusargs: +seed=N, +jobs=N (random section), +verbose.
+// hashes (iv_hash). Random gaps, random priority collisions, random backpressure on the four
+// outputs, idle periods that close the clock gate. Expected output blocks, results and lent
+// results come from the reference model (jice_ref_gcm, jice_ref_ghash, jice_ref_gf128), never
+// from the design. Sections measure, with the look-aside stream saturating the core: the wait of
+// each inline item (zero at an unrolled AES: it enters in the cycle it is offered), its
+// output-block latency and the frame result latency after the LEN item; and check that a stalled
+// output of one stream does not stop the other. Plusargs: +seed=N, +jobs=N (random section),
+// +verbose.
 `include "jice_assert.svh"
 module tb_jice_gcm_core;
 
