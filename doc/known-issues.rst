@@ -141,8 +141,10 @@ Weaknesses found by review and by the unit checks
   core's item path more often than needed (each is consumed in flight; none survives a purge).
 * The INL_ERR frame counter is counted in ``jice_top`` from the egress status, while the inline
   port's own malformed-frame counter output is left unused.
-* Names: a few formatter record widths (IV length, tag length, segment counts) are written as
-  literal bit ranges instead of named widths.
+* Names: the inline egress (``bb``, ``tb``, ``ef``, ``o16_q``, ``s_q``, ``xtra_q``, ``x_go``)
+  and the GHASH look-ahead (``hsel``) keep short local names, and the write DMA address
+  generator and the PN pipeline of the context store name signals by stage prefixes (``g_``,
+  ``p_``, ``b_``; ``c_``, ``w_``) explained only in their headers.
 * The ICG checks of the read DMA, write DMA and inline unit testbenches in their ASAP7 builds
   only require at least one ICG cell model below the unit (the AES and GHASH testbenches check
   the specification's exact count), so a clock gate missing from one of their banks would go
