@@ -68,6 +68,7 @@ module jice_wdma_wbuf
   jice_axi_w_t            rd_beat;
   logic                   fifo_in_ready;
   logic [RdCntWidth-1:0]  fifo_count;
+  logic                   done_d;
   logic                   done_q;      // the last beat of a burst was written last cycle
   logic [ReadyWidth-1:0]  ready_d;     // whole bursts buffered and not committed
   logic [ReadyWidth-1:0]  ready_q;
@@ -79,6 +80,7 @@ module jice_wdma_wbuf
   // -------------------------------------------------------------------------------------------
   assign beat_ready_o = (used_q != UsedWidth'(BufBeats));
   assign wr_en        = beat_valid_i && beat_ready_o;
+  assign done_d       = wr_en && beat_i.last;
 
   // -------------------------------------------------------------------------------------------
   // Read side: read ahead into the FIFO whatever is buffered; the FIFO takes the read in
@@ -116,7 +118,7 @@ module jice_wdma_wbuf
       rd_ptr_q  <= rd_ptr_d;
       used_q    <= used_d;
       rd_pend_q <= rd_issue;
-      done_q    <= wr_en && beat_i.last;
+      done_q    <= done_d;
       ready_q   <= ready_d;
     end
   end

@@ -478,6 +478,7 @@ module jice_sched_list
     logic             walk_en;
     logic             walk_clk;
     jice_sched_walk_t walk_q;
+    logic             res_en;  // this slot takes the walk result
 
     assign walk_en = walk_valid_i && (alloc_slot == ListSlotWidth'(s));
 
@@ -494,8 +495,10 @@ module jice_sched_list
 
     assign slot_walk_q[s] = walk_q;
 
+    assign res_en = walk_done && (walk_slot == ListSlotWidth'(s));
+
     always_ff @(posedge clk_i) begin
-      if (walk_done && (walk_slot == ListSlotWidth'(s))) begin
+      if (res_en) begin
         slot_res_q[s] <= walk_res;
       end
     end
