@@ -29,10 +29,11 @@ jice_ram_1p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, rst_n
                    cycle after a read request, held until the next read; the read-data (or
                    hold) register is a clock-gated bank. Mapping and contract: section
                    "RAM wrappers and their technology mapping".
-jice_ram_2p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, wr_en_i, wr_addr_i,
-                   wr_data_i, rd_en_i, rd_addr_i, rd_data_o``. One write and one read port,
-                   read latency one cycle, read data held until the next read; no read of the
-                   address written in the same cycle. Same section.
+jice_ram_2p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, rst_ni, wr_en_i,
+                   wr_addr_i, wr_data_i, rd_en_i, rd_addr_i, rd_data_o``. One write and one
+                   read port, read latency one cycle, read data held until the next read; no
+                   read of the address written in the same cycle; ``rst_ni`` (the user's
+                   reset) serves the assertions only. Same section.
 jice_clk_gate      ``clk_i, en_i, test_en_i, clk_o``: integrated clock gate; a latch and an AND
                    gate, or the platform's ICG cell with ``JICE_ASAP7_CELLS``. ``test_en_i``
                    forces the clock on for scan.
@@ -91,6 +92,14 @@ Both               ``rdata_o`` / ``rd_data_o`` is undefined until the first read
                    (asserted).
 =================  ============================================================================
 
+The assertions of both wrappers and of their macro grids (address range, same-address read and
+write, row enables) are checked while ``rst_ni``, the reset of the RAM's user, is high. The
+storage has no reset and holds nothing of meaning in reset, and a user's enables and addresses
+come from its control registers, which hold their reset values only once the reset has reached
+them: in simulation a register whose reset is low from time 0 without an edge keeps its random
+initial state up to its first clock edge. An access in reset therefore does no harm and is not
+checked; every access outside reset is.
+
 No user reads the address it writes in the same cycle: the reorder buffer reads a position only
 in a cycle after its write and rewrites it only after its read; the core's RAM FIFOs
 (``jice_ram_fifo``) read only entries written in earlier cycles and take no write when full;
@@ -120,7 +129,8 @@ write, the output is undefined. The macro grid therefore carries a hold register
   the macros take about 13,260 um^2 at zonal-gateway, the hold flops about 460 um^2 as
   DFFHQNx1 (0.2916 um^2 each; about 580 um^2 as the DFFHQx4 that the flow picks for flops
   without reset under ``SYNTH_ARGS = -noabc``), plus their enable multiplexers.
-* ``rd_valid_q`` has no reset in ``jice_ram_2p_asap7`` (``jice_ram_2p`` has no reset port): it is
+* ``rd_valid_q`` has no reset in ``jice_ram_2p_asap7`` (the ``rst_ni`` of ``jice_ram_2p`` serves
+  its assertions only): it is
   rewritten every cycle, so it is known one cycle after the request is, and like the flop
   mapping's read register it only matters once a read has been made. ``jice_ram_1p`` has
   ``rst_ni`` and ``test_en_i``: its grid resets ``rd_valid_q`` and the row of the read, and its

@@ -16,7 +16,8 @@ lists and flags of the tests' ``test.conf`` (the error and flush tests add the i
 ``--x-initial unique``), plus Verilator ``--coverage-line --coverage-user``, with
 ``VERILATOR_JOBS`` C++ build jobs (at most eight when unset). The model goes to
 ``build/cov/model_<config>/``. These tests then run on it, up to four at once (``COV_JOBS``), with
-the plusargs of their own ``test.conf`` and ``+verilator+rand+reset+2``, each writing
+the plusargs of their own ``test.conf``, ``+verilator+rand+reset+2`` and
+``+verilator+seed+N`` (N the test's ``+seed``, as ``dv/bin/run_test``), each writing
 ``build/cov/<test>/coverage.dat``:
 
 ================  ======================  ==========================================================

@@ -247,10 +247,17 @@ module tb_jice_top;
     automatic int unsigned   seed = 1;
     automatic jice_env       env;
     automatic jice_test_base test;
-    rst_if.rst_n     = 1'b0;
-    rst_if.apb_rst_n = 1'b0;
+    // Power-on reset as a falling edge before the first clock edge: a reset driven low at time 0
+    // onto a random initial 0 makes no edge, so the reset synchronizers (and the registers
+    // below them) would keep their random state up to their first clock edge, which hardware
+    // held in reset from power-on does not do.
+    rst_if.rst_n     = 1'b1;
+    rst_if.apb_rst_n = 1'b1;
     rst_if.test_en   = 1'b0;
     max_cycles       = 0;
+    #100ps;
+    rst_if.rst_n     = 1'b0;
+    rst_if.apb_rst_n = 1'b0;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     if ($test$plusargs("verbose")) jice_env_report::verbose = 1'b1;

@@ -199,7 +199,7 @@ module jice_ram_1p_asap7 #(
 
   assign rdata_o = rd_valid_q ? grid_rdata : hold_q;
 
-  `JICE_ASSERT(RowCeOneHot_A, (ReadAllRows && !we_i) || $onehot0(row_ce), clk_i, 1'b1)
-  `JICE_ASSERT(RowCeAddr_A, !req_i || (row_ce != '0), clk_i, 1'b1)
+  `JICE_ASSERT(RowCeOneHot_A, (ReadAllRows && !we_i) || $onehot0(row_ce))
+  `JICE_ASSERT(RowCeAddr_A, !req_i || (row_ce != '0))
 
 endmodule : jice_ram_1p_asap7

@@ -6,13 +6,17 @@
 // the cycle after a write returns the new data. Every mapping keeps this contract. With
 // JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7 register-file
 // macros with a hold register on its output (jice_ram_2p_asap7); otherwise, and for smaller
-// arrays, a flop array. The contents are not reset.
+// arrays, a flop array. The contents are not reset. rst_ni is the reset of the RAM's user and
+// serves the assertions only: the storage holds nothing of meaning in reset, so a port driven
+// from the user's control state in reset (which a simulation can see at its state before the
+// reset, up to the first clock edge) is not checked; every access outside reset is.
 module jice_ram_2p #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
+  input  logic                 rst_ni,     // user's reset: the assertions only
   // write port
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
@@ -40,6 +44,7 @@ module jice_ram_2p #(
       .Width(Width)
     ) u_macro (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (wr_en_i),
       .wr_addr_i(wr_addr_i),
       .wr_data_i(wr_data_i),
@@ -67,9 +72,9 @@ module jice_ram_2p #(
     assign rd_data_o = rd_data_q;
   end
 
-  `JICE_ASSERT(WrAddrRange_A, !wr_en_i || (32'(wr_addr_i) < Depth), clk_i, 1'b1)
-  `JICE_ASSERT(RdAddrRange_A, !rd_en_i || (32'(rd_addr_i) < Depth), clk_i, 1'b1)
+  `JICE_ASSERT(WrAddrRange_A, !wr_en_i || (32'(wr_addr_i) < Depth))
+  `JICE_ASSERT(RdAddrRange_A, !rd_en_i || (32'(rd_addr_i) < Depth))
   // Same-cycle read and write of one address: undefined data from the macros
-  `JICE_ASSERT(RdWrSameAddr_A, !(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)), clk_i, 1'b1)
+  `JICE_ASSERT(RdWrSameAddr_A, !(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)))
 
 endmodule : jice_ram_2p

@@ -9,13 +9,14 @@
 // taken in the cycle after a read only: rd_data_o shows it then and hold_q (loaded in that cycle)
 // afterwards. Cost beside the macros: Width + 1 flops for the hold and the read flag, RowWidth
 // flops for the row of the read. jice_ram_2p forbids a read of the address written in the same
-// cycle, which the macros leave undefined.
+// cycle, which the macros leave undefined. rst_ni (the user's reset) serves the assertions only.
 module jice_ram_2p_asap7 #(
   parameter int unsigned Depth = 128,
   parameter int unsigned Width = 128,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
+  input  logic                 rst_ni,     // user's reset: the assertions only
   // write port
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
@@ -173,9 +174,9 @@ module jice_ram_2p_asap7 #(
 
   assign rd_data_o = rd_valid_q ? grid_rd_data : hold_q;
 
-  `JICE_ASSERT_ONEHOT0(RowWenOneHot_A, row_wen, clk_i, 1'b1)
-  `JICE_ASSERT_ONEHOT0(RowRenOneHot_A, row_ren, clk_i, 1'b1)
-  `JICE_ASSERT(RowRenAddr_A, !rd_en_i || (row_ren != '0), clk_i, 1'b1)
-  `JICE_ASSERT(RowWenAddr_A, !wr_en_i || (row_wen != '0), clk_i, 1'b1)
+  `JICE_ASSERT_ONEHOT0(RowWenOneHot_A, row_wen)
+  `JICE_ASSERT_ONEHOT0(RowRenOneHot_A, row_ren)
+  `JICE_ASSERT(RowRenAddr_A, !rd_en_i || (row_ren != '0))
+  `JICE_ASSERT(RowWenAddr_A, !wr_en_i || (row_wen != '0))
 
 endmodule : jice_ram_2p_asap7

@@ -123,6 +123,7 @@ module jice_ram_fifo #(
       .Width(Width)
     ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (ram_wr),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(in_data_i),

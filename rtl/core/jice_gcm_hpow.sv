@@ -217,6 +217,7 @@ module jice_gcm_hpow
     .Width(HpowBits)
   ) u_la_table (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (la_wr),
     .wr_addr_i(la_wr_addr),
     .wr_data_i((la_clr_q || scrub_q) ? '0 : HpowBits'(hpow_i)),
@@ -341,6 +342,7 @@ module jice_gcm_hpow
     .Width(HpowBits)
   ) u_inl_table (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (inl_push || inl_clr || inl_scrub_wr),
     .wr_addr_i(inl_scrub_wr ? InlPtrWidth'(scrub_ptr_q) : inl_push ? inl_wr_ptr_q : inl_clr_sel),
     .wr_data_i(inl_push ? HpowBits'(inl_hpow_i) : '0),

@@ -456,6 +456,7 @@ module jice_rdma_rob
     .Width(DataWidth)
   ) u_data_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (r_hit),
     .wr_addr_i(wr_addr),
     .wr_data_i(wr_data),
@@ -469,6 +470,7 @@ module jice_rdma_rob
     .Width(1)
   ) u_err_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (r_hit),
     .wr_addr_i(wr_addr),
     .wr_data_i(wr_err),

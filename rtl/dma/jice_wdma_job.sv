@@ -333,6 +333,7 @@ module jice_wdma_job
     .Width(CplInfoWidth)
   ) u_cpl_info_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (accept),
     .wr_addr_i(alloc_idx),
     .wr_data_i(cpl_info_in),

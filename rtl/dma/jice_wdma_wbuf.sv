@@ -126,6 +126,7 @@ module jice_wdma_wbuf
     .Width(BeatWidth)
   ) u_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (wr_en),
     .wr_addr_i(wr_ptr_q),
     .wr_data_i(beat_i),

@@ -157,6 +157,7 @@ module jice_sched
     .Width(DataWidth)
   ) u_pf_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (pf_wr_en),
     .wr_addr_i(pf_wr_addr),
     .wr_data_i(pf_wr_data),

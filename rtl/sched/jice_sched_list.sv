@@ -322,6 +322,7 @@ module jice_sched_list
     .Width(EntWidth)
   ) u_list_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (ent_done),
     .wr_addr_i(wr_addr),
     .wr_data_i(ent_in),
@@ -336,6 +337,7 @@ module jice_sched_list
     .Width(1)
   ) u_high_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (ent_done),
     .wr_addr_i(wr_addr),
     .wr_data_i(ent_high_in),

@@ -58,6 +58,7 @@ module jice_tb_ram_2p_check #(
     .Width(Width)
   ) u_dut (
     .clk_i    (clk_i),
+    .rst_ni   (1'b1),  // no reset: every access of the test is checked
     .wr_en_i  (wr_en),
     .wr_addr_i(wr_addr),
     .wr_data_i(wr_data),
