@@ -94,22 +94,21 @@ plain classes, one per file, no UVM) holds:
 * ``jice_coverage``: the covergroups below, sampled per checked job.
 
 Every test has a cycle watchdog (``+max_cycles`` overrides it) and ends with ``TEST PASSED`` or
-``TEST FAILED``; the runner builds with random initial state (``--x-assign unique
---x-initial unique``) and runs every test with ``+verilator+rand+reset+2`` and
-``+verilator+seed+N``, N the test's ``+seed=N`` (the last one given, in ``test.conf`` or on the
-command line; 1 without one): every register and memory bit starts from a state drawn from
-the seed (a register with a reset until the reset reaches it), so different seeds start from
-different states and a run is reproduced by its seed. ``+seed=N`` also seeds the generators; each test directory fixes its
-seed, and a seed on the command line replaces it (N from 1 to 2,147,483,647: Verilator reads 0
-as a seed from the clock). The top-level testbench asserts both resets with a falling edge
-100 ps after time 0, before the first clock edge, so that every asynchronous reset takes
-effect as it does in hardware held in reset from power-on (a 2-state simulation that drives 0
-onto a random initial 0 sees no edge). The RAM wrappers check their ports outside their user's
-reset only (section "RAM wrappers and their technology mapping" of the common cells). A test listed as a known failure sets
-``KNOWN_FAIL`` (the reason) and ``KNOWN_FAIL_MSG`` (a pattern of its failure) in its
-``test.conf``: the runner reports KNOWN-FAIL only for a run that ended with a failure line
-matching the pattern and no error line that the pattern does not match; a build failure, a
-time-out, a crash or another failure is a FAIL.
+``TEST FAILED``; the runner builds with random initial state (``--x-assign unique --x-initial
+unique``) and runs every test with ``+verilator+rand+reset+2`` and ``+verilator+seed+N``, N the
+test's ``+seed=N`` (the last one given, in ``test.conf`` or on the command line; 1 without one):
+every register and memory bit starts from a state drawn from the seed (a register with a reset until
+the reset reaches it), so different seeds start from different states and a run is reproduced by its
+seed. ``+seed=N`` also seeds the generators; each test directory fixes its seed, and a seed on the
+command line replaces it (N from 1 to 2,147,483,647: Verilator reads 0 as a seed from the clock).
+The top-level testbench asserts both resets with a falling edge 100 ps after time 0, before the
+first clock edge, so that every asynchronous reset takes effect as it does in hardware held in reset
+from power-on (a 2-state simulation that drives 0 onto a random initial 0 sees no edge). The RAM
+wrappers check their ports outside their user's reset only (section "RAM wrappers and their
+technology mapping" of the common cells). A test listed as a known failure sets ``KNOWN_FAIL`` (the
+reason) and ``KNOWN_FAIL_MSG`` (a pattern of its failure) in its ``test.conf``: the runner reports
+KNOWN-FAIL only for a run that ended with a failure line matching the pattern and no error line that
+the pattern does not match; a build failure, a time-out, a crash or another failure is a FAIL.
 
 Cover points
 ============
@@ -295,7 +294,7 @@ Backpressure, memory latency       random ready and gaps on every channel,      
 Reset under traffic                both resets with reads and writes in         top_reset
                                    flight; clean state and clean jobs after
 Random initial state               +verilator+rand+reset+2, drawn from the      every test,
-                                   test's +seed by +verilator+seed              top_smoke_seeded_init
+                                   +seed by +verilator+seed                     top_smoke_seeded_init
 AXI4 protocol                      jice_axi_checker properties                  every test
 Performance targets                PERF lines (below)                           top_perf,
                                                                                 top_perf_bc
