@@ -5,9 +5,10 @@
 // contract. With JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7
 // single-port macros with a hold register on its output (jice_ram_1p_asap7); otherwise, and for
 // smaller arrays, a flop array. The read-data register (flop array) or the hold register (grid)
-// is a clock-gated bank (jice_clk_gate) opened by its load condition; rst_ni resets the
-// grid's read flag only. The contents are not reset; nothing may rely on them before they are
-// written, nor on rdata_o before the first read.
+// is a clock-gated bank (jice_clk_gate) opened by its load condition; rst_ni (the user's reset)
+// resets the grid's read flag and qualifies the assertions: a port driven in reset is not
+// checked, as the storage holds nothing of meaning then. The contents are not reset; nothing
+// may rely on them before they are written, nor on rdata_o before the first read.
 module jice_ram_1p #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 32,
