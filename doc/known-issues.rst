@@ -25,15 +25,6 @@ Failing tests
   context store's table gives LA + ceil(log2 q) LM + q + 7 = 79 at zonal-gateway (LA 56, LM 6);
   the crypto core's clock gate of an idle core opens a cycle after the lent AES request, so the
   slot is not ready at once (suspected cause, not confirmed in a waveform).
-* ``top_smoke_seeded_init`` (KNOWN_FAIL): the smoke test with its random initial state drawn
-  from its own seed (11; ``SEED_INIT=1``, the other tests start from Verilator's one default
-  pattern): the crypto core's H-power table (``jice_ram_2p``, whose address assertions are active
-  in reset) is read at an out-of-range address on the first clock edge (``RdAddrRange_A``;
-  suspected: random state of a read pointer before the reset takes it, not confirmed). Of 18
-  other initial-state seeds of the smoke test 7 fail on an assertion: the address assertions of
-  the H-power table and of the delay FIFO's RAM, ``EvtErrInfo_A`` of the interrupt unit,
-  ``BStale_A`` of the write DMA's AXI side. Only the smoke test was run over seeds; the rest of
-  the suite does not draw its initial state from its seed.
 
 Verification and sign-off not run yet
 =====================================
@@ -62,6 +53,14 @@ Verification and sign-off not run yet
 Weaknesses found by review and by the unit checks
 =================================================
 
+* Random initial state: the unit testbenches drive their reset low from time 0 without an
+  edge, so their registers keep their random initial state up to the first clock edge (their
+  assertions, and the RAM wrappers', are off in reset); only ``tb_jice_top`` asserts its resets
+  with an edge. Initial-state seeds were swept for ``top_smoke`` (220 seeds) and
+  ``top_smoke_bc`` (10) only; every other test runs from the one state its fixed seed draws.
+* ``jice_clk_gate``'s ``GatedEdgeEnabled_A`` is checked in reset (reset ``1'b1``); it has not
+  fired under the seeded initial state, but it has the exposure that the RAM wrappers'
+  assertions had.
 * The scheduler walks the lists of up to four gather jobs at once, but issues jobs in order:
   gather jobs mixed with compact jobs overlap about two walks (``make perf``,
   ``gather_compact_64b_cycles_per_job`` 23.8 against 22.0 for gather jobs alone, INFO).

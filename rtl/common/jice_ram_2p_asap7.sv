@@ -9,14 +9,15 @@
 // taken in the cycle after a read only: rd_data_o shows it then and hold_q (loaded in that cycle)
 // afterwards. Cost beside the macros: Width + 1 flops for the hold and the read flag, RowWidth
 // flops for the row of the read. jice_ram_2p forbids a read of the address written in the same
-// cycle, which the macros leave undefined. rst_ni (the user's reset) serves the assertions only.
+// cycle, which the macros leave undefined. rst_ni (the user's reset) resets the read flag and
+// qualifies the assertions.
 module jice_ram_2p_asap7 #(
   parameter int unsigned Depth = 128,
   parameter int unsigned Width = 128,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
-  input  logic                 rst_ni,     // user's reset: the assertions only
+  input  logic                 rst_ni,     // user's reset: read flag and assertions
   // write port
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
@@ -154,10 +155,13 @@ module jice_ram_2p_asap7 #(
   // ---------------------------------------------------------------------------------------------
   assign rd_valid_d = rd_en_i;
 
-  // rd_valid_q follows rd_en_i every cycle, so it is known one cycle after rd_en_i is; like the
-  // read data of the flop mapping it needs no reset (nothing may use rd_data_o before a read).
-  always_ff @(posedge clk_i) begin
-    rd_valid_q <= rd_valid_d;
+  // rd_valid_q selects the grid output or the hold register: control state, reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_valid_d;
+    end
   end
 
   always_ff @(posedge clk_i) begin
