@@ -11,7 +11,7 @@
 // blocks go straight to GHASH, which gives them priority. The H powers of each hash wait in a
 // table (jice_gcm_hpow: by job tag, or in frame order) until its first block issues. Lent GHASH
 // slots: jice_gcm_lend. The AES and GHASH clock is gated after IdleCycles quiet cycles; an
-// input or inl_busy_i reopens it. key_purge_i clears the idle key and H registers.
+// input, inl_busy_i or hkey_aes_soon_i reopens it. key_purge_i clears the idle key and H registers.
 // Latency (AES LA, q lanes, multiplier L): item in -> output block LA + 1; LEN item in -> job
 // result LA + q + L (inline) or LA + q + L + 1 (look-aside, pending FIFO).
 // Handshakes: valid/ready on every input and output stream; lent results are pulses.
@@ -56,6 +56,9 @@ module jice_gcm_core
   input  jice_aeslend_t hkey_aes_i,
   output logic          hkey_aes_res_valid_o,
   output logic [127:0]  hkey_aes_res_o,
+  // the context store took an install: its lent AES request follows in the next cycle, so the
+  // clock gate opens in time for it
+  input  logic          hkey_aes_soon_i,
   // H-power unit: lent GHASH raw product and result
   input  logic          hkey_mul_valid_i,
   output logic          hkey_mul_ready_o,
@@ -511,8 +514,8 @@ module jice_gcm_core
   // GHASH is busy until its last result register has cleared, and while a look-ahead holds a
   // complete hash; a look-ahead holding only an open hash keeps its blocks with the clock off.
   // A lent request counts from its arrival: the slot register is offered only with the gate open.
-  assign active = item_valid_i || inl_item_valid_i || inl_busy_i || hkey_aes_valid_i || lend_busy ||
-                  (aes_cnt_q != '0) || pend_out_valid || gh_busy;
+  assign active = item_valid_i || inl_item_valid_i || inl_busy_i || hkey_aes_valid_i ||
+                  hkey_aes_soon_i || lend_busy || (aes_cnt_q != '0) || pend_out_valid || gh_busy;
 
   always_comb begin : p_gate
     idle_cnt_d = idle_cnt_q;

@@ -77,6 +77,8 @@ module jice_ctx
   output jice_aeslend_t          hkey_aes_o,
   input  logic                   hkey_aes_res_valid_i,
   input  logic [127:0]           hkey_aes_res_i,
+  // an install was taken: its lent AES request follows in the next cycle (wakes the core)
+  output logic                   hkey_aes_soon_o,
   // lent GHASH raw multiply
   output logic                   hkey_mul_valid_o,
   input  logic                   hkey_mul_ready_i,
@@ -495,6 +497,7 @@ module jice_ctx
   assign kl_rsp_valid_o   = rsp_valid_q;
   assign kl_rsp_o         = rsp_q;
   assign kl_busy_o        = (state_q != CS_IDLE);
+  assign hkey_aes_soon_o  = hp_start;
   assign ctx_busy_query_o = ctx_q;
   assign ctx_busy_all_o   = all_q;
   assign key_purge_o      = key_purge;

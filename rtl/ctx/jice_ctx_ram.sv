@@ -1,18 +1,23 @@
 // Key RAM of the context store (jice_ram_1p, one SECDED-coded key word per context) and its
 // port: writes of the key-load control, frame-start reads of the inline port, context reads of
-// the formatter and purge reads, in that priority; the formatter's response register.
+// the formatter, purge reads and ECC write-backs, in that priority; the formatter's response
+// register and its skid register.
 //
 // Writes get their check bits on the way in; the word at the RAM output is decoded in the cycle
 // it is used (single-bit errors corrected, uncorrectable words flagged: the formatter's record
 // then has ecc_error set and nothing else; the inline word goes out corrected but unmasked, with
-// the flag of each code word, and the PN unit masks it with its own start decision). A read in
-// cycle t has its word at the RAM output in t + 1, where it goes into the formatter's response
-// register or to the PN unit (inline frame start) in the same cycle. While force_zero_i is high
-// (zeroize all, the sweep after reset) reads do not use the RAM and return the zero word. A
-// formatter read is taken only while its response register and the RAM output hold none of its
-// reads. A purge read takes a free port cycle: its word is dropped, it only replaces the RAM
-// output. The response register is zeroed when the formatter takes it, and while free on
-// rsp_clear_i.
+// the flag of each code word, and the PN unit masks it with its own start decision). A used
+// read that corrected a code word (and found none uncorrectable) loads the corrected word into
+// the write-back register when it is free; the word is written back in the next cycle the port
+// has no other user, and dropped by a key-load write to its context, a sweep or a key purge.
+// A read in cycle t has its word at the RAM output in t + 1, where it goes into the formatter's
+// response register (or, when that one is held, its skid register) or to the PN unit (inline
+// frame start) in the same cycle. While force_zero_i is high (zeroize all, the sweep after
+// reset) reads do not use the RAM and return the zero word. A formatter read is taken when the
+// response register, the skid register and the RAM output have room for its word in the next
+// cycle, so one read per cycle while the formatter takes one response per cycle. A purge read
+// only replaces the RAM output. The response and skid registers are zeroed when their word
+// leaves, and while free on rsp_clear_i; the write-back register when written or dropped.
 // Latency: read taken at t, formatter response valid at t + 2, inline word at t + 1.
 // Handshakes: valid/ready on the formatter requests and responses; the response is stable.
 `include "jice_assert.svh"
@@ -115,23 +120,31 @@ module jice_ctx_ram
   logic word_bad;  // the RAM output has an uncorrectable code word
   logic word_used;  // a formatter or inline read uses the RAM output
   logic ram_req;
+  logic ram_we;
   logic [CtxIdxWidth-1:0] ram_addr;
   logic inl_ram;  // the inline read uses the RAM
+  logic fmt_room;  // room for the word of a formatter read taken in this cycle
   logic fmt_take;
   logic fmt_ram;  // the formatter read uses the RAM
   logic purge_ram;
 
-  // Read stage registers: whose read the RAM output holds, and reads answered with zero
+  // Read stage registers: whose read the RAM output holds, of which context, and reads
+  // answered with zero
   logic fmt_c_q;
   logic fmt_c_zero_q;
   logic inl_c_q;
   logic inl_c_zero_q;
+  logic [CtxIdxWidth-1:0] rd_ctx_q;
 
   jice_ctx_t word_fields;  // the corrected word unpacked, not masked
   jice_ctx_t word_ctx;
   jice_policy_t word_policy;
+  jice_ctx_t c_rec;  // the formatter's record of the word at the RAM output
+  jice_policy_t c_policy;
 
-  // Formatter response register
+  // Formatter response register and skid register (the skid holds a word only while the
+  // response register holds one)
+  logic rsp_taken;
   logic rsp_valid_d;
   logic rsp_valid_q;
   logic rsp_load;
@@ -140,15 +153,48 @@ module jice_ctx_ram
   jice_ctx_t rsp_q;
   jice_policy_t rsp_policy_d;
   jice_policy_t rsp_policy_q;
+  logic skid_valid_d;
+  logic skid_valid_q;
+  logic skid_load;
+  logic skid_clk;
+  jice_ctx_t skid_d;
+  jice_ctx_t skid_q;
+  jice_policy_t skid_policy_d;
+  jice_policy_t skid_policy_q;
+
+  // ECC write-back register
+  logic scrub_valid_d;
+  logic scrub_valid_q;
+  logic scrub_load;
+  logic scrub_clk;
+  logic scrub_take;  // the corrected word at the RAM output is kept for the write-back
+  logic scrub_drop;  // a key-load write to its context, a sweep or a key purge drops it
+  logic scrub_wr;  // the write-back of this cycle
+  logic [CtxIdxWidth-1:0] scrub_ctx_q;
+  ctx_data_t scrub_data_d;
+  ctx_data_t scrub_data_q;
+  ctx_data_t ram_wr_data;
+
+  // Room for a formatter read taken now: its word reaches the RAM output in the next cycle and
+  // needs a free response or skid register then. Both are free, or one is and no other word is
+  // on its way, or the response leaves in this cycle (the skid register then takes the word at
+  // the RAM output, and the response register the skid's).
+  assign rsp_taken = rsp_valid_q && fmt_rsp_ready_i;
+  assign fmt_room  = !rsp_valid_q || rsp_taken || (!skid_valid_q && !fmt_c_q);
 
   assign inl_ram         = inl_rd_i && !force_zero_i;
-  assign fmt_req_ready_o = !rsp_valid_q && !fmt_c_q &&
-                           (force_zero_i || (!wr_valid_i && !inl_rd_i));
+  assign fmt_req_ready_o = fmt_room && (force_zero_i || (!wr_valid_i && !inl_rd_i));
   assign fmt_take        = fmt_req_valid_i && fmt_req_ready_o;
   assign fmt_ram         = fmt_take && !force_zero_i;
   assign purge_ram       = purge_req_i && !wr_valid_i && !inl_ram && !fmt_ram;
+  // The write-back takes a cycle that no requester, no key-load write and no purge read uses;
+  // it never holds a read. A drop comes only with a key-load write or a sweep (the port is not
+  // free then) or with the key purge.
+  assign scrub_wr        = scrub_valid_q && !scrub_drop && !wr_valid_i && !inl_ram && !fmt_ram &&
+                           !purge_req_i && !force_zero_i;
 
-  assign ram_req  = wr_valid_i || inl_ram || fmt_ram || purge_ram;
+  assign ram_req  = wr_valid_i || inl_ram || fmt_ram || purge_ram || scrub_wr;
+  assign ram_we   = wr_valid_i || scrub_wr;
   assign ram_rd_o = inl_ram || fmt_ram || purge_ram;
 
   always_comb begin
@@ -159,18 +205,22 @@ module jice_ctx_ram
       ram_addr = inl_rd_ctx_i;
     end else if (fmt_ram) begin
       ram_addr = fmt_req_ctx_i;
+    end else if (scrub_wr) begin
+      ram_addr = scrub_ctx_q;
     end
   end
 
   // SECDED: check bits of every code word on the way in, decode of the RAM output. The write
-  // data come from registers; the decode sits between the RAM output and the response
-  // registers (an XOR tree of about 36 inputs, the syndrome compare and one XOR per bit).
-  assign wr_data_pad = EccPadBits'(wr_data_i);
+  // data come from registers (the key-load word or the write-back register); the decode sits
+  // between the RAM output and the response registers (an XOR tree of about 36 inputs, the
+  // syndrome compare and one XOR per bit).
+  assign ram_wr_data = wr_valid_i ? wr_data_i : scrub_data_q;
+  assign wr_data_pad = EccPadBits'(ram_wr_data);
   assign rd_data_pad = EccPadBits'(ram_rdata[CtxDataBits-1:0]);
 
   always_comb begin
     ram_wdata                  = '0;
-    ram_wdata[CtxDataBits-1:0] = wr_data_i;
+    ram_wdata[CtxDataBits-1:0] = ram_wr_data;
     ram_wdata[CtxEccLsb+:EccCheckBits*CtxEccWords] = wr_check;
   end
 
@@ -207,7 +257,7 @@ module jice_ctx_ram
     .rst_ni   (rst_ni),
     .test_en_i(test_en_i),
     .req_i    (ram_req),
-    .we_i     (wr_valid_i),
+    .we_i     (ram_we),
     .addr_i   (ram_addr),
     .wdata_i  (ram_wdata),
     .rdata_o  (ram_rdata)
@@ -224,6 +274,14 @@ module jice_ctx_ram
       fmt_c_zero_q <= fmt_take && force_zero_i;
       inl_c_q      <= inl_rd_i;
       inl_c_zero_q <= inl_rd_i && force_zero_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ctx_q <= '0;
+    end else if (ram_rd_o) begin
+      rd_ctx_q <= ram_addr;
     end
   end
 
@@ -256,33 +314,69 @@ module jice_ctx_ram
                              jice_policy_t'(word_data[CtxPolicyLsb+:CtxPolicyBits]);
   assign inl_word_uncorr_o = inl_c_zero_q ? '0 : cw_uncorr;
 
-  // Response register: loaded from the RAM output, zeroed when the formatter takes it (no copy
-  // of a key stays behind its job)
+  // The formatter's record of the word at the RAM output (zero for a read answered zero)
+  always_comb begin
+    c_rec    = '0;
+    c_policy = '0;
+    if (!fmt_c_zero_q) begin
+      c_rec    = word_ctx;
+      c_policy = word_policy;
+    end
+  end
+
+  // Response register: loaded from the skid register or the RAM output, zeroed when the
+  // formatter takes it with no word behind it (no copy of a key stays behind its job), and while
+  // free on rsp_clear_i
   always_comb begin
     rsp_valid_d  = rsp_valid_q;
     rsp_load     = 1'b0;
     rsp_d        = '0;
     rsp_policy_d = '0;
-    if (fmt_c_q) begin
-      rsp_valid_d = 1'b1;
-      rsp_load    = 1'b1;
-      if (!fmt_c_zero_q) begin
-        rsp_d        = word_ctx;
-        rsp_policy_d = word_policy;
+    if (!rsp_valid_q || rsp_taken) begin
+      if (skid_valid_q) begin
+        rsp_valid_d  = 1'b1;
+        rsp_load     = 1'b1;
+        rsp_d        = skid_q;
+        rsp_policy_d = skid_policy_q;
+      end else if (fmt_c_q) begin
+        rsp_valid_d  = 1'b1;
+        rsp_load     = 1'b1;
+        rsp_d        = c_rec;
+        rsp_policy_d = c_policy;
+      end else if (rsp_valid_q || rsp_clear_i) begin
+        rsp_valid_d = 1'b0;
+        rsp_load    = 1'b1;
       end
-    end else if (rsp_valid_q && fmt_rsp_ready_i) begin
-      rsp_valid_d = 1'b0;
-      rsp_load    = 1'b1;
-    end else if (rsp_clear_i && !rsp_valid_q) begin
-      rsp_load = 1'b1;
+    end
+  end
+
+  // Skid register: takes the word at the RAM output while the response register stays held or
+  // passes its own word on; zeroed when its word moves on, and while free on rsp_clear_i
+  always_comb begin
+    skid_valid_d  = skid_valid_q;
+    skid_load     = 1'b0;
+    skid_d        = '0;
+    skid_policy_d = '0;
+    if (fmt_c_q && rsp_valid_q && (!rsp_taken || skid_valid_q)) begin
+      skid_valid_d  = 1'b1;
+      skid_load     = 1'b1;
+      skid_d        = c_rec;
+      skid_policy_d = c_policy;
+    end else if (skid_valid_q && rsp_taken) begin
+      skid_valid_d = 1'b0;
+      skid_load    = 1'b1;
+    end else if (rsp_clear_i && !skid_valid_q) begin
+      skid_load = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
+      rsp_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= rsp_valid_d;
+      rsp_valid_q  <= rsp_valid_d;
+      skid_valid_q <= skid_valid_d;
     end
   end
 
@@ -298,19 +392,87 @@ module jice_ctx_ram
     rsp_policy_q <= rsp_policy_d;
   end
 
+  jice_clk_gate u_skid_cg (
+    .clk_i    (clk_i),
+    .en_i     (skid_load),
+    .test_en_i(test_en_i),
+    .clk_o    (skid_clk)
+  );
+
+  always_ff @(posedge skid_clk) begin
+    skid_q        <= skid_d;
+    skid_policy_q <= skid_policy_d;
+  end
+
   assign fmt_rsp_valid_o  = rsp_valid_q;
   assign fmt_rsp_o        = rsp_q;
   assign fmt_rsp_policy_o = rsp_policy_q;
+
+  // ECC write-back. The word at the RAM output was read in the cycle before; a key-load write
+  // to its context in this cycle makes it stale, so it is not kept then. A kept word is dropped
+  // by a later key-load write to its context (the new word must not be overwritten), by a
+  // sweep and by the key purge (a dropped write-back is made again at the next read that
+  // corrects the word). One word at a time: a correction found while the register is full is
+  // written back after a later read of its word.
+  assign scrub_take = word_used && (|cw_corr) && !word_bad && !scrub_valid_q && !force_zero_i &&
+                      !(wr_valid_i && (wr_ctx_i == rd_ctx_q)) && !rsp_clear_i;
+  assign scrub_drop = scrub_valid_q &&
+                      ((wr_valid_i && (wr_ctx_i == scrub_ctx_q)) || force_zero_i || rsp_clear_i);
+
+  always_comb begin
+    scrub_valid_d = scrub_valid_q;
+    scrub_load    = 1'b0;
+    scrub_data_d  = '0;
+    if (scrub_take) begin
+      scrub_valid_d = 1'b1;
+      scrub_load    = 1'b1;
+      scrub_data_d  = word_data;
+    end else if (scrub_wr || scrub_drop) begin
+      scrub_valid_d = 1'b0;
+      scrub_load    = 1'b1;
+    end else if (rsp_clear_i && !scrub_valid_q) begin
+      scrub_load = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_valid_q <= 1'b0;
+    end else begin
+      scrub_valid_q <= scrub_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_ctx_q <= '0;
+    end else if (scrub_take) begin
+      scrub_ctx_q <= rd_ctx_q;
+    end
+  end
+
+  jice_clk_gate u_scrub_cg (
+    .clk_i    (clk_i),
+    .en_i     (scrub_load),
+    .test_en_i(test_en_i),
+    .clk_o    (scrub_clk)
+  );
+
+  always_ff @(posedge scrub_clk) begin
+    scrub_data_q <= scrub_data_d;
+  end
 
   `JICE_ASSERT(ReqStable_A, fmt_req_valid_i && !fmt_req_ready_o |=> fmt_req_valid_i && $stable
                             (fmt_req_ctx_i))
   `JICE_ASSERT(RspStable_A, fmt_rsp_valid_o && !fmt_rsp_ready_i |=> fmt_rsp_valid_o && $stable
                             (fmt_rsp_o) && $stable(fmt_rsp_policy_o))
-  // A word reaches the response register only when the register is free
-  `JICE_ASSERT(RspFree_A, fmt_c_q |-> !rsp_valid_q)
+  // A word at the RAM output always finds a free response or skid register: none is lost
+  `JICE_ASSERT(RspRoom_A, fmt_c_q |-> !rsp_valid_q || rsp_taken || !skid_valid_q)
+  `JICE_ASSERT(SkidBehindRsp_A, skid_valid_q |-> rsp_valid_q)
   // The inline read takes the port only when no write does
   `JICE_ASSERT(InlNoWrite_A, inl_ram |-> !wr_valid_i)
-  `JICE_ASSERT(OnePortUser_A, $onehot0({wr_valid_i, inl_ram, fmt_ram, purge_ram}))
+  `JICE_ASSERT(OnePortUser_A, $onehot0({wr_valid_i, inl_ram, fmt_ram, purge_ram, scrub_wr}))
+  `JICE_ASSERT(ScrubRange_A, scrub_valid_q |-> 32'(scrub_ctx_q) < NumContexts)
   `JICE_ASSERT(ReadRange_A, fmt_take |-> 32'(fmt_req_ctx_i) < NumContexts)
   `JICE_ASSERT(InlReadRange_A, inl_rd_i |-> 32'(inl_rd_ctx_i) < NumContexts)
   `JICE_ASSERT(WriteRange_A, wr_valid_i |-> 32'(wr_ctx_i) < NumContexts)

@@ -268,6 +268,7 @@ module jice_top
   jice_aeslend_t       hkey_aes;
   logic                hkey_aes_res_valid;
   logic [127:0]        hkey_aes_res;
+  logic                hkey_aes_soon;
   logic                hkey_mul_valid;
   logic                hkey_mul_ready;
   jice_ghlend_t        hkey_mul;
@@ -628,6 +629,7 @@ module jice_top
     .hkey_aes_o          (hkey_aes),
     .hkey_aes_res_valid_i(hkey_aes_res_valid),
     .hkey_aes_res_i      (hkey_aes_res),
+    .hkey_aes_soon_o     (hkey_aes_soon),
     .hkey_mul_valid_o    (hkey_mul_valid),
     .hkey_mul_ready_i    (hkey_mul_ready),
     .hkey_mul_o          (hkey_mul),
@@ -667,6 +669,7 @@ module jice_top
     .hkey_aes_i          (hkey_aes),
     .hkey_aes_res_valid_o(hkey_aes_res_valid),
     .hkey_aes_res_o      (hkey_aes_res),
+    .hkey_aes_soon_i     (hkey_aes_soon),
     .hkey_mul_valid_i    (hkey_mul_valid),
     .hkey_mul_ready_o    (hkey_mul_ready),
     .hkey_mul_i          (hkey_mul),

@@ -112,6 +112,7 @@ module tb_jice_gcm_core;
     .hkey_aes_i          (hkey_aes),
     .hkey_aes_res_valid_o(hkey_aes_res_valid),
     .hkey_aes_res_o      (hkey_aes_res),
+    .hkey_aes_soon_i     (1'b0),
     .hkey_mul_valid_i    (hkey_mul_valid),
     .hkey_mul_ready_o    (hkey_mul_ready),
     .hkey_mul_i          (hkey_mul),

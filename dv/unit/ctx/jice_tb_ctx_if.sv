@@ -54,6 +54,7 @@ interface jice_tb_ctx_if (
   jice_aeslend_t          aes;
   logic                   aes_res_valid;
   logic [127:0]           aes_res;
+  logic                   aes_soon;            // the lent AES request follows next cycle
   logic                   mul_valid;
   logic                   mul_ready;
   jice_ghlend_t           mul;
@@ -73,6 +74,11 @@ interface jice_tb_ctx_if (
   logic [WordWidth-1:0]   probe_ram_out;       // key RAM output
   logic                   probe_rsp_valid;     // formatter response register
   jice_ctx_t              probe_rsp;
+  logic                   probe_skid_valid;    // formatter skid register
+  jice_ctx_t              probe_skid;
+  logic                   probe_scrub_valid;   // ECC write-back register (key word data bits)
+  logic [WordUsedBits-1:0] probe_scrub;
+  logic                   probe_scrub_drop;    // a pending write-back dropped in this cycle
   logic                   probe_start_valid;   // inline start response register
   jice_ctx_t              probe_start_ctx;
   logic [255:0]           probe_key;           // install working key

@@ -118,6 +118,11 @@ class jice_tb_ctx_kl;
                            "working register is not zero after the sweep"
                            });
     end
+    if ((!vif.probe_skid_valid && vif.probe_skid != '0) || vif.probe_scrub_valid ||
+        vif.probe_scrub != '0) begin
+      jice_tb_report::fail(
+        "reset sweep: the free skid register or the ECC write-back register is not zero");
+    end
   endfunction
 
   // Status the specification gives a request
@@ -296,9 +301,18 @@ class jice_tb_ctx_kl;
     if (!vif.probe_start_valid && vif.probe_start_ctx != '0) begin
       jice_tb_report::fail("zeroize: the empty inline start response register is not zero");
     end
+    if (!vif.probe_skid_valid && vif.probe_skid != '0) begin
+      jice_tb_report::fail("zeroize: the empty formatter skid register is not zero");
+    end
+    if (!vif.probe_scrub_valid && vif.probe_scrub != '0) begin
+      jice_tb_report::fail("zeroize: the empty ECC write-back register is not zero");
+    end
     if (zero_all && (vif.probe_ram_out != '0 || vif.probe_rsp != '0 ||
                      vif.probe_start_ctx != '0)) begin
       jice_tb_report::fail("zeroize all: the RAM output or a response register is not zero");
+    end
+    if (zero_all && (vif.probe_skid != '0 || vif.probe_scrub != '0)) begin
+      jice_tb_report::fail("zeroize all: the skid or the ECC write-back register is not zero");
     end
     foreach (erased[i]) begin
       if (!erased[i].installed) continue;
@@ -306,7 +320,10 @@ class jice_tb_ctx_kl;
           vif.probe_ram_out[256+:128] == erased[i].hpow[0] ||
           vif.probe_rsp.key == erased[i].key || vif.probe_rsp.hpow[0] == erased[i].hpow[0] ||
           vif.probe_start_ctx.key == erased[i].key ||
-          vif.probe_start_ctx.hpow[0] == erased[i].hpow[0]) begin
+          vif.probe_start_ctx.hpow[0] == erased[i].hpow[0] ||
+          vif.probe_skid.key == erased[i].key || vif.probe_skid.hpow[0] == erased[i].hpow[0] ||
+          vif.probe_scrub[255:0] == erased[i].key ||
+          vif.probe_scrub[256+:128] == erased[i].hpow[0]) begin
         jice_tb_report::fail(
           $sformatf("zeroize: a holding register still holds the key or H of %s", erased[i].name()
           ));

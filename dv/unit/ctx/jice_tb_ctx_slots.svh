@@ -12,7 +12,7 @@ class jice_tb_ctx_slots;
   } result_t;
 
   virtual jice_tb_ctx_if vif;
-  int unsigned           aes_latency           = 57;
+  int unsigned           aes_latency           = 56;
   int unsigned           mul_latency           = 6;
   int unsigned           ready_pct             = 100;
   result_t               aes_q            [$];

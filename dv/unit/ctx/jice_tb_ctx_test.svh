@@ -42,6 +42,11 @@ class jice_tb_ctx_test;
   longint unsigned       n_pn_corr   = 0;
   longint unsigned       n_uncorr    = 0;
   longint unsigned       n_ecc_flips = 0;
+  // ECC write-backs dropped by a key-load write, a sweep or a key purge (probe)
+  longint unsigned       n_scrub_drop = 0;
+  // Key-word code words flipped per context in section 3 (one flip per code word at most)
+  int unsigned           rand_flips[NumContexts];
+  longint unsigned       n_rand_flips = 0;
 
   function new(virtual jice_tb_ctx_if vif_i);
     vif   = vif_i;
@@ -65,6 +70,7 @@ class jice_tb_ctx_test;
         n_key_corr += vif.ecc_corr[0];
         n_pn_corr += vif.ecc_corr[1];
         n_uncorr += vif.ecc_uncorr;
+        n_scrub_drop += vif.probe_scrub_drop;
         kl.sample(cycle);
         slots.sample(cycle);
         fmt.sample(cycle);
@@ -526,27 +532,45 @@ class jice_tb_ctx_test;
     for (int unsigned i = 0; i < KeyEccWords; i++) begin
       code_word_bits(i, WordUsedBits, KeyEccLsb, bits);
       two_bits(bits, b1, b2);
-      // One bit: the formatter read and the frame start's key read are corrected and counted
+      // One bit, found by a formatter read: corrected, counted once and written back, so the
+      // next formatter read and the next frame start find no error
       k0 = n_key_corr;
       p0 = n_pn_corr;
       u0 = n_uncorr;
       vif.flip(0, c, b1);
       n_ecc_flips++;
       fmt.read_script.push_back(c);
+      wait_drained("ECC key single, read");
+      ecc_expect($sformatf("key code word %0d, bit %0d, read", i, b1), k0, p0, u0, 1, 0, 0);
+      fmt.read_script.push_back(c);
+      wait_drained("ECC key single, second read");
       ecc_start(c, 1'b0);
-      wait_drained("ECC key single");
-      ecc_expect($sformatf("key code word %0d, bit %0d", i, b1), k0, p0, u0, 2, 0, 0);
-      // The key word is not written back: the error stays until the second bit makes it
-      // uncorrectable; both reads are refused
-      k0 = n_key_corr;
-      u0 = n_uncorr;
+      wait_drained("ECC key single, start after the read");
+      ecc_expect($sformatf("key code word %0d, bit %0d, written back after a read", i, b1), k0,
+                 p0, u0, 1, 0, 0);
+      // One bit, found by a frame start: the same through the inline read
       vif.flip(0, c, b2);
       n_ecc_flips++;
+      ecc_start(c, 1'b0);
+      wait_drained("ECC key single, start");
+      fmt.read_script.push_back(c);
+      wait_drained("ECC key single, read after the start");
+      ecc_expect($sformatf("key code word %0d, bit %0d, written back after a start", i, b2), k0,
+                 p0, u0, 2, 0, 0);
+      // Two bits at once: both reads are refused, and the word is never written back (the
+      // third read finds the same uncorrectable word)
+      k0 = n_key_corr;
+      u0 = n_uncorr;
+      vif.flip(0, c, b1);
+      vif.flip(0, c, b2);
+      n_ecc_flips += 2;
       model.key_bad[c] = 1'b1;
       fmt.read_script.push_back(c);
       ecc_start(c, 1'b0);
       wait_drained("ECC key double");
-      ecc_expect($sformatf("key code word %0d, bits %0d and %0d", i, b1, b2), k0, p0, u0, 0, 0, 2);
+      fmt.read_script.push_back(c);
+      wait_drained("ECC key double, again");
+      ecc_expect($sformatf("key code word %0d, bits %0d and %0d", i, b1, b2), k0, p0, u0, 0, 0, 3);
       // Both bits back: the word reads clean
       vif.flip(0, c, b1);
       vif.flip(0, c, b2);
@@ -645,6 +669,7 @@ class jice_tb_ctx_test;
     wait_drained("reset sweep");
     // Section 2
     idle_latencies();
+    read_rate();
     // Section 3
     fmt.hot.delete();
     inl.hot.delete();
@@ -654,7 +679,9 @@ class jice_tb_ctx_test;
     end
     fmt.enable = 1'b1;
     inl.enable = 1'b1;
+    foreach (rand_flips[c]) rand_flips[c] = 0;
     for (int unsigned i = 0; i < n_rand_ops; i++) begin
+      rand_flip();
       kl.push(rand_req());
       if ($urandom_range(3) == 0) wait_kl("random operations");
       else wait_cycles($urandom_range(40));
@@ -668,6 +695,7 @@ class jice_tb_ctx_test;
     fmt.enable = 1'b0;
     inl.enable = 1'b0;
     wait_drained("random operations");
+    rand_flip_cleanup();
     // Sections 4 to 6, with formatter traffic on other contexts
     fmt.enable = 1'b1;
     pn_sequences((NumContexts > 7) ? 7 : NumContexts - 1);
@@ -676,6 +704,7 @@ class jice_tb_ctx_test;
     rekey_sequence((NumContexts > 9) ? 9 : 1);
     drain_sequence((NumContexts > 11) ? 11 : 2, (NumContexts > 12) ? 12 : 3);
     ecc_sequences((NumContexts > 10) ? 10 : 4);
+    ecc_scrub_traffic((NumContexts > 10) ? 10 : 4);
     // Section 9
     inl.enable = 1'b1;
     for (int unsigned c = 0; c < 4; c++) kl.push(install_req(c, size_rand(), policy_all(), 3, 0));
@@ -733,6 +762,173 @@ class jice_tb_ctx_test;
     kl.push(install_req(0, size_rand(), policy_all(), 3, 0));
     wait_kl("warm reset: install after the sweep");
     wait_drained("warm reset: end");
+  endtask
+
+  // Section 2b: formatter read rate. Reads on a few contexts offered in every cycle with no
+  // other port user: one read is taken per cycle while every response is taken at once
+  // ("Formatter context reads", "Throughput"); with responses taken at random, no response is
+  // lost or reordered (the stand-in checks each against its read) and the rate is reported.
+  task read_rate();
+    int unsigned     keep_alloc;
+    int unsigned     keep_ready;
+    int unsigned     keep_hold;
+    int unsigned     keep_long;
+    longint unsigned n0;
+    localparam int unsigned Window = 200;
+    keep_alloc = fmt.alloc_pct;
+    keep_ready = fmt.ready_pct;
+    keep_hold  = fmt.hold_max;
+    keep_long  = fmt.long_pct;
+    fmt.hot.delete();
+    for (int unsigned c = 0; c < ((NumContexts < 4) ? NumContexts : 4); c++) fmt.hot.push_back(c);
+    fmt.alloc_pct = 100;
+    fmt.ready_pct = 100;
+    fmt.hold_max  = 0;
+    fmt.long_pct  = 0;
+    fmt.enable    = 1'b1;
+    wait_cycles(20);
+    n0 = fmt.n_reads;
+    wait_cycles(Window);
+    $display("INFO: formatter read rate: %0d reads in %0d cycles, responses always taken",
+             fmt.n_reads - n0, Window);
+    if (fmt.n_reads - n0 != Window) begin
+      jice_tb_report::fail($sformatf(
+                           "formatter reads: %0d in %0d cycles, the specification gives one per cycle",
+                           fmt.n_reads - n0,
+                           Window
+                           ));
+    end
+    fmt.ready_pct = 50;
+    wait_cycles(20);
+    n0 = fmt.n_reads;
+    wait_cycles(Window);
+    $display("INFO: formatter read rate: %0d reads in %0d cycles, responses taken at random (50 %%)",
+             fmt.n_reads - n0, Window);
+    fmt.enable = 1'b0;
+    wait_drained("read rate");
+    fmt.alloc_pct = keep_alloc;
+    fmt.ready_pct = keep_ready;
+    fmt.hold_max  = keep_hold;
+    fmt.long_pct  = keep_long;
+  endtask
+
+  // Section 3: a single-bit error in one code word of a random hot context's key word, each
+  // code word of a context flipped once at most (no two errors in one code word). Write-backs
+  // race with the random installs and zeroizes: a write-back of a replaced word would bring the
+  // old version back, which the formatter and inline stand-ins reject.
+  task rand_flip();
+    int unsigned c;
+    int unsigned bits[$];
+    if ($urandom_range(3) != 0) return;
+    c = fmt.pick_ctx();
+    if (rand_flips[c] >= KeyEccWords) return;
+    code_word_bits(rand_flips[c], WordUsedBits, KeyEccLsb, bits);
+    vif.flip(0, c, bits[$urandom_range(bits.size()-1)]);
+    rand_flips[c]++;
+    n_rand_flips++;
+  endtask
+
+  // After section 3: one read of every context flipped there clears what is left, so that the
+  // exact ECC counts of later sections see no old error
+  task rand_flip_cleanup();
+    foreach (rand_flips[c]) begin
+      if (rand_flips[c] != 0) fmt.read_script.push_back(c);
+    end
+    wait_drained("flip cleanup");
+    foreach (rand_flips[c]) begin
+      if (rand_flips[c] != 0) fmt.read_script.push_back(c);
+    end
+    wait_drained("flip cleanup, second read");
+    $display("INFO: section 3: %0d single-bit errors in key words under random operations",
+             n_rand_flips);
+  endtask
+
+  // Section 8b: ECC write-back under traffic. (1) Formatter reads with backpressure and frame
+  // starts run on other contexts; a single-bit error of context c is found by one read of c,
+  // written back in a free port cycle, and a read of c 40 cycles later finds none: one
+  // corrected read per flip. (2) Reads of c in every cycle keep the port busy, so the
+  // write-back of a flipped word waits; an install of c then writes the new word and must drop
+  // it (a dropped write-back is counted through the probe; reads after the install must return
+  // the new version, also after the traffic stops).
+  task ecc_scrub_traffic(int unsigned c);
+    int unsigned     bits[$];
+    longint unsigned k0;
+    longint unsigned p0;
+    longint unsigned u0;
+    longint unsigned d0;
+    int unsigned     keep_alloc;
+    int unsigned     keep_ready;
+    int unsigned     keep_hold;
+    int unsigned     keep_long;
+    keep_alloc = fmt.alloc_pct;
+    keep_ready = fmt.ready_pct;
+    keep_hold  = fmt.hold_max;
+    keep_long  = fmt.long_pct;
+    fmt.enable = 1'b0;
+    inl.enable = 1'b0;
+    wait_drained("write-back under traffic, start");
+    fmt.hot.delete();
+    inl.hot.delete();
+    for (int unsigned o = 0; o < 6; o++) begin
+      if (o != c && o < NumContexts) begin
+        fmt.hot.push_back(o);
+        inl.hot.push_back(o);
+      end
+    end
+    fmt.alloc_pct = 80;
+    fmt.ready_pct = 70;
+    fmt.hold_max  = 6;
+    fmt.long_pct  = 0;
+    fmt.enable    = 1'b1;
+    inl.enable    = 1'b1;
+    for (int unsigned i = 0; i < KeyEccWords; i++) begin
+      k0 = n_key_corr;
+      p0 = n_pn_corr;
+      u0 = n_uncorr;
+      code_word_bits(i, WordUsedBits, KeyEccLsb, bits);
+      vif.flip(0, c, bits[$urandom_range(bits.size()-1)]);
+      n_ecc_flips++;
+      fmt.read_script.push_back(c);
+      wait_cycles(40);
+      fmt.read_script.push_back(c);
+      wait_cycles(40);
+      ecc_expect($sformatf("code word %0d, written back under traffic", i), k0, p0, u0, 1, 0, 0);
+    end
+    fmt.enable = 1'b0;
+    inl.enable = 1'b0;
+    wait_drained("write-back under traffic");
+    // (2) a pending write-back dropped by the install of its context
+    fmt.hot.delete();
+    fmt.hot.push_back(c);
+    fmt.alloc_pct = 100;
+    fmt.ready_pct = 100;
+    fmt.hold_max  = 0;
+    d0            = n_scrub_drop;
+    fmt.enable    = 1'b1;
+    wait_cycles(10);
+    code_word_bits(0, WordUsedBits, KeyEccLsb, bits);
+    vif.flip(0, c, bits[$urandom_range(bits.size()-1)]);
+    n_ecc_flips++;
+    wait_cycles(5);
+    kl.push(install_req(c, size_rand(), policy_all(), 4, 100));
+    wait_kl("write-back dropped by an install");
+    wait_cycles(20);
+    fmt.enable = 1'b0;
+    wait_drained("write-back dropped by an install");
+    k0 = n_key_corr;
+    p0 = n_pn_corr;
+    u0 = n_uncorr;
+    fmt.read_script.push_back(c);
+    wait_drained("after the dropped write-back");
+    ecc_expect("read after the install that dropped a write-back", k0, p0, u0, 0, 0, 0);
+    $display("INFO: ECC write-back: %0d dropped", n_scrub_drop - d0);
+    if (n_scrub_drop == d0) begin
+      jice_tb_report::fail("ECC write-back: the install did not meet a pending write-back");
+    end
+    fmt.alloc_pct = keep_alloc;
+    fmt.ready_pct = keep_ready;
+    fmt.hold_max  = keep_hold;
+    fmt.long_pct  = keep_long;
   endtask
 
   task report();

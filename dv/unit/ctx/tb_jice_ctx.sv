@@ -66,6 +66,7 @@ module tb_jice_ctx;
     .hkey_aes_o             (u_if.aes),
     .hkey_aes_res_valid_i   (u_if.aes_res_valid),
     .hkey_aes_res_i         (u_if.aes_res),
+    .hkey_aes_soon_o        (u_if.aes_soon),
     .hkey_mul_valid_o       (u_if.mul_valid),
     .hkey_mul_ready_i       (u_if.mul_ready),
     .hkey_mul_o             (u_if.mul),
@@ -77,10 +78,22 @@ module tb_jice_ctx;
     .ecc_uncorr_o         (u_if.ecc_uncorr)
   );
 
+  // The announcement that wakes the crypto core's clock gate ("Cycles from request to
+  // response"): each lent AES request rises in the cycle after an announcement, never without one
+  `JICE_ASSERT(AesSoonThenRequest_A, u_if.aes_soon |=> u_if.aes_valid && !$past(u_if.aes_valid),
+               clk_i, u_if.rst_ni)
+  `JICE_ASSERT(AesRequestAnnounced_A, u_if.aes_valid && !$past(u_if.aes_valid) |-> $past
+               (u_if.aes_soon), clk_i, u_if.rst_ni)
+
   // Holding registers that a zeroize must leave without key or H bits
   assign u_if.probe_ram_out     = u_dut.u_ram.ram_rdata;
   assign u_if.probe_rsp_valid   = u_dut.u_ram.rsp_valid_q;
   assign u_if.probe_rsp         = u_dut.u_ram.rsp_q;
+  assign u_if.probe_skid_valid  = u_dut.u_ram.skid_valid_q;
+  assign u_if.probe_skid        = u_dut.u_ram.skid_q;
+  assign u_if.probe_scrub_valid = u_dut.u_ram.scrub_valid_q;
+  assign u_if.probe_scrub       = u_dut.u_ram.scrub_data_q;
+  assign u_if.probe_scrub_drop  = u_dut.u_ram.scrub_drop;
   assign u_if.probe_start_valid = u_dut.u_pn.start_rsp_valid_q;
   assign u_if.probe_start_ctx   = u_dut.u_pn.start_ctx_q;
   assign u_if.probe_key         = u_dut.key_q;
