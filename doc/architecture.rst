@@ -339,6 +339,7 @@ jice_gcm_core (``rtl/core``)::
   output iv_hash_res_valid_o, output [127:0] iv_hash_res_o,
   input  hkey_aes_valid_i, output hkey_aes_ready_o, input jice_aeslend_t hkey_aes_i,
   output hkey_aes_res_valid_o, output [127:0] hkey_aes_res_o,
+  input  hkey_aes_soon_i,   // the lent AES request follows next cycle: opens the clock gate
   input  hkey_mul_valid_i, output hkey_mul_ready_o, input jice_ghlend_t hkey_mul_i,
   output hkey_mul_res_valid_o, output [127:0] hkey_mul_res_o,
   output oblk_valid_o, input oblk_ready_i, output jice_oblk_t oblk_o,
@@ -431,6 +432,7 @@ jice_ctx (``rtl/ctx``)::
   input  inl_res_done_i,
   output hkey_aes_valid_o, input hkey_aes_ready_i, output jice_aeslend_t hkey_aes_o,
   input  hkey_aes_res_valid_i, input [127:0] hkey_aes_res_i,
+  output hkey_aes_soon_o,   // an install was taken: its lent AES request follows next cycle
   output hkey_mul_valid_o, input hkey_mul_ready_i, output jice_ghlend_t hkey_mul_o,
   input  hkey_mul_res_valid_i, input [127:0] hkey_mul_res_i,
   output kl_busy_o,

@@ -307,23 +307,27 @@ involved.
 Clock gating
 ============
 
-The AES and GHASH run on the core-level ``jice_clk_gate`` output (``u_clk_gate``); FIFOs,
-credits, the arbiter, the lent-slot register, the H-power tables and the output sides run on
-``clk_i``. ``gate_en_q`` (a register, reset 1) enables the edge at the end of the current cycle;
-``key_purge_i`` (a register of the context store) opens the edge of its own cycle too, so the
-gated units clear their idle registers even while the core sleeps. The core is active while an
-item of either stream, ``hkey_aes`` or an offered lent slot is valid, ``inl_busy_i`` is set (the
-inline port holds a frame), an AES slot is in flight (counter of slots in minus slots out), the
-pending FIFO holds a block, or GHASH is busy (``busy_o``: a complete hash in a look-ahead, a slot
-in the multiplier, a result register set). A look-ahead that holds only an open hash keeps its
-blocks with the clock stopped. After IdleCycles = 4 quiet cycles the gate closes. Wake-up: an
-input valid makes the core active; ``gate_en_q`` rises the next cycle, and the inputs into the
-gated units (the item readies, ``hkey_aes_ready_o``, the lent-slot offer) are held low while it is
-clear, so the first item waits one cycle after an idle period of at least five cycles and never
-enters a stopped pipeline. The inline port raises ``inl_busy_i`` from a frame's first ingress
-beat, a few cycles before its J0 item, so an inline item never waits for the gate. Assertions: no
-AES input or output and no GHASH slot or result while the gate is clear. ``test_en_i`` forces
-every gate open.
+The AES and GHASH run on the core-level ``jice_clk_gate`` output (``u_clk_gate``); FIFOs, credits,
+the arbiter, the lent-slot register, the H-power tables and the output sides run on ``clk_i``.
+``gate_en_q`` (a register, reset 1) enables the edge at the end of the current cycle;
+``key_purge_i`` (a register of the context store) opens the edge of its own cycle too, so the gated
+units clear their idle registers even while the core sleeps. The core is active while an item of
+either stream, ``hkey_aes`` or an offered lent slot is valid, ``inl_busy_i`` is set (the inline port
+holds a frame), ``hkey_aes_soon_i`` is set (the context store took an install, whose lent AES
+request follows in the next cycle), an AES slot is in flight (counter of slots in minus slots out),
+the pending FIFO holds a block, or GHASH is busy (``busy_o``: a complete hash in a look-ahead, a
+slot in the multiplier, a result register set). A look-ahead that holds only an open hash keeps its
+blocks with the clock stopped. After IdleCycles = 4 quiet cycles the gate closes. Wake-up: an input
+valid makes the core active; ``gate_en_q`` rises the next cycle, and the inputs into the gated units
+(the item readies, ``hkey_aes_ready_o``, the lent-slot offer) are held low while it is clear, so the
+first item waits one cycle after an idle period of at least five cycles and never enters a stopped
+pipeline. The inline port raises ``inl_busy_i`` from a frame's first ingress beat, a few cycles
+before its J0 item, so an inline item never waits for the gate; likewise the context store raises
+``hkey_aes_soon_i`` in the cycle it takes an install, one cycle before its ``hkey_aes`` request, so
+the lent AES slot of an install never waits for the gate (the idle install of ``top_keys_hpow``
+takes the 79 cycles of "Context store", "Cycles from request to response"; without it, 80).
+Assertions: no AES input or output and no GHASH slot or result while the gate is clear.
+``test_en_i`` forces every gate open.
 
 Inside, each wide register bank has its own ``jice_clk_gate``, opened only in a cycle it loads
 (or clears on a purge), instead of an enable multiplexer:
@@ -435,6 +439,7 @@ Ports
   // H-power unit (context store)
   input  hkey_aes_valid_i, output hkey_aes_ready_o, input jice_aeslend_t hkey_aes_i,
   output hkey_aes_res_valid_o, output [127:0] hkey_aes_res_o,
+  input  hkey_aes_soon_i,  // the context store took an install: hkey_aes follows next cycle
   input  hkey_mul_valid_i, output hkey_mul_ready_o, input jice_ghlend_t hkey_mul_i,
   output hkey_mul_res_valid_o, output [127:0] hkey_mul_res_o,
   // look-aside outputs (write DMA)

@@ -39,6 +39,8 @@ start and their result, and validated frames between their frame start and their
   // crypto core: lent AES slot and lent GHASH raw multiply
   output hkey_aes_valid_o, input hkey_aes_ready_i, output jice_aeslend_t hkey_aes_o,
   input  hkey_aes_res_valid_i, input [127:0] hkey_aes_res_i,
+  output hkey_aes_soon_o,         // an install was taken: hkey_aes follows in the next cycle
+                                  // (opens the crypto core's clock gate in time for it)
   output hkey_mul_valid_o, input hkey_mul_ready_i, output jice_ghlend_t hkey_mul_o,
   input  hkey_mul_res_valid_i, input [127:0] hkey_mul_res_i,
   output kl_busy_o,               // a key-load operation or the reset sweep runs
@@ -70,9 +72,10 @@ jice_ctx           Key-load control (one operation at a time), request checks, w
                    packs the key word.
 jice_ctx_ram       Key RAM (``jice_ram_1p``, NumContexts x CtxWordWidth; two words when
                    NumContexts = 1, as the wrapper needs two) and its port: key-load writes,
-                   inline frame-start reads, formatter reads, purge reads, in that priority;
-                   SECDED encode and decode; reads answered zero during sweeps; the formatter's
-                   response register.
+                   inline frame-start reads, formatter reads, purge reads, ECC write-backs, in
+                   that priority; SECDED encode and decode; reads answered zero during sweeps;
+                   the formatter's response register and skid register; the ECC write-back
+                   register.
 jice_ctx_pn        PN RAM (``jice_ram_1p``, NumContexts x 114 bits) and the read-modify-write
                    pipeline of frame starts, frame ends and key-load PN writes; SECDED encode,
                    decode and write-back; start errors, PN assignment, replay check,
@@ -176,7 +179,8 @@ nonzero, or P = 1 and s above p(63) = 71) is uncorrectable. In a shortened code 
 that names a data bit not stored is an error of three or more bits; it is reported as corrected
 and leaves the stored bits as read (SECDED makes no promise beyond two bits).
 
-Encoding: every write of a key word (install, zeroize one, zeroize all and the reset sweep) and
+Encoding: every write of a key word (install, zeroize one, zeroize all, the reset sweep and the
+write-back of a corrected word) and
 of a PN word (install, zeroize, the sweep, every PN update of the read-modify-write pipeline:
 transmit PN after a protect start, receive next PN after a frame end, write-back of a corrected
 word) computes its check bits in the cycle of the write. Decoding: on every read of a word whose
@@ -191,17 +195,47 @@ start decision takes these flags into the one AND that lets the key through (sec
 Single-bit error (one bit flipped in a code word; several code words of a word may each have
 one): the read uses the corrected data, bit-exact, and behaves as without the error.
 
-* Key word: the corrected word is not written back (the key RAM port has no free write slot
-  without holding a read); the error stays in the RAM until the next install or zeroize of the
-  context rewrites the word, and every read of the word corrects it again.
+* Key word: the corrected word is written back in a free cycle of the key RAM port (section
+  "Write-back of a corrected key word" below), so a read taken after the write-back finds no
+  error; a read of the word taken before it corrects the word again.
 * PN word: the corrected word is written back by the pipeline's W stage (with the operation's
   own update if it makes one, else unchanged), so the next read finds no error.
 * Counter: ``CTX_ECC_CORR`` (APB, read-only, 32 bits, saturating at 0xFFFF_FFFF, reset 0)
   counts the reads that corrected at least one code word and found no uncorrectable one: one per
   formatter read, frame-start key read, and PN read (protect start, frame end) whose RAM output
   was used, whatever the number of code words corrected in it. A key word read and a PN read in
-  the same cycle count two. The counter counts corrected reads, not distinct errors: a key word
-  with a stuck bit counts once per read.
+  the same cycle count two. The counter counts corrected reads, not distinct errors: a write-back
+  is not counted, a word read again before its write-back counts again, and a key word with a
+  stuck bit counts once per read.
+
+Write-back of a corrected key word (the PN word's is the W stage of its pipeline, section
+"Inline frame start and frame end"):
+
+* Take: a formatter read or a frame-start key read whose word is used (not a purge read, not a
+  read answered zero), with at least one corrected code word and none uncorrectable, loads the
+  corrected data bits and the context into the write-back register (``CtxDataBits`` bits: 848
+  at zonal-gateway, 592 at body-controller; a clock-gated bank) in the cycle the word is at the
+  RAM output, when the register is free, no key-load write to the same context is in that cycle
+  (the word read before it is then stale), no sweep runs and no key purge is in the cycle. One
+  word at a time: a correction found while the register is full is not kept; the word is
+  corrected again at its next read and kept then.
+* Write: in the first cycle in which the key RAM port has no other user, with check bits
+  computed in that cycle. Port priority: key-load write, inline frame-start read, formatter
+  read, purge read, write-back. The write-back never holds a read or a key-load write
+  (``ctx_req_ready_o`` and the frame-start path do not look at it) and never takes the cycle of a
+  purge read. Earliest: a read taken in cycle t has its word at the RAM output in t + 1 and its
+  write-back in t + 2. The RAM output keeps the word last read (the wrapper's contract: a write
+  returns no data), so the purge rules below are unchanged. No free cycle is guaranteed:
+  formatter reads at one per cycle with frame starts could take every cycle, and the write-back
+  then waits (the word is corrected at every read meanwhile). In the engine the formatter reads
+  once per job, the crypto core takes a job per 2.5 cycles at best and frame starts come at most
+  once per 3 cycles, so a free cycle comes within a few cycles.
+* Drop (the register is zeroed, nothing is written): a key-load write to its context (install,
+  zeroize one: the new word must stay), a sweep (zeroize all, the reset sweep) and the key
+  purge. A dropped write-back is made again at the next read that corrects the word.
+* A syndrome of a shortened code word that names a bit not stored (three or more flipped bits)
+  is reported as corrected (above): its write-back stores the word as read with new check bits,
+  after which the word reads clean (SECDED makes no promise beyond two bits).
 
 Double-bit error (two bits flipped in one code word, or any uncorrectable syndrome) in a word
 read for use:
@@ -231,10 +265,10 @@ Paths below the store's instance (``u_ctx`` in ``jice_top``; the unit test's ``d
 =================  =============================================================================
 RAM and mapping    Storage array, word of context c, bit b
 =================  =============================================================================
-key RAM, flops     ``u_ram.u_ram.g_flops.mem_q[c][b]``
-key RAM, ASAP7     ``u_ram.u_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
-PN RAM, flops      ``u_pn.u_pn_ram.g_flops.mem_q[c][b]``
-PN RAM, ASAP7      ``u_pn.u_pn_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
+key RAM, flops     ``u_ram.u_ram.g_flops.mem_q[c][b]`` key RAM, ASAP7
+``u_ram.u_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]`` PN RAM, flops
+``u_pn.u_pn_ram.g_flops.mem_q[c][b]`` PN RAM, ASAP7
+``u_pn.u_pn_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
 =================  =============================================================================
 
 In the ASAP7 grid (``jice_ram_1p_asap7``, built with ``JICE_ASAP7_MACROS`` and the models of
@@ -250,19 +284,33 @@ shows at the next read of the word, not in a word already read.
 Formatter context reads
 =======================
 
-A read is taken when the formatter's response register and the RAM output hold none of its
-reads and the key RAM port is free (no key-load write and no inline frame start in the cycle);
-``ctx_req_ready_o`` depends on registers and the frame start of the cycle only. The word is at
-the RAM output in the next cycle and moves at once into the response register (valid 2 cycles
-after the request), together with the usage policy for the formatter's policy check. Reads of a
-context being installed are served like any other: before the install's write they return the
-old word, after it the new one; each read returns one word whole. The response register is
-zeroed when the formatter takes it.
+Three stages: request (the read takes the key RAM port), RAM (the word at the RAM output is
+decoded), response register, with a skid register beside the response register. A read is taken
+when the key RAM port is free for it (no key-load write and no inline frame start in the cycle;
+during a sweep the read is answered zero without the port) and its word will find room in the
+next cycle: the response register is free, or is taken in this cycle, or the skid register is
+free and no earlier read's word is at the RAM output. ``ctx_req_ready_o`` therefore depends on
+registers, on the frame start of the cycle and on ``ctx_rsp_ready_i`` (the formatter's
+response ready does not depend on its request ready: no loop, ``make elab``). The word is at the
+RAM output in the next cycle and moves at once into the response register (valid 2 cycles after
+the request) or, while the response register still holds the previous response, into the skid
+register, whose word moves into the response register in the cycle the previous one is taken.
+Each record goes with its usage policy for the formatter's policy check. Responses leave in read
+order and none is lost under backpressure (assertion ``RspRoom_A``: a word at the RAM output
+always finds a free register). Reads of a context being installed are served like any other:
+before the install's write they return the old word, after it the new one; each read returns one
+word whole. The response register is zeroed when the formatter takes it with no word behind it,
+the skid register when its word moves on; each, while free, on the key purge.
 
-Throughput: one read per 3 cycles (request, RAM, response register; the next read is taken in
-the cycle after the response is taken). Jobs of three or more items (J0, at least one data or
-length item, LEN) follow each other without a gap; empty jobs (J0 and LEN only) back to back lose
-one cycle each.
+Throughput: one read per cycle while the formatter takes every response in the cycle it is
+offered and no frame start or key-load write takes the port; while a response is held, at most
+two words wait (response and skid register) and the reads after them wait for room. Measured in
+``dv/unit/ctx`` and ``dv/unit/ctx_bc`` (section "read rate", reads offered in every cycle): 200
+reads in 200 cycles with every response taken at once; with responses taken at random in half
+of the cycles, 96 (zonal-gateway) and 107 (body-controller) reads in 200 cycles. At the top
+level the formatter takes a context response per job: empty jobs and GMAC-only jobs are then
+bounded by the formatter and the crypto core rather than by this store (``make perf``, see
+"Cycles and rates at the top level" below).
 
 Inline frame start and frame end
 ================================
@@ -450,17 +498,25 @@ for a read (the two cycles before it hold frame starts and ends for one cycle at
 reads never wait for an operation. The unit test checks every response against these formulas
 exactly.
 
+The lent AES request (``hkey_aes_valid_o``) rises in cycle 1, from the H-power unit's state
+register. In cycle 0, the cycle the install is taken, ``hkey_aes_soon_o`` announces it to the
+crypto core, whose clock gate (closed after four quiet cycles on an idle engine) opens for
+cycle 1, so the request is taken at once ("Crypto core", "Clock gating"; without the
+announcement the gate opened in cycle 2 and an idle install took one cycle more).
+
 Measured in the unit test (``dv/unit/ctx``, ``dv/unit/ctx_bc`` and their ``_macro`` variants,
-stand-in latencies LA = 57 and LM = 6 at zonal-gateway as the core's AES-256 pipeline and GHASH
-lend path, LA = 90 and LM = 4 at body-controller): install 80 cycles idle at zonal-gateway
-(57 + 2 x 6 + 4 + 7), 103 at body-controller; zeroize one 7; zeroize all 262 and 22; two products
+stand-in latencies LA = 56 and LM = 6 at zonal-gateway as the core's AES-256 pipeline and GHASH
+lend path, LA = 90 and LM = 4 at body-controller): install 79 cycles idle at zonal-gateway
+(56 + 2 x 6 + 4 + 7), 103 at body-controller; zeroize one 7; zeroize all 262 and 22; two products
 of a round in flight together at q = 4; an install of one context with frames of another open
-for 2,000 cycles: 80 to 83 cycles at zonal-gateway (the lent slots' random ready; each checked
-against max(X + 7, ...) with the X of the run), 103 at body-controller; a zeroize all with those
-frames open: about 1,950 to 1,990 cycles (D + 3). Inside the engine LA and LM are those of
-``jice_gcm_core`` ("Crypto core": the lent AES result leaves with the AES output, LA = 56 at
-zonal-gateway; a raw product takes the spill register and the multiplier, LM = L + 2 = 6), so
-an idle install takes about 79 cycles; this figure is not measured at the top level.
+for 2,000 cycles: 82 cycles in the zonal-gateway run (seed 51; the lent slots' random ready, each
+run checked against max(X + 7, ...) with the X of the run), 103 at body-controller; a zeroize
+all with those frames open: 1,932 and 1,945 cycles (D + 3). Inside the engine LA and LM are
+those of ``jice_gcm_core`` ("Crypto core": the lent AES result leaves with the AES output,
+LA = 56 at zonal-gateway; a raw product takes the spill register and the multiplier,
+LM = L + 2 = 6): ``top_keys_hpow`` (``dv/top/top_keys_hpow``, part of ``make test``) measures an
+idle install of AES-128, -192 and -256 at 79 cycles each, as the table gives, and checks it
+exactly.
 
 Copies of keys and H
 ====================
@@ -473,9 +529,15 @@ Every register that holds key or H bits, and when it lets them go:
   macro of the grid): replaced by the purge read after every write, the writes of the reset
   sweep included; the ECC decode between it
   and the response registers is combinational (no copy);
-* formatter response register, inline start response register (clock-gated banks): zeroed when
-  taken and, while free, on the key purge; a frame with a start error and a record with an
-  uncorrectable word receive no key;
+* formatter response register, formatter skid register, inline start response register
+  (clock-gated banks): zeroed when their word leaves (the response registers when taken with no
+  word behind them, the skid register when its word moves into the response register) and,
+  while free, on the key purge; a frame with a start error and a record with an uncorrectable
+  word receive no key; a word in the skid register belongs to a read taken before it, so a job
+  whose read returned a replaced word is among those the drain waits for;
+* ECC write-back register (a clock-gated bank: the corrected key word, SCI and policy of one
+  context): zeroed when written back and when dropped (a key-load write to its context, a sweep,
+  the key purge), so after an install, a zeroize or the reset sweep it holds no replaced word;
 * outside the store: the lent-slot paths of the crypto core (the AES pipeline, the GHASH lend
   spill register), the formatter's AES operand, H-power and IV-hash registers, and the crypto
   items in the core and the inline port: the drain waits for the work that carries them, and the
@@ -484,7 +546,8 @@ Every register that holds key or H bits, and when it lets them go:
 
 Clock gates (``jice_clk_gate``, ``test_en_i``): the request bank (SCI, window, initial PN,
 policy, key size), the key working register, each H-power register, the formatter response
-register, the inline start response register, the PN unit's C-stage and W-stage banks, the
+register, the formatter skid register, the ECC write-back register, the inline start response
+register, the PN unit's C-stage and W-stage banks, the
 replaced-state register and, inside ``jice_ram_1p``, the read-data register of both RAMs (the
 hold register of the macro grid); each enable is a load condition from registers or the request
 handshake. Control state stays on ``clk_i`` with reset.
@@ -527,14 +590,22 @@ decoder of a key code word, the OR over the 14 flags, the start decision and the
 carry chain into the W word (about 1,800 ps); the replay check's adder and comparator from the
 PN RAM came next (about 1,740 ps). With the changes the worst paths at zonal-gateway are the
 start decision into the push of the two frame FIFOs (``jice_ctx_frames``). The whole engine
-(``syn/run_synth top zgw``) was not synthesized again after the change.
+(``syn/run_synth top zgw``) was not synthesized again after the change. The skid register, the
+ECC write-back register and the read-ready path through ``ctx_rsp_ready_i`` came after these
+figures: ``make synth UNIT=ctx`` has not been run on them. The new paths are the response ready
+through the room check into the RAM request and address (a few gates before the key RAM's
+inputs) and the write-back multiplexer before the check-bit encoder (from registers).
 
 Checks
 ======
 
 Concurrent assertions on every handshake (kl_req, kl_rsp, ctx_req, ctx_rsp, frame start and end,
 hkey_aes, hkey_mul), lent-slot results only while requests are out (results never outnumber
-requests), at most one key RAM user per cycle, no inline read during a write, no PN read in a cycle with a PN
+requests), at most one key RAM user per cycle (key-load write, frame start, formatter read, purge
+read, ECC write-back), a free response or skid register for every word at the RAM output, the
+skid register holding a word only behind the response register, the write-back context in
+range, the lent AES request announced in the cycle before it rises (unit testbench), no inline
+read during a write, no PN read in a cycle with a PN
 write, the key word of a start aligned with it, frame ends only with a queued start, the response
 registers free when loaded, no W write during a sweep, the key RAM output read after the last key
 RAM write whenever the store is idle and at every key purge (a flag set by every write, cleared by
@@ -563,26 +634,37 @@ newest version whose operation was taken before t if that operation had answered
 or the one before, always one version whole (key, key size, H powers of the reference model, policy;
 SCI, PN and flags for a frame start); a frame end is checked exactly against the receive state of
 the version its frame started with. Sections: reads during the reset sweep; idle latencies of every
-key size, zeroize one, zeroize all and every refused request; 300 random operations (installs with
-random SCI, policy, window and initial PN near 0 and near 2^32, zeroize one, zeroize all, refused
-requests, installs queued behind an install whose powers are being computed) under random reads and
-frames on six contexts; protected frames back to back on one context up to exhaustion and after a
-new install; frame ends with chosen PNs against windows 0 and 4; frames in flight across an install
-of their context (checked against the replaced state); an install of one context while long frames
-of another are open (answers at its idle latency) and a zeroize all that waits for them; ECC (one
-and two flipped bits in every code word of a key word and of a PN word through the backdoor above:
-corrected reads bit-exact and counted on ``ecc_corr_o``, uncorrectable reads answered with
-``ecc_error``, CTX_ERR or a failed frame end and flagged on ``ecc_uncorr_o``, never written back, PN
-words scrubbed by the next access, the word rewritten by the next install); zeroize one and all
-under traffic; a warm reset while installed keys are read and an install computes its powers (the
-test fails when the key RAM output holds no key at the reset), reads during the new sweep, an
-install after it. Checked: every response and frame-end answer, the response cycle of every
-operation (table above), the key purge pulse (one, in the cycle before the response of every
-accepted operation, and one in the last cycle of each reset sweep, which lasts N + 4 cycles with no
-request taken and no response), after each reset sweep that the RAM output, the working registers
-and the free response registers are zero, that no operation answers while a job or frame with the
-replaced version runs, and after each zeroize that the working registers, the RAM output and the
-response registers hold no erased key or H bits (zeroize all: all zero).
+key size, zeroize one, zeroize all and every refused request; the read rate (reads offered in every
+cycle: one per cycle with every response taken at once, checked exactly; with random backpressure,
+reported); 300 random operations (installs with random SCI, policy, window and initial PN near 0 and
+near 2^32, zeroize one, zeroize all, refused requests, installs queued behind an install whose
+powers are being computed) under random reads and frames on six contexts, with single-bit errors
+flipped into the key words of those contexts (at most one per code word) so that write-backs race
+with installs and zeroizes (a write-back of a replaced word would bring an old version back);
+protected frames back to back on one context up to exhaustion and after a new install; frame ends
+with chosen PNs against windows 0 and 4; frames in flight across an install of their context
+(checked against the replaced state); an install of one context while long frames of another are
+open (answers at its idle latency) and a zeroize all that waits for them; ECC (one and two flipped
+bits in every code word of a key word and of a PN word through the backdoor above: corrected reads
+bit-exact and counted on ``ecc_corr_o``, a single-bit error of a key word found by a formatter read
+or by a frame start counted once and gone at the next read and frame start (written back),
+uncorrectable reads answered with ``ecc_error``, CTX_ERR or a failed frame end and flagged on
+``ecc_uncorr_o``, never written back (a third read finds them again), PN words scrubbed by the next
+access, the word rewritten by the next install); ECC write-back under traffic (reads with
+backpressure and frame starts on five other contexts, one error per code word of a key word: one
+corrected read per error, none at a read 40 cycles later; then reads of the context in every cycle
+keep the port busy while an install of it drops the waiting write-back, counted through a probe, and
+later reads return the new word); zeroize one and all under traffic; a warm reset while installed
+keys are read and an install computes its powers (the test fails when the key RAM output holds no
+key at the reset), reads during the new sweep, an install after it. Checked: every response and
+frame-end answer, the response cycle of every operation (table above), the key purge pulse (one, in
+the cycle before the response of every accepted operation, and one in the last cycle of each reset
+sweep, which lasts N + 4 cycles with no request taken and no response), after each reset sweep that
+the RAM output, the working registers and the free response registers are zero, that no operation
+answers while a job or frame with the replaced version runs, and after each zeroize that the working
+registers, the RAM output and the response and skid registers and the ECC write-back register hold
+no erased key or H bits (zeroize all: all zero), and after each reset sweep that the free skid
+register and the write-back register are zero.
 
 Planted faults, each applied to a copy of the tree and run against ``dv/unit/ctx`` (a one-off run,
 not part of ``make mutants``), all caught: purge read removed (by the assertion

@@ -15,8 +15,8 @@
 // LM: lent AES and multiply latency); zeroize one 7; zeroize all NumContexts + 6; under traffic
 // until the jobs and frames that read before the write are done (document "Context store",
 // "Cycles from request to response"). Reset sweep: NumContexts + 4 cycles, ending like a
-// zeroize (purge read, key_purge_o) without a response. Context reads, frame starts and frame
-// ends: response 2 cycles after the request.
+// zeroize (purge read, key_purge_o) without a response. Context reads (one per cycle), frame
+// starts and frame ends: response 2 cycles after the request.
 // Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hkey_aes, hkey_mul.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"

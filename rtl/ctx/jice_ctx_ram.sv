@@ -1,23 +1,20 @@
 // Key RAM of the context store (jice_ram_1p, one SECDED-coded key word per context) and its
-// port: writes of the key-load control, frame-start reads of the inline port, context reads of
-// the formatter, purge reads and ECC write-backs, in that priority; the formatter's response
-// register and its skid register.
+// port: key-load writes, inline frame-start reads, formatter reads, purge reads and ECC
+// write-backs, in that priority; the formatter's response register and its skid register.
 //
 // Writes get their check bits on the way in; the word at the RAM output is decoded in the cycle
 // it is used (single-bit errors corrected, uncorrectable words flagged: the formatter's record
 // then has ecc_error set and nothing else; the inline word goes out corrected but unmasked, with
-// the flag of each code word, and the PN unit masks it with its own start decision). A used
-// read that corrected a code word (and found none uncorrectable) loads the corrected word into
-// the write-back register when it is free; the word is written back in the next cycle the port
-// has no other user, and dropped by a key-load write to its context, a sweep or a key purge.
-// A read in cycle t has its word at the RAM output in t + 1, where it goes into the formatter's
-// response register (or, when that one is held, its skid register) or to the PN unit (inline
-// frame start) in the same cycle. While force_zero_i is high (zeroize all, the sweep after
-// reset) reads do not use the RAM and return the zero word. A formatter read is taken when the
-// response register, the skid register and the RAM output have room for its word in the next
-// cycle, so one read per cycle while the formatter takes one response per cycle. A purge read
-// only replaces the RAM output. The response and skid registers are zeroed when their word
-// leaves, and while free on rsp_clear_i; the write-back register when written or dropped.
+// the flag of each code word, for the PN unit's start decision). A used read that corrected a
+// code word loads the corrected word into the free write-back register; it is written back in a
+// cycle the port has no other user, or dropped by a key-load write to its context, a sweep or a
+// key purge. A read in cycle t has its word at the RAM output in t + 1, where it goes into the
+// formatter's response register (while that one is held, the skid register) or to the PN unit.
+// While force_zero_i is high (zeroize all, reset sweep) reads return the zero word without the
+// RAM. A formatter read is taken when its word will find a free response or skid register: one
+// read per cycle while the formatter takes one response per cycle. A purge read only replaces
+// the RAM output. The response and skid registers are zeroed when their word leaves and, while
+// free, on rsp_clear_i; the write-back register when written or dropped.
 // Latency: read taken at t, formatter response valid at t + 2, inline word at t + 1.
 // Handshakes: valid/ready on the formatter requests and responses; the response is stable.
 `include "jice_assert.svh"

@@ -9,8 +9,9 @@
 //     holds (the flop mapping only: the scanner is generated with the flops; the key RAM is one
 //     of them);
 //   context store: install working key (jice_ctx key_q) and H powers (jice_ctx hp_pow, the
-//     registers of jice_ctx_hpow), formatter response (jice_ctx_ram rsp_q), inline start
-//     response (jice_ctx_pn start_ctx_q);
+//     registers of jice_ctx_hpow), formatter response and skid registers and the ECC
+//     write-back register (jice_ctx_ram rsp_q, skid_q, scrub_data_q), inline start response
+//     (jice_ctx_pn start_ctx_q);
 //   formatter: per-entry key banks (jice_fmt_prep g_entry[].key_q), item key and H powers
 //     (jice_fmt_item key_q, hpow_q), IV-hash H (jice_fmt_iv_hash iv_hash_h_q);
 //   AES key windows: key windows and key S-box stages of every round unit (jice_aes_round
@@ -294,8 +295,9 @@ bind jice_ram_2p jice_key_scan_ram_2p #(
 // ---------------------------------------------------------------------------------------------
 `JICE_KEY_SCAN_BIND_REG(jice_ctx, u_key_scan, $bits({key_q, hp_pow}),
                         "install working key and H powers", {key_q, hp_pow}, "context store")
-`JICE_KEY_SCAN_BIND_REG(jice_ctx_ram, u_key_scan, $bits(rsp_q), "formatter response register",
-                        rsp_q, "context store")
+`JICE_KEY_SCAN_BIND_REG(jice_ctx_ram, u_key_scan, $bits({rsp_q, skid_q, scrub_data_q}),
+                        "formatter response and skid registers, ECC write-back register", {
+                        rsp_q, skid_q, scrub_data_q}, "context store")
 `JICE_KEY_SCAN_BIND_REG(jice_ctx_pn, u_key_scan, $bits(start_ctx_q),
                         "inline start response record", start_ctx_q, "context store")
 

@@ -3,12 +3,12 @@
 // the ASAP7 macro mapping that the build has), with look-aside jobs and inline frames of clean
 // contexts running between them.
 //   1. Single-bit errors in several code words of a look-aside context's key word (key, H^1,
-//      SCI, a check bit): every job of the context is exact (model without error), and
-//      CTX_ECC_CORR counts one per job (every formatter read corrects; the key word is not
-//      written back).
-//   2. Single-bit errors in an inline context's key word and PN word: every frame exact;
-//      CTX_ECC_CORR counts one per frame start (key word) plus one for the PN word, which the
-//      first PN read corrects and writes back.
+//      SCI, a check bit): every job of the context is exact (model without error); the first
+//      job's read corrects the word and the store writes it back, so CTX_ECC_CORR counts one
+//      for it and nothing for the jobs after it.
+//   2. Single-bit errors in an inline context's key word and PN word: every frame exact; the
+//      first frame's key read and PN read correct and write back both words, so CTX_ECC_CORR
+//      counts two for it and nothing for the frames after it.
 //   3. A double-bit error in one code word of a look-aside context's key word: its jobs end with
 //      ST_CTX_ERR (the model's prediction for a context whose word is uncorrectable), jobs of
 //      other contexts run, IRQ_STATUS.CTX_ECC is set (W1C), CTX_ECC_CORR does not move; a new
@@ -163,9 +163,11 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     bits = '{10, 200, 256 + 77, SciLsb + 5, CheckLsb + 8 * 1 + 2};
     jice_ecc_probe::flip(1'b0, CtxCorr, bits);
     n = 4 * SpecNumQueues;
+    jobs_on(CtxCorr, 1, ST_OK);
+    corr_count += 1;  // the first read corrects the word, which is then written back
+    check_counter("after a job on a key word with single-bit errors");
     jobs_on(CtxCorr, n, ST_OK);
-    corr_count += n;  // one corrected read per job, the word stays corrupt in the RAM
-    check_counter("after jobs on a key word with single-bit errors");
+    check_counter("after jobs on the written-back key word");
     check_ecc_irq(1'b0, "after single-bit errors only");
   endtask
 
@@ -182,11 +184,13 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     jice_ecc_probe::flip(1'b1, CtxInlCorr, pbits);
     env.sa_busy[CtxInlCorr] = 1'b0;
     n = 12;
+    frames_on(CtxInlCorr, 1, '0);
+    // the first frame start corrects the key word and the first PN read both PN code words;
+    // both words are written back, one count each
+    corr_count += 2;
+    check_counter("after a frame on words with single-bit errors");
     frames_on(CtxInlCorr, n, '0);
-    // one per frame start (key word); the two PN code words are corrected by the first PN read
-    // and written back, which counts once
-    corr_count += n + 1;
-    check_counter("after frames on words with single-bit errors");
+    check_counter("after frames on the written-back words");
   endtask
 
   // 3. A double-bit error in one code word of a look-aside key word

@@ -34,19 +34,19 @@ class jice_tb_ctx_test;
   jice_tb_ctx_inl        inl;
   jice_tb_ctx_slots      slots;
   jice_tb_ctx_kl         kl;
-  longint                cycle       = 0;
-  int unsigned           n_rand_ops  = 300;
-  longint                stall_limit = 50000;
+  longint                cycle                      = 0;
+  int unsigned           n_rand_ops                 = 300;
+  longint                stall_limit                = 50000;
   // ECC events seen on the store's outputs
-  longint unsigned       n_key_corr  = 0;
-  longint unsigned       n_pn_corr   = 0;
-  longint unsigned       n_uncorr    = 0;
-  longint unsigned       n_ecc_flips = 0;
+  longint unsigned       n_key_corr                 = 0;
+  longint unsigned       n_pn_corr                  = 0;
+  longint unsigned       n_uncorr                   = 0;
+  longint unsigned       n_ecc_flips                = 0;
   // ECC write-backs dropped by a key-load write, a sweep or a key purge (probe)
-  longint unsigned       n_scrub_drop = 0;
+  longint unsigned       n_scrub_drop               = 0;
   // Key-word code words flipped per context in section 3 (one flip per code word at most)
-  int unsigned           rand_flips[NumContexts];
-  longint unsigned       n_rand_flips = 0;
+  int unsigned           rand_flips  [NumContexts];
+  longint unsigned       n_rand_flips               = 0;
 
   function new(virtual jice_tb_ctx_if vif_i);
     vif   = vif_i;
@@ -546,8 +546,8 @@ class jice_tb_ctx_test;
       wait_drained("ECC key single, second read");
       ecc_start(c, 1'b0);
       wait_drained("ECC key single, start after the read");
-      ecc_expect($sformatf("key code word %0d, bit %0d, written back after a read", i, b1), k0,
-                 p0, u0, 1, 0, 0);
+      ecc_expect($sformatf("key code word %0d, bit %0d, written back after a read", i, b1), k0, p0,
+                 u0, 1, 0, 0);
       // One bit, found by a frame start: the same through the inline read
       vif.flip(0, c, b2);
       n_ecc_flips++;
@@ -555,8 +555,8 @@ class jice_tb_ctx_test;
       wait_drained("ECC key single, start");
       fmt.read_script.push_back(c);
       wait_drained("ECC key single, read after the start");
-      ecc_expect($sformatf("key code word %0d, bit %0d, written back after a start", i, b2), k0,
-                 p0, u0, 2, 0, 0);
+      ecc_expect($sformatf("key code word %0d, bit %0d, written back after a start", i, b2), k0, p0,
+                 u0, 2, 0, 0);
       // Two bits at once: both reads are refused, and the word is never written back (the
       // third read finds the same uncorrectable word)
       k0 = n_key_corr;
@@ -653,9 +653,10 @@ class jice_tb_ctx_test;
     // A new install rewrites the word with fresh check bits
     kl.push(install_req(c, size_rand(), policy_all(), 4, 100));
     wait_kl("ECC reinstall");
-    $display({"INFO: ECC: %0d bits flipped in %0d key and %0d PN code words: %0d corrected key ",
-              "reads, %0d corrected PN reads, %0d uncorrectable reads"}, n_ecc_flips, KeyEccWords,
-               PnEccWords, n_key_corr, n_pn_corr, n_uncorr);
+    $display("%s", $sformatf({"INFO: ECC: %0d bits flipped in %0d key and %0d PN code words: %0d ",
+                              "corrected key reads, %0d corrected PN reads, %0d uncorrectable ",
+                              "reads"}, n_ecc_flips, KeyEccWords, PnEccWords, n_key_corr,
+                               n_pn_corr, n_uncorr));
   endtask
 
   task run();
@@ -792,18 +793,17 @@ class jice_tb_ctx_test;
     $display("INFO: formatter read rate: %0d reads in %0d cycles, responses always taken",
              fmt.n_reads - n0, Window);
     if (fmt.n_reads - n0 != Window) begin
-      jice_tb_report::fail($sformatf(
-                           "formatter reads: %0d in %0d cycles, the specification gives one per cycle",
-                           fmt.n_reads - n0,
-                           Window
-                           ));
+      jice_tb_report::fail(
+        $sformatf(
+        "formatter reads: %0d in %0d cycles, specified one per cycle", fmt.n_reads - n0, Window));
     end
     fmt.ready_pct = 50;
     wait_cycles(20);
     n0 = fmt.n_reads;
     wait_cycles(Window);
-    $display("INFO: formatter read rate: %0d reads in %0d cycles, responses taken at random (50 %%)",
-             fmt.n_reads - n0, Window);
+    $display(
+      "INFO: formatter read rate: %0d reads in %0d cycles, responses taken at random (50 %%)",
+      fmt.n_reads - n0, Window);
     fmt.enable = 1'b0;
     wait_drained("read rate");
     fmt.alloc_pct = keep_alloc;
@@ -830,17 +830,29 @@ class jice_tb_ctx_test;
 
   // After section 3: one read of every context flipped there clears what is left, so that the
   // exact ECC counts of later sections see no old error
+  // (one context at a time, so that each read finds the write-back register free)
   task rand_flip_cleanup();
     foreach (rand_flips[c]) begin
-      if (rand_flips[c] != 0) fmt.read_script.push_back(c);
+      if (rand_flips[c] != 0) begin
+        fmt.read_script.push_back(c);
+        wait_drained("flip cleanup");
+      end
     end
-    wait_drained("flip cleanup");
-    foreach (rand_flips[c]) begin
-      if (rand_flips[c] != 0) fmt.read_script.push_back(c);
-    end
-    wait_drained("flip cleanup, second read");
     $display("INFO: section 3: %0d single-bit errors in key words under random operations",
              n_rand_flips);
+  endtask
+
+  // Until a corrected key read is seen after the snapshot k0 (error after stall_limit cycles)
+  task wait_corrected(longint unsigned k0, string what);
+    longint t0;
+    t0 = cycle;
+    while (n_key_corr == k0) begin
+      @(posedge vif.clk_i);
+      if (cycle - t0 > stall_limit) begin
+        jice_tb_report::fail($sformatf("%s: no corrected read in %0d cycles", what, stall_limit));
+        return;
+      end
+    end
   endtask
 
   // Section 8b: ECC write-back under traffic. (1) Formatter reads with backpressure and frame
@@ -875,7 +887,7 @@ class jice_tb_ctx_test;
         inl.hot.push_back(o);
       end
     end
-    fmt.alloc_pct = 80;
+    fmt.alloc_pct = 50;
     fmt.ready_pct = 70;
     fmt.hold_max  = 6;
     fmt.long_pct  = 0;
@@ -889,6 +901,7 @@ class jice_tb_ctx_test;
       vif.flip(0, c, bits[$urandom_range(bits.size()-1)]);
       n_ecc_flips++;
       fmt.read_script.push_back(c);
+      wait_corrected(k0, "write-back under traffic");
       wait_cycles(40);
       fmt.read_script.push_back(c);
       wait_cycles(40);
@@ -925,6 +938,35 @@ class jice_tb_ctx_test;
     if (n_scrub_drop == d0) begin
       jice_tb_report::fail("ECC write-back: the install did not meet a pending write-back");
     end
+    // (3) A corrected word read in the cycle before a key-load write to its context (zeroize
+    // one of c: request taken in cycle t, write in t + 3) is at the RAM output in the write
+    // cycle and must not be kept: reads of c in every cycle, the bit flipped between the reads
+    // of cycles t + 1 and t + 2, the traffic stopped so that the port has free cycles after the
+    // write. A kept word would be written back over the zero word: the read after the response
+    // must return the zeroized version and find no error.
+    kl.push(install_req(c, size_rand(), policy_all(), 4, 100));
+    wait_kl("write-back before a write, install");
+    fmt.enable = 1'b1;
+    wait_cycles(10);
+    kl.push(simple_req(KL_ZERO_ONE, c));
+    do @(negedge vif.clk_i); while (!(kl.busy && cycle == kl.t_req + 1));
+    k0 = n_key_corr;
+    p0 = n_pn_corr;
+    u0 = n_uncorr;
+    code_word_bits(1, WordUsedBits, KeyEccLsb, bits);
+    vif.flip(0, c, bits[$urandom_range(bits.size()-1)]);
+    n_ecc_flips++;
+    fmt.enable = 1'b0;
+    wait_kl("write-back before a write, zeroize");
+    wait_drained("write-back before a write");
+    // exactly the read of cycle t + 2 found the flipped bit (later reads find the zero word)
+    ecc_expect("the read before the zeroize write", k0, p0, u0, 1, 0, 0);
+    k0 = n_key_corr;
+    p0 = n_pn_corr;
+    u0 = n_uncorr;
+    fmt.read_script.push_back(c);
+    wait_drained("after the zeroize");
+    ecc_expect("read after a zeroize that met a corrected read", k0, p0, u0, 0, 0, 0);
     fmt.alloc_pct = keep_alloc;
     fmt.ready_pct = keep_ready;
     fmt.hold_max  = keep_hold;

@@ -83,7 +83,7 @@ module tb_jice_ctx;
   `JICE_ASSERT(AesSoonThenRequest_A, u_if.aes_soon |=> u_if.aes_valid && !$past(u_if.aes_valid),
                clk_i, u_if.rst_ni)
   `JICE_ASSERT(AesRequestAnnounced_A, u_if.aes_valid && !$past(u_if.aes_valid) |-> $past
-               (u_if.aes_soon), clk_i, u_if.rst_ni)
+                                      (u_if.aes_soon), clk_i, u_if.rst_ni)
 
   // Holding registers that a zeroize must leave without key or H bits
   assign u_if.probe_ram_out     = u_dut.u_ram.ram_rdata;
