@@ -77,9 +77,10 @@ pipeline, and the H powers of each job are written once into the crypto core's t
 read by GHASH as the hash's first block issues ("Crypto core", section "H powers by reference"). The
 core takes one item per cycle for any job length: GMAC-only and empty jobs back to back run at 2.53
 cycles per job for 2.52 items per job in ``dv/unit/core`` (one job per 6 cycles behind the H-power
-FIFO before); in the engine the context store's one formatter read per 3 cycles bounds such jobs to
-one per 3 cycles, and ``top_perf`` measured 5.304 cycles per empty job and 8.193 per GMAC-only job
-with 64 bytes of AAD (INFO lines, eight queues): the rate of those jobs is set before the core. Jobs
+FIFO before); in the engine the context store answers one formatter read per cycle, and
+``top_perf`` measured 5.295 cycles per empty job and 8.266 per GMAC-only job with 64 bytes of AAD
+(INFO lines, eight queues; 5.304 and 8.193 when the store answered one read per 3 cycles): the rate
+of those jobs is set before the core and after the store, in the formatter or behind it. Jobs
 in flight: a job tag is held from the formatter's read issue to the job result, through the read
 latency, the items, the AES pipeline and GHASH, about 125 to 135 cycles, so about 13 tags at one job
 per 10 cycles. With 16 tags the queueing around that mean held the rate at 11.8 cycles per job

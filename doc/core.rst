@@ -165,8 +165,9 @@ the sets of hashes that have not started. Rate: GMAC-only jobs (J0, AAD, LEN) an
 LEN) back to back run at one item per cycle, measured by ``dv/unit/core`` (section "GMAC-only and
 empty jobs": 2.530 cycles per job for 2.523 items per job); the H-power FIFO of 10 sets allowed only
 about one job per 6 cycles, as each set waited the AES latency and the look-ahead (about 60 cycles)
-for its hash. In the engine the context store's one formatter read per 3 cycles bounds such jobs to
-one per 3 cycles.
+for its hash. In the engine such jobs run at 5.295 (empty) and 8.266 (GMAC-only, 64 bytes of AAD)
+cycles per job (``make perf``, INFO), a rate set before the core (the context store answers one
+formatter read per cycle, "Context store", "Formatter context reads").
 
 Tag unit
 ========

@@ -265,10 +265,10 @@ Paths below the store's instance (``u_ctx`` in ``jice_top``; the unit test's ``d
 =================  =============================================================================
 RAM and mapping    Storage array, word of context c, bit b
 =================  =============================================================================
-key RAM, flops     ``u_ram.u_ram.g_flops.mem_q[c][b]`` key RAM, ASAP7
-``u_ram.u_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]`` PN RAM, flops
-``u_pn.u_pn_ram.g_flops.mem_q[c][b]`` PN RAM, ASAP7
-``u_pn.u_pn_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
+key RAM, flops     ``u_ram.u_ram.g_flops.mem_q[c][b]``
+key RAM, ASAP7     ``u_ram.u_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
+PN RAM, flops      ``u_pn.u_pn_ram.g_flops.mem_q[c][b]``
+PN RAM, ASAP7      ``u_pn.u_pn_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
 =================  =============================================================================
 
 In the ASAP7 grid (``jice_ram_1p_asap7``, built with ``JICE_ASAP7_MACROS`` and the models of
@@ -291,7 +291,8 @@ during a sweep the read is answered zero without the port) and its word will fin
 next cycle: the response register is free, or is taken in this cycle, or the skid register is
 free and no earlier read's word is at the RAM output. ``ctx_req_ready_o`` therefore depends on
 registers, on the frame start of the cycle and on ``ctx_rsp_ready_i`` (the formatter's
-response ready does not depend on its request ready: no loop, ``make elab``). The word is at the
+response ready does not depend on its request ready, so there is no combinational loop; the
+Verilator builds of the top-level tests report none). The word is at the
 RAM output in the next cycle and moves at once into the response register (valid 2 cycles after
 the request) or, while the response register still holds the previous response, into the skid
 register, whose word moves into the response register in the cycle the previous one is taken.
@@ -307,10 +308,14 @@ offered and no frame start or key-load write takes the port; while a response is
 two words wait (response and skid register) and the reads after them wait for room. Measured in
 ``dv/unit/ctx`` and ``dv/unit/ctx_bc`` (section "read rate", reads offered in every cycle): 200
 reads in 200 cycles with every response taken at once; with responses taken at random in half
-of the cycles, 96 (zonal-gateway) and 107 (body-controller) reads in 200 cycles. At the top
-level the formatter takes a context response per job: empty jobs and GMAC-only jobs are then
-bounded by the formatter and the crypto core rather than by this store (``make perf``, see
-"Cycles and rates at the top level" below).
+of the cycles, 96 (zonal-gateway) and 107 (body-controller) reads in 200 cycles. At the top level
+(``make perf``, ``top_perf``, INFO) empty jobs back to back run at 5.295 cycles per job and
+GMAC-only jobs of 64 bytes of AAD at 8.266 (5.304 and 8.193 with one read per 3 cycles): the
+store no longer sets that rate. A one-off count through a probe bound into ``jice_ctx`` during
+``top_perf`` (not part of the suite) found the formatter holding a context response in 42,427 of
+112,673 cycles and the store waiting for that room, with a read offered, in 18,145; the
+formatter takes a response only when the job can leave its IV-hash unit for the prepared-job
+buffer ("Job formatter"), so the rate of those jobs is set there or behind it.
 
 Inline frame start and frame end
 ================================
@@ -511,7 +516,7 @@ lend path, LA = 90 and LM = 4 at body-controller): install 79 cycles idle at zon
 of a round in flight together at q = 4; an install of one context with frames of another open
 for 2,000 cycles: 82 cycles in the zonal-gateway run (seed 51; the lent slots' random ready, each
 run checked against max(X + 7, ...) with the X of the run), 103 at body-controller; a zeroize
-all with those frames open: 1,932 and 1,945 cycles (D + 3). Inside the engine LA and LM are
+all with those frames open: about 1,930 to 1,990 cycles (D + 3). Inside the engine LA and LM are
 those of ``jice_gcm_core`` ("Crypto core": the lent AES result leaves with the AES output,
 LA = 56 at zonal-gateway; a raw product takes the spill register and the multiplier,
 LM = L + 2 = 6): ``top_keys_hpow`` (``dv/top/top_keys_hpow``, part of ``make test``) measures an
@@ -677,3 +682,10 @@ uncorrectable key words not flagged (a CTX_ERR start expected), wrong first oper
 products (a context read with wrong H powers), the key word's code-word flags left out of the start
 decision (by the assertion ``CtxErrAlone_A``: a CTX_ERR start with a key), the + 1 dropped from the
 replay check's carry-save stage (frame ends at PN = rx_next - window answered ``replay_ok`` = 0).
+With the skid register and the ECC write-back, five more (same kind of run, all caught): the
+write-back never written (section 8: three corrected reads where one is specified), the write-back
+not dropped by a key-load write to its context (section 3: frame starts and reads returned a
+replaced key, and an operation answered while a job ran with it), a corrected word kept in the cycle
+of a key-load write to its context (section 8b: the read after a zeroize returned the old key), the
+read-room check without the word at the RAM output (assertion ``RspRoom_A``), the skid register not
+zeroed when its word moves on (the zeroize check of the skid register).

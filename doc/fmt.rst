@@ -102,10 +102,10 @@ consecutive jobs follow without a gap. A compact job needs two or three requests
 
 The request side runs ahead of the data side by up to JobFifoDepth jobs (default MaxJobs), so
 the reads of the following jobs are in flight while the current job streams; the context
-requests of those jobs are answered in order by the context store, which keeps one response in
-its output register and reads the next one when that is taken (one read per 3 cycles). The
-IV-hash sequencer takes the responses up to PrepDepth jobs ahead of the item generator, so the
-3-cycle read rate is hidden behind the items of earlier jobs.
+requests of those jobs are answered in order by the context store, which reads one context per
+cycle while its responses are taken and keeps up to two responses (its response and skid
+registers) while they are not. The IV-hash sequencer takes the responses up to PrepDepth jobs
+ahead of the item generator.
 
 Context requests and key installs: the context store never holds a read (context store
 specification, "Formatter context reads"): a read of a context being installed returns the old

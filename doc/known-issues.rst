@@ -21,10 +21,6 @@ Targets
 Failing tests
 =============
 
-* ``top_keys_hpow`` (KNOWN_FAIL): an idle install takes 80 cycles from request to response, the
-  context store's table gives LA + ceil(log2 q) LM + q + 7 = 79 at zonal-gateway (LA 56, LM 6);
-  the crypto core's clock gate of an idle core opens a cycle after the lent AES request, so the
-  slot is not ready at once (suspected cause, not confirmed in a waveform).
 * ``top_smoke_seeded_init`` (KNOWN_FAIL): the smoke test with its random initial state drawn
   from its own seed (11; ``SEED_INIT=1``, the other tests start from Verilator's one default
   pattern): the crypto core's H-power table (``jice_ram_2p``, whose address assertions are active
@@ -78,10 +74,12 @@ Weaknesses found by review and by the unit checks
   at every instance of the two RAM cells.
 * ``test_en_i`` (scan) is not a functional mode: it opens every clock gate, so a gated register
   without its own enable loads on every cycle while it is high. It must be low in function.
-* The context store answers one formatter read per 3 cycles: empty jobs back to back run at
-  5.3 cycles per job and GMAC-only jobs of 64 bytes of AAD at 8.2 (``make perf``,
-  ``empty_job_cycles_per_job``, ``gmac_64b_aad_cycles_per_job``, INFO); the crypto core alone takes
-  them at 2.5 (``dv/unit/core``).
+* Empty jobs back to back run at 5.3 cycles per job and GMAC-only jobs of 64 bytes of AAD at 8.3
+  (``make perf``, ``empty_job_cycles_per_job`` 5.295, ``gmac_64b_aad_cycles_per_job`` 8.266, INFO);
+  the crypto core alone takes them at 2.5 (``dv/unit/core``). The context store now reads one
+  context per cycle (``dv/unit/ctx``); a one-off probe count in ``top_perf`` found the formatter
+  holding the store's response in 42,427 of 112,673 cycles, so the rate is set in the formatter
+  or behind it (not analysed further).
 * The formatter's IV-hash unit holds the context response while it hashes an IV: it takes one
   hashed job per 5 (short IV) to 8 cycles (64-byte IV), hidden today by the items of a 64-byte
   job; 64-byte jobs with a 64-byte IV run at 13.0 cycles per job, the read channel's 13 beats
@@ -94,8 +92,14 @@ Weaknesses found by review and by the unit checks
   frame-end allowance of 4 cycles makes the validate first-beat latency 78 cycles (``make perf``,
   INFO; no target), where it was 76 with 2 cycles, which let 3 of the 326 MACsec vectors pause
   inside a validated frame.
-* A single-bit error in a key word of the context store is corrected on every read but not
-  written back: it stays until the next install or zeroize of that context.
+* The context store writes a corrected key word back in a free cycle of the key RAM port; no free
+  cycle is guaranteed (formatter reads at one per cycle with frame starts could take every
+  cycle), and until the write-back every read corrects the word again and counts in
+  ``CTX_ECC_CORR``. The top-level test counts exactly only with the first read alone
+  (``top_keys_ecc``).
+* The context store's formatter read ready now depends on the formatter's response ready (a
+  combinational path into the key RAM's request and address); ``make synth UNIT=ctx`` and
+  ``UNIT=top`` were not rerun on it.
 * The tag unit's fail-safe (a decryption whose tag length is outside NIST SP 800-38D fails with
   ST_AUTH_FAIL) is not reached by any test: the scheduler rejects such descriptors and the
   ``TagLenLegal_A`` assertion fires first.

@@ -123,9 +123,9 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
-| Key install to response, idle (INFO) | none | 80 cycles for AES-128, -192 and -256 (the context store document gives 79: a listed known failure of `top_keys_hpow`); body-controller 54 and 70 | `make perf` |
+| Key install to response, idle (INFO) | none | 79 cycles for AES-128, -192 and -256, as the context store document gives (checked by `top_keys_hpow`); body-controller 54 and 70 | `make perf` |
 | Zeroize one / all 256 contexts (INFO) | none | 7 / 262 cycles | `make perf` |
-| Empty jobs / GMAC-only jobs (64 B AAD) back to back (INFO) | none | 5.304 / 8.193 cycles per job (the crypto core alone: 2.5) | `make perf` |
+| Empty jobs / GMAC-only jobs (64 B AAD) back to back (INFO) | none | 5.295 / 8.266 cycles per job (the crypto core alone: 2.5; the context store reads one context per cycle, the formatter sets this rate) | `make perf` |
 | 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.343 and 12.966 cycles per job (12-byte IV: 9.169) | `make perf` |
 | Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.960 and 0.938 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
 | Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
