@@ -595,11 +595,14 @@ decoder of a key code word, the OR over the 14 flags, the start decision and the
 carry chain into the W word (about 1,800 ps); the replay check's adder and comparator from the
 PN RAM came next (about 1,740 ps). With the changes the worst paths at zonal-gateway are the
 start decision into the push of the two frame FIFOs (``jice_ctx_frames``). The whole engine
-(``syn/run_synth top zgw``) was not synthesized again after the change. The skid register, the
-ECC write-back register and the read-ready path through ``ctx_rsp_ready_i`` came after these
-figures: ``make synth UNIT=ctx`` has not been run on them. The new paths are the response ready
-through the room check into the RAM request and address (a few gates before the key RAM's
-inputs) and the write-back multiplexer before the check-bit encoder (from registers).
+(``syn/run_synth top zgw``) was not synthesized again after the change. With the skid register,
+the ECC write-back register, the read ready through ``ctx_rsp_ready_i`` and ``hkey_aes_soon_o``
+(same flow, port delays 30 % of the period): zonal-gateway +483.3 ps register to register and
+with port delays, the same worst path as above, 39,773 cells, 61.1 kGE of standard cells (6,485
+flops, 15 ICGs); body-controller +568.2 ps register to register, +541.5 ps with port delays
+(``kl_req_i`` through the install check to ``hkey_aes_soon_o``), 37,703 cells, 57.2 kGE. The
+read ready's path from ``ctx_rsp_ready_i`` into the key RAM's request and address is not the
+worst path at either configuration.
 
 Checks
 ======

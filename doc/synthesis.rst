@@ -181,7 +181,11 @@ RTL configured by the ``Cfg`` parameter (one file list), with the stock memory l
 snapshot of the RTL; one change came after that snapshot and is not in the figures of the
 ``top`` and ``core`` rows: the context store's reset sweep now ends with a purge read and a
 key-purge pulse (two more states of the control FSM of ``jice_ctx``; context store, "Copies of
-keys and H"). The ``ctx`` rows were measured after that change.
+keys and H"). The ``ctx`` rows were measured after that change and after three more that the
+``top`` and ``core`` rows lack: the context store's formatter skid register, its ECC write-back
+register and the announcement of an install to the crypto core (context store, "Formatter context
+reads", "ECC" and "Cycles from request to response"; in the core one more term of its activity
+OR).
 
 Whole engine
 ------------
@@ -254,8 +258,8 @@ ghash   zgw     +977.5    +173.6    51,207   6,630.4   75.8   ``make synth UNIT=
 ghash   bc      +1,013.7  +334.0    35,881   4,664.1   53.3   ``make synth UNIT=ghash CONFIG=bc``
 core    zgw     +236.5    +236.5    309,373  44,249.2  460.6  ``make synth UNIT=core``
 core    bc      +461.3    +374.0    99,853   13,398.6  153.2  ``make synth UNIT=core CONFIG=bc``
-ctx     zgw     +436.2    +436.2    30,717   16,606.1  48.3   ``make synth UNIT=ctx``
-ctx     bc      +535.9    +535.9    32,023   8,825.9   48.9   ``make synth UNIT=ctx CONFIG=bc``
+ctx     zgw     +483.3    +483.3    39,773   17,726.6  61.1   ``make synth UNIT=ctx``
+ctx     bc      +568.2    +541.5    37,703   9,552.1   57.2   ``make synth UNIT=ctx CONFIG=bc``
 tag     mid     +1,364.2  +537.8    4,844    652.7     7.5    ``syn/run_synth tag mid``
 ======  ======  ========  ========  =======  ========  =====  ===================================
 
@@ -273,8 +277,8 @@ ghash   zgw     6,937   60                   36    7 min 38 s
 ghash   bc      4,030   28                   20    2 min 53 s
 core    zgw     46,415  2,463                220   46 min 2 s
 core    bc      17,220  3,566                82    13 min 45 s
-ctx     zgw     4,834   594                  13    2 min 24 s
-ctx     bc      5,334   2,157                11    2 min 21 s
+ctx     zgw     6,485   612                  15    1 min 12 s
+ctx     bc      6,465   2,167                13    1 min 0 s
 tag     mid     836     14                   6     24 s
 ======  ======  ======  ===================  ====  ==================
 

@@ -123,7 +123,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
-| Key install to response, idle (INFO) | none | 79 cycles for AES-128, -192 and -256, as the context store document gives (checked by `top_keys_hpow`); body-controller 54 and 70 | `make perf` |
+| Key install to response, idle (INFO) | none | 79 cycles for AES-128, -192 and -256, as the context store document gives (checked by `top_keys_hpow`); body-controller 53 and 69 (`top_perf_bc`) | `make perf` |
 | Zeroize one / all 256 contexts (INFO) | none | 7 / 262 cycles | `make perf` |
 | Empty jobs / GMAC-only jobs (64 B AAD) back to back (INFO) | none | 5.295 / 8.266 cycles per job (the crypto core alone: 2.5; the context store reads one context per cycle, the formatter sets this rate) | `make perf` |
 | 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.343 and 12.966 cycles per job (12-byte IV: 9.169) | `make perf` |
