@@ -229,7 +229,8 @@ Write-back of a corrected key word (the PN word's is the W stage of its pipeline
   formatter reads at one per cycle with frame starts could take every cycle, and the write-back
   then waits (the word is corrected at every read meanwhile). In the engine the formatter reads
   once per job, the crypto core takes a job per 2.5 cycles at best and frame starts come at most
-  once per 3 cycles, so a free cycle comes within a few cycles.
+  once per 3 cycles, so on average about a quarter of the cycles or more are free; no bound on
+  the wait is measured.
 * Drop (the register is zeroed, nothing is written): a key-load write to its context (install,
   zeroize one: the new word must stay), a sweep (zeroize all, the reset sweep) and the key
   purge. A dropped write-back is made again at the next read that corrects the word.
