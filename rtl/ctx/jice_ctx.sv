@@ -15,8 +15,8 @@
 // LM: lent AES and multiply latency); zeroize one 7; zeroize all NumContexts + 6; under traffic
 // until the jobs and frames that read before the write are done (document "Context store",
 // "Cycles from request to response"). Reset sweep: NumContexts + 4 cycles, ending like a
-// zeroize (purge read, key_purge_o) without a response. Context reads, frame starts and frame
-// ends: response 2 cycles after the request.
+// zeroize (purge read, key_purge_o) without a response. Context reads (one per cycle), frame
+// starts and frame ends: response 2 cycles after the request.
 // Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hkey_aes, hkey_mul.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -77,6 +77,8 @@ module jice_ctx
   output jice_aeslend_t          hkey_aes_o,
   input  logic                   hkey_aes_res_valid_i,
   input  logic [127:0]           hkey_aes_res_i,
+  // an install was taken: its lent AES request follows in the next cycle (wakes the core)
+  output logic                   hkey_aes_soon_o,
   // lent GHASH raw multiply
   output logic                   hkey_mul_valid_o,
   input  logic                   hkey_mul_ready_i,
@@ -495,6 +497,7 @@ module jice_ctx
   assign kl_rsp_valid_o   = rsp_valid_q;
   assign kl_rsp_o         = rsp_q;
   assign kl_busy_o        = (state_q != CS_IDLE);
+  assign hkey_aes_soon_o  = hp_start;
   assign ctx_busy_query_o = ctx_q;
   assign ctx_busy_all_o   = all_q;
   assign key_purge_o      = key_purge;
