@@ -12,6 +12,9 @@
 // * A frame with a MALFORMED end error has neither an ICV check (no ICV_FAIL) nor, when
 //   validated, a replay check (no REPLAY_FAIL) or replay update. A protected one has consumed
 //   its PN and leaves with the text encrypted and no ICV.
+// * A frame end that reads a PN word with an uncorrectable error (pn_err) fails its replay check
+//   (REPLAY_FAIL, beside ICV_FAIL when the ICV also fails) and updates nothing; a MALFORMED
+//   validated frame has no replay check, so it reports no REPLAY_FAIL there either.
 // * The counters count frames that leave without a flag (protected, validated) and frames that
 //   leave with ICV_FAIL, REPLAY_FAIL or MALFORMED.
 class jice_ref_inline;
@@ -81,6 +84,10 @@ class jice_ref_inline;
   bit [32:0] tx_next_pn[256];  // 2^32: exhausted
   bit [32:0] rx_next_pn[256];
   bit ctx_err[256];  // error injection: uncorrectable context-word error
+  // error injection: uncorrectable PN-word error alone (context store specification, "ECC"): a
+  // protect start gets CTX_ERR, a validated frame's end fails its replay check and updates
+  // nothing; the key word is clean, so a validated frame's start is not affected
+  bit pn_err[256];
 
   // Registers of the port
   bit [31:0] pn_thresh;  // INL_PN_THRESH
@@ -132,6 +139,7 @@ class jice_ref_inline;
     tx_next_pn[ctx]    = pn0;
     rx_next_pn[ctx]    = pn0;
     ctx_err[ctx]       = 1'b0;
+    pn_err[ctx]        = 1'b0;
   endfunction
 
   function void zeroize(bit [7:0] ctx);
@@ -144,6 +152,7 @@ class jice_ref_inline;
     tx_next_pn[ctx]    = 33'd1;
     rx_next_pn[ctx]    = 33'd1;
     ctx_err[ctx]       = 1'b0;
+    pn_err[ctx]        = 1'b0;
   endfunction
 
   // Test hooks: PN state that only long traffic reaches (no engine operation sets it)
@@ -182,7 +191,7 @@ class jice_ref_inline;
     f = '0;
     if (sideband_malformed(sb)) begin
       f[EsMalformed] = 1'b1;
-    end else if (ctx_err[sb.ctx]) begin
+    end else if (ctx_err[sb.ctx] || (sb.dir == DirProtect && pn_err[sb.ctx])) begin
       f[EsCtxErr] = 1'b1;
     end else if (!installed[sb.ctx]) begin
       f[EsNoKey] = 1'b1;
@@ -311,6 +320,7 @@ class jice_ref_inline;
     if (f[EsMalformed]) return f;  // no ICV check, no replay check, no replay update
     if (!icv_ok) f[EsIcvFail] = 1'b1;
     replay_ok = longint'(sb.pn) >= lowest_pn(sb.ctx);  // the lowest is 1 or more: PN 0 fails
+    if (pn_err[sb.ctx]) replay_ok = 1'b0;  // the frame end read an uncorrectable PN word
     if (!replay_ok) f[EsReplayFail] = 1'b1;
     if (f == '0) begin
       pn_next = {1'b0, sb.pn} + 33'd1;

@@ -49,6 +49,7 @@ package jice_top_test_pkg;
   `include "jice_ecc_probe.svh"
   `include "jice_key_scan.svh"
   `include "jice_test_keys_ecc.svh"
+  `include "jice_test_inline_ecc.svh"
   `include "jice_test_keys_zeroize.svh"
   // the driver test links the C driver and its DPI-C glue, built only for it (test.conf)
 `ifdef JICE_TB_DRIVER
@@ -75,6 +76,7 @@ package jice_top_test_pkg;
     jice_test_keys_hpow t_keys_hpow;
     jice_test_keys_policy t_keys_policy;
     jice_test_keys_ecc t_keys_ecc;
+    jice_test_inline_ecc t_inl_ecc;
     jice_test_keys_zeroize t_keys_zeroize;
 `ifdef JICE_TB_DRIVER
     jice_test_driver t_driver;
@@ -159,6 +161,10 @@ package jice_top_test_pkg;
       "top_keys_ecc": begin
         t_keys_ecc = new(env);
         return t_keys_ecc;
+      end
+      "top_inline_ecc": begin
+        t_inl_ecc = new(env);
+        return t_inl_ecc;
       end
       "top_keys_zeroize": begin
         t_keys_zeroize = new(env);

@@ -92,7 +92,7 @@ module jice_inl
   output logic [31:0]          cnt_validated_o,
   output logic [31:0]          cnt_icv_fail_o,
   output logic [31:0]          cnt_replay_fail_o,
-  output logic [31:0]          cnt_malformed_o,
+  output logic [31:0]          cnt_err_o,
   // no frame in the port
   output logic                 idle_o
 );
@@ -285,7 +285,7 @@ module jice_inl
     .cnt_validated_o  (cnt_validated_o),
     .cnt_icv_fail_o   (cnt_icv_fail_o),
     .cnt_replay_fail_o(cnt_replay_fail_o),
-    .cnt_malformed_o  (cnt_malformed_o),
+    .cnt_err_o  (cnt_err_o),
     .idle_o           (egress_idle)
   );
 

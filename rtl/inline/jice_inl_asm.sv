@@ -9,12 +9,12 @@
 // start; GHASH takes them in that order and selects the tail powers itself (pow = 0). J0 is
 // SCI || PN || 1 with the key of the frame's context response, which is taken with the J0 item;
 // TEXT counters are inc32 from J0; LEN carries the AAD and text bit lengths; TAG the received
-// ICV. The next frame's first beat may enter while the LEN and TAG of the previous one wait.
+// ICV. Only J0 and TEXT carry the AES operand (key, key size, counter); AAD, LEN and TAG carry
+// zero. The next frame's first beat may enter while the LEN and TAG of the previous one wait.
 // Latency: J0 leaves one cycle after the frame's first beat is offered (when the previous frame
 // is done); a block one cycle after the beat that completes it entered the window.
-// Key material: key_q, ctr_q (SCI || PN || counter) and hpow_q (the frame's key and H powers) and
-// the two item register entries (key and counter of each item) are zeroed on key_purge_i where no
-// frame holds them.
+// Key material: key_q, ctr_q (SCI || PN || counter), hpow_q and the two item register entries
+// (the operand of a J0 or TEXT item) are zeroed on key_purge_i where no frame holds them.
 // Handshakes: valid/ready on the beats, items and H powers; the item of a hash's first block
 // is offered only after the frame's H powers were taken.
 `include "jice_assert.svh"
@@ -217,9 +217,10 @@ module jice_inl_asm
     out_d.item.tag_len    = TagLen;
     out_d.item.status     = ST_OK;
     out_d.item.detail     = MAL_NONE;
-    out_d.aes_op.ctr      = ctr_q;
-    out_d.aes_op.key      = key_q;
-    out_d.aes_op.key_size = key_size_q;
+    // The AES operand (key, key size, counter with the SCI) goes only with J0 and TEXT, the
+    // items the core enciphers; AAD, LEN and TAG carry a zero operand (the core's AES does not
+    // load an inactive slot, so the zero key never reaches a key schedule)
+    out_d.aes_op          = '0;
     if (sel_len) begin
       out_d.item.kind       = ITEM_LEN;
       out_d.item.data       = tail_len_blk_q;
@@ -244,7 +245,11 @@ module jice_inl_asm
       out_d.item.nbytes     = BlkCntWidth'(emit_len);
       out_d.item.hash_first = first_hash_q;
       out_d.item.text_last  = text_phase_q && frame_done;
-      out_d.aes_op.ctr      = ctr_d;
+      if (text_phase_q) begin
+        out_d.aes_op.ctr      = ctr_d;
+        out_d.aes_op.key      = key_q;
+        out_d.aes_op.key_size = key_size_q;
+      end
     end
   end
 
@@ -463,8 +468,9 @@ module jice_inl_asm
   end
 
   // Key, counter (it holds the SCI) and H powers: loaded with J0. A purge clears the key and the
-  // counter unless a frame still emits items with them (after its J0, or its LEN and TAG
-  // waiting), and the H powers unless they wait for the core; a register of a frame in flight
+  // counter unless a frame may still emit TEXT items with them (its J0 has left and its data is
+  // not done; LEN and TAG carry no operand), and the H powers unless they wait for the core; a
+  // register of a frame in flight
   // belongs to another context than the purged one (installs and zeroizes wait for the
   // context's frames) and is overwritten by the next J0.
   logic           key_hold;
@@ -478,7 +484,7 @@ module jice_inl_asm
   logic           hpow_clk;
   jice_hpow_t     hpow_d;
 
-  assign key_hold   = (frm_busy_q && !j0_pend_q) || tail_busy;
+  assign key_hold   = frm_busy_q && !j0_pend_q;
   assign key_clear  = key_purge_i && !key_hold && !emit_j0;
   assign key_en     = emit_j0 || key_clear;
   assign key_d      = emit_j0 ? ctx_i.key : '0;
@@ -583,6 +589,10 @@ module jice_inl_asm
   `JICE_ASSERT(ShiftConsumed_A, beat_take && frm_busy_q |-> shift_ok)
   `JICE_ASSERT(TailFree_A, tail_load |-> !tail_busy)
   `JICE_ASSERT(HashFirstAfterHpow_A, item_valid_o && item_o.hash_first |-> !hpow_valid_q)
+  // Only the items that the core enciphers (J0, TEXT) carry a key, key size or counter
+  `JICE_ASSERT(OperandOnlyCipher_A,
+               item_valid_o && (item_o.kind != ITEM_J0) && (item_o.kind != ITEM_TEXT) |->
+               (aes_op_o == '0))
   // A purge in an assembler without a frame, a tail, an item or H powers (and no J0 in that
   // cycle) leaves no key, SCI or H powers in it
   logic key_material_zero;  // no key, SCI or H powers in the assembler's registers

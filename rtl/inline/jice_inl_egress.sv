@@ -71,7 +71,7 @@ module jice_inl_egress
   output logic [31:0]          cnt_validated_o,
   output logic [31:0]          cnt_icv_fail_o,
   output logic [31:0]          cnt_replay_fail_o,
-  output logic [31:0]          cnt_malformed_o,
+  output logic [31:0]          cnt_err_o,
   // no frame inside
   output logic                 idle_o
 );
@@ -504,22 +504,26 @@ module jice_inl_egress
   logic [31:0] cnt_validated_q;
   logic [31:0] cnt_icv_fail_q;
   logic [31:0] cnt_replay_fail_q;
-  logic [31:0] cnt_malformed_q;
+  logic [31:0] cnt_err_q;
   logic [31:0] cnt_protected_d;
   logic [31:0] cnt_validated_d;
   logic [31:0] cnt_icv_fail_d;
   logic [31:0] cnt_replay_fail_d;
-  logic [31:0] cnt_malformed_d;
+  logic [31:0] cnt_err_d;
   logic        done_clean;
+  logic        other_err;
 
   assign done_clean = done_q && (done_flags_q == '0);
+  // INL_ERR: a flag other than ICV_FAIL and REPLAY_FAIL (one count per frame)
+  assign other_err  = done_flags_q.malformed || done_flags_q.no_key || done_flags_q.pn_exhaust ||
+                      done_flags_q.policy_fail || done_flags_q.ctx_err;
 
   always_comb begin : p_counters
     cnt_protected_d   = cnt_protected_q + 32'(done_clean && (done_dir_q == InlDirProtect));
     cnt_validated_d   = cnt_validated_q + 32'(done_clean && (done_dir_q == InlDirValidate));
     cnt_icv_fail_d    = cnt_icv_fail_q + 32'(done_q && done_flags_q.icv_fail);
     cnt_replay_fail_d = cnt_replay_fail_q + 32'(done_q && done_flags_q.replay_fail);
-    cnt_malformed_d   = cnt_malformed_q + 32'(done_q && done_flags_q.malformed);
+    cnt_err_d         = cnt_err_q + 32'(done_q && other_err);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -531,7 +535,7 @@ module jice_inl_egress
       cnt_validated_q   <= '0;
       cnt_icv_fail_q    <= '0;
       cnt_replay_fail_q <= '0;
-      cnt_malformed_q   <= '0;
+      cnt_err_q   <= '0;
     end else begin
       done_q            <= done_d;
       done_dir_q        <= done_dir_d;
@@ -540,7 +544,7 @@ module jice_inl_egress
       cnt_validated_q   <= cnt_validated_d;
       cnt_icv_fail_q    <= cnt_icv_fail_d;
       cnt_replay_fail_q <= cnt_replay_fail_d;
-      cnt_malformed_q   <= cnt_malformed_d;
+      cnt_err_q   <= cnt_err_d;
     end
   end
 
@@ -548,7 +552,7 @@ module jice_inl_egress
   assign cnt_validated_o   = cnt_validated_q;
   assign cnt_icv_fail_o    = cnt_icv_fail_q;
   assign cnt_replay_fail_o = cnt_replay_fail_q;
-  assign cnt_malformed_o   = cnt_malformed_q;
+  assign cnt_err_o   = cnt_err_q;
 
   assign idle_o = !in_frame_q && (xtra_q == '0) && (bb_count == '0) && (tb_count == '0) &&
                   (ef_count == '0) && !m_axis_tvalid_o && (ends_q == '0);

@@ -360,7 +360,6 @@ module jice_top
   logic [31:0]         inl_cnt_validated;
   logic [31:0]         inl_cnt_icv_fail;
   logic [31:0]         inl_cnt_replay_fail;
-  logic [31:0]         inl_cnt_malformed;
   logic [31:0]         inl_cnt_err;
 
   // ---------------------------------------------------------------------------------------------
@@ -839,50 +838,9 @@ module jice_top
     .cnt_validated_o      (inl_cnt_validated),
     .cnt_icv_fail_o       (inl_cnt_icv_fail),
     .cnt_replay_fail_o    (inl_cnt_replay_fail),
-    .cnt_malformed_o      (inl_cnt_malformed),
+    .cnt_err_o            (inl_cnt_err),
     .idle_o               (inl_idle)
   );
-
-  // INL_ERR of the register map counts the frames that left with an error flag other than
-  // ICV_FAIL and REPLAY_FAIL; the port counts MALFORMED frames alone, so this count is taken from
-  // the egress status on each frame's last beat, updated one cycle after the beat left as the
-  // port's own counters are
-  localparam jice_es_t InlErrFlags = '{
-    ctx_err: 1'b1,
-    policy_fail: 1'b1,
-    malformed: 1'b1,
-    pn_exhaust: 1'b1,
-    no_key: 1'b1,
-    default: 1'b0
-  };
-
-  logic        inl_err_frame;
-  logic [31:0] inl_cnt_err_d;
-  logic [31:0] inl_cnt_err_q;
-
-  assign inl_err_frame = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o &&
-                         ((inl_egress_status & InlErrFlags) != '0);
-
-  always_comb begin
-    inl_cnt_err_d = inl_cnt_err_q;
-    if (inl_err_frame) begin
-      inl_cnt_err_d = inl_cnt_err_q + 32'd1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      inl_cnt_err_q <= '0;
-    end else begin
-      inl_cnt_err_q <= inl_cnt_err_d;
-    end
-  end
-
-  assign inl_cnt_err = inl_cnt_err_q;
-
-  // MALFORMED frames are counted in INL_ERR with the other error flags
-  logic unused_inl_cnt_malformed;
-  assign unused_inl_cnt_malformed = ^inl_cnt_malformed;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -17,6 +17,7 @@ class jice_test_inline_base extends jice_test_base;
   localparam flags_t FlagPnExhaust = flags_t'(1 << jice_ref_inline::EsPnExhaust);
   localparam flags_t FlagMalformed = flags_t'(1 << jice_ref_inline::EsMalformed);
   localparam flags_t FlagPolicy = flags_t'(1 << jice_ref_inline::EsPolicyFail);
+  localparam flags_t FlagCtxErr = flags_t'(1 << jice_ref_inline::EsCtxErr);
 
   // Forgeries of a protected frame
   typedef enum int unsigned {
@@ -50,18 +51,29 @@ class jice_test_inline_base extends jice_test_base;
     return {$urandom(), $urandom()};
   endfunction
 
-  // Install a context for inline frames (and mirror it in the transmitter)
+  // Install a context for inline frames (and mirror it in the transmitter). With drain set the
+  // install starts once no frame of the context is in the port; without it the caller keeps the
+  // frame generators off the context and the install lands on the frames in flight.
   task setup_sa(bit [7:0] ctx, jice_key_size_e ks, bit [31:0] window = '0,
                 bit [31:0] next_pn = 32'd1, jice_policy_t pol = jice_policy_all(),
-                bit [255:0] key = '0, bit [63:0] sci = '0);
-    jice_sa_t sa;
+                bit [255:0] key = '0, bit [63:0] sci = '0, bit drain = 1'b1);
+    jice_sa_t        sa;
+    jice_kl_status_e st;
     if (key == '0) key = jice_env::rand_key(ks);
     if (sci == '0) sci = rand_sci();
     sa.sci           = sci;
     sa.replay_window = window;
     sa.next_pn       = next_pn;
     sa.policy        = pol;
-    env.inline_key_op(KL_INSTALL, ctx, ks, key, sa);
+    if (drain) begin
+      env.inline_key_op(KL_INSTALL, ctx, ks, key, sa);
+    end else begin
+      env.key_op(KL_INSTALL, ctx, ks, key, st, sa);
+      if (st != KLR_OK) begin
+        jice_env_report::error($sformatf(
+                               "%s: install of context %0d: %s", name, ctx, st.name()));
+      end
+    end
     sa_of[ctx]  = sa;
     ks_of[ctx]  = ks;
     key_of[ctx] = key;
@@ -235,6 +247,14 @@ class jice_test_inline_base extends jice_test_base;
     env.apb.read_check(jice_regmap_pkg::RegInlReplayFail, env.inl_sb.cnt_replay_fail, '1, {
                        what, ": INL_REPLAY_FAIL"});
     env.apb.read_check(jice_regmap_pkg::RegInlErr, env.inl_sb.cnt_err, '1, {what, ": INL_ERR"});
+  endtask
+
+  // Wait until every queued frame has left, then compare the frame counters (updated one cycle
+  // after a frame's last beat)
+  task drained(string what);
+    env.wait_frames();
+    repeat (4) @(posedge env.rst_vif.clk);
+    check_counters(what);
   endtask
 
   // The port and the scoreboard are both empty at the end of a test

@@ -2,11 +2,15 @@
 // random, AAD_LEN 20, 28 and random, lengths 1 to 1,600 bytes and a few 9,216-byte jumbo frames
 // (good, forged, replayed, malformed, start errors), mixed with random look-aside jobs, key
 // installs and zeroizes under traffic (look-aside contexts at any time, the scoreboard taking
-// either key state; inline contexts between their frames), random ingress gaps (between frames
-// and, for some frames, inside them) and egress backpressure with long stalls. Two phases with
-// a reset under traffic between them (frames in the port, jobs in flight). Every egress byte,
-// tkeep, tlast and tuser is checked against jice_ref_inline, continuity for frames taken without
-// an ingress gap, every look-aside job against the engine model; the frame counters at the end.
+// either key state; inline contexts between their frames, and installs that land on a
+// context's frames in flight: the frames queued before it all had their start read by the store,
+// so they finish with the old key and receive state, as the model predicted them, and the later
+// ones use the new key), random ingress gaps (between frames and, for some frames, inside them)
+// and egress backpressure with long stalls. Two phases with a reset under traffic between them
+// (frames in the port, jobs in flight). Every egress byte, tkeep, tlast and tuser is checked
+// against jice_ref_inline frame by frame, continuity for frames taken without an ingress gap,
+// every look-aside job against the engine model; the frame counters at drain points during the
+// traffic (the inline frames stop, the port empties) and at the end.
 // +frames=N frames per phase (default 500), +jobs=N look-aside jobs per phase (default 80).
 class jice_test_inline_random extends jice_test_inline_base;
 
@@ -32,9 +36,16 @@ class jice_test_inline_random extends jice_test_inline_base;
     rotations    = 0;
     inl_rotations = 0;
     jumbo        = 0;
+    in_flight_ops = 0;
+    in_flight_frames = 0;
+    counter_checks = 0;
   endfunction
 
   virtual task body();
+    if (!jice_ctx_probe::present) begin
+      jice_env_report::error({name, ": the context store probe (jice_ctx_bind) is not in the build"});
+      return;
+    end
     for (int unsigned c = n_la_ctx; c < SpecNumContexts && c < n_la_ctx + 8; c++) begin
       inl_ctx.push_back(8'(c));
     end
@@ -61,6 +72,16 @@ class jice_test_inline_random extends jice_test_inline_base;
                           rotations,
                           inl_rotations
                           ));
+    jice_env_report::info($sformatf(
+                          "%s: %0d installs on frames in flight (%0d frames), %0d counter checks",
+                          name,
+                          in_flight_ops,
+                          in_flight_frames,
+                          counter_checks
+                          ));
+    if (in_flight_ops == 0) begin
+      jice_env_report::error({name, ": no install landed on frames of its context in the port"});
+    end
   endtask
 
   // One phase: bring-up, keys, then frames, jobs and key operations at once. Phase 1 ends with
@@ -74,6 +95,10 @@ class jice_test_inline_random extends jice_test_inline_base;
     env.src.gap_max = 6;
     install_keys(n_la_ctx);
     foreach (inl_ctx[i]) new_sa(inl_ctx[i]);
+    foreach (start_base[c]) begin
+      start_base[c] = jice_ctx_probe::inl_starts[c];
+      start_sent[c] = 0;
+    end
     la_done     = 1'b0;
     frames_done = 1'b0;
     rot_done    = 1'b0;
@@ -89,7 +114,7 @@ class jice_test_inline_random extends jice_test_inline_base;
   endtask
 
   // A new security association on an inline context: random key size, window, initial PN
-  task new_sa(bit [7:0] ctx);
+  task new_sa(bit [7:0] ctx, bit drain = 1'b1);
     bit [31:0] window;
     bit [31:0] pn0;
     case ($urandom_range(
@@ -102,7 +127,48 @@ class jice_test_inline_random extends jice_test_inline_base;
     endcase
     pn0 = ($urandom_range(9) == 0) ? 32'hffff_ff00 + 32'($urandom_range(200)) :
       32'($urandom_range(100000));
-    setup_sa(ctx, jice_env::rand_key_size(), window, pn0);
+    setup_sa(ctx, jice_env::rand_key_size(), window, pn0, jice_policy_all(), '0, '0, drain);
+  endtask
+
+  // An install on ctx while its frames stream: the generator keeps off ctx (sa_busy) until the
+  // store has taken the frame start of every frame of ctx queued so far (its read of the
+  // context), then the install goes at once, without waiting for those frames to leave
+  task install_in_flight(bit [7:0] ctx);
+    longint unsigned n;
+    int unsigned     open;
+    env.sa_busy[ctx] = 1'b1;
+    n = 0;
+    while (jice_ctx_probe::inl_starts[ctx] - start_base[ctx] != start_sent[ctx]) begin
+      @(posedge env.rst_vif.clk);
+      if (++n > 500_000) begin
+        jice_env_report::error($sformatf(
+                               "%s: %0d of %0d frame starts of context %0d taken",
+                               name,
+                               jice_ctx_probe::inl_starts[ctx] - start_base[ctx],
+                               start_sent[ctx],
+                               ctx
+                               ));
+        break;
+      end
+    end
+    open = env.inl_sb.outstanding_ctx(ctx);
+    if (open != 0) begin
+      in_flight_ops++;
+      in_flight_frames += open;
+    end
+    new_sa(ctx, 1'b0);
+    env.sa_busy[ctx] = 1'b0;
+  endtask
+
+  // A drain point: the inline frames stop until the port is empty, then the frame counters are
+  // compared with the scoreboard's (look-aside jobs go on)
+  task counters_at_drain();
+    env.sa_all_busy = 1'b1;
+    env.wait_frames();
+    repeat (4) @(posedge env.rst_vif.clk);
+    check_counters($sformatf("%s drain point %0d", name, counter_checks));
+    counter_checks++;
+    env.sa_all_busy = 1'b0;
   endtask
 
   task lookaside();
@@ -225,6 +291,7 @@ class jice_test_inline_random extends jice_test_inline_base;
         f = rand_frame(ctx);
         if (burst > 1) f.gaps_inside = 1'b0;
         send(f);
+        if (!env.inl_model.sideband_malformed(f.sb)) start_sent[ctx]++;
         i++;
       end
       if (i >= n_inl_frames) frames_done = 1'b1;
@@ -243,15 +310,20 @@ class jice_test_inline_random extends jice_test_inline_base;
       end
       if (la_done && frames_done) break;
       p = $urandom_range(99);
-      if (p < 40) begin
+      if (p < 30) begin
         jice_key_size_e ks;
         ks = jice_env::rand_key_size();
         env.install(8'($urandom_range(n_la_ctx - 1)), ks, jice_env::rand_key(ks));
         rotations++;
-      end else if (p < 80) begin
+      end else if (p < 50) begin
         new_sa(inl_ctx[$urandom_range(inl_ctx.size()-1)]);
         inl_rotations++;
-      end else if (p < 92) begin
+      end else if (p < 75) begin
+        install_in_flight(inl_ctx[$urandom_range(inl_ctx.size()-1)]);
+        inl_rotations++;
+      end else if (p < 83) begin
+        counters_at_drain();
+      end else if (p < 93) begin
         bit [7:0] c;
         c = inl_ctx[$urandom_range(inl_ctx.size()-1)];
         zeroize_sa(c);

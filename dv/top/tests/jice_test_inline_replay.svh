@@ -10,7 +10,8 @@
 // whose starts the context store has answered, are in the port, among frames of another
 // context; they finish with the old key against the old receive state, and the frames after it
 // use the new key and state (or get NO_KEY after the zeroize).
-// The egress has random backpressure; the frame counters are checked at the end.
+// The egress has random backpressure; the frame counters are compared each time the port has
+// drained and at the end.
 class jice_test_inline_replay extends jice_test_inline_base;
 
   function new(jice_env env);
@@ -154,7 +155,7 @@ class jice_test_inline_replay extends jice_test_inline_base;
     good(c_top, 32'hffff_fffe, '0);
     good(c_top, 32'hffff_ffff, '0);  // next 2^32
     good(c_top, 32'hffff_ffff, FlagReplay);
-    env.wait_frames();
+    drained($sformatf("%s step 1", name));
 
     // back to back on one context, no gaps, egress always ready: each frame's replay check sees
     // the update of the frame before it
@@ -171,7 +172,7 @@ class jice_test_inline_replay extends jice_test_inline_base;
       else forged(c_win0, 32'd3000 + 32'(i), FORGE_ICV, FlagIcv);
     end
     good(c_win0, 32'd2015, '0);  // 2014 was the last good one
-    env.wait_frames();
+    drained($sformatf("%s step 2", name));
 
     // Rekey with frames in flight, frames of c_wide between them. Old state of c_win4: next 200,
     // window 4; after PNs 200 and 201 the lowest is 198. The new state starts at 20 (lowest 16):
@@ -188,7 +189,7 @@ class jice_test_inline_replay extends jice_test_inline_base;
     good(c_win4, 32'd150, '0);
     good(c_win4, 32'd10, FlagReplay);
     good(c_win4, 32'd151, '0);
-    env.wait_frames();
+    drained($sformatf("%s step 3", name));
     // Old state next 152 (lowest 148); the new one starts at 5000 (lowest 4996): PN 152 and 160
     // pass only against the old state; after the install PN 161 is a replay
     last = long_frame(c_win4, 32'd152, '0);
@@ -197,7 +198,7 @@ class jice_test_inline_replay extends jice_test_inline_base;
     key_op_in_flight(KL_INSTALL, c_win4, last, KEY_128, 32'd4, 32'd5000);
     good(c_win4, 32'd161, FlagReplay);
     good(c_win4, 32'd5000, '0);
-    env.wait_frames();
+    drained($sformatf("%s step 4", name));
     // Zeroize with frames in flight: they finish with the old key; later frames have no key
     void'(long_frame(c_win4, 32'd5001, '0));
     good(c_wide, 32'd7003, '0, 300);

@@ -188,10 +188,16 @@ class jice_tb_inl_core;
       end
       return;
     end
-    if (it.kind != ITEM_J0 && it.kind != ITEM_TAG && (jice_ref_aes::key_used(
+    // The AES operand goes only with the items the core enciphers (inline port specification,
+    // "Key material"): TEXT carries the frame's key, AAD, LEN and TAG a zero operand
+    if (it.kind == ITEM_TEXT && (jice_ref_aes::key_used(
         op.key, op.key_size
       ) != key || op.key_size != key_size)) begin
-      fail($sformatf("%s item key differs from the frame's J0 key", it.kind.name()));
+      fail("TEXT item key differs from the frame's J0 key");
+    end
+    if (it.kind != ITEM_J0 && it.kind != ITEM_TEXT && (op.key != '0 ||
+        op.key_size != jice_key_size_e'(0) || op.ctr != '0)) begin
+      fail($sformatf("%s item carries an AES operand (key, key size or counter)", it.kind.name()));
     end
     if (it.dir != dir) fail("item dir changed within a frame");
     if (state == CS_TAG) begin

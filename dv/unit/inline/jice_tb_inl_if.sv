@@ -76,7 +76,7 @@ interface jice_tb_inl_if (
   logic [31:0]                cnt_validated;
   logic [31:0]                cnt_icv_fail;
   logic [31:0]                cnt_replay_fail;
-  logic [31:0]                cnt_malformed;
+  logic [31:0]                cnt_err;
   logic                       idle;
 
 endinterface : jice_tb_inl_if

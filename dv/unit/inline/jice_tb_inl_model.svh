@@ -17,7 +17,7 @@ class jice_tb_inl_model;
   bit [31:0] cnt_validated = '0;
   bit [31:0] cnt_icv_fail = '0;
   bit [31:0] cnt_replay_fail = '0;
-  bit [31:0] cnt_malformed = '0;
+  bit [31:0] cnt_err = '0;
 
   function new(int unsigned n);
     num_contexts = n;
@@ -32,7 +32,7 @@ class jice_tb_inl_model;
     cnt_validated   = '0;
     cnt_icv_fail    = '0;
     cnt_replay_fail = '0;
-    cnt_malformed   = '0;
+    cnt_err   = '0;
   endfunction
 
   // Install through the key-load port: both next PNs start at the initial PN (0 counts as 1)
@@ -149,7 +149,8 @@ class jice_tb_inl_model;
     if (f == '0 && sb.dir == 1'b1) cnt_validated++;
     if (f.icv_fail) cnt_icv_fail++;
     if (f.replay_fail) cnt_replay_fail++;
-    if (f.malformed) cnt_malformed++;
+    // INL_ERR: any flag other than ICV_FAIL and REPLAY_FAIL, once per frame
+    if (f.malformed || f.no_key || f.pn_exhaust || f.policy_fail || f.ctx_err) cnt_err++;
     return f;
   endfunction
 

@@ -341,23 +341,23 @@ class jice_tb_inl_test;
   function void check_counters(string phase);
     if (vif.cnt_protected != model.cnt_protected || vif.cnt_validated != model.cnt_validated ||
         vif.cnt_icv_fail != model.cnt_icv_fail || vif.cnt_replay_fail != model.cnt_replay_fail ||
-        vif.cnt_malformed != model.cnt_malformed) begin
+        vif.cnt_err != model.cnt_err) begin
       jice_tb_inl_util::fail($sformatf(
                              {
                                "%s: counters protected %0d validated %0d icv %0d ",
-                               "replay %0d malformed %0d, expected %0d %0d %0d %0d %0d"
+                               "replay %0d err %0d, expected %0d %0d %0d %0d %0d"
                              },
                              phase,
                              vif.cnt_protected,
                              vif.cnt_validated,
                              vif.cnt_icv_fail,
                              vif.cnt_replay_fail,
-                             vif.cnt_malformed,
+                             vif.cnt_err,
                              model.cnt_protected,
                              model.cnt_validated,
                              model.cnt_icv_fail,
                              model.cnt_replay_fail,
-                             model.cnt_malformed
+                             model.cnt_err
                              ));
     end
     if (model.pn_events.size() != 0) begin
@@ -906,9 +906,18 @@ class jice_tb_inl_test;
     purge_pm = pm;
     purge_on = 1'b0;
     knobs(100, 0, 0);
+    sink.check_continuity = 1'b0;  // the stall below makes the frame pause
     f = protect_frame(ctx256, INL_CONF, 0, 20, 100);
     submit(f);
+    // the core stand-in stalls while the frame's first TEXT item is offered, so that the item
+    // register's second entry takes the next TEXT item: J0 and TEXT are the only items with a
+    // key, and the frame's last item (LEN, zero operand) leaves the first entry without one
+    while (!(vif.item_valid && vif.item.kind == ITEM_TEXT)) cycle();
+    core.pct_item_stall = 100;
+    run_cycles(3);
+    core.pct_item_stall = 0;
     drain("purge");
+    knobs(100, 0, 0);
     run_cycles(5);
     if (vif.probe_key == '0 || vif.probe_hpow == '0 || vif.probe_ctr == '0 ||
         (vif.probe_item_a_key == '0 && vif.probe_item_b_key == '0)) begin

@@ -74,7 +74,7 @@ module tb_jice_inl;
     .cnt_validated_o      (u_if.cnt_validated),
     .cnt_icv_fail_o       (u_if.cnt_icv_fail),
     .cnt_replay_fail_o    (u_if.cnt_replay_fail),
-    .cnt_malformed_o      (u_if.cnt_malformed),
+    .cnt_err_o      (u_if.cnt_err),
     .idle_o               (u_if.idle)
   );
 
