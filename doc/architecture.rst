@@ -454,9 +454,9 @@ jice_regs (``rtl/regs``)::
   // frame counters (32 bits each, wrapping)
   output [31:0] inl_pn_thresh_o, input inl_pn_event_i, input [CtxWidth-1:0] inl_pn_event_ctx_i,
   input  [31:0] inl_cnt_protected_i, inl_cnt_validated_i, inl_cnt_icv_fail_i,
-  input  [31:0] inl_cnt_replay_fail_i, inl_cnt_err_i,  // err: counted in jice_top from the
-                                                       // egress status (any flag but ICV
-                                                       // and replay failures)
+  input  [31:0] inl_cnt_replay_fail_i, inl_cnt_err_i,  // err: the inline port's count of
+                                                       // frames with any flag but ICV and
+                                                       // replay failures
   // one pulse per AXI4 R (read DMA) or B (write DMA) response dropped (core clock domain)
   input  rd_stale_i, input wr_stale_i,
   // context store ECC events (CTX_ECC_CORR counter, IRQ_STATUS.CTX_ECC)
@@ -488,7 +488,7 @@ jice_inl (``rtl/inline``)::
   // register file: PN threshold and event, frame counters (wrapping)
   input  [31:0] pn_thresh_i, output pn_event_o, output [CtxWidth-1:0] pn_event_ctx_o,
   output [31:0] cnt_protected_o, cnt_validated_o, cnt_icv_fail_o, cnt_replay_fail_o,
-  output [31:0] cnt_malformed_o,
+  output [31:0] cnt_err_o,                  // frames with a flag other than ICV_FAIL, REPLAY_FAIL
   output idle_o                              // no frame in the port
 
 Top-level ports (``jice_top``)

@@ -294,8 +294,11 @@ Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
   unused, ``tag_len`` 16, ``job_last`` on LEN when protecting and on TAG when validating); a frame
   with a start error sends nothing. ``hash_first`` and ``hash_last`` mark the hash; the sender gives
   no power: GHASH selects the tail powers itself (``pow`` = 0). Every item has ``dir`` = 1 for a
-  validated frame, ``status`` ST_OK and the frame's key in ``aes_op``; J0's counter is SCI || PN ||
-  1, each TEXT counter inc32 of the previous one. AAD and TEXT items carry their byte count in
+  validated frame and ``status`` ST_OK. Only the items the core enciphers, J0 and TEXT, carry the
+  AES operand ``aes_op`` (the frame's key, key size and counter); AAD, LEN and TAG carry a zero
+  operand, which the core's AES never loads (its data and key banks take only active slots,
+  "AES pipeline"), so a zero key between the blocks of frames or jobs of other key sizes changes
+  no key schedule. J0's counter is SCI || PN || 1, each TEXT counter inc32 of the previous one. AAD and TEXT items carry their byte count in
   ``nbytes`` (16 but on the last AAD and the last text block), the bytes past it zero; LEN carries
   [len(A)]_64 || [len(C)]_64 in bits; TAG carries the received ICV in block order. ``hash_first`` is
   on the first AAD block, or on LEN for a validated frame of exactly 16 bytes (no data byte).
@@ -332,8 +335,10 @@ Port signals (core clock domain): ``pn_thresh_i`` (32 bits, the register's value
 (a one-cycle pulse for each protected frame that takes PN = threshold) with ``pn_event_ctx_o``
 (its context); the register file keeps the first event until the status bit is cleared. The
 counters leave as 32-bit values, ``cnt_protected_o`` and ``cnt_validated_o`` (frames that left
-without a flag), ``cnt_icv_fail_o``, ``cnt_replay_fail_o`` and ``cnt_malformed_o`` (frames that
-left with that flag), each updated one cycle after the frame's last beat left.
+without a flag), ``cnt_icv_fail_o`` and ``cnt_replay_fail_o`` (frames that left with that flag),
+``cnt_err_o`` (frames that left with MALFORMED, NO_KEY, PN_EXHAUST, POLICY_FAIL or CTX_ERR, one
+count per frame: the register INL_ERR), each updated one cycle after the frame's last beat left,
+all in the egress (``jice_inl_egress``), which owns the frame's last beat and its status.
 
 Microarchitecture
 =================
@@ -477,14 +482,24 @@ response through the start decision to the J0 item (the J0 cycle of the budget).
 selects by registered offsets (``ptr_q``, ``o16_q``, the last beat's count); no arithmetic is
 wider than 15 bits apart from the wrapping 32-bit counters (one adder each). Synthesis of
 ``jice_inl`` alone at zonal-gateway with the stock OpenROAD flow's synthesis step and
-``syn/config.mk`` (ASAP7, RAM wrappers on the platform's macros), timed by ``syn/sta.tcl`` at the
-slow corner before placement (ideal clocks, 30 % of the period as port delay): worst
-register-to-register setup slack +587 ps (the path from the assembler's ``ptr_q`` through the
-block decision, the window's ready and the head stage to the egress frame FIFO, 1.38 ns), worst
-path with port delays +535 ps (``inl_res_valid_i`` through the result bypass); 53,678 cells,
-8,560 um^2 (97.9 kGE) including 24 ``fakeregfile_32x46`` macros for the two buffers, 8,207 flops.
-The run used a copy of the flow settings in the build folder (``syn/run_synth`` has no inline
-unit yet); it is not part of ``make synth``.
+``syn/config.mk`` (ASAP7, RAM wrappers on the platform's macros, ``SYNTH_HIERARCHICAL`` 1), timed
+by ``syn/sta.tcl`` at the slow corner before placement (ideal clocks, no wire load, 30 % of the
+period as port delay), on this RTL: worst register-to-register setup slack +666.9 ps at 2.0 ns.
+That path is the ingress ready chain: from the assembler's ``top_cnt_q`` (and ``ptr_q``) through
+the bytes in the window (``avail``), the block decision (``data_full``, ``emit_data``), the
+window's ``ptr_used`` and ``shift_ok`` into ``beat_ready_o``, the head stage's ``go`` and the push
+of the egress frame FIFO: 31 cells (about 30 levels of logic, buffers included), 1.30 ns of
+logic and 29 ps of setup. The next paths end at the same FIFO's entries (+667.0 ps); the worst
+clock-gate enable path (the intake FIFO's read pointer through the head stage into the
+assembler's H-power gate) is shorter. Worst path with port delays +450.9 ps (the store's
+response ``ctx_start_rsp_ctx_i``, 30 % of the period late, through the J0 item into the item
+register). 42,239 cells, 7,442.4 um^2 (standard cells 5,464.5 um^2, 62.5 kGE; 24
+``fakeregfile_32x46`` macros for the two buffers), 8,205 flops, 44 ICG cells, no latch. No path
+is near 2 ns, so none was changed; placement and wires are not in these figures. The ready chain
+could lose its second adder if needed later, without a cycle: ``shift_ok`` from ``ptr_q`` alone,
+or ``ptr_q`` plus the AAD cut (registers only, beside the block decision), as a block of 16 bytes
+or one that ends the frame's data always frees the bottom beat at 128 bits. The run used a copy of ``syn/run_synth`` with an inline
+unit in the build folder; the inline port is not a unit of ``make synth``.
 
 Clock gates: every register bank of 64 bits or more whose enable is a valid or a load
 condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) instead of an
@@ -521,14 +536,15 @@ The port holds key, H and SCI material only in the assembler (``jice_inl_asm``, 
 Register                       Contents
 =============================  ================================================================
 ``key_q``, ``key_size_q``      the key of the frame being assembled, loaded from the context
-                               response with the J0 item and put on every later item of the
-                               frame
+                               response with the J0 item and put on the frame's TEXT items
 ``ctr_q``                      the counter, SCI || PN || counter, loaded with J0 (the SCI of the
                                response) and incremented (inc32) by each TEXT item
 ``hpow_q``                     the frame's H powers, loaded with J0 and offered to the core
                                until it takes them (``hpow_valid_q``)
 ``u_out.a_data_q``,            the two entries of the item register (``jice_gated_spill_reg``):
-``u_out.b_data_q``             every item carries its frame's key and counter in ``aes_op``
+``u_out.b_data_q``             a J0 or TEXT item carries its frame's key and counter in
+                               ``aes_op``; an AAD, LEN or TAG item a zero ``aes_op``
+                               (``OperandOnlyCipher_A``)
 =============================  ================================================================
 
 No other register of the port holds key, H or SCI bits: the ingress, the result stage and the
@@ -540,8 +556,8 @@ On ``key_purge_i``, the context store's one-cycle pulse at the end of every zero
 (after the drain of the frames of that context that read the old word, before the key-load
 response), the assembler clears in the same cycle:
 
-* ``key_q``, ``key_size_q`` and ``ctr_q``, unless a frame still emits items with them (its J0
-  has left and its data is not done, or its LEN and TAG wait);
+* ``key_q``, ``key_size_q`` and ``ctr_q``, unless a frame may still emit TEXT items with them
+  (its J0 has left and its data is not done; LEN and TAG carry no operand);
 * ``hpow_q``, unless the H powers wait for the core (``hpow_valid_q``);
 * each entry of the item register that holds no item after that cycle.
 
@@ -556,7 +572,9 @@ the registers (hierarchical references ``u_dut.u_asm.key_q``, ``u_dut.u_asm.hpow
 ``u_dut.u_asm.ctr_q`` and the ``aes_op.key`` and ``aes_op.ctr`` fields of
 ``u_dut.u_asm.u_out.a_data_q`` and ``b_data_q``): purge pulses at random under all traffic must
 leave every frame intact, and in an idle port, with the last frame's key, SCI and H powers in
-the registers (checked first), one pulse must zero all of them.
+the registers and a TEXT item's key in an item-register entry (checked first; the test stalls
+the core stand-in during the last frame's first TEXT item so that the second entry takes the
+next one), one pulse must zero all of them.
 
 What was run
 ============
@@ -567,7 +585,8 @@ stand-ins written in the testbench from the interfaces above: a context store (a
 contexts with key, H powers, SCI, policy, replay window and both next PNs; the start and end
 read-modify-writes as specified; optional request stalls and extra answer delays) and a crypto
 core (AES and GHASH of the reference model classes; the item contract checked item by item,
-including J0, counters, key, byte counts, flags, the length block and the H powers; an output
+including J0, counters, the key on J0 and TEXT items and a zero AES operand on AAD, LEN and TAG
+items, byte counts, flags, the length block and the H powers; an output
 block LA + 1 and a result LA + q + L cycles after their items, LA = 56 at zonal-gateway, 64
 at body-controller and 44 at mid, the latter two with at most 4 items per LA window as an
 iterative AES; random input stalls; the clock-gate cycle after an idle period). Expected egress
@@ -601,7 +620,7 @@ in the record (the store zeroes them), so a frame that used them would reach the
   ends from the replaced receive state, as ``ctx.rst`` specifies. The new initial PN is far above
   or far below the old state, so the frames in flight pass (or, below the old window, fail) only
   against the old state; the frames after the write use the new key (the core stand-in checks the
-  key of every item of every frame), a PN below the new window or a PN of the old key is
+  key of every J0 and TEXT item of every frame), a PN below the new window or a PN of the old key is
   REPLAY_FAIL, and after a zeroize the frames get NO_KEY. The phase fails if no frame of the
   context was in the port at a write or no frame end used a replaced state.
 * Policy and context errors among traffic: 240 frames, about a third of them on contexts that
@@ -625,8 +644,9 @@ Planted faults on this RTL, each on a copy of the tree in the build folder, agai
 ``dv/unit/inline`` at zonal-gateway, all caught: the counter (SCI) never cleared by a purge
 ("purge: ctr_q (SCI) not cleared"); the key never cleared, with ``PurgeIdle_A`` removed (the idle
 check reports ``key_q`` and ``ctr_q``); the key cleared by a purge while a frame's LEN and TAG
-wait (the core stand-in reports a LEN item whose key differs from the frame's J0 key; caught only
-once the purges under core stalls were added); the record's ``ecc_error`` ignored (``J0Rsp_A``
+wait (the core stand-in reported a LEN item whose key differed from the frame's J0 key; that fault
+no longer exists, as LEN and TAG now carry no operand and a purge may clear the key then); the
+record's ``ecc_error`` ignored (``J0Rsp_A``
 fires; with ``J0Rsp_A`` and ``J0EccError_A`` removed, the core stand-in reports J0 items of
 frames that must send none); and, in the testbench, a context-store stand-in that serves the
 frames in flight from the new receive state (the rekey phase reports their REPLAY_FAIL flags).

@@ -311,12 +311,23 @@ Inline replay window               windows 0, 4, 2^32 - 1; same PN, below the   
 Inline start and end errors        every start error but CTX_ERR (below) and    top_inline_errors(_bc)
                                    every end error; the next frame unaffected
 Inline under traffic               look-aside jobs, key installs and zeroizes,  top_inline_random(_bc)
-                                   a reset with frames in the port, ingress
-                                   gaps, egress backpressure and long stalls,
+                                   installs that land on a context's frames in
+                                   flight (checked frame by frame), a reset
+                                   with frames in the port, ingress gaps,
+                                   egress backpressure and long stalls,
                                    continuity, cg_inl_events
+Inline frame end on a corrupt      a double-bit error in the PN word (code      top_inline_ecc(_bc)
+PN word                            word 0, code word 1, data and check bit):
+                                   REPLAY_FAIL without an update, ICV_FAIL
+                                   beside it, MALFORMED alone, protect frames
+                                   CTX_ERR, IRQ_STATUS.CTX_ECC, a new install
+                                   rewrites the word
 Inline frame counters              INL_PROTECTED, INL_VALIDATED, INL_ICV_FAIL,  every top_inline_* test
                                    INL_REPLAY_FAIL, INL_ERR against the
-                                   scoreboard at the end of each test
+                                   scoreboard whenever the port has drained
+                                   (drain points of top_inline_random, steps
+                                   of the replay, errors and ECC tests) and at
+                                   the end of each test
 AXI4-Stream protocol               jice_axis_checker properties                 every test
 =================================  ===========================================  ===============
 

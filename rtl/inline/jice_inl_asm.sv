@@ -590,9 +590,9 @@ module jice_inl_asm
   `JICE_ASSERT(TailFree_A, tail_load |-> !tail_busy)
   `JICE_ASSERT(HashFirstAfterHpow_A, item_valid_o && item_o.hash_first |-> !hpow_valid_q)
   // Only the items that the core enciphers (J0, TEXT) carry a key, key size or counter
-  `JICE_ASSERT(OperandOnlyCipher_A,
-               item_valid_o && (item_o.kind != ITEM_J0) && (item_o.kind != ITEM_TEXT) |->
-               (aes_op_o == '0))
+  `JICE_ASSERT(
+    OperandOnlyCipher_A,
+    item_valid_o && (item_o.kind != ITEM_J0) && (item_o.kind != ITEM_TEXT) |-> (aes_op_o == '0))
   // A purge in an assembler without a frame, a tail, an item or H powers (and no J0 in that
   // cycle) leaves no key, SCI or H powers in it
   logic key_material_zero;  // no key, SCI or H powers in the assembler's registers

@@ -70,8 +70,7 @@ class jice_test_inline_base extends jice_test_base;
     end else begin
       env.key_op(KL_INSTALL, ctx, ks, key, st, sa);
       if (st != KLR_OK) begin
-        jice_env_report::error($sformatf(
-                               "%s: install of context %0d: %s", name, ctx, st.name()));
+        jice_env_report::error($sformatf("%s: install of context %0d: %s", name, ctx, st.name()));
       end
     end
     sa_of[ctx]  = sa;

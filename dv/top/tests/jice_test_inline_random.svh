@@ -24,6 +24,12 @@ class jice_test_inline_random extends jice_test_inline_base;
   int unsigned rotations;
   int unsigned inl_rotations;
   int unsigned jumbo;
+  int unsigned in_flight_ops;  // installs that landed on frames of their context in the port
+  int unsigned in_flight_frames;  // frames of the context in the port at those installs
+  int unsigned in_flight_validated;  // of them validated (frame end against the old state)
+  int unsigned counter_checks;  // drain points with the frame counters compared
+  int unsigned start_base[256];  // store's start count of each context at the phase start
+  int unsigned start_sent[256];  // frames queued since then whose start reads the context
 
   function new(jice_env env);
     super.new("top_inline_random", env);
@@ -38,12 +44,14 @@ class jice_test_inline_random extends jice_test_inline_base;
     jumbo        = 0;
     in_flight_ops = 0;
     in_flight_frames = 0;
+    in_flight_validated = 0;
     counter_checks = 0;
   endfunction
 
   virtual task body();
     if (!jice_ctx_probe::present) begin
-      jice_env_report::error({name, ": the context store probe (jice_ctx_bind) is not in the build"});
+      jice_env_report::error({name, ": the context store probe (jice_ctx_bind) is not in the build"
+                             });
       return;
     end
     for (int unsigned c = n_la_ctx; c < SpecNumContexts && c < n_la_ctx + 8; c++) begin
@@ -73,11 +81,13 @@ class jice_test_inline_random extends jice_test_inline_base;
                           inl_rotations
                           ));
     jice_env_report::info($sformatf(
-                          "%s: %0d installs on frames in flight (%0d frames), %0d counter checks",
+                          "%s: %0d installs on frames in flight (%0d frames, %0d validated), %0d %s",
                           name,
                           in_flight_ops,
                           in_flight_frames,
-                          counter_checks
+                          in_flight_validated,
+                          counter_checks,
+                          "counter checks at drain points"
                           ));
     if (in_flight_ops == 0) begin
       jice_env_report::error({name, ": no install landed on frames of its context in the port"});
@@ -155,6 +165,12 @@ class jice_test_inline_random extends jice_test_inline_base;
     if (open != 0) begin
       in_flight_ops++;
       in_flight_frames += open;
+      foreach (env.inl_sb.exp_q[i]) begin
+        if (env.inl_sb.exp_q[i].sb.ctx == ctx &&
+            env.inl_sb.exp_q[i].sb.dir == jice_ref_inline::DirValidate) begin
+          in_flight_validated++;
+        end
+      end
     end
     new_sa(ctx, 1'b0);
     env.sa_busy[ctx] = 1'b0;
@@ -304,7 +320,7 @@ class jice_test_inline_random extends jice_test_inline_base;
   task rotate();
     while (!(la_done && frames_done)) begin
       int unsigned p;
-      for (int unsigned k = $urandom_range(5000, 1500); k != 0; k--) begin
+      for (int unsigned k = $urandom_range(4000, 1000); k != 0; k--) begin
         if (la_done && frames_done) break;
         @(posedge env.rst_vif.clk);
       end
@@ -315,15 +331,15 @@ class jice_test_inline_random extends jice_test_inline_base;
         ks = jice_env::rand_key_size();
         env.install(8'($urandom_range(n_la_ctx - 1)), ks, jice_env::rand_key(ks));
         rotations++;
-      end else if (p < 50) begin
+      end else if (p < 42) begin
         new_sa(inl_ctx[$urandom_range(inl_ctx.size()-1)]);
         inl_rotations++;
-      end else if (p < 75) begin
+      end else if (p < 80) begin
         install_in_flight(inl_ctx[$urandom_range(inl_ctx.size()-1)]);
         inl_rotations++;
-      end else if (p < 83) begin
+      end else if (p < 88) begin
         counters_at_drain();
-      end else if (p < 93) begin
+      end else if (p < 95) begin
         bit [7:0] c;
         c = inl_ctx[$urandom_range(inl_ctx.size()-1)];
         zeroize_sa(c);

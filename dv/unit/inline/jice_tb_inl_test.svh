@@ -890,6 +890,7 @@ class jice_tb_inl_test;
   task automatic phase_purge();
     jice_tb_inl_frame f;
     int unsigned      pm;
+    int unsigned      slots;
     // purges in one cycle of five while the core stand-in stalls the items: a purge then often
     // meets a frame whose LEN and TAG wait, whose key and SCI it must leave in place
     pm       = purge_pm;
@@ -907,16 +908,20 @@ class jice_tb_inl_test;
     purge_on = 1'b0;
     knobs(100, 0, 0);
     sink.check_continuity = 1'b0;  // the stall below makes the frame pause
+    slots      = core.slots;
+    core.slots = 0;  // no other stall of the items after the one below
     f = protect_frame(ctx256, INL_CONF, 0, 20, 100);
     submit(f);
     // the core stand-in stalls while the frame's first TEXT item is offered, so that the item
-    // register's second entry takes the next TEXT item: J0 and TEXT are the only items with a
-    // key, and the frame's last item (LEN, zero operand) leaves the first entry without one
+    // register's second entry takes the next TEXT item and keeps it (no later stall loads that
+    // entry again): J0 and TEXT are the only items with a key, and the frame's last item (LEN,
+    // zero operand) leaves the first entry without one
     while (!(vif.item_valid && vif.item.kind == ITEM_TEXT)) cycle();
     core.pct_item_stall = 100;
-    run_cycles(3);
+    run_cycles(4);
     core.pct_item_stall = 0;
     drain("purge");
+    core.slots = slots;
     knobs(100, 0, 0);
     run_cycles(5);
     if (vif.probe_key == '0 || vif.probe_hpow == '0 || vif.probe_ctr == '0 ||
