@@ -10,14 +10,25 @@
 // AAD_LEN + 16 (every length 1..AAD_LEN+15; 16 bytes leave as the null beat), frames of 16,383
 // bytes (good) and 16,384 and 16,400 bytes (MALFORMED), ICV_FAIL and REPLAY_FAIL. The PN
 // threshold event (IRQ_STATUS.INL_PN, INL_PN_CTX first event kept, W1C clear, irq_o) and the
-// frame counters (after each drained step and at the end) are checked against the model.
+// frame counters (at the end, and with +step_counters after each drained step as well) are
+// checked against the model.
 // CTX_ERR (an uncorrectable context-word error) is covered by top_keys_ecc and top_inline_ecc.
 class jice_test_inline_errors extends jice_test_inline_base;
 
+  bit step_counters;  // +step_counters: the frame counters also after each drained step
+
   function new(jice_env env);
     super.new("top_inline_errors", env);
-    max_cycles = 3_000_000;
+    max_cycles    = 3_000_000;
+    step_counters = $test$plusargs("step_counters");
   endfunction
+
+  // The port has drained: with +step_counters the frame counters are compared too (the register
+  // reads and the wait shift the later frames against the egress backpressure pattern)
+  task step(string what);
+    if (step_counters) drained(what);
+    else env.wait_frames();
+  endtask
 
   function void good_pair(bit [7:0] ctx, int unsigned len = 64);
     jice_inl_frame f;
@@ -97,7 +108,7 @@ class jice_test_inline_errors extends jice_test_inline_base;
     f = validate_frame(c_b, jice_ref_inline::ModeConf, 0, 28, 100, 32'd5);
     send(f, FlagNoKey);
     good_pair(c_a);
-    drained($sformatf("%s step 1", name));
+    step($sformatf("%s step 1", name));
     env.inline_key_op(KL_ZERO_ALL, '0, KEY_128, '0);
     f = protect_frame(c_a, jice_ref_inline::ModeConf, 0, 20, 64);
     send(f, FlagNoKey);
@@ -152,7 +163,7 @@ class jice_test_inline_errors extends jice_test_inline_base;
     end
     f = validate_frame(c_exh, jice_ref_inline::ModeConf, 0, 20, 64, 32'hffff_fffd);
     send(f, 0);  // validation does not use the transmit PN
-    drained($sformatf("%s step 2", name));
+    step($sformatf("%s step 2", name));
     check_pn_event("threshold PN 0xFFFF_FFFE");
     repeat (40) @(posedge env.rst_vif.apb_clk);
     if (!env.apb_vif.irq) jice_env_report::error("irq_o low with IRQ_STATUS.INL_PN enabled");
@@ -160,7 +171,7 @@ class jice_test_inline_errors extends jice_test_inline_base;
     setup_sa(c_a, KEY_128, 32'd0, 32'hffff_fffe);
     f = protect_frame(c_a, jice_ref_inline::ModeConf, 0, 20, 64);
     send(f, 0);
-    drained($sformatf("%s step 3", name));
+    step($sformatf("%s step 3", name));
     check_pn_event("second threshold event");
     clear_pn_event();
     check_pn_event("after W1C");
@@ -170,7 +181,7 @@ class jice_test_inline_errors extends jice_test_inline_base;
       f = protect_frame(c_exh, jice_ref_inline::ModeConf, 0, 20, 64);
       send(f, 0);  // PNs 10..13: 12 is the threshold
     end
-    drained($sformatf("%s step 4", name));
+    step($sformatf("%s step 4", name));
     check_pn_event("threshold PN 12 on a new install");
     clear_pn_event();
     env.sw.set_irq_enable('0);

@@ -320,18 +320,18 @@ class jice_test_inline_random extends jice_test_inline_base;
   task rotate();
     while (!(la_done && frames_done)) begin
       int unsigned p;
-      for (int unsigned k = $urandom_range(4000, 1000); k != 0; k--) begin
+      for (int unsigned k = $urandom_range(3000, 800); k != 0; k--) begin
         if (la_done && frames_done) break;
         @(posedge env.rst_vif.clk);
       end
       if (la_done && frames_done) break;
       p = $urandom_range(99);
-      if (p < 30) begin
+      if (p < 25) begin
         jice_key_size_e ks;
         ks = jice_env::rand_key_size();
         env.install(8'($urandom_range(n_la_ctx - 1)), ks, jice_env::rand_key(ks));
         rotations++;
-      end else if (p < 42) begin
+      end else if (p < 35) begin
         new_sa(inl_ctx[$urandom_range(inl_ctx.size()-1)]);
         inl_rotations++;
       end else if (p < 80) begin
