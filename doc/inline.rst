@@ -191,9 +191,10 @@ of 17 bytes, for example). The first beat must therefore leave 1 + 2 + 64 + 1 = 
 (EgressDelay, section "Microarchitecture"), at 4 + 68 = 72 cycles: the target, with no cycle to
 spare. The ICV leaves in the beat of the last payload byte or the next one. ``make perf``
 (``top_perf``) measures both targets in ``jice_top``, idle and under AES-256 look-aside
-saturation: 72 and 72 cycles to the first egress beat (76 for a validated frame, measured with
-the earlier EndRspLatency of 2; the unit test measures 78 with 4, ``make perf`` was not rerun),
-the ICV 1 cycle after the last payload beat. The unit test (``dv/unit/inline``) runs with a
+saturation: 72 and 72 cycles to the first egress beat (``inline_first_beat_latency``,
+``inline_first_beat_latency_under_lookaside``; ``top_perf`` run on this RTL), 78 for a
+validated frame
+(``inline_validate_first_beat_latency``, INFO), the ICV 1 cycle after the last payload beat. The unit test (``dv/unit/inline``) runs with a
 crypto-core stand-in of the same latencies.
 
 Body-controller (64-bit, iterative AES): the same function; a frame leaves once it is whole and
@@ -495,7 +496,8 @@ assembler's H-power gate) is shorter. Worst path with port delays +450.9 ps (the
 response ``ctx_start_rsp_ctx_i``, 30 % of the period late, through the J0 item into the item
 register). 42,239 cells, 7,442.4 um^2 (standard cells 5,464.5 um^2, 62.5 kGE; 24
 ``fakeregfile_32x46`` macros for the two buffers), 8,205 flops, 44 ICG cells, no latch. No path
-is near 2 ns, so none was changed; placement and wires are not in these figures. The ready chain
+is near 2 ns, so the RTL has no timing change for it; placement and wires are not in these
+figures. The ready chain
 could lose its second adder if needed later, without a cycle: ``shift_ok`` from ``ptr_q`` alone,
 or ``ptr_q`` plus the AAD cut (registers only, beside the block decision), as a block of 16 bytes
 or one that ends the frame's data always frees the bottom beat at 128 bits. The run used a copy of ``syn/run_synth`` with an inline
@@ -630,9 +632,9 @@ in the record (the store zeroes them), so a frame that used them would reach the
   flag and the frames around it are unchanged.
 
 Results (``dv/bin/run_test``, this RTL): PASS at all four builds: ``dv/unit/inline``
-(zonal-gateway) 8,083 frames out in 180,113 cycles, 1,557 purge pulses, 22 frames of the context
+(zonal-gateway) 8,083 frames out in 179,871 cycles, 1,557 purge pulses, 22 frames of the context
 in the port at the eight key-load writes, 13 frame ends served by a replaced state;
-``dv/unit/inline_bc`` 7,361 frames in 1,773,241 cycles (15,128 pulses; 10 and 8);
+``dv/unit/inline_bc`` 7,361 frames in 1,773,425 cycles (15,128 pulses; 10 and 8);
 ``dv/unit/inline_mid`` 5,433 frames in 976,708 cycles (8,811; 10 and 8); ``dv/unit/inline_macro``
 (zonal-gateway with ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS``: the platform macro and ICG
 cell models, 44 ICG instances in the port) 7,083 frames in 131,099 cycles (1,306; 22 and 12).
@@ -643,10 +645,7 @@ with the core stand-in's frame result at LA + q + L.
 Planted faults on this RTL, each on a copy of the tree in the build folder, against
 ``dv/unit/inline`` at zonal-gateway, all caught: the counter (SCI) never cleared by a purge
 ("purge: ctr_q (SCI) not cleared"); the key never cleared, with ``PurgeIdle_A`` removed (the idle
-check reports ``key_q`` and ``ctr_q``); the key cleared by a purge while a frame's LEN and TAG
-wait (the core stand-in reported a LEN item whose key differed from the frame's J0 key; that fault
-no longer exists, as LEN and TAG now carry no operand and a purge may clear the key then); the
-record's ``ecc_error`` ignored (``J0Rsp_A``
+check reports ``key_q`` and ``ctr_q``); the record's ``ecc_error`` ignored (``J0Rsp_A``
 fires; with ``J0Rsp_A`` and ``J0EccError_A`` removed, the core stand-in reports J0 items of
 frames that must send none); and, in the testbench, a context-store stand-in that serves the
 frames in flight from the new receive state (the rekey phase reports their REPLAY_FAIL flags).
@@ -668,12 +667,37 @@ assertion). The credit-leak fault was caught only by the cycle limit.
 
 Top level, with the real context store and crypto core (``dv/bin/run_test`` on each folder, this
 RTL): ``top_inline_vectors`` (326 of 326 vector cases), ``top_inline_replay``,
-``top_inline_errors`` and ``top_inline_random`` at zonal-gateway, and the same four with
-``_bc`` at body-controller, pass; ``top_inline_errors_bc``, ``top_inline_vectors_bc`` ran before
-EndRspLatency became 4, which changes nothing at body-controller (no EgressDelay there).
+``top_inline_errors``, ``top_inline_random`` and ``top_inline_ecc`` at zonal-gateway, and the same
+five with ``_bc`` at body-controller, pass (the runs of this RTL are listed below).
 ``top_inline_replay`` also installs and zeroizes a context while its frames are in the port,
 among frames of another context (test header): the frames in flight are checked against the old
 receive state and the frames after the write against the new one; on a copy of the context store
 whose key-load writes mark no frame, the test fails (a frame in flight leaves without its
-REPLAY_FAIL). Not run: formal proofs of the port's control blocks, ``make perf`` and a coverage
-run on this RTL.
+REPLAY_FAIL).
+
+* ``top_inline_random``: besides installs between a context's frames, installs that land on its
+  frames in flight: the generator keeps off the context until the store has taken the frame
+  start of every frame of it queued so far (a count of the store's start-request handshakes per
+  context from the test probe ``jice_ctx_bind``), then the install goes without waiting for them
+  to leave; they finish with the old key and receive state, as the model predicted them when they
+  were queued, every later frame uses the new state, checked frame by frame. The test fails if no
+  install meets a frame of its context in the port. Drain points (the inline frames stop, the
+  port empties, look-aside jobs go on) compare the frame counters during the traffic.
+* ``top_inline_ecc(_bc)``: frame ends on a PN word with an uncorrectable error (section
+  "Errors", ``ctx.rst`` "ECC"), three rounds with the double-bit error in code word 0 (receive
+  next PN), code word 1 (window) and one data and one check bit of code word 0: validated frames
+  leave with REPLAY_FAIL (with ICV_FAIL when forged), a MALFORMED one with MALFORMED alone,
+  protect frames with CTX_ERR, a later frame fails too (no frame end rewrote the word),
+  IRQ_STATUS.CTX_ECC set, CTX_ECC_CORR 0; a new install rewrites the word. The reference model
+  predicts these frames from its PN-word error flag (``pn_err``). On a copy of the context store
+  whose frame end ignores the uncorrectable flag the test fails (below).
+* The frame counters are compared whenever the port has drained in ``top_inline_replay``,
+  ``top_inline_ecc`` and the drain points of ``top_inline_random``, and at the end of every
+  test. ``top_inline_errors_steps`` is ``top_inline_errors`` with the counters compared after
+  each of its drained steps (``+step_counters``): it is a known failure. The wait and the register
+  reads shift the later frames against the egress backpressure pattern, and two short validated
+  frames back to back (MALFORMED, 38 and 39 bytes) then pause in the egress with ``tready`` high
+  (continuity check). Suspected cause, not confirmed in a waveform: a frame-end answer of the
+  store later than EndRspLatency for frame ends of short frames back to back.
+
+Not run: formal proofs of the port's control blocks and a coverage run on this RTL.
