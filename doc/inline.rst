@@ -642,8 +642,13 @@ First ingress beat to first egress beat at zonal-gateway 72 cycles (protect, tar
 (validate, EndRspLatency 4), the last ICV byte one beat after the last payload byte (target 16),
 with the core stand-in's frame result at LA + q + L.
 
-Planted faults on this RTL, each on a copy of the tree in the build folder, against
-``dv/unit/inline`` at zonal-gateway, all caught: the counter (SCI) never cleared by a purge
+Planted faults, each on a copy of the tree in the build folder, all caught. On this RTL: the key
+put on every item again with ``OperandOnlyCipher_A`` removed (``dv/unit/inline``: the core
+stand-in reports AAD items that carry an AES operand); INL_ERR counting MALFORMED frames alone
+(``dv/unit/inline``: the counter check after the short-frame phase, 1,186 against 1,219); the
+store's frame end ignoring an uncorrectable PN word (``top_inline_ecc``, below). On the RTL
+before the AES operand was limited to J0 and TEXT, against ``dv/unit/inline`` at zonal-gateway:
+the counter (SCI) never cleared by a purge
 ("purge: ctr_q (SCI) not cleared"); the key never cleared, with ``PurgeIdle_A`` removed (the idle
 check reports ``key_q`` and ``ctr_q``); the record's ``ecc_error`` ignored (``J0Rsp_A``
 fires; with ``J0Rsp_A`` and ``J0EccError_A`` removed, the core stand-in reports J0 items of

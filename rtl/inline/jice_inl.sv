@@ -285,7 +285,7 @@ module jice_inl
     .cnt_validated_o  (cnt_validated_o),
     .cnt_icv_fail_o   (cnt_icv_fail_o),
     .cnt_replay_fail_o(cnt_replay_fail_o),
-    .cnt_err_o  (cnt_err_o),
+    .cnt_err_o        (cnt_err_o),
     .idle_o           (egress_idle)
   );
 

@@ -470,9 +470,8 @@ module jice_inl_asm
   // Key, counter (it holds the SCI) and H powers: loaded with J0. A purge clears the key and the
   // counter unless a frame may still emit TEXT items with them (its J0 has left and its data is
   // not done; LEN and TAG carry no operand), and the H powers unless they wait for the core; a
-  // register of a frame in flight
-  // belongs to another context than the purged one (installs and zeroizes wait for the
-  // context's frames) and is overwritten by the next J0.
+  // register of a frame in flight belongs to another context than the purged one (installs and
+  // zeroizes wait for the context's frames) and is overwritten by the next J0.
   logic           key_hold;
   logic           key_clear;
   logic           key_en;

@@ -15,6 +15,7 @@
 // buffer, as deep as the egress buffer, always takes the core's next block.
 // Latency: a beat on the port one cycle after the merge; the result of the core is used in the
 // cycle it arrives (ICV on the port one cycle after the core's result).
+// Frame counters of the registers INL_*, INL_ERR included: one cycle after a frame has left.
 // Handshakes: valid/ready on oblk and m_axis; pushes have room by credit; res_pop_o only with
 // res_valid_i.
 `include "jice_assert.svh"
