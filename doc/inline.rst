@@ -635,9 +635,9 @@ Results (``dv/bin/run_test``, this RTL): PASS at all four builds: ``dv/unit/inli
 (zonal-gateway) 8,083 frames out in 179,871 cycles, 1,557 purge pulses, 22 frames of the context
 in the port at the eight key-load writes, 13 frame ends served by a replaced state;
 ``dv/unit/inline_bc`` 7,361 frames in 1,773,425 cycles (15,128 pulses; 10 and 8);
-``dv/unit/inline_mid`` 5,433 frames in 976,708 cycles (8,811; 10 and 8); ``dv/unit/inline_macro``
+``dv/unit/inline_mid`` 5,433 frames in 977,648 cycles (8,811; 10 and 8); ``dv/unit/inline_macro``
 (zonal-gateway with ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS``: the platform macro and ICG
-cell models, 44 ICG instances in the port) 7,083 frames in 131,099 cycles (1,306; 22 and 12).
+cell models, 44 ICG instances in the port) 7,083 frames in 131,070 cycles (1,306; 22 and 12).
 First ingress beat to first egress beat at zonal-gateway 72 cycles (protect, target 72) and 78
 (validate, EndRspLatency 4), the last ICV byte one beat after the last payload byte (target 16),
 with the core stand-in's frame result at LA + q + L.
@@ -646,7 +646,10 @@ Planted faults, each on a copy of the tree in the build folder, all caught. On t
 put on every item again with ``OperandOnlyCipher_A`` removed (``dv/unit/inline``: the core
 stand-in reports AAD items that carry an AES operand); INL_ERR counting MALFORMED frames alone
 (``dv/unit/inline``: the counter check after the short-frame phase, 1,186 against 1,219); the
-store's frame end ignoring an uncorrectable PN word (``top_inline_ecc``, below). On the RTL
+store's frame end ignoring an uncorrectable PN word (``replay_ok`` of ``jice_ctx_pn``,
+``top_inline_ecc``: the store's ``NoWriteFromCorrupt_A`` fires; with it removed, the scoreboard
+reports the validated frames of the second round, which leave without REPLAY_FAIL; in the first
+round the corrupt receive next PN fails them anyway). On the RTL
 before the AES operand was limited to J0 and TEXT, against ``dv/unit/inline`` at zonal-gateway:
 the counter (SCI) never cleared by a purge
 ("purge: ctr_q (SCI) not cleared"); the key never cleared, with ``PurgeIdle_A`` removed (the idle
@@ -695,7 +698,7 @@ REPLAY_FAIL).
   protect frames with CTX_ERR, a later frame fails too (no frame end rewrote the word),
   IRQ_STATUS.CTX_ECC set, CTX_ECC_CORR 0; a new install rewrites the word. The reference model
   predicts these frames from its PN-word error flag (``pn_err``). On a copy of the context store
-  whose frame end ignores the uncorrectable flag the test fails (below).
+  whose frame end ignores the uncorrectable flag the test fails (planted faults, above).
 * The frame counters are compared whenever the port has drained in ``top_inline_replay``,
   ``top_inline_ecc`` and the drain points of ``top_inline_random``, and at the end of every
   test. ``top_inline_errors_steps`` is ``top_inline_errors`` with the counters compared after
