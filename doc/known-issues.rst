@@ -21,7 +21,12 @@ Targets
 Failing tests
 =============
 
-* None.
+* ``top_inline_errors_steps`` (KNOWN_FAIL): ``top_inline_errors`` with the frame counters
+  compared after every step (``+step_counters``); the extra waits shift the frames against the
+  backpressure pattern and two short validated MALFORMED frames back to back (38 and 39 bytes)
+  pause in the egress with tready high. Fails the same on the RTL before the inline changes that
+  added the test. Suspected, not confirmed in a waveform: the context store answers their frame
+  ends later than the port's 4-cycle allowance (see the key-load line below).
 
 Verification and sign-off not run yet
 =====================================
@@ -115,12 +120,8 @@ Weaknesses found by review and by the unit checks
   write responses out of order (every write uses AWID 0), a write error response that arrives
   after its job's result (``dv/unit/wdma`` only), and the look-aside vector test at
   body-controller.
-* Inline port, not covered by the top-level tests: REPLAY_FAIL of a frame end on a PN word with a
-  double-bit error (``top_keys_ecc`` sends only protect frames on such a word; the inline model
-  cannot predict it), key changes inside random inline traffic (``top_inline_random`` changes
-  keys between frames; ``top_inline_replay`` installs and zeroizes with frames in flight), and
-  POLICY_FAIL with PN_EXHAUST on one frame (not reachable through the ports). The inline tests
-  compare the frame counters only at the end of each test.
+* Inline port, not covered by the top-level tests: POLICY_FAIL with PN_EXHAUST on one frame (not
+  reachable through the ports), and ``top_inline_ecc`` with the ASAP7 memory models.
 * Inline port at body-controller: a frame leaves once it is whole (iterative AES), so the first
   egress beat of a 1,514-byte protected frame follows its first ingress beat by about 800 cycles
   (``make perf``, ``top_perf_bc``, INFO; no target at that configuration).
@@ -140,11 +141,6 @@ Weaknesses found by review and by the unit checks
 * ``make coverage`` runs a subset of the top-level tests: ``top_keys_ecc``, ``top_keys_policy``,
   ``top_keys_zeroize``, ``top_perf``, ``top_wrr``, ``top_regs`` and the macro-mapping tests are
   not in its lists, and the inline CTX_ERR bin is excluded for that reason only.
-* The inline port's assembler puts the frame's key into the operand of every item, also of the
-  AAD, LEN and TAG items that need no cipher, so copies of the key travel through the crypto
-  core's item path more often than needed (each is consumed in flight; none survives a purge).
-* The INL_ERR frame counter is counted in ``jice_top`` from the egress status, while the inline
-  port's own malformed-frame counter output is left unused.
 * Names: the inline egress (``bb``, ``tb``, ``ef``, ``o16_q``, ``s_q``, ``xtra_q``, ``x_go``)
   and the GHASH look-ahead (``hsel``) keep short local names, and the write DMA address
   generator and the PN pipeline of the context store name signals by stage prefixes (``g_``,
