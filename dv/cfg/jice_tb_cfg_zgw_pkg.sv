@@ -25,6 +25,11 @@ package jice_tb_cfg_pkg;
   localparam bit [2:0] SpecAesKeySizes = 3'b111;
   localparam int unsigned SpecGhashLanes = 4;
   localparam int unsigned SpecGhashMulStages = 4;
+  // Widths that the architecture specification fixes for every configuration (section
+  // "Configuration parameters"): AXI4 address and descriptor pointer bits, AXI4 ID bits;
+  // jice_ref_spec_check and the unit testbenches' checks compare them with jice_pkg
+  localparam int unsigned SpecAddrWidth = 48;
+  localparam int unsigned SpecIdWidth = 4;
 
   // 1 when the RTL's configuration value matches the specification's table
   localparam bit TbCfgMatchesSpec = (TbCfg.DataWidth == SpecDataWidth) &&

@@ -7,16 +7,16 @@
 // outstanding, WLAST on the last beat of each write burst (W follows AW order; W may come before
 // its AW), write strobes only on the byte lanes of the beat address, valids low in reset.
 // Slave-side checks: R and B stable while waiting, RLAST on the last beat, R and B only for
-// outstanding IDs, B only after the last W beat of its burst. Bus width and MaxReadBursts are
-// the specification's values of the test's configuration (jice_tb_cfg_pkg); the burst limit,
-// page size and attribute values come from the specification's constants of the reference model
-// (jice_ref_spec), never from the RTL packages, which give only the ID and address port widths.
+// outstanding IDs, B only after the last W beat of its burst. Bus, ID and address widths and
+// MaxReadBursts are the specification's values of the test's configuration (jice_tb_cfg_pkg);
+// the burst limit, page size and attribute values come from the specification's constants of the
+// reference model (jice_ref_spec), never from the RTL packages.
 module jice_axi_checker
   import jice_tb_cfg_pkg::*;
-  import jice_pkg::IdWidth;
-  import jice_pkg::AddrWidth;
 #(
-  localparam int unsigned StrbWidth = SpecDataWidth / 8
+  localparam int unsigned StrbWidth = SpecDataWidth / 8,
+  localparam int unsigned IdWidth   = SpecIdWidth,
+  localparam int unsigned AddrWidth = SpecAddrWidth
 ) (
   input logic                 clk_i,
   input logic                 rst_ni,

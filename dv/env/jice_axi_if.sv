@@ -1,19 +1,19 @@
 // AXI4 bus between the master of jice_top and the testbench memory (core clock domain).
 //
-// The data width is the specification's value of the test's configuration (jice_tb_cfg_pkg);
-// ID and address widths are those of every configuration (jice_pkg). The memory (slave) drives
-// through slv_cb, which samples inputs just before the rising edge and drives after it. cycle
-// counts core clock edges so that agents agree on time stamps.
+// The data, ID and address widths are the specification's values of the test's configuration
+// (jice_tb_cfg_pkg; jice_ref_spec_check compares the ID and address widths with the RTL's). The
+// memory (slave) drives through slv_cb, which samples inputs just before the rising edge and
+// drives after it. cycle counts core clock edges so that agents agree on time stamps.
 interface jice_axi_if (
   input logic clk,
   input logic rst_n
 );
 
-  import jice_pkg::IdWidth;
-  import jice_pkg::AddrWidth;
   import jice_tb_cfg_pkg::*;
 
   localparam int unsigned StrbWidth = SpecDataWidth / 8;
+  localparam int unsigned IdWidth = SpecIdWidth;
+  localparam int unsigned AddrWidth = SpecAddrWidth;
 
   // write address
   logic [IdWidth-1:0]   awid;

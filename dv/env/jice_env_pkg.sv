@@ -2,31 +2,15 @@
 // inline stream source and sink), the software driver, the look-aside and inline scoreboards
 // against the reference model jice_ref_pkg, and the coverage. Plain classes, one per included
 // file. The configuration comes from jice_tb_cfg_pkg: the Spec* values of the specification's
-// configuration table. Field positions, masks, limits, status codes and AXI4 encodings come from
-// the specification (jice_env_spec_pkg), the usage-policy layout of the key-load request too; the
-// RTL package gives only what the ports carry, by name: the AXI4 ID and stream widths and the
-// key-size and key-load encodings.
+// configuration table. Field positions, masks, limits, status codes, the key-load port's widths
+// and encodings (the usage-policy layout too), the stream sideband and status widths and the
+// AXI4 widths and encodings come from the specification (jice_env_spec_pkg); no RTL package is
+// imported.
 package jice_env_pkg;
 
   import jice_tb_cfg_pkg::*;
   import jice_env_spec_pkg::*;
   import jice_ref_pkg::*;
-  import jice_pkg::IdWidth;
-  import jice_pkg::SidebandWidth;
-  import jice_pkg::EgressStatusWidth;
-  import jice_pkg::jice_key_size_e;
-  import jice_pkg::KEY_128;
-  import jice_pkg::KEY_192;
-  import jice_pkg::KEY_256;
-  import jice_pkg::jice_kl_op_e;
-  import jice_pkg::KL_INSTALL;
-  import jice_pkg::KL_ZERO_ONE;
-  import jice_pkg::KL_ZERO_ALL;
-  import jice_pkg::jice_kl_status_e;
-  import jice_pkg::KLR_OK;
-  import jice_pkg::KLR_BAD_CTX;
-  import jice_pkg::KLR_BAD_SIZE;
-  import jice_pkg::KLR_BAD_OP;
 
   // AXI4 write strobe bits of the configuration's bus
   localparam int unsigned StrbWidth = SpecDataWidth / 8;

@@ -1,6 +1,9 @@
 // Key-load port of jice_top (core clock domain): request from the HSM side, response back. An
 // install also carries the SCI, the replay window, the initial PN and the usage policy.
 //
+// The signals are plain vectors of the widths of the programming model ("Key-load port";
+// jice_env_spec_pkg), not the RTL's types: the encodings the testbench drives and expects are the
+// specification's, and jice_ref_spec_check fails the build when the RTL's differ.
 // The testbench drives the request and the response ready through the clocking block cb, which
 // also samples a cycle count (the cycle of the edge before the sample). The
 // properties check the valid/ready contract on both directions: a request or response that is
@@ -12,23 +15,23 @@ interface jice_kl_if (
 
   `include "jice_assert.svh"
 
-  import jice_pkg::*;
+  import jice_env_spec_pkg::*;
 
-  logic         req_valid;
-  logic         req_ready;
-  logic [  1:0] req_op;
-  logic [  7:0] req_ctx;
-  logic [  1:0] req_key_size;
-  logic [255:0] req_key;
-  logic [ 63:0] req_sci;
-  logic [ 31:0] req_replay_window;
-  logic [ 31:0] req_next_pn;
-  logic [PolicyWidth-1:0] req_policy;
-  logic         rsp_valid;
-  logic         rsp_ready;
-  logic [  1:0] rsp_op;
-  logic [  7:0] rsp_ctx;
-  logic [  1:0] rsp_status;
+  logic                        req_valid;
+  logic                        req_ready;
+  logic [        KlOpBits-1:0] req_op;
+  logic [       KlCtxBits-1:0] req_ctx;
+  logic [     KeySizeBits-1:0] req_key_size;
+  logic [         KeyBits-1:0] req_key;
+  logic [         SciBits-1:0] req_sci;
+  logic [ReplayWindowBits-1:0] req_replay_window;
+  logic [      NextPnBits-1:0] req_next_pn;
+  logic [     PolicyWidth-1:0] req_policy;
+  logic                        rsp_valid;
+  logic                        rsp_ready;
+  logic [        KlOpBits-1:0] rsp_op;
+  logic [       KlCtxBits-1:0] rsp_ctx;
+  logic [    KlStatusBits-1:0] rsp_status;
   // core clock cycles since time 0 (the same count as the AXI4 interface's), for time stamps
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;

@@ -13,7 +13,7 @@ class jice_ref_aes;
   static bit [31:0] te3[256];
   static bit tables_built = 1'b0;
 
-  jice_key_size_e key_size;
+  jice_ref_spec::key_size_e key_size;
   bit [255:0] key;
   int unsigned nr;  // rounds: 10, 12 or 14
   bit [31:0] w[60];  // expanded key, 4 * (nr + 1) words
@@ -63,7 +63,7 @@ class jice_ref_aes;
 
   // A narrow constructor argument taken from a packed-struct member reaches the constructor
   // with the bits above its width uncleared in Verilator 5.052: the size is masked here.
-  function new(bit [255:0] key_i, jice_key_size_e size_i);
+  function new(bit [255:0] key_i, jice_ref_spec::key_size_e size_i);
     int unsigned nk;
     int unsigned sz;
     bit [31:0]   t;
@@ -71,7 +71,7 @@ class jice_ref_aes;
     build_tables();
     sz       = 32'(size_i) & 32'h3;
     key      = key_i;
-    key_size = jice_key_size_e'(sz);
+    key_size = jice_ref_spec::key_size_e'(sz);
     case (sz)
       1:       nk = 6;
       2:       nk = 8;
@@ -124,10 +124,10 @@ class jice_ref_aes;
   endfunction
 
   // Key field with the bits unused by the key size cleared (the cipher ignores them)
-  static function bit [255:0] key_used(bit [255:0] key_i, jice_key_size_e size_i);
+  static function bit [255:0] key_used(bit [255:0] key_i, jice_ref_spec::key_size_e size_i);
     case (size_i)
-      KEY_192: return {key_i[255:64], 64'h0};
-      KEY_256: return key_i;
+      jice_ref_spec::KEY_192: return {key_i[255:64], 64'h0};
+      jice_ref_spec::KEY_256: return key_i;
       default: return {key_i[255:128], 128'h0};
     endcase
   endfunction

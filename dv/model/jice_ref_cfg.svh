@@ -17,11 +17,11 @@ class jice_ref_cfg;
   endfunction
 
   // Key size built in this configuration
-  function bit key_size_built(jice_key_size_e size);
+  function bit key_size_built(jice_ref_spec::key_size_e size);
     case (size)
-      KEY_128: return key_sizes[0];
-      KEY_192: return key_sizes[1];
-      KEY_256: return key_sizes[2];
+      jice_ref_spec::KEY_128: return key_sizes[0];
+      jice_ref_spec::KEY_192: return key_sizes[1];
+      jice_ref_spec::KEY_256: return key_sizes[2];
       default: return 1'b0;
     endcase
   endfunction

@@ -8,12 +8,12 @@
 // install or zeroize, which rewrites the word).
 class jice_ref_ctx_table;
 
-  jice_ref_cfg                    cfg;
-  bit                             installed[256];
-  jice_key_size_e                 key_size [256];
-  bit                     [255:0] key      [256];
-  jice_ref_spec::policy_t         policy   [256];
-  bit                             ctx_err  [256];
+  jice_ref_cfg                      cfg;
+  bit                               installed[256];
+  jice_ref_spec::key_size_e         key_size [256];
+  bit                       [255:0] key      [256];
+  jice_ref_spec::policy_t           policy   [256];
+  bit                               ctx_err  [256];
 
   function new(jice_ref_cfg cfg_i);
     cfg = cfg_i;
@@ -23,39 +23,41 @@ class jice_ref_ctx_table;
   function void zero_all();
     foreach (installed[i]) begin
       installed[i] = 1'b0;
-      key_size[i]  = KEY_128;
+      key_size[i]  = jice_ref_spec::KEY_128;
       key[i]       = '0;
       policy[i]    = '0;
       ctx_err[i]   = 1'b0;
     end
   endfunction
 
-  function jice_kl_status_e request(bit [1:0] op, bit [7:0] ctx, bit [1:0] size, bit [255:0] key_i,
-                                    jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll);
-    if (op > 2'(KL_ZERO_ALL)) return KLR_BAD_OP;
-    if (op == 2'(KL_ZERO_ALL)) begin
+  function jice_ref_spec::kl_status_e request(
+    bit [1:0] op, bit [7:0] ctx, bit [1:0] size, bit [255:0] key_i,
+    jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll);
+    if (op > 2'(jice_ref_spec::KL_ZERO_ALL)) return jice_ref_spec::KLR_BAD_OP;
+    if (op == 2'(jice_ref_spec::KL_ZERO_ALL)) begin
       zero_all();
-      return KLR_OK;
+      return jice_ref_spec::KLR_OK;
     end
-    if (int'(ctx) >= cfg.num_contexts) return KLR_BAD_CTX;
-    if (op == 2'(KL_ZERO_ONE)) begin
+    if (int'(ctx) >= cfg.num_contexts) return jice_ref_spec::KLR_BAD_CTX;
+    if (op == 2'(jice_ref_spec::KL_ZERO_ONE)) begin
       installed[ctx] = 1'b0;
       key[ctx]       = '0;
       policy[ctx]    = '0;
       ctx_err[ctx]   = 1'b0;
-      return KLR_OK;
+      return jice_ref_spec::KLR_OK;
     end
-    if (size > 2'(KEY_256) || !cfg.key_size_built(jice_key_size_e'(size))) return KLR_BAD_SIZE;
+    if (size > 2'(jice_ref_spec::KEY_256) || !cfg.key_size_built(jice_ref_spec::key_size_e'(size)))
+      return jice_ref_spec::KLR_BAD_SIZE;
     installed[ctx] = 1'b1;
-    key_size[ctx]  = jice_key_size_e'(size);
+    key_size[ctx]  = jice_ref_spec::key_size_e'(size);
     key[ctx]       = key_i;
     policy[ctx]    = policy_i;
     ctx_err[ctx]   = 1'b0;
-    return KLR_OK;
+    return jice_ref_spec::KLR_OK;
   endfunction
 
   // Install a key directly (test set-up without the port)
-  function void install(bit [7:0] ctx, jice_key_size_e size, bit [255:0] key_i,
+  function void install(bit [7:0] ctx, jice_ref_spec::key_size_e size, bit [255:0] key_i,
                         jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll);
     installed[ctx] = 1'b1;
     key_size[ctx]  = size;

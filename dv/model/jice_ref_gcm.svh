@@ -14,15 +14,15 @@ class jice_ref_gcm;
   bit [127:0]    h;
   bit [127:0]    last_tag;  // full tag computed by the last decrypt()
 
-  function new(bit [255:0] key, jice_key_size_e key_size);
-    jice_key_size_e sz;
-    sz  = jice_key_size_e'(32'(key_size) & 32'h3);  // see jice_ref_aes::new
+  function new(bit [255:0] key, jice_ref_spec::key_size_e key_size);
+    jice_ref_spec::key_size_e sz;
+    sz  = jice_ref_spec::key_size_e'(32'(key_size) & 32'h3);  // see jice_ref_aes::new
     aes = new(jice_ref_aes::key_used(key, sz), sz);
     h   = aes.encrypt('0);
     gh  = new(h);
   endfunction
 
-  static function jice_ref_gcm get(bit [255:0] key, jice_key_size_e key_size);
+  static function jice_ref_gcm get(bit [255:0] key, jice_ref_spec::key_size_e key_size);
     bit [257:0] idx;
     idx = {key_size, jice_ref_aes::key_used(key, key_size)};
     if (!cache.exists(idx)) begin

@@ -19,7 +19,7 @@ class jice_ref_hpow;
   endfunction
 
   // H powers of the key (H = E(K, 0^128))
-  static function jice_ref_hpow from_key(bit [255:0] key, jice_key_size_e key_size,
+  static function jice_ref_hpow from_key(bit [255:0] key, jice_ref_spec::key_size_e key_size,
                                          int unsigned q_i);
     jice_ref_gcm g;
     jice_ref_hpow hp;

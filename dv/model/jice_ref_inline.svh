@@ -16,22 +16,22 @@
 //   leave with ICV_FAIL, REPLAY_FAIL or MALFORMED.
 class jice_ref_inline;
 
-  // Egress status flags (jice_es_t), bit positions; bit 7 is reserved and zero
-  localparam int unsigned EsIcvFail = 0;  // validate: ICV mismatch
-  localparam int unsigned EsReplayFail = 1;  // validate: PN below the lowest acceptable PN
-  localparam int unsigned EsNoKey = 2;  // the context holds no key
-  localparam int unsigned EsPnExhaust = 3;  // protect: the transmit PN is used up
-  localparam int unsigned EsMalformed = 4;  // sideband or frame length outside the limits
-  localparam int unsigned EsPolicyFail = 5;  // the usage policy forbids the frame
-  localparam int unsigned EsCtxErr = 6;  // uncorrectable context-word error
-  localparam int unsigned EsWidth = 8;
+  // Egress status flags, bit positions, and the sideband fields: the specification's
+  // (jice_ref_spec)
+  localparam int unsigned EsIcvFail = jice_ref_spec::EsIcvFail;
+  localparam int unsigned EsReplayFail = jice_ref_spec::EsReplayFail;
+  localparam int unsigned EsNoKey = jice_ref_spec::EsNoKey;
+  localparam int unsigned EsPnExhaust = jice_ref_spec::EsPnExhaust;
+  localparam int unsigned EsMalformed = jice_ref_spec::EsMalformed;
+  localparam int unsigned EsPolicyFail = jice_ref_spec::EsPolicyFail;
+  localparam int unsigned EsCtxErr = jice_ref_spec::EsCtxErr;
+  localparam int unsigned EsWidth = jice_ref_spec::EgressStatusBits;
 
-  // Sideband fields
   localparam bit DirProtect = 1'b0;
   localparam bit DirValidate = 1'b1;
-  localparam bit [1:0] ModeIntegrity = 2'd0;  // the whole frame but the ICV is AAD
-  localparam bit [1:0] ModeConf = 2'd1;  // AAD_LEN bytes of AAD, the user data is text
-  localparam bit [1:0] ModeConfOfs = 2'd2;  // AAD_LEN + CONF_OFFSET bytes of AAD, then text
+  localparam bit [1:0] ModeIntegrity = jice_ref_spec::InlModeIntegrity;
+  localparam bit [1:0] ModeConf = jice_ref_spec::InlModeConf;
+  localparam bit [1:0] ModeConfOfs = jice_ref_spec::InlModeConfOfs;
 
   // Limits and layout of the specification
   localparam int unsigned AadLenMin = 20;  // DA, SA, SecTAG without the SCI
@@ -46,15 +46,7 @@ class jice_ref_inline;
   typedef bit [EsWidth-1:0] flags_t;
 
   // Sideband word fields (the values as the MAC gives them; checked by frame())
-  typedef struct packed {
-    bit [7:0]  ctx;
-    bit        dir;
-    bit [1:0]  mode;
-    bit [6:0]  conf_offset;
-    bit [7:0]  aad_len;
-    bit [31:0] pn;        // validate: the frame's PN; protect: ignored
-    bit [11:0] reserved;  // must be zero
-  } sb_t;
+  typedef jice_ref_spec::sideband_t sb_t;
 
   // Usage policy bits that concern the inline port
   typedef struct packed {
@@ -73,7 +65,7 @@ class jice_ref_inline;
 
   // Per-context SA state
   bit installed[256];
-  jice_key_size_e key_size[256];
+  jice_ref_spec::key_size_e key_size[256];
   bit [255:0] key[256];
   bit [63:0] sci[256];
   policy_t policy[256];
@@ -118,9 +110,9 @@ class jice_ref_inline;
 
   // Key install through the key-load port: the SA parameters; the transmit and the receive
   // next PN both start at the install's initial PN (0 counts as 1)
-  function void install(bit [7:0] ctx, jice_key_size_e size, bit [255:0] key_i, bit [63:0] sci_i,
-                        policy_t policy_i = PolicyAll, bit [31:0] replay_window_i = '0,
-                        bit [31:0] next_pn_i = 32'd1);
+  function void install(bit [7:0] ctx, jice_ref_spec::key_size_e size, bit [255:0] key_i,
+                        bit [63:0] sci_i, policy_t policy_i = PolicyAll,
+                        bit [31:0] replay_window_i = '0, bit [31:0] next_pn_i = 32'd1);
     bit [32:0] pn0;
     pn0 = (next_pn_i == '0) ? 33'd1 : {1'b0, next_pn_i};
     installed[ctx]     = 1'b1;
@@ -136,7 +128,7 @@ class jice_ref_inline;
 
   function void zeroize(bit [7:0] ctx);
     installed[ctx]     = 1'b0;
-    key_size[ctx]      = KEY_128;
+    key_size[ctx]      = jice_ref_spec::KEY_128;
     key[ctx]           = '0;
     sci[ctx]           = '0;
     policy[ctx]        = '0;

@@ -7,25 +7,15 @@
 // model that predicts output, tag and completion record of one descriptor. Everything is written
 // from the specification (architecture and programming model); nothing is taken from the RTL.
 //
-// The configuration (contexts, key sizes, q) is the specification's, from jice_tb_cfg_pkg; the
-// descriptor, list and completion layouts, status and detail codes, limits and AXI4 encodings
-// are typed in from the specification in jice_ref_spec. Only the key-size and key-load port
-// encodings, which the environment drives on the ports, come from jice_pkg (imported by name, so
-// that no other RTL constant can reach the model). Data travel as byte queues; 128-bit blocks are
-// in block order (byte 0 at bits [127:120]).
+// The configuration (contexts, key sizes, q, the address and ID widths) is the specification's,
+// from jice_tb_cfg_pkg; the descriptor, list and completion layouts, status and detail codes,
+// limits, the key-load port's fields and encodings, the inline sideband word and egress status,
+// and the AXI4 encodings are typed in from the specification in jice_ref_spec. The model imports
+// no RTL package; jice_ref_spec_check compares the RTL's encodings with jice_ref_spec at
+// elaboration. Data travel as byte queues; 128-bit blocks are in block order (byte 0 at bits
+// [127:120]).
 package jice_ref_pkg;
 
-  import jice_pkg::jice_key_size_e;
-  import jice_pkg::KEY_128;
-  import jice_pkg::KEY_192;
-  import jice_pkg::KEY_256;
-  import jice_pkg::KL_ZERO_ONE;
-  import jice_pkg::KL_ZERO_ALL;
-  import jice_pkg::jice_kl_status_e;
-  import jice_pkg::KLR_OK;
-  import jice_pkg::KLR_BAD_CTX;
-  import jice_pkg::KLR_BAD_SIZE;
-  import jice_pkg::KLR_BAD_OP;
   import jice_tb_cfg_pkg::*;
 
   typedef bit [7:0] jice_ref_bytes_t[$];  // byte string, index 0 first

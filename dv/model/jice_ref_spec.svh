@@ -1,9 +1,11 @@
 // Constants of the specification that the reference model and the bus checkers use, typed in
-// from the programming model (sections "Descriptor", "Completion record", "Status codes"), the
-// architecture specification (section "AXI4 master", AddrWidth) and the AMBA AXI4 protocol
+// from the programming model (sections "Descriptor", "Completion record", "Status codes",
+// "Key-load port"), the inline stream port (sideband word, egress status), the architecture
+// specification (AddrWidth and IdWidth, of the configuration package) and the AMBA AXI4 protocol
 // (burst and response encodings, 4 KiB pages), never taken from the RTL packages: a wrong field
 // position or mask in the design then shows as a mismatch instead of being copied into the
-// prediction. The class is a scope for the constants and is never constructed.
+// prediction. The class is a scope for the constants and is never constructed;
+// jice_ref_spec_check compares the RTL packages' encodings with it at elaboration.
 class jice_ref_spec;
 
   // -----------------------------------------------------------------------------------------------
@@ -43,7 +45,7 @@ class jice_ref_spec;
   localparam int unsigned IvMaxBytes = 64;
   localparam int unsigned IvInlineBytes = 16;  // IVs up to this length sit in words 6 and 7
   localparam int unsigned ListAlignBytes = 16;  // gather and scatter list pointers
-  localparam int unsigned AddrWidth = 48;  // pointer bits (architecture: AXI4 address bits)
+  localparam int unsigned AddrWidth = SpecAddrWidth;  // pointer bits (AXI4 address bits)
 
   // Tag lengths that NIST SP 800-38D allows and the descriptor accepts: 4, 8, 12 to 16 bytes
   static function bit tag_len_ok(int unsigned len);
@@ -133,6 +135,70 @@ class jice_ref_spec;
   endfunction
 
   // -----------------------------------------------------------------------------------------------
+  // Key-load port (programming model, "Key-load port"): field widths and encodings
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned KlOpBits = 2;  // OP
+  localparam int unsigned KeySizeBits = 2;  // KEY_SIZE
+  localparam int unsigned KeyBits = 256;  // KEY, block order from bit 255
+  localparam int unsigned SciBits = 64;  // SCI
+  localparam int unsigned ReplayWindowBits = 32;  // REPLAY_WINDOW
+  localparam int unsigned NextPnBits = 32;  // NEXT_PN
+  localparam int unsigned PolicyBits = 13;  // POLICY
+  localparam int unsigned KlStatusBits = 2;  // response status
+
+  typedef enum bit [KlOpBits-1:0] {
+    KL_INSTALL  = 2'd0,
+    KL_ZERO_ONE = 2'd1,
+    KL_ZERO_ALL = 2'd2
+  } kl_op_e;
+
+  typedef enum bit [KeySizeBits-1:0] {
+    KEY_128 = 2'd0,
+    KEY_192 = 2'd1,
+    KEY_256 = 2'd2
+  } key_size_e;
+
+  // Response codes in the order the programming model lists them
+  typedef enum bit [KlStatusBits-1:0] {
+    KLR_OK       = 2'd0,
+    KLR_BAD_CTX  = 2'd1,  // context number not below NumContexts
+    KLR_BAD_SIZE = 2'd2,  // key size not built (or not a key size)
+    KLR_BAD_OP   = 2'd3   // not an operation
+  } kl_status_e;
+
+  // -----------------------------------------------------------------------------------------------
+  // Inline stream port ("Inline stream port", sections "Frame format", "GCM mapping", "Egress")
+  // -----------------------------------------------------------------------------------------------
+  // Sideband word on the first ingress beat: the fields in the order the specification lists
+  // them, from the most significant bit; each as wide as its range (CTX a context number, MODE
+  // with the value 3 malformed, CONF_OFFSET 0..127, AAD_LEN up to 64 plus out-of-range values)
+  typedef struct packed {
+    bit [CtxBits-1:0] ctx;
+    bit               dir;          // 0 protect, 1 validate
+    bit [1:0]         mode;         // INL_INTEGRITY 0, INL_CONF 1, INL_CONF_OFS 2
+    bit [6:0]         conf_offset;
+    bit [7:0]         aad_len;
+    bit [31:0]        pn;           // validate: the frame's PN; protect: ignored
+    bit [11:0]        reserved;     // must be zero
+  } sideband_t;
+  localparam int unsigned SidebandBits = $bits(sideband_t);
+
+  localparam bit [1:0] InlModeIntegrity = 2'd0;  // the whole frame but the ICV is AAD
+  localparam bit [1:0] InlModeConf = 2'd1;  // AAD_LEN bytes of AAD, the user data is text
+  localparam bit [1:0] InlModeConfOfs = 2'd2;  // AAD_LEN + CONF_OFFSET bytes of AAD, then text
+
+  // Egress status on the last egress beat: bit positions; bit 7 is reserved and zero
+  localparam int unsigned EsIcvFail = 0;  // validate: ICV mismatch
+  localparam int unsigned EsReplayFail = 1;  // validate: PN below the lowest acceptable PN
+  localparam int unsigned EsNoKey = 2;  // the context holds no key
+  localparam int unsigned EsPnExhaust = 3;  // protect: the transmit PN is used up
+  localparam int unsigned EsMalformed = 4;  // sideband or frame length outside the limits
+  localparam int unsigned EsPolicyFail = 5;  // the usage policy forbids the frame
+  localparam int unsigned EsCtxErr = 6;  // uncorrectable context-word error
+  localparam int unsigned EsReserved = 7;
+  localparam int unsigned EgressStatusBits = 8;
+
+  // -----------------------------------------------------------------------------------------------
   // AXI4 master
   // -----------------------------------------------------------------------------------------------
   localparam bit [1:0] AxiBurstIncr = 2'b01;
@@ -145,5 +211,6 @@ class jice_ref_spec;
   localparam bit [3:0] AxiCache = 4'b0011;  // normal, non-cacheable, bufferable
   localparam bit [2:0] AxiProt = 3'b010;  // non-secure data, unprivileged
   localparam int unsigned AxiWriteId = 0;  // AWID of every write
+  localparam int unsigned IdWidth = SpecIdWidth;  // AXI4 ID bits
 
 endclass : jice_ref_spec

@@ -83,11 +83,11 @@ class jice_ref_util;
     return key;
   endfunction
 
-  static function jice_key_size_e key_size_of_len(int unsigned nbytes);
+  static function jice_ref_spec::key_size_e key_size_of_len(int unsigned nbytes);
     case (nbytes)
-      24:      return KEY_192;
-      32:      return KEY_256;
-      default: return KEY_128;
+      24:      return jice_ref_spec::KEY_192;
+      32:      return jice_ref_spec::KEY_256;
+      default: return jice_ref_spec::KEY_128;
     endcase
   endfunction
 

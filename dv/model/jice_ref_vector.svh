@@ -50,7 +50,7 @@ class jice_ref_vector;
     return (e == "pass" || e == "fail");
   endfunction
 
-  function jice_key_size_e key_size();
+  function jice_ref_spec::key_size_e key_size();
     return jice_ref_util::key_size_of_len(key.size());
   endfunction
 

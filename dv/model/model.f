@@ -1,2 +1,3 @@
 +incdir+dv/model
 dv/model/jice_ref_pkg.sv
+dv/model/jice_ref_spec_check.sv

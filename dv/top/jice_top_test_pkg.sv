@@ -6,20 +6,7 @@ package jice_top_test_pkg;
   import jice_env_spec_pkg::*;
   import jice_ref_pkg::*;
   import jice_env_pkg::*;
-  // what the tests drive on the key-load port (the specification constants: jice_env_spec_pkg)
-  import jice_pkg::jice_key_size_e;
-  import jice_pkg::KEY_128;
-  import jice_pkg::KEY_192;
-  import jice_pkg::KEY_256;
-  import jice_pkg::jice_kl_op_e;
-  import jice_pkg::KL_INSTALL;
-  import jice_pkg::KL_ZERO_ONE;
-  import jice_pkg::KL_ZERO_ALL;
-  import jice_pkg::jice_kl_status_e;
-  import jice_pkg::KLR_OK;
-  import jice_pkg::KLR_BAD_CTX;
-  import jice_pkg::KLR_BAD_SIZE;
-  import jice_pkg::KLR_BAD_OP;
+  // the key-load port's encodings are the specification's, of jice_env_spec_pkg
 
   `include "jice_test_base.svh"
   `include "jice_sched_probe.svh"

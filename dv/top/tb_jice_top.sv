@@ -9,17 +9,22 @@
 // +verbose prints every APB access and job. The test passes with "TEST PASSED"; a check
 // failure, a watchdog expiry or a missing test ends with "TEST FAILED" and a nonzero exit code.
 // The design under test is jice_top with TbCfg of jice_tb_cfg_pkg (the test's CONFIG); the
-// build fails when TbCfg differs from the specification's values that the environment uses.
+// build fails when TbCfg differs from the specification's values that the environment uses, or
+// when an RTL encoding or width of the ports differs from the specification (jice_ref_spec_check).
 `include "jice_assert.svh"
 module tb_jice_top;
 
   import jice_tb_cfg_pkg::*;
-  import jice_pkg::*;
+  import jice_env_spec_pkg::SidebandWidth;
+  import jice_env_spec_pkg::EgressStatusWidth;
   import jice_env_pkg::*;
   import jice_top_test_pkg::*;
 
   `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
                       "TbCfg differs from the Spec* values of jice_tb_cfg_pkg")
+
+  // The RTL packages' port encodings and widths against the specification's
+  jice_ref_spec_check u_spec_check ();
 
   logic clk;
   logic apb_clk;
@@ -235,7 +240,8 @@ module tb_jice_top;
   assign probe_if.la_take     = u_dut.item_valid && u_dut.item_ready;
   assign probe_if.la_job_last = u_dut.item.job_last;
   assign probe_if.inl_take    = u_dut.inl_item_valid && u_dut.inl_item_ready;
-  assign probe_if.inl_j0      = (u_dut.inl_item.kind == ITEM_J0);
+  // (the item kinds are an encoding between two units inside the design, not of the ports)
+  assign probe_if.inl_j0      = (u_dut.inl_item.kind == jice_pkg::ITEM_J0);
 
   // ---------------------------------------------------------------------------------------------
   // Test selection, watchdog and verdict

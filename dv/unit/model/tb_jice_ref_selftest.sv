@@ -8,7 +8,7 @@
 // Plusargs: +seed=N, +vectors=<path>, +perf_jobs=N.
 module tb_jice_ref_selftest;
 
-  import jice_pkg::*;
+  import jice_env_spec_pkg::*;  // the specification's constants (jice_ref_spec), never the RTL's
   import jice_ref_pkg::*;
 
   int unsigned errors = 0;

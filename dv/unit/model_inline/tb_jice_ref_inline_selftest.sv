@@ -6,7 +6,7 @@
 // both directions. Plusargs: +seed=N, +macsec=<path>.
 module tb_jice_ref_inline_selftest;
 
-  import jice_pkg::*;
+  import jice_env_spec_pkg::*;  // the specification's constants (jice_ref_spec), never the RTL's
   import jice_ref_pkg::*;
 
   typedef jice_ref_inline::sb_t sb_t;
