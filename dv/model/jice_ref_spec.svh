@@ -198,6 +198,18 @@ class jice_ref_spec;
   localparam int unsigned EsReserved = 7;
   localparam int unsigned EgressStatusBits = 8;
 
+  // The same flags as a packed struct, from bit 7 down
+  typedef struct packed {
+    bit reserved;
+    bit ctx_err;
+    bit policy_fail;
+    bit malformed;
+    bit pn_exhaust;
+    bit no_key;
+    bit replay_fail;
+    bit icv_fail;
+  } egress_status_t;
+
   // -----------------------------------------------------------------------------------------------
   // AXI4 master
   // -----------------------------------------------------------------------------------------------

@@ -118,4 +118,21 @@ interface jice_ref_spec_check;
   `JICE_SPEC_BIT(EsReserved_A, "egress status reserved bit", jice_pkg::jice_es_t, reserved,
                  jice_ref_spec::EsReserved)
 
+  // The specification's own struct of the egress status (the unit testbenches build the expected
+  // flags in it) against its bit positions
+  `JICE_SPEC_BIT(SpecEsIcvFail_A, "specification egress status ICV_FAIL",
+                 jice_ref_spec::egress_status_t, icv_fail, jice_ref_spec::EsIcvFail)
+  `JICE_SPEC_BIT(SpecEsReplayFail_A, "specification egress status REPLAY_FAIL",
+                 jice_ref_spec::egress_status_t, replay_fail, jice_ref_spec::EsReplayFail)
+  `JICE_SPEC_BIT(SpecEsNoKey_A, "specification egress status NO_KEY",
+                 jice_ref_spec::egress_status_t, no_key, jice_ref_spec::EsNoKey)
+  `JICE_SPEC_BIT(SpecEsPnExhaust_A, "specification egress status PN_EXHAUST",
+                 jice_ref_spec::egress_status_t, pn_exhaust, jice_ref_spec::EsPnExhaust)
+  `JICE_SPEC_BIT(SpecEsMalformed_A, "specification egress status MALFORMED",
+                 jice_ref_spec::egress_status_t, malformed, jice_ref_spec::EsMalformed)
+  `JICE_SPEC_BIT(SpecEsPolicyFail_A, "specification egress status POLICY_FAIL",
+                 jice_ref_spec::egress_status_t, policy_fail, jice_ref_spec::EsPolicyFail)
+  `JICE_SPEC_BIT(SpecEsCtxErr_A, "specification egress status CTX_ERR",
+                 jice_ref_spec::egress_status_t, ctx_err, jice_ref_spec::EsCtxErr)
+
 endinterface : jice_ref_spec_check

@@ -176,7 +176,8 @@ module tb_jice_aes;
         e.block  = '0;
         if (in_active) begin
           jice_ref_aes a;
-          a = new(jice_ref_aes::key_used(in_op.key, in_op.key_size), in_op.key_size);
+          a = new(jice_ref_aes::key_used(in_op.key, jice_ref_spec::key_size_e'(in_op.key_size)),
+                  jice_ref_spec::key_size_e'(in_op.key_size));
           e.block = a.encrypt(in_op.ctr);
           if (verbose) begin
             $display("  model: AES with %0d rounds, key %h ctr %h -> %h", a.nr, in_op.key,
@@ -425,13 +426,14 @@ module tb_jice_aes;
   // Known-answer check of the model itself, so a model fault cannot hide a design fault
   function automatic void model_kat();
     jice_ref_aes a;
-    a = new({128'h000102030405060708090a0b0c0d0e0f, 128'h0}, KEY_128);
+    a = new({128'h000102030405060708090a0b0c0d0e0f, 128'h0}, jice_ref_spec::KEY_128);
     if (a.encrypt(128'h00112233445566778899aabbccddeeff) != 128'h69c4e0d86a7b0430d8cdb78070b4c55a)
       fail("model AES-128 known answer");
-    a = new({192'h000102030405060708090a0b0c0d0e0f1011121314151617, 64'h0}, KEY_192);
+    a = new({192'h000102030405060708090a0b0c0d0e0f1011121314151617, 64'h0}, jice_ref_spec::KEY_192);
     if (a.encrypt(128'h00112233445566778899aabbccddeeff) != 128'hdda97ca4864cdfe06eaf70a0ec0d7191)
       fail("model AES-192 known answer");
-    a = new(256'h000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f, KEY_256);
+    a = new(256'h000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f,
+            jice_ref_spec::KEY_256);
     if (a.encrypt(128'h00112233445566778899aabbccddeeff) != 128'h8ea2b7ca516745bfeafc49904b496089)
       fail("model AES-256 known answer");
   endfunction

@@ -84,7 +84,7 @@ class jice_core_tb_job;
     jice_item_t       it;
     jice_aes_op_t     op;
     jice_status_e     st;
-    g  = jice_ref_gcm::get(key, key_size);
+    g  = jice_ref_gcm::get(key, jice_ref_spec::key_size_e'(key_size));
     hp = new(g.h, SpecGhashLanes);
     j0 = g.j0(iv);
     mismatch = 1'b0;

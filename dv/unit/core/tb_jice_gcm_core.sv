@@ -323,7 +323,7 @@ module tb_jice_gcm_core;
       l.blk      = {$urandom(), $urandom(), $urandom(), $urandom()};
       l.key      = jice_core_tb_job::rand_key();
       l.key_size = jice_core_tb_job::rand_key_size();
-      g          = jice_ref_gcm::get(l.key, l.key_size);
+      g          = jice_ref_gcm::get(l.key, jice_ref_spec::key_size_e'(l.key_size));
       hkey_aes_valid <= 1'b1;
       hkey_aes       <= l;
       @(posedge clk_i);

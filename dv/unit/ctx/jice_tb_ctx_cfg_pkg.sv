@@ -1,7 +1,9 @@
 // Configuration of the context store unit testbench. The port types of the design are declared
 // from the configuration the testbench instantiates (TbCfg of jice_tb_cfg_pkg, the test's
 // CONFIG); the sizes the test classes check against are the specification's (Spec* values and
-// doc/ctx.rst: key word layout, latencies), never taken from the RTL packages.
+// doc/ctx.rst: key word layout, latencies), and so are the key-load port's encodings and the
+// usage policy (jice_ref_spec of the reference model), never taken from the RTL packages. The
+// RTL's encodings are compared with them at elaboration (jice_ref_spec_check in the interface).
 `include "jice_cfg_types.svh"
 // Each class uses a subset of the types and sizes
 /* verilator lint_off UNUSEDPARAM */
@@ -10,8 +12,41 @@ package jice_tb_ctx_cfg_pkg;
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_tb_cfg_pkg::*;
+  import jice_ref_pkg::jice_ref_spec;
 
   `JICE_CFG_TYPEDEFS(TbCfg)
+
+  // Key-load port of the programming model ("Key-load port"): operations, key sizes, response
+  // codes, the usage policy and the request the test builds; the agent puts it on the design's
+  // port field by field
+  typedef jice_ref_spec::kl_op_e kl_op_e;
+  typedef jice_ref_spec::key_size_e key_size_e;
+  typedef jice_ref_spec::kl_status_e kl_status_e;
+  typedef jice_ref_spec::policy_t policy_t;
+
+  localparam kl_op_e KL_INSTALL = jice_ref_spec::KL_INSTALL;
+  localparam kl_op_e KL_ZERO_ONE = jice_ref_spec::KL_ZERO_ONE;
+  localparam kl_op_e KL_ZERO_ALL = jice_ref_spec::KL_ZERO_ALL;
+  localparam key_size_e KEY_128 = jice_ref_spec::KEY_128;
+  localparam key_size_e KEY_192 = jice_ref_spec::KEY_192;
+  localparam key_size_e KEY_256 = jice_ref_spec::KEY_256;
+  localparam kl_status_e KLR_OK = jice_ref_spec::KLR_OK;
+  localparam kl_status_e KLR_BAD_CTX = jice_ref_spec::KLR_BAD_CTX;
+  localparam kl_status_e KLR_BAD_SIZE = jice_ref_spec::KLR_BAD_SIZE;
+  localparam kl_status_e KLR_BAD_OP = jice_ref_spec::KLR_BAD_OP;
+  localparam int unsigned KlOpBits = jice_ref_spec::KlOpBits;
+  localparam int unsigned KlStatusBits = jice_ref_spec::KlStatusBits;
+
+  typedef struct packed {
+    kl_op_e                                   op;
+    bit [jice_ref_spec::CtxBits-1:0]          ctx;
+    key_size_e                                key_size;
+    bit [jice_ref_spec::KeyBits-1:0]          key;
+    bit [jice_ref_spec::SciBits-1:0]          sci;
+    bit [jice_ref_spec::ReplayWindowBits-1:0] replay_window;
+    bit [jice_ref_spec::NextPnBits-1:0]       next_pn;
+    policy_t                                  policy;
+  } kl_req_t;
 
   localparam int unsigned NumContexts = SpecNumContexts;
   localparam int unsigned GhashLanes = SpecGhashLanes;

@@ -2,7 +2,10 @@
 // zeroize must clear (connected by the testbench top from the design hierarchy). The test
 // classes drive the inputs on the falling clock edge and sample on the rising edge.
 // The classes drive and read the signals through a virtual interface, which lint does not
-// follow; the design ports are checked where they are declared.
+// follow; the design ports are checked where they are declared. The signals have the design's
+// port types; jice_ref_spec_check fails the build when an RTL encoding that the test drives or
+// expects (key sizes, key-load operations and responses, the usage policy) differs from the
+// specification's.
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
 interface jice_tb_ctx_if (
@@ -12,6 +15,8 @@ interface jice_tb_ctx_if (
   import jice_pkg::*;
   import jice_inl_pkg::*;
   import jice_tb_ctx_cfg_pkg::*;
+
+  jice_ref_spec_check u_spec_check ();
 
   logic                   rst_ni;
   // key-load port

@@ -123,7 +123,7 @@ class jice_tb_ctx_inl;
   endfunction
 
   // The specification's policy check of an inline frame
-  static function bit policy_forbids(jice_policy_t p, bit dir);
+  static function bit policy_forbids(policy_t p, bit dir);
     if (!p.allow_inline) return 1'b1;
     if (dir == 1'b0 && !p.allow_encrypt) return 1'b1;
     if (dir == 1'b1 && !p.allow_decrypt) return 1'b1;

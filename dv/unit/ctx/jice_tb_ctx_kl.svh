@@ -23,8 +23,8 @@
 class jice_tb_ctx_kl;
 
   typedef struct {
-    jice_kl_req_t    req;
-    jice_kl_status_e exp;
+    kl_req_t    req;
+    kl_status_e exp;
   } op_t;
 
   virtual jice_tb_ctx_if vif;
@@ -120,8 +120,23 @@ class jice_tb_ctx_kl;
     end
   endfunction
 
+  // The request on the design's port (its struct type), field by field with the specification's
+  // codes
+  static function jice_kl_req_t to_port(kl_req_t r);
+    jice_kl_req_t p;
+    p.op            = jice_kl_op_e'(r.op);
+    p.ctx           = r.ctx;
+    p.key_size      = jice_key_size_e'(r.key_size);
+    p.key           = r.key;
+    p.sci           = r.sci;
+    p.replay_window = r.replay_window;
+    p.next_pn       = r.next_pn;
+    p.policy        = r.policy;
+    return p;
+  endfunction
+
   // Status the specification gives a request
-  static function jice_kl_status_e expected(jice_kl_req_t r);
+  static function kl_status_e expected(kl_req_t r);
     if (r.op == 2'd3) return KLR_BAD_OP;
     if (r.op == KL_ZERO_ALL) return KLR_OK;
     if (int'(r.ctx) >= NumContexts) return KLR_BAD_CTX;
@@ -130,7 +145,7 @@ class jice_tb_ctx_kl;
     return KLR_OK;
   endfunction
 
-  function void push(jice_kl_req_t r);
+  function void push(kl_req_t r);
     op_t o;
     o.req = r;
     o.exp = expected(r);
@@ -185,7 +200,7 @@ class jice_tb_ctx_kl;
       erased.push_back(model.current(cur.req.ctx));
       v = model.add(cur.req.ctx, t);
       if (cur.req.op == KL_INSTALL) begin
-        v.set_install(jice_key_size_e'(cur.req.key_size), cur.req.key, cur.req.sci, cur.req.policy,
+        v.set_install(key_size_e'(cur.req.key_size), cur.req.key, cur.req.sci, cur.req.policy,
                       cur.req.replay_window, cur.req.next_pn);
       end
       cur_ver.push_back(v);
@@ -203,7 +218,8 @@ class jice_tb_ctx_kl;
     if (t <= t_sweep_purge) begin
       jice_tb_report::fail("key-load response before the key purge of the reset sweep");
     end
-    if (vif.kl_rsp.op != cur.req.op || vif.kl_rsp.status != cur.exp ||
+    if (KlOpBits'(vif.kl_rsp.op) != KlOpBits'(cur.req.op) ||
+        KlStatusBits'(vif.kl_rsp.status) != KlStatusBits'(cur.exp) ||
         (cur.req.op != KL_ZERO_ALL && vif.kl_rsp.ctx != cur.req.ctx)) begin
       jice_tb_report::fail($sformatf(
                            {
@@ -317,7 +333,7 @@ class jice_tb_ctx_kl;
   // Falling edge: the request at the head and the response ready
   function void drive(longint t);
     vif.kl_req_valid <= !busy && (ops.size() != 0);
-    vif.kl_req       <= (!busy && ops.size() != 0) ? ops[0].req : '0;
+    vif.kl_req       <= (!busy && ops.size() != 0) ? to_port(ops[0].req) : '0;
     vif.kl_rsp_ready <= ($urandom_range(99) < ready_pct);
   endfunction
 

@@ -2,8 +2,14 @@
 // formatter, the inline port and the lent slots, the key-load agent and the test.
 package jice_tb_ctx_pkg;
 
-  import jice_pkg::*;
-  import jice_inl_pkg::*;
+  // port types of the design only; every constant the test drives or expects is the
+  // specification's (jice_tb_ctx_cfg_pkg, jice_ref_pkg)
+  import jice_pkg::jice_kl_req_t;
+  import jice_pkg::jice_kl_op_e;
+  import jice_pkg::jice_key_size_e;
+  import jice_inl_pkg::jice_inl_start_req_t;
+  import jice_inl_pkg::jice_inl_start_rsp_t;
+  import jice_inl_pkg::jice_inl_end_req_t;
   import jice_ref_pkg::*;
   import jice_tb_ctx_cfg_pkg::*;
 

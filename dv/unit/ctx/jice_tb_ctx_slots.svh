@@ -50,7 +50,9 @@ class jice_tb_ctx_slots;
       if (vif.aes.blk != '0) begin
         jice_tb_report::fail($sformatf("lent AES slot block %032h, expected 0^128", vif.aes.blk));
       end
-      a       = new(jice_ref_aes::key_used(vif.aes.key, vif.aes.key_size), vif.aes.key_size);
+      // the lent slot's key size code read with the specification's encoding
+      a       = new(jice_ref_aes::key_used(vif.aes.key, key_size_e'(vif.aes.key_size)),
+                    key_size_e'(vif.aes.key_size));
       r.due   = t + aes_latency;
       r.value = a.encrypt(vif.aes.blk);
       aes_q.push_back(r);

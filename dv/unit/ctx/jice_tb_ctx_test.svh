@@ -112,8 +112,8 @@ class jice_tb_ctx_test;
     wait_cycles(4);
   endtask
 
-  function jice_policy_t policy_all();
-    jice_policy_t p;
+  function policy_t policy_all();
+    policy_t p;
     p.queues          = 8'hFF;
     p.gmac_only       = 1'b0;
     p.allow_inline    = 1'b1;
@@ -123,8 +123,8 @@ class jice_tb_ctx_test;
     return p;
   endfunction
 
-  function jice_policy_t policy_rand();
-    jice_policy_t p;
+  function policy_t policy_rand();
+    policy_t p;
     p.queues          = 8'($urandom());
     p.gmac_only       = ($urandom_range(99) < 20);
     p.allow_inline    = ($urandom_range(99) < 90);
@@ -134,15 +134,15 @@ class jice_tb_ctx_test;
     return p;
   endfunction
 
-  function jice_key_size_e size_rand();
-    jice_key_size_e s;
-    do s = jice_key_size_e'($urandom_range(2)); while (!KeySizes[s]);
+  function key_size_e size_rand();
+    key_size_e s;
+    do s = key_size_e'($urandom_range(2)); while (!KeySizes[s]);
     return s;
   endfunction
 
-  function jice_kl_req_t install_req(int unsigned ctx, jice_key_size_e size, jice_policy_t p,
-                                     bit [31:0] window, bit [31:0] next_pn);
-    jice_kl_req_t r;
+  function kl_req_t install_req(int unsigned ctx, key_size_e size, policy_t p, bit [31:0] window,
+                                bit [31:0] next_pn);
+    kl_req_t r;
     r               = '0;
     r.op            = KL_INSTALL;
     r.ctx           = 8'(ctx);
@@ -156,8 +156,8 @@ class jice_tb_ctx_test;
     return r;
   endfunction
 
-  function jice_kl_req_t simple_req(jice_kl_op_e op, int unsigned ctx);
-    jice_kl_req_t r;
+  function kl_req_t simple_req(kl_op_e op, int unsigned ctx);
+    kl_req_t r;
     r     = '0;
     r.op  = op;
     r.ctx = 8'(ctx);
@@ -165,9 +165,9 @@ class jice_tb_ctx_test;
     return r;
   endfunction
 
-  function jice_kl_req_t rand_req();
+  function kl_req_t rand_req();
     int unsigned   k;
-    jice_kl_req_t  r;
+    kl_req_t  r;
     int unsigned   c;
     bit [31:0]     pn;
     c = fmt.pick_ctx();
@@ -180,10 +180,10 @@ class jice_tb_ctx_test;
     end else if (k < 88) begin
       r = simple_req(KL_ZERO_ALL, 0);
     end else if (k < 92) begin
-      r = simple_req(jice_kl_op_e'(2'd3), c);
+      r = simple_req(kl_op_e'(2'd3), c);
     end else if (k < 96) begin
       r = install_req(c, size_rand(), policy_rand(), 0, 0);
-      r.key_size = jice_key_size_e'(2'd3);
+      r.key_size = key_size_e'(2'd3);
     end else begin
       r = install_req(NumContexts + $urandom_range(255 - NumContexts), size_rand(), policy_rand(),
                       0, 0);
@@ -205,13 +205,13 @@ class jice_tb_ctx_test;
 
   // Section 2: idle latencies
   task idle_latencies();
-    jice_kl_req_t r;
+    kl_req_t r;
     longint       formula;
     slots.ready_pct = 100;
     kl.ready_pct    = 100;
     for (int unsigned s = 0; s < 3; s++) begin
       if (!KeySizes[s]) continue;
-      kl.push(install_req(1, jice_key_size_e'(s), policy_all(), 0, 0));
+      kl.push(install_req(1, key_size_e'(s), policy_all(), 0, 0));
       wait_kl("idle install");
       formula = slots.aes_latency + HpowRounds * slots.mul_latency + GhashLanes + 7;
       $display(
@@ -240,14 +240,14 @@ class jice_tb_ctx_test;
     end
     // Refused requests change nothing: a refused install leaves the context as it was
     kl.push(install_req(2, size_rand(), policy_all(), 0, 0));
-    r = simple_req(jice_kl_op_e'(2'd3), 2);
+    r = simple_req(kl_op_e'(2'd3), 2);
     kl.push(r);
     r          = install_req(2, size_rand(), policy_all(), 0, 0);
-    r.key_size = jice_key_size_e'(2'd3);
+    r.key_size = key_size_e'(2'd3);
     kl.push(r);
     for (int unsigned s = 0; s < 3; s++) begin
       if (KeySizes[s]) continue;
-      kl.push(install_req(2, jice_key_size_e'(s), policy_all(), 0, 0));
+      kl.push(install_req(2, key_size_e'(s), policy_all(), 0, 0));
     end
     if (NumContexts < 256) begin
       kl.push(install_req(NumContexts, size_rand(), policy_all(), 0, 0));

@@ -7,19 +7,19 @@
 // response (reset version: both before the first cycle).
 class jice_tb_ctx_version;
 
-  int unsigned            idx;
-  int unsigned            ctx;
-  longint                 accept;
-  longint                 respond;  // -1 until the response
-  bit                     installed;
-  jice_key_size_e         key_size;
-  bit             [255:0] key;
-  jice_hpow_t             hpow;
-  bit             [ 63:0] sci;
-  jice_policy_t           policy;
-  bit             [ 31:0] window;
-  bit             [ 32:0] tx_next;
-  bit             [ 32:0] rx_next;
+  int unsigned         idx;
+  int unsigned         ctx;
+  longint              accept;
+  longint              respond;  // -1 until the response
+  bit                  installed;
+  key_size_e           key_size;
+  bit          [255:0] key;
+  jice_hpow_t          hpow;
+  bit          [ 63:0] sci;
+  policy_t             policy;
+  bit          [ 31:0] window;
+  bit          [ 32:0] tx_next;
+  bit          [ 32:0] rx_next;
 
   function new(int unsigned ctx_i, int unsigned idx_i, longint accept_i);
     ctx       = ctx_i;
@@ -37,8 +37,8 @@ class jice_tb_ctx_version;
     rx_next   = '0;
   endfunction
 
-  function void set_install(jice_key_size_e size, bit [255:0] key_i, bit [63:0] sci_i,
-                            jice_policy_t policy_i, bit [31:0] window_i, bit [31:0] next_pn);
+  function void set_install(key_size_e size, bit [255:0] key_i, bit [63:0] sci_i, policy_t policy_i,
+                            bit [31:0] window_i, bit [31:0] next_pn);
     jice_ref_hpow hp;
     installed = 1'b1;
     key_size  = size;
@@ -57,7 +57,7 @@ class jice_tb_ctx_version;
     jice_ctx_t c;
     c           = '0;
     c.installed = installed;
-    c.key_size  = key_size;
+    c.key_size  = jice_key_size_e'(key_size);  // the specification's code in the record
     c.key       = key;
     c.hpow      = hpow;
     return c;

@@ -7,7 +7,7 @@
 // jice_tb_axi_rd_slave, which keeps the burst list.
 `include "jice_assert.svh"
 module jice_tb_axi_rd_checker
-  import jice_pkg::*;
+  import jice_pkg::jice_axi_ax_t;  // port type
   import jice_tb_dma_cfg_pkg::*;
 #(
   parameter int unsigned MaxIds = 16

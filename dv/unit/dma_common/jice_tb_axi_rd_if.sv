@@ -10,7 +10,7 @@ interface jice_tb_axi_rd_if (
   input logic clk_i
 );
 
-  import jice_pkg::*;
+  import jice_pkg::jice_axi_ax_t;  // port type
   import jice_tb_dma_cfg_pkg::*;
 
   // read address (master to slave)

@@ -9,7 +9,8 @@
 // jice_tb_axi_wr_slave, which pairs W bursts with AW commands.
 `include "jice_assert.svh"
 module jice_tb_axi_wr_checker
-  import jice_pkg::*;
+  import jice_pkg::jice_axi_ax_t;  // port types
+  import jice_pkg::jice_axi_b_t;
   import jice_tb_dma_cfg_pkg::*;
 (
   input logic         clk_i,

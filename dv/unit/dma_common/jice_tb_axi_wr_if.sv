@@ -11,7 +11,8 @@ interface jice_tb_axi_wr_if (
   input logic clk_i
 );
 
-  import jice_pkg::*;
+  import jice_pkg::jice_axi_ax_t;  // port types
+  import jice_pkg::jice_axi_b_t;
   import jice_tb_dma_cfg_pkg::*;
 
   // write address (master to slave)

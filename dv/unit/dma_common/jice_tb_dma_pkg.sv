@@ -12,7 +12,6 @@
 /* verilator lint_off UNUSEDPARAM */
 package jice_tb_dma_pkg;
 
-  import jice_pkg::*;
   import jice_tb_cfg_pkg::*;
   import jice_tb_dma_cfg_pkg::*;
 

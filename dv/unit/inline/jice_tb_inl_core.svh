@@ -44,12 +44,12 @@ class jice_tb_inl_core;
   // expected J0 and key of each frame with crypto work, in order
   bit [127:0] exp_j0[$];
   bit [255:0] exp_key[$];
-  jice_key_size_e exp_size[$];
+  key_size_e exp_size[$];
   // current frame
   state_e state = CS_IDLE;
   jice_ref_gcm g;
   bit [255:0] key;
-  jice_key_size_e key_size;
+  key_size_e key_size;
   bit [127:0] ctr;
   bit [127:0] y;
   bit [127:0] ekj0;
@@ -85,7 +85,7 @@ class jice_tb_inl_core;
     state = CS_IDLE;
   endfunction
 
-  function void expect_frame(bit [127:0] j0, bit [255:0] k, jice_key_size_e size);
+  function void expect_frame(bit [127:0] j0, bit [255:0] k, key_size_e size);
     exp_j0.push_back(j0);
     exp_key.push_back(jice_ref_aes::key_used(k, size));
     exp_size.push_back(size);
@@ -149,7 +149,7 @@ class jice_tb_inl_core;
     jice_jres_t      r;
     now = jice_tb_inl_util::cycle;
     if (it.tag_len != 5'd16) fail($sformatf("item tag_len %0d, expected 16", it.tag_len));
-    if (it.status != ST_OK) fail($sformatf("item status %s", it.status.name()));
+    if (StatusBits'(it.status) != StOk) fail($sformatf("item status %0d", it.status));
     if (state == CS_IDLE) begin
       if (it.kind != ITEM_J0) begin
         fail($sformatf("first item of a frame is %s, expected J0", it.kind.name()));
@@ -161,15 +161,16 @@ class jice_tb_inl_core;
       end
       if (op.ctr != exp_j0[0]) fail($sformatf("J0 %032h, expected %032h", op.ctr, exp_j0[0]));
       if (jice_ref_aes::key_used(
-          op.key, op.key_size
-        ) != exp_key[0] || op.key_size != exp_size[0]) begin
+          op.key, key_size_e'(op.key_size)
+        ) != exp_key[0] || KeySizeBits'(op.key_size) != KeySizeBits'(exp_size[0])) begin
         fail("J0 key differs from the frame's context key");
       end
       void'(exp_j0.pop_front());
       void'(exp_key.pop_front());
       void'(exp_size.pop_front());
-      key            = jice_ref_aes::key_used(op.key, op.key_size);
-      key_size       = op.key_size;
+      // the item's key size code read with the specification's encoding
+      key_size       = key_size_e'(op.key_size);
+      key            = jice_ref_aes::key_used(op.key, key_size);
       g              = jice_ref_gcm::get(key, key_size);
       ekj0           = g.aes.encrypt(op.ctr);
       ctr            = op.ctr;
@@ -189,8 +190,8 @@ class jice_tb_inl_core;
       return;
     end
     if (it.kind != ITEM_J0 && it.kind != ITEM_TAG && (jice_ref_aes::key_used(
-        op.key, op.key_size
-      ) != key || op.key_size != key_size)) begin
+        op.key, key_size_e'(op.key_size)
+      ) != key || KeySizeBits'(op.key_size) != KeySizeBits'(key_size))) begin
       fail($sformatf("%s item key differs from the frame's J0 key", it.kind.name()));
     end
     if (it.dir != dir) fail("item dir changed within a frame");
@@ -200,7 +201,7 @@ class jice_tb_inl_core;
              "%s after LEN of a validated frame, expected TAG with job_last", it.kind.name()));
       end
       r        = '0;
-      r.status = ((ekj0 ^ y) == it.data) ? ST_OK : ST_AUTH_FAIL;
+      r.status = jice_status_e'(((ekj0 ^ y) == it.data) ? StOk : StAuthFail);
       r.tag_len = 5'd16;
       push_res(r, (now + aes_latency + 2 > len_due) ? now + aes_latency + 2 : len_due);
       state = CS_IDLE;
@@ -252,7 +253,7 @@ class jice_tb_inl_core;
         text_last_seen = it.text_last;
         text_bytes += it.nbytes;
         e.due        = now + oblk_latency;
-        e.blk.data   = jice_bswap128(outb);
+        e.blk.data   = jice_tb_inl_util::bswap128(outb);
         e.blk.nbytes = it.nbytes;
         e.blk.last   = it.text_last;
         oblk_q.push_back(e);
@@ -271,8 +272,8 @@ class jice_tb_inl_core;
           state   = CS_TAG;
         end else begin
           r         = '0;
-          r.status  = ST_OK;
-          r.tag     = jice_bswap128(ekj0 ^ y);
+          r.status  = jice_status_e'(StOk);
+          r.tag     = jice_tb_inl_util::bswap128(ekj0 ^ y);
           r.tag_len = 5'd16;
           push_res(r, now + res_latency);
           state = CS_IDLE;

@@ -90,8 +90,8 @@ class jice_tb_inl_ctx;
     hpow[ctx] = '0;
   endfunction
 
-  function void install(int unsigned ctx, jice_key_size_e size, bit [255:0] key, bit [63:0] sci,
-                        jice_policy_t policy, bit [31:0] window, bit [31:0] init_pn = 32'd1);
+  function void install(int unsigned ctx, key_size_e size, bit [255:0] key, bit [63:0] sci,
+                        policy_t policy, bit [31:0] window, bit [31:0] init_pn = 32'd1);
     jice_ref_gcm g;
     mark_frames(ctx);
     sa[ctx]           = new();
@@ -159,7 +159,7 @@ class jice_tb_inl_ctx;
     r.rsp.pn         = s.tx_next[31:0];
     r.ctx.ecc_error  = s.ctx_err;
     r.ctx.installed  = s.installed && !s.ctx_err;
-    r.ctx.key_size   = s.key_size;
+    r.ctx.key_size   = jice_key_size_e'(s.key_size);  // the specification's code
     // with a context error the key and H powers stay in the record: the port must not use them
     r.ctx.key        = s.installed ? s.key : '0;
     r.ctx.hpow       = s.installed ? hpow[req.ctx] : '0;

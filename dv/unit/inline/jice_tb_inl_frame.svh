@@ -5,11 +5,11 @@ class jice_tb_inl_frame;
 
   int unsigned id;
   string kind;  // what the frame exercises, for messages
-  jice_sb_t sb;
+  sb_t sb;
   bit [7:0] ingress[$];
   // expectation (model)
   bit [7:0] expect_bytes[$];
-  jice_es_t expect_flags;
+  es_t expect_flags;
   bit crypto;  // no start error: items and a result
   // source: idle cycles before the first beat, chance of an idle cycle before each later beat
   int unsigned gap_before = 0;

@@ -2,7 +2,10 @@
 // context store interfaces, the crypto core interfaces, the register-file signals and idle. The
 // test classes drive the inputs on the falling clock edge through a virtual interface.
 // The test classes drive and read the signals through virtual interfaces, which lint does not
-// follow; the design ports connected to them are checked where they are declared.
+// follow; the design ports connected to them are checked where they are declared. The stream's
+// sideband and status are plain vectors of the specified widths; jice_ref_spec_check fails the
+// build when the RTL's sideband, egress status, mode, key-size or status encodings differ from
+// the specification's.
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
 interface jice_tb_inl_if (
@@ -12,6 +15,8 @@ interface jice_tb_inl_if (
   import jice_pkg::*;
   import jice_inl_pkg::*;
   import jice_tb_inl_cfg_pkg::*;
+
+  jice_ref_spec_check u_spec_check ();
 
   logic                       rst_ni;
   logic                       test_en;
@@ -32,13 +37,13 @@ interface jice_tb_inl_if (
   logic [DataWidth-1:0]       s_tdata;
   logic [DataBytes-1:0]       s_tkeep;
   logic                       s_tlast;
-  jice_sb_t                   s_tuser;
+  logic [SidebandBits-1:0]    s_tuser;
   logic                       m_tvalid;
   logic                       m_tready;
   logic [DataWidth-1:0]       m_tdata;
   logic [DataBytes-1:0]       m_tkeep;
   logic                       m_tlast;
-  jice_es_t                   m_tuser;
+  logic [EgressStatusBits-1:0] m_tuser;
   // context store
   logic                       start_req_valid;
   logic                       start_req_ready;
@@ -71,7 +76,7 @@ interface jice_tb_inl_if (
   // register file
   logic [31:0]                pn_thresh;
   logic                       pn_event;
-  logic [CtxWidth-1:0]        pn_event_ctx;
+  logic [CtxBits-1:0]         pn_event_ctx;
   logic [31:0]                cnt_protected;
   logic [31:0]                cnt_validated;
   logic [31:0]                cnt_icv_fail;

@@ -36,8 +36,8 @@ class jice_tb_inl_model;
   endfunction
 
   // Install through the key-load port: both next PNs start at the initial PN (0 counts as 1)
-  function void install(int unsigned ctx, jice_key_size_e size, bit [255:0] key, bit [63:0] sci,
-                        jice_policy_t policy, bit [31:0] window, bit [31:0] init_pn = 32'd1);
+  function void install(int unsigned ctx, key_size_e size, bit [255:0] key, bit [63:0] sci,
+                        policy_t policy, bit [31:0] window, bit [31:0] init_pn = 32'd1);
     sa[ctx]           = new();
     sa[ctx].tx_next   = {1'b0, (init_pn == 0) ? 32'd1 : init_pn};
     sa[ctx].rx_next   = sa[ctx].tx_next;
@@ -54,8 +54,8 @@ class jice_tb_inl_model;
     sa[ctx] = new();
   endfunction
 
-  function bit sb_malformed(jice_sb_t sb);
-    if (sb.mode == jice_inl_mode_e'(2'd3)) return 1'b1;
+  function bit sb_malformed(sb_t sb);
+    if (sb.mode == inl_mode_e'(2'd3)) return 1'b1;
     if (sb.conf_offset != 0 && sb.mode != INL_CONF_OFS) return 1'b1;
     if (sb.aad_len < SpecAadLenMin || sb.aad_len > SpecAadLenMax) return 1'b1;
     if (int'(sb.ctx) >= int'(num_contexts)) return 1'b1;
@@ -63,7 +63,7 @@ class jice_tb_inl_model;
   endfunction
 
   // AAD bytes of a frame region of n bytes (ICV excluded); the text is the rest
-  static function int unsigned aad_bytes(jice_sb_t sb, int unsigned n);
+  static function int unsigned aad_bytes(sb_t sb, int unsigned n);
     int unsigned a;
     case (sb.mode)
       INL_CONF:     a = sb.aad_len;
@@ -81,8 +81,8 @@ class jice_tb_inl_model;
     return iv;
   endfunction
 
-  function jice_es_t start_flags(jice_sb_t sb);
-    jice_es_t f;
+  function es_t start_flags(sb_t sb);
+    es_t f;
     jice_tb_inl_sa s;
     f = '0;
     if (sb_malformed(sb)) begin
@@ -105,7 +105,7 @@ class jice_tb_inl_model;
 
   // Protect of plain with PN pn on the context of sb, without any state change: bytes 16..19
   // get the PN, the text is encrypted, the ICV appended unless omit_icv
-  function jice_ref_bytes_t seal(jice_sb_t sb, bit [31:0] pn, const ref jice_ref_bytes_t plain,
+  function jice_ref_bytes_t seal(sb_t sb, bit [31:0] pn, const ref jice_ref_bytes_t plain,
                                  input bit omit_icv = 1'b0);
     jice_ref_bytes_t frm;
     jice_ref_bytes_t aad;
@@ -131,9 +131,9 @@ class jice_tb_inl_model;
   endfunction
 
   // One frame in frame order: egress bytes and flags; crypto = no start error
-  function jice_es_t frame(jice_sb_t sb, const ref jice_ref_bytes_t in, output jice_ref_bytes_t out,
-                           output bit crypto);
-    jice_es_t f;
+  function es_t frame(sb_t sb, const ref jice_ref_bytes_t in, output jice_ref_bytes_t out,
+                      output bit crypto);
+    es_t f;
     out.delete();
     f = start_flags(sb);
     crypto = (f == '0);
@@ -153,9 +153,8 @@ class jice_tb_inl_model;
     return f;
   endfunction
 
-  function jice_es_t protect(jice_sb_t sb, const ref jice_ref_bytes_t in,
-                             output jice_ref_bytes_t out);
-    jice_es_t  f;
+  function es_t protect(sb_t sb, const ref jice_ref_bytes_t in, output jice_ref_bytes_t out);
+    es_t  f;
     bit [31:0] pn;
     int unsigned n;
     f  = '0;
@@ -168,9 +167,8 @@ class jice_tb_inl_model;
     return f;
   endfunction
 
-  function jice_es_t validate(jice_sb_t sb, const ref jice_ref_bytes_t in,
-                              output jice_ref_bytes_t out);
-    jice_es_t        f;
+  function es_t validate(sb_t sb, const ref jice_ref_bytes_t in, output jice_ref_bytes_t out);
+    es_t        f;
     jice_ref_gcm     g;
     jice_ref_bytes_t aad;
     jice_ref_bytes_t ct;

@@ -9,8 +9,22 @@
 /* verilator lint_off UNUSEDPARAM */
 package jice_tb_inl_pkg;
 
-  import jice_pkg::*;
-  import jice_inl_pkg::*;
+  // port types of the design and the item kinds of the core interface (an encoding between
+  // two units, not of the engine's ports); every constant the test drives or expects is the
+  // specification's (jice_tb_inl_cfg_pkg)
+  import jice_pkg::jice_aes_op_t;
+  import jice_pkg::jice_oblk_t;
+  import jice_pkg::jice_status_e;
+  import jice_pkg::jice_key_size_e;
+  import jice_pkg::ITEM_J0;
+  import jice_pkg::ITEM_AAD;
+  import jice_pkg::ITEM_TEXT;
+  import jice_pkg::ITEM_LEN;
+  import jice_pkg::ITEM_TAG;
+  import jice_inl_pkg::jice_inl_start_req_t;
+  import jice_inl_pkg::jice_inl_start_rsp_t;
+  import jice_inl_pkg::jice_inl_end_req_t;
+  import jice_inl_pkg::jice_inl_end_rsp_t;
   import jice_tb_cfg_pkg::*;
   import jice_tb_inl_cfg_pkg::*;
   import jice_ref_pkg::*;

@@ -4,22 +4,22 @@
 // context-store stand-in each keep their own copy.
 class jice_tb_inl_sa;
 
-  bit                     installed = 1'b0;
-  jice_key_size_e         key_size  = KEY_128;
-  bit             [255:0] key       = '0;
-  bit             [ 63:0] sci       = '0;
-  jice_policy_t           policy    = '0;
-  bit             [ 31:0] window    = '0;
-  bit             [ 32:0] tx_next   = 33'd1;
-  bit             [ 32:0] rx_next   = 33'd1;
-  bit                     ctx_err   = 1'b0;
-  bit                     ecc_only  = 1'b0;  // the error only in the record (stand-in)
+  bit                installed = 1'b0;
+  key_size_e         key_size  = KEY_128;
+  bit        [255:0] key       = '0;
+  bit        [ 63:0] sci       = '0;
+  policy_t           policy    = '0;
+  bit        [ 31:0] window    = '0;
+  bit        [ 32:0] tx_next   = 33'd1;
+  bit        [ 32:0] rx_next   = 33'd1;
+  bit                ctx_err   = 1'b0;
+  bit                ecc_only  = 1'b0;  // the error only in the record (stand-in)
 
   function jice_tb_inl_sa copy();
     jice_tb_inl_sa c;
     c           = new();
     c.installed = installed;
-    c.key_size  = key_size;
+    c.key_size  = jice_key_size_e'(key_size);  // the specification's code
     c.key       = key;
     c.sci       = sci;
     c.policy    = policy;

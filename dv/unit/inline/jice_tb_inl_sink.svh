@@ -107,7 +107,7 @@ class jice_tb_inl_sink;
     end
   endfunction
 
-  function void finish_frame(jice_es_t user, longint unsigned now);
+  function void finish_frame(es_t user, longint unsigned now);
     jice_tb_inl_frame f;
     int unsigned      bad;
     n_frames++;

@@ -14,7 +14,7 @@ class jice_tb_inl_src;
   bit                    [DataWidth-1:0] data;
   bit                    [DataBytes-1:0] keep;
   bit                                    last;
-  jice_sb_t                              user;
+  sb_t                                   user;
   longint unsigned                       prev_cycle     = 0;
   int unsigned                           n_frames       = 0;
   longint unsigned                       n_beats        = 0;
@@ -53,7 +53,7 @@ class jice_tb_inl_src;
             keep[i]      = (i < n);
           end
           last  = (pos + n == cur.ingress.size());
-          user  = (pos == 0) ? cur.sb : jice_sb_t'({$urandom(), $urandom(), $urandom()});
+          user  = (pos == 0) ? cur.sb : sb_t'({$urandom(), $urandom(), $urandom()});
           valid = 1'b1;
         end
       end

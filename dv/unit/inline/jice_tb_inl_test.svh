@@ -23,7 +23,7 @@ class jice_tb_inl_test;
   bit in_reset = 1'b0;
   int unsigned next_id = 0;
   bit [31:0] rx_pn[256];  // next PN of validated frames per context
-  jice_key_size_e sizes[$];  // key sizes built
+  key_size_e sizes[$];  // key sizes built
   int unsigned ctx256;  // a good context with an AES-256 key
   // knobs
   int unsigned n_random = 1000;
@@ -79,8 +79,8 @@ class jice_tb_inl_test;
   // -----------------------------------------------------------------------------------------------
   // Contexts
   // -----------------------------------------------------------------------------------------------
-  function jice_policy_t policy(bit inl, bit enc, bit dec);
-    jice_policy_t p;
+  function policy_t policy(bit inl, bit enc, bit dec);
+    policy_t p;
     p                 = '0;
     p.queues          = 8'hff;
     p.allow_lookaside = 1'b1;
@@ -90,7 +90,7 @@ class jice_tb_inl_test;
     return p;
   endfunction
 
-  function void install(int unsigned c, jice_key_size_e size, jice_policy_t p, bit [31:0] w,
+  function void install(int unsigned c, key_size_e size, policy_t p, bit [31:0] w,
                         bit [31:0] init_pn = 32'd1);
     bit [255:0] key;
     bit [63:0]  sci;
@@ -144,9 +144,9 @@ class jice_tb_inl_test;
     return b;
   endfunction
 
-  function jice_sb_t sideband(int unsigned c, bit dir, jice_inl_mode_e mode, int unsigned ofs,
-                              int unsigned aad);
-    jice_sb_t sb;
+  function sb_t sideband(int unsigned c, bit dir, inl_mode_e mode, int unsigned ofs,
+                         int unsigned aad);
+    sb_t sb;
     sb             = '0;
     sb.ctx         = 8'(c);
     sb.dir         = dir;
@@ -157,7 +157,7 @@ class jice_tb_inl_test;
     return sb;
   endfunction
 
-  function jice_tb_inl_frame protect_frame(int unsigned c, jice_inl_mode_e mode, int unsigned ofs,
+  function jice_tb_inl_frame protect_frame(int unsigned c, inl_mode_e mode, int unsigned ofs,
                                            int unsigned aad, int unsigned len);
     jice_tb_inl_frame f;
     f         = new();
@@ -169,7 +169,7 @@ class jice_tb_inl_test;
 
   // A validated frame: a plain frame of len bytes sealed with PN pn, or with the context's next
   // PN unless fixed_pn
-  function jice_tb_inl_frame validate_frame(int unsigned c, jice_inl_mode_e mode, int unsigned ofs,
+  function jice_tb_inl_frame validate_frame(int unsigned c, inl_mode_e mode, int unsigned ofs,
                                             int unsigned aad, int unsigned len, bit fixed_pn = 1'b0,
                                             bit [31:0] pn = 0);
     jice_tb_inl_frame f;
@@ -204,13 +204,13 @@ class jice_tb_inl_test;
     sink.exp_q.push_back(f);
   endfunction
 
-  function jice_inl_mode_e random_mode();
-    return jice_inl_mode_e'($urandom_range(2, 0));
+  function inl_mode_e random_mode();
+    return inl_mode_e'($urandom_range(2, 0));
   endfunction
 
   // Random frame on a good context: mode, offset, AAD length, direction, length
   function jice_tb_inl_frame random_frame(int unsigned max_len = 1600);
-    jice_inl_mode_e m;
+    inl_mode_e m;
     int unsigned    ofs;
     int unsigned    aad;
     int unsigned    len;
@@ -413,7 +413,7 @@ class jice_tb_inl_test;
       for (int unsigned m = 0; m < 4; m++) begin
         for (int unsigned a = 0; a < 2; a++) begin
           foreach (lens[i]) begin
-            jice_inl_mode_e mode;
+            inl_mode_e mode;
             int unsigned    ofs;
             mode = (m == 0) ? INL_INTEGRITY : (m == 1) ? INL_CONF : INL_CONF_OFS;
             ofs  = (m == 2) ? 30 : (m == 3) ? 50 : 0;
@@ -440,7 +440,7 @@ class jice_tb_inl_test;
     foreach (extra[i]) lens.push_back(extra[i]);
     c = 0;
     for (int unsigned m = 0; m < 6; m++) begin
-      jice_inl_mode_e mode;
+      inl_mode_e mode;
       int unsigned    ofs;
       mode = (m == 0) ? INL_INTEGRITY : (m == 1) ? INL_CONF : INL_CONF_OFS;
       case (m)
@@ -496,7 +496,7 @@ class jice_tb_inl_test;
     for (int unsigned d = 0; d < 2; d++) begin
       f = protect_frame(0, INL_CONF, 0, 20, 80);
       f.sb.dir  = d;
-      f.sb.mode = jice_inl_mode_e'(2'd3);
+      f.sb.mode = inl_mode_e'(2'd3);
       f.kind    = "MODE 3";
       submit(f);
       f = protect_frame(0, INL_CONF, 0, 20, 80);
@@ -758,7 +758,7 @@ class jice_tb_inl_test;
       bit [31:0]        w;
       bit [31:0]        old_p;
       longint           old_low;
-      jice_key_size_e   size;
+      key_size_e   size;
       // contexts 5 and 1 (windows 100 and 32); half of the rounds with stalls of the stand-ins
       c     = (r % 2 == 0) ? 5 : 1;
       other = (c + 2) % NumGood;
@@ -865,7 +865,7 @@ class jice_tb_inl_test;
       if (jice_tb_inl_util::chance(35)) begin
         int unsigned    c;
         int unsigned    len;
-        jice_inl_mode_e m;
+        inl_mode_e m;
         c   = bad[$urandom_range(4, 0)];
         len = $urandom_range(600, 40);
         m   = random_mode();

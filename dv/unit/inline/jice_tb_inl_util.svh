@@ -20,6 +20,13 @@ class jice_tb_inl_util;
     $display("[cycle %0d] %s", cycle, msg);
   endfunction
 
+  // Bus order to block order and back: byte i at bits [8i+7:8i] against byte 0 at [127:120]
+  static function bit [127:0] bswap128(bit [127:0] x);
+    bit [127:0] y;
+    for (int unsigned i = 0; i < 16; i++) y[8*i+:8] = x[8*(15-i)+:8];
+    return y;
+  endfunction
+
   // 1 with probability pct percent
   static function bit chance(int unsigned pct);
     return $urandom_range(99, 0) < pct;

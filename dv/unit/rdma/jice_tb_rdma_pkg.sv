@@ -8,7 +8,9 @@
 /* verilator lint_off UNUSEDPARAM */
 package jice_tb_rdma_pkg;
 
-  import jice_pkg::*;
+  // port types of the design; the widths and codes are the specification's (jice_tb_dma_cfg_pkg)
+  import jice_pkg::jice_rd_req_t;
+  import jice_pkg::jice_rd_client_e;
   import jice_tb_cfg_pkg::*;
   import jice_tb_dma_cfg_pkg::*;
   import jice_tb_dma_pkg::*;

@@ -8,8 +8,10 @@ interface jice_tb_rdma_port_if (
   input logic clk_i
 );
 
-  import jice_pkg::*;
+  import jice_pkg::jice_rd_req_t;  // port type
   import jice_tb_dma_cfg_pkg::*;
+
+  jice_tb_dma_spec_check u_spec_check ();
 
   // read segments to the read DMA
   logic          req_valid;

@@ -8,7 +8,11 @@
 /* verilator lint_off UNUSEDPARAM */
 package jice_tb_wdma_pkg;
 
-  import jice_pkg::*;
+  // port types of the design; the codes and widths are the specification's (jice_tb_dma_cfg_pkg)
+  import jice_pkg::jice_seg_t;
+  import jice_pkg::jice_oblk_t;
+  import jice_pkg::jice_status_e;
+  import jice_pkg::jice_mal_e;
   import jice_tb_cfg_pkg::*;
   import jice_tb_dma_cfg_pkg::*;
   import jice_tb_dma_pkg::*;

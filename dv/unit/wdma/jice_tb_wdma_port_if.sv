@@ -10,8 +10,11 @@ interface jice_tb_wdma_port_if (
   input logic clk_i
 );
 
-  import jice_pkg::*;
+  import jice_pkg::jice_seg_t;  // port types
+  import jice_pkg::jice_oblk_t;
   import jice_tb_dma_cfg_pkg::*;
+
+  jice_tb_dma_spec_check u_spec_check ();
 
   // write jobs and output segments
   logic          wjob_valid;

@@ -93,8 +93,8 @@ class jice_tb_wdma_sb;
 
   function void on_evt(jice_cpl_evt_t e);
     jice_tb_wjob  j;
-    jice_status_e st;
-    jice_mal_e    det;
+    status_e st;
+    detail_e    det;
     bit           wr_err;
     bit           cpl_err;
     if (pending.size() == 0) begin
@@ -111,7 +111,7 @@ class jice_tb_wdma_sb;
         $sformatf("%s: completion event before the record's write response", j.describe()));
     end
     j.exp_status(wr_err, st, det);
-    if (e.qid != j.wj.qid || e.idx != j.wj.idx || e.irq != j.wj.irq || e.status != st ||
+    if (e.qid != j.wj.qid || e.idx != j.wj.idx || e.irq != j.wj.irq || status_e'(e.status) != st ||
         e.cpl_err != cpl_err) begin
       jice_tb_report::fail($sformatf(
                            {

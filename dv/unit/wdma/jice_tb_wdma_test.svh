@@ -313,8 +313,8 @@ class jice_tb_wdma_test;
   endfunction
 
   // A job; placement arguments are jice_tb_addr_alloc::place_e values or -1 for random
-  function jice_tb_wjob make_job(int unsigned text_len, int unsigned nsegs, jice_status_e st,
-                                 jice_mal_e det, bit tag_wr, int seg_place = -1, int tag_place = -1,
+  function jice_tb_wjob make_job(int unsigned text_len, int unsigned nsegs, status_e st,
+                                 detail_e det, bit tag_wr, int seg_place = -1, int tag_place = -1,
                                  int cpl_place = -1, int seg_off = -1, int tag_len = -1);
     jice_tb_wjob     j;
     int unsigned     lens[$];
@@ -367,7 +367,7 @@ class jice_tb_wdma_test;
     return j;
   endfunction
 
-  function void rand_status(output jice_status_e st, output jice_mal_e det, output bit no_data);
+  function void rand_status(output status_e st, output detail_e det, output bit no_data);
     int unsigned r;
     r = $urandom_range(99, 0);
     det = MAL_NONE;
@@ -378,7 +378,7 @@ class jice_tb_wdma_test;
     else if (r < 92) st = ST_NO_KEY;
     else if (r < 96) begin
       st = ST_MALFORMED;
-      det = jice_mal_e'($urandom_range(7, 1));
+      det = detail_e'($urandom_range(7, 1));
       no_data = 1'b1;
     end else begin
       st = ST_DESC_RD_ERR;
@@ -396,8 +396,8 @@ class jice_tb_wdma_test;
   endfunction
 
   function jice_tb_wjob rand_job();
-    jice_status_e st;
-    jice_mal_e    det;
+    status_e st;
+    detail_e    det;
     bit           no_data;
     rand_status(st, det, no_data);
     return make_job(no_data ? 0 : rand_len(), $urandom_range(8, 1), st, det, jice_tb_chance(70));
@@ -426,7 +426,7 @@ class jice_tb_wdma_test;
   task automatic phase_directed();
     jice_tb_wjob j;
     int unsigned tag_lens[7];
-    jice_status_e sts[6];
+    status_e sts[6];
     jice_tb_report::info("phase directed");
     knobs_random();
     shuffle = 1'b1;
@@ -488,7 +488,7 @@ class jice_tb_wdma_test;
                 0,
                 0,
                 sts[s],
-                (sts[s] == ST_MALFORMED) ? jice_mal_e'($urandom_range(
+                (sts[s] == ST_MALFORMED) ? detail_e'($urandom_range(
                   7, 1
                 )) : MAL_NONE,
                 1'($urandom())

@@ -58,32 +58,33 @@ class jice_tb_wjob;
     end
   endfunction
 
-  function void make_result(jice_status_e st, jice_mal_e det);
+  function void make_result(status_e st, detail_e det);
     jr.job = JobTagWidth'(seq);
-    jr.status = st;
-    jr.detail = det;
+    // the specification's codes on the design's result port
+    jr.status = jice_status_e'(st);
+    jr.detail = jice_mal_e'(det);
     jr.tag_len = wj.tag_len;
     jr.tag = '0;
     for (int unsigned j = 0; j < 32'(wj.tag_len); j++) jr.tag[8*j+:8] = 8'($urandom());
     tag_exp = wj.tag_wr && st == ST_OK && wj.tag_len != 0;
   endfunction
 
-  function void exp_status(bit wr_err, output jice_status_e st, output jice_mal_e det);
-    if ((jr.status != ST_OK) && (jr.status != ST_AUTH_FAIL)) begin
-      st = jr.status;
-      det = jr.detail;
+  function void exp_status(bit wr_err, output status_e st, output detail_e det);
+    if ((status_e'(jr.status) != ST_OK) && (status_e'(jr.status) != ST_AUTH_FAIL)) begin
+      st = status_e'(jr.status);
+      det = detail_e'(jr.detail);
     end else if (wr_err) begin
       st = ST_WR_ERR;
       det = MAL_NONE;
     end else begin
-      st = jr.status;
+      st = status_e'(jr.status);
       det = MAL_NONE;
     end
   endfunction
 
   function bit [127:0] record(bit wr_err);
-    jice_status_e st;
-    jice_mal_e    det;
+    status_e st;
+    detail_e    det;
     bit [63:0]    w0;
     bit [63:0]    w1;
     exp_status(wr_err, st, det);
