@@ -126,14 +126,16 @@ Weaknesses found by review and by the unit checks
   (``make perf``, ``top_perf_bc``, INFO; no target at that configuration).
 * Read DMA at body-controller: 0.915 words per cycle for a long stream at a 50-cycle latency,
   limited by its four outstanding bursts (unit benchmark of ``dv/unit/rdma_bc``).
-* Testbench constants: the write DMA unit testbench takes status and malformed-reason codes
-  (ST_WR_ERR among them) from the RTL enums; the reference model, the environment and the
-  context store unit testbench take the key-size encoding, the key-load operations and the KLR
-  response codes from the RTL package, so an error in those encodings would hit design and
-  checks alike; the inline unit testbench builds the expected egress status and the sideband in
-  the RTL's structure types (the top-level tests check them against the model's own field
-  positions); the usage-policy width of the RTL is not compared with the specification's 13 bits,
-  and a sideband-width mismatch is reported per frame at run time, not at elaboration.
+* Testbench constants: the crypto-core unit testbench (``dv/unit/core``) takes the status and
+  detail codes it drives and expects (ST_AUTH_FAIL among them) and the key sizes it draws from
+  the RTL package, and the AES unit testbench the key sizes it drives (both hand the port's
+  key-size code to the model with the specification's encoding); the reference model, the
+  environment and the other unit testbenches take every encoding from the specification, and
+  the build compares the RTL's with it (``jice_ref_spec_check``, ``jice_tb_dma_spec_check``).
+  The programming model names the KLR response codes without their values and lists the
+  sideband fields without widths or bit positions: the testbench assumes KLR_OK 0 to
+  KLR_BAD_OP 3 in the listed order and the sideband fields in the listed order from the top bit
+  (70 bits, 12 reserved), and the build check holds the RTL to that reading.
 * For jobs that end with ST_NO_KEY, ST_POLICY, ST_CTX_ERR or ST_MALFORMED the scoreboard checks
   only the guard bytes around the output and tag buffers, not what the engine wrote inside them
   (the programming model does not define those bytes).

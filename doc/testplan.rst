@@ -19,16 +19,34 @@ configuration that is not shipped) with a 500 MHz core clock (2 ns) and a 100 MH
 ``Spec*`` values, typed in from the specification's configuration table, never from the RTL
 packages; the build fails when ``TbCfg`` differs from them. The reference model and the AXI4
 checker take the descriptor, list-entry and completion layouts, the status and detail codes, the
-tag-length rule, the reserved masks, the IV limits and the AXI4 limits and attributes from
-``jice_ref_spec`` (``dv/model``), typed in from the programming model and the architecture
-specification; of ``jice_pkg`` they use only port widths and the key-size and key-load
-encodings that the environment drives. The environment and the top-level tests (job builder,
-software driver, scoreboard, vector test) take the same constants under the names
-``jice_env_spec_pkg`` gives them (``ST_*``, ``MAL_*``, ``DescBytes``, ``IvMaxBytes`` and so on,
-each set from ``jice_ref_spec``, and the usage-policy layout of the key-load request); they
-import from ``jice_pkg`` by name only port widths and the key-size and key-load encodings, and
-the inline sideband word is built from the model's field layout. The environment ``dv/env`` (package ``jice_env_pkg``,
-plain classes, one per file, no UVM) holds:
+tag-length rule, the reserved masks, the IV limits, the key-load port's field widths, operations,
+key sizes and response codes, the usage-policy layout (13 bits), the inline sideband word, modes
+and egress status bits, and the AXI4 limits and attributes from ``jice_ref_spec``
+(``dv/model``), typed in from the programming model, the inline stream port and the
+architecture specification; the AXI4 address and ID widths are ``SpecAddrWidth`` and
+``SpecIdWidth`` of the configuration package. The model imports no RTL package. The
+environment and the top-level tests (job builder, software driver, scoreboard, key-load driver,
+inline agents, vector test) take the same constants under the names ``jice_env_spec_pkg`` gives
+them (``ST_*``, ``MAL_*``, ``KL_*``, ``KEY_*``, ``KLR_*``, ``DescBytes``, ``SidebandWidth`` and
+so on, each set from ``jice_ref_spec``) and import no RTL package either: the key-load interface
+``jice_kl_if`` and the stream interfaces carry plain vectors of the specified widths. The one
+place that reads the RTL packages is ``jice_ref_spec_check`` (``dv/model``, instantiated by
+``tb_jice_top`` and by the context store and inline unit testbenches' interfaces): at
+elaboration it compares every RTL encoding and width that a testbench drives or expects with
+the specification's (key sizes, key-load operations, KLR codes, the key-load field widths,
+status and detail codes, the policy width and the position of each policy field, the sideband
+width and the position of each sideband field, the inline modes, the egress status width and
+each flag's bit, ``AddrWidth`` and ``IdWidth``), and a difference stops the build with an error
+that names the field (the macros of ``dv/cfg/jice_tb_spec_check.svh``). The read and write DMA
+unit testbenches, which do not build the model, type their status and detail codes, field
+widths and AXI4 constants in ``jice_tb_dma_cfg_pkg`` and compare them the same way
+(``jice_tb_dma_spec_check``). Of the RTL packages the testbenches take only port types (the
+structs of the units' ports) and the item kinds of the crypto core's input, an encoding between
+two units that the programming model does not define. Not yet so: the AES and crypto-core unit
+testbenches draw the key sizes they drive from ``jice_pkg`` (the model reads the port's code
+with the specification's encoding), and the crypto-core unit testbench takes the status and
+detail codes it drives and expects from ``jice_pkg`` (listed in "Known issues"). The
+environment ``dv/env`` (package ``jice_env_pkg``, plain classes, one per file, no UVM) holds:
 
 * ``jice_apb_master``: APB4 transfers with PSLVERR expectations; protocol properties in
   ``jice_apb_if``.

@@ -80,13 +80,9 @@ class jice_inl_frame;
   endfunction
 
   // Sideband word as the port takes it: the fields in the order and widths of the
-  // specification (jice_ref_inline::sb_t), so the RTL's sideband struct is never copied
+  // specification (jice_ref_spec::sideband_t, SidebandWidth bits); the RTL's sideband struct is
+  // never copied, and jice_ref_spec_check fails the build when its width or a field differs
   function bit [SidebandWidth-1:0] sideband();
-    if ($bits(sb_t) != SidebandWidth) begin
-      jice_env_report::error(
-        $sformatf(
-        "sideband port of %0d bits, the specification's word has %0d", SidebandWidth, $bits(sb_t)));
-    end
     return SidebandWidth'(sb);
   endfunction
 
