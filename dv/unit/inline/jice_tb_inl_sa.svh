@@ -19,7 +19,7 @@ class jice_tb_inl_sa;
     jice_tb_inl_sa c;
     c           = new();
     c.installed = installed;
-    c.key_size  = jice_key_size_e'(key_size);  // the specification's code
+    c.key_size  = key_size;
     c.key       = key;
     c.sci       = sci;
     c.policy    = policy;
