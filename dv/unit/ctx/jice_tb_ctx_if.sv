@@ -12,8 +12,16 @@ interface jice_tb_ctx_if (
   input logic clk_i
 );
 
-  import jice_pkg::*;
-  import jice_inl_pkg::*;
+  // port types of the design
+  import jice_pkg::jice_kl_req_t;
+  import jice_pkg::jice_kl_rsp_t;
+  import jice_pkg::jice_policy_t;
+  import jice_pkg::jice_aeslend_t;
+  import jice_pkg::jice_ghlend_t;
+  import jice_inl_pkg::jice_inl_start_req_t;
+  import jice_inl_pkg::jice_inl_start_rsp_t;
+  import jice_inl_pkg::jice_inl_end_req_t;
+  import jice_inl_pkg::jice_inl_end_rsp_t;
   import jice_tb_ctx_cfg_pkg::*;
 
   jice_ref_spec_check u_spec_check ();
