@@ -2,16 +2,29 @@
 // zeroize must clear (connected by the testbench top from the design hierarchy). The test
 // classes drive the inputs on the falling clock edge and sample on the rising edge.
 // The classes drive and read the signals through a virtual interface, which lint does not
-// follow; the design ports are checked where they are declared.
+// follow; the design ports are checked where they are declared. The signals have the design's
+// port types; jice_ref_spec_check fails the build when an RTL encoding that the test drives or
+// expects (key sizes, key-load operations and responses, the usage policy) differs from the
+// specification's.
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
 interface jice_tb_ctx_if (
   input logic clk_i
 );
 
-  import jice_pkg::*;
-  import jice_inl_pkg::*;
+  // port types of the design
+  import jice_pkg::jice_kl_req_t;
+  import jice_pkg::jice_kl_rsp_t;
+  import jice_pkg::jice_policy_t;
+  import jice_pkg::jice_aeslend_t;
+  import jice_pkg::jice_ghlend_t;
+  import jice_inl_pkg::jice_inl_start_req_t;
+  import jice_inl_pkg::jice_inl_start_rsp_t;
+  import jice_inl_pkg::jice_inl_end_req_t;
+  import jice_inl_pkg::jice_inl_end_rsp_t;
   import jice_tb_ctx_cfg_pkg::*;
+
+  jice_ref_spec_check u_spec_check ();
 
   logic                   rst_ni;
   // key-load port
