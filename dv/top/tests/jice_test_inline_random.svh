@@ -81,7 +81,10 @@ class jice_test_inline_random extends jice_test_inline_base;
                           inl_rotations
                           ));
     jice_env_report::info($sformatf(
-                          "%s: %0d installs on frames in flight (%0d frames, %0d validated), %0d %s",
+                          {
+                            "%s: %0d installs on frames in flight (%0d frames, %0d validated),",
+                            " %0d %s"
+                          },
                           name,
                           in_flight_ops,
                           in_flight_frames,
