@@ -27,7 +27,19 @@ SecTAG (TCI/AN with the E and C bits of the mode, SL, the SCI when the SC bit is
 engine reads only the fields named below and writes only the PN field (protect).
 
 Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; ignored on the
-other beats): CTX, DIR (0 protect, 1 validate), MODE, CONF_OFFSET, AAD_LEN, PN, reserved (zero).
+other beats), 70 bits, fields from the top bit down:
+
+===========  =======  ==========================================================================
+Field        Bits     Meaning
+===========  =======  ==========================================================================
+CTX          69:62    context number
+DIR          61       0 protect, 1 validate
+MODE         60:59    0 INL_INTEGRITY, 1 INL_CONF, 2 INL_CONF_OFS (3 is MALFORMED)
+CONF_OFFSET  58:52    bytes of user data in clear (INL_CONF_OFS only)
+AAD_LEN      51:44    header bytes (DA, SA, SecTAG)
+PN           43:12    validate: the frame's PN; protect: ignored
+reserved     11:0     zero
+===========  =======  ==========================================================================
 
 GCM mapping
 ===========

@@ -169,8 +169,8 @@ job with ST_CTX_ERR, a frame with CTX_ERR (or, on its frame end, REPLAY_FAIL), s
 ``IRQ_STATUS.CTX_ECC``, and is never used; the next install or zeroize of the context rewrites
 the word. Software that sees CTX_ECC should zeroize and reinstall the contexts it uses.
 
-Responses: KLR_OK, KLR_BAD_CTX (context number not below NumContexts), KLR_BAD_SIZE (key size not
-built), KLR_BAD_OP. A refused request answers in the next cycle and changes nothing. Cycles from
+Responses (2-bit STATUS): KLR_OK 0, KLR_BAD_CTX 1 (context number not below NumContexts),
+KLR_BAD_SIZE 2 (key size not built), KLR_BAD_OP 3. A refused request answers in the next cycle and changes nothing. Cycles from
 request to response: "Context store", section "Cycles from request to response" (zonal-gateway,
 idle: install about 79 with the crypto core's lent-slot latencies, zeroize one 7, zeroize all
 262).

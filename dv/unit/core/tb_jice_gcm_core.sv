@@ -39,6 +39,8 @@ module tb_jice_gcm_core;
 
   `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
                       "jice_tb_cfg_pkg: TbCfg differs from the specification's Spec* values")
+  // RTL encodings against the specification's (fails the build naming the field)
+  jice_ref_spec_check u_spec_check ();
 
   logic          clk_i;
   logic          rst_ni;
