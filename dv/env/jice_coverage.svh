@@ -33,10 +33,9 @@ class jice_coverage;
   int unsigned err_phase;
   int unsigned queue;
   // key-load port
-  int unsigned key_op;  // install: index of the key size among the built ones; or below
+  int unsigned key_op;  // install: the key size (0 AES-128, 1 AES-192, 2 AES-256); or below
   int unsigned hpow_event;  // 0 jobs of the context, 1 jobs of others, 2 a request queued
 
-  localparam int unsigned NumKeySizes = $countones(SpecAesKeySizes);
   localparam int unsigned OpZeroOne = 8;
   localparam int unsigned OpZeroAll = 9;
 
@@ -62,7 +61,7 @@ class jice_coverage;
     cp_iv_class: coverpoint iv_class {
       bins iv96 = {0}; bins short_iv = {1}; bins inline_long = {2}; bins pointer = {3};
     }
-    cp_key_size_iv: coverpoint key_size {bins k[] = {[0 : 2]};}
+    cp_key_size_iv: coverpoint key_size {bins k128 = {0}; bins k192 = {1}; bins k256 = {2};}
     x_iv_key: cross cp_iv_class, cp_key_size_iv;
   endgroup
 
@@ -83,15 +82,26 @@ class jice_coverage;
       bins no_key = {5};
       bins desc_rd_err = {6};
     }
-    cp_detail: coverpoint detail iff (status == 4) {bins d[] = {[1 : 7]};}
+    cp_detail: coverpoint detail iff (status == 4) {
+      bins d1 = {1};
+      bins d2 = {2};
+      bins d3 = {3};
+      bins d4 = {4};
+      bins d5 = {5};
+      bins d6 = {6};
+      bins d7 = {7};
+    }
     cp_err_phase: coverpoint err_phase {bins p[] = {[1 : 9]};}
     cp_queue: coverpoint queue {bins q[] = {[0 : SpecNumQueues - 1]};}
   endgroup
 
-  // Key-load operations under traffic; the key sizes this configuration builds
+  // Key-load operations under traffic: an install of each key size (make coverage excludes the
+  // sizes a configuration does not build), zeroize one, zeroize all
   covergroup cg_keyload;
     cp_key_op: coverpoint key_op {
-      bins install[] = {[0 : NumKeySizes - 1]};
+      bins install_k128 = {0};
+      bins install_k192 = {1};
+      bins install_k256 = {2};
       bins zero_one = {OpZeroOne};
       bins zero_all = {OpZeroAll};
     }
@@ -159,10 +169,7 @@ class jice_coverage;
   // A key-load operation answered that began while jobs were outstanding
   function void sample_key_op(jice_kl_op_e op, jice_key_size_e size);
     case (op)
-      KL_INSTALL: begin
-        key_op = 0;
-        for (int unsigned k = 0; k < int'(size); k++) key_op += int'(SpecAesKeySizes[k]);
-      end
+      KL_INSTALL:  key_op = int'(size);
       KL_ZERO_ONE: key_op = OpZeroOne;
       default:     key_op = OpZeroAll;
     endcase

@@ -6,14 +6,12 @@
 class jice_inl_coverage;
 
   localparam int unsigned Q = SpecGhashLanes;
-  localparam int unsigned NumKeySizes = int'(SpecAesKeySizes[0]) + int'(SpecAesKeySizes[1]) +
-                                        int'(SpecAesKeySizes[2]);
 
   // Sampled values
   int unsigned mode_ofs;  // 0 integrity, 1 conf, 2..5 conf offset 0, 30, 50, other
   int unsigned dir;
   int unsigned len_res;  // ceil(frame bytes / 16) mod q
-  int unsigned key_idx;  // index among the built key sizes, smallest first
+  int unsigned key_sz;  // key size: 0 AES-128, 1 AES-192, 2 AES-256
   int unsigned flag_bit;  // 0..6 a flag of jice_es_t, 7 none
   int unsigned b2b;
   int unsigned mid_job;
@@ -32,7 +30,7 @@ class jice_inl_coverage;
     }
     cp_dir: coverpoint dir {bins protect = {0}; bins validate = {1};}
     cp_len_res: coverpoint len_res {bins r[] = {[0 : Q - 1]};}
-    cp_key: coverpoint key_idx {bins k[] = {[0 : NumKeySizes - 1]};}
+    cp_key: coverpoint key_sz {bins k128 = {0}; bins k192 = {1}; bins k256 = {2};}
     x_mode_dir_res_key: cross cp_mode_ofs, cp_dir, cp_len_res, cp_key;
   endgroup
 
@@ -62,13 +60,6 @@ class jice_inl_coverage;
     n_mid_job     = 0;
   endfunction
 
-  static function int unsigned key_index(jice_key_size_e ks);
-    int unsigned k;
-    k = 0;
-    for (int unsigned i = 0; i < 3 && i < int'(ks); i++) if (SpecAesKeySizes[i]) k++;
-    return k;
-  endfunction
-
   function void sample_frame(jice_inl_frame f);
     jice_ref_inline::flags_t fl;
     fl = f.exp_flags;
@@ -88,7 +79,7 @@ class jice_inl_coverage;
       endcase
       dir     = f.sb.dir;
       len_res = ((f.ingress.size() + 15) / 16) % Q;
-      key_idx = key_index(f.key_size);
+      key_sz  = int'(f.key_size);
       cg_inl_frame.sample();
     end
     for (int unsigned i = 0; i < 7; i++) begin

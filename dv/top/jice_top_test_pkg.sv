@@ -38,6 +38,7 @@ package jice_top_test_pkg;
   `include "jice_test_inline_replay.svh"
   `include "jice_test_inline_errors.svh"
   `include "jice_test_inline_random.svh"
+  `include "jice_test_inline_cross.svh"
   `include "jice_test_regs.svh"
   `include "jice_test_wrr.svh"
   `include "jice_test_lists.svh"
@@ -68,6 +69,7 @@ package jice_top_test_pkg;
     jice_test_inline_replay t_inl_replay;
     jice_test_inline_errors t_inl_errors;
     jice_test_inline_random t_inl_random;
+    jice_test_inline_cross t_inl_cross;
     jice_test_regs t_regs;
     jice_test_wrr t_wrr;
     jice_test_lists t_lists;
@@ -131,6 +133,10 @@ package jice_top_test_pkg;
       "top_inline_random": begin
         t_inl_random = new(env);
         return t_inl_random;
+      end
+      "top_inline_cross": begin
+        t_inl_cross = new(env);
+        return t_inl_cross;
       end
       "top_regs": begin
         t_regs = new(env);
