@@ -148,15 +148,21 @@ The crypto, length and IV groups are sampled only for jobs that ran the cipher (
 ST_AUTH_FAIL). ``get_inst_coverage()`` of each group is printed at the end of every test; with
 ``--coverage-user`` the bins and crosses go to ``coverage.dat``.
 
-``make coverage`` (``dv/bin/run_coverage``) builds one coverage model per shipped configuration
-from the union of the tests' file lists, runs the look-aside, error, flush, reset, list, vector,
-inline and key-rotation top-level tests on it, merges both configurations and fails (exit code 1,
-a ``GOAL MISSED`` line each) when line or branch coverage of ``rtl/`` is below 90 % or a bin of
-the cover points above is not hit, and (a ``SECTION MISSING`` line each) when a covergroup of the
-table above has no bins in the data or a unit folder of ``rtl/`` has no line figure; the missed
-bins are listed (all of them in ``build/cov/missed_bins.txt``).
-Excluded, with the reason printed: the inline CTX_ERR flag (the run has no context-word error
-injection; ``top_keys_ecc`` produces it but is not in the run's test list).
+``make coverage`` (``dv/bin/run_coverage``, described in "Coverage") builds one coverage model
+per shipped configuration and one per configuration with the ASAP7 mappings, runs the whole
+top-level suite of both shipped configurations on them, and fails (exit code 1, a ``GOAL
+MISSED`` line each) when line or branch coverage of ``rtl/`` is below 90 % or a bin of the
+cover points above is not hit, and (a ``SECTION MISSING`` line each) when a covergroup of the
+table above has no bins in the data of a configuration or a unit folder of ``rtl/`` has no line
+figure; the missed bins are listed (all of them in ``build/cov/missed_bins.txt``). The cover
+points are judged per configuration: a bin must be hit by a test of the configuration whose
+bins it is (the residues modulo q and the built key sizes differ between them). Excluded, with
+the reason printed by the script:
+
+* body-controller, every bin of AES-192 (``cg_crypto``, ``cg_iv``, ``cg_inl_frame``): the
+  configuration builds AES-128 and AES-256 only;
+* zonal-gateway, malformed detail 4 (``cg_status.cp_detail.d4``, context number): with 256
+  contexts the 8-bit context field cannot name a context that does not exist.
 
 Features and tests
 ==================
@@ -221,7 +227,7 @@ under traffic                      installs changing the size), two installs
                                    ST_NO_KEY), or when
                                    an operation of cg_keyload was never
                                    answered with jobs outstanding
-Install during the H-power         idle latencies (install LA + ceil(log2 q)    top_keys_hpow
+Install during the H-power         idle latencies (install LA + ceil(log2 q)    top_keys_hpow,
 computation                        LM + q + 7, zeroize one 7, zeroize all
                                    N + 6 cycles, each checked); an
                                    install with a backlog of jobs of its own
@@ -230,7 +236,10 @@ computation                        LM + q + 7, zeroize one 7, zeroize all
                                    offered during another's H powers (other
                                    and same context): taken only after the
                                    first response, responses in order, later
-                                   jobs on the second key; cg_hpow
+                                   jobs on the second key; cg_hpow (at          top_keys_hpow_bc
+                                   body-controller the idle install latency
+                                   has no specified figure: the test fails
+                                   on it, a known failure)
 Zeroize leaves no copy             scan of the holding registers (list below)   top_keys_zeroize(_bc)
                                    for the erased keys, their schedules and H
                                    powers (whole or 64-bit halves) after
@@ -299,6 +308,11 @@ Inline modes, offsets, lengths     cg_inl_frame; lengths 1..1,600 and 9,216     
                                    bytes, AAD_LEN 20, 28 and 20..64, offsets
                                    0, 30, 50 and random; every egress byte,
                                    tkeep, tlast and tuser
+Inline frame cover point, every    one good frame per cell of cg_inl_frame      top_inline_cross(_bc)
+cell                               (mode and offset class x direction x block
+                                   count mod q x built key size), the length
+                                   chosen for the cell; no flag, every egress
+                                   byte against the model
 Inline transmit PN                 PN insertion (PN field zeroed or random at   top_inline_vectors(_bc),
                                    the ingress), initial PN of the install,     top_inline_errors(_bc)
                                    PN_EXHAUST after 0xFFFF_FFFF, threshold
@@ -346,10 +360,13 @@ dv/top/top_perf_bc                 the information figures and the inline first-
                                    figures at body-controller as INFO lines (section
                                    "Performance measurement")
 dv/top/top_keys_rotate (_bc),      the key lifecycle tests (see the rows above); they list the
-top_keys_hpow, top_keys_policy     probes ``jice_ctx_bind.sv`` (the store's H-power state,
-(_bc), top_keys_ecc (_bc,          read-only) and ``jice_ecc_bind.sv`` (the RAM backdoor of the
-_macro, _macro_bc),                context store's specification, section "ECC");
-top_keys_zeroize (_bc)             both list ``jice_key_scan_bind.sv`` (below)
+top_keys_hpow (_bc),               probes ``jice_ctx_bind.sv`` (the store's H-power state,
+top_keys_policy (_bc),             read-only) and ``jice_ecc_bind.sv`` (the RAM backdoor of the
+top_keys_ecc (_bc, _macro,         context store's specification, section "ECC");
+_macro_bc), top_keys_zeroize       top_keys_zeroize (_bc) lists ``jice_key_scan_bind.sv``
+(_bc)                              (below)
+dv/top/top_inline_cross (_bc)      one good frame of every cell of the inline frame cover point
+                                   (see the inline rows above)
 dv/top/top_smoke_macro (_bc),      top_smoke and top_random with the ASAP7 mappings: RAM
 top_random_macro (_bc)             wrappers over 4,096 bits on the macro models, clock gates on
                                    the ICG cell model (``dv/tech/asap7``)
@@ -543,9 +560,10 @@ Not covered yet
   completion record write (observable events), not by its context read: a job posted before a
   request but read after the write may use the new key, which the programming model allows, so
   it is admitted with both versions.
-* Of the key tests, ``make coverage`` runs ``top_keys_rotate`` (both configurations) and
-  ``top_keys_hpow`` (zonal-gateway), which sample ``cg_keyload`` and ``cg_hpow``; the policy,
-  ECC and zeroize tests are not in its lists (``dv/bin/run_coverage``).
+* ``make coverage`` runs the top-level tests of both shipped configurations, the mid-range
+  tests (``top_smoke_mid``, ``top_directed_mid``: not a shipped configuration) and
+  ``top_smoke_seeded_init`` (the smoke test again, from another initial state) excepted; the
+  unit testbenches (``dv/unit``) are not part of it.
 * Reset of one clock domain alone is not tested (both resets are asserted together, as the
   integration guide requires at power-up).
 * The 10,000-job acceptance run is not part of CI: ``top_random`` runs a few hundred jobs on a

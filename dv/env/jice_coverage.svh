@@ -33,9 +33,10 @@ class jice_coverage;
   int unsigned err_phase;
   int unsigned queue;
   // key-load port
-  int unsigned key_op;  // install: the key size (0 AES-128, 1 AES-192, 2 AES-256); or below
+  int unsigned key_op;  // install: index of the key size among the built ones; or below
   int unsigned hpow_event;  // 0 jobs of the context, 1 jobs of others, 2 a request queued
 
+  localparam int unsigned NumKeySizes = $countones(SpecAesKeySizes);
   localparam int unsigned OpZeroOne = 8;
   localparam int unsigned OpZeroAll = 9;
 
@@ -95,13 +96,11 @@ class jice_coverage;
     cp_queue: coverpoint queue {bins q[] = {[0 : SpecNumQueues - 1]};}
   endgroup
 
-  // Key-load operations under traffic: an install of each key size (make coverage excludes the
-  // sizes a configuration does not build), zeroize one, zeroize all
+  // Key-load operations under traffic; the key sizes this configuration builds (bins named by
+  // their index among them: make coverage judges the bins of each configuration apart)
   covergroup cg_keyload;
     cp_key_op: coverpoint key_op {
-      bins install_k128 = {0};
-      bins install_k192 = {1};
-      bins install_k256 = {2};
+      bins install[] = {[0 : NumKeySizes - 1]};
       bins zero_one = {OpZeroOne};
       bins zero_all = {OpZeroAll};
     }
@@ -169,7 +168,10 @@ class jice_coverage;
   // A key-load operation answered that began while jobs were outstanding
   function void sample_key_op(jice_kl_op_e op, jice_key_size_e size);
     case (op)
-      KL_INSTALL:  key_op = int'(size);
+      KL_INSTALL: begin
+        key_op = 0;
+        for (int unsigned k = 0; k < int'(size); k++) key_op += int'(SpecAesKeySizes[k]);
+      end
       KL_ZERO_ONE: key_op = OpZeroOne;
       default:     key_op = OpZeroAll;
     endcase

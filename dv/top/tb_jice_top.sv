@@ -10,6 +10,8 @@
 // failure, a watchdog expiry or a missing test ends with "TEST FAILED" and a nonzero exit code.
 // The design under test is jice_top with TbCfg of jice_tb_cfg_pkg (the test's CONFIG); the
 // build fails when TbCfg differs from the specification's values that the environment uses.
+// With JICE_TB_COVERAGE (the builds of make coverage) the coverage data of a failed test is
+// written before its $fatal (dv/top/jice_cov_dpi.cpp).
 `include "jice_assert.svh"
 module tb_jice_top;
 
@@ -17,6 +19,14 @@ module tb_jice_top;
   import jice_pkg::*;
   import jice_env_pkg::*;
   import jice_top_test_pkg::*;
+
+`ifdef JICE_TB_COVERAGE
+  // Coverage builds: the data of a failed test is written before its $fatal (jice_cov_dpi.cpp)
+  import "DPI-C" function void jice_cov_write();
+  `define JICE_TB_COV_WRITE jice_cov_write();
+`else
+  `define JICE_TB_COV_WRITE
+`endif
 
   `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
                       "TbCfg differs from the Spec* values of jice_tb_cfg_pkg")
@@ -269,6 +279,7 @@ module tb_jice_top;
     env.report();
     if (jice_env_report::errors != 0) begin
       $display("TEST FAILED: %s with %0d errors", test_name, jice_env_report::errors);
+      `JICE_TB_COV_WRITE
       $fatal(1, "test failed");
     end
     $display("[%0t] %s done after %0d core cycles", $time, test_name, axi_if.cycle);
@@ -279,6 +290,7 @@ module tb_jice_top;
   always @(posedge clk) begin
     if (max_cycles != 0 && axi_if.cycle > max_cycles) begin
       $display("TEST FAILED: watchdog, %0d core cycles", max_cycles);
+      `JICE_TB_COV_WRITE
       $fatal(1, "watchdog");
     end
   end
