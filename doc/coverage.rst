@@ -20,13 +20,13 @@ Build          Configuration     Tests
 =============  ================  ===============================================================
 ``zgw``        zonal-gateway     top_smoke, top_directed, top_random, top_errors, top_flush,
                                  top_reset, top_lists, top_vectors, top_regs, top_wrr,
-                                 top_driver, top_perf, top_inline_vectors, top_inline_random,
+                                 top_driver, top_inline_vectors, top_inline_random,
                                  top_inline_errors, top_inline_replay, top_inline_cross,
                                  top_keys_rotate, top_keys_hpow, top_keys_policy,
                                  top_keys_ecc, top_keys_zeroize
-``bc``         body-controller   the same tests (``_bc`` directories) but top_vectors (its
-                                 vector file has AES-192 cases, which body-controller does not
-                                 build)
+``bc``         body-controller   the same tests (``_bc`` directories, ``top_keys_hpow_bc``
+                                 among them) but top_vectors (its vector file has AES-192
+                                 cases, which body-controller does not build)
 ``zgw_macro``  zonal-gateway     top_smoke_macro, top_random_macro, top_keys_ecc_macro
 ``bc_macro``   body-controller   top_smoke_macro_bc, top_random_macro_bc, top_keys_ecc_macro_bc
 =============  ================  ===============================================================
@@ -38,8 +38,11 @@ with the ASAP7 mappings cannot: ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS`` s
 bodies of the RAM wrappers and of the clock gate at compile time (the macro grids of
 ``jice_ram_1p_asap7`` and ``jice_ram_2p_asap7``, which the plain builds do not compile, and
 the ICG cell in place of the latch gate), so they get a model of their own per configuration.
-Not run: the mid-range tests (``top_smoke_mid``, ``top_directed_mid``; not a shipped
-configuration) and ``top_smoke_seeded_init`` (the smoke test again from another initial state).
+The builds add ``dv/top/jice_cov_dpi.cpp`` and ``+define+JICE_TB_COVERAGE`` (see below). Not
+run: the mid-range tests (``top_smoke_mid``, ``top_directed_mid``; not a shipped
+configuration), ``top_smoke_seeded_init`` (the smoke test again from another initial state) and
+``top_perf(_bc)``: a run with them showed no line, branch or bin that only they hit, so they
+would add about 45 s of test time for nothing.
 
 The four builds and all tests share a pool of ``COV_JOBS`` slots (4 by default): a model is
 built as soon as a slot is free and its tests are queued behind it, so the tests of one build
@@ -50,13 +53,14 @@ wall-clock limit of each is twice that of its ``test.conf``.
 
 A test passes by the rule of ``dv/bin/run_test`` (exit code 0, a ``TEST PASSED`` line, no
 ``TEST FAILED`` or ``%Error`` line) and must also write its ``coverage.dat``. A test listed as a
-known failure (``KNOWN_FAIL``) is judged by the rule of ``dv/bin/run_test`` too (the failure
-matches ``KNOWN_FAIL_MSG`` and no other error line is in the log). A test that ends in
-``$fatal`` stops before Verilator writes its coverage data, so a known failure runs with
-``+verilator+error+limit+2``: the ``$fatal`` at the end of the failed test is reported and
-ignored, the test runs on to its ``$finish`` and writes its data (its log then shows ``TEST
-PASSED`` after the ``TEST FAILED`` line; the verdict comes from the failure line). Its coverage
-is counted, and it is named in a ``COVERAGE known failures`` line.
+known failure (``KNOWN_FAIL``) is judged by the rule of ``dv/bin/run_test`` too: KNOWN-FAIL when
+the simulation ended by itself with a failure line, the log matches ``KNOWN_FAIL_MSG`` and every
+error line matches it. A failed test ends in ``$fatal``, which stops the simulation before
+Verilator writes its coverage data; in the coverage builds (``JICE_TB_COVERAGE``) the testbench
+first calls ``jice_cov_write()`` (``dv/top/jice_cov_dpi.cpp``), which writes the data so far,
+before the ``$fatal`` of a failed test or of the watchdog (a ``$fatal`` of the environment's
+error limit still loses it). So a known failure keeps its coverage: it is counted, and the test
+is named in a ``COVERAGE known failures`` line; the run cannot end with ``all goals met``.
 
 ``COV_ZGW_TESTS``, ``COV_BC_TESTS``, ``COV_ZGW_MACRO_TESTS`` and ``COV_BC_MACRO_TESTS`` replace
 the lists for a partial run (an empty list leaves its build out), ``COV_OUT`` the output folder.
@@ -137,7 +141,65 @@ No other line, branch, file, unit or bin is excluded.
 Results
 =======
 
-RESULTS_PLACEHOLDER
+One full run of ``make coverage`` with ``COV_JOBS=4`` (``VERILATOR_JOBS`` 2 by default), on
+the eight-core machine while other builds kept it at a load of about 19: the four coverage
+builds ran side by side and took 597 s (body-controller), 605 s (body-controller, ASAP7), 643 s
+(zonal-gateway, ASAP7) and 643 s (zonal-gateway); the 47 tests took 0 to 76 s each
+(``top_inline_random_bc`` the longest); the whole run took 788 s, about
+13 minutes. An earlier run with ``COV_JOBS=2`` (the same
+lists and ``top_perf(_bc)``) took 1,294 s. Every test passed but the two known failures
+(``top_keys_hpow`` and ``top_keys_hpow_bc``, KNOWN-FAIL by the rule above, their coverage
+counted), so the run ended with ``COVERAGE goals met, but not all tests passed`` and exit code
+2 (``make coverage`` fails): no figure below depends on the known failures but the
+``cg_hpow`` bins, which only those two tests sample.
+
+=========  ======================  ======================
+Unit       Line                    Branch
+=========  ======================  ======================
+aes        100.0 % (345/345)       99.6 % (244/245)
+common     96.8 % (269/278)        95.8 % (295/308)
+core       100.0 % (201/201)       100.0 % (197/197)
+ctx        99.8 % (462/463)        98.9 % (172/174)
+dma        99.7 % (667/669)        100.0 % (218/218)
+fmt        99.8 % (499/500)        100.0 % (157/157)
+ghash      100.0 % (274/274)       100.0 % (177/177)
+inline     100.0 % (568/568)       100.0 % (514/514)
+regs       100.0 % (482/482)       98.0 % (96/98)
+sched      99.8 % (651/652)        99.6 % (270/271)
+tag        100.0 % (62/62)         100.0 % (82/82)
+top        100.0 % (10/10)         100.0 % (6/6)
+**Total**  **99.7 % (4490/4504)**  **99.2 % (2428/2447)**
+=========  ======================  ======================
+
+Both totals meet the 90 % target (``COVERAGE line 99.7 target 90 MET``, ``COVERAGE branch 99.2
+target 90 MET``); the excluded functions hold 170 line and 90 branch records, none of them hit.
+Cover points: 616 of 669 bins hit, 53 excluded (52 AES-192 bins at body-controller, detail 4 at
+zonal-gateway), none missed: at zonal-gateway cg_crypto 76/76, cg_hpow 3/3, cg_inl_events 2/2,
+cg_inl_flags 8/8, cg_inl_frame 159/159, cg_iv 19/19, cg_keyload 5/5, cg_layout 16/16,
+cg_lengths 64/64, cg_status 30/31; at body-controller cg_crypto 54/76, cg_hpow 3/3,
+cg_inl_events 2/2, cg_inl_flags 8/8, cg_inl_frame 60/85, cg_iv 14/19, cg_keyload 4/4,
+cg_layout 16/16, cg_lengths 48/48, cg_status 25/25 (the rest excluded). Of them,
+``top_inline_cross`` alone hit two zonal-gateway cells of cg_inl_frame that the random frames
+of the other inline tests missed (protect, offset 0, one block over a multiple of q, AES-128;
+validate, offset 0, the same residue, AES-256).
+
+The 14 lines and 19 branches not hit, none excluded (the code is simulated; these arms are
+counted as misses): the ``flush_i`` arms of ``jice_fifo`` and ``jice_gated_fifo`` (every
+instance ties ``flush_i`` low; 7 lines, 9 branches); the ``default`` arms of state-machine cases
+(the state registers are reset and only take named states: ``jice_hs_cdc`` source and
+destination, ``jice_ctx_hpow``, ``jice_fmt_iv_hash``, ``jice_sched_list_emit``; 5 lines, 2
+branches); the
+first part of a completion record that crosses a 4 KiB boundary (``jice_wdma_job``, 2 lines:
+the completion ring base is 16-byte aligned, so no 16-byte record crosses one); constant arms of
+the shipped configurations (the one-lane arm of ``jice_ctx_hpow``, q = 1; the one-descriptor
+arm of the prefetch slot in ``jice_sched_fetch``); the scan bypass of ``jice_rst_sync``
+(``test_en_i`` stays low in every test); the saturation of ``CTX_ECC_CORR`` (2^32
+corrections); and four arms that the tests did not reach (not analysed further): the
+round-past arm of the iterative AES loop's round counter, the CDC destination's valid state
+held without ``dst_ready_i``, a frame-end response of ``jice_ctx_pn`` held without its ready,
+and a PN threshold event of ``jice_regs_core`` while one is pending (``top_inline_errors``
+raises a second threshold event and checks that INL_PN_CTX keeps the first; the arm was still
+not hit). ``build/cov/merged.info`` lists every record.
 
 What is not measured
 ====================
