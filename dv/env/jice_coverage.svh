@@ -62,7 +62,7 @@ class jice_coverage;
     cp_iv_class: coverpoint iv_class {
       bins iv96 = {0}; bins short_iv = {1}; bins inline_long = {2}; bins pointer = {3};
     }
-    cp_key_size_iv: coverpoint key_size {bins k[] = {[0 : 2]};}
+    cp_key_size_iv: coverpoint key_size {bins k128 = {0}; bins k192 = {1}; bins k256 = {2};}
     x_iv_key: cross cp_iv_class, cp_key_size_iv;
   endgroup
 
@@ -83,12 +83,21 @@ class jice_coverage;
       bins no_key = {5};
       bins desc_rd_err = {6};
     }
-    cp_detail: coverpoint detail iff (status == 4) {bins d[] = {[1 : 7]};}
+    cp_detail: coverpoint detail iff (status == 4) {
+      bins d1 = {1};
+      bins d2 = {2};
+      bins d3 = {3};
+      bins d4 = {4};
+      bins d5 = {5};
+      bins d6 = {6};
+      bins d7 = {7};
+    }
     cp_err_phase: coverpoint err_phase {bins p[] = {[1 : 9]};}
     cp_queue: coverpoint queue {bins q[] = {[0 : SpecNumQueues - 1]};}
   endgroup
 
-  // Key-load operations under traffic; the key sizes this configuration builds
+  // Key-load operations under traffic; the key sizes this configuration builds (bins named by
+  // their index among them: make coverage judges the bins of each configuration apart)
   covergroup cg_keyload;
     cp_key_op: coverpoint key_op {
       bins install[] = {[0 : NumKeySizes - 1]};
