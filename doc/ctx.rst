@@ -520,9 +520,11 @@ run checked against max(X + 7, ...) with the X of the run), 103 at body-controll
 all with those frames open: about 1,930 to 1,990 cycles (D + 3). Inside the engine LA and LM are
 those of ``jice_gcm_core`` ("Crypto core": the lent AES result leaves with the AES output,
 LA = 56 at zonal-gateway; a raw product takes the spill register and the multiplier,
-LM = L + 2 = 6): ``top_keys_hpow`` (``dv/top/top_keys_hpow``, part of ``make test``) measures an
-idle install of AES-128, -192 and -256 at 79 cycles each, as the table gives, and checks it
-exactly.
+LM = L + 2 = 6; at body-controller the iterative AES, idle, gives LA = 4 Nr of the installed
+key's size, 40 for AES-128 and 56 for AES-256, and LM = 4): ``top_keys_hpow``
+(``dv/top/top_keys_hpow``, part of ``make test``) measures an idle install of AES-128, -192 and
+-256 at 79 cycles each, as the table gives, and ``top_keys_hpow_bc`` one of AES-128 at
+40 + 4 + 2 + 7 = 53 and of AES-256 at 56 + 4 + 2 + 7 = 69; both check it exactly.
 
 Copies of keys and H
 ====================

@@ -21,16 +21,26 @@ class jice_test_keys_hpow extends jice_test_keys_base;
   localparam int unsigned ZeroOneCycles = 7;
   localparam int unsigned ZeroAllExtraCycles = 6;
   // Install: LA + ceil(log2 q) LM + q + 7. LA, the lent AES slot latency, is the AES latency
-  // 4 * Nr of the largest built key size ("AES pipeline", "Latency and throughput"; the lent
-  // result leaves with the AES output, "Crypto core"); LM, the lent multiply latency, is the
-  // slot register and the multiplier, L + 2 ("Crypto core", IV hash); q is the GHASH lanes.
+  // ("AES pipeline", "Latency and throughput"; the lent result leaves with the AES output,
+  // "Crypto core"): 4 * Nr of the largest built key size in the unrolled pipeline, 4 * Nr of the
+  // installed key's size in an idle iterative unit; LM, the lent multiply latency, is the slot
+  // register and the multiplier, L + 2 ("Crypto core", IV hash); q is the GHASH lanes.
   localparam int unsigned InstallExtraCycles = 7;
+  localparam int unsigned AesStagesPerRound = 4;
   localparam int unsigned AesMaxRounds = SpecAesKeySizes[2] ? 14 : (SpecAesKeySizes[1] ? 12 : 10);
-  localparam int unsigned LentAesCycles = 4 * AesMaxRounds;
   localparam int unsigned LentMulCycles = SpecGhashMulStages + 2;
   localparam int unsigned HpowRounds = $clog2(SpecGhashLanes);
-  localparam int unsigned InstallCycles = LentAesCycles + HpowRounds * LentMulCycles +
-      SpecGhashLanes + InstallExtraCycles;
+
+  // Rounds Nr of AES-128, -192 and -256 (FIPS 197), by key-size index
+  function automatic int unsigned aes_rounds(int k);
+    return 10 + 2 * k;
+  endfunction
+
+  function automatic int unsigned install_cycles(int k);
+    int unsigned lent_aes_cycles;
+    lent_aes_cycles = AesStagesPerRound * (SpecAesUnrolled ? AesMaxRounds : aes_rounds(k));
+    return lent_aes_cycles + HpowRounds * LentMulCycles + SpecGhashLanes + InstallExtraCycles;
+  endfunction
 
   bit seen_same;  // H-power state with jobs of the installed context outstanding
   bit seen_other;  // H-power state with jobs of other contexts outstanding
@@ -104,16 +114,13 @@ class jice_test_keys_hpow extends jice_test_keys_base;
         idle_install(8'd9, jice_key_size_e'(k), lat);
         jice_env_report::info(
           $sformatf("%s: idle install of %s: %0d cycles", name, jice_key_size_e'(k), lat));
-        if (!SpecAesUnrolled) begin
-          // the iterative unit's lent latency depends on its occupancy: no fixed figure
-          jice_env_report::error({name, ": no specified idle install latency at ", ConfigName});
-        end else if (lat != InstallCycles) begin
+        if (lat != install_cycles(k)) begin
           jice_env_report::error($sformatf(
                                  "%s: idle install of %s took %0d cycles, specified %0d",
                                  name,
                                  jice_key_size_e'(k),
                                  lat,
-                                 InstallCycles
+                                 install_cycles(k)
                                  ));
         end
       end
