@@ -1,10 +1,8 @@
 +incdir+rtl/common
 rtl/common/jice_secded_pkg.sv
 rtl/common/jice_fifo.sv
-rtl/common/jice_gated_fifo.sv
 rtl/common/jice_ram_fifo.sv
 rtl/common/jice_spill_reg.sv
-rtl/common/jice_gated_spill_reg.sv
 rtl/common/jice_ram_1p.sv
 rtl/common/jice_ram_2p.sv
 rtl/common/jice_clk_gate.sv

@@ -4,10 +4,11 @@
 // next read; a write returns no data and leaves rdata_o unchanged. Every mapping keeps this
 // contract. With JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7
 // single-port macros with a hold register on its output (jice_ram_1p_asap7); otherwise, and for
-// smaller arrays, a flop array. The read-data register (flop array) or the hold register (grid)
-// is a clock-gated bank (jice_clk_gate) opened by its load condition; rst_ni resets the
-// grid's read flag only. The contents are not reset; nothing may rely on them before they are
-// written, nor on rdata_o before the first read.
+// smaller arrays, a flop array. Each row of the flop array, its read-data register and the grid's
+// hold register are clock-gated banks (jice_clk_gate) opened by their load conditions (a row by
+// a write of it), with no feedback multiplexer; rst_ni resets the grid's read flag only. The
+// contents are not reset; nothing may rely on them before they are written, nor on rdata_o
+// before the first read.
 module jice_ram_1p #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 32,
@@ -57,14 +58,28 @@ module jice_ram_1p #(
     );
 `endif
   end else begin : g_flops
-    logic [Width-1:0] mem_q [Depth];
+    logic [Width-1:0] mem   [Depth];  // the rows, read at addr_i
     logic [Width-1:0] rdata_q;
     logic             rd_clk;
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && we_i) begin
-        mem_q[addr_i] <= wdata_i;
+    // Row r: a clock-gated bank loaded by a write of r (one gate per row: a gate shared by
+    // several rows would still need a multiplexer per row to pick the written one)
+    for (genvar r = 0; r < Depth; r++) begin : g_row
+      logic             row_clk;
+      logic [Width-1:0] row_q;
+
+      jice_clk_gate u_row_cg (
+        .clk_i    (clk_i),
+        .en_i     (req_i && we_i && (addr_i == AddrWidth'(r))),
+        .test_en_i(test_en_i),
+        .clk_o    (row_clk)
+      );
+
+      always_ff @(posedge row_clk) begin
+        row_q <= wdata_i;
       end
+
+      assign mem[r] = row_q;
     end
 
     // Read data: a clock-gated bank loaded by a read
@@ -76,7 +91,7 @@ module jice_ram_1p #(
     );
 
     always_ff @(posedge rd_clk) begin
-      rdata_q <= mem_q[addr_i];
+      rdata_q <= mem[addr_i];
     end
 
     assign rdata_o = rdata_q;

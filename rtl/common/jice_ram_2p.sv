@@ -6,13 +6,17 @@
 // the cycle after a write returns the new data. Every mapping keeps this contract. With
 // JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7 register-file
 // macros with a hold register on its output (jice_ram_2p_asap7); otherwise, and for smaller
-// arrays, a flop array. The contents are not reset.
+// arrays, a flop array. Flop array: each row is clocked through its own jice_clk_gate opened by a
+// write of that row, and the read-data register through one opened by the read, so no bank has a
+// feedback multiplexer (a gate shared by several rows would still need a multiplexer per row to
+// pick the written one). The grid's hold register is gated likewise. The contents are not reset.
 module jice_ram_2p #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
+  input  logic                 test_en_i,  // forces the clock gates open (scan)
   // write port
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
@@ -40,6 +44,7 @@ module jice_ram_2p #(
       .Width(Width)
     ) u_macro (
       .clk_i    (clk_i),
+      .test_en_i(test_en_i),
       .wr_en_i  (wr_en_i),
       .wr_addr_i(wr_addr_i),
       .wr_data_i(wr_data_i),
@@ -49,19 +54,39 @@ module jice_ram_2p #(
     );
 `endif
   end else begin : g_flops
-    logic [Width-1:0] mem_q [Depth];
+    logic [Width-1:0] mem   [Depth];  // the rows, read at rd_addr_i
     logic [Width-1:0] rd_data_q;
+    logic             rd_clk;
 
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
+    // Row r: a clock-gated bank loaded by a write of r
+    for (genvar r = 0; r < Depth; r++) begin : g_row
+      logic             row_clk;
+      logic [Width-1:0] row_q;
+
+      jice_clk_gate u_row_cg (
+        .clk_i    (clk_i),
+        .en_i     (wr_en_i && (wr_addr_i == AddrWidth'(r))),
+        .test_en_i(test_en_i),
+        .clk_o    (row_clk)
+      );
+
+      always_ff @(posedge row_clk) begin
+        row_q <= wr_data_i;
       end
+
+      assign mem[r] = row_q;
     end
 
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
-      end
+    // Read data: a clock-gated bank loaded by a read
+    jice_clk_gate u_rd_cg (
+      .clk_i    (clk_i),
+      .en_i     (rd_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (rd_clk)
+    );
+
+    always_ff @(posedge rd_clk) begin
+      rd_data_q <= mem[rd_addr_i];
     end
 
     assign rd_data_o = rd_data_q;

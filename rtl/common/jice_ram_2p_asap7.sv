@@ -6,9 +6,9 @@
 // depth; only the addressed rows have their read or write enable high; the write mask is all ones.
 // Latency and contract as jice_ram_2p: rd_data_o is valid the cycle after rd_en_i and holds until
 // the next read. A macro's output is undefined after an edge without a read, so the grid output is
-// taken in the cycle after a read only: rd_data_o shows it then and hold_q (loaded in that cycle)
-// afterwards. Cost beside the macros: Width + 1 flops for the hold and the read flag, RowWidth
-// flops for the row of the read. jice_ram_2p forbids a read of the address written in the same
+// taken in the cycle after a read only: rd_data_o shows it then and hold_q (loaded in that cycle,
+// a clock-gated bank) afterwards. Cost beside the macros: Width + 1 flops for the hold and the
+// read flag, one clock gate, RowWidth flops for the row of the read. jice_ram_2p forbids a read of the address written in the same
 // cycle, which the macros leave undefined.
 module jice_ram_2p_asap7 #(
   parameter int unsigned Depth = 128,
@@ -16,6 +16,7 @@ module jice_ram_2p_asap7 #(
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
+  input  logic                 test_en_i,  // forces the clock gate open (scan)
   // write port
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
@@ -84,6 +85,7 @@ module jice_ram_2p_asap7 #(
   logic                rd_valid_d;
   logic                rd_valid_q;   // a read took the last edge: the grid output is valid now
   logic [Width-1:0]    hold_q;       // grid output of the last read, shown after its cycle
+  logic                hold_clk;
 
   assign wr_data_pad   = PadWidth'(wr_data_i);
   assign macro_wr_addr = MAddr'(wr_addr_i);
@@ -165,10 +167,16 @@ module jice_ram_2p_asap7 #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_valid_q) begin
-      hold_q <= grid_rd_data;
-    end
+  // Hold register: a clock-gated bank loaded in the cycle after each read
+  jice_clk_gate u_hold_cg (
+    .clk_i    (clk_i),
+    .en_i     (rd_valid_q),
+    .test_en_i(test_en_i),
+    .clk_o    (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
+    hold_q <= grid_rd_data;
   end
 
   assign rd_data_o = rd_valid_q ? grid_rd_data : hold_q;

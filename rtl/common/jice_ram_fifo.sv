@@ -5,7 +5,8 @@
 // arrays go to the register-file macros there) and prefetch them into a three-entry output FIFO,
 // so that out_data_o comes from a register and the read sustains one entry per cycle. While the
 // RAM and the read in flight are empty and the output stage has room, an input bypasses the RAM
-// straight into the output stage.
+// straight into the output stage. Every bank is clock-gated: the flop build's entries, the RAM's
+// rows (flop mapping) and the three output entries, each through its own jice_clk_gate.
 // Latency: an entry written on cycle t is at the output on t+1 (bypass or flop build) or t+3
 // (through the RAM). in_ready_o depends on registers only.
 // Handshakes: valid/ready on both sides; count_o is the number of entries held.
@@ -18,6 +19,7 @@ module jice_ram_fifo #(
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
+  input  logic                test_en_i,  // forces the clock gates open (scan)
   // write side
   input  logic                in_valid_i,
   output logic                in_ready_o,
@@ -44,6 +46,7 @@ module jice_ram_fifo #(
     ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
       .flush_i    (1'b0),
       .in_valid_i (in_valid_i),
       .in_ready_o (in_ready_o),
@@ -123,6 +126,7 @@ module jice_ram_fifo #(
       .Width(Width)
     ) u_ram (
       .clk_i    (clk_i),
+      .test_en_i(test_en_i),
       .wr_en_i  (ram_wr),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(in_data_i),
@@ -137,6 +141,7 @@ module jice_ram_fifo #(
     ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
       .flush_i    (1'b0),
       .in_valid_i (out_push),
       .in_ready_o (out_push_ready),

@@ -1,13 +1,25 @@
-// Spill register: a two-entry buffer that cuts the valid, data and ready paths.
+// Spill register: two entries that cut the valid, data and ready paths, with a clear of the
+// empty entries.
 //
-// Latency one cycle; full throughput. in_ready_o comes from a register (entry B empty) and the
-// output comes from entry A, so no combinational path crosses the cell in either direction.
-// Handshakes: valid/ready on both sides.
+// in_ready_o comes from a register (entry B empty) and the output from entry A, so no
+// combinational path crosses the cell in either direction. ClockGate = 1 (the default): each
+// entry is clocked only in a cycle it is loaded or cleared, through its own jice_clk_gate, so it
+// has no feedback multiplexer; ClockGate = 0: the entries are on clk_i with the same load
+// conditions as enables, for narrow payloads (the instance says why). clear_i zeroes every entry
+// that holds no valid data after this cycle (an entry that is empty, or leaves without a
+// successor), so that stale copies of secret payload fields do not stay behind; an entry that
+// holds or takes valid data is left alone. Tie it low where the payload holds no secret.
+// Latency one cycle; full throughput.
+// Handshakes: valid/ready on both sides; test_en_i opens every gate.
+`include "jice_assert.svh"
 module jice_spill_reg #(
-  parameter type T = logic
+  parameter type T         = logic,
+  parameter bit  ClockGate = 1'b1  // one clock gate per entry instead of enables
 ) (
   input  logic clk_i,
   input  logic rst_ni,
+  input  logic test_en_i,  // forces the clock gates open for scan
+  input  logic clear_i,    // zero the entries without valid data
   // input side
   input  logic in_valid_i,
   output logic in_ready_o,
@@ -18,10 +30,10 @@ module jice_spill_reg #(
   output T     out_data_o
 );
 
-  `include "jice_assert.svh"
-
-  T a_data_q;
-  T b_data_q;
+  T     a_data_d;
+  T     a_data_q;
+  T     b_data_d;
+  T     b_data_q;
   logic a_full_d;
   logic a_full_q;
   logic b_full_d;
@@ -29,13 +41,15 @@ module jice_spill_reg #(
   logic a_load;
   logic b_load;
   logic a_from_b;
+  logic a_en;
+  logic b_en;
 
   // Entry A feeds the output. Entry B catches an input while A is stalled.
   assign out_valid_o = a_full_q;
   assign out_data_o  = a_data_q;
   assign in_ready_o  = !b_full_q;
 
-  always_comb begin
+  always_comb begin : p_ctrl
     a_full_d = a_full_q;
     b_full_d = b_full_q;
     a_load   = 1'b0;
@@ -70,21 +84,68 @@ module jice_spill_reg #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Next data: a load, a move from B, or zero when cleared. An entry that is empty after this
+  // cycle is neither loaded nor refilled, so a clear never meets valid data.
+  always_comb begin : p_data
+    a_data_d = '0;
     if (a_load) begin
-      a_data_q <= in_data_i;
+      a_data_d = in_data_i;
     end else if (a_from_b) begin
-      a_data_q <= b_data_q;
+      a_data_d = b_data_q;
     end
+    b_data_d = b_load ? in_data_i : '0;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (b_load) begin
-      b_data_q <= in_data_i;
+  assign a_en = a_load || a_from_b || (clear_i && !a_full_d);
+  assign b_en = b_load || (clear_i && !b_full_d);
+
+  // Datapath entries, no reset
+  if (ClockGate) begin : g_gated
+    logic a_clk;
+    logic b_clk;
+
+    jice_clk_gate u_a_cg (
+      .clk_i    (clk_i),
+      .en_i     (a_en),
+      .test_en_i(test_en_i),
+      .clk_o    (a_clk)
+    );
+
+    jice_clk_gate u_b_cg (
+      .clk_i    (clk_i),
+      .en_i     (b_en),
+      .test_en_i(test_en_i),
+      .clk_o    (b_clk)
+    );
+
+    always_ff @(posedge a_clk) begin
+      a_data_q <= a_data_d;
+    end
+
+    always_ff @(posedge b_clk) begin
+      b_data_q <= b_data_d;
+    end
+  end else begin : g_enable
+    logic unused_test_en;
+    assign unused_test_en = test_en_i;
+
+    always_ff @(posedge clk_i) begin
+      if (a_en) begin
+        a_data_q <= a_data_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (b_en) begin
+        b_data_q <= b_data_d;
+      end
     end
   end
 
   `JICE_ASSERT(BOnlyWithA_A, b_full_q |-> a_full_q)
   `JICE_ASSERT(OutStable_A, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
+  // A cleared entry holds zero until it is loaded again
+  `JICE_ASSERT(ClearA_A, clear_i && !a_full_d |=> (a_data_q == '0))
+  `JICE_ASSERT(ClearB_A, clear_i && !b_full_d |=> (b_data_q == '0))
 
 endmodule : jice_spill_reg

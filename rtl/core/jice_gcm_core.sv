@@ -379,7 +379,7 @@ module jice_gcm_core
   logic                    hpow_idle;
 
   // One clock gate per 130-bit entry, opened by its push
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_ghash_blk_t),
     .Depth(PendDepth)
   ) u_pend_fifo (
@@ -411,6 +411,7 @@ module jice_gcm_core
   ) u_hpow (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .test_en_i       (test_en_i),
     .key_purge_i     (key_purge_i),
     .hpow_valid_i    (hpow_valid_i),
     .hpow_ready_o    (hpow_ready_o),

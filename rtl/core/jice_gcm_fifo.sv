@@ -33,7 +33,7 @@ module jice_gcm_fifo #(
   localparam bit UseFlops = (Depth <= FlopMaxDepth) && (Depth * $bits(T) <= FlopMaxBits);
 
   if (UseFlops) begin : g_flops
-    jice_gated_fifo #(
+    jice_fifo #(
       .T    (T),
       .Depth(Depth)
     ) u_fifo (
@@ -64,6 +64,7 @@ module jice_gcm_fifo #(
     ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
       .in_valid_i (in_valid_i),
       .in_ready_o (in_ready_o),
       .in_data_i  (in_data_i),

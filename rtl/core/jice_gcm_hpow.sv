@@ -31,6 +31,7 @@ module jice_gcm_hpow
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
+  input  logic                   test_en_i,         // forces the clock gates open (scan)
   input  logic                   key_purge_i,       // zero the idle read registers
   // look-aside H powers from the formatter, one set per normal job
   input  logic                   hpow_valid_i,
@@ -217,6 +218,7 @@ module jice_gcm_hpow
     .Width(HpowBits)
   ) u_la_table (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (la_wr),
     .wr_addr_i(la_wr_addr),
     .wr_data_i((la_clr_q || scrub_q) ? '0 : HpowBits'(hpow_i)),
@@ -341,6 +343,7 @@ module jice_gcm_hpow
     .Width(HpowBits)
   ) u_inl_table (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (inl_push || inl_clr || inl_scrub_wr),
     .wr_addr_i(inl_scrub_wr ? InlPtrWidth'(scrub_ptr_q) : inl_push ? inl_wr_ptr_q : inl_clr_sel),
     .wr_data_i(inl_push ? HpowBits'(inl_hpow_i) : '0),

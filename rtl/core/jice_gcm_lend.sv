@@ -87,7 +87,7 @@ module jice_gcm_lend
   logic           out_ready;
   jice_gcm_lend_t out_entry;
 
-  jice_gated_spill_reg #(
+  jice_spill_reg #(
     .T(jice_gcm_lend_t)
   ) u_entries (
     .clk_i      (clk_i),

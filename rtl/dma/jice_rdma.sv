@@ -85,7 +85,7 @@ module jice_rdma
   assign req_in.req      = req_i;
   assign req_in.page_inc = req_i.addr[AddrWidth-1:PageOffWidth] + PageNumWidth'(1);
 
-  jice_gated_spill_reg #(
+  jice_spill_reg #(
     .T(jice_rdma_seg_t)
   ) u_req_spill (
     .clk_i      (clk_i),
@@ -116,7 +116,7 @@ module jice_rdma
     .idle_o        (split_idle)
   );
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_rdma_cmd_t),
     .Depth(CmdFifoDepth)
   ) u_cmd_fifo (

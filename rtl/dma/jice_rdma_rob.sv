@@ -186,7 +186,7 @@ module jice_rdma_rob
     ar_in.burst = AxiBurstIncr;
   end
 
-  jice_gated_spill_reg #(
+  jice_spill_reg #(
     .T(jice_axi_ax_t)
   ) u_ar_spill (
     .clk_i      (clk_i),
@@ -456,6 +456,7 @@ module jice_rdma_rob
     .Width(DataWidth)
   ) u_data_ram (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (r_hit),
     .wr_addr_i(wr_addr),
     .wr_data_i(wr_data),
@@ -469,6 +470,7 @@ module jice_rdma_rob
     .Width(1)
   ) u_err_ram (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (r_hit),
     .wr_addr_i(wr_addr),
     .wr_data_i(wr_err),
@@ -483,7 +485,7 @@ module jice_rdma_rob
     fifo_in.err  = rd_err;
   end
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_rdma_beat_t),
     .Depth(BeatFifoDepth)
   ) u_beat_fifo (

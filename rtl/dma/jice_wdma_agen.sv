@@ -146,6 +146,7 @@ module jice_wdma_agen
     ) u_seg_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
       .in_valid_i (seg_valid_i),
       .in_ready_o (seg_ready_o),
       .in_data_i  (seg_i),
@@ -157,7 +158,7 @@ module jice_wdma_agen
   end else begin : g_seg_flops
     logic [$clog2(SegFifoDepth + 1)-1:0] seg_count;
 
-    jice_gated_fifo #(
+    jice_fifo #(
       .T    (jice_seg_t),
       .Depth(SegFifoDepth)
     ) u_seg_fifo (
@@ -360,6 +361,7 @@ module jice_wdma_agen
   ) u_aw_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (g_step),
     .in_ready_o (awf_ready),
@@ -376,6 +378,7 @@ module jice_wdma_agen
   ) u_w_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (g_step),
     .in_ready_o (wf_ready),

@@ -147,7 +147,7 @@ module jice_wdma_axi
     brec_in.last = sel.last;
   end
 
-  jice_gated_spill_reg #(
+  jice_spill_reg #(
     .T(jice_axi_ax_t)
   ) u_aw_spill (
     .clk_i      (clk_i),
@@ -165,12 +165,15 @@ module jice_wdma_axi
   // -------------------------------------------------------------------------------------------
   // W channel in AW order
   // -------------------------------------------------------------------------------------------
+  // Entries of 5 bits: enable multiplexers cost less than a clock gate
   jice_fifo #(
-    .T    (jice_wdma_word_t),
-    .Depth(WordDepth)
+    .T        (jice_wdma_word_t),
+    .Depth    (WordDepth),
+    .ClockGate(1'b0)
   ) u_word_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (take_s || take_d),
     .in_ready_o (word_ready),
@@ -188,7 +191,7 @@ module jice_wdma_axi
   assign s_w_ready_o = wo_valid && wo.short_src && wsp_ready;
   assign wo_pop      = w_move && src_beat.last;
 
-  jice_gated_spill_reg #(
+  jice_spill_reg #(
     .T(jice_axi_w_t)
   ) u_w_spill (
     .clk_i      (clk_i),
@@ -221,6 +224,7 @@ module jice_wdma_axi
   ) u_brec_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .in_valid_i (take_s || take_d),
     .in_ready_o (brec_ready),
     .in_data_i  (brec_in),

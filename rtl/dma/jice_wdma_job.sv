@@ -268,7 +268,7 @@ module jice_wdma_job
   // T stage: job result and tag write
   // -------------------------------------------------------------------------------------------
   // Results of jobs waiting for their data responses (about one write response round trip each)
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_jres_t),
     .Depth(JresDepth)
   ) u_jres_fifo (
@@ -333,6 +333,7 @@ module jice_wdma_job
     .Width(CplInfoWidth)
   ) u_cpl_info_ram (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (accept),
     .wr_addr_i(alloc_idx),
     .wr_data_i(cpl_info_in),

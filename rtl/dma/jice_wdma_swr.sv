@@ -233,6 +233,7 @@ module jice_wdma_swr
   ) u_aw_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (emit && burst_first),
     .in_ready_o (af_ready),
@@ -243,7 +244,7 @@ module jice_wdma_swr
     .count_o    (af_count)
   );
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_axi_w_t),
     .Depth(FifoDepth)
   ) u_beat_fifo (

@@ -126,6 +126,7 @@ module jice_wdma_wbuf
     .Width(BeatWidth)
   ) u_ram (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (wr_en),
     .wr_addr_i(wr_ptr_q),
     .wr_data_i(beat_i),
@@ -136,7 +137,7 @@ module jice_wdma_wbuf
 
   assign rd_beat = jice_axi_w_t'(rd_data);
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_axi_w_t),
     .Depth(RdFifoDepth)
   ) u_rd_fifo (

@@ -106,7 +106,7 @@ module jice_wdma_wdata
   logic                      bf_ready;
   logic [FifoCntWidth-1:0]   bf_count;
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_oblk_t),
     .Depth(FifoDepth)
   ) u_oblk_fifo (
@@ -232,7 +232,7 @@ module jice_wdma_wdata
     cur_last_q <= word_last;
   end
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_axi_w_t),
     .Depth(FifoDepth)
   ) u_beat_fifo (

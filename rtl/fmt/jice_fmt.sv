@@ -194,6 +194,7 @@ module jice_fmt
   ) u_job_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .in_valid_i (intake),
     .in_ready_o (job_fifo_ready),
     .in_data_i  (job_fifo_in),
@@ -209,6 +210,7 @@ module jice_fmt
   ) u_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (intake && job_ok && job_reads),
     .in_ready_o (req_fifo_ready),
@@ -238,6 +240,7 @@ module jice_fmt
   ) u_ctx_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .in_valid_i (intake && job_ok),
     .in_ready_o (ctx_fifo_ready),
     .in_data_i  (ctx_fifo_in),
@@ -310,7 +313,7 @@ module jice_fmt
   logic          rd_word_ready;
   jice_rd_data_t rd_word;
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_rd_data_t),
     .Depth(RdFifoDepth)
   ) u_rd_fifo (
@@ -350,7 +353,7 @@ module jice_fmt
   // jobs, which the read stream carries behind them, reach the IV-hash sequencer ahead of time.
   // The read stream is shared in order with the scheduler's descriptors, so the FIFO also keeps
   // the cycles the item generator spends on J0 and LEN items from stopping the descriptors.
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (fmt_blk_t),
     .Depth(DataFifoDepth)
   ) u_data_fifo (

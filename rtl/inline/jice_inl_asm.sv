@@ -533,7 +533,7 @@ module jice_inl_asm
   asm_out_t spill_out;
   logic     hpow_gate;  // a hash's first block waits until the frame's H powers are taken
 
-  jice_gated_spill_reg #(
+  jice_spill_reg #(
     .T(asm_out_t)
   ) u_out (
     .clk_i      (clk_i),

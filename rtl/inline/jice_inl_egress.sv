@@ -133,6 +133,7 @@ module jice_inl_egress
   ) u_beat_buf (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .in_valid_i (ebuf_push_i),
     .in_ready_o (bb_in_ready),
     .in_data_i  (ebuf_beat_i),
@@ -151,6 +152,7 @@ module jice_inl_egress
   ) u_text_buf (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .in_valid_i (oblk_valid_i),
     .in_ready_o (oblk_ready_o),
     .in_data_i  (tb_in),
@@ -166,6 +168,7 @@ module jice_inl_egress
   ) u_frame_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (efrm_push_i),
     .in_ready_o (ef_in_ready),
@@ -459,7 +462,7 @@ module jice_inl_egress
 
   assign out_push = go || x_go;
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (axis_beat_t),
     .Depth(2)
   ) u_out_fifo (

@@ -174,6 +174,7 @@ module jice_inl_intake
   ) u_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (req_push),
     .in_ready_o (req_ready),
@@ -189,7 +190,7 @@ module jice_inl_intake
   logic [$clog2(IntakeDepth+1)-1:0] intake_count;
 
   // Beats of 140 to 206 bits: one clock gate per entry
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_inl_intake_t),
     .Depth(IntakeDepth)
   ) u_intake_fifo (

@@ -76,7 +76,7 @@ module jice_inl_result
   logic [CntWidth-1:0] tail_count;
 
   // Entries of 42 bits: one clock gate per entry
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_inl_tail_t),
     .Depth(MaxFrames)
   ) u_tail_fifo (
@@ -205,7 +205,7 @@ module jice_inl_result
   assign rpl_fifo_push = rpl_take && !(out_pop_i && head.validate && !rpl_fifo_valid);
 
   // Entries of 131 bits: one clock gate per entry
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (res_entry_t),
     .Depth(ResDepth)
   ) u_res_fifo (
@@ -222,12 +222,15 @@ module jice_inl_result
     .count_o    (res_count)
   );
 
+  // Entries of 1 bit: an enable multiplexer costs less than a clock gate
   jice_fifo #(
-    .T    (logic),
-    .Depth(MaxFrames)
+    .T        (logic),
+    .Depth    (MaxFrames),
+    .ClockGate(1'b0)
   ) u_rpl_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (rpl_fifo_push),
     .in_ready_o (rpl_fifo_ready),

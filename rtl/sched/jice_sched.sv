@@ -157,6 +157,7 @@ module jice_sched
     .Width(DataWidth)
   ) u_pf_ram (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (pf_wr_en),
     .wr_addr_i(pf_wr_addr),
     .wr_data_i(pf_wr_data),
@@ -251,7 +252,7 @@ module jice_sched
   assign lreq_ready  = rq_in_ready;
   assign freq_ready  = rq_in_ready && !lreq_valid;
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_rd_req_t),
     .Depth(2)
   ) u_rd_req_fifo (

@@ -324,7 +324,7 @@ module jice_sched_decode
     end
   end
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_sched_desc_t),
     .Depth(DecDepth)
   ) u_dec_fifo (

@@ -236,7 +236,7 @@ module jice_sched_fetch
     f_req.last   = 1'b1;
   end
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_rd_req_t),
     .Depth(2)
   ) u_req_fifo (

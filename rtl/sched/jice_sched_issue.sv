@@ -248,7 +248,7 @@ module jice_sched_issue
   // ---------------------------------------------------------------------------------------------
   // Output FIFOs
   // ---------------------------------------------------------------------------------------------
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_job_t),
     .Depth(OutDepth)
   ) u_job_fifo (
@@ -267,7 +267,7 @@ module jice_sched_issue
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_seg_t),
     .Depth(OutDepth)
   ) u_rseg_fifo (
@@ -286,7 +286,7 @@ module jice_sched_issue
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_wjob_t),
     .Depth(OutDepth)
   ) u_wjob_fifo (
@@ -305,7 +305,7 @@ module jice_sched_issue
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_seg_t),
     .Depth(OutDepth)
   ) u_wseg_fifo (

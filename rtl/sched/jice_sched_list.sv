@@ -210,6 +210,7 @@ module jice_sched_list
   ) u_rec_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (req_fire),
     .in_ready_o (rec_in_ready),
@@ -322,6 +323,7 @@ module jice_sched_list
     .Width(EntWidth)
   ) u_list_ram (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (ent_done),
     .wr_addr_i(wr_addr),
     .wr_data_i(ent_in),
@@ -336,6 +338,7 @@ module jice_sched_list
     .Width(1)
   ) u_high_ram (
     .clk_i    (clk_i),
+    .test_en_i(test_en_i),
     .wr_en_i  (ent_done),
     .wr_addr_i(wr_addr),
     .wr_data_i(ent_high_in),

@@ -229,7 +229,7 @@ module jice_tag
   // (the tag of an encryption or GMAC job is its output; a decryption result holds no tag), so
   // its entries are not cleared.
   // -----------------------------------------------------------------------------------------------
-  jice_gated_spill_reg #(
+  jice_spill_reg #(
     .T(jice_jres_t)
   ) u_out_reg (
     .clk_i      (clk_i),

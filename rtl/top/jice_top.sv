@@ -482,6 +482,8 @@ module jice_top
   ) u_rd_req_spill (
     .clk_i      (clk_i),
     .rst_ni     (core_rst_n),
+    .test_en_i  (test_en_i),
+    .clear_i    (1'b0),
     .in_valid_i (rd_req_valid),
     .in_ready_o (rd_req_ready),
     .in_data_i  (rd_req),

@@ -1,4 +1,4 @@
-# Proof of jice_fifo with T = logic [7:0] and Depth 1 (complete: abc pdr, unbounded).
+# Proof of jice_fifo with ClockGate = 0, T = logic [7:0] and Depth 1 (complete: abc pdr, unbounded).
 # Run from this directory (dv/formal/run_formal does): [files] paths are relative to it.
 [options]
 mode prove
@@ -7,11 +7,12 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DJICE_NO_ASSERT -G Depth=1 jice_fifo.sv jice_fifo_fv.sv
+read_slang -DJICE_NO_ASSERT -G Depth=1 jice_clk_gate.sv jice_fifo.sv jice_fifo_fv.sv
 prep -top jice_fifo_fv
 memory_map
 
 [files]
 ../../../rtl/common/jice_assert.svh
+../../../rtl/common/jice_clk_gate.sv
 ../../../rtl/common/jice_fifo.sv
 jice_fifo_fv.sv

@@ -1,6 +1,6 @@
-// Formal wrapper of jice_fifo and jice_gated_fifo (T = logic [7:0]) for SymbiYosys through the
-// read_slang frontend. Gated = 1 instantiates jice_gated_fifo (test_en_i low); its proof runs with
-// the clock free (multiclock), as the entries are clocked by the latch-and-AND clock gates.
+// Formal wrapper of jice_fifo (T = logic [7:0], test_en_i low) for SymbiYosys through the
+// read_slang frontend, either variant: with ClockGate = 1 the proof runs with the clock free
+// (multiclock), as the entries are clocked by the latch-and-AND clock gates.
 //
 // Every input is free. Assumptions: reset in the first cycle; the producer holds in_valid_i and
 // in_data_i from a refused offer to the transfer (valid/ready contract). flush_i, out_ready_i and
@@ -14,7 +14,7 @@
 // valid and not taken. jice_fifo_sva.sv holds the same properties as concurrent SVA for Verilator.
 module jice_fifo_fv #(
   parameter int unsigned Depth = 2,
-  parameter bit          Gated = 1'b0,  // the cell is jice_gated_fifo (test_en_i low)
+  parameter bit          ClockGate = 1'b0,  // the variant of jice_fifo under proof
   localparam int unsigned CntWidth = $clog2(Depth + 1)
 ) (
   input logic       clk_i,
@@ -36,40 +36,23 @@ module jice_fifo_fv #(
   data_t               out_data;
   logic [CntWidth-1:0] count;
 
-  if (Gated) begin : g_gated
-    jice_gated_fifo #(
-      .T    (data_t),
-      .Depth(Depth)
-    ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .test_en_i  (1'b0),
-      .flush_i    (flush_i),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data_i),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_data),
-      .count_o    (count)
-    );
-  end else begin : g_flop
-    jice_fifo #(
-      .T    (data_t),
-      .Depth(Depth)
-    ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data_i),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_data),
-      .count_o    (count)
-    );
-  end
+  jice_fifo #(
+    .T        (data_t),
+    .Depth    (Depth),
+    .ClockGate(ClockGate)
+  ) u_dut (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (1'b0),
+    .flush_i    (flush_i),
+    .in_valid_i (in_valid_i),
+    .in_ready_o (in_ready),
+    .in_data_i  (in_data_i),
+    .out_valid_o(out_valid),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_data),
+    .count_o    (count)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Environment

@@ -1,5 +1,6 @@
 // Random-stimulus run of the jice_fifo properties as concurrent SVA, Depth 1 to 4, T = 8 bits,
-// on jice_fifo (instances 0 to 3) and jice_gated_fifo (instances 4 to 7, test_en_i low).
+// on jice_fifo with ClockGate = 0 (instances 0 to 3) and ClockGate = 1 (instances 4 to 7), test_en_i
+// low.
 //
 // Each instance has a jice_fifo_sva checker: the properties of jice_fifo_fv.sv written with |->
 // and |=>. The stimulus obeys the valid/ready contract (checked by InHold_A) with phases of light
@@ -31,7 +32,7 @@ module tb_jice_fifo_sva;
 
   for (genvar g = 0; g < NumDut; g++) begin : g_dut
     localparam int unsigned Depth = (g % NumDepths) + 1;
-    localparam bit Gated = (g >= NumDepths);
+    localparam bit ClockGate = (g >= NumDepths);
     localparam int unsigned CntWidth = $clog2(Depth + 1);
 
     logic                flush;
@@ -44,40 +45,23 @@ module tb_jice_fifo_sva;
     logic [CntWidth-1:0] count;
     logic                track;
 
-    if (Gated) begin : g_gated
-      jice_gated_fifo #(
-        .T    (data_t),
-        .Depth(Depth)
-      ) u_dut (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .test_en_i  (1'b0),
-        .flush_i    (flush),
-        .in_valid_i (in_valid),
-        .in_ready_o (in_ready),
-        .in_data_i  (in_data),
-        .out_valid_o(out_valid),
-        .out_ready_i(out_ready),
-        .out_data_o (out_data),
-        .count_o    (count)
-      );
-    end else begin : g_flop
-      jice_fifo #(
-        .T    (data_t),
-        .Depth(Depth)
-      ) u_dut (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (flush),
-        .in_valid_i (in_valid),
-        .in_ready_o (in_ready),
-        .in_data_i  (in_data),
-        .out_valid_o(out_valid),
-        .out_ready_i(out_ready),
-        .out_data_o (out_data),
-        .count_o    (count)
-      );
-    end
+    jice_fifo #(
+      .T        (data_t),
+      .Depth    (Depth),
+      .ClockGate(ClockGate)
+    ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_en_i  (1'b0),
+      .flush_i    (flush),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (out_data),
+      .count_o    (count)
+    );
 
     // -------------------------------------------------------------------------------------------
     // Stimulus: a new offer only after a transfer or an idle cycle; traffic mix per phase
@@ -207,7 +191,7 @@ module tb_jice_fifo_sva;
     reset_and_run(cycles, 3000);
     for (int unsigned g = 0; g < NumDut; g++) begin
       string cell_name;
-      cell_name = (g >= NumDepths) ? "jice_gated_fifo" : "jice_fifo";
+      cell_name = (g >= NumDepths) ? "jice_fifo ClockGate 1" : "jice_fifo ClockGate 0";
       if (inst_ok[g]) begin
         $display("%s Depth %0d: exercised", cell_name, (g % NumDepths) + 1);
       end else begin

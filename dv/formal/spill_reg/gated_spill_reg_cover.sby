@@ -1,4 +1,4 @@
-# Reachability of the cover points of jice_spill_reg_fv with jice_gated_spill_reg, the clock free
+# Reachability of the cover points of jice_spill_reg_fv with ClockGate = 1, the clock free
 # (multiclock on: a clock cycle takes two solver steps, hence the depth). Run from this directory.
 [options]
 mode cover
@@ -9,12 +9,11 @@ depth 32
 smtbmc yices
 
 [script]
-read_slang -DJICE_NO_ASSERT -G Gated=1 jice_clk_gate.sv jice_gated_spill_reg.sv jice_spill_reg.sv jice_spill_reg_fv.sv
+read_slang -DJICE_NO_ASSERT -G ClockGate=1 jice_clk_gate.sv jice_spill_reg.sv jice_spill_reg_fv.sv
 prep -top jice_spill_reg_fv
 
 [files]
 ../../../rtl/common/jice_assert.svh
 ../../../rtl/common/jice_clk_gate.sv
-../../../rtl/common/jice_gated_spill_reg.sv
 ../../../rtl/common/jice_spill_reg.sv
 jice_spill_reg_fv.sv

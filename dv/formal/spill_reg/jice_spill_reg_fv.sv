@@ -1,7 +1,6 @@
-// Formal wrapper of jice_spill_reg and jice_gated_spill_reg (T = logic [7:0]) for SymbiYosys
-// (read_slang frontend). Gated = 1 instantiates jice_gated_spill_reg (test_en_i low, clear_i
-// free); its proof runs with the clock free (multiclock), as the entries are clocked by the
-// latch-and-AND clock gates.
+// Formal wrapper of jice_spill_reg (T = logic [7:0], test_en_i low, clear_i free) for SymbiYosys
+// (read_slang frontend), either variant: with ClockGate = 1 the proof runs with the clock free
+// (multiclock), as the entries are clocked by the latch-and-AND clock gates.
 //
 // Every input is free. Assumptions: reset in the first cycle; the producer holds in_valid_i and
 // in_data_i from a refused offer to the transfer (valid/ready contract). out_ready_i and later
@@ -13,10 +12,10 @@
 // side (the cell cuts the valid and ready paths) and the cell takes a word whenever it holds
 // fewer than two (full throughput); the tracked word stays inside and leaves after exactly the
 // entries ahead of it, with its data (no loss, duplication or reordering); the output holds
-// while valid and not taken; with Gated, a clear leaves zero on an empty output (ClearOut_A).
+// while valid and not taken; a clear leaves zero on an empty output (ClearOut_A).
 // jice_spill_reg_sva.sv holds the same properties as concurrent SVA for Verilator.
 module jice_spill_reg_fv #(
-  parameter bit Gated = 1'b0  // the cell is jice_gated_spill_reg (test_en_i low)
+  parameter bit ClockGate = 1'b0  // the variant of jice_spill_reg under proof
 ) (
   input logic       clk_i,
   input logic       rst_ni,
@@ -27,7 +26,7 @@ module jice_spill_reg_fv #(
   input logic       out_ready_i,
   // picks the word to track (free)
   input logic       track_i,
-  // clear of the empty entries (jice_gated_spill_reg only)
+  // clear of the empty entries
   input logic       clear_i
 );
 
@@ -40,37 +39,21 @@ module jice_spill_reg_fv #(
   logic                out_valid;
   data_t               out_data;
 
-  if (Gated) begin : g_gated
-    jice_gated_spill_reg #(
-      .T(data_t)
-    ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .test_en_i  (1'b0),
-      .clear_i    (clear_i),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data_i),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_data)
-    );
-  end else begin : g_flop
-    jice_spill_reg #(
-      .T(data_t)
-    ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data_i),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_data)
-    );
-    logic unused_clear;
-    assign unused_clear = clear_i;
-  end
+  jice_spill_reg #(
+    .T        (data_t),
+    .ClockGate(ClockGate)
+  ) u_dut (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (1'b0),
+    .clear_i    (clear_i),
+    .in_valid_i (in_valid_i),
+    .in_ready_o (in_ready),
+    .in_data_i  (in_data_i),
+    .out_valid_o(out_valid),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_data)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Environment
@@ -202,10 +185,8 @@ module jice_spill_reg_fv #(
   OutStable_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !out_wait_q || (out_valid && out_data == out_data_q));
 
-  if (Gated) begin : g_clear
-    ClearOut_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(clear_q && !out_valid) || (out_data == '0));
-  end
+  ClearOut_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(clear_q && !out_valid) || (out_data == '0));
 
   // Reachability (cover runs): full, a tracked word behind another, a tracked word leaving
   Full_C : cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,13 +1,11 @@
 // Concurrent SVA form of the jice_spill_reg properties of jice_spill_reg_fv.sv, for Verilator.
 //
-// Checker placed beside one jice_spill_reg or jice_gated_spill_reg instance (T = 8 bits): the
+// Checker placed beside one jice_spill_reg instance of either variant (T = 8 bits): the
 // same reference count and tracked word as the formal wrapper, the same properties written with
 // |-> and |=>, and InHold_A on the stimulus (the valid/ready contract the formal proof assumes).
 // track_i picks the word to track when none is tracked. trk_done_o pulses when a tracked word
-// leaves (statistics). Gated = 1 adds ClearOut_A (a clear leaves zero on an empty output).
-module jice_spill_reg_sva #(
-  parameter bit Gated = 1'b0
-) (
+// leaves (statistics). ClearOut_A: a clear leaves zero on an empty output.
+module jice_spill_reg_sva (
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic                in_valid_i,
@@ -90,14 +88,9 @@ module jice_spill_reg_sva #(
     out_valid_i && !out_ready_i |=> out_valid_i && $stable(out_data_i))
     else $error("%m: output changed while valid and not taken");
 
-  if (Gated) begin : g_clear
-    ClearOut_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_i |=> out_valid_i || (out_data_i == '0))
-      else $error("%m: a clear left %0h on the empty output", out_data_i);
-  end else begin : g_no_clear
-    logic unused_clear;
-    assign unused_clear = clear_i;
-  end
+  ClearOut_A : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |=> out_valid_i || (out_data_i == '0))
+    else $error("%m: a clear left %0h on the empty output", out_data_i);
   // verilog_format: on
 
 endmodule : jice_spill_reg_sva

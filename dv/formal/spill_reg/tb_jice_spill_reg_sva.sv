@@ -1,6 +1,6 @@
 // Random-stimulus run of the jice_spill_reg properties as concurrent SVA, T = 8 bits, on
-// jice_spill_reg or, with Gated = 1 (set by the test with -GGated=1), on jice_gated_spill_reg
-// with test_en_i low and clear_i high at random (one cycle in eight).
+// jice_spill_reg with ClockGate = 0 or, with ClockGate = 1 (set by the test with -GClockGate=1),
+// on the clock-gated variant; test_en_i low, clear_i high at random (one cycle in eight).
 //
 // A jice_spill_reg_sva checker holds the properties of jice_spill_reg_fv.sv written with |-> and
 // |=>. The stimulus obeys the valid/ready contract (checked by InHold_A) with phases of light and
@@ -11,7 +11,7 @@
 // Plusargs: +seed=N, +cycles=N. Prints TEST PASSED when no assertion failed and the cell was
 // full, tracked words to the output, moved MinPops words and moved one word per cycle.
 module tb_jice_spill_reg_sva #(
-  parameter bit Gated = 1'b0
+  parameter bit ClockGate = 1'b0
 );
 
   localparam int unsigned StallLimit = 1000;
@@ -38,35 +38,21 @@ module tb_jice_spill_reg_sva #(
   logic  track;
   logic  clear;
 
-  if (Gated) begin : g_gated
-    jice_gated_spill_reg #(
-      .T(data_t)
-    ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .test_en_i  (1'b0),
-      .clear_i    (clear),
-      .in_valid_i (in_valid),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready),
-      .out_data_o (out_data)
-    );
-  end else begin : g_flop
-    jice_spill_reg #(
-      .T(data_t)
-    ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_valid),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready),
-      .out_data_o (out_data)
-    );
-  end
+  jice_spill_reg #(
+    .T        (data_t),
+    .ClockGate(ClockGate)
+  ) u_dut (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (1'b0),
+    .clear_i    (clear),
+    .in_valid_i (in_valid),
+    .in_ready_o (in_ready),
+    .in_data_i  (in_data),
+    .out_valid_o(out_valid),
+    .out_ready_i(out_ready),
+    .out_data_o (out_data)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Stimulus: a new offer only after a transfer or an idle cycle; traffic mix per phase
@@ -99,7 +85,7 @@ module tb_jice_spill_reg_sva #(
       end
       out_ready <= ($urandom_range(99, 0) < pct_ready);
       track     <= ($urandom_range(3, 0) == 0);
-      clear     <= Gated && ($urandom_range(7, 0) == 0);
+      clear     <= ($urandom_range(7, 0) == 0);
     end
   end
 
@@ -113,9 +99,7 @@ module tb_jice_spill_reg_sva #(
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
-  jice_spill_reg_sva #(
-    .Gated(Gated)
-  ) u_sva (
+  jice_spill_reg_sva u_sva (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_valid_i (in_valid),

@@ -2,9 +2,9 @@
 // jice_ctx by the bind statement below. When jice_top_test_pkg::jice_ecc_probe::req is set, it
 // flips the requested bits of one stored word within two core clock edges through the storage
 // array paths of the store's specification (section "ECC", "Test backdoor"), then clears req:
-//   key RAM, flops:  u_ram.u_ram.g_flops.mem_q[c][b]
+//   key RAM, flops:  u_ram.u_ram.g_flops.g_row[c].row_q[b]
 //   key RAM, ASAP7:  u_ram.u_ram.g_macro.u_macro.g_row[0].g_col[K].g_mS.u_ram.u_model.mem_q[c][B]
-//   PN RAM, flops:   u_pn.u_pn_ram.g_flops.mem_q[c][b]
+//   PN RAM, flops:   u_pn.u_pn_ram.g_flops.g_row[c].row_q[b]
 //   PN RAM, ASAP7:   u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].g_m3.u_ram.u_model.mem_q[c][b]
 // with K = b / 256, B = b mod 256; zonal-gateway: key RAM S = 0 (256x256 macros, four columns),
 // PN RAM S = 3; body-controller: key RAM S = 1 (64x256 macros, three columns), PN RAM flops in
@@ -32,6 +32,20 @@ module jice_ecc_bind (
     if (SEL) MEM[c][IDX] = ~MEM[c][IDX]; \
   end
 
+  // Flop mapping of RAM wrapper RAM (selected when SEL holds): each row is a clock-gated bank of
+  // its own (g_row[r]), so one block per context r flips the requested bits of its row
+  `define JICE_ECC_ROW_FLIP(RAM, SEL) \
+  for (genvar r = 0; r < SpecNumContexts; r++) begin : g_row \
+    always @(posedge clk_i) begin \
+      if (go && (SEL) && (jice_ecc_probe::ctx == r)) begin \
+        foreach (jice_ecc_probe::bits[i]) begin \
+          automatic int unsigned b = jice_ecc_probe::bits[i]; \
+          RAM.g_flops.g_row[r].row_q[b] = ~RAM.g_flops.g_row[r].row_q[b]; \
+        end \
+      end \
+    end \
+  end
+
 `ifdef JICE_ASAP7_MACROS
   // One block per column K of the key RAM's macro grid of kind M (g_m0 or g_m1): it takes the
   // requested bits b with b / MacroBits == K, at bit b mod MacroBits of that column's macro
@@ -53,31 +67,27 @@ module jice_ecc_bind (
   end
   `undef JICE_ECC_KEY_COLUMNS
   // PN RAM: one fakeram_256x128 macro (S = 3) at 256 contexts; flops at 16 contexts
-  if (SpecNumContexts > 64) begin : g_pn_macro
+  if (SpecNumContexts > 64) begin : g_pn_macro_flip
     always @(posedge clk_i) begin
       if (go && jice_ecc_probe::pn_ram) begin
         `JICE_ECC_FLIP(u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].g_m3.u_ram.u_model.mem_q,
                        1'b1, b)
       end
     end
-  end else begin : g_pn_flops
-    always @(posedge clk_i) begin
-      if (go && jice_ecc_probe::pn_ram) begin
-        `JICE_ECC_FLIP(u_pn.u_pn_ram.g_flops.mem_q, 1'b1, b)
-      end
-    end
+  end else begin : g_pn_flops_flip
+    `JICE_ECC_ROW_FLIP(u_pn.u_pn_ram, jice_ecc_probe::pn_ram)
   end
 `else
   // flop mapping of both RAMs
-  always @(posedge clk_i) begin
-    if (go && jice_ecc_probe::pn_ram) begin
-      `JICE_ECC_FLIP(u_pn.u_pn_ram.g_flops.mem_q, 1'b1, b)
-    end else if (go) begin
-      `JICE_ECC_FLIP(u_ram.u_ram.g_flops.mem_q, 1'b1, b)
-    end
+  if (1) begin : g_pn_flops_flip
+    `JICE_ECC_ROW_FLIP(u_pn.u_pn_ram, jice_ecc_probe::pn_ram)
+  end
+  if (1) begin : g_key_flops_flip
+    `JICE_ECC_ROW_FLIP(u_ram.u_ram, !jice_ecc_probe::pn_ram)
   end
 `endif
   `undef JICE_ECC_FLIP
+  `undef JICE_ECC_ROW_FLIP
 
   // A request is taken at a falling edge (go), the bits flip at the next rising edge in every
   // block above, and the request is cleared at the falling edge after it

@@ -4,8 +4,8 @@
 // round of jice_top_test_pkg::jice_key_scan it passes its registers, bit 0 first, to
 // jice_key_scan::scan_bits, which reports any that holds a pattern (a key, round key or H
 // power, or a 64-bit half of one) at any bit offset. Covered, by group:
-//   common cells (every instance): jice_fifo and jice_gated_fifo entries, jice_spill_reg and
-//     jice_gated_spill_reg data registers, jice_ram_1p and jice_ram_2p flop storage and read
+//   common cells (every instance, both ClockGate variants): jice_fifo entries, jice_spill_reg
+//     data registers, jice_ram_1p and jice_ram_2p flop storage and read
 //     holds (the flop mapping only: the scanner is generated with the flops; the key RAM is one
 //     of them);
 //   context store: install working key (jice_ctx key_q) and H powers (jice_ctx hp_pow, the
@@ -119,7 +119,7 @@ module jice_key_scan_ram_1p #(
       .What ("RAM words")
     ) u_mem (
       .clk_i(clk_i),
-      .mem_i(g_flops.mem_q)
+      .mem_i(g_flops.mem)
     );
     jice_key_scan_reg #(
       .Width(Width),
@@ -147,7 +147,7 @@ module jice_key_scan_ram_2p #(
       .What ("RAM words")
     ) u_mem (
       .clk_i(clk_i),
-      .mem_i(g_flops.mem_q)
+      .mem_i(g_flops.mem)
     );
     jice_key_scan_reg #(
       .Width(Width),
@@ -270,11 +270,8 @@ endmodule : jice_key_scan_mul
 // ---------------------------------------------------------------------------------------------
 // Common cells
 // ---------------------------------------------------------------------------------------------
-`JICE_KEY_SCAN_BIND_MEM(jice_fifo, u_key_scan, $bits(T), Depth, "FIFO entries", mem_q)
-`JICE_KEY_SCAN_BIND_MEM(jice_gated_fifo, u_key_scan, $bits(T), Depth, "FIFO entries", mem)
+`JICE_KEY_SCAN_BIND_MEM(jice_fifo, u_key_scan, $bits(T), Depth, "FIFO entries", mem)
 `JICE_KEY_SCAN_BIND_REG(jice_spill_reg, u_key_scan, 2 * $bits(T), "spill register data", {
-                        a_data_q, b_data_q}, "common cells")
-`JICE_KEY_SCAN_BIND_REG(jice_gated_spill_reg, u_key_scan, 2 * $bits(T), "spill register data", {
                         a_data_q, b_data_q}, "common cells")
 
 bind jice_ram_1p jice_key_scan_ram_1p #(

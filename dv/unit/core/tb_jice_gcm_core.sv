@@ -541,13 +541,13 @@ module tb_jice_gcm_core;
 `ifndef JICE_ASAP7_MACROS
     // The flop mapping of the tables (the macro mapping keeps its words inside the macro models):
     // every entry, as the tables are zeroed after reset and each entry once its hash started
-    foreach (u_dut.u_hpow.u_la_table.g_flops.mem_q[i]) begin
-      if (u_dut.u_hpow.u_la_table.g_flops.mem_q[i] != '0) begin
+    foreach (u_dut.u_hpow.u_la_table.g_flops.mem[i]) begin
+      if (u_dut.u_hpow.u_la_table.g_flops.mem[i] != '0) begin
         fail($sformatf("purge: look-aside H-power entry %0d kept", i));
       end
     end
-    foreach (u_dut.u_hpow.u_inl_table.g_flops.mem_q[i]) begin
-      if (u_dut.u_hpow.u_inl_table.g_flops.mem_q[i] != '0) begin
+    foreach (u_dut.u_hpow.u_inl_table.g_flops.mem[i]) begin
+      if (u_dut.u_hpow.u_inl_table.g_flops.mem[i] != '0) begin
         fail($sformatf("purge: inline H-power entry %0d kept", i));
       end
     end

@@ -95,6 +95,15 @@ module tb_jice_ctx;
       MEM[u_if.flip_ctx][IDX] = !MEM[u_if.flip_ctx][IDX]; \
     end \
   end
+  // Flop mapping: each row of the RAM wrapper RAM is a clock-gated bank of its own (g_row[r])
+  `define JICE_TB_CTX_ROW_FLIP(RAM, SEL, IDX) \
+  for (genvar r = 0; r < jice_tb_ctx_cfg_pkg::NumContexts; r++) begin : g_row_flip \
+    always @(u_if.flip_ev) begin \
+      if ((SEL) && (u_if.flip_ctx == r)) begin \
+        RAM.g_flops.g_row[r].row_q[IDX] = !RAM.g_flops.g_row[r].row_q[IDX]; \
+      end \
+    end \
+  end
 
 `ifdef JICE_ASAP7_MACROS
   // Key RAM: column k of a grid of macros of kind M (g_m0 or g_m1) holds bits k * KeyMacroWidth
@@ -115,7 +124,7 @@ module tb_jice_ctx;
     end
   end
   if (!PnInMacro) begin : g_pn_flip_flops
-    `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_flops.mem_q, u_if.flip_ram == 1, u_if.flip_bit)
+    `JICE_TB_CTX_ROW_FLIP(u_dut.u_pn.u_pn_ram, u_if.flip_ram == 1, u_if.flip_bit)
   end else if (PnMacroSel == 3) begin : g_pn_flip_m3
     `JICE_TB_CTX_PN_FLIP(g_m3)
   end else begin : g_pn_flip_m1
@@ -124,10 +133,15 @@ module tb_jice_ctx;
   `undef JICE_TB_CTX_KEY_FLIP
   `undef JICE_TB_CTX_PN_FLIP
 `else
-  `JICE_TB_CTX_FLIP(u_dut.u_ram.u_ram.g_flops.mem_q, u_if.flip_ram == 0, u_if.flip_bit)
-  `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_flops.mem_q, u_if.flip_ram != 0, u_if.flip_bit)
+  if (1) begin : g_key_flip_flops
+    `JICE_TB_CTX_ROW_FLIP(u_dut.u_ram.u_ram, u_if.flip_ram == 0, u_if.flip_bit)
+  end
+  if (1) begin : g_pn_flip_flops
+    `JICE_TB_CTX_ROW_FLIP(u_dut.u_pn.u_pn_ram, u_if.flip_ram != 0, u_if.flip_bit)
+  end
 `endif
   `undef JICE_TB_CTX_FLIP
+  `undef JICE_TB_CTX_ROW_FLIP
 
   // Technology mappings built (the models of dv/tech/asap7 are in the build with
   // JICE_ASAP7_MACROS): the key RAM, and the PN RAM where it is over 4,096 bits, must be on the

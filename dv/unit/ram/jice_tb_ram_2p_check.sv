@@ -58,6 +58,7 @@ module jice_tb_ram_2p_check #(
     .Width(Width)
   ) u_dut (
     .clk_i    (clk_i),
+    .test_en_i(1'b0),
     .wr_en_i  (wr_en),
     .wr_addr_i(wr_addr),
     .wr_data_i(wr_data),
