@@ -4,9 +4,10 @@
 // next read; a write returns no data and leaves rdata_o unchanged. Every mapping keeps this
 // contract. With JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7
 // single-port macros with a hold register on its output (jice_ram_1p_asap7); otherwise, and for
-// smaller arrays, a flop array. Each row of the flop array, its read-data register and the grid's
-// hold register are clock-gated banks (jice_clk_gate) opened by their load conditions (a row by
-// a write of it), with no feedback multiplexer; rst_ni resets the grid's read flag only. The
+// smaller arrays, a flop array. Each row of the flop array (rows of 8 bits or more), its read-data
+// register and the grid's hold register are clock-gated banks (jice_clk_gate) opened by their
+// load conditions (a row by a write of it), with no feedback multiplexer; rst_ni resets the
+// grid's read flag only. The
 // contents are not reset; nothing may rely on them before they are written, nor on rdata_o
 // before the first read.
 module jice_ram_1p #(
@@ -58,40 +59,70 @@ module jice_ram_1p #(
     );
 `endif
   end else begin : g_flops
-    logic [Width-1:0] mem   [Depth];  // the rows, read at addr_i
-    logic [Width-1:0] rdata_q;
-    logic             rd_clk;
+    // Rows of fewer than GateMinWidth bits keep write enables: an ICG is about three NAND2
+    // equivalents and a flop's enable multiplexer about one, and each gate is one more branch
+    // of the clock tree
+    localparam int unsigned GateMinWidth = 8;
+    localparam bit GateBanks = (Width >= GateMinWidth);
 
-    // Row r: a clock-gated bank loaded by a write of r (one gate per row: a gate shared by
-    // several rows would still need a multiplexer per row to pick the written one)
+    logic [Width-1:0] mem       [Depth];  // the rows, read at addr_i
+    logic [Width-1:0] rdata_q;
+
+    // Row r: loaded by a write of r, through a clock gate of its own (a gate shared by several
+    // rows would still need a multiplexer per row to pick the written one)
     for (genvar r = 0; r < Depth; r++) begin : g_row
-      logic             row_clk;
+      logic             row_en;
       logic [Width-1:0] row_q;
 
-      jice_clk_gate u_row_cg (
-        .clk_i    (clk_i),
-        .en_i     (req_i && we_i && (addr_i == AddrWidth'(r))),
-        .test_en_i(test_en_i),
-        .clk_o    (row_clk)
-      );
+      assign row_en = req_i && we_i && (addr_i == AddrWidth'(r));
 
-      always_ff @(posedge row_clk) begin
-        row_q <= wdata_i;
+      if (GateBanks) begin : g_gated
+        logic row_clk;
+
+        jice_clk_gate u_row_cg (
+          .clk_i    (clk_i),
+          .en_i     (row_en),
+          .test_en_i(test_en_i),
+          .clk_o    (row_clk)
+        );
+
+        always_ff @(posedge row_clk) begin
+          row_q <= wdata_i;
+        end
+      end else begin : g_enable
+        always_ff @(posedge clk_i) begin
+          if (row_en) begin
+            row_q <= wdata_i;
+          end
+        end
       end
 
       assign mem[r] = row_q;
     end
 
-    // Read data: a clock-gated bank loaded by a read
-    jice_clk_gate u_rd_cg (
-      .clk_i    (clk_i),
-      .en_i     (req_i && !we_i),
-      .test_en_i(test_en_i),
-      .clk_o    (rd_clk)
-    );
+    // Read data: loaded by a read, through a clock gate of its own (wide rows)
+    if (GateBanks) begin : g_rd_gated
+      logic rd_clk;
 
-    always_ff @(posedge rd_clk) begin
-      rdata_q <= mem[addr_i];
+      jice_clk_gate u_rd_cg (
+        .clk_i    (clk_i),
+        .en_i     (req_i && !we_i),
+        .test_en_i(test_en_i),
+        .clk_o    (rd_clk)
+      );
+
+      always_ff @(posedge rd_clk) begin
+        rdata_q <= mem[addr_i];
+      end
+    end else begin : g_rd_enable
+      logic unused_test_en;
+      assign unused_test_en = test_en_i;
+
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          rdata_q <= mem[addr_i];
+        end
+      end
     end
 
     assign rdata_o = rdata_q;

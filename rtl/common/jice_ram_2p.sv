@@ -6,10 +6,10 @@
 // the cycle after a write returns the new data. Every mapping keeps this contract. With
 // JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7 register-file
 // macros with a hold register on its output (jice_ram_2p_asap7); otherwise, and for smaller
-// arrays, a flop array. Flop array: each row is clocked through its own jice_clk_gate opened by a
-// write of that row, and the read-data register through one opened by the read, so no bank has a
-// feedback multiplexer (a gate shared by several rows would still need a multiplexer per row to
-// pick the written one). The grid's hold register is gated likewise. The contents are not reset.
+// arrays, a flop array. Flop array of rows of 8 bits or more: each row is clocked through its own
+// jice_clk_gate opened by a write of that row, and the read-data register through one opened by
+// the read, so no bank has a feedback multiplexer; narrower rows keep enables. The grid's hold
+// register is gated likewise. The contents are not reset.
 module jice_ram_2p #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
@@ -54,39 +54,70 @@ module jice_ram_2p #(
     );
 `endif
   end else begin : g_flops
-    logic [Width-1:0] mem   [Depth];  // the rows, read at rd_addr_i
-    logic [Width-1:0] rd_data_q;
-    logic             rd_clk;
+    // Rows of fewer than GateMinWidth bits keep write enables: an ICG is about three NAND2
+    // equivalents and a flop's enable multiplexer about one, and each gate is one more branch
+    // of the clock tree
+    localparam int unsigned GateMinWidth = 8;
+    localparam bit GateBanks = (Width >= GateMinWidth);
 
-    // Row r: a clock-gated bank loaded by a write of r
+    logic [Width-1:0] mem       [Depth];  // the rows, read at rd_addr_i
+    logic [Width-1:0] rd_data_q;
+
+    // Row r: loaded by a write of r, through a clock gate of its own (a gate shared by several
+    // rows would still need a multiplexer per row to pick the written one)
     for (genvar r = 0; r < Depth; r++) begin : g_row
-      logic             row_clk;
+      logic             row_en;
       logic [Width-1:0] row_q;
 
-      jice_clk_gate u_row_cg (
-        .clk_i    (clk_i),
-        .en_i     (wr_en_i && (wr_addr_i == AddrWidth'(r))),
-        .test_en_i(test_en_i),
-        .clk_o    (row_clk)
-      );
+      assign row_en = wr_en_i && (wr_addr_i == AddrWidth'(r));
 
-      always_ff @(posedge row_clk) begin
-        row_q <= wr_data_i;
+      if (GateBanks) begin : g_gated
+        logic row_clk;
+
+        jice_clk_gate u_row_cg (
+          .clk_i    (clk_i),
+          .en_i     (row_en),
+          .test_en_i(test_en_i),
+          .clk_o    (row_clk)
+        );
+
+        always_ff @(posedge row_clk) begin
+          row_q <= wr_data_i;
+        end
+      end else begin : g_enable
+        always_ff @(posedge clk_i) begin
+          if (row_en) begin
+            row_q <= wr_data_i;
+          end
+        end
       end
 
       assign mem[r] = row_q;
     end
 
-    // Read data: a clock-gated bank loaded by a read
-    jice_clk_gate u_rd_cg (
-      .clk_i    (clk_i),
-      .en_i     (rd_en_i),
-      .test_en_i(test_en_i),
-      .clk_o    (rd_clk)
-    );
+    // Read data: loaded by a read, through a clock gate of its own (wide rows)
+    if (GateBanks) begin : g_rd_gated
+      logic rd_clk;
 
-    always_ff @(posedge rd_clk) begin
-      rd_data_q <= mem[rd_addr_i];
+      jice_clk_gate u_rd_cg (
+        .clk_i    (clk_i),
+        .en_i     (rd_en_i),
+        .test_en_i(test_en_i),
+        .clk_o    (rd_clk)
+      );
+
+      always_ff @(posedge rd_clk) begin
+        rd_data_q <= mem[rd_addr_i];
+      end
+    end else begin : g_rd_enable
+      logic unused_test_en;
+      assign unused_test_en = test_en_i;
+
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_data_q <= mem[rd_addr_i];
+        end
+      end
     end
 
     assign rd_data_o = rd_data_q;
