@@ -289,16 +289,33 @@ pop; ``ar_ready_i`` and ``req_valid_i`` end in spill registers.
 Clock gates: each register bank of about 32 bits or more whose enable is a valid or a load
 condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) in place of an
 enable multiplexer, opened by that condition in the cycle the bank loads, so no cycle is added;
-the bank is written without an enable on the gated clock. Gated banks: the request spill
-register's two entries (``jice_gated_spill_reg``); the splitter's segment registers (76 bits,
-opened by a load or a burst) and its page increment (``page_inc_q``, 36 bits, opened while a
-segment is loaded); the command FIFO entries (``jice_gated_fifo``); the AR spill register
-(address, length, ID: 65 bits); the base and attributes of each burst slot (37 bits, one gate
-per slot, opened by the allocation into it); the R register (``r_q``, opened by ``r_valid_i``);
-the beat FIFO entries behind the buffer RAM; the packer's carry (``carry_q``) and output
-register (``out_q``). The reorder buffer RAMs stay behind ``jice_ram_2p``; the beat attributes
-of the read in flight (``rd_meta_q``, under 32 bits), the per-slot counts, the per-ID registers
-and the other control state stay on ``clk_i``. ``test_en_i`` opens every gate for scan.
+the bank is written without an enable on the gated clock. Gated banks, with their gate counts:
+
+======================================================================  ======================
+Bank                                                                    Clock gates
+======================================================================  ======================
+request spill register (``jice_spill_reg``), one per entry              2
+splitter segment registers (76 bits, opened by a load or a burst)       1
+splitter page increment (``page_inc_q``, 36 bits, opened while a        1
+segment is loaded)
+command FIFO (``jice_fifo``, 2 entries), one per entry                  2
+AR spill register (address, length, ID: 65 bits), one per entry         2
+base and attributes of each burst slot (37 bits, opened by the          2 x MaxBursts
+allocation into it), one per slot
+R register (``r_q``, opened by ``r_valid_i``)                           1
+beat FIFO behind the buffer RAM (3 entries), one per entry              3
+packer carry (``carry_q``) and output register (``out_q``)              2
+reorder buffer RAM (``jice_ram_2p``): the hold register of its macro    1 (macros), or
+grid, or in flops one per row and one for the read register             RobDepth + 1 (flops)
+======================================================================  ======================
+
+In all 14 + 2 x MaxBursts plus the reorder buffer's: 47 at zonal-gateway with
+``JICE_ASAP7_MACROS`` (the buffer on four register-file macros), 303 with the buffer in flops;
+body-controller 87 (the buffer of 64 x 64 bits is in flops in both mappings). The error-flag RAM
+(1 bit a row), the beat attributes of the read in flight (``rd_meta_q``, under 32 bits), the
+per-slot counts, the per-ID registers and the other control state stay on ``clk_i`` with
+enables. ``test_en_i`` opens every gate for scan. ``rdma_macro`` checks the count of ICG cell
+models below the unit against this table.
 
 Assertions
 ==========
@@ -327,9 +344,9 @@ reorder buffer on the platform's register-file models) is written separately fro
 offsets, lengths, page ends, gathers, error beats on every burst position, random traffic,
 reset under traffic, a reset of the design alone with bursts outstanding (every later beat
 dropped and counted on ``stale_rsp_o``, streams after it correct), and the benchmark above.
-On the RTL with the clock gates above: ``rdma``, ``rdma_bc`` and ``rdma_macro`` (the buffer on
-the register-file models and every clock gate on the ICG cell model, 46 ICG instances below the
-unit at zonal-gateway) pass, each with the 200-cycle benchmark reaching MaxReadBursts
+On the RTL with the clock gates above (before the reorder buffer's hold register was gated):
+``rdma``, ``rdma_bc`` and ``rdma_macro`` (the buffer on the register-file models and every clock
+gate on the ICG cell model, 46 ICG instances below the unit at zonal-gateway) pass, each with the 200-cycle benchmark reaching MaxReadBursts
 outstanding bursts (16 at zonal-gateway). Yosys (``read_slang``, ``proc``, ``memory -nomap``)
 lists the memories of section "R path and reorder buffer". Not run: synthesis to ASAP7 cells
 and timing, formal proofs, scan (``test_en_i`` high) in simulation.

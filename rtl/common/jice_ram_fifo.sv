@@ -5,8 +5,9 @@
 // arrays go to the register-file macros there) and prefetch them into a three-entry output FIFO,
 // so that out_data_o comes from a register and the read sustains one entry per cycle. While the
 // RAM and the read in flight are empty and the output stage has room, an input bypasses the RAM
-// straight into the output stage. Every bank is clock-gated: the flop build's entries, the RAM's
-// rows (flop mapping) and the three output entries, each through its own jice_clk_gate.
+// straight into the output stage. For entries of 8 bits or more every bank is clock-gated: the
+// flop build's entries, the RAM's rows (flop mapping) and the three output entries, each through
+// its own jice_clk_gate; narrower entries keep enables, as in jice_ram_2p.
 // Latency: an entry written on cycle t is at the output on t+1 (bypass or flop build) or t+3
 // (through the RAM). in_ready_o depends on registers only.
 // Handshakes: valid/ready on both sides; count_o is the number of entries held.
@@ -36,13 +37,17 @@ module jice_ram_fifo #(
 
   `JICE_STATIC_ASSERT(DepthRange_A, Depth >= 2, "Depth must be at least 2")
 
+  // The flop entries are clock-gated from the width at which jice_ram_2p gates its rows
+  localparam bit GateEntries = ($bits(T) >= 8);
+
   if ((Depth <= FlopMaxDepth) && (Depth * $bits(T) <= FlopMaxBits)) begin : g_flops
     localparam int unsigned FifoCntWidth = $clog2(Depth + 1);
     logic [FifoCntWidth-1:0] fifo_count;
 
     jice_fifo #(
-      .T    (T),
-      .Depth(Depth)
+      .T        (T),
+      .Depth    (Depth),
+      .ClockGate(GateEntries)
     ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -136,8 +141,9 @@ module jice_ram_fifo #(
     );
 
     jice_fifo #(
-      .T    (T),
-      .Depth(OutDepth)
+      .T        (T),
+      .Depth    (OutDepth),
+      .ClockGate(GateEntries)
     ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

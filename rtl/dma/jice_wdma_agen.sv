@@ -355,9 +355,11 @@ module jice_wdma_agen
   // -------------------------------------------------------------------------------------------
   // Command FIFOs: a burst enters both in the same cycle
   // -------------------------------------------------------------------------------------------
+  // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(
-    .T    (jice_wdma_aw_cmd_t),
-    .Depth(CmdFifoDepth)
+    .T        (jice_wdma_aw_cmd_t),
+    .Depth    (CmdFifoDepth),
+    .ClockGate(1'b0)
   ) u_aw_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -372,9 +374,11 @@ module jice_wdma_agen
     .count_o    (awf_count)
   );
 
+  // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(
-    .T    (jice_wdma_w_cmd_t),
-    .Depth(CmdFifoDepth)
+    .T        (jice_wdma_w_cmd_t),
+    .Depth    (CmdFifoDepth),
+    .ClockGate(1'b0)
   ) u_w_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

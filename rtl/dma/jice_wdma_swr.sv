@@ -227,9 +227,11 @@ module jice_wdma_swr
   // -------------------------------------------------------------------------------------------
   // Output FIFOs
   // -------------------------------------------------------------------------------------------
+  // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(
-    .T    (jice_wdma_aw_cmd_t),
-    .Depth(FifoDepth)
+    .T        (jice_wdma_aw_cmd_t),
+    .Depth    (FifoDepth),
+    .ClockGate(1'b0)
   ) u_aw_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -204,9 +204,11 @@ module jice_fmt
     .count_o    (job_fifo_count)
   );
 
+  // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(
-    .T    (fmt_rdjob_t),
-    .Depth(ReqFifoDepth)
+    .T        (fmt_rdjob_t),
+    .Depth    (ReqFifoDepth),
+    .ClockGate(1'b0)
   ) u_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

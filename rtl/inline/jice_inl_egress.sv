@@ -162,9 +162,11 @@ module jice_inl_egress
     .count_o    (tb_count)
   );
 
+  // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(
-    .T    (jice_inl_efrm_t),
-    .Depth(MaxFrames)
+    .T        (jice_inl_efrm_t),
+    .Depth    (MaxFrames),
+    .ClockGate(1'b0)
   ) u_frame_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

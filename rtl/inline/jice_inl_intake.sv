@@ -168,9 +168,11 @@ module jice_inl_intake
   assign req_in.ctx = s_axis_tuser_i.ctx;
   assign req_in.dir = s_axis_tuser_i.dir;
 
+  // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(
-    .T    (jice_inl_start_req_t),
-    .Depth(ReqDepth)
+    .T        (jice_inl_start_req_t),
+    .Depth    (ReqDepth),
+    .ClockGate(1'b0)
   ) u_req_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -204,9 +204,11 @@ module jice_sched_list
   logic rec_pop;
   rec_t rec;
 
+  // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(
-    .T    (rec_t),
-    .Depth(RecDepth)
+    .T        (rec_t),
+    .Depth    (RecDepth),
+    .ClockGate(1'b0)
   ) u_rec_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -476,9 +476,11 @@ module jice_top
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Cuts the arbiter's combinational path from the requesters to the read DMA
+  // Cuts the arbiter's combinational path from the requesters to the read DMA (entries on clk_i
+  // with enables)
   jice_spill_reg #(
-    .T(jice_rd_req_t)
+    .T(jice_rd_req_t),
+    .ClockGate(1'b0)
   ) u_rd_req_spill (
     .clk_i      (clk_i),
     .rst_ni     (core_rst_n),

@@ -59,13 +59,26 @@ module tb_jice_rdma;
     .r_i       (u_axi_if.r)
   );
 
-  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7):
-  // the gated register banks then run through that model, which must be there (checked by the
-  // shared jice_tb_icg_check)
+  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7).
+  // The count of the read DMA specification (section "Timing (500 MHz)", clock gates): 14 gates
+  // of the fixed banks, one per burst slot (2 x MaxBursts), and the reorder buffer's: one for the
+  // hold register of its macro grid (over 4,096 bits with JICE_ASAP7_MACROS), else one per row
+  // and one for the read register; its error-flag RAM (1 bit a row) has none.
 `ifdef JICE_ASAP7_CELLS
+  localparam int unsigned SpecMinRobBeats = 2 ** $clog2(SpecMaxReadBursts * 16);
+  localparam int unsigned SpecRobDepth =
+      (SpecRobBeats > SpecMinRobBeats) ? SpecRobBeats : SpecMinRobBeats;
+`ifdef JICE_ASAP7_MACROS
+  localparam bit SpecRobInMacros = (SpecRobDepth * SpecDataWidth > 4096);
+`else
+  localparam bit SpecRobInMacros = 1'b0;
+`endif
+  localparam int unsigned SpecRobGates = SpecRobInMacros ? 1 : SpecRobDepth + 1;
+  localparam int unsigned SpecIcgCount = 14 + 2 * SpecMaxReadBursts + SpecRobGates;
+
   initial begin
     #1;
-    jice_tb_dma_pkg::jice_tb_icg_check::models_below($sformatf("%m.u_dut"));
+    jice_tb_dma_pkg::jice_tb_icg_check::exact($sformatf("%m.u_dut"), SpecIcgCount);
   end
 `endif
 
