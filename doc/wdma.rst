@@ -95,7 +95,7 @@ maps to two fakeregfile_64x64 and the burst buffer to four fakeregfile_32x46; at
 body-controller both stay flops. The two FIFOs are ``jice_ram_fifo`` where they are deeper than
 16 entries (zonal-gateway: a ``jice_ram_2p`` of 2,048 and 576 bits, flops in the synthesis flow,
 behind a three-entry flop output stage); at body-controller the segment FIFO is a
-``jice_gated_fifo`` and the record FIFO the flop build of ``jice_ram_fifo``. Every other array
+clock-gated ``jice_fifo`` and the record FIFO the flop build of ``jice_ram_fifo``. Every other array
 of the unit is below 4,096 bits. The list of memories that Yosys infers from the unit at
 zonal-gateway (``read_slang``, ``proc``, ``memory -nomap``, without the macro mapping) is, in
 bits: the completion-field RAM (6,400) and the burst buffer (4,640), the only two over 4,096,
@@ -431,21 +431,52 @@ Clock gates: each register bank of about 32 bits or more whose enable is a valid
 condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) in place of an
 enable multiplexer, opened by that condition in the cycle the bank loads, so no cycle is added;
 the bank is written without an enable on the gated clock, and its next value has no hold path.
-Gated banks: in the address generator, the segment FIFO entries (``jice_gated_fifo`` where the
-FIFO is in flops), the P stage segment (address, length, slot: 71 bits, opened by the segment
-take) and the G stage burst position (two page numbers, burst index, bursts left: 86 bits,
-opened by a segment load or a burst step); in the data path, the output block FIFO, the carry
-word (``cur_q``) and the beat FIFO (data and strobes); the burst buffer's read FIFO; the
-short-write window register (``r2_data_q``, ``r2_strb_q`` and the address) and beat FIFO; in
-the job table, the tag fields and segment count of each slot (58 bits, one gate per slot opened
-by the acceptance into that slot), the event fields of each slot (36 bits, opened by the C
-stage of that slot), the job result FIFO, the short-write request register (``swr_q``) and the
-completion event register (``evt_q``, opened by a completion's last B); the AW and W spill
-registers of the bus side (``jice_gated_spill_reg``). The burst buffer, the completion-field RAM
-and the RAMs of the FIFOs over 16 entries stay behind ``jice_ram_2p``; the result status and
-detail tables (16 bits a slot), the command FIFOs and the B-record FIFO's output stage (under 32
-bits an entry), the G stage's segment offsets (23 bits) and the control state stay on
-``clk_i``. ``test_en_i`` opens every gate for scan.
+Gated banks, with their gate counts (a RAM wrapper of rows of 8 bits or more has one gate for
+the hold register of its macro grid, or in flops one per row and one for its read register; a
+FIFO of 16 entries or fewer one per entry, a deeper one its RAM wrapper's and three for its
+output stage):
+
+=====================================================================  =======================
+Bank                                                                   Clock gates
+=====================================================================  =======================
+address generator: segment FIFO (SegFifoDepth entries of 64 bits;      SegFifoDepth, or RAM
+``jice_fifo`` up to 16 entries, else ``jice_ram_fifo``)                wrapper + 3
+P stage segment (address, length, slot: 71 bits, opened by the         1
+segment take)
+G stage burst position (two page numbers, burst index, bursts left:    1
+86 bits, opened by a segment load or a burst step)
+data path: output block FIFO (2 entries), one per entry                2
+carry word (``cur_q``)                                                 1
+beat FIFO (data and strobes, 2 entries)                                2
+burst buffer RAM (BufBeats x (DataWidth + DataWidth / 8 + 1) bits)     RAM wrapper
+burst buffer read FIFO (3 entries)                                     3
+short-write window register (``r2_data_q``, ``r2_strb_q``, address)    1
+short-write beat FIFO (2 entries)                                      2
+job table: tag fields and segment count of each slot (58 bits,         WdmaJobs
+opened by the acceptance into that slot)
+event fields of each slot (36 bits, opened by the C stage of that      WdmaJobs
+slot)
+completion-field RAM (WdmaJobs x 100 bits at zonal-gateway, 98 at      RAM wrapper
+body-controller)
+job result FIFO (JresDepth entries)                                    JresDepth
+short-write request register (``swr_q``)                               1
+completion event register (``evt_q``, opened by a completion's last    1
+B)
+bus side: AW and W spill registers (``jice_spill_reg``), one per       4
+entry
+B-record FIFO (MaxWriteBursts entries of 9 bits, ``jice_ram_fifo``)    MaxWriteBursts, or RAM
+                                                                       wrapper + 3
+=====================================================================  =======================
+
+In all 19 + 2 x WdmaJobs + JresDepth plus those of the segment FIFO, the burst buffer, the
+completion-field RAM and the B-record FIFO. Zonal-gateway with ``JICE_ASAP7_MACROS``: 19 + 128 +
+16 + 36 (segment FIFO: a 2,048-bit RAM in flops, 33, and 3) + 1 (burst buffer on macros) + 1
+(completion fields on macros) + 68 (B-record FIFO: a 576-bit RAM in flops, 65, and 3) = 269;
+body-controller (every array in flops): 19 + 32 + 8 + 8 + 33 + 17 + 16 = 133. ``wdma_macro``
+checks the count of ICG cell models below the unit against this table. The result status and
+detail tables (16 bits a slot), the command FIFOs and the W-order FIFO (under 32 bits an entry,
+or outside this list: the AW command FIFO entries are 55 bits), the G stage's segment offsets
+(23 bits) and the control state stay on ``clk_i``. ``test_en_i`` opens every gate for scan.
 
 Assertions
 ==========
@@ -502,7 +533,7 @@ suite.
 
 On the RTL with the clock gates and RAM FIFOs above: ``wdma``, ``wdma_bc`` and ``wdma_macro``
 (the RAMs on the register-file models and every clock gate on the ICG cell model, 163 ICG
-instances below the unit at zonal-gateway) pass. With the tag waiting for its job's data
+instances below the unit at zonal-gateway before the RAM wrappers' and RAM FIFOs' gates) pass. With the tag waiting for its job's data
 responses (and the 16-entry result FIFO), the benchmark gives 0.985 W beats per cycle at
 zonal-gateway (7,180 beats in 7,290 cycles) and 0.992 at body-controller: the measured span
 now ends with the last job's tag and completion beats, one write response round trip after its

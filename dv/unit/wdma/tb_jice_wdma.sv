@@ -72,13 +72,49 @@ module tb_jice_wdma;
     .b_i       (u_axi_if.b)
   );
 
-  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7):
-  // the gated register banks then run through that model, which must be there (checked by the
-  // shared jice_tb_icg_check)
+  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7).
+  // The count of the write DMA specification (section "Timing (500 MHz)", clock gates, sizes of
+  // section "Parameters and sizes"): 19 gates of the fixed banks, two per job table slot, one per
+  // job result FIFO entry, and those of the segment FIFO, the burst buffer, the completion-field
+  // RAM and the B-record FIFO, which depend on their sizes and mapping.
 `ifdef JICE_ASAP7_CELLS
+`ifdef JICE_ASAP7_MACROS
+  localparam int unsigned SpecMacroMinBits = 4097;  // arrays over 4,096 bits go to the macros
+`else
+  localparam int unsigned SpecMacroMinBits = 32'hffff_ffff;
+`endif
+  localparam int unsigned SpecWdmaJobs = 2 * SpecMaxJobs;
+  localparam int unsigned SpecSegFifoDepth = SpecMaxJobs;
+  localparam int unsigned SpecSegBits = 64;
+  localparam int unsigned SpecMaxWriteBursts = 2 * SpecMaxJobs;
+  localparam int unsigned SpecJresDepth = (SpecMaxJobs < 16) ? SpecMaxJobs : 16;
+  localparam int unsigned SpecBufBeats = 32;
+  localparam int unsigned SpecBufBits = SpecDataWidth + SpecDataWidth / 8 + 1;
+  localparam int unsigned SpecCplFieldBits = 97 + $clog2(SpecNumQueues);
+  localparam int unsigned SpecBrecBits = 9;
+
+  // A RAM wrapper of rows of 8 bits or more: one gate for the hold register of a macro grid,
+  // else one per row and one for the read register
+  function automatic int unsigned ram_gates(int unsigned depth, int unsigned width);
+    return (depth * width >= SpecMacroMinBits) ? 1 : depth + 1;
+  endfunction
+
+  // A FIFO of entries of 8 bits or more: one gate per entry up to 16 entries, else the RAM
+  // wrapper and three output entries
+  function automatic int unsigned fifo_gates(int unsigned depth, int unsigned width);
+    return (depth <= 16) ? depth : ram_gates(depth, width) + 3;
+  endfunction
+
+  localparam int unsigned SpecSegGates = fifo_gates(SpecSegFifoDepth, SpecSegBits);
+  localparam int unsigned SpecBufGates = ram_gates(SpecBufBeats, SpecBufBits);
+  localparam int unsigned SpecCplGates = ram_gates(SpecWdmaJobs, SpecCplFieldBits);
+  localparam int unsigned SpecBrecGates = fifo_gates(SpecMaxWriteBursts, SpecBrecBits);
+  localparam int unsigned SpecIcgCount = 19 + 2 * SpecWdmaJobs + SpecJresDepth + SpecSegGates +
+      SpecBufGates + SpecCplGates + SpecBrecGates;
+
   initial begin
     #1;
-    jice_tb_dma_pkg::jice_tb_icg_check::models_below($sformatf("%m.u_dut"));
+    jice_tb_dma_pkg::jice_tb_icg_check::exact($sformatf("%m.u_dut"), SpecIcgCount);
   end
 `endif
 
