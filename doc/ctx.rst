@@ -231,9 +231,9 @@ Paths below the store's instance (``u_ctx`` in ``jice_top``; the unit test's ``d
 =================  =============================================================================
 RAM and mapping    Storage array, word of context c, bit b
 =================  =============================================================================
-key RAM, flops     ``u_ram.u_ram.g_flops.g_row[c].row_q[b]``
+key RAM, flops     ``u_ram.u_ram.g_flops.g_row[c].u_row.bank_q[b]``
 key RAM, ASAP7     ``u_ram.u_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
-PN RAM, flops      ``u_pn.u_pn_ram.g_flops.g_row[c].row_q[b]``
+PN RAM, flops      ``u_pn.u_pn_ram.g_flops.g_row[c].u_row.bank_q[b]``
 PN RAM, ASAP7      ``u_pn.u_pn_ram.g_macro.u_macro.g_row[R].g_col[K].g_mS.u_ram.u_model.mem_q[A][B]``
 =================  =============================================================================
 

@@ -6,6 +6,7 @@ rtl/common/jice_spill_reg.sv
 rtl/common/jice_ram_1p.sv
 rtl/common/jice_ram_2p.sv
 rtl/common/jice_clk_gate.sv
+rtl/common/jice_gated_reg.sv
 rtl/common/jice_sync.sv
 rtl/common/jice_rst_sync.sv
 rtl/common/jice_hs_cdc.sv

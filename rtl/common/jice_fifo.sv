@@ -101,37 +101,19 @@ module jice_fifo #(
   // Storage: entry e takes the input when a push writes it (datapath, no reset)
   for (genvar e = 0; e < Depth; e++) begin : g_entry
     logic entry_en;
-    T     entry_q;
 
     assign entry_en = push && (wr_ptr_q == PtrWidth'(e));
 
-    if (ClockGate) begin : g_gated
-      logic entry_clk;
-
-      jice_clk_gate u_entry_cg (
-        .clk_i    (clk_i),
-        .en_i     (entry_en),
-        .test_en_i(test_en_i),
-        .clk_o    (entry_clk)
-      );
-
-      always_ff @(posedge entry_clk) begin
-        entry_q <= in_data_i;
-      end
-    end else begin : g_enable
-      always_ff @(posedge clk_i) begin
-        if (entry_en) begin
-          entry_q <= in_data_i;
-        end
-      end
-    end
-
-    assign mem[e] = entry_q;
-  end
-
-  if (!ClockGate) begin : g_no_gate
-    logic unused_test_en;
-    assign unused_test_en = test_en_i;
+    jice_gated_reg #(
+      .T        (T),
+      .ClockGate(ClockGate)
+    ) u_entry (
+      .clk_i    (clk_i),
+      .test_en_i(test_en_i),
+      .en_i     (entry_en),
+      .d_i      (in_data_i),
+      .q_o      (mem[e])
+    );
   end
 
   // The fill level cannot exceed Depth by construction when Depth + 1 is a power of two

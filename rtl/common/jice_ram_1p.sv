@@ -71,59 +71,29 @@ module jice_ram_1p #(
     // Row r: loaded by a write of r, through a clock gate of its own (a gate shared by several
     // rows would still need a multiplexer per row to pick the written one)
     for (genvar r = 0; r < Depth; r++) begin : g_row
-      logic             row_en;
-      logic [Width-1:0] row_q;
-
-      assign row_en = req_i && we_i && (addr_i == AddrWidth'(r));
-
-      if (GateBanks) begin : g_gated
-        logic row_clk;
-
-        jice_clk_gate u_row_cg (
-          .clk_i    (clk_i),
-          .en_i     (row_en),
-          .test_en_i(test_en_i),
-          .clk_o    (row_clk)
-        );
-
-        always_ff @(posedge row_clk) begin
-          row_q <= wdata_i;
-        end
-      end else begin : g_enable
-        always_ff @(posedge clk_i) begin
-          if (row_en) begin
-            row_q <= wdata_i;
-          end
-        end
-      end
-
-      assign mem[r] = row_q;
-    end
-
-    // Read data: loaded by a read, through a clock gate of its own (wide rows)
-    if (GateBanks) begin : g_rd_gated
-      logic rd_clk;
-
-      jice_clk_gate u_rd_cg (
+      jice_gated_reg #(
+        .T        (logic [Width-1:0]),
+        .ClockGate(GateBanks)
+      ) u_row (
         .clk_i    (clk_i),
-        .en_i     (req_i && !we_i),
         .test_en_i(test_en_i),
-        .clk_o    (rd_clk)
+        .en_i     (req_i && we_i && (addr_i == AddrWidth'(r))),
+        .d_i      (wdata_i),
+        .q_o      (mem[r])
       );
-
-      always_ff @(posedge rd_clk) begin
-        rdata_q <= mem[addr_i];
-      end
-    end else begin : g_rd_enable
-      logic unused_test_en;
-      assign unused_test_en = test_en_i;
-
-      always_ff @(posedge clk_i) begin
-        if (req_i && !we_i) begin
-          rdata_q <= mem[addr_i];
-        end
-      end
     end
+
+    // Read data: loaded by a read
+    jice_gated_reg #(
+      .T        (logic [Width-1:0]),
+      .ClockGate(GateBanks)
+    ) u_rd_reg (
+      .clk_i    (clk_i),
+      .test_en_i(test_en_i),
+      .en_i     (req_i && !we_i),
+      .d_i      (mem[addr_i]),
+      .q_o      (rdata_q)
+    );
 
     assign rdata_o = rdata_q;
   end

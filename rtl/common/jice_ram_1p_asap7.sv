@@ -85,7 +85,6 @@ module jice_ram_1p_asap7 #(
   logic                rd_valid_d;
   logic                rd_valid_q;   // a read took the last edge: the grid output is valid now
   logic [Width-1:0]    hold_q;       // grid output of the last read, shown after its cycle
-  logic                hold_clk;
 
   assign wdata_pad  = PadWidth'(wdata_i);
   assign macro_addr = MAddr'(addr_i);
@@ -186,16 +185,16 @@ module jice_ram_1p_asap7 #(
   end
 
   // Hold register: a clock-gated bank loaded in the cycle after each read
-  jice_clk_gate u_hold_cg (
+  jice_gated_reg #(
+    .T        (logic [Width-1:0]),
+    .ClockGate(1'b1)
+  ) u_hold (
     .clk_i    (clk_i),
-    .en_i     (rd_valid_q),
     .test_en_i(test_en_i),
-    .clk_o    (hold_clk)
+    .en_i     (rd_valid_q),
+    .d_i      (grid_rdata),
+    .q_o      (hold_q)
   );
-
-  always_ff @(posedge hold_clk) begin
-    hold_q <= grid_rdata;
-  end
 
   assign rdata_o = rd_valid_q ? grid_rdata : hold_q;
 

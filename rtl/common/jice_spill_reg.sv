@@ -100,47 +100,27 @@ module jice_spill_reg #(
   assign b_en = b_load || (clear_i && !b_full_d);
 
   // Datapath entries, no reset
-  if (ClockGate) begin : g_gated
-    logic a_clk;
-    logic b_clk;
+  jice_gated_reg #(
+    .T        (T),
+    .ClockGate(ClockGate)
+  ) u_a_reg (
+    .clk_i    (clk_i),
+    .test_en_i(test_en_i),
+    .en_i     (a_en),
+    .d_i      (a_data_d),
+    .q_o      (a_data_q)
+  );
 
-    jice_clk_gate u_a_cg (
-      .clk_i    (clk_i),
-      .en_i     (a_en),
-      .test_en_i(test_en_i),
-      .clk_o    (a_clk)
-    );
-
-    jice_clk_gate u_b_cg (
-      .clk_i    (clk_i),
-      .en_i     (b_en),
-      .test_en_i(test_en_i),
-      .clk_o    (b_clk)
-    );
-
-    always_ff @(posedge a_clk) begin
-      a_data_q <= a_data_d;
-    end
-
-    always_ff @(posedge b_clk) begin
-      b_data_q <= b_data_d;
-    end
-  end else begin : g_enable
-    logic unused_test_en;
-    assign unused_test_en = test_en_i;
-
-    always_ff @(posedge clk_i) begin
-      if (a_en) begin
-        a_data_q <= a_data_d;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (b_en) begin
-        b_data_q <= b_data_d;
-      end
-    end
-  end
+  jice_gated_reg #(
+    .T        (T),
+    .ClockGate(ClockGate)
+  ) u_b_reg (
+    .clk_i    (clk_i),
+    .test_en_i(test_en_i),
+    .en_i     (b_en),
+    .d_i      (b_data_d),
+    .q_o      (b_data_q)
+  );
 
   `JICE_ASSERT(BOnlyWithA_A, b_full_q |-> a_full_q)
   `JICE_ASSERT(OutStable_A, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))

@@ -7,12 +7,13 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DJICE_NO_ASSERT -G Depth=1 jice_clk_gate.sv jice_fifo.sv jice_fifo_fv.sv
+read_slang -DJICE_NO_ASSERT -G Depth=1 jice_clk_gate.sv jice_gated_reg.sv jice_fifo.sv jice_fifo_fv.sv
 prep -top jice_fifo_fv
 memory_map
 
 [files]
 ../../../rtl/common/jice_assert.svh
 ../../../rtl/common/jice_clk_gate.sv
+../../../rtl/common/jice_gated_reg.sv
 ../../../rtl/common/jice_fifo.sv
 jice_fifo_fv.sv

@@ -17,14 +17,15 @@ multiclock on
 abc pdr
 
 [script]
-d1: read_slang -DJICE_NO_ASSERT -G Depth=1 -G ClockGate=1 jice_clk_gate.sv jice_fifo.sv jice_fifo_fv.sv
-d2: read_slang -DJICE_NO_ASSERT -G Depth=2 -G ClockGate=1 jice_clk_gate.sv jice_fifo.sv jice_fifo_fv.sv
-d3: read_slang -DJICE_NO_ASSERT -G Depth=3 -G ClockGate=1 jice_clk_gate.sv jice_fifo.sv jice_fifo_fv.sv
-d4: read_slang -DJICE_NO_ASSERT -G Depth=4 -G ClockGate=1 jice_clk_gate.sv jice_fifo.sv jice_fifo_fv.sv
+d1: read_slang -DJICE_NO_ASSERT -G Depth=1 -G ClockGate=1 jice_clk_gate.sv jice_gated_reg.sv jice_fifo.sv jice_fifo_fv.sv
+d2: read_slang -DJICE_NO_ASSERT -G Depth=2 -G ClockGate=1 jice_clk_gate.sv jice_gated_reg.sv jice_fifo.sv jice_fifo_fv.sv
+d3: read_slang -DJICE_NO_ASSERT -G Depth=3 -G ClockGate=1 jice_clk_gate.sv jice_gated_reg.sv jice_fifo.sv jice_fifo_fv.sv
+d4: read_slang -DJICE_NO_ASSERT -G Depth=4 -G ClockGate=1 jice_clk_gate.sv jice_gated_reg.sv jice_fifo.sv jice_fifo_fv.sv
 prep -top jice_fifo_fv
 
 [files]
 ../../../rtl/common/jice_assert.svh
 ../../../rtl/common/jice_clk_gate.sv
+../../../rtl/common/jice_gated_reg.sv
 ../../../rtl/common/jice_fifo.sv
 jice_fifo_fv.sv

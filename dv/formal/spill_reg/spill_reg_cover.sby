@@ -7,11 +7,12 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang -DJICE_NO_ASSERT jice_clk_gate.sv jice_spill_reg.sv jice_spill_reg_fv.sv
+read_slang -DJICE_NO_ASSERT jice_clk_gate.sv jice_gated_reg.sv jice_spill_reg.sv jice_spill_reg_fv.sv
 prep -top jice_spill_reg_fv
 
 [files]
 ../../../rtl/common/jice_assert.svh
 ../../../rtl/common/jice_clk_gate.sv
+../../../rtl/common/jice_gated_reg.sv
 ../../../rtl/common/jice_spill_reg.sv
 jice_spill_reg_fv.sv

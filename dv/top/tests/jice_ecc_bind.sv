@@ -2,9 +2,9 @@
 // jice_ctx by the bind statement below. When jice_top_test_pkg::jice_ecc_probe::req is set, it
 // flips the requested bits of one stored word within two core clock edges through the storage
 // array paths of the store's specification (section "ECC", "Test backdoor"), then clears req:
-//   key RAM, flops:  u_ram.u_ram.g_flops.g_row[c].row_q[b]
+//   key RAM, flops:  u_ram.u_ram.g_flops.g_row[c].u_row.bank_q[b]
 //   key RAM, ASAP7:  u_ram.u_ram.g_macro.u_macro.g_row[0].g_col[K].g_mS.u_ram.u_model.mem_q[c][B]
-//   PN RAM, flops:   u_pn.u_pn_ram.g_flops.g_row[c].row_q[b]
+//   PN RAM, flops:   u_pn.u_pn_ram.g_flops.g_row[c].u_row.bank_q[b]
 //   PN RAM, ASAP7:   u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].g_m3.u_ram.u_model.mem_q[c][b]
 // with K = b / 256, B = b mod 256; zonal-gateway: key RAM S = 0 (256x256 macros, four columns),
 // PN RAM S = 3; body-controller: key RAM S = 1 (64x256 macros, three columns), PN RAM flops in
@@ -40,7 +40,7 @@ module jice_ecc_bind (
       if (go && (SEL) && (jice_ecc_probe::ctx == r)) begin \
         foreach (jice_ecc_probe::bits[i]) begin \
           automatic int unsigned b = jice_ecc_probe::bits[i]; \
-          RAM.g_flops.g_row[r].row_q[b] = ~RAM.g_flops.g_row[r].row_q[b]; \
+          RAM.g_flops.g_row[r].u_row.bank_q[b] = ~RAM.g_flops.g_row[r].u_row.bank_q[b]; \
         end \
       end \
     end \

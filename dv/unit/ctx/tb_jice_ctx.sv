@@ -100,7 +100,7 @@ module tb_jice_ctx;
   for (genvar r = 0; r < jice_tb_ctx_cfg_pkg::NumContexts; r++) begin : g_row_flip \
     always @(u_if.flip_ev) begin \
       if ((SEL) && (u_if.flip_ctx == r)) begin \
-        RAM.g_flops.g_row[r].row_q[IDX] = !RAM.g_flops.g_row[r].row_q[IDX]; \
+        RAM.g_flops.g_row[r].u_row.bank_q[IDX] = !RAM.g_flops.g_row[r].u_row.bank_q[IDX]; \
       end \
     end \
   end

@@ -2,6 +2,7 @@
 rtl/common/jice_fifo.sv
 rtl/common/jice_spill_reg.sv
 rtl/common/jice_clk_gate.sv
+rtl/common/jice_gated_reg.sv
 rtl/common/jice_ram_2p.sv
 rtl/aes/jice_aes_pkg.sv
 rtl/common/jice_ram_fifo.sv
