@@ -489,18 +489,40 @@ unit yet); it is not part of ``make synth``.
 Clock gates: every register bank of 64 bits or more whose enable is a valid or a load
 condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) instead of an
 enable multiplexer; its enable is the load condition, from registers and the handshakes of the
-cycle. Banks: the intake FIFO entries (``jice_gated_fifo``, one gate per entry), the frame header
-(``f_pn_q``, ``f_ctx_q``, ``f_aad_len_q``, ``f_hdr_q``), the held beats of the ICV strip
-(``st_data_q``) and, at 64 bits, the drain beat in the ingress; the window ``win_q``, the received
-ICV ``icv_q``, the frame header (``frm_pn_q``, ``frm_dir_q``, ``frm_has_text_q``), the tail
-(``tail_len_blk_q``, ``tail_icv_q``), the key (``key_q``), the H powers (``hpow_q``), the counter
-(``ctr_q``) and both entries of the item register (``jice_gated_spill_reg``) in the assembler;
-the tail FIFO entries, the frame end request ``req_q`` and the result FIFO entries in the result
-stage; the last text block
-``cblk_q``, the ICV bytes still to send ``icv_rem_q`` and the output FIFO entries in the egress.
-The egress and text buffers are ``jice_ram_2p`` arrays behind ``jice_ram_fifo`` and stay there;
-narrow control registers stay on ``clk_i``. ``test_en_i`` opens every gate for scan. No gate adds
-a cycle: each bank loads in the same cycle as before.
+cycle. Banks, with their gate counts (sizes of the Size table above):
+
+=====================  ===================================================================
+Clock gates            Bank
+=====================  ===================================================================
+8                      ingress: intake FIFO entries (clock-gated ``jice_fifo``, 8 entries)
+1                      frame header (``f_pn_q``, ``f_ctx_q``, ``f_aad_len_q``,
+                       ``f_hdr_q``)
+1                      held beats of the ICV strip (``st_data_q``)
+1 at 64 bits, else 0   drain beat (64 bits only)
+7 (one each)           assembler: window ``win_q``, received ICV ``icv_q``, frame header
+                       (``frm_pn_q``, ``frm_dir_q``, ``frm_has_text_q``), tail
+                       (``tail_len_blk_q``, ``tail_icv_q``), key ``key_q``, H powers
+                       ``hpow_q``, counter ``ctr_q``
+2                      item register (clock-gated ``jice_spill_reg``), one per entry
+MaxFrames              result stage: tail FIFO (MaxFrames entries)
+1                      frame end request ``req_q``
+4                      result FIFO (4 entries)
+2                      egress: last text block ``cblk_q``, ICV bytes still to send
+                       ``icv_rem_q``
+2                      output FIFO (2 entries)
+R + 3 each             beat buffer and text buffer (``jice_ram_fifo`` of BufDepth
+                       entries): R for the RAM wrapper (1 for the hold register of its
+                       macro grid, or in flops BufDepth + 1, one per row and one for the
+                       read register) and 3 for the output entries
+=====================  ===================================================================
+
+In all 28 + MaxFrames (+ 1 at 64 bits) plus the two buffers': at zonal-gateway with
+``JICE_ASAP7_MACROS`` 28 + 16 + 4 + 4 = 52 (both buffers over 4,096 bits, on macros), in flops
+28 + 16 + 132 + 132 = 308; body-controller with the macros 29 + 8 + 4 + 4 = 45. ``inline_macro``
+checks the count of ICG cell models below the port against this table. Narrow control
+registers, the request and frame FIFOs and the answer FIFO stay on ``clk_i`` with enables.
+``test_en_i`` opens every gate for scan. No gate adds a cycle: each bank loads in the same cycle
+as before.
 
 Checks: concurrent assertions on every handshake (inputs and outputs stable while valid and not
 ready), on the MAC's tkeep contract, on the beat and frame credits (taken only with a credit,
@@ -616,7 +638,8 @@ in the port at the eight key-load writes, 13 frame ends served by a replaced sta
 ``dv/unit/inline_bc`` 7,361 frames in 1,773,241 cycles (15,128 pulses; 10 and 8);
 ``dv/unit/inline_mid`` 5,433 frames in 976,708 cycles (8,811; 10 and 8); ``dv/unit/inline_macro``
 (zonal-gateway with ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS``: the platform macro and ICG
-cell models, 44 ICG instances in the port) 7,083 frames in 131,099 cycles (1,306; 22 and 12).
+cell models, 44 ICG instances in the port before the buffers' gates) 7,083 frames in 131,099 cycles
+(1,306; 22 and 12).
 First ingress beat to first egress beat at zonal-gateway 72 cycles (protect, target 72) and 78
 (validate, EndRspLatency 4), the last ICV byte one beat after the last payload byte (target 16),
 with the core stand-in's frame result at LA + q + L.

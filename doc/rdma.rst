@@ -291,23 +291,24 @@ condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) i
 enable multiplexer, opened by that condition in the cycle the bank loads, so no cycle is added;
 the bank is written without an enable on the gated clock. Gated banks, with their gate counts:
 
-======================================================================  ======================
-Bank                                                                    Clock gates
-======================================================================  ======================
-request spill register (``jice_spill_reg``), one per entry              2
-splitter segment registers (76 bits, opened by a load or a burst)       1
-splitter page increment (``page_inc_q``, 36 bits, opened while a        1
-segment is loaded)
-command FIFO (``jice_fifo``, 2 entries), one per entry                  2
-AR spill register (address, length, ID: 65 bits), one per entry         2
-base and attributes of each burst slot (37 bits, opened by the          2 x MaxBursts
-allocation into it), one per slot
-R register (``r_q``, opened by ``r_valid_i``)                           1
-beat FIFO behind the buffer RAM (3 entries), one per entry              3
-packer carry (``carry_q``) and output register (``out_q``)              2
-reorder buffer RAM (``jice_ram_2p``): the hold register of its macro    1 (macros), or
-grid, or in flops one per row and one for the read register             RobDepth + 1 (flops)
-======================================================================  ======================
+====================  ====================================================================
+Clock gates           Bank
+====================  ====================================================================
+2                     request spill register (``jice_spill_reg``), one per entry
+1                     splitter segment registers (76 bits, opened by a load or a burst)
+1                     splitter page increment (``page_inc_q``, 36 bits, opened while a
+                      segment is loaded)
+2                     command FIFO (``jice_fifo``, 2 entries), one per entry
+2                     AR spill register (address, length, ID: 65 bits), one per entry
+2 x MaxBursts         base and attributes of each burst slot (37 bits, opened by the
+                      allocation into it), one per slot
+1                     R register (``r_q``, opened by ``r_valid_i``)
+3                     beat FIFO behind the buffer RAM (3 entries), one per entry
+2                     packer carry (``carry_q``) and output register (``out_q``)
+1 or RobDepth + 1     reorder buffer RAM (``jice_ram_2p``): 1 for the hold register of its
+                      macro grid, or in flops RobDepth + 1, one per row and one for the read
+                      register
+====================  ====================================================================
 
 In all 14 + 2 x MaxBursts plus the reorder buffer's: 47 at zonal-gateway with
 ``JICE_ASAP7_MACROS`` (the buffer on four register-file macros), 303 with the buffer in flops;
@@ -346,7 +347,8 @@ reset under traffic, a reset of the design alone with bursts outstanding (every 
 dropped and counted on ``stale_rsp_o``, streams after it correct), and the benchmark above.
 On the RTL with the clock gates above (before the reorder buffer's hold register was gated):
 ``rdma``, ``rdma_bc`` and ``rdma_macro`` (the buffer on the register-file models and every clock
-gate on the ICG cell model, 46 ICG instances below the unit at zonal-gateway) pass, each with the 200-cycle benchmark reaching MaxReadBursts
+gate on the ICG cell model, 46 ICG instances below the unit at zonal-gateway) pass, each with the
+200-cycle benchmark reaching MaxReadBursts
 outstanding bursts (16 at zonal-gateway). Yosys (``read_slang``, ``proc``, ``memory -nomap``)
 lists the memories of section "R path and reorder buffer". Not run: synthesis to ASAP7 cells
 and timing, formal proofs, scan (``test_en_i`` high) in simulation.

@@ -431,42 +431,42 @@ Clock gates: each register bank of about 32 bits or more whose enable is a valid
 condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) in place of an
 enable multiplexer, opened by that condition in the cycle the bank loads, so no cycle is added;
 the bank is written without an enable on the gated clock, and its next value has no hold path.
-Gated banks, with their gate counts (a RAM wrapper of rows of 8 bits or more has one gate for
-the hold register of its macro grid, or in flops one per row and one for its read register; a
-FIFO of 16 entries or fewer one per entry, a deeper one its RAM wrapper's and three for its
-output stage):
+Gated banks, with their gate counts (R, the gates of a RAM wrapper of rows of 8 bits or more: 1
+for the hold register of its macro grid, or in flops one per row and one for its read register;
+a FIFO of 16 entries or fewer has one per entry):
 
-=====================================================================  =======================
-Bank                                                                   Clock gates
-=====================================================================  =======================
-address generator: segment FIFO (SegFifoDepth entries of 64 bits;      SegFifoDepth, or RAM
-``jice_fifo`` up to 16 entries, else ``jice_ram_fifo``)                wrapper + 3
-P stage segment (address, length, slot: 71 bits, opened by the         1
-segment take)
-G stage burst position (two page numbers, burst index, bursts left:    1
-86 bits, opened by a segment load or a burst step)
-data path: output block FIFO (2 entries), one per entry                2
-carry word (``cur_q``)                                                 1
-beat FIFO (data and strobes, 2 entries)                                2
-burst buffer RAM (BufBeats x (DataWidth + DataWidth / 8 + 1) bits)     RAM wrapper
-burst buffer read FIFO (3 entries)                                     3
-short-write window register (``r2_data_q``, ``r2_strb_q``, address)    1
-short-write beat FIFO (2 entries)                                      2
-job table: tag fields and segment count of each slot (58 bits,         WdmaJobs
-opened by the acceptance into that slot)
-event fields of each slot (36 bits, opened by the C stage of that      WdmaJobs
-slot)
-completion-field RAM (WdmaJobs x 100 bits at zonal-gateway, 98 at      RAM wrapper
-body-controller)
-job result FIFO (JresDepth entries)                                    JresDepth
-short-write request register (``swr_q``)                               1
-completion event register (``evt_q``, opened by a completion's last    1
-B)
-bus side: AW and W spill registers (``jice_spill_reg``), one per       4
-entry
-B-record FIFO (MaxWriteBursts entries of 9 bits, ``jice_ram_fifo``)    MaxWriteBursts, or RAM
-                                                                       wrapper + 3
-=====================================================================  =======================
+========================  ===================================================================
+Clock gates               Bank
+========================  ===================================================================
+SegFifoDepth or R + 3     address generator: segment FIFO (SegFifoDepth entries of 64 bits;
+                          ``jice_fifo`` up to 16 entries, else ``jice_ram_fifo``: R for its
+                          RAM wrapper, 3 for its output stage)
+1                         P stage segment (address, length, slot: 71 bits, opened by the
+                          segment take)
+1                         G stage burst position (two page numbers, burst index, bursts left:
+                          86 bits, opened by a segment load or a burst step)
+2                         data path: output block FIFO (2 entries), one per entry
+1                         carry word (``cur_q``)
+2                         beat FIFO (data and strobes, 2 entries)
+R                         burst buffer RAM (BufBeats x (DataWidth + DataWidth / 8 + 1) bits)
+3                         burst buffer read FIFO (3 entries)
+1                         short-write window register (``r2_data_q``, ``r2_strb_q``, address)
+2                         short-write beat FIFO (2 entries)
+WdmaJobs                  job table: tag fields and segment count of each slot (58 bits,
+                          opened by the acceptance into that slot)
+WdmaJobs                  event fields of each slot (36 bits, opened by the C stage of that
+                          slot)
+R                         completion-field RAM (WdmaJobs x 100 bits at zonal-gateway, 98 at
+                          body-controller)
+JresDepth                 job result FIFO (JresDepth entries)
+1                         short-write request register (``swr_q``)
+1                         completion event register (``evt_q``, opened by a completion's last
+                          B)
+4                         bus side: AW and W spill registers (``jice_spill_reg``), one per
+                          entry
+MaxWriteBursts or R + 3   B-record FIFO (MaxWriteBursts entries of 9 bits, ``jice_ram_fifo``:
+                          its flop build up to 16 entries, else R + 3 as above)
+========================  ===================================================================
 
 In all 19 + 2 x WdmaJobs + JresDepth plus those of the segment FIFO, the burst buffer, the
 completion-field RAM and the B-record FIFO. Zonal-gateway with ``JICE_ASAP7_MACROS``: 19 + 128 +
@@ -533,7 +533,8 @@ suite.
 
 On the RTL with the clock gates and RAM FIFOs above: ``wdma``, ``wdma_bc`` and ``wdma_macro``
 (the RAMs on the register-file models and every clock gate on the ICG cell model, 163 ICG
-instances below the unit at zonal-gateway before the RAM wrappers' and RAM FIFOs' gates) pass. With the tag waiting for its job's data
+instances below the unit at zonal-gateway before the RAM wrappers' and RAM FIFOs' gates) pass. With
+the tag waiting for its job's data
 responses (and the 16-entry result FIFO), the benchmark gives 0.985 W beats per cycle at
 zonal-gateway (7,180 beats in 7,290 cycles) and 0.992 at body-controller: the measured span
 now ends with the last job's tag and completion beats, one write response round trip after its

@@ -88,21 +88,47 @@ module tb_jice_inl;
   assign u_if.probe_item_a_ctr = u_dut.u_asm.u_out.a_data_q.aes_op.ctr;
   assign u_if.probe_item_b_ctr = u_dut.u_asm.u_out.b_data_q.aes_op.ctr;
 
-  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7):
-  // the gated register banks then run through that model, which must be there
+  // With JICE_ASAP7_CELLS every jice_clk_gate is the platform's ICG cell (model in dv/tech/asap7).
+  // The count of the inline port specification (its clock-gate table and the Size table): 28
+  // gates of the fixed banks, one more for the drain beat at 64 bits, one per tail FIFO entry
+  // (MaxFrames), and those of the beat and text buffers (RAM FIFOs of BufDepth entries: the RAM
+  // wrapper's, one for the hold register of a macro grid or one per row and one for the read
+  // register, and three for the output stage).
 `ifdef JICE_ASAP7_CELLS
+`ifdef JICE_ASAP7_MACROS
+  localparam int unsigned SpecMacroMinBits = 4097;  // arrays over 4,096 bits go to the macros
+`else
+  localparam int unsigned SpecMacroMinBits = 32'hffff_ffff;
+`endif
+  localparam int unsigned SpecMaxFrames = (SpecDataWidth == 128) ? 16 : 8;
+  localparam int unsigned SpecBufDepth = (SpecDataWidth == 128 && !SpecAesUnrolled) ? 64 : 128;
+  localparam int unsigned SpecBeatBits = (SpecDataWidth == 128) ? 135 : 70;
+  localparam int unsigned SpecTextBits = 129;
+
+  function automatic int unsigned buf_gates(int unsigned width);
+    return ((SpecBufDepth * width >= SpecMacroMinBits) ? 1 : SpecBufDepth + 1) + 3;
+  endfunction
+
+  localparam int unsigned SpecBeatBufGates = buf_gates(SpecBeatBits);
+  localparam int unsigned SpecTextBufGates = buf_gates(SpecTextBits);
+  localparam int unsigned SpecDrainGates = (SpecDataWidth == 64) ? 1 : 0;
+  localparam int unsigned SpecIcgCount = 28 + SpecDrainGates + SpecMaxFrames + SpecBeatBufGates +
+      SpecTextBufGates;
+
   string       dut_scope;
   int unsigned n_icg;
 
   initial dut_scope = $sformatf("%m.u_dut");
 
   initial begin
+    string msg;
     #1;
     n_icg = jice_asap7_model_pkg::count_instances("ICGx1_ASAP7_75t_R", dut_scope);
-    if (n_icg == 0) begin
-      jice_tb_inl_util::fail("JICE_ASAP7_CELLS: no ICG cell model below u_dut");
+    msg   = $sformatf("JICE_ASAP7_CELLS: %0d ICG cell models below u_dut", n_icg);
+    if (n_icg != SpecIcgCount) begin
+      jice_tb_inl_util::fail($sformatf("%s, the specification gives %0d", msg, SpecIcgCount));
     end else begin
-      jice_tb_inl_util::info($sformatf("JICE_ASAP7_CELLS: %0d ICG cell models below u_dut", n_icg));
+      jice_tb_inl_util::info($sformatf("%s (%0d expected)", msg, SpecIcgCount));
     end
   end
 `endif
