@@ -10,29 +10,44 @@ contract of the architecture specification.
 =================  ============================================================================
 Cell               Ports and behaviour
 =================  ============================================================================
-jice_fifo          ``#(type T = logic, int unsigned Depth = 2)``; ``clk_i, rst_ni, flush_i,
-                   in_valid_i, in_ready_o, in_data_i, out_valid_o, out_ready_i, out_data_o,
-                   count_o``. Flop storage, registered output, full throughput at any Depth >= 1
-                   (Depth 1 takes a new entry the cycle after the old one leaves). ``count_o``
-                   is $clog2(Depth+1) bits.
-jice_spill_reg     ``#(type T = logic)``; ``clk_i, rst_ni, in_valid_i, in_ready_o, in_data_i,
-                   out_valid_o, out_ready_i, out_data_o``. Two entries: cuts the valid, data and
-                   ready paths, full throughput.
-jice_gated_fifo    ``jice_fifo`` with ``test_en_i`` after ``rst_ni``: the same behaviour, each
-                   entry on its own ``jice_clk_gate`` opened by its write (no enable
-                   multiplexer). ``jice_gated_spill_reg``: ``jice_spill_reg`` likewise, with
-                   ``test_en_i`` and ``clear_i`` (zeroes the entries that hold no valid word
-                   after the cycle). With ``test_en_i`` high every entry of either cell takes
-                   its next value on every edge: scan only, not a functional mode.
+jice_fifo          ``#(type T = logic, int unsigned Depth = 2, bit ClockGate = 1)``; ``clk_i,
+                   rst_ni, test_en_i, flush_i, in_valid_i, in_ready_o, in_data_i,
+                   out_valid_o, out_ready_i, out_data_o, count_o``. Flop storage, registered
+                   output, full throughput at any Depth >= 1 (Depth 1 takes a new entry the cycle
+                   after the old one leaves). ``count_o`` is $clog2(Depth+1) bits. ClockGate = 1
+                   (the default): each entry on its own ``jice_clk_gate`` opened by its write
+                   (no enable multiplexer); ClockGate = 0: entries on ``clk_i`` with enables,
+                   for narrow entries or banks a unit leaves off its clock-gate list (the
+                   instance says why). The same behaviour either way.
+jice_spill_reg     ``#(type T = logic, bit ClockGate = 1)``; ``clk_i, rst_ni, test_en_i,
+                   clear_i, in_valid_i, in_ready_o, in_data_i, out_valid_o, out_ready_i,
+                   out_data_o``. Two entries: cuts the valid, data and ready paths, full
+                   throughput. ``clear_i`` zeroes the entries that hold no valid word after the
+                   cycle (tied low where the payload holds no secret). ClockGate as for
+                   ``jice_fifo``, one gate per entry.
+jice_gated_reg     ``#(type T = logic, bit ClockGate = 1)``; ``clk_i, test_en_i, en_i, d_i,
+                   q_o``: a register bank without reset loaded on ``en_i``, through its own
+                   ``jice_clk_gate`` or with an enable multiplexer; the storage of the FIFO
+                   entries, the spill register, the RAM rows and the read and hold registers.
+                   With ``test_en_i`` high every gated bank takes its next value on every edge:
+                   scan only, not a functional mode.
 jice_ram_1p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, rst_ni, test_en_i,
                    req_i, we_i, addr_i, wdata_i, rdata_o``. Synchronous, one port, read data one
-                   cycle after a read request, held until the next read; the read-data (or
-                   hold) register is a clock-gated bank. Mapping and contract: section
-                   "RAM wrappers and their technology mapping".
-jice_ram_2p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, wr_en_i, wr_addr_i,
-                   wr_data_i, rd_en_i, rd_addr_i, rd_data_o``. One write and one read port,
-                   read latency one cycle, read data held until the next read; no read of the
-                   address written in the same cycle. Same section.
+                   cycle after a read request, held until the next read; rows, read-data and
+                   hold registers are clock-gated banks (section "Clock gates of the RAM
+                   wrappers"). Mapping and contract: section "RAM wrappers and their technology
+                   mapping".
+jice_ram_2p        ``#(int unsigned Depth, int unsigned Width)``; ``clk_i, test_en_i, wr_en_i,
+                   wr_addr_i, wr_data_i, rd_en_i, rd_addr_i, rd_data_o``. One write and one read
+                   port, read latency one cycle, read data held until the next read; no read of
+                   the address written in the same cycle; clock gates as ``jice_ram_1p``. Same
+                   sections.
+jice_ram_fifo      ``#(type T = logic, int unsigned Depth = 64, FlopMaxDepth = 16, FlopMaxBits =
+                   4096)``; ``clk_i, rst_ni, test_en_i, in_valid_i, in_ready_o, in_data_i,
+                   out_valid_o, out_ready_i, out_data_o, count_o``. Up to FlopMaxDepth entries
+                   and FlopMaxBits bits a ``jice_fifo``, else a ``jice_ram_2p`` behind a
+                   three-entry ``jice_fifo`` output stage; every bank clock-gated for entries of
+                   8 bits or more.
 jice_clk_gate      ``clk_i, en_i, test_en_i, clk_o``: integrated clock gate; a latch and an AND
                    gate, or the platform's ICG cell with ``JICE_ASAP7_CELLS``. ``test_en_i``
                    forces the clock on for scan.
@@ -119,13 +134,14 @@ write, the output is undefined. The macro grid therefore carries a hold register
   body-controller 768 (the context store, its only macro RAM) and one read flag. For comparison,
   the macros take about 13,260 um^2 at zonal-gateway, the hold flops about 460 um^2 as
   DFFHQNx1 (0.2916 um^2 each; about 580 um^2 as the DFFHQx4 that the flow picks for flops
-  without reset under ``SYNTH_ARGS = -noabc``), plus their enable multiplexers.
+  without reset under ``SYNTH_ARGS = -noabc``); the hold registers are clock-gated banks, one
+  ICG each, with no enable multiplexer.
 * ``rd_valid_q`` has no reset in ``jice_ram_2p_asap7`` (``jice_ram_2p`` has no reset port): it is
   rewritten every cycle, so it is known one cycle after the request is, and like the flop
   mapping's read register it only matters once a read has been made. ``jice_ram_1p`` has
-  ``rst_ni`` and ``test_en_i``: its grid resets ``rd_valid_q`` and the row of the read, and its
-  hold register (like the flop mapping's read-data register) is a clock-gated bank
-  (``jice_clk_gate``) with no enable multiplexer.
+  ``rst_ni``: its grid resets ``rd_valid_q`` and the row of the read. Both grids' hold registers
+  (like the flop mapping's read-data registers) are clock-gated banks (``jice_gated_reg``) with
+  no enable multiplexer.
 
 Macro choice: among the candidates the grid with the fewest bits (rows = ceil(Depth / macro
 depth), columns = ceil(Width / macro width)), then the grid with the fewest macros, then the
@@ -172,6 +188,21 @@ test_en_i``, and an AND of the clock with the latch; with ``JICE_ASAP7_CELLS`` i
 platform's ``ICGx1_ASAP7_75t_R`` (pins CLK, ENA, SE, GCLK; the same function, Liberty
 ``latch_posedge_precontrol``). An enable change in the high phase neither cuts nor starts a
 pulse.
+
+Clock gates of the RAM wrappers
+-------------------------------
+
+The flop mapping clocks each row through its own ``jice_clk_gate`` (``jice_gated_reg``), opened by
+a write of that row, and the read-data register through one opened by a read, so no bank has a
+feedback multiplexer. The granularity is one row: a gate shared by several rows would still
+need a multiplexer per row to pick the written one, so it would save clock power but no area.
+Rows of fewer than 8 bits keep write enables on ``clk_i`` (an ICG is about three NAND2
+equivalents and a flop's enable multiplexer about one, and every gate is one more branch of the
+clock tree; the read DMA's 1-bit error-flag RAM is the one such array). Gates per flop-mapped
+wrapper of rows of 8 bits or more: Depth + 1. The macro grids (``jice_ram_1p_asap7``,
+``jice_ram_2p_asap7``) gate their hold register (one gate); the contract of every mapping is
+unchanged. ``test_en_i`` opens every gate (scan only). A backdoor of the flop mapping reaches
+row r at ``g_flops.g_row[r].u_row.bank_q``, and the rows as read at ``g_flops.mem[r]``.
 
 Simulation models
 -----------------

@@ -28,7 +28,7 @@ Module                  Function
                         ``jice_gcm_core`` from its parameter ``Cfg``
 ======================  ==========================================================================
 
-The common cells ``jice_ram_fifo``, ``jice_gated_fifo``, ``jice_ram_2p``, ``jice_rr_arb`` and
+The common cells ``jice_ram_fifo``, clock-gated ``jice_fifo``, ``jice_ram_2p``, ``jice_rr_arb`` and
 ``jice_clk_gate`` come from ``rtl/common``. References: NIST SP 800-38D, sections 6.5 (GCTR), 7.1
 and 7.2 (tag, truncation, verification); "A Design of High-Performance AES-GCM Authenticated
 Encryption Hardware Core in 90 nm CMOS Process" (translated title), section on clock gating; the
@@ -109,7 +109,7 @@ never waits at GHASH and the inline stream has no pending FIFO (an assertion che
 every inline block in the cycle it leaves the AES). Look-aside blocks wait in the pending FIFO. The
 lent GHASH sources ``iv_hash`` (formatter IV hash, lend id 0) and ``hkey_mul`` (H-power raw product,
 lend id 1) share the GHASH lend port through ``jice_gcm_lend`` (``jice_rr_arb`` and a two-entry slot
-register, the common ``jice_gated_spill_reg`` with ``key_purge_i`` as its clear); the results
+register, the common clock-gated ``jice_spill_reg`` with ``key_purge_i`` as its clear); the results
 return on ``iv_hash_res`` and ``hkey_mul_res`` by id.
 
 H powers by reference
@@ -196,7 +196,8 @@ ST_AUTH_FAIL when the status is ST_OK; an error status from the items wins. A ta
 tag; the scheduler rejects such descriptors as malformed, so this never happens through the ports,
 and an assertion (``TagLenLegal_A``) reports a job with crypto work that carries one. Decryption and
 error results carry a zero tag. ``detail`` and ``tag_len`` come from the info item. The result goes
-through a two-entry output register (the common ``jice_gated_spill_reg``, never cleared: a result
+through a two-entry output register (the common clock-gated ``jice_spill_reg``, never cleared: a
+result
 holds no key material): ``jres_valid_o`` one cycle after the join, one job per cycle, no
 combinational path from ``jres_ready_i`` to the inputs. The hash enters the compare in the cycle
 its last product leaves the multiplier (summed with the other lanes, not registered in GHASH) when
@@ -254,7 +255,8 @@ inline H-power ring    12 x 512,    3 x 256,     six-item frames from the push (
 GHASH pending          10           8            LendBurst + 1 + q, no credit, see below
 =====================  ===========  ===========  ==============================================
 
-"flops" in this table are flop entries each on its own clock gate (``jice_gated_fifo``, the tag
+"flops" in this table are flop entries each on its own clock gate (clock-gated ``jice_fifo``, the
+tag
 unit's entries, the pending FIFO), except the H-power tables at body-controller, which are the
 flop mapping of ``jice_ram_2p`` (a write enable per word, no clock gate); "RAM" is a
 ``jice_ram_2p`` behind the RAM wrapper (ASAP7 register-file macros in synthesis).
@@ -266,7 +268,8 @@ output stages. Saved at zonal-gateway: 3 + 2 + 2 delay and output entries, 44 x 
 flops and 3,072 H-power flops; at body-controller 3 + 2 + 2 entries and 11 x 128 flops.
 
 ``jice_gcm_fifo`` builds each delay, output-block and job-info FIFO of up to 16 entries and
-4,096 bits as a ``jice_gated_fifo`` (flop entries, each on its own clock gate, output the cycle
+4,096 bits as a clock-gated ``jice_fifo`` (flop entries, each on its own clock gate, output the
+cycle
 after the push). The FIFOs with more than 16 entries or more than 4,096 bits (``jice_ram_fifo``;
 the synthesis flow refuses larger flop arrays) keep their entries in a ``jice_ram_2p`` and prefetch
 them into a three-entry flop stage; an entry that finds the RAM empty bypasses it (output the
@@ -345,7 +348,7 @@ tag-unit entries            E(K,J0) pushed into it, its hash, its     128 per en
 tag-unit output entries     loaded                                    the job result
 lent-slot register entries  loaded, or cleared on a purge             the lent slot (263)
 GHASH pending FIFO entries  the push into the entry                   130 per entry
-(``jice_gated_fifo``)
+(clock-gated ``jice_fifo``)
 delay, output-block and     the push into the entry                   the item (with its stream
 job-info FIFO entries                                                 bit) or the output block
 (``jice_gcm_fifo``: up to                                             per entry
@@ -381,7 +384,7 @@ Register                                    Cleared on ``key_purge_i``
                                             (``key_purge_i`` passed on; "AES pipeline", "Key
                                             material")
 ``u_lend.u_entries``                        the lent-slot register entries (IV-hash block with
-(``jice_gated_spill_reg`` in                its H power, raw-product operands of the H-power
+(``jice_spill_reg`` in                      its H power, raw-product operands of the H-power
 ``jice_gcm_lend``)                          unit) that are empty after the cycle
 ``u_hpow.u_la_table``,                      not on the purge: each entry is zeroed in the
 ``u_hpow.u_inl_table`` (``jice_gcm_hpow``)  cycle after GHASH took it, and every entry in the

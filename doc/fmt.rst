@@ -418,7 +418,8 @@ Each wide datapath bank whose enable is a valid or load condition has its own
 AES operand's counter and key banks, the ``hpow`` register, the lent slot's block and power
 registers, per prepared-job entry the record, key material and J0 banks, the read-request
 sequencer's job and request registers, the block assembler's lower half (DataWidth 64), and the
-entries of the input and data block FIFOs (``jice_gated_fifo``). The enables are the handshakes
+entries of the input and data block FIFOs (clock-gated ``jice_fifo``). The enables are the
+handshakes
 and load conditions of the cycle, from registers and shallow logic. The control state (phases,
 counters, valid bits, pointers) stays on ``clk_i`` with reset. The item generator's job
 registers (tag, verify, tag length, AAD and text lengths: 43 bits at zonal-gateway) have their

@@ -3,16 +3,17 @@ Formal proofs of the control cells
 =====================================
 
 SymbiYosys proves the contract of the common cells document for the small control cells of
-``rtl/common/``: ``jice_fifo`` and its clock-gated form ``jice_gated_fifo``, ``jice_spill_reg`` and
-``jice_gated_spill_reg``, ``jice_rr_arb``, ``jice_wrr_arb`` and ``jice_hs_cdc``; and the credit
+``rtl/common/``: ``jice_fifo`` and ``jice_spill_reg``, each in both variants of its ``ClockGate``
+parameter, ``jice_rr_arb``, ``jice_wrr_arb`` and ``jice_hs_cdc``; and the credit
 rounds of the scheduler's weighted round robin ``jice_sched_wrr`` (``rtl/sched``; scheduler
 document, section "Queue selection and inline priority"). The scheduler no longer uses
 ``jice_wrr_arb``; its proof stays, for the common cell. Every property is written twice: once as a
 single-expression assertion for the proof (``dv/formal/<cell>/jice_<cell>_fv.sv``), once as
 concurrent SVA with ``|->`` and ``|=>`` (``dv/formal/<cell>/jice_<cell>_sva.sv``) run in Verilator
-on random stimulus by ``dv/formal/<cell>/tb_jice_<cell>_sva.sv``. The gated cells share the wrapper,
-checker and test bench of their flop forms (parameter ``Gated``). ``jice_sched_wrr`` also carries
-concurrent assertions of its own in the RTL (grant one-hot and to a candidate, no grant in the
+on random stimulus by ``dv/formal/<cell>/tb_jice_<cell>_sva.sv``. Both variants of a cell share
+the wrapper, checker and test bench (parameter ``ClockGate`` of the wrapper, passed to the cell).
+``jice_sched_wrr`` also carries concurrent assertions of its own in the RTL (grant one-hot and to a
+candidate, no grant in the
 reload cycle, a refused grant held, credit rising only at a reload, the waiting bound), which every
 top-level test runs.
 
@@ -46,9 +47,10 @@ Method
   there.
 * **Reset.** Reset is asserted in the first cycle and then free (any cycle, any length) for the
   single-clock cells; the properties are disabled while it is low.
-* **Clock gates.** ``jice_gated_fifo`` and ``jice_gated_spill_reg`` clock each entry through a
-  ``jice_clk_gate``, read in its latch-and-AND form (the platform's ICG cell has the same
-  function; its mapping is simulated by the clock gate unit test ``clk_gate_asap7``). Their
+* **Clock gates.** With ``ClockGate = 1`` ``jice_fifo`` and ``jice_spill_reg`` clock each entry
+  through a ``jice_clk_gate`` (``jice_gated_reg``), read in its latch-and-AND form (the
+  platform's ICG cell has the same function; its mapping is simulated by the clock gate unit test
+  ``clk_gate_asap7``). Their
   proofs run with ``multiclock on``: the clock is a free input, every solver step is half a
   period or longer, and the latch and the gated clocks are modelled as in silicon, so a gate
   that opens in the wrong cycle or never closes fails the proof. Because the solver may then
@@ -97,12 +99,12 @@ machine; times are wall clock):
 =============================  ==============================  ========  ============  =======
 Proof (``.sby``)               Configuration                   Engine    Result        Time
 =============================  ==============================  ========  ============  =======
-fifo_d1 .. fifo_d4             Depth 1, 2, 3, 4; T 8 bits      abc pdr   PROVED (4)    0-6 s
-gated_fifo_d1 .. d4            jice_gated_fifo, as above,      abc pdr   PROVED (4)    2-33 s
+fifo_d1 .. fifo_d4             Depth 1, 2, 3, 4; T 8 bits;     abc pdr   PROVED (4)    0-6 s
+                               ClockGate 0
+gated_fifo_d1 .. d4            ClockGate 1, as above,          abc pdr   PROVED (4)    2-33 s
                                clock free
-spill_reg                      T 8 bits                        abc pdr   PROVED        < 1 s
-gated_spill_reg                jice_gated_spill_reg, clock     abc pdr   PROVED        1 s
-                               free
+spill_reg                      T 8 bits, ClockGate 0           abc pdr   PROVED        < 1 s
+gated_spill_reg                ClockGate 1, clock free         abc pdr   PROVED        1 s
 rr_arb_n2_lock0 .. n3_lock1    N 2, 3; Lock 0, 1; T 8 bits     abc pdr   PROVED (4)    1-2 s
 wrr_arb_n3_w2                  N 3, WeightWidth 2              abc pdr   PROVED        1 s
 wrr_arb_n3_w2_stable           as above, CheckStable 1         abc pdr   PROVED        1 s
@@ -110,16 +112,19 @@ sched_wrr_n2, sched_wrr_n3     jice_sched_wrr, N 2, 3          abc pdr   PROVED 
 hs_cdc                         T 8 bits, two free clocks       abc pdr   PROVED        6 s
 =============================  ==============================  ========  ============  =======
 
-Closing line: ``19 proved, 0 failed``. The 17 cover runs (FIFO and gated FIFO Depth 1 to 4 at
+Closing line: ``19 proved, 0 failed`` (again after the two cells became one each with the
+``ClockGate`` parameter and ``clear_i`` on both spill register variants). The 17 cover runs (FIFO
+and gated FIFO Depth 1 to 4 at
 depth 16 and 32 solver steps, spill register 16 and gated spill register 32, rr_arb four
 configurations 20, wrr_arb 24, sched_wrr at N = 3 60, hs_cdc 100) reached every cover point.
 ``jice_sched_wrr`` at N = 4 was also tried (``abc pdr``, the same wrapper): 15 of its 23
 assertions were proved and the rest still open when the 20-minute limit ended the run; it is
 not in the suite, as an undecided proof would fail ``make formal``.
 
-Fault check of the new proofs (copies in ``build/`` only): ``jice_gated_fifo`` with every entry
-written on a push, and with the entry gates always open, failed ``OutStable_A`` and
-``TrackedHead_A``; ``jice_gated_spill_reg`` without the clear of entry A failed ``ClearOut_A``,
+Fault check of the new proofs (copies in ``build/`` only, on the earlier separate gated cells):
+the gated FIFO with every entry written on a push, and with the entry gates always open, failed
+``OutStable_A`` and ``TrackedHead_A``; the gated spill register without the clear of entry A
+failed ``ClearOut_A``,
 with entry B cleared while full ``TrackedHead_A``; ``jice_sched_wrr`` with the new round starting
 at the last holder, with weight 0 giving no credit, with a held grant kept without credit, with
 the round end counting landed descriptors instead of work, and with the holder searched last,
@@ -149,22 +154,18 @@ jice_fifo (Depth 1 to 4)
   valid and not taken, outside a flush).
 
 jice_spill_reg
-  Assumptions as for the FIFO (no flush). Assertions: level within 0..2; ``out_valid_o`` iff not
-  empty and ``in_ready_o`` iff fewer than two words: both are functions of the reference count,
-  a register, so neither follows the other side combinationally (the cell cuts valid and ready)
-  and a word moves every cycle in steady flow; tracked word; output stability.
+  Assumptions as for the FIFO (no flush); ``clear_i`` free on every cycle. Assertions: level
+  within 0..2; ``out_valid_o`` iff not empty and ``in_ready_o`` iff fewer than two words: both
+  are functions of the reference count, a register, so neither follows the other side
+  combinationally (the cell cuts valid and ready) and a word moves every cycle in steady flow;
+  tracked word; output stability; ``ClearOut_A`` (after a cycle with ``clear_i``, an empty
+  output shows zero: the clear reaches the output entry without touching a valid word, which the
+  tracked-word and stability assertions check).
 
-jice_gated_fifo (Depth 1 to 4)
-  The wrapper, assumptions and assertions of ``jice_fifo`` (``Gated = 1``), with the clock free
-  (section "Method", clock gates). The same properties hold: the gated storage adds no latency,
-  keeps the ready-from-level behaviour, and writes exactly the entry at the write pointer on a
-  push.
-
-jice_gated_spill_reg
-  The wrapper, assumptions and assertions of ``jice_spill_reg`` (``Gated = 1``), with the clock
-  free and ``clear_i`` free on every cycle, and one more assertion: ``ClearOut_A`` (after a cycle
-  with ``clear_i``, an empty output shows zero: the clear reaches the output entry without
-  touching a valid word, which the tracked-word and stability assertions check).
+jice_fifo and jice_spill_reg with ClockGate = 1
+  The same wrapper, assumptions and assertions (``ClockGate = 1``), with the clock free (section
+  "Method", clock gates). The same properties hold: the gated storage adds no latency, keeps the
+  ready-from-level behaviour, and writes exactly the entry at the write pointer on a push.
 
 jice_sched_wrr (N 2, 3 and 4; weights of 4 bits)
   Assumptions: reset first; a landed descriptor is work (``LandedIsWork_M``); an acceptance
@@ -241,10 +242,11 @@ with rare flushes (FIFO) and resets in the middle of traffic, and checks it with
 the stimulus side of the contract (``InHold_A``, ``SrcHold_A``, ``AcceptWithGrant_A``), so the
 assumptions of the proofs are checked to hold for the stimulus. The CDC bench has two clock pairs
 (destination slower and faster) and releases the resets through ``jice_rst_sync``. The FIFO
-bench runs Depth 1 to 4 of both ``jice_fifo`` and ``jice_gated_fifo`` (eight instances); the
-spill register bench runs ``jice_spill_reg`` (``formal_spill_reg_sva``) or, with ``-GGated=1``,
-``jice_gated_spill_reg`` with ``clear_i`` high in one cycle of eight
-(``formal_gated_spill_reg_sva``); the scheduler's WRR bench runs N = 3 (``formal_sched_wrr_sva``)
+bench runs Depth 1 to 4 of ``jice_fifo`` with ``ClockGate`` 0 and 1 (eight instances); the
+spill register bench runs ``jice_spill_reg`` with ``ClockGate = 0`` (``formal_spill_reg_sva``)
+or, with ``-GClockGate=1``, the gated variant (``formal_gated_spill_reg_sva``), both with
+``clear_i`` high in one cycle of eight; the scheduler's WRR bench runs N = 3
+(``formal_sched_wrr_sva``)
 and N = 8 (``formal_sched_wrr_n8_sva``, the zonal-gateway queue count, beyond the proofs), with
 work and landed descriptors after random read latencies, weights changing per phase and on any
 cycle, random acceptance and resets in traffic. A test passes

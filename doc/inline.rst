@@ -549,7 +549,7 @@ Register                       Contents
                                response) and incremented (inc32) by each TEXT item
 ``hpow_q``                     the frame's H powers, loaded with J0 and offered to the core
                                until it takes them (``hpow_valid_q``)
-``u_out.a_data_q``,            the two entries of the item register (``jice_gated_spill_reg``):
+``u_out.a_data_q``,            the two entries of the item register (``jice_spill_reg``):
 ``u_out.b_data_q``             every item carries its frame's key and counter in ``aes_op``
 =============================  ================================================================
 
@@ -573,7 +573,8 @@ context or read its context after the store's write; it is not the erased key, a
 frame's J0 overwrites it. Assertions: ``PurgeIdle_A`` (a purge in an assembler without a frame,
 tail, item or H powers leaves ``key_q``, ``key_size_q``, ``ctr_q`` and ``hpow_q`` zero),
 ``PurgeKeepsFrame_A`` (a purge never changes the key or the SCI of a frame that emits items),
-``ClearA_A`` and ``ClearB_A`` (``jice_gated_spill_reg``, the empty entries). The unit test probes
+``ClearA_A`` and ``ClearB_A`` (clock-gated ``jice_spill_reg``, the empty entries). The unit test
+probes
 the registers (hierarchical references ``u_dut.u_asm.key_q``, ``u_dut.u_asm.hpow_q``,
 ``u_dut.u_asm.ctr_q`` and the ``aes_op.key`` and ``aes_op.ctr`` fields of
 ``u_dut.u_asm.u_out.a_data_q`` and ``b_data_q``): purge pulses at random under all traffic must

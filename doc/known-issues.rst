@@ -70,12 +70,15 @@ Weaknesses found by review and by the unit checks
   example); the register file's assertions were rewritten on module-level vectors, but other
   modules' assertions of that shape have not been reviewed and may check the wrong signals.
 * Clock gating: the wide register banks of the AES, GHASH, crypto core, formatter, DMA engines,
-  scheduler and inline port are clocked through ``jice_clk_gate``; the flop builds of
-  ``jice_ram_1p`` and ``jice_ram_2p`` (arrays of up to 4,096 bits, for example the
-  body-controller PN RAM), the three output entries of ``jice_ram_fifo``,
-  the APB register file and narrow control keep enables that synthesis builds as feedback
-  multiplexers (counts in "Synthesis and timing"). Adding gates there needs a ``test_en_i`` port
-  at every instance of the two RAM cells.
+  scheduler and inline port, the rows and read registers of the flop builds of ``jice_ram_1p`` and
+  ``jice_ram_2p`` (rows of 8 bits or more), the macro grids' hold registers and the entries of
+  ``jice_ram_fifo`` are clocked through ``jice_clk_gate``; the APB register file, narrow control,
+  RAM rows under 8 bits (the read DMA's error flags) and the FIFOs built with ``ClockGate = 0``
+  keep enables that synthesis builds as feedback multiplexers. Among the latter, some entries are
+  wide and would gain from a gate: the write DMA's AW command FIFOs (55 bits an entry), the
+  formatter's read-request FIFO and the top level's read-request spill register. The synthesis
+  figures ("Synthesis and timing": flops with an enable and no ICG, ICG cells) predate the RAM
+  gates and were not rerun.
 * ``test_en_i`` (scan) is not a functional mode: it opens every clock gate, so a gated register
   without its own enable loads on every cycle while it is high. It must be low in function.
 * The context store answers one formatter read per 3 cycles: empty jobs back to back run at
@@ -147,11 +150,7 @@ Weaknesses found by review and by the unit checks
   port's own malformed-frame counter output is left unused.
 * Names: a few formatter record widths (IV length, tag length, segment counts) are written as
   literal bit ranges instead of named widths.
-* The ICG checks of the read DMA, write DMA and inline unit testbenches in their ASAP7 builds
-  only require at least one ICG cell model below the unit (the AES and GHASH testbenches check
-  the specification's exact count), so a clock gate missing from one of their banks would go
-  unnoticed there.
-* Repeated logic: the clock-gated common cells ``jice_gated_fifo`` and ``jice_gated_spill_reg``
-  repeat the pointer and full-flag logic of ``jice_fifo`` and ``jice_spill_reg`` (they differ in
-  how the storage is clocked); the ungated cells remain for narrow entries and are not yet one
-  cell with a parameter.
+* The RAM wrappers' flop builds in Verilator: a zonal-gateway flop build has a gated clock per
+  RAM row (for example 256 rows of the context store's key RAM, 256 of the reorder buffer), which
+  adds a clock domain per row to the simulation model; build and run times of the flop-mapped
+  tests were not compared with those of the RAMs with enables.

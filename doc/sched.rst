@@ -332,7 +332,7 @@ enable multiplexer, opened by that condition in the cycle the bank loads, so no 
 the bank is written without an enable on the gated clock. Gated banks: in the fetch stage, the
 fetch request fields (queue, count, ring base address, ring slot, opened by the request load)
 and the descriptor read request FIFO; the read request FIFO of ``jice_sched``
-(``jice_gated_fifo``); in the read-out, the record being read (``meta_rd_q``), its completion
+(clock-gated ``jice_fifo``); in the read-out, the record being read (``meta_rd_q``), its completion
 address (``cpl_addr_rd_q``, 48 bits, opened while the descriptor is read), the assembly record
 (queue, index, completion address) and each bus word of the 64-byte descriptor (one gate per
 word, opened by the registered read-data valid and word index), and the decode FIFO entries;

@@ -234,10 +234,12 @@ Worst register-to-register paths: at body-controller, the iterative AES round ou
 (``u_core.u_dly_fifo``) into the read enable of the look-aside H-power table's register-file
 macro (``u_core.u_hpow.u_la_table``).
 
-Flops with an enable and no ICG: the flop builds of ``jice_ram_1p`` and ``jice_ram_2p`` (arrays
-of up to 4,096 bits: at body-controller the prefetch, reorder-buffer, write-buffer and
-H-power-table RAMs), the output entries of ``jice_ram_fifo``, the APB register file and narrow
-control (known issues).
+Flops with an enable and no ICG: at the snapshot measured, the flop builds of ``jice_ram_1p`` and
+``jice_ram_2p`` (arrays of up to 4,096 bits: at body-controller the prefetch, reorder-buffer,
+write-buffer and H-power-table RAMs), the output entries of ``jice_ram_fifo``, the APB register
+file and narrow control. The RAM rows of 8 bits or more, the RAM read and hold registers and the
+RAM FIFO entries have been clock-gated since (common cells, "Clock gates of the RAM wrappers");
+``make synth`` was not rerun on that RTL, so these counts and the ICG counts above predate it.
 
 Units
 -----

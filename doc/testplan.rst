@@ -27,7 +27,8 @@ software driver, scoreboard, vector test) take the same constants under the name
 ``jice_env_spec_pkg`` gives them (``ST_*``, ``MAL_*``, ``DescBytes``, ``IvMaxBytes`` and so on,
 each set from ``jice_ref_spec``, and the usage-policy layout of the key-load request); they
 import from ``jice_pkg`` by name only port widths and the key-size and key-load encodings, and
-the inline sideband word is built from the model's field layout. The environment ``dv/env`` (package ``jice_env_pkg``,
+the inline sideband word is built from the model's field layout. The environment ``dv/env`` (package
+``jice_env_pkg``,
 plain classes, one per file, no UVM) holds:
 
 * ``jice_apb_master``: APB4 transfers with PSLVERR expectations; protocol properties in
@@ -396,8 +397,8 @@ Registers scanned after a zeroize
 ``dv/top/tests/jice_key_scan_bind.sv`` (read-only hierarchical references) into every instance
 of the following, in seven groups:
 
-* common cells: ``jice_fifo`` and ``jice_gated_fifo`` (every entry), ``jice_spill_reg`` and
-  ``jice_gated_spill_reg`` (both data registers), ``jice_ram_1p`` and ``jice_ram_2p`` (every
+* common cells: ``jice_fifo`` (every entry, both ``ClockGate`` variants), ``jice_spill_reg`` (both
+  data registers, both variants), ``jice_ram_1p`` and ``jice_ram_2p`` (every
   word of the flop storage and the read-data hold, generated with the flop mapping only; the key
   RAM and the PN RAM among them);
 * context store: ``jice_ctx`` ``key_q`` and ``hp_pow`` (the install working key and the H
@@ -407,13 +408,13 @@ of the following, in seven groups:
   ``hpow_q``, ``jice_fmt_iv_hash`` ``iv_hash_h_q``;
 * AES key windows: ``jice_aes_round`` ``s1_key_win_q`` .. ``s4_key_win_q``, ``s1_key_sbox_q``,
   ``s2_key_sbox_q`` (every round unit, unrolled and iterative); the lent slots of
-  ``jice_gcm_lend`` are a ``jice_gated_spill_reg`` (common cells);
+  ``jice_gcm_lend`` are a clock-gated ``jice_spill_reg`` (common cells);
 * GHASH powers: ``jice_ghash_lookahead`` ``hpow_q`` (GHASH power registers), ``jice_ghash``
   ``res_q`` (lent product result);
 * GHASH multiplier: every registered operand stage of ``jice_gf128_mul`` (``g_exp[k].a_q`` and
   ``b_q``, each stage's pairs reassembled into its two 128-bit operands) and ``p_q`` (product);
 * inline port: ``jice_inl_asm`` ``key_q`` and ``hpow_q`` (its item register is a
-  ``jice_gated_spill_reg``, above).
+  clock-gated ``jice_spill_reg``, above).
 
 A register or word fails when any 128 consecutive bits equal a pattern, or any 64 consecutive
 bits equal a half of one: a 128-bit run of four consecutive words of an erased key's schedule

@@ -2,7 +2,7 @@
 // caller from the configuration.
 //
 // Up to FlopMaxDepth entries and FlopMaxBits bits of storage: flop entries, each on its own clock
-// gate opened by its push (jice_gated_fifo), so the storage has no feedback multiplexer. Larger:
+// gate opened by its push (jice_fifo, ClockGate), so the storage has no feedback multiplexer. Larger:
 // RAM storage behind a three-entry output stage (jice_ram_fifo; arrays over the synthesis flow's
 // 4,096-bit limit map to the register-file macros there).
 // Latency: an entry written on cycle t is at the output on t+1 (flops, or the RAM FIFO's bypass

@@ -6,7 +6,7 @@
 // while the GHASH pending FIFO holds fewer than LendLimit blocks (crypto core document, section
 // "Credits and FIFO depths"); a slot offered and kept waiting by inline blocks stays offered (the
 // GHASH port holds valid), as each such cycle moves an inline block on. The register entries hold
-// H powers (the operands of both lenders): the register is a jice_gated_spill_reg, one clock gate
+// H powers (the operands of both lenders): the register is a jice_spill_reg, one clock gate
 // per entry, and key_purge_i zeroes the empty entries.
 // Latency: a slot is offered one cycle after its request is granted; one slot per cycle.
 // Handshakes: valid/ready on both lenders and toward GHASH.
