@@ -108,6 +108,22 @@ module jice_tb_ram_1p_check #(
     end
   endfunction
 
+  // With JICE_ASAP7_CELLS the clock gates are ICG cell models; the common cells specification
+  // ("Clock gates of the RAM wrappers") gives one for a macro grid's hold register, Depth + 1
+  // (rows and read register) for a flop array of rows of 8 bits or more, none for narrower rows
+  function automatic void check_gates(string scope, bit in_macros);
+    int unsigned n_icg;
+    int unsigned exp_icg;
+    exp_icg = in_macros ? 1 : ((Width >= 8) ? Depth + 1 : 0);
+`ifndef JICE_ASAP7_CELLS
+    exp_icg = 0;  // latch-and-AND gates, no cell models
+`endif
+    n_icg = count_instances("ICGx1_ASAP7_75t_R", scope);
+    if (n_icg != exp_icg) begin
+      fail($sformatf("clock gates: %0d ICG cell models, expected %0d", n_icg, exp_icg));
+    end
+  endfunction
+
   // Macro models below this instance, against the grid expected for the mapping
   function automatic void check_mapping(string scope);
     int unsigned n_all;
@@ -116,12 +132,13 @@ module jice_tb_ram_1p_check #(
 `ifdef JICE_ASAP7_MACROS
     exp_n = ExpMacros;
 `endif
-    n_all = count_instances("", scope);
+    n_all = count_instances("", scope) - count_instances("ICGx1_ASAP7_75t_R", scope);
     n_exp = (ExpCell == "") ? 0 : count_instances(ExpCell, scope);
     if ((n_all != exp_n) || ((exp_n != 0) && (n_exp != exp_n))) begin
       fail($sformatf(
            "mapping: %0d macro models (%0d of %s), expected %0d", n_all, n_exp, ExpCell, exp_n));
     end
+    check_gates(scope, n_all != 0);
     $display("%m: %0d x %0d, %0d macro models (%s), %0d checks, %0d reads, %0d held", Depth, Width,
              n_all, (n_all != 0) ? ExpCell : "flops", n_checks, n_reads, n_held);
   endfunction

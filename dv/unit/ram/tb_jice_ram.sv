@@ -9,12 +9,14 @@
 // checks the macro grid below it; the expected macro and count per size are typed in here from
 // the selection rule of the mapping (fewest bits, then fewest macros). One instance has
 // ReadAllRows set: with the macros, every macro of its two-row grid must show the word of the
-// last read in the cycle after it. Plusargs: +seed=N.
+// last read in the cycle after it. With JICE_ASAP7_CELLS each instance also checks its clock
+// gates (ICG cell models) against the count of the common cells specification; one instance has
+// rows of 1 bit, which keep write enables. Plusargs: +seed=N.
 module tb_jice_ram;
 
   localparam int unsigned Ops = 20000;
   localparam int unsigned NumOnePort = 13;
-  localparam int unsigned NumTwoPort = 7;
+  localparam int unsigned NumTwoPort = 8;
   localparam longint unsigned MaxCycles = 64'(Ops) + 4096;
 
   logic                  clk_i;
@@ -305,6 +307,19 @@ module tb_jice_ram;
     .clk_i   (clk_i),
     .done_o  (done_2p[6]),
     .errors_o(errors_2p[6])
+  );
+
+  // Rows of 1 bit (the read DMA's error-flag shape): flops with write enables, no clock gate
+  jice_tb_ram_2p_check #(
+    .Depth    (256),
+    .Width    (1),
+    .ExpCell  (""),
+    .ExpMacros(0),
+    .Ops      (Ops)
+  ) u_2p_narrow (
+    .clk_i   (clk_i),
+    .done_o  (done_2p[7]),
+    .errors_o(errors_2p[7])
   );
 
   initial begin
