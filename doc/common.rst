@@ -249,7 +249,10 @@ dv/unit/ram, dv/unit/ram_asap7      19 wrapper instances (12 single-port, 7 two-
                                     held over idle cycles and over writes of other and of the
                                     held address; each scenario must occur; the macro count and
                                     kind below each instance are checked against values typed in
-                                    per size.
+                                    per size. One more two-port instance has rows of 1 bit.
+                                    ``ram_asap7`` also builds the gates on the ICG cell model
+                                    (``JICE_ASAP7_CELLS``) and checks their count below each
+                                    instance (section "Clock gates of the RAM wrappers").
 dv/unit/clk_gate,                   The gated clock against the enable sampled at each rising
 dv/unit/clk_gate_asap7              edge, enable changes in both phases, every clk_o change on a
                                     clock edge and in its direction (no glitch, no cut pulse);
