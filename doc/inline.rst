@@ -644,6 +644,9 @@ cell models, 44 ICG instances in the port before the buffers' gates) 7,083 frame
 First ingress beat to first egress beat at zonal-gateway 72 cycles (protect, target 72) and 78
 (validate, EndRspLatency 4), the last ICV byte one beat after the last payload byte (target 16),
 with the core stand-in's frame result at LA + q + L.
+With the gated buffers (RAM FIFOs) and the exact count: ``dv/unit/inline``, ``inline_bc`` and
+``inline_macro`` pass, the last with 52 ICG cell models below the port as the clock-gate table
+gives; ``inline_mid`` was not rerun.
 
 Planted faults on this RTL, each on a copy of the tree in the build folder, against
 ``dv/unit/inline`` at zonal-gateway, all caught: the counter (SCI) never cleared by a purge

@@ -348,7 +348,9 @@ dropped and counted on ``stale_rsp_o``, streams after it correct), and the bench
 On the RTL with the clock gates above (before the reorder buffer's hold register was gated):
 ``rdma``, ``rdma_bc`` and ``rdma_macro`` (the buffer on the register-file models and every clock
 gate on the ICG cell model, 46 ICG instances below the unit at zonal-gateway) pass, each with the
-200-cycle benchmark reaching MaxReadBursts
-outstanding bursts (16 at zonal-gateway). Yosys (``read_slang``, ``proc``, ``memory -nomap``)
-lists the memories of section "R path and reorder buffer". Not run: synthesis to ASAP7 cells
+200-cycle benchmark reaching MaxReadBursts outstanding bursts (16 at zonal-gateway). With the
+gated RAM wrappers and the exact count: ``rdma``, ``rdma_bc`` and ``rdma_macro`` pass, the last
+with 47 ICG cell models below the unit as the clock-gate table gives; a copy of the RTL with the
+command FIFO built with ``ClockGate = 0`` failed ``rdma_macro`` (45 against 47). Yosys
+(``read_slang``, ``proc``, ``memory -nomap``) lists the memories of section "R path and reorder buffer". Not run: synthesis to ASAP7 cells
 and timing, formal proofs, scan (``test_en_i`` high) in simulation.

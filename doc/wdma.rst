@@ -533,9 +533,10 @@ suite.
 
 On the RTL with the clock gates and RAM FIFOs above: ``wdma``, ``wdma_bc`` and ``wdma_macro``
 (the RAMs on the register-file models and every clock gate on the ICG cell model, 163 ICG
-instances below the unit at zonal-gateway before the RAM wrappers' and RAM FIFOs' gates) pass. With
-the tag waiting for its job's data
-responses (and the 16-entry result FIFO), the benchmark gives 0.985 W beats per cycle at
+instances below the unit at zonal-gateway before the RAM wrappers' and RAM FIFOs' gates) pass;
+with them and the exact count, ``wdma``, ``wdma_bc`` and ``wdma_macro`` pass, the last with 269
+ICG cell models below the unit as the clock-gate table gives. With the tag waiting for its job's
+data responses (and the 16-entry result FIFO), the benchmark gives 0.985 W beats per cycle at
 zonal-gateway (7,180 beats in 7,290 cycles) and 0.992 at body-controller: the measured span
 now ends with the last job's tag and completion beats, one write response round trip after its
 data. The small-job phase gives 8.88 cycles per job at zonal-gateway (8.86 run alone, 8.81 in
