@@ -352,5 +352,5 @@ gate on the ICG cell model, 46 ICG instances below the unit at zonal-gateway) pa
 gated RAM wrappers and the exact count: ``rdma``, ``rdma_bc`` and ``rdma_macro`` pass, the last
 with 47 ICG cell models below the unit as the clock-gate table gives; a copy of the RTL with the
 command FIFO built with ``ClockGate = 0`` failed ``rdma_macro`` (45 against 47). Yosys
-(``read_slang``, ``proc``, ``memory -nomap``) lists the memories of section "R path and reorder buffer". Not run: synthesis to ASAP7 cells
-and timing, formal proofs, scan (``test_en_i`` high) in simulation.
+(``read_slang``, ``proc``, ``memory -nomap``) lists the memories of section "R path and reorder
+buffer". Not run: synthesis to ASAP7 cells and timing, formal proofs, scan (``test_en_i`` high) in simulation.
