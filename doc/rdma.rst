@@ -353,4 +353,5 @@ gated RAM wrappers and the exact count: ``rdma``, ``rdma_bc`` and ``rdma_macro``
 with 47 ICG cell models below the unit as the clock-gate table gives; a copy of the RTL with the
 command FIFO built with ``ClockGate = 0`` failed ``rdma_macro`` (45 against 47). Yosys
 (``read_slang``, ``proc``, ``memory -nomap``) lists the memories of section "R path and reorder
-buffer". Not run: synthesis to ASAP7 cells and timing, formal proofs, scan (``test_en_i`` high) in simulation.
+buffer". Not run: synthesis to ASAP7 cells and timing, formal proofs, scan (``test_en_i`` high) in
+simulation.
