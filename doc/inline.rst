@@ -518,18 +518,40 @@ unit in the build folder; the inline port is not a unit of ``make synth``.
 Clock gates: every register bank of 64 bits or more whose enable is a valid or a load
 condition has its own ``jice_clk_gate`` (the platform's ICG cell at synthesis) instead of an
 enable multiplexer; its enable is the load condition, from registers and the handshakes of the
-cycle. Banks: the intake FIFO entries (``jice_gated_fifo``, one gate per entry), the frame header
-(``f_pn_q``, ``f_ctx_q``, ``f_aad_len_q``, ``f_hdr_q``), the held beats of the ICV strip
-(``st_data_q``) and, at 64 bits, the drain beat in the ingress; the window ``win_q``, the received
-ICV ``icv_q``, the frame header (``frm_pn_q``, ``frm_dir_q``, ``frm_has_text_q``), the tail
-(``tail_len_blk_q``, ``tail_icv_q``), the key (``key_q``), the H powers (``hpow_q``), the counter
-(``ctr_q``) and both entries of the item register (``jice_gated_spill_reg``) in the assembler;
-the tail FIFO entries, the frame end request ``req_q`` and the result FIFO entries in the result
-stage; the last text block
-``cblk_q``, the ICV bytes still to send ``icv_rem_q`` and the output FIFO entries in the egress.
-The egress and text buffers are ``jice_ram_2p`` arrays behind ``jice_ram_fifo`` and stay there;
-narrow control registers stay on ``clk_i``. ``test_en_i`` opens every gate for scan. No gate adds
-a cycle: each bank loads in the same cycle as before.
+cycle. Banks, with their gate counts (sizes of the Size table above):
+
+=====================  ===================================================================
+Clock gates            Bank
+=====================  ===================================================================
+8                      ingress: intake FIFO entries (clock-gated ``jice_fifo``, 8 entries)
+1                      frame header (``f_pn_q``, ``f_ctx_q``, ``f_aad_len_q``,
+                       ``f_hdr_q``)
+1                      held beats of the ICV strip (``st_data_q``)
+1 at 64 bits, else 0   drain beat (64 bits only)
+7 (one each)           assembler: window ``win_q``, received ICV ``icv_q``, frame header
+                       (``frm_pn_q``, ``frm_dir_q``, ``frm_has_text_q``), tail
+                       (``tail_len_blk_q``, ``tail_icv_q``), key ``key_q``, H powers
+                       ``hpow_q``, counter ``ctr_q``
+2                      item register (clock-gated ``jice_spill_reg``), one per entry
+MaxFrames              result stage: tail FIFO (MaxFrames entries)
+1                      frame end request ``req_q``
+4                      result FIFO (4 entries)
+2                      egress: last text block ``cblk_q``, ICV bytes still to send
+                       ``icv_rem_q``
+2                      output FIFO (2 entries)
+R + 3 each             beat buffer and text buffer (``jice_ram_fifo`` of BufDepth
+                       entries): R for the RAM wrapper (1 for the hold register of its
+                       macro grid, or in flops BufDepth + 1, one per row and one for the
+                       read register) and 3 for the output entries
+=====================  ===================================================================
+
+In all 28 + MaxFrames (+ 1 at 64 bits) plus the two buffers': at zonal-gateway with
+``JICE_ASAP7_MACROS`` 28 + 16 + 4 + 4 = 52 (both buffers over 4,096 bits, on macros), in flops
+28 + 16 + 132 + 132 = 308; body-controller with the macros 29 + 8 + 4 + 4 = 45. ``inline_macro``
+checks the count of ICG cell models below the port against this table. Narrow control
+registers, the request and frame FIFOs and the answer FIFO stay on ``clk_i`` with enables.
+``test_en_i`` opens every gate for scan. No gate adds a cycle: each bank loads in the same cycle
+as before.
 
 Checks: concurrent assertions on every handshake (inputs and outputs stable while valid and not
 ready), on the MAC's tkeep contract, on the beat and frame credits (taken only with a credit,
@@ -555,7 +577,7 @@ Register                       Contents
                                response) and incremented (inc32) by each TEXT item
 ``hpow_q``                     the frame's H powers, loaded with J0 and offered to the core
                                until it takes them (``hpow_valid_q``)
-``u_out.a_data_q``,            the two entries of the item register (``jice_gated_spill_reg``):
+``u_out.a_data_q``,            the two entries of the item register (``jice_spill_reg``):
 ``u_out.b_data_q``             a J0 or TEXT item carries its frame's key and counter in
                                ``aes_op``; an AAD, LEN or TAG item a zero ``aes_op``
                                (``OperandOnlyCipher_A``)
@@ -581,7 +603,8 @@ context or read its context after the store's write; it is not the erased key, a
 frame's J0 overwrites it. Assertions: ``PurgeIdle_A`` (a purge in an assembler without a frame,
 tail, item or H powers leaves ``key_q``, ``key_size_q``, ``ctr_q`` and ``hpow_q`` zero),
 ``PurgeKeepsFrame_A`` (a purge never changes the key or the SCI of a frame that emits items),
-``ClearA_A`` and ``ClearB_A`` (``jice_gated_spill_reg``, the empty entries). The unit test probes
+``ClearA_A`` and ``ClearB_A`` (clock-gated ``jice_spill_reg``, the empty entries). The unit test
+probes
 the registers (hierarchical references ``u_dut.u_asm.key_q``, ``u_dut.u_asm.hpow_q``,
 ``u_dut.u_asm.ctr_q`` and the ``aes_op.key`` and ``aes_op.ctr`` fields of
 ``u_dut.u_asm.u_out.a_data_q`` and ``b_data_q``): purge pulses at random under all traffic must
@@ -649,10 +672,14 @@ in the port at the eight key-load writes, 13 frame ends served by a replaced sta
 ``dv/unit/inline_bc`` 7,361 frames in 1,773,425 cycles (15,128 pulses; 10 and 8);
 ``dv/unit/inline_mid`` 5,433 frames in 977,648 cycles (8,811; 10 and 8); ``dv/unit/inline_macro``
 (zonal-gateway with ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS``: the platform macro and ICG
-cell models, 44 ICG instances in the port) 7,083 frames in 131,070 cycles (1,306; 22 and 12).
+cell models, 44 ICG instances in the port before the buffers' gates) 7,083 frames in 131,099 cycles
+(1,306; 22 and 12).
 First ingress beat to first egress beat at zonal-gateway 72 cycles (protect, target 72) and 78
 (validate, EndRspLatency 4), the last ICV byte one beat after the last payload byte (target 16),
 with the core stand-in's frame result at LA + q + L.
+With the gated buffers (RAM FIFOs) and the exact count: ``dv/unit/inline``, ``inline_bc`` and
+``inline_macro`` pass, the last with 52 ICG cell models below the port as the clock-gate table
+gives; ``inline_mid`` was not rerun.
 
 Planted faults, each on a copy of the tree in the build folder, all caught. On this RTL: the key
 put on every item again with ``OperandOnlyCipher_A`` removed (``dv/unit/inline``: the core

@@ -4,11 +4,12 @@
 // next read; a write returns no data and leaves rdata_o unchanged. Every mapping keeps this
 // contract. With JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7
 // single-port macros with a hold register on its output (jice_ram_1p_asap7); otherwise, and for
-// smaller arrays, a flop array. The read-data register (flop array) or the hold register (grid)
-// is a clock-gated bank (jice_clk_gate) opened by its load condition; rst_ni (the user's reset)
-// resets the grid's read flag and qualifies the assertions: a port driven in reset is not
-// checked, as the storage holds nothing of meaning then. The contents are not reset; nothing
-// may rely on them before they are written, nor on rdata_o before the first read.
+// smaller arrays, a flop array. Each row of the flop array (rows of 8 bits or more), its
+// read-data register and the grid's hold register are clock-gated banks (jice_clk_gate) opened
+// by their load conditions (a row by a write of it), with no feedback multiplexer; rst_ni (the
+// user's reset) resets the grid's read flag and qualifies the assertions: a port driven in reset
+// is not checked, as the storage holds nothing of meaning then. The contents are not reset;
+// nothing may rely on them before they are written, nor on rdata_o before the first read.
 module jice_ram_1p #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 32,
@@ -58,27 +59,41 @@ module jice_ram_1p #(
     );
 `endif
   end else begin : g_flops
-    logic [Width-1:0] mem_q [Depth];
+    // Rows of fewer than GateMinWidth bits keep write enables: an ICG is about three NAND2
+    // equivalents and a flop's enable multiplexer about one, and each gate is one more branch
+    // of the clock tree
+    localparam int unsigned GateMinWidth = 8;
+    localparam bit GateBanks = (Width >= GateMinWidth);
+
+    logic [Width-1:0] mem       [Depth];  // the rows, read at addr_i
     logic [Width-1:0] rdata_q;
-    logic             rd_clk;
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end
+    // Row r: loaded by a write of r, through a clock gate of its own (a gate shared by several
+    // rows would still need a multiplexer per row to pick the written one)
+    for (genvar r = 0; r < Depth; r++) begin : g_row
+      jice_gated_reg #(
+        .T        (logic [Width-1:0]),
+        .ClockGate(GateBanks)
+      ) u_row (
+        .clk_i    (clk_i),
+        .test_en_i(test_en_i),
+        .en_i     (req_i && we_i && (addr_i == AddrWidth'(r))),
+        .d_i      (wdata_i),
+        .q_o      (mem[r])
+      );
     end
 
-    // Read data: a clock-gated bank loaded by a read
-    jice_clk_gate u_rd_cg (
+    // Read data: loaded by a read
+    jice_gated_reg #(
+      .T        (logic [Width-1:0]),
+      .ClockGate(GateBanks)
+    ) u_rd_reg (
       .clk_i    (clk_i),
-      .en_i     (req_i && !we_i),
       .test_en_i(test_en_i),
-      .clk_o    (rd_clk)
+      .en_i     (req_i && !we_i),
+      .d_i      (mem[addr_i]),
+      .q_o      (rdata_q)
     );
-
-    always_ff @(posedge rd_clk) begin
-      rdata_q <= mem_q[addr_i];
-    end
 
     assign rdata_o = rdata_q;
   end

@@ -6,17 +6,21 @@
 // the cycle after a write returns the new data. Every mapping keeps this contract. With
 // JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7 register-file
 // macros with a hold register on its output (jice_ram_2p_asap7); otherwise, and for smaller
-// arrays, a flop array. The contents are not reset. rst_ni is the reset of the RAM's user and
-// serves the assertions only: the storage holds nothing of meaning in reset, so a port driven
-// from the user's control state in reset (which a simulation can see at its state before the
-// reset, up to the first clock edge) is not checked; every access outside reset is.
+// arrays, a flop array. Flop array of rows of 8 bits or more: each row is clocked through its own
+// jice_clk_gate opened by a write of that row, and the read-data register through one opened by
+// the read, so no bank has a feedback multiplexer; narrower rows keep enables. The grid's hold
+// register is gated likewise. The contents are not reset. rst_ni is the reset of the RAM's user:
+// it resets the grid's read flag and qualifies the assertions (the storage holds nothing of
+// meaning in reset, so a port driven from the user's control state in reset is not checked;
+// every access outside reset is).
 module jice_ram_2p #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
-  input  logic                 rst_ni,     // user's reset: the assertions only
+  input  logic                 rst_ni,     // user's reset: grid read flag, assertions
+  input  logic                 test_en_i,  // forces the clock gates open (scan)
   // write port
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
@@ -45,6 +49,7 @@ module jice_ram_2p #(
     ) u_macro (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
       .wr_en_i  (wr_en_i),
       .wr_addr_i(wr_addr_i),
       .wr_data_i(wr_data_i),
@@ -54,20 +59,41 @@ module jice_ram_2p #(
     );
 `endif
   end else begin : g_flops
-    logic [Width-1:0] mem_q [Depth];
+    // Rows of fewer than GateMinWidth bits keep write enables: an ICG is about three NAND2
+    // equivalents and a flop's enable multiplexer about one, and each gate is one more branch
+    // of the clock tree
+    localparam int unsigned GateMinWidth = 8;
+    localparam bit GateBanks = (Width >= GateMinWidth);
+
+    logic [Width-1:0] mem       [Depth];  // the rows, read at rd_addr_i
     logic [Width-1:0] rd_data_q;
 
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
-      end
+    // Row r: loaded by a write of r, through a clock gate of its own (a gate shared by several
+    // rows would still need a multiplexer per row to pick the written one)
+    for (genvar r = 0; r < Depth; r++) begin : g_row
+      jice_gated_reg #(
+        .T        (logic [Width-1:0]),
+        .ClockGate(GateBanks)
+      ) u_row (
+        .clk_i    (clk_i),
+        .test_en_i(test_en_i),
+        .en_i     (wr_en_i && (wr_addr_i == AddrWidth'(r))),
+        .d_i      (wr_data_i),
+        .q_o      (mem[r])
+      );
     end
 
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
-      end
-    end
+    // Read data: loaded by a read
+    jice_gated_reg #(
+      .T        (logic [Width-1:0]),
+      .ClockGate(GateBanks)
+    ) u_rd_reg (
+      .clk_i    (clk_i),
+      .test_en_i(test_en_i),
+      .en_i     (rd_en_i),
+      .d_i      (mem[rd_addr_i]),
+      .q_o      (rd_data_q)
+    );
 
     assign rd_data_o = rd_data_q;
   end

@@ -6,11 +6,11 @@
 // depth; only the addressed rows have their read or write enable high; the write mask is all ones.
 // Latency and contract as jice_ram_2p: rd_data_o is valid the cycle after rd_en_i and holds until
 // the next read. A macro's output is undefined after an edge without a read, so the grid output is
-// taken in the cycle after a read only: rd_data_o shows it then and hold_q (loaded in that cycle)
-// afterwards. Cost beside the macros: Width + 1 flops for the hold and the read flag, RowWidth
-// flops for the row of the read. jice_ram_2p forbids a read of the address written in the same
-// cycle, which the macros leave undefined. rst_ni (the user's reset) resets the read flag and
-// qualifies the assertions.
+// taken in the cycle after a read only: rd_data_o shows it then and hold_q (loaded in that cycle,
+// a clock-gated bank) afterwards. Cost beside the macros: Width + 1 flops for the hold and the
+// read flag, one clock gate, RowWidth flops for the row of the read. jice_ram_2p forbids a read
+// of the address written in the same cycle, which the macros leave undefined. rst_ni (the
+// user's reset) resets the read flag and qualifies the assertions.
 module jice_ram_2p_asap7 #(
   parameter int unsigned Depth = 128,
   parameter int unsigned Width = 128,
@@ -18,6 +18,7 @@ module jice_ram_2p_asap7 #(
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,     // user's reset: read flag and assertions
+  input  logic                 test_en_i,  // forces the clock gate open (scan)
   // write port
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
@@ -170,11 +171,17 @@ module jice_ram_2p_asap7 #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_valid_q) begin
-      hold_q <= grid_rd_data;
-    end
-  end
+  // Hold register: a clock-gated bank loaded in the cycle after each read
+  jice_gated_reg #(
+    .T        (logic [Width-1:0]),
+    .ClockGate(1'b1)
+  ) u_hold (
+    .clk_i    (clk_i),
+    .test_en_i(test_en_i),
+    .en_i     (rd_valid_q),
+    .d_i      (grid_rd_data),
+    .q_o      (hold_q)
+  );
 
   assign rd_data_o = rd_valid_q ? grid_rd_data : hold_q;
 

@@ -5,7 +5,9 @@
 // arrays go to the register-file macros there) and prefetch them into a three-entry output FIFO,
 // so that out_data_o comes from a register and the read sustains one entry per cycle. While the
 // RAM and the read in flight are empty and the output stage has room, an input bypasses the RAM
-// straight into the output stage.
+// straight into the output stage. For entries of 8 bits or more every bank is clock-gated: the
+// flop build's entries, the RAM's rows (flop mapping) and the three output entries, each through
+// its own jice_clk_gate; narrower entries keep enables, as in jice_ram_2p.
 // Latency: an entry written on cycle t is at the output on t+1 (bypass or flop build) or t+3
 // (through the RAM). in_ready_o depends on registers only.
 // Handshakes: valid/ready on both sides; count_o is the number of entries held.
@@ -18,6 +20,7 @@ module jice_ram_fifo #(
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
+  input  logic                test_en_i,  // forces the clock gates open (scan)
   // write side
   input  logic                in_valid_i,
   output logic                in_ready_o,
@@ -34,16 +37,21 @@ module jice_ram_fifo #(
 
   `JICE_STATIC_ASSERT(DepthRange_A, Depth >= 2, "Depth must be at least 2")
 
+  // The flop entries are clock-gated from the width at which jice_ram_2p gates its rows
+  localparam bit GateEntries = ($bits(T) >= 8);
+
   if ((Depth <= FlopMaxDepth) && (Depth * $bits(T) <= FlopMaxBits)) begin : g_flops
     localparam int unsigned FifoCntWidth = $clog2(Depth + 1);
     logic [FifoCntWidth-1:0] fifo_count;
 
     jice_fifo #(
-      .T    (T),
-      .Depth(Depth)
+      .T        (T),
+      .Depth    (Depth),
+      .ClockGate(GateEntries)
     ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
       .flush_i    (1'b0),
       .in_valid_i (in_valid_i),
       .in_ready_o (in_ready_o),
@@ -124,6 +132,7 @@ module jice_ram_fifo #(
     ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
       .wr_en_i  (ram_wr),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(in_data_i),
@@ -133,11 +142,13 @@ module jice_ram_fifo #(
     );
 
     jice_fifo #(
-      .T    (T),
-      .Depth(OutDepth)
+      .T        (T),
+      .Depth    (OutDepth),
+      .ClockGate(GateEntries)
     ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
       .flush_i    (1'b0),
       .in_valid_i (out_push),
       .in_ready_o (out_push_ready),

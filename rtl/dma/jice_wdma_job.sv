@@ -268,7 +268,7 @@ module jice_wdma_job
   // T stage: job result and tag write
   // -------------------------------------------------------------------------------------------
   // Results of jobs waiting for their data responses (about one write response round trip each)
-  jice_gated_fifo #(
+  jice_fifo #(
     .T    (jice_jres_t),
     .Depth(JresDepth)
   ) u_jres_fifo (
@@ -334,6 +334,7 @@ module jice_wdma_job
   ) u_cpl_info_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
     .wr_en_i  (accept),
     .wr_addr_i(alloc_idx),
     .wr_data_i(cpl_info_in),

@@ -204,12 +204,15 @@ module jice_sched_list
   logic rec_pop;
   rec_t rec;
 
+  // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(
-    .T    (rec_t),
-    .Depth(RecDepth)
+    .T        (rec_t),
+    .Depth    (RecDepth),
+    .ClockGate(1'b0)
   ) u_rec_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (req_fire),
     .in_ready_o (rec_in_ready),
@@ -323,6 +326,7 @@ module jice_sched_list
   ) u_list_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
     .wr_en_i  (ent_done),
     .wr_addr_i(wr_addr),
     .wr_data_i(ent_in),
@@ -338,6 +342,7 @@ module jice_sched_list
   ) u_high_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
     .wr_en_i  (ent_done),
     .wr_addr_i(wr_addr),
     .wr_data_i(ent_high_in),

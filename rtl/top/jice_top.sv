@@ -476,12 +476,16 @@ module jice_top
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Cuts the arbiter's combinational path from the requesters to the read DMA
+  // Cuts the arbiter's combinational path from the requesters to the read DMA (entries on clk_i
+  // with enables)
   jice_spill_reg #(
-    .T(jice_rd_req_t)
+    .T(jice_rd_req_t),
+    .ClockGate(1'b0)
   ) u_rd_req_spill (
     .clk_i      (clk_i),
     .rst_ni     (core_rst_n),
+    .test_en_i  (test_en_i),
+    .clear_i    (1'b0),
     .in_valid_i (rd_req_valid),
     .in_ready_o (rd_req_ready),
     .in_data_i  (rd_req),
