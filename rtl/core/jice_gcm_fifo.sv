@@ -2,9 +2,9 @@
 // caller from the configuration.
 //
 // Up to FlopMaxDepth entries and FlopMaxBits bits of storage: flop entries, each on its own clock
-// gate opened by its push (jice_fifo, ClockGate), so the storage has no feedback multiplexer. Larger:
-// RAM storage behind a three-entry output stage (jice_ram_fifo; arrays over the synthesis flow's
-// 4,096-bit limit map to the register-file macros there).
+// gate opened by its push (jice_fifo, ClockGate), so the storage has no feedback multiplexer.
+// Larger: RAM storage behind a three-entry output stage (jice_ram_fifo; arrays over the synthesis
+// flow's 4,096-bit limit map to the register-file macros there).
 // Latency: an entry written on cycle t is at the output on t+1 (flops, or the RAM FIFO's bypass
 // while its RAM is empty), else t+3.
 // Handshakes: valid/ready on both sides; the callers push only with room (credits).

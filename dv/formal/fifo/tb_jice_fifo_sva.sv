@@ -1,6 +1,6 @@
 // Random-stimulus run of the jice_fifo properties as concurrent SVA, Depth 1 to 4, T = 8 bits,
-// on jice_fifo with ClockGate = 0 (instances 0 to 3) and ClockGate = 1 (instances 4 to 7), test_en_i
-// low.
+// on jice_fifo with ClockGate = 0 (instances 0 to 3) and ClockGate = 1 (instances 4 to 7),
+// test_en_i low.
 //
 // Each instance has a jice_fifo_sva checker: the properties of jice_fifo_fv.sv written with |->
 // and |=>. The stimulus obeys the valid/ready contract (checked by InHold_A) with phases of light

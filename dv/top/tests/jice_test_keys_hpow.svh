@@ -120,7 +120,9 @@ class jice_test_keys_hpow extends jice_test_keys_base;
                                  name,
                                  jice_key_size_e'(k),
                                  lat,
-                                 install_cycles(k)
+                                 install_cycles(
+                                   k
+                                 )
                                  ));
         end
       end
