@@ -38,12 +38,21 @@ jice_clk_gate      ``clk_i, en_i, test_en_i, clk_o``: integrated clock gate; a l
                    forces the clock on for scan.
 jice_sync          ``#(int unsigned Width = 1, logic [Width-1:0] ResetValue = '0)``; ``clk_i,
                    rst_ni, d_i, q_o``: two-flop synchronizer of level signals.
-jice_rst_sync      ``clk_i, rst_ni, test_en_i, rst_no``: asynchronous assertion, synchronous
-                   release after two flops; ``test_en_i`` passes ``rst_ni`` straight through.
+jice_rst_sync      ``#(int unsigned NumResets = 1)``; ``clk_i, rst_ni[NumResets], test_en_i,
+                   rst_no``: in reset while any input is low (their AND resets both flops),
+                   asynchronous assertion, synchronous release after two flops; ``test_en_i``
+                   passes the AND of the inputs straight through. ``jice_top`` gives each
+                   domain's instance both reset inputs, so the domains reset together.
 jice_hs_cdc        ``#(type T = logic)``; ``src_clk_i, src_rst_ni, src_valid_i, src_ready_o,
                    src_data_i, dst_clk_i, dst_rst_ni, dst_valid_o, dst_ready_i, dst_data_o``.
                    Four-phase request/acknowledge crossing of one word at a time: the source
-                   holds the word in a register while the request toggles across.
+                   holds the word in a register while the request toggles across. Contract: the
+                   two resets are asserted together (they may be released in either order). A
+                   reset of one side alone breaks the handshake: a destination reset while the
+                   source holds its request delivers the word again, a source reset while the
+                   destination holds its acknowledge loses the next word. The proof and the
+                   Verilator run ("Formal proofs") use resets asserted together, as
+                   ``jice_top`` makes them.
 jice_rr_arb        ``#(int unsigned N = 2, type T = logic, bit Lock = 1'b0)``; ``clk_i, rst_ni,
                    in_valid_i[N], in_ready_o[N], in_data_i[N], in_last_i[N], out_valid_o,
                    out_ready_i, out_data_o, out_idx_o``. Round-robin stream arbiter; with Lock

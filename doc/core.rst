@@ -92,12 +92,15 @@ One item per cycle enters the AES, by priority:
    drained first; an inline item without credits lets the others go, so a stalled inline egress
    never stops the look-aside path);
 2. the lent AES slot ``hkey_aes`` (E(K, 0^128) of a key install), marked by the AES meta bit; it
-   takes no delay-FIFO entry and returns on ``hkey_aes_res`` in the cycle it leaves the AES;
+   takes no delay-FIFO entry and returns on ``hkey_aes_res`` in the cycle it leaves the AES.
+   Once it has lost the AES input to an inline item it goes ahead of the next inline J0 item
+   (section "Lent slots under inline traffic");
 3. a look-aside item with its credits and a delay-FIFO entry.
 
-``inl_item_ready_o`` depends on registers (gate, delay FIFO, AES, credit counters) and on the
-kind and flags of ``inl_item_i`` (the credits it needs); ``item_ready_o`` and ``hkey_aes_ready_o``
-also on ``inl_item_valid_i``, a valid of another port, never on their own.
+``inl_item_ready_o`` depends on registers (gate, delay FIFO, AES, credit counters, the lent
+slot's wait) and on the kind and flags of ``inl_item_i`` (the credits it needs, J0);
+``item_ready_o`` and ``hkey_aes_ready_o`` also on ``inl_item_valid_i``, a valid of another port,
+never on their own.
 
 GHASH and the lent slots
 ------------------------
@@ -111,6 +114,52 @@ lent GHASH sources ``iv_hash`` (formatter IV hash, lend id 0) and ``hkey_mul`` (
 lend id 1) share the GHASH lend port through ``jice_gcm_lend`` (``jice_rr_arb`` and a two-entry slot
 register, the common ``jice_gated_spill_reg`` with ``key_purge_i`` as its clear); the results
 return on ``iv_hash_res`` and ``hkey_mul_res`` by id.
+
+Lent slots under inline traffic
+-------------------------------
+
+The inline stream has strict priority, and an inline frame has more items than ingress beats (a
+64-byte protected frame: J0, two AAD blocks, three text blocks and LEN, seven items for four
+128-bit beats), so frames offered back to back can give the AES input an inline item in every
+cycle for as long as they last. Without a bound the lent slots of a key install would wait for
+the whole stream, and the key-load port would not answer. The bounds:
+
+* AES (``jice_gcm_admit``): a lent AES request that loses the AES input to an inline item
+  (``lent_wait_q``) goes ahead of the next inline J0 item, which waits one cycle; the inline
+  port holds the item and its ingress is back-pressured, so nothing is lost. The lent request
+  therefore waits at most the rest of the inline frame in progress: F - 1 cycles, F the items
+  of the longest frame (1 + ceil(A/16) + ceil(T/16) + 1, plus TAG when validating: at most 1,028
+  for a 16,383-byte frame, 7 for the 64-byte frame above), plus the cycles the iterative AES has
+  no free loop slot. Only a J0 is held because the inline port's egress hold counts from a
+  frame's J0 item with no cycle to spare ("Inline stream port", "Latency and priority"): a gap
+  between two items of a frame would delay that frame's ICV past the hold and make its egress
+  pause, while a frame whose J0 waits is shifted whole. The frame behind the lent slot starts
+  one cycle later (its first egress beat 73 cycles after its first ingress beat in the worst
+  case); it is always a frame that follows another with no free input cycle between them, so
+  it was already waiting behind the frame before it. Without a waiting lent request nothing
+  changes: ``make perf`` measures 72 cycles to the first egress beat, idle and under look-aside
+  saturation, as before. An assertion (``LentAesBound_A`` of ``jice_gcm_core``) counts the
+  inline J0 items that enter while a lent AES request waits: at most one (that of the frame in
+  progress).
+* GHASH: an inline block issues ahead of a lent slot, but a J0 or TAG item (and a lent AES
+  slot) leaves the AES without a GHASH block, and the inline look-ahead holds at most q - 1
+  blocks. While an offered lent slot waits, an inline block issues in every cycle, each from
+  the look-ahead or arriving in that cycle, so at most q - 1 of those cycles lack an arriving
+  inline block: the slot is taken no later than the q-th cycle without an inline block at
+  GHASH, that is within q inline frames (q F cycles; in steady traffic one slot per frame). An
+  assertion (``LendWaitBound_A``) counts those cycles during every wait. The lent GHASH port
+  serves the formatter's IV hashes and the H-power products in round robin, so a product waits
+  behind at most one IV-hash slot.
+
+Look-aside items stay below the inline stream, as the specification's strict priority asks: a
+look-aside job can wait for as long as the inline port keeps the AES input busy, and so can a
+key install of a context that such a job read before the install's write, since the install's
+drain waits for that job ("Context store", section "Cycles from request to response").
+
+Measured by ``top_inline_install`` (``dv/bin/run_test``, zonal-gateway): 64-byte protected
+frames back to back, inline items in at least 80 % of the core's input cycles during each of
+eight installs of contexts that no frame uses; each response is checked against the bound of
+the context store specification (figures in "What was run").
 
 H powers by reference
 ---------------------

@@ -441,7 +441,21 @@ zeroize all     N + 6 (262 at 256 contexts, 22 at 16)       max(N + 6, R + 4, D 
 
 Under traffic X is later than in the idle case by the cycles the crypto core takes to grant the
 lent slots (the AES slot comes after inline items, the multiply shares the GHASH lend port with
-the formatter's IV hashes). R, D and E are bounded by the remaining time of the longest job or
+the formatter's IV hashes). The crypto core bounds those waits ("Crypto core", section "Lent
+slots under inline traffic"): the lent AES slot waits at most the rest of one inline frame
+(F - 1 cycles, F the items of the longest inline frame: 1,028 for 16,383 bytes at
+zonal-gateway), and each of the q - 1 lent multiplies at most q inline frames (q F cycles), or
+2 q F behind the formatter's IV hashes in the round robin of the lent GHASH port. Under inline
+traffic of any kind, with no look-aside job of the context in flight, an install therefore
+answers within
+
+  (idle figure) + (F - 1) + (q - 1) q F  cycles (2 (q - 1) q F with IV hashes waiting)
+
+at zonal-gateway: 79 + 6 + 84 = 169 cycles for back-to-back 64-byte protected frames (F = 7),
+about 13,400 for frames of 16,383 bytes. Look-aside jobs have no such bound: they stay below
+the inline stream (the specification's strict priority), so R, and with it the install of a
+context that a look-aside job read before W, can wait as long as inline frames keep the crypto
+core's input busy. Zeroize operations use no lent slot and are bounded by R, D and E alone. R, D and E are bounded by the remaining time of the longest job or
 frame of the context in flight at the write: a job of 64 KiB AAD and 64 KiB text streams for
 about 8,200 items plus its read and core latency, longer when the write DMA is back-pressured; a
 16,383-byte frame takes about 1,024 beats plus the inline latency (about 72 cycles at
@@ -460,7 +474,9 @@ against max(X + 7, ...) with the X of the run), 103 at body-controller; a zeroiz
 frames open: about 1,950 to 1,990 cycles (D + 3). Inside the engine LA and LM are those of
 ``jice_gcm_core`` ("Crypto core": the lent AES result leaves with the AES output, LA = 56 at
 zonal-gateway; a raw product takes the spill register and the multiplier, LM = L + 2 = 6), so
-an idle install takes about 79 cycles; this figure is not measured at the top level.
+an idle install takes about 79 cycles; this figure is not measured at the top level. Installs
+under back-to-back 64-byte inline frames are measured by ``top_inline_install`` against the
+bound above.
 
 Copies of keys and H
 ====================

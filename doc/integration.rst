@@ -81,19 +81,35 @@ Port           Target       Use
 clk_i          500 MHz      core: scheduler, DMA, formatter, crypto core, context store,
                             key-load port, AXI4 master, the core half of the register file
 apb_clk_i      100 MHz      APB4 slave, register storage, irq_o
-rst_ni         async, low   core reset; released synchronously inside (jice_rst_sync)
-apb_rst_ni     async, low   APB reset; released synchronously inside
+rst_ni         async, low   reset of the whole block (both domains); released synchronously
+                            in each domain (jice_rst_sync)
+apb_rst_ni     async, low   reset of the whole block (both domains), like ``rst_ni``
 test_en_i      static       scan: opens the clock gates, passes the resets through
 =============  ===========  ==================================================================
 
 The two clocks have no phase relation; every crossing is inside ``jice_regs`` through
 ``jice_hs_cdc`` and ``jice_sync``. The constraints do not declare them as asynchronous clock
 groups: every path between the clocks is bounded to one core period (section "Timing
-constraints"). Both resets must be asserted together at power-up; the block
-accepts APB accesses only after both are released. The key-load port and the AXI4 master are
-synchronous to ``clk_i``.
+constraints"). The key-load port and the AXI4 master are synchronous to ``clk_i``.
 
-Reset of the engine with the interconnect running. A reset on ``rst_ni`` forgets every AXI4
+Reset contract. Either reset input resets the whole block: each domain's synchronizer
+(``u_core_rst_sync``, ``u_apb_rst_sync``, the common ``jice_rst_sync`` with two inputs) takes
+``rst_ni`` and ``apb_rst_ni``, so both domains enter reset together, asynchronously, when either
+input falls, and each leaves it two of its own clock edges after both inputs are high. The two
+sides of every crossing (``jice_hs_cdc`` in the register file) therefore always reset together
+and no word crosses twice or is lost, and the APB and core copies of the registers never
+disagree. There is no reset of one domain alone: a reset of ``apb_rst_ni`` (for example with
+the APB interconnect) is an engine reset like one of ``rst_ni``, with the same rules for the
+AXI4 interconnect below, the stream ports and the key-load port (frames in the port, a key-load
+operation in progress and jobs in flight are dropped). The clock of each domain must run for
+two edges after the release. At power-up assert either input (or both); the block takes APB
+accesses after its release. An APB access during a reset, or in the first APB cycle after it,
+gets PSLVERR and changes nothing, including an access that was waiting when the reset came
+(``regs.rst``, "Reset"); after any reset software reprograms the engine (``programming.rst``) and
+installs the keys again. With ``test_en_i`` high the AND of the two inputs passes straight to
+both domains.
+
+Reset of the engine with the interconnect running. A reset (of either input) forgets every AXI4
 transaction the engine has issued, while the interconnect may still hold some of them. Reset
 the engine only while the interconnect holds none of its transactions (for example behind an
 isolation stage that stops new requests and lets the outstanding ones finish first), or with

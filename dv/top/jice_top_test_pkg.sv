@@ -31,6 +31,7 @@ package jice_top_test_pkg;
   `include "jice_test_errors.svh"
   `include "jice_test_flush.svh"
   `include "jice_test_reset.svh"
+  `include "jice_test_reset_domain.svh"
   `include "jice_test_vectors.svh"
   `include "jice_test_inline_base.svh"
   `include "jice_test_perf.svh"
@@ -38,6 +39,7 @@ package jice_top_test_pkg;
   `include "jice_test_inline_replay.svh"
   `include "jice_test_inline_errors.svh"
   `include "jice_test_inline_random.svh"
+  `include "jice_test_inline_install.svh"
   `include "jice_test_regs.svh"
   `include "jice_test_wrr.svh"
   `include "jice_test_lists.svh"
@@ -68,6 +70,8 @@ package jice_top_test_pkg;
     jice_test_inline_replay t_inl_replay;
     jice_test_inline_errors t_inl_errors;
     jice_test_inline_random t_inl_random;
+    jice_test_inline_install t_inl_install;
+    jice_test_reset_domain t_reset_domain;
     jice_test_regs t_regs;
     jice_test_wrr t_wrr;
     jice_test_lists t_lists;
@@ -107,6 +111,14 @@ package jice_top_test_pkg;
       "top_reset": begin
         t_reset = new(env);
         return t_reset;
+      end
+      "top_reset_domain": begin
+        t_reset_domain = new(env);
+        return t_reset_domain;
+      end
+      "top_inline_install": begin
+        t_inl_install = new(env);
+        return t_inl_install;
       end
       "top_vectors": begin
         t_vectors = new(env);

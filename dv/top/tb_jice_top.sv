@@ -40,6 +40,11 @@ module tb_jice_top;
     .apb_clk(apb_clk)
   );
 
+  // The engine is in reset while either reset input is low (integration specification, "Clocks
+  // and resets"): the agents and checkers of the core-domain ports follow that reset
+  logic eng_rst_n;
+  assign eng_rst_n = rst_if.rst_n && rst_if.apb_rst_n;
+
   jice_apb_if apb_if (
     .clk  (apb_clk),
     .rst_n(rst_if.apb_rst_n)
@@ -47,12 +52,12 @@ module tb_jice_top;
 
   jice_axi_if axi_if (
     .clk  (clk),
-    .rst_n(rst_if.rst_n)
+    .rst_n(eng_rst_n)
   );
 
   jice_kl_if kl_if (
     .clk  (clk),
-    .rst_n(rst_if.rst_n)
+    .rst_n(eng_rst_n)
   );
 
   jice_axis_src_if #(
@@ -60,7 +65,7 @@ module tb_jice_top;
     .UserWidth(SidebandWidth)
   ) ingress_if (
     .clk  (clk),
-    .rst_n(rst_if.rst_n)
+    .rst_n(eng_rst_n)
   );
 
   jice_axis_snk_if #(
@@ -68,12 +73,12 @@ module tb_jice_top;
     .UserWidth(EgressStatusWidth)
   ) egress_if (
     .clk  (clk),
-    .rst_n(rst_if.rst_n)
+    .rst_n(eng_rst_n)
   );
 
   jice_inl_probe_if probe_if (
     .clk  (clk),
-    .rst_n(rst_if.rst_n)
+    .rst_n(eng_rst_n)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -169,7 +174,7 @@ module tb_jice_top;
   // ---------------------------------------------------------------------------------------------
   jice_axi_checker u_axi_checker (
     .clk_i    (clk),
-    .rst_ni   (rst_if.rst_n),
+    .rst_ni   (eng_rst_n),
     .awid_i   (axi_if.awid),
     .awaddr_i (axi_if.awaddr),
     .awlen_i  (axi_if.awlen),
@@ -215,7 +220,7 @@ module tb_jice_top;
     .EsWidth  (EgressStatusWidth)
   ) u_axis_checker (
     .clk_i     (clk),
-    .rst_ni    (rst_if.rst_n),
+    .rst_ni    (eng_rst_n),
     .s_tvalid_i(ingress_if.tvalid),
     .s_tready_i(ingress_if.tready),
     .s_tdata_i (ingress_if.tdata),

@@ -6,6 +6,8 @@
 // the destination drops ack on the synchronized req low, and the source is ready again.
 // Latency about two destination cycles; one word per about four cycles of each clock plus
 // synchronizer delays. Only src_data_q crosses as data, and it is static while req is high.
+// Reset: src_rst_ni and dst_rst_ni must be asserted together (released in either order); a
+// reset of one side alone re-delivers a word (destination) or loses one (source).
 module jice_hs_cdc #(
   parameter type T = logic
 ) (

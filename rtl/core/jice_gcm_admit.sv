@@ -3,12 +3,14 @@
 // Priority: an inline item, in the cycle it is valid, when the gate is open and its stream holds a
 // credit for every entry it will write (strict priority at block granularity: a look-aside job
 // is paused between two items, never drained first; an inline item without credits lets the
-// others go); then the lent AES slot hkey_aes (marked by the AES meta bit, no delay-FIFO entry);
-// then a look-aside item with its credits. An admitted item also enters the delay FIFO with its
-// stream; the FIFO holds one entry more than the AES holds blocks, so it never refuses one.
-// inl_item_ready_o depends on registers (gate, AES, credits) and on the inline item's kind and
-// flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i, never on their own valid.
-// Latency: none (combinational selection into the AES input; clk_i only for the assertions).
+// others go); then the lent AES slot hkey_aes (AES meta bit, no delay-FIFO entry); then a
+// look-aside item with its credits. Forward progress of the lent slot: once it has lost the AES
+// input to an inline item, it goes ahead of the next inline J0 item, so it waits at most the
+// rest of one frame and no frame is cut by a gap between its items. An admitted item also enters
+// the delay FIFO with its stream (one entry more than the AES holds blocks: never refused).
+// inl_item_ready_o depends on registers (gate, AES, credits, lent wait) and on the inline item's
+// kind and flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i, never on their own.
+// Latency: none (combinational selection into the AES input).
 // Handshakes: valid/ready on the three sources.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -54,6 +56,7 @@ module jice_gcm_admit
   output jice_item_t    dly_item_o
 );
 
+  logic inl_hold;
   logic inl_ok;
   logic inl_go;
   logic hk_sel;
@@ -61,14 +64,19 @@ module jice_gcm_admit
   logic inl_take;
   logic hk_take;
   logic la_take;
+  logic lent_wait_d;
+  logic lent_wait_q;
 
-  // in_ready of the AES comes from registers: the AES sees a valid only when it can take it
-  assign inl_ok           = gate_en_i && inl_cred_ok_i;
+  // in_ready of the AES comes from registers: the AES sees a valid only when it can take it.
+  // A waiting lent slot holds back an inline J0 only: the items of a frame enter back to back,
+  // as the egress hold of the inline port counts from the J0 item.
+  assign inl_hold         = lent_wait_q && (inl_item_i.kind == ITEM_J0);
+  assign inl_ok           = gate_en_i && inl_cred_ok_i && !inl_hold;
   assign inl_go           = inl_ok && inl_item_valid_i;
   assign hk_sel           = gate_en_i && hkey_aes_valid_i && !inl_go;
   assign la_ok            = gate_en_i && la_cred_ok_i && !hkey_aes_valid_i && !inl_go;
   assign inl_item_ready_o = inl_ok && aes_ready_i;
-  assign hkey_aes_ready_o   = hk_sel && aes_ready_i;
+  assign hkey_aes_ready_o = hk_sel && aes_ready_i;
   assign item_ready_o     = la_ok && aes_ready_i;
   assign inl_take         = inl_item_valid_i && inl_item_ready_o;
   assign hk_take          = hkey_aes_valid_i && hkey_aes_ready_o;
@@ -77,6 +85,24 @@ module jice_gcm_admit
   assign la_take_o        = la_take;
   assign aes_valid_o      = inl_take || hk_take || la_take;
   assign aes_lent_o       = hk_sel;
+
+  // The lent request has lost the AES input to an inline item; it holds until it is taken
+  always_comb begin : p_lent_wait
+    lent_wait_d = lent_wait_q;
+    if (hk_take) begin
+      lent_wait_d = 1'b0;
+    end else if (hkey_aes_valid_i && inl_take) begin
+      lent_wait_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lent_wait_q <= 1'b0;
+    end else begin
+      lent_wait_q <= lent_wait_d;
+    end
+  end
 
   always_comb begin : p_aes_in
     if (inl_go) begin
@@ -108,26 +134,11 @@ module jice_gcm_admit
   // Inline contract: every frame has J0, a hash and a 16-byte tag (no END item)
   `JICE_ASSERT(InlKind_A,
                inl_item_valid_i |-> (inl_item_i.kind != ITEM_END) && (inl_item_i.tag_len == 5'd16))
-  // AES input and delay FIFO carry the operand and item of the source whose handshake completed
-  // (a take of one source with the selection of another is a routing fault; the inline priority
-  // itself is measured by the unit test: every inline item with credits enters in the cycle it
-  // is offered)
-`ifndef JICE_NO_ASSERT
-  logic inl_routed;
-  logic lent_routed;
-  logic la_routed;
-
-  assign inl_routed  = aes_valid_o && !aes_lent_o && (aes_op_o == inl_aes_op_i) && dly_push_o &&
-                       (dly_stream_o == 1'(StreamInline)) && (dly_item_o == inl_item_i);
-  assign lent_routed = aes_valid_o && aes_lent_o && aes_active_o && !dly_push_o &&
-                       (aes_op_o.ctr == hkey_aes_i.blk) && (aes_op_o.key == hkey_aes_i.key) &&
-                       (aes_op_o.key_size == hkey_aes_i.key_size);
-  assign la_routed   = aes_valid_o && !aes_lent_o && (aes_op_o == aes_op_i) && dly_push_o &&
-                       (dly_stream_o == 1'(StreamLookaside)) && (dly_item_o == item_i);
-
-  `JICE_ASSERT(InlRoute_A, inl_take_o |-> inl_routed)
-  `JICE_ASSERT(LentRoute_A, hkey_aes_valid_i && hkey_aes_ready_o |-> lent_routed)
-  `JICE_ASSERT(LaRoute_A, la_take_o |-> la_routed)
-`endif
+  // At most one source is taken per cycle, and a lent request lives until it is taken
+  `JICE_ASSERT_ONEHOT0(OneTake_A, {inl_take, hk_take, la_take})
+  `JICE_ASSERT(LentWaitValid_A, lent_wait_q |-> hkey_aes_valid_i)
+  // The order of the takes is checked against an independent record at the AES output
+  // (jice_gcm_core, AesOrder_A); the bound of the lent slot's wait by counting frames
+  // (jice_gcm_core, LentAesBound_A)
 
 endmodule : jice_gcm_admit

@@ -555,9 +555,10 @@ module jice_gcm_core
   `JICE_ASSERT(InlGhashTake_A, gh_blk_valid[StreamInline] |-> gh_blk_ready[StreamInline])
   // The gated units run only with the gate open
   `JICE_ASSERT(GateAesOut_A, aes_out_valid |-> gate_en_q)
-  logic gh_slot;  // GHASH takes a look-aside block or a lent slot, or returns a result
+  logic gh_slot;  // GHASH takes a look-aside block, a lent slot or H powers, or gives a result
   assign gh_slot = (pend_out_valid && gh_blk_ready[StreamLookaside]) ||
-                   (lend_valid && gh_lend_ready) || (|gh_hash_valid) || gh_res_valid;
+                   (lend_valid && gh_lend_ready) || (|(gh_hpow_valid & gh_hpow_ready)) ||
+                   (|gh_hash_valid) || gh_res_valid;
   `JICE_ASSERT(GateGhash_A, gh_slot |-> gate_en_q)
   `JICE_ASSERT(AesCount_A,
                (aes_cnt_q <= AesCntWidth'(AesInFlight)) && !(aes_out_valid && (aes_cnt_q == '0)))
@@ -594,6 +595,132 @@ module jice_gcm_core
     end
     `JICE_ASSERT(HpowBeforeFirst_A, first_arrive |-> (ahead_q != '0))
   end
+
+  // AES input order against an independent record: each handshake of a source (an inline item,
+  // the lent slot, a look-aside item, as its sender sees it) pushes that source's own input into
+  // a shadow FIFO; each AES output pops the oldest record, which must be a lent slot exactly when
+  // the AES meta bit says so and otherwise the delay FIFO head with its stream. A take of one
+  // source with another's item, two takes in a cycle, or a delay entry lost, repeated or
+  // reordered fails here.
+  localparam int unsigned ShadowDepth = AesInFlight + 2;
+  localparam int unsigned ShadowPtrWidth = $clog2(ShadowDepth);
+  localparam int unsigned ShadowCntWidth = $clog2(ShadowDepth + 1);
+  typedef struct packed {
+    logic       lent;
+    logic       stream;
+    jice_item_t item;
+  } shadow_t;
+  logic                      sh_inl_take;
+  logic                      sh_la_take;
+  logic                      sh_lent_take;
+  logic                      sh_push;
+  shadow_t                   sh_in;
+  shadow_t                   sh_mem_q   [ShadowDepth];
+  logic [ShadowPtrWidth-1:0] sh_wr_d;
+  logic [ShadowPtrWidth-1:0] sh_wr_q;
+  logic [ShadowPtrWidth-1:0] sh_rd_d;
+  logic [ShadowPtrWidth-1:0] sh_rd_q;
+  logic [ShadowCntWidth-1:0] sh_cnt_d;
+  logic [ShadowCntWidth-1:0] sh_cnt_q;
+  shadow_t                   sh_head;
+
+  assign sh_inl_take  = inl_item_valid_i && inl_item_ready_o;
+  assign sh_la_take   = item_valid_i && item_ready_o;
+  assign sh_lent_take = hkey_aes_valid_i && hkey_aes_ready_o;
+  assign sh_push      = sh_inl_take || sh_la_take || sh_lent_take;
+  assign sh_head      = sh_mem_q[sh_rd_q];
+
+  always_comb begin : p_shadow_in
+    sh_in.lent   = sh_lent_take;
+    sh_in.stream = sh_inl_take ? 1'(StreamInline) : 1'(StreamLookaside);
+    sh_in.item   = sh_inl_take ? inl_item_i : item_i;
+  end
+
+  always_comb begin : p_shadow_ptr
+    sh_wr_d  = sh_wr_q;
+    sh_rd_d  = sh_rd_q;
+    sh_cnt_d = sh_cnt_q;
+    if (sh_push) begin
+      sh_wr_d = (sh_wr_q == ShadowPtrWidth'(ShadowDepth - 1)) ? '0 : sh_wr_q + 1'b1;
+    end
+    if (aes_out_valid) begin
+      sh_rd_d = (sh_rd_q == ShadowPtrWidth'(ShadowDepth - 1)) ? '0 : sh_rd_q + 1'b1;
+    end
+    if (sh_push && !aes_out_valid) begin
+      sh_cnt_d = sh_cnt_q + 1'b1;
+    end else if (aes_out_valid && !sh_push) begin
+      sh_cnt_d = sh_cnt_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sh_wr_q  <= '0;
+      sh_rd_q  <= '0;
+      sh_cnt_q <= '0;
+    end else begin
+      sh_wr_q  <= sh_wr_d;
+      sh_rd_q  <= sh_rd_d;
+      sh_cnt_q <= sh_cnt_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sh_push) begin
+      sh_mem_q[sh_wr_q] <= sh_in;
+    end
+  end
+
+  `JICE_ASSERT_ONEHOT0(ShadowOneTake_A, {sh_inl_take, sh_la_take, sh_lent_take})
+  `JICE_ASSERT(ShadowRoom_A,
+               sh_push && !aes_out_valid |-> (sh_cnt_q < ShadowCntWidth'(ShadowDepth)))
+  `JICE_ASSERT(
+    AesOrder_A,
+    aes_out_valid |-> (sh_cnt_q != '0) && (aes_out_lent == sh_head.lent) && (sh_head.lent || (dly_out_valid && (dly.stream == sh_head.stream) && (dly.item == sh_head.item))))
+
+  // Forward progress of the lent slots (crypto core specification, section "Lent slots under
+  // inline traffic"). AES: while a lent request waits, at most one inline J0 item enters (the
+  // one of the frame in progress). GHASH: while an offered lent slot waits, every cycle issues
+  // an inline block, and the look-ahead holds at most q - 1 blocks, so at most q - 1 of those
+  // cycles can lack an inline block arriving from the AES (each inline frame has one, its J0).
+  localparam int unsigned GapCntWidth = $clog2(MaxLanes + 1);
+  logic                   lent_aes_wait;
+  logic                   lent_j0_take;
+  logic [            1:0] lent_j0_cnt_d;
+  logic [            1:0] lent_j0_cnt_q;
+  logic                   lend_wait;
+  logic                   lend_gap;
+  logic [GapCntWidth-1:0] lend_gap_cnt_d;
+  logic [GapCntWidth-1:0] lend_gap_cnt_q;
+
+  assign lent_aes_wait = hkey_aes_valid_i && !hkey_aes_ready_o;
+  assign lent_j0_take  = sh_inl_take && (inl_item_i.kind == ITEM_J0);
+  assign lend_wait     = lend_valid && !gh_lend_ready;
+  assign lend_gap      = !gh_blk_valid[StreamInline];
+
+  always_comb begin : p_lent_bound
+    lent_j0_cnt_d  = '0;
+    lend_gap_cnt_d = '0;
+    if (lent_aes_wait) begin
+      lent_j0_cnt_d = lent_j0_cnt_q + 2'(lent_j0_take && (lent_j0_cnt_q != 2'd3));
+    end
+    if (lend_wait) begin
+      lend_gap_cnt_d = lend_gap_cnt_q + GapCntWidth'(lend_gap);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lent_j0_cnt_q  <= '0;
+      lend_gap_cnt_q <= '0;
+    end else begin
+      lent_j0_cnt_q  <= lent_j0_cnt_d;
+      lend_gap_cnt_q <= lend_gap_cnt_d;
+    end
+  end
+
+  `JICE_ASSERT(LentAesBound_A, lent_aes_wait && lent_j0_take |-> (lent_j0_cnt_q == '0))
+  `JICE_ASSERT(LendWaitBound_A, lend_wait |-> (32'(lend_gap_cnt_q) + 32'(lend_gap) < Lanes))
 `endif
 
 endmodule : jice_gcm_core

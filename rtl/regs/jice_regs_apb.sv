@@ -8,7 +8,10 @@
 // new value as the request leaves; PREADY stays low until the core-domain block answers on the
 // response crossing (about 4 APB cycles plus 3 core cycles). Every other access, and every
 // access that ends in PSLVERR, completes in the first cycle of the access phase with nothing
-// sent across. Interrupt cause messages from the core domain are always accepted.
+// sent across. Interrupt cause messages from the core domain are always accepted. During a reset
+// (of either domain: both reset together) and in its first cycle after release every access ends
+// in its first access cycle with PSLVERR and changes nothing; one waiting for a response when the
+// reset came then ends the same way.
 `include "jice_assert.svh"
 `include "jice_regs_types.svh"
 module jice_regs_apb
@@ -379,13 +382,17 @@ module jice_regs_apb
   logic start_core;   // request accepted by the crossing
   logic local_wr;     // write completing in the APB domain only
   logic core_wr;      // write whose APB copy is updated as its request leaves
+  logic live_q;       // out of reset since the last cycle: accesses are served
+  logic refused;      // an access during or just after a reset: PSLVERR, nothing changes
 
-  assign req_valid_o = (state_q == APB_IDLE) && access && needs_core;
+  assign refused     = (state_q == APB_IDLE) && access && !live_q;
+  assign req_valid_o = (state_q == APB_IDLE) && access && needs_core && live_q;
   assign req_o.op    = dec_op;
   assign req_o.qid   = qsel;
   assign req_o.data  = dec_wdata;
   assign start_core  = req_valid_o && req_ready_i;
-  assign local_wr    = (state_q == APB_IDLE) && access && pwrite_i && !acc_err && !dec_core_wr;
+  assign local_wr    = (state_q == APB_IDLE) && access && pwrite_i && !acc_err && !dec_core_wr &&
+                       live_q;
   assign core_wr     = start_core && pwrite_i;
   assign rsp_ready_o = 1'b1;
   assign evt_ready_o = 1'b1;
@@ -412,11 +419,12 @@ module jice_regs_apb
     endcase
   end
 
-  assign pready_o  = ((state_q == APB_IDLE) && access && !needs_core) || (state_q == APB_DONE);
-  assign pslverr_o = (state_q == APB_IDLE) && access && acc_err;
+  assign pready_o  = ((state_q == APB_IDLE) && access && !needs_core) || refused ||
+                     (state_q == APB_DONE);
+  assign pslverr_o = ((state_q == APB_IDLE) && access && acc_err) || refused;
   assign prdata_o  = (state_q == APB_DONE) ? rdata_q :
-                     ((state_q == APB_IDLE) && access && !pwrite_i && !acc_err) ? local_rdata :
-                     32'b0;
+                     ((state_q == APB_IDLE) && access && !pwrite_i && !acc_err && live_q) ?
+                     local_rdata : 32'b0;
 
   // ---------------------------------------------------------------------------------------------
   // APB-domain copies of the core-domain configuration
@@ -493,11 +501,13 @@ module jice_regs_apb
   always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
     if (!apb_rst_ni) begin
       state_q     <= APB_IDLE;
+      live_q      <= 1'b0;
       rdata_q     <= '0;
       ctrl_en_q   <= 1'b0;
       pn_thresh_q <= PnThreshReset;
     end else begin
       state_q     <= state_d;
+      live_q      <= 1'b1;
       rdata_q     <= rdata_d;
       ctrl_en_q   <= ctrl_en_d;
       pn_thresh_q <= pn_thresh_d;

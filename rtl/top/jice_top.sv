@@ -6,10 +6,10 @@
 // (jice_inl: frame start and end in the context store, items into the crypto core ahead of the
 // look-aside items) -> AXI4-Stream egress; the inline port's registers are in the register file.
 // Clocks: clk_i (core, 500 MHz target) for everything but the APB side of the register file,
-// apb_clk_i (100 MHz target) for APB4 and irq_o. Resets are active low, asynchronous, and are
-// released synchronously inside by jice_rst_sync. Configuration: the parameter Cfg sizes the
-// AXI4 and stream data ports and is passed to every unit; each field is checked against the
-// legal range of the architecture specification at elaboration.
+// apb_clk_i (100 MHz target) for APB4 and irq_o. Resets are active low and asynchronous; either
+// one resets the whole block, released synchronously in each domain by jice_rst_sync.
+// Configuration: the parameter Cfg sizes the AXI4 and stream data ports and is passed to every
+// unit; each field is checked against the legal range of the architecture specification.
 // Latency: targets of the specification: first inline egress beat at most 72 cycles after the
 // first ingress beat (AES-256), ICV within 16 cycles of the last payload beat.
 // Handshakes: valid/ready on every AXI4 and AXI4-Stream channel and on the key-load request and
@@ -164,19 +164,26 @@ module jice_top
   // ---------------------------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------------------------
+  // Each domain's synchronizer takes both reset inputs: a reset of either domain resets both,
+  // so the two sides of every crossing (jice_hs_cdc) and the APB and core copies of the
+  // registers always reset together (integration specification, "Clocks and resets")
   logic core_rst_n;
   logic apb_rst_n;
 
-  jice_rst_sync u_core_rst_sync (
+  jice_rst_sync #(
+    .NumResets(2)
+  ) u_core_rst_sync (
     .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
+    .rst_ni   ({rst_ni, apb_rst_ni}),
     .test_en_i(test_en_i),
     .rst_no   (core_rst_n)
   );
 
-  jice_rst_sync u_apb_rst_sync (
+  jice_rst_sync #(
+    .NumResets(2)
+  ) u_apb_rst_sync (
     .clk_i    (apb_clk_i),
-    .rst_ni   (apb_rst_ni),
+    .rst_ni   ({rst_ni, apb_rst_ni}),
     .test_en_i(test_en_i),
     .rst_no   (apb_rst_n)
   );
