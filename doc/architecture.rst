@@ -105,8 +105,10 @@ Clock and reset domains
   file runs on it, including the key-load port and the AXI4 master.
 * ``apb_clk_i`` / ``apb_rst_ni``: APB clock, 100 MHz target. The APB4 slave, the register storage
   and ``irq_o``.
-* Both resets are active low and asynchronous; each is synchronized to its clock (asynchronous
-  assertion, synchronous release) by ``jice_rst_sync`` in ``jice_top``.
+* Both resets are active low and asynchronous, and either one resets the whole block: the
+  synchronizer of each domain (``jice_rst_sync`` in ``jice_top``: asynchronous assertion,
+  synchronous release) takes both, so the two domains always reset together ("Integration",
+  section "Clocks and resets").
 * The only crossings are in ``jice_regs``, through ``jice_hs_cdc`` (request/acknowledge, four
   phase) and ``jice_sync``.
 

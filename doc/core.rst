@@ -64,7 +64,14 @@ Data flow
 Each admitted item enters the AES (its counter block and key; the cipher datapath is enabled for
 J0 and TEXT only, ``in_active_i``) and, in the same cycle, the delay FIFO (the item and its
 stream). The AES keeps the order and has no stall, so each AES output of an item pops the delay
-FIFO head; the stream bit routes the result:
+FIFO head; the stream bit routes the result. An assertion (``AesOrder_A``) checks that order
+against a record of its own: each source handshake (inline item, lent slot, look-aside item, as
+the sender sees it) pushes that source's input into a shadow FIFO, and each AES output must
+match its oldest entry (a lent slot exactly when the AES meta bit says so, otherwise the delay
+FIFO head with its stream), so a wrong selection, a lost or repeated delay entry or a reordered
+one fails. A checker bound into every ``jice_ram_fifo`` by the test benches
+(``dv/env/jice_ram_fifo_order_bind.sv``) compares each popped entry with the oldest pushed one
+(the delay FIFO is one at zonal-gateway). Routing by item kind:
 
 =========  =====================================================================================
 Item       At the AES output
@@ -156,10 +163,14 @@ look-aside job can wait for as long as the inline port keeps the AES input busy,
 key install of a context that such a job read before the install's write, since the install's
 drain waits for that job ("Context store", section "Cycles from request to response").
 
-Measured by ``top_inline_install`` (``dv/bin/run_test``, zonal-gateway): 64-byte protected
-frames back to back, inline items in at least 80 % of the core's input cycles during each of
-eight installs of contexts that no frame uses; each response is checked against the bound of
-the context store specification (figures in "What was run").
+Measured by ``top_inline_install`` (``dv/bin/run_test``, zonal-gateway, seed 61): 160 64-byte
+protected frames back to back per install, inline items in 98 to 99 % of the core's input
+cycles during each of eight installs of contexts that no frame uses: responses after 88 to 98
+cycles (idle figure 79, bound 169 from the context store specification), every frame correct.
+The same test on the RTL without the lent-slot wait (a copy of the tree) failed: 1,158 to 1,164
+cycles, each install answered only after the 160 frames had gone. ``make perf`` (``top_perf``)
+gave the same figures before and after the change: 72 cycles to the first inline egress beat
+idle and under look-aside saturation (target 72), the ICV 1 cycle after the last payload beat.
 
 H powers by reference
 ---------------------
@@ -371,8 +382,8 @@ gated units (the item readies, ``hkey_aes_ready_o``, the lent-slot offer) are he
 clear, so the first item waits one cycle after an idle period of at least five cycles and never
 enters a stopped pipeline. The inline port raises ``inl_busy_i`` from a frame's first ingress
 beat, a few cycles before its J0 item, so an inline item never waits for the gate. Assertions: no
-AES input or output and no GHASH slot or result while the gate is clear. ``test_en_i`` forces
-every gate open.
+AES input or output and no GHASH slot, H-power take or result while the gate is clear.
+``test_en_i`` forces every gate open.
 
 Inside, each wide register bank has its own ``jice_clk_gate``, opened only in a cycle it loads
 (or clears on a purge), instead of an enable multiplexer:

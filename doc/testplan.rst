@@ -546,7 +546,8 @@ Not covered yet
 * Of the key tests, ``make coverage`` runs ``top_keys_rotate`` (both configurations) and
   ``top_keys_hpow`` (zonal-gateway), which sample ``cg_keyload`` and ``cg_hpow``; the policy,
   ECC and zeroize tests are not in its lists (``dv/bin/run_coverage``).
-* Reset of one clock domain alone is not tested (both resets are asserted together, as the
-  integration guide requires at power-up).
+* A reset of one input alone resets both domains (integration guide); ``top_reset_domain`` and
+  ``top_reset_domain_bc`` pulse each input alone under jobs and APB traffic. A reset of one
+  domain's logic alone cannot happen in ``jice_top`` and is not tested.
 * The 10,000-job acceptance run is not part of CI: ``top_random`` runs a few hundred jobs on a
   fixed seed (``+jobs=N`` runs more).

@@ -110,37 +110,41 @@ class jice_test_reset_domain extends jice_test_base;
   endtask
 
   // APB accesses back to back: a read crossing to the core domain (Q_CPL), a read and a write
-  // in the APB domain (IRQ_ENABLE), a write crossing to the core domain (Q_COAL). PSLVERR is
-  // legal only during a reset window; every access must end (time-out of the APB master).
+  // in the APB domain (IRQ_ENABLE), a write crossing to the core domain (Q_COAL). The writes
+  // carry nonzero values until the reset comes and stop then, so that the reset values read
+  // afterwards show that both domains were reset. PSLVERR is legal only during a reset window;
+  // every access must end (time-out of the APB master).
   task apb_traffic();
-    bit [31:0] v;
-    bit        err;
+    bit [31:0]   v;
+    bit          err;
+    bit          seen_reset;
     int unsigned k;
-    k = 0;
+    k          = 0;
+    seen_reset = 1'b0;
     while (apb_running) begin
-      bit          overlap;
-      bit [11:0]   addr;
-      bit          wr;
+      bit        overlap;
+      bit [11:0] addr;
+      bit        wr;
+      bit [31:0] wdata;
+      seen_reset |= in_reset;
+      wr    = 1'b0;
+      wdata = 32'h0;
       case (k % 4)
-        0: begin
-          addr = jice_sw::qreg(0, jice_sw::QCpl);
-          wr = 1'b0;
-        end
-        1: begin
-          addr = jice_sw::RegIrqEnable;
-          wr = 1'b0;
-        end
+        0: addr = jice_sw::qreg(0, jice_sw::QCpl);
+        1: addr = jice_sw::RegIrqEnable;
         2: begin
-          addr = jice_sw::RegIrqEnable;
-          wr = 1'b1;
+          addr  = jice_sw::RegIrqEnable;
+          wr    = !seen_reset;
+          wdata = 32'($urandom_range(jice_sw::IrqAll, 1));
         end
         default: begin
-          addr = jice_sw::qreg(0, jice_regmap_pkg::RegQCoal);
-          wr = 1'b1;
+          addr  = jice_sw::qreg(0, jice_regmap_pkg::RegQCoal);
+          wr    = !seen_reset;
+          wdata = 32'h0000_0100 | 32'($urandom_range(255, 1));
         end
       endcase
       overlap = in_reset;
-      env.apb.xfer(wr, addr, 32'h0, 4'hf, v, err);
+      env.apb.xfer(wr, addr, wdata, 4'hf, v, err);
       overlap |= in_reset;
       accesses++;
       if (err) begin
