@@ -603,3 +603,17 @@ inline egress beat (target 72) and 1 cycle from the last payload beat to the las
 16), idle and under look-aside saturation: all met. Empty jobs back to back took 5.304 cycles per
 job and GMAC-only jobs with 64 bytes of AAD 8.193 (INFO lines, no target; the core alone takes them
 at their item rate, section "H powers by reference", so the engine's rate is set before the core).
+
+With the lent-slot wait of the AES input, the AES order check (``AesOrder_A``), the lent-slot bounds
+(``LentAesBound_A``, ``LendWaitBound_A``), the H-power take in ``GateGhash_A`` and the order checker
+bound into every ``jice_ram_fifo``: ``dv/unit/core`` and ``dv/unit/core_bc`` passed (inline items
+still entered in the cycle they were offered: 0 waits in both saturated sections at zonal-gateway);
+``top_smoke``, ``top_reset``, ``top_inline_random`` (1,005 frames with key operations between them,
+continuity checked on 396), ``top_inline_install`` and ``top_perf`` passed, the ``top_perf`` figures
+unchanged to the last digit. Planted faults, each on a copy of the tree against ``dv/unit/core``:
+the delay FIFO fed the look-aside item in place of an inline LEN item (``AesOrder_A`` failed, at
+simulation time 5,885); in ``jice_ram_fifo`` the write pointer held when a RAM read and a RAM write
+meet (``AesOrder_A`` failed at time 1,215; with ``AesOrder_A`` removed from that copy, the
+``jice_ram_fifo`` order checker failed on the delay FIFO at the same time). ``make lint`` and ``make
+elab``: clean. ``make synth UNIT=core`` was not rerun: the wait adds one flop and a gate on the
+inline ready, the assertions are not synthesized.

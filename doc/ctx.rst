@@ -455,7 +455,8 @@ at zonal-gateway: 79 + 6 + 84 = 169 cycles for back-to-back 64-byte protected fr
 about 13,400 for frames of 16,383 bytes. Look-aside jobs have no such bound: they stay below
 the inline stream (the specification's strict priority), so R, and with it the install of a
 context that a look-aside job read before W, can wait as long as inline frames keep the crypto
-core's input busy. Zeroize operations use no lent slot and are bounded by R, D and E alone. R, D and E are bounded by the remaining time of the longest job or
+core's input busy. Zeroize operations use no lent slot and are bounded by R, D and E alone.
+R, D and E are bounded by the remaining time of the longest job or
 frame of the context in flight at the write: a job of 64 KiB AAD and 64 KiB text streams for
 about 8,200 items plus its read and core latency, longer when the write DMA is back-pressured; a
 16,383-byte frame takes about 1,024 beats plus the inline latency (about 72 cycles at

@@ -674,9 +674,11 @@ module jice_gcm_core
   `JICE_ASSERT_ONEHOT0(ShadowOneTake_A, {sh_inl_take, sh_la_take, sh_lent_take})
   `JICE_ASSERT(ShadowRoom_A,
                sh_push && !aes_out_valid |-> (sh_cnt_q < ShadowCntWidth'(ShadowDepth)))
-  `JICE_ASSERT(
-    AesOrder_A,
-    aes_out_valid |-> (sh_cnt_q != '0) && (aes_out_lent == sh_head.lent) && (sh_head.lent || (dly_out_valid && (dly.stream == sh_head.stream) && (dly.item == sh_head.item))))
+  logic aes_order_ok;  // the AES output is the oldest record
+  assign aes_order_ok = (sh_cnt_q != '0) && (aes_out_lent == sh_head.lent) &&
+                        (sh_head.lent || (dly_out_valid && (dly.stream == sh_head.stream) &&
+                                          (dly.item == sh_head.item)));
+  `JICE_ASSERT(AesOrder_A, aes_out_valid |-> aes_order_ok)
 
   // Forward progress of the lent slots (crypto core specification, section "Lent slots under
   // inline traffic"). AES: while a lent request waits, at most one inline J0 item enters (the
