@@ -1,15 +1,17 @@
 // top_reset_domain: reset of one clock domain alone under traffic. Jobs with long texts run on up
 // to four queues under backpressure while an APB thread keeps accesses going (reads that cross
 // to the core domain, reads and writes served in the APB domain, coalescing writes that cross);
-// with reads and writes in flight, first rst_ni alone and then apb_rst_ni alone is pulsed. The
-// integration specification makes a reset of either input reset the whole block, so after each
-// reset the engine must come up clean (idle queues with zero indices, no interrupt, reset
-// values in the APB copies) and, reprogrammed, run new jobs correctly. Checks: every APB access
+// with reads and writes in flight, rst_ni alone and apb_rst_ni alone are pulsed in turn, three
+// times each. The integration specification makes a reset of either input reset the whole
+// block, so after each reset the engine must come up clean (idle queues with zero indices, no
+// interrupt, reset values in the APB copies) and, reprogrammed, run new jobs correctly. Checks: every APB access
 // ends (the APB master fails an access without PREADY in its time-out), an access answered
 // with PSLVERR overlapped a reset (none outside one), at least one access met a reset, and
 // jice_hs_cdc_chk (bound into every crossing) fails a word delivered twice, out of order or
 // lost; the scoreboard checks every job after the reset.
 class jice_test_reset_domain extends jice_test_base;
+
+  localparam int unsigned Rounds = 3;  // resets of each input, at random points of the traffic
 
   int unsigned nq;
   bit          apb_running;
@@ -20,7 +22,7 @@ class jice_test_reset_domain extends jice_test_base;
 
   function new(jice_env env);
     super.new("top_reset_domain", env);
-    max_cycles = 1_000_000;
+    max_cycles = 2_000_000;
   endfunction
 
   virtual task body();
@@ -32,8 +34,10 @@ class jice_test_reset_domain extends jice_test_base;
     refused_out = 0;
     accesses    = 0;
     in_reset    = 1'b0;
-    reset_under_traffic(1'b1, "rst_ni alone");
-    reset_under_traffic(1'b0, "apb_rst_ni alone");
+    for (int unsigned r = 0; r < Rounds; r++) begin
+      reset_under_traffic(1'b1, $sformatf("rst_ni alone (%0d)", r));
+      reset_under_traffic(1'b0, $sformatf("apb_rst_ni alone (%0d)", r));
+    end
     if (refused_out != 0) begin
       jice_env_report::error($sformatf(
                              "%s: %0d APB accesses refused outside a reset", name, refused_out));
@@ -44,6 +48,8 @@ class jice_test_reset_domain extends jice_test_base;
   endtask
 
   task reset_under_traffic(bit core, string what);
+    longint unsigned w_start;
+    longint unsigned w_target;
     for (int unsigned i = 0; i < 12; i++) begin
       jice_job j;
       j = new_job(i % nq, 8'(i % 4), 1'b0, (i % 3 == 0) ? 12 : 25, 100, 1024 + 256 * i, 16, 1'b0,
@@ -53,10 +59,14 @@ class jice_test_reset_domain extends jice_test_base;
       env.sw.post(j);
     end
     foreach (env.sw.qs[q]) env.sw.doorbell(q);
-    for (int unsigned t = 0; t < 200000 && env.slv.wr_bursts < 10; t++) begin
+    w_start  = env.slv.wr_bursts;
+    w_target = w_start + 10 + $urandom_range(20);
+    for (int unsigned t = 0; t < 200000 && env.slv.wr_bursts < w_target; t++) begin
       @(posedge env.rst_vif.clk);
     end
-    if (env.slv.wr_bursts < 10) jice_env_report::error({name, ": no output before the reset"});
+    if (env.slv.wr_bursts < w_target) begin
+      jice_env_report::error({name, ": no output before the reset"});
+    end
     apb_running = 1'b1;
     fork
       apb_traffic();
