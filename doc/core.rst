@@ -64,7 +64,14 @@ Data flow
 Each admitted item enters the AES (its counter block and key; the cipher datapath is enabled for
 J0 and TEXT only, ``in_active_i``) and, in the same cycle, the delay FIFO (the item and its
 stream). The AES keeps the order and has no stall, so each AES output of an item pops the delay
-FIFO head; the stream bit routes the result:
+FIFO head; the stream bit routes the result. An assertion (``AesOrder_A``) checks that order
+against a record of its own: each source handshake (inline item, lent slot, look-aside item, as
+the sender sees it) pushes that source's input into a shadow FIFO, and each AES output must
+match its oldest entry (a lent slot exactly when the AES meta bit says so, otherwise the delay
+FIFO head with its stream), so a wrong selection, a lost or repeated delay entry or a reordered
+one fails. A checker bound into every ``jice_ram_fifo`` by the test benches
+(``dv/env/jice_ram_fifo_order_bind.sv``) compares each popped entry with the oldest pushed one
+(the delay FIFO is one at zonal-gateway). Routing by item kind:
 
 =========  =====================================================================================
 Item       At the AES output
@@ -92,12 +99,15 @@ One item per cycle enters the AES, by priority:
    drained first; an inline item without credits lets the others go, so a stalled inline egress
    never stops the look-aside path);
 2. the lent AES slot ``hkey_aes`` (E(K, 0^128) of a key install), marked by the AES meta bit; it
-   takes no delay-FIFO entry and returns on ``hkey_aes_res`` in the cycle it leaves the AES;
+   takes no delay-FIFO entry and returns on ``hkey_aes_res`` in the cycle it leaves the AES.
+   Once it has lost the AES input to an inline item it goes ahead of the next inline J0 item
+   (section "Lent slots under inline traffic");
 3. a look-aside item with its credits and a delay-FIFO entry.
 
-``inl_item_ready_o`` depends on registers (gate, delay FIFO, AES, credit counters) and on the
-kind and flags of ``inl_item_i`` (the credits it needs); ``item_ready_o`` and ``hkey_aes_ready_o``
-also on ``inl_item_valid_i``, a valid of another port, never on their own.
+``inl_item_ready_o`` depends on registers (gate, delay FIFO, AES, credit counters, the lent
+slot's wait) and on the kind and flags of ``inl_item_i`` (the credits it needs, J0);
+``item_ready_o`` and ``hkey_aes_ready_o`` also on ``inl_item_valid_i``, a valid of another port,
+never on their own.
 
 GHASH and the lent slots
 ------------------------
@@ -111,6 +121,56 @@ lent GHASH sources ``iv_hash`` (formatter IV hash, lend id 0) and ``hkey_mul`` (
 lend id 1) share the GHASH lend port through ``jice_gcm_lend`` (``jice_rr_arb`` and a two-entry slot
 register, the common clock-gated ``jice_spill_reg`` with ``key_purge_i`` as its clear); the results
 return on ``iv_hash_res`` and ``hkey_mul_res`` by id.
+
+Lent slots under inline traffic
+-------------------------------
+
+The inline stream has strict priority, and an inline frame has more items than ingress beats (a
+64-byte protected frame: J0, two AAD blocks, three text blocks and LEN, seven items for four
+128-bit beats), so frames offered back to back can give the AES input an inline item in every
+cycle for as long as they last. Without a bound the lent slots of a key install would wait for
+the whole stream, and the key-load port would not answer. The bounds:
+
+* AES (``jice_gcm_admit``): a lent AES request that loses the AES input to an inline item
+  (``lent_wait_q``) goes ahead of the next inline J0 item, which waits one cycle; the inline
+  port holds the item and its ingress is back-pressured, so nothing is lost. The lent request
+  therefore waits at most the rest of the inline frame in progress: F - 1 cycles, F the items
+  of the longest frame (1 + ceil(A/16) + ceil(T/16) + 1, plus TAG when validating: at most 1,028
+  for a 16,383-byte frame, 7 for the 64-byte frame above), plus the cycles the iterative AES has
+  no free loop slot. Only a J0 is held because the inline port's egress hold counts from a
+  frame's J0 item with no cycle to spare ("Inline stream port", "Latency and priority"): a gap
+  between two items of a frame would delay that frame's ICV past the hold and make its egress
+  pause, while a frame whose J0 waits is shifted whole. The frame behind the lent slot starts
+  one cycle later (its first egress beat 73 cycles after its first ingress beat in the worst
+  case); it is always a frame that follows another with no free input cycle between them, so
+  it was already waiting behind the frame before it. Without a waiting lent request nothing
+  changes: ``make perf`` measures 72 cycles to the first egress beat, idle and under look-aside
+  saturation, as before. An assertion (``LentAesBound_A`` of ``jice_gcm_core``) counts the
+  inline J0 items that enter while a lent AES request waits: at most one (that of the frame in
+  progress).
+* GHASH: an inline block issues ahead of a lent slot, but a J0 or TAG item (and a lent AES
+  slot) leaves the AES without a GHASH block, and the inline look-ahead holds at most q - 1
+  blocks. While an offered lent slot waits, an inline block issues in every cycle, each from
+  the look-ahead or arriving in that cycle, so at most q - 1 of those cycles lack an arriving
+  inline block: the slot is taken no later than the q-th cycle without an inline block at
+  GHASH, that is within q inline frames (q F cycles; in steady traffic one slot per frame). An
+  assertion (``LendWaitBound_A``) counts those cycles during every wait. The lent GHASH port
+  serves the formatter's IV hashes and the H-power products in round robin, so a product waits
+  behind at most one IV-hash slot.
+
+Look-aside items stay below the inline stream, as the specification's strict priority asks: a
+look-aside job can wait for as long as the inline port keeps the AES input busy, and so can a
+key install of a context that such a job read before the install's write, since the install's
+drain waits for that job ("Context store", section "Cycles from request to response").
+
+Measured by ``top_inline_install`` (``dv/bin/run_test``, zonal-gateway, seed 61): 160 64-byte
+protected frames back to back per install, inline items in 98 to 99 % of the core's input
+cycles during each of eight installs of contexts that no frame uses: responses after 88 to 98
+cycles (idle figure 79, bound 169 from the context store specification), every frame correct.
+The same test on the RTL without the lent-slot wait (a copy of the tree) failed: 1,158 to 1,164
+cycles, each install answered only after the 160 frames had gone. ``make perf`` (``top_perf``)
+gave the same figures before and after the change: 72 cycles to the first inline egress beat
+idle and under look-aside saturation (target 72), the ICV 1 cycle after the last payload beat.
 
 H powers by reference
 ---------------------
@@ -311,26 +371,27 @@ involved.
 Clock gating
 ============
 
-The AES and GHASH run on the core-level ``jice_clk_gate`` output (``u_clk_gate``); FIFOs, credits,
-the arbiter, the lent-slot register, the H-power tables and the output sides run on ``clk_i``.
-``gate_en_q`` (a register, reset 1) enables the edge at the end of the current cycle;
-``key_purge_i`` (a register of the context store) opens the edge of its own cycle too, so the gated
-units clear their idle registers even while the core sleeps. The core is active while an item of
-either stream, ``hkey_aes`` or an offered lent slot is valid, ``inl_busy_i`` is set (the inline port
-holds a frame), ``hkey_aes_soon_i`` is set (the context store took an install, whose lent AES
-request follows in the next cycle), an AES slot is in flight (counter of slots in minus slots out),
-the pending FIFO holds a block, or GHASH is busy (``busy_o``: a complete hash in a look-ahead, a
-slot in the multiplier, a result register set). A look-ahead that holds only an open hash keeps its
-blocks with the clock stopped. After IdleCycles = 4 quiet cycles the gate closes. Wake-up: an input
-valid makes the core active; ``gate_en_q`` rises the next cycle, and the inputs into the gated units
-(the item readies, ``hkey_aes_ready_o``, the lent-slot offer) are held low while it is clear, so the
-first item waits one cycle after an idle period of at least five cycles and never enters a stopped
-pipeline. The inline port raises ``inl_busy_i`` from a frame's first ingress beat, a few cycles
-before its J0 item, so an inline item never waits for the gate; likewise the context store raises
-``hkey_aes_soon_i`` in the cycle it takes an install, one cycle before its ``hkey_aes`` request, so
-the lent AES slot of an install never waits for the gate (the idle install of ``top_keys_hpow``
-takes the 79 cycles of "Context store", "Cycles from request to response"; without it, 80).
-Assertions: no AES input or output and no GHASH slot or result while the gate is clear.
+The AES and GHASH run on the core-level ``jice_clk_gate`` output (``u_clk_gate``); FIFOs,
+credits, the arbiter, the lent-slot register, the H-power tables and the output sides run on
+``clk_i``. ``gate_en_q`` (a register, reset 1) enables the edge at the end of the current cycle;
+``key_purge_i`` (a register of the context store) opens the edge of its own cycle too, so the
+gated units clear their idle registers even while the core sleeps. The core is active while an
+item of either stream, ``hkey_aes`` or an offered lent slot is valid, ``inl_busy_i`` is set (the
+inline port holds a frame), ``hkey_aes_soon_i`` is set (the context store took an install, whose
+lent AES request follows in the next cycle), an AES slot is in flight (counter of slots in minus
+slots out), the pending FIFO holds a block, or GHASH is busy (``busy_o``: a complete hash in a
+look-ahead, a slot in the multiplier, a result register set). A look-ahead that holds only an
+open hash keeps its blocks with the clock stopped. After IdleCycles = 4 quiet cycles the gate
+closes. Wake-up: an input valid makes the core active; ``gate_en_q`` rises the next cycle, and
+the inputs into the gated units (the item readies, ``hkey_aes_ready_o``, the lent-slot offer)
+are held low while it is clear, so the first item waits one cycle after an idle period of at
+least five cycles and never enters a stopped pipeline. The inline port raises ``inl_busy_i`` from
+a frame's first ingress beat, a few cycles before its J0 item, so an inline item never waits for
+the gate; likewise the context store raises ``hkey_aes_soon_i`` in the cycle it takes an
+install, one cycle before its ``hkey_aes`` request, so the lent AES slot of an install never
+waits for the gate (the idle install of ``top_keys_hpow`` takes the 79 cycles of "Context
+store", "Cycles from request to response"; without it, 80). Assertions: no AES input or output
+and no GHASH slot, H-power take or result while the gate is clear.
 ``test_en_i`` forces every gate open.
 
 Inside, each wide register bank has its own ``jice_clk_gate``, opened only in a cycle it loads
@@ -552,3 +613,17 @@ inline egress beat (target 72) and 1 cycle from the last payload beat to the las
 16), idle and under look-aside saturation: all met. Empty jobs back to back took 5.304 cycles per
 job and GMAC-only jobs with 64 bytes of AAD 8.193 (INFO lines, no target; the core alone takes them
 at their item rate, section "H powers by reference", so the engine's rate is set before the core).
+
+With the lent-slot wait of the AES input, the AES order check (``AesOrder_A``), the lent-slot bounds
+(``LentAesBound_A``, ``LendWaitBound_A``), the H-power take in ``GateGhash_A`` and the order checker
+bound into every ``jice_ram_fifo``: ``dv/unit/core`` and ``dv/unit/core_bc`` passed (inline items
+still entered in the cycle they were offered: 0 waits in both saturated sections at zonal-gateway);
+``top_smoke``, ``top_reset``, ``top_inline_random`` (1,005 frames with key operations between them,
+continuity checked on 396), ``top_inline_install`` and ``top_perf`` passed, the ``top_perf`` figures
+unchanged to the last digit. Planted faults, each on a copy of the tree against ``dv/unit/core``:
+the delay FIFO fed the look-aside item in place of an inline LEN item (``AesOrder_A`` failed, at
+simulation time 5,885); in ``jice_ram_fifo`` the write pointer held when a RAM read and a RAM write
+meet (``AesOrder_A`` failed at time 1,215; with ``AesOrder_A`` removed from that copy, the
+``jice_ram_fifo`` order checker failed on the delay FIFO at the same time). ``make lint`` and ``make
+elab``: clean. ``make synth UNIT=core`` was not rerun: the wait adds one flop and a gate on the
+inline ready, the assertions are not synthesized.

@@ -495,7 +495,22 @@ zeroize all     N + 6 (262 at 256 contexts, 22 at 16)       max(N + 6, R + 4, D 
 
 Under traffic X is later than in the idle case by the cycles the crypto core takes to grant the
 lent slots (the AES slot comes after inline items, the multiply shares the GHASH lend port with
-the formatter's IV hashes). R, D and E are bounded by the remaining time of the longest job or
+the formatter's IV hashes). The crypto core bounds those waits ("Crypto core", section "Lent
+slots under inline traffic"): the lent AES slot waits at most the rest of one inline frame
+(F - 1 cycles, F the items of the longest inline frame: 1,028 for 16,383 bytes at
+zonal-gateway), and each of the q - 1 lent multiplies at most q inline frames (q F cycles), or
+2 q F behind the formatter's IV hashes in the round robin of the lent GHASH port. Under inline
+traffic of any kind, with no look-aside job of the context in flight, an install therefore
+answers within
+
+  (idle figure) + (F - 1) + (q - 1) q F  cycles (2 (q - 1) q F with IV hashes waiting)
+
+at zonal-gateway: 79 + 6 + 84 = 169 cycles for back-to-back 64-byte protected frames (F = 7),
+about 13,400 for frames of 16,383 bytes. Look-aside jobs have no such bound: they stay below
+the inline stream (the specification's strict priority), so R, and with it the install of a
+context that a look-aside job read before W, can wait as long as inline frames keep the crypto
+core's input busy. Zeroize operations use no lent slot and are bounded by R, D and E alone.
+R, D and E are bounded by the remaining time of the longest job or
 frame of the context in flight at the write: a job of 64 KiB AAD and 64 KiB text streams for
 about 8,200 items plus its read and core latency, longer when the write DMA is back-pressured; a
 16,383-byte frame takes about 1,024 beats plus the inline latency (about 72 cycles at
@@ -525,6 +540,8 @@ key's size, 40 for AES-128 and 56 for AES-256, and LM = 4): ``top_keys_hpow``
 (``dv/top/top_keys_hpow``, part of ``make test``) measures an idle install of AES-128, -192 and
 -256 at 79 cycles each, as the table gives, and ``top_keys_hpow_bc`` one of AES-128 at
 40 + 4 + 2 + 7 = 53 and of AES-256 at 56 + 4 + 2 + 7 = 69; both check it exactly.
+Installs under back-to-back 64-byte inline frames are measured by ``top_inline_install`` against
+the bound above.
 
 Copies of keys and H
 ====================

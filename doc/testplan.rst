@@ -599,7 +599,8 @@ Not covered yet
   tests (``top_smoke_mid``, ``top_directed_mid``: not a shipped configuration) and
   ``top_smoke_seeded_init`` (the smoke test again, from another initial state) excepted; the
   unit testbenches (``dv/unit``) are not part of it.
-* Reset of one clock domain alone is not tested (both resets are asserted together, as the
-  integration guide requires at power-up).
+* A reset of one input alone resets both domains (integration guide); ``top_reset_domain`` and
+  ``top_reset_domain_bc`` pulse each input alone under jobs and APB traffic. A reset of one
+  domain's logic alone cannot happen in ``jice_top`` and is not tested.
 * The 10,000-job acceptance run is not part of CI: ``top_random`` runs a few hundred jobs on a
   fixed seed (``+jobs=N`` runs more).
