@@ -1,14 +1,14 @@
 // top_reset_domain: reset of one clock domain alone under traffic. Jobs with long texts run on up
-// to four queues under backpressure while an APB thread keeps accesses going (reads that cross
-// to the core domain, reads and writes served in the APB domain, coalescing writes that cross);
-// with reads and writes in flight, rst_ni alone and apb_rst_ni alone are pulsed in turn, three
-// times each. The integration specification makes a reset of either input reset the whole
-// block, so after each reset the engine must come up clean (idle queues with zero indices, no
-// interrupt, reset values in the APB copies) and, reprogrammed, run new jobs correctly. Checks: every APB access
-// ends (the APB master fails an access without PREADY in its time-out), an access answered
-// with PSLVERR overlapped a reset (none outside one), at least one access met a reset, and
-// jice_hs_cdc_chk (bound into every crossing) fails a word delivered twice, out of order or
-// lost; the scoreboard checks every job after the reset.
+// to four queues under backpressure while an APB thread keeps accesses going (reads that cross to
+// the core domain, reads and writes served in the APB domain, coalescing writes that cross); with
+// reads and writes in flight, rst_ni alone and apb_rst_ni alone are pulsed in turn, three times
+// each. The integration specification makes a reset of either input reset the whole block, so after
+// each reset the engine must come up clean (idle queues with zero indices, no interrupt, reset
+// values in the APB copies) and, reprogrammed, run new jobs correctly. Checks: every APB access
+// ends (the APB master fails an access without PREADY in its time-out), an access answered with
+// PSLVERR overlapped a reset (none outside one), at least one access met a reset, and
+// jice_hs_cdc_chk (bound into every crossing) fails a word delivered twice, out of order or lost;
+// the scoreboard checks every job after the reset.
 class jice_test_reset_domain extends jice_test_base;
 
   localparam int unsigned Rounds = 3;  // resets of each input, at random points of the traffic
