@@ -164,6 +164,7 @@ module tb_jice_gcm_core;
   bit          stall[4];         // ready held low
   int unsigned hpow_delay_max;   // random delay of each H-power push
   bit          lend_on;
+  bit          lend_dense = 1'b0;  // raw products and IV hashes requested back to back
   bit          hkey_aes_off;       // lent AES slots paused (the other lent traffic runs)
   bit          use_busy;         // raise inl_busy ahead of a frame after a gap
   bit          measure;          // record inline latencies and require zero waits
@@ -337,7 +338,7 @@ module tb_jice_gcm_core;
     forever begin
       jice_ghlend_t l;
       hkey_mul_valid <= 1'b0;
-      repeat ($urandom_range(30, 1)) @(posedge clk_i);
+      repeat (lend_dense ? 1 : $urandom_range(30, 1)) @(posedge clk_i);
       while (!lend_on) @(posedge clk_i);
       l       = '0;
       l.x     = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -361,7 +362,7 @@ module tb_jice_gcm_core;
       jice_ref_ghash    gh;
       bit [127:0]       h;
       iv_hash_valid <= 1'b0;
-      repeat ($urandom_range(60, 1)) @(posedge clk_i);
+      repeat (lend_dense ? 1 : $urandom_range(60, 1)) @(posedge clk_i);
       while (!lend_on) @(posedge clk_i);
       iv = jice_core_tb_job::rand_bytes($urandom_range(1, 0) ? $urandom_range(11, 1) :
                                         $urandom_range(64, 13));
@@ -527,6 +528,33 @@ module tb_jice_gcm_core;
         if (exp_iv_hash.size() == 0) fail("iv_hash result without an IV hash");
         else if (iv_hash_res !== exp_iv_hash.pop_front()) fail("iv_hash result differs");
       end
+    end
+  end
+
+  // Lent slots towards GHASH (crypto core document, "Credits and FIFO depths"): a slot is offered
+  // only while the look-aside pending FIFO holds fewer than LendBurst + 1 blocks (LendBurst = 5);
+  // an offer that GHASH keeps waiting stays offered. Probed on the lend port and the FIFO count.
+  localparam int unsigned SpecLendBurst = 5;
+  bit          lend_wait_q = 1'b0;  // an offer was kept waiting at the last edge
+  int unsigned n_lend_offers = 0;   // new offers checked
+  int unsigned n_lend_near = 0;     // ... with the FIFO one block below the limit or above
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lend_wait_q <= 1'b0;
+    end else begin
+      if (u_dut.u_lend.gh_valid_o && !lend_wait_q) begin
+        n_lend_offers++;
+        if (32'(u_dut.pend_count) >= SpecLendBurst) n_lend_near++;
+        if (32'(u_dut.pend_count) >= SpecLendBurst + 1) begin
+          fail($sformatf(
+               "lent slot offered with %0d blocks in the pending FIFO (limit %0d)",
+               u_dut.pend_count,
+               SpecLendBurst + 1
+               ));
+        end
+      end
+      lend_wait_q <= u_dut.u_lend.gh_valid_o && !u_dut.u_lend.gh_ready_i;
     end
   end
 
@@ -898,6 +926,28 @@ module tb_jice_gcm_core;
     lend_on = 1'b0;
     report("random, dense, lent slots", t0);
 
+    // Lent slots requested back to back while both streams saturate the core: at an unrolled AES
+    // the slots take the multiplier ahead of look-aside blocks until the pending FIFO holds
+    // LendBurst + 1 blocks, where further slots must wait (checked on every offer)
+    begin
+      int unsigned near0;
+      t0    = cycle;
+      near0 = n_lend_near;
+      knobs(0, 0, 0, 0, 100, 0, 1'b1);
+      lend_dense = 1'b1;
+      add_jobs(njobs / 4, 40, 10);
+      add_frames(njobs / 8, 20, 80);
+      drain("lent slots back to back");
+      lend_dense = 1'b0;
+      lend_on    = 1'b0;
+      // The iterative AES leaves gaps of several cycles between look-aside blocks: the FIFO
+      // stays below the limit there, which only the unrolled pipeline reaches
+      if (SpecAesUnrolled && (n_lend_near == near0)) begin
+        fail($sformatf("lent slots back to back: no offer with %0d pending blocks", SpecLendBurst));
+      end
+      report("lent slots back to back", t0);
+    end
+
     // GMAC-only (16-byte AAD: J0, AAD, LEN) and empty jobs (J0, LEN) back to back, H powers
     // offered at once: one item per cycle, no bubble between jobs
     begin
@@ -974,6 +1024,7 @@ module tb_jice_gcm_core;
     repeat (4) @(posedge clk_i);
     check_purged();
     if (n_lend_res == 0) fail("no lent result");
+    if (n_lend_offers == 0) fail("no lent slot offer checked against the pending FIFO limit");
 
     // Reset under traffic, then a purge: the sets, E(K,J0) entries and lent operands of the lost
     // jobs are cleared as well. The senders are held off from the reset on (their queues are
@@ -1004,6 +1055,8 @@ module tb_jice_gcm_core;
     $display(
       "jice_gcm_core: %0d look-aside items, %0d inline items, %0d + %0d results, %0d lent results",
       n_items[La], n_items[Inl], n_res[La], n_res[Inl], n_lend_res);
+    $display("jice_gcm_core: %0d lent slot offers checked, %0d with %0d or more pending blocks",
+             n_lend_offers, n_lend_near, SpecLendBurst);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
