@@ -41,7 +41,15 @@ function func_args(   a) {
   flogic = (a ~ /(^|[^A-Za-z0-9_])logic([^A-Za-z0-9_]|$)/ || a ~ /[A-Za-z0-9]_[te][ \t]/)
 }
 function emit(cls) { printf "%s\t%s:%d\t%s\n", cls, file, FNR, text }
-BEGIN { incomment = 0; skip = 0; depth = 0; infunc = 0; cont = "" }
+BEGIN {
+  incomment = 0; skip = 0; depth = 0; infunc = 0; cont = ""
+  # block keywords and declarations: not logic
+  block_kw = "^(begin|end|else|endcase|endmodule|endgenerate|generate|always_comb|always_ff|" \
+             "always_latch|initial|final|default[ \t]*:[ \t]*begin)([^A-Za-z0-9_]|$)"
+  decl_kw = "^(logic|wire|reg|bit|int|integer|byte|shortint|longint|genvar|localparam|" \
+            "parameter|typedef|input|output|inout|automatic|static|var|import|export|struct|" \
+            "enum|union|string|real|time|unsigned|signed)([^A-Za-z0-9_]|$)"
+}
 {
   text = $0
   sub(/[ \t]+$/, "", text)
@@ -88,15 +96,14 @@ BEGIN { incomment = 0; skip = 0; depth = 0; infunc = 0; cont = "" }
   if (pkg && !infunc) next
   if (infunc && !flogic) next
   # conditions
-  if (t ~ /^(end[ \t]+)?(else[ \t]+)?if[ \t]*\(/ || t ~ /^((unique0?|priority)[ \t]+)?case[zx]?[ \t]*\(/ \
-      || t ~ /^for[ \t]*\(/ || t ~ /^while[ \t]*\(/) {
+  if (t ~ /^(end[ \t]+)?(else[ \t]+)?if[ \t]*\(/ || t ~ /^(for|while)[ \t]*\(/ \
+      || t ~ /^((unique0?|priority)[ \t]+)?case[zx]?[ \t]*\(/) {
     if (t ~ /^if[ \t]*\(![A-Za-z0-9_]*rst_ni\)/) next
     emit("control")
     cdepth = parens(t); if (cdepth > 0) { cont = "control"; contkind = "cond" }
     next
   }
-  if (t ~ /^(begin|end|else|endcase|endmodule|endgenerate|generate|always_comb|always_ff|always_latch|initial|final|default[ \t]*:[ \t]*begin)([^A-Za-z0-9_]|$)/) next
-  if (t ~ /^(logic|wire|reg|bit|int|integer|byte|shortint|longint|genvar|localparam|parameter|typedef|input|output|inout|automatic|static|var|import|export|struct|enum|union|string|real|time|unsigned|signed)([^A-Za-z0-9_]|$)/) next
+  if (t ~ block_kw || t ~ decl_kw) next
   if (t ~ /^[}) ]/) next
   # case items: a label, then a statement, "begin" or nothing
   stmt = t; item = 0
