@@ -35,7 +35,10 @@ class and shuffles each class; its output is committed as ``dv/mutants/draw.txt`
 file:line, line text; 60 lines per class in drawn order, with the candidate counts and the
 RTL tree it read). The draw was made once, on the RTL tree named in ``draw.txt``; the table
 keeps those lines when later edits move them (the old text, not the line number, locates a
-fault).
+fault). Three drawn lines moved to another file after the draw: the clock-gated FIFO
+``jice_gated_fifo`` was folded into ``jice_fifo`` (c04, c06: the same statements there) and
+the spill register's entry A moved from its register block to its next-value logic (d05: the
+same fault on the moved statement); the table names both places.
 
 Candidate lines
   Every ``rtl/**/*.sv`` file except the ASAP7 technology mappings (``*_asap7.sv``) and the
@@ -125,7 +128,7 @@ Part 1, drawn
      - killed: assertion RoundRobin_A (property bench)
    * - c04
      - control
-     - ``rtl/common/jice_gated_fifo.sv:45``
+     - ``rtl/common/jice_fifo.sv:50`` (drawn at ``jice_gated_fifo.sv:45``)
      - in_ready_o low one entry early (Depth - 1)
      - ``formal/fifo``
      - killed: assertion InReady_A (property bench)
@@ -137,7 +140,7 @@ Part 1, drawn
      - killed: inline frame result against the model
    * - c06
      - control
-     - ``rtl/common/jice_gated_fifo.sv:67``
+     - ``rtl/common/jice_fifo.sv:72`` (drawn at ``jice_gated_fifo.sv:67``)
      - read pointer advances on a push instead of a pop
      - ``formal/fifo``
      - killed: RTL assertion NoWriteOverHead_A
@@ -221,7 +224,7 @@ Part 1, drawn
      - killed: AES block against the model
    * - d05
      - datapath
-     - ``rtl/common/jice_spill_reg.sv:77``
+     - ``rtl/common/jice_spill_reg.sv:94`` (drawn at line 77)
      - entry A refilled from the input instead of entry B
      - ``formal/spill_reg``
      - killed: assertion TrackedHead_A (property bench)
