@@ -23,16 +23,18 @@ Build          Configuration     Tests
                                  top_driver, top_inline_vectors, top_inline_random,
                                  top_inline_errors, top_inline_replay, top_inline_cross,
                                  top_keys_rotate, top_keys_hpow, top_keys_policy,
-                                 top_keys_ecc, top_keys_zeroize
+                                 top_keys_ecc, top_keys_zeroize, top_inline_ecc,
+                                 top_inline_install, top_reset_domain
 ``bc``         body-controller   the same tests (``_bc`` directories, ``top_keys_hpow_bc``
                                  among them) but top_vectors (its vector file has AES-192
-                                 cases, which body-controller does not build)
+                                 cases, which body-controller does not build) and
+                                 top_inline_install (a zonal-gateway test only)
 ``zgw_macro``  zonal-gateway     top_smoke_macro, top_random_macro, top_keys_ecc_macro
 ``bc_macro``   body-controller   top_smoke_macro_bc, top_random_macro_bc, top_keys_ecc_macro_bc
 =============  ================  ===============================================================
 
-The probes that some tests bind (``jice_idle_bind``, ``jice_ctx_bind``, ``jice_ecc_bind``,
-``jice_key_scan_bind``) only read state, and the driver test's ``JICE_TB_DRIVER`` only adds a
+The probes and checkers that some tests bind (``jice_idle_bind``, ``jice_ctx_bind``,
+``jice_ecc_bind``, ``jice_key_scan_bind``, ``jice_hs_cdc_bind``) only read state, and the driver test's ``JICE_TB_DRIVER`` only adds a
 test class and its DPI-C glue, so every test of a configuration shares one model. The tests
 with the ASAP7 mappings cannot: ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS`` select other
 bodies of the RAM wrappers and of the clock gate at compile time (the macro grids of
@@ -40,7 +42,9 @@ bodies of the RAM wrappers and of the clock gate at compile time (the macro grid
 the ICG cell in place of the latch gate), so they get a model of their own per configuration.
 The builds add ``dv/top/jice_cov_dpi.cpp`` and ``+define+JICE_TB_COVERAGE`` (see below). Not
 run: the mid-range tests (``top_smoke_mid``, ``top_directed_mid``; not a shipped
-configuration), ``top_smoke_seeded_init`` (the smoke test again from another initial state) and
+configuration), ``top_smoke_seeded_init`` (the smoke test again from another initial state),
+``top_inline_errors_steps`` (``top_inline_errors`` again with more counter reads; a known
+failure) and
 ``top_perf(_bc)``: a run with them showed no line, branch or bin that only they hit, so they
 would add about 45 s of test time for nothing.
 
