@@ -31,23 +31,23 @@ Failing tests
 Verification and sign-off not run yet
 =====================================
 
-* ``make pnr`` (layout of body-controller) does not exist yet; ``make mutants`` runs six
-  hand-chosen faults, not the 30 drawn at random that the requirements ask for, and no survivor
-  analysis with eqy or mcy exists.
+* ``make pnr`` (layout of body-controller) does not exist yet.
+* ``make mutants``: two of the 30 drawn faults are waived, not proved equivalent (no eqy or mcy
+  proof was made): c10, the reset value of ``issued_q`` in ``jice_ctx_hpow`` (overwritten on the
+  first clock edge after reset), and c15, the default of ``g_left_d`` in ``jice_wdma_agen`` (the
+  register is clocked only through its clock gate, so the default is never captured in
+  function; it would show with ``test_en_i`` high). The class rule of the draw is mechanical
+  (a word list), so a few lines sit in a class a designer would not choose (the scheduler's list
+  index counts as datapath), and some drawn lines feed only assertions.
 * ``make synth UNIT=top`` runs with the stock flow at both configurations ("Synthesis and timing",
   "Whole engine"), but its figures and those of ``UNIT=core`` were measured on the RTL
   before its last change (the context store's reset sweep now ends with a purge read and a key
   purge, two more FSM states of ``jice_ctx``; ``UNIT=ctx`` was measured after it). Synthesis is
   timed at the slow corner before placement only: no fast corner, no placement, clock tree or
   routing.
-* ``make coverage`` was last run before ``top_inline_random`` passed: line 96.5 % and branch
-  96.8 % (goals met), 339 of 375 cover-point bins, so it exited non-zero (goal missed: 35 inline
-  frame-cross bins that the failing random test did not reach); not rerun since, and the key
-  lifecycle tests added to its lists (``top_keys_rotate(_bc)``, ``top_keys_hpow``) have never
-  run under it. ``make regress`` and ``make mutants`` were not rerun on this RTL.
-* ``make coverage`` merges both configurations and runs only the top-level tests; the AES
-  package alone is at 72.9 % of its lines (its elaboration-time functions never run in
-  simulation), and toggle, expression and FSM coverage are not measured.
+* ``make coverage`` merges the line and branch figures of both configurations (cover points are
+  judged per configuration) and runs only the top-level tests; toggle, expression and FSM
+  coverage are not measured.
 * ``make formal`` proves the scheduler's round robin ``jice_sched_wrr`` with two and three
   queues only: the proof with four queues was undecided after 20 minutes (15 of 23 properties
   proved) and is not in the suite; eight queues are covered by simulation (``top_wrr``).
@@ -76,6 +76,19 @@ Weaknesses found by review and by the unit checks
   formatter's read-request FIFO and the top level's read-request spill register. The synthesis
   figures ("Synthesis and timing": flops with an enable and no ICG, ICG cells) predate the RAM
   gates and were not rerun.
+* Strict priority of the inline port (as the requirements ask): look-aside jobs wait as long as
+  the inline stream saturates the crypto core, and so does an install whose drain waits for such
+  a job. A key install's lent slots have a bound instead ("Context store", install under
+  traffic): the lent AES request goes ahead of the next inline J0 item, the lent multiplies take
+  the J0 cycles of later frames, so an install answers within the idle figure plus
+  (F - 1) + (q - 1) q F cycles, F the items of the longest frame: 169 cycles with back-to-back
+  64-byte frames (measured 88 to 98, ``top_inline_install``), about 13,400 with 16,383-byte
+  frames. The frame behind a forced lent slot starts one cycle later (up to 73 cycles to its
+  first egress beat, against the 72 of the target), once per install and only with frames back
+  to back.
+* The crossing checker ``jice_hs_cdc_chk`` (``top_reset_domain``) was not seen to fire on the
+  reset wiring before one reset served both domains: that run hit the error limit on other
+  checks first, so its ability to catch a double or lost word is shown only by reasoning.
 * ``test_en_i`` (scan) is not a functional mode: it opens every clock gate, so a gated register
   without its own enable loads on every cycle while it is high. It must be low in function.
 * Empty jobs back to back run at 5.3 cycles per job and GMAC-only jobs of 64 bytes of AAD at 8.3
@@ -119,8 +132,7 @@ Weaknesses found by review and by the unit checks
 * The write DMA holds a job's tag until the B responses of all its data writes are back; its
   result FIFO of 16 entries (about 2,464 flops at zonal-gateway) covers that wait, and with write
   responses far above about 150 cycles small jobs are limited by it and by the job table.
-* The top-level tests do not cover: scan (``test_en_i``), a reset of one clock domain alone,
-  write responses out of order (every write uses AWID 0), a write error response that arrives
+* The top-level tests do not cover: scan (``test_en_i``), write responses out of order (every write uses AWID 0), a write error response that arrives
   after its job's result (``dv/unit/wdma`` only), and the look-aside vector test at
   body-controller.
 * Inline port, not covered by the top-level tests: POLICY_FAIL with PN_EXHAUST on one frame (not
@@ -138,9 +150,6 @@ Weaknesses found by review and by the unit checks
 * For jobs that end with ST_NO_KEY, ST_POLICY, ST_CTX_ERR or ST_MALFORMED the scoreboard checks
   only the guard bytes around the output and tag buffers, not what the engine wrote inside them
   (the programming model does not define those bytes).
-* ``make coverage`` runs a subset of the top-level tests: ``top_keys_ecc``, ``top_keys_policy``,
-  ``top_keys_zeroize``, ``top_perf``, ``top_wrr``, ``top_regs`` and the macro-mapping tests are
-  not in its lists, and the inline CTX_ERR bin is excluded for that reason only.
 * Names: the inline egress (``bb``, ``tb``, ``ef``, ``o16_q``, ``s_q``, ``xtra_q``, ``x_go``)
   and the GHASH look-ahead (``hsel``) keep short local names, and the write DMA address
   generator and the PN pipeline of the context store name signals by stage prefixes (``g_``,
