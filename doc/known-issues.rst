@@ -15,8 +15,12 @@ Features not built
 Targets
 =======
 
-* None missed at zonal-gateway (``make perf``): the inline first-beat latency meets its 72
+* None missed at zonal-gateway in ``make perf``: the inline first-beat latency meets its 72
   cycles with no cycle to spare, so any added register on the inline path misses it.
+* Inline first-beat latency, corner case outside ``make perf``: the frame right behind a key
+  install's forced lent AES slot, with frames arriving back to back, starts one cycle later, so
+  its first egress beat can follow its first ingress beat by 73 cycles (target 72; from the
+  design of the forcing rule, not measured). It happens at most once per install.
 
 Failing tests
 =============
@@ -83,9 +87,7 @@ Weaknesses found by review and by the unit checks
   the J0 cycles of later frames, so an install answers within the idle figure plus
   (F - 1) + (q - 1) q F cycles, F the items of the longest frame: 169 cycles with back-to-back
   64-byte frames (measured 88 to 98, ``top_inline_install``), about 13,400 with 16,383-byte
-  frames. The frame behind a forced lent slot starts one cycle later (up to 73 cycles to its
-  first egress beat, against the 72 of the target), once per install and only with frames back
-  to back.
+  frames. The frame behind a forced lent slot starts one cycle later (see "Targets").
 * The crossing checker ``jice_hs_cdc_chk`` (``top_reset_domain``) was not seen to fire on the
   reset wiring before one reset served both domains: that run hit the error limit on other
   checks first, so its ability to catch a double or lost word is shown only by reasoning.
