@@ -252,7 +252,8 @@ Q_COAL of the queue decides";
   jice_counter_r INL_REPLAY_FAIL @ 0x06C;
   INL_REPLAY_FAIL->desc = "Inline frames that left with REPLAY_FAIL.";
   jice_counter_r INL_ERR @ 0x070;
-  INL_ERR->desc = "Inline frames that left with any other error flag.";
+  INL_ERR->desc = "Inline frames that left with any other error flag (MALFORMED, NO_KEY,
+    PN_EXHAUST, POLICY_FAIL or CTX_ERR; one count per frame).";
   jice_counter_r BUS_STALE @ 0x074;
   BUS_STALE->desc = "AXI4 R and B responses that no burst was waiting for (dropped).";
 
