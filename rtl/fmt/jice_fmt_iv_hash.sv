@@ -198,7 +198,9 @@ module jice_fmt_iv_hash
     left_d   = left_q;
     first_d  = first_q;
     stream_d = stream_q;
-    err_d    = err_q || (take && blk_i.err);
+    // The error flag belongs to the job in the sequencer: cleared as it leaves, so that a job
+    // that starts and leaves in the next cycle (no IV stream) never takes it
+    err_d    = finish ? 1'b0 : (err_q || (take && blk_i.err));
     unique case (state_q)
       IVH_START: begin
         err_d = 1'b0;
@@ -332,6 +334,8 @@ module jice_fmt_iv_hash
   // The job and its context response stay at their heads until the job is pushed
   `JICE_ASSERT(HeldWhileSending_A, sending |-> ctx_valid_i && head_valid_i && !sched_end)
   `JICE_ASSERT(PushRoom_A, prep_push_o |-> prep_room_i)
+  // A job that leaves from the start state read no IV stream: no read error can be its own
+  `JICE_ASSERT(NoErrAtStart_A, (state_q == IVH_START) |-> !err_q)
   `JICE_ASSERT(BlkClient_A, take |-> blk_ok)
   // The IV stream ends on the last IV block (the one before the length block)
   `JICE_ASSERT(BlkLast_A,
