@@ -144,11 +144,6 @@ Weaknesses found by review and by the unit checks
   (``make perf``, ``top_perf_bc``, INFO; no target at that configuration).
 * Read DMA at body-controller: 0.915 words per cycle for a long stream at a 50-cycle latency,
   limited by its four outstanding bursts (unit benchmark of ``dv/unit/rdma_bc``).
-* Testbench constants: the AES unit testbench (``dv/unit/aes``) draws the key sizes it drives
-  from the RTL package (it hands the port's key-size code to the model with the
-  specification's encoding); the reference model, the environment and the other unit
-  testbenches take every encoding from the specification, and the build compares the RTL's with
-  it (``jice_ref_spec_check``, ``jice_tb_dma_spec_check``).
 * For jobs that end with ST_NO_KEY, ST_POLICY, ST_CTX_ERR or ST_MALFORMED the scoreboard checks
   only the guard bytes around the output and tag buffers, not what the engine wrote inside them
   (the programming model does not define those bytes).

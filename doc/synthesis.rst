@@ -258,11 +258,11 @@ aes     zgw     +1,169.8  +754.2    183,598  23,619.9  270.0  ``make synth UNIT=
 aes     bc      +1,046.8  +704.6    14,002   1,797.5   20.5   ``make synth UNIT=aes CONFIG=bc``
 ghash   zgw     +977.5    +173.6    51,207   6,630.4   75.8   ``make synth UNIT=ghash``
 ghash   bc      +1,013.7  +334.0    35,881   4,664.1   53.3   ``make synth UNIT=ghash CONFIG=bc``
-core    zgw     +236.5    +236.5    309,373  44,249.2  460.6  ``make synth UNIT=core``
-core    bc      +461.3    +374.0    99,853   13,398.6  153.2  ``make synth UNIT=core CONFIG=bc``
-ctx     zgw     +483.3    +483.3    39,773   17,726.6  61.1   ``make synth UNIT=ctx``
-ctx     bc      +568.2    +541.5    37,703   9,552.1   57.2   ``make synth UNIT=ctx CONFIG=bc``
-tag     mid     +1,364.2  +537.8    4,844    652.7     7.5    ``syn/run_synth tag mid``
+core    zgw     +303.1    +303.1    308,597  43,944.6  457.1  ``make synth UNIT=core``
+core    bc      +565.3    +324.2    94,308   12,815.6  146.5  ``make synth UNIT=core CONFIG=bc``
+ctx     zgw     +504.4    +504.4    40,815   17,754.3  61.4   ``make synth UNIT=ctx``
+ctx     bc      +578.1    +541.5    33,670   9,181.4   52.9   ``make synth UNIT=ctx CONFIG=bc``
+tag     mid     +1,308.9  +567.5    4,958    655.2     7.5    ``syn/run_synth tag mid``
 ======  ======  ========  ========  =======  ========  =====  ===================================
 
 Flops and clock gates (the units have no APB clock, so the apb_clk and crossing figures are
@@ -273,22 +273,23 @@ Flops and clock gates (the units have no APB clock, so the apb_clk and crossing 
 Unit    Config  Flops   With an enable, no   ICG   Yosys run time
                         ICG
 ======  ======  ======  ===================  ====  ==================
-aes     zgw     25,569  265                  111   13 min 54 s
-aes     bc      1,843   47                   8     1 min 28 s
-ghash   zgw     6,937   60                   36    7 min 38 s
-ghash   bc      4,030   28                   20    2 min 53 s
-core    zgw     46,415  2,463                220   46 min 2 s
-core    bc      17,220  3,566                82    13 min 45 s
-ctx     zgw     6,485   612                  15    1 min 12 s
-ctx     bc      6,465   2,167                13    1 min 0 s
-tag     mid     836     14                   6     24 s
+aes     zgw     25,569  265                  111   7 min 14 s
+aes     bc      1,843   47                   8     25 s
+ghash   zgw     6,937   60                   36    1 min 14 s
+ghash   bc      4,030   28                   20    1 min 8 s
+core    zgw     46,416  655                  238   12 min 55 s
+core    bc      17,221  239                  95    2 min 18 s
+ctx     zgw     6,485   612                  15    1 min 8 s
+ctx     bc      6,465   343                  29    50 s
+tag     mid     836     14                   6     12 s
 ======  ======  ======  ===================  ====  ==================
 
-Worst paths of the units (``sta.log`` of each run): the crypto core at zonal-gateway, from the
-GHASH issue decision through the H-power take into the read enable of the look-aside H-power
-table (``u_hpow.u_la_table``, a register-file macro); at body-controller the iterative AES round
-output into the H-power table's read register; GHASH with port delays, from the inline block
-input to the look-aside ready (in the core that path starts and ends at registers).
+Worst paths of the units (``sta.log`` of each run): the crypto core at both configurations,
+from the read pointer of the delay FIFO's output stage (``u_dly_fifo``) through the H-power take
+into the look-aside H-power table (``u_hpow.u_la_table``): at zonal-gateway the read flag of its
+register-file macro grid (``rd_valid_q``), at body-controller its flop read register; GHASH with
+port delays, from the inline block input to the look-aside ready (in the core that path starts
+and ends at registers).
 
 Hierarchy costs area: the flow does not optimize across the kept module boundaries. Measured
 once on ``jice_ghash`` at zonal-gateway (before its clock gates) with a copy of

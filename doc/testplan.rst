@@ -42,10 +42,10 @@ unit testbenches, which do not build the model, type their status and detail cod
 widths and AXI4 constants in ``jice_tb_dma_cfg_pkg`` and compare them the same way
 (``jice_tb_dma_spec_check``). Of the RTL packages the testbenches take only port types (the
 structs of the units' ports) and the item kinds of the crypto core's input, an encoding between
-two units that the programming model does not define. Not yet so: the AES and crypto-core unit
-testbenches draw the key sizes they drive from ``jice_pkg`` (the model reads the port's code
-with the specification's encoding), and the crypto-core unit testbench takes the status and
-detail codes it drives and expects from ``jice_pkg`` (listed in "Known issues"). The
+two units that the programming model does not define. The AES and crypto-core unit
+testbenches type the key-size, status and detail codes they drive and expect from
+``jice_ref_spec`` under the RTL's names (hiding the package's) and instantiate
+``jice_ref_spec_check`` too. The
 environment ``dv/env`` (package ``jice_env_pkg``, plain classes, one per file, no UVM) holds:
 
 * ``jice_apb_master``: APB4 transfers with PSLVERR expectations; protocol properties in

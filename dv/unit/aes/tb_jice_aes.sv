@@ -55,6 +55,12 @@ module tb_jice_aes;
 
   `JICE_STATIC_ASSERT(TbCfgMatchesSpec_A, TbCfgMatchesSpec,
                       "jice_tb_cfg_pkg: TbCfg differs from the specification's Spec* values")
+  // Key-size codes that the test drives, typed from the specification (jice_ref_spec); these
+  // names hide the RTL package's, and the build compares the two encodings (jice_ref_spec_check)
+  localparam jice_key_size_e KEY_128 = jice_key_size_e'(jice_ref_spec::KEY_128);
+  localparam jice_key_size_e KEY_192 = jice_key_size_e'(jice_ref_spec::KEY_192);
+  localparam jice_key_size_e KEY_256 = jice_key_size_e'(jice_ref_spec::KEY_256);
+  jice_ref_spec_check u_spec_check ();
 
   jice_aes #(
     .Cfg      (TbCfg),
