@@ -1,4 +1,5 @@
 # Jerez-ICE build entry points. Run from the repository root.
+#   make check     lint, elab, formal, test, coverage and mutants (what CI runs)
 #   make lint      Verilator -Wall and slang on jice_top (default configuration) and on the
 #                  wrapper with one engine per configuration, Verible format check
 #   make elab      Yosys (read_slang) on the same two tops: no latch, combinational loop, undriven
@@ -12,7 +13,7 @@
 #   make formal    SymbiYosys proofs of the small control cells
 #   make mutants   deliberate test bugs, each on a copy, against the test that should catch it
 #   make coverage  line, branch and cover-point coverage of the top-level tests (build/cov)
-#   make synth UNIT=aes|ghash|tag|core|top [CONFIG=zgw|bc|mid]   synthesis and timing on ASAP7
+#   make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]   synthesis and timing on ASAP7
 #   make format    reformat the SystemVerilog sources in place
 
 SHELL    := bash
@@ -33,7 +34,7 @@ UNIT     ?= aes
 all: check
 
 # The test command of the README and of CI
-check: lint elab formal test
+check: lint elab formal test coverage mutants
 
 lint: lint-verilator lint-slang lint-format
 

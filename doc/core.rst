@@ -608,10 +608,10 @@ the iterative AES's key S-box register). By submodule: GHASH 4,699.4 um^2, H-pow
 Top level (``dv/bin/run_test``): ``top_smoke``, ``top_smoke_bc``, ``top_reset`` and
 ``top_keys_zeroize`` (the scan of the holding registers after zeroize) passed; ``top_perf``
 (zonal-gateway, the measurements of ``make perf``) measured 0.969 output beats per cycle (target
-0.92), 9.217 cycles per job with the key changing on every job (target 10), 72 cycles to the first
+0.92), 9.266 cycles per job with the key changing on every job (target 10), 72 cycles to the first
 inline egress beat (target 72) and 1 cycle from the last payload beat to the last ICV byte (target
-16), idle and under look-aside saturation: all met. Empty jobs back to back took 5.304 cycles per
-job and GMAC-only jobs with 64 bytes of AAD 8.193 (INFO lines, no target; the core alone takes them
+16), idle and under look-aside saturation: all met. Empty jobs back to back took 5.295 cycles per
+job and GMAC-only jobs with 64 bytes of AAD 8.266 (INFO lines, no target; the core alone takes them
 at their item rate, section "H powers by reference", so the engine's rate is set before the core).
 
 With the lent-slot wait of the AES input, the AES order check (``AesOrder_A``), the lent-slot bounds

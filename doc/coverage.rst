@@ -146,37 +146,31 @@ No other line, branch, file, unit or bin is excluded.
 Results
 =======
 
-One full run of ``make coverage`` with ``COV_JOBS=4`` (``VERILATOR_JOBS`` 2 by default), on
-the eight-core machine while other builds kept it at a load of about 19: the four coverage
-builds ran side by side and took 597 s (body-controller), 605 s (body-controller, ASAP7), 643 s
-(zonal-gateway, ASAP7) and 643 s (zonal-gateway); the 47 tests took 0 to 76 s each
-(``top_inline_random_bc`` the longest); the whole run took 788 s, about
-13 minutes. An earlier run with ``COV_JOBS=2`` (the same
-lists and ``top_perf(_bc)``) took 1,294 s. Every test passed but the two known failures
-(``top_keys_hpow`` and ``top_keys_hpow_bc``, KNOWN-FAIL by the rule above, their coverage
-counted), so the run ended with ``COVERAGE goals met, but not all tests passed`` and exit code
-2 (``make coverage`` fails): no figure below depends on the known failures but the
-``cg_hpow`` bins, which only those two tests sample.
+One full run of ``make coverage`` with ``COV_JOBS=3`` and ``VERILATOR_JOBS=2``, on the
+eight-core machine while other builds (a synthesis run, the mutant run, the 10,000-job
+regression and a CI check) kept it at a load of about 15 to 20: the whole run took 1,058 s,
+every test passed, and it ended with ``COVERAGE all goals met`` (exit code 0). The times depend
+on the load; an earlier run with ``COV_JOBS=4`` took 788 s.
 
 =========  ======================  ======================
 Unit       Line                    Branch
 =========  ======================  ======================
-aes        100.0 % (345/345)       99.6 % (244/245)
-common     96.8 % (269/278)        95.8 % (295/308)
-core       100.0 % (201/201)       100.0 % (197/197)
-ctx        99.8 % (462/463)        98.9 % (172/174)
+aes        100.0 % (345/345)       100.0 % (245/245)
+common     98.0 % (195/199)        97.5 % (237/243)
+core       100.0 % (254/254)       100.0 % (229/229)
+ctx        100.0 % (525/525)       99.5 % (187/188)
 dma        99.7 % (667/669)        100.0 % (218/218)
-fmt        99.8 % (499/500)        100.0 % (157/157)
+fmt        100.0 % (500/500)       100.0 % (160/160)
 ghash      100.0 % (274/274)       100.0 % (177/177)
-inline     100.0 % (568/568)       100.0 % (514/514)
-regs       100.0 % (482/482)       98.0 % (96/98)
-sched      99.8 % (651/652)        99.6 % (270/271)
+inline     100.0 % (569/569)       100.0 % (516/516)
+regs       100.0 % (484/484)       99.0 % (97/98)
+sched      100.0 % (652/652)       99.6 % (270/271)
 tag        100.0 % (62/62)         100.0 % (82/82)
-top        100.0 % (10/10)         100.0 % (6/6)
-**Total**  **99.7 % (4490/4504)**  **99.2 % (2428/2447)**
+top        100.0 % (1/1)           100.0 % (2/2)
+**Total**  **99.9 % (4528/4534)**  **99.6 % (2420/2429)**
 =========  ======================  ======================
 
-Both totals meet the 90 % target (``COVERAGE line 99.7 target 90 MET``, ``COVERAGE branch 99.2
+Both totals meet the 90 % target (``COVERAGE line 99.9 target 90 MET``, ``COVERAGE branch 99.6
 target 90 MET``); the excluded functions hold 170 line and 90 branch records, none of them hit.
 Cover points: 616 of 669 bins hit, 53 excluded (52 AES-192 bins at body-controller, detail 4 at
 zonal-gateway), none missed: at zonal-gateway cg_crypto 76/76, cg_hpow 3/3, cg_inl_events 2/2,
@@ -188,8 +182,10 @@ cg_layout 16/16, cg_lengths 48/48, cg_status 25/25 (the rest excluded). Of them,
 of the other inline tests missed (protect, offset 0, one block over a multiple of q, AES-128;
 validate, offset 0, the same residue, AES-256).
 
-The 14 lines and 19 branches not hit, none excluded (the code is simulated; these arms are
-counted as misses): the ``flush_i`` arms of ``jice_fifo`` and ``jice_gated_fifo`` (every
+The 6 lines and 9 branches not hit in this run, none excluded, were not itemized again; the
+earlier run (788 s, before the common cells were folded into one FIFO and one spill register
+and before the context store's faster read path) missed 14 lines and 19 branches, none excluded
+(the code is simulated; these arms are counted as misses): the ``flush_i`` arms of ``jice_fifo`` and ``jice_gated_fifo`` (every
 instance ties ``flush_i`` low; 7 lines, 9 branches); the ``default`` arms of state-machine cases
 (the state registers are reset and only take named states: ``jice_hs_cdc`` source and
 destination, ``jice_ctx_hpow``, ``jice_fmt_iv_hash``, ``jice_sched_list_emit``; 5 lines, 2

@@ -373,8 +373,8 @@ the multiplier takes 6 data blocks plus the IV hash's ceil(IV_LEN / 16) + 1 lent
 
 Measured by ``make perf`` (``top_perf``, zonal-gateway, 50-cycle reads, 8 queues of 40 jobs of
 one context, steady state between completions; INFO lines, the requirements give no target for
-these shapes): ``iv12_64b_cycles_per_job`` 9.169, ``iv13_64b_cycles_per_job`` 9.343,
-``iv64_64b_cycles_per_job`` 12.966 cycles per job.
+these shapes): ``iv12_64b_cycles_per_job`` 9.208, ``iv13_64b_cycles_per_job`` 9.232,
+``iv64_64b_cycles_per_job`` 13.019 cycles per job.
 
 Interface timing contracts
 ==========================
@@ -447,7 +447,7 @@ configuration ``top_smoke_mid``, ``top_directed_mid``, and with the ASAP7 macro 
 models (the job FIFO's RAM on the register-file macro models)
 ``top_smoke_macro``, ``top_random_macro``.
 ``make perf`` (``top_perf``) gave the look-aside targets as met: 0.969 output beats per cycle on
-4 KiB AES-256 jobs (``aes256_4k_output_beats_per_cycle``, target 0.92) and 9.217 cycles per
+4 KiB AES-256 jobs (``aes256_4k_output_beats_per_cycle``, target 0.92) and 9.266 cycles per
 64-byte job with the key changing on every job (``key_change_cycles_per_job``, target 10).
 Not run on this RTL: Yosys on the multi-configuration wrapper, the mutants, coverage and
 synthesis of the formatter; the formatter has no unit testbench.

@@ -25,12 +25,7 @@ Targets
 Failing tests
 =============
 
-* ``top_inline_errors_steps`` (KNOWN_FAIL): ``top_inline_errors`` with the frame counters
-  compared after every step (``+step_counters``); the extra waits shift the frames against the
-  backpressure pattern and two short validated MALFORMED frames back to back (38 and 39 bytes)
-  pause in the egress with tready high. Fails the same on the RTL before the inline changes that
-  added the test. Suspected, not confirmed in a waveform: the context store answers their frame
-  ends later than the port's 4-cycle allowance (see the key-load line below).
+* None.
 
 Verification and sign-off not run yet
 =====================================
@@ -43,12 +38,12 @@ Verification and sign-off not run yet
   function; it would show with ``test_en_i`` high). The class rule of the draw is mechanical
   (a word list), so a few lines sit in a class a designer would not choose (the scheduler's list
   index counts as datapath), and some drawn lines feed only assertions.
-* ``make synth UNIT=top`` runs with the stock flow at both configurations ("Synthesis and timing",
-  "Whole engine"), but its figures and those of ``UNIT=core`` were measured on the RTL
-  before its last change (the context store's reset sweep now ends with a purge read and a key
-  purge, two more FSM states of ``jice_ctx``; ``UNIT=ctx`` was measured after it). Synthesis is
-  timed at the slow corner before placement only: no fast corner, no placement, clock tree or
-  routing.
+* Synthesis (``make synth``) is timed at the slow corner before placement only: no fast corner,
+  no placement, clock tree or routing. The worst register-to-register path of the whole engine at
+  zonal-gateway (+296.6 ps) runs from the crypto core's delay FIFO through the GHASH issue
+  decision and the H-power take into the read address of the look-aside H-power table's macro,
+  and ends in a small gate driving twelve macro inputs; with placement and wires it is the path
+  to watch (reading the table one cycle ahead would take it apart).
 * ``make coverage`` merges the line and branch figures of both configurations (cover points are
   judged per configuration) and runs only the top-level tests; toggle, expression and FSM
   coverage are not measured.
@@ -69,7 +64,7 @@ Weaknesses found by review and by the unit checks
   assertions had.
 * The scheduler walks the lists of up to four gather jobs at once, but issues jobs in order:
   gather jobs mixed with compact jobs overlap about two walks (``make perf``,
-  ``gather_compact_64b_cycles_per_job`` 23.8 against 22.0 for gather jobs alone, INFO).
+  ``gather_compact_64b_cycles_per_job`` 23.7 against 21.6 for gather jobs alone, INFO).
 * Clock gating: the wide register banks of the AES, GHASH, crypto core, formatter, DMA engines,
   scheduler and inline port, the rows and read registers of the flop builds of ``jice_ram_1p`` and
   ``jice_ram_2p`` (rows of 8 bits or more), the macro grids' hold registers and the entries of
@@ -77,9 +72,9 @@ Weaknesses found by review and by the unit checks
   RAM rows under 8 bits (the read DMA's error flags) and the FIFOs built with ``ClockGate = 0``
   keep enables that synthesis builds as feedback multiplexers. Among the latter, some entries are
   wide and would gain from a gate: the write DMA's AW command FIFOs (55 bits an entry), the
-  formatter's read-request FIFO and the top level's read-request spill register. The synthesis
-  figures ("Synthesis and timing": flops with an enable and no ICG, ICG cells) predate the RAM
-  gates and were not rerun.
+  formatter's read-request FIFO and the top level's read-request spill register.
+  ``make synth UNIT=top`` counts 10,285 flops with an enable and no ICG at zonal-gateway and
+  5,448 at body-controller.
 * Strict priority of the inline port (as the requirements ask): look-aside jobs wait as long as
   the inline stream saturates the crypto core, and so does an install whose drain waits for such
   a job. A key install's lent slots have a bound instead ("Context store", install under
@@ -116,9 +111,9 @@ Weaknesses found by review and by the unit checks
   cycle), and until the write-back every read corrects the word again and counts in
   ``CTX_ECC_CORR``. The top-level test counts exactly only with the first read alone
   (``top_keys_ecc``).
-* The context store's formatter read ready now depends on the formatter's response ready (a
-  combinational path into the key RAM's request and address); ``make synth UNIT=ctx`` and
-  ``UNIT=top`` were not rerun on it.
+* The context store's formatter read ready depends on the formatter's response ready (a
+  combinational path into the key RAM's request and address); ``make synth UNIT=ctx`` gives
+  +504.4 ps at zonal-gateway and the whole engine's worst path lies elsewhere.
 * The tag unit's fail-safe (a decryption whose tag length is outside NIST SP 800-38D fails with
   ST_AUTH_FAIL) is not reached by any test: the scheduler rejects such descriptors and the
   ``TagLenLegal_A`` assertion fires first.

@@ -302,9 +302,9 @@ the README): target 2 (64-byte jobs, 16-byte AAD, key change on every job, eight
 weights 1 to 4) 9.12 cycles per job (9.81 before the refill, WRR and list walk changes; with
 the same WRR, 10.09 with a refill of every slot as soon as one frees, which takes one
 descriptor read per job, and 10.97 with a refill only when the whole buffer is free, which lets
-queues run dry in their turn); 64-byte gather jobs with one entry per list: 22.0 cycles per job
+queues run dry in their turn); 64-byte gather jobs with one entry per list: 21.6 cycles per job
 (the list walks of four jobs overlap; one walk, from hand-over to issue, takes about 90 cycles
-with the list reads queued among the data reads), and 23.8 in turn with compact jobs (the
+with the list reads queued among the data reads), and 23.7 in turn with compact jobs (the
 compact jobs take places of the issue window, so only two walks overlap). WRR shares under
 saturation (``top_wrr``, weights 5 to 15 in two orders, 16-byte jobs, memory with random
 latency and backpressure): every queue's share equals its weight ratio exactly over 10 rounds
@@ -422,7 +422,7 @@ Limitations
 
 * Issue is in order: a compact job behind a gather job issues after it; the walk of the gather
   job starts early but compact jobs take places of the issue window of four, so gather jobs
-  interleaved with compact jobs overlap fewer walks (23.8 cycles per job above).
+  interleaved with compact jobs overlap fewer walks (23.7 cycles per job above).
 * A list longer than ListReadEntries = 2 entries needs a continuation read per two further
   entries, each a read latency for its job (and, as issue is in order, for the jobs behind it).
 * Under saturation the WRR keeps the shares, not the rate: when every queue with credit left in

@@ -177,15 +177,9 @@ Results
 
 All at the slow corner, 2.0 ns core clock, before placement, with the settings above, on the
 RTL configured by the ``Cfg`` parameter (one file list), with the stock memory limit of the flow
-(4,096 bits). Every figure below was measured by the make target named in its row, on one
-snapshot of the RTL; one change came after that snapshot and is not in the figures of the
-``top`` and ``core`` rows: the context store's reset sweep now ends with a purge read and a
-key-purge pulse (two more states of the control FSM of ``jice_ctx``; context store, "Copies of
-keys and H"). The ``ctx`` rows were measured after that change and after three more that the
-``top`` and ``core`` rows lack: the context store's formatter skid register, its ECC write-back
-register and the announcement of an install to the crypto core (context store, "Formatter context
-reads", "ECC" and "Cycles from request to response"; in the core one more term of its activity
-OR).
+(4,096 bits). Every figure below was measured by the make target named in its row, on the RTL
+of this release (the units on the same RTL as the whole engine but the formatter's last change,
+which no unit of the table contains).
 
 Whole engine
 ------------
@@ -195,25 +189,25 @@ Figure                                              zonal-gateway               
                                                     (``make synth UNIT=top``)   (``make synth UNIT=top
                                                                                 CONFIG=bc``)
 ==================================================  ==========================  ==========================
-Worst setup slack, core_clk, register to register   +424.8 ps                   +451.3 ps
-Worst setup slack, apb_clk, register to register    +9,382.1 ps                 +9,399.9 ps
+Worst setup slack, core_clk, register to register   +296.6 ps                   +512.2 ps
+Worst setup slack, apb_clk, register to register    +9,391.6 ps                 +9,299.5 ps
 Clock-domain crossings (bound 2,000 ps)             +1,832.0 ps                 +1,832.5 ps
-All paths with port delays                          +424.8 ps                   +451.3 ps
-Cells                                               557,099                     329,574
-Area (um^2)                                         95,635.1 (standard cells    50,696.5 (standard cells
-                                                    74,191.2, macros 21,443.9)  44,220.9, macros 6,475.7)
-Standard cells (kGE)                                848.1                       505.5
-Flops                                               100,237 (6,821 with         66,132 (2,926 with
+All paths with port delays                          +296.6 ps                   +512.2 ps
+Cells                                               555,574                     295,495
+Area (um^2)                                         95,694.9 (standard cells    47,740.4 (standard cells
+                                                    74,251.0, macros 21,443.9)  41,264.7, macros 6,475.7)
+Standard cells (kGE)                                848.8                       471.7
+Flops                                               101,860 (6,825 with         67,235 (2,911 with
                                                     asynchronous reset)         asynchronous reset)
-Flops with an enable and no ICG                     16,952                      25,365
-ICG cells                                           555                         294
+Flops with an enable and no ICG                     10,285                      5,448
+ICG cells                                           732                         522
 Latches                                             0                           0
 Macros                                              4 fakeram7_256x256, 1       3 fakeram7_64x256, 1
                                                     fakeram_256x128, 7          fakeregfile_128x64, 20
                                                     fakeregfile_128x64, 81      fakeregfile_32x46
                                                     fakeregfile_32x46, 2
                                                     fakeregfile_64x64
-Yosys run time                                      62 min 17 s                 42 min 14 s
+Yosys run time                                      25 min 37 s                 15 min 43 s
 ==================================================  ==========================  ==========================
 
 The Yosys run times are those of a machine shared with other builds.
@@ -223,27 +217,26 @@ Area by top-level submodule (with its submodules), in percent of the whole:
 ============================================  =============  ===============
 Submodule                                     zonal-gateway  body-controller
 ============================================  =============  ===============
-crypto core ``u_core``                        46.4           26.4
-context store ``u_ctx``                       17.3           17.3
-formatter ``u_fmt``                           6.8            10.8
-write DMA job table ``u_wdma.u_job``          5.8            5.4
-inline egress ``u_inl.u_egress``              4.2            6.1
-read DMA ``u_rdma``                           3.3            7.2
-scheduler prefetch RAM ``u_sched.u_pf_ram``   0.6            5.4
+crypto core ``u_core``                        46.1           26.8
+context store ``u_ctx``                       18.4           19.3
+formatter ``u_fmt``                           6.6            10.6
+write DMA job table ``u_wdma.u_job``          5.9            5.1
+inline egress ``u_inl.u_egress``              4.1            6.4
+read DMA ``u_rdma``                           3.3            6.0
+scheduler prefetch RAM ``u_sched.u_pf_ram``   0.7            4.1
 ============================================  =============  ===============
 
-Worst register-to-register paths: at body-controller, the iterative AES round output
-(``out_round_o``) into the read register of the crypto core's look-aside H-power table
-(``u_core.u_hpow.u_la_table``, a flop RAM at that configuration). At zonal-gateway, the read pointer of the crypto core's delay FIFO output stage
-(``u_core.u_dly_fifo``) into the read enable of the look-aside H-power table's register-file
-macro (``u_core.u_hpow.u_la_table``).
+Worst register-to-register paths (``sta.log``): at zonal-gateway, the read pointer of the
+crypto core's delay FIFO output stage (``u_core.u_dly_fifo``) through the GHASH issue decision
+and the H-power take into the read address of the look-aside H-power table's register-file
+macro (``u_core.u_hpow.u_la_table``); its last gate, a small AOI driving twelve macro inputs
+without placement buffering, takes 585 ps of the 1,653 ps. At body-controller the same chain
+ends in the table's flop read register. The ``asynchronous`` path group (the recovery checks of
+the unbuffered reset net, thousands of loads) is left out of these figures, as the report says.
 
-Flops with an enable and no ICG: at the snapshot measured, the flop builds of ``jice_ram_1p`` and
-``jice_ram_2p`` (arrays of up to 4,096 bits: at body-controller the prefetch, reorder-buffer,
-write-buffer and H-power-table RAMs), the output entries of ``jice_ram_fifo``, the APB register
-file and narrow control. The RAM rows of 8 bits or more, the RAM read and hold registers and the
-RAM FIFO entries have been clock-gated since (common cells, "Clock gates of the RAM wrappers");
-``make synth`` was not rerun on that RTL, so these counts and the ICG counts above predate it.
+The flops with an enable and no ICG that remain are the APB register file, narrow control, RAM
+rows under 8 bits and the FIFOs and spill registers built with ``ClockGate = 0`` (common cells,
+"Clock gates of the RAM wrappers").
 
 Units
 -----

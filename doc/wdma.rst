@@ -543,7 +543,7 @@ data. The small-job phase gives 8.88 cycles per job at zonal-gateway (8.86 run a
 ``wdma_macro``) and 15.83 at body-controller; a copy of the RTL without the wait (``build/``
 only), run alone at zonal-gateway, gives 8.88, so the wait costs no rate there. At the top
 level (the rest of the engine as it stood), the test ``top_perf`` of ``make perf`` at
-zonal-gateway reports 0.969 output beats per cycle on 4 KiB AES-256 jobs (target 0.92) and 9.217
+zonal-gateway reports 0.969 output beats per cycle on 4 KiB AES-256 jobs (target 0.92) and 9.266
 cycles per job with the key changing on every job (target 10), against 0.969 and 9.227 before
 the wait, and ``lookaside_tag_aw_after_last_output_w`` 7 cycles worst and mean (it was -7: the
 tag AW used to leave before the job's last data beat); ``top_perf_bc``, ``top_errors`` and

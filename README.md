@@ -62,8 +62,10 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   ST_POLICY and flags a violating frame. After every install and zeroize a key purge clears the
   idle copies of key and H in the context store, formatter, crypto core and inline port; no
   register returns key or H bits.
-- Clock gating: the valid-driven enables of the wide register banks drive the platform's ICG
-  through `jice_clk_gate` (one gate per bank; test_en_i opens them for scan).
+- Clock gating: the valid-driven enables of most wide register banks, the RAM rows of the flop
+  builds and the FIFO entries drive the platform's ICG through `jice_clk_gate` (one gate per bank
+  or row; test_en_i opens them for scan); the APB register file, narrow control and a few
+  FIFOs built with `ClockGate = 0` keep enables (`doc/known-issues.rst`).
 - APB4 register file in its own clock domain behind handshake clock-domain crossings, with
   interrupt status, enable and error capture.
 - Inline MACsec port (IEEE 802.1AE frame format; GCM-AES-128 and GCM-AES-256, and AES-192 keys where
@@ -117,29 +119,27 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | What | Target | Measured | Make target |
 |------|--------|----------|-------------|
 | AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.969 | `make perf` |
-| 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.217 | `make perf` |
+| 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.266 | `make perf` |
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
-| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 78; body-controller 797 idle and 1,104 loaded (whole-frame release, frames up to 1,514 bytes, INFO) | `make perf` |
+| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 78; body-controller 797 idle and 835 loaded (whole-frame release, frames up to 1,514 bytes, INFO) | `make perf` |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
 | Key install to response, idle (INFO) | none | 79 cycles for AES-128, -192 and -256, as the context store document gives (checked by `top_keys_hpow`); body-controller 53 and 69 (`top_perf_bc`) | `make perf` |
 | Zeroize one / all 256 contexts (INFO) | none | 7 / 262 cycles | `make perf` |
 | Empty jobs / GMAC-only jobs (64 B AAD) back to back (INFO) | none | 5.295 / 8.266 cycles per job (the crypto core alone: 2.5; the context store reads one context per cycle, the formatter sets this rate) | `make perf` |
-| 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.343 and 12.966 cycles per job (12-byte IV: 9.169) | `make perf` |
-| Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.960 and 0.938 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
+| 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.232 and 13.019 cycles per job (12-byte IV: 9.208) | `make perf` |
+| Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.956 and 0.927 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
 | Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
-| Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | register to register +424.8 ps (worst: crypto core delay-FIFO read pointer into the H-power table macro); 557,099 cells; 95,635.1 um^2 (848.1 kGE standard cells, macros 21,443.9 um^2); 100,237 flops, 555 ICGs, 16,952 flops with an enable and no ICG | `make synth UNIT=top` |
-| Whole engine, body-controller | positive slack | register to register +451.3 ps; 329,574 cells; 50,696.5 um^2 (505.5 kGE standard cells); 66,132 flops, 294 ICGs | `make synth UNIT=top CONFIG=bc` |
-| Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | all positive, worst the crypto core at zonal-gateway +236.5 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
+| Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | register to register +296.6 ps (worst: crypto core delay-FIFO read pointer into the H-power table macro's read address); 555,574 cells; 95,694.9 um^2 (848.8 kGE standard cells, macros 21,443.9 um^2); 101,860 flops, 732 ICGs, 10,285 flops with an enable and no ICG | `make synth UNIT=top` |
+| Whole engine, body-controller | positive slack | register to register +512.2 ps; 295,495 cells; 47,740.4 um^2 (471.7 kGE standard cells); 67,235 flops, 522 ICGs, 5,448 flops with an enable and no ICG | `make synth UNIT=top CONFIG=bc` |
+| Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | all positive, worst the crypto core at zonal-gateway +303.1 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
 | Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC | proved | 19 proved, 0 failed | `make formal` |
-| Random look-aside jobs against the reference model | all match | not rerun on this RTL (10,000 of 10,000 matched on an earlier RTL) | `make regress` |
-| Deliberate test bugs on copies | caught | not rerun on this RTL (6 killed, 0 survived on an earlier RTL) | `make mutants` |
-| RTL line and branch coverage, top-level tests, both configurations merged | 90 % and every cover point | not rerun on this RTL (on an earlier RTL: line 96.5 %, branch 96.8 %, 339 of 375 cover-point bins, goal missed) | `make coverage` |
+| Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
+| Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | 34 killed, 0 survived, 2 waived with reasons | `make mutants` |
+| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | line 99.9 %, branch 99.6 %; 616 of 669 cover-point bins hit, 53 excluded with reasons, 0 missed | `make coverage` |
 
-The synthesis figures were measured on the RTL before its last change (the context store's reset
-sweep ends with a key purge); `doc/synthesis.rst` says which. Not run yet: the 30-fault mutant
-run and layout (`make pnr`); see `doc/known-issues.rst`.
+Not built yet: layout (`make pnr`); see `doc/known-issues.rst`.
 
 ## Running
 
@@ -149,8 +149,10 @@ PATH; Python 3 for the vector generator):
     make sim      # main job: default top-level simulation at zonal-gateway (prints what it checked)
     bash .ci/run  # the tests: installs the Python packages into build/venv, then make check
 
-`make check` runs `lint`, `elab`, `formal` and `test`; `make perf`, `make vectors VECTORS=FILE`,
-`make regress` and `make synth UNIT=aes|ghash` are described in the Makefile header.
+`make check` runs `lint`, `elab`, `formal`, `test`, `coverage` and `mutants`; `make perf`,
+`make vectors VECTORS=FILE`, `make regress` and
+`make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]` are described in the Makefile
+header.
 
 The vector generator uses the Python `cryptography` package (pinned in `dv/requirements.txt`) and
 OpenSSL's libcrypto through ctypes for IV lengths that `AESGCM` rejects.
