@@ -53,8 +53,8 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   iterative AES with four interleaved blocks for body-controller; q-lane GHASH in the modified
   Horner form on one Karatsuba-Ofman multiplier pipelined in L stages (L > q rejected at
   elaboration), with tail powers and lent slots.
-- 256 key contexts in single-port SRAM with SECDED ECC per word (single-bit errors corrected and
-  counted, double-bit errors end the job with ST_CTX_ERR, flag the frame and raise an
+- 256 key contexts in single-port SRAM, read once per job at up to one read per cycle, with
+  SECDED ECC per word (single-bit errors corrected, counted and written back, double-bit errors end the job with ST_CTX_ERR, flag the frame and raise an
   interrupt), loaded only through the key-load port: install with the H-power computation
   pipelined through the lent multiplier and an interlock that waits only for that context's jobs
   and frames, zeroize one, zeroize all (NumContexts + 6 cycles); a usage policy set with the key
