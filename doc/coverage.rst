@@ -150,7 +150,9 @@ One full run of ``make coverage`` with ``COV_JOBS=3`` and ``VERILATOR_JOBS=2``, 
 eight-core machine while other builds (a synthesis run, the mutant run, the 10,000-job
 regression and a CI check) kept it at a load of about 15 to 20: the whole run took 1,058 s,
 every test passed, and it ended with ``COVERAGE all goals met`` (exit code 0). The times depend
-on the load; an earlier run with ``COV_JOBS=4`` took 788 s.
+on the load; an earlier run with ``COV_JOBS=4`` took 788 s, and the run of ``make check`` in
+``bash .ci/run`` on a clean clone, with nothing else running, took 535 s (the same figures, all
+goals met).
 
 =========  ======================  ======================
 Unit       Line                    Branch

@@ -396,7 +396,9 @@ machine shared with other builds (load average about 15), so the times depend on
   (c10, c15); 737 s wall time (``make mutants``, 12 min 17 s; 34 min of CPU time).
 * ``MUTANT_JOBS=2 make mutants`` on the RTL of this release (three old texts followed into the
   folded FIFO and spill register cells): 34 killed, 0 survived, 2 waived (c10, c15); 1,354 s
-  wall time on a machine loaded by other runs. ``make check`` (CI) runs it.
+  wall time on a machine loaded by other runs. ``make check`` (CI) runs it: in ``bash .ci/run``
+  on a clean clone, with nothing else running, 34 killed, 0 survived, 2 waived in 361 s
+  (``MUTANT_JOBS=4``).
 
 Not run: eqy or mcy; the rest of the test suite (the RTL is unchanged and only the crypto core
 bench changed).
