@@ -9,6 +9,9 @@ set apb_period 10000.0
 if {[llength [get_ports -quiet clk_i]]} {
   create_clock -name core_clk -period $clk_period [get_ports clk_i]
 }
+if {[llength [get_ports -quiet apb_clk_i]]} {
+  create_clock -name apb_clk -period $apb_period [get_ports apb_clk_i]
+}
 
 # Ports by group; the core-domain data ports are all the others
 set special {clk_i apb_clk_i rst_ni apb_rst_ni test_en_i psel_i penable_i pwrite_i paddr_i pwdata_i
@@ -22,7 +25,6 @@ foreach p [all_inputs] {
 foreach p [all_outputs] {
   if {[lsearch -exact $special [jice_base $p]] < 0} { lappend core_outs $p }
 }
-set rst_ports [get_ports -quiet {rst_ni apb_rst_ni test_en_i}]
 set apb_ports [get_ports -quiet {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
 set apb_outs  [get_ports -quiet {prdata_o* pready_o pslverr_o irq_o}]
 
@@ -33,17 +35,41 @@ if {[llength $core_outs]} {
   set_output_delay [expr 0.3 * $clk_period] -clock core_clk $core_outs
 }
 
-# Resets and the test enable are asynchronous to the clocks and unbuffered before placement:
-# their recovery and removal are checked after clock tree and reset tree synthesis, not here.
-if {[llength $rst_ports]} {
-  set_false_path -from $rst_ports
+# Functional timing: the test enable is held at 0 (scan shift is not timed at the stated clock).
+if {[llength [get_ports -quiet test_en_i]]} {
+  set_case_analysis 0 [get_ports test_en_i]
 }
+
+# Resets: an input delay, no false path, so that recovery and removal at the register reset pins
+# are timed against the propagated clocks once the flow has buffered the reset nets (from clock
+# tree synthesis on). Before placement the nets are unbuffered and these checks fall in the
+# asynchronous path group, which the synthesis report leaves out. In a unit run the reset port
+# stands for the output of the top level's reset synchronizer, a flop of the same clock.
+foreach {port clk period} {rst_ni core_clk clk_period apb_rst_ni apb_clk apb_period} {
+  if {[llength [get_ports -quiet $port]] && [llength [get_clocks -quiet $clk]]} {
+    set_input_delay [expr 0.3 * [set $period]] -clock $clk [get_ports $port]
+  }
+}
+
+# Clock uncertainty (jitter and skew margin before the clock tree exists), the drive of every
+# input (a BUFx2 of the library with a 50 ps transition) and the load of every output (four BUFx2
+# inputs, about 2 fF in the library's capacitance unit).
+set_clock_uncertainty -setup 50.0 [all_clocks]
+set_clock_uncertainty -hold 10.0 [all_clocks]
+set data_ins {}
+foreach p [all_inputs] {
+  if {[lsearch -exact {clk_i apb_clk_i} [jice_base $p]] < 0} { lappend data_ins $p }
+}
+if {[llength $data_ins]} {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y -input_transition_rise 50.0 \
+    -input_transition_fall 50.0 $data_ins
+}
+set_load 2.0 [all_outputs]
 
 # APB clock domain. The domains meet only in jice_hs_cdc (jice_regs): a request/acknowledge
 # handshake whose req and ack cross through two-flop synchronizers (jice_sync) and whose data
 # word crosses flop to flop, static from the rise of req until the destination has captured it.
-if {[llength [get_ports -quiet apb_clk_i]]} {
-  create_clock -name apb_clk -period $apb_period [get_ports apb_clk_i]
+if {[llength [get_clocks -quiet apb_clk]]} {
   if {[llength $apb_ports]} {
     set_input_delay  [expr 0.3 * $apb_period] -clock apb_clk $apb_ports
     set_output_delay [expr 0.3 * $apb_period] -clock apb_clk $apb_outs
