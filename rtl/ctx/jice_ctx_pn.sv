@@ -293,7 +293,7 @@ module jice_ctx_pn
     c_ctx_q    <= c_ctx_d;
     c_dir_q    <= start_req_i.dir;
     c_forced_q <= force_zero_i;
-    c_pn_q     <= end_req_i.pn;
+    c_pn_q     <= (c_op_d == PN_OP_END) ? end_req_i.pn[31:0] : start_req_i.pn;
     c_ok_q     <= end_req_i.ok;
     c_stale_q  <= end_stale;
     c_set_q    <= set_word_i;
@@ -398,8 +398,8 @@ module jice_ctx_pn
 
   always_comb begin
     start_rsp_d             = '0;
-    start_rsp_d.sci         = ctx_err ? '0 : key_word_sci_i;
-    start_rsp_d.pn          = (crypto && protect) ? pn_cur.tx_next[31:0] : '0;
+    start_rsp_d.pn          = !crypto ? '0 : protect ? 64'(pn_cur.tx_next[31:0]) : 64'(c_pn_q);
+    start_rsp_d.iv          = ctx_err ? '0 : {key_word_sci_i, start_rsp_d.pn[31:0]};
     start_rsp_d.ctx_err     = ctx_err;
     start_rsp_d.no_key      = !ctx_err && !key_word_ctx_i.installed;
     start_rsp_d.policy_fail = policy_fail;

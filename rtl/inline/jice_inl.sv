@@ -211,7 +211,7 @@ module jice_inl
     .hdr_i       (asm_hdr),
     .icv_i       (asm_icv),
     .rsp_valid_i (ctx_start_rsp_valid_i),
-    .rsp_sci_i   (ctx_start_rsp_i.sci),
+    .rsp_iv_i    (ctx_start_rsp_i.iv),
     .ctx_i       (ctx_start_rsp_ctx_i),
     .rsp_take_o  (start_rsp_take),
     .item_valid_o(inl_item_valid_o),

@@ -7,13 +7,13 @@
 // from the header) or in the frame (known once its last beat is in the window), zero padded and
 // byte reversed into block order. AAD blocks start at frame byte 0, text blocks at the text
 // start; GHASH takes them in that order and selects the tail powers itself (pow = 0). J0 is
-// SCI || PN || 1 with the key of the frame's context response, which is taken with the J0 item;
+// IV || 1 with the IV and key of the frame's context response, which is taken with the J0 item;
 // TEXT counters are inc32 from J0; LEN carries the AAD and text bit lengths; TAG the received
 // ICV. Only J0 and TEXT carry the AES operand (key, key size, counter); AAD, LEN and TAG carry
 // zero. The next frame's first beat may enter while the LEN and TAG of the previous one wait.
 // Latency: J0 leaves one cycle after the frame's first beat is offered (when the previous frame
 // is done); a block one cycle after the beat that completes it entered the window.
-// Key material: key_q, ctr_q (SCI || PN || counter), hpow_q and the two item register entries
+// Key material: key_q, ctr_q (IV || counter), hpow_q and the two item register entries
 // (the operand of a J0 or TEXT item) are zeroed on key_purge_i where no frame holds them.
 // Handshakes: valid/ready on the beats, items and H powers; the item of a hash's first block
 // is offered only after the frame's H powers were taken.
@@ -47,7 +47,7 @@ module jice_inl_asm
   input  logic [127:0]        icv_i,  // validate, last data beat: received ICV, bus order
   // context response of the frame at the store's output: read at J0, taken with it
   input  logic                rsp_valid_i,
-  input  logic [63:0]         rsp_sci_i,
+  input  logic [95:0]         rsp_iv_i,  // IV of the frame (jice_inl_start_rsp_t)
   input  jice_ctx_t           ctx_i,
   output logic                rsp_take_o,
   // items to the crypto core
@@ -97,7 +97,6 @@ module jice_inl_asm
   logic                    frm_busy_d;
   logic                    frm_dir_q;
   logic                    frm_has_text_q;
-  logic [31:0]             frm_pn_q;  // PN of the J0 item
   logic                    j0_pend_q;  // its J0 has not left
   logic                    j0_pend_d;
   logic [7:0]              aad_left_q;  // bytes left in the AAD region (MODE with text)
@@ -192,7 +191,6 @@ module jice_inl_asm
   logic     beat_take;
   asm_out_t out_d;
   logic     j0_dir;
-  logic [31:0] j0_pn;
 
   assign tail_busy   = tail_len_q || tail_tag_q;
   assign first_take  = beat_valid_i && beat_ready_o && !frm_busy_q;
@@ -207,7 +205,6 @@ module jice_inl_asm
   assign emit_j0     = spill_in_ready && (sel_j0_pend || sel_j0_new);
   assign emit_data   = spill_in_ready && sel_data;
   assign j0_dir      = sel_j0_new ? hdr_i.dir : frm_dir_q;
-  assign j0_pn       = sel_j0_new ? hdr_i.pn : frm_pn_q;
   assign rsp_take_o  = emit_j0;
 
   always_comb begin : p_out
@@ -236,7 +233,7 @@ module jice_inl_asm
     end else if (sel_j0_pend || sel_j0_new) begin
       out_d.item.kind       = ITEM_J0;
       out_d.item.dir        = j0_dir;
-      out_d.aes_op.ctr      = {rsp_sci_i, j0_pn, 32'h0000_0001};
+      out_d.aes_op.ctr      = {rsp_iv_i, 32'h0000_0001};
       out_d.aes_op.key      = ctx_i.key;
       out_d.aes_op.key_size = ctx_i.key_size;
     end else begin
@@ -257,7 +254,7 @@ module jice_inl_asm
   always_comb begin : p_ctr
     ctr_d = ctr_q;
     if (emit_j0) begin
-      ctr_d = {rsp_sci_i, j0_pn, 32'h0000_0001};
+      ctr_d = {rsp_iv_i, 32'h0000_0001};
     end else if (sel_data && text_phase_q) begin
       ctr_d = {ctr_q[127:32], ctr_q[31:0] + 32'd1};
     end else if (ctr_clear) begin
@@ -437,7 +434,7 @@ module jice_inl_asm
     icv_q <= icv_i;
   end
 
-  // Header of the frame in the window (34 bits), loaded with its first beat
+  // Header of the frame in the window (2 bits), loaded with its first beat
   logic frm_clk;
 
   jice_clk_gate u_frm_cg (
@@ -450,7 +447,6 @@ module jice_inl_asm
   always_ff @(posedge frm_clk) begin
     frm_dir_q      <= hdr_i.dir;
     frm_has_text_q <= hdr_i.has_text;
-    frm_pn_q       <= hdr_i.pn;
   end
 
   jice_clk_gate u_tail_cg (

@@ -162,7 +162,7 @@ module jice_inl_ingress
   // Frame state, loaded on the first beat
   logic                         f_crypto_q;
   logic                         f_dir_q;
-  logic [31:0]                  f_pn_q;
+  logic [63:0]                  f_pn_q;
   logic [CtxWidth-1:0]          f_ctx_q;
   logic [7:0]                   f_aad_len_q;
   jice_inl_hdr_t                f_hdr_q;
@@ -177,7 +177,7 @@ module jice_inl_ingress
   logic                         cur_crypto;
   logic                         cur_dir;
   logic                         cur_strip;
-  logic [31:0]                  cur_pn;
+  logic [63:0]                  cur_pn;
   logic [7:0]                   cur_aad_len;
   logic [1:0]                   cur_beat_idx;
   logic [InlFrameCntWidth-1:0]  cur_bytes;
@@ -193,13 +193,12 @@ module jice_inl_ingress
     first_hdr.dir        = head.sb.dir;
     first_hdr.has_text   = (head.sb.mode == INL_CONF) || (head.sb.mode == INL_CONF_OFS);
     first_hdr.text_start = first_text_start;
-    first_hdr.pn         = (head.sb.dir == InlDirProtect) ? start_rsp_i.pn : head.sb.pn;
   end
 
   assign cur_crypto   = is_first ? start_crypto : f_crypto_q;
   assign cur_dir      = is_first ? head.sb.dir : f_dir_q;
   assign cur_strip    = cur_crypto && (cur_dir == InlDirValidate);
-  assign cur_pn       = is_first ? first_hdr.pn : f_pn_q;
+  assign cur_pn       = is_first ? start_rsp_i.pn : f_pn_q;
   assign cur_aad_len  = is_first ? head.sb.aad_len : f_aad_len_q;
   assign cur_beat_idx = is_first ? 2'd0 : f_beat_idx_q;
   assign cur_hdr      = is_first ? first_hdr : f_hdr_q;
@@ -456,7 +455,7 @@ module jice_inl_ingress
   );
 
   always_ff @(posedge hdr_clk) begin
-    f_pn_q      <= first_hdr.pn;
+    f_pn_q      <= start_rsp_i.pn;
     f_ctx_q     <= head.sb.ctx;
     f_aad_len_q <= head.sb.aad_len;
     f_hdr_q     <= first_hdr;
@@ -506,7 +505,7 @@ module jice_inl_ingress
   logic [CtxWidth-1:0] pn_event_ctx_q;
 
   assign pn_event_d = go && is_first && start_crypto && (head.sb.dir == InlDirProtect) &&
-                      (start_rsp_i.pn == pn_thresh_i);
+                      (start_rsp_i.pn[31:0] == pn_thresh_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

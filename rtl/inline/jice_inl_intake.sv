@@ -167,6 +167,7 @@ module jice_inl_intake
   jice_inl_start_req_t req_in;
   assign req_in.ctx = s_axis_tuser_i.ctx;
   assign req_in.dir = s_axis_tuser_i.dir;
+  assign req_in.pn  = (s_axis_tuser_i.dir == InlDirValidate) ? s_axis_tuser_i.pn : '0;
 
   // Entries on clk_i with enables: not among the unit's clock-gated banks
   jice_fifo #(

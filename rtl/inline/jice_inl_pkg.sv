@@ -35,18 +35,24 @@ package jice_inl_pkg;
   // ---------------------------------------------------------------------------------------------
   // Context store interface
   // ---------------------------------------------------------------------------------------------
-  // Frame start: the context of the frame and its direction (the store writes PN + 1 back only
-  // for a protected frame that can use its PN: see "Inline stream port", section "Interfaces")
+  // Frame start: the context of the frame, its direction and, to validate, the PN of its SecTAG
+  // (the store writes PN + 1 back only for a protected frame that can use its PN: see "Inline
+  // stream port", section "Interfaces")
   typedef struct packed {
     logic [CtxWidth-1:0] ctx;
     logic                dir;
+    logic [31:0]         pn;   // validate: the SecTAG's PN field; protect: zero
   } jice_inl_start_req_t;
 
   // Frame start response, beside the context record (key, key size, H powers). The store decides
   // the start errors (it holds the policy) and writes PN + 1 back only for a frame without one.
+  // iv is the 96-bit IV of the frame, J0 = iv || 0^31 || 1: SCI || PN[31:0] for a context of
+  // 32-bit PNs. pn is the frame's full packet number: protect, the PN to use (its low 32 bits go
+  // into the SecTAG); validate, the SecTAG's PN (extended to 64 bits where the context's cipher
+  // suite recovers the upper half).
   typedef struct packed {
-    logic [63:0] sci;          // secure channel identifier: bytes 0..7 of the IV from bit 63
-    logic [31:0] pn;           // protect: the PN to use
+    logic [95:0] iv;           // IV of the frame, block order from bit 95
+    logic [63:0] pn;           // the frame's packet number
     logic        ctx_err;      // uncorrectable context-word error
     logic        no_key;       // the context holds no key
     logic        policy_fail;  // the usage policy forbids inline frames or this direction
@@ -56,7 +62,7 @@ package jice_inl_pkg;
   // Frame end of a validated frame: the replay read-modify-write
   typedef struct packed {
     logic [CtxWidth-1:0] ctx;
-    logic [31:0]         pn;
+    logic [63:0]         pn;  // the frame's packet number, as the start response gave it
     logic                ok;  // ICV matched and no other error: the only case that updates
   } jice_inl_end_req_t;
 
@@ -72,7 +78,6 @@ package jice_inl_pkg;
     logic                         dir;
     logic                         has_text;  // MODE is INL_CONF or INL_CONF_OFS
     logic [InlTextStartWidth-1:0] text_start;  // AAD_LEN + CONF_OFFSET
-    logic [31:0]                  pn;  // PN of the IV: the context's (protect) or the sideband's
   } jice_inl_hdr_t;
 
   // Frame info, ingress to egress, one per frame at its first beat
@@ -88,7 +93,7 @@ package jice_inl_pkg;
   typedef struct packed {
     logic                dir;
     logic [CtxWidth-1:0] ctx;
-    logic [31:0]         pn;
+    logic [63:0]         pn;
     logic                malformed;  // end error: frame length outside the limits
   } jice_inl_tail_t;
 

@@ -69,7 +69,11 @@ package jice_pkg;
     MAL_CTX       = 8'h04,  // context number not below NumContexts
     MAL_GMAC_TEXT = 8'h05,  // GMAC-only job with a text length
     MAL_ADDR      = 8'h06,  // pointer bits above AddrWidth set
-    MAL_LIST      = 8'h07   // list over MaxListEntries, zero-length entry or length sum mismatch
+    MAL_LIST      = 8'h07,  // list over MaxListEntries, zero-length entry or length sum mismatch
+    MAL_CMAC_AAD  = 8'h08,  // CMAC job with an AAD length or an AAD list
+    MAL_CMAC_IV   = 8'h09,  // CMAC job with an IV length
+    MAL_MAC_LEN   = 8'h0A,  // CMAC job with a MAC length of 0 or over 16 bytes
+    MAL_CMAC_GMAC = 8'h0B   // CMAC job with the GMAC bit
   } jice_mal_e;
 
   // Read DMA clients
@@ -89,7 +93,11 @@ package jice_pkg;
     ITEM_TEXT = 3'd2,  // text block: counter through AES, XOR, GHASH of the ciphertext
     ITEM_LEN  = 3'd3,  // length block: GHASH only, last block of the data hash
     ITEM_TAG  = 3'd4,  // expected tag of a decryption: to the tag unit
-    ITEM_END  = 3'd5   // job without crypto work (malformed, no key): status only
+    ITEM_END  = 3'd5,  // job without crypto work (malformed, no key): status only
+    // CMAC message block, block order, to the chaining unit: the last block of a message is
+    // already XORed with K1 (complete block) or padded with 10* and XORed with K2; hash_first
+    // marks the first block of the message, job_last the last, whose cipher output is the MAC
+    ITEM_CMAC = 3'd6
   } jice_item_kind_e;
 
   // Key-load port
@@ -124,6 +132,7 @@ package jice_pkg;
   localparam int unsigned DescGmacBit = 9;  // [9]     GMAC only: authenticate AAD, no text
   localparam int unsigned DescGatherBit = 10;  // [10]    0 compact, 1 gather and scatter lists
   localparam int unsigned DescIrqBit = 11;  // [11]    interrupt on completion
+  localparam int unsigned DescCmacBit = 12;  // [12]    AES-CMAC: DIR 0 generate, 1 verify
   localparam int unsigned DescTagLenLsb = 16;  // [20:16] tag bytes: 4, 8, 12..16
   localparam int unsigned DescIvLenLsb = 24;  // [30:24] IV bytes: 1..64
   localparam int unsigned DescAadLenLsb = 32;  // [47:32] AAD bytes

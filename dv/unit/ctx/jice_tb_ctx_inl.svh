@@ -18,6 +18,7 @@ class jice_tb_ctx_inl;
   typedef struct {
     int unsigned ctx;
     bit          dir;  // 0 protect, 1 validate
+    bit [31:0]   pn;   // validate: the SecTAG's PN of the request
     longint      t;
   } start_t;
 
@@ -165,6 +166,7 @@ class jice_tb_ctx_inl;
       start_t s;
       s.ctx = pick_ctx();
       s.dir = ($urandom_range(99) < validate_pct);
+      s.pn  = $urandom();
       s.t   = -1;
       start_pend.push_back(s);
     end
@@ -217,8 +219,8 @@ class jice_tb_ctx_inl;
       ex              = vs[i].installed && (s.dir == 1'b0) && (vs[i].tx_next >= PnExhausted);
       crypto          = vs[i].installed && !pf && !ex;
       exp             = '0;
-      exp.sci         = vs[i].sci;
-      exp.pn          = (crypto && s.dir == 1'b0) ? vs[i].tx_next[31:0] : '0;
+      exp.pn          = !crypto ? '0 : (s.dir == 1'b0) ? 64'(vs[i].tx_next[31:0]) : 64'(s.pn);
+      exp.iv          = {vs[i].sci, exp.pn[31:0]};
       exp.no_key      = !vs[i].installed;
       exp.policy_fail = pf;
       exp.pn_exhaust  = ex;
@@ -425,6 +427,7 @@ class jice_tb_ctx_inl;
     if (start_pend.size() != 0) begin
       sr.ctx = 8'(start_pend[0].ctx);
       sr.dir = start_pend[0].dir;
+      sr.pn  = start_pend[0].dir ? start_pend[0].pn : '0;
     end
     if (end_pend.size() != 0) begin
       er.ctx = 8'(end_pend[0].ctx);

@@ -149,14 +149,14 @@ class jice_tb_inl_ctx;
     end
     s                = sa[req.ctx];
     r.rsp            = '0;
-    r.rsp.sci        = s.ctx_err ? '0 : s.sci;
+    r.rsp.pn         = (req.dir == 1'b0) ? 64'(s.tx_next[31:0]) : 64'(req.pn);
+    r.rsp.iv         = s.ctx_err ? '0 : {s.sci, r.rsp.pn[31:0]};
     r.rsp.ctx_err    = s.ctx_err && !s.ecc_only;
     r.rsp.no_key     = !s.installed;
     // raw flags: the port applies their precedence (a context without a key has no policy)
     r.rsp.policy_fail = !s.policy.allow_inline || (req.dir == 1'b0 && !s.policy.allow_encrypt) ||
                         (req.dir == 1'b1 && !s.policy.allow_decrypt);
     r.rsp.pn_exhaust = (req.dir == 1'b0) && s.tx_next[32];
-    r.rsp.pn         = s.tx_next[31:0];
     r.ctx.ecc_error  = s.ctx_err;
     r.ctx.installed  = s.installed && !s.ctx_err;
     r.ctx.key_size   = jice_key_size_e'(s.key_size);  // the specification's code
