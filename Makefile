@@ -14,6 +14,8 @@
 #   make mutants   deliberate test bugs, each on a copy, against the test that should catch it
 #   make coverage  line, branch and cover-point coverage of the top-level tests (build/cov)
 #   make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]   synthesis and timing on ASAP7
+#   make pnr UNIT=<unit> [CONFIG=bc]   layout of one unit with the stock OpenROAD flow (hours;
+#                  outside CI), then make pnr-report prints the table of every laid-out unit
 #   make format    reformat the SystemVerilog sources in place
 
 SHELL    := bash
@@ -29,6 +31,7 @@ VECTORS  ?= dv/tests/cases/vectors.jsonl
 UNIT     ?= aes
 
 .PHONY: all check formal mutants coverage lint lint-verilator lint-slang lint-format elab test sim vectors perf regress synth \
+        pnr pnr-report \
         format clean
 
 all: check
@@ -109,6 +112,12 @@ regress:
 
 synth:
 	@syn/run_synth $(UNIT) $(CONFIG)
+
+pnr:
+	@syn/run_pnr $(UNIT) $(or $(CONFIG),bc)
+
+pnr-report:
+	@python3 syn/pnr_report.py build/pnr/*/
 
 format:
 	@for f in $(SV_SRCS); do verible-verilog-format $(VERIBLE_FLAGS) --inplace $$f; done

@@ -14,6 +14,16 @@ export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE       =
 export MACRO_PLACE_HALO     = 2 2
+# Memory macros in columns at the left and right edges of the core, every pin edge facing the
+# core (the flow's macro placer set three macros in a row with their pin edges facing each other
+# across a 4 um channel, and global routing failed on it)
+export MACRO_PLACEMENT_TCL  = $(JICE_ROOT)/syn/macro_place.tcl
+# Hold repair after clock tree synthesis and after global routing aims at 20 ps of slack rather
+# than 0: the macros' Liberty files have one corner (the slow figures, a 50 ps hold at the fast
+# corner too), a macro's clock pin arrives up to about 90 ps after the launching flops, and a
+# repair to exactly 0 left -1.1 ps at the context store's macro data inputs at the fast corner
+# after routing's parasitics
+export HOLD_SLACK_MARGIN    = 20
 export CORE_UTILIZATION     = 50
 export PLACE_DENSITY        = 0.60
 
