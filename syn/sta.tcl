@@ -1,10 +1,12 @@
-# OpenSTA timing of a synthesized netlist at the slow corner against syn/jice.sdc.
-# Environment: JICE_LIBS (Liberty files), JICE_NETLIST, JICE_TOP, JICE_SDC.
+# OpenSTA timing of a synthesized netlist at one corner against syn/jice.sdc (syn/run_synth runs it
+# with the slow and then the fast corner's Liberty files).
+# Environment: JICE_LIBS (Liberty files of the corner), JICE_NETLIST, JICE_TOP, JICE_SDC.
 # Prints the worst paths, then one "figure NAME SLACK" line per figure for syn/synth_report.py:
 #   reg2reg_core_clk, reg2reg_apb_clk  register-to-register setup paths of each clock (flops,
 #                                      ICG enables and macro pins), port paths excluded
 #   group_core_clk, group_apb_clk      every setup path captured by the clock, port paths included
 #   cdc                                the bounded paths between the clocks (set_max_delay)
+#   hold_core_clk                      register-to-register hold paths of core_clk (ideal clocks)
 # The recovery checks of the unbuffered reset nets fall in OpenSTA's "asynchronous" group and are
 # left out. A group without paths prints "none".
 foreach lib $env(JICE_LIBS) { read_liberty $lib }
@@ -14,6 +16,12 @@ read_sdc $env(JICE_SDC)
 
 proc worst_slack {args} {
   set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$args]
+  if {[llength $ends] == 0} { return none }
+  return [format %.1f [get_property [lindex $ends 0] slack]]
+}
+
+proc worst_hold {args} {
+  set ends [find_timing_paths -path_delay min -group_path_count 1 -sort_by_slack {*}$args]
   if {[llength $ends] == 0} { return none }
   return [format %.1f [get_property [lindex $ends 0] slack]]
 }
@@ -60,4 +68,11 @@ if {[llength $clocks] > 1} {
   puts "figure cdc [worst_slack -path_group [list {path delay}]]"
 } else {
   puts "figure cdc none"
+}
+if {[lsearch $clocks core_clk] >= 0} {
+  report_checks -path_delay min -group_path_count 1 -digits 1 -path_group core_clk \
+    -from $from_pins -to $to_pins
+  puts "figure hold_core_clk [worst_hold -path_group core_clk -from $from_pins -to $to_pins]"
+} else {
+  puts "figure hold_core_clk none"
 }

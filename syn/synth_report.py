@@ -129,7 +129,8 @@ def main():
     ap.add_argument("--top", required=True)
     ap.add_argument("--libs", required=True, help="Liberty files, space separated")
     ap.add_argument("--stat", required=True, help="the flow's synth_stat.txt")
-    ap.add_argument("--sta", required=True, help="the log of syn/sta.tcl")
+    ap.add_argument("--sta", required=True, help="the log of syn/sta.tcl, slow corner")
+    ap.add_argument("--sta-bc", required=True, help="the log of syn/sta.tcl, fast corner")
     ap.add_argument("--title", required=True)
     ap.add_argument("--settings", required=True)
     ap.add_argument("--out", required=True)
@@ -163,11 +164,17 @@ def main():
         sys.exit(f"synth_report: {total.cells} cells in the netlist, "
                  f"{m_cells.group(1) if m_cells else 'no count'} in {args.stat}")
 
-    figures = dict(re.findall(r"^figure (\S+) (\S+)$", open(args.sta).read(), re.M))
-    names = ["reg2reg_core_clk", "reg2reg_apb_clk", "group_core_clk", "group_apb_clk", "cdc"]
-    missing = [n for n in names if n not in figures]
-    if missing:
-        sys.exit(f"synth_report: no figure {', '.join(missing)} in {args.sta}")
+    names = ["reg2reg_core_clk", "reg2reg_apb_clk", "group_core_clk", "group_apb_clk", "cdc",
+             "hold_core_clk"]
+    corner = {}
+    for path in (args.sta, args.sta_bc):
+        corner[path] = dict(re.findall(r"^figure (\S+) (\S+)$", open(path).read(), re.M))
+        missing = [n for n in names if n not in corner[path]]
+        if missing:
+            sys.exit(f"synth_report: no figure {', '.join(missing)} in {path}")
+    figures, fast = corner[args.sta], corner[args.sta_bc]
+    if fast["reg2reg_core_clk"] == "none" or fast["hold_core_clk"] == "none":
+        sys.exit("synth_report: no timed path of core_clk at the fast corner")
     slacks = [float(figures[n]) for n in ("group_core_clk", "group_apb_clk", "cdc")
               if figures[n] != "none"]
     if not slacks or figures["reg2reg_core_clk"] == "none":
@@ -191,6 +198,12 @@ def main():
         "worst slack of the clock-domain crossings, max delay one core period (ps): "
         + slack_text(figures["cdc"]),
         "worst setup slack, all paths with port delays (ps): " + worst_all,
+        "fast corner (BC): worst setup slack, register to register, core_clk (ps): "
+        + slack_text(fast["reg2reg_core_clk"]),
+        "fast corner (BC): worst hold slack, register to register, core_clk, ideal clocks (ps): "
+        + slack_text(fast["hold_core_clk"]),
+        "slow corner (WC): worst hold slack, register to register, core_clk, ideal clocks (ps): "
+        + slack_text(figures["hold_core_clk"]),
         f"cells: {total.cells}",
         f"area (um^2): {total.area:.1f} (standard cells {std_area:.1f}, "
         f"macros {total.macro_area:.1f})",
