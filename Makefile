@@ -9,7 +9,7 @@
 #   make vectors VECTORS=FILE   JSON Lines vectors through the top level as look-aside jobs
 #   make perf      cycle measurements of the zonal-gateway targets (a MISSED target fails),
 #                  the inline figures at body-controller as INFO
-#   make regress   the 10,000-job random acceptance run
+#   make regress [SEED=N]   the 10,000-job random acceptance run (SEED replaces the test's seed)
 #   make formal    SymbiYosys proofs of the small control cells
 #   make mutants   deliberate test bugs, each on a copy, against the test that should catch it
 #   make coverage  line, branch and cover-point coverage of the top-level tests (build/cov)
@@ -108,7 +108,8 @@ coverage:
 	@dv/bin/run_coverage
 
 regress:
-	@TEST_TIMEOUT=7200 dv/bin/run_test dv/top/top_random +jobs=10000 +max_cycles=400000000
+	@TEST_TIMEOUT=7200 dv/bin/run_test dv/top/top_random +jobs=10000 +max_cycles=400000000 \
+	  $(if $(SEED),+seed=$(SEED))
 
 synth:
 	@syn/run_synth $(UNIT) $(CONFIG)

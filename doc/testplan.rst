@@ -114,11 +114,22 @@ environment ``dv/env`` (package ``jice_env_pkg``, plain classes, one per file, n
 Every test has a cycle watchdog (``+max_cycles`` overrides it) and ends with ``TEST PASSED`` or
 ``TEST FAILED``; the runner builds with random initial state (``--x-assign unique --x-initial
 unique``) and runs every test with ``+verilator+rand+reset+2`` and ``+verilator+seed+N``, N the
-test's ``+seed=N`` (the last one given, in ``test.conf`` or on the command line; 1 without one):
+run's ``+seed=N`` (the command line's, else the one in ``test.conf``; 1 without one):
 every register and memory bit starts from a state drawn from the seed (a register with a reset until
 the reset reaches it), so different seeds start from different states and a run is reproduced by its
 seed. ``+seed=N`` also seeds the generators; each test directory fixes its seed, and a seed on the
 command line replaces it (N from 1 to 2,147,483,647: Verilator reads 0 as a seed from the clock).
+The testbenches read the first ``+seed`` they are given, so ``dv/bin/run_test`` passes one: a
+plusarg on its command line drops the plusarg of the same name from ``test.conf`` (``+seed``, and
+``+jobs`` of ``make regress``).
+
+Seeds and reproducing a failure. A run prints its seed on its first line (``running TEST with seed
+N``), so the seed of a failing
+run is in its ``run.log``. ``dv/bin/run_test DIR +seed=N`` repeats that run exactly: the same job
+stream from the generators and the same random initial state. ``make regress SEED=N`` runs the
+10,000-job acceptance run on seed N instead of ``top_random``'s fixed seed, and a failing
+acceptance run is repeated with the same ``SEED``. A failure found on a new seed is kept as a test:
+a test directory with that seed in its ``test.conf``.
 The top-level testbench asserts both resets with a falling edge 100 ps after time 0, before the
 first clock edge, so that every asynchronous reset takes effect as it does in hardware held in reset
 from power-on (a 2-state simulation that drives 0 onto a random initial 0 sees no edge). The RAM
