@@ -115,10 +115,22 @@ Timing constraints
   The flow reads its synthesis clock target from the line ``set clk_period 2000.0``.
 * 30 % of the period as input and output delay on every data port of the clock's domain, so a
   unit timed alone keeps its port-to-register paths within the budget.
-* A false path from ``rst_ni``, ``apb_rst_ni`` and ``test_en_i``: asynchronous to the clocks and
-  unbuffered before placement. Their recovery and removal checks, and those of the reset
-  synchronizers' outputs (one unbuffered net with a thousand loads or more), belong after reset
-  tree synthesis; the report leaves them out (OpenSTA's ``asynchronous`` path group).
+* ``test_en_i`` is held at 0 by case analysis: scan shift is not timed at the stated clock, and
+  with the test enable free every clock gate would be timed as open.
+* An input delay (30 % of the period of its domain) on ``rst_ni`` and ``apb_rst_ni``, no false
+  path: from clock tree synthesis on (the flow propagates the clocks and has buffered the reset
+  nets) their recovery and removal checks are timed against the propagated clocks. In a unit run
+  the reset port stands for the output of the top level's reset synchronizer, a flop of the same
+  clock. Before placement the reset nets are unbuffered (the synchronizer's output drives every
+  reset pin of its domain), so these checks fall in OpenSTA's ``asynchronous`` path group, which
+  the synthesis report leaves out. (A false path from the resets, the earlier setting, left them
+  untimed at every stage.)
+* Clock uncertainty 50 ps for setup and 10 ps for hold on both clocks (jitter and the skew
+  margin before the clock tree exists; the flow keeps it after clock tree synthesis, on top of
+  the propagated clocks).
+* Every input but the clocks is driven by a ``BUFx2_ASAP7_75t_R`` with a 50 ps input transition,
+  and every output has a load of 2 fF (about four ``BUFx2`` inputs), so the port paths see a
+  real driver and load.
 * The clock domains meet only in the three ``jice_hs_cdc`` crossings of ``jice_regs``. Instead of
   asynchronous clock groups, which would leave every crossing untimed, each path between the two
   clocks, in both directions, is bounded to one core period (2,000 ps) of data path delay,
@@ -134,6 +146,93 @@ Timing constraints
   has no meaning; metastability resolves in the second flop, and a late bit is seen one cycle
   later, which the handshake tolerates. The SDC stops with an error if it finds no such flop in a
   design with both clocks.
+
+Layout
+======
+
+``make pnr UNIT=<unit> [CONFIG=bc]`` (``syn/run_pnr UNIT [CONFIG]``) runs the stock OpenROAD flow
+on one unit through every stage (synthesis, floorplan, placement, clock tree, global and detailed
+routing, finish) with the same ``syn/config.mk`` and ``syn/jice.sdc`` as ``make synth``, then
+times the routed design with its extracted parasitics at both corners and checks the power grid
+(``syn/pnr_corners.tcl``: ``corners.rpt``). Work folder ``build/pnr/UNIT-CONFIG/`` (the flow's
+``logs/``, ``reports/``, ``results/``; ``commit.txt`` names the commit the run was made on).
+``make pnr-report`` (``syn/pnr_report.py build/pnr/*/``) prints one row a unit: commit, cells,
+macros, area, utilization, setup and hold WNS/TNS at the slow (WC) and fast (BC) corner, the
+router's DRC count, the power grid check and whether the unit is routed; a missing report, metric
+or corner line stops it with an error, and it exits 1 unless every row is routed with no DRC
+violation, a connected grid and no negative slack. A layout takes hours (below) and is not part
+of ``make check``.
+
+Split of body-controller
+------------------------
+
+The whole engine at body-controller is 295,495 cells, past the 40,000 cells a layout takes in a
+working day here, so it is laid out unit by unit, each unit's module the top of its run, from the
+one file list. The units together are the whole engine:
+
+==========  ======================  ==================================================================
+UNIT        Top module              Contents
+==========  ======================  ==================================================================
+aes         ``jice_aes``            AES pipeline (iterative at body-controller)
+ghash       ``jice_ghash``          q-lane GHASH with its multiplier
+tag         ``jice_tag``            tag combine, truncation and compare
+core        ``jice_gcm_core``       the crypto core without ``jice_aes``, ``jice_ghash`` and
+                                    ``jice_tag`` (admission, delay and pending FIFOs, H-power tables,
+                                    lent slots, output stage): glue, laid out with the three units as
+                                    blocks
+ctx         ``jice_ctx``            context store with its macros and the H-power unit
+regs        ``jice_regs``           APB register file with the clock-domain crossings (both clocks)
+sched       ``jice_sched``          queue scheduler with the prefetch RAM
+rdma        ``jice_rdma``           read DMA
+wdma        ``jice_wdma``           write DMA
+fmt         ``jice_fmt``            job formatter
+inl         ``jice_inl``            inline port
+top         ``jice_top``            the top-level glue (reset synchronizers, read-request arbiter
+                                    and spill register) with the units above as blocks
+==========  ======================  ==================================================================
+
+Every unit but ``core`` and ``top`` is a plain run. ``core`` and ``top`` need the laid-out units
+as blocks (their abstracts, LEF and Liberty, which this flow setup does not produce):
+``syn/run_pnr`` stops on them with that message, so they are not laid out. A repeated unit is
+laid out once (the engine has no repeated unit at body-controller). The unit-alone runs keep the
+SDC's 30 % port delays on every port, which a unit inside the engine does not see.
+
+Layout settings
+---------------
+
+==========================  ==========================================================================
+Setting                     Value and reason
+==========================  ==========================================================================
+``MACRO_PLACEMENT_TCL``     ``syn/macro_place.tcl``: every memory macro in a column at the left or
+                            right edge of the core, the column with less height used, name order,
+                            unrotated at the right edge and mirrored at the left, so that its pin
+                            edge (all signal pins of the ASAP7 fakeram and fakeregfile macros are on
+                            the left edge of their LEF) faces the core. The flow's macro placer set
+                            the context store's three ``fakeram7_64x256`` in a row with their pin
+                            edges facing each other across a 4 um channel (1,500 pins), and global
+                            routing failed there (GRT-0116) at 22.7 % average layer use; the
+                            platform's default halo (10 10) failed in the placer (MPL-0040). A
+                            macro that does not fit in its column stops the floorplan with an error.
+``HOLD_SLACK_MARGIN``       20 ps: hold repair after clock tree synthesis and after global routing
+                            aims at +20 ps rather than 0. The macros' Liberty files have one corner
+                            (the slow figures, a 50 ps hold requirement at the fast corner too), a
+                            macro's clock pin arrives up to about 90 ps after the launching flops,
+                            and a repair to exactly 0 left -1.1 ps at the context store's macro data
+                            inputs at the fast corner after clock tree synthesis.
+``CORE_UTILIZATION``        50 %, ``PLACE_DENSITY`` 0.60 (as for synthesis)
+``NUM_CORES``               the flow's threads, from the environment (default ``nproc``)
+==========================  ==========================================================================
+
+The power grid is the platform's (``pdn.tcl``, with a grid over each macro). The platform's grid
+script leaves ``check_power_grid`` commented out, so ``syn/pnr_corners.tcl`` runs it on ``VDD``
+and ``VSS`` of the routed design (every standard-cell and macro power pin reached from the grid);
+the finish stage's static IR-drop analysis (``analyze_power_grid``) writes its figures to the
+finish log.
+
+Layout results
+--------------
+
+LAYOUT_TABLE
 
 Figures of the report
 =====================
@@ -289,5 +388,8 @@ once on ``jice_ghash`` at zonal-gateway (before its clock gates) with a copy of
 ``syn/config.mk`` with ``SYNTH_HIERARCHICAL = 0``, in a scratch folder: 6.1 % less area than the
 hierarchical run. The figures above are hierarchical.
 
-Not run: the units at the mid configuration except ``tag``; the fast (BC) corner; anything
-after synthesis (placement, clock tree, routing).
+Not run: the units at the mid configuration except ``tag``; anything after synthesis
+(placement, clock tree, routing: see "Layout"). The figures above were measured before the
+constraints gained the clock uncertainty, the input drive and the output load (50 ps less setup
+slack from the uncertainty alone; ``syn/run_synth tag mid`` gives +1,258.9 ps register to register
+with them), and before the report gave the fast corner; they were not rerun.
