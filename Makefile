@@ -1,5 +1,6 @@
 # Jerez-ICE build entry points. Run from the repository root.
-#   make check     lint, elab, formal, test, coverage and mutants (what CI runs)
+#   make check     lint, elab, formal, test-rest, coverage and mutants (what CI runs; the
+#                  top-level tests of the coverage lists run once, in coverage)
 #   make lint      Verilator -Wall and slang on jice_top (default configuration) and on the
 #                  wrapper with one engine per configuration, Verible format check
 #   make elab      Yosys (read_slang) on the same two tops: no latch, combinational loop, undriven
@@ -30,14 +31,22 @@ VERIBLE_FLAGS := --flagfile=lint/verible_format.flags
 VECTORS  ?= dv/tests/cases/vectors.jsonl
 UNIT     ?= aes
 
-.PHONY: all check formal mutants coverage lint lint-verilator lint-slang lint-format elab test sim vectors perf regress synth \
+.PHONY: all check formal mutants coverage lint lint-verilator lint-slang lint-format elab test test-rest sim vectors perf regress synth \
         pnr pnr-report \
         format clean
 
 all: check
 
-# The test command of the README and of CI
-check: lint elab formal test coverage mutants
+# The test command of the README and of CI. The top-level tests of the coverage lists run once,
+# on the coverage models of make coverage, which judges each with run_test's pass rule (a failing
+# test fails make coverage); test-rest runs every other test. make test runs them all.
+check: lint elab formal test-rest coverage mutants
+
+test-rest:
+	@python3 dv/vectors/gen_vectors.py --check
+	@python3 dv/vectors/gen_macsec.py --check
+	@dv/bin/gen_regs --check
+	@TEST_EXCLUDE="$$(dv/bin/run_coverage --list)" dv/bin/run_tests dv
 
 lint: lint-verilator lint-slang lint-format
 
