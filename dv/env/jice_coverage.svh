@@ -82,6 +82,8 @@ class jice_coverage;
       bins malformed = {4};
       bins no_key = {5};
       bins desc_rd_err = {6};
+      bins policy = {7};
+      bins ctx_err = {8};
     }
     cp_detail: coverpoint detail iff (status == 4) {
       bins d1 = {1};
