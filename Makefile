@@ -17,6 +17,8 @@
 #   make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]   synthesis and timing on ASAP7
 #   make pnr UNIT=<unit> [CONFIG=bc]   layout of one unit with the stock OpenROAD flow (hours;
 #                  outside CI), then make pnr-report prints the table of every laid-out unit
+#   make gatesim   the body-controller netlist of make synth UNIT=top CONFIG=bc, from X, through
+#                  reset in Icarus with the platform's cell models (outside CI)
 #   make format    reformat the SystemVerilog sources in place
 
 SHELL    := bash
@@ -32,7 +34,7 @@ VECTORS  ?= dv/tests/cases/vectors.jsonl
 UNIT     ?= aes
 
 .PHONY: all check formal mutants coverage lint lint-verilator lint-slang lint-format elab test test-rest sim vectors perf regress synth \
-        pnr pnr-report \
+        pnr pnr-report gatesim \
         format clean
 
 all: check
@@ -128,6 +130,9 @@ pnr:
 
 pnr-report:
 	@python3 syn/pnr_report.py build/pnr/*/
+
+gatesim:
+	@dv/bin/run_gatesim
 
 format:
 	@for f in $(SV_SRCS); do verible-verilog-format $(VERIBLE_FLAGS) --inplace $$f; done
