@@ -30,16 +30,28 @@ Failing tests
 Verification and sign-off not run yet
 =====================================
 
-* ``make pnr`` (layout of body-controller) does not exist yet.
-* ``make mutants``: two of the 30 drawn faults are waived, not proved equivalent (no eqy or mcy
-  proof was made): c10, the reset value of ``issued_q`` in ``jice_ctx_hpow`` (overwritten on the
+* ``make pnr`` (layout of body-controller, unit by unit: ``doc/synthesis.rst``, "Layout") has
+  laid out only the units of the table there; the crypto core's glue (``core``) and the top-level
+  glue (``top``) need the laid-out units as blocks with abstracts, which the flow setup does not
+  produce, so ``syn/run_pnr`` stops on them and they are not laid out. The README quotes no
+  placed figure for the units not in the table.
+* Gate-level: the body-controller netlist runs only the reset test from X in Icarus
+  (``make gatesim``); no top-level test has run on the netlist (``tb_jice_top`` reads internal
+  signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and the
+  platform's flop models are UDP tables that Verilator does not read).
+* The cross-clock bound of ``syn/jice.sdc`` applies to every path between the two clocks, not
+  only to the data flops of the handshake crossings, and no check fails on a path between the
+  clocks outside ``jice_hs_cdc``.
+* ``make mutants``: two of the 30 drawn faults are waived, not proved equivalent (no eqy, mcy or
+  SymbiYosys proof was made; each mutant's test is run first on the unmutated tree): c10, the reset value of ``issued_q`` in ``jice_ctx_hpow`` (overwritten on the
   first clock edge after reset), and c15, the default of ``g_left_d`` in ``jice_wdma_agen`` (the
   register is clocked only through its clock gate, so the default is never captured in
   function; it would show with ``test_en_i`` high). The class rule of the draw is mechanical
   (a word list), so a few lines sit in a class a designer would not choose (the scheduler's list
   index counts as datapath), and some drawn lines feed only assertions.
-* Synthesis (``make synth``) is timed at the slow corner before placement only: no fast corner,
-  no placement, clock tree or routing. The worst register-to-register path of the whole engine at
+* Synthesis (``make synth``) is timed before placement only (both corners; the fast corner's hold
+  with ideal clocks); the unit and whole-engine figures of ``doc/synthesis.rst`` were measured
+  before the SDC gained clock uncertainty, input drive and output load and were not rerun. The worst register-to-register path of the whole engine at
   zonal-gateway (+296.6 ps) runs from the crypto core's delay FIFO through the GHASH issue
   decision and the H-power take into the read address of the look-aside H-power table's macro,
   and ends in a small gate driving twelve macro inputs; with placement and wires it is the path
@@ -47,6 +59,16 @@ Verification and sign-off not run yet
 * ``make coverage`` merges the line and branch figures of both configurations (cover points are
   judged per configuration) and runs only the top-level tests; toggle, expression and FSM
   coverage are not measured.
+* Cover points: the covergroups sample each checked job from the job the generator made and the
+  reference model's result (the scoreboard has matched the design's completion record to it),
+  not from probes of design events; the requirements' corner cases as design-event cover points
+  (a key install during the H-power computation with jobs queued, a non-96-bit IV taking GHASH
+  slots ahead of data, a read error on a job's last beat while the next job's accumulator
+  fills, the error phase and beat from the AXI monitor) are not built.
+* The random generators do not reach the inc32 counter wrap: a wrong carry into bit 32 is caught
+  only by ``top_directed``'s wrap cases, not by ``top_random`` or ``top_vectors``.
+* No proof of the crypto core's pending-FIFO room bound or of the inline GHASH take: both rest on
+  a written argument and simulation assertions.
 * ``make formal`` proves the scheduler's round robin ``jice_sched_wrr`` with two and three
   queues only: the proof with four queues was undecided after 20 minutes (15 of 23 properties
   proved) and is not in the suite; eight queues are covered by simulation (``top_wrr``).
