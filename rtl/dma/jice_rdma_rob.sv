@@ -143,6 +143,7 @@ module jice_rdma_rob
   logic                    r_hit;
   logic                    r_stale;                  // R beat with no burst waiting: dropped
   logic                    stale_q;
+  logic [RobAddrWidth-1:0] id_wr_ptr_q [MaxBursts];  // position of the ID's next beat
   logic [RobAddrWidth-1:0] wr_addr;
   logic [DataWidth-1:0]    wr_data;
   logic                    wr_err;
@@ -275,6 +276,33 @@ module jice_rdma_rob
     end
   end
 
+  // Write position of each ID's next beat: its burst's first position at allocation, one more on
+  // every beat received. The buffer's write address is then a register behind the ID
+  // multiplexer alone, rather than the slot's base plus its beat count behind the ID and the
+  // slot multiplexers and an adder. An ID is allocated only while no burst of it waits for
+  // beats (IdWaitBusy_A), so the two loads never meet on one ID.
+  for (genvar i = 0; i < MaxBursts; i++) begin : g_id_ptr
+    logic                    ptr_load;
+    logic [RobAddrWidth-1:0] ptr_d;
+
+    always_comb begin
+      ptr_load = 1'b0;
+      ptr_d    = id_wr_ptr_q[i] + RobAddrWidth'(1);
+      if (alloc && (id_new == IdxWidthId'(i))) begin
+        ptr_load = 1'b1;
+        ptr_d    = alloc_ptr_q;
+      end else if (r_hit && (r_id == IdxWidthId'(i))) begin
+        ptr_load = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ptr_load) begin
+        id_wr_ptr_q[i] <= ptr_d;
+      end
+    end
+  end
+
   // -------------------------------------------------------------------------------------------
   // R input register and ROB write
   // -------------------------------------------------------------------------------------------
@@ -294,7 +322,7 @@ module jice_rdma_rob
   assign r_hit       = r_valid_q && r_id_ok;
   assign r_stale     = r_valid_q && !r_id_ok;
   assign r_last_beat = (recv_q[r_slot] == RecvWidth'(slot_burst_q[r_slot].len_m1));
-  assign wr_addr   = slot_base_q[r_slot] + RobAddrWidth'(recv_q[r_slot]);
+  assign wr_addr   = id_wr_ptr_q[r_id];
   // An error beat delivers zeros, so that no other data leaks into the stream
   assign wr_err    = r_q.resp[1];
   assign wr_data   = wr_err ? '0 : r_q.data;
@@ -531,6 +559,9 @@ module jice_rdma_rob
   // counted; it breaks the rule of the integration specification, section "Clocks and
   // resets" (no response of a burst issued before a reset of the engine after it)
   `JICE_ASSERT(RStale_A, !r_stale)
+  // The ID's write position is the slot's base plus the beats it has received
+  `JICE_ASSERT(RWrAddr_A,
+               r_hit |-> (wr_addr == slot_base_q[r_slot] + RobAddrWidth'(recv_q[r_slot])))
   // RLAST exactly on the burst's last beat
   `JICE_ASSERT(RLastBeat_A,
                r_hit |-> (r_q.last == (recv_q[r_slot] == RecvWidth'(slot_burst_q[r_slot].len_m1))))
