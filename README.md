@@ -139,20 +139,36 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | 34 killed, 0 survived, 2 waived with reasons | `make mutants` |
 | RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | line 99.9 %, branch 99.6 %; 616 of 669 cover-point bins hit, 53 excluded with reasons, 0 missed | `make coverage` |
 
-Not built yet: layout (`make pnr`); see `doc/known-issues.rst`.
+Layout (`make pnr`): the units laid out so far are in `doc/synthesis.rst` ("Layout results"); what is not laid out is in `doc/known-issues.rst`.
 
 ## Running
 
-On a fresh machine of this kind (Verilator, slang, Yosys, Verible and the OpenROAD flow on
-PATH; Python 3 for the vector generator):
+On a fresh machine of this kind (Verilator, slang, Yosys, Verible, SymbiYosys with Yices,
+Icarus, z3 and the OpenROAD flow on PATH; Python 3.11 or later for the generators, which write
+the same files under every version):
 
     make sim      # main job: default top-level simulation at zonal-gateway (prints what it checked)
-    bash .ci/run  # the tests: installs the Python packages into build/venv, then make check
+    bash .ci/run  # the tests: checks every tool first, installs the Python packages into
+                  # build/venv, then make check
 
-`make check` runs `lint`, `elab`, `formal`, `test`, `coverage` and `mutants`; `make perf`,
-`make vectors VECTORS=FILE`, `make regress` and
-`make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]` are described in the Makefile
-header.
+`make check` runs `lint`, `elab`, `formal`, `test-rest`, `coverage` and `mutants`: the top-level
+tests of the coverage lists (52 of the 102 test directories) run once, on the coverage models,
+which give both their verdicts and the coverage; `test-rest` runs the other 50, and `make test`
+runs all of them. `make perf`, `make vectors VECTORS=FILE`, `make regress [SEED=N]`,
+`make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]`, `make pnr UNIT=... [CONFIG=bc]`
+with `make pnr-report`, and `make gatesim` are described in the Makefile header. A failing seed
+is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
+
+CI time. `bash .ci/run` took 36 to 43 minutes on 8 cores before the top-level tests ran only
+once (one run took 127 minutes while other builds shared the machine); the CPU time of each
+phase was not measured here, so the 2-core wall time is not stated. What `make check` builds: 58
+test models in `make test` before (17 of them of the top-level testbench), 44 in `test-rest` now
+(3 of the top-level testbench), plus the 4 coverage models and one model per mutant copy (36);
+the test, coverage and mutant runners start half as many jobs as the machine has cores (1 to 4),
+each build with the cores shared among them. Samples taken on the shared machine at a load of
+25 to 35: the model of `top_smoke_bc` built and ran in 176 s of user CPU time with
+`TEST_CXX_OPT=-O0` (`dv/bin/run_test`); `make lint` and `make elab` were timed but not compared
+under equal load.
 
 The vector generator uses the Python `cryptography` package (pinned in `dv/requirements.txt`) and
 OpenSSL's libcrypto through ctypes for IV lengths that `AESGCM` rejects.
