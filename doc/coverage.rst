@@ -184,6 +184,11 @@ cg_layout 16/16, cg_lengths 48/48, cg_status 25/25 (the rest excluded). Of them,
 of the other inline tests missed (protect, offset 0, one block over a multiple of q, AES-128;
 validate, offset 0, the same residue, AES-256).
 
+These figures are of the run above, before cg_status gained the bins of ST_POLICY and ST_CTX_ERR
+(``cp_status.policy``, ``cp_status.ctx_err``: two bins more at each configuration, which
+``top_keys_policy(_bc)`` and ``top_keys_ecc(_bc)`` are written to reach); ``make coverage`` has
+not been run since, so whether they are hit is not measured.
+
 The 6 lines and 9 branches not hit in this run, none excluded, were not itemized again; the
 earlier run (788 s, before the common cells were folded into one FIFO and one spill register
 and before the context store's faster read path) missed 14 lines and 19 branches, none excluded

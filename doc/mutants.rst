@@ -15,7 +15,15 @@ Rules of the run:
   of the testbench, an assertion (of the testbench or of the RTL) or the testbench's cycle
   watchdog. A passing test, a build error, a wall-clock time-out, a crash, a run without a
   verdict, a known failure and an old text not found exactly once are not kills.
-* Up to ``MUTANT_JOBS`` mutants (default 4) run at once, each test with ``VERILATOR_JOBS=2``;
+* Baseline: each test of the table runs first on the unmutated tree (the repository itself, so
+  the models of ``make test`` are reused), printed as a ``BASELINE`` line; a mutant whose test
+  fails there is not judged (not a kill), and a failing baseline fails the run.
+* Each copy builds its model without C++ optimization (``MUTANT_CXX_OPT``, default ``-O0``, passed
+  to ``dv/bin/run_test`` as ``TEST_CXX_OPT``, which then allows five times the test's wall-clock
+  limit): a copy's model runs one short test, and the model of ``top_smoke_bc`` built and ran in
+  186 s of CPU time at ``-O0`` against 452 s at ``-Os`` (measured once on a loaded machine).
+* Up to ``MUTANT_JOBS`` mutants (default: half the cores, 1 to 4) run at once, each test with
+  ``VERILATOR_JOBS=2``;
   ``dv/mutants/run_mutants ID...`` runs only the rows named. Each copy keeps its test logs under
   ``build/mutants/<id>/build/tests/``; its model build is removed after the run.
 * The run prints one line per mutant (``KILLED``, ``SURVIVED`` or ``WAIVED``) and closes with
