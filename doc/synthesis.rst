@@ -232,7 +232,34 @@ finish log.
 Layout results
 --------------
 
-LAYOUT_TABLE
+Runs of this release, each on a clone of the main line in its own folder, in the background on
+the shared eight-core machine (a load of 25 to 35 from other builds and tests). Figures in ps;
+WNS/TNS of setup and hold at the slow (WC) and fast (BC) corner. No unit has a complete row yet:
+
+=====  =======  ======  ======  ==============================================================
+Unit   Commit   Cells   Macros  State and figures
+=====  =======  ======  ======  ==============================================================
+aes    a7f0601  14,488  0       First run (the flow settings before the macro placement and
+                                the hold margin, which do not change a unit without macros):
+                                stopped in detailed routing, its process killed when the
+                                machine ran out of memory (other builds), after 56 minutes of
+                                routing. After clock tree synthesis (estimated parasitics, read
+                                from its 4_cts.odb with ``syn/pnr_corners.tcl``): area
+                                1,871.1 um^2, utilization 52.4 %; WC setup +534.9/0.0, hold
+                                +34.3/0.0; BC setup +953.9/0.0, hold +0.8/0.0; power grid VDD
+                                and VSS connected. Detailed routing resumed from the global
+                                route in the same folder; not ended at this writing.
+tag    main +   --      0       First run with the settings of this release (``syn/`` of this
+       syn/                     release over the main line's RTL): in detailed routing at this
+                                writing.
+=====  =======  ======  ======  ==============================================================
+
+Not run: ``ghash`` (35,881 cells), ``ctx`` (33,670 cells, the first run of the fixed macro
+placement and the hold margin) and the units of 35,000 cells and more, which take 3 to 4 hours
+and 11 to 14 GB each (more than the machine had free); ``regs``, ``sched``, ``rdma``, ``wdma``,
+``fmt``, ``inl`` were not started; ``core`` and ``top`` cannot run (above). The macro placement
+script has therefore not yet run in a layout: the pin-edge placement, the power-grid check of
+the macros and the fast-corner hold at the macros are unverified.
 
 Figures of the report
 =====================
