@@ -165,10 +165,14 @@ phase was not measured here, so the 2-core wall time is not stated. What `make c
 test models in `make test` before (17 of them of the top-level testbench), 44 in `test-rest` now
 (3 of the top-level testbench), plus the 4 coverage models and one model per mutant copy (36);
 the test, coverage and mutant runners start half as many jobs as the machine has cores (1 to 4),
-each build with the cores shared among them. Samples taken on the shared machine at a load of
-25 to 35: the model of `top_smoke_bc` built and ran in 176 s of user CPU time with
-`TEST_CXX_OPT=-O0` (`dv/bin/run_test`); `make lint` and `make elab` were timed but not compared
-under equal load.
+each build with the cores shared among them. Samples taken with `/usr/bin/time` on the shared machine at a load of
+25 to 35 (CPU time is user plus system): `make lint` 188 s (1,509 s wall), `make elab` 134 s
+(1,259 s wall); the model of `top_smoke_bc` built and ran in 452 s at Verilator's default `-Os`
+and in 186 s with `TEST_CXX_OPT=-O0` (`dv/bin/run_test`; the run itself 0.15 s and 0.7 s), so the
+mutant copies, each a model for one short test, build at `-O0`. Earlier figures of the other
+phases, from their documents: `make coverage` 535 s wall and `make mutants` 361 s wall on a clean
+clone with nothing else running, `make mutants` 34 minutes of CPU time, `make formal` about 3
+minutes. The phases were not summed into a 2-core figure.
 
 The vector generator uses the Python `cryptography` package (pinned in `dv/requirements.txt`) and
 OpenSSL's libcrypto through ctypes for IV lengths that `AESGCM` rejects.
