@@ -261,6 +261,31 @@ and 11 to 14 GB each (more than the machine had free); ``regs``, ``sched``, ``rd
 script has therefore not yet run in a layout: the pin-edge placement, the power-grid check of
 the macros and the fast-corner hold at the macros are unverified.
 
+Gate-level simulation
+=====================
+
+``make gatesim`` (``dv/bin/run_gatesim``) simulates the body-controller netlist of ``make synth
+UNIT=top CONFIG=bc`` (``build/syn/top-bc/``, synthesized first when it is missing) in Icarus
+with the platform's standard-cell Verilog models (4-state; the flops are UDP tables that start
+X) and the memory macros as the 4-state models of ``dv/tech/asap7`` (the same models the
+``*_macro`` tests use: contents and read data start X, an unknown enable or address corrupts the
+whole array; the ICG is the cell library's model). The test, ``dv/gate/tb_jice_gate_reset.sv``,
+holds both resets low from time 0 for 20 core cycles with every input known, ``test_en_i`` low,
+every valid low and every ready high, releases them, and checks on every edge of its clock, from
+the second cycle of reset to 200 cycles after the release, that every control output is known:
+the valid, ready and last of the AXI4 write, write response, read and read data channels, of the
+stream ingress and egress and of the key-load request and response, the APB ``pready_o`` and
+``pslverr_o``, and ``irq_o``. Data outputs may stay X behind a low valid. It passes on a
+``TEST PASSED`` line, no ``ERROR`` or ``TEST FAILED`` line and no port-width warning; it is not
+part of ``make check``.
+
+Not run to its end for this release: the netlist's synthesis (``make synth UNIT=top CONFIG=bc``,
+15 minutes on an idle machine) had not finished at this writing on the loaded machine. The Icarus
+build of the standard-cell models and a synthesized netlist was checked on the tag unit's
+netlist, and the flop models on a small bench (a plain flop starts X, a flop with asynchronous
+reset is known in reset). No top-level test (``tb_jice_top``) runs on the netlist: see the
+known issues.
+
 Figures of the report
 =====================
 
