@@ -303,6 +303,11 @@ Worst slack of the clock-domain crossings
 Worst setup slack, all paths with port delays
   The worst of every setup path of both clocks and of the crossings, port paths included; reset
   recovery checks excluded.
+Fast corner (BC)
+  ``syn/sta.tcl`` runs a second time with the fast corner's Liberty files (``sta_bc.log``): the
+  worst register-to-register setup slack of ``core_clk`` and the worst register-to-register
+  hold slack of ``core_clk``, with ideal clocks (before the clock tree, so skew is only the
+  SDC's uncertainty); the report gives the slow corner's hold slack beside it.
 Cells, area
   Standard cells and macros of the netlist with their submodules; the area from the Liberty
   files, split into standard cells and macros. kGE: the standard-cell area in NAND2x1 equivalents
