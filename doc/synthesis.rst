@@ -247,8 +247,10 @@ aes    a7f0601  14,488  0       First run (the flow settings before the macro pl
                                 from its 4_cts.odb with ``syn/pnr_corners.tcl``): area
                                 1,871.1 um^2, utilization 52.4 %; WC setup +534.9/0.0, hold
                                 +34.3/0.0; BC setup +953.9/0.0, hold +0.8/0.0; power grid VDD
-                                and VSS connected. Detailed routing resumed from the global
-                                route in the same folder; not ended at this writing.
+                                and VSS connected. Second attempt, detailed routing resumed
+                                from the global route in the same folder: its process killed
+                                again when the machine ran out of memory, after 29 minutes.
+                                Two attempts, neither ended by the flow: listed, not rerun.
 tag    main +   --      0       First run with the settings of this release (``syn/`` of this
        syn/                     release over the main line's RTL): in detailed routing at this
                                 writing.
