@@ -6,6 +6,8 @@
 // the destination drops ack on the synchronized req low, and the source is ready again.
 // Latency about two destination cycles; one word per about four cycles of each clock plus
 // synchronizer delays. Only src_data_q crosses as data, and it is static while req is high.
+// req and ack are dedicated flops (loaded with the decode of the next state), so no decoding
+// gate of a state register, which could glitch, drives a synchronizer input.
 // Reset: src_rst_ni and dst_rst_ni must be asserted together (released in either order); a
 // reset of one side alone re-delivers a word (destination) or loses one (source).
 module jice_hs_cdc #(
@@ -45,13 +47,14 @@ module jice_hs_cdc #(
   src_state_e src_state_d;
   src_state_e src_state_q;
   T           src_data_q;
-  logic       src_req;
+  logic       src_req_d;
+  logic       src_req_q;  // drives the request synchronizer
   logic       src_ack_sync;
   logic       src_take;
 
   assign src_ready_o = (src_state_q == SRC_IDLE);
   assign src_take    = src_valid_i && src_ready_o;
-  assign src_req     = (src_state_q == SRC_REQ);
+  assign src_req_d   = (src_state_d == SRC_REQ);
 
   always_comb begin
     src_state_d = src_state_q;
@@ -66,8 +69,10 @@ module jice_hs_cdc #(
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
     if (!src_rst_ni) begin
       src_state_q <= SRC_IDLE;
+      src_req_q   <= 1'b0;
     end else begin
       src_state_q <= src_state_d;
+      src_req_q   <= src_req_d;
     end
   end
 
@@ -84,13 +89,14 @@ module jice_hs_cdc #(
   dst_state_e dst_state_q;
   T           dst_data_q;
   logic       dst_req_sync;
-  logic       dst_ack;
+  logic       dst_ack_d;
+  logic       dst_ack_q;  // drives the acknowledge synchronizer
   logic       dst_capture;
 
   assign dst_capture = (dst_state_q == DST_IDLE) && dst_req_sync;
   assign dst_valid_o = (dst_state_q == DST_VALID);
   assign dst_data_o  = dst_data_q;
-  assign dst_ack     = (dst_state_q == DST_ACK);
+  assign dst_ack_d   = (dst_state_d == DST_ACK);
 
   always_comb begin
     dst_state_d = dst_state_q;
@@ -105,8 +111,10 @@ module jice_hs_cdc #(
   always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
     if (!dst_rst_ni) begin
       dst_state_q <= DST_IDLE;
+      dst_ack_q   <= 1'b0;
     end else begin
       dst_state_q <= dst_state_d;
+      dst_ack_q   <= dst_ack_d;
     end
   end
 
@@ -126,7 +134,7 @@ module jice_hs_cdc #(
   ) u_req_sync (
     .clk_i (dst_clk_i),
     .rst_ni(dst_rst_ni),
-    .d_i   (src_req),
+    .d_i   (src_req_q),
     .q_o   (dst_req_sync)
   );
 
@@ -136,12 +144,15 @@ module jice_hs_cdc #(
   ) u_ack_sync (
     .clk_i (src_clk_i),
     .rst_ni(src_rst_ni),
-    .d_i   (dst_ack),
+    .d_i   (dst_ack_q),
     .q_o   (src_ack_sync)
   );
 
-  `JICE_ASSERT(SrcDataStable_A, src_req && $past(src_req) |-> $stable(src_data_q), src_clk_i,
+  `JICE_ASSERT(SrcDataStable_A, src_req_q && $past(src_req_q) |-> $stable(src_data_q), src_clk_i,
                src_rst_ni)
+  // The dedicated flops follow their states
+  `JICE_ASSERT(SrcReqFlop_A, src_req_q == (src_state_q == SRC_REQ), src_clk_i, src_rst_ni)
+  `JICE_ASSERT(DstAckFlop_A, dst_ack_q == (dst_state_q == DST_ACK), dst_clk_i, dst_rst_ni)
   `JICE_ASSERT(DstHold_A, dst_valid_o && !dst_ready_i |=> dst_valid_o && $stable(dst_data_o),
                dst_clk_i, dst_rst_ni)
 
