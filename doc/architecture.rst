@@ -247,9 +247,9 @@ Inline port to context store, crypto core and register file
   inline item enters the AES ahead of a look-aside item in the cycle it is ready, and
   ``inl_busy`` keeps the core's clock gate open while a frame is in the port. The register file
   gives the PN exhaustion threshold and takes the threshold events and the frame counters. The
-  records and their ordering rules are in ``inline.rst`` (section "Interfaces"). The
-  scheduler's strict-priority input ``inl_req_i`` is tied to 0 in ``jice_top``: the priority is
-  taken at the crypto core input instead.
+  records and their ordering rules are in ``inline.rst`` (section "Interfaces"). The inline
+  port's strict priority is taken at the crypto core input, block by block, so it never stops
+  the scheduler's job hand-over (the scheduler has no inline request port).
 
 AXI4 master
   The read DMA owns AR and R; the write DMA owns AW, W and B. Read IDs are
@@ -385,7 +385,6 @@ jice_sched (``rtl/sched``)::
 
   input  global_enable_i, input jice_qcfg_t qcfg_i [N], input [15:0] qprod_i [N],
   input  qflush_i [N], output jice_qstat_t qstat_o [N],
-  input  inl_req_i, output inl_gnt_o,        // tied off in jice_top (priority at the core)
   output rd_req_valid_o, input rd_req_ready_i, output jice_rd_req_t rd_req_o,
   input  rd_data_valid_i, output rd_data_ready_o, input jice_rd_data_t rd_data_i,
   output job_valid_o, input job_ready_i, output jice_job_t job_o,

@@ -11,8 +11,28 @@ PROD mod size onwards and then writes the new PROD (the doorbell). The engine ta
 from CONS up to PROD, prefetching up to four per queue in one burst, and writes the completion
 of descriptor index i to completion slot i mod size, then advances CPL. Completions of one queue
 are written in descriptor order and only after every data and tag write of the job is
-acknowledged. Software keeps PROD - CPL at or below the ring size. Queues are served by weighted
-round robin: a queue with WEIGHT w starts up to w jobs before the next queue with work.
+acknowledged. Queues are served by weighted round robin: a queue with WEIGHT w starts up to w
+jobs before the next queue with work.
+
+The engine enforces the ring rules (register map, "Access details"); each refused write ends
+with PSLVERR, which the CPU reports as a bus error on its store, and changes nothing:
+
+* PROD at most the ring size ahead of CPL. A doorbell that would overrun the ring (software
+  posting into slots whose completions it has not taken) is refused and PROD keeps its value,
+  so the engine never runs a stale descriptor. On a queue that is not disabled and idle PROD
+  only moves forward.
+* Ring registers only on an idle queue: disabled, Q_STATUS.BUSY clear and CPL equal to PROD.
+  To move a ring, disable the queue, flush it, wait for FLUSHED, then write the ring registers.
+* No ENABLE = 1 and no doorbell while a flush is pending: a flush ends with CONS and CPL at the
+  PROD of its start; software waits for Q_STATUS.FLUSHED before it enables the queue again and
+  posts.
+
+Flush and the dropped range. A flush writes no record for the descriptors it drops. When
+FLUSHED is set, CPL equals PROD; the records written are those of a prefix of the descriptors
+from the last completion software took: software takes them by PHASE, and the descriptors
+from the first slot without a new PHASE up to PROD - 1 were dropped, to be resubmitted or
+failed by software (the driver's ``jice_queue_flush`` returns this range; a failed record write
+in the prefix, reported by ERR_INFO, ends the prefix early).
 
 Descriptor (64 bytes, little-endian 64-bit words)
 =================================================
@@ -59,11 +79,31 @@ Word  Bits      Field
 0     7:0       STATUS (below)
 0     15:8      DETAIL: reason of ST_MALFORMED
 0     23:16     QUEUE
+0     24        PHASE: NOT bit RING_SIZE of IDX: 1 on the first pass of the ring (indices 0 to
+                2^RING_SIZE - 1), 0 on the second, flipped on every wrap of the ring
 0     47:32     IDX: descriptor index
 1     31:0      COOKIE
 ====  ========  ===============================================================================
 
-Bits not listed (word 0 bits 31:24 and 63:48, word 1 bits 63:32) are written as zero.
+Bits not listed (word 0 bits 31:25 and 63:48, word 1 bits 63:32) are written as zero.
+
+The record is one 16-byte write, made only after every data and tag write of its job was
+acknowledged; the records of a queue are written in index order. Software finds completions by
+the PHASE bit, without a register read: the record of index i is complete when its PHASE equals
+NOT bit RING_SIZE of i. Before it enables a queue, software writes every completion slot with
+the opposite PHASE of the next record it takes (for CPL = c, the slot of index i, c <= i <
+c + 2^RING_SIZE, holds PHASE = bit RING_SIZE of i; a zero-filled ring is right when c is a
+multiple of 2^(RING_SIZE+1), as after reset). Since 2^16 is a multiple of 2^(RING_SIZE+1), the
+phase runs on across the wrap of the 16-bit indices. Software reads the record with one access
+(or reads word 0 first and orders the other reads after it with a read barrier), and orders its
+reads of the job's output after the record (on AArch64 a DMB LD, with cache invalidation where
+the engine is not coherent).
+
+Q_CPL counts a completion after the B response of its record write, so every completion that
+Q_CPL counts has its record in memory, except one whose record write failed: that job's slot
+keeps its old content, IRQ_STATUS.ERR is set and ERR_INFO reports ST_WR_ERR with its queue and
+index. Software that sees ERR reads Q_CPL and takes the counted slots without a new PHASE as
+failed record writes (the driver's ``jice_take_lost``).
 
 Status codes
 ============
@@ -185,3 +225,29 @@ stripped and the replay window, status on the last egress beat. Its specificatio
 GCM mapping, PN and replay state, errors, egress, latency) is the document "Inline stream port";
 its ports are in "Jerez-ICE architecture" (section "Top-level ports"); the key-load install gives
 each context its SCI, replay window, initial PN and usage policy (section "Key-load port" above).
+
+Driver (sw/)
+============
+
+``sw/jice_drv.c`` with ``jice_drv.h``, ``jice_desc.h`` and the generated ``jice_regs.h`` is a
+small driver of this programming model, compiled as C11 with ``-Wall -Wextra -Werror``. It
+owns no memory; the platform passes ``struct jice_io``:
+
+* register and ring accessors (``rd32``, ``wr32``, ``mem_wr``, ``mem_rd``), all four or none
+  (none: memory-mapped registers and CPU views of the rings);
+* ``barrier(JICE_BARRIER_WMB)`` before every doorbell, so that descriptors, lists and
+  completion slots written by the CPU are observable by the engine before the Q_PROD write
+  (on AArch64 a DSB ST, as Linux's ``wmb()``; a C11 release fence orders accesses for other
+  CPUs only, not normal memory against a device write), and ``barrier(JICE_BARRIER_RMB)``
+  after a record was found by its PHASE, before the job's output is read (``dma_rmb()``);
+  without the hook the driver uses a C11 sequentially consistent fence, enough only where the
+  CPU orders normal memory against device accesses by itself;
+* ``cache_clean`` and ``cache_inval`` for rings in memory the engine does not snoop (the
+  caller does the same for its data buffers and lists).
+
+``jice_poll`` finds completions by PHASE without a register read; ``jice_take_lost`` takes
+completions counted in Q_CPL whose record write failed; ``jice_queue_flush`` returns the
+dropped range; ``jice_list_build`` and ``jice_desc_gather`` build gather descriptors;
+``jice_err_info`` reads ERR_INFO and ERR_IDX; ``jice_ctx_ecc_corrected`` reads CTX_ECC_CORR;
+``JICE_IRQ_CTX_ECC``, ``JICE_ST_POLICY`` and ``JICE_ST_CTX_ERR`` are in the headers.
+``top_driver`` and ``top_driver_bc`` run it through DPI-C (``dv/top/jice_drv_dpi.cpp``).

@@ -27,7 +27,7 @@ Structure
             |                 checks                                 --> job_o, rseg_o,
             |                                                            wjob_o, wseg_o
    rd_req_o <- request FIFO <- list requests first, then prefetch requests
-   cpl_evt_i --> completion index;  qstat_o, idle_o, inl_gnt_o
+   cpl_evt_i --> completion index;  qstat_o, idle_o
 
 ======================  ========================================================================
 Module                  Function
@@ -124,10 +124,9 @@ A grant that decode does not accept is held on the next cycle while its queue st
 landed descriptor. The accepted hand-over carries queue, index, slot, error bit, completion ring
 base and ``(index mod size) * 16``, and advances ``take``.
 
-``inl_req_i`` stops hand-overs in the same cycle. ``inl_gnt_o`` (registered) rises when no
-descriptor is between hand-over and the output FIFOs: every job already issued is complete in
-the output FIFOs, so the job and segment streams are at a job boundary. ``jice_top`` ties
-``inl_req_i`` to 0 at present.
+The scheduler has no inline request port: the inline port's strict priority is taken at the
+crypto core's item input, block by block, so it never stops the job hand-over (decode's
+hand-over hold input is tied to 0).
 
 Read-out and checks
 ===================
@@ -269,7 +268,10 @@ A flush pulse (queue disabled) starts a flush: the queue takes no part in fetch 
 and the flush ends when its reads have landed (``land == req``) and its jobs have completed
 (``take == cpl``). At the end ``req``, ``land``, ``take`` and ``cpl`` are all set to PROD, which
 drops the prefetched descriptors, and FLUSHED is set; it clears when the queue is enabled or a
-new flush starts.
+new flush starts. ``qstat_o.flushing`` reports the pending flush to the register file, which
+refuses ENABLE = 1 and PROD writes of the queue until the flush ends ("Register file
+microarchitecture", section "Queue-state checks"): PROD at the flush end is PROD at its start,
+so the flush drops no descriptor posted after it began, and no enabled queue is flushed.
 
 ``idle_o`` (registered in fetch): no descriptor read outstanding, no job taken and not
 completed, no landed descriptor of an enabled queue waiting for hand-over, no flush in progress,

@@ -89,8 +89,9 @@ environment ``dv/env`` (package ``jice_env_pkg``, plain classes, one per file, n
 * ``jice_inl_probe_if``: the crypto core's look-aside and inline item handshakes inside
   ``jice_top``, for the cover point of an inline frame entering the core in the middle of a
   look-aside job and for the look-aside share of the core's input in ``top_perf``.
-* ``jice_sw``: the software driver of the programming model (rings, doorbells, polling of Q_CPL
-  or waiting on the interrupt, completion records, IRQ_STATUS, ERR_INFO, flush).
+* ``jice_sw``: the software driver of the programming model (rings, doorbells, completions
+  found by their PHASE bit with Q_CPL cross-checks, or waiting on the interrupt, completion
+  records, IRQ_STATUS, ERR_INFO, flush).
 * ``jice_scoreboard``: per job, the model's predicted outcome from the memory image as posted;
   checks of the completion record (and that a slot the engine could not write stays unchanged),
   output bytes, written tag or untouched tag buffer, 32 guard bytes around every buffer, and that

@@ -135,12 +135,6 @@ extern "C" {
 #define JICE__ERR_IDX__IDX_bw 16
 #define JICE__ERR_IDX__IDX_reset 0x0
 
-// reg - jice.COAL
-#define JICE__COAL__RESERVED_bm 0xffffffff
-#define JICE__COAL__RESERVED_bp 0
-#define JICE__COAL__RESERVED_bw 32
-#define JICE__COAL__RESERVED_reset 0x0
-
 // reg - jice.INL_PN_THRESH
 #define JICE__INL_PN_THRESH__THRESH_bm 0xffffffff
 #define JICE__INL_PN_THRESH__THRESH_bp 0
@@ -312,9 +306,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_28_2f[0x8];
     uint32_t ERR_INFO;
     uint32_t ERR_IDX;
-    uint8_t RESERVED_38_3f[0x8];
-    uint32_t COAL;
-    uint8_t RESERVED_44_4f[0xc];
+    uint8_t RESERVED_38_4f[0x18];
     uint32_t INL_PN_THRESH;
     uint32_t INL_PN_CTX;
     uint8_t RESERVED_58_5f[0x8];

@@ -71,6 +71,7 @@ class jice_job;
   int unsigned idx;
   longint unsigned desc_addr;
   longint unsigned cpl_addr;
+  bit cpl_phase;  // PHASE its completion record must carry
   longint unsigned post_cycle;
   jice_ref_result cands[$];
   jice_key_size_e key_size;  // key size of the context when posted (coverage)

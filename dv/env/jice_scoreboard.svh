@@ -96,6 +96,30 @@ class jice_scoreboard;
   longint tag_after_out[$];  // tag AW cycle minus the job's last output W beat
 
   localparam bit [7:0] StaleFill = 8'hee;  // completion slot content before the job
+  localparam int unsigned PhaseByte = jice_ref_spec::CplPhaseBit / 8;
+  localparam int unsigned PhaseBitInByte = jice_ref_spec::CplPhaseBit % 8;
+
+  // The content of a completion slot before its job: StaleFill bytes with the PHASE bit
+  // opposite to the one the job's record carries, so the slot never reads as completed
+  static function jice_ref_bytes_t stale_record(bit phase);
+    jice_ref_bytes_t b;
+    for (int unsigned i = 0; i < jice_ref_spec::CplBytes; i++) b.push_back(StaleFill);
+    b[PhaseByte] = (StaleFill & ~(8'd1 << PhaseBitInByte)) | (8'(!phase) << PhaseBitInByte);
+    return b;
+  endfunction
+
+  // The PHASE bit of a slot's record word is the opposite of phase (the slot is not complete)
+  static function bit is_stale_phase(jice_ref_bytes_t rec, bit phase);
+    return (rec.size() > PhaseByte) && (rec[PhaseByte][PhaseBitInByte] != phase);
+  endfunction
+
+  static function bit is_stale(const ref jice_ref_bytes_t rec, input bit phase);
+    jice_ref_bytes_t s;
+    s = stale_record(phase);
+    if (rec.size() != s.size()) return 1'b0;
+    foreach (s[i]) if (rec[i] != s[i]) return 1'b0;
+    return 1'b1;
+  endfunction
 
   function new(jice_ref_cfg cfg, jice_axi_mem mem, jice_axi_slave slv, jice_mem_alloc alloc,
                jice_ref_ctx_table ctxs, jice_coverage cov);
@@ -185,6 +209,7 @@ class jice_scoreboard;
     ctxs.policy[c]    = v.policy;
     ctxs.ctx_err[c]   = v.ctx_err;
     r = eng.run_job(qid, 16'(j.idx), j.desc_addr, j.cpl_addr);
+    r.phase = j.cpl_phase;
     ctxs.installed[c] = inst;
     ctxs.key_size[c]  = size;
     ctxs.key[c]       = key;
@@ -409,7 +434,7 @@ class jice_scoreboard;
     ok = 1'b1;
     if (r.cpl_err) begin
       // the record write failed: the slot keeps its old content
-      foreach (rec[i]) if (rec[i] != StaleFill) ok = 1'b0;
+      ok = is_stale(rec, r.phase);
       if (!ok && report) begin
         jice_env_report::error($sformatf(
                                {

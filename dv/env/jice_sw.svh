@@ -3,10 +3,13 @@
 // the interrupt, reads completion records and hands them to the scoreboard, and clears
 // interrupts.
 //
-// Before a descriptor is posted its completion slot is filled with a stale pattern, so that a
-// record the engine never wrote is recognised. Software keeps PROD - CPL at or below the ring
-// size. Register offsets and fields are typed in from the register map; descriptor and
-// completion sizes are the programming model's (jice_env_spec_pkg), never the RTL's.
+// Before a descriptor is posted its completion slot is filled with a stale pattern whose PHASE bit
+// is the opposite of the one its record will carry, so that a record the engine never wrote is
+// recognised. Completions are found by the PHASE bit of the records (programming model, "Completion
+// record"), without a register read; Q_CPL is read only to check that it agrees. Software keeps
+// PROD - CPL at or below the ring size. Register offsets and fields are typed in from the register
+// map; descriptor and completion sizes are the programming model's (jice_env_spec_pkg), never the
+// RTL's.
 class jice_sw;
 
   // Global registers
@@ -19,7 +22,6 @@ class jice_sw;
   localparam bit [11:0] RegIrqEnable = 12'h024;
   localparam bit [11:0] RegErrInfo = 12'h030;
   localparam bit [11:0] RegErrIdx = 12'h034;
-  localparam bit [11:0] RegCoal = 12'h040;
   // Queue registers, offsets from 0x100 + 0x40 * n
   localparam bit [11:0] QCtrl = 12'h00;
   localparam bit [11:0] QStatus = 12'h04;
@@ -54,6 +56,8 @@ class jice_sw;
   jice_scoreboard sb;
   queue_t qs[SpecNumQueues];
   int unsigned poll_gap = 4;  // APB cycles between polls of a queue
+  int unsigned poll_cpl_every = 8;  // polls between the Q_CPL cross-checks
+  int unsigned polls = 0;
   int unsigned wait_timeout = 20000;  // APB cycles without progress before failing
   bit use_irq = 1'b0;
   bit [31:0] irq_enable;  // value written to IRQ_ENABLE
@@ -118,7 +122,6 @@ class jice_sw;
     qs[q].dbase     = alloc.alloc(DescBytes << ring_log2, 4096, 64 * $urandom_range(63));
     qs[q].cbase     = alloc.alloc(CplBytes << ring_log2, 16, 16 * $urandom_range(15));
     qs[q].region    = mem.add_wr_region(qs[q].cbase, CplBytes << ring_log2, "completion ring");
-    mem.fill_range(qs[q].cbase, CplBytes << ring_log2, jice_scoreboard::StaleFill);
     apb.write(qreg(q, QRingSize), 32'(ring_log2));
     apb.write(qreg(q, QDbaseLo), qs[q].dbase[31:0]);
     apb.write(qreg(q, QDbaseHi), 32'(qs[q].dbase >> 32));
@@ -133,9 +136,28 @@ class jice_sw;
     apb.read_check(qreg(q, QCons), 32'(qs[q].prod), 32'hffff, "Q_CONS of an idle queue");
     apb.read_check(qreg(q, QCpl), 32'(qs[q].prod), 32'hffff, "Q_CPL of an idle queue");
     qs[q].cpl_seen = qs[q].prod;
+    fill_stale(q);
     apb.write(qreg(q, QCtrl), 32'h1 | (32'(weight % 16) << 8));
     qs[q].enabled = 1'b1;
   endtask
+
+  // PHASE of the record of index idx of queue q
+  function bit phase_of(int unsigned q, bit [15:0] idx);
+    return jice_ref_spec::cpl_phase(idx, qs[q].ring_log2);
+  endfunction
+
+  // Every slot of the completion ring of queue q stale for the next index that uses it, from
+  // cpl_seen on (set-up, and after the indices were moved)
+  function void fill_stale(int unsigned q);
+    for (int unsigned k = 0; k < ring_size(q); k++) begin
+      bit [15:0]       idx;
+      longint unsigned slot;
+      idx  = 16'(qs[q].cpl_seen + 16'(k));
+      slot = longint'(idx) & ((64'd1 << qs[q].ring_log2) - 1);
+      mem.write_bytes(qs[q].cbase + slot * CplBytes, jice_scoreboard::stale_record(phase_of(q, idx)
+                      ));
+    end
+  endfunction
 
   // Forget the state of every queue (after a reset of the engine)
   function void forget_queues();
@@ -168,9 +190,10 @@ class jice_sw;
     j.idx       = qs[q].prod;
     j.desc_addr = qs[q].dbase + slot * DescBytes;
     j.cpl_addr  = qs[q].cbase + slot * CplBytes;
+    j.cpl_phase = phase_of(q, qs[q].prod);
     db          = j.desc.to_bytes();
     mem.write_bytes(j.desc_addr, db);
-    mem.fill_range(j.cpl_addr, CplBytes, jice_scoreboard::StaleFill);
+    mem.write_bytes(j.cpl_addr, jice_scoreboard::stale_record(j.cpl_phase));
     j.apply_err(mem);
     j.post_cycle = sb.slv.now;
     sb.add(j);
@@ -193,28 +216,44 @@ class jice_sw;
   // ---------------------------------------------------------------------------------------------
   // Completions
   // ---------------------------------------------------------------------------------------------
-  // Read Q_CPL and hand every new completion record to the scoreboard; n is their number
+  // Hand every new completion record of queue q to the scoreboard, found by its PHASE bit (the
+  // records of a queue are written in index order); n is their number. A record is taken only
+  // for a descriptor that was rung. Every poll_cpl_every-th poll first reads Q_CPL: the engine
+  // advances CPL only after the record write's B response, so every completion it counts has
+  // its record in memory, except one whose record write failed (ST_WR_ERR in ERR_INFO; the slot
+  // keeps its stale content): such a slot is taken as it is and the scan goes on. Q_CPL never
+  // passes the doorbell.
   task poll(int unsigned q, output int unsigned n);
     bit [31:0] v;
     bit [15:0] cpl;
-    n = 0;
-    apb.read(qreg(q, QCpl), v);
-    cpl = v[15:0];
-    if (16'(cpl - qs[q].cpl_seen) > 16'(qs[q].rung - qs[q].cpl_seen)) begin
-      jice_env_report::error($sformatf(
-                             "queue %0d: Q_CPL %0d is past the doorbell %0d (seen %0d)",
-                             q,
-                             cpl,
-                             qs[q].rung,
-                             qs[q].cpl_seen
-                             ));
-      return;
+    bit        cross_chk;
+    n     = 0;
+    cross_chk = (polls % poll_cpl_every) == 0;
+    polls++;
+    if (cross_chk) begin
+      apb.read(qreg(q, QCpl), v);
+      cpl = v[15:0];
+      if (16'(cpl - qs[q].cpl_seen) > 16'(qs[q].rung - qs[q].cpl_seen)) begin
+        jice_env_report::error($sformatf(
+                               "queue %0d: Q_CPL %0d is outside the records %0d .. doorbell %0d",
+                               q,
+                               cpl,
+                               qs[q].cpl_seen,
+                               qs[q].rung
+                               ));
+        cross_chk = 1'b0;
+      end
     end
-    while (qs[q].cpl_seen != cpl) begin
+    while (qs[q].cpl_seen != qs[q].rung) begin
       longint unsigned slot;
       jice_ref_bytes_t rec;
+      bit [63:0]       w0;
+      bit              counted;
       slot = longint'(qs[q].cpl_seen) & ((64'd1 << qs[q].ring_log2) - 1);
       rec  = mem.read_bytes(qs[q].cbase + slot * CplBytes, CplBytes);
+      for (int unsigned k = 0; k < 8; k++) w0[8*k+:8] = rec[k];
+      counted = cross_chk && (qs[q].cpl_seen != cpl);
+      if (w0[jice_ref_spec::CplPhaseBit] != phase_of(q, qs[q].cpl_seen) && !counted) break;
       sb.check(q, qs[q].cpl_seen, rec);
       qs[q].cpl_seen++;
       n++;
@@ -252,6 +291,20 @@ class jice_sw;
         idle = 0;
       end
     end
+    foreach (qs[q]) if (qs[q].enabled) check_cpl(q);
+  endtask
+
+  // Q_CPL reaches the records found within a bounded number of reads
+  task check_cpl(int unsigned q);
+    bit [31:0] v;
+    for (int unsigned i = 0; i < 64; i++) begin
+      apb.read(qreg(q, QCpl), v);
+      if (v[15:0] == qs[q].cpl_seen) return;
+    end
+    jice_env_report::error(
+      $sformatf(
+      "queue %0d: Q_CPL %0d, but %0d records were found by their phase", q, v[15:0], qs[q].cpl_seen
+      ));
   endtask
 
   // Wait for one completion slot of queue q to free up
@@ -311,11 +364,21 @@ class jice_sw;
   // Q_STATUS.FLUSHED, then take the records of the jobs the engine had taken; the others must
   // have been dropped without a trace. CONS and CPL must equal PROD. The queue is enabled again.
   task flush_queue(int unsigned q, int unsigned weight = 1);
-    bit [31:0]   v;
-    int unsigned waited;
+    flush_start(q);
+    flush_finish(q, weight);
+  endtask
+
+  // The first half of flush_queue: disable the queue and start its flush
+  task flush_start(int unsigned q);
     doorbell(q);
     apb.write(qreg(q, QCtrl), 32'h0);
     apb.write(qreg(q, QCtrl), 32'h2);
+  endtask
+
+  // The second half: wait for FLUSHED, take the records, enable the queue again
+  task flush_finish(int unsigned q, int unsigned weight = 1);
+    bit [31:0]   v;
+    int unsigned waited;
     waited = 0;
     do begin
       repeat (poll_gap) @(vif.cb);
@@ -335,8 +398,7 @@ class jice_sw;
       bit              stale;
       slot  = longint'(qs[q].cpl_seen) & ((64'd1 << qs[q].ring_log2) - 1);
       rec   = mem.read_bytes(qs[q].cbase + slot * CplBytes, CplBytes);
-      stale = 1'b1;
-      foreach (rec[i]) if (rec[i] != jice_scoreboard::StaleFill) stale = 1'b0;
+      stale = jice_scoreboard::is_stale(rec, phase_of(q, qs[q].cpl_seen));
       if (stale) sb.check_dropped(q, sb.pending[q][0]);
       else sb.check(q, qs[q].cpl_seen, rec);
       qs[q].cpl_seen++;
@@ -354,7 +416,7 @@ class jice_sw;
   task check_irq();
     bit [31:0] v;
     bit [31:0] mask;
-    repeat (20) @(vif.cb);  // completion events cross to the APB clock domain
+    repeat (20) @(vif.cb);  // completion events cross_chk to the APB clock domain
     apb.read(RegIrqStatus, v);
     mask = IrqAll & ~sb.irq_open;
     if ((v & mask) != (sb.exp_irq & mask)) begin

@@ -15,6 +15,7 @@ class jice_ref_result;
   bit cookie_known;
   bit irq;
   bit cpl_err;  // the completion record write itself fails
+  bit phase;  // PHASE of the record (jice_ref_spec::cpl_phase of its index and ring)
 
   bit out_defined;  // out_bytes must be found at the output segments
   jice_ref_bytes_t out_bytes;  // ciphertext (encryption) or plaintext (decryption)
@@ -38,7 +39,8 @@ class jice_ref_result;
     bit [63:0]       w0;
     bit [63:0]       w1;
     w0 = (64'(status) << jice_ref_spec::CplStatusLsb) | (64'(detail) << jice_ref_spec::CplDetailLsb)
-       | (64'(qid) << jice_ref_spec::CplQueueLsb) | (64'(idx) << jice_ref_spec::CplIdxLsb);
+       | (64'(qid) << jice_ref_spec::CplQueueLsb) | (64'(idx) << jice_ref_spec::CplIdxLsb)
+       | (64'(phase) << jice_ref_spec::CplPhaseBit);
     w1 = 64'(cookie);
     for (int unsigned k = 0; k < 8; k++) b.push_back(w0[8*k+:8]);
     for (int unsigned k = 0; k < 8; k++) b.push_back(w1[8*k+:8]);

@@ -69,8 +69,15 @@ class jice_ref_spec;
   localparam int unsigned CplStatusLsb = 0;  // word 0 [7:0]
   localparam int unsigned CplDetailLsb = 8;  // word 0 [15:8]
   localparam int unsigned CplQueueLsb = 16;  // word 0 [23:16]
+  localparam int unsigned CplPhaseBit = 24;  // word 0 [24]
   localparam int unsigned CplIdxLsb = 32;  // word 0 [47:32]
   // word 1 [31:0] cookie; the bits not listed are written as zero
+
+  // Phase of the record of descriptor index idx on a ring of 2^ring_log2 entries: 1 on the
+  // first pass of the ring (indices 0 .. size - 1), flipped on every wrap: NOT bit ring_log2
+  static function bit cpl_phase(bit [15:0] idx, int unsigned ring_log2);
+    return !idx[ring_log2];
+  endfunction
 
   // Status codes of the completion record
   typedef enum bit [7:0] {

@@ -53,6 +53,18 @@ interface jice_ref_spec_check;
   `JICE_SPEC_FIELD(PolicyEncrypt_A, "POLICY.allow_encrypt", jice_pkg::jice_policy_t, spec_policy_t,
                    allow_encrypt)
 
+  // Completion record layout
+  `JICE_SPEC_VALUE(CplStatusLsb_A, "completion STATUS position", jice_pkg::CplStatusLsb,
+                   jice_ref_spec::CplStatusLsb)
+  `JICE_SPEC_VALUE(CplDetailLsb_A, "completion DETAIL position", jice_pkg::CplDetailLsb,
+                   jice_ref_spec::CplDetailLsb)
+  `JICE_SPEC_VALUE(CplQueueLsb_A, "completion QUEUE position", jice_pkg::CplQueueLsb,
+                   jice_ref_spec::CplQueueLsb)
+  `JICE_SPEC_VALUE(CplPhaseBit_A, "completion PHASE position", jice_pkg::CplPhaseBit,
+                   jice_ref_spec::CplPhaseBit)
+  `JICE_SPEC_VALUE(CplIdxLsb_A, "completion IDX position", jice_pkg::CplIdxLsb,
+                   jice_ref_spec::CplIdxLsb)
+
   // Completion status and ST_MALFORMED detail codes
   `JICE_SPEC_VALUE(StatusWidth_A, "completion STATUS width", $bits(jice_pkg::jice_status_e),
                    $bits(jice_ref_spec::status_e))

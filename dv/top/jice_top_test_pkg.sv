@@ -41,6 +41,7 @@ package jice_top_test_pkg;
   `include "jice_test_keys_ecc.svh"
   `include "jice_test_inline_ecc.svh"
   `include "jice_test_keys_zeroize.svh"
+  `include "jice_test_rings.svh"
   // the driver test links the C driver and its DPI-C glue, built only for it (test.conf)
 `ifdef JICE_TB_DRIVER
   `include "jice_test_driver.svh"
@@ -71,6 +72,7 @@ package jice_top_test_pkg;
     jice_test_keys_ecc t_keys_ecc;
     jice_test_inline_ecc t_inl_ecc;
     jice_test_keys_zeroize t_keys_zeroize;
+    jice_test_rings t_rings;
 `ifdef JICE_TB_DRIVER
     jice_test_driver t_driver;
     if (name == "top_driver") begin
@@ -174,6 +176,10 @@ package jice_top_test_pkg;
       "top_keys_zeroize": begin
         t_keys_zeroize = new(env);
         return t_keys_zeroize;
+      end
+      "top_rings": begin
+        t_rings = new(env);
+        return t_rings;
       end
       default: return null;
     endcase

@@ -10,7 +10,7 @@ rtl/dma/jice_wdma_pkg.sv
 rtl/dma/jice_wdma_agen.sv
 rtl/dma/jice_wdma_wdata.sv
 rtl/dma/jice_wdma_wbuf.sv
-rtl/dma/jice_wdma_swr.sv
+rtl/dma/jice_wdma_short_wr.sv
 rtl/dma/jice_wdma_axi.sv
 rtl/dma/jice_wdma_job.sv
 rtl/dma/jice_wdma.sv

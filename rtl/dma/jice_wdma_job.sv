@@ -97,6 +97,7 @@ module jice_wdma_job
     logic [31:0]           cookie;
     logic [AddrWidth-1:0]  cpl_addr;
     logic                  irq;
+    logic                  phase;
   } jice_wdma_cpl_info_t;
 
   // Completion event fields, written by the C stage and read at the completion's B
@@ -257,6 +258,7 @@ module jice_wdma_job
     cpl_info_in.cookie   = wjob_i.cookie;
     cpl_info_in.cpl_addr = wjob_i.cpl_addr;
     cpl_info_in.irq      = wjob_i.irq;
+    cpl_info_in.phase    = wjob_i.cpl_phase;
   end
 
   // Address-generator port
@@ -360,6 +362,7 @@ module jice_wdma_job
     c_rec[CplStatusLsb+:8]  = c_status;
     c_rec[CplDetailLsb+:8]  = c_detail;
     c_rec[CplQueueLsb+:8]   = 8'(cpl_info.qid);
+    c_rec[CplPhaseBit]      = cpl_info.phase;
     c_rec[CplIdxLsb+:16]    = cpl_info.idx;
     c_rec[64+:32]           = cpl_info.cookie;
   end

@@ -64,6 +64,7 @@
     logic [LenWidth-1:0] text_len; \
     logic [SegCountWidth-1:0] dst_segs; \
     logic irq; \
+    logic cpl_phase; \
   }
 
 // Completion written and acknowledged (write DMA to scheduler and register file)

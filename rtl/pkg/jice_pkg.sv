@@ -154,6 +154,7 @@ package jice_pkg;
   localparam int unsigned CplStatusLsb = 0;  // [7:0]   jice_status_e
   localparam int unsigned CplDetailLsb = 8;  // [15:8]  jice_mal_e for ST_MALFORMED
   localparam int unsigned CplQueueLsb = 16;  // [23:16] queue
+  localparam int unsigned CplPhaseBit = 24;  // [24] phase: 1 on the first pass of the ring
   localparam int unsigned CplIdxLsb = 32;  // [47:32] descriptor index
   // Completion record word 1: [31:0] cookie, [63:32] reserved (zero)
 
@@ -277,6 +278,7 @@ package jice_pkg;
     logic [IdxWidth-1:0] cpl;      // completions written
     logic                busy;     // jobs of the queue in flight or prefetched
     logic                flushed;  // a flush finished and the queue is idle
+    logic                flushing; // a flush started and has not finished
   } jice_qstat_t;
 
   // ---------------------------------------------------------------------------------------------

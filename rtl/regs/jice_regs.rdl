@@ -67,13 +67,17 @@ addrmap jice {
 in the APB clock domain. A read or write of an unmapped address, a write to a read-only
 register, a write to a ring register while its queue is enabled, or a write of a value outside
 a field's legal range ends with PSLVERR and changes nothing. PSTRB must be all ones on writes
-(else PSLVERR). No register holds or returns key or H bits.
+(else PSLVERR). Writes that the state of the queue forbids (Access details: a ring register of
+a queue that is not idle, Q_PROD outside the ring, ENABLE = 1 or Q_PROD during a flush) also
+end with PSLVERR and change nothing. No register holds or returns key or H bits.
 
 Accesses that need the core domain wait in PREADY while the handshake crossing completes; the
 others finish in the first cycle of the access phase. The accesses that wait are marked in the
 Wait column: R for reads, W for writes. When PREADY rises on such a write, the core-domain copy
 already holds the new value; a read returns the core-domain value at the time of the request.
-An access that ends with PSLVERR never waits.";
+An access refused by the decode (unmapped, read-only, strobes, a field's range, a ring register
+of an enabled queue) never waits; a write refused by the state of the queue waits as the write
+does and ends with PSLVERR.";
   jice_notes = "* Reset values are those of the Reset column; CONFIG reads the build configuration.
 * An address with PADDR[1:0] not zero is unmapped (PSLVERR). PPROT is not checked. PSTRB is
   ignored on reads.
@@ -85,12 +89,24 @@ An access that ends with PSLVERR never waits.";
   the queue's prefetched descriptors, waits for its outstanding descriptor reads and for the
   completions of its jobs already taken, then sets CONS and CPL to PROD and sets FLUSHED;
   descriptors between the last completion record and PROD were dropped without a completion.
-  FLUSHED clears when the queue is enabled again or another flush starts. Disabling a queue
-  without a flush keeps its prefetched descriptors, which run when it is enabled again; flush a
-  queue before changing its ring registers.
-* Ring registers (Q_RING_SIZE, Q_DBASE_LO/HI, Q_CBASE_LO/HI) accept writes only while
-  Q_CTRL.ENABLE is 0. Indices are free-running 16-bit counters; the slot of index i is i mod
-  2^RING_SIZE. Q_PROD may be written at any time; indices are compared modulo 2^16.
+  FLUSHED clears when the queue is enabled again or another flush starts. While a flush is
+  pending (from its write until FLUSHED), a Q_CTRL write with ENABLE = 1 and every Q_PROD write
+  end with PSLVERR and change nothing, so PROD at the end of the flush is PROD at its start and
+  no descriptor posted after the flush started is dropped; software waits for FLUSHED, then
+  enables the queue and rings its doorbell. Disabling a queue without a flush keeps its
+  prefetched descriptors, which run when it is enabled again.
+* Ring registers (Q_RING_SIZE, Q_DBASE_LO/HI, Q_CBASE_LO/HI) accept writes only while the queue
+  is idle: Q_CTRL.ENABLE 0 (else PSLVERR at once), Q_STATUS.BUSY 0 (nothing prefetched, in
+  flight or flushing) and Q_CPL equal to Q_PROD (nothing posted that has not completed); the
+  last two are checked in the core domain, and a write refused by them waits and ends with
+  PSLVERR. A flush makes a disabled queue idle. Indices are free-running 16-bit counters; the
+  slot of index i is i mod 2^RING_SIZE; indices are compared modulo 2^16.
+* Q_PROD may be written while no flush is pending. A new PROD must be at most 2^RING_SIZE
+  ahead of Q_CPL ((PROD - CPL) mod 2^16 <= 2^RING_SIZE), and, unless the queue is disabled
+  with Q_STATUS.BUSY 0, at most 2^RING_SIZE ahead of the current PROD (it never moves back
+  below descriptors the engine may have requested). A write that breaks either rule overruns
+  the ring: it ends with PSLVERR (the bus error of the CPU's store) and PROD keeps its value, so
+  the engine never takes a descriptor slot that software has not refilled.
 * Interrupt coalescing (Q_COAL, per queue, in the core clock domain, where the completion events
   are): a completion whose descriptor asks for an interrupt is pending until CPL[n] is raised.
   CPL[n] rises when COUNT completions are pending (COUNT 0 and 1: at each one) or when the
@@ -220,15 +236,6 @@ Q_COAL of the queue decides";
   } ERR_IDX @ 0x034;
 
   reg {
-    desc = "Reserved for global interrupt coalescing (coalescing is per queue, Q_COAL).";
-    field {
-      sw = w;
-      hw = na;
-      desc = "reads zero, writes ignored";
-    } RESERVED[31:0] = 0;
-  } COAL @ 0x040;
-
-  reg {
     desc = "Transmit PN exhaustion threshold of the inline port.";
     jice_wait_write = true;
     jice_rw_f THRESH[31:0] = 0xC0000000;
@@ -281,7 +288,7 @@ PN RAM reads whose data were used; one per read, whatever the number of code wor
         hw = r;
         singlepulse;
         desc = "write 1 with ENABLE = 0: drop prefetched descriptors, set CONS and CPL to PROD;
-reads 0";
+ENABLE = 1 and Q_PROD are refused until FLUSHED; reads 0";
       } FLUSH[1:1] = 0;
       jice_rw_f WEIGHT[11:8] = 0;
       WEIGHT->desc = "weighted round-robin weight (0 counts as 1)";
@@ -342,7 +349,8 @@ reads 0";
       desc = "Producer index (doorbell).";
       jice_wait_write = true;
       jice_rw_f IDX[15:0] = 0;
-      IDX->desc = "written by software after it filled descriptors";
+      IDX->desc = "written by software after it filled descriptors; at most the ring size
+ahead of CPL";
     } Q_PROD @ 0x20;
 
     reg {

@@ -17,6 +17,7 @@
 module jice_regs
   import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_regs_map_pkg::*;
   import jice_regs_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,

@@ -1,22 +1,23 @@
 // APB4 slave of the register file (APB clock domain).
 //
 // Decodes the register map and holds the APB-domain copies of all read-write registers; the
-// interrupt status, enable and captures are in jice_regs_irq. Accesses to registers that live
-// in the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL,
-// INL_PN_THRESH and IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters)
-// become one request on the request crossing, and the APB copy of a written register takes the
-// new value as the request leaves; PREADY stays low until the core-domain block answers on the
-// response crossing (about 4 APB cycles plus 3 core cycles). Every other access, and every
-// access that ends in PSLVERR, completes in the first cycle of the access phase with nothing
-// sent across. Interrupt cause messages from the core domain are always accepted. During a reset
-// (of either domain: both reset together) and in its first cycle after release every access ends
-// in its first access cycle with PSLVERR and changes nothing; one waiting for a response when the
-// reset came then ends the same way.
+// interrupt status, enable and captures are in jice_regs_irq. Accesses to registers that live in
+// the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL, INL_PN_THRESH and
+// IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters) become one request on the
+// request crossing; PREADY stays low until the core-domain block answers on the response crossing
+// (about 4 APB cycles plus 3 core cycles), and the APB copy of a written register takes the new
+// value with the response, unless the core refused the write by the queue's state (PSLVERR). Every
+// other access, and every access that the decode refuses, completes in the first cycle of the
+// access phase with nothing sent across. Interrupt cause messages from the core domain are always
+// accepted. During a reset (of either domain: both reset together) and in its first cycle after
+// release every access ends in its first access cycle with PSLVERR and changes nothing; one waiting
+// for a response when the reset came then ends the same way.
 `include "jice_assert.svh"
 `include "jice_regs_types.svh"
 module jice_regs_apb
   import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_regs_map_pkg::*;
   import jice_regs_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
@@ -56,7 +57,7 @@ module jice_regs_apb
   input  jice_regs_evt_t          evt_i
 );
 
-  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= IrqCplBits,
+  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= IrqStatusCplWidth,
                       "Cfg.NumQueues must be 1..8")
   `JICE_STATIC_ASSERT(AddrWidthRange_A, AddrWidth >= 32 && AddrWidth <= 64,
                       "AddrWidth must be 32..64")
@@ -65,14 +66,19 @@ module jice_regs_apb
                       "Cfg.NumContexts must be 1..256")
   `JICE_STATIC_ASSERT(GhashLanesRange_A, Cfg.GhashLanes >= 1 && Cfg.GhashLanes <= 8,
                       "Cfg.GhashLanes must be 1..8")
+  // The scheduler's ring size range is the map's
+  `JICE_STATIC_ASSERT(RingSizeRange_A,
+                      MinRingLog2 == QRingSizeLog2Min && MaxRingLog2 == QRingSizeLog2Max,
+                      "ring size range differs from the map")
 
   localparam logic [5:0] QueueSlot0 = 6'(QueueBase >> QueueStrideLog2);
 
   // CONFIG: the configuration this engine is built with
   localparam logic [31:0] ConfigValue = 32'(
-      (Cfg.NumQueues << CfgQueuesLsb) | ((Cfg.NumContexts - 1) << CfgCtxLsb) |
-      (Cfg.GhashLanes << CfgLanesLsb) | (((Cfg.DataWidth == 128) ? 1 : 0) << CfgData128Bit) |
-      ((Cfg.AesUnrolled ? 1 : 0) << CfgUnrolledBit) | (int'(Cfg.AesKeySizes) << CfgKeySizesLsb));
+      (Cfg.NumQueues << ConfigQueuesLsb) | ((Cfg.NumContexts - 1) << ConfigContextsLsb) |
+      (Cfg.GhashLanes << ConfigLanesLsb) | (((Cfg.DataWidth == 128) ? 1 : 0) << ConfigData128Lsb) |
+      ((Cfg.AesUnrolled ? 1 : 0) << ConfigUnrolledLsb) |
+      (int'(Cfg.AesKeySizes) << ConfigKeysizesLsb));
 
   typedef enum logic [1:0] {
     APB_IDLE = 2'd0,  // no access, or an access completing in its first cycle
@@ -87,6 +93,8 @@ module jice_regs_apb
   apb_state_e state_q;
   logic [31:0] rdata_d;
   logic [31:0] rdata_q;
+  logic rsp_err_d;  // the core refused the write: PSLVERR with PREADY in APB_DONE
+  logic rsp_err_q;
   logic ctrl_en_d;
   logic ctrl_en_q;
   logic [31:0] pn_thresh_d;
@@ -146,7 +154,8 @@ module jice_regs_apb
   assign in_queue = (qslot >= QueueSlot0) && (qslot < QueueSlot0 + 6'(NumQueues));
   assign qsel     = QueueWidth'(qslot - QueueSlot0);
   assign qoffs    = paddr_i[QueueOffsWidth-1:0];
-  assign rsize_legal = (pwdata_i[3:0] >= 4'(MinRingLog2)) && (pwdata_i[3:0] <= 4'(MaxRingLog2));
+  assign rsize_legal = (pwdata_i[3:0] >= 4'(QRingSizeLog2Min)) &&
+                       (pwdata_i[3:0] <= 4'(QRingSizeLog2Max));
 
   // Global registers
   always_comb begin
@@ -166,12 +175,12 @@ module jice_regs_apb
         RegId: begin
           dec_hit     = 1'b1;
           dec_ro      = 1'b1;
-          local_rdata = IdValue;
+          local_rdata = IdIdReset;
         end
         RegVersion: begin
           dec_hit     = 1'b1;
           dec_ro      = 1'b1;
-          local_rdata = VersionValue;
+          local_rdata = VersionVersionReset;
         end
         RegConfig: begin
           dec_hit     = 1'b1;
@@ -212,9 +221,6 @@ module jice_regs_apb
           dec_hit     = 1'b1;
           dec_ro      = 1'b1;
           local_rdata = 32'(err_idx);
-        end
-        RegCoal: begin
-          dec_hit = 1'b1;  // reserved: reads zero, writes ignored
         end
         RegInlPnThresh: begin
           dec_hit     = 1'b1;
@@ -280,8 +286,8 @@ module jice_regs_apb
           dec_op      = CDC_QCTRL_WR;
           // FLUSH acts only in a write that leaves ENABLE at 0
           dec_wdata   = {20'b0, pwdata_i[QCtrlWeightLsb+:4], 6'b0,
-                         pwdata_i[QCtrlFlushBit] && !pwdata_i[QCtrlEnableBit],
-                         pwdata_i[QCtrlEnableBit]};
+                         pwdata_i[QCtrlFlushLsb] && !pwdata_i[QCtrlEnableLsb],
+                         pwdata_i[QCtrlEnableLsb]};
           local_rdata = {20'b0, q_weight_q[qsel], 7'b0, q_en_q[qsel]};
         end
         RegQStatus: begin
@@ -381,7 +387,8 @@ module jice_regs_apb
   // ---------------------------------------------------------------------------------------------
   logic start_core;   // request accepted by the crossing
   logic local_wr;     // write completing in the APB domain only
-  logic core_wr;      // write whose APB copy is updated as its request leaves
+  logic req_wr;       // write whose request leaves for the core domain
+  logic core_wr;      // write accepted by the core domain: its APB copy is updated
   logic live_q;       // out of reset since the last cycle: accesses are served
   logic refused;      // an access during or just after a reset: PSLVERR, nothing changes
 
@@ -393,13 +400,17 @@ module jice_regs_apb
   assign start_core  = req_valid_o && req_ready_i;
   assign local_wr    = (state_q == APB_IDLE) && access && pwrite_i && !acc_err && !dec_core_wr &&
                        live_q;
-  assign core_wr     = start_core && pwrite_i;
+  assign req_wr      = start_core && pwrite_i;
+  // The access's address and data are held by the master until PREADY, so the decode of the
+  // waiting access still names the register when its response arrives
+  assign core_wr     = (state_q == APB_WAIT) && rsp_valid_i && pwrite_i && !rsp_i.err;
   assign rsp_ready_o = 1'b1;
   assign evt_ready_o = 1'b1;
 
   always_comb begin
-    state_d = state_q;
-    rdata_d = rdata_q;
+    state_d   = state_q;
+    rdata_d   = rdata_q;
+    rsp_err_d = rsp_err_q;
     unique case (state_q)
       APB_IDLE: begin
         if (start_core) begin
@@ -408,8 +419,9 @@ module jice_regs_apb
       end
       APB_WAIT: begin
         if (rsp_valid_i) begin
-          state_d = APB_DONE;
-          rdata_d = pwrite_i ? 32'b0 : rsp_i;
+          state_d   = APB_DONE;
+          rdata_d   = pwrite_i ? 32'b0 : rsp_i.data;
+          rsp_err_d = rsp_i.err;
         end
       end
       APB_DONE: begin
@@ -421,7 +433,8 @@ module jice_regs_apb
 
   assign pready_o  = ((state_q == APB_IDLE) && access && !needs_core) || refused ||
                      (state_q == APB_DONE);
-  assign pslverr_o = ((state_q == APB_IDLE) && access && acc_err) || refused;
+  assign pslverr_o = ((state_q == APB_IDLE) && access && acc_err) || refused ||
+                     ((state_q == APB_DONE) && rsp_err_q);
   assign prdata_o  = (state_q == APB_DONE) ? rdata_q :
                      ((state_q == APB_IDLE) && access && !pwrite_i && !acc_err && live_q) ?
                      local_rdata : 32'b0;
@@ -454,7 +467,7 @@ module jice_regs_apb
       if (core_wr && (qsel == QueueWidth'(q))) begin
         unique case (dec_op)
           CDC_QCTRL_WR: begin
-            q_en_d[q]     = dec_wdata[QCtrlEnableBit];
+            q_en_d[q]     = dec_wdata[QCtrlEnableLsb];
             q_weight_d[q] = dec_wdata[QCtrlWeightLsb+:4];
           end
           CDC_RSIZE_WR:    q_rsize_d[q]    = dec_wdata[3:0];
@@ -473,8 +486,9 @@ module jice_regs_apb
   // ---------------------------------------------------------------------------------------------
   // Interrupt status, enable and captures
   // ---------------------------------------------------------------------------------------------
-  // The W1C of IRQ_STATUS acts as its request leaves for the core domain
-  assign irq_w1c       = (core_wr && (dec_op == CDC_IRQ_W1C)) ? dec_wdata[IrqBits-1:0] : '0;
+  // The W1C of IRQ_STATUS acts as its request leaves for the core domain, before any cause that
+  // the core domain raises after the request's coalescing restart can arrive
+  assign irq_w1c       = (req_wr && (dec_op == CDC_IRQ_W1C)) ? dec_wdata[IrqBits-1:0] : '0;
   assign irq_enable_wr = local_wr && (paddr_i == RegIrqEnable);
 
   jice_regs_irq #(
@@ -503,12 +517,14 @@ module jice_regs_apb
       state_q     <= APB_IDLE;
       live_q      <= 1'b0;
       rdata_q     <= '0;
+      rsp_err_q   <= 1'b0;
       ctrl_en_q   <= 1'b0;
-      pn_thresh_q <= PnThreshReset;
+      pn_thresh_q <= InlPnThreshThreshReset;
     end else begin
       state_q     <= state_d;
       live_q      <= 1'b1;
       rdata_q     <= rdata_d;
+      rsp_err_q   <= rsp_err_d;
       ctrl_en_q   <= ctrl_en_d;
       pn_thresh_q <= pn_thresh_d;
     end
@@ -519,7 +535,7 @@ module jice_regs_apb
       for (int unsigned q = 0; q < NumQueues; q++) begin
         q_en_q[q]       <= 1'b0;
         q_weight_q[q]   <= '0;
-        q_rsize_q[q]    <= RingSizeReset;
+        q_rsize_q[q]    <= QRingSizeLog2Reset;
         q_dbase_lo_q[q] <= '0;
         q_dbase_hi_q[q] <= '0;
         q_cbase_lo_q[q] <= '0;
@@ -557,5 +573,7 @@ module jice_regs_apb
   `JICE_ASSERT(RspExpected_A, rsp_valid_i |-> state_q == APB_WAIT, apb_clk_i, apb_rst_ni)
   `JICE_ASSERT(StateLegal_A, state_q inside {APB_IDLE, APB_WAIT, APB_DONE}, apb_clk_i, apb_rst_ni)
   `JICE_ASSERT(ErrOnlyWithReady_A, !pslverr_o || pready_o, apb_clk_i, apb_rst_ni)
+  // The core domain refuses writes only
+  `JICE_ASSERT(RspErrOnWrite_A, rsp_valid_i && rsp_i.err |-> pwrite_i, apb_clk_i, apb_rst_ni)
 
 endmodule : jice_regs_apb

@@ -12,6 +12,7 @@
 `include "jice_assert.svh"
 module jice_regs_coal
   import jice_cfg_pkg::*;
+  import jice_regs_map_pkg::*;
   import jice_regs_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
@@ -34,11 +35,11 @@ module jice_regs_coal
   output logic [NumQueues-1:0]  fire_o
 );
 
-  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= IrqCplBits,
+  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= IrqStatusCplWidth,
                       "Cfg.NumQueues must be 1..8")
 
-  localparam int unsigned CountWidth = CoalCountWidth;
-  localparam int unsigned TimeWidth = CoalTimeoutWidth;
+  localparam int unsigned CountWidth = QCoalCountWidth;
+  localparam int unsigned TimeWidth = QCoalTimeoutWidth;
 
   // Per-queue state as vectors, for the assertions at module scope
   logic [NumQueues-1:0] hit_v;       // an event of the queue that asked for an interrupt
@@ -67,8 +68,8 @@ module jice_regs_coal
       count_d   = count_q;
       timeout_d = timeout_q;
       if (cfg_wr_i && (cfg_qid_i == QueueWidth'(q))) begin
-        count_d   = cfg_i[CoalCountLsb+:CountWidth];
-        timeout_d = cfg_i[CoalTimeoutLsb+:TimeWidth];
+        count_d   = cfg_i[QCoalCountLsb+:CountWidth];
+        timeout_d = cfg_i[QCoalTimeoutLsb+:TimeWidth];
       end
     end
 

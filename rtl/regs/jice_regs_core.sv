@@ -2,25 +2,25 @@
 //
 // Holds the core-domain copies of the configuration (global enable, per-queue jice_qcfg_t,
 // producer indices, INL_PN_THRESH; Q_COAL in jice_regs_coal) and turns flush requests into
-// one-cycle qflush_o pulses. Each request from the APB domain (destination side of the request
-// crossing) is applied or read in the cycle it is taken and answered with one registered
-// response word on the response crossing; a new request is taken only after the previous
-// response has left (one access at a time, as the APB side waits for each response). Reads of
-// the queue status, the inline port's counters, BUS_STALE and CTX_ECC_CORR (saturating) return
-// their values at that cycle. Interrupt causes: the coalescing of each queue (CPL), completion
-// statuses (ERR, AUTH), PN threshold events of the inline port (INL_PN), dropped AXI4
-// responses (STALE) and uncorrectable context-word errors (CTX_ECC) set pending
-// bits, with the first pending error's and PN event's information. When the event message
-// register is empty, the pending bits move into it and are cleared in the same cycle, so every
-// cause is either pending or in the message: none is lost, and none is sent twice. The message
-// register is held until the event crossing takes it. Completion events, PN events and stale
-// pulses are always accepted (no ready), at most one of each per cycle and per source.
+// one-cycle qflush_o pulses. Each request from the APB domain is applied or read in the cycle it
+// is taken and answered with one registered response on the response crossing; a write that
+// the queue's state forbids (ENABLE or PROD during a flush, PROD outside the ring, a ring
+// register of a queue that is not idle) is answered with err and changes nothing. A new request
+// is taken only after the previous response has left. Reads of the queue status, the inline
+// counters, BUS_STALE and CTX_ECC_CORR (saturating) return their values at that cycle.
+// Interrupt causes (coalesced CPL per queue, ERR, AUTH, INL_PN, STALE, CTX_ECC) set pending
+// bits, with the first pending error's and PN event's information; when the event message
+// register is empty the pending bits move into it and are cleared in the same cycle, so every
+// cause is either pending or in the message: none is lost, none is sent twice. The message is
+// held until the event crossing takes it. Completion events, PN events and stale pulses are
+// always accepted (no ready), at most one of each per cycle and per source.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_regs_types.svh"
 module jice_regs_core
   import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_regs_map_pkg::*;
   import jice_regs_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
@@ -97,7 +97,9 @@ module jice_regs_core
   logic                flush_d     [NumQueues];
   logic                flush_q     [NumQueues];
 
-  logic                take;     // request taken this cycle
+  logic                take;     // request taken and applied this cycle
+  logic                refuse;   // the request is a write that the queue's state forbids
+  logic                refused;  // request taken and refused this cycle
   logic rsp_valid_d;
   logic rsp_valid_q;
   jice_regs_rsp_t rsp_d;
@@ -110,8 +112,48 @@ module jice_regs_core
   logic [31:0] ecc_cnt_q;
 
   assign req_ready_o = !rsp_valid_q;
-  assign take        = req_valid_i && req_ready_o;
   assign qstat_sel   = qstat_i[req_i.qid];
+  assign take        = req_valid_i && req_ready_o && !refuse;
+  assign refused     = req_valid_i && req_ready_o && refuse;
+
+  // ---------------------------------------------------------------------------------------------
+  // Writes refused by the state of the queue (answered with err, nothing changed)
+  // ---------------------------------------------------------------------------------------------
+  // A flush is pending from its request (flush_q, before the scheduler has registered it) until
+  // the scheduler ends it. While it is pending, PROD stays as the flush will set every index to
+  // it, and the queue cannot be enabled. A ring register may change only on an idle queue:
+  // disabled, nothing prefetched, in flight or flushing (Q_STATUS.BUSY clear), and nothing
+  // posted that has not completed (CPL equal to PROD; a flush makes it so). PROD must stay
+  // within the ring ahead of CPL, and on a queue that is not idle it may only move forward
+  // (never below the descriptors already requested). Two 16-bit subtracts and compares.
+  logic                flushing_sel;
+  logic                idle_sel;
+  logic                ring_idle_sel;
+  logic [IdxWidth-1:0] prod_new;
+  logic [IdxWidth-1:0] prod_ahead_cpl;   // new PROD - CPL, modulo 2^16
+  logic [IdxWidth-1:0] prod_ahead_prod;  // new PROD - current PROD, modulo 2^16
+  logic [IdxWidth:0]   ring_entries;
+  logic                prod_ok;
+
+  assign flushing_sel    = flush_q[req_i.qid] || qstat_sel.flushing;
+  assign idle_sel        = !en_q[req_i.qid] && !qstat_sel.busy;
+  assign ring_idle_sel   = idle_sel && (prod_q[req_i.qid] == qstat_sel.cpl);
+  assign prod_new        = req_i.data[IdxWidth-1:0];
+  assign prod_ahead_cpl  = prod_new - qstat_sel.cpl;
+  assign prod_ahead_prod = prod_new - prod_q[req_i.qid];
+  assign ring_entries    = (IdxWidth + 1)'(1) << rsize_q[req_i.qid];
+  assign prod_ok         = ((IdxWidth + 1)'(prod_ahead_cpl) <= ring_entries) &&
+                           (idle_sel || ((IdxWidth + 1)'(prod_ahead_prod) <= ring_entries));
+
+  always_comb begin
+    unique case (req_i.op)
+      CDC_QCTRL_WR:    refuse = flushing_sel && req_i.data[QCtrlEnableLsb];
+      CDC_PROD_WR:     refuse = flushing_sel || !prod_ok;
+      CDC_RSIZE_WR, CDC_DBASE_LO_WR, CDC_DBASE_HI_WR, CDC_CBASE_LO_WR, CDC_CBASE_HI_WR:
+                       refuse = !ring_idle_sel;
+      default:         refuse = 1'b0;
+    endcase
+  end
 
   always_comb begin
     gen_d       = gen_q;
@@ -138,9 +180,9 @@ module jice_regs_core
       if (take && (req_i.qid == QueueWidth'(q))) begin
         unique case (req_i.op)
           CDC_QCTRL_WR: begin
-            en_d[q]     = req_i.data[QCtrlEnableBit];
+            en_d[q]     = req_i.data[QCtrlEnableLsb];
             weight_d[q] = req_i.data[QCtrlWeightLsb+:4];
-            flush_d[q]  = req_i.data[QCtrlFlushBit];
+            flush_d[q]  = req_i.data[QCtrlFlushLsb];
           end
           CDC_RSIZE_WR:    rsize_d[q]    = req_i.data[3:0];
           CDC_DBASE_LO_WR: dbase_lo_d[q] = req_i.data;
@@ -168,27 +210,32 @@ module jice_regs_core
     if (rsp_valid_q && rsp_ready_i) begin
       rsp_valid_d = 1'b0;
     end
+    if (refused) begin
+      rsp_valid_d = 1'b1;
+      rsp_d       = '0;
+      rsp_d.err   = 1'b1;
+    end
     if (take) begin
       rsp_valid_d = 1'b1;
       rsp_d       = '0;
       unique case (req_i.op)
         CDC_STATUS_RD: begin
-          rsp_d[StatusIdleBit]   = core_idle_i;
-          rsp_d[StatusKlBusyBit] = kl_busy_i;
+          rsp_d.data[StatusIdleLsb]   = core_idle_i;
+          rsp_d.data[StatusKeyloadBusyLsb] = kl_busy_i;
         end
         CDC_QSTATUS_RD: begin
-          rsp_d[QStatusBusyBit]    = qstat_sel.busy;
-          rsp_d[QStatusFlushedBit] = qstat_sel.flushed;
+          rsp_d.data[QStatusBusyLsb]    = qstat_sel.busy;
+          rsp_d.data[QStatusFlushedLsb] = qstat_sel.flushed;
         end
-        CDC_QCONS_RD:      rsp_d = 32'(qstat_sel.cons);
-        CDC_QCPL_RD:       rsp_d = 32'(qstat_sel.cpl);
-        CDC_INL_PROT_RD:   rsp_d = inl_cnt_protected_i;
-        CDC_INL_VAL_RD:    rsp_d = inl_cnt_validated_i;
-        CDC_INL_ICV_RD:    rsp_d = inl_cnt_icv_fail_i;
-        CDC_INL_REPLAY_RD: rsp_d = inl_cnt_replay_fail_i;
-        CDC_INL_ERR_RD:    rsp_d = inl_cnt_err_i;
-        CDC_STALE_RD:      rsp_d = stale_cnt_q;
-        CDC_ECC_CORR_RD:   rsp_d = ecc_cnt_q;
+        CDC_QCONS_RD:      rsp_d.data = 32'(qstat_sel.cons);
+        CDC_QCPL_RD:       rsp_d.data = 32'(qstat_sel.cpl);
+        CDC_INL_PROT_RD:   rsp_d.data = inl_cnt_protected_i;
+        CDC_INL_VAL_RD:    rsp_d.data = inl_cnt_validated_i;
+        CDC_INL_ICV_RD:    rsp_d.data = inl_cnt_icv_fail_i;
+        CDC_INL_REPLAY_RD: rsp_d.data = inl_cnt_replay_fail_i;
+        CDC_INL_ERR_RD:    rsp_d.data = inl_cnt_err_i;
+        CDC_STALE_RD:      rsp_d.data = stale_cnt_q;
+        CDC_ECC_CORR_RD:   rsp_d.data = ecc_cnt_q;
         default: ;
       endcase
     end
@@ -215,7 +262,8 @@ module jice_regs_core
   logic [NumQueues-1:0] coal_restart;
   logic [NumQueues-1:0] coal_fire;
 
-  assign coal_restart = (take && (req_i.op == CDC_IRQ_W1C)) ? req_i.data[IrqCplLsb+:NumQueues] : '0;
+  assign coal_restart = (take && (req_i.op == CDC_IRQ_W1C)) ?
+                        req_i.data[IrqStatusCplLsb+:NumQueues] : '0;
 
   jice_regs_coal #(
     .Cfg(Cfg)
@@ -307,7 +355,7 @@ module jice_regs_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q       <= 1'b0;
-      pn_thresh_q <= PnThreshReset;
+      pn_thresh_q <= InlPnThreshThreshReset;
       stale_cnt_q <= '0;
       ecc_cnt_q   <= '0;
       rsp_valid_q <= 1'b0;
@@ -333,7 +381,7 @@ module jice_regs_core
       for (int unsigned q = 0; q < NumQueues; q++) begin
         en_q[q]       <= 1'b0;
         weight_q[q]   <= '0;
-        rsize_q[q]    <= RingSizeReset;
+        rsize_q[q]    <= QRingSizeLog2Reset;
         dbase_lo_q[q] <= '0;
         dbase_hi_q[q] <= '0;
         cbase_lo_q[q] <= '0;
@@ -380,6 +428,19 @@ module jice_regs_core
   // Flush is requested only for a disabled queue (the APB side masks FLUSH with ENABLE)
   for (genvar q = 0; q < NumQueues; q++) begin : g_flush_chk
     `JICE_ASSERT(FlushDisabled_A, !flush_q[q] || !en_q[q])
+    logic                flushing;
+    logic [IdxWidth-1:0] prod;
+    logic [IdxWidth-1:0] prod_ahead;
+    assign flushing   = qstat_i[q].flushing;
+    assign prod       = prod_q[q];
+    assign prod_ahead = prod_q[q] - qstat_i[q].cpl;
+    // No queue is enabled, and no PROD changes, while its flush is pending
+    `JICE_ASSERT(FlushNoEnable_A, flushing |-> !en_q[q])
+    `JICE_ASSERT(FlushProdHeld_A, flushing && $past(flushing) |-> $stable(prod))
+    // PROD never runs more than the ring size ahead of CPL
+    `JICE_ASSERT(ProdInRing_A, 32'(prod_ahead) <= (32'd1 << rsize_q[q]))
   end
+  // Only writes are refused
+  `JICE_ASSERT(RefuseOnlyWrites_A, !refused || (req_i.op <= CDC_IRQ_W1C))
 
 endmodule : jice_regs_core

@@ -14,6 +14,7 @@
 module jice_regs_irq
   import jice_cfg_pkg::*;
   import jice_pkg::*;
+  import jice_regs_map_pkg::*;
   import jice_regs_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
@@ -40,11 +41,11 @@ module jice_regs_irq
   output logic                irq_o
 );
 
-  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= IrqCplBits,
+  `JICE_STATIC_ASSERT(NumQueuesRange_A, NumQueues >= 1 && NumQueues <= IrqStatusCplWidth,
                       "Cfg.NumQueues must be 1..8")
 
   // IRQ bits that exist in this configuration: CPL of the built queues and the global causes
-  localparam logic [IrqBits-1:0] IrqImplMask = {5'b11111, IrqCplBits'((1 << NumQueues) - 1)};
+  localparam logic [IrqBits-1:0] IrqImplMask = {5'b11111, IrqStatusCplWidth'((1 << NumQueues) - 1)};
 
   logic [IrqBits-1:0] status_d;
   logic [IrqBits-1:0] status_q;
@@ -75,12 +76,12 @@ module jice_regs_irq
   always_comb begin
     irq_set = '0;
     if (evt_valid_i) begin
-      irq_set[IrqCplLsb+:IrqCplBits] = IrqCplBits'(evt_i.cpl);
-      irq_set[IrqErrBit]             = evt_i.err;
-      irq_set[IrqAuthBit]            = evt_i.auth;
-      irq_set[IrqInlPnBit]           = evt_i.inl_pn;
-      irq_set[IrqStaleBit]           = evt_i.stale;
-      irq_set[IrqCtxEccBit]          = evt_i.ctx_ecc;
+      irq_set[IrqStatusCplLsb+:IrqStatusCplWidth] = IrqStatusCplWidth'(evt_i.cpl);
+      irq_set[IrqStatusErrLsb]             = evt_i.err;
+      irq_set[IrqStatusAuthLsb]            = evt_i.auth;
+      irq_set[IrqStatusInlPnLsb]           = evt_i.inl_pn;
+      irq_set[IrqStatusStaleLsb]           = evt_i.stale;
+      irq_set[IrqStatusCtxEccLsb]          = evt_i.ctx_ecc;
     end
   end
 
@@ -94,7 +95,7 @@ module jice_regs_irq
   end
 
   // ERR_INFO holds the first error since IRQ_STATUS.ERR was last cleared
-  assign einfo_keep = einfo_valid_q && !w1c_i[IrqErrBit];
+  assign einfo_keep = einfo_valid_q && !w1c_i[IrqStatusErrLsb];
 
   always_comb begin
     einfo_valid_d  = einfo_keep;
@@ -112,7 +113,7 @@ module jice_regs_irq
   end
 
   // INL_PN_CTX holds the context of the first PN threshold event since INL_PN was last cleared
-  assign pn_keep = pn_valid_q && !w1c_i[IrqInlPnBit];
+  assign pn_keep = pn_valid_q && !w1c_i[IrqStatusInlPnLsb];
 
   always_comb begin
     pn_valid_d = pn_keep;
@@ -125,12 +126,12 @@ module jice_regs_irq
 
   assign irq_status_o = status_q;
   assign irq_enable_o = enable_q;
-  assign err_info_o   = (32'(einfo_valid_q) << ErrInfoValidBit) |
+  assign err_info_o   = (32'(einfo_valid_q) << ErrInfoValidLsb) |
                         (32'(einfo_qid_q) << ErrInfoQueueLsb) |
                         (32'(einfo_detail_q) << ErrInfoDetailLsb) |
                         (32'(einfo_status_q) << ErrInfoStatusLsb);
   assign err_idx_o    = einfo_idx_q;
-  assign pn_ctx_o     = (32'(pn_valid_q) << PnCtxValidBit) | (32'(pn_ctx_q) << PnCtxCtxLsb);
+  assign pn_ctx_o     = (32'(pn_valid_q) << InlPnCtxValidLsb) | (32'(pn_ctx_q) << InlPnCtxCtxLsb);
   assign irq_o        = irq_q;
 
   always_ff @(posedge apb_clk_i or negedge apb_rst_ni) begin
@@ -176,7 +177,7 @@ module jice_regs_irq
   `JICE_ASSERT(CauseSet_A, evt_valid_i |=> ((status_q & $past(irq_set)) == $past(irq_set)),
                apb_clk_i, apb_rst_ni)
   // A captured context stays until INL_PN is cleared
-  `JICE_ASSERT(PnCtxHeld_A, pn_valid_q && !w1c_i[IrqInlPnBit] |=> pn_valid_q && $stable(pn_ctx_q),
-               apb_clk_i, apb_rst_ni)
+  `JICE_ASSERT(PnCtxHeld_A, pn_valid_q && !w1c_i[IrqStatusInlPnLsb] |=> pn_valid_q && $stable
+                            (pn_ctx_q), apb_clk_i, apb_rst_ni)
 
 endmodule : jice_regs_irq

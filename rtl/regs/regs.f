@@ -1,4 +1,5 @@
 +incdir+rtl/regs
+rtl/regs/jice_regs_map_pkg.sv
 rtl/regs/jice_regs_pkg.sv
 rtl/regs/jice_regs_irq.sv
 rtl/regs/jice_regs_apb.sv

@@ -10,8 +10,7 @@
 // Latency of a compact job whose descriptor has landed: hand-over, DescBeats + 2 cycles of
 // read-out and checks, one FIFO cycle, one issue cycle, one output FIFO cycle (about 9 cycles at
 // 128 bits). Throughput: one descriptor per DescBeats cycles out of the prefetch buffer.
-// Inline port: inl_req_i stops hand-overs at once; inl_gnt_o rises (registered) once no
-// descriptor is between hand-over and the output FIFOs, so the streams are at a job boundary.
+// The inline port's strict priority is applied in the crypto core, not here.
 // idle_o: no descriptor read outstanding, no job taken and not completed, nothing to hand over.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -48,8 +47,6 @@ module jice_sched
   input  logic                qflush_i [NumQueues],
   output jice_qstat_t         qstat_o  [NumQueues],
   // strict-priority request of the inline port
-  input  logic                inl_req_i,
-  output logic                inl_gnt_o,
   // read requests (descriptors and lists) and their data
   output logic                rd_req_valid_o,
   input  logic                rd_req_ready_i,
@@ -176,7 +173,7 @@ module jice_sched
     .pop_valid_i (pop_valid),
     .pop_ready_o (pop_ready),
     .pop_i       (pop),
-    .hold_i      (inl_req_i),
+    .hold_i      (1'b0),
     .pf_rd_en_o  (pf_rd_en),
     .pf_rd_addr_o(pf_rd_addr),
     .pf_rd_data_i(pf_rd_data),
@@ -188,12 +185,19 @@ module jice_sched
     .empty_o     (dec_empty)
   );
 
+  // Ring size of each queue, for the completion phase of issue
+  logic [RingLog2Width-1:0] ring_log2[NumQueues];
+  for (genvar q = 0; q < NumQueues; q++) begin : g_ring_log2
+    assign ring_log2[q] = qcfg_i[q].ring_log2;
+  end
+
   jice_sched_issue #(
     .Cfg(Cfg)
   ) u_issue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .test_en_i    (test_en_i),
+    .ring_log2_i  (ring_log2),
     .dec_valid_i  (dec_valid),
     .dec_ready_o  (dec_ready),
     .dec_i        (dec),
@@ -280,22 +284,9 @@ module jice_sched
   assign list_data_valid = rd_data_valid_i && (rd_data_i.client == RD_LIST);
 
   // ---------------------------------------------------------------------------------------------
-  // Inline port grant and idle
+  // Idle
   // ---------------------------------------------------------------------------------------------
-  logic inl_gnt_d;
-  logic inl_gnt_q;
-
-  assign inl_gnt_d = inl_req_i && dec_empty;
-  assign inl_gnt_o = inl_gnt_q;
-  assign idle_o    = fetch_idle && dec_empty && !list_busy;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inl_gnt_q <= 1'b0;
-    end else begin
-      inl_gnt_q <= inl_gnt_d;
-    end
-  end
+  assign idle_o = fetch_idle && dec_empty && !list_busy;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -314,7 +305,6 @@ module jice_sched
   `JICE_ASSERT(WjobHold_A, wjob_valid_o && !wjob_ready_i |=> wjob_valid_o && $stable(wjob_o))
   `JICE_ASSERT(WsegHold_A, wseg_valid_o && !wseg_ready_i |=> wseg_valid_o && $stable(wseg_o))
   `JICE_ASSERT(RdReqLegal_A, !rd_req_valid_o || rd_req_legal)
-  `JICE_ASSERT(InlGntOnlyOnReq_A, !inl_gnt_o || $past(inl_req_i))
   `JICE_ASSERT(SegLenLegal_A, !(rseg_valid_o && rseg_ready_i) || (rseg_o.len != '0))
   `JICE_ASSERT(WsegLenLegal_A, !(wseg_valid_o && wseg_ready_i) || (wseg_o.len != '0))
 

@@ -390,6 +390,7 @@ module jice_sched_fetch
       qstat_o[q].busy    = (req_idx_q[q] != take_idx_q[q]) || (take_idx_q[q] != cpl_idx_q[q]) ||
                            flush_pend_q[q];
       qstat_o[q].flushed = flushed_q[q];
+      qstat_o[q].flushing = flush_pend_q[q];
       if ((land_idx_q[q] != req_idx_q[q]) || (take_idx_q[q] != cpl_idx_q[q]) || popable[q] ||
           flush_pend_q[q]) begin
         idle_d = 1'b0;

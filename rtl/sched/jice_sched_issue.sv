@@ -10,7 +10,9 @@
 // status and the segment counts when the job reaches the head, and its segments are passed
 // through. A job with a status other than ST_OK has no segments, zero AAD and text lengths and
 // no tag write.
-// Completion address: cpl_addr from decode. tag_wr = status ST_OK and (encryption or GMAC).
+// Completion address: cpl_addr from decode; completion phase: NOT bit RING_SIZE of the index
+// (the ring size of a queue with jobs in flight cannot change). tag_wr = status ST_OK and
+// (encryption or GMAC).
 // Latency: a record pushed in cycle t is at its FIFO output in cycle t + 1.
 // Handshakes: valid/ready on dec, lres, lrseg, lwseg, job, rseg, wjob and wseg.
 `include "jice_assert.svh"
@@ -29,6 +31,8 @@ module jice_sched_issue
   input  logic             clk_i,
   input  logic             rst_ni,
   input  logic             test_en_i,  // opens the clock gates for scan
+  // ring size of each queue (Q_RING_SIZE), for the completion phase
+  input  logic [RingLog2Width-1:0] ring_log2_i [Cfg.NumQueues],
   // checked descriptors
   input  logic             dec_valid_i,
   output logic             dec_ready_o,
@@ -171,6 +175,7 @@ module jice_sched_issue
     wjob.text_len = ok ? dec_i.text_len : '0;
     wjob.dst_segs = SegCountWidth'(out_n);
     wjob.irq      = dec_i.irq;
+    wjob.cpl_phase = !dec_i.idx[ring_log2_i[dec_i.qid]];
   end
 
   // Compact read segments: AAD first (if any), then text

@@ -428,13 +428,6 @@ module jice_top
     .qprod_i        (qprod),
     .qflush_i       (qflush),
     .qstat_o        (qstat),
-    // The inline port's strict priority is taken at the crypto core's item input, block by
-    // block (inline port specification, "Latency and priority"), so it never stops the
-    // scheduler's job hand-over
-    .inl_req_i      (1'b0),
-    /* verilator lint_off PINCONNECTEMPTY */  // no hand-over hold is requested
-    .inl_gnt_o      (),
-    /* verilator lint_on PINCONNECTEMPTY */
     .rd_req_valid_o (rdq_valid[RdReqSched]),
     .rd_req_ready_i (rdq_ready[RdReqSched]),
     .rd_req_o       (rdq[RdReqSched]),

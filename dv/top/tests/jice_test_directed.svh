@@ -81,9 +81,9 @@ class jice_test_directed extends jice_test_base;
     // low bits of the ring bases read zero
     env.apb.read(jice_sw::qreg(0, jice_sw::QDbaseLo), v);
     if (v[5:0] != 0) jice_env_report::error($sformatf("Q_DBASE_LO[5:0] reads %0h", v[5:0]));
-    // coalescing register: reads zero, writes ignored
-    env.apb.write(jice_sw::RegCoal, 32'hffff_ffff);
-    env.apb.read_check(jice_sw::RegCoal, 32'h0, '1, "COAL");
+    // no global coalescing register (coalescing is per queue): 0x040 is unmapped
+    env.apb.write(12'h040, 32'hffff_ffff, 1'b1);
+    env.apb.read(12'h040, v, 1'b1);
     // status: idle, no key load
     env.apb.read_check(jice_sw::RegStatus, 32'h1, 32'h3, "STATUS");
     // queues of this configuration only

@@ -10,6 +10,7 @@
 //   addresses of every register and on partial strobes of every writable register, with
 //   nothing changed;
 //   ring registers refused while their queue is enabled, accepted again once it is disabled;
+//   Q_PROD refused beyond the ring size ahead of CPL (the queue-state guards: top_rings);
 //   wait states: the accesses the map marks as waiting for the core domain hold PREADY low, the
 //   others complete in the first cycle of the access phase;
 //   interrupt coalescing (Q_COAL) with look-aside jobs: COUNT, restart by W1C, jobs without the
@@ -95,9 +96,11 @@ class jice_test_regs extends jice_test_base;
     return v;
   endfunction
 
-  // A value for the register's fields: pattern, with each ranged field set to a legal value
+  // A value for the register's fields: pattern, with each ranged field set to a legal value.
+  // Q_PROD of an idle queue at its reset ring size (4 entries, CPL 0) is legal from 0 to 4.
   function bit [31:0] legal(jice_regmap_pkg::rm_reg_t r, bit [31:0] pattern);
     bit [31:0] v;
+    if (r.name == "Q_PROD") return 32'(pattern[15:0] % 16'd5);
     v = pattern;
     for (int unsigned i = r.first_field; i < r.first_field + r.num_fields; i++) begin
       jice_regmap_pkg::rm_field_t f;
@@ -338,6 +341,14 @@ class jice_test_regs extends jice_test_base;
         env.apb.write(a, v);
         // RW bits read back, W1C bits are not set by a write, WO bits read zero
         read_expect(a, v & rw, $sformatf("%s after writing 0x%08h", name_of(r, qi[k]), v));
+      end
+      // Q_PROD beyond the ring (CPL + 4 at the reset ring size) or behind CPL: refused
+      if (r.name == "Q_PROD") begin
+        env.apb.write(a, 32'h4);
+        read_expect(a, 32'h4, {name_of(r, qi[k]), " at the ring size"});
+        env.apb.write(a, 32'h5, 1'b1);
+        env.apb.write(a, 32'hffff, 1'b1);
+        read_expect(a, 32'h4, {name_of(r, qi[k]), " after writes beyond the ring"});
       end
       // values outside a field's legal range
       for (int unsigned i = r.first_field; i < r.first_field + r.num_fields; i++) begin

@@ -327,6 +327,7 @@ class jice_tb_wdma_test;
     j.wj.idx = IdxWidth'($urandom());
     j.wj.cookie = $urandom();
     j.wj.irq = 1'($urandom());
+    j.wj.cpl_phase = 1'($urandom());
     j.wj.tag_wr = tag_wr;
     j.wj.tag_len = 5'((tag_len < 0) ? tag_lens[$urandom_range(6, 0)] : tag_len);
     j.wj.text_len = LenWidth'(text_len);

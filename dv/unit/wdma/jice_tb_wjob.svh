@@ -28,6 +28,7 @@ class jice_tb_wjob;
   localparam int unsigned RecStatusLsb = 0;
   localparam int unsigned RecDetailLsb = 8;
   localparam int unsigned RecQueueLsb = 16;
+  localparam int unsigned RecPhaseBit = 24;
   localparam int unsigned RecIdxLsb = 32;
 
   function new(int unsigned seq_i);
@@ -92,6 +93,7 @@ class jice_tb_wjob;
     w0[RecStatusLsb+:8] = st;
     w0[RecDetailLsb+:8] = det;
     w0[RecQueueLsb+:8] = 8'(wj.qid);
+    w0[RecPhaseBit] = wj.cpl_phase;
     w0[RecIdxLsb+:16] = wj.idx;
     w1 = {32'h0, wj.cookie};
     return {w1, w0};
