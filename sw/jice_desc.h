@@ -53,18 +53,25 @@ struct jice_list_entry {
     uint64_t len;      /* [15:0] length 1..65535, [63:16] reserved (zero) */
 };
 
+#define JICE_LIST_LEN_MAX         0xFFFFu
+
 /* ------------------------------------------------------------------------------------------ */
 /* Completion record (16 bytes)                                                                */
 /* ------------------------------------------------------------------------------------------ */
 struct jice_cpl {
-    uint64_t info;     /* [7:0] status, [15:8] detail, [23:16] queue, [47:32] index */
+    uint64_t info;     /* [7:0] status, [15:8] detail, [23:16] queue, [24] phase, [47:32] index */
     uint64_t cookie;   /* [31:0] cookie */
 };
 
 #define JICE_CPL_STATUS(w)        ((unsigned)((w) & 0xFFu))
 #define JICE_CPL_DETAIL(w)        ((unsigned)(((w) >> 8) & 0xFFu))
 #define JICE_CPL_QUEUE(w)         ((unsigned)(((w) >> 16) & 0xFFu))
+#define JICE_CPL_PHASE_BIT        24u
+#define JICE_CPL_PHASE(w)         ((unsigned)(((w) >> JICE_CPL_PHASE_BIT) & 1u))
 #define JICE_CPL_IDX(w)           ((uint16_t)(((w) >> 32) & 0xFFFFu))
+/* PHASE of the record of descriptor index idx on a ring of 2^log2 entries: 1 on the first pass
+ * of the ring, flipped on every wrap (NOT bit log2 of the index) */
+#define JICE_CPL_PHASE_OF(idx, log2) ((unsigned)((((unsigned)(idx) >> (log2)) & 1u) ^ 1u))
 
 /* Status codes */
 enum jice_status {
@@ -74,7 +81,9 @@ enum jice_status {
     JICE_ST_WR_ERR      = 0x03,
     JICE_ST_MALFORMED   = 0x04,
     JICE_ST_NO_KEY      = 0x05,
-    JICE_ST_DESC_RD_ERR = 0x06
+    JICE_ST_DESC_RD_ERR = 0x06,
+    JICE_ST_POLICY      = 0x07,  /* the context's usage policy forbids the job */
+    JICE_ST_CTX_ERR     = 0x08   /* uncorrectable ECC error in the context's key word */
 };
 
 /* DETAIL of JICE_ST_MALFORMED */

@@ -1,19 +1,28 @@
 /*
  * Jerez-ICE minimal driver (see jice_drv.h).
  *
- * Ordering: descriptors are written to memory before the Q_PROD write that announces them
- * (release fence), and a completion record is read only after Q_CPL shows it (acquire fence).
- * On a platform where the engine's memory accesses are not coherent with the CPU caches, the
- * rings must be mapped uncached or the caller must add cache maintenance around these points.
+ * Ordering: a descriptor is cleaned from the caches when it is written and ordered before the
+ * Q_PROD write that announces it (JICE_BARRIER_WMB); a completion slot is invalidated before it
+ * is read, and a record seen with its expected phase is ordered before any later read
+ * (JICE_BARRIER_RMB). The engine writes a record only after every data and tag write of its job
+ * was acknowledged, and records of a queue in index order, so the phase of the record at the
+ * next index is the whole completion test. The platform provides the barriers and the cache
+ * maintenance through struct jice_io; without them a C11 fence is used (see jice_drv.h).
  */
 #include "jice_drv.h"
 
 #include <stdatomic.h>
 #include <string.h>
 
+/* The platform has register and ring accessors (else memory-mapped registers, CPU views) */
+static int has_access(const struct jice_dev *dev)
+{
+    return dev->io != NULL && dev->io->rd32 != NULL;
+}
+
 uint32_t jice_rd32(const struct jice_dev *dev, uint32_t off)
 {
-    if (dev->io != NULL) {
+    if (has_access(dev)) {
         return dev->io->rd32(dev->io->ctx, off);
     }
     return dev->regs[off / 4u];
@@ -21,11 +30,34 @@ uint32_t jice_rd32(const struct jice_dev *dev, uint32_t off)
 
 void jice_wr32(const struct jice_dev *dev, uint32_t off, uint32_t val)
 {
-    if (dev->io != NULL) {
+    if (has_access(dev)) {
         dev->io->wr32(dev->io->ctx, off, val);
         return;
     }
     dev->regs[off / 4u] = val;
+}
+
+static void plat_barrier(const struct jice_dev *dev, enum jice_barrier kind)
+{
+    if (dev->io != NULL && dev->io->barrier != NULL) {
+        dev->io->barrier(dev->io->ctx, kind);
+    } else {
+        atomic_thread_fence(memory_order_seq_cst);
+    }
+}
+
+static void plat_clean(const struct jice_dev *dev, const void *cpu, uint64_t bus, size_t n)
+{
+    if (dev->io != NULL && dev->io->cache_clean != NULL) {
+        dev->io->cache_clean(dev->io->ctx, cpu, bus, n);
+    }
+}
+
+static void plat_inval(const struct jice_dev *dev, void *cpu, uint64_t bus, size_t n)
+{
+    if (dev->io != NULL && dev->io->cache_inval != NULL) {
+        dev->io->cache_inval(dev->io->ctx, cpu, bus, n);
+    }
 }
 
 #define Q_RD(q, reg)      jice_rd32((q)->dev, JICE_QREG((q)->qid, reg))
@@ -37,11 +69,12 @@ static void ring_write(const struct jice_queue *q, uint64_t bus, void *cpu, cons
 {
     const struct jice_io *io = q->dev->io;
 
-    if (io != NULL) {
+    if (has_access(q->dev)) {
         io->mem_wr(io->ctx, bus, src, n);
     } else {
         memcpy(cpu, src, n);
     }
+    plat_clean(q->dev, cpu, bus, n);
 }
 
 static void ring_read(const struct jice_queue *q, uint64_t bus, const void *cpu, void *dst,
@@ -49,10 +82,11 @@ static void ring_read(const struct jice_queue *q, uint64_t bus, const void *cpu,
 {
     const struct jice_io *io = q->dev->io;
 
-    if (io != NULL) {
+    plat_inval(q->dev, (void *)(uintptr_t)cpu, bus, n);
+    if (has_access(q->dev)) {
         io->mem_rd(io->ctx, bus, dst, n);
     } else {
-        memcpy(dst, cpu, n);
+        memcpy(dst, cpu, (size_t)n);
     }
 }
 
@@ -60,11 +94,17 @@ int jice_init(struct jice_dev *dev, volatile void *regs, const struct jice_io *i
 {
     uint32_t cfg;
 
-    if (dev == NULL || (regs == NULL && io == NULL)) {
+    unsigned n_acc;
+
+    if (dev == NULL) {
         return -JICE_EINVAL;
     }
-    if (io != NULL && (io->rd32 == NULL || io->wr32 == NULL || io->mem_wr == NULL ||
-                       io->mem_rd == NULL)) {
+    n_acc = 0u;
+    if (io != NULL) {
+        n_acc = (io->rd32 != NULL) + (io->wr32 != NULL) + (io->mem_wr != NULL) +
+                (io->mem_rd != NULL);
+    }
+    if ((n_acc != 0u && n_acc != 4u) || (regs == NULL && n_acc == 0u)) {
         return -JICE_EINVAL;
     }
     dev->regs = (volatile uint32_t *)regs;
@@ -89,7 +129,10 @@ int jice_queue_setup(struct jice_queue *q, struct jice_dev *dev, unsigned qid, u
                      struct jice_desc *desc_ring, uint64_t desc_bus, struct jice_cpl *cpl_ring,
                      uint64_t cpl_bus, unsigned weight)
 {
-    if (q == NULL || dev == NULL || (dev->io == NULL && (desc_ring == NULL || cpl_ring == NULL))) {
+    uint16_t prod;
+    unsigned k;
+
+    if (q == NULL || dev == NULL || (!has_access(dev) && (desc_ring == NULL || cpl_ring == NULL))) {
         return -JICE_EINVAL;
     }
     if (qid >= dev->queues || log2 < JICE_RING_LOG2_MIN || log2 > JICE_RING_LOG2_MAX ||
@@ -104,8 +147,22 @@ int jice_queue_setup(struct jice_queue *q, struct jice_dev *dev, unsigned qid, u
     q->cpl      = cpl_ring;
     q->desc_bus = desc_bus;
     q->cpl_bus  = cpl_bus;
-    if (JICE_QGET(Q_CTRL, ENABLE, Q_RD(q, Q_CTRL)) != 0u) {
-        return -JICE_EBUSY; /* ring registers accept writes only while the queue is disabled */
+    /* Ring registers are accepted only while the queue is idle */
+    prod = (uint16_t)JICE_QGET(Q_PROD, IDX, Q_RD(q, Q_PROD));
+    if (JICE_QGET(Q_CTRL, ENABLE, Q_RD(q, Q_CTRL)) != 0u ||
+        JICE_QGET(Q_STATUS, BUSY, Q_RD(q, Q_STATUS)) != 0u ||
+        (uint16_t)JICE_QGET(Q_CPL, IDX, Q_RD(q, Q_CPL)) != prod) {
+        return -JICE_EBUSY;
+    }
+    /* Every slot holds the phase opposite to the one of the next record written to it */
+    for (k = 0; k < (1u << log2); k++) {
+        struct jice_cpl c;
+        uint16_t        idx  = (uint16_t)(prod + k);
+        unsigned        slot = idx & ((1u << log2) - 1u);
+
+        c.info   = (uint64_t)(JICE_CPL_PHASE_OF(idx, log2) ^ 1u) << JICE_CPL_PHASE_BIT;
+        c.cookie = 0u;
+        ring_write(q, cpl_bus + (uint64_t)slot * sizeof(c), cpl_ring + slot, &c, sizeof(c));
     }
     Q_WR(q, Q_RING_SIZE, JICE_QFIELD(Q_RING_SIZE, LOG2, log2));
     Q_WR(q, Q_DBASE_LO, (uint32_t)desc_bus);
@@ -113,9 +170,10 @@ int jice_queue_setup(struct jice_queue *q, struct jice_dev *dev, unsigned qid, u
     Q_WR(q, Q_CBASE_LO, (uint32_t)cpl_bus);
     Q_WR(q, Q_CBASE_HI, JICE_QFIELD(Q_CBASE_HI, BASE, cpl_bus >> 32));
     Q_WR(q, Q_CTRL, JICE_QFIELD(Q_CTRL, WEIGHT, weight));
-    /* The engine's indices are at PROD (reset or flush): start software from there */
-    q->prod = (uint16_t)JICE_QGET(Q_PROD, IDX, Q_RD(q, Q_PROD));
-    q->done = q->prod;
+    /* The slots are written before the engine may write a record */
+    plat_barrier(dev, JICE_BARRIER_WMB);
+    q->prod = prod;
+    q->done = prod;
     return 0;
 }
 
@@ -131,24 +189,43 @@ int jice_queue_enable(struct jice_queue *q, int on)
     return 0;
 }
 
-int jice_queue_flush(struct jice_queue *q, unsigned max_polls)
+int jice_queue_flush(struct jice_queue *q, unsigned max_polls, jice_cpl_fn fn, void *arg,
+                     struct jice_dropped *dropped)
 {
-    uint32_t ctrl;
-    unsigned n;
+    uint32_t        ctrl;
+    unsigned        n;
+    uint16_t        end;
+    struct jice_cpl c;
+    uint16_t        idx;
 
     if (q == NULL) {
         return -JICE_EINVAL;
     }
     ctrl = Q_RD(q, Q_CTRL) & ~(JICE__QX__Q_CTRL__ENABLE_bm | JICE__QX__Q_CTRL__FLUSH_bm);
+    Q_WR(q, Q_CTRL, ctrl);
     Q_WR(q, Q_CTRL, ctrl | JICE_QFIELD(Q_CTRL, FLUSH, 1u));
     for (n = 0; n < max_polls; n++) {
         if (JICE_QGET(Q_STATUS, FLUSHED, Q_RD(q, Q_STATUS)) != 0u) {
-            /* CONS and CPL now equal PROD: descriptors without a completion were dropped */
-            q->done = (uint16_t)JICE_QGET(Q_CPL, IDX, Q_RD(q, Q_CPL));
-            return 0;
+            break;
         }
     }
-    return -JICE_ETIMEOUT;
+    if (n == max_polls) {
+        return -JICE_ETIMEOUT;
+    }
+    /* CONS and CPL now equal PROD; the records written are a prefix from done on */
+    end = (uint16_t)JICE_QGET(Q_CPL, IDX, Q_RD(q, Q_CPL));
+    while (q->done != end && jice_poll(q, &c, &idx) == 1) {
+        if (fn != NULL) {
+            fn(arg, q, idx, &c);
+        }
+    }
+    if (dropped != NULL) {
+        dropped->first = q->done;
+        dropped->count = (uint16_t)(end - q->done);
+    }
+    q->done = end;
+    q->prod = end;
+    return 0;
 }
 
 int jice_queue_coalesce(struct jice_queue *q, unsigned count, uint32_t timeout)
@@ -187,30 +264,65 @@ int jice_post(struct jice_queue *q, const struct jice_desc *d)
 
 void jice_doorbell(struct jice_queue *q)
 {
-    atomic_thread_fence(memory_order_release);
+    plat_barrier(q->dev, JICE_BARRIER_WMB);
     Q_WR(q, Q_PROD, JICE_QFIELD(Q_PROD, IDX, q->prod));
 }
 
 int jice_poll(struct jice_queue *q, struct jice_cpl *out, uint16_t *idx)
 {
-    uint16_t hw_cpl;
     unsigned slot;
 
     if (q == NULL || out == NULL) {
         return -JICE_EINVAL;
     }
-    hw_cpl = (uint16_t)JICE_QGET(Q_CPL, IDX, Q_RD(q, Q_CPL));
-    if (hw_cpl == q->done) {
+    if (q->done == q->prod) {
         return 0;
     }
-    atomic_thread_fence(memory_order_acquire);
     slot = q->done & ((1u << q->log2) - 1u);
     ring_read(q, q->cpl_bus + (uint64_t)slot * sizeof(*out), q->cpl + slot, out, sizeof(*out));
+    if (JICE_CPL_PHASE(out->info) != JICE_CPL_PHASE_OF(q->done, q->log2)) {
+        return 0;
+    }
+    /* The record is complete (one 16-byte write); later reads of the job's data follow it */
+    plat_barrier(q->dev, JICE_BARRIER_RMB);
     if (idx != NULL) {
         *idx = q->done;
     }
     q->done = (uint16_t)(q->done + 1u);
     return 1;
+}
+
+unsigned jice_take_lost(struct jice_queue *q, unsigned max, jice_cpl_fn fn, void *arg)
+{
+    uint16_t        hw_cpl;
+    unsigned        n = 0;
+    struct jice_cpl c;
+    uint16_t        idx;
+
+    if (q == NULL) {
+        return 0;
+    }
+    hw_cpl = (uint16_t)JICE_QGET(Q_CPL, IDX, Q_RD(q, Q_CPL));
+    plat_barrier(q->dev, JICE_BARRIER_RMB);
+    /* Records counted in CPL are in memory unless their write failed */
+    while (q->done != hw_cpl && n < max) {
+        if (jice_poll(q, &c, &idx) == 1) {
+            if (fn != NULL) {
+                fn(arg, q, idx, &c);
+            }
+            continue;
+        }
+        c.info   = (uint64_t)JICE_ST_WR_ERR | ((uint64_t)q->qid << 16) |
+                   ((uint64_t)q->done << 32) |
+                   ((uint64_t)JICE_CPL_PHASE_OF(q->done, q->log2) << JICE_CPL_PHASE_BIT);
+        c.cookie = 0u;
+        if (fn != NULL) {
+            fn(arg, q, q->done, &c);
+        }
+        q->done = (uint16_t)(q->done + 1u);
+        n++;
+    }
+    return n;
 }
 
 int jice_desc_compact(struct jice_desc *d, unsigned ctx, int decrypt, int gmac, int irq,
@@ -258,6 +370,52 @@ int jice_desc_compact(struct jice_desc *d, unsigned ctx, int decrypt, int gmac, 
     return 0;
 }
 
+int jice_list_build(struct jice_list_entry *list, const uint64_t *ptr, const unsigned *len,
+                    unsigned n, unsigned *total)
+{
+    unsigned i;
+    unsigned sum = 0;
+
+    if (list == NULL || ptr == NULL || len == NULL || n == 0u || n > JICE_LIST_MAX_ENTRIES) {
+        return -JICE_EINVAL;
+    }
+    for (i = 0; i < n; i++) {
+        if (len[i] == 0u || len[i] > JICE_LIST_LEN_MAX) {
+            return -JICE_EINVAL;
+        }
+        sum += len[i];
+        list[i].ptr = ptr[i];
+        list[i].len = len[i];
+    }
+    if (sum > JICE_LIST_LEN_MAX) {
+        return -JICE_EINVAL;
+    }
+    if (total != NULL) {
+        *total = sum;
+    }
+    return 0;
+}
+
+int jice_desc_gather(struct jice_desc *d, unsigned ctx, int decrypt, int gmac, int irq,
+                     const uint8_t *iv, unsigned iv_len, uint64_t iv_bus, uint64_t aad_list_bus,
+                     unsigned aad_len, uint64_t text_list_bus, unsigned text_len,
+                     uint64_t out_list_bus, uint64_t tag_bus, unsigned tag_len, uint32_t cookie)
+{
+    int rc;
+
+    if ((aad_len != 0u && (aad_list_bus % JICE_LIST_ALIGN) != 0u) ||
+        (text_len != 0u && ((text_list_bus % JICE_LIST_ALIGN) != 0u ||
+                            (out_list_bus % JICE_LIST_ALIGN) != 0u))) {
+        return -JICE_EINVAL;
+    }
+    rc = jice_desc_compact(d, ctx, decrypt, gmac, irq, iv, iv_len, iv_bus, aad_list_bus, aad_len,
+                           text_list_bus, text_len, out_list_bus, tag_bus, tag_len, cookie);
+    if (rc == 0) {
+        d->ctrl |= JICE_DESC_GATHER;
+    }
+    return rc;
+}
+
 uint32_t jice_irq_status(const struct jice_dev *dev)
 {
     return jice_rd32(dev, JICE_REG(IRQ_STATUS));
@@ -289,14 +447,19 @@ uint32_t jice_irq_service(struct jice_dev *dev, struct jice_queue *const qs[], u
         jice_irq_clear(dev, status);
     }
     for (i = 0; i < nq; i++) {
-        if (qs[i] == NULL || (status & JICE_IRQ_CPL(qs[i]->qid)) == 0u) {
+        if (qs[i] == NULL) {
             continue;
         }
-        while (jice_poll(qs[i], &c, &idx) == 1) {
-            if (fn != NULL) {
-                fn(arg, qs[i], idx, &c);
+        if ((status & JICE_IRQ_CPL(qs[i]->qid)) != 0u) {
+            while (jice_poll(qs[i], &c, &idx) == 1) {
+                if (fn != NULL) {
+                    fn(arg, qs[i], idx, &c);
+                }
+                n++;
             }
-            n++;
+        }
+        if ((status & JICE_IRQ_ERR) != 0u) {
+            n += jice_take_lost(qs[i], 1u << qs[i]->log2, fn, arg);
         }
     }
     if (taken != NULL) {
@@ -335,4 +498,25 @@ void jice_inl_read_counters(const struct jice_dev *dev, struct jice_inl_counters
 uint32_t jice_bus_stale(const struct jice_dev *dev)
 {
     return jice_rd32(dev, JICE_REG(BUS_STALE));
+}
+
+uint32_t jice_ctx_ecc_corrected(const struct jice_dev *dev)
+{
+    return jice_rd32(dev, JICE_REG(CTX_ECC_CORR));
+}
+
+int jice_err_info(const struct jice_dev *dev, struct jice_err_info *e)
+{
+    uint32_t info = jice_rd32(dev, JICE_REG(ERR_INFO));
+
+    if (JICE_GET(ERR_INFO, VALID, info) == 0u) {
+        return 0;
+    }
+    if (e != NULL) {
+        e->status = JICE_GET(ERR_INFO, STATUS, info);
+        e->detail = JICE_GET(ERR_INFO, DETAIL, info);
+        e->queue  = JICE_GET(ERR_INFO, QUEUE, info);
+        e->idx    = (uint16_t)JICE_GET(ERR_IDX, IDX, jice_rd32(dev, JICE_REG(ERR_IDX)));
+    }
+    return 1;
 }

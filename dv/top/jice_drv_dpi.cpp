@@ -12,8 +12,11 @@
 //
 // The program: identify the engine, set up the queues the test asks for with their
 // coalescing, enable the interrupts, then post jobs while the rings have room, ring the
-// doorbells, wait for the interrupt and service it (jice_irq_service), until every job has its
-// completion; finally read the inline and stale-response counters.
+// doorbells, wait for the interrupt and service it (jice_irq_service, completions found by their
+// phase bit), until every job has its completion; then read the inline and stale-response
+// counters, the error capture and the ECC counter, check the list builder's limits, and flush
+// every queue (nothing may be dropped) and set it up again. The platform barrier hook checks
+// that every ring write is followed by a write barrier before the next register write.
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -58,11 +61,33 @@ unsigned request(int req, unsigned addr, unsigned data) {
   return g_rsp;
 }
 
+// Ring writes not yet ordered by a write barrier, and the barriers seen
+bool g_ring_dirty = false;
+unsigned g_wmb = 0;
+unsigned g_rmb = 0;
+
 // Platform hooks of the driver (struct jice_io)
 uint32_t io_rd32(void*, uint32_t off) { return request(kApbRead, off, 0); }
-void io_wr32(void*, uint32_t off, uint32_t val) { (void)request(kApbWrite, off, val); }
+void io_wr32(void*, uint32_t off, uint32_t val) {
+  if (g_ring_dirty && (off == JICE_QREG(0, Q_PROD) ||
+                       (off >= JICE_QREG(0, Q_PROD) &&
+                        (off - JICE_QREG(0, Q_PROD)) % sizeof(jice_queue_regs_t) == 0))) {
+    error("Q_PROD write 0x%x without a write barrier after the ring writes", off);
+  }
+  (void)request(kApbWrite, off, val);
+}
+
+void io_barrier(void*, jice_barrier kind) {
+  if (kind == JICE_BARRIER_WMB) {
+    g_ring_dirty = false;
+    g_wmb++;
+  } else {
+    g_rmb++;
+  }
+}
 
 void io_mem_wr(void*, uint64_t bus, const void* src, size_t n) {
+  g_ring_dirty = true;
   if ((bus % 8) != 0 || (n % 8) != 0) {
     error("memory write of %u bytes at a misaligned address (low bits %u)", unsigned(n),
           unsigned(bus % 8));
@@ -88,7 +113,7 @@ void io_mem_rd(void*, uint64_t bus, void* dst, size_t n) {
 }
 
 struct Program {
-  jice_io io{io_rd32, io_wr32, io_mem_wr, io_mem_rd, nullptr};
+  jice_io io{io_rd32, io_wr32, io_mem_wr, io_mem_rd, io_barrier, nullptr, nullptr, nullptr};
   jice_dev dev{};
   jice_queue queues[JICE_MAX_QUEUES]{};
   jice_queue* qptr[JICE_MAX_QUEUES]{};
@@ -110,6 +135,11 @@ void on_completion(void* arg, jice_queue* q, uint16_t idx, const jice_cpl* c) {
     p->outstanding--;
   }
   p->completions++;
+}
+
+// A completion taken by a flush of an idle queue (there must be none)
+void on_flushed(void* arg, jice_queue*, uint16_t, const jice_cpl*) {
+  ++*static_cast<unsigned*>(arg);
 }
 
 // A job from the test: its descriptor built by the driver
@@ -136,6 +166,40 @@ bool next_job(Job* j) {
                              cookie);
   if (rc != 0) error("jice_desc_compact refused job %u (%u)", j->id, unsigned(-rc));
   return true;
+}
+
+// The list builder: limits of the programming model ("Descriptor": 1 to 8 entries, lengths
+// 1..65535, their sum at most 65535) and the gather descriptor's form bit
+void check_lists() {
+  jice_list_entry l[JICE_LIST_MAX_ENTRIES + 1];
+  uint64_t ptr[JICE_LIST_MAX_ENTRIES + 1];
+  unsigned len[JICE_LIST_MAX_ENTRIES + 1];
+  unsigned total = 0;
+  for (unsigned i = 0; i <= JICE_LIST_MAX_ENTRIES; i++) {
+    ptr[i] = 0x1000u * (i + 1);
+    len[i] = 100u + i;
+  }
+  if (jice_list_build(l, ptr, len, JICE_LIST_MAX_ENTRIES, &total) != 0 || total != 828 ||
+      l[7].ptr != 0x8000u || l[7].len != 107u) {
+    error("list of eight entries refused or wrong (total %u)", total);
+  }
+  if (jice_list_build(l, ptr, len, JICE_LIST_MAX_ENTRIES + 1, &total) == 0) {
+    error("list of nine entries accepted");
+  }
+  len[0] = 0;
+  if (jice_list_build(l, ptr, len, 1, &total) == 0) error("zero-length entry accepted");
+  len[0] = 0xFFFFu;
+  if (jice_list_build(l, ptr, len, 1, &total) != 0) error("entry of 65535 bytes refused");
+  if (jice_list_build(l, ptr, len, 2, &total) == 0) error("list sum above 65535 accepted");
+  jice_desc d;
+  uint8_t iv[12] = {};
+  if (jice_desc_gather(&d, 0, 0, 0, 0, iv, 12, 0, 0x100, 16, 0x200, 32, 0x300, 0x400, 16, 7) != 0 ||
+      (d.ctrl & JICE_DESC_GATHER) == 0 || d.aad != 0x100 || d.out != 0x300) {
+    error("gather descriptor refused or wrong");
+  }
+  if (jice_desc_gather(&d, 0, 0, 0, 0, iv, 12, 0, 0x108, 16, 0x200, 32, 0x300, 0x400, 16, 7) == 0) {
+    error("gather descriptor with a misaligned list accepted");
+  }
 }
 
 void drv_main() {
@@ -203,6 +267,24 @@ void drv_main() {
     unsigned ctx;
     if (jice_inl_pn_event(&p.dev, &ctx)) error("INL_PN_CTX valid (context %u)", ctx);
     if (jice_bus_stale(&p.dev) != 0) error("BUS_STALE %u", jice_bus_stale(&p.dev));
+    struct jice_err_info e;
+    if (jice_err_info(&p.dev, &e)) error("ERR_INFO valid (status %u)", e.status);
+    if (jice_ctx_ecc_corrected(&p.dev) != 0) error("CTX_ECC_CORR not zero");
+    check_lists();
+    if (g_rmb < p.completions) error("%u read barriers for %u completions", g_rmb, p.completions);
+    // Flush every queue (nothing left to drop) and set it up again on the same rings
+    for (unsigned q = 0; q < p.nq; q++) {
+      jice_dropped d{};
+      unsigned got = 0;
+      rc = jice_queue_flush(&p.queues[q], 1000, on_flushed, &got, &d);
+      if (rc != 0 || d.count != 0 || got != 0) {
+        error("flush of idle queue %u: rc %u", q, unsigned(-rc));
+        error("flush of idle queue: %u dropped, %u completions", d.count, got);
+      }
+      rc = jice_queue_setup(&p.queues[q], &p.dev, q, p.queues[q].log2, nullptr,
+                            p.queues[q].desc_bus, nullptr, p.queues[q].cpl_bus, 1);
+      if (rc != 0) error("set-up of queue %u after its flush: %u", q, unsigned(-rc));
+    }
   }
   tb_drv_done(p.irqs, p.completions, p.waits);
   g_finished = true;

@@ -196,7 +196,15 @@ class jice_test_driver extends jice_test_base;
       jice_env_report::error(
         $sformatf("job %0d: the driver's descriptor differs from %s", id, j.desc.sprint()));
     end
-    env.mem.fill_range(j.cpl_addr, CplBytes, jice_scoreboard::StaleFill);
+    // the driver filled the slot when it set the ring up; its phase must be the opposite one
+    j.cpl_phase = jice_ref_spec::cpl_phase(16'(idx), ring_log2);
+    if (!jice_scoreboard::is_stale_phase(
+        env.mem.read_bytes(j.cpl_addr, CplBytes), j.cpl_phase
+      )) begin
+      jice_env_report::error($sformatf(
+                             "job %0d: completion slot %0d not prepared by the driver", id, slot));
+    end
+    env.mem.write_bytes(j.cpl_addr, jice_scoreboard::stale_record(j.cpl_phase));
     j.post_cycle = env.sb.slv.now;
     env.sb.add(j);
   endfunction
