@@ -78,7 +78,7 @@ Skipped lines
                                                       StartOutsideJob_A and ItemInsideJob_A: a
                                                       fault there is a checker fault
   control   rtl/core/jice_gcm_admit.sv:121 (5th)      ``inl_routed`` feeds only InlRoute_A
-  control   rtl/dma/jice_wdma_swr.sv:224 (6th)        ``r2_seq_q <= req_i.seq``: a pipeline
+  control   rtl/dma/jice_wdma_short_wr.sv:224 (6th)   ``win_seq_q <= req_i.seq``: a pipeline
                                                       register copying one field (pass-through)
   control   rtl/fmt/jice_fmt_rdreq.sv:205 (8th)       ``req_wait`` feeds only ReqStable_A
   control   rtl/core/jice_gcm_core.sv:401 (9th)       ``gh_blk_valid[StreamLookaside] =
@@ -195,7 +195,7 @@ Part 1, drawn
    * - c15
      - control
      - ``rtl/dma/jice_wdma_agen.sv:232``
-     - g_left_d defaults to 0 instead of holding
+     - split_left_d defaults to 0 instead of holding
      - ``unit/wdma_bc``
      - survived, waived (equivalent in function, "Survivors")
    * - d01
@@ -367,9 +367,9 @@ c10 (``jice_ctx_hpow``: reset value of ``issued_q`` 1 instead of 0), waived
   ``hkey_mul_valid_o`` is low. Not proved by eqy: the raw output differs in that cycle, so a
   proof needs the handshake qualification that eqy's partition-wise comparison does not take.
 
-c15 (``jice_wdma_agen``: default ``g_left_d = '0`` instead of holding ``g_left_q``), waived
-  Equivalent in function: ``g_left_q`` is clocked only through ``u_g_pos_cg``, which opens on
-  ``g_load || g_step``, the two branches that assign ``g_left_d``; the default is never
+c15 (``jice_wdma_agen``: default ``split_left_d = '0`` instead of holding ``split_left_q``), waived
+  Equivalent in function: ``split_left_q`` is clocked only through ``u_split_pos_cg``, which opens on
+  ``split_load || split_step``, the two branches that assign ``split_left_d``; the default is never
   captured while ``test_en_i`` is low. With ``test_en_i`` high (scan, not a functional mode,
   "Known issues") every gated register loads on each cycle and the fault would show. Not proved
   by eqy, which compares the register's D input and does not take the clock gate as an enable.

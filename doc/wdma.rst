@@ -65,20 +65,20 @@ written together, 36 bits or more, behind one clock gate per slot):
 ==========================  ====================  ==============  ==============  ==========
 Array                       Written by, read by   zonal-gateway   body-ctrl.      Storage
 ==========================  ====================  ==============  ==============  ==========
-completion fields: queue,   acceptance, C stage   64 x 100 bits   16 x 98 bits    RAM wrapper
+completion fields: queue,   acceptance, completion stage   64 x 100 bits   16 x 98 bits    RAM wrapper
 index, cookie, completion                         (6,400)         (1,568)
 address, interrupt flag
-tag fields: pointer,        acceptance, T stage   64 x 54 bits    16 x 54         flops, gate
+tag fields: pointer,        acceptance, tag stage   64 x 54 bits    16 x 54         flops, gate
 length, tag_wr; segment     (segment count:       and 64 x 4      and 16 x 4      per slot
 count                       address generator)    (3,712)
-result status and detail    T stage, C stage      64 x 16         16 x 16         flops
-event fields: queue,        C stage, completion   64 x 36         16 x 34         flops, gate
+result status and detail    tag stage, completion stage      64 x 16         16 x 16         flops
+event fields: queue,        completion stage, completion   64 x 36         16 x 34         flops, gate
 index, status, detail,      B response            (2,304)                         per slot
 interrupt flag
 per-slot flags (data,       several               64 x 5          16 x 5          flops
 tag sent, error, data B,
 tag B)
-job result FIFO             crypto core, T stage  16 x 154 bits   8 x 152 bits    gated flops
+job result FIFO             crypto core, tag stage  16 x 154 bits   8 x 152 bits    gated flops
 (JresDepth entries)                               (2,464)         (1,216)         (one gate
                                                                                   per entry)
 burst buffer (W beats)      data path, W channel  32 x 145 bits   32 x 73 bits    RAM wrapper
@@ -116,12 +116,12 @@ Structure
 
 ::
 
-   wjob_i --> jice_wdma_job: job table (WdmaJobs slots), pointers alloc >= ag >= t >= c >= e
-                |  ag: job headers         T stage: jres_i -> tag request
-                |                          C stage: flags -> completion request
+   wjob_i --> jice_wdma_job: job table (WdmaJobs slots), pointers alloc, ag, tag, cpl, retire
+                |  ag: job headers         tag stage: jres_i -> tag request
+                |                          completion stage: flags -> completion request
                 v                                  |  request register
    seg_i --> jice_wdma_agen                        v
-             segment FIFO -> P -> G ---+     jice_wdma_swr: 32-byte window -> R2
+             segment FIFO -> seglen -> split      jice_wdma_short_wr: 32-byte window
                                        |       |                   |
                       data AW commands |       | tag/cpl AW        | tag/cpl beats
                       data-path cmds --+--+    v                   v
@@ -138,11 +138,11 @@ Structure
 Module             Function
 =================  ==========================================================================
 jice_wdma          wiring, idle, port assertions
-jice_wdma_job      job table, tag stage (T), completion stage (C), B bookkeeping, events
+jice_wdma_job      job table, tag stage, completion stage, B bookkeeping, events
 jice_wdma_agen     address generator: segments to bursts (AW commands and data-path commands)
 jice_wdma_wdata    data path: downsizer and realignment, one W beat per cycle
 jice_wdma_wbuf     burst buffer: W beats of data bursts until the whole burst is in, then W
-jice_wdma_swr      short-write formatter: tag and completion bursts with strobes
+jice_wdma_short_wr short-write formatter: tag and completion bursts with strobes
 jice_wdma_axi      AW commit, W ordering, B pairing, AXI4 rule assertions
 jice_wdma_pkg      sizes as functions of a Cfg, burst kinds, W-order record, completion status
 jice_wdma_types    internal types declared from Cfg (``jice_wdma_types.svh``): job slot, burst
@@ -158,38 +158,40 @@ with one wrap bit walk the table in order; each stage works on the job at its po
 ==========  ===============================================================================
 Pointer     Advances when
 ==========  ===============================================================================
-alloc       the write job is accepted (``wjob_ready_o`` is low when alloc is one lap ahead of e)
+alloc       the write job is accepted (``wjob_ready_o`` is low when alloc is one lap ahead of
+            retire)
 ag          the address generator takes the job's header (slot, segment count)
-t           T stage: the job result is taken. A job with data waits until its last data
+tag         tag stage (``tag_ptr_q``): the job result is taken. A job with data waits until its last data
             burst has been committed to AW (a credit counter of committed last data bursts).
             A job whose tag is due (``tag_wr`` set, result ST_OK, ``tag_len`` not 0) and that
             has data also waits until the B of its last data burst has been processed
-            (``data_bd``); the tag write is then requested only when none of the job's data
+            (``data_b_done``); the tag write is then requested only when none of the job's data
             writes returned an error. A job whose tag is not due does not wait.
-c           C stage: the B responses of the job's last data burst and, when a tag was written,
+cpl         completion stage (``cpl_ptr_q``): the B responses of the job's last data burst and, when a tag was written,
             of its last tag burst have been processed; the completion record is requested.
-e           the completion's B response arrived: the completion event pulses, the slot is free
+retire      (``retire_ptr_q``) the completion's B response arrived: the completion event pulses, the slot is free
 ==========  ===============================================================================
 
 Per slot the unit keeps three flags, cleared when the slot is allocated and set by B responses:
-``err`` (a data or tag write of the job returned SLVERR or DECERR), ``data_bd`` (the B of the
-last data burst was processed), ``tag_bd`` (the B of the last tag burst was processed). The T and
-C stages share one request register towards the short-write formatter; completions take it first
+``err`` (a data or tag write of the job returned SLVERR or DECERR), ``data_b_done`` (the B of
+the last data burst was processed), ``tag_b_done`` (the B of the last tag burst was processed).
+The tag and completion stages share one request register towards the short-write formatter; completions take it first
 (a tag request waits at most while older completions are requested, and every completion depends
 only on older tags, so neither starves).
 
 Table reads. Each array has one reader, so each is read at one pointer: the address generator
-reads the segment count at ``ag``, the T stage the tag fields at ``t``, the C stage the
-completion fields, the result and the flags at ``c``, and the completion B the event fields at
-``e``. The completion fields sit in a ``jice_ram_2p`` (one cycle of read latency) that the C
-stage reads ahead: the read of job ``c`` is issued as soon as the job has been accepted (its
-slot is behind ``alloc``) and again, for job ``c + 1``, in the cycle the C stage fires, so
-back-to-back completions lose no cycle; a flag records that the RAM output holds job ``c``. The
+reads the segment count at ``ag``, the tag stage the tag fields at ``tag``, the completion stage
+the completion fields, the result and the flags at ``cpl``, and the completion B the event
+fields at ``retire``. The completion fields sit in a ``jice_ram_2p`` (one cycle of read latency)
+that the completion stage reads ahead: the read of job ``cpl`` is issued as soon as the job has
+been accepted (its slot is behind ``alloc``) and again, for job ``cpl + 1``, in the cycle the
+completion stage fires, so back-to-back completions lose no cycle; a flag records that the RAM
+output holds job ``cpl``. The
 read never meets the write of the same slot: the job read is behind ``alloc``, and a full lap
-behind only when the table is full and takes no job. The C stage writes the event fields (queue,
-index, interrupt flag and the status and detail of the record) into the event table at ``c``;
-the completion B reads them at ``e``. No write of the job can change the status after the C
-stage: its data and tag responses are in.
+behind only when the table is full and takes no job. The completion stage writes the event fields
+(queue, index, interrupt flag and the status and detail of the record) into the event table at
+``cpl``; the completion B reads them at ``retire``. No write of the job can change the status
+after the completion stage: its data and tag responses are in.
 
 Address generator
 =================
@@ -200,11 +202,11 @@ full, the last ends at the segment end. A burst of BurstBytes is 16 beats, and B
 4 KiB, so no burst crosses a page and every AWLEN is at most 15. AW addresses are beat aligned;
 strobes select the bytes. AWSIZE is log2(DataBytes), AWBURST INCR.
 
-Stage P registers the segment with its length minus one (16-bit decrement alone in the cycle).
-Stage G loads, in one cycle, the in-burst offset of the last byte
+The segment-length stage (``seglen_*``) registers the segment with its length minus one (16-bit decrement alone in the cycle).
+The split stage (``split_*``) loads, in one cycle, the in-burst offset of the last byte
 (``addr[BurstOffWidth-1:0] + len - 1``, a 17-bit add whose upper bits are the number of further
 bursts), the burst index inside the page, the page number and the page number plus one (a
-36-bit increment alone in front of its register). G then emits one burst per cycle; per burst
+36-bit increment alone in front of its register). The split stage then emits one burst per cycle; per burst
 only the bits below BurstBytes take part: first and last byte offsets, beats
 ``(last >> log2 DataBytes) - (first >> log2 DataBytes)``, first and last byte lanes and the byte
 counts of the first and last beat. After the last burst of a page the page number takes the
@@ -288,10 +290,10 @@ crosses a 4 KiB boundary is written as two bursts; the completion event waits fo
 of the second.
 
 The output data of a job is written whatever its result (the result arrives after the data); the
-tag is not written once a data write of its job has failed. The T stage takes a job whose tag is
+tag is not written once a data write of its job has failed. The tag stage takes a job whose tag is
 due only after the B response of the job's last data burst has been processed; responses return
 in AW order, so by then every data response of the job is in and the error flag holds all of
-them (it is set in the same cycle as ``data_bd``). When one of them was SLVERR or DECERR, the
+them (it is set in the same cycle as ``data_b_done``). When one of them was SLVERR or DECERR, the
 tag, which would vouch for output that is not in memory, is not written (no AW, no W), and the
 job ends with ST_WR_ERR; its completion record follows as usual. The wait is a pipeline across
 jobs, not a stall: the address generator, the data path and the bus keep taking the data of
@@ -332,11 +334,11 @@ Why a completion is written only after all data and tag writes of its job are ac
   after every other data burst of the job, and the last tag burst after the other tag burst,
   so with in-order responses the B of the flagged burst comes after the Bs of all earlier
   bursts of the same kind.
-* The C stage requests the completion of job N only when ``data_bd`` (if the job has data) and
-  ``tag_bd`` (if a tag was written) of slot N are set, that is after those Bs were processed;
+* The completion stage requests the completion of job N only when ``data_b_done`` (if the job has data) and
+  ``tag_b_done`` (if a tag was written) of slot N are set, that is after those Bs were processed;
   the completion's AW is committed later still.
-* The T stage decides the tag write before the C stage looks at the job (pointer order t > c),
-  so ``tag_bd`` is never needed for a job whose tag is still undecided. A tag is committed only
+* The tag stage decides the tag write before the completion stage looks at the job (pointer order t > c),
+  so ``tag_b_done`` is never needed for a job whose tag is still undecided. A tag is committed only
   after the B of its job's last data burst, so the tag's B follows every data B of the job.
 * Completions are requested in job order (pointer c), committed in request order (one request
   register, one formatter, one command FIFO) and acknowledged in AW order, so the events leave
@@ -441,25 +443,25 @@ Clock gates               Bank
 SegFifoDepth or R + 3     address generator: segment FIFO (SegFifoDepth entries of 64 bits;
                           ``jice_fifo`` up to 16 entries, else ``jice_ram_fifo``: R for its
                           RAM wrapper, 3 for its output stage)
-1                         P stage segment (address, length, slot: 71 bits, opened by the
+1                         segment-length stage segment (address, length, slot: 71 bits, opened by the
                           segment take)
-1                         G stage burst position (two page numbers, burst index, bursts left:
+1                         split stage burst position (two page numbers, burst index, bursts left:
                           86 bits, opened by a segment load or a burst step)
 2                         data path: output block FIFO (2 entries), one per entry
 1                         carry word (``cur_q``)
 2                         beat FIFO (data and strobes, 2 entries)
 R                         burst buffer RAM (BufBeats x (DataWidth + DataWidth / 8 + 1) bits)
 3                         burst buffer read FIFO (3 entries)
-1                         short-write window register (``r2_data_q``, ``r2_strb_q``, address)
+1                         short-write window register (``win_data_q``, ``win_strb_q``, address)
 2                         short-write beat FIFO (2 entries)
 WdmaJobs                  job table: tag fields and segment count of each slot (58 bits,
                           opened by the acceptance into that slot)
-WdmaJobs                  event fields of each slot (36 bits, opened by the C stage of that
+WdmaJobs                  event fields of each slot (36 bits, opened by the completion stage of that
                           slot)
 R                         completion-field RAM (WdmaJobs x 100 bits at zonal-gateway, 98 at
                           body-controller)
 JresDepth                 job result FIFO (JresDepth entries)
-1                         short-write request register (``swr_q``)
+1                         short-write request register (``short_req_q``)
 1                         completion event register (``evt_q``, opened by a completion's last
                           B)
 4                         bus side: AW and W spill registers (``jice_spill_reg``), one per
@@ -475,7 +477,7 @@ completion-field RAM and the B-record FIFO. Zonal-gateway with ``JICE_ASAP7_MACR
 body-controller (every array in flops): 19 + 32 + 8 + 8 + 33 + 17 + 16 = 133. ``wdma_macro``
 checks the count of ICG cell models below the unit against this table. The result status and
 detail tables (16 bits a slot), the command FIFOs and the W-order FIFO (under 32 bits an entry,
-or outside this list: the AW command FIFO entries are 55 bits), the G stage's segment offsets
+or outside this list: the AW command FIFO entries are 55 bits), the split stage's segment offsets
 (23 bits) and the control state stay on ``clk_i``. ``test_en_i`` opens every gate for scan.
 
 Assertions
@@ -493,7 +495,7 @@ The other modules check their input contracts (stable payloads, byte counts, seg
 job ends on word boundaries), burst properties at the source (no page crossing, ordered
 offsets), the pointer order ``e <= c <= t <= ag <= alloc`` within one lap, the data-burst
 credit bounds, that data and tag B responses belong to live jobs and completion Bs to the oldest
-job, that a completion is requested only with ``data_bd`` and ``tag_bd`` set, that no data B
+job, that a completion is requested only with ``data_b_done`` and ``tag_b_done`` set, that no data B
 arrives for a job whose tag was requested (``TagAfterDataB_A``), the completion-field RAM read
 only for an accepted job and never at the address written in the same cycle, and ``idle_o``.
 

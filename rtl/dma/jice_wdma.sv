@@ -3,17 +3,16 @@
 //
 // Units: jice_wdma_job (job table, tag and completion stages, B bookkeeping), jice_wdma_agen
 // (segments to bursts: AW commands and data-path commands), jice_wdma_wdata (downsizer and
-// realignment, one W beat per cycle), jice_wdma_wbuf (burst buffer: a data AW waits until all
-// its beats are buffered), jice_wdma_swr (tag and completion bursts), jice_wdma_axi (AW commit,
-// W order, B pairing; every write uses AWID 0 so B returns in AW order).
-// Jobs overlap: job N+1's data bursts go out while job N waits for B responses; completions are
-// written in job order, each after every data and tag write of its job is acknowledged.
-// Latency (no stalls): last output block at oblk_i in cycle t -> its burst's AW valid in t+5,
-// its W beat at w_o in t+6; the last data or tag B of the job at b_i in cycle u -> completion
-// AW valid in u+5; completion B in cycle v -> cpl_evt_valid_o in v+1.
-// Handshakes: wjob, seg, oblk, jres, AW and W are valid/ready; b_ready_o is constant 1;
-// cpl_evt_valid_o and stale_rsp_o (a dropped B response) are one-cycle pulses without ready.
-// Configuration: Cfg.DataWidth (bus bits), Cfg.MaxJobs (job table of 2 x MaxJobs slots),
+// realignment, one W beat per cycle), jice_wdma_wbuf (burst buffer: a data AW waits until all its
+// beats are buffered), jice_wdma_short_wr (tag and completion bursts), jice_wdma_axi (AW commit, W
+// order, B pairing; every write uses AWID 0 so B returns in AW order). Jobs overlap: job N+1's data
+// bursts go out while job N waits for B responses; completions are written in job order, each after
+// every data and tag write of its job is acknowledged. Latency (no stalls): last output block at
+// oblk_i in cycle t -> its burst's AW valid in t+5, its W beat at w_o in t+6; the last data or tag
+// B of the job at b_i in cycle u -> completion AW valid in u+5; completion B in cycle v ->
+// cpl_evt_valid_o in v+1. Handshakes: wjob, seg, oblk, jres, AW and W are valid/ready; b_ready_o is
+// constant 1; cpl_evt_valid_o and stale_rsp_o (a dropped B response) are one-cycle pulses without
+// ready. Configuration: Cfg.DataWidth (bus bits), Cfg.MaxJobs (job table of 2 x MaxJobs slots),
 // Cfg.NumQueues (queue field of the write jobs and events).
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -32,7 +31,7 @@ module jice_wdma
   localparam type jice_wdma_seq_t = `JICE_WDMA_SEQ_T(Cfg),
   localparam type jice_wdma_aw_cmd_t = `JICE_WDMA_AW_CMD_T(jice_wdma_seq_t),
   localparam type jice_wdma_w_cmd_t = `JICE_WDMA_W_CMD_T(Cfg),
-  localparam type jice_wdma_swr_t = `JICE_WDMA_SWR_T(jice_wdma_seq_t),
+  localparam type jice_wdma_short_req_t = `JICE_WDMA_SHORT_REQ_T(jice_wdma_seq_t),
   localparam type jice_wdma_brec_t = `JICE_WDMA_BREC_T(jice_wdma_seq_t)
 ) (
   input  logic          clk_i,
@@ -105,9 +104,9 @@ module jice_wdma
   logic              d_ready;
   logic              d_commit;
   // Job tracker to short-write formatter
-  logic              swr_valid;
-  logic              swr_ready;
-  jice_wdma_swr_t    swr;
+  logic              short_req_valid;
+  logic              short_req_ready;
+  jice_wdma_short_req_t    short_req;
   // Short-write formatter to bus side
   logic              s_aw_valid;
   logic              s_aw_ready;
@@ -125,7 +124,7 @@ module jice_wdma
   logic              agen_idle;
   logic              wdata_idle;
   logic              wbuf_idle;
-  logic              swr_idle;
+  logic              short_wr_idle;
   logic              axi_idle;
 
   jice_wdma_job #(
@@ -145,9 +144,9 @@ module jice_wdma
     .ag_seq_o       (ag_seq),
     .ag_segs_o      (ag_segs),
     .d_job_done_i   (d_job_done),
-    .swr_valid_o    (swr_valid),
-    .swr_ready_i    (swr_ready),
-    .swr_o          (swr),
+    .short_req_valid_o    (short_req_valid),
+    .short_req_ready_i    (short_req_ready),
+    .short_req_o          (short_req),
     .bdone_valid_i  (bdone_valid),
     .bdone_i        (bdone),
     .bdone_err_i    (bdone_err),
@@ -213,22 +212,22 @@ module jice_wdma
     .idle_o        (wbuf_idle)
   );
 
-  jice_wdma_swr #(
+  jice_wdma_short_wr #(
     .Cfg(Cfg)
-  ) u_swr (
+  ) u_short_wr (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .test_en_i   (test_en_i),
-    .req_valid_i (swr_valid),
-    .req_ready_o (swr_ready),
-    .req_i       (swr),
+    .req_valid_i (short_req_valid),
+    .req_ready_o (short_req_ready),
+    .req_i       (short_req),
     .aw_valid_o  (s_aw_valid),
     .aw_ready_i  (s_aw_ready),
     .aw_o        (s_aw),
     .beat_valid_o(s_w_valid),
     .beat_ready_i(s_w_ready),
     .beat_o      (s_w),
-    .idle_o      (swr_idle)
+    .idle_o      (short_wr_idle)
   );
 
   jice_wdma_axi #(
@@ -268,7 +267,7 @@ module jice_wdma
     .idle_o       (axi_idle)
   );
 
-  assign idle_o = job_idle && agen_idle && wdata_idle && wbuf_idle && swr_idle && axi_idle;
+  assign idle_o = job_idle && agen_idle && wdata_idle && wbuf_idle && short_wr_idle && axi_idle;
 
   // -------------------------------------------------------------------------------------------
   // Assertions on the unit ports (AXI4 rules are checked in jice_wdma_axi)

@@ -3,9 +3,10 @@
 // pushes each burst twice: as an AW command and as a data-path command (byte lanes of the first
 // and last beat).
 //
-// Pipeline: segment FIFO -> P (length minus one) -> G (one burst per cycle: in-burst offsets,
-// beats, lanes; the burst index counts inside the page and the page number steps to a value
-// precomputed one cycle earlier) -> two command FIFOs. Address math is split into the bits
+// Pipeline: segment FIFO -> segment-length stage (seglen_*: length minus one) -> split stage
+// (split_*: one burst per cycle: in-burst offsets, beats, lanes; the burst index counts inside
+// the page and the page number steps to a value precomputed one cycle earlier; burst_*: the
+// burst of this cycle) -> two command FIFOs. Address math is split into the bits
 // below BurstBytes, the burst index inside the page and the page number, so no add is wider
 // than 17 bits except the page increment, which sits alone in front of a register.
 // Latency: segment accepted in cycle t -> first command at the FIFO outputs in t+4 (t+6 for a
@@ -88,46 +89,46 @@ module jice_wdma_agen
   logic           seg_take;
   logic           hdr_done;
 
-  // P stage: one segment, length minus one
-  logic                 p_valid_d;
-  logic                 p_valid_q;
-  logic [AddrWidth-1:0] p_addr_q;
-  logic [LenWidth-1:0]  p_len_m1_d;
-  logic [LenWidth-1:0]  p_len_m1_q;
-  jice_wdma_seq_t       p_seq_q;
-  logic                 p_seg_last_d;  // the segment is the job's last
-  logic                 p_seg_last_q;
-  logic                 p_move;
+  // Segment-length stage: one segment, length minus one
+  logic                 seglen_valid_d;
+  logic                 seglen_valid_q;
+  logic [AddrWidth-1:0] seglen_addr_q;
+  logic [LenWidth-1:0]  seglen_len_m1_d;
+  logic [LenWidth-1:0]  seglen_len_m1_q;
+  jice_wdma_seq_t       seglen_seq_q;
+  logic                 seglen_seg_last_d;  // the segment is the job's last
+  logic                 seglen_seg_last_q;
+  logic                 seglen_move;
 
-  // G stage: burst loop of one segment
-  logic                     g_valid_d;
-  logic                     g_valid_q;
-  logic [PageNumWidth-1:0]  g_page_d;
-  logic [PageNumWidth-1:0]  g_page_q;
-  logic [PageNumWidth-1:0]  g_page_p1_d;
-  logic [PageNumWidth-1:0]  g_page_p1_q;
-  logic [BurstIdxWidth-1:0] g_blk_d;
-  logic [BurstIdxWidth-1:0] g_blk_q;
-  logic [BurstOffWidth-1:0] g_lo_off_q;    // segment start inside its first burst
-  logic [BurstOffWidth-1:0] g_hi_off_q;    // segment end (last byte) inside its last burst
-  logic [SegBurstWidth-1:0] g_left_d;      // bursts after the current one
-  logic [SegBurstWidth-1:0] g_left_q;
-  logic                     g_first_d;
-  logic                     g_first_q;
-  jice_wdma_seq_t           g_seq_q;
-  logic                     g_seg_last_q;
-  logic                     g_load;
-  logic                     g_step;
-  logic                     g_is_last;
-  logic                     g_free;
-  logic [LenWidth:0]        g_end_sum;
+  // Split stage: burst loop of one segment
+  logic                     split_valid_d;
+  logic                     split_valid_q;
+  logic [PageNumWidth-1:0]  split_page_d;
+  logic [PageNumWidth-1:0]  split_page_q;
+  logic [PageNumWidth-1:0]  split_page_p1_d;
+  logic [PageNumWidth-1:0]  split_page_p1_q;
+  logic [BurstIdxWidth-1:0] split_blk_d;
+  logic [BurstIdxWidth-1:0] split_blk_q;
+  logic [BurstOffWidth-1:0] split_lo_off_q;    // segment start inside its first burst
+  logic [BurstOffWidth-1:0] split_hi_off_q;    // segment end (last byte) inside its last burst
+  logic [SegBurstWidth-1:0] split_left_d;      // bursts after the current one
+  logic [SegBurstWidth-1:0] split_left_q;
+  logic                     split_first_d;
+  logic                     split_first_q;
+  jice_wdma_seq_t           split_seq_q;
+  logic                     split_seg_last_q;
+  logic                     split_load;
+  logic                     split_step;
+  logic                     split_is_last;
+  logic                     split_free;
+  logic [LenWidth:0]        split_end_sum;
 
   // Current burst
-  logic [BurstOffWidth-1:0] b_lo_off;
-  logic [BurstOffWidth-1:0] b_hi_off;
-  logic [3:0]               b_len;
-  jice_wdma_aw_cmd_t        b_aw;
-  jice_wdma_w_cmd_t         b_w;
+  logic [BurstOffWidth-1:0] burst_lo_off;
+  logic [BurstOffWidth-1:0] burst_hi_off;
+  logic [3:0]               burst_len;
+  jice_wdma_aw_cmd_t        burst_aw;
+  jice_wdma_w_cmd_t         burst_w;
 
   // Command FIFOs
   logic                   awf_ready;
@@ -181,8 +182,8 @@ module jice_wdma_agen
   // -------------------------------------------------------------------------------------------
   // Job header and segment intake
   // -------------------------------------------------------------------------------------------
-  assign p_move      = p_valid_q && g_free;
-  assign seg_take    = hdr_valid_q && sfifo_valid && (!p_valid_q || p_move);
+  assign seglen_move      = seglen_valid_q && split_free;
+  assign seg_take    = hdr_valid_q && sfifo_valid && (!seglen_valid_q || seglen_move);
   assign sfifo_ready = seg_take;
   assign hdr_done    = seg_take && (hdr_left_q == 4'd1);
   assign job_ready_o = !hdr_valid_q || hdr_done;
@@ -202,55 +203,56 @@ module jice_wdma_agen
     end
   end
 
-  // P stage: the segment's length minus one (a 16-bit decrement alone in its cycle)
-  assign p_len_m1_d   = sfifo_seg.len - LenWidth'(1);
-  assign p_seg_last_d = (hdr_left_q == 4'd1);
+  // Segment-length stage: the segment's length minus one (a 16-bit decrement alone in its cycle)
+  assign seglen_len_m1_d   = sfifo_seg.len - LenWidth'(1);
+  assign seglen_seg_last_d = (hdr_left_q == 4'd1);
 
   always_comb begin
-    p_valid_d = p_valid_q;
+    seglen_valid_d = seglen_valid_q;
     if (seg_take) begin
-      p_valid_d = 1'b1;
-    end else if (p_move) begin
-      p_valid_d = 1'b0;
+      seglen_valid_d = 1'b1;
+    end else if (seglen_move) begin
+      seglen_valid_d = 1'b0;
     end
   end
 
   // -------------------------------------------------------------------------------------------
   // Burst loop
   // -------------------------------------------------------------------------------------------
-  assign g_is_last = (g_left_q == '0);
-  assign g_step    = g_valid_q && awf_ready && wf_ready;
-  assign g_free    = !g_valid_q || (g_step && g_is_last);
-  assign g_load    = p_move;
+  assign split_is_last = (split_left_q == '0);
+  assign split_step    = split_valid_q && awf_ready && wf_ready;
+  assign split_free    = !split_valid_q || (split_step && split_is_last);
+  assign split_load    = seglen_move;
   // Offset of the segment's last byte counted from the start of its first burst
-  assign g_end_sum = (LenWidth + 1)'(p_addr_q[BurstOffWidth-1:0]) + (LenWidth + 1)'(p_len_m1_q);
+  assign split_end_sum = (LenWidth + 1)'(seglen_addr_q[BurstOffWidth-1:0]) +
+                         (LenWidth + 1)'(seglen_len_m1_q);
 
   always_comb begin
-    g_valid_d   = g_valid_q;
-    g_page_d    = g_page_q;
-    g_page_p1_d = g_page_p1_q;
-    g_blk_d     = g_blk_q;
-    g_left_d    = g_left_q;
-    g_first_d   = g_first_q;
-    if (g_load) begin
-      g_valid_d   = 1'b1;
-      g_page_d    = p_addr_q[AddrWidth-1:PageOffWidth];
-      g_page_p1_d = p_addr_q[AddrWidth-1:PageOffWidth] + PageNumWidth'(1);
-      g_blk_d     = p_addr_q[PageOffWidth-1:BurstOffWidth];
-      g_left_d    = g_end_sum[LenWidth:BurstOffWidth];
-      g_first_d   = 1'b1;
-    end else if (g_step) begin
-      if (g_is_last) begin
-        g_valid_d = 1'b0;
+    split_valid_d   = split_valid_q;
+    split_page_d    = split_page_q;
+    split_page_p1_d = split_page_p1_q;
+    split_blk_d     = split_blk_q;
+    split_left_d    = split_left_q;
+    split_first_d   = split_first_q;
+    if (split_load) begin
+      split_valid_d   = 1'b1;
+      split_page_d    = seglen_addr_q[AddrWidth-1:PageOffWidth];
+      split_page_p1_d = seglen_addr_q[AddrWidth-1:PageOffWidth] + PageNumWidth'(1);
+      split_blk_d     = seglen_addr_q[PageOffWidth-1:BurstOffWidth];
+      split_left_d    = split_end_sum[LenWidth:BurstOffWidth];
+      split_first_d   = 1'b1;
+    end else if (split_step) begin
+      if (split_is_last) begin
+        split_valid_d = 1'b0;
       end else begin
-        g_blk_d   = g_blk_q + BurstIdxWidth'(1);
-        g_left_d  = g_left_q - SegBurstWidth'(1);
-        g_first_d = 1'b0;
+        split_blk_d   = split_blk_q + BurstIdxWidth'(1);
+        split_left_d  = split_left_q - SegBurstWidth'(1);
+        split_first_d = 1'b0;
         // The next burst starts a new page: take the precomputed page number and precompute
         // the one after it (at least 4096 / BurstBytes cycles pass before it is needed)
-        if (g_blk_q == '1) begin
-          g_page_d    = g_page_p1_q;
-          g_page_p1_d = g_page_p1_q + PageNumWidth'(1);
+        if (split_blk_q == '1) begin
+          split_page_d    = split_page_p1_q;
+          split_page_p1_d = split_page_p1_q + PageNumWidth'(1);
         end
       end
     end
@@ -258,25 +260,26 @@ module jice_wdma_agen
 
   // Lanes and beats of the current burst
   always_comb begin
-    b_lo_off = g_first_q ? g_lo_off_q : '0;
-    b_hi_off = g_is_last ? g_hi_off_q : '1;
-    b_len    = b_hi_off[BurstOffWidth-1:BeatOffWidth] - b_lo_off[BurstOffWidth-1:BeatOffWidth];
+    burst_lo_off = split_first_q ? split_lo_off_q : '0;
+    burst_hi_off = split_is_last ? split_hi_off_q : '1;
+    burst_len    = burst_hi_off[BurstOffWidth-1:BeatOffWidth] -
+                   burst_lo_off[BurstOffWidth-1:BeatOffWidth];
 
-    b_aw.addr = {g_page_q, g_blk_q, b_lo_off[BurstOffWidth-1:BeatOffWidth],
+    burst_aw.addr = {split_page_q, split_blk_q, burst_lo_off[BurstOffWidth-1:BeatOffWidth],
                  {BeatOffWidth{1'b0}}};
-    b_aw.len  = b_len;
-    b_aw.kind = WR_DATA;
-    b_aw.seq  = g_seq_q;
-    b_aw.last = g_is_last && g_seg_last_q;
+    burst_aw.len  = burst_len;
+    burst_aw.kind = WR_DATA;
+    burst_aw.seq  = split_seq_q;
+    burst_aw.last = split_is_last && split_seg_last_q;
 
-    b_w.lo       = b_lo_off[BeatOffWidth-1:0];
-    b_w.hi       = b_hi_off[BeatOffWidth-1:0];
-    b_w.last_n   = {1'b0, b_hi_off[BeatOffWidth-1:0]} + (BeatOffWidth + 1)'(1);
-    b_w.first_n  = (b_len == 4'd0) ?
-                   ({1'b0, b_w.hi} - {1'b0, b_w.lo} + (BeatOffWidth + 1)'(1)) :
-                   ((BeatOffWidth + 1)'(DataBytes) - {1'b0, b_w.lo});
-    b_w.len      = b_len;
-    b_w.job_last = g_is_last && g_seg_last_q;
+    burst_w.lo       = burst_lo_off[BeatOffWidth-1:0];
+    burst_w.hi       = burst_hi_off[BeatOffWidth-1:0];
+    burst_w.last_n   = {1'b0, burst_hi_off[BeatOffWidth-1:0]} + (BeatOffWidth + 1)'(1);
+    burst_w.first_n  = (burst_len == 4'd0) ?
+                   ({1'b0, burst_w.hi} - {1'b0, burst_w.lo} + (BeatOffWidth + 1)'(1)) :
+                   ((BeatOffWidth + 1)'(DataBytes) - {1'b0, burst_w.lo});
+    burst_w.len      = burst_len;
+    burst_w.job_last = split_is_last && split_seg_last_q;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -285,12 +288,12 @@ module jice_wdma_agen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_valid_q <= 1'b0;
-      p_valid_q   <= 1'b0;
-      g_valid_q   <= 1'b0;
+      seglen_valid_q   <= 1'b0;
+      split_valid_q   <= 1'b0;
     end else begin
       hdr_valid_q <= hdr_valid_d;
-      p_valid_q   <= p_valid_d;
-      g_valid_q   <= g_valid_d;
+      seglen_valid_q   <= seglen_valid_d;
+      split_valid_q   <= split_valid_d;
     end
   end
 
@@ -303,52 +306,52 @@ module jice_wdma_agen
     end
   end
 
-  // P stage segment (address, length, slot: 71 bits at zonal-gateway), clocked only when a
-  // segment is taken
-  logic p_clk;
+  // Segment-length stage segment (address, length, slot: 71 bits at zonal-gateway), clocked only
+  // when a segment is taken
+  logic seglen_clk;
 
-  jice_clk_gate u_p_cg (
+  jice_clk_gate u_seglen_cg (
     .clk_i    (clk_i),
     .en_i     (seg_take),
     .test_en_i(test_en_i),
-    .clk_o    (p_clk)
+    .clk_o    (seglen_clk)
   );
 
-  always_ff @(posedge p_clk) begin
-    p_addr_q     <= sfifo_seg.addr;
-    p_len_m1_q   <= p_len_m1_d;
-    p_seq_q      <= hdr_seq_q;
-    p_seg_last_q <= p_seg_last_d;
+  always_ff @(posedge seglen_clk) begin
+    seglen_addr_q     <= sfifo_seg.addr;
+    seglen_len_m1_q   <= seglen_len_m1_d;
+    seglen_seq_q      <= hdr_seq_q;
+    seglen_seg_last_q <= seglen_seg_last_d;
   end
 
-  // G stage burst position (two page numbers, burst index, bursts left: 86 bits at
+  // Split stage burst position (two page numbers, burst index, bursts left: 86 bits at
   // zonal-gateway), clocked only when a segment loads or a burst leaves
-  logic g_pos_en;
-  logic g_pos_clk;
+  logic split_pos_en;
+  logic split_pos_clk;
 
-  assign g_pos_en = g_load || g_step;
+  assign split_pos_en = split_load || split_step;
 
-  jice_clk_gate u_g_pos_cg (
+  jice_clk_gate u_split_pos_cg (
     .clk_i    (clk_i),
-    .en_i     (g_pos_en),
+    .en_i     (split_pos_en),
     .test_en_i(test_en_i),
-    .clk_o    (g_pos_clk)
+    .clk_o    (split_pos_clk)
   );
 
-  always_ff @(posedge g_pos_clk) begin
-    g_page_q    <= g_page_d;
-    g_page_p1_q <= g_page_p1_d;
-    g_blk_q     <= g_blk_d;
-    g_left_q    <= g_left_d;
-    g_first_q   <= g_first_d;
+  always_ff @(posedge split_pos_clk) begin
+    split_page_q    <= split_page_d;
+    split_page_p1_q <= split_page_p1_d;
+    split_blk_q     <= split_blk_d;
+    split_left_q    <= split_left_d;
+    split_first_q   <= split_first_d;
   end
 
   always_ff @(posedge clk_i) begin
-    if (g_load) begin
-      g_lo_off_q   <= p_addr_q[BurstOffWidth-1:0];
-      g_hi_off_q   <= g_end_sum[BurstOffWidth-1:0];
-      g_seq_q      <= p_seq_q;
-      g_seg_last_q <= p_seg_last_q;
+    if (split_load) begin
+      split_lo_off_q   <= seglen_addr_q[BurstOffWidth-1:0];
+      split_hi_off_q   <= split_end_sum[BurstOffWidth-1:0];
+      split_seq_q      <= seglen_seq_q;
+      split_seg_last_q <= seglen_seg_last_q;
     end
   end
 
@@ -365,9 +368,9 @@ module jice_wdma_agen
     .rst_ni     (rst_ni),
     .test_en_i  (test_en_i),
     .flush_i    (1'b0),
-    .in_valid_i (g_step),
+    .in_valid_i (split_step),
     .in_ready_o (awf_ready),
-    .in_data_i  (b_aw),
+    .in_data_i  (burst_aw),
     .out_valid_o(aw_valid_o),
     .out_ready_i(aw_ready_i),
     .out_data_o (aw_o),
@@ -384,16 +387,16 @@ module jice_wdma_agen
     .rst_ni     (rst_ni),
     .test_en_i  (test_en_i),
     .flush_i    (1'b0),
-    .in_valid_i (g_step),
+    .in_valid_i (split_step),
     .in_ready_o (wf_ready),
-    .in_data_i  (b_w),
+    .in_data_i  (burst_w),
     .out_valid_o(w_valid_o),
     .out_ready_i(w_ready_i),
     .out_data_o (w_o),
     .count_o    (wf_count)
   );
 
-  assign idle_o = !hdr_valid_q && !p_valid_q && !g_valid_q && (sfifo_count == '0) &&
+  assign idle_o = !hdr_valid_q && !seglen_valid_q && !split_valid_q && (sfifo_count == '0) &&
                   (awf_count == '0) && (wf_count == '0);
 
   // -------------------------------------------------------------------------------------------
@@ -405,13 +408,15 @@ module jice_wdma_agen
                             ({job_seq_i, job_segs_i}))
   `JICE_ASSERT(SegStable_A, seg_valid_i && !seg_ready_o |=> seg_valid_i && $stable(seg_i))
   `JICE_ASSERT(HdrLeftNonZero_A, hdr_valid_q |-> (hdr_left_q != 4'd0))
-  `JICE_ASSERT(BurstOrdered_A, g_valid_q |-> (b_hi_off >= b_lo_off))
-  `JICE_ASSERT(BurstNoPageCross_A, g_step |-> !jice_dma_crosses_page(Cfg, b_aw.addr,
-                                                                     AxiLenWidth'(b_aw.len)))
-  `JICE_ASSERT(BurstFirstBytes_A,
-               g_step |-> (b_w.first_n != '0) && (b_w.first_n <= (BeatOffWidth + 1)'(DataBytes)))
+  `JICE_ASSERT(BurstOrdered_A, split_valid_q |-> (burst_hi_off >= burst_lo_off))
+  `JICE_ASSERT(BurstNoPageCross_A, split_step |-> !jice_dma_crosses_page(
+                                   Cfg, burst_aw.addr, AxiLenWidth'(burst_aw.len)))
   `JICE_ASSERT(
-    PageStepReady_A,
-    g_step && !g_is_last && (g_blk_q == '1) |-> (g_page_p1_q == g_page_q + PageNumWidth'(1)))
+    BurstFirstBytes_A,
+    split_step |-> (burst_w.first_n != '0) && (burst_w.first_n <= (BeatOffWidth + 1)'(DataBytes)))
+  logic page_next_ok;  // the precomputed next page number is ready
+  assign page_next_ok = (split_page_p1_q == split_page_q + PageNumWidth'(1));
+  `JICE_ASSERT(PageStepReady_A,
+               split_step && !split_is_last && (split_blk_q == '1) |-> page_next_ok)
 
 endmodule : jice_wdma_agen

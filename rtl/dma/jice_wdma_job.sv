@@ -1,23 +1,21 @@
 // Write DMA job tracker: the job table, the tag and completion stages, and the write-response
 // bookkeeping, all in job order.
 //
-// A write job takes the table slot at the allocation pointer; five pointers walk the table in
-// order: alloc (job accepted), ag (header taken by the address generator), t (job result taken,
-// tag write requested), c (completion requested), e (completion acknowledged, slot freed).
-// T stage: waits for the job result and, for a job with data, for the commit of its last data
-// burst; a job whose tag is due (tag_wr, ST_OK, tag_len not 0) and that has data also waits for
-// the B response of its last data burst (B returns in AW order, so all its data Bs are in), then
-// writes the tag only when none of them was an error. C stage: waits until the B responses of
-// the job's last data burst and of its last tag burst have been processed, then requests the
-// completion record. The completion's B response pulses the event. The table is split by
-// reader: completion fields in a RAM read ahead for the C stage, small flop tables elsewhere.
-// Completion status: the job result's status when neither ST_OK nor ST_AUTH_FAIL, else ST_WR_ERR
+// Five pointers walk the job table in order: alloc (job accepted), ag (header taken by the
+// address generator), tag_ptr (job result taken, tag write requested), cpl_ptr (completion
+// requested), retire_ptr (completion acknowledged, slot freed). Tag stage: waits for the job
+// result and, for a job with data, for the commit of its last data burst; a job with a due tag
+// (tag_wr, ST_OK, tag_len not 0) and data also waits for the B response of its last data burst
+// (B returns in AW order), then writes the tag only when none of its data writes failed.
+// Completion stage: waits for the B responses of the job's last data and tag bursts, then
+// requests the completion record (its PHASE from the write job); the record's B response pulses
+// the event. Completion fields sit in a RAM read ahead for that stage, the rest in flop tables.
+// Completion status: the result's status when neither ST_OK nor ST_AUTH_FAIL, else ST_WR_ERR
 // when a data or tag write returned SLVERR or DECERR, else the result's status.
-// Latency: result at jres_i in cycle t, data Bs already in -> tag request at swr_o in t+2;
-// last data B of a job with a due tag at bdone_i in cycle u, result waiting -> tag request in
-// u+2; last B of the job in cycle u -> completion request at swr_o in u+2; completion B at
-// bdone_i in cycle v -> cpl_evt_valid_o in v+1.
-// Handshakes: wjob, jres, ag and swr are valid/ready; bdone_i and cpl_evt_o have no ready.
+// Latency: result in cycle t, data Bs in -> tag request at short_req_o in t+2; last data B of a
+// job with a due tag in cycle u, result waiting -> tag request in u+2; last B of the job in
+// cycle u -> completion request in u+2; completion B in cycle v -> cpl_evt_valid_o in v+1.
+// Handshakes: wjob, jres, ag and short_req are valid/ready; bdone_i and cpl_evt_o have no ready.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_wdma_types.svh"
@@ -32,7 +30,7 @@ module jice_wdma_job
   localparam type jice_cpl_evt_t = `JICE_CPL_EVT_T(Cfg),
   localparam type jice_jres_t = `JICE_JRES_T(Cfg),
   localparam type jice_wdma_seq_t = `JICE_WDMA_SEQ_T(Cfg),
-  localparam type jice_wdma_swr_t = `JICE_WDMA_SWR_T(jice_wdma_seq_t),
+  localparam type jice_wdma_short_req_t = `JICE_WDMA_SHORT_REQ_T(jice_wdma_seq_t),
   localparam type jice_wdma_brec_t = `JICE_WDMA_BREC_T(jice_wdma_seq_t)
 ) (
   input  logic            clk_i,
@@ -54,9 +52,9 @@ module jice_wdma_job
   // The last data burst of a job was committed to AW (jobs with data, in job order)
   input  logic            d_job_done_i,
   // Tag and completion write requests
-  output logic            swr_valid_o,
-  input  logic            swr_ready_i,
-  output jice_wdma_swr_t  swr_o,
+  output logic            short_req_valid_o,
+  input  logic            short_req_ready_i,
+  output jice_wdma_short_req_t  short_req_o,
   // Records of bursts whose B response arrived
   input  logic            bdone_valid_i,
   input  jice_wdma_brec_t bdone_i,
@@ -83,14 +81,14 @@ module jice_wdma_job
   typedef logic [SeqPtrWidth-1:0] ptr_t;
 
   // The write-job fields, split by the stage that reads them (each table has one reader)
-  // Tag write, read by the T stage
+  // Tag write, read by the tag stage
   typedef struct packed {
     logic [AddrWidth-1:0] tag_ptr;
     logic [4:0]           tag_len;
     logic                 tag_wr;
   } jice_wdma_tag_info_t;
 
-  // Completion record fields, read by the C stage (RAM)
+  // Completion record fields, read by the completion stage (RAM)
   typedef struct packed {
     logic [QueueWidth-1:0] qid;
     logic [IdxWidth-1:0]   idx;
@@ -100,7 +98,7 @@ module jice_wdma_job
     logic                  phase;
   } jice_wdma_cpl_info_t;
 
-  // Completion event fields, written by the C stage and read at the completion's B
+  // Completion event fields, written by the completion stage and read at the completion's B
   typedef struct packed {
     logic [QueueWidth-1:0] qid;
     logic [IdxWidth-1:0]   idx;
@@ -113,7 +111,7 @@ module jice_wdma_job
 
   // Job table
   logic [3:0]          segs_q      [WdmaJobs];  // output segments (address generator)
-  jice_wdma_tag_info_t tag_info_q  [WdmaJobs];  // T stage
+  jice_wdma_tag_info_t tag_info_q  [WdmaJobs];  // tag stage
   jice_wdma_tag_info_t tag_info_in;
   jice_status_e        res_status_q[WdmaJobs];  // job result, written by T, read by C
   jice_mal_e           res_detail_q[WdmaJobs];
@@ -124,18 +122,18 @@ module jice_wdma_job
   logic [WdmaJobs-1:0] tag_sent_q;
   logic [WdmaJobs-1:0] err_d;                   // a data or tag write returned an error
   logic [WdmaJobs-1:0] err_q;
-  logic [WdmaJobs-1:0] data_bd_d;               // B of the last data burst processed
-  logic [WdmaJobs-1:0] data_bd_q;
-  logic [WdmaJobs-1:0] tag_bd_d;                // B of the last tag burst processed
-  logic [WdmaJobs-1:0] tag_bd_q;
+  logic [WdmaJobs-1:0] data_b_done_d;               // B of the last data burst processed
+  logic [WdmaJobs-1:0] data_b_done_q;
+  logic [WdmaJobs-1:0] tag_b_done_d;                // B of the last tag burst processed
+  logic [WdmaJobs-1:0] tag_b_done_q;
 
-  // Completion fields RAM: written at acceptance, read ahead for the job at the c pointer
+  // Completion fields RAM: written at acceptance, read ahead for the job at the completion pointer
   jice_wdma_cpl_info_t cpl_info_in;
   jice_wdma_cpl_info_t cpl_info;                // RAM output
   logic [CplInfoWidth-1:0] cpl_info_raw;
   logic                cpl_rd_en;
   ptr_t                cpl_rd_ptr;              // job whose fields are read
-  logic                cpl_info_ok_d;           // the RAM output holds the fields of job c
+  logic                cpl_info_ok_d;           // the RAM output holds the job at cpl_ptr
   logic                cpl_info_ok_q;
 
   // Pointers
@@ -143,17 +141,17 @@ module jice_wdma_job
   ptr_t           alloc_q;
   ptr_t           ag_d;
   ptr_t           ag_q;
-  ptr_t           t_d;
-  ptr_t           t_q;
-  ptr_t           c_d;
-  ptr_t           c_q;
-  ptr_t           e_d;
-  ptr_t           e_q;
+  ptr_t           tag_ptr_d;
+  ptr_t           tag_ptr_q;
+  ptr_t           cpl_ptr_d;
+  ptr_t           cpl_ptr_q;
+  ptr_t           retire_ptr_d;
+  ptr_t           retire_ptr_q;
   jice_wdma_seq_t alloc_idx;
   jice_wdma_seq_t ag_idx;
-  jice_wdma_seq_t t_idx;
-  jice_wdma_seq_t c_idx;
-  jice_wdma_seq_t e_idx;
+  jice_wdma_seq_t tag_idx;
+  jice_wdma_seq_t cpl_idx;
+  jice_wdma_seq_t retire_idx;
   logic           accept;
 
   // Job results
@@ -165,40 +163,40 @@ module jice_wdma_job
   /* verilator lint_on UNUSEDSIGNAL */
   logic [JresCntWidth-1:0] jr_count;
 
-  // Data bursts committed for jobs the T stage has not passed yet
-  ptr_t dcred_d;
-  ptr_t dcred_q;
+  // Data bursts committed for jobs the tag stage has not passed yet
+  ptr_t data_done_cnt_d;
+  ptr_t data_done_cnt_q;
 
-  // T stage
-  jice_wdma_tag_info_t t_info;
-  logic           t_avail;
-  logic           t_has_data;
-  logic           t_tag_due;
-  logic           t_cond;
-  logic           t_tag;
-  logic           t_grant;
-  logic           t_fire;
+  // tag stage
+  jice_wdma_tag_info_t tag_job_info;
+  logic           tag_avail;
+  logic           tag_job_has_data;
+  logic           tag_due;
+  logic           tag_cond;
+  logic           tag_write;
+  logic           tag_grant;
+  logic           tag_fire;
 
-  // C stage
-  logic           c_avail;
-  logic           c_cond;
-  logic           c_fire;
-  jice_status_e   c_status;
-  jice_mal_e      c_detail;
-  logic [127:0]   c_rec;
-  jice_wdma_evt_info_t c_evt;
+  // completion stage
+  logic           cpl_avail;
+  logic           cpl_cond;
+  logic           cpl_fire;
+  jice_status_e   cpl_status;
+  jice_mal_e      cpl_detail;
+  logic [127:0]   cpl_rec;
+  jice_wdma_evt_info_t cpl_evt;
 
   // Request register
-  logic           swr_load_ok;
-  logic           swr_valid_d;
-  logic           swr_valid_q;
-  jice_wdma_swr_t swr_d;
-  jice_wdma_swr_t swr_q;
+  logic           short_req_load_ok;
+  logic           short_req_valid_d;
+  logic           short_req_valid_q;
+  jice_wdma_short_req_t short_req_d;
+  jice_wdma_short_req_t short_req_q;
 
   // Completion event
-  jice_wdma_evt_info_t e_info;
-  logic          bd_cpl;       // B of a completion record's last burst
-  logic          bd_cpl_part;  // B of the first burst of a record split at a 4 KiB boundary
+  jice_wdma_evt_info_t retire_info;
+  logic          cpl_b_last;       // B of a completion record's last burst
+  logic          cpl_b_first;  // B of the first burst of a record split at a 4 KiB boundary
   logic          cpl_err_d;    // error response on that first burst
   logic          cpl_err_q;
   logic          evt_valid_d;
@@ -208,15 +206,15 @@ module jice_wdma_job
 
   assign alloc_idx = alloc_q[SeqWidth-1:0];
   assign ag_idx    = ag_q[SeqWidth-1:0];
-  assign t_idx     = t_q[SeqWidth-1:0];
-  assign c_idx     = c_q[SeqWidth-1:0];
-  assign e_idx     = e_q[SeqWidth-1:0];
+  assign tag_idx     = tag_ptr_q[SeqWidth-1:0];
+  assign cpl_idx     = cpl_ptr_q[SeqWidth-1:0];
+  assign retire_idx     = retire_ptr_q[SeqWidth-1:0];
 
   // -------------------------------------------------------------------------------------------
   // Allocation: the write-job fields go to the table of the stage that reads them
   // -------------------------------------------------------------------------------------------
-  // Full when alloc is one lap ahead of e
-  assign wjob_ready_o = (alloc_q != {~e_q[SeqWidth], e_q[SeqWidth-1:0]});
+  // Full when alloc is one lap ahead of retire_ptr
+  assign wjob_ready_o = (alloc_q != {~retire_ptr_q[SeqWidth], retire_ptr_q[SeqWidth-1:0]});
   assign accept       = wjob_valid_i && wjob_ready_o;
 
   always_comb begin
@@ -267,7 +265,7 @@ module jice_wdma_job
   assign ag_segs_o  = segs_q[ag_idx];
 
   // -------------------------------------------------------------------------------------------
-  // T stage: job result and tag write
+  // tag stage: job result and tag write
   // -------------------------------------------------------------------------------------------
   // Results of jobs waiting for their data responses (about one write response round trip each)
   jice_fifo #(
@@ -287,48 +285,48 @@ module jice_wdma_job
     .count_o    (jr_count)
   );
 
-  assign t_info     = tag_info_q[t_idx];
-  assign t_avail    = (t_q != ag_q);
-  assign t_has_data = has_data_q[t_idx];
-  assign t_tag_due  = t_info.tag_wr && (jr.status == ST_OK) && (t_info.tag_len != 5'd0);
+  assign tag_job_info     = tag_info_q[tag_idx];
+  assign tag_avail    = (tag_ptr_q != ag_q);
+  assign tag_job_has_data = has_data_q[tag_idx];
+  assign tag_due  = tag_job_info.tag_wr && (jr.status == ST_OK) && (tag_job_info.tag_len != 5'd0);
   // The job takes its result after its last data burst has been committed to AW; a job with a
   // due tag also waits for the B of that burst. Responses return in AW order, so err_q then
-  // holds every data response of the job (set in the same cycle as data_bd_q): a tag that would
+  // holds every data response of the job (set in the same cycle as data_b_done_q): a tag that would
   // vouch for output not in memory is never written (no AW, no W) and the job ends with
   // ST_WR_ERR. Later jobs keep committing data meanwhile; their results wait in the result FIFO.
-  assign t_cond     = t_avail && jr_valid && (!t_has_data || (dcred_q != '0)) &&
-                      (!t_has_data || !t_tag_due || data_bd_q[t_idx]);
-  assign t_tag      = t_tag_due && !err_q[t_idx];
+  assign tag_cond     = tag_avail && jr_valid && (!tag_job_has_data || (data_done_cnt_q != '0)) &&
+                      (!tag_job_has_data || !tag_due || data_b_done_q[tag_idx]);
+  assign tag_write      = tag_due && !err_q[tag_idx];
   // Completion requests take the request register first
-  assign t_grant    = swr_load_ok && !c_cond;
-  assign t_fire     = t_cond && (!t_tag || t_grant);
-  assign jr_ready   = t_fire;
+  assign tag_grant    = short_req_load_ok && !cpl_cond;
+  assign tag_fire     = tag_cond && (!tag_write || tag_grant);
+  assign jr_ready   = tag_fire;
 
   always_comb begin
-    dcred_d = dcred_q;
-    if (d_job_done_i && !(t_fire && t_has_data)) begin
-      dcred_d = dcred_q + ptr_t'(1);
-    end else if (!d_job_done_i && (t_fire && t_has_data)) begin
-      dcred_d = dcred_q - ptr_t'(1);
+    data_done_cnt_d = data_done_cnt_q;
+    if (d_job_done_i && !(tag_fire && tag_job_has_data)) begin
+      data_done_cnt_d = data_done_cnt_q + ptr_t'(1);
+    end else if (!d_job_done_i && (tag_fire && tag_job_has_data)) begin
+      data_done_cnt_d = data_done_cnt_q - ptr_t'(1);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (t_fire) begin
-      res_status_q[t_idx] <= jr.status;
-      res_detail_q[t_idx] <= jr.detail;
+    if (tag_fire) begin
+      res_status_q[tag_idx] <= jr.status;
+      res_detail_q[tag_idx] <= jr.detail;
     end
   end
 
   // -------------------------------------------------------------------------------------------
-  // Completion fields RAM. The read for job c is issued once job c has been written (its slot
-  // is behind alloc) and again for the next job when the C stage fires, so that back-to-back
-  // completions need no extra cycle. The job read is never the one written in the same cycle:
-  // it is behind alloc, and a full lap behind only when the table is full (no acceptance).
+  // Completion fields RAM. The read for the job at cpl_ptr is issued once that job has been written
+  // (its slot is behind alloc) and again for the next job when the completion stage fires, so that
+  // back-to-back completions need no extra cycle. The job read is never the one written in the same
+  // cycle: it is behind alloc, and a full lap behind only when the table is full (no acceptance).
   // -------------------------------------------------------------------------------------------
-  assign cpl_rd_ptr    = c_fire ? (c_q + ptr_t'(1)) : c_q;
-  assign cpl_rd_en     = (cpl_rd_ptr != alloc_q) && (c_fire || !cpl_info_ok_q);
-  assign cpl_info_ok_d = c_fire ? cpl_rd_en : (cpl_info_ok_q || cpl_rd_en);
+  assign cpl_rd_ptr    = cpl_fire ? (cpl_ptr_q + ptr_t'(1)) : cpl_ptr_q;
+  assign cpl_rd_en     = (cpl_rd_ptr != alloc_q) && (cpl_fire || !cpl_info_ok_q);
+  assign cpl_info_ok_d = cpl_fire ? cpl_rd_en : (cpl_info_ok_q || cpl_rd_en);
 
   jice_ram_2p #(
     .Depth(WdmaJobs),
@@ -348,34 +346,35 @@ module jice_wdma_job
   assign cpl_info = jice_wdma_cpl_info_t'(cpl_info_raw);
 
   // -------------------------------------------------------------------------------------------
-  // C stage: completion record once every data and tag write of the job is acknowledged
+  // completion stage: completion record once every data and tag write of the job is acknowledged
   // -------------------------------------------------------------------------------------------
-  assign c_avail  = (c_q != t_q);
-  assign c_cond   = c_avail && cpl_info_ok_q && (!has_data_q[c_idx] || data_bd_q[c_idx]) &&
-                    (!tag_sent_q[c_idx] || tag_bd_q[c_idx]);
-  assign c_fire   = c_cond && swr_load_ok;
-  assign c_status = jice_wdma_cpl_status(res_status_q[c_idx], err_q[c_idx]);
-  assign c_detail = (res_status_q[c_idx] != ST_OK) ? res_detail_q[c_idx] : MAL_NONE;
+  assign cpl_avail  = (cpl_ptr_q != tag_ptr_q);
+  assign cpl_cond   = cpl_avail && cpl_info_ok_q &&
+                      (!has_data_q[cpl_idx] || data_b_done_q[cpl_idx]) &&
+                    (!tag_sent_q[cpl_idx] || tag_b_done_q[cpl_idx]);
+  assign cpl_fire   = cpl_cond && short_req_load_ok;
+  assign cpl_status = jice_wdma_cpl_status(res_status_q[cpl_idx], err_q[cpl_idx]);
+  assign cpl_detail = (res_status_q[cpl_idx] != ST_OK) ? res_detail_q[cpl_idx] : MAL_NONE;
 
   always_comb begin
-    c_rec = '0;
-    c_rec[CplStatusLsb+:8]  = c_status;
-    c_rec[CplDetailLsb+:8]  = c_detail;
-    c_rec[CplQueueLsb+:8]   = 8'(cpl_info.qid);
-    c_rec[CplPhaseBit]      = cpl_info.phase;
-    c_rec[CplIdxLsb+:16]    = cpl_info.idx;
-    c_rec[64+:32]           = cpl_info.cookie;
+    cpl_rec = '0;
+    cpl_rec[CplStatusLsb+:8]  = cpl_status;
+    cpl_rec[CplDetailLsb+:8]  = cpl_detail;
+    cpl_rec[CplQueueLsb+:8]   = 8'(cpl_info.qid);
+    cpl_rec[CplPhaseBit]      = cpl_info.phase;
+    cpl_rec[CplIdxLsb+:16]    = cpl_info.idx;
+    cpl_rec[64+:32]           = cpl_info.cookie;
   end
 
   // The event of the job carries what its record says; no write of the job can change the
-  // status after the C stage (its data and tag responses are in)
+  // status after the completion stage (its data and tag responses are in)
   always_comb begin
-    c_evt        = '0;
-    c_evt.qid    = cpl_info.qid;
-    c_evt.idx    = cpl_info.idx;
-    c_evt.status = c_status;
-    c_evt.detail = c_detail;
-    c_evt.irq    = cpl_info.irq;
+    cpl_evt        = '0;
+    cpl_evt.qid    = cpl_info.qid;
+    cpl_evt.idx    = cpl_info.idx;
+    cpl_evt.status = cpl_status;
+    cpl_evt.detail = cpl_detail;
+    cpl_evt.irq    = cpl_info.irq;
   end
 
   // Completion event fields of each slot (36 bits), clocked only when the slot's completion is
@@ -385,7 +384,7 @@ module jice_wdma_job
     logic                evt_info_clk;
     jice_wdma_evt_info_t slot_evt_info_q;
 
-    assign evt_info_en = c_fire && (c_idx == jice_wdma_seq_t'(j));
+    assign evt_info_en = cpl_fire && (cpl_idx == jice_wdma_seq_t'(j));
 
     jice_clk_gate u_evt_info_cg (
       .clk_i    (clk_i),
@@ -395,7 +394,7 @@ module jice_wdma_job
     );
 
     always_ff @(posedge evt_info_clk) begin
-      slot_evt_info_q <= c_evt;
+      slot_evt_info_q <= cpl_evt;
     end
 
     assign evt_info_q[j] = slot_evt_info_q;
@@ -404,105 +403,105 @@ module jice_wdma_job
   // -------------------------------------------------------------------------------------------
   // Request register towards the short-write formatter
   // -------------------------------------------------------------------------------------------
-  assign swr_load_ok = !swr_valid_q || swr_ready_i;
-  assign swr_valid_o = swr_valid_q;
-  assign swr_o       = swr_q;
+  assign short_req_load_ok = !short_req_valid_q || short_req_ready_i;
+  assign short_req_valid_o = short_req_valid_q;
+  assign short_req_o       = short_req_q;
 
   always_comb begin
-    swr_valid_d = swr_valid_q && !swr_ready_i;
-    swr_d       = '0;  // loaded only through its clock gate (swr_en)
-    if (c_fire) begin
-      swr_valid_d  = 1'b1;
-      swr_d.kind   = WR_CPL;
-      swr_d.seq    = c_idx;
-      swr_d.addr   = cpl_info.cpl_addr;
-      swr_d.data   = c_rec;
-      swr_d.nbytes = BlkCntWidth'(CplBytes);
-    end else if (t_fire && t_tag) begin
-      swr_valid_d  = 1'b1;
-      swr_d.kind   = WR_TAG;
-      swr_d.seq    = t_idx;
-      swr_d.addr   = t_info.tag_ptr;
-      swr_d.data   = jr.tag;
-      swr_d.nbytes = BlkCntWidth'(t_info.tag_len);
+    short_req_valid_d = short_req_valid_q && !short_req_ready_i;
+    short_req_d       = '0;  // loaded only through its clock gate (short_req_en)
+    if (cpl_fire) begin
+      short_req_valid_d  = 1'b1;
+      short_req_d.kind   = WR_CPL;
+      short_req_d.seq    = cpl_idx;
+      short_req_d.addr   = cpl_info.cpl_addr;
+      short_req_d.data   = cpl_rec;
+      short_req_d.nbytes = BlkCntWidth'(CplBytes);
+    end else if (tag_fire && tag_write) begin
+      short_req_valid_d  = 1'b1;
+      short_req_d.kind   = WR_TAG;
+      short_req_d.seq    = tag_idx;
+      short_req_d.addr   = tag_job_info.tag_ptr;
+      short_req_d.data   = jr.tag;
+      short_req_d.nbytes = BlkCntWidth'(tag_job_info.tag_len);
     end
   end
 
   // Short-write request register (tag or completion record), clocked only when it loads
-  logic swr_en;
-  logic swr_clk;
+  logic short_req_en;
+  logic short_req_clk;
 
-  assign swr_en = c_fire || (t_fire && t_tag);
+  assign short_req_en = cpl_fire || (tag_fire && tag_write);
 
-  jice_clk_gate u_swr_cg (
+  jice_clk_gate u_short_req_cg (
     .clk_i    (clk_i),
-    .en_i     (swr_en),
+    .en_i     (short_req_en),
     .test_en_i(test_en_i),
-    .clk_o    (swr_clk)
+    .clk_o    (short_req_clk)
   );
 
-  always_ff @(posedge swr_clk) begin
-    swr_q <= swr_d;
+  always_ff @(posedge short_req_clk) begin
+    short_req_q <= short_req_d;
   end
 
   // -------------------------------------------------------------------------------------------
   // Write responses: error and last-burst flags per job, completion events
   // -------------------------------------------------------------------------------------------
   // A record that crosses a 4 KiB boundary is two bursts; the event waits for the second
-  assign bd_cpl      = bdone_valid_i && (bdone_i.kind == WR_CPL) && bdone_i.last;
-  assign bd_cpl_part = bdone_valid_i && (bdone_i.kind == WR_CPL) && !bdone_i.last;
+  assign cpl_b_last      = bdone_valid_i && (bdone_i.kind == WR_CPL) && bdone_i.last;
+  assign cpl_b_first = bdone_valid_i && (bdone_i.kind == WR_CPL) && !bdone_i.last;
 
   always_comb begin
     cpl_err_d = cpl_err_q;
-    if (bd_cpl_part) begin
+    if (cpl_b_first) begin
       cpl_err_d = cpl_err_q || bdone_err_i;
-    end else if (bd_cpl) begin
+    end else if (cpl_b_last) begin
       cpl_err_d = 1'b0;
     end
   end
 
   always_comb begin
     err_d      = err_q;
-    data_bd_d  = data_bd_q;
-    tag_bd_d   = tag_bd_q;
+    data_b_done_d  = data_b_done_q;
+    tag_b_done_d   = tag_b_done_q;
     tag_sent_d = tag_sent_q;
     has_data_d = has_data_q;
-    // The T stage records whether the job's tag is written (its slot is allocated, so never the
+    // The tag stage records whether the job's tag is written (its slot is allocated, so never the
     // slot being cleared below)
-    if (t_fire) begin
-      tag_sent_d[t_idx] = t_tag;
+    if (tag_fire) begin
+      tag_sent_d[tag_idx] = tag_write;
     end
     // A freed slot is taken again: clear its flags (no B of the slot's old job is outstanding)
     if (accept) begin
       err_d[alloc_idx]      = 1'b0;
-      data_bd_d[alloc_idx]  = 1'b0;
-      tag_bd_d[alloc_idx]   = 1'b0;
+      data_b_done_d[alloc_idx]  = 1'b0;
+      tag_b_done_d[alloc_idx]   = 1'b0;
       tag_sent_d[alloc_idx] = 1'b0;
       has_data_d[alloc_idx] = (wjob_i.dst_segs != 4'd0);
     end
     if (bdone_valid_i && (bdone_i.kind != WR_CPL)) begin
       err_d[bdone_i.seq] = err_q[bdone_i.seq] || bdone_err_i;
       if (bdone_i.last && (bdone_i.kind == WR_DATA)) begin
-        data_bd_d[bdone_i.seq] = 1'b1;
+        data_b_done_d[bdone_i.seq] = 1'b1;
       end
       if (bdone_i.last && (bdone_i.kind == WR_TAG)) begin
-        tag_bd_d[bdone_i.seq] = 1'b1;
+        tag_b_done_d[bdone_i.seq] = 1'b1;
       end
     end
   end
 
-  assign e_info = evt_info_q[e_idx];
+  assign retire_info = evt_info_q[retire_idx];
 
   // The event register loads only for a completion's B (its clock gate), so its next value
   // needs no hold path
   always_comb begin
-    evt_valid_d   = bd_cpl;
+    evt_valid_d   = cpl_b_last;
     evt_d         = '0;
-    evt_d.qid     = e_info.qid;
-    evt_d.idx     = e_info.idx;
-    evt_d.status  = e_info.status;
-    evt_d.detail  = e_info.detail;
-    evt_d.irq     = e_info.irq;
+    evt_d.qid     = retire_info.qid;
+    evt_d.idx     = retire_info.idx;
+    evt_d.status  = retire_info.status;
+    evt_d.detail  = retire_info.detail;
+    evt_d.irq     = retire_info.irq;
     evt_d.cpl_err = cpl_err_q || bdone_err_i;
   end
 
@@ -514,7 +513,7 @@ module jice_wdma_job
 
   jice_clk_gate u_evt_cg (
     .clk_i    (clk_i),
-    .en_i     (bd_cpl),
+    .en_i     (cpl_b_last),
     .test_en_i(test_en_i),
     .clk_o    (evt_clk)
   );
@@ -530,49 +529,50 @@ module jice_wdma_job
   always_comb begin
     alloc_d = alloc_q + ptr_t'(accept);
     ag_d    = ag_q + ptr_t'(ag_valid_o && ag_ready_i);
-    t_d     = t_q + ptr_t'(t_fire);
-    c_d     = c_q + ptr_t'(c_fire);
-    e_d     = e_q + ptr_t'(bd_cpl);
+    tag_ptr_d     = tag_ptr_q + ptr_t'(tag_fire);
+    cpl_ptr_d     = cpl_ptr_q + ptr_t'(cpl_fire);
+    retire_ptr_d     = retire_ptr_q + ptr_t'(cpl_b_last);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_q       <= '0;
       ag_q          <= '0;
-      t_q           <= '0;
-      c_q           <= '0;
-      e_q           <= '0;
-      dcred_q       <= '0;
+      tag_ptr_q           <= '0;
+      cpl_ptr_q           <= '0;
+      retire_ptr_q           <= '0;
+      data_done_cnt_q       <= '0;
       err_q         <= '0;
-      data_bd_q     <= '0;
-      tag_bd_q      <= '0;
+      data_b_done_q     <= '0;
+      tag_b_done_q      <= '0;
       tag_sent_q    <= '0;
       has_data_q    <= '0;
       cpl_info_ok_q <= 1'b0;
-      swr_valid_q   <= 1'b0;
+      short_req_valid_q   <= 1'b0;
       evt_valid_q   <= 1'b0;
       cpl_err_q     <= 1'b0;
     end else begin
       alloc_q       <= alloc_d;
       ag_q          <= ag_d;
-      t_q           <= t_d;
-      c_q           <= c_d;
-      e_q           <= e_d;
-      dcred_q       <= dcred_d;
+      tag_ptr_q           <= tag_ptr_d;
+      cpl_ptr_q           <= cpl_ptr_d;
+      retire_ptr_q           <= retire_ptr_d;
+      data_done_cnt_q       <= data_done_cnt_d;
       err_q         <= err_d;
-      data_bd_q     <= data_bd_d;
-      tag_bd_q      <= tag_bd_d;
+      data_b_done_q     <= data_b_done_d;
+      tag_b_done_q      <= tag_b_done_d;
       tag_sent_q    <= tag_sent_d;
       has_data_q    <= has_data_d;
       cpl_info_ok_q <= cpl_info_ok_d;
-      swr_valid_q   <= swr_valid_d;
+      short_req_valid_q   <= short_req_valid_d;
       evt_valid_q   <= evt_valid_d;
       cpl_err_q     <= cpl_err_d;
     end
   end
 
-  assign idle_o = (alloc_q == e_q) && (jr_count == '0) && !swr_valid_q && !evt_valid_q &&
-                  (dcred_q == '0);
+  assign idle_o = (alloc_q == retire_ptr_q) && (jr_count == '0) && !short_req_valid_q &&
+                  !evt_valid_q &&
+                  (data_done_cnt_q == '0);
 
   // -------------------------------------------------------------------------------------------
   // Assertions
@@ -596,26 +596,31 @@ module jice_wdma_job
   `JICE_ASSERT(WjobSegs_A, wjob_valid_i |-> (wjob_i.dst_segs <= 4'(MaxListEntries)))
   `JICE_ASSERT(WjobDataSegs_A,
                wjob_valid_i |-> ((wjob_i.dst_segs == 4'd0) == (wjob_i.text_len == '0)))
-  `JICE_ASSERT(SwrStable_A, swr_valid_o && !swr_ready_i |=> swr_valid_o && $stable(swr_o))
-  // e <= c <= t <= ag <= alloc, at most one lap apart
-  `JICE_ASSERT(PointerOrder_A, ptr_dist(c_q, e_q) + ptr_dist(t_q, c_q) + ptr_dist(ag_q, t_q
-               ) + ptr_dist(alloc_q, ag_q) == ptr_dist(alloc_q, e_q))
-  `JICE_ASSERT(PointerLap_A, ptr_dist(alloc_q, e_q) <= WdmaJobs)
-  `JICE_ASSERT(DataCreditNoWrap_A, !(d_job_done_i && (dcred_q == '1)))
-  `JICE_ASSERT(DataCreditBound_A, 32'(dcred_q) <= ptr_dist(ag_q, t_q))
-  `JICE_ASSERT(TagLenLegal_A, t_fire && t_tag |-> jice_tag_len_ok(t_info.tag_len))
-  `JICE_ASSERT(TagLenMatch_A, t_fire && t_tag |-> (jr.tag_len == t_info.tag_len))
-  `JICE_ASSERT(OneRequest_A, !(c_fire && t_fire && t_tag))
-  // A data or tag B belongs to a job whose completion is not requested yet (between c and
-  // alloc); a completion B belongs to the oldest job (e)
+  `JICE_ASSERT(ShortReqStable_A,
+               short_req_valid_o && !short_req_ready_i |=> short_req_valid_o && $stable(short_req_o
+                                                                                         ))
+  // retire_ptr <= cpl_ptr <= tag_ptr <= ag <= alloc, at most one lap apart
+  `JICE_ASSERT(PointerOrder_A, ptr_dist(cpl_ptr_q, retire_ptr_q) + ptr_dist(tag_ptr_q, cpl_ptr_q
+               ) + ptr_dist(ag_q, tag_ptr_q) + ptr_dist(alloc_q, ag_q) == ptr_dist(alloc_q,
+                                                                                   retire_ptr_q))
+  `JICE_ASSERT(PointerLap_A, ptr_dist(alloc_q, retire_ptr_q) <= WdmaJobs)
+  `JICE_ASSERT(DataCreditNoWrap_A, !(d_job_done_i && (data_done_cnt_q == '1)))
+  `JICE_ASSERT(DataCreditBound_A, 32'(data_done_cnt_q) <= ptr_dist(ag_q, tag_ptr_q))
+  `JICE_ASSERT(TagLenLegal_A, tag_fire && tag_write |-> jice_tag_len_ok(tag_job_info.tag_len))
+  `JICE_ASSERT(TagLenMatch_A, tag_fire && tag_write |-> (jr.tag_len == tag_job_info.tag_len))
+  `JICE_ASSERT(OneRequest_A, !(cpl_fire && tag_fire && tag_write))
+  // A data or tag B belongs to a job whose completion is not requested yet (between cpl_ptr and
+  // alloc); a completion B belongs to the oldest job (retire_ptr)
   `JICE_ASSERT(BdoneJobLive_A, bdone_valid_i && (bdone_i.kind != WR_CPL) |-> (seq_dist(
-                               bdone_i.seq, c_idx) < ptr_dist(alloc_q, c_q)))
-  `JICE_ASSERT(BdoneCplOrder_A, bd_cpl || bd_cpl_part |-> (bdone_i.seq == e_idx) && (e_q != c_q))
+                               bdone_i.seq, cpl_idx) < ptr_dist(alloc_q, cpl_ptr_q)))
+  `JICE_ASSERT(
+    BdoneCplOrder_A,
+    cpl_b_last || cpl_b_first |-> (bdone_i.seq == retire_idx) && (retire_ptr_q != cpl_ptr_q))
   `JICE_ASSERT(BdoneNotAlloc_A, accept && bdone_valid_i |-> (bdone_i.seq != alloc_idx))
-  `JICE_ASSERT(TNotAlloc_A, accept && t_fire |-> (t_idx != alloc_idx))
+  `JICE_ASSERT(TNotAlloc_A, accept && tag_fire |-> (tag_idx != alloc_idx))
   // A completion is requested only after the B responses of the job's writes
-  `JICE_ASSERT(CplAfterData_A, c_fire && has_data_q[c_idx] |-> data_bd_q[c_idx])
-  `JICE_ASSERT(CplAfterTag_A, c_fire && tag_sent_q[c_idx] |-> tag_bd_q[c_idx])
+  `JICE_ASSERT(CplAfterData_A, cpl_fire && has_data_q[cpl_idx] |-> data_b_done_q[cpl_idx])
+  `JICE_ASSERT(CplAfterTag_A, cpl_fire && tag_sent_q[cpl_idx] |-> tag_b_done_q[cpl_idx])
   // A tag is requested only after every data response of its job: no data B arrives for a job
   // whose tag was sent
   `JICE_ASSERT(TagAfterDataB_A,
@@ -624,6 +629,6 @@ module jice_wdma_job
   // read never meets the write of its address)
   `JICE_ASSERT(CplReadWritten_A, cpl_rd_en |-> (cpl_rd_ptr != alloc_q) && (ptr_dist(
                                  alloc_q, cpl_rd_ptr) <= WdmaJobs))
-  `JICE_ASSERT(IdleQuiet_A, idle_o |-> !cpl_evt_valid_o && !swr_valid_o)
+  `JICE_ASSERT(IdleQuiet_A, idle_o |-> !cpl_evt_valid_o && !short_req_valid_o)
 
 endmodule : jice_wdma_job

@@ -2,20 +2,18 @@
 // address) into one or two INCR bursts with byte strobes.
 //
 // The bytes are shifted into the 32-byte window that starts at the 16-byte-aligned address at or
-// below the request address; the window holds ShortBeats bus beats, of which the ones with a
-// strobe set are written. A 4 KiB boundary can only fall in the middle of the window; when the
-// written bytes straddle it, the request becomes two bursts, the second at the start of the
-// next page (page number precomputed in the request stage).
-// Pipeline: the request comes from a register (the job tracker's request register) -> window
-// register R2 -> one beat per cycle into the beat FIFO, the burst's AW command into the command
-// FIFO with its first beat.
-// Latency: request accepted in cycle t -> AW command and first beat at the FIFO outputs in t+2.
-// Handshakes: req, aw and beat are valid/ready; req_ready_o depends on the R2 state and the
-// output FIFOs only.
+// below the request address; the window holds ShortBeats bus beats, of which the ones with a strobe
+// set are written. A 4 KiB boundary can only fall in the middle of the window; when the written
+// bytes straddle it, the request becomes two bursts, the second at the start of the next page (page
+// number precomputed in the request stage). Pipeline: the request comes from a register (the job
+// tracker's request register) -> window register (win_*) -> one beat per cycle into the beat FIFO,
+// the burst's AW command into the command FIFO with its first beat. Latency: request accepted in
+// cycle t -> AW command and first beat at the FIFO outputs in t+2. Handshakes: req, aw and beat are
+// valid/ready; req_ready_o depends on the window register state and the output FIFOs only.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_wdma_types.svh"
-module jice_wdma_swr
+module jice_wdma_short_wr
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_dma_pkg::*;
@@ -25,7 +23,7 @@ module jice_wdma_swr
   localparam type jice_axi_w_t = `JICE_AXI_W_T(Cfg),
   localparam type jice_wdma_seq_t = `JICE_WDMA_SEQ_T(Cfg),
   localparam type jice_wdma_aw_cmd_t = `JICE_WDMA_AW_CMD_T(jice_wdma_seq_t),
-  localparam type jice_wdma_swr_t = `JICE_WDMA_SWR_T(jice_wdma_seq_t)
+  localparam type jice_wdma_short_req_t = `JICE_WDMA_SHORT_REQ_T(jice_wdma_seq_t)
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
@@ -33,7 +31,7 @@ module jice_wdma_swr
   // Tag and completion write requests
   input  logic              req_valid_i,
   output logic              req_ready_o,
-  input  jice_wdma_swr_t    req_i,
+  input  jice_wdma_short_req_t    req_i,
   // Bursts for the AW channel
   output logic              aw_valid_o,
   input  logic              aw_ready_i,
@@ -71,7 +69,7 @@ module jice_wdma_swr
   typedef logic [ShortIdxWidth-1:0] beat_idx_t;
 
   // Window of the request
-  logic                    r2_load;
+  logic                    win_load;
   logic [BlkOffWidth-1:0]  w_off;
   logic [8*WinBytes-1:0]   w_data;
   logic [BlockBytes-1:0]   w_bytes;
@@ -83,21 +81,21 @@ module jice_wdma_swr
   logic [AddrWidth-1:0]    w_addr;     // address of the first written beat
   logic [PageNumWidth-1:0] w_page_p1;  // page after the request's page
 
-  // R2: window and beat loop
-  logic                    r2_valid_d;
-  logic                    r2_valid_q;
-  logic [8*WinBytes-1:0]   r2_data_q;
-  logic [WinBytes-1:0]     r2_strb_q;
-  beat_idx_t               r2_first_q;
-  beat_idx_t               r2_last_q;
-  logic                    r2_cross_q;
-  logic [AddrWidth-1:0]    r2_addr_q;     // address of the first written beat
-  logic [PageNumWidth-1:0] r2_page_p1_q;  // page after the request's page
-  jice_wdma_kind_e         r2_kind_q;
-  jice_wdma_seq_t          r2_seq_q;
-  beat_idx_t               r2_beat_d;
-  beat_idx_t               r2_beat_q;
-  logic                    r2_free;
+  // Window register: window and beat loop
+  logic                    win_valid_d;
+  logic                    win_valid_q;
+  logic [8*WinBytes-1:0]   win_data_q;
+  logic [WinBytes-1:0]     win_strb_q;
+  beat_idx_t               win_first_q;
+  beat_idx_t               win_last_q;
+  logic                    win_cross_q;
+  logic [AddrWidth-1:0]    win_addr_q;     // address of the first written beat
+  logic [PageNumWidth-1:0] win_page_p1_q;  // page after the request's page
+  jice_wdma_kind_e         win_kind_q;
+  jice_wdma_seq_t          win_seq_q;
+  beat_idx_t               win_beat_d;
+  beat_idx_t               win_beat_q;
+  logic                    win_free;
 
   // Current beat
   logic                    burst_first;
@@ -114,8 +112,8 @@ module jice_wdma_swr
   // -------------------------------------------------------------------------------------------
   // Window of the request
   // -------------------------------------------------------------------------------------------
-  assign req_ready_o = r2_free;
-  assign r2_load     = req_valid_i && r2_free;
+  assign req_ready_o = win_free;
+  assign win_load     = req_valid_i && win_free;
 
   always_comb begin
     w_off = req_i.addr[BlkOffWidth-1:0];
@@ -149,43 +147,43 @@ module jice_wdma_swr
   assign w_page_p1 = req_i.addr[AddrWidth-1:PageOffWidth] + PageNumWidth'(1);
 
   // -------------------------------------------------------------------------------------------
-  // R2: one beat per cycle
+  // Window register: one beat per cycle
   // -------------------------------------------------------------------------------------------
   always_comb begin
-    second_burst = r2_cross_q && (r2_beat_q == beat_idx_t'(HalfBeats));
-    burst_first  = (r2_beat_q == r2_first_q) || second_burst;
-    end_of_req   = (r2_beat_q == r2_last_q);
+    second_burst = win_cross_q && (win_beat_q == beat_idx_t'(HalfBeats));
+    burst_first  = (win_beat_q == win_first_q) || second_burst;
+    end_of_req   = (win_beat_q == win_last_q);
 
-    beat.data = r2_data_q[DataWidth*r2_beat_q+:DataWidth];
-    beat.strb = r2_strb_q[DataBytes*r2_beat_q+:DataBytes];
-    beat.last = end_of_req || (r2_cross_q && (r2_beat_q == beat_idx_t'(HalfBeats - 1)));
+    beat.data = win_data_q[DataWidth*win_beat_q+:DataWidth];
+    beat.strb = win_strb_q[DataBytes*win_beat_q+:DataBytes];
+    beat.last = end_of_req || (win_cross_q && (win_beat_q == beat_idx_t'(HalfBeats - 1)));
 
-    aw_cmd.kind = r2_kind_q;
-    aw_cmd.seq  = r2_seq_q;
+    aw_cmd.kind = win_kind_q;
+    aw_cmd.seq  = win_seq_q;
     if (second_burst) begin
-      aw_cmd.addr = {r2_page_p1_q, {PageOffWidth{1'b0}}};
-      aw_cmd.len  = 4'(r2_last_q - beat_idx_t'(HalfBeats));
+      aw_cmd.addr = {win_page_p1_q, {PageOffWidth{1'b0}}};
+      aw_cmd.len  = 4'(win_last_q - beat_idx_t'(HalfBeats));
       aw_cmd.last = 1'b1;
     end else begin
-      aw_cmd.addr = r2_addr_q;
-      aw_cmd.len  = r2_cross_q ? 4'(beat_idx_t'(HalfBeats - 1) - r2_first_q) :
-                                 4'(r2_last_q - r2_first_q);
-      aw_cmd.last = !r2_cross_q;
+      aw_cmd.addr = win_addr_q;
+      aw_cmd.len  = win_cross_q ? 4'(beat_idx_t'(HalfBeats - 1) - win_first_q) :
+                                 4'(win_last_q - win_first_q);
+      aw_cmd.last = !win_cross_q;
     end
   end
 
-  assign emit    = r2_valid_q && bf_ready && (!burst_first || af_ready);
-  assign r2_free = !r2_valid_q || (emit && end_of_req);
+  assign emit    = win_valid_q && bf_ready && (!burst_first || af_ready);
+  assign win_free = !win_valid_q || (emit && end_of_req);
 
   always_comb begin
-    r2_valid_d = r2_valid_q;
-    r2_beat_d  = r2_beat_q;
-    if (r2_load) begin
-      r2_valid_d = 1'b1;
-      r2_beat_d  = w_first;
+    win_valid_d = win_valid_q;
+    win_beat_d  = win_beat_q;
+    if (win_load) begin
+      win_valid_d = 1'b1;
+      win_beat_d  = w_first;
     end else if (emit) begin
-      r2_valid_d = !end_of_req;
-      r2_beat_d  = r2_beat_q + beat_idx_t'(1);
+      win_valid_d = !end_of_req;
+      win_beat_d  = win_beat_q + beat_idx_t'(1);
     end
   end
 
@@ -194,34 +192,34 @@ module jice_wdma_swr
   // -------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r2_valid_q <= 1'b0;
-      r2_beat_q  <= '0;
+      win_valid_q <= 1'b0;
+      win_beat_q  <= '0;
     end else begin
-      r2_valid_q <= r2_valid_d;
-      r2_beat_q  <= r2_beat_d;
+      win_valid_q <= win_valid_d;
+      win_beat_q  <= win_beat_d;
     end
   end
 
   // Window register (data, strobes, address), clocked only when a request loads
-  logic r2_clk;
+  logic win_clk;
 
-  jice_clk_gate u_r2_cg (
+  jice_clk_gate u_win_cg (
     .clk_i    (clk_i),
-    .en_i     (r2_load),
+    .en_i     (win_load),
     .test_en_i(test_en_i),
-    .clk_o    (r2_clk)
+    .clk_o    (win_clk)
   );
 
-  always_ff @(posedge r2_clk) begin
-    r2_data_q    <= w_data;
-    r2_strb_q    <= w_strb;
-    r2_first_q   <= w_first;
-    r2_last_q    <= w_last;
-    r2_cross_q   <= w_cross;
-    r2_addr_q    <= w_addr;
-    r2_page_p1_q <= w_page_p1;
-    r2_kind_q    <= req_i.kind;
-    r2_seq_q     <= req_i.seq;
+  always_ff @(posedge win_clk) begin
+    win_data_q    <= w_data;
+    win_strb_q    <= w_strb;
+    win_first_q   <= w_first;
+    win_last_q    <= w_last;
+    win_cross_q   <= w_cross;
+    win_addr_q    <= w_addr;
+    win_page_p1_q <= w_page_p1;
+    win_kind_q    <= req_i.kind;
+    win_seq_q     <= req_i.seq;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -263,7 +261,7 @@ module jice_wdma_swr
     .count_o    (bf_count)
   );
 
-  assign idle_o = !r2_valid_q && (af_count == '0) && (bf_count == '0);
+  assign idle_o = !win_valid_q && (af_count == '0) && (bf_count == '0);
 
   // -------------------------------------------------------------------------------------------
   // Assertions
@@ -275,10 +273,11 @@ module jice_wdma_swr
   // The first written byte lies in the lower half of the window
   `JICE_ASSERT(FirstInLowerHalf_A, req_valid_i |-> (w_first < beat_idx_t'(HalfBeats)))
   `JICE_ASSERT(CrossNeedsUpper_A,
-               r2_valid_q && r2_cross_q |-> (r2_last_q >= beat_idx_t'(HalfBeats)))
-  `JICE_ASSERT(BeatInRange_A, r2_valid_q |-> (r2_beat_q >= r2_first_q) && (r2_beat_q <= r2_last_q))
+               win_valid_q && win_cross_q |-> (win_last_q >= beat_idx_t'(HalfBeats)))
+  `JICE_ASSERT(BeatInRange_A,
+               win_valid_q |-> (win_beat_q >= win_first_q) && (win_beat_q <= win_last_q))
   `JICE_ASSERT(BeatWritten_A, emit |-> (beat.strb != '0))
   `JICE_ASSERT(NoPageCross_A, emit && burst_first |-> !jice_dma_crosses_page(
                               Cfg, aw_cmd.addr, AxiLenWidth'(aw_cmd.len)))
 
-endmodule : jice_wdma_swr
+endmodule : jice_wdma_short_wr

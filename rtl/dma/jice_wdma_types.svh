@@ -37,7 +37,7 @@
 // Tag or completion write request, job tracker to short-write formatter: kind (WR_TAG or
 // WR_CPL), seq the job slot (SeqT), addr of any alignment, data in bus order (byte 0 goes to
 // addr), nbytes 1..16
-`define JICE_WDMA_SWR_T(SeqT) struct packed { \
+`define JICE_WDMA_SHORT_REQ_T(SeqT) struct packed { \
     jice_wdma_kind_e kind; \
     SeqT seq; \
     logic [AddrWidth-1:0] addr; \
@@ -56,7 +56,7 @@
   localparam type jice_wdma_seq_t = `JICE_WDMA_SEQ_T(Cfg), \
   localparam type jice_wdma_aw_cmd_t = `JICE_WDMA_AW_CMD_T(jice_wdma_seq_t), \
   localparam type jice_wdma_w_cmd_t = `JICE_WDMA_W_CMD_T(Cfg), \
-  localparam type jice_wdma_swr_t = `JICE_WDMA_SWR_T(jice_wdma_seq_t), \
+  localparam type jice_wdma_short_req_t = `JICE_WDMA_SHORT_REQ_T(jice_wdma_seq_t), \
   localparam type jice_wdma_brec_t = `JICE_WDMA_BREC_T(jice_wdma_seq_t)
 
 `endif
