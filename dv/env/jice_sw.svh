@@ -227,7 +227,9 @@ class jice_sw;
     bit [31:0] v;
     bit [15:0] cpl;
     bit        cross_chk;
-    n     = 0;
+    bit [15:0] owed;  // completions Q_CPL counted that are not taken yet
+    n         = 0;
+    owed      = '0;
     cross_chk = (polls % poll_cpl_every) == 0;
     polls++;
     if (cross_chk) begin
@@ -242,18 +244,20 @@ class jice_sw;
                                qs[q].rung
                                ));
         cross_chk = 1'b0;
+      end else begin
+        owed = 16'(cpl - qs[q].cpl_seen);
       end
     end
     while (qs[q].cpl_seen != qs[q].rung) begin
       longint unsigned slot;
       jice_ref_bytes_t rec;
       bit [63:0]       w0;
-      bit              counted;
       slot = longint'(qs[q].cpl_seen) & ((64'd1 << qs[q].ring_log2) - 1);
       rec  = mem.read_bytes(qs[q].cbase + slot * CplBytes, CplBytes);
       for (int unsigned k = 0; k < 8; k++) w0[8*k+:8] = rec[k];
-      counted = cross_chk && (qs[q].cpl_seen != cpl);
-      if (w0[jice_ref_spec::CplPhaseBit] != phase_of(q, qs[q].cpl_seen) && !counted) break;
+      // a slot without its new PHASE is taken only when Q_CPL counted it (a failed record write)
+      if (w0[jice_ref_spec::CplPhaseBit] != phase_of(q, qs[q].cpl_seen) && owed == 0) break;
+      if (owed != 0) owed--;
       sb.check(q, qs[q].cpl_seen, rec);
       qs[q].cpl_seen++;
       n++;
@@ -416,7 +420,7 @@ class jice_sw;
   task check_irq();
     bit [31:0] v;
     bit [31:0] mask;
-    repeat (20) @(vif.cb);  // completion events cross_chk to the APB clock domain
+    repeat (20) @(vif.cb);  // completion events cross to the APB clock domain
     apb.read(RegIrqStatus, v);
     mask = IrqAll & ~sb.irq_open;
     if ((v & mask) != (sb.exp_irq & mask)) begin
