@@ -44,8 +44,12 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   text of 0 to 65,535 bytes, every tag length of NIST SP 800-38D (4, 8, 12 to 16 bytes), with a
   constant-time tag compare.
 - Descriptor rings (up to eight queues, weighted round robin, four descriptors prefetched per
-  queue), compact and gather/scatter descriptors, completion records written after their data,
-  status codes for every malformed field, bus errors that end only their own job.
+  queue), compact and gather/scatter descriptors, completion records written after their data
+  with a PHASE bit that flips on every ring wrap (software finds completions without a register
+  read), status codes for every malformed field, bus errors that end only their own job; the
+  register file refuses (PSLVERR) a doorbell that would overrun the ring, ring registers of a
+  queue that is not idle, and enabling or ringing a queue while its flush is pending
+  (`top_rings`, `top_rings_bc`).
 - AXI4 read DMA with 16 outstanding ID-tagged bursts, a reorder buffer and unaligned gather
   realignment; AXI4 write DMA with unaligned scatter, byte strobes, tag and completion writes.
 - Crypto core: unrolled AES pipeline with four stages per round (three for a composite-field
