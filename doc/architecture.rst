@@ -140,6 +140,7 @@ AesUnrolled           unrolled/iterative  0, 1              1                0
 AesKeySizes           {256,192,128} mask  nonzero           111              101
 GhashLanes (q)        GHASH lanes         1..8              4                2
 GhashMulStages (L)    multiplier stages   1..q              4                2
+InlFrameBytes         inline frame bytes  64..16383         2000             2000
 ====================  ==================  ================  ===============  ===============
 
 ``jice_top`` checks every field against its legal range at elaboration
@@ -150,6 +151,14 @@ nonzero key-size mask in both implementations (``aes.rst``). ``RobBeats`` is the
 the read DMA's reorder buffer: the read DMA sizes it to the larger of ``RobBeats`` and
 MaxReadBursts x 16 beats rounded up to a power of two, so that every outstanding burst can be a
 full 16-beat burst (256 beats at zonal-gateway, 64 at body-controller; ``rdma.rst``).
+
+``InlFrameBytes`` is the longest inline frame (ingress bytes) that the inline port's egress
+buffer holds whole: the egress buffer and the text buffer take ceil(InlFrameBytes / DataBytes)
+beats or more (``inline.rst``, section "Egress"). The default, 2,000 bytes, is the largest
+envelope frame of IEEE Std 802.3 (maxEnvelopeFrameSize, subclause 4.4.2); 9,216 bytes holds a
+jumbo frame. Where the cipher
+is iterative the port forwards only whole frames, so continuity holds for frames up to this
+length (longer frames are legal and may leave with gaps).
 
 Two widths are the same in every configuration and are constants of ``jice_pkg``, not fields:
 ``AddrWidth`` = 48 (AXI4 address and descriptor pointer bits) and ``IdWidth`` = 4 (AXI4 ID

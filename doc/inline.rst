@@ -157,21 +157,42 @@ Egress
 * ``m_axis_tuser_o`` is ``jice_es_t`` on the last beat (zero when the frame is good), zero on the
   other beats. Bits: 0 ICV_FAIL, 1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED,
   5 POLICY_FAIL, 6 CTX_ERR, 7 reserved (zero).
-* Continuity: once a frame's first beat has left, its beats leave on consecutive cycles while
-  ``m_axis_tready_i`` is high, provided the ingress delivered the frame on consecutive cycles (the
-  contract of a MAC receive path) and the crypto core took the frame's items at its fixed
-  latency. The egress holds a frame's first beat until its tail is sure to be ready in time:
-  with a fixed-latency (unrolled) AES, ``EgressDelay`` cycles after the frame's J0 item entered
-  the crypto core (below), or earlier when the whole frame with its ICV and status is ready; with
-  the iterative AES, whose rate depends on the traffic, until the whole frame and its result are
-  ready, or until the frame fills the egress buffer (the ingress is then stopped, so the frame has
-  a gap). A frame with a start error is not held. An ingress that pauses inside a frame can make
-  the egress pause inside the frame too; no beat is lost or reordered.
+* Continuity: once a frame's first beat has left, every later beat of the frame leaves in the
+  next cycle in which ``m_axis_tready_i`` is high, for every frame that the ingress offered
+  without a pause of its own (``s_axis_tvalid_i`` high from its first beat to its last, the
+  contract of a MAC receive path), also when the port itself held ``s_axis_tready_o`` low
+  inside the frame (egress backpressure filling the buffers, a stream of short frames). With
+  the iterative AES this holds for frames of up to ``InlFrameBytes`` bytes (the configuration
+  field, 2,000 by default: the envelope frame of IEEE Std 802.3); a longer frame is forwarded
+  once it fills the egress buffer and may pause. The guarantee is built into the release of a
+  frame's first beat, never left to the traffic:
 
-  The hold is counted from the J0 item, not from a ready egress beat: a frame's first beats are
-  header bytes (AAD_LEN >= 20 bytes) that are ready long before its text, and an integrity-only
-  frame has no text at all, while every frame's last beat waits for the ICV or the replay
-  answer, which follow the frame's LEN item at a fixed distance from J0.
+  - Fixed-latency (unrolled) AES: a frame is released when it has made Delay cycles of progress
+    since its J0 item entered the crypto core (EgressDelay, section "Microarchitecture"), or
+    earlier when its result is in (the whole frame is then in the buffer). A cycle of progress
+    is every cycle after J0 except a cycle of the frame's item phase (its J0 to its last item)
+    in which the core took no item of the frame: an ingress pause, a stall of the port's own
+    ingress, an H-power or item stall of the core before the release each make the frame's tail
+    later by one cycle, and its release too. Once the frame has started to leave, the core takes
+    its items in the cycle they are offered (asserted, ``StartedItemTaken_A``: the frame is the
+    oldest in the egress, so no older result holds the core's inline credits), and egress
+    backpressure stops its egress as long as its ingress, while the egress buffer holds the
+    frame's beats ahead. The release never depends on buffer room or credits: a held frame has
+    fewer beats than the buffer (``HeldFits_A``).
+  - Iterative AES, whose rate depends on the traffic: store and forward. A frame is released
+    when its result is in, so the whole frame with its ICV or status is in the port; the egress
+    buffer holds ``InlFrameBytes`` and one beat more. Only a frame longer than that, which can
+    never be whole in the buffer, is released when its beats fill it (no credit left while the
+    head frame is incomplete means exactly that).
+  - Validated frames also need the context store's frame-end answer within ``EndRspLatency``
+    cycles (4) of the request (premise of the validate delay, section "Interfaces"); a later
+    answer makes the frame's last beat wait.
+
+  A frame with a start error is not held (its beats are zero and it has no result). The hold is
+  counted from the J0 item, not from a ready egress beat: a frame's first beats are header bytes
+  (AAD_LEN >= 20 bytes) that are ready long before its text, and an integrity-only frame has no
+  text at all, while every frame's last beat waits for the ICV or the replay answer, which
+  follow the frame's LEN item at a fixed distance from J0.
 * Backpressure: egress backpressure fills the egress buffers and stops the ingress through
   credits (``s_axis_tready_o`` low); it never stops the look-aside path.
 
@@ -235,8 +256,9 @@ jice_inl_result    Frame results of the core paired with the frames' tail record
 jice_inl_egress    Egress buffer (frame beats) and text buffer (the core's text blocks), each a
                    ``jice_ram_2p`` behind ``jice_ram_fifo``; merge of the text into the frame
                    bytes, ICV append, status, frame release, output FIFO, ``tuser``, counters.
-jice_inl_hold      Release of a frame's first beat EgressDelay cycles after its J0 item (one
-                   delay line per direction).
+jice_inl_hold      Release of a frame's first beat after EgressDelay cycles of progress from
+                   its J0 item (the frame in its item phase as a counter, then one delay line
+                   per direction).
 jice_inl_pkg       Limits of the frame format, the context-store records, the records between
                    the modules, the latency and size functions of a configuration.
 =================  ============================================================================
@@ -443,11 +465,26 @@ Egress (``jice_inl_egress``)
   and the frame's text reaches that far. Protect: the ICV fills the bytes past the last beat's
   count (a shift by that count) and IcvBeats more beats, the last with the same count; the
   status goes on the last beat. A frame's first beat leaves when the frame is released (section
-  "Egress"): the hold (``jice_inl_hold``, a delay line per direction of EgressDelay - 2 cycles
-  fed by the J0 items the core took, with a signed count of released frames per direction), a
-  result of the frame (which exists only once its last beat is in the buffer), or, if the frame
-  is not complete, no credit left at the ingress. The output FIFO (2 beats) drives ``m_axis``
-  from registers. The counters are updated one cycle after a frame left.
+  "Egress"): the hold (``jice_inl_hold``, fixed-latency AES), a result of the frame (which
+  exists only once its last beat is in the buffer), or, with the iterative AES and a frame
+  longer than the buffer, no credit left at the ingress. The output FIFO (2 beats) drives
+  ``m_axis`` from registers. The counters are updated one cycle after a frame left.
+
+Hold (``jice_inl_hold``)
+  Items enter the core one frame at a time, so at most one frame is in its item phase (J0 taken
+  to its last item taken: LEN when protecting, TAG when validating). Its age is a counter that
+  starts at 1 in the cycle after J0 and rises in every cycle except a cycle of the item phase
+  without an item taken (``age_q``); at the end of the item phase the frame moves into a delay
+  line of its direction at its age (bit i: age i + 1; a younger frame is never ahead of an older
+  one, so no two meet: ``LineFree_A``), where it ages every cycle. At age EgressDelay - 2 (in the
+  counter or at the end of the line) the signed count of released frames of the direction
+  rises; a frame that starts lowers it. Frames start in order, so within a direction the oldest
+  release belongs to the oldest unstarted frame; a frame that starts on its result before its
+  release takes the count below zero until the release comes. With an item in every cycle of the
+  item phase (the nominal case at 128 bits) the release comes EgressDelay - 1 cycles after J0, as
+  the pure delay line did, so no latency figure changes. ``phase_started_o`` (the frame in its
+  item phase has started to leave: no frame with a J0 is waiting) feeds ``StartedItemTaken_A``
+  in ``jice_inl``.
 
 EgressDelay
   Cycles from the J0 item taken by the core to the first egress beat on the port, with
@@ -469,19 +506,21 @@ EgressDelay
 Size                   zonal-gateway    body-controller  mid (128-bit, iterative AES-128)
 =====================  ===============  ===============  ===============================
 EgressDelay P / V      68 / 73          (whole frame)    (whole frame)
-BufDepth (beats)       128              128              64
-beat buffer bits       128 x 135        128 x 70         64 x 135
-text buffer bits       128 x 129        128 x 129        64 x 129
+BufDepth (beats)       128              256              128
+beat buffer bits       128 x 135        256 x 70         128 x 135
+text buffer bits       128 x 129        256 x 129        128 x 129
 MaxFrames              16               8                16
 intake FIFO            8 x 206 flops    8 x 142 flops    8 x 206 flops
 result FIFO            4 x 131 flops    4 x 131 flops    4 x 131 flops
 =====================  ===============  ===============  ===============================
 
-BufDepth (``inl_egress_depth``) is the next power of two of EgressDelay + 12: the beats that
-arrive while a frame's first beat waits (EgressDelay + 4 from the port to J0) plus the intake and
-the egress pipeline; at body-controller the same formula with LA = 56 (the iterative bound) sets
-the size, and frames longer than the buffer are released when it fills. Under egress
-backpressure the buffer fills and the ingress stops.
+BufDepth (``inl_egress_depth`` of ``jice_inl_pkg``) is the next power of two of the larger of
+ceil(InlFrameBytes / DataBytes) + 1 (a whole frame of ``InlFrameBytes``, the store and forward
+of the iterative AES) and, with the unrolled AES, EgressDelay + 12 (the beats that arrive while
+a frame's first beat waits: EgressDelay + 4 from the port to J0, plus the intake and the egress
+pipeline; twice EgressDelay at 64 bits, where a block takes two beats). With the default
+``InlFrameBytes`` of 2,000 bytes: 128 beats at 128 bits, 256 at 64 bits; 9,216 bytes give 1,024
+beats at 128 bits. Under egress backpressure the buffer fills and the ingress stops.
 
 Throughput: one item and one egress beat per cycle. A frame of B beats at 128 bits needs up to
 B + 4 item cycles (J0, LEN, TAG, a block split at the text start), so frames back to back at one

@@ -56,7 +56,8 @@ legal range; an illegal value stops elaboration with a message naming the field:
       AesUnrolled:    1'b0,    // iterative AES
       AesKeySizes:    3'b001,  // AES-128 only
       GhashLanes:     2,
-      GhashMulStages: 1
+      GhashMulStages: 1,
+      InlFrameBytes:  2000     // inline frames the egress buffer holds whole
   };
 
   jice_top #(

@@ -25,6 +25,7 @@ package jice_tb_cfg_pkg;
   localparam bit [2:0] SpecAesKeySizes = 3'b101;
   localparam int unsigned SpecGhashLanes = 2;
   localparam int unsigned SpecGhashMulStages = 2;
+  localparam int unsigned SpecInlFrameBytes = 2000;
   // Widths that the architecture specification fixes for every configuration (section
   // "Configuration parameters"): AXI4 address and descriptor pointer bits, AXI4 ID bits;
   // jice_ref_spec_check and the unit testbenches' checks compare them with jice_pkg
@@ -37,6 +38,7 @@ package jice_tb_cfg_pkg;
       (TbCfg.PrefetchDepth == SpecPrefetchDepth) && (TbCfg.MaxJobs == SpecMaxJobs) &&
       (TbCfg.MaxReadBursts == SpecMaxReadBursts) && (TbCfg.RobBeats == SpecRobBeats) &&
       (TbCfg.AesUnrolled == SpecAesUnrolled) && (TbCfg.AesKeySizes == SpecAesKeySizes) &&
-      (TbCfg.GhashLanes == SpecGhashLanes) && (TbCfg.GhashMulStages == SpecGhashMulStages);
+      (TbCfg.GhashLanes == SpecGhashLanes) && (TbCfg.GhashMulStages == SpecGhashMulStages) &&
+      (TbCfg.InlFrameBytes == SpecInlFrameBytes);
 
 endpackage : jice_tb_cfg_pkg

@@ -22,7 +22,8 @@ module jice_elab_multi
       AesUnrolled: 1'b0,
       AesKeySizes: 3'b001,
       GhashLanes: 2,
-      GhashMulStages: 1
+      GhashMulStages: 1,
+      InlFrameBytes: 2000
   },
   localparam int unsigned NumEngines = 3,
   localparam jice_cfg_t [NumEngines-1:0] EngineCfgs = {

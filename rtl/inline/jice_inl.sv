@@ -132,6 +132,8 @@ module jice_inl
   logic           frame_done;
   logic           j0_done;
   logic           j0_dir;
+  logic           item_taken;
+  logic           phase_started;
   logic           res_valid;
   jice_inl_res_t  res;
   logic           res_pop;
@@ -270,8 +272,10 @@ module jice_inl
     .res_valid_i      (res_valid),
     .res_i            (res),
     .res_pop_o        (res_pop),
-    .j0_done_i        (j0_done),
-    .j0_dir_i         (j0_dir),
+    .item_taken_i     (item_taken),
+    .item_j0_i        (inl_item_o.kind == ITEM_J0),
+    .item_last_i      (inl_item_o.job_last),
+    .item_dir_i       (inl_item_o.dir),
     .credits_empty_i  (credits_empty),
     .beat_done_o      (beat_done),
     .frame_done_o     (frame_done),
@@ -286,8 +290,16 @@ module jice_inl
     .cnt_icv_fail_o   (cnt_icv_fail_o),
     .cnt_replay_fail_o(cnt_replay_fail_o),
     .cnt_err_o        (cnt_err_o),
+    .phase_started_o  (phase_started),
     .idle_o           (egress_idle)
   );
+
+  // The hold counts the frame's progress from the items the core takes
+  assign item_taken = inl_item_valid_o && inl_item_ready_i;
+
+  // The assembler's own J0 strobe is the item handshake of a J0 item
+  `JICE_ASSERT(J0Strobe_A, j0_done == (item_taken && (inl_item_o.kind == ITEM_J0)))
+  `JICE_ASSERT(J0Dir_A, j0_done |-> j0_dir == inl_item_o.dir)
 
   assign idle_o = ingress_idle && asm_idle && result_idle && egress_idle;
 
@@ -304,6 +316,12 @@ module jice_inl
   end
 
   assign inl_busy_o = busy_q;
+
+  // Premise of the hold (fixed-latency AES): once a frame's first beat has left, the core takes
+  // the frame's remaining items in the cycle they are offered. It holds in jice_gcm_core: the
+  // frame is the oldest in the egress, so no older result fills the port's result FIFO or the
+  // core's inline result credits, and the egress always takes text blocks.
+  `JICE_ASSERT(StartedItemTaken_A, phase_started && inl_item_valid_o |-> inl_item_ready_i)
 
   // Interfaces of the context store and the crypto core
   `JICE_ASSERT(StartRspStable_A,

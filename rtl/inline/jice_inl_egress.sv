@@ -1,21 +1,19 @@
 // Egress of the inline port: frame beats wait in the egress buffer (jice_ram_2p behind
 // jice_ram_fifo), the core's text blocks in the text buffer; the merge writes the text into
 // the frame bytes, appends the ICV (protect), puts the status on the last beat and holds each
-// frame's first beat until its tail is sure to be ready in time.
-//
+// frame's first beat until every later beat of the frame is sure to be ready in its cycle.
 // Text block k covers frame bytes [T + 16k, T + 16k + 16), T the text start. A beat takes a new
-// block when its bytes reach past the last one taken; its text bytes are bytes o16_q.. of
-// {new block, last block}, o16_q a register that moves by DataBytes per beat and back by 16 per
-// block. The ICV goes into the free bytes of the last beat (a shift by the last beat's count)
-// and IcvBeats more beats, the last one with the count of the frame's last beat.
-// Release of a frame with crypto work: the hold delay after its J0 (fixed-latency AES), or when
-// the whole frame and its result are in, or when its beats fill the buffer (the ingress is then
-// stopped, so continuity is not owed). Frames with a start error leave as they arrive.
-// Every text block in the text buffer belongs to a beat still in the egress buffer, so the text
-// buffer, as deep as the egress buffer, always takes the core's next block.
-// Latency: a beat on the port one cycle after the merge; the result of the core is used in the
-// cycle it arrives (ICV on the port one cycle after the core's result).
-// Frame counters of the registers INL_*, INL_ERR included: one cycle after a frame has left.
+// block when its bytes reach past the last one taken; its text bytes are bytes text_ofs_q.. of
+// {new block, last block}, text_ofs_q moving by DataBytes per beat and back by 16 per block. The
+// ICV goes into the free bytes of the last beat (a shift by the last beat's count) and
+// IcvBeats more beats, the last one with the count of the frame's last beat.
+// Release of a frame with crypto work: fixed-latency AES, the hold (jice_inl_hold: Delay cycles
+// of progress after its J0) or its result; iterative AES, its result (the whole frame is in the
+// buffer), or, for a frame longer than the buffer (InlFrameBytes), its beats filling the buffer.
+// Frames with a start error leave as they arrive. Every text block in the text buffer belongs
+// to a beat still in the egress buffer, so the text buffer always takes the core's next block.
+// Latency: a beat on the port one cycle after the merge; the core's result is used in the cycle
+// it arrives. Frame counters (INL_*): one cycle after a frame has left.
 // Handshakes: valid/ready on oblk and m_axis; pushes have room by credit; res_pop_o only with
 // res_valid_i.
 `include "jice_assert.svh"
@@ -52,9 +50,11 @@ module jice_inl_egress
   input  logic                 res_valid_i,
   input  jice_inl_res_t        res_i,
   output logic                 res_pop_o,
-  // J0 items taken by the core (hold)
-  input  logic                 j0_done_i,
-  input  logic                 j0_dir_i,
+  // inline items taken by the core (hold): J0, the frame's last item, the frame's direction
+  input  logic                 item_taken_i,
+  input  logic                 item_j0_i,
+  input  logic                 item_last_i,
+  input  logic                 item_dir_i,
   // the ingress has no egress buffer credit left
   input  logic                 credits_empty_i,
   // credit returns: a beat left the buffer, a frame left the port
@@ -73,6 +73,8 @@ module jice_inl_egress
   output logic [31:0]          cnt_icv_fail_o,
   output logic [31:0]          cnt_replay_fail_o,
   output logic [31:0]          cnt_err_o,
+  // the frame in its item phase has started in the egress: its items must not stall (checks)
+  output logic                 phase_started_o,
   // no frame inside
   output logic                 idle_o
 );
@@ -81,7 +83,7 @@ module jice_inl_egress
   localparam int unsigned BeatShift = $clog2(DataBytes);
   localparam int unsigned PreWidth = InlTextStartWidth - BeatShift;
   localparam int unsigned EndsWidth = $clog2(BufDepth + 4);
-  localparam int unsigned XtraWidth = $clog2(IcvBeats + 1);
+  localparam int unsigned IcvCntWidth = $clog2(IcvBeats + 1);
   localparam bit TimedHold = Cfg.AesUnrolled;
   // ICV bytes still to send move down by one beat per extra beat (one extra beat at 128 bits)
   localparam int unsigned RemShift = (IcvBeats > 1) ? DataWidth : 0;
@@ -112,21 +114,21 @@ module jice_inl_egress
   // -----------------------------------------------------------------------------------------------
   // Buffers
   // -----------------------------------------------------------------------------------------------
-  logic           bb_in_ready;
-  logic           bb_valid;
-  logic           bb_pop;
-  jice_inl_beat_t bb;
-  logic           tb_valid;
-  logic           tb_pop;
-  text_t          tb_in;
-  text_t          tb;
-  logic           ef_in_ready;
-  logic           ef_valid;
-  logic           ef_pop;
-  jice_inl_efrm_t ef;
-  logic [$clog2(BufDepth+4)-1:0]  bb_count;
-  logic [$clog2(BufDepth+4)-1:0]  tb_count;
-  logic [$clog2(MaxFrames+1)-1:0] ef_count;
+  logic           beat_buf_in_ready;
+  logic           head_beat_valid;
+  logic           head_beat_pop;
+  jice_inl_beat_t head_beat;
+  logic           head_text_valid;
+  logic           head_text_pop;
+  text_t          text_in;
+  text_t          head_text;
+  logic           frm_buf_in_ready;
+  logic           head_frm_valid;
+  logic           head_frm_pop;
+  jice_inl_efrm_t head_frm;
+  logic [$clog2(BufDepth+4)-1:0]  beat_count;
+  logic [$clog2(BufDepth+4)-1:0]  text_count;
+  logic [$clog2(MaxFrames+1)-1:0] frm_count;
 
   jice_ram_fifo #(
     .T    (jice_inl_beat_t),
@@ -136,16 +138,16 @@ module jice_inl_egress
     .rst_ni     (rst_ni),
     .test_en_i  (test_en_i),
     .in_valid_i (ebuf_push_i),
-    .in_ready_o (bb_in_ready),
+    .in_ready_o (beat_buf_in_ready),
     .in_data_i  (ebuf_beat_i),
-    .out_valid_o(bb_valid),
-    .out_ready_i(bb_pop),
-    .out_data_o (bb),
-    .count_o    (bb_count)
+    .out_valid_o(head_beat_valid),
+    .out_ready_i(head_beat_pop),
+    .out_data_o (head_beat),
+    .count_o    (beat_count)
   );
 
-  assign tb_in.data = oblk_i.data;
-  assign tb_in.last = oblk_i.last;
+  assign text_in.data = oblk_i.data;
+  assign text_in.last = oblk_i.last;
 
   jice_ram_fifo #(
     .T    (text_t),
@@ -156,11 +158,11 @@ module jice_inl_egress
     .test_en_i  (test_en_i),
     .in_valid_i (oblk_valid_i),
     .in_ready_o (oblk_ready_o),
-    .in_data_i  (tb_in),
-    .out_valid_o(tb_valid),
-    .out_ready_i(tb_pop),
-    .out_data_o (tb),
-    .count_o    (tb_count)
+    .in_data_i  (text_in),
+    .out_valid_o(head_text_valid),
+    .out_ready_i(head_text_pop),
+    .out_data_o (head_text),
+    .count_o    (text_count)
   );
 
   // Entries on clk_i with enables: not among the unit's clock-gated banks
@@ -174,12 +176,12 @@ module jice_inl_egress
     .test_en_i  (test_en_i),
     .flush_i    (1'b0),
     .in_valid_i (efrm_push_i),
-    .in_ready_o (ef_in_ready),
+    .in_ready_o (frm_buf_in_ready),
     .in_data_i  (efrm_i),
-    .out_valid_o(ef_valid),
-    .out_ready_i(ef_pop),
-    .out_data_o (ef),
-    .count_o    (ef_count)
+    .out_valid_o(head_frm_valid),
+    .out_ready_i(head_frm_pop),
+    .out_data_o (head_frm),
+    .count_o    (frm_count)
   );
 
   // Last beats in the egress buffer: the oldest frame is complete when one is
@@ -187,7 +189,7 @@ module jice_inl_egress
   logic [EndsWidth-1:0] ends_d;
 
   always_comb begin : p_ends
-    ends_d = ends_q + EndsWidth'(ebuf_push_i && ebuf_beat_i.last) - EndsWidth'(bb_pop && bb.last);
+    ends_d = ends_q + EndsWidth'(ebuf_push_i && ebuf_beat_i.last) - EndsWidth'(head_beat_pop && head_beat.last);
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -195,6 +197,7 @@ module jice_inl_egress
   // -----------------------------------------------------------------------------------------------
   logic [1:0] hold_released;
   logic       hold_start;
+  logic       started_in_phase;
 
   if (TimedHold) begin : g_hold
     jice_inl_hold #(
@@ -204,42 +207,48 @@ module jice_inl_egress
     ) u_hold (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .j0_done_i  (j0_done_i),
-      .j0_dir_i   (j0_dir_i),
-      .start_i    (hold_start),
-      .start_dir_i(ef.dir),
-      .released_o (hold_released)
+      .item_taken_i    (item_taken_i),
+      .item_j0_i       (item_j0_i),
+      .item_last_i     (item_last_i),
+      .item_dir_i      (item_dir_i),
+      .start_i         (hold_start),
+      .start_dir_i     (head_frm.dir),
+      .released_o      (hold_released),
+      .phase_started_o (started_in_phase)
     );
   end else begin : g_no_hold
-    // Iterative AES: the latency and the rate depend on the traffic; hold the whole frame
+    // Iterative AES: the latency and the rate depend on the traffic; the whole frame waits
     logic unused_hold;
-    assign unused_hold   = j0_done_i ^ j0_dir_i ^ hold_start;
-    assign hold_released = 2'b00;
+    assign unused_hold      = item_taken_i ^ item_j0_i ^ item_last_i ^ item_dir_i ^ hold_start;
+    assign hold_released    = 2'b00;
+    assign started_in_phase = 1'b0;
   end
+
+  assign phase_started_o = started_in_phase;
 
   // -----------------------------------------------------------------------------------------------
   // Merge state
   // -----------------------------------------------------------------------------------------------
   logic                    in_frame_q;  // data beats of the current frame remain
   logic                    in_frame_d;
-  logic                    c_crypto_q;
-  logic                    c_dir_q;
-  logic                    c_has_text_q;
-  jice_es_t                c_start_err_q;
+  logic                    cur_crypto_q;
+  logic                    cur_dir_q;
+  logic                    cur_has_text_q;
+  jice_es_t                cur_start_err_q;
   logic [PreWidth-1:0]     pre_cnt_q;  // beats before the first text beat
   logic [PreWidth-1:0]     pre_cnt_d;
   logic                    text_on_q;  // the first text beat has left
   logic                    text_on_d;
-  logic [BeatShift-1:0]    s_q;  // position of the text start in the first text beat
-  logic [4:0]              o16_q;  // window byte of the beat's byte 0: 1..16
-  logic [4:0]              o16_d;
-  logic [127:0]            cblk_q;  // last text block taken
-  logic                    tloaded_q;  // a text block of the frame was taken
-  logic                    tloaded_d;
-  logic                    tlast_q;  // the frame's last text block was taken
-  logic                    tlast_d;
-  logic [XtraWidth-1:0]    xtra_q;  // ICV beats still to send
-  logic [XtraWidth-1:0]    xtra_d;
+  logic [BeatShift-1:0]    text_lane_q;  // position of the text start in the first text beat
+  logic [4:0]              text_ofs_q;  // window byte of the beat's byte 0: 1..16
+  logic [4:0]              text_ofs_d;
+  logic [127:0]            last_blk_q;  // last text block taken
+  logic                    text_taken_q;  // a text block of the frame was taken
+  logic                    text_taken_d;
+  logic                    text_last_q;  // the frame's last text block was taken
+  logic                    text_last_d;
+  logic [IcvCntWidth-1:0]    icv_beats_q;  // ICV beats still to send
+  logic [IcvCntWidth-1:0]    icv_beats_d;
   logic [127:0]            icv_rem_q;
   logic [127:0]            icv_rem_d;
   logic [BeatCntWidth-1:0] last_cnt_q;
@@ -248,61 +257,65 @@ module jice_inl_egress
   // Merge: one output beat per cycle
   // -----------------------------------------------------------------------------------------------
   logic       out_room;
-  logic       x_go;
-  logic       start;
-  logic       f_crypto;
-  logic       f_dir;
-  logic       f_has_text;
-  jice_es_t   f_start_err;
+  logic       icv_go;
+  logic       at_start;
+  logic       cur_crypto;
+  logic       cur_dir;
+  logic       cur_has_text;
+  jice_es_t   cur_start_err;
   logic       complete;
   logic       released;
   logic       frame_ok;
   logic       text_beat;
   logic       first_text;
   logic [4:0] blk_pos;  // position of the next block's first byte in this beat
-  logic       load;
+  logic       take_blk;
   logic       need_res;
   logic       go;
   logic       append;
   axis_beat_t out_beat;
   jice_es_t   flags;
 
-  assign start       = !in_frame_q;
-  assign f_crypto    = start ? ef.crypto : c_crypto_q;
-  assign f_dir       = start ? ef.dir : c_dir_q;
-  assign f_has_text  = start ? ef.has_text : c_has_text_q;
-  assign f_start_err = start ? ef.start_err : c_start_err_q;
+  assign at_start       = !in_frame_q;
+  assign cur_crypto    = at_start ? head_frm.crypto : cur_crypto_q;
+  assign cur_dir       = at_start ? head_frm.dir : cur_dir_q;
+  assign cur_has_text  = at_start ? head_frm.has_text : cur_has_text_q;
+  assign cur_start_err = at_start ? head_frm.start_err : cur_start_err_q;
   assign complete    = (ends_q != '0);
   // The head frame's result exists only once its last beat is in the buffer (the LEN item
   // follows the last beat), so a result means the whole frame is ready
-  assign released    = !ef.crypto || hold_released[ef.dir] || res_valid_i ||
-                       (!complete && credits_empty_i);
-  assign frame_ok    = !start || (ef_valid && released);
+  // Iterative AES only: a frame longer than the buffer can never be whole in it. While the head
+  // frame is not complete every beat behind it is its own, so no credit left means exactly that
+  // (the buffer holds InlFrameBytes and one beat more). The hold never needs it: a held frame
+  // has fewer beats than the buffer (HeldFits_A).
+  assign released    = !head_frm.crypto || hold_released[head_frm.dir] || res_valid_i ||
+                       (!TimedHold && !complete && credits_empty_i);
+  assign frame_ok    = !at_start || (head_frm_valid && released);
 
-  // The text start is never in beat 0 (AAD_LEN >= 20 > DataBytes)
-  assign text_beat  = !start && f_crypto && f_has_text && (pre_cnt_q == '0);
+  // The text at_start is never in beat 0 (AAD_LEN >= 20 > DataBytes)
+  assign text_beat  = !at_start && cur_crypto && cur_has_text && (pre_cnt_q == '0);
   assign first_text = text_beat && !text_on_q;
-  assign blk_pos    = 5'(BlockBytes) - o16_q;
-  assign load       = text_beat && ((6'(o16_q) + 6'(DataBytes)) > 6'(BlockBytes)) &&
-                      (!bb.last || (5'(bb.cnt) > blk_pos));
-  assign need_res   = bb.last && f_crypto;
-  assign x_go       = (xtra_q != '0) && out_room;
-  assign go         = (xtra_q == '0) && bb_valid && frame_ok && (!load || tb_valid) &&
+  assign blk_pos    = 5'(BlockBytes) - text_ofs_q;
+  assign take_blk       = text_beat && ((6'(text_ofs_q) + 6'(DataBytes)) > 6'(BlockBytes)) &&
+                      (!head_beat.last || (5'(head_beat.cnt) > blk_pos));
+  assign need_res   = head_beat.last && cur_crypto;
+  assign icv_go       = (icv_beats_q != '0) && out_room;
+  assign go         = (icv_beats_q == '0) && head_beat_valid && frame_ok && (!take_blk || head_text_valid) &&
                       (!need_res || res_valid_i) && out_room;
-  assign append     = bb.last && f_crypto && (f_dir == InlDirProtect) && !bb.malformed;
+  assign append     = head_beat.last && cur_crypto && (cur_dir == InlDirProtect) && !head_beat.malformed;
 
-  assign bb_pop      = go;
-  assign ef_pop      = go && start;
-  assign tb_pop      = go && load;
+  assign head_beat_pop      = go;
+  assign head_frm_pop      = go && at_start;
+  assign head_text_pop      = go && take_blk;
   assign res_pop_o   = go && need_res;
-  assign hold_start  = go && start && ef.crypto;
+  assign hold_start  = go && at_start && head_frm.crypto;
   assign beat_done_o = go;
 
   // Status of the frame on its last beat
   always_comb begin : p_flags
-    flags           = f_start_err;
-    flags.malformed = f_start_err.malformed || bb.malformed;
-    if (f_crypto && (f_dir == InlDirValidate)) begin
+    flags           = cur_start_err;
+    flags.malformed = cur_start_err.malformed || head_beat.malformed;
+    if (cur_crypto && (cur_dir == InlDirValidate)) begin
       flags.icv_fail    = res_i.icv_fail;
       flags.replay_fail = res_i.replay_fail;
     end
@@ -315,31 +328,31 @@ module jice_inl_egress
   logic [DataWidth-1:0] beat_data;
 
   always_comb begin : p_merge
-    text_win   = {(load ? tb.data : 128'h0), cblk_q};
-    text_shift = text_win >> (8 * o16_q);
-    icv_shift  = {128'h0, res_i.icv} << (8 * bb.cnt);
+    text_win   = {(take_blk ? head_text.data : 128'h0), last_blk_q};
+    text_shift = text_win >> (8 * text_ofs_q);
+    icv_shift  = {128'h0, res_i.icv} << (8 * head_beat.cnt);
     for (int unsigned p = 0; p < DataBytes; p++) begin
-      if (BeatCntWidth'(p) >= bb.cnt) begin
+      if (BeatCntWidth'(p) >= head_beat.cnt) begin
         beat_data[8*p+:8] = append ? icv_shift[8*p+:8] : 8'h00;
-      end else if (text_beat && (!first_text || (BeatShift'(p) >= s_q))) begin
+      end else if (text_beat && (!first_text || (BeatShift'(p) >= text_lane_q))) begin
         beat_data[8*p+:8] = text_shift[8*p+:8];
       end else begin
-        beat_data[8*p+:8] = bb.data[8*p+:8];
+        beat_data[8*p+:8] = head_beat.data[8*p+:8];
       end
     end
   end
 
   always_comb begin : p_out_beat
     out_beat = '0;
-    if (xtra_q != '0) begin
+    if (icv_beats_q != '0) begin
       out_beat.data = icv_rem_q[DataWidth-1:0];
-      out_beat.keep = (xtra_q == XtraWidth'(1)) ? keep_of(last_cnt_q) : '1;
-      out_beat.last = (xtra_q == XtraWidth'(1));
+      out_beat.keep = (icv_beats_q == IcvCntWidth'(1)) ? keep_of(last_cnt_q) : '1;
+      out_beat.last = (icv_beats_q == IcvCntWidth'(1));
     end else begin
       out_beat.data = beat_data;
-      out_beat.keep = (bb.last && !append) ? keep_of(bb.cnt) : '1;
-      out_beat.last = bb.last && !append;
-      out_beat.user = (bb.last && !append) ? flags : '0;
+      out_beat.keep = (head_beat.last && !append) ? keep_of(head_beat.cnt) : '1;
+      out_beat.last = head_beat.last && !append;
+      out_beat.user = (head_beat.last && !append) ? flags : '0;
     end
   end
 
@@ -348,22 +361,22 @@ module jice_inl_egress
     in_frame_d = in_frame_q;
     pre_cnt_d  = pre_cnt_q;
     text_on_d  = text_on_q;
-    o16_d      = o16_q;
-    tloaded_d  = tloaded_q;
-    tlast_d    = tlast_q;
-    xtra_d     = xtra_q;
+    text_ofs_d      = text_ofs_q;
+    text_taken_d  = text_taken_q;
+    text_last_d    = text_last_q;
+    icv_beats_d     = icv_beats_q;
     icv_rem_d  = icv_rem_q;
-    if (x_go) begin
-      xtra_d    = xtra_q - 1'b1;
+    if (icv_go) begin
+      icv_beats_d    = icv_beats_q - 1'b1;
       icv_rem_d = icv_rem_q >> RemShift;
     end else if (go) begin
-      if (start) begin
+      if (at_start) begin
         // beat 0 is never a text beat: the first text beat is beat T / DataBytes
-        pre_cnt_d = PreWidth'(ef.text_start >> BeatShift) - 1'b1;
+        pre_cnt_d = PreWidth'(head_frm.text_start >> BeatShift) - 1'b1;
         text_on_d = 1'b0;
-        o16_d     = 5'(BlockBytes) - 5'(ef.text_start[BeatShift-1:0]);
-        tloaded_d = 1'b0;
-        tlast_d   = 1'b0;
+        text_ofs_d     = 5'(BlockBytes) - 5'(head_frm.text_start[BeatShift-1:0]);
+        text_taken_d = 1'b0;
+        text_last_d   = 1'b0;
       end else if (pre_cnt_q != '0) begin
         pre_cnt_d = pre_cnt_q - 1'b1;
       end
@@ -371,18 +384,18 @@ module jice_inl_egress
         text_on_d = 1'b1;
       end
       // the offset moves for the next beat of the frame (its value after the last is unused)
-      if (text_beat && !bb.last) begin
-        o16_d = o16_q + 5'(DataBytes) - (load ? 5'(BlockBytes) : 5'd0);
+      if (text_beat && !head_beat.last) begin
+        text_ofs_d = text_ofs_q + 5'(DataBytes) - (take_blk ? 5'(BlockBytes) : 5'd0);
       end
-      if (load) begin
-        tloaded_d = 1'b1;
-        tlast_d   = tb.last;
+      if (take_blk) begin
+        text_taken_d = 1'b1;
+        text_last_d   = head_text.last;
       end
-      in_frame_d = !bb.last;
+      in_frame_d = !head_beat.last;
       if (append) begin
-        xtra_d = XtraWidth'(IcvBeats);
+        icv_beats_d = IcvCntWidth'(IcvBeats);
         // the bytes of the ICV that did not fit into the last beat
-        icv_rem_d = res_i.icv >> (8 * (DataBytes - 32'(bb.cnt)));
+        icv_rem_d = res_i.icv >> (8 * (DataBytes - 32'(head_beat.cnt)));
       end
     end
   end
@@ -392,52 +405,82 @@ module jice_inl_egress
       in_frame_q <= 1'b0;
       pre_cnt_q  <= '0;
       text_on_q  <= 1'b0;
-      o16_q      <= 5'(BlockBytes);
-      tloaded_q  <= 1'b0;
-      tlast_q    <= 1'b0;
-      xtra_q     <= '0;
+      text_ofs_q      <= 5'(BlockBytes);
+      text_taken_q  <= 1'b0;
+      text_last_q    <= 1'b0;
+      icv_beats_q     <= '0;
       ends_q     <= '0;
     end else begin
       in_frame_q <= in_frame_d;
       pre_cnt_q  <= pre_cnt_d;
       text_on_q  <= text_on_d;
-      o16_q      <= o16_d;
-      tloaded_q  <= tloaded_d;
-      tlast_q    <= tlast_d;
-      xtra_q     <= xtra_d;
+      text_ofs_q      <= text_ofs_d;
+      text_taken_q  <= text_taken_d;
+      text_last_q    <= text_last_d;
+      icv_beats_q     <= icv_beats_d;
       ends_q     <= ends_d;
     end
   end
 
-  // Datapath registers
-  always_ff @(posedge clk_i) begin
-    if (go && start) begin
-      c_crypto_q    <= ef.crypto;
-      c_dir_q       <= ef.dir;
-      c_has_text_q  <= ef.has_text;
-      c_start_err_q <= ef.start_err;
-      s_q           <= ef.text_start[BeatShift-1:0];
+  // Frame control, loaded when a frame starts
+  logic                 cur_load;
+  logic                 cur_crypto_d;
+  logic                 cur_dir_d;
+  logic                 cur_has_text_d;
+  jice_es_t             cur_start_err_d;
+  logic [BeatShift-1:0] text_lane_d;
+
+  assign cur_load = go && at_start;
+
+  always_comb begin : p_cur
+    cur_crypto_d    = cur_crypto_q;
+    cur_dir_d       = cur_dir_q;
+    cur_has_text_d  = cur_has_text_q;
+    cur_start_err_d = cur_start_err_q;
+    text_lane_d     = text_lane_q;
+    if (cur_load) begin
+      cur_crypto_d    = head_frm.crypto;
+      cur_dir_d       = head_frm.dir;
+      cur_has_text_d  = head_frm.has_text;
+      cur_start_err_d = head_frm.start_err;
+      text_lane_d     = head_frm.text_start[BeatShift-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_crypto_q    <= 1'b0;
+      cur_dir_q       <= 1'b0;
+      cur_has_text_q  <= 1'b0;
+      cur_start_err_q <= '0;
+      text_lane_q     <= '0;
+    end else begin
+      cur_crypto_q    <= cur_crypto_d;
+      cur_dir_q       <= cur_dir_d;
+      cur_has_text_q  <= cur_has_text_d;
+      cur_start_err_q <= cur_start_err_d;
+      text_lane_q     <= text_lane_d;
     end
   end
 
   // The last text block and the ICV bytes still to send, each clocked only when it loads
-  logic cblk_en;
-  logic cblk_clk;
+  logic last_blk_en;
+  logic last_blk_clk;
   logic icv_rem_en;
   logic icv_rem_clk;
 
-  assign cblk_en    = go && load;
-  assign icv_rem_en = x_go || (go && append);
+  assign last_blk_en    = go && take_blk;
+  assign icv_rem_en = icv_go || (go && append);
 
-  jice_clk_gate u_cblk_cg (
+  jice_clk_gate u_last_blk_cg (
     .clk_i    (clk_i),
-    .en_i     (cblk_en),
+    .en_i     (last_blk_en),
     .test_en_i(test_en_i),
-    .clk_o    (cblk_clk)
+    .clk_o    (last_blk_clk)
   );
 
-  always_ff @(posedge cblk_clk) begin
-    cblk_q <= tb.data;
+  always_ff @(posedge last_blk_clk) begin
+    last_blk_q <= head_text.data;
   end
 
   jice_clk_gate u_icv_rem_cg (
@@ -451,9 +494,21 @@ module jice_inl_egress
     icv_rem_q <= icv_rem_d;
   end
 
-  always_ff @(posedge clk_i) begin
+  // Byte count of the last ICV beat, loaded with the ICV
+  logic [BeatCntWidth-1:0] last_cnt_d;
+
+  always_comb begin : p_last_cnt
+    last_cnt_d = last_cnt_q;
     if (go && append) begin
-      last_cnt_q <= bb.cnt;
+      last_cnt_d = head_beat.cnt;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_cnt_q <= '0;
+    end else begin
+      last_cnt_q <= last_cnt_d;
     end
   end
 
@@ -463,7 +518,7 @@ module jice_inl_egress
   logic       out_push;
   axis_beat_t out_head;
 
-  assign out_push = go || x_go;
+  assign out_push = go || icv_go;
 
   jice_fifo #(
     .T    (axis_beat_t),
@@ -497,12 +552,12 @@ module jice_inl_egress
   jice_es_t done_flags_d;
   jice_es_t done_flags_q;
 
-  assign frame_done_o = (go && bb.last && !append) || (x_go && (xtra_q == XtraWidth'(1)));
+  assign frame_done_o = (go && head_beat.last && !append) || (icv_go && (icv_beats_q == IcvCntWidth'(1)));
 
   always_comb begin : p_done
     done_d       = frame_done_o;
-    done_dir_d   = x_go ? InlDirProtect : f_dir;
-    done_flags_d = x_go ? '0 : flags;
+    done_dir_d   = icv_go ? InlDirProtect : cur_dir;
+    done_flags_d = icv_go ? '0 : flags;
   end
 
   // Counters, one cycle after the frame left (off the merge path)
@@ -560,8 +615,8 @@ module jice_inl_egress
   assign cnt_replay_fail_o = cnt_replay_fail_q;
   assign cnt_err_o   = cnt_err_q;
 
-  assign idle_o = !in_frame_q && (xtra_q == '0) && (bb_count == '0) && (tb_count == '0) &&
-                  (ef_count == '0) && !m_axis_tvalid_o && (ends_q == '0);
+  assign idle_o = !in_frame_q && (icv_beats_q == '0) && (beat_count == '0) && (text_count == '0) &&
+                  (frm_count == '0) && !m_axis_tvalid_o && (ends_q == '0);
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -572,20 +627,28 @@ module jice_inl_egress
   `JICE_ASSERT(AxisKeep_A, m_axis_tvalid_o && !m_axis_tlast_o |-> &m_axis_tkeep_o)
   `JICE_ASSERT(OblkStable_A, oblk_valid_i && !oblk_ready_o |=> oblk_valid_i && $stable(oblk_i))
   // Credits: the buffers always have room for what the ingress and the core send
-  `JICE_ASSERT(BeatRoom_A, ebuf_push_i |-> bb_in_ready)
+  `JICE_ASSERT(BeatRoom_A, ebuf_push_i |-> beat_buf_in_ready)
   `JICE_ASSERT(TextRoom_A, oblk_valid_i |-> oblk_ready_o)
-  `JICE_ASSERT(FrameRoom_A, efrm_push_i |-> ef_in_ready)
+  `JICE_ASSERT(FrameRoom_A, efrm_push_i |-> frm_buf_in_ready)
   `JICE_ASSERT(EndsRange_A, ends_q <= EndsWidth'(BufDepth + 3))
   `JICE_ASSERT(ResPop_A, res_pop_o |-> res_valid_i)
   // A beat leaves only with its frame's info; a frame's beats start with a frame record
-  `JICE_ASSERT(StartInfo_A, go && start |-> ef_valid)
-  `JICE_ASSERT(ResultComplete_A, res_valid_i && start && ef_valid && ef.crypto |-> complete)
+  `JICE_ASSERT(StartInfo_A, go && at_start |-> head_frm_valid)
+  `JICE_ASSERT(ResultComplete_A,
+               res_valid_i && at_start && head_frm_valid && head_frm.crypto |-> complete)
   // Text blocks match the frame: no block after the last one; the last one is taken by the
   // frame's last beat
-  `JICE_ASSERT(TextAfterLast_A, go && load |-> !tlast_q)
-  `JICE_ASSERT(TextLastTaken_A, go && bb.last && (tloaded_q || load) |-> (load ? tb.last : tlast_q))
-  `JICE_ASSERT(TextOnlyCrypto_A, go && load |-> f_crypto && f_has_text)
-  `JICE_ASSERT(OffsetRange_A, (o16_q >= 5'd1) && (o16_q <= 5'd16))
-  `JICE_ASSERT(XtraProtect_A, (xtra_q != '0) |-> !in_frame_q)
+  `JICE_ASSERT(TextAfterLast_A, go && take_blk |-> !text_last_q)
+  `JICE_ASSERT(
+    TextLastTaken_A,
+    go && head_beat.last && (text_taken_q || take_blk) |-> (take_blk ? head_text.last : text_last_q))
+  `JICE_ASSERT(TextOnlyCrypto_A, go && take_blk |-> cur_crypto && cur_has_text)
+  `JICE_ASSERT(OffsetRange_A, (text_ofs_q >= 5'd1) && (text_ofs_q <= 5'd16))
+  // The hold never waits for room: a held frame of fixed-latency AES has fewer beats than the
+  // buffer, so an empty credit count never meets an incomplete held head frame
+  `JICE_ASSERT(
+    HeldFits_A,
+    TimedHold && head_frm_valid && at_start && head_frm.crypto && !released && !complete |-> !credits_empty_i)
+  `JICE_ASSERT(IcvBeatsProtect_A, (icv_beats_q != '0) |-> !in_frame_q)
 
 endmodule : jice_inl_egress

@@ -135,17 +135,29 @@ package jice_inl_pkg;
     return inl_res_latency(cfg) + end_rsp_latency + 5;
   endfunction
 
-  // Beats that wait in the egress buffer while a frame's first beat is held: the hold, the
-  // cycles from the port to the J0 item (4) and the ingress FIFO and egress pipeline (8),
-  // rounded up to a power of two
+  // Egress buffer and text buffer entries (beats), a power of two: the whole frame of
+  // InlFrameBytes and one beat more, so that a frame of that length never meets an empty credit
+  // count (store-and-forward where the AES is iterative); with the fixed-latency AES also the
+  // beats that wait while a frame's first beat is held: the hold, the cycles from the port to
+  // the J0 item (4) and the ingress FIFO and egress pipeline (8), twice the hold at 64 bits
+  // (two beats per block, so the hold counts one progress cycle per two beats)
   function automatic int unsigned inl_egress_depth(jice_cfg_t cfg, int unsigned end_rsp_latency);
+    int unsigned data_bytes;
     int unsigned need;
+    int unsigned hold;
     int unsigned depth;
-    need = inl_hold_validate(cfg, end_rsp_latency);
-    if (inl_hold_protect(cfg) > need) begin
-      need = inl_hold_protect(cfg);
+    data_bytes = cfg.DataWidth / 8;
+    need = (cfg.InlFrameBytes + data_bytes - 1) / data_bytes + 1;
+    if (cfg.AesUnrolled) begin
+      hold = inl_hold_validate(cfg, end_rsp_latency);
+      if (inl_hold_protect(cfg) > hold) begin
+        hold = inl_hold_protect(cfg);
+      end
+      hold = ((cfg.DataWidth == 64) ? 2 * hold : hold) + 12;
+      if (hold > need) begin
+        need = hold;
+      end
     end
-    need  = need + 12;
     depth = 16;
     while (depth < need) begin
       depth = depth * 2;

@@ -19,6 +19,7 @@ package jice_cfg_pkg;
     bit [2:0]    AesKeySizes;     // supported key sizes {256, 192, 128}, nonzero
     int unsigned GhashLanes;      // q: 1..8
     int unsigned GhashMulStages;  // L: multiplier pipeline stages, 1..q
+    int unsigned InlFrameBytes;   // inline frames the egress buffer holds whole: 64..16383 bytes
   } jice_cfg_t;
 
   // Shipped configurations (architecture specification, section "Configuration parameters")
@@ -33,7 +34,8 @@ package jice_cfg_pkg;
     AesUnrolled: 1'b1,
     AesKeySizes: 3'b111,
     GhashLanes: 4,
-    GhashMulStages: 4
+    GhashMulStages: 4,
+    InlFrameBytes: 2000
   };
 
   localparam jice_cfg_t JiceCfgBodyController = '{
@@ -47,7 +49,8 @@ package jice_cfg_pkg;
     AesUnrolled: 1'b0,
     AesKeySizes: 3'b101,
     GhashLanes: 2,
-    GhashMulStages: 2
+    GhashMulStages: 2,
+    InlFrameBytes: 2000
   };
 
   // Widths derived from a configuration

@@ -152,6 +152,8 @@ module jice_top
   `JICE_STATIC_ASSERT(CfgGhashMulStages_A,
                       Cfg.GhashMulStages >= 1 && Cfg.GhashMulStages <= Cfg.GhashLanes,
                       "Cfg.GhashMulStages must be 1..Cfg.GhashLanes")
+  `JICE_STATIC_ASSERT(CfgInlFrameBytes_A, Cfg.InlFrameBytes >= 64 && Cfg.InlFrameBytes <= 16383,
+                      "Cfg.InlFrameBytes must be 64..16383")
   // Read IDs are burst slots 0..MaxReadBursts-1
   `JICE_STATIC_ASSERT(CfgReadIds_A, Cfg.MaxReadBursts <= (1 << IdWidth),
                       "Cfg.MaxReadBursts must not exceed the 2^IdWidth AXI4 IDs")

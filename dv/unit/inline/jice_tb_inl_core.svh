@@ -101,6 +101,9 @@ class jice_tb_inl_core;
     while (accepts.size() != 0 && accepts[0] + aes_latency <= now) void'(accepts.pop_front());
     item_ready = !jice_tb_inl_util::chance(pct_item_stall);
     if (slots != 0 && accepts.size() >= slots) item_ready = 1'b0;
+    // the core takes the items of a frame whose first egress beat has left without a stall
+    // (premise of the hold, "Egress"): the port's probe names such a frame
+    if (vif.probe_started) item_ready = 1'b1;
     if (gate && (now > last_accept + gate_idle) && (accepts.size() == 0)) begin
       // the clock gate is closed: it opens one cycle after an item is offered
       item_ready = 1'b0;

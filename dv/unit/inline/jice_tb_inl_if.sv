@@ -34,6 +34,7 @@ interface jice_tb_inl_if (
   logic [255:0]               probe_item_a_key;
   logic [255:0]               probe_item_b_key;
   logic [127:0]               probe_ctr;  // counter register: SCI || PN || counter
+  logic                       probe_started;  // the frame emitting items has started to leave
   logic [127:0]               probe_item_a_ctr;
   logic [127:0]               probe_item_b_ctr;
   // AXI4-Stream ingress and egress

@@ -12,6 +12,9 @@ class jice_tb_inl_sink;
   jice_tb_inl_frame exp_q[$];
   int unsigned pct_ready = 100;
   bit check_continuity = 1'b1;  // the stand-ins keep the hold's premises
+  // protected frames: the core stand-in's stalls hit only frames that have not started, which
+  // the hold makes up for, so they leave without a pause under any stall of the stand-ins
+  bit check_protect_continuity = 1'b1;
   int unsigned stall_left = 0;
   bit ready = 1'b1;
   // frame being received
@@ -139,7 +142,10 @@ class jice_tb_inl_sink;
         end
       end
     end
-    if (f.in_gap_free && check_continuity) begin
+    // Every frame the source sent without a pause of its own, also when the port stalled it;
+    // with the iterative AES only frames the egress buffer holds whole (InlFrameBytes)
+    if (f.in_gap_free && (check_continuity || (check_protect_continuity && !f.sb.dir)) &&
+        (SpecAesUnrolled || f.ingress.size() <= SpecInlFrameBytes)) begin
       n_continuity++;
       if (bubbles != 0) begin
         jice_tb_inl_util::fail(

@@ -72,11 +72,11 @@ class jice_tb_inl_src;
     valid = 1'b0;
     n_beats++;
     cur.in_beats++;
+    // in_gap_free: the source paused inside the frame by its own choice, not when the port
+    // held tready low (a frame the port stalls must still leave without a pause)
     if (pos == 0) begin
       cur.in_first_cycle = now;
       cur.in_gap_free    = 1'b1;
-    end else if (now != prev_cycle + 1) begin
-      cur.in_gap_free = 1'b0;
     end
     prev_cycle = now;
     pos += DataBytes;
@@ -85,7 +85,8 @@ class jice_tb_inl_src;
       n_frames++;
       cur = null;
     end else if (jice_tb_inl_util::chance(cur.pct_gap)) begin
-      gap_left = $urandom_range(3, 1);
+      gap_left        = $urandom_range(3, 1);
+      cur.in_gap_free = 1'b0;
     end
   endfunction
 

@@ -374,9 +374,11 @@ class jice_tb_inl_test;
       ));
   endfunction
 
-  // Traffic knobs: egress ready chance, stand-in stalls and delays. The fixed hold after J0
-  // (unrolled AES) promises continuity only while the core takes inline items, H powers and the
-  // replay answers at their fixed latency; the whole-frame hold (iterative AES) always does.
+  // Traffic knobs: egress ready chance, stand-in stalls and delays. The hold (unrolled AES)
+  // makes up for item and H-power stalls before a frame starts (the core stand-in never stalls
+  // a started frame's items, as the core); a validated frame also needs its replay answer at
+  // the fixed latency, which request stalls and extra delays of the context store stand-in
+  // break. The whole-frame hold (iterative AES) always keeps continuity.
   function void knobs(int unsigned ready_pct, int unsigned stall_pct, int unsigned delay);
     sink.check_continuity = !SpecAesUnrolled || (stall_pct == 0 && delay == 0);
     sink.pct_ready       = ready_pct;

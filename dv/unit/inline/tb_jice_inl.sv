@@ -85,6 +85,7 @@ module tb_jice_inl;
   assign u_if.probe_item_a_key = u_dut.u_asm.u_out.a_data_q.aes_op.key;
   assign u_if.probe_item_b_key = u_dut.u_asm.u_out.b_data_q.aes_op.key;
   assign u_if.probe_ctr        = u_dut.u_asm.ctr_q;
+  assign u_if.probe_started    = u_dut.phase_started;
   assign u_if.probe_item_a_ctr = u_dut.u_asm.u_out.a_data_q.aes_op.ctr;
   assign u_if.probe_item_b_ctr = u_dut.u_asm.u_out.b_data_q.aes_op.ctr;
 
@@ -101,7 +102,8 @@ module tb_jice_inl;
   localparam int unsigned SpecMacroMinBits = 32'hffff_ffff;
 `endif
   localparam int unsigned SpecMaxFrames = (SpecDataWidth == 128) ? 16 : 8;
-  localparam int unsigned SpecBufDepth = (SpecDataWidth == 128 && !SpecAesUnrolled) ? 64 : 128;
+  // Egress buffer beats for InlFrameBytes = 2,000 (doc/inline.rst, the size table)
+  localparam int unsigned SpecBufDepth = (SpecDataWidth == 128) ? 128 : 256;
   localparam int unsigned SpecBeatBits = (SpecDataWidth == 128) ? 135 : 70;
   localparam int unsigned SpecTextBits = 129;
 
