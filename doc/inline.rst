@@ -15,7 +15,10 @@ Frame format
 
 Byte i of a frame is stream byte i (bus order: byte i of a beat at bits [8i+7:8i], ``tkeep``
 bit i). Every beat but the last of a frame has all ``tkeep`` bits set; the last beat has
-``tkeep`` contiguous from bit 0 (at least one byte). A frame at the ingress is::
+``tkeep`` contiguous from bit 0 (at least one byte). The port takes any other ``tkeep`` without
+losing the framing (``tlast``): a beat before the last counts DataBytes bytes, the last beat
+the bytes up to its highest set bit (at least one), a byte whose bit is clear is taken as zero,
+and the frame ends with MALFORMED (section "Errors"). A frame at the ingress is::
 
   DA (6) | SA (6) | SecTAG: EtherType 88-E5 (2), TCI/AN (1), SL (1), PN (4), [SCI (8)] |
   user data | [ICV (16), validate only]
@@ -26,8 +29,9 @@ bytes at the ingress; 9,216-byte jumbo frames are in range. The software or MAC 
 SecTAG (TCI/AN with the E and C bits of the mode, SL, the SCI when the SC bit is set); the
 engine reads only the fields named below and writes only the PN field (protect).
 
-Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; ignored on the
-other beats), 70 bits, fields from the top bit down:
+Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; on the last beat
+only bit 0 counts, RX_ERR, below; the other beats' ``tuser`` is ignored), 70 bits, fields from
+the top bit down:
 
 ===========  =======  ==========================================================================
 Field        Bits     Meaning
@@ -38,7 +42,7 @@ MODE         60:59    0 INL_INTEGRITY, 1 INL_CONF, 2 INL_CONF_OFS (3 is MALFORME
 CONF_OFFSET  58:52    bytes of user data in clear (INL_CONF_OFS only)
 AAD_LEN      51:44    header bytes (DA, SA, SecTAG)
 PN           43:12    validate: the frame's PN; protect: ignored
-reserved     11:0     zero
+reserved     11:1     zero; bit 0 is ignored on a first beat (RX_ERR on a frame of one beat)
 ===========  =======  ==========================================================================
 
 GCM mapping
@@ -123,7 +127,14 @@ Start errors are known from the sideband and the context before any data is proc
   read with an error never gives its key, H powers or SCI to an item).
 
 End errors are known at the last beat: MALFORMED when the frame is shorter than AAD_LEN (protect)
-or AAD_LEN + 16 (validate), or longer than 16,383 bytes; ICV_FAIL; REPLAY_FAIL.
+or AAD_LEN + 16 (validate), or longer than 16,383 bytes, or when a beat of it broke the
+``tkeep`` contract (section "Frame format"); RX_ERR when bit 0 (``InlRxErrBit``) of the last
+beat's ``tuser`` is set, the MAC's upstream error for the frame (an FCS or PHY error, a
+truncated frame); ICV_FAIL; REPLAY_FAIL. MALFORMED and RX_ERR are end errors of the same kind: a
+protected frame leaves without an ICV (its PN is consumed), a validated frame has no ICV check,
+no replay check and no replay update (its frame end sends ``ok`` = 0), so a frame marked bad
+upstream never leaves as good and never moves the receive state. RX_ERR is reported on every
+frame whose last beat carries it, a frame with a start error included.
 
 Precedence of the start errors: MALFORMED alone (the frame sends no context request); else
 CTX_ERR alone; else NO_KEY alone; else POLICY_FAIL and, when protecting, PN_EXHAUST, each as it
@@ -156,7 +167,8 @@ Egress
   ICV) stripped.
 * ``m_axis_tuser_o`` is ``jice_es_t`` on the last beat (zero when the frame is good), zero on the
   other beats. Bits: 0 ICV_FAIL, 1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED,
-  5 POLICY_FAIL, 6 CTX_ERR, 7 reserved (zero).
+  5 POLICY_FAIL, 6 CTX_ERR, 7 RX_ERR. The status does not carry the direction or the context
+  (not built: frames leave in ingress order).
 * Continuity: once a frame's first beat has left, every later beat of the frame leaves in the
   next cycle in which ``m_axis_tready_i`` is high, for every frame that the ingress offered
   without a pause of its own (``s_axis_tvalid_i`` high from its first beat to its last, the
@@ -264,9 +276,9 @@ jice_inl_pkg       Limits of the frame format, the context-store records, the re
 =================  ============================================================================
 
 ``jice_inl_types.svh`` declares the records whose width follows the configuration: the data beat
-``jice_inl_beat_t`` (``DataWidth`` data bits, byte count, last, MALFORMED) and the intake FIFO
-entry ``jice_inl_intake_t`` (the beat as taken from the port, first-beat flag, sideband word and
-its MALFORMED check).
+``jice_inl_beat_t`` (``DataWidth`` data bits, byte count, last, MALFORMED, RX_ERR) and the
+intake FIFO entry ``jice_inl_intake_t`` (the beat as taken from the port, first-beat flag,
+``tkeep`` violation, ``tuser`` word and the sideband's MALFORMED check).
 
 Interfaces
 ==========
@@ -507,10 +519,10 @@ Size                   zonal-gateway    body-controller  mid (128-bit, iterative
 =====================  ===============  ===============  ===============================
 EgressDelay P / V      68 / 73          (whole frame)    (whole frame)
 BufDepth (beats)       128              256              128
-beat buffer bits       128 x 135        256 x 70         128 x 135
+beat buffer bits       128 x 136        256 x 71         128 x 136
 text buffer bits       128 x 129        256 x 129        128 x 129
 MaxFrames              16               8                16
-intake FIFO            8 x 206 flops    8 x 142 flops    8 x 206 flops
+intake FIFO            8 x 207 flops    8 x 143 flops    8 x 207 flops
 result FIFO            4 x 131 flops    4 x 131 flops    4 x 131 flops
 =====================  ===============  ===============  ===============================
 
@@ -593,7 +605,8 @@ registers, the request and frame FIFOs and the answer FIFO stay on ``clk_i`` wit
 as before.
 
 Checks: concurrent assertions on every handshake (inputs and outputs stable while valid and not
-ready), on the MAC's tkeep contract, on the beat and frame credits (taken only with a credit,
+ready), on the counted bytes of a beat (``KeepCount_A``: a beat before the last is full
+whatever its ``tkeep``), on the beat and frame credits (taken only with a credit,
 never above the depth), on the room of every FIFO written without a ready (egress buffer, text
 buffer, frame, tail, result and answer FIFOs), on the one-hot item select, on the order of items
 (data only after J0, H powers before the first hash item), on the window (a beat enters only over

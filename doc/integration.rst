@@ -73,6 +73,67 @@ configuration above side by side. The top-level tests run at zonal-gateway and b
 and the smoke and directed tests also at the mid-range configuration (``top_smoke_mid``,
 ``top_directed_mid``).
 
+Inline port
+===========
+
+The inline port (``inline.rst``) sits between a MAC and the system on two AXI4-Stream ports of
+``Cfg.DataWidth`` bits, synchronous to ``clk_i``: ``s_axis_*`` (ingress, from the MAC's receive
+path or the system's transmit queue) and ``m_axis_*`` (egress). This section is what the
+integrator needs beside the specification; where the requirements are silent IEEE Std
+802.1AE-2018 governs (clause 9, the encoding of MACsec protocol data units; clause 10, the
+operation of the SecY; clause 14, the cipher suites).
+
+Frames and side signals
+  * ``tkeep``: every beat but the last has all bits set, the last beat bits 0..n-1 (the stream
+    contract). The port takes any other ``tkeep`` without loss of framing: a beat before the
+    last counts as full, the last beat up to its highest set bit, a byte whose bit is clear is
+    taken as zero, and the frame leaves with MALFORMED (an end error: no ICV when protecting,
+    no ICV or replay check and no replay update when validating).
+  * ``s_axis_tuser_i`` on the first beat: the sideband word (``jice_sb_t``, 70 bits, table in
+    ``inline.rst``). On the last beat, bit 0 is RX_ERR, the MAC's upstream error for the frame
+    (an FCS error, a PHY error, a truncated frame): the frame goes through the port as usual but
+    leaves with RX_ERR in its egress status, never as good, with the end-error rules above (a
+    protected frame still consumes its PN). The other bits of the last beat and every bit of the
+    beats in between are ignored. On a frame of one beat the first beat is the last one: bit 0
+    of the sideband's reserved field is then RX_ERR and is not checked as reserved.
+  * ``m_axis_tuser_o`` on the last egress beat: the status ``jice_es_t``, zero when the frame is
+    good; bits 0 ICV_FAIL, 1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED, 5 POLICY_FAIL,
+    6 CTX_ERR, 7 RX_ERR. Zero on every other beat. A MAC drops (or counts and drops) every frame
+    with a nonzero status. Frames leave in ingress order; the status does not carry the
+    direction or the context (not built, ``known-issues.rst``), so a MAC that mixes directions
+    on one port keeps the order of what it sent.
+  * Padding and SL: the port writes the PN field of a protected frame and reads no other SecTAG
+    byte; the MAC side builds TCI/AN, SL and the SCI (an SL for secure data shorter than 48
+    octets, IEEE Std 802.1AE-2018, 9.7). A validated frame's ICV is taken as its last 16 bytes:
+    the MAC must strip the Ethernet padding of a short frame (the bytes after SecTAG + SL + 16)
+    before the port, as the port does not yet honour SL (``known-issues.rst``).
+
+Rate and stall contract of the ingress
+  * A frame alone in the port is taken at one beat per cycle from its first beat to its last.
+  * Frames back to back are taken at the rate of the crypto core's items: a frame of B beats at
+    128 bits needs up to B + 4 item cycles (J0, LEN, TAG, a block split at the text start), so
+    ``s_axis_tready_o`` goes low between and inside frames of a stream of short frames, also
+    with the egress always ready. Measured longest run of ``tready`` low with the egress free
+    (``make test``, ``top_inline_continuity``: PERF lines; a stream of 200 frames each):
+    ZGW_STALLS; body-controller BC_STALLS. No analytic bound is given; the receive MAC's FIFO
+    must hold at least the longest run (plus its own latency) at line rate.
+  * Egress backpressure fills the egress buffer (``inl_egress_depth`` beats: 128 at
+    zonal-gateway, 256 at body-controller with ``InlFrameBytes`` = 2,000) and then stops the
+    ingress for as long as it lasts.
+  * Continuity of the egress (``inline.rst``, "Egress"): once a frame's first beat has left,
+    every later beat of it is ready whenever ``m_axis_tready_i`` is high, for every frame the
+    ingress offered without a pause of its own, also one the port stalled; with the iterative
+    AES for frames up to ``InlFrameBytes`` (store and forward), longer frames may pause. A MAC
+    transmit path that must not underrun can therefore start sending on the first beat.
+
+Priority and look-aside share
+  Inline items enter the crypto core ahead of look-aside items in the cycle they are ready
+  (strict priority, as the requirements state): a saturating inline stream stops the
+  look-aside jobs (and a key install that waits for such a job) for as long as it lasts.
+  An optional minimum share of the core's slots for the look-aside path (a register, 0 keeping
+  strict priority) is not built (``known-issues.rst``); an integrator who needs a bound on the
+  look-aside latency limits the inline rate upstream.
+
 Clocks and resets
 =================
 

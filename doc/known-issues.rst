@@ -8,7 +8,18 @@ name the make target that measured them.
 Features not built
 ==================
 
-* None listed. The usage policy (ST_POLICY, POLICY_FAIL) and the context store's ECC (ST_CTX_ERR,
+* Inline port, IEEE Std 802.1AE-2018 SL (9.7): the port neither sets SL on protect (secure data
+  shorter than 48 octets) nor honours it on validate (the ICV at SecTAG + SL, padding after it
+  dropped); the MAC side writes SL and strips the padding of a short frame before the port
+  (integration guide, "Inline port"). Setting SL on protect needs the frame length before the
+  first AAD block: holding beat 0 until byte AAD_LEN + 47 is seen costs about 2 cycles of the
+  72-cycle first-beat budget at zonal-gateway, which has none to spare.
+* Inline egress status: ``jice_es_t`` carries no direction and no context (its one reserved bit
+  is now RX_ERR); an integrator keeps the ingress order to pair the status with a frame.
+* Look-aside minimum share of the crypto core under inline traffic (a register, 0 keeping strict
+  priority): not built; strict priority stands (integration guide, "Inline port").
+* Top-level tests with padded short frames: none (SL not built).
+* The usage policy (ST_POLICY, POLICY_FAIL) and the context store's ECC (ST_CTX_ERR,
   CTX_ERR, ``CTX_ECC_CORR``) are built and run at the top level (``top_keys_policy(_bc)``,
   ``top_keys_ecc(_bc, _macro, _macro_bc)``).
 
@@ -134,16 +145,32 @@ Weaknesses found by review and by the unit checks
   body-controller.
 * Inline port, not covered by the top-level tests: POLICY_FAIL with PN_EXHAUST on one frame (not
   reachable through the ports), and ``top_inline_ecc`` with the ASAP7 memory models.
-* Inline port at body-controller: a frame leaves once it is whole (iterative AES), so the first
-  egress beat of a 1,514-byte protected frame follows its first ingress beat by about 800 cycles
-  (``make perf``, ``top_perf_bc``, INFO; no target at that configuration).
+* Inline port at body-controller (and every iterative-AES configuration): store and forward, a
+  frame leaves once it is whole and its result is in, so the first egress beat of a 1,500-byte
+  frame follows its first ingress beat by about 1,610 cycles in ``dv/unit/inline_bc`` (it was
+  908 when a frame was released on a full 1 KiB buffer; ``make perf`` was not rerun for
+  ``top_perf_bc``; no target at that configuration). A frame longer than ``InlFrameBytes`` is
+  released when it fills the egress buffer and may pause inside (continuity is owed only up to
+  ``InlFrameBytes``).
+* Inline continuity rests on two premises outside the port, each asserted: the crypto core takes
+  the items of a frame that has started to leave in the cycle they are offered
+  (``StartedItemTaken_A`` in ``jice_inl``; the unit test's core stand-in obeys it through a probe),
+  and the context store answers a validated frame's frame end within ``EndRspLatency`` (4)
+  cycles of the request (not asserted: a key-load write's reserved R slots and a zeroize all's
+  sweep can hold a frame end longer, and that frame's last beat then waits; the store reserves no
+  slot for frame ends). Cause of the pause once seen in ``top_inline_errors_steps`` (then with an
+  allowance of 2 cycles): the store takes no frame end in a cycle in which it takes a frame start
+  or writes the PN word of the previous operation, so a frame end of two short validated frames
+  back to back was answered 3 cycles after its request and its last beat waited one cycle. A
+  probe on a copy of this RTL with the allowance set to 2 (build folder, not a target) saw frame
+  ends held one cycle behind a frame start taken in the same cycle (four times) and behind the
+  previous frame end's response and PN write (once) in that test; with 4 it passes.
 * Read DMA at body-controller: 0.915 words per cycle for a long stream at a 50-cycle latency,
   limited by its four outstanding bursts (unit benchmark of ``dv/unit/rdma_bc``).
 * For jobs that end with ST_NO_KEY, ST_POLICY, ST_CTX_ERR or ST_MALFORMED the scoreboard checks
   only the guard bytes around the output and tag buffers, not what the engine wrote inside them
   (the programming model does not define those bytes).
-* Names: the inline egress (``bb``, ``tb``, ``ef``, ``o16_q``, ``s_q``, ``xtra_q``, ``x_go``)
-  and the GHASH look-ahead (``hsel``) keep short local names, and the write DMA address
+* Names: the GHASH look-ahead (``hsel``) keeps short local names, and the write DMA address
   generator and the PN pipeline of the context store name signals by stage prefixes (``g_``,
   ``p_``, ``b_``; ``c_``, ``w_``) explained only in their headers.
 * The RAM wrappers' flop builds in Verilator: a zonal-gateway flop build has a gated clock per

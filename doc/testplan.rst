@@ -77,12 +77,14 @@ environment ``dv/env`` (package ``jice_env_pkg``, plain classes, one per file, n
   and no beat) for the inline scoreboard.
 * ``jice_axis_checker``: AXI4-Stream properties of the egress (stable payload while not taken,
   tkeep contiguous from byte 0 and full on every beat but the last, tuser zero but on the last
-  beat, reserved status bit zero) and the ingress contract the source keeps.
+  beat) and the ingress contract the source keeps (tkeep, except with ``+inl_keep_errors``).
 * ``jice_inl_scoreboard``: every inline frame predicted by ``jice_ref_inline`` when the test
   queues it (ingress order, so the model's PN and replay state follow the port); each egress
   frame checked byte by byte with its length and status; vector frames also against the file
-  (the model must agree with the file too); continuity (no pause inside the egress of a frame
-  whose ingress beats were taken on consecutive cycles); the expected frame counters of the
+  (the model must agree with the file too); continuity (no pause inside the egress of every
+  frame that the source sent without a pause of its own, also when the port held tready low
+  inside it; at the iterative AES every such frame up to InlFrameBytes); the expected frame
+  counters of the
   register map; per-frame latencies for ``top_perf``. Installs and zeroizes of a context that
   inline frames use are made between its frames (``jice_env::inline_key_op``), so each frame has
   one predicted outcome; look-aside contexts rotate under traffic as before.
@@ -402,6 +404,17 @@ _macro_bc), top_keys_zeroize       top_keys_zeroize (_bc) lists ``jice_key_scan_
 (_bc)                              (below)
 dv/top/top_inline_cross (_bc)      one good frame of every cell of the inline frame cover point
                                    (see the inline rows above)
+dv/top/top_inline_continuity       egress continuity: back-to-back 64-byte and 1,514-byte frames
+(_bc)                              and random lengths up to InlFrameBytes (jumbo frames at the
+                                   unrolled AES), protect and validate, random egress tready (40
+                                   to 95 %) with long stalls that fill the egress buffer and stall
+                                   the ingress inside frames; fails when fewer than 20 checked
+                                   frames were stalled at the ingress; PERF lines of the longest
+                                   tready low with the egress free (INFO)
+dv/top/top_inline_upstream (_bc)   RX_ERR on the last beat's tuser and tkeep violations (a hole,
+                                   a half beat, a zero beat, a hole in the last beat) in every
+                                   mode and direction among good frames: flagged, no ICV, no
+                                   replay update (the next frame at the same PN passes)
 dv/top/top_smoke_macro (_bc),      top_smoke and top_random with the ASAP7 mappings: RAM
 top_random_macro (_bc)             wrappers over 4,096 bits on the macro models, clock gates on
                                    the ICG cell model (``dv/tech/asap7``)

@@ -40,14 +40,18 @@ module jice_axis_checker #(
 
   `JICE_ASSERT(IngressStable_A, s_tvalid_i && !s_tready_i |=> s_tvalid_i && $stable
                                 ({s_tdata_i, s_tkeep_i, s_tlast_i, s_tuser_i}))
-  `JICE_ASSERT(IngressKeep_A, s_tvalid_i |-> keep_contiguous(s_tkeep_i) && s_tkeep_i[0])
-  `JICE_ASSERT(IngressKeepFull_A, s_tvalid_i && !s_tlast_i |-> &s_tkeep_i)
+  // The source keeps the tkeep contract, except in a test that sends tkeep violations on
+  // purpose (+inl_keep_errors: the port ends such frames MALFORMED)
+  bit keep_errors;
+  initial keep_errors = $test$plusargs("inl_keep_errors");
+  `JICE_ASSERT(IngressKeep_A, s_tvalid_i && !keep_errors |-> keep_contiguous(s_tkeep_i
+                              ) && s_tkeep_i[0])
+  `JICE_ASSERT(IngressKeepFull_A, s_tvalid_i && !s_tlast_i && !keep_errors |-> &s_tkeep_i)
 
   `JICE_ASSERT(EgressStable_A, m_tvalid_i && !m_tready_i |=> m_tvalid_i && $stable
                                ({m_tdata_i, m_tkeep_i, m_tlast_i, m_tuser_i}))
   `JICE_ASSERT(EgressKeep_A, m_tvalid_i |-> keep_contiguous(m_tkeep_i))
   `JICE_ASSERT(EgressKeepFull_A, m_tvalid_i && !m_tlast_i |-> &m_tkeep_i)
   `JICE_ASSERT(EgressUserLast_A, m_tvalid_i && !m_tlast_i |-> m_tuser_i == '0)
-  `JICE_ASSERT(EgressUserReserved_A, m_tvalid_i |-> !m_tuser_i[EsWidth-1])
 
 endmodule : jice_axis_checker

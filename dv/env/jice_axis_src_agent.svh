@@ -102,9 +102,13 @@ class jice_axis_src_agent;
     for (int unsigned b = 0; b < nbeats; b++) begin
       bit [SpecDataWidth-1:0] data;
       bit [StrbWidth-1:0]     keep;
+      bit [SidebandWidth-1:0] tuser;
       int unsigned            waited;
       if (b != 0 && f.gaps_inside && $urandom_range(99) < inner_gap_pct) begin
-        wait_idle($urandom_range(inner_gap_max, 1), aborted);
+        int unsigned n;
+        n = $urandom_range(inner_gap_max, 1);
+        f.src_gaps += n;
+        wait_idle(n, aborted);
         if (aborted) return;
       end
       data = {SpecDataWidth / 32{$urandom()}};
@@ -116,12 +120,18 @@ class jice_axis_src_agent;
         end
       end
       if (f.ingress.size() == 0) keep = 1;  // a frame has at least one byte
+      foreach (f.keep_holes[h]) begin
+        if (f.keep_holes[h] / StrbWidth == b) keep[f.keep_holes[h]%StrbWidth] = 1'b0;
+      end
       vif.src_cb.tvalid <= 1'b1;
       vif.src_cb.tdata  <= data;
       vif.src_cb.tkeep  <= keep;
       vif.src_cb.tlast  <= (b == nbeats - 1);
-      vif.src_cb.tuser  <= (b == 0) ? SidebandWidth'(f.sideband()) :
-                                      {$urandom(), $urandom(), $urandom()};
+      // tuser: the sideband on the first beat, RX_ERR in bit SbRxErrBit of the last beat (on a
+      // one-beat frame the sideband's reserved bit 0), random elsewhere
+      tuser = (b == 0) ? SidebandWidth'(f.sideband()) : {$urandom(), $urandom(), $urandom()};
+      if (b == nbeats - 1) tuser[jice_ref_spec::SbRxErrBit] = f.rx_err;
+      vif.src_cb.tuser <= tuser;
       waited = 0;
       do begin
         @(vif.src_cb);
@@ -135,6 +145,8 @@ class jice_axis_src_agent;
           $fatal(1, "inline ingress hang");
         end
       end while (!vif.src_cb.tready);
+      if (b != 0) f.in_stalls += waited - 1;
+      if (waited - 1 > f.max_stall) f.max_stall = waited - 1;
       if (b == 0) begin
         f.in_first     = vif.src_cb.cycle;
         f.back_to_back = (last_ctx == int'(f.sb.ctx)) && (frames_sent != 0) &&

@@ -109,7 +109,7 @@ class jice_inl_coverage;
     if (int'(sb.aad_len) < jice_ref_inline::AadLenMin) return 1'b1;
     if (int'(sb.aad_len) > jice_ref_inline::AadLenMax) return 1'b1;
     if (int'(sb.ctx) >= SpecNumContexts) return 1'b1;
-    return sb.reserved != '0;
+    return sb.reserved[11:1] != '0;  // bit 0: RX_ERR on a one-beat frame
   endfunction
 
   function void sample_mid_job();

@@ -27,6 +27,11 @@ class jice_inl_frame;
   // Source pacing: idle cycles before the first beat, gaps inside the frame
   int unsigned     gap_before;
   bit              gaps_inside;
+  // Upstream error flag on the last beat (tuser bit RX_ERR); tkeep bits the source clears
+  // (byte indices of the frame, each below the last beat's count: a tkeep violation; ingress
+  // holds zero at those bytes, as the port takes them)
+  bit              rx_err;
+  int unsigned     keep_holes                                                                  [$];
   // Expected egress: from the reference model; from a vector file when has_vec is set
   jice_ref_bytes_t exp_egress;
   flags_t          exp_flags;
@@ -36,10 +41,15 @@ class jice_inl_frame;
   // The flags the test means the frame to get (checked against the model when has_intent)
   bit              has_intent;
   flags_t          intent_flags;
-  // Ingress time stamps: cycle of the first and last beat taken, beats taken
+  // Ingress time stamps: cycle of the first and last beat taken, beats taken; idle cycles the
+  // source put between the frame's beats by its own choice, cycles the port held tready low
+  // while a beat of the frame after its first one was offered
   longint unsigned in_first;
   longint unsigned in_last;
   int unsigned     in_beats;
+  int unsigned     src_gaps;
+  int unsigned     in_stalls;
+  int unsigned     max_stall;  // longest run of tready low on one offered beat, first included
   // Back to back with the frame before it on one context (first beat in the cycle after its
   // last one)
   bit              back_to_back;
@@ -54,6 +64,7 @@ class jice_inl_frame;
     key_size    = KEY_128;
     gap_before  = 0;
     gaps_inside = 1'b0;
+    rx_err      = 1'b0;
     exp_flags   = '0;
     has_vec     = 1'b0;
     vec_flags   = '0;
@@ -62,6 +73,9 @@ class jice_inl_frame;
     in_first    = 0;
     in_last     = 0;
     in_beats    = 0;
+    src_gaps    = 0;
+    in_stalls   = 0;
+    max_stall   = 0;
     back_to_back = 1'b0;
     checked     = 1'b0;
     failed      = 1'b0;
@@ -79,11 +93,27 @@ class jice_inl_frame;
     return in_beats != 0 && (in_last - in_first + 1 == longint'(in_beats));
   endfunction
 
+  // The source offered the frame's beats back to back (a MAC receive path), whether or not the
+  // port held tready low between them: such a frame must leave without a pause
+  function bit src_continuous();
+    return in_beats != 0 && src_gaps == 0;
+  endfunction
+
   // Sideband word as the port takes it: the fields in the order and widths of the
   // specification (jice_ref_spec::sideband_t, SidebandWidth bits); the RTL's sideband struct is
   // never copied, and jice_ref_spec_check fails the build when its width or a field differs
   function bit [SidebandWidth-1:0] sideband();
     return SidebandWidth'(sb);
+  endfunction
+
+  // A tkeep violation: byte i's tkeep bit cleared (its ingress byte becomes zero)
+  function void add_keep_hole(int unsigned i);
+    keep_holes.push_back(i);
+    ingress[i] = 8'h00;
+  endfunction
+
+  function bit keep_err();
+    return keep_holes.size() != 0;
   endfunction
 
   function void expect_flags(flags_t f);

@@ -5,11 +5,13 @@
 // them; the expected frame waits in order. egress() takes each frame the sink saw and checks it
 // against the oldest expected one: every byte and the length (the null beat only where nothing
 // is left), the status flags of the last beat, and, for a frame with vector values, that the
-// model agrees with the vector and the egress with both. A frame whose ingress beats were taken
-// on consecutive cycles must leave without a pause (continuity, inline port specification,
-// "Egress"). Per frame it records the first-beat latency (first ingress beat to first egress
-// beat) and, for a protected frame with its ICV, the cycles from the egress beat of the last
-// payload byte to the beat of the last ICV byte. The expected register counters follow the
+// model agrees with the vector and the egress with both. Every frame that the source offered
+// without a pause of its own must leave without a pause (continuity, inline port specification,
+// "Egress"), also when the port held tready low inside it; at a configuration with the iterative
+// AES, every such frame up to InlFrameBytes (longer ones may leave with gaps). Per frame it
+// records the first-beat latency (first ingress beat to first egress beat) and, for a protected
+// frame with its ICV, the cycles from the egress beat of the last payload byte to the beat of the
+// last ICV byte. The expected register counters follow the
 // frames' flags (register map: INL_PROTECTED, INL_VALIDATED, INL_ICV_FAIL, INL_REPLAY_FAIL,
 // INL_ERR).
 class jice_inl_scoreboard;
@@ -52,6 +54,7 @@ class jice_inl_scoreboard;
   int unsigned failed;
   int unsigned vec_checked;
   int unsigned continuity_checked;
+  int unsigned continuity_stalled;  // of them, frames the port stalled at its ingress
   int unsigned flag_count[8];
   int unsigned good_count;
   longint unsigned egress_bytes;
@@ -64,6 +67,7 @@ class jice_inl_scoreboard;
     failed     = 0;
     vec_checked = 0;
     continuity_checked = 0;
+    continuity_stalled = 0;
     good_count = 0;
     egress_bytes = 0;
     foreach (flag_count[i]) flag_count[i] = 0;
@@ -89,7 +93,7 @@ class jice_inl_scoreboard;
   // Predict a frame in ingress order (call it when the frame is queued at the source)
   function void predict(jice_inl_frame f);
     f.key_size  = model.key_size[f.sb.ctx];
-    f.exp_flags = model.frame(f.sb, f.ingress, f.exp_egress);
+    f.exp_flags = model.frame(f.sb, f.ingress, f.exp_egress, f.rx_err, f.keep_err());
     if (f.has_vec) begin
       vec_checked++;
       if (f.exp_flags != f.vec_flags || !jice_ref_util::bytes_equal(
@@ -204,11 +208,19 @@ class jice_inl_scoreboard;
                                ));
       end
     end
-    if (check_continuity && f.in_consecutive()) begin
+    if (check_continuity && f.src_continuous() &&
+        (SpecAesUnrolled || f.ingress.size() <= SpecInlFrameBytes)) begin
       continuity_checked++;
+      if (f.in_stalls != 0) continuity_stalled++;
       if (e.pauses != 0) begin
-        jice_env_report::error(
-          $sformatf("%s: %0d pauses in the egress of a frame taken without a gap", what, e.pauses));
+        jice_env_report::error($sformatf(
+                               "%s: %0d pauses in the egress of a frame sent without a gap %s",
+                               what,
+                               e.pauses,
+                               $sformatf(
+                                 "(%0d cycles of tready low at the ingress)", f.in_stalls
+                               )
+                               ));
       end
     end
     // counters of the register map
@@ -280,7 +292,9 @@ class jice_inl_scoreboard;
                           "inline scoreboard: %0d egress bytes, %0d frames checked for %s, %0d %s",
                           egress_bytes,
                           continuity_checked,
-                          "continuity",
+                          $sformatf(
+                            "continuity (%0d stalled at the ingress)", continuity_stalled
+                          ),
                           vec_checked,
                           "against vectors"
                           ));

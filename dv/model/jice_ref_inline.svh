@@ -28,6 +28,7 @@ class jice_ref_inline;
   localparam int unsigned EsMalformed = jice_ref_spec::EsMalformed;
   localparam int unsigned EsPolicyFail = jice_ref_spec::EsPolicyFail;
   localparam int unsigned EsCtxErr = jice_ref_spec::EsCtxErr;
+  localparam int unsigned EsRxErr = jice_ref_spec::EsRxErr;
   localparam int unsigned EsWidth = jice_ref_spec::EgressStatusBits;
 
   localparam bit DirProtect = 1'b0;
@@ -84,6 +85,7 @@ class jice_ref_inline;
   // Registers of the port
   bit [31:0] pn_thresh;  // INL_PN_THRESH
   bit pn_status;  // interrupt status bit INL_PN
+  bit end_err_in;  // the frame in frame() has an upstream or tkeep end error
   bit [7:0] pn_ctx;  // INL_PN_CTX: context of the first threshold event
   bit [31:0] cnt_protected;
   bit [31:0] cnt_validated;
@@ -105,6 +107,7 @@ class jice_ref_inline;
     foreach (installed[i]) zeroize(8'(i));
     pn_thresh       = PnThreshReset;
     pn_status       = 1'b0;
+    end_err_in      = 1'b0;
     pn_ctx          = '0;
     cnt_protected   = '0;
     cnt_validated   = '0;
@@ -167,7 +170,7 @@ class jice_ref_inline;
     if (sb.conf_offset != '0 && sb.mode != ModeConfOfs) return 1'b1;
     if (int'(sb.aad_len) < AadLenMin || int'(sb.aad_len) > AadLenMax) return 1'b1;
     if (int'(sb.ctx) >= cfg.num_contexts) return 1'b1;
-    return sb.reserved != '0;
+    return sb.reserved[11:1] != '0;  // bit 0 is RX_ERR on a one-beat frame
   endfunction
 
   // Lowest acceptable PN of a context: max(1, rx_next_pn - replay_window)
@@ -216,9 +219,14 @@ class jice_ref_inline;
     return iv;
   endfunction
 
-  // One frame: egress bytes and flags (zero when the frame is good)
+  // One frame: egress bytes and flags (zero when the frame is good). ingress holds the bytes
+  // as the port counts them; rx_err is the upstream error flag of its last beat, keep_err a
+  // tkeep outside the stream contract on one of its beats (an end error, MALFORMED). Both are
+  // end errors: a protected frame gets no ICV, a validated frame no ICV or replay check and no
+  // replay update; RX_ERR is reported on every frame, a start-error frame included.
   function flags_t frame(sb_t sb, const ref jice_ref_bytes_t ingress,
-                         output jice_ref_bytes_t egress);
+                         output jice_ref_bytes_t egress, input bit rx_err = 1'b0,
+                         input bit keep_err = 1'b0);
     flags_t f;
     egress.delete();
     f = start_flags(sb);
@@ -226,10 +234,14 @@ class jice_ref_inline;
       // no crypto work, no PN consumed, the ingress length with every data byte zero
       foreach (ingress[i]) egress.push_back(8'h00);
       if (f[EsMalformed]) cnt_malformed++;
+      f[EsRxErr] = rx_err;
       return f;
     end
+    end_err_in = rx_err || keep_err;
     if (sb.dir == DirProtect) f = protect(sb, ingress, egress);
     else f = validate(sb, ingress, egress);
+    if (keep_err) f[EsMalformed] = 1'b1;
+    f[EsRxErr] = rx_err;
     if (f == '0 && sb.dir == DirProtect) cnt_protected++;
     if (f == '0 && sb.dir == DirValidate) cnt_validated++;
     if (f[EsIcvFail]) cnt_icv_fail++;
@@ -252,6 +264,7 @@ class jice_ref_inline;
     int unsigned     n;
     int unsigned     a;
     bit [31:0]       pn;
+    bit              end_err;
     f  = '0;
     pn = tx_next_pn[sb.ctx][31:0];
     tx_next_pn[sb.ctx] = tx_next_pn[sb.ctx] + 33'd1;
@@ -266,6 +279,7 @@ class jice_ref_inline;
       if (PnOffset + i < n) frm[PnOffset+i] = pn[8*(PnBytes-1-i)+:8];
     end
     if (n < int'(sb.aad_len) || n > FrameMaxBytes) f[EsMalformed] = 1'b1;
+    end_err = f[EsMalformed] || end_err_in;
     a = aad_bytes(sb, n);
     for (int unsigned i = 0; i < a; i++) aad.push_back(frm[i]);
     for (int unsigned i = a; i < n; i++) text.push_back(frm[i]);
@@ -274,7 +288,7 @@ class jice_ref_inline;
     g.encrypt(iv, aad, text, IcvBytes, ct, icv);
     last_icv = jice_ref_util::block_at(icv, 0);
     egress = {aad, ct};
-    if (!f[EsMalformed]) egress = {egress, icv};
+    if (!end_err) egress = {egress, icv};
     return f;
   endfunction
 
@@ -309,7 +323,8 @@ class jice_ref_inline;
     icv_ok = g.decrypt(iv, aad, ct, icv, pt) && icv.size() == IcvBytes;
     last_icv = g.last_tag;
     egress = {aad, pt};
-    if (f[EsMalformed]) return f;  // no ICV check, no replay check, no replay update
+    // no ICV check, no replay check, no replay update
+    if (f[EsMalformed] || end_err_in) return f;
     if (!icv_ok) f[EsIcvFail] = 1'b1;
     replay_ok = longint'(sb.pn) >= lowest_pn(sb.ctx);  // the lowest is 1 or more: PN 0 fails
     if (pn_err[sb.ctx]) replay_ok = 1'b0;  // the frame end read an uncorrectable PN word
@@ -332,7 +347,7 @@ class jice_ref_inline;
     if (f[EsMalformed]) s = {s, " MALFORMED"};
     if (f[EsPolicyFail]) s = {s, " POLICY_FAIL"};
     if (f[EsCtxErr]) s = {s, " CTX_ERR"};
-    if (f[EsWidth-1]) s = {s, " RESERVED"};
+    if (f[EsRxErr]) s = {s, " RX_ERR"};
     return (s == "") ? "none" : s.substr(1, s.len() - 1);
   endfunction
 

@@ -179,15 +179,18 @@ class jice_ref_spec;
     bit [6:0]         conf_offset;
     bit [7:0]         aad_len;
     bit [31:0]        pn;           // validate: the frame's PN; protect: ignored
-    bit [11:0]        reserved;     // must be zero
+    bit [11:0]        reserved;     // bits 11:1 must be zero; bit 0, see SbRxErrBit
   } sideband_t;
   localparam int unsigned SidebandBits = $bits(sideband_t);
+  // tuser bit 0 of a frame's last ingress beat: RX_ERR, the upstream receive error of the MAC
+  // (on a one-beat frame the sideband's reserved bit 0, which is not checked as reserved)
+  localparam int unsigned SbRxErrBit = 0;
 
   localparam bit [1:0] InlModeIntegrity = 2'd0;  // the whole frame but the ICV is AAD
   localparam bit [1:0] InlModeConf = 2'd1;  // AAD_LEN bytes of AAD, the user data is text
   localparam bit [1:0] InlModeConfOfs = 2'd2;  // AAD_LEN + CONF_OFFSET bytes of AAD, then text
 
-  // Egress status on the last egress beat: bit positions; bit 7 is reserved and zero
+  // Egress status on the last egress beat: bit positions
   localparam int unsigned EsIcvFail = 0;  // validate: ICV mismatch
   localparam int unsigned EsReplayFail = 1;  // validate: PN below the lowest acceptable PN
   localparam int unsigned EsNoKey = 2;  // the context holds no key
@@ -195,12 +198,12 @@ class jice_ref_spec;
   localparam int unsigned EsMalformed = 4;  // sideband or frame length outside the limits
   localparam int unsigned EsPolicyFail = 5;  // the usage policy forbids the frame
   localparam int unsigned EsCtxErr = 6;  // uncorrectable context-word error
-  localparam int unsigned EsReserved = 7;
+  localparam int unsigned EsRxErr = 7;  // upstream error flag on the frame's last ingress beat
   localparam int unsigned EgressStatusBits = 8;
 
   // The same flags as a packed struct, from bit 7 down
   typedef struct packed {
-    bit reserved;
+    bit rx_err;
     bit ctx_err;
     bit policy_fail;
     bit malformed;

@@ -115,8 +115,8 @@ interface jice_ref_spec_check;
                  jice_ref_spec::EsPolicyFail)
   `JICE_SPEC_BIT(EsCtxErr_A, "egress status CTX_ERR", jice_pkg::jice_es_t, ctx_err,
                  jice_ref_spec::EsCtxErr)
-  `JICE_SPEC_BIT(EsReserved_A, "egress status reserved bit", jice_pkg::jice_es_t, reserved,
-                 jice_ref_spec::EsReserved)
+  `JICE_SPEC_BIT(EsRxErr_A, "egress status RX_ERR", jice_pkg::jice_es_t, rx_err,
+                 jice_ref_spec::EsRxErr)
 
   // The specification's own struct of the egress status (the unit testbenches build the expected
   // flags in it) against its bit positions

@@ -27,6 +27,8 @@ package jice_top_test_pkg;
   `include "jice_test_inline_replay.svh"
   `include "jice_test_inline_errors.svh"
   `include "jice_test_inline_random.svh"
+  `include "jice_test_inline_continuity.svh"
+  `include "jice_test_inline_upstream.svh"
   `include "jice_test_inline_cross.svh"
   `include "jice_test_inline_install.svh"
   `include "jice_test_regs.svh"
@@ -59,6 +61,8 @@ package jice_top_test_pkg;
     jice_test_inline_replay t_inl_replay;
     jice_test_inline_errors t_inl_errors;
     jice_test_inline_random t_inl_random;
+    jice_test_inline_continuity t_inl_continuity;
+    jice_test_inline_upstream t_inl_upstream;
     jice_test_inline_cross t_inl_cross;
     jice_test_inline_install t_inl_install;
     jice_test_reset_domain t_reset_domain;
@@ -134,6 +138,14 @@ package jice_top_test_pkg;
       "top_inline_random": begin
         t_inl_random = new(env);
         return t_inl_random;
+      end
+      "top_inline_continuity": begin
+        t_inl_continuity = new(env);
+        return t_inl_continuity;
+      end
+      "top_inline_upstream": begin
+        t_inl_upstream = new(env);
+        return t_inl_upstream;
       end
       "top_inline_cross": begin
         t_inl_cross = new(env);

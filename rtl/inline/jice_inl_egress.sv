@@ -189,7 +189,8 @@ module jice_inl_egress
   logic [EndsWidth-1:0] ends_d;
 
   always_comb begin : p_ends
-    ends_d = ends_q + EndsWidth'(ebuf_push_i && ebuf_beat_i.last) - EndsWidth'(head_beat_pop && head_beat.last);
+    ends_d = ends_q + EndsWidth'(ebuf_push_i && ebuf_beat_i.last) -
+             EndsWidth'(head_beat_pop && head_beat.last);
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -300,9 +301,11 @@ module jice_inl_egress
                       (!head_beat.last || (5'(head_beat.cnt) > blk_pos));
   assign need_res   = head_beat.last && cur_crypto;
   assign icv_go       = (icv_beats_q != '0) && out_room;
-  assign go         = (icv_beats_q == '0) && head_beat_valid && frame_ok && (!take_blk || head_text_valid) &&
-                      (!need_res || res_valid_i) && out_room;
-  assign append     = head_beat.last && cur_crypto && (cur_dir == InlDirProtect) && !head_beat.malformed;
+  assign go         = (icv_beats_q == '0) && head_beat_valid && frame_ok &&
+                      (!take_blk || head_text_valid) && (!need_res || res_valid_i) && out_room;
+  // A frame with an end error (MALFORMED, RX_ERR) gets no ICV
+  assign append     = head_beat.last && cur_crypto && (cur_dir == InlDirProtect) &&
+                      !head_beat.malformed && !head_beat.rx_err;
 
   assign head_beat_pop      = go;
   assign head_frm_pop      = go && at_start;
@@ -315,6 +318,7 @@ module jice_inl_egress
   always_comb begin : p_flags
     flags           = cur_start_err;
     flags.malformed = cur_start_err.malformed || head_beat.malformed;
+    flags.rx_err    = head_beat.rx_err;
     if (cur_crypto && (cur_dir == InlDirValidate)) begin
       flags.icv_fail    = res_i.icv_fail;
       flags.replay_fail = res_i.replay_fail;
@@ -552,7 +556,8 @@ module jice_inl_egress
   jice_es_t done_flags_d;
   jice_es_t done_flags_q;
 
-  assign frame_done_o = (go && head_beat.last && !append) || (icv_go && (icv_beats_q == IcvCntWidth'(1)));
+  assign frame_done_o = (go && head_beat.last && !append) ||
+                        (icv_go && (icv_beats_q == IcvCntWidth'(1)));
 
   always_comb begin : p_done
     done_d       = frame_done_o;
@@ -577,7 +582,7 @@ module jice_inl_egress
   assign done_clean = done_q && (done_flags_q == '0);
   // INL_ERR: a flag other than ICV_FAIL and REPLAY_FAIL (one count per frame)
   assign other_err  = done_flags_q.malformed || done_flags_q.no_key || done_flags_q.pn_exhaust ||
-                      done_flags_q.policy_fail || done_flags_q.ctx_err;
+                      done_flags_q.policy_fail || done_flags_q.ctx_err || done_flags_q.rx_err;
 
   always_comb begin : p_counters
     cnt_protected_d   = cnt_protected_q + 32'(done_clean && (done_dir_q == InlDirProtect));
@@ -639,16 +644,19 @@ module jice_inl_egress
   // Text blocks match the frame: no block after the last one; the last one is taken by the
   // frame's last beat
   `JICE_ASSERT(TextAfterLast_A, go && take_blk |-> !text_last_q)
-  `JICE_ASSERT(
-    TextLastTaken_A,
-    go && head_beat.last && (text_taken_q || take_blk) |-> (take_blk ? head_text.last : text_last_q))
+  logic text_last_seen;  // the frame's last text block is taken with or before this beat
+  assign text_last_seen = take_blk ? head_text.last : text_last_q;
+  `JICE_ASSERT(TextLastTaken_A,
+               go && head_beat.last && (text_taken_q || take_blk) |-> text_last_seen)
   `JICE_ASSERT(TextOnlyCrypto_A, go && take_blk |-> cur_crypto && cur_has_text)
   `JICE_ASSERT(OffsetRange_A, (text_ofs_q >= 5'd1) && (text_ofs_q <= 5'd16))
   // The hold never waits for room: a held frame of fixed-latency AES has fewer beats than the
   // buffer, so an empty credit count never meets an incomplete held head frame
-  `JICE_ASSERT(
-    HeldFits_A,
-    TimedHold && head_frm_valid && at_start && head_frm.crypto && !released && !complete |-> !credits_empty_i)
+  if (TimedHold) begin : g_held_fits
+    `JICE_ASSERT(
+      HeldFits_A,
+      head_frm_valid && at_start && head_frm.crypto && !released && !complete |-> !credits_empty_i)
+  end
   `JICE_ASSERT(IcvBeatsProtect_A, (icv_beats_q != '0) |-> !in_frame_q)
 
 endmodule : jice_inl_egress

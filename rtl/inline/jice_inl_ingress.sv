@@ -7,8 +7,11 @@
 // response from the store, which it only reads: the assembler uses it with the J0 item, or this
 // stage for a frame with a start error), then it writes the PN into bytes 16..19 (protect),
 // zeroes a frame with a start error, and hands each data beat to the egress buffer and, for a
-// frame with crypto work, to the assembler. A validated frame is delayed by IcvBeats beats so
-// that its last data beat is known when the ICV arrives; the ICV goes to the assembler with it.
+// frame with crypto work, to the assembler. End errors at the last beat: MALFORMED for a length
+// outside the limits or a tkeep violation on any beat of the frame; RX_ERR, the upstream error
+// flag of the last beat's tuser (bit InlRxErrBit), on every frame. A validated frame is delayed
+// by IcvBeats beats so that its last data beat is known when the ICV arrives; the ICV goes to the
+// assembler with it.
 // Latency: a first beat on the port is in the head stage 1 cycle later; its context request
 // leaves 1 cycle after the port; a beat leaves the head stage in the cycle it is processed.
 // Handshakes: valid/ready on s_axis, start_req and asm; the response is read while valid, used by
@@ -169,6 +172,8 @@ module jice_inl_ingress
   logic [1:0]                   f_beat_idx_q;  // beats of the frame so far, saturating at 3
   logic [1:0]                   f_beat_idx_d;
   logic [InlFrameCntWidth-1:0]  f_bytes_q;  // bytes of the frame so far, saturating
+  logic                         f_keep_bad_q;  // a beat of the frame so far broke tkeep
+  logic                         f_keep_bad_d;
   logic                         f_first_out_q;  // no data beat of the frame has left yet
   logic                         f_first_out_d;
   logic                         frame_load;
@@ -211,7 +216,10 @@ module jice_inl_ingress
   logic [InlFrameCntWidth-1:0] bytes_after;
   logic                        len_over;
   logic                        len_short;
+  logic                        keep_bad;
+  logic                        rx_err;
   logic                        mal_end;
+  logic                        end_err;
 
   always_comb begin : p_data_x
     data_x = head.data;
@@ -237,8 +245,12 @@ module jice_inl_ingress
                        (bytes_after < InlFrameCntWidth'(cur_aad_len)) :
                        (bytes_after < (InlFrameCntWidth'(cur_aad_len) +
                                        InlFrameCntWidth'(InlIcvBytes)));
-  // Start-error frames have no end checks
-  assign mal_end     = cur_crypto && (len_over || len_short);
+  assign keep_bad    = head.keep_bad || (!is_first && f_keep_bad_q);
+  // Start-error frames have no end checks; RX_ERR is reported on every frame
+  assign mal_end     = cur_crypto && (len_over || len_short || keep_bad);
+  assign rx_err      = head.last && head.sb.reserved[InlRxErrBit];
+  // An end error: no ICV (protect), no ICV or replay check and no replay update (validate)
+  assign end_err     = mal_end || rx_err;
 
   // -----------------------------------------------------------------------------------------------
   // Head stage: ICV strip of a validated frame
@@ -276,6 +288,7 @@ module jice_inl_ingress
     out_beat.cnt     = head.cnt;
     out_beat.last    = head.last;
     out_beat.malformed = head.last && mal_end;
+    out_beat.rx_err  = rx_err;
     out_icv          = '0;
     st_data_d        = st_data_q;
     st_num_d         = is_first ? '0 : st_num_q;
@@ -317,6 +330,7 @@ module jice_inl_ingress
         out_beat.cnt  = BeatCntWidth'(DataBytes);
         out_beat.last = 1'b0;
         out_beat.malformed = 1'b0;
+        out_beat.rx_err = 1'b0;
         st_num_d      = '0;
         short_two     = 1'b1;
       end
@@ -332,6 +346,7 @@ module jice_inl_ingress
     drain_beat_d.cnt  = head.cnt;
     drain_beat_d.last = 1'b1;
     drain_beat_d.malformed = 1'b1;
+    drain_beat_d.rx_err = rx_err;
     if (drain_q && asm_ready_i) begin
       drain_d = 1'b0;
     end else if (go && short_two) begin
@@ -389,7 +404,7 @@ module jice_inl_ingress
     tail_o.dir       = cur_dir;
     tail_o.ctx       = is_first ? head.sb.ctx : f_ctx_q;
     tail_o.pn        = cur_pn;
-    tail_o.malformed = mal_end;
+    tail_o.end_err   = end_err;
   end
 
   assign tail_push_o = go && head.last && cur_crypto;
@@ -397,10 +412,25 @@ module jice_inl_ingress
   // Frame state
   assign frame_load = go && is_first;
 
+  // Frame decision on the first beat; byte count and held beats with every processed beat
+  logic                        f_crypto_d;
+  logic                        f_dir_d;
+  logic [InlFrameCntWidth-1:0] f_bytes_d;
+  logic [HeldWidth-1:0]        st_num_next;
+
+  always_comb begin : p_frame_load
+    f_crypto_d  = frame_load ? start_crypto : f_crypto_q;
+    f_dir_d     = frame_load ? head.sb.dir : f_dir_q;
+    f_bytes_d   = go ? bytes_after : f_bytes_q;
+    st_num_next = go ? st_num_d : st_num_q;
+  end
+
   always_comb begin : p_frame_state
     f_beat_idx_d  = f_beat_idx_q;
     f_first_out_d = f_first_out_q;
+    f_keep_bad_d  = f_keep_bad_q;
     if (go) begin
+      f_keep_bad_d = keep_bad;
       if (is_first) begin
         f_beat_idx_d  = 2'd1;
         f_first_out_d = !out_valid;
@@ -423,21 +453,19 @@ module jice_inl_ingress
       f_beat_idx_q  <= '0;
       f_bytes_q     <= '0;
       f_first_out_q <= 1'b0;
+      f_keep_bad_q  <= 1'b0;
       st_num_q      <= '0;
       drain_q       <= 1'b0;
     end else begin
       owed_q        <= owed_d;
       f_beat_idx_q  <= f_beat_idx_d;
       f_first_out_q <= f_first_out_d;
+      f_keep_bad_q  <= f_keep_bad_d;
       drain_q       <= drain_d;
-      if (frame_load) begin
-        f_crypto_q <= start_crypto;
-        f_dir_q    <= head.sb.dir;
-      end
-      if (go) begin
-        f_bytes_q <= bytes_after;
-        st_num_q  <= st_num_d;
-      end
+      f_crypto_q    <= f_crypto_d;
+      f_dir_q       <= f_dir_d;
+      f_bytes_q     <= f_bytes_d;
+      st_num_q      <= st_num_next;
     end
   end
 

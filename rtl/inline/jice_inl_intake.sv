@@ -6,6 +6,10 @@
 // s_axis_tready_o depends on registers only. The sideband word of a first beat is checked here
 // (MALFORMED start error) and travels with the beat; a frame without it sends its context
 // request {ctx, dir} in the cycle its first beat is taken (request FIFO, out one cycle later).
+// tkeep: a beat before the last counts DataBytes bytes, the last beat up to its highest set
+// bit (at least one byte); a byte whose tkeep is clear is taken as zero, and any tkeep other
+// than contiguous from bit 0 (full before the last beat) marks the beat (keep_bad: the frame
+// ends MALFORMED).
 // Beat credits return when a beat leaves the egress buffer or when the ICV strip of the head
 // stage drops held beats (strip_drops_i with head_ready_i); frame credits when a frame leaves.
 // Latency: a beat on the port is at the FIFO output one cycle later.
@@ -74,6 +78,9 @@ module jice_inl_intake
   logic                    req_push;
   logic                    sb_bad;
   logic [BeatCntWidth-1:0] port_cnt;
+  logic [DataBytes-1:0]    keep_expect;
+  logic                    keep_bad;
+  logic [DataWidth-1:0]    port_data;
   jice_inl_intake_t        intake_in;
   logic [BufCntWidth-1:0]  beat_cred_q;
   logic [BufCntWidth-1:0]  beat_cred_d;
@@ -99,19 +106,35 @@ module jice_inl_intake
     if (32'(s_axis_tuser_i.ctx) >= Cfg.NumContexts) begin
       sb_bad = 1'b1;
     end
-    if (s_axis_tuser_i.reserved != '0) begin
-      sb_bad = 1'b1;
+    // bit InlRxErrBit is RX_ERR on a frame of one beat, not a reserved bit
+    for (int unsigned i = 0; i < $bits(s_axis_tuser_i.reserved); i++) begin
+      if ((i != InlRxErrBit) && s_axis_tuser_i.reserved[i]) begin
+        sb_bad = 1'b1;
+      end
     end
   end
 
-  // Valid bytes of a beat: tkeep is contiguous from bit 0, so the count is the first zero
+  // Valid bytes of a beat: all before the last beat; on the last beat up to the highest set
+  // tkeep bit, at least one
   always_comb begin : p_port_cnt
-    port_cnt = BeatCntWidth'(DataBytes);
-    for (int i = DataBytes - 1; i >= 0; i--) begin
-      if (!s_axis_tkeep_i[i]) begin
-        port_cnt = BeatCntWidth'(i);
+    port_cnt = BeatCntWidth'(1);
+    for (int unsigned i = 1; i < DataBytes; i++) begin
+      if (s_axis_tkeep_i[i]) begin
+        port_cnt = BeatCntWidth'(i + 1);
       end
     end
+    if (!s_axis_tlast_i) begin
+      port_cnt = BeatCntWidth'(DataBytes);
+    end
+  end
+
+  // tkeep outside the contract: not the contiguous bytes of the count; cleared bytes are zero
+  always_comb begin : p_keep_check
+    for (int unsigned i = 0; i < DataBytes; i++) begin
+      keep_expect[i]    = (BeatCntWidth'(i) < port_cnt);
+      port_data[8*i+:8] = s_axis_tkeep_i[i] ? s_axis_tdata_i[8*i+:8] : 8'h00;
+    end
+    keep_bad = (s_axis_tkeep_i != keep_expect);
   end
 
   assign beat_cred_avail  = (beat_cred_q != '0);
@@ -125,10 +148,11 @@ module jice_inl_intake
   assign head_pop         = head_valid_o && head_ready_i;
 
   always_comb begin : p_intake_in
-    intake_in.data   = s_axis_tdata_i;
-    intake_in.cnt    = port_cnt;
-    intake_in.last   = s_axis_tlast_i;
-    intake_in.first  = at_first_q;
+    intake_in.data     = port_data;
+    intake_in.cnt      = port_cnt;
+    intake_in.last     = s_axis_tlast_i;
+    intake_in.first    = at_first_q;
+    intake_in.keep_bad = keep_bad;
     intake_in.sb     = s_axis_tuser_i;
     intake_in.sb_bad = sb_bad;
   end
@@ -217,20 +241,13 @@ module jice_inl_intake
   // -----------------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------------
-  logic [DataBytes-1:0] keep_expect;
-  always_comb begin : p_keep_expect
-    for (int unsigned i = 0; i < DataBytes; i++) begin
-      keep_expect[i] = (BeatCntWidth'(i) < port_cnt);
-    end
-  end
-
   // Port contract of the MAC side
   `JICE_ASSERT(AxisStable_A, s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i && $stable
                              (s_axis_tdata_i) && $stable(s_axis_tkeep_i) && $stable(s_axis_tlast_i)
                              && $stable(s_axis_tuser_i))
-  `JICE_ASSERT(AxisKeepContig_A, s_axis_tvalid_i |-> s_axis_tkeep_i == keep_expect)
-  `JICE_ASSERT(AxisKeepFull_A, s_axis_tvalid_i && !s_axis_tlast_i |-> &s_axis_tkeep_i)
-  `JICE_ASSERT(AxisKeepLast_A, s_axis_tvalid_i |-> s_axis_tkeep_i[0])
+  // A tkeep violation is taken (MALFORMED at the frame's end), never dropped or counted short
+  `JICE_ASSERT(KeepCount_A, take && !s_axis_tlast_i |-> port_cnt == BeatCntWidth'(DataBytes))
+  `JICE_ASSERT(KeepCountLast_A, take |-> port_cnt != '0)
   // Requests of the context store
   `JICE_ASSERT(ReqStable_A, start_req_valid_o && !start_req_ready_i |=> start_req_valid_o && $stable
                             (start_req_o))

@@ -28,6 +28,10 @@ package jice_inl_pkg;
   // Length of the AAD or the text of a frame in bytes (below 2^14)
   localparam int unsigned InlLenWidth = 14;
 
+  // tuser bit of a frame's last ingress beat: the MAC's upstream receive error (RX_ERR). On a
+  // frame of one beat it is bit 0 of the sideband's reserved field, which is not checked.
+  localparam int unsigned InlRxErrBit = 0;
+
   // Direction bit of the sideband word
   localparam logic InlDirProtect = 1'b0;
   localparam logic InlDirValidate = 1'b1;
@@ -94,7 +98,7 @@ package jice_inl_pkg;
     logic                dir;
     logic [CtxWidth-1:0] ctx;
     logic [63:0]         pn;
-    logic                malformed;  // end error: frame length outside the limits
+    logic                end_err;  // end error (MALFORMED, RX_ERR): no ICV, no checks
   } jice_inl_tail_t;
 
   // Result of a frame with crypto work, result stage to egress

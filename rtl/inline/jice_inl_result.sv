@@ -6,8 +6,9 @@
 // Results come in frame order, one per frame with crypto work; the tail record of a frame is
 // pushed at its last ingress beat, before its LEN item, so it is always there first. Every
 // validated frame with crypto work sends {ctx, pn, ok} (the store pairs frame ends with frame
-// starts), ok = ICV matched and no MALFORMED end error; its answer joins the result. A frame with
-// MALFORMED has no ICV and no replay check: ok = 0 (no update), no ICV_FAIL, its answer unused.
+// starts), ok = ICV matched and no end error; its answer joins the result. A frame with an end
+// error (MALFORMED, RX_ERR) has no ICV and no replay check: ok = 0 (no update), no ICV_FAIL, its
+// answer unused.
 // The result and replay FIFOs are
 // bypassed when empty: out_valid_o rises in the cycle the core's result (protect) or the store's
 // answer (validate) arrives, and an entry taken in that cycle is not stored.
@@ -63,7 +64,7 @@ module jice_inl_result
     logic [127:0] icv;
     logic         icv_fail;
     logic         validate;  // joins the next replay answer
-    logic         checked;  // no MALFORMED: the answer gives REPLAY_FAIL
+    logic         checked;  // no end error: the answer gives REPLAY_FAIL
   } res_entry_t;
 
   // -----------------------------------------------------------------------------------------------
@@ -100,14 +101,14 @@ module jice_inl_result
   logic              res_fifo_ready;
   logic              res_take;
   logic              is_validate;
-  logic              checked;  // a validated frame without MALFORMED: ICV and replay checks
+  logic              checked;  // a validated frame without an end error: ICV and replay checks
   res_entry_t        res_new;
   logic              req_valid_q;
   logic              req_valid_d;
   jice_inl_end_req_t req_q;
 
   assign is_validate = (tail.dir == InlDirValidate);
-  assign checked     = is_validate && !tail.malformed;
+  assign checked     = is_validate && !tail.end_err;
   assign res_ready_o = tail_valid && res_fifo_ready && (!is_validate || !req_valid_q);
   assign res_take    = res_valid_i && res_ready_o;
   assign tail_pop    = res_take;

@@ -300,7 +300,7 @@ package jice_pkg;
 
   // Egress status on the last beat of a frame; zero on every other beat
   typedef struct packed {
-    logic reserved;     // zero
+    logic rx_err;       // upstream error flag on the frame's last ingress beat
     logic ctx_err;      // uncorrectable error in the context word
     logic policy_fail;  // the context's usage policy forbids this direction or the inline path
     logic malformed;    // sideband or frame length outside the specification

@@ -84,7 +84,8 @@ class jice_test_inline_errors extends jice_test_inline_base;
       bad_sideband(c_a, d[0], "AAD_LEN 19", jice_ref_inline::ModeConf, 0, 19, '0);
       bad_sideband(c_a, d[0], "AAD_LEN 65", jice_ref_inline::ModeConfOfs, 0, 65, '0);
       bad_sideband(c_a, d[0], "AAD_LEN 255", jice_ref_inline::ModeIntegrity, 0, 255, '0);
-      for (int unsigned b = 0; b < 12; b++) begin
+      // bit 0 is not reserved: on a frame's last beat it is RX_ERR (top_inline_upstream)
+      for (int unsigned b = 1; b < 12; b++) begin
         bad_sideband(c_a, d[0], $sformatf("reserved bit %0d", b), jice_ref_inline::ModeConf, 0, 20,
                      12'(1 << b));
       end

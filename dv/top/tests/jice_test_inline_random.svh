@@ -281,7 +281,7 @@ class jice_test_inline_random extends jice_test_inline_base;
         3
       ))
         0: f.sb.mode = 2'd3;
-        1: f.sb.reserved = 12'(1 << $urandom_range(11));
+        1: f.sb.reserved = 12'(1 << $urandom_range(11, 1));  // bit 0: RX_ERR, not reserved
         2: f.sb.aad_len = 8'($urandom_range(19));
         default: f.sb.aad_len = 8'($urandom_range(255, 65));
       endcase

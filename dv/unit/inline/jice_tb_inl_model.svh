@@ -59,7 +59,7 @@ class jice_tb_inl_model;
     if (sb.conf_offset != 0 && sb.mode != INL_CONF_OFS) return 1'b1;
     if (sb.aad_len < SpecAadLenMin || sb.aad_len > SpecAadLenMax) return 1'b1;
     if (int'(sb.ctx) >= int'(num_contexts)) return 1'b1;
-    return sb.reserved != 0;
+    return sb.reserved[11:1] != 0;  // bit 0 is RX_ERR on a frame of one beat
   endfunction
 
   // AAD bytes of a frame region of n bytes (ICV excluded); the text is the rest

@@ -54,6 +54,8 @@ class jice_tb_inl_src;
           end
           last  = (pos + n == cur.ingress.size());
           user  = (pos == 0) ? cur.sb : sb_t'({$urandom(), $urandom(), $urandom()});
+          // tuser bit 0 of the last beat is the upstream error flag RX_ERR: never set here
+          if (last) user[0] = 1'b0;
           valid = 1'b1;
         end
       end

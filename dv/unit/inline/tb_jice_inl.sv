@@ -104,7 +104,7 @@ module tb_jice_inl;
   localparam int unsigned SpecMaxFrames = (SpecDataWidth == 128) ? 16 : 8;
   // Egress buffer beats for InlFrameBytes = 2,000 (doc/inline.rst, the size table)
   localparam int unsigned SpecBufDepth = (SpecDataWidth == 128) ? 128 : 256;
-  localparam int unsigned SpecBeatBits = (SpecDataWidth == 128) ? 135 : 70;
+  localparam int unsigned SpecBeatBits = (SpecDataWidth == 128) ? 136 : 71;
   localparam int unsigned SpecTextBits = 129;
 
   function automatic int unsigned buf_gates(int unsigned width);

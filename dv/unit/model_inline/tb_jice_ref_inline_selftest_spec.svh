@@ -330,7 +330,7 @@ task automatic t_start_errors();
       5: sb.aad_len = 8'd0;
       6: sb.ctx = 8'd16;
       7: sb.ctx = 8'd255;
-      8: sb.reserved = 12'h001;
+      8: sb.reserved = 12'h002;  // bit 0 is RX_ERR on a one-beat frame, not reserved
       9: sb.reserved = 12'h800;
       10: begin
         sb.ctx = 8'd15;  // in range, never installed

@@ -73,8 +73,12 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   beat and the status on the last; protect (the context's transmit PN written into the SecTAG, ICV
   appended) and validate (ICV checked and stripped, replay window) in the three modes integrity
   only, confidentiality and confidentiality with an offset of 0 to 127 bytes; IV = SCI || PN; PN
-  exhaustion with a threshold interrupt; start and end errors on the last beat; inline items enter
-  the crypto core ahead of the look-aside items. Every frame of the scapy and cryptography vector
+  exhaustion with a threshold interrupt; start and end errors on the last beat, the MAC's
+  upstream error flag (RX_ERR, tuser on the last beat) and tkeep violations (MALFORMED) among
+  them; egress continuity built into the release of each frame (a hold that counts the frame's
+  progress at the unrolled AES, store and forward of frames up to `InlFrameBytes`, 2,000 bytes
+  by default, at the iterative AES); inline items enter the crypto core ahead of the look-aside
+  items. Every frame of the scapy and cryptography vector
   file round-trips bit-exactly in both directions at both shipped configurations, and forged and
   replayed frames are flagged (`make test`: `top_inline_vectors`, `top_inline_vectors_bc`).
 
@@ -96,6 +100,7 @@ The configuration is set by parameters alone: `jice_top` takes one parameter, `C
 | `NumQueues`                               | 8                               | 2                       |
 | `MaxReadBursts` (outstanding reads)       | 16                              | 4                       |
 | `PrefetchDepth`, `MaxJobs`, `RobBeats`    | 4, 32, 128                      | 4, 8, 64                |
+| `InlFrameBytes` (inline egress buffer)    | 2,000                           | 2,000                   |
 
 ```systemverilog
 jice_top #(
@@ -121,7 +126,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.969 | `make perf` |
 | 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.266 | `make perf` |
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
-| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 78; body-controller 797 idle and 835 loaded (whole-frame release, frames up to 1,514 bytes, INFO) | `make perf` |
+| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 78; body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
