@@ -799,4 +799,22 @@ REPLAY_FAIL).
   (continuity check). Suspected cause, not confirmed in a waveform: a frame-end answer of the
   store later than EndRspLatency for frame ends of short frames back to back.
 
-Not run: formal proofs of the port's control blocks and a coverage run on this RTL.
+Continuity and end errors (``dv/bin/run_test`` on each folder, this RTL, the hold that counts
+progress, store and forward, RX_ERR and ``tkeep``): ``dv/unit/inline``, ``inline_bc`` and
+``inline_mid`` pass (zonal-gateway 7,270 frames checked for continuity, now also every protected
+frame under the core stand-in's item and H-power stalls and every frame the port stalled at its
+ingress; first-beat latency 72 protect and 78 validate as before; body-controller 1,500-byte
+frames 1,609 cycles to the first egress beat, store and forward). ``top_inline_continuity``
+(zonal-gateway): 960 frames, all 960 checked for continuity, 685 of them stalled at the
+ingress by the port, 93 long egress stalls; longest ``tready`` low with the egress free 2
+cycles (64-byte streams) and 11 (21-byte stream). ``top_inline_continuity_bc``: 960 frames, 912
+checked (the 48 longer than ``InlFrameBytes`` are not owed continuity), 895 of them stalled at
+the ingress; longest ``tready`` low with the egress free 51 to 52 cycles.
+``top_inline_upstream`` (362 frames, 74 with RX_ERR, 72 with a ``tkeep`` violation) and
+``top_inline_upstream_bc`` (242, 50, 48) pass, and at body-controller ``top_inline_vectors_bc``,
+``top_inline_errors_bc``, ``top_inline_replay_bc`` and ``top_inline_cross_bc`` pass with every
+frame checked for continuity, including the frames the port stalled. RESULTS_MORE
+
+Not run: formal proofs of the port's control blocks and a coverage run on this RTL;
+``inline_macro`` (the ICG count of the larger body-controller buffers is not checked at
+zonal-gateway, where the sizes did not change) and ``make perf``.

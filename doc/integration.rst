@@ -115,7 +115,9 @@ Rate and stall contract of the ingress
     ``s_axis_tready_o`` goes low between and inside frames of a stream of short frames, also
     with the egress always ready. Measured longest run of ``tready`` low with the egress free
     (``make test``, ``top_inline_continuity``: PERF lines; a stream of 200 frames each):
-    ZGW_STALLS; body-controller BC_STALLS. No analytic bound is given; the receive MAC's FIFO
+    at zonal-gateway 2 cycles in streams of 64-byte frames (protect and validate) and 11 cycles
+    in a stream of 21-byte protected frames (AAD_LEN 20, one byte of user data);
+    at body-controller (iterative AES) 51, 52 and 52 cycles in the same three streams. No analytic bound is given; the receive MAC's FIFO
     must hold at least the longest run (plus its own latency) at line rate.
   * Egress backpressure fills the egress buffer (``inl_egress_depth`` beats: 128 at
     zonal-gateway, 256 at body-controller with ``InlFrameBytes`` = 2,000) and then stops the

@@ -152,6 +152,11 @@ Weaknesses found by review and by the unit checks
   ``top_perf_bc``; no target at that configuration). A frame longer than ``InlFrameBytes`` is
   released when it fills the egress buffer and may pause inside (continuity is owed only up to
   ``InlFrameBytes``).
+* Inline egress buffers at body-controller: 256 entries each (beats 256 x 71 bits, text blocks
+  256 x 129 bits, both on macros with ``JICE_ASAP7_MACROS``) for the store and forward of
+  2,000-byte frames, twice the earlier 128; area and timing of the change were not measured
+  (``make synth`` was not run). The hold's counter and delay-line insertion were not timed
+  either.
 * Inline continuity rests on two premises outside the port, each asserted: the crypto core takes
   the items of a frame that has started to leave in the cycle they are offered
   (``StartedItemTaken_A`` in ``jice_inl``; the unit test's core stand-in obeys it through a probe),
