@@ -813,7 +813,11 @@ the ingress; longest ``tready`` low with the egress free 51 to 52 cycles.
 ``top_inline_upstream`` (362 frames, 74 with RX_ERR, 72 with a ``tkeep`` violation) and
 ``top_inline_upstream_bc`` (242, 50, 48) pass, and at body-controller ``top_inline_vectors_bc``,
 ``top_inline_errors_bc``, ``top_inline_replay_bc`` and ``top_inline_cross_bc`` pass with every
-frame checked for continuity, including the frames the port stalled. RESULTS_MORE
+frame checked for continuity, including the frames the port stalled. ``top_inline_vectors``,
+``top_inline_errors`` and ``top_inline_errors_steps`` pass at zonal-gateway. Planted fault, on a
+copy of the tree in the build folder: the hold counting every cycle as progress (the stalls of
+the item phase not taken off) fails ``dv/unit/inline`` (protected frames of the rekey phase,
+whose core stand-in stalls items before the frames start, pause inside the egress).
 
 Not run: formal proofs of the port's control blocks and a coverage run on this RTL;
 ``inline_macro`` (the ICG count of the larger body-controller buffers is not checked at
