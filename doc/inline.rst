@@ -15,7 +15,10 @@ Frame format
 
 Byte i of a frame is stream byte i (bus order: byte i of a beat at bits [8i+7:8i], ``tkeep``
 bit i). Every beat but the last of a frame has all ``tkeep`` bits set; the last beat has
-``tkeep`` contiguous from bit 0 (at least one byte). A frame at the ingress is::
+``tkeep`` contiguous from bit 0 (at least one byte). The port takes any other ``tkeep`` without
+losing the framing (``tlast``): a beat before the last counts DataBytes bytes, the last beat
+the bytes up to its highest set bit (at least one), a byte whose bit is clear is taken as zero,
+and the frame ends with MALFORMED (section "Errors"). A frame at the ingress is::
 
   DA (6) | SA (6) | SecTAG: EtherType 88-E5 (2), TCI/AN (1), SL (1), PN (4), [SCI (8)] |
   user data | [ICV (16), validate only]
@@ -26,8 +29,9 @@ bytes at the ingress; 9,216-byte jumbo frames are in range. The software or MAC 
 SecTAG (TCI/AN with the E and C bits of the mode, SL, the SCI when the SC bit is set); the
 engine reads only the fields named below and writes only the PN field (protect).
 
-Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; ignored on the
-other beats), 70 bits, fields from the top bit down:
+Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; on the last beat
+only bit 0 counts, RX_ERR, below; the other beats' ``tuser`` is ignored), 70 bits, fields from
+the top bit down:
 
 ===========  =======  ==========================================================================
 Field        Bits     Meaning
@@ -38,7 +42,7 @@ MODE         60:59    0 INL_INTEGRITY, 1 INL_CONF, 2 INL_CONF_OFS (3 is MALFORME
 CONF_OFFSET  58:52    bytes of user data in clear (INL_CONF_OFS only)
 AAD_LEN      51:44    header bytes (DA, SA, SecTAG)
 PN           43:12    validate: the frame's PN; protect: ignored
-reserved     11:0     zero
+reserved     11:1     zero; bit 0 is ignored on a first beat (RX_ERR on a frame of one beat)
 ===========  =======  ==========================================================================
 
 GCM mapping
@@ -123,7 +127,14 @@ Start errors are known from the sideband and the context before any data is proc
   read with an error never gives its key, H powers or SCI to an item).
 
 End errors are known at the last beat: MALFORMED when the frame is shorter than AAD_LEN (protect)
-or AAD_LEN + 16 (validate), or longer than 16,383 bytes; ICV_FAIL; REPLAY_FAIL.
+or AAD_LEN + 16 (validate), or longer than 16,383 bytes, or when a beat of it broke the
+``tkeep`` contract (section "Frame format"); RX_ERR when bit 0 (``InlRxErrBit``) of the last
+beat's ``tuser`` is set, the MAC's upstream error for the frame (an FCS or PHY error, a
+truncated frame); ICV_FAIL; REPLAY_FAIL. MALFORMED and RX_ERR are end errors of the same kind: a
+protected frame leaves without an ICV (its PN is consumed), a validated frame has no ICV check,
+no replay check and no replay update (its frame end sends ``ok`` = 0), so a frame marked bad
+upstream never leaves as good and never moves the receive state. RX_ERR is reported on every
+frame whose last beat carries it, a frame with a start error included.
 
 Precedence of the start errors: MALFORMED alone (the frame sends no context request); else
 CTX_ERR alone; else NO_KEY alone; else POLICY_FAIL and, when protecting, PN_EXHAUST, each as it
@@ -156,22 +167,44 @@ Egress
   ICV) stripped.
 * ``m_axis_tuser_o`` is ``jice_es_t`` on the last beat (zero when the frame is good), zero on the
   other beats. Bits: 0 ICV_FAIL, 1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED,
-  5 POLICY_FAIL, 6 CTX_ERR, 7 reserved (zero).
-* Continuity: once a frame's first beat has left, its beats leave on consecutive cycles while
-  ``m_axis_tready_i`` is high, provided the ingress delivered the frame on consecutive cycles (the
-  contract of a MAC receive path) and the crypto core took the frame's items at its fixed
-  latency. The egress holds a frame's first beat until its tail is sure to be ready in time:
-  with a fixed-latency (unrolled) AES, ``EgressDelay`` cycles after the frame's J0 item entered
-  the crypto core (below), or earlier when the whole frame with its ICV and status is ready; with
-  the iterative AES, whose rate depends on the traffic, until the whole frame and its result are
-  ready, or until the frame fills the egress buffer (the ingress is then stopped, so the frame has
-  a gap). A frame with a start error is not held. An ingress that pauses inside a frame can make
-  the egress pause inside the frame too; no beat is lost or reordered.
+  5 POLICY_FAIL, 6 CTX_ERR, 7 RX_ERR. The status does not carry the direction or the context
+  (not built: frames leave in ingress order).
+* Continuity: once a frame's first beat has left, every later beat of the frame leaves in the
+  next cycle in which ``m_axis_tready_i`` is high, for every frame that the ingress offered
+  without a pause of its own (``s_axis_tvalid_i`` high from its first beat to its last, the
+  contract of a MAC receive path), also when the port itself held ``s_axis_tready_o`` low
+  inside the frame (egress backpressure filling the buffers, a stream of short frames). With
+  the iterative AES this holds for frames of up to ``InlFrameBytes`` bytes (the configuration
+  field, 2,000 by default: the envelope frame of IEEE Std 802.3); a longer frame is forwarded
+  once it fills the egress buffer and may pause. The guarantee is built into the release of a
+  frame's first beat, never left to the traffic:
 
-  The hold is counted from the J0 item, not from a ready egress beat: a frame's first beats are
-  header bytes (AAD_LEN >= 20 bytes) that are ready long before its text, and an integrity-only
-  frame has no text at all, while every frame's last beat waits for the ICV or the replay
-  answer, which follow the frame's LEN item at a fixed distance from J0.
+  - Fixed-latency (unrolled) AES: a frame is released when it has made Delay cycles of progress
+    since its J0 item entered the crypto core (EgressDelay, section "Microarchitecture"), or
+    earlier when its result is in (the whole frame is then in the buffer). A cycle of progress
+    is every cycle after J0 except a cycle of the frame's item phase (its J0 to its last item)
+    in which the core took no item of the frame: an ingress pause, a stall of the port's own
+    ingress, an H-power or item stall of the core before the release each make the frame's tail
+    later by one cycle, and its release too. Once the frame has started to leave, the core takes
+    its items in the cycle they are offered (asserted, ``StartedItemTaken_A``: the frame is the
+    oldest in the egress, so no older result holds the core's inline credits), and egress
+    backpressure stops its egress as long as its ingress, while the egress buffer holds the
+    frame's beats ahead. The release never depends on buffer room or credits: a held frame has
+    fewer beats than the buffer (``HeldFits_A``).
+  - Iterative AES, whose rate depends on the traffic: store and forward. A frame is released
+    when its result is in, so the whole frame with its ICV or status is in the port; the egress
+    buffer holds ``InlFrameBytes`` and one beat more. Only a frame longer than that, which can
+    never be whole in the buffer, is released when its beats fill it (no credit left while the
+    head frame is incomplete means exactly that).
+  - Validated frames also need the context store's frame-end answer within ``EndRspLatency``
+    cycles (4) of the request (premise of the validate delay, section "Interfaces"); a later
+    answer makes the frame's last beat wait.
+
+  A frame with a start error is not held (its beats are zero and it has no result). The hold is
+  counted from the J0 item, not from a ready egress beat: a frame's first beats are header bytes
+  (AAD_LEN >= 20 bytes) that are ready long before its text, and an integrity-only frame has no
+  text at all, while every frame's last beat waits for the ICV or the replay answer, which
+  follow the frame's LEN item at a fixed distance from J0.
 * Backpressure: egress backpressure fills the egress buffers and stops the ingress through
   credits (``s_axis_tready_o`` low); it never stops the look-aside path.
 
@@ -235,16 +268,17 @@ jice_inl_result    Frame results of the core paired with the frames' tail record
 jice_inl_egress    Egress buffer (frame beats) and text buffer (the core's text blocks), each a
                    ``jice_ram_2p`` behind ``jice_ram_fifo``; merge of the text into the frame
                    bytes, ICV append, status, frame release, output FIFO, ``tuser``, counters.
-jice_inl_hold      Release of a frame's first beat EgressDelay cycles after its J0 item (one
-                   delay line per direction).
+jice_inl_hold      Release of a frame's first beat after EgressDelay cycles of progress from
+                   its J0 item (the frame in its item phase as a counter, then one delay line
+                   per direction).
 jice_inl_pkg       Limits of the frame format, the context-store records, the records between
                    the modules, the latency and size functions of a configuration.
 =================  ============================================================================
 
 ``jice_inl_types.svh`` declares the records whose width follows the configuration: the data beat
-``jice_inl_beat_t`` (``DataWidth`` data bits, byte count, last, MALFORMED) and the intake FIFO
-entry ``jice_inl_intake_t`` (the beat as taken from the port, first-beat flag, sideband word and
-its MALFORMED check).
+``jice_inl_beat_t`` (``DataWidth`` data bits, byte count, last, MALFORMED, RX_ERR) and the
+intake FIFO entry ``jice_inl_intake_t`` (the beat as taken from the port, first-beat flag,
+``tkeep`` violation, ``tuser`` word and the sideband's MALFORMED check).
 
 Interfaces
 ==========
@@ -443,11 +477,26 @@ Egress (``jice_inl_egress``)
   and the frame's text reaches that far. Protect: the ICV fills the bytes past the last beat's
   count (a shift by that count) and IcvBeats more beats, the last with the same count; the
   status goes on the last beat. A frame's first beat leaves when the frame is released (section
-  "Egress"): the hold (``jice_inl_hold``, a delay line per direction of EgressDelay - 2 cycles
-  fed by the J0 items the core took, with a signed count of released frames per direction), a
-  result of the frame (which exists only once its last beat is in the buffer), or, if the frame
-  is not complete, no credit left at the ingress. The output FIFO (2 beats) drives ``m_axis``
-  from registers. The counters are updated one cycle after a frame left.
+  "Egress"): the hold (``jice_inl_hold``, fixed-latency AES), a result of the frame (which
+  exists only once its last beat is in the buffer), or, with the iterative AES and a frame
+  longer than the buffer, no credit left at the ingress. The output FIFO (2 beats) drives
+  ``m_axis`` from registers. The counters are updated one cycle after a frame left.
+
+Hold (``jice_inl_hold``)
+  Items enter the core one frame at a time, so at most one frame is in its item phase (J0 taken
+  to its last item taken: LEN when protecting, TAG when validating). Its age is a counter that
+  starts at 1 in the cycle after J0 and rises in every cycle except a cycle of the item phase
+  without an item taken (``age_q``); at the end of the item phase the frame moves into a delay
+  line of its direction at its age (bit i: age i + 1; a younger frame is never ahead of an older
+  one, so no two meet: ``LineFree_A``), where it ages every cycle. At age EgressDelay - 2 (in the
+  counter or at the end of the line) the signed count of released frames of the direction
+  rises; a frame that starts lowers it. Frames start in order, so within a direction the oldest
+  release belongs to the oldest unstarted frame; a frame that starts on its result before its
+  release takes the count below zero until the release comes. With an item in every cycle of the
+  item phase (the nominal case at 128 bits) the release comes EgressDelay - 1 cycles after J0, as
+  the pure delay line did, so no latency figure changes. ``phase_started_o`` (the frame in its
+  item phase has started to leave: no frame with a J0 is waiting) feeds ``StartedItemTaken_A``
+  in ``jice_inl``.
 
 EgressDelay
   Cycles from the J0 item taken by the core to the first egress beat on the port, with
@@ -469,19 +518,21 @@ EgressDelay
 Size                   zonal-gateway    body-controller  mid (128-bit, iterative AES-128)
 =====================  ===============  ===============  ===============================
 EgressDelay P / V      68 / 73          (whole frame)    (whole frame)
-BufDepth (beats)       128              128              64
-beat buffer bits       128 x 135        128 x 70         64 x 135
-text buffer bits       128 x 129        128 x 129        64 x 129
+BufDepth (beats)       128              256              128
+beat buffer bits       128 x 136        256 x 71         128 x 136
+text buffer bits       128 x 129        256 x 129        128 x 129
 MaxFrames              16               8                16
-intake FIFO            8 x 206 flops    8 x 142 flops    8 x 206 flops
+intake FIFO            8 x 207 flops    8 x 143 flops    8 x 207 flops
 result FIFO            4 x 131 flops    4 x 131 flops    4 x 131 flops
 =====================  ===============  ===============  ===============================
 
-BufDepth (``inl_egress_depth``) is the next power of two of EgressDelay + 12: the beats that
-arrive while a frame's first beat waits (EgressDelay + 4 from the port to J0) plus the intake and
-the egress pipeline; at body-controller the same formula with LA = 56 (the iterative bound) sets
-the size, and frames longer than the buffer are released when it fills. Under egress
-backpressure the buffer fills and the ingress stops.
+BufDepth (``inl_egress_depth`` of ``jice_inl_pkg``) is the next power of two of the larger of
+ceil(InlFrameBytes / DataBytes) + 1 (a whole frame of ``InlFrameBytes``, the store and forward
+of the iterative AES) and, with the unrolled AES, EgressDelay + 12 (the beats that arrive while
+a frame's first beat waits: EgressDelay + 4 from the port to J0, plus the intake and the egress
+pipeline; twice EgressDelay at 64 bits, where a block takes two beats). With the default
+``InlFrameBytes`` of 2,000 bytes: 128 beats at 128 bits, 256 at 64 bits; 9,216 bytes give 1,024
+beats at 128 bits. Under egress backpressure the buffer fills and the ingress stops.
 
 Throughput: one item and one egress beat per cycle. A frame of B beats at 128 bits needs up to
 B + 4 item cycles (J0, LEN, TAG, a block split at the text start), so frames back to back at one
@@ -554,7 +605,8 @@ registers, the request and frame FIFOs and the answer FIFO stay on ``clk_i`` wit
 as before.
 
 Checks: concurrent assertions on every handshake (inputs and outputs stable while valid and not
-ready), on the MAC's tkeep contract, on the beat and frame credits (taken only with a credit,
+ready), on the counted bytes of a beat (``KeepCount_A``: a beat before the last is full
+whatever its ``tkeep``), on the beat and frame credits (taken only with a credit,
 never above the depth), on the room of every FIFO written without a ready (egress buffer, text
 buffer, frame, tail, result and answer FIFOs), on the one-hot item select, on the order of items
 (data only after J0, H powers before the first hash item), on the window (a beat enters only over
@@ -747,4 +799,26 @@ REPLAY_FAIL).
   (continuity check). Suspected cause, not confirmed in a waveform: a frame-end answer of the
   store later than EndRspLatency for frame ends of short frames back to back.
 
-Not run: formal proofs of the port's control blocks and a coverage run on this RTL.
+Continuity and end errors (``dv/bin/run_test`` on each folder, this RTL, the hold that counts
+progress, store and forward, RX_ERR and ``tkeep``): ``dv/unit/inline``, ``inline_bc`` and
+``inline_mid`` pass (zonal-gateway 7,270 frames checked for continuity, now also every protected
+frame under the core stand-in's item and H-power stalls and every frame the port stalled at its
+ingress; first-beat latency 72 protect and 78 validate as before; body-controller 1,500-byte
+frames 1,609 cycles to the first egress beat, store and forward). ``top_inline_continuity``
+(zonal-gateway): 960 frames, all 960 checked for continuity, 685 of them stalled at the
+ingress by the port, 93 long egress stalls; longest ``tready`` low with the egress free 2
+cycles (64-byte streams) and 11 (21-byte stream). ``top_inline_continuity_bc``: 960 frames, 912
+checked (the 48 longer than ``InlFrameBytes`` are not owed continuity), 895 of them stalled at
+the ingress; longest ``tready`` low with the egress free 51 to 52 cycles.
+``top_inline_upstream`` (362 frames, 74 with RX_ERR, 72 with a ``tkeep`` violation) and
+``top_inline_upstream_bc`` (242, 50, 48) pass, and at body-controller ``top_inline_vectors_bc``,
+``top_inline_errors_bc``, ``top_inline_replay_bc`` and ``top_inline_cross_bc`` pass with every
+frame checked for continuity, including the frames the port stalled. ``top_inline_vectors``,
+``top_inline_errors`` and ``top_inline_errors_steps`` pass at zonal-gateway. Planted fault, on a
+copy of the tree in the build folder: the hold counting every cycle as progress (the stalls of
+the item phase not taken off) fails ``dv/unit/inline`` (protected frames of the rekey phase,
+whose core stand-in stalls items before the frames start, pause inside the egress).
+
+Not run: formal proofs of the port's control blocks and a coverage run on this RTL;
+``inline_macro`` (the ICG count of the larger body-controller buffers is not checked at
+zonal-gateway, where the sizes did not change) and ``make perf``.

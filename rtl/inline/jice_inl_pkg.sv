@@ -28,6 +28,10 @@ package jice_inl_pkg;
   // Length of the AAD or the text of a frame in bytes (below 2^14)
   localparam int unsigned InlLenWidth = 14;
 
+  // tuser bit of a frame's last ingress beat: the MAC's upstream receive error (RX_ERR). On a
+  // frame of one beat it is bit 0 of the sideband's reserved field, which is not checked.
+  localparam int unsigned InlRxErrBit = 0;
+
   // Direction bit of the sideband word
   localparam logic InlDirProtect = 1'b0;
   localparam logic InlDirValidate = 1'b1;
@@ -94,7 +98,7 @@ package jice_inl_pkg;
     logic                dir;
     logic [CtxWidth-1:0] ctx;
     logic [63:0]         pn;
-    logic                malformed;  // end error: frame length outside the limits
+    logic                end_err;  // end error (MALFORMED, RX_ERR): no ICV, no checks
   } jice_inl_tail_t;
 
   // Result of a frame with crypto work, result stage to egress
@@ -135,17 +139,29 @@ package jice_inl_pkg;
     return inl_res_latency(cfg) + end_rsp_latency + 5;
   endfunction
 
-  // Beats that wait in the egress buffer while a frame's first beat is held: the hold, the
-  // cycles from the port to the J0 item (4) and the ingress FIFO and egress pipeline (8),
-  // rounded up to a power of two
+  // Egress buffer and text buffer entries (beats), a power of two: the whole frame of
+  // InlFrameBytes and one beat more, so that a frame of that length never meets an empty credit
+  // count (store-and-forward where the AES is iterative); with the fixed-latency AES also the
+  // beats that wait while a frame's first beat is held: the hold, the cycles from the port to
+  // the J0 item (4) and the ingress FIFO and egress pipeline (8), twice the hold at 64 bits
+  // (two beats per block, so the hold counts one progress cycle per two beats)
   function automatic int unsigned inl_egress_depth(jice_cfg_t cfg, int unsigned end_rsp_latency);
+    int unsigned data_bytes;
     int unsigned need;
+    int unsigned hold;
     int unsigned depth;
-    need = inl_hold_validate(cfg, end_rsp_latency);
-    if (inl_hold_protect(cfg) > need) begin
-      need = inl_hold_protect(cfg);
+    data_bytes = cfg.DataWidth / 8;
+    need = (cfg.InlFrameBytes + data_bytes - 1) / data_bytes + 1;
+    if (cfg.AesUnrolled) begin
+      hold = inl_hold_validate(cfg, end_rsp_latency);
+      if (inl_hold_protect(cfg) > hold) begin
+        hold = inl_hold_protect(cfg);
+      end
+      hold = ((cfg.DataWidth == 64) ? 2 * hold : hold) + 12;
+      if (hold > need) begin
+        need = hold;
+      end
     end
-    need  = need + 12;
     depth = 16;
     while (depth < need) begin
       depth = depth * 2;
