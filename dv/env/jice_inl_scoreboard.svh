@@ -29,6 +29,9 @@ class jice_inl_scoreboard;
                                // byte; -1 when the frame has no ICV
     longint unsigned icv_after_ingress;  // last ingress beat to the egress beat of the last ICV
                                          // byte (protect with ICV)
+    longint unsigned out_first;  // cycles of the first and the last egress beat
+    longint unsigned out_last;
+    int unsigned     out_beats;  // egress beats of the frame
   } perf_t;
 
   jice_ref_inline model;
@@ -234,6 +237,9 @@ class jice_inl_scoreboard;
     p.first_latency = (e.beat_cycle.size() != 0) ? e.beat_cycle[0] - f.in_first : 0;
     p.icv_gap       = -1;
     p.icv_after_ingress = 0;
+    p.out_beats     = e.beat_cycle.size();
+    p.out_first     = (e.beat_cycle.size() != 0) ? e.beat_cycle[0] : 0;
+    p.out_last      = (e.beat_cycle.size() != 0) ? e.beat_cycle[$] : 0;
     if (!f.sb.dir && f.exp_flags == '0 && e.bytes.size() == f.ingress.size() + 16) begin
       int unsigned n;
       int unsigned b_pay;

@@ -9,6 +9,14 @@
 //       port otherwise idle and again while AES-256 look-aside jobs saturate the crypto core
 //   (d) inline: cycles from the egress beat of a protected frame's last payload byte to the
 //       egress beat of its last ICV byte, <= 16, idle and under look-aside saturation
+//   (e) inline streams: frames of one shape queued back to back (the source offers them without
+//       a gap, the egress always ready), 64-byte clear frames (DA, SA, SecTAG with SCI, 36
+//       bytes of data, no FCS) and 1,514-byte frames, protect and validate, AES-128 and
+//       AES-256: cycles per frame in steady state <= 6 (64 bytes: the frame's GHASH blocks) or
+//       <= the egress beats of a frame + 1 (1,514 bytes); over every frame of the stream the
+//       worst first-beat latency <= 72 and the worst ICV delay <= 16 (protect); the same
+//       AES-256 protect streams again under look-aside saturation. Idle egress cycles per
+//       frame and the validate latency are INFO lines.
 // Information lines (PERF <name> <measured> - INFO), at every configuration: cycles per job of
 // empty jobs, of GMAC-only jobs and of 64-byte jobs with 12-, 13- and 64-byte IVs back to back;
 // read beats per cycle of 4 KiB jobs at 100- and 200-cycle read latency and the most read
@@ -38,6 +46,9 @@ class jice_test_perf extends jice_test_inline_base;
   // fails. At body-controller the iterative AES gives the inline stream nearly every slot, and
   // 0.024 is measured: 0.01 there only proves that look-aside items were in the core at all.
   localparam real MinLookasideShare = Targets ? 0.5 : 0.01;
+  // Frame lengths of the back-to-back streams (clear frame bytes: DA, SA, SecTAG with SCI, data)
+  localparam int unsigned StreamBytes[2] = '{64, 1514};
+  localparam int unsigned StreamAadLen = 28;
 
   // A target line; at another configuration an INFO line. A MISSED target is an error.
   function void perf_line(string name, real measured, real target, bit higher_better, string unit);
@@ -349,6 +360,14 @@ class jice_test_perf extends jice_test_inline_base;
     measure(ctx, 1'b1, lat, icv, icv_in, n);
     $display("PERF inline_validate_first_beat_latency %0d - INFO (cycles, AES-256, %0d frames)",
              lat, n);
+    // (e) back-to-back streams, idle engine, both key sizes
+    setup_sa(ctx - 8'd1, KEY_128, 32'd0, 32'd1);
+    foreach (StreamBytes[b]) begin
+      for (int d = 0; d < 2; d++) begin
+        stream_lines(ctx - 8'd1, "aes128", 1'(d), StreamBytes[b], "");
+        stream_lines(ctx, "aes256", 1'(d), StreamBytes[b], "");
+      end
+    end
     // look-aside AES-256 jobs of 4 KiB saturate the core meanwhile
     env.install(8'd0, KEY_256, jice_env::rand_key(KEY_256));
     for (int unsigned i = 0; i < 8 * nq; i++) begin
@@ -397,10 +416,105 @@ class jice_test_perf extends jice_test_inline_base;
               "cycles, AES-256 protect, %0d frames, look-aside AES-256 4 KiB jobs", n));
     perf_line("inline_icv_after_last_beat_under_lookaside", real'(icv), 16.0, 1'b0,
               "cycles, under look-aside saturation");
+    // (e) under the same load: AES-256 protect streams
+    foreach (StreamBytes[b]) stream_lines(ctx, "aes256", 1'b0, StreamBytes[b], "_under_lookaside");
+    if (env.sb.outstanding() == 0) begin
+      jice_env_report::error("look-aside jobs finished before the loaded inline streams");
+    end
     $display("PERF inline_lookaside_item_share %0.3f - INFO (%s)", la_share,
              "core input cycles with a look-aside item while the loaded frames ran");
     env.sw.wait_all();
     finish_inline(name);
+  endtask
+
+  // One back-to-back stream: n frames of bytes clear bytes (INL_CONF, AAD_LEN 28) queued at
+  // once, so the source offers each frame's first beat in the cycle after the previous frame's
+  // last beat whenever the port takes it. Steady state: the first quarter and the last tenth
+  // of the frames are left out. cpf: cycles between the first egress beats of the frames; idle:
+  // egress cycles without a beat per frame; lat_max and icv_max over every frame of the stream.
+  task stream(bit [7:0] ctx, bit dir, int unsigned bytes, int unsigned n, output real cpf,
+              output real idle, output longint unsigned lat_max, output int icv_max,
+              output int unsigned beats, output bit ok);
+    bit [31:0]   pn;
+    int unsigned lo;
+    int unsigned hi;
+    longint unsigned gap_sum;
+    cpf     = 0.0;
+    idle    = 0.0;
+    lat_max = 0;
+    icv_max = -1;
+    beats   = 0;
+    ok      = 1'b0;
+    env.wait_frames();
+    repeat (8) @(posedge env.rst_vif.clk);
+    pn = env.inl_model.rx_next_pn[ctx][31:0];
+    env.inl_sb.perf.delete();
+    env.inl_sb.keep_perf = 1'b1;
+    for (int unsigned i = 0; i < n; i++) begin
+      if (dir) send(validate_frame(ctx, 2'd1, 0, StreamAadLen, bytes - StreamAadLen, pn++), 0);
+      else send(protect_frame(ctx, 2'd1, 0, StreamAadLen, bytes - StreamAadLen), 0);
+    end
+    env.wait_frames();
+    env.inl_sb.keep_perf = 1'b0;
+    if (env.inl_sb.perf.size() != n) begin
+      jice_env_report::error($sformatf(
+                             "inline stream of %0d-byte frames: %0d of %0d frames measured",
+                             bytes,
+                             env.inl_sb.perf.size(),
+                             n
+                             ));
+      return;
+    end
+    foreach (env.inl_sb.perf[i]) begin
+      jice_inl_scoreboard::perf_t p;
+      p = env.inl_sb.perf[i];
+      if (p.first_latency > lat_max) lat_max = p.first_latency;
+      if (p.icv_gap > icv_max) icv_max = p.icv_gap;
+      if (p.out_beats > beats) beats = p.out_beats;
+    end
+    lo      = n / 4;
+    hi      = n - n / 10 - 1;
+    gap_sum = 0;
+    for (int unsigned i = lo; i < hi; i++) begin
+      gap_sum += env.inl_sb.perf[i+1].out_first - env.inl_sb.perf[i].out_first -
+                 env.inl_sb.perf[i].out_beats;
+    end
+    cpf  = real'(env.inl_sb.perf[hi].out_first - env.inl_sb.perf[lo].out_first) / real'(hi - lo);
+    idle = real'(gap_sum) / real'(hi - lo);
+    ok   = 1'b1;
+  endtask
+
+  // The lines of one stream: name inline_<dir>_<bytes>b_<key>[suffix]_<figure>
+  task stream_lines(bit [7:0] ctx, string key, bit dir, int unsigned bytes, string suffix);
+    real             cpf;
+    real             idle;
+    longint unsigned lat;
+    int              icv;
+    int unsigned     beats;
+    bit              ok;
+    string           tag;
+    string           what;
+    string           dname;
+    if (dir) dname = "validate";
+    else dname = "protect";
+    tag  = $sformatf("inline_%s_%0db_%s%s", dname, bytes, key, suffix);
+    what = $sformatf("%s, %0d-byte frames back to back", key, bytes);
+    stream(ctx, dir, bytes, (bytes <= 64) ? 48 : 12, cpf, idle, lat, icv, beats, ok);
+    if (!ok) return;
+    // 64-byte frames: the frame's GHASH blocks (2 AAD, 3 text, LEN); longer frames: the egress
+    perf_line({tag, "_cycles_per_frame"}, cpf, (bytes <= 64) ? 6.0 : real'(beats + 1), 1'b0,
+              $sformatf("cycles/frame, %s, %0d egress beats a frame", what, beats));
+    info_line({tag, "_idle_egress_cycles"}, idle, $sformatf("egress cycles without a beat per %s",
+              $sformatf("frame, %s", what)));
+    if (dir) begin
+      info_line({tag, "_first_beat_latency_worst"}, real'(lat), $sformatf(
+                "cycles, worst over the stream, %s", what));
+    end else begin
+      perf_line({tag, "_first_beat_latency_worst"}, real'(lat), 72.0, 1'b0, $sformatf(
+                "cycles, worst over the stream, %s", what));
+      perf_line({tag, "_icv_delay_worst"}, real'(icv), 16.0, 1'b0, $sformatf(
+                "cycles from the last payload byte's beat to the last ICV byte's, %s", what));
+    end
   endtask
 
   // (a) and the look-aside tag line
