@@ -94,9 +94,14 @@ Target 3: inline, 72 cycles from the first ingress beat to the first egress beat
 ==========================================================================================
 
 The budget and the structure that sets it are in the inline port specification ("Inline stream
-port", sections "Latency and priority" and "Microarchitecture"): context read, J0 into the crypto
-core at cycle 4, and the egress holding a frame's first beat until its tail (ICV, status) is sure to
-be ready, 68 cycles after the J0 item. Measured by ``make perf`` (README, "Measured results"): 72
+port", sections "Latency and priority" and "Microarchitecture") and the crypto core's ("Crypto
+core", section "Inline slots"): context read, the frame's first beat into the assembler with the
+context response at cycle 3, J0 riding the frame's first AAD slot into the crypto core at cycle 5,
+and the egress holding a frame's first beat until its tail (ICV, status) is sure to be ready, 67
+cycles after the J0 slot. The bound is kept for every frame of a back-to-back stream because the
+intake accepts a frame's first beat only when the earlier frames' blocks still due leave the
+assembler within the three cycles the new beat needs to reach it. Measured by ``make perf``
+(README, "Measured results"): 72
 cycles from the first ingress beat to the first egress beat of a protected AES-256 frame, idle and
 under look-aside AES-256 saturation, against the target of 72: met, with no cycle to spare (73
 before the hold followed the crypto core's shorter result latency); 78 cycles for a validated frame

@@ -76,7 +76,9 @@ one fails. A checker bound into every ``jice_ram_fifo`` by the test benches
 =========  =====================================================================================
 Item       At the AES output
 =========  =====================================================================================
-J0         keystream = E(K, J0) to the stream's E(K,J0) FIFO
+J0         keystream = E(K, J0) to the stream's E(K,J0) FIFO; an inline slot whose delay entry
+           has the J0 bit (the frame's first AAD or LEN item, section "Inline slots") sends its
+           keystream there and its item on as the table says for its kind
 AAD, LEN   ``data`` to GHASH (LEN has ``hash_last``): look-aside through the pending FIFO,
            inline straight into GHASH
 TEXT       out = (data XOR keystream) with the bytes past ``nbytes`` zeroed; the block goes, byte
@@ -85,7 +87,8 @@ TEXT       out = (data XOR keystream) with the bytes past ``nbytes`` zeroed; the
            decrypting. An item with an error status writes a zero output block.
 TAG        nothing but the job info (its ``data`` is the expected tag)
 END        nothing but the job info
-job_last   the whole item to the stream's job info FIFO (any kind)
+job_last   the whole item to the stream's job info FIFO (any kind); inline: written when the
+           LEN item is admitted, not at the AES output (section "Inline slots")
 =========  =====================================================================================
 
 AES input order
@@ -122,8 +125,81 @@ lend id 1) share the GHASH lend port through ``jice_gcm_lend`` (``jice_rr_arb`` 
 register, the common clock-gated ``jice_spill_reg`` with ``key_purge_i`` as its clear); the results
 return on ``iv_hash_res`` and ``hkey_mul_res`` by id.
 
+Inline slots: overlap and cycle budget
+--------------------------------------
+
+A frame needs the AES for J0 and its TEXT blocks and GHASH for its AAD, TEXT and LEN blocks; the
+tag unit needs the expected ICV of a validated frame. Items that use only one of the three need
+not take a cycle of the others. The inline stream therefore gives the core *slots*, one per cycle:
+an AAD, TEXT or LEN item (``inl_item_i``, the GHASH block of that cycle) with two fields beside it:
+
+* ``inl_item_j0_i``: the slot also carries the frame's J0. It is set on the frame's first hash item
+  (``hash_first``), which is an AAD block (every frame starts with at least one header byte) or,
+  for a validated frame of exactly 16 bytes, the LEN item; never on TEXT. ``inl_aes_op_i`` is then
+  J0's operand (IV || 1 and the frame's key): the AES, otherwise idle in an AAD or LEN cycle,
+  computes E(K, J0), and the delay entry's J0 bit sends the keystream to the inline tag unit
+  while the item goes to GHASH as usual.
+* ``inl_icv_i``: with a validated frame's LEN (``dir`` set), the received ICV in block order. The
+  LEN item carries ``job_last`` in both directions, and the inline output side
+  (``jice_gcm_out`` with ``InfoAtAdmit``) writes the frame's job info in the cycle the LEN slot is
+  admitted: kind TAG and the ICV as ``data`` for a validated frame, the LEN item itself for a
+  protected one. The ICV never passes the AES or the delay FIFO; the info waits in the job-info
+  FIFO until the frame's hash reaches the tag unit (its credit is taken at admission as before).
+
+Cost of a frame in core cycles: its GHASH blocks, ceil(A/16) + ceil(T/16) + 1, with A the AAD
+bytes and T the text bytes. J0 and the ICV ride slots that exist anyway; the AES is busy in
+1 + ceil(T/16) of them. GHASH order per frame is kept (AAD, text, LEN), as the slots of a frame
+enter in that order and the AES keeps the order. The inline stream takes the AES input in every
+slot cycle (a J0 slot and a TEXT slot need the cipher, an AAD or LEN slot the delay entry), so
+look-aside items take the cycles between the inline slots, as before.
+
+=====================================  =========  =========  ==============================
+Frame (zonal-gateway, 128-bit beats)   slots      AES        ingress / egress beats
+=====================================  =========  =========  ==============================
+64-byte clear frame, protect           6          4          4 / 5
+  (AAD_LEN 28, 36 data bytes)
+64-byte clear frame, validate          6          4          5 / 4
+1,514-byte clear frame, protect        96         95         95 / 96
+1,514-byte clear frame, validate       96         95         96 / 95
+=====================================  =========  =========  ==============================
+
+Before, every item took an AES slot: J0 + AAD + TEXT + LEN (+ TAG), 7 and 8 cycles for the
+64-byte frames. The bound of a stream is max(slots, ingress beats, egress beats) per frame: 6
+cycles for 64-byte frames in both directions (the targets of ``make perf``), the egress beat
+count plus at most one cycle for 1,514-byte frames.
+
+Cycle budget of a frame's first slot, from the cycle its first ingress beat is accepted (0),
+zonal-gateway: the intake FIFO output 1, the context read 2 (request register, RAM output
+register), the assembler's window takes the first beat with the context response at 3 (key,
+IV || 1 and H powers into registers), the first block leaves into the item register at 4 and the
+core takes the J0 slot at 5. The first egress beat leaves EgressDelay = LA + q + L + 3 = 67
+cycles after that slot ("Inline stream port", section "EgressDelay"): 72 cycles. The bound holds
+for every frame only if the J0 slot is never later than cycle 5, so the intake accepts a frame's
+first beat only when the data blocks still due for earlier frames are at most 3: the assembler's
+registered bound for its window (``win_blocks_o``: up to 16 bytes one block, more two, one more
+while the AAD-to-text cut is ahead) plus one per beat in the intake FIFO (``asm_blocks_i`` and the
+FIFO count of ``jice_inl_intake``, both registers). At one block per cycle they leave by cycle 2,
+the window is free at 3, when the new first beat arrives with its context response: it never
+queues behind an earlier frame, and frames still follow each other without a free slot (the
+64-byte stream: the next first beat is accepted in the cycle the previous frame's last beat
+enters the window). The port holds
+``s_axis_tready_o`` low before such a first beat, never after it (the requirement allows the
+former). The core takes an inline slot in the cycle it is offered (strict priority, its own
+credits) except for the one-cycle hold of a J0 slot below.
+
 Lent slots under inline traffic
 -------------------------------
+
+With the overlapped slots a stream of frames offers GHASH an inline block in every cycle, so a
+waiting lent GHASH slot (an IV hash, an H-power product of an install) would wait for the end of
+the stream. The bound: while a lent GHASH slot waits (registered, ``lend_wait_q``) the next
+inline J0 slot is held for one cycle, once per frame (``j0_held_q`` of ``jice_gcm_admit``); the
+free AES input cycle becomes, AES latency later, a cycle without an inline block at GHASH, and
+the lent slot is taken by the q-th such cycle (argument below). Held frames are shifted whole
+by one cycle, so the egress hold, which counts from the J0 slot, is not cut; such a frame can
+leave its first egress beat 73 cycles after its first ingress beat (listed in the known
+issues with the lent AES case below). The text that follows describes the J0 item of the
+formatter's look-aside jobs and the inline J0 slot alike.
 
 The inline stream has strict priority, and an inline frame has more items than ingress beats (a
 64-byte protected frame: J0, two AAD blocks, three text blocks and LEN, seven items for four
@@ -131,12 +207,13 @@ The inline stream has strict priority, and an inline frame has more items than i
 cycle for as long as they last. Without a bound the lent slots of a key install would wait for
 the whole stream, and the key-load port would not answer. The bounds:
 
-* AES (``jice_gcm_admit``): a lent AES request that loses the AES input to an inline item
-  (``lent_wait_q``) goes ahead of the next inline J0 item, which waits one cycle; the inline
-  port holds the item and its ingress is back-pressured, so nothing is lost. The lent request
-  therefore waits at most the rest of the inline frame in progress: F - 1 cycles, F the items
-  of the longest frame (1 + ceil(A/16) + ceil(T/16) + 1, plus TAG when validating: at most 1,028
-  for a 16,383-byte frame, 7 for the 64-byte frame above), plus the cycles the iterative AES has
+* AES (``jice_gcm_admit``): a lent AES request that loses the AES input to an inline slot
+  (``lent_wait_q``) goes ahead of the next inline J0 slot, which waits until the lent slot is
+  taken (one cycle with the unrolled AES); the inline port holds the slot and its ingress is
+  back-pressured, so nothing is lost. The lent request therefore waits at most the rest of the
+  inline frame in progress: F - 1 cycles, F the slots of the longest frame
+  (ceil(A/16) + ceil(T/16) + 1: at most 1,026 for a 16,383-byte frame, 6 for the 64-byte frame
+  above), plus the cycles the iterative AES has
   no free loop slot. Only a J0 is held because the inline port's egress hold counts from a
   frame's J0 item with no cycle to spare ("Inline stream port", "Latency and priority"): a gap
   between two items of a frame would delay that frame's ICV past the hold and make its egress
@@ -148,13 +225,16 @@ the whole stream, and the key-load port would not answer. The bounds:
   saturation, as before. An assertion (``LentAesBound_A`` of ``jice_gcm_core``) counts the
   inline J0 items that enter while a lent AES request waits: at most one (that of the frame in
   progress).
-* GHASH: an inline block issues ahead of a lent slot, but a J0 or TAG item (and a lent AES
-  slot) leaves the AES without a GHASH block, and the inline look-ahead holds at most q - 1
-  blocks. While an offered lent slot waits, an inline block issues in every cycle, each from
+* GHASH: an inline block issues ahead of a lent slot. Inline slots all carry a GHASH block, so
+  the cycles without one at GHASH are those the AES input gave to something else: the J0 slot
+  held once per frame while a lent GHASH slot waits (section "Inline slots"), a lent AES slot,
+  a look-aside item or an idle cycle. The inline look-ahead holds at most q - 1 blocks. While an
+  offered lent slot waits, an inline block issues in every cycle, each from
   the look-ahead or arriving in that cycle, so at most q - 1 of those cycles lack an arriving
   inline block: the slot is taken no later than the q-th cycle without an inline block at
-  GHASH, that is within q inline frames (q F cycles; in steady traffic one slot per frame). An
-  assertion (``LendWaitBound_A``) counts those cycles during every wait. The lent GHASH port
+  GHASH, that is within q + 1 inline frames counted from the wait (the first hold reaches GHASH
+  LA cycles later; about LA + q F cycles; in steady traffic one slot per frame). An assertion
+  (``LendWaitBound_A``) counts those cycles during every wait. The lent GHASH port
   serves the formatter's IV hashes and the H-power products in round robin, so a product waits
   behind at most one IV-hash slot.
 
@@ -243,9 +323,10 @@ then LEN (``hash_last``) and, when decrypting, TAG; ``job_last`` is on LEN (encr
 key if the formatter sends it so) sends one ITEM_END item and has no E(K,J0) and no hash. Any other
 job has both, also when its status is an error (read error on a data word, no key with the full item
 sequence): ``kind != ITEM_END`` decides. Inline contract ("Inline stream port", section
-"Interfaces"): J0, AAD, TEXT, LEN and (validate) TAG items of one frame, ``tag_len`` 16,
-``job_last`` on LEN (protect) or TAG (validate), status ST_OK; a frame with a start error sends
-nothing (an assertion rejects an inline END item or another tag length).
+"Interfaces"): AAD, TEXT and LEN slots of one frame, J0 on the first hash slot and the expected
+ICV beside a validated frame's LEN (section "Inline slots"), ``tag_len`` 16, ``job_last`` on LEN,
+status ST_OK; a frame with a start error sends nothing (assertions reject an inline J0, TAG or END
+item, a J0 bit off the first hash slot or on TEXT, and another tag length).
 
 Tag = hash XOR E(K,J0) (block order), cut to ``tag_len`` bytes (the first bytes of the block),
 returned in ``jres.tag`` in bus order (byte 0 at [7:0]) with the bytes past ``tag_len`` zero, for
@@ -283,7 +364,7 @@ its credit is out.
 Every depth is a localparam of ``jice_gcm_core`` computed from ``Cfg``: the AES variant's blocks
 in flight B (``jice_aes_max_in_flight``: LA = 56 for the unrolled AES-256 pipeline, 4 for the
 iterative unit, whatever its latency), q, L, ``Cfg.MaxJobs`` and the shortest inline frame
-(MinFrameItems = 6 items, a 64-byte frame).
+(MinFrameItems = 5 slots: a 60-byte frame without FCS, two AAD, two text blocks and LEN).
 
 =====================  ===========  ===========  ==============================================
 Buffer                 zonal-gw.    body-ctrl.   Depth and why
@@ -304,14 +385,14 @@ entries, job infos     (info: RAM)               stop the formatter below the jo
                                                  32 x 128 = 4,096 bits of entries stay flops
                                                  (the flow's limit is over 4,096), each with
                                                  its own clock gate
-inline tag-unit        12, flops    3, flops     frames of six items that enter while one frame
-entries, job infos                               holds its entry: ceil((B + q + L + 2 + 6) / 6)
+inline tag-unit        15, flops    3, flops     frames of five slots that enter while one frame
+entries, job infos                               holds its entry: ceil((B + q + L + 2 + 5) / 5)
 look-aside H-power     32 x 512,    8 x 256,     MaxJobs: indexed by job tag (see "H powers by
 table                  RAM          flops        reference"), no credit
 first-block tags       14 x 5 bits  10 x 3 bits  PendDepth + q: first blocks wait only in the
                                                  pending FIFO and the look-ahead
-inline H-power ring    12 x 512,    3 x 256,     six-item frames from the push (up to two
-                       RAM          flops        cycles before J0) to the first block leaving
+inline H-power ring    14 x 512,    3 x 256,     five-slot frames from the push (one cycle
+                       RAM          flops        before the J0 slot) to the first block leaving
                                                  the look-ahead (B + q + 3 cycles), + 1
 GHASH pending          10           8            LendBurst + 1 + q, no credit, see below
 =====================  ===========  ===========  ==============================================

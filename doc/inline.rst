@@ -186,27 +186,34 @@ look-aside item in the cycle it is ready (strict priority at block granularity),
 output (text blocks, frame results) has its own FIFO and credits in the core, so the write DMA
 never stops the inline egress, nor the reverse.
 
-Budget (AES-256, LA = 56, q = 4, L = 4), counted from the cycle the first beat is on the port (0):
-ingress register 1, context read 2 (request, RAM output register), J0 into the core 1: E(K,J0)
-starts at 4. Tail: the last text block leaves the AES at t, the length block at t + 1, the GHASH
+Budget (AES-256, LA = 56, q = 4, L = 4), counted from the cycle the first beat is accepted on
+the port (0): intake FIFO output 1, context read 2 (request, RAM output register), the window
+takes the first beat with the response at 3 (key, IV || 1 and H powers into registers), the
+first block into the item register at 4, the J0 slot (J0 riding the first AAD block) into the
+core at 5: E(K,J0) starts at 5. The intake accepts a first beat only when the blocks still due
+for earlier frames (the assembler's window bound plus one per beat in the intake FIFO) are at
+most 3, so every frame of a back-to-back stream keeps this budget ("Crypto core", section
+"Inline slots").
+Tail: the last text block leaves the AES at t, the length block at t + 1, the GHASH
 look-ahead drains the frame's last q blocks by t + 5, the last product is out at t + 9, the hash
 and E(K,J0) combine in the tag unit's output register (the frame result LA + q + L = 64 cycles
 after the LEN item, ``core.rst``), in the egress one cycle later.
 
-Correction of the earlier budget, which had the first text block enter the core at about 5: the
-items after J0 are the AAD blocks first (two for AAD_LEN = 20: bytes 0..15 and 16..19), then the
-text blocks, one per cycle. Counted from the J0 item, the LEN item of a protected frame of N
-bytes enters 1 + ceil(A/16) + ceil(T/16) cycles later (A AAD bytes, T text bytes), while the
-egress beat that receives the first ICV byte is beat floor(N/16), which the first beat precedes
-by floor(N/16) cycles; ceil(A/16) + ceil(T/16) - floor(N/16) reaches 2 (AAD_LEN = 20 and a text
-of 17 bytes, for example). The first beat must therefore leave 1 + 2 + 64 + 1 = 68 cycles after J0
-(EgressDelay, section "Microarchitecture"), at 4 + 68 = 72 cycles: the target, with no cycle to
-spare. The ICV leaves in the beat of the last payload byte or the next one. ``make perf``
+The slots are the AAD blocks first (two for AAD_LEN = 20: bytes 0..15 and 16..19, J0 on the
+first), then the text blocks, one per cycle. Counted from the J0 slot, the LEN item of a
+protected frame of N bytes enters ceil(A/16) + ceil(T/16) cycles later (A AAD bytes, T text
+bytes), while the egress beat that receives the first ICV byte is beat floor(N/16), which the
+first beat precedes by floor(N/16) cycles; ceil(A/16) + ceil(T/16) - floor(N/16) reaches 2
+(AAD_LEN = 20 and a text of 17 bytes, for example). The first beat must therefore leave
+2 + 64 + 1 = 67 cycles after the J0 slot (EgressDelay, section "Microarchitecture"), at
+5 + 67 = 72 cycles: the target, with no cycle to spare. The ICV leaves in the beat of the last
+payload byte or the next one. ``make perf``
 (``top_perf``) measures both targets in ``jice_top``, idle and under AES-256 look-aside
 saturation: 72 and 72 cycles to the first egress beat (``inline_first_beat_latency``,
 ``inline_first_beat_latency_under_lookaside``; ``top_perf`` run on this RTL), 78 for a
 validated frame
-(``inline_validate_first_beat_latency``, INFO), the ICV 1 cycle after the last payload beat. The unit test (``dv/unit/inline``) runs with a
+(``inline_validate_first_beat_latency``, INFO), the ICV 1 cycle after the last payload beat. The
+unit test (``dv/unit/inline``) runs with a
 crypto-core stand-in of the same latencies.
 
 Body-controller (64-bit, iterative AES): the same function; a frame leaves once it is whole and
@@ -302,21 +309,26 @@ NumContexts before any request.
 
 Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
 
-* ``inl_item`` (``jice_item_t`` with ``jice_aes_op_t``, valid/ready): J0, AAD, TEXT, LEN and
-  (validate) TAG items of one frame in that order, as the formatter sends them for a job (``job``
-  unused, ``tag_len`` 16, ``job_last`` on LEN when protecting and on TAG when validating); a frame
-  with a start error sends nothing. ``hash_first`` and ``hash_last`` mark the hash; the sender gives
+* ``inl_item`` (``jice_item_t`` with ``jice_aes_op_t``, ``inl_item_j0`` and ``inl_icv``,
+  valid/ready): one slot per cycle, the AAD, TEXT and LEN items of one frame in that order
+  (``job`` unused, ``tag_len`` 16, ``job_last`` on LEN); J0 rides the frame's first hash item
+  (``inl_item_j0`` set, ``aes_op`` J0's operand) and a validated frame's received ICV its LEN
+  item (``inl_icv``, block order; zero on every other slot), so a frame costs the core its GHASH
+  blocks ("Crypto core", section "Inline slots"); a frame with a start error sends nothing.
+  ``hash_first`` and ``hash_last`` mark the hash; the sender gives
   no power: GHASH selects the tail powers itself (``pow`` = 0). Every item has ``dir`` = 1 for a
-  validated frame and ``status`` ST_OK. Only the items the core enciphers, J0 and TEXT, carry the
-  AES operand ``aes_op`` (the frame's key, key size and counter); AAD, LEN and TAG carry a zero
-  operand, which the core's AES never loads (its data and key banks take only active slots,
+  validated frame and ``status`` ST_OK. Only the slots the core enciphers, the J0 slot and TEXT,
+  carry the AES operand ``aes_op`` (the frame's key, key size and counter); other slots carry a
+  zero operand, which the core's AES never loads (its data and key banks take only active slots,
   "AES pipeline"), so a zero key between the blocks of frames or jobs of other key sizes changes
-  no key schedule. J0's counter is SCI || PN || 1, each TEXT counter inc32 of the previous one. AAD and TEXT items carry their byte count in
+  no key schedule. J0's counter is SCI || PN || 1, each TEXT counter inc32 of the previous one. AAD
+  and TEXT items carry their byte count in
   ``nbytes`` (16 but on the last AAD and the last text block), the bytes past it zero; LEN carries
-  [len(A)]_64 || [len(C)]_64 in bits; TAG carries the received ICV in block order. ``hash_first`` is
-  on the first AAD block, or on LEN for a validated frame of exactly 16 bytes (no data byte).
-* ``inl_hpow`` (``jice_hpow_t``, valid/ready): the H powers of the frame, offered with its J0 item;
-  the frame's first hash item is offered only after the core has taken them.
+  [len(A)]_64 || [len(C)]_64 in bits. ``hash_first`` (and with it J0) is on the first AAD block,
+  or on LEN for a validated frame of exactly 16 bytes (no data byte).
+* ``inl_hpow`` (``jice_hpow_t``, valid/ready): the H powers of the frame, offered from the cycle
+  after its first beat entered the assembler; the frame's first slot is offered only after the
+  core has taken them.
 * ``inl_oblk`` (``jice_oblk_t``, valid/ready): the text output blocks of the frames in order.
 * ``inl_res`` (``jice_jres_t``, valid/ready): one result per frame in order: protect, the ICV in
   ``tag`` (16 bytes, bus order); validate, ST_OK or ST_AUTH_FAIL from the constant-time compare.
@@ -324,8 +336,8 @@ Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
   is high, so that a frame's J0 item does not wait for the gate to open (one cycle after an idle
   period).
 * Latencies the egress hold assumes (fixed-latency AES): an output block LA + 1 cycles after its
-  TEXT item was taken, a frame result LA + q + L cycles after its LEN item (at least LA + 2
-  after a TAG item), where LA is ``jice_aes_latency`` of ``jice_aes_pkg``; the frame end response
+  TEXT item was taken, a frame result LA + q + L cycles after its LEN item, where LA is
+  ``jice_aes_latency`` of ``jice_aes_pkg``; the frame end response
   ``EndRspLatency`` cycles (a parameter of ``jice_inl``, 4) after the port offered the request:
   the store's read-modify-write answers 2 cycles after it takes a request, and it takes none in
   a cycle with a frame start or a PN write of an earlier operation, which can hold a request for
@@ -398,9 +410,13 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   and the last beat by the registered byte count); the dropped beats return their credits. A
   validated frame of exactly 16 bytes leaves one null beat, a shorter one unstripped (at 64 bits a
   two-beat frame takes one extra drain cycle). Frames with a start error are not delayed. The intake
-  FIFO of 8 beats absorbs the context read of a frame (3 beats) and the items of a frame that take
-  no beat (J0, LEN, TAG, the block split at the text start), so a frame alone in the port is taken
-  at one beat per cycle.
+  FIFO of 8 beats absorbs the context read of a frame (3 beats) and the slots of a frame that take
+  no beat (LEN, the block split at the text start), so a frame alone in the port is taken at one
+  beat per cycle. A first beat is taken only when the assembler's registered bound of the blocks
+  its window still gives (``win_blocks_o``, into ``asm_blocks_i`` of the intake) plus the beats in
+  the intake FIFO is at most 3: a frame's first beat never queues behind an earlier frame, so its
+  J0 slot reaches the core 5 cycles after the beat was accepted (section "Latency and priority");
+  the port holds ``tready`` low before the first beat instead.
 
 Assembler (``jice_inl_asm``)
   The data beats of one frame enter a window of 16 + DataBytes bytes, the newest beat on top;
@@ -412,14 +428,19 @@ Assembler (``jice_inl_asm``)
   the window); it leaves when it is complete, zero padded and byte reversed into block order.
   AAD blocks start at frame byte 0, text blocks at the text start, so no block mixes AAD and
   text. After the last data block the window is free for the next frame while the tail (LEN,
-  then TAG when validating) waits in registers. One item per cycle, in priority order: LEN, TAG,
-  J0, data block. J0 leaves in the cycle the frame's first data beat is offered when nothing is
-  in front of it (its counter SCI || PN || 1 and the key from the store's response, which it
-  takes), else later from the stored header and the held response. The H powers are loaded with
-  J0 and offered at once; the item register (a spill register) offers the frame's first hash
-  item only after they were taken. TEXT counters are inc32 of the previous one. At 128 bits a
-  block leaves one cycle after the beat that completes it entered the window: J0 in cycle 4,
-  AAD block 0 in 5, one item per cycle after it.
+  with the received ICV when validating) waits in registers. One slot per cycle, in priority
+  order: LEN, data block. The window takes a frame's first beat together with the store's
+  response, which it takes: key, key size, IV || 1 (``ctr_q``) and the H powers go into
+  registers, so the J0 operand leaves from registers on the frame's first hash slot (the
+  registered hand-off from the context response to J0). A free window takes a first beat only
+  once the previous frame's H powers were taken and no LEN that carries J0 waits. The H powers
+  are offered from the next cycle; the item register (a spill register, whose entries also hold
+  the J0 bit and the ICV) offers the frame's first hash slot only after they were taken. TEXT
+  counters are inc32 of the previous one. At 128 bits a block leaves one cycle after the beat that
+  completes it entered the window: first beat into the window in cycle 3, AAD block 0 with J0
+  into the item register in 4 and into the core in 5, one slot per cycle after it; the LEN of a
+  frame and the next frame's first beat share a cycle, so frames follow each other without a
+  free slot.
 
 Result stage (``jice_inl_result``)
   The tail record of a frame with crypto work (direction, context, PN, MALFORMED) is pushed at its
@@ -444,21 +465,21 @@ Egress (``jice_inl_egress``)
   count (a shift by that count) and IcvBeats more beats, the last with the same count; the
   status goes on the last beat. A frame's first beat leaves when the frame is released (section
   "Egress"): the hold (``jice_inl_hold``, a delay line per direction of EgressDelay - 2 cycles
-  fed by the J0 items the core took, with a signed count of released frames per direction), a
+  fed by the J0 slots the core took, with a signed count of released frames per direction), a
   result of the frame (which exists only once its last beat is in the buffer), or, if the frame
   is not complete, no credit left at the ingress. The output FIFO (2 beats) drives ``m_axis``
   from registers. The counters are updated one cycle after a frame left.
 
 EgressDelay
-  Cycles from the J0 item taken by the core to the first egress beat on the port, with
+  Cycles from the J0 slot taken by the core to the first egress beat on the port, with
   R = ``inl_res_latency`` = LA + q + L (the frame result after LEN):
 
-  * protect: R + 4. The LEN item follows J0 by 1 + ceil(A/16) + ceil(T/16) cycles at 128 bits
-    (items are one per cycle and never wait for beats, as the intake runs ahead); at 64 bits by
-    at most the last data beat's index + 3 (blocks wait for beats). The first ICV byte is in
-    egress beat floor(N/DataBytes); the result reaches the port one cycle after it arrives. The
-    largest difference is 3, so R + 1 + 3.
-  * validate: R + EndRspLatency + 5: the same count against the last data beat, plus the request
+  * protect: R + 3. The LEN item follows the J0 slot by ceil(A/16) + ceil(T/16) cycles at 128
+    bits (slots are one per cycle and never wait for beats, as the intake runs ahead within a
+    frame); at 64 bits by at most the last data beat's index + 2 (blocks wait for beats). The first
+    ICV byte is in egress beat floor(N/DataBytes); the result reaches the port one cycle after it
+    arrives. The largest difference is 2, so R + 1 + 2.
+  * validate: R + EndRspLatency + 4: the same count against the last data beat, plus the request
     register and the store's answer.
 
   Text blocks need less: a block is on the port LA + 3 cycles after its item, at most 61 cycles
@@ -468,7 +489,7 @@ EgressDelay
 =====================  ===============  ===============  ===============================
 Size                   zonal-gateway    body-controller  mid (128-bit, iterative AES-128)
 =====================  ===============  ===============  ===============================
-EgressDelay P / V      68 / 73          (whole frame)    (whole frame)
+EgressDelay P / V      67 / 72          (whole frame)    (whole frame)
 BufDepth (beats)       128              128              64
 beat buffer bits       128 x 135        128 x 70         64 x 135
 text buffer bits       128 x 129        128 x 129        64 x 129
@@ -483,15 +504,17 @@ the egress pipeline; at body-controller the same formula with LA = 56 (the itera
 the size, and frames longer than the buffer are released when it fills. Under egress
 backpressure the buffer fills and the ingress stops.
 
-Throughput: one item and one egress beat per cycle. A frame of B beats at 128 bits needs up to
-B + 4 item cycles (J0, LEN, TAG, a block split at the text start), so frames back to back at one
-beat per cycle slow the ingress by that much per frame (``s_axis_tready_o`` low); a frame alone in
-the port is never stopped. At 64 bits a block takes two beats and the items keep up.
+Throughput: one slot and one egress beat per cycle. A frame of B beats at 128 bits needs up to
+B + 2 slots (LEN, a block split at the text start), so frames back to back at one beat per cycle
+slow the ingress by that much per frame (``s_axis_tready_o`` low before the next first beat); a
+frame alone in the port is never stopped. At 64 bits a block takes two beats and the slots keep
+up.
 
 Timing (500 MHz): every output to another unit is a register (request FIFO, item spill
 register, H powers, context-response ready, replay request, output FIFO, busy); the inputs from
 other units go through a few levels of logic into registers, the longest from the store's
-response through the start decision to the J0 item (the J0 cycle of the budget). Shifts are byte
+response through the start decision into the assembler's key, counter and H-power registers
+(their clock-gate enables; the J0 slot then leaves from those registers). Shifts are byte
 selects by registered offsets (``ptr_q``, ``o16_q``, the last beat's count); no arithmetic is
 wider than 15 bits apart from the wrapping 32-bit counters (one adder each). Synthesis of
 ``jice_inl`` alone at zonal-gateway with the stock OpenROAD flow's synthesis step and
@@ -512,7 +535,8 @@ is near 2 ns, so the RTL has no timing change for it; placement and wires are no
 figures. The ready chain
 could lose its second adder if needed later, without a cycle: ``shift_ok`` from ``ptr_q`` alone,
 or ``ptr_q`` plus the AAD cut (registers only, beside the block decision), as a block of 16 bytes
-or one that ends the frame's data always frees the bottom beat at 128 bits. The run used a copy of ``syn/run_synth`` with an inline
+or one that ends the frame's data always frees the bottom beat at 128 bits. The run used a copy of
+``syn/run_synth`` with an inline
 unit in the build folder; the inline port is not a unit of ``make synth``.
 
 Clock gates: every register bank of 64 bits or more whose enable is a valid or a load
@@ -572,7 +596,7 @@ The port holds key, H and SCI material only in the assembler (``jice_inl_asm``, 
 Register                       Contents
 =============================  ================================================================
 ``key_q``, ``key_size_q``      the key of the frame being assembled, loaded from the context
-                               response with the J0 item and put on the frame's TEXT items
+                               response with its first beat and put on its J0 slot and TEXT
 ``ctr_q``                      the counter, SCI || PN || counter, loaded with J0 (the SCI of the
                                response) and incremented (inc32) by each TEXT item
 ``hpow_q``                     the frame's H powers, loaded with J0 and offered to the core

@@ -1,15 +1,18 @@
 // AES input arbitration of the crypto core: one item or lent slot per cycle into jice_aes.
 //
-// Priority: an inline item, in the cycle it is valid, when the gate is open and its stream holds a
-// credit for every entry it will write (strict priority at block granularity: a look-aside job
-// is paused between two items, never drained first; an inline item without credits lets the
+// Priority: an inline slot, in the cycle it is valid, when the gate is open and its stream holds
+// a credit for every entry it will write (strict priority at block granularity: a look-aside job
+// is paused between two items, never drained first; an inline slot without credits lets the
 // others go); then the lent AES slot hkey_aes (AES meta bit, no delay-FIFO entry); then a
-// look-aside item with its credits. Forward progress of the lent slot: once it has lost the AES
-// input to an inline item, it goes ahead of the next inline J0 item, so it waits at most the
-// rest of one frame and no frame is cut by a gap between its items. An admitted item also enters
-// the delay FIFO with its stream (one entry more than the AES holds blocks: never refused).
-// inl_item_ready_o depends on registers (gate, AES, credits, lent wait) and on the inline item's
-// kind and flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i, never on their own.
+// look-aside item with its credits. An inline slot is an AAD, TEXT or LEN item; the slot of a
+// frame's first hash item also carries the frame's J0 (inl_j0_i: the AES operand is J0's), so a
+// frame costs its GHASH blocks and J0 no cycle of its own. Forward progress of the lent slots:
+// while the lent AES slot has lost the AES input to an inline slot, or a lent GHASH slot waits
+// at the multiplier, the next J0 slot waits one cycle (once), so each frame leaves one cycle
+// free at the AES and, AES latency later, at GHASH; no frame is cut by a gap between its slots.
+// An admitted item also enters the delay FIFO with its stream and J0 flag.
+// inl_item_ready_o depends on registers (gate, AES, credits, lent waits) and on the inline
+// slot's kind and flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i.
 // Latency: none (combinational selection into the AES input).
 // Handshakes: valid/ready on the three sources.
 `include "jice_assert.svh"
@@ -37,6 +40,7 @@ module jice_gcm_admit
   input  logic          inl_item_valid_i,
   output logic          inl_item_ready_o,
   input  jice_item_t    inl_item_i,
+  input  logic          inl_j0_i,      // the slot carries the frame's J0 (inl_aes_op_i is J0's)
   input  jice_aes_op_t  inl_aes_op_i,
   input  logic          inl_cred_ok_i,
   output logic          inl_take_o,
@@ -44,6 +48,8 @@ module jice_gcm_admit
   input  logic          hkey_aes_valid_i,
   output logic          hkey_aes_ready_o,
   input  jice_aeslend_t hkey_aes_i,
+  // a lent GHASH slot waits at the multiplier (registered)
+  input  logic          lend_wait_i,
   // AES input
   output logic          aes_valid_o,
   input  logic          aes_ready_i,
@@ -53,6 +59,7 @@ module jice_gcm_admit
   // delay FIFO entry of an admitted item
   output logic          dly_push_o,
   output logic          dly_stream_o,
+  output logic          dly_j0_o,      // the AES output of the slot is E(K, J0)
   output jice_item_t    dly_item_o
 );
 
@@ -66,11 +73,13 @@ module jice_gcm_admit
   logic la_take;
   logic lent_wait_d;
   logic lent_wait_q;
+  logic j0_held_d;
+  logic j0_held_q;
 
   // in_ready of the AES comes from registers: the AES sees a valid only when it can take it.
-  // A waiting lent slot holds back an inline J0 only: the items of a frame enter back to back,
-  // as the egress hold of the inline port counts from the J0 item.
-  assign inl_hold         = lent_wait_q && (inl_item_i.kind == ITEM_J0);
+  // A waiting lent slot holds back an inline J0 slot only, and only for one cycle: the slots of
+  // a frame enter back to back, as the egress hold of the inline port counts from the J0 slot.
+  assign inl_hold         = inl_j0_i && (lent_wait_q || (lend_wait_i && !j0_held_q));
   assign inl_ok           = gate_en_i && inl_cred_ok_i && !inl_hold;
   assign inl_go           = inl_ok && inl_item_valid_i;
   assign hk_sel           = gate_en_i && hkey_aes_valid_i && !inl_go;
@@ -96,18 +105,31 @@ module jice_gcm_admit
     end
   end
 
+  // A J0 slot held for a lent GHASH slot goes in the next cycle (one free GHASH cycle per frame);
+  // held for the lent AES slot, it waits until that slot is taken
+  always_comb begin : p_j0_held
+    j0_held_d = j0_held_q;
+    if (inl_take) begin
+      j0_held_d = 1'b0;
+    end else if (inl_item_valid_i && gate_en_i && inl_hold) begin
+      j0_held_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lent_wait_q <= 1'b0;
+      j0_held_q   <= 1'b0;
     end else begin
       lent_wait_q <= lent_wait_d;
+      j0_held_q   <= j0_held_d;
     end
   end
 
   always_comb begin : p_aes_in
     if (inl_go) begin
       aes_op_o     = inl_aes_op_i;
-      aes_active_o = (inl_item_i.kind == ITEM_J0) || (inl_item_i.kind == ITEM_TEXT);
+      aes_active_o = inl_j0_i || (inl_item_i.kind == ITEM_TEXT);
     end else if (hk_sel) begin
       aes_op_o.ctr      = hkey_aes_i.blk;
       aes_op_o.key      = hkey_aes_i.key;
@@ -121,6 +143,7 @@ module jice_gcm_admit
 
   assign dly_push_o   = inl_take || la_take;
   assign dly_stream_o = inl_go ? 1'(StreamInline) : 1'(StreamLookaside);
+  assign dly_j0_o     = inl_go ? inl_j0_i : (item_i.kind == ITEM_J0);
   assign dly_item_o   = inl_go ? inl_item_i : item_i;
 
   // Input handshakes
@@ -128,12 +151,21 @@ module jice_gcm_admit
                              && $stable(aes_op_i))
   `JICE_ASSERT(InlItemStable_A,
                inl_item_valid_i && !inl_item_ready_o |=> inl_item_valid_i && $stable(inl_item_i)
-               && $stable(inl_aes_op_i))
+               && $stable(inl_j0_i) && $stable(inl_aes_op_i))
   `JICE_ASSERT(HkAesStable_A, hkey_aes_valid_i && !hkey_aes_ready_o |=> hkey_aes_valid_i && $stable
                               (hkey_aes_i))
-  // Inline contract: every frame has J0, a hash and a 16-byte tag (no END item)
-  `JICE_ASSERT(InlKind_A,
-               inl_item_valid_i |-> (inl_item_i.kind != ITEM_END) && (inl_item_i.tag_len == 5'd16))
+  // Inline contract: AAD, TEXT and LEN slots with a 16-byte tag; J0 rides a frame's first hash
+  // item, which is never a TEXT block (every frame has AAD bytes or is empty)
+  logic inl_kind_ok;  // an inline slot is AAD, TEXT or LEN
+  logic inl_j0_ok;  // J0 exactly on the first hash slot, never on TEXT
+  assign inl_kind_ok = (inl_item_i.kind == ITEM_AAD) || (inl_item_i.kind == ITEM_TEXT) ||
+                       (inl_item_i.kind == ITEM_LEN);
+  assign inl_j0_ok = (inl_j0_i == inl_item_i.hash_first) &&
+                     (!inl_j0_i || (inl_item_i.kind != ITEM_TEXT));
+  `JICE_ASSERT(InlKind_A, inl_item_valid_i |-> inl_kind_ok && (inl_item_i.tag_len == 5'd16))
+  `JICE_ASSERT(InlJ0First_A, inl_item_valid_i |-> inl_j0_ok)
+  // A J0 slot held for a lent GHASH slot alone is not held twice
+  `JICE_ASSERT(J0HeldOnce_A, j0_held_q && inl_item_valid_i && !lent_wait_q |-> !inl_hold)
   // At most one source is taken per cycle, and a lent request lives until it is taken
   `JICE_ASSERT_ONEHOT0(OneTake_A, {inl_take, hk_take, la_take})
   `JICE_ASSERT(LentWaitValid_A, lent_wait_q |-> hkey_aes_valid_i)

@@ -1,12 +1,15 @@
 // Crypto core: AES pipeline, delay FIFO, keystream XOR, GHASH and the output sides of the
 // look-aside and inline item streams of Jerez-ICE.
 //
-// AES input (jice_gcm_admit), one item per cycle by priority: an inline item (if its credits
+// AES input (jice_gcm_admit), one item per cycle by priority: an inline slot (if its credits
 // allow), the lent hkey_aes slot, a look-aside item. Each item enters the AES (counter block and
 // key; cipher enabled for J0 and TEXT only) and the delay FIFO with its stream; each AES output
-// pops one delay entry. TEXT: out = data XOR keystream, bytes past nbytes zeroed (all zero for an
-// error status), to the stream's output FIFO (bus order) and, as ciphertext, to GHASH; AAD and
-// LEN: data to GHASH; J0: keystream to the stream's tag unit; job_last items: job info to it.
+// pops one delay entry. An inline slot is an AAD, TEXT or LEN item; a frame's first hash item
+// carries the frame's J0 in the same slot (inl_item_j0_i), and a validated frame's LEN its
+// expected ICV (inl_icv_i), so a frame costs the core its GHASH blocks. TEXT: out = data XOR
+// keystream, bytes past nbytes zeroed (all zero for an error status), to the stream's output
+// FIFO (bus order) and, as ciphertext, to GHASH; AAD and LEN: data to GHASH; J0: keystream to the
+// stream's tag unit; job_last items: job info to it (inline: at admission).
 // Credits per stream (jice_gcm_out). Look-aside GHASH blocks wait in the pending FIFO; inline
 // blocks go straight to GHASH, which gives them priority. The H powers of each hash wait in a
 // table (jice_gcm_hpow: by job tag, or in frame order) until its first block issues. Lent GHASH
@@ -77,6 +80,8 @@ module jice_gcm_core
   input  logic          inl_item_valid_i,
   output logic          inl_item_ready_o,
   input  jice_item_t    inl_item_i,
+  input  logic          inl_item_j0_i,       // the slot also carries the frame's J0 (AES operand)
+  input  logic [127:0]  inl_icv_i,           // validated frame's LEN: expected ICV, block order
   input  jice_aes_op_t  inl_aes_op_i,
   // inline H powers, one per frame, pushed no later than the frame's first item
   input  logic          inl_hpow_valid_i,
@@ -141,13 +146,19 @@ module jice_gcm_core
     InlDepth_A, (InlFrameDepth >= 2) && (InlHpowSlots >= 2),
     "MinFrameItems too large for Cfg.GhashLanes: inline buffers below two entries")
 
+  // Cycles of an install's H-power products after its lent AES slot enters: the q - 1 products
+  // in ceil(log2 q) rounds of L + 2 cycles, plus q
+  localparam int unsigned LendSoonCycles = $clog2(Lanes) * (MulStages + 2) + Lanes;
+  localparam int unsigned LendSoonWidth = $clog2(LendSoonCycles + 1);
+
   localparam int unsigned AesCntWidth = $clog2(AesInFlight + 2);
   localparam int unsigned IdleCntWidth = $clog2(IdleCycles + 1);
   localparam int unsigned PendCntWidth = $clog2(PendDepth + 1);
 
-  // Delay FIFO entry: the item and its stream
+  // Delay FIFO entry: the item, its stream and whether the slot's AES output is E(K, J0)
   typedef struct packed {
     logic       stream;  // StreamLookaside or StreamInline
+    logic       j0;
     jice_item_t item;
   } dly_entry_t;
 
@@ -188,6 +199,7 @@ module jice_gcm_core
   logic         aes_out_valid;
   logic [127:0] aes_out_block;
   logic         aes_out_lent;
+  logic         lend_wait_q;
 
   jice_gcm_admit #(
     .Cfg(Cfg)
@@ -204,12 +216,14 @@ module jice_gcm_core
     .inl_item_valid_i(inl_item_valid_i),
     .inl_item_ready_o(inl_item_ready_o),
     .inl_item_i      (inl_item_i),
+    .inl_j0_i        (inl_item_j0_i),
     .inl_aes_op_i    (inl_aes_op_i),
     .inl_cred_ok_i   (inl_cred_ok),
     .inl_take_o      (inl_take),
     .hkey_aes_valid_i  (hkey_aes_valid_i),
     .hkey_aes_ready_o  (hkey_aes_ready_o),
     .hkey_aes_i        (hkey_aes_i),
+    .lend_wait_i     (lend_hold),
     .aes_valid_o     (aes_in_valid),
     .aes_ready_i     (aes_in_ready),
     .aes_active_o    (aes_in_active),
@@ -217,6 +231,7 @@ module jice_gcm_core
     .aes_lent_o      (aes_in_lent),
     .dly_push_o      (dly_push),
     .dly_stream_o    (dly_in.stream),
+    .dly_j0_o        (dly_in.j0),
     .dly_item_o      (dly_in.item)
   );
 
@@ -321,9 +336,12 @@ module jice_gcm_core
     .test_en_i   (test_en_i),
     .key_purge_i (key_purge_i),
     .adm_item_i  (item_i),
+    .adm_icv_i   ('0),
+    .adm_j0_i    (item_i.kind == ITEM_J0),
     .adm_ok_o    (la_cred_ok),
     .adm_take_i  (la_take),
     .aes_valid_i (la_out),
+    .aes_j0_i    (dly.j0),
     .aes_item_i  (dly.item),
     .aes_block_i (aes_out_block),
     .aes_oblk_i  (oblk_in),
@@ -339,18 +357,22 @@ module jice_gcm_core
   );
 
   jice_gcm_out #(
-    .Cfg      (Cfg),
-    .OblkDepth(OblkDepth),
-    .JobDepth (InlFrameDepth)
+    .Cfg        (Cfg),
+    .OblkDepth  (OblkDepth),
+    .JobDepth   (InlFrameDepth),
+    .InfoAtAdmit(1'b1)
   ) u_inl_out (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .test_en_i   (test_en_i),
     .key_purge_i (key_purge_i),
     .adm_item_i  (inl_item_i),
+    .adm_icv_i   (inl_icv_i),
+    .adm_j0_i    (inl_item_j0_i),
     .adm_ok_o    (inl_cred_ok),
     .adm_take_i  (inl_take),
     .aes_valid_i (inl_out),
+    .aes_j0_i    (dly.j0),
     .aes_item_i  (dly.item),
     .aes_block_i (aes_out_block),
     .aes_oblk_i  (oblk_in),
@@ -436,6 +458,38 @@ module jice_gcm_core
   jice_ghlend_t lend;
   logic         lend_id;
   logic         lend_busy;
+  logic         lend_wait_d;
+  logic         lend_hold;
+  logic [LendSoonWidth-1:0] lend_soon_d;
+  logic [LendSoonWidth-1:0] lend_soon_q;
+
+  // A lent GHASH slot waits at the multiplier, or an install's H-power products are due: the
+  // AES input then holds the next inline J0 slot once per frame, so that frame leaves GHASH a
+  // cycle without an inline block AES latency later. The products of an install follow its
+  // lent AES slot by LA to LA + LendSoonCycles cycles (context store specification, "Cycles
+  // from request to response"), so the holds start with that slot and reach GHASH in time.
+  assign lend_wait_d = lend_valid && !gh_lend_ready;
+
+  always_comb begin : p_lend_soon
+    lend_soon_d = lend_soon_q;
+    if (hkey_aes_valid_i && hkey_aes_ready_o) begin
+      lend_soon_d = LendSoonWidth'(LendSoonCycles);
+    end else if (lend_soon_q != '0) begin
+      lend_soon_d = lend_soon_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lend_wait_q <= 1'b0;
+      lend_soon_q <= '0;
+    end else begin
+      lend_wait_q <= lend_wait_d;
+      lend_soon_q <= lend_soon_d;
+    end
+  end
+
+  assign lend_hold = lend_wait_q || (lend_soon_q != '0);
 
   jice_gcm_lend #(
     .LendLimit   (LendLimit),
@@ -612,6 +666,7 @@ module jice_gcm_core
   typedef struct packed {
     logic       lent;
     logic       stream;
+    logic       j0;
     jice_item_t item;
   } shadow_t;
   logic                      sh_inl_take;
@@ -637,6 +692,7 @@ module jice_gcm_core
   always_comb begin : p_shadow_in
     sh_in.lent   = sh_lent_take;
     sh_in.stream = sh_inl_take ? 1'(StreamInline) : 1'(StreamLookaside);
+    sh_in.j0     = sh_inl_take ? inl_item_j0_i : (item_i.kind == ITEM_J0);
     sh_in.item   = sh_inl_take ? inl_item_i : item_i;
   end
 
@@ -681,7 +737,7 @@ module jice_gcm_core
   logic aes_order_ok;  // the AES output is the oldest record
   assign aes_order_ok = (sh_cnt_q != '0) && (aes_out_lent == sh_head.lent) &&
                         (sh_head.lent || (dly_out_valid && (dly.stream == sh_head.stream) &&
-                                          (dly.item == sh_head.item)));
+                                          (dly.j0 == sh_head.j0) && (dly.item == sh_head.item)));
   `JICE_ASSERT(AesOrder_A, aes_out_valid |-> aes_order_ok)
 
   // Forward progress of the lent slots (crypto core specification, section "Lent slots under
@@ -700,7 +756,7 @@ module jice_gcm_core
   logic [GapCntWidth-1:0] lend_gap_cnt_q;
 
   assign lent_aes_wait = hkey_aes_valid_i && !hkey_aes_ready_o;
-  assign lent_j0_take  = sh_inl_take && (inl_item_i.kind == ITEM_J0);
+  assign lent_j0_take  = sh_inl_take && inl_item_j0_i;
   assign lend_wait     = lend_valid && !gh_lend_ready;
   assign lend_gap      = !gh_blk_valid[StreamInline];
 

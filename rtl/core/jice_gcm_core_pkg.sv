@@ -13,9 +13,9 @@ package jice_gcm_core_pkg;
   // Lent slots granted in a row while the look-aside stream runs (an IV hash of a 64-byte IV has
   // five blocks): the GHASH pending FIFO keeps this room besides the inline drain
   localparam int unsigned LendBurst = 5;
-  // Items of the shortest inline frame (64 bytes): J0, four hash blocks and LEN when protecting
-  // (at least 64 bytes of AAD and text), J0, three hash blocks, LEN and TAG when validating
-  localparam int unsigned MinFrameItems = 6;
+  // Slots of the shortest inline frame the buffers are sized for (60 bytes without FCS): two AAD
+  // blocks, two text blocks and LEN; J0 rides the first AAD slot and the expected ICV the LEN
+  localparam int unsigned MinFrameItems = 5;
 
   // Lent GHASH slot identifiers on the shared lend port
   localparam logic LendIdIvh = 1'b0;  // formatter IV hash

@@ -3,9 +3,12 @@
 // its hash in one entry).
 //
 // The AES has no stall, so an item of the stream is admitted only with a credit for every entry
-// it will write here (adm_ok_o): an output block (TEXT), a tag-unit entry (J0) and a job-info
-// item (job_last). A credit is taken at admission (adm_take_i) and returns when its entry leaves,
-// so every push finds room. The hash needs no credit: it goes into the entry of its job's J0.
+// it will write here (adm_ok_o): an output block (TEXT), a tag-unit entry (J0, adm_j0_i) and a
+// job-info item (job_last). A credit is taken at admission (adm_take_i) and returns when its
+// entry leaves, so every push finds room. The hash needs no credit: it goes into the entry of its
+// job's J0. The job info is written as its item leaves the AES, or, with InfoAtAdmit (inline
+// stream), as it is admitted: a validated frame's expected ICV (adm_icv_i) then never passes the
+// AES and the delay FIFO; the tag unit holds the info until the frame's hash arrives.
 // The streams have separate credits and FIFOs: one stream's stalled output never stops the
 // other.
 // Latency: an output block leaves 1 cycle after its push (FIFO bypass); a job result 1 cycle
@@ -20,6 +23,7 @@ module jice_gcm_out
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   parameter int unsigned OblkDepth = 8,  // output blocks: the credit loop of a TEXT item
   parameter int unsigned JobDepth = 4,  // tag-unit entries and job infos: jobs or frames in flight
+  parameter bit InfoAtAdmit = 1'b0,  // job info written at admission (inline stream)
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
   localparam type jice_jres_t = `JICE_JRES_T(Cfg)
 ) (
@@ -30,12 +34,17 @@ module jice_gcm_out
   // admission of an item of the stream at the core input
   /* verilator lint_off UNUSEDSIGNAL */  // the kind and the flags decide the credits
   input  jice_item_t   adm_item_i,
+  input  logic [127:0] adm_icv_i,     // InfoAtAdmit: expected tag of a decrypting job_last item
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic         adm_j0_i,      // the item's AES output is E(K, J0)
   output logic         adm_ok_o,      // a credit for every entry the item will write
   input  logic         adm_take_i,    // the item enters the AES
   // AES output of an item of the stream
   input  logic         aes_valid_i,
+  input  logic         aes_j0_i,      // the output is E(K, J0)
+  /* verilator lint_off UNUSEDSIGNAL */  // with InfoAtAdmit only the kind is used
   input  jice_item_t   aes_item_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [127:0] aes_block_i,   // keystream: E(K, J0) of a J0 item
   input  jice_oblk_t   aes_oblk_i,    // output block of a TEXT item
   // data hash of the stream from GHASH (pulse)
@@ -73,7 +82,7 @@ module jice_gcm_out
   logic info_pop;
 
   assign need_oblk  = (adm_item_i.kind == ITEM_TEXT);
-  assign need_entry = (adm_item_i.kind == ITEM_J0);
+  assign need_entry = adm_j0_i;
   assign need_info  = adm_item_i.job_last;
   assign adm_ok_o   = (!need_oblk || oblk_cred_avail) && (!need_entry || entry_cred_avail) &&
                       (!need_info || info_cred_avail);
@@ -121,8 +130,23 @@ module jice_gcm_out
   logic info_in_ready;
 
   assign oblk_push = aes_valid_i && (aes_item_i.kind == ITEM_TEXT);
-  assign enc_j0_push = aes_valid_i && (aes_item_i.kind == ITEM_J0);
-  assign info_push = aes_valid_i && aes_item_i.job_last;
+  jice_item_t info_in;
+
+  assign enc_j0_push = aes_valid_i && aes_j0_i;
+
+  if (InfoAtAdmit) begin : g_info_admit
+    assign info_push = adm_take_i && need_info;
+    always_comb begin : p_info_in
+      info_in = adm_item_i;
+      if (adm_item_i.dir) begin
+        info_in.kind = ITEM_TAG;
+        info_in.data = adm_icv_i;
+      end
+    end
+  end else begin : g_info_aes
+    assign info_push = aes_valid_i && aes_item_i.job_last;
+    assign info_in   = aes_item_i;
+  end
 
   jice_gcm_fifo #(
     .T    (jice_oblk_t),
@@ -154,7 +178,7 @@ module jice_gcm_out
     .test_en_i  (test_en_i),
     .in_valid_i (info_push),
     .in_ready_o (info_in_ready),
-    .in_data_i  (aes_item_i),
+    .in_data_i  (info_in),
     .out_valid_o(info_valid),
     .out_ready_i(info_ready),
     .out_data_o (info)

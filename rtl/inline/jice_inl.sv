@@ -73,6 +73,8 @@ module jice_inl
   output logic                 inl_item_valid_o,
   input  logic                 inl_item_ready_i,
   output jice_item_t           inl_item_o,
+  output logic                 inl_item_j0_o,  // the slot also carries the frame's J0
+  output logic [127:0]         inl_icv_o,      // validated frame's LEN: received ICV
   output jice_aes_op_t         inl_aes_op_o,
   output logic                 inl_hpow_valid_o,
   input  logic                 inl_hpow_ready_i,
@@ -137,6 +139,7 @@ module jice_inl
   logic           res_pop;
   logic           ingress_idle;
   logic           asm_idle;
+  logic [1:0]     asm_blocks;
   logic           result_idle;
   logic           egress_idle;
 
@@ -163,6 +166,7 @@ module jice_inl
     .start_rsp_ecc_i  (ctx_start_rsp_ctx_i.ecc_error),
     .start_rsp_taken_i(start_rsp_take),
     .start_rsp_done_i (rsp_pop_q),
+    .asm_blocks_i     (asm_blocks),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),
     .asm_beat_o       (asm_beat),
@@ -217,12 +221,15 @@ module jice_inl
     .item_valid_o(inl_item_valid_o),
     .item_ready_i(inl_item_ready_i),
     .item_o      (inl_item_o),
+    .item_j0_o   (inl_item_j0_o),
+    .icv_o       (inl_icv_o),
     .aes_op_o    (inl_aes_op_o),
     .hpow_valid_o(inl_hpow_valid_o),
     .hpow_ready_i(inl_hpow_ready_i),
     .hpow_o      (inl_hpow_o),
     .j0_done_o   (j0_done),
     .j0_dir_o    (j0_dir),
+    .win_blocks_o(asm_blocks),
     .idle_o      (asm_idle)
   );
 

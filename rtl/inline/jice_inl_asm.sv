@@ -1,22 +1,25 @@
 // Block assembler of the inline port: the data beats of a frame with crypto work become the
-// crypto core's items J0, AAD, TEXT, LEN and (validate) TAG, one item per cycle.
+// crypto core's slots AAD, TEXT and LEN, one slot per cycle; J0 rides the frame's first hash
+// slot and a validated frame's received ICV its LEN slot, so a frame costs its GHASH blocks.
 //
 // The beats of one frame enter a window of 16 + DataBytes bytes (newest beat on top); ptr_q is
 // the window position of the frame's next byte. A block is the 16 bytes from ptr_q (a shift by
 // the registered ptr_q), cut to the bytes left in the AAD region (AAD_LEN + CONF_OFFSET, known
 // from the header) or in the frame (known once its last beat is in the window), zero padded and
 // byte reversed into block order. AAD blocks start at frame byte 0, text blocks at the text
-// start; GHASH takes them in that order and selects the tail powers itself (pow = 0). J0 is
-// IV || 1 with the IV and key of the frame's context response, which is taken with the J0 item;
-// TEXT counters are inc32 from J0; LEN carries the AAD and text bit lengths; TAG the received
-// ICV. Only J0 and TEXT carry the AES operand (key, key size, counter); AAD, LEN and TAG carry
-// zero. The next frame's first beat may enter while the LEN and TAG of the previous one wait.
-// Latency: J0 leaves one cycle after the frame's first beat is offered (when the previous frame
-// is done); a block one cycle after the beat that completes it entered the window.
+// start; GHASH takes them in that order and selects the tail powers itself (pow = 0). The
+// frame's context response is taken with its first beat: key, IV || 1 (J0) and H powers into
+// registers, so the J0 operand leaves from registers with the first hash slot. TEXT counters are
+// inc32 from J0; LEN carries the AAD and text bit lengths. Only J0 slots and TEXT carry the AES
+// operand; other slots carry zero. The next frame's first beat enters while the LEN waits.
+// Latency: a block leaves one cycle after the beat that completes it entered the window; the
+// frame's first block (with J0) two cycles after its first beat was offered to a free window.
 // Key material: key_q, ctr_q (IV || counter), hpow_q and the two item register entries
-// (the operand of a J0 or TEXT item) are zeroed on key_purge_i where no frame holds them.
-// Handshakes: valid/ready on the beats, items and H powers; the item of a hash's first block
-// is offered only after the frame's H powers were taken.
+// (the operand of a J0 or TEXT slot) are zeroed on key_purge_i where no frame holds them.
+// Handshakes: valid/ready on the beats, items and H powers; a hash's first slot is offered only
+// after the frame's H powers were taken. win_blocks_o (register): an upper bound, saturating at
+// 3, of the data blocks the window's bytes still give for its frame (the intake adds its beats
+// to decide when a frame's first beat may be accepted).
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_inl_types.svh"
@@ -54,14 +57,18 @@ module jice_inl_asm
   output logic                item_valid_o,
   input  logic                item_ready_i,
   output jice_item_t          item_o,
+  output logic                item_j0_o,  // the slot also carries the frame's J0 (aes_op_o)
+  output logic [127:0]        icv_o,  // validated frame's LEN: the received ICV, block order
   output jice_aes_op_t        aes_op_o,
   // H powers of each frame, offered with its J0 item
   output logic                hpow_valid_o,
   input  logic                hpow_ready_i,
   output jice_hpow_t          hpow_o,
-  // a J0 item was taken by the core (egress hold)
+  // a J0 slot was taken by the core (egress hold)
   output logic                j0_done_o,
   output logic                j0_dir_o,
+  // data blocks the window's bytes still give, at most 3 (intake: first-beat admission)
+  output logic [1:0]          win_blocks_o,
   // no frame, item or H powers inside
   output logic                idle_o
 );
@@ -76,6 +83,8 @@ module jice_inl_asm
 
   typedef struct packed {
     jice_item_t   item;
+    logic         j0;
+    logic [127:0] icv;
     jice_aes_op_t aes_op;
   } asm_out_t;
 
@@ -97,8 +106,6 @@ module jice_inl_asm
   logic                    frm_busy_d;
   logic                    frm_dir_q;
   logic                    frm_has_text_q;
-  logic                    j0_pend_q;  // its J0 has not left
-  logic                    j0_pend_d;
   logic [7:0]              aad_left_q;  // bytes left in the AAD region (MODE with text)
   logic [7:0]              aad_left_d;
   logic                    text_phase_q;
@@ -109,12 +116,10 @@ module jice_inl_asm
   logic [InlLenWidth-1:0]  aad_cnt_d;
   logic [InlLenWidth-1:0]  text_cnt_q;
   logic [InlLenWidth-1:0]  text_cnt_d;
-  // Tail of the previous frame: LEN, then TAG when validating
+  // Tail of the previous frame: LEN (with the received ICV when validating)
   logic                    tail_len_q;
   logic                    tail_len_d;
-  logic                    tail_tag_q;
-  logic                    tail_tag_d;
-  logic                    tail_first_q;
+  logic                    tail_first_q;  // LEN is the frame's only hash slot: it carries J0
   logic                    tail_dir_q;
   logic [127:0]            tail_len_blk_q;
   logic [127:0]            tail_icv_q;
@@ -131,6 +136,12 @@ module jice_inl_asm
   jice_hpow_t              hpow_q;
   logic                    hpow_valid_q;
   logic                    hpow_valid_d;
+  // A frame's first slot is in the item register, not yet taken by the core
+  logic                    first_open_q;
+  logic                    first_open_d;
+  // Admission of the next frame's first beat at the intake
+  logic [1:0]              win_blocks_q;
+  logic [1:0]              win_blocks_d;
 
   // -----------------------------------------------------------------------------------------------
   // Data blocks from the window
@@ -157,11 +168,10 @@ module jice_inl_asm
   end
 
   assign data_full      = (avail >= lim);
-  assign data_ready     = frm_busy_q && !j0_pend_q && win_valid_q &&
+  assign data_ready     = frm_busy_q && win_valid_q &&
                           (data_full || (top_last_q && (avail != '0)));
-  // A frame without data bytes (a validated frame of exactly 16 bytes) has only LEN and TAG
-  assign data_empty_end = frm_busy_q && !j0_pend_q && win_valid_q && top_last_q &&
-                          (avail == '0);
+  // A frame without data bytes (a validated frame of exactly 16 bytes) has only LEN
+  assign data_empty_end = frm_busy_q && win_valid_q && top_last_q && (avail == '0);
   assign emit_len       = data_full ? lim : avail;
   assign frame_done     = top_last_q && (avail == emit_len);
 
@@ -175,37 +185,27 @@ module jice_inl_asm
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Item selection: the previous frame's tail, then J0, then data blocks; one item per cycle
+  // Slot selection: the previous frame's LEN, then data blocks; one slot per cycle. The first
+  // hash slot of a frame carries its J0 (the operand from key_q and ctr_q = IV || 1).
   // -----------------------------------------------------------------------------------------------
   logic     spill_in_ready;
   logic     tail_busy;
   logic     first_take;
   logic     sel_len;
-  logic     sel_tag;
-  logic     sel_j0_pend;
-  logic     sel_j0_new;
   logic     sel_data;
   logic     emit;
-  logic     emit_j0;
   logic     emit_data;
   logic     beat_take;
   asm_out_t out_d;
-  logic     j0_dir;
 
-  assign tail_busy   = tail_len_q || tail_tag_q;
+  assign tail_busy   = tail_len_q;
   assign first_take  = beat_valid_i && beat_ready_o && !frm_busy_q;
   assign sel_len     = tail_len_q;
-  assign sel_tag     = !tail_len_q && tail_tag_q;
-  assign sel_j0_pend = !tail_busy && j0_pend_q && !hpow_valid_q;
-  // J0 of a frame whose first beat is taken now, when nothing is in front of it
-  assign sel_j0_new  = !tail_busy && first_take && !hpow_valid_q;
   assign sel_data    = !tail_busy && data_ready;
-  assign emit        = spill_in_ready && (sel_len || sel_tag || sel_j0_pend || sel_j0_new ||
-                                          sel_data);
-  assign emit_j0     = spill_in_ready && (sel_j0_pend || sel_j0_new);
+  assign emit        = spill_in_ready && (sel_len || sel_data);
   assign emit_data   = spill_in_ready && sel_data;
-  assign j0_dir      = sel_j0_new ? hdr_i.dir : frm_dir_q;
-  assign rsp_take_o  = emit_j0;
+  // The context response is used with the frame's first beat (key, IV, H powers into registers)
+  assign rsp_take_o  = first_take;
 
   always_comb begin : p_out
     out_d                 = '0;
@@ -223,27 +223,31 @@ module jice_inl_asm
       out_d.item.data       = tail_len_blk_q;
       out_d.item.hash_first = tail_first_q;
       out_d.item.hash_last  = 1'b1;
-      out_d.item.job_last   = (tail_dir_q == InlDirProtect);
+      out_d.item.job_last   = 1'b1;
       out_d.item.dir        = tail_dir_q;
-    end else if (sel_tag) begin
-      out_d.item.kind     = ITEM_TAG;
-      out_d.item.data     = jice_bswap128(tail_icv_q);
-      out_d.item.job_last = 1'b1;
-      out_d.item.dir      = tail_dir_q;
-    end else if (sel_j0_pend || sel_j0_new) begin
-      out_d.item.kind       = ITEM_J0;
-      out_d.item.dir        = j0_dir;
-      out_d.aes_op.ctr      = {rsp_iv_i, 32'h0000_0001};
-      out_d.aes_op.key      = ctx_i.key;
-      out_d.aes_op.key_size = ctx_i.key_size;
+      out_d.j0              = tail_first_q;
+      if (tail_dir_q == InlDirValidate) begin
+        out_d.icv = jice_bswap128(tail_icv_q);
+      end
+      if (tail_first_q) begin
+        out_d.aes_op.ctr      = ctr_q;
+        out_d.aes_op.key      = key_q;
+        out_d.aes_op.key_size = key_size_q;
+      end
     end else begin
       out_d.item.kind       = text_phase_q ? ITEM_TEXT : ITEM_AAD;
       out_d.item.data       = blk;
       out_d.item.nbytes     = BlkCntWidth'(emit_len);
       out_d.item.hash_first = first_hash_q;
       out_d.item.text_last  = text_phase_q && frame_done;
+      out_d.j0              = first_hash_q;
+      // The first hash slot is an AAD block (every frame starts with AAD bytes): J0's operand
       if (text_phase_q) begin
         out_d.aes_op.ctr      = ctr_d;
+        out_d.aes_op.key      = key_q;
+        out_d.aes_op.key_size = key_size_q;
+      end else if (first_hash_q) begin
+        out_d.aes_op.ctr      = ctr_q;
         out_d.aes_op.key      = key_q;
         out_d.aes_op.key_size = key_size_q;
       end
@@ -253,7 +257,7 @@ module jice_inl_asm
   // inc32 on each TEXT item: the low 32 bits wrap, bits 127:32 stay
   always_comb begin : p_ctr
     ctr_d = ctr_q;
-    if (emit_j0) begin
+    if (first_take) begin
       ctr_d = {rsp_iv_i, 32'h0000_0001};
     end else if (sel_data && text_phase_q) begin
       ctr_d = {ctr_q[127:32], ctr_q[31:0] + 32'd1};
@@ -271,8 +275,13 @@ module jice_inl_asm
 
   assign ptr_used     = emit_data ? (ptr_q + emit_len) : ptr_q;
   assign shift_ok     = !win_valid_q || (ptr_used >= PtrWidth'(DataBytes));
-  // A free window takes the next frame's first beat; a busy one the frame's next beat
-  assign beat_ready_o = !frm_busy_q || (!top_last_q && shift_ok);
+  // A free window takes the next frame's first beat once the previous frame's H powers and its
+  // first slot were taken (the first slot waits on hpow_valid_q, which must be its own frame's)
+  // and no LEN that carries the previous frame's J0 waits (its operand is in key_q and ctr_q); a
+  // busy one the frame's next beat
+  assign beat_ready_o = frm_busy_q ? (!top_last_q && shift_ok) :
+                                     (!hpow_valid_q && !first_open_q &&
+                                      !(tail_len_q && tail_first_q));
   assign beat_take    = beat_valid_i && beat_ready_o;
 
   always_comb begin : p_window
@@ -298,7 +307,6 @@ module jice_inl_asm
 
   always_comb begin : p_frame
     frm_busy_d   = frm_busy_q;
-    j0_pend_d    = j0_pend_q;
     aad_left_d   = aad_left_q;
     text_phase_d = text_phase_q;
     first_hash_d = first_hash_q;
@@ -306,16 +314,12 @@ module jice_inl_asm
     text_cnt_d   = text_cnt_q;
     if (first_take) begin
       frm_busy_d   = 1'b1;
-      j0_pend_d    = !emit_j0;
       aad_left_d   = hdr_i.text_start;
       text_phase_d = 1'b0;
       first_hash_d = 1'b1;
       aad_cnt_d    = '0;
       text_cnt_d   = '0;
     end else begin
-      if (emit_j0) begin
-        j0_pend_d = 1'b0;
-      end
       if (emit_data) begin
         first_hash_d = 1'b0;
         if (text_phase_q) begin
@@ -343,20 +347,51 @@ module jice_inl_asm
 
   always_comb begin : p_tail
     tail_len_d = tail_len_q;
-    tail_tag_d = tail_tag_q;
     if (tail_load) begin
       tail_len_d = 1'b1;
-      tail_tag_d = (frm_dir_q == InlDirValidate);
     end else if (emit && sel_len) begin
       tail_len_d = 1'b0;
-    end else if (emit && sel_tag) begin
-      tail_tag_d = 1'b0;
+    end
+  end
+
+  always_comb begin : p_first_open
+    first_open_d = first_open_q;
+    if (emit && out_d.item.hash_first) begin
+      first_open_d = 1'b1;
+    end else if (item_valid_o && item_ready_i && item_o.hash_first) begin
+      first_open_d = 1'b0;
+    end
+  end
+
+  // Blocks the window's bytes give after this cycle: up to 16 bytes one block, more two (the
+  // window holds at most 16 + DataBytes bytes), one more while the AAD region of a frame with
+  // text is open (the block cut at the text start); no frame none
+  logic [BeatCntWidth-1:0] top_cnt_d;
+  logic [PtrWidth-1:0]     avail_d;
+  logic                    split_d;
+
+  assign top_cnt_d = beat_take ? beat_i.cnt : top_cnt_q;
+  assign avail_d   = win_valid_d ?
+                     (PtrWidth'(WinBytes - DataBytes) + PtrWidth'(top_cnt_d) - ptr_d) : '0;
+  assign split_d   = (first_take ? hdr_i.has_text : frm_has_text_q) && !text_phase_d;
+
+  always_comb begin : p_win_blocks
+    win_blocks_d = '0;
+    if (frm_busy_d) begin
+      if (avail_d > PtrWidth'(BlockBytes)) begin
+        win_blocks_d = 2'd2;
+      end else if (avail_d != '0) begin
+        win_blocks_d = 2'd1;
+      end
+      if (split_d) begin
+        win_blocks_d = win_blocks_d + 2'd1;
+      end
     end
   end
 
   always_comb begin : p_hpow
     hpow_valid_d = hpow_valid_q;
-    if (emit_j0) begin
+    if (first_take) begin
       hpow_valid_d = 1'b1;
     end else if (hpow_ready_i) begin
       hpow_valid_d = 1'b0;
@@ -370,28 +405,28 @@ module jice_inl_asm
       top_cnt_q    <= '0;
       top_last_q   <= 1'b0;
       frm_busy_q   <= 1'b0;
-      j0_pend_q    <= 1'b0;
       aad_left_q   <= '0;
       text_phase_q <= 1'b0;
       first_hash_q <= 1'b0;
       aad_cnt_q    <= '0;
       text_cnt_q   <= '0;
       tail_len_q   <= 1'b0;
-      tail_tag_q   <= 1'b0;
       hpow_valid_q <= 1'b0;
+      win_blocks_q <= '0;
+      first_open_q <= 1'b0;
     end else begin
       win_valid_q  <= win_valid_d;
       ptr_q        <= ptr_d;
       frm_busy_q   <= frm_busy_d;
-      j0_pend_q    <= j0_pend_d;
       aad_left_q   <= aad_left_d;
       text_phase_q <= text_phase_d;
       first_hash_q <= first_hash_d;
       aad_cnt_q    <= aad_cnt_d;
       text_cnt_q   <= text_cnt_d;
       tail_len_q   <= tail_len_d;
-      tail_tag_q   <= tail_tag_d;
       hpow_valid_q <= hpow_valid_d;
+      win_blocks_q <= win_blocks_d;
+      first_open_q <= first_open_d;
       if (beat_take) begin
         top_cnt_q  <= beat_i.cnt;
         top_last_q <= beat_i.last;
@@ -479,14 +514,14 @@ module jice_inl_asm
   logic           hpow_clk;
   jice_hpow_t     hpow_d;
 
-  assign key_hold   = frm_busy_q && !j0_pend_q;
-  assign key_clear  = key_purge_i && !key_hold && !emit_j0;
-  assign key_en     = emit_j0 || key_clear;
-  assign key_d      = emit_j0 ? ctx_i.key : '0;
-  assign key_size_d = emit_j0 ? ctx_i.key_size : jice_key_size_e'('0);
-  assign hpow_clear = key_purge_i && !hpow_valid_q && !emit_j0;
-  assign hpow_en    = emit_j0 || hpow_clear;
-  assign hpow_d     = emit_j0 ? ctx_i.hpow : '0;
+  assign key_hold   = frm_busy_q || (tail_len_q && tail_first_q);
+  assign key_clear  = key_purge_i && !key_hold && !first_take;
+  assign key_en     = first_take || key_clear;
+  assign key_d      = first_take ? ctx_i.key : '0;
+  assign key_size_d = first_take ? ctx_i.key_size : jice_key_size_e'('0);
+  assign hpow_clear = key_purge_i && !hpow_valid_q && !first_take;
+  assign hpow_en    = first_take || hpow_clear;
+  assign hpow_d     = first_take ? ctx_i.hpow : '0;
 
   jice_clk_gate u_key_cg (
     .clk_i    (clk_i),
@@ -512,7 +547,7 @@ module jice_inl_asm
   end
 
   assign ctr_clear = key_clear;
-  assign ctr_en    = emit_j0 || (emit_data && text_phase_q) || ctr_clear;
+  assign ctr_en    = first_take || (emit_data && text_phase_q) || ctr_clear;
 
   jice_clk_gate u_ctr_cg (
     .clk_i    (clk_i),
@@ -553,11 +588,14 @@ module jice_inl_asm
   assign item_valid_o    = spill_out_valid && !hpow_gate;
   assign spill_out_ready = item_ready_i && !hpow_gate;
   assign item_o          = spill_out.item;
+  assign item_j0_o       = spill_out.j0;
+  assign icv_o           = spill_out.icv;
   assign aes_op_o        = spill_out.aes_op;
   assign hpow_valid_o    = hpow_valid_q;
   assign hpow_o          = hpow_q;
-  assign j0_done_o       = item_valid_o && item_ready_i && (item_o.kind == ITEM_J0);
+  assign j0_done_o       = item_valid_o && item_ready_i && item_j0_o;
   assign j0_dir_o        = item_o.dir;
+  assign win_blocks_o    = win_blocks_q;
 
   assign idle_o = !frm_busy_q && !tail_busy && !spill_out_valid && !hpow_valid_q;
 
@@ -571,12 +609,16 @@ module jice_inl_asm
   `JICE_ASSERT(ItemStable_A, item_valid_o && !item_ready_i |=> item_valid_o && $stable(item_o)
                              && $stable(aes_op_o))
   `JICE_ASSERT(HpowStable_A, hpow_valid_o && !hpow_ready_i |=> hpow_valid_o && $stable(hpow_o))
-  `JICE_ASSERT(SelOneHot_A, $onehot0({sel_len, sel_tag, sel_j0_pend || sel_j0_new, sel_data}))
+  `JICE_ASSERT(SelOneHot_A, $onehot0({sel_len, sel_data}))
   // The context response of a frame with crypto work holds a key (the ingress checked it)
-  `JICE_ASSERT(J0Rsp_A, emit_j0 |-> rsp_valid_i && ctx_i.installed)
+  `JICE_ASSERT(J0Rsp_A, first_take |-> rsp_valid_i && ctx_i.installed)
   // A frame whose context word has an uncorrectable error never reaches the crypto core
-  `JICE_ASSERT(J0EccError_A, emit_j0 |-> !ctx_i.ecc_error)
-  `JICE_ASSERT(DataAfterJ0_A, emit_data |-> !j0_pend_q && (emit_len != '0))
+  `JICE_ASSERT(J0EccError_A, first_take |-> !ctx_i.ecc_error)
+  `JICE_ASSERT(DataLen_A, emit_data |-> (emit_len != '0))
+  // J0 rides exactly the frame's first hash slot, never a TEXT block
+  `JICE_ASSERT(
+    J0OnFirst_A,
+    item_valid_o |-> (item_j0_o == item_o.hash_first) && (!item_j0_o || (item_o.kind != ITEM_TEXT)))
   logic [PtrWidth-1:0] win_top;  // window position past the newest valid byte
   assign win_top = PtrWidth'(WinBytes - DataBytes) + PtrWidth'(top_cnt_q);
   `JICE_ASSERT(PtrRange_A, (ptr_q <= PtrWidth'(WinBytes)) && (!win_valid_q || (ptr_q <= win_top)))
@@ -584,18 +626,19 @@ module jice_inl_asm
   `JICE_ASSERT(ShiftConsumed_A, beat_take && frm_busy_q |-> shift_ok)
   `JICE_ASSERT(TailFree_A, tail_load |-> !tail_busy)
   `JICE_ASSERT(HashFirstAfterHpow_A, item_valid_o && item_o.hash_first |-> !hpow_valid_q)
+  // One frame's first slot at a time in the item register, and never taken in its emit cycle
+  `JICE_ASSERT(FirstOpenOne_A, emit && out_d.item.hash_first |-> !first_open_q)
   // Only the items that the core enciphers (J0, TEXT) carry a key, key size or counter
-  `JICE_ASSERT(
-    OperandOnlyCipher_A,
-    item_valid_o && (item_o.kind != ITEM_J0) && (item_o.kind != ITEM_TEXT) |-> (aes_op_o == '0))
+  `JICE_ASSERT(OperandOnlyCipher_A,
+               item_valid_o && !item_j0_o && (item_o.kind != ITEM_TEXT) |-> (aes_op_o == '0))
   // A purge in an assembler without a frame, a tail, an item or H powers (and no J0 in that
   // cycle) leaves no key, SCI or H powers in it
   logic key_material_zero;  // no key, SCI or H powers in the assembler's registers
   assign key_material_zero = (key_q == '0) && (key_size_q == jice_key_size_e'('0)) &&
                              (ctr_q == '0) && (hpow_q == '0);
-  `JICE_ASSERT(PurgeIdle_A, key_purge_i && idle_o && !emit_j0 |=> key_material_zero)
-  // Key and H powers stay while a frame emits items with them (its J0 has left)
-  `JICE_ASSERT(PurgeKeepsFrame_A, key_purge_i && frm_busy_q && !j0_pend_q |=> $stable(key_q)
-                                  && $stable(ctr_q[127:32]))
+  `JICE_ASSERT(PurgeIdle_A, key_purge_i && idle_o && !first_take |=> key_material_zero)
+  // Key and IV stay while a frame emits slots with them
+  `JICE_ASSERT(PurgeKeepsFrame_A, key_purge_i && key_hold |=> $stable(key_q) && $stable
+                                  (ctr_q[127:32]))
 
 endmodule : jice_inl_asm

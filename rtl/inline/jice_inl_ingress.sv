@@ -52,6 +52,7 @@ module jice_inl_ingress
   input  logic                     start_rsp_taken_i,  // the assembler used it (J0 item)
   input  logic                     start_rsp_done_i,  // the response is taken from the store
   // data beats of frames with crypto work to the assembler
+  input  logic [1:0]               asm_blocks_i,  // assembler: blocks its window still gives
   output logic                     asm_valid_o,
   input  logic                     asm_ready_i,
   output jice_inl_beat_t           asm_beat_o,
@@ -118,6 +119,7 @@ module jice_inl_ingress
     .head_ready_i     (head_pop),
     .head_o           (head),
     .strip_drops_i    (drops),
+    .asm_blocks_i     (asm_blocks_i),
     .beat_done_i      (beat_done_i),
     .frame_done_i     (frame_done_i),
     .credits_empty_o  (credits_empty_o),

@@ -2,7 +2,12 @@
 // credits of the egress, the sideband checks and the frame start requests to the context store.
 //
 // A beat is taken only with a credit of the egress buffer and, on a first beat, a frame credit
-// and room for its context request, so every beat behind the intake has its egress entry.
+// and room for its context request, so every beat behind the intake has its egress entry. A
+// first beat is taken only when the blocks still due for earlier frames, the assembler's window
+// bound (asm_blocks_i) plus one per beat in the intake FIFO, are at most 3: they leave within the
+// three cycles the new first beat needs to reach the window (intake FIFO, context read), so an
+// accepted first beat never queues behind an earlier frame and its J0 enters the crypto core at
+// a fixed distance, which the egress hold and the 72-cycle latency bound count on.
 // s_axis_tready_o depends on registers only. The sideband word of a first beat is checked here
 // (MALFORMED start error) and travels with the beat; a frame without it sends its context
 // request {ctx, dir} in the cycle its first beat is taken (request FIFO, out one cycle later).
@@ -45,6 +50,8 @@ module jice_inl_intake
   input  logic                 head_ready_i,
   output jice_inl_intake_t     head_o,
   input  logic [1:0]           strip_drops_i,  // beats the ICV strip drops with this head
+  // data blocks the assembler's window still gives for its frame, at most 3 (register)
+  input  logic [1:0]           asm_blocks_i,
   // credit returns: a beat left the egress buffer, a frame left the egress
   input  logic                 beat_done_i,
   input  logic                 frame_done_i,
@@ -58,6 +65,9 @@ module jice_inl_intake
   // the port is taken at one beat per cycle
   localparam int unsigned IntakeDepth = 8;
   localparam int unsigned ReqDepth = 2;
+  // Cycles from a first beat accepted to the assembler's window taking it (intake FIFO, context
+  // read): the earlier frames' blocks that may still be due when it is accepted
+  localparam int unsigned AdmitBlocks = 3;
   localparam int unsigned BufCntWidth = $clog2(BufDepth + 1);
   localparam int unsigned FrmCntWidth = $clog2(MaxFrames + 1);
 
@@ -82,6 +92,8 @@ module jice_inl_intake
   logic                    head_pop;
   logic                    beat_cred_avail;
   logic                    frame_cred_avail;
+  logic                    first_admit;
+  logic [$clog2(IntakeDepth+1)-1:0] intake_count;
 
   // Sideband checks of "Inline stream port", section "Errors" (MALFORMED start error)
   always_comb begin : p_sb_check
@@ -116,9 +128,11 @@ module jice_inl_intake
 
   assign beat_cred_avail  = (beat_cred_q != '0);
   assign frame_cred_avail = (frame_cred_q != '0);
+  // A first beat waits until the earlier frames' blocks leave the assembler within 3 cycles
+  assign first_admit      = (32'(asm_blocks_i) + 32'(intake_count) <= AdmitBlocks);
   // tready depends on registers only
   assign s_axis_tready_o  = intake_ready && beat_cred_avail &&
-                            (!at_first_q || (frame_cred_avail && req_ready));
+                            (!at_first_q || (frame_cred_avail && req_ready && first_admit));
   assign take             = s_axis_tvalid_i && s_axis_tready_o;
   assign req_push         = take && at_first_q && !sb_bad;
   assign credits_empty_o  = !beat_cred_avail;
@@ -189,8 +203,6 @@ module jice_inl_intake
     .count_o    ()
     /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  logic [$clog2(IntakeDepth+1)-1:0] intake_count;
 
   // Beats of 140 to 206 bits: one clock gate per entry
   jice_fifo #(

@@ -120,19 +120,19 @@ package jice_inl_pkg;
     return jice_aes_latency(cfg.AesUnrolled, cfg.AesKeySizes) + cfg.GhashLanes + cfg.GhashMulStages;
   endfunction
 
-  // Egress delay: cycles from the J0 item taken by the core to the frame's first egress beat,
-  // so that every later beat is ready when its turn comes (fixed-latency AES only). Protect: the
-  // ICV is needed in the egress beat that holds the frame's byte N, whose index trails the
-  // items before LEN by at most 3 cycles, and it reaches the port one cycle after the result.
-  // Validate: the status waits for the replay read-modify-write (one request register and
-  // end_rsp_latency cycles in the store) and trails by at most 4 cycles, then one cycle to the
-  // port.
+  // Egress delay: cycles from the J0 slot taken by the core (J0 rides the frame's first hash
+  // slot) to the frame's first egress beat, so that every later beat is ready when its turn
+  // comes (fixed-latency AES only). Protect: the ICV is needed in the egress beat that holds the
+  // frame's byte N, whose index trails the slots from J0 to LEN by at most 2 cycles, and it
+  // reaches the port one cycle after the result. Validate: the status waits for the replay
+  // read-modify-write (one request register and end_rsp_latency cycles in the store) and trails
+  // by at most 3 cycles, then one cycle to the port.
   function automatic int unsigned inl_hold_protect(jice_cfg_t cfg);
-    return inl_res_latency(cfg) + 4;
+    return inl_res_latency(cfg) + 3;
   endfunction
 
   function automatic int unsigned inl_hold_validate(jice_cfg_t cfg, int unsigned end_rsp_latency);
-    return inl_res_latency(cfg) + end_rsp_latency + 5;
+    return inl_res_latency(cfg) + end_rsp_latency + 4;
   endfunction
 
   // Beats that wait in the egress buffer while a frame's first beat is held: the hold, the

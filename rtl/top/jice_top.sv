@@ -348,6 +348,8 @@ module jice_top
   logic                inl_item_valid;
   logic                inl_item_ready;
   jice_item_t          inl_item;
+  logic                inl_item_j0;
+  logic [       127:0] inl_icv;
   jice_aes_op_t        inl_aes_op;
   logic                inl_hpow_valid;
   logic                inl_hpow_ready;
@@ -695,6 +697,8 @@ module jice_top
     .inl_item_valid_i  (inl_item_valid),
     .inl_item_ready_o  (inl_item_ready),
     .inl_item_i        (inl_item),
+    .inl_item_j0_i     (inl_item_j0),
+    .inl_icv_i         (inl_icv),
     .inl_aes_op_i      (inl_aes_op),
     .inl_hpow_valid_i  (inl_hpow_valid),
     .inl_hpow_ready_o  (inl_hpow_ready),
@@ -834,6 +838,8 @@ module jice_top
     .inl_item_valid_o     (inl_item_valid),
     .inl_item_ready_i     (inl_item_ready),
     .inl_item_o           (inl_item),
+    .inl_item_j0_o        (inl_item_j0),
+    .inl_icv_o            (inl_icv),
     .inl_aes_op_o         (inl_aes_op),
     .inl_hpow_valid_o     (inl_hpow_valid),
     .inl_hpow_ready_i     (inl_hpow_ready),

@@ -504,8 +504,8 @@ class jice_test_perf extends jice_test_inline_base;
     // 64-byte frames: the frame's GHASH blocks (2 AAD, 3 text, LEN); longer frames: the egress
     perf_line({tag, "_cycles_per_frame"}, cpf, (bytes <= 64) ? 6.0 : real'(beats + 1), 1'b0,
               $sformatf("cycles/frame, %s, %0d egress beats a frame", what, beats));
-    info_line({tag, "_idle_egress_cycles"}, idle, $sformatf("egress cycles without a beat per %s",
-              $sformatf("frame, %s", what)));
+    info_line({tag, "_idle_egress_cycles"}, idle, $sformatf(
+              "egress cycles without a beat per %s", $sformatf("frame, %s", what)));
     if (dir) begin
       info_line({tag, "_first_beat_latency_worst"}, real'(lat), $sformatf(
                 "cycles, worst over the stream, %s", what));

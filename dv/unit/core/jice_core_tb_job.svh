@@ -1,26 +1,30 @@
 // One job of the crypto-core unit test: a look-aside job or an inline frame as its sender gives
 // it to the core (item contract of doc/core.rst, "Tag unit", and doc/fmt.rst, "Item contract";
-// inline frames as doc/inline.rst, "Interfaces", maps them), with the expected output blocks and
+// inline frames as doc/inline.rst, "Interfaces", maps them: J0 on the frame's first hash slot,
+// the received ICV beside a validated frame's LEN, no J0 or TAG item), with the expected output
+// blocks and
 // result. The crypto comes from the reference model (jice_ref_gcm: J0, GCTR, GHASH, the tag),
 // never from the design. Blocks are in block order (byte 0 at [127:120]); output blocks and tags
 // are returned in bus order (byte 0 at [7:0]).
 class jice_core_tb_job;
 
-  int unsigned  stream;  // 0 look-aside, 1 inline
-  string        desc;
-  jice_item_t   items                                             [$];
-  jice_aes_op_t ops                                               [$];
-  bit           has_hash;  // every job but a single END item
-  jice_hpow_t   hpow;
-  bit           hpow_done;  // the H powers were taken by the core
-  jice_oblk_t   exp_oblk                                          [$];
-  jice_jres_t   exp_res;
-  int unsigned  first_hash;  // index of the first hash item
-  int unsigned  len_idx;  // index of the LEN item
-  int unsigned  n_hash;  // hash blocks
+  int unsigned stream;  // 0 look-aside, 1 inline
+  string desc;
+  jice_item_t items[$];
+  jice_aes_op_t ops[$];
+  bit j0s[$];  // inline: J0 on the slot
+  bit [127:0] icvs[$];  // inline: ICV beside LEN
+  bit has_hash;  // every job but a single END item
+  jice_hpow_t hpow;
+  bit hpow_done;  // the H powers were taken by the core
+  jice_oblk_t exp_oblk[$];
+  jice_jres_t exp_res;
+  int unsigned first_hash;  // index of the first hash item
+  int unsigned len_idx;  // index of the LEN item
+  int unsigned n_hash;  // hash blocks
   // cycles recorded by the test
-  longint       len_taken;
-  longint       res_valid;
+  longint len_taken;
+  longint res_valid;
 
   function new(int unsigned stream_i);
     stream    = stream_i;
@@ -201,6 +205,31 @@ class jice_core_tb_job;
     it.status = ((err != ST_OK) && (items.size() >= err_from)) ? err : ST_OK;
     items.push_back(it);
     ops.push_back(op);
+    j0s.push_back(1'b0);
+    icvs.push_back('0);
+  endfunction
+
+  // Inline slots: the J0 item rides the frame's first hash item (its AES operand is J0's) and a
+  // validated frame's TAG item becomes the ICV beside its LEN, which then ends the frame
+  function void inline_slots();
+    jice_aes_op_t j0_op;
+    j0_op = ops[0];
+    void'(items.pop_front());
+    void'(ops.pop_front());
+    void'(j0s.pop_front());
+    void'(icvs.pop_front());
+    first_hash--;
+    len_idx--;
+    j0s[first_hash] = 1'b1;
+    ops[first_hash] = j0_op;
+    if (items[items.size()-1].kind == ITEM_TAG) begin
+      icvs[len_idx]           = items[items.size()-1].data;
+      items[len_idx].job_last = 1'b1;
+      void'(items.pop_back());
+      void'(ops.pop_back());
+      void'(j0s.pop_back());
+      void'(icvs.pop_back());
+    end
   endfunction
 
   // A job that the scheduler ended (malformed or descriptor read error): one END item
@@ -294,6 +323,7 @@ class jice_core_tb_job;
     text = rand_bytes(len - alen);
     j.build(0, rand_key(), rand_key_size(), iv, aad, text, verify, 16, verify && ($urandom_range(
             3, 0) == 0), ST_OK, 0);
+    j.inline_slots();
     return j;
   endfunction
 

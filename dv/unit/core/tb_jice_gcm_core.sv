@@ -76,6 +76,8 @@ module tb_jice_gcm_core;
   logic          inl_item_ready;
   jice_item_t    inl_item;
   jice_aes_op_t  inl_aes_op;
+  logic          inl_item_j0;
+  logic [127:0]  inl_icv;
   logic          inl_hpow_valid;
   logic          inl_hpow_ready;
   jice_hpow_t    inl_hpow;
@@ -131,6 +133,8 @@ module tb_jice_gcm_core;
     .inl_item_ready_o  (inl_item_ready),
     .inl_item_i        (inl_item),
     .inl_aes_op_i      (inl_aes_op),
+    .inl_item_j0_i     (inl_item_j0),
+    .inl_icv_i         (inl_icv),
     .inl_hpow_valid_i  (inl_hpow_valid),
     .inl_hpow_ready_o  (inl_hpow_ready),
     .inl_hpow_i        (inl_hpow),
@@ -213,7 +217,8 @@ module tb_jice_gcm_core;
   // -----------------------------------------------------------------------------------------------
   // Drivers
   // -----------------------------------------------------------------------------------------------
-  task automatic drive_item(int unsigned s, jice_item_t it, jice_aes_op_t op);
+  task automatic drive_item(int unsigned s, jice_item_t it, jice_aes_op_t op, bit j0,
+                            bit [127:0] icv);
     if (s == La) begin
       item_valid <= 1'b1;
       item       <= it;
@@ -222,6 +227,8 @@ module tb_jice_gcm_core;
       inl_item_valid <= 1'b1;
       inl_item       <= it;
       inl_aes_op     <= op;
+      inl_item_j0    <= j0;
+      inl_icv        <= icv;
     end
   endtask
 
@@ -265,7 +272,7 @@ module tb_jice_gcm_core;
           if (gap) repeat ($urandom_range(3, 1)) @(posedge clk_i);
           while (j.has_hash && i == j.first_hash && !j.hpow_done) @(posedge clk_i);
         end
-        drive_item(s, j.items[i], j.ops[i]);
+        drive_item(s, j.items[i], j.ops[i], j.j0s[i], j.icvs[i]);
         @(posedge clk_i);
         offered = cycle;
         while (!item_ready_of(s)) @(posedge clk_i);
@@ -776,6 +783,8 @@ module tb_jice_gcm_core;
     inl_item_valid = 1'b0;
     inl_item       = '0;
     inl_aes_op     = '0;
+    inl_item_j0    = 1'b0;
+    inl_icv        = '0;
     inl_hpow_valid = 1'b0;
     inl_hpow       = '0;
     inl_oblk_ready = 1'b0;

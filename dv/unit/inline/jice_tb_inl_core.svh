@@ -1,8 +1,9 @@
-// Crypto-core stand-in of the inline port test: takes the port's items and H powers, checks the
-// item contract of doc/core.rst and doc/inline.rst ("Interfaces") frame by frame, and returns
-// the text blocks and one result per frame at fixed latencies: an output block oblk_latency
-// cycles after its TEXT item (LA + 1), a result res_latency cycles after the LEN item
-// (LA + q + L, doc/core.rst), or for a validated frame at least LA + 2 after its TAG item. AES
+// Crypto-core stand-in of the inline port test: takes the port's slots and H powers, checks the
+// slot contract of doc/core.rst and doc/inline.rst ("Interfaces") frame by frame (J0 on the
+// frame's first hash slot, the received ICV on a validated frame's LEN, no J0 or TAG item), and
+// returns the text blocks and one result per frame at fixed latencies: an output block
+// oblk_latency cycles after its TEXT item (LA + 1), a result res_latency cycles after the LEN
+// item (LA + q + L, doc/core.rst). AES
 // and GHASH come from the reference model classes (jice_ref_gcm: the frame's key, H and E(K, J0)).
 // Input stalls: random item and H-power ready low, a cap of items in flight per AES latency
 // (an iterative AES), and one cycle of ready low for the first item after an idle period (the
@@ -21,9 +22,8 @@ class jice_tb_inl_core;
   } res_e_t;
 
   typedef enum {
-    CS_IDLE,  // J0 expected
-    CS_HASH,  // AAD, TEXT or LEN expected
-    CS_TAG  // validate: TAG expected
+    CS_IDLE,  // a frame's first hash slot with J0 expected
+    CS_HASH   // AAD, TEXT or LEN expected
   } state_e;
 
   virtual jice_tb_inl_if vif;
@@ -61,7 +61,6 @@ class jice_tb_inl_core;
   bit text_short;
   int unsigned aad_bytes;
   int unsigned text_bytes;
-  longint unsigned len_due;
   bit item_ready = 1'b0;
   bit hpow_ready = 1'b0;
   int unsigned n_items = 0;
@@ -125,7 +124,7 @@ class jice_tb_inl_core;
       accepts.push_back(jice_tb_inl_util::cycle);
       last_accept = jice_tb_inl_util::cycle;
       n_items++;
-      on_item(vif.item, vif.aes_op);
+      on_item(vif.item, vif.item_j0, vif.icv, vif.aes_op);
     end
     if (vif.oblk_valid && vif.oblk_ready) void'(oblk_q.pop_front());
     if (vif.res_valid && vif.res_ready) void'(res_q.pop_front());
@@ -144,15 +143,25 @@ class jice_tb_inl_core;
     res_q.push_back(e);
   endfunction
 
-  function void on_item(jice_item_t it, jice_aes_op_t op);
+  function void on_item(jice_item_t it, bit j0, bit [127:0] icv, jice_aes_op_t op);
     longint unsigned now;
     jice_jres_t      r;
     now = jice_tb_inl_util::cycle;
     if (it.tag_len != 5'd16) fail($sformatf("item tag_len %0d, expected 16", it.tag_len));
     if (StatusBits'(it.status) != StOk) fail($sformatf("item status %0d", it.status));
+    if (j0 != (state == CS_IDLE)) begin
+      fail($sformatf(
+           "%s slot with J0 %0d, a frame's first slot %0d", it.kind.name(), j0, state == CS_IDLE));
+      return;
+    end
+    if (it.kind != ITEM_AAD && it.kind != ITEM_TEXT && it.kind != ITEM_LEN) begin
+      fail($sformatf("%s item on the inline slots (AAD, TEXT and LEN only)", it.kind.name()));
+      return;
+    end
+    if (!(it.kind == ITEM_LEN && it.dir) && icv != '0) fail("ICV on a slot other than LEN");
     if (state == CS_IDLE) begin
-      if (it.kind != ITEM_J0) begin
-        fail($sformatf("first item of a frame is %s, expected J0", it.kind.name()));
+      if (it.kind == ITEM_TEXT) begin
+        fail("first slot of a frame is TEXT, expected AAD or LEN with J0");
         return;
       end
       if (exp_j0.size() == 0) begin
@@ -184,36 +193,18 @@ class jice_tb_inl_core;
       aad_bytes      = 0;
       text_bytes     = 0;
       state          = CS_HASH;
-      if (it.hash_first || it.hash_last || it.job_last || it.text_last) begin
-        fail("J0 item with a hash or frame flag");
-      end
-      return;
+      if (!it.hash_first) fail("J0 on a slot without hash_first");
+    end else if (it.kind != ITEM_TEXT && (op.key != '0 || op.key_size != '0 || op.ctr != '0)) begin
+      // The AES operand goes only with the slots the core enciphers (inline port specification,
+      // "Key material"): J0 and TEXT carry the frame's key, other slots a zero operand
+      fail($sformatf("%s item carries an AES operand (key, key size or counter)", it.kind.name()));
     end
-    // The AES operand goes only with the items the core enciphers (inline port specification,
-    // "Key material"): TEXT carries the frame's key, AAD, LEN and TAG a zero operand
     if (it.kind == ITEM_TEXT && (jice_ref_aes::key_used(
         op.key, key_size_e'(op.key_size)
       ) != key || KeySizeBits'(op.key_size) != KeySizeBits'(key_size))) begin
       fail("TEXT item key differs from the frame's J0 key");
     end
-    if (it.kind != ITEM_J0 && it.kind != ITEM_TEXT && (op.key != '0 ||
-        op.key_size != '0 || op.ctr != '0)) begin
-      fail($sformatf("%s item carries an AES operand (key, key size or counter)", it.kind.name()));
-    end
     if (it.dir != dir) fail("item dir changed within a frame");
-    if (state == CS_TAG) begin
-      if (it.kind != ITEM_TAG || !it.job_last) begin
-        fail($sformatf(
-             "%s after LEN of a validated frame, expected TAG with job_last", it.kind.name()));
-      end
-      r        = '0;
-      r.status = jice_status_e'(((ekj0 ^ y) == it.data) ? StOk : StAuthFail);
-      r.tag_len = 5'd16;
-      push_res(r, (now + aes_latency + 2 > len_due) ? now + aes_latency + 2 : len_due);
-      state = CS_IDLE;
-      n_frames++;
-      return;
-    end
     // hash items
     if (it.hash_first == hash_seen) begin
       fail($sformatf(
@@ -270,12 +261,16 @@ class jice_tb_inl_core;
         lb = {64'(aad_bytes) * 64'd8, 64'(text_bytes) * 64'd8};
         if (it.data != lb) fail($sformatf("LEN block %032h, expected %032h", it.data, lb));
         if (!it.hash_last) fail("LEN item without hash_last");
-        if (it.job_last != !dir) fail("LEN item job_last must be set for protect only");
+        if (!it.job_last) fail("LEN item without job_last");
         if (text_seen && !text_last_seen) fail("last TEXT item without text_last");
         y = g.gh.mul_h(y ^ it.data);
         if (dir) begin
-          len_due = now + res_latency;
-          state   = CS_TAG;
+          r         = '0;
+          r.status  = jice_status_e'(((ekj0 ^ y) == icv) ? StOk : StAuthFail);
+          r.tag_len = 5'd16;
+          push_res(r, now + res_latency);
+          state = CS_IDLE;
+          n_frames++;
         end else begin
           r         = '0;
           r.status  = jice_status_e'(StOk);

@@ -67,6 +67,8 @@ interface jice_tb_inl_if (
   logic                       item_valid;
   logic                       item_ready;
   jice_item_t                 item;
+  logic                       item_j0;
+  logic [127:0]               icv;
   jice_aes_op_t               aes_op;
   logic                       hpow_valid;
   logic                       hpow_ready;

@@ -56,6 +56,8 @@ module tb_jice_inl;
     .inl_item_valid_o     (u_if.item_valid),
     .inl_item_ready_i     (u_if.item_ready),
     .inl_item_o           (u_if.item),
+    .inl_item_j0_o        (u_if.item_j0),
+    .inl_icv_o            (u_if.icv),
     .inl_aes_op_o         (u_if.aes_op),
     .inl_hpow_valid_o     (u_if.hpow_valid),
     .inl_hpow_ready_i     (u_if.hpow_ready),
