@@ -107,6 +107,17 @@ under look-aside AES-256 saturation, against the target of 72: met, with no cycl
 before the hold followed the crypto core's shorter result latency); 78 cycles for a validated frame
 (INFO, ``top_perf`` on the current RTL; 76 in an earlier run).
 
+Back-to-back streams (``make perf``, ``top_perf``, lines ``inline_<dir>_<bytes>b_<key>_*``):
+48 frames of 64 bytes or 12 of 1,514 bytes queued at once, the egress always ready, AES-128 and
+AES-256, the AES-256 protect streams also under look-aside saturation. Before the inline slots
+(every item an AES slot, no first-beat admission): protect 64 bytes 7.000 cycles per frame and a
+worst first-beat latency of 83, validate 64 bytes 8.000 (latency 90), protect 1,514 bytes 97.000
+(latency 78), validate 1,514 bytes 98.000 (latency 84). With them: protect 64 bytes 6.000
+cycles per frame (target 6), 1,514 bytes 97.000 (target 97), the first-beat latency 72 for every
+frame of every protect stream, idle and under look-aside saturation (target 72), the ICV 1 cycle
+after the last payload beat (target 16); validate 64 bytes 7.000 (target 6: missed) and 1,514
+bytes 98.000 (target 96: missed), latency 78 for every frame (INFO), listed in "Known issues".
+
 What the crypto core contributes, measured by ``dv/unit/core`` (``make test``; zonal-gateway,
 look-aside items offered in every cycle): every inline item enters the AES in the cycle it is
 offered (strict priority at block granularity, its own credits), also after idle periods that
@@ -121,8 +132,8 @@ priority" and "Microarchitecture"). The crypto core gives the frame result LA + 
 cycles after the LEN item entered it (AES, the frame's last q - 1 blocks and LEN through the GHASH
 look-ahead, the multiplier, the tag unit's output register), which ``dv/unit/core``
 (``make test``) measures for every frame of at least q hash blocks with look-aside items
-saturating the core; the port's egress hold follows that latency (protect: LA + q + L + 4 = 68
-cycles after J0, the figure of target 3). Measured by ``make perf``
+saturating the core; the port's egress hold follows that latency (protect: LA + q + L + 3 = 67
+cycles after the J0 slot, the figure of target 3). Measured by ``make perf``
 (README, "Measured results"): the egress beat of the last ICV byte follows that of the last
 payload byte by 1 cycle, idle and loaded (2 cycles at body-controller).
 

@@ -630,7 +630,9 @@ test ``dv/unit/core``:
 * IV hash (``iv_hash``): last block taken -> ``iv_hash_res`` L + 2 cycles (slot register,
   GHASH L + 1), longer while inline blocks take the multiplier.
 * throughput: one item per cycle for the two streams together; back-to-back jobs and frames add
-  no bubble (GHASH look-ahead and ping-pong accumulator sets per stream).
+  no bubble (GHASH look-ahead and ping-pong accumulator sets per stream). An inline frame costs
+  its GHASH blocks (section "Inline slots"): ``make perf`` measures 6.000 cycles per 64-byte
+  protected frame back to back (7.000 before, when J0 took a slot of its own).
 
 Body-controller (iterative AES): the inline priority holds at the AES input, but an item waits for
 a free loop slot (the iterative AES's ``in_ready``): measured inline waits up to 52 cycles,
@@ -708,3 +710,13 @@ meet (``AesOrder_A`` failed at time 1,215; with ``AesOrder_A`` removed from that
 ``jice_ram_fifo`` order checker failed on the delay FIFO at the same time). ``make lint`` and ``make
 elab``: clean. ``make synth UNIT=core`` was not rerun: the wait adds one flop and a gate on the
 inline ready, the assertions are not synthesized.
+
+Inline slots (J0 on the first hash slot, the ICV beside LEN, the inline job info at admission,
+the J0 slot held once per frame for lent GHASH slots), this RTL: ``dv/unit/core`` passed with the
+inline frames driven as slots (the testbench's frames keep the reference model's items and move
+J0 and TAG onto the slots, as the specification maps them): zero inline waits in both saturated
+sections, output block 57 and frame result 64 cycles after their items, as before; the run of the
+final RTL (with the hold window after an install's lent AES slot) is listed in the inline port
+specification's "What was run". Not run on this RTL: ``dv/unit/core_macro``, ``make synth
+UNIT=core``; the lent GHASH hold has no unit test of its own (``top_inline_install`` is the test
+whose installs need it).

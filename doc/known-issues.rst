@@ -15,17 +15,31 @@ Features not built
 Targets
 =======
 
-* None missed at zonal-gateway in ``make perf``: the inline first-beat latency meets its 72
-  cycles with no cycle to spare, so any added register on the inline path misses it.
-* Inline first-beat latency, corner case outside ``make perf``: the frame right behind a key
-  install's forced lent AES slot, with frames arriving back to back, starts one cycle later, so
-  its first egress beat can follow its first ingress beat by 73 cycles (target 72; from the
-  design of the forcing rule, not measured). It happens at most once per install.
+* Inline validate streams at zonal-gateway (``make perf``, ``top_perf``): 64-byte clear frames
+  back to back take 7.000 cycles per frame (target 6) and 1,514-byte frames 98.000 (target 96, the
+  egress beat count plus one), at both key sizes; the protect streams meet theirs (6.000 and
+  97.000). Best figures after two designs of the first-beat admission (8.000 and 99.000 with an
+  empty intake FIFO as the rule). The cause is not found: every validated frame keeps its first-
+  beat latency (78 cycles), so the cycle is lost before the port accepts the first beat; not
+  examined in a waveform (suspects: the ICV strip of the head stage, the context store's frame
+  start and frame end sharing the PN pipeline).
+* The inline first-beat latency meets its 72 cycles with no cycle to spare (``make perf``: 72 for
+  every protected frame alone, in back-to-back streams of 64- and 1,514-byte frames and under
+  look-aside saturation), so any added register on the inline path misses it; the registered
+  hand-offs tag output to result bypass to egress go and GHASH hash output to the tag units are
+  not built for that reason.
+* Inline first-beat latency, corner cases outside ``make perf``: a frame whose J0 slot waits one
+  cycle at the crypto core's input, behind a key install's lent AES slot, during the 16 cycles
+  after it (the install's H-power products are due: ``LendSoonCycles``) or while a lent GHASH
+  slot waits, starts one cycle later, so its first egress beat can follow its first ingress beat
+  by 73 cycles (target 72; from the design of the hold rule, not measured). Only frames that meet
+  an install or a waiting lent GHASH slot (an IV hash of a look-aside job with a non-96-bit IV)
+  are affected, one cycle each.
 
 Failing tests
 =============
 
-* None.
+* ``top_perf`` (KNOWN_FAIL): the validate stream figures above are MISSED lines of the test.
 
 Verification and sign-off not run yet
 =====================================

@@ -200,6 +200,7 @@ module jice_gcm_core
   logic [127:0] aes_out_block;
   logic         aes_out_lent;
   logic         lend_wait_q;
+  logic         lend_hold;  // hold the next inline J0 slot once: a lent GHASH slot waits or is due
 
   jice_gcm_admit #(
     .Cfg(Cfg)
@@ -459,7 +460,6 @@ module jice_gcm_core
   logic         lend_id;
   logic         lend_busy;
   logic         lend_wait_d;
-  logic         lend_hold;
   logic [LendSoonWidth-1:0] lend_soon_d;
   logic [LendSoonWidth-1:0] lend_soon_q;
 
