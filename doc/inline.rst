@@ -771,4 +771,14 @@ REPLAY_FAIL).
   (continuity check). Suspected cause, not confirmed in a waveform: a frame-end answer of the
   store later than EndRspLatency for frame ends of short frames back to back.
 
+Inline slots (J0 on the first hash slot, the received ICV beside LEN, the first-beat admission
+of the intake, the egress hold one cycle shorter), this RTL: ``dv/unit/inline`` (zonal-gateway)
+passed, 178,845 cycles, first ingress beat to first egress beat 72 cycles for every isolated
+protected frame and 78 for every validated one, every frame taken without an ingress gap checked
+for continuity (the hold of 67 and 72 cycles after the J0 slot leaves no pause), with the core
+stand-in checking the slot contract. ``make perf`` (``top_perf``): the figures of "Crypto core",
+section "Inline slots", and "Cycle budget of the targets"; the validate stream figures are listed
+misses. Not run on this RTL: ``dv/unit/inline_bc``, ``inline_mid``, ``inline_macro`` and the
+top-level inline tests at body-controller (the time ran out on a loaded machine).
+
 Not run: formal proofs of the port's control blocks and a coverage run on this RTL.
