@@ -778,7 +778,8 @@ protected frame and 78 for every validated one, every frame taken without an ing
 for continuity (the hold of 67 and 72 cycles after the J0 slot leaves no pause), with the core
 stand-in checking the slot contract. ``make perf`` (``top_perf``): the figures of "Crypto core",
 section "Inline slots", and "Cycle budget of the targets"; the validate stream figures are listed
-misses. Not run on this RTL: ``dv/unit/inline_bc``, ``inline_mid``, ``inline_macro`` and the
+misses. Not run on this RTL: ``top_inline_install``, ``top_inline_vectors``, ``top_inline_random``
+and the other top-level inline tests, ``dv/unit/inline_bc``, ``inline_mid``, ``inline_macro`` and the
 top-level inline tests at body-controller (the time ran out on a loaded machine).
 
 Not run: formal proofs of the port's control blocks and a coverage run on this RTL.
