@@ -439,6 +439,9 @@ jice_ctx (``rtl/ctx``)::
   output hkey_mul_valid_o, input hkey_mul_ready_i, output jice_ghlend_t hkey_mul_o,
   input  hkey_mul_res_valid_i, input [127:0] hkey_mul_res_i,
   output kl_busy_o,
+  // PN thresholds (32-bit PNs, XPN) and the threshold events, one context at a time
+  input  [31:0] pn_thresh_i, input [63:0] xpn_thresh_i,
+  output pn_event_valid_o, input pn_event_ready_i, output [CtxIdxWidth-1:0] pn_event_ctx_o,
   // one-cycle pulse at the end of every install and zeroize, before KLR_OK: every unit that
   // holds an idle copy of a key or H clears it (context store, "Copies of keys and H")
   output key_purge_o,
@@ -455,9 +458,11 @@ jice_regs (``rtl/regs``)::
   output global_enable_o, output jice_qcfg_t qcfg_o [N], output [15:0] qprod_o [N],
   output qflush_o [N], input jice_qstat_t qstat_i [N],           // core clock domain
   input  cpl_evt_valid_i, input jice_cpl_evt_t cpl_evt_i, input core_idle_i, input kl_busy_i,
-  // inline port (core clock domain): PN exhaustion threshold, threshold event and its context,
-  // frame counters (32 bits each, wrapping)
-  output [31:0] inl_pn_thresh_o, input inl_pn_event_i, input [CtxWidth-1:0] inl_pn_event_ctx_i,
+  // PN thresholds and the context store's threshold events (one context at a time, taken
+  // while INL_PN_CTX is free), inline frame counters (32 bits each, wrapping)
+  output [31:0] inl_pn_thresh_o, output [63:0] inl_xpn_thresh_o,
+  input  inl_pn_event_valid_i, output inl_pn_event_ready_o,
+  input  [CtxWidth-1:0] inl_pn_event_ctx_i,
   input  [31:0] inl_cnt_protected_i, inl_cnt_validated_i, inl_cnt_icv_fail_i,
   input  [31:0] inl_cnt_replay_fail_i, inl_cnt_err_i,  // err: the inline port's count of
                                                        // frames with any flag but ICV and
@@ -490,8 +495,7 @@ jice_inl (``rtl/inline``)::
   input  inl_oblk_valid_i, output inl_oblk_ready_o, input jice_oblk_t inl_oblk_i,
   input  inl_res_valid_i, output inl_res_ready_o, input jice_jres_t inl_res_i,
   output inl_busy_o,                         // a frame is in the port: keep the core's clock on
-  // register file: PN threshold and event, frame counters (wrapping)
-  input  [31:0] pn_thresh_i, output pn_event_o, output [CtxWidth-1:0] pn_event_ctx_o,
+  // register file: frame counters (wrapping); the PN threshold events are the context store's
   output [31:0] cnt_protected_o, cnt_validated_o, cnt_icv_fail_o, cnt_replay_fail_o,
   output [31:0] cnt_err_o,                  // frames with a flag other than ICV_FAIL, REPLAY_FAIL
   output idle_o                              // no frame in the port
@@ -531,9 +535,11 @@ Top-level ports (``jice_top``)
   output m_axis_tvalid_o, input m_axis_tready_i, output m_axis_tdata_o, m_axis_tkeep_o,
   output m_axis_tlast_o, m_axis_tuser_o [EgressStatusWidth],
   // key-load port from the HSM (core clock domain)
-  input  kl_req_valid_i, output kl_req_ready_o, input [1:0] kl_req_op_i, [7:0] kl_req_ctx_i,
-  input  [1:0] kl_req_key_size_i, [255:0] kl_req_key_i,
-  input  [63:0] kl_req_sci_i, [31:0] kl_req_replay_window_i, [31:0] kl_req_next_pn_i,
+  input  kl_req_valid_i, output kl_req_ready_o, input [2:0] kl_req_op_i, [7:0] kl_req_ctx_i,
+  input  [1:0] kl_req_key_size_i, [255:0] kl_req_key_i, kl_req_xpn_i,
+  input  [63:0] kl_req_sci_i, [31:0] kl_req_ssci_i, [95:0] kl_req_salt_i,
+  input  [31:0] kl_req_replay_window_i, [63:0] kl_req_next_pn_i,
   input  [PolicyWidth-1:0] kl_req_policy_i,      // jice_policy_t
-  output kl_rsp_valid_o, input kl_rsp_ready_i, output [1:0] kl_rsp_op_o, [7:0] kl_rsp_ctx_o,
-  output [1:0] kl_rsp_status_o
+  output kl_rsp_valid_o, input kl_rsp_ready_i, output [2:0] kl_rsp_op_o, [7:0] kl_rsp_ctx_o,
+  output [2:0] kl_rsp_status_o, kl_rsp_xpn_o,
+  output [64:0] kl_rsp_tx_next_pn_o, [64:0] kl_rsp_rx_lowest_pn_o   // PN operations

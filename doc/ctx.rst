@@ -4,7 +4,11 @@ Context store (``rtl/ctx``)
 
 ``jice_ctx`` holds the key contexts, answers the formatter's context reads and the inline port's
 frame starts and frame ends, and serves the key-load port: install (with the H-power computation
-and the install interlock), zeroize one and zeroize all. The key-load operations are those of the
+and the install interlock), zeroize one, zeroize all, and the PN operations (set the transmit
+next PN, set the lowest acceptable PN, read both back). Each context has a cipher suite for the
+inline port: GCM-AES with 32-bit PNs (IV = SCI || PN) or GCM-AES-XPN with 64-bit extended PNs
+(IV = (SSCI || PN) XOR salt, IEEE 802.1AE-2018); both suites run side by side, frame by frame.
+The store owns the PN threshold event (section "PN threshold events"). The key-load operations are those of the
 programming model, section "Key-load port"; the inline interfaces are those of the inline port's
 specification ("Inline stream port", sections "Transmit PN", "Receive replay state", "Errors" and
 "Interfaces"). No read of any context is ever held: an install computes its powers while the
@@ -44,20 +48,39 @@ start and their result, and validated frames between their frame start and their
   output hkey_mul_valid_o, input hkey_mul_ready_i, output jice_ghlend_t hkey_mul_o,
   input  hkey_mul_res_valid_i, input [127:0] hkey_mul_res_i,
   output kl_busy_o,               // a key-load operation or the reset sweep runs
+  // PN threshold: the register values, and one context at a time whose threshold was reached
+  input  [31:0] pn_thresh_i,      // contexts of 32-bit PNs (INL_PN_THRESH)
+  input  [63:0] xpn_thresh_i,     // XPN contexts (INL_XPN_THRESH_HI and _LO)
+  output pn_event_valid_o, input pn_event_ready_i, output [CtxIdxWidth-1:0] pn_event_ctx_o,
   // key purge and ECC events
   output key_purge_o,             // one cycle at the end of every install and zeroize,
                                   // and at the end of the reset sweep
   output [1:0] ecc_corr_o,        // reads that corrected a code word (bit 0 key, bit 1 PN RAM)
   output ecc_uncorr_o             // a read found an uncorrectable word
 
-The inline records (``jice_inl_start_req_t`` {ctx, dir}, ``jice_inl_start_rsp_t`` {sci, pn,
-ctx_err, no_key, policy_fail, pn_exhaust}, ``jice_inl_end_req_t`` {ctx, pn, ok},
-``jice_inl_end_rsp_t`` {replay_ok}) are those of ``jice_inl_pkg``; ``jice_kl_req_t`` and
-``jice_policy_t`` are in ``jice_pkg``.
+The inline records (``jice_inl_start_req_t`` {ctx, dir, pn [31:0]}, ``jice_inl_start_rsp_t``
+{iv [95:0], pn [63:0], ctx_err, no_key, policy_fail, pn_exhaust}, ``jice_inl_end_req_t`` {ctx,
+pn [63:0], ok}, ``jice_inl_end_rsp_t`` {replay_ok}) are those of ``jice_inl_pkg``;
+``jice_kl_req_t``, ``jice_kl_rsp_t`` and ``jice_policy_t`` are in ``jice_pkg``.
+
+Key-load records (``jice_pkg``, packed, first field at the top; the fields of the programming
+model, section "Key-load port"):
+
+==================  ===========================================================================
+Record              Fields
+==================  ===========================================================================
+``jice_kl_req_t``   op (``jice_kl_op_e``, 3 bits), ctx [7:0], key_size, key [255:0], xpn,
+                    sci [63:0], ssci [31:0], salt [95:0], replay_window [31:0],
+                    next_pn [63:0], policy (``jice_policy_t``)
+``jice_kl_rsp_t``   op, ctx [7:0], status (``jice_kl_status_e``, 3 bits), xpn,
+                    tx_next_pn [64:0], rx_lowest_pn [64:0]
+==================  ===========================================================================
 
 Key and H bits leave the unit only on ``ctx_rsp_o`` (formatter), ``inl_start_rsp_ctx_o``
 (inline port, frames with crypto work only) and ``hkey_aes_o`` / ``hkey_mul_o`` (the lent slots of
-the crypto core); the key-load response carries operation, context and status only.
+the crypto core); the salt and SSCI leave only inside the IV of a frame with crypto work
+(``inl_start_rsp_o.iv``); the key-load response carries operation, context, status and, for the
+PN operations, the PN state (not secret).
 
 Structure
 =========
@@ -68,19 +91,24 @@ Module             Function
 jice_ctx           Key-load control (one operation at a time), request checks, working
                    registers, reset sweep and zeroize-all sweep, the drain after a write
                    (snapshot of the formatter's job tags, marks in the open-frame FIFO), the
-                   purge read, the key purge pulse, key-load response, ECC event registers;
-                   packs the key word.
+                   purge read, the key purge pulse, key-load response (with the PN state of
+                   the PN operations), ECC event registers; packs the key word and the
+                   install's PN word.
 jice_ctx_ram       Key RAM (``jice_ram_1p``, NumContexts x CtxWordWidth; two words when
                    NumContexts = 1, as the wrapper needs two) and its port: key-load writes,
                    inline frame-start reads, formatter reads, purge reads, ECC write-backs, in
                    that priority; SECDED encode and decode; reads answered zero during sweeps;
                    the formatter's response register and skid register; the ECC write-back
                    register.
-jice_ctx_pn        PN RAM (``jice_ram_1p``, NumContexts x 114 bits) and the read-modify-write
-                   pipeline of frame starts, frame ends and key-load PN writes; SECDED encode,
-                   decode and write-back; start errors, PN assignment, replay check,
-                   forwarding; the frame FIFO of validated frames and the replaced receive state
-                   for frames in flight across a key-load write; the inline response registers.
+jice_ctx_pn        PN RAM (``jice_ram_1p``, NumContexts x 187 bits) and the read-modify-write
+                   pipeline of frame starts, frame ends and key-load PN operations; SECDED
+                   encode, decode and write-back; start errors, PN assignment, XPN recovery,
+                   IV, replay check, forwarding; the frame FIFO of validated frames with the
+                   replay candidate of each, and the replaced receive state for frames in
+                   flight across a key-load write; the inline response registers.
+jice_ctx_pn_event  PN threshold events: the compare stage behind the PN pipeline's writes, a
+                   flag per context (warned since its install) and a pending bitmap, reported
+                   one context at a time to the register file.
 jice_ctx_frames    FIFO of the contexts of open frames with a mark per entry (marked in one
                    cycle by a parallel compare), used for the open frames and the validated
                    frames awaiting their end.
@@ -88,7 +116,7 @@ jice_ctx_hpow      H-power unit: H = E(K, 0^128) through the lent AES slot, H^2.
                    the lent GHASH raw multiply in rounds of independent products.
 jice_ctx_pkg       Key word layout (offsets, and the positions that depend on q as functions of
                    the lane count), code words and check bits, the PN word ``jice_ctx_pn_t``,
-                   the PN operations, the inline policy check.
+                   the PN operations, the inline policy check, the XPN recovery.
 =================  =============================================================================
 
 Context word layout
@@ -101,7 +129,7 @@ bits, four 256x256 macros: the key, H^1 and H^2, H^3 and H^4, and the control fi
 check bits each fill one macro. The ASAP7 macros have no write mask; every write writes the
 whole word with its check bits.
 
-Key word (U = 256 + 128 q + 80 data bits, n = ceil(U / 64) code words):
+Key word (U = 256 + 128 q + 112 data bits, n = ceil(U / 64) code words):
 
 =================================  ===================  ====================  ===============
 Field                              Bits, q = 4          Bits, q = 2           Written by
@@ -111,14 +139,21 @@ H^1                                383:256              383:256               in
 H^2                                511:384              511:384               install
 H^3                                639:512              --                    install
 H^4                                767:640              --                    install
-SCI                                831:768              575:512               install
-usage policy (``jice_policy_t``)   844:832              588:576               install
-installed                          845                  589                   install
-key size (``jice_key_size_e``)     847:846              591:590               install
-check bits, code word i            848 + 8i +: 8        592 + 8i +: 8         every write
+IV base (96 bits, below)           863:768              607:512               install
+usage policy (``jice_policy_t``)   876:864              620:608               install
+installed                          877                  621                   install
+key size (``jice_key_size_e``)     879:878              623:622               install
+check bits, code word i            880 + 8i +: 8        624 + 8i +: 8         every write
                                    (i = 0..13)          (i = 0..9)
-reserved                           1023:960             767:672               zero
+reserved                           1023:992             767:704               zero
 =================================  ===================  ====================  ===============
+
+The IV base B is the part of the frame's IV that does not depend on the PN, so that every frame
+forms its IV as IV = B XOR (0^32 || PN), with PN the frame's 64-bit PN, in one XOR and for both
+suites without a multiplexer: GCM-AES (32-bit PNs, PN below 2^32): B = SCI || 0^32, so IV =
+SCI || PN[31:0]; GCM-AES-XPN: B = (SSCI || 0^64) XOR salt, so IV = (SSCI || PN) XOR salt. The
+install computes B from the request (SCI, or SSCI and salt); neither SCI, SSCI nor salt is kept
+apart from it. The cipher suite flag itself sits in the PN word, beside the PNs it governs.
 
 In general the powers sit at 256 + 128 i, the control fields at 256 + 128 q
 (``jice_ctx_ctrl_lsb``) and the check bits at U (``jice_ctx_ecc_lsb``); the modules take q and
@@ -127,24 +162,33 @@ size does not use (127:0 for AES-128, 63:0 for AES-192) are stored as zero. A ze
 the whole word zero: all-zero data has all-zero check bits (the code is linear), so a zeroized
 word is a valid code word.
 
-PN word (``jice_ctx_pn_t``, 98 data bits and 16 check bits, 114 bits in the RAM; the replay
-window sits beside the state it applies to, so a frame end reads the PN RAM only):
+PN word (``jice_ctx_pn_t``, 163 data bits and 24 check bits, 187 bits in the RAM; the replay
+window and the suite sit beside the state they apply to, so a frame start and a frame end read
+the PN RAM and, for the PN, nothing else). P is the install's initial PN (0 counting as 1), W
+its replay window:
 
-=================================  ============  ==============================================
-Field                              Bits          Install / zeroize
-=================================  ============  ==============================================
-receive next PN (``rx_next``)      32:0          initial PN (0 counts as 1) / 0
-transmit next PN (``tx_next``)     65:33         initial PN (0 counts as 1) / 0
-replay window                      97:66         the install's window / 0
-check bits, code word 0 (63:0)     105:98        every write
-check bits, code word 1 (97:64)    113:106       every write
-=================================  ============  ==============================================
+=====================================  ============  ==========================================
+Field                                  Bits          Install / zeroize
+=====================================  ============  ==========================================
+lowest acceptable PN (``rx_lowest``)   64:0          max(1, P - W) / 0
+transmit next PN (``tx_next``)         129:65        P / 0
+replay window (``window``)             161:130       W / 0
+cipher suite (``xpn``)                 162           1 for GCM-AES-XPN / 0
+check bits, code word 0 (63:0)         170:163       every write
+check bits, code word 1 (127:64)       178:171       every write
+check bits, code word 2 (162:128)      186:179       every write
+=====================================  ============  ==========================================
 
-Next PNs are 33 bits: a transmit next PN of 2^32 is the exhausted state, and the receive next PN
-after a frame with PN 0xFFFF_FFFF is 2^32. At zonal-gateway the PN RAM is 256 x 114 bits (one
-fakeram_256x128 macro with ``JICE_ASAP7_MACROS``), at body-controller 16 x 114 flops. The SCI,
-the policy, the window and the initial PN come only from the key-load port; no register reaches
-them over APB.
+Both PNs are 65 bits, so that the state after the suite's last PN is a value and not a wrap.
+The last PN of a suite is M = 2^32 - 1 (GCM-AES) or 2^64 - 1 (XPN). A transmit next PN of
+M + 1 is the exhausted state (the frame with PN M was the last to leave); a lowest acceptable PN
+of M + 1 admits no frame (the frame with PN M was validated with the window 0). With 32-bit PNs
+both stay at or below 2^32 (installs and sets above M are refused, section "Key-load
+operations"). At zonal-gateway the PN RAM is 256 x 187 bits (with ``JICE_ASAP7_MACROS`` on a
+fakeram7_256x256 macro, the wrapper's choice), at body-controller 16 x 187 flops (2,992 bits,
+at most 4,096). The SCI, SSCI, salt, suite, policy, window and initial PN come only from the
+key-load port; no register reaches them over APB, and no key-load response returns the SCI,
+SSCI, salt or window.
 
 ECC
 ===
@@ -157,16 +201,17 @@ encoder and decoder are the common cells ``jice_secded_enc`` and ``jice_secded_d
 Code words. Code word i of a word covers its data bits 64 i .. 64 i + 63 (from bit 0, the same
 numbering as the layout tables); its 8 check bits sit at the word's check-bit field, bits
 8 i .. 8 i + 7 of it. The last code word of a word is shortened: its data bits beyond the word's
-data (key word: bits at or above U; PN word: bits 98 and up) are not stored and count as zero.
+data (key word: bits at or above U; PN word: bits 163 and up) are not stored and count as zero.
 
-* Key word, q = 4 (U = 848, 14 code words): 0..3 the key (code word 0 is key bits 63:0), 4..11
-  the H powers (two code words each, H^1 is 4 and 5), 12 the SCI, 13 the policy, installed and
-  key size (16 data bits); check bits at 848 + 8 i. q = 2 (U = 592, 10 code words): 0..3 the
-  key, 4..7 H^1 and H^2, 8 the SCI, 9 the policy, installed and key size; check bits at
-  592 + 8 i.
-* PN word (98 bits, 2 code words): code word 0 is bits 63:0 (``rx_next`` and ``tx_next`` bits
-  30:0), check bits 105:98; code word 1 is bits 97:64 (``tx_next`` bits 32:31 and the window,
-  34 data bits), check bits 113:106.
+* Key word, q = 4 (U = 880, 14 code words): 0..3 the key (code word 0 is key bits 63:0), 4..11
+  the H powers (two code words each, H^1 is 4 and 5), 12 the IV base bits 63:0, 13 the IV base
+  bits 95:64, the policy, installed and key size (48 data bits); check bits at 880 + 8 i. q = 2
+  (U = 624, 10 code words): 0..3 the key, 4..7 H^1 and H^2, 8 the IV base bits 63:0, 9 the IV
+  base bits 95:64, the policy, installed and key size; check bits at 624 + 8 i.
+* PN word (163 bits, 3 code words): code word 0 is bits 63:0 (``rx_lowest`` bits 63:0), check
+  bits 170:163; code word 1 is bits 127:64 (``rx_lowest`` bit 64, ``tx_next`` bits 62:0), check
+  bits 178:171; code word 2 is bits 162:128 (``tx_next`` bits 64:63, the window and ``xpn``,
+  35 data bits), check bits 186:179.
 
 Code (for a checker that computes check bits itself): data bit j of a code word (j = 0..63) has
 the Hamming position p(j), the j-th integer from 3 up that is not a power of two (3, 5, 6, 7, 9,
@@ -276,8 +321,8 @@ In the ASAP7 grid (``jice_ram_1p_asap7``, built with ``JICE_ASAP7_MACROS`` and t
 ``dv/tech/asap7``) a macro of MD words x MW bits holds column K = b / MW (bit B = b mod MW) of row
 R = c / MD (word A = c mod MD); S is the macro's index in the wrapper's candidate list.
 Zonal-gateway: key RAM S = 0 (``fakeram7_256x256``, MW = 256, one row, four columns), PN RAM
-S = 3 (``fakeram_256x128``, one macro). Body-controller: key RAM S = 1 (``fakeram7_64x256``, one
-row, three columns), PN RAM flops in both mappings (16 x 114 bits, at most 4,096). Mid (64
+S = 0 (``fakeram7_256x256``, one macro). Body-controller: key RAM S = 1 (``fakeram7_64x256``, one
+row, three columns), PN RAM flops in both mappings (16 x 187 bits, at most 4,096). Mid (64
 contexts, q = 2): key RAM S = 1, three columns; PN RAM S = 1 (``fakeram7_64x256``, one macro).
 The macro's read-data output and the wrapper's hold register keep the last word read: a flip
 shows at the next read of the word, not in a word already read.
@@ -323,41 +368,82 @@ Inline frame start and frame end
 
 The PN unit runs a three-stage read-modify-write pipeline on the PN RAM:
 
-* R (request taken): a protect frame start reads the PN word, every frame start reads its key
-  word in the key RAM (priority over the formatter); a frame end reads the PN word. A key-load
-  PN write (install, zeroize one) enters here too and reads the PN word it replaces; it is
-  announced two cycles ahead, and no frame start or end is taken in that cycle, so its own cycle
-  has no W write.
+* R (request taken): every frame start reads the PN word and its key word in the key RAM
+  (priority over the formatter; during a sweep a start is answered from zero words without
+  either read); a frame end reads the PN word. A key-load PN operation (install, zeroize one,
+  KL_SET_TX_PN, KL_SET_RX_PN, KL_READ_PN) enters here too and reads the PN word it replaces or
+  reports; it is announced two cycles ahead, and no frame start or end is taken in that cycle,
+  so its own cycle has no W write.
 * C (next cycle): both words are at the RAM outputs and decoded (section "ECC"); the start
-  errors, the PN, the replay check and the new PN word are decided; the responses are
-  registered. For a protect start the W stage takes the word read, the transmit next PN plus
-  one and a flag that chooses between the two.
+  errors, the PN (the transmit next PN, or the PN recovered from the SecTAG's 32 bits), the IV,
+  the replay check and the new PN word are decided; the responses are registered. For a protect
+  start the W stage takes the word read, the transmit next PN plus one and a flag that chooses
+  between the two.
 * W (next cycle): the new PN word (or the corrected word that was read, the transmit next PN
   chosen by the flag) is written with its check bits. A write in W is forwarded to the
   operation in C (which read the RAM one cycle before the write), so read-modify-writes of one
   context back to back are exact; an operation reads the RAM only in a cycle without a W write
   (single port).
 
-Frame start (response 2 cycles after the request; at most one per 3 cycles): the response
-carries the SCI, the PN to use (protect) and the start errors, beside the key record.
+M below is the last PN of the context's suite: 2^32 - 1 for GCM-AES (``xpn`` = 0), 2^64 - 1 for
+GCM-AES-XPN (``xpn`` = 1). L is the word's lowest acceptable PN (``rx_lowest``), T its transmit
+next PN (``tx_next``), W its window, B the key word's IV base.
 
-* CTX_ERR alone when the key word (or, protecting, the PN word) has an uncorrectable error
-  (section "ECC"); else NO_KEY alone when the context holds no key; else POLICY_FAIL when the
-  usage policy forbids inline frames (``allow_inline``) or the direction (protect:
-  ``allow_encrypt``, validate: ``allow_decrypt``), and, when protecting, PN_EXHAUST when the
-  transmit next PN is 2^32, each as it applies.
-* A frame without a start error (a frame with crypto work) gets the key, key size and H powers;
-  a protect frame gets the transmit next PN, and the store writes PN + 1 (from PN 0xFFFF_FFFF the
-  next PN is 2^32: exhausted). A frame with a start error gets no key and no H (zero record, the
-  ``installed`` bit as stored; with CTX_ERR the record has ``ecc_error`` set and ``installed``
-  clear, and the SCI is zero) and writes nothing but a corrected PN word, so it consumes no PN.
+Frame start (response 2 cycles after the request; at most one per 3 cycles; like every PN read
+it is not taken in a cycle with a W write or a sweep write of the PN RAM, so it can wait one
+cycle behind the write of an earlier start or end): the response carries the IV, the frame's
+64-bit PN and the start errors, beside the key record.
+
+* CTX_ERR alone when the key word or the PN word has an uncorrectable error (section "ECC"),
+  in both directions (a validated frame needs the PN word for its suite and its recovery);
+  else NO_KEY alone when the context holds no key; else POLICY_FAIL when the usage policy
+  forbids inline frames (``allow_inline``) or the direction (protect: ``allow_encrypt``,
+  validate: ``allow_decrypt``), and, when protecting, PN_EXHAUST when T = M + 1 (``tx_next`` bit
+  32 for GCM-AES, bit 64 for XPN), each as it applies.
+* A frame without a start error (a frame with crypto work) gets the key, key size and H powers,
+  its PN and IV = B XOR (0^32 || PN):
+
+  - protect: PN = T, and the store writes T + 1 (after PN M the next PN is M + 1: exhausted).
+    The SecTAG carries PN[31:0]; for XPN the upper half is never sent, and because T only
+    grows through 2^32 (a carry into bit 32), a PN is never used twice across that boundary.
+  - validate, GCM-AES: PN = 0^32 || the request's 32-bit PN.
+  - validate, XPN (IEEE 802.1AE-2018, the recovery of the PN's most significant bits from the
+    lowest acceptable PN): with p the request's 32-bit PN, PN = (L[63:32] + c) mod 2^32 || p,
+    where c = 1 when p < L[31:0] and c = 0 otherwise. The recovered PN is L's epoch or the one
+    above it, and at or above L except where no epoch above exists (L[63:32] = 0xFFFF_FFFF with
+    c = 1, or L = 2^64): that frame's PN comes out below L and fails the replay check at its
+    frame end. The recovery uses L as read at the frame start; the replay check at the frame
+    end uses L as it is then.
+
+  A frame with a start error gets no key and no H (zero record, the ``installed`` bit as stored;
+  with CTX_ERR the record has ``ecc_error`` set and ``installed`` clear), a zero PN and a zero
+  IV, and writes nothing but a corrected PN word, so it consumes no PN.
 * The inline response register is zeroed when the inline port takes it.
 
 Frame end (validated frames with crypto work, in frame order; response 2 cycles after the
-request; at most one per 3 cycles, one cycle later when it meets a frame start): the replay
-check PN >= max(1, rx_next - window), computed as PN + window >= rx_next, PN 0 never passes;
-``rx_next`` becomes PN + 1 only when ``ok`` is set, the check passes and PN >= rx_next. A PN
-word with an uncorrectable error fails the check and is not written.
+request; at most one per 3 cycles, one cycle later when it meets a frame start): the request's
+PN is the 64-bit PN of the start response. The replay check passes when PN >= L and PN is not
+0 (a 65-bit compare; L is at least 1 for every installed context). When ``ok`` is set and the
+check passes, L becomes max(L, PN + 1 - W) (the state of IEEE 802.1AE's replay protection: the
+lowest acceptable PN is the highest valid PN + 1 less the window). The candidate
+K = max(0, PN + 1 - W) is formed at the frame start from the start's PN and the window it read,
+one cycle after C, and queued with the frame in the frame FIFO, so the frame end makes two
+compares on the word it read (PN >= L, K > L) and no addition. A PN word with an uncorrectable
+error fails the check and is not written. With the recovery above and a window of at most 2^30
+(installs of XPN contexts with a larger window are refused), a frame whose 32-bit PN is within
+2^32 - 2^30 above L[31:0] modulo 2^32 is placed in the right epoch.
+
+Key-load PN operations in the pipeline (V = max(1, NEXT_PN)):
+
+* Install, zeroize one: the whole word is written (install: table above; zeroize: zero). The
+  word read is the replaced word (below).
+* KL_SET_TX_PN: T := max(T, V); KL_SET_RX_PN: L := max(L, V). On a context with ``xpn`` = 0
+  and NEXT_PN of 2^32 or more nothing changes and the answer is KLR_BAD_PN (the corrected word
+  is written back if the read corrected it).
+* KL_READ_PN: the word read (corrected and written back if the read corrected it).
+* A PN word with an uncorrectable error: KLR_ECC_ERR, nothing written, ``ecc_uncorr_o``.
+* The W stage holds the word after the operation; the key-load response takes ``xpn``,
+  ``tx_next`` and ``rx_lowest`` from it in the next cycle.
 
 Frames in flight across a key-load write ("Inline stream port", section "Receive replay state"). A
 validated frame with crypto work queues its context in the frame FIFO (``jice_ctx_frames``,
@@ -365,9 +451,10 @@ validated frame with crypto work queues its context in the frame FIFO (``jice_ct
 order (asserted: the end's context is the head's). The write of an install or zeroize one of
 context C marks, in its cycle, every queued frame of C (a parallel compare of the entries; a
 frame queued in that cycle included): these frames started before the write and used the old
-key. The same write reads the PN word it replaces and keeps its receive next PN and window in
-the replaced-state register. A marked frame end does not read the PN RAM: it is checked against
-the replaced state and updates it (so the old key's frames see each other's updates), never the
+key. The same write reads the PN word it replaces and keeps its lowest acceptable PN in the
+replaced-state register (the window's part is already in each frame's queued candidate). A
+marked frame end does not read the PN RAM: it is checked against the replaced state and updates
+it (so the old key's frames see each other's updates), never the
 PN word of the new key. Zeroize all marks every queued frame and clears the replaced state:
 those frame ends fail (``replay_ok`` = 0) and update nothing. A replaced word with an
 uncorrectable error leaves no replaced state either. The key-load response waits until no
@@ -378,15 +465,22 @@ Key-load operations
 ===================
 
 One operation at a time; a new request is taken only when the previous one has been answered,
-so responses are in request order. Checks when the request is taken: OP 3 gives KLR_BAD_OP; for
-KL_INSTALL and KL_ZERO_ONE a context number not below NumContexts gives KLR_BAD_CTX; for
-KL_INSTALL a key size not built (value 3, or its AesKeySizes bit clear) gives KLR_BAD_SIZE. A
-refused request answers in the next cycle and changes nothing.
+so responses are in request order. Checks when the request is taken, in this order: OP 6 or 7
+gives KLR_BAD_OP; for every operation but KL_ZERO_ALL a context number not below NumContexts
+gives KLR_BAD_CTX; for KL_INSTALL a key size not built (value 3, or its AesKeySizes bit clear)
+gives KLR_BAD_SIZE, with XPN = 0 a NEXT_PN of 2^32 or more gives KLR_BAD_PN, with XPN = 1 a
+REPLAY_WINDOW above 2^30 gives KLR_BAD_WINDOW. A request refused there answers in the next cycle
+and changes nothing. The PN operations learn the suite from the PN word: their KLR_BAD_PN (a set
+above 2^32 - 1 on a context of 32-bit PNs) and KLR_ECC_ERR come from the PN pipeline ("Inline
+frame start and frame end") at the normal response cycle.
 
 Install (cycle 0: request taken):
 
-1. Cycle 0: key (unused bits cleared), key size, SCI, replay window, initial PN and policy into
-   working registers; the H-power unit starts. The context keeps serving its old word.
+1. Cycle 0: key (unused bits cleared), key size, IV base (SCI || 0^32, or (SSCI || 0^64) XOR
+   salt), suite, replay window, initial PN and policy into working registers; the H-power unit
+   starts. The context keeps serving its old word. The install's PN word (``tx_next`` P,
+   ``rx_lowest`` max(1, P - W)) is formed from the working registers while the powers are
+   computed.
 2. The lent AES slot computes H = E(K, 0^128); then H^2..H^q in rounds through the lent
    multiply: round r (base b = 2^(r-1)) sends H^b x H^j for j = 1..min(b, q - b) back to back and
    receives them in order, so the products of a round are in the pipelined multiplier together
@@ -394,15 +488,17 @@ Install (cycle 0: request taken):
    rounds, q - 1 products.
 3. The cycle after the powers are done announces the write to the PN unit (no frame start or end
    is taken in it); the next cycle keeps the port free; write cycle W, three cycles after the
-   last product: the key word (key, powers, SCI, policy, installed, key size, check bits) into
-   the key RAM, the PN word (both next PNs the initial PN, 0 counting as 1, and the window) into
-   the PN pipeline, which reads the replaced PN word; the queued validated frames of the context
-   are marked. The key and power working registers are zeroed. Reads taken from W + 1 on return
+   last product: the key word (key, powers, IV base, policy, installed, key size, check bits)
+   into the key RAM, the PN word (section "Context word layout") into the PN pipeline, which
+   reads the replaced PN word; the queued validated frames of the context are marked; the
+   context's threshold flag is cleared and, when P is at or above the threshold of the suite,
+   its threshold event is raised (section "PN threshold events"). The key and power working registers are zeroed. Reads taken from W + 1 on return
    the new word.
 4. Drain (below) from W + 1; the key purge pulse, then KLR_OK.
 
 Zeroize one: the announcement in cycle 1, the write of a zero key word and a zero PN word in
-cycle 3 (W), the frames marked, then the drain. Jobs and frames that read the context before the
+cycle 3 (W), the frames marked, the context's threshold flag and pending event cleared, then
+the drain. Jobs and frames that read the context before the
 write finish with their copy of the key; reads after it return installed = 0 (jobs end with
 ST_NO_KEY, frames with NO_KEY).
 
@@ -422,6 +518,17 @@ priority; a requester's read, which also returns a word written by the sweep, ma
 instead), then one cycle of ``key_purge_o``. The sweep takes N + 4 cycles from the first clock
 edge after reset release (260 at 256 contexts, 20 at 16); ``kl_busy_o`` is high during it and no
 key-load request is taken, so the first key-load response comes after this key purge.
+
+PN operations (KL_SET_TX_PN, KL_SET_RX_PN, KL_READ_PN): the announcement in cycle 1, the
+port kept free in cycle 2, the operation enters the PN pipeline in cycle 3 (R), is decided in
+cycle 4 (C) and its word is in W in cycle 5, from where the response takes the PN state; the
+response is valid from cycle 6. No key word is written, nothing is marked, no drain and no key
+purge: frames and jobs keep flowing (a frame start or end waits at most one cycle for the
+announcement and one for the operation's R slot). A KL_SET_TX_PN that leaves T at or above the
+suite's threshold raises the threshold event at once if the context has not had it since its
+install.
+
+Zeroize all and the reset sweep clear every threshold flag and pending event.
 
 ``kl_busy_o`` is high from a request's acceptance until its response and during the reset sweep.
 
@@ -491,6 +598,7 @@ refused         1                                           1
 install         LA + ceil(log2 q) LM + q + 7                max(X + 7, R + 4, D + 3, E + 3)
 zeroize one     7                                           max(7, R + 4, D + 3, E + 3)
 zeroize all     N + 6 (262 at 256 contexts, 22 at 16)       max(N + 6, R + 4, D + 3, E + 3)
+PN operation    6 (KLR_BAD_PN and KLR_ECC_ERR too)           6
 ==============  ==========================================  ====================================
 
 Under traffic X is later than in the idle case by the cycles the crypto core takes to grant the
@@ -543,6 +651,36 @@ key's size, 40 for AES-128 and 56 for AES-256, and LM = 4): ``top_keys_hpow``
 Installs under back-to-back 64-byte inline frames are measured by ``top_inline_install`` against
 the bound above.
 
+PN threshold events
+===================
+
+The store raises a warning per context when its transmit PN approaches the end of its suite, so
+that software can rekey in time (IEEE 802.1AE leaves the threshold to the key agreement entity).
+Two thresholds, from the registers (core-domain copies, "Registers"): ``pn_thresh_i``
+(``INL_PN_THRESH``, 32 bits, reset 0xC000_0000) for contexts of 32-bit PNs and ``xpn_thresh_i``
+(``INL_XPN_THRESH_HI`` || ``INL_XPN_THRESH_LO``, 64 bits, reset 0xC000_0000_0000_0000) for XPN
+contexts. Each context has a flag ``warned``, cleared by every install and zeroize of it (and by
+zeroize all and the reset sweep).
+
+* Event: a PN of the context at or above its suite's threshold, on a context whose flag is
+  clear: a protect frame start with crypto work whose PN (the one it takes) is at or above the
+  threshold; an install whose initial PN P is (the install warns at once); a KL_SET_TX_PN that
+  leaves T at or above it. The flag is then set, so the event fires once per key whatever the
+  PNs that follow; a threshold lowered later applies from the next such PN on. A frame with a
+  start error takes no PN and raises nothing.
+* Pending: the event sets the context's bit in a pending bitmap (NumContexts bits). The store
+  reports the pending contexts one at a time on ``pn_event_valid_o`` / ``pn_event_ctx_o``
+  (valid/ready, a register loaded from the lowest-numbered pending bit, which is cleared when
+  loaded); the register file takes a context when ``INL_PN_CTX`` is free, so no context's warning
+  is lost, whatever the number of contexts that reach their threshold together. A zeroize or
+  install of a context clears its pending bit (a context already in the report register is
+  still reported).
+* Timing: the compare runs in a stage behind the PN pipeline's W stage (the PN that W writes,
+  or takes, and the threshold are registered, then compared), so the threshold adds no logic to
+  the start decision; the pending bit is set 2 cycles after W, and the report register loads in
+  the cycle after that when it is free: a protect start taken in cycle t that reaches the
+  threshold is reported from cycle t + 5 (``dv/unit/ctx`` checks the event, not this cycle).
+
 Copies of keys and H
 ====================
 
@@ -558,7 +696,9 @@ Every register that holds key or H bits, and when it lets them go:
   (clock-gated banks): zeroed when their word leaves (the response registers when taken with no
   word behind them, the skid register when its word moves into the response register) and,
   while free, on the key purge; a frame with a start error and a record with an uncorrectable
-  word receive no key; a word in the skid register belongs to a read taken before it, so a job
+  word receive no key (the inline start response register also holds the frame's IV, which
+  carries the IV base and with it the salt of an XPN context: zeroed with the record); a word
+  in the skid register belongs to a read taken before it, so a job
   whose read returned a replaced word is among those the drain waits for;
 * ECC write-back register (a clock-gated bank: the corrected key word, SCI and policy of one
   context): zeroed when written back and when dropped (a key-load write to its context, a sweep,
@@ -579,6 +719,15 @@ handshake. Control state stays on ``clk_i`` with reset.
 
 Timing
 ======
+
+Extended PNs put 64- and 65-bit arithmetic into the PN pipeline. Where it sits: the XPN recovery
+(a 32-bit compare p < L[31:0] and the increment L[63:32] + 1, side by side, then a 2:1
+multiplexer and the IV's XOR) and the 64-bit increment of T are in C after the PN word's
+decode, like the 33-bit increment and replay sum before; the frame end's two 65-bit compares
+(PN >= L, K > L) are in C, and its candidate K = PN + 1 - W is computed from registers in the
+cycle after the frame start's C, not after the RAM; the sets' max() is one 65-bit compare in C;
+the threshold compares are in their own stage behind W. These paths have not been synthesized
+yet (``make synth UNIT=ctx`` was not run for this change); the figures below are from before it.
 
 The frame start is on the inline port's first-beat budget (context read 2 cycles, section
 "Latency and priority" of "Inline stream port"), so the key word read in R is decoded and the

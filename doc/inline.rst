@@ -44,11 +44,22 @@ reserved     11:0     zero
 GCM mapping
 ===========
 
-IV = SCI || PN (64 + 32 bits, the context's SCI, big-endian), a 96-bit IV, so
-J0 = SCI || PN || 0x00000001. The PN is the context's transmit PN when protecting (the sideband
-PN is ignored) and the sideband PN when validating (the MAC side parses it from the SecTAG; a
-sideband PN that differs from the SecTAG's makes the ICV check fail, because the SecTAG is part
-of the AAD). The modes (``jice_inl_mode_e``):
+The IV is 96 bits, J0 = IV || 0x00000001, and depends on the context's cipher suite (set at
+install, IEEE 802.1AE-2018):
+
+* GCM-AES-128/192/256 (32-bit PN): IV = SCI || PN (64 + 32 bits, the context's SCI,
+  big-endian).
+* GCM-AES-XPN-128/192/256 (64-bit extended PN): IV = (SSCI || PN) XOR salt, with the context's
+  32-bit SSCI, the 64-bit PN and the 96-bit salt, big-endian. The SecTAG carries the PN's low 32
+  bits.
+
+The PN is the context's transmit PN when protecting (the sideband PN is ignored) and, when
+validating, the sideband PN (the MAC side parses it from the SecTAG; a sideband PN that differs
+from the SecTAG's makes the ICV check fail, because the SecTAG is part of the AAD), for XPN with
+its upper 32 bits recovered by the context store (section "Receive replay state"). The context
+store forms the IV and returns it with the frame's 64-bit PN in the frame-start response; the
+port builds J0 from it and carries the 64-bit PN to the frame end. The modes
+(``jice_inl_mode_e``):
 
 ==============  =====================================  ======================================
 MODE            AAD (authenticated, in clear)          Text (encrypted or decrypted)
@@ -66,33 +77,51 @@ authenticated only).
 Transmit PN
 ===========
 
-The engine owns the transmit PN: protect takes the context's next PN, writes it into bytes 16 to
-19 of the frame (so the AAD and the egress frame carry it) and stores PN + 1. Software cannot
-reuse a PN by mistake, and two frames of one context never share a PN. An install sets the next
-PN to the initial PN that the key-load install gives (``kl_req_next_pn_i``; 0 counts as 1, as
-the key agreement entity of IEEE 802.1X may start a security association at any PN). The next
-PN of a context is read and written back in one interlocked read-modify-write (below), so frames
-of one context back to back take consecutive PNs; a frame with a start error consumes no PN.
+The engine owns the transmit PN: protect takes the context's next PN, writes its low 32 bits
+into bytes 16 to 19 of the frame (so the AAD and the egress frame carry it) and stores PN + 1.
+Software cannot reuse a PN by mistake, and two frames of one context never share a PN. An
+install sets the next PN to the initial PN that the key-load install gives (``NEXT_PN``, 64
+bits; 0 counts as 1, as the key agreement entity of IEEE 802.1X may start a security association
+at any PN; with 32-bit PNs it must be below 2^32). The next PN of a context is read and written
+back in one interlocked read-modify-write (``ctx.rst``, "Inline frame start and frame end"), so
+frames of one context back to back take consecutive PNs; a frame with a start error consumes no
+PN. The key-load operation KL_SET_TX_PN raises the next PN (never lowers it) and KL_READ_PN reads
+it back (programming model, "Key-load port").
 
-* Exhaustion threshold: the APB register ``INL_PN_THRESH`` (reset 0xC000_0000). A protect that
-  uses PN equal to the threshold sets the interrupt status bit ``INL_PN`` and captures the
-  context in ``INL_PN_CTX`` (first event kept until the status bit is cleared). The event fires
-  once per key, as the PN only grows.
-* Exhaustion: after PN 0xFFFF_FFFF the next PN is 2^32 (33-bit state): the context protects no
-  further frame; such a frame leaves with PN_EXHAUST (start error, below) and the PN state is
-  not changed. A new install restarts at its initial PN.
+* Threshold: a protect whose PN is at or above the threshold of its suite (``INL_PN_THRESH``,
+  32 bits, reset 0xC000_0000, for 32-bit PNs; ``INL_XPN_THRESH_HI`` and ``_LO``, 64 bits, reset
+  0xC000_0000_0000_0000, for XPN), an install whose initial PN is, or a KL_SET_TX_PN that moves
+  the next PN there, raises the context's threshold event once per key. Events of several
+  contexts queue in the context store (a pending bit per context) and are reported one at a
+  time: ``IRQ_STATUS.INL_PN`` with the context in ``INL_PN_CTX``; clearing ``INL_PN`` lets the
+  next pending context in (``ctx.rst``, "PN threshold events").
+* Exhaustion: the last PN is 2^32 - 1 (GCM-AES) or 2^64 - 1 (XPN); after it the next PN is 2^32
+  or 2^64 (65-bit state): the context protects no further frame; such a frame leaves with
+  PN_EXHAUST (start error, below) and the PN state is not changed. A new install restarts at its
+  initial PN. An XPN context's PN crosses 2^32 like any other value: the SecTAG's 32 bits wrap to
+  0, the IV carries the whole PN, and no PN is used twice.
 
 Receive replay state
 ====================
 
-Per context: the next expected PN (``rx_next_pn``, 33 bits, the install's initial PN) and the replay
-window (``replay_window``, 32 bits, set at install through the key-load port; 0 = strict order).
-The lowest acceptable PN is max(1, rx_next_pn - replay_window) (IEEE 802.1AE, replay
-protection). A validated frame:
+Per context: the lowest acceptable PN (``rx_lowest``, 65 bits) and the replay window
+(``replay_window``, 32 bits, set at install through the key-load port; 0 = strict order; at most
+2^30 for XPN, the standard's maximum). An install with initial PN P sets the lowest acceptable
+PN to max(1, P - window): the state of a security association whose last valid frame was
+P - 1 (IEEE 802.1AE, replay protection: lowest acceptable PN = highest valid PN + 1 - window).
+KL_SET_RX_PN raises it (never lowers it), KL_READ_PN reads it back. A validated frame:
 
-* passes the replay check when PN >= the lowest acceptable PN (PN 0 never passes);
-* updates ``rx_next_pn`` = max(rx_next_pn, PN + 1) only when its ICV matches, its replay check
-  passes and it has no other error: a forged or replayed frame never moves the state.
+* has the 64-bit PN: the SecTAG's PN for GCM-AES; for XPN the SecTAG's 32 bits p with the upper
+  32 bits recovered from the lowest acceptable PN L at the frame start (IEEE 802.1AE-2018):
+  L[63:32] when p >= L[31:0], else L[63:32] + 1 (the epoch above L), so the recovered PN is at
+  or above L; the IV uses that PN;
+* passes the replay check when its PN >= the lowest acceptable PN at its frame end (PN 0 never
+  passes; an XPN frame whose epoch above L does not exist, L at or above 2^64 - 2^32, never
+  passes);
+* updates the lowest acceptable PN to max(L, PN + 1 - window) only when its ICV matches, its
+  replay check passes and it has no other error: a forged or replayed frame never moves the
+  state. A forged XPN frame whose 32 bits fall just below L[31:0] is recovered into the epoch
+  above L and fails its ICV check (its IV is not the sender's).
 
 The check and the update are one read-modify-write at the end of the frame, after the ICV
 compare, in frame order, so frames of one context back to back see each other's updates. The
@@ -102,13 +131,14 @@ Rekey with frames in flight. A frame is checked against the state of the securit
 it was received on (IEEE 802.1AE): a validated frame whose start read the context before an
 install or zeroize one of that context wrote it (so it was decrypted and its ICV checked with
 the old key) and whose frame end comes after the write is checked against the old key's receive
-state, and only that state is updated by it. The context store keeps that state (next PN and
-window, taken from the PN word the write replaces) from the write until the last such frame has
-ended, and the key-load response waits for those frame ends; the new key's state starts at the
-install's initial PN and is moved only by frames that started after the write. A frame in
-flight across a zeroize all fails its replay check (REPLAY_FAIL) and updates nothing: the store
-keeps no state of the erased contexts. A frame end that reads a PN word with an uncorrectable
-ECC error fails (REPLAY_FAIL) and writes nothing (``ctx.rst``, section "ECC").
+state, and only that state is updated by it. The context store keeps that state (the lowest
+acceptable PN, taken from the PN word the write replaces) from the write until the last such
+frame has ended, and the key-load response waits for those frame ends; the new key's state
+starts at the install's values and is moved only by frames that started after the write. A frame
+in flight across a zeroize all fails its replay check (REPLAY_FAIL) and updates nothing: the
+store keeps no state of the erased contexts. A frame start that reads a PN word with an
+uncorrectable ECC error gives CTX_ERR (both directions); a frame end that does fails
+(REPLAY_FAIL) and writes nothing (``ctx.rst``, section "ECC").
 
 Errors
 ======
@@ -118,7 +148,8 @@ Start errors are known from the sideband and the context before any data is proc
 * MALFORMED: MODE = 3, CONF_OFFSET nonzero outside INL_CONF_OFS, AAD_LEN below 20 or above 64,
   CTX not below NumContexts, reserved bits set.
 * NO_KEY: the context holds no key. POLICY_FAIL: the context's usage policy forbids inline frames
-  or this direction. PN_EXHAUST (protect). CTX_ERR: uncorrectable context-word error (the store's
+  or this direction. PN_EXHAUST (protect: the context's transmit PN is past the suite's last PN).
+  CTX_ERR: uncorrectable error in the context's key word or PN word (the store's
   ``ctx_err`` flag or the record's ``ecc_error``; the port takes either as the error, so a record
   read with an error never gives its key, H powers or SCI to an item).
 
@@ -251,9 +282,10 @@ Interfaces
 
 Inline port to context store (``jice_ctx``; the inline port has priority on the context RAM):
 
-* Frame start (valid/ready request ``{ctx, dir}``, valid/ready response): the key, key size and
-  H powers (``jice_ctx_t``), the SCI, and for protect the PN to use (the store has already
-  written PN + 1 back, or flags the start error and writes nothing). The response carries the
+* Frame start (valid/ready request ``{ctx, dir, pn}``, valid/ready response): the key, key size
+  and H powers (``jice_ctx_t``), the frame's IV and its 64-bit PN (protect: the PN to use, the
+  store has already written PN + 1 back; validate: the SecTAG's PN, recovered to 64 bits for
+  XPN), or the start error flags with a zero IV and PN (the store writes nothing). The response carries the
   start-error flags CTX_ERR, NO_KEY, POLICY_FAIL and PN_EXHAUST, decided by the store (it holds
   the policy); the port applies their precedence (above). One request per frame, responses in
   request order. The replay window is not part of the response: the replay check is the store's
@@ -284,13 +316,13 @@ Records of ``jice_inl_pkg`` (packed, first field at the top) and the ports of ``
 ========================  =====================================  ===============================
 Record                    Fields                                 Ports of ``jice_inl``
 ========================  =====================================  ===============================
-``jice_inl_start_req_t``  ctx [7:0], dir                         ``ctx_start_req_valid_o``,
+``jice_inl_start_req_t``  ctx [7:0], dir, pn [31:0]              ``ctx_start_req_valid_o``,
                                                                  ``_ready_i``, ``ctx_start_req_o``
-``jice_inl_start_rsp_t``  sci [63:0], pn [31:0], ctx_err,        ``ctx_start_rsp_valid_i``,
+``jice_inl_start_rsp_t``  iv [95:0], pn [63:0], ctx_err,         ``ctx_start_rsp_valid_i``,
                           no_key, policy_fail, pn_exhaust        ``_ready_o``, ``ctx_start_rsp_i``
 ``jice_ctx_t``            installed, key_size, key, hpow         ``ctx_start_rsp_ctx_i`` (same
                           (the formatter's context record)       handshake as the response)
-``jice_inl_end_req_t``    ctx [7:0], pn [31:0], ok               ``ctx_end_req_valid_o``,
+``jice_inl_end_req_t``    ctx [7:0], pn [63:0], ok               ``ctx_end_req_valid_o``,
                                                                  ``_ready_i``, ``ctx_end_req_o``
 ``jice_inl_end_rsp_t``    replay_ok                              ``ctx_end_rsp_valid_i``,
                                                                  ``_ready_o``, ``ctx_end_rsp_i``
@@ -340,18 +372,21 @@ Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
 Registers
 =========
 
-``INL_PN_THRESH`` (PN exhaustion threshold), ``INL_PN_CTX`` (context of the first threshold
-event), interrupt status and enable bit ``INL_PN``; counters of frames protected, validated,
+``INL_PN_THRESH`` (threshold of 32-bit PNs), ``INL_XPN_THRESH_LO`` and ``INL_XPN_THRESH_HI``
+(threshold of XPN contexts, 64 bits), ``INL_PN_CTX`` (context of the threshold event being
+reported), interrupt status and enable bit ``INL_PN``; counters of frames protected, validated,
 ICV failures, replay failures and malformed frames (read-only, wrapping). See ``registers.rst``.
+The PN state of a context is read and set through the key-load port (programming model,
+"Key-load port"), not through registers.
 
-Port signals (core clock domain): ``pn_thresh_i`` (32 bits, the register's value), ``pn_event_o``
-(a one-cycle pulse for each protected frame that takes PN = threshold) with ``pn_event_ctx_o``
-(its context); the register file keeps the first event until the status bit is cleared. The
-counters leave as 32-bit values, ``cnt_protected_o`` and ``cnt_validated_o`` (frames that left
-without a flag), ``cnt_icv_fail_o`` and ``cnt_replay_fail_o`` (frames that left with that flag),
-``cnt_err_o`` (frames that left with MALFORMED, NO_KEY, PN_EXHAUST, POLICY_FAIL or CTX_ERR, one
-count per frame: the register INL_ERR), each updated one cycle after the frame's last beat left,
-all in the egress (``jice_inl_egress``), which owns the frame's last beat and its status.
+The threshold events are the context store's (``ctx.rst``, "PN threshold events"): the register
+file gives the store the two thresholds and takes one pending context at a time from it. The
+counters leave the port as 32-bit values, ``cnt_protected_o`` and ``cnt_validated_o`` (frames
+that left without a flag), ``cnt_icv_fail_o`` and ``cnt_replay_fail_o`` (frames that left with
+that flag), ``cnt_err_o`` (frames that left with MALFORMED, NO_KEY, PN_EXHAUST, POLICY_FAIL or
+CTX_ERR, one count per frame: the register INL_ERR), each updated one cycle after the frame's
+last beat left, all in the egress (``jice_inl_egress``), which owns the frame's last beat and
+its status.
 
 Microarchitecture
 =================

@@ -123,14 +123,24 @@ request order. A request carries:
 ==============  ======  ========================================================================
 Field           Bits    Meaning
 ==============  ======  ========================================================================
-OP              2       KL_INSTALL (0), KL_ZERO_ONE (1), KL_ZERO_ALL (2)
+OP              3       KL_INSTALL (0), KL_ZERO_ONE (1), KL_ZERO_ALL (2), KL_SET_TX_PN (3),
+                        KL_SET_RX_PN (4), KL_READ_PN (5); 6 and 7 are refused (KLR_BAD_OP)
 CTX             8       context number
 KEY_SIZE        2       KEY_128 (0), KEY_192 (1), KEY_256 (2)
 KEY             256     key, block order from bit 255 (AES-128 uses 255:128, AES-192 255:64)
-SCI             64      install: secure channel identifier of the inline port (IV = SCI || PN)
-REPLAY_WINDOW   32      install: replay window of the inline port, 0 = strict order
-NEXT_PN         32      install: transmit and receive next PN of the inline port after the
-                        install; 0 counts as 1
+XPN             1       install: cipher suite of the inline port. 0: GCM-AES-128/192/256, 32-bit
+                        PN, IV = SCI || PN. 1: GCM-AES-XPN-128/192/256 (IEEE 802.1AE-2018),
+                        64-bit PN, IV = (SSCI || PN) XOR SALT
+SCI             64      install, XPN = 0: secure channel identifier (IV = SCI || PN)
+SSCI            32      install, XPN = 1: short secure channel identifier
+SALT            96      install, XPN = 1: the security association's 96-bit salt
+REPLAY_WINDOW   32      install: replay window of the inline port, 0 = strict order; with
+                        XPN = 1 at most 2^30 (the standard's maximum for extended PNs)
+NEXT_PN         64      install: the initial PN (0 counts as 1): transmit next PN, and receive
+                        state as if the last frame had been PN - 1 (below). KL_SET_TX_PN: the
+                        transmit next PN to set. KL_SET_RX_PN: the lowest acceptable PN to
+                        set. With XPN = 0 (install) or on a context installed with XPN = 0
+                        (set), a value of 2^32 or more is refused (KLR_BAD_PN)
 POLICY          13      install: usage policy (``jice_policy_t``): ``queues`` (8 bits, a bit per
                         look-aside queue), ``gmac_only`` (look-aside jobs without text only),
                         ``allow_inline``, ``allow_lookaside``, ``allow_decrypt`` (look-aside
@@ -138,8 +148,13 @@ POLICY          13      install: usage policy (``jice_policy_t``): ``queues`` (8
                         GMAC, inline protect)
 ==============  ======  ========================================================================
 
-The zeroize operations use OP and CTX only. The SCI, window, initial PN and policy reach the
-engine only through this port; no register sets or returns them, nor any key or H bit.
+The zeroize operations use OP and CTX only; the PN operations use OP, CTX and (the two sets)
+NEXT_PN. The cipher suite, SCI, SSCI, salt, window, initial PN and policy reach the engine only
+through this port; no register sets or returns them, nor any key or H bit. SCI is ignored with
+XPN = 1, SSCI and SALT with XPN = 0. SSCI and salt are key material: they are installed with the
+key, kept in the key word (as the 96-bit IV base, "Context store", section "Context word
+layout") and cleared by every zeroize and by the next install like the key; the PN operations
+never return them.
 
 KL_INSTALL computes H = E(K, 0^128) through a lent AES slot and H^2..H^q through lent GHASH
 multiplier slots while the context keeps serving its old key, writes the new context in one
@@ -150,6 +165,36 @@ for an install. KL_ZERO_ONE clears one context, KL_ZERO_ALL clears every context
 without holding any job: the response comes when the jobs and frames that read the cleared key
 have finished. Only the jobs and frames of the operation's own context are waited for (zeroize
 all: of every context). A job on a cleared context ends with ST_NO_KEY, a frame with NO_KEY.
+
+PN state after an install (P = NEXT_PN, 0 counting as 1; W = REPLAY_WINDOW): transmit next PN P;
+lowest acceptable PN max(1, P - W) (the receive state of a security association whose last
+valid frame was P - 1: frames from P - W on pass the replay check); the threshold flag of the
+context clear (section "Inline stream port", PN threshold).
+
+PN management. Three operations read or move the PN state of one context without a reinstall
+and without touching its key; they take effect between two frames of the context (the store's
+read-modify-write pipeline orders them with the frame starts and ends) and answer without a
+drain and without a key purge:
+
+* KL_SET_TX_PN: transmit next PN := max(transmit next PN, NEXT_PN, 1). The PN only grows, so no
+  set makes the engine reuse a PN; an exhausted context stays exhausted (a new install restarts
+  it). A value at or above the PN threshold of the context's suite raises the threshold event
+  at once (once per key, as for frames).
+* KL_SET_RX_PN: lowest acceptable PN := max(lowest acceptable PN, NEXT_PN, 1). The lowest PN
+  only grows, so no set re-admits a replayed frame (the key agreement entity of IEEE 802.1X
+  raises it from the peer's reported transmit PN). Validated frames already between their
+  frame start and their frame end are checked at their end against the raised value.
+* KL_READ_PN: nothing changes.
+
+Each of the three answers KLR_OK with the state after the operation: the context's cipher suite
+(XPN), its transmit next PN and its lowest acceptable PN, each 65 bits (TX_NEXT_PN is 2^32 for
+an exhausted 32-bit-PN context and 2^64 for an exhausted XPN context; RX_LOWEST_PN is 2^32 or
+2^64 when the frame with the suite's last PN has been validated and nothing passes any more).
+The PN state is not secret: it is the SecTAG's PN and the peer's. On a context without a key
+(never installed, or zeroized) the state is zero (XPN 0, both PNs 0) and the sets work on it
+like on any other (a later install overwrites it). A PN word with an uncorrectable ECC error
+answers KLR_ECC_ERR with zero values, writes nothing and sets ``IRQ_STATUS.CTX_ECC``; the
+next install or zeroize rewrites it.
 
 At the end of every install and zeroize, one cycle before its response, the context store
 pulses the key purge: every unit then clears the holding registers that can hold key or H bits
@@ -165,23 +210,45 @@ frame in flight across a zeroize all leaves with REPLAY_FAIL: no receive state i
 
 Every context word is stored with SECDED check bits ("Context store", section "ECC"). A single-bit
 error is corrected on every read and counted in ``CTX_ECC_CORR``; an uncorrectable error ends a
-job with ST_CTX_ERR, a frame with CTX_ERR (or, on its frame end, REPLAY_FAIL), sets
-``IRQ_STATUS.CTX_ECC``, and is never used; the next install or zeroize of the context rewrites
-the word. Software that sees CTX_ECC should zeroize and reinstall the contexts it uses.
+job with ST_CTX_ERR, a frame with CTX_ERR (or, on its frame end, REPLAY_FAIL), a PN operation
+with KLR_ECC_ERR, sets ``IRQ_STATUS.CTX_ECC``, and is never used; the next install or zeroize of
+the context rewrites the word. Software that sees CTX_ECC should zeroize and reinstall the
+contexts it uses.
 
-Responses (2-bit STATUS): KLR_OK 0, KLR_BAD_CTX 1 (context number not below NumContexts),
-KLR_BAD_SIZE 2 (key size not built), KLR_BAD_OP 3. A refused request answers in the next cycle and changes nothing. Cycles from
-request to response: "Context store", section "Cycles from request to response" (zonal-gateway,
-idle: install about 79 with the crypto core's lent-slot latencies, zeroize one 7, zeroize all
-262).
+A response carries OP, CTX, STATUS (3 bits) and, for the PN operations with KLR_OK, XPN,
+TX_NEXT_PN (65 bits) and RX_LOWEST_PN (65 bits); those three fields are zero in every other
+response. Statuses:
+
+===============  =====  ==========================================================================
+Status           Value  Meaning
+===============  =====  ==========================================================================
+KLR_OK           0      done
+KLR_BAD_CTX      1      context number not below NumContexts (every operation but KL_ZERO_ALL)
+KLR_BAD_SIZE     2      install: key size not built
+KLR_BAD_OP       3      OP 6 or 7
+KLR_BAD_PN       4      install with XPN = 0 and NEXT_PN of 2^32 or more; a set on a context of
+                        32-bit PNs with NEXT_PN of 2^32 or more (nothing changes)
+KLR_BAD_WINDOW   5      install with XPN = 1 and REPLAY_WINDOW above 2^30
+KLR_ECC_ERR      6      PN operation: the context's PN word has an uncorrectable error
+===============  =====  ==========================================================================
+
+Checks in this order: KLR_BAD_OP, KLR_BAD_CTX, KLR_BAD_SIZE, KLR_BAD_PN (install),
+KLR_BAD_WINDOW; a refused install, zeroize or bad OP answers in the next cycle and changes
+nothing. A PN operation learns the context's suite from its PN word, so KLR_BAD_PN of a set and
+KLR_ECC_ERR come from the store's PN pipeline, at the operation's normal response cycle. Cycles
+from request to response: "Context store", section "Cycles from request to response"
+(zonal-gateway, idle: install about 79 with the crypto core's lent-slot latencies, zeroize one
+7, zeroize all 262, each PN operation 6).
 
 Inline stream port
 ==================
 
 The inline port protects and validates IEEE 802.1AE (MACsec) frames between the MAC and the
-system: sideband word on the first ingress beat, IV = SCI || PN, protect with the context's
+system: sideband word on the first ingress beat, IV = SCI || PN (32-bit PNs) or
+(SSCI || PN) XOR salt (XPN), protect with the context's
 transmit PN written into the SecTAG and the ICV appended, validate with the ICV checked and
 stripped and the replay window, status on the last egress beat. Its specification (frame format,
 GCM mapping, PN and replay state, errors, egress, latency) is the document "Inline stream port";
 its ports are in "Jerez-ICE architecture" (section "Top-level ports"); the key-load install gives
-each context its SCI, replay window, initial PN and usage policy (section "Key-load port" above).
+each context its cipher suite, SCI or SSCI and salt, replay window, initial PN and usage policy
+(section "Key-load port" above).
