@@ -157,6 +157,18 @@ extern "C" {
 #define JICE__INL_PN_CTX__VALID_bw 1
 #define JICE__INL_PN_CTX__VALID_reset 0x0
 
+// reg - jice.INL_XPN_THRESH_LO
+#define JICE__INL_XPN_THRESH_LO__THRESH_bm 0xffffffff
+#define JICE__INL_XPN_THRESH_LO__THRESH_bp 0
+#define JICE__INL_XPN_THRESH_LO__THRESH_bw 32
+#define JICE__INL_XPN_THRESH_LO__THRESH_reset 0x0
+
+// reg - jice.INL_XPN_THRESH_HI
+#define JICE__INL_XPN_THRESH_HI__THRESH_bm 0xffffffff
+#define JICE__INL_XPN_THRESH_HI__THRESH_bp 0
+#define JICE__INL_XPN_THRESH_HI__THRESH_bw 32
+#define JICE__INL_XPN_THRESH_HI__THRESH_reset 0xc0000000
+
 // reg - jice.INL_PROTECTED
 #define JICE__INL_PROTECTED__COUNT_bm 0xffffffff
 #define JICE__INL_PROTECTED__COUNT_bp 0
@@ -317,7 +329,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_44_4f[0xc];
     uint32_t INL_PN_THRESH;
     uint32_t INL_PN_CTX;
-    uint8_t RESERVED_58_5f[0x8];
+    uint32_t INL_XPN_THRESH_LO;
+    uint32_t INL_XPN_THRESH_HI;
     uint32_t INL_PROTECTED;
     uint32_t INL_VALIDATED;
     uint32_t INL_ICV_FAIL;

@@ -106,6 +106,11 @@ An access that ends with PSLVERR never waits.";
 * ERR_INFO: an error of the completion record write itself is reported with status ST_WR_ERR.
   ERR_INFO and ERR_IDX keep their last value when VALID is cleared. INL_PN_CTX likewise keeps
   the context when VALID is cleared by the W1C of INL_PN.
+* PN threshold events queue per context in the context store (a pending bit each) and are
+  reported one at a time: a context is taken into INL_PN_CTX (setting IRQ_STATUS.INL_PN and
+  VALID) only while IRQ_STATUS.INL_PN is clear, so software reads INL_PN_CTX, then clears
+  INL_PN, and the next pending context follows. The transmit and receive PNs of a context are
+  read and set through the key-load port, not through registers.
 * The inline counters count frames that left the egress port; BUS_STALE counts R and B
   responses that no burst was waiting for (after a reset of the engine alone, see the
   integration document). All wrap at 2^32.";
@@ -177,7 +182,8 @@ Q_COAL of the queue decides";
     jice_w1c_f AUTH[9:9] = 0;
     AUTH->desc = "a job ended with ST_AUTH_FAIL";
     jice_w1c_f INL_PN[10:10] = 0;
-    INL_PN->desc = "an inline protect used the PN equal to INL_PN_THRESH";
+    INL_PN->desc = "a context reached its PN threshold (INL_PN_THRESH or INL_XPN_THRESH): its
+number is in INL_PN_CTX; clearing the bit lets the next pending context in";
     jice_w1c_f STALE[11:11] = 0;
     STALE->desc = "an AXI4 R or B response arrived that no burst was waiting for";
     jice_w1c_f CTX_ECC[12:12] = 0;
@@ -229,19 +235,38 @@ Q_COAL of the queue decides";
   } COAL @ 0x040;
 
   reg {
-    desc = "Transmit PN exhaustion threshold of the inline port.";
+    desc = "Transmit PN threshold of the inline port's contexts of 32-bit PNs (GCM-AES).";
     jice_wait_write = true;
     jice_rw_f THRESH[31:0] = 0xC0000000;
-    THRESH->desc = "a protect that uses this PN sets IRQ_STATUS.INL_PN";
+    THRESH->desc = "a protect that uses a PN at or above this value, an install whose initial PN
+is, or a key-load PN set that moves the transmit next PN there raises the context's threshold
+event, once per key";
   } INL_PN_THRESH @ 0x050;
 
   reg {
-    desc = "Context of the first PN threshold event since IRQ_STATUS.INL_PN was cleared.";
+    desc = "Context of the PN threshold event being reported (IRQ_STATUS.INL_PN); the next
+pending context's event comes when INL_PN is cleared.";
     jice_ro_f CTX[7:0] = 0;
     CTX->desc = "context";
     jice_ro_f VALID[31:31] = 0;
     VALID->desc = "CTX holds an event";
   } INL_PN_CTX @ 0x054;
+
+  reg {
+    desc = "Transmit PN threshold of the inline port's XPN contexts (GCM-AES-XPN), bits 31:0.";
+    jice_wait_write = true;
+    jice_rw_f THRESH[31:0] = 0x00000000;
+    THRESH->desc = "bits 31:0 of the 64-bit threshold, compared as INL_PN_THRESH is for 32-bit
+PNs; a write of INL_XPN_THRESH_HI or _LO applies to later compares at once (write HI first when
+raising it)";
+  } INL_XPN_THRESH_LO @ 0x058;
+
+  reg {
+    desc = "Transmit PN threshold of the inline port's XPN contexts, bits 63:32.";
+    jice_wait_write = true;
+    jice_rw_f THRESH[31:0] = 0xC0000000;
+    THRESH->desc = "bits 63:32 of the 64-bit threshold";
+  } INL_XPN_THRESH_HI @ 0x05C;
 
   jice_counter_r INL_PROTECTED @ 0x060;
   INL_PROTECTED->desc = "Inline frames protected (left without a flag).";
