@@ -65,13 +65,16 @@ module jice_elab_multi
   input logic                         m_axis_tready_i,
   // Key-load port
   input logic                         kl_req_valid_i,
-  input logic [1:0]                   kl_req_op_i,
+  input logic [2:0]                   kl_req_op_i,
   input logic [7:0]                   kl_req_ctx_i,
   input logic [1:0]                   kl_req_key_size_i,
   input logic [255:0]                 kl_req_key_i,
+  input logic                         kl_req_xpn_i,
   input logic [63:0]                  kl_req_sci_i,
+  input logic [31:0]                  kl_req_ssci_i,
+  input logic [95:0]                  kl_req_salt_i,
   input logic [31:0]                  kl_req_replay_window_i,
-  input logic [31:0]                  kl_req_next_pn_i,
+  input logic [63:0]                  kl_req_next_pn_i,
   input logic [PolicyWidth-1:0]       kl_req_policy_i,
   input logic                         kl_rsp_ready_i
 );
@@ -156,7 +159,10 @@ module jice_elab_multi
       .kl_req_ctx_i     (kl_req_ctx_i),
       .kl_req_key_size_i(kl_req_key_size_i),
       .kl_req_key_i     (kl_req_key_i),
+      .kl_req_xpn_i     (kl_req_xpn_i),
       .kl_req_sci_i     (kl_req_sci_i),
+      .kl_req_ssci_i    (kl_req_ssci_i),
+      .kl_req_salt_i    (kl_req_salt_i),
       .kl_req_replay_window_i(kl_req_replay_window_i),
       .kl_req_next_pn_i (kl_req_next_pn_i),
       .kl_req_policy_i  (kl_req_policy_i),
@@ -164,7 +170,10 @@ module jice_elab_multi
       .kl_rsp_ready_i   (kl_rsp_ready_i),
       .kl_rsp_op_o      (),
       .kl_rsp_ctx_o     (),
-      .kl_rsp_status_o  ()
+      .kl_rsp_status_o  (),
+      .kl_rsp_xpn_o     (),
+      .kl_rsp_tx_next_pn_o(),
+      .kl_rsp_rx_lowest_pn_o()
     );
     /* verilator lint_on PINCONNECTEMPTY */
   end

@@ -9,8 +9,10 @@
 // for op, context and status against the expectation given with it. Each request gets a ticket;
 // wait_rsp() blocks until its response and returns the status. The cycles of the offer, the
 // request transfer and the response transfer of every ticket are kept for the tests.
-// The install fields beyond the key take the values below unless a test sets them: SCI 0,
-// replay window 0, initial PN 0 (counts as 1), a policy that allows everything.
+// The install fields beyond the key take the values below unless a test sets them: GCM-AES
+// (xpn 0) with SCI 0, SSCI and salt 0, replay window 0, initial PN 0 (counts as 1), a policy that
+// allows everything. next_pn is also the value of the PN sets. The PN state of each response
+// (XPN, transmit next PN, lowest acceptable PN) is kept per ticket.
 // An install may wait for jobs of its context to drain, so the wait bound is large; a request
 // not taken, or a response not given, within timeout cycles fails.
 class jice_kl_driver;
@@ -38,9 +40,12 @@ class jice_kl_driver;
   int unsigned              timeout                        = 100000;
   int unsigned              rsp_ready_pct                  = 60;
   longint unsigned          requests;
+  bit                       xpn                            = 1'b0;
   bit                [63:0] sci                            = '0;
+  bit                [31:0] ssci                           = '0;
+  bit                [95:0] salt                           = '0;
   bit                [31:0] replay_window                  = '0;
-  bit                [31:0] next_pn                        = '0;
+  bit                [63:0] next_pn                        = '0;
   jice_policy_t             policy                         = PolicyAll;
 
   int unsigned              tickets;
@@ -50,6 +55,9 @@ class jice_kl_driver;
   longint unsigned          offer_cycle[int unsigned];
   longint unsigned          take_cycle[int unsigned];
   longint unsigned          rsp_cycle[int unsigned];
+  bit                       rsp_xpn[int unsigned];
+  bit                [64:0] rsp_tx_next_pn[int unsigned];
+  bit                [64:0] rsp_rx_lowest_pn[int unsigned];
 
   function new(virtual jice_kl_if vif);
     this.vif  = vif;
@@ -64,7 +72,10 @@ class jice_kl_driver;
     vif.cb.req_ctx           <= '0;
     vif.cb.req_key_size      <= '0;
     vif.cb.req_key           <= '0;
+    vif.cb.req_xpn           <= 1'b0;
     vif.cb.req_sci           <= '0;
+    vif.cb.req_ssci          <= '0;
+    vif.cb.req_salt          <= '0;
     vif.cb.req_replay_window <= '0;
     vif.cb.req_next_pn       <= '0;
     vif.cb.req_policy        <= '0;
@@ -91,7 +102,10 @@ class jice_kl_driver;
     vif.cb.req_ctx           <= ctx;
     vif.cb.req_key_size      <= key_size;
     vif.cb.req_key           <= key;
+    vif.cb.req_xpn           <= xpn;
     vif.cb.req_sci           <= sci;
+    vif.cb.req_ssci          <= ssci;
+    vif.cb.req_salt          <= salt;
     vif.cb.req_replay_window <= replay_window;
     vif.cb.req_next_pn       <= next_pn;
     vif.cb.req_policy        <= policy;
@@ -108,6 +122,7 @@ class jice_kl_driver;
     take_cycle[ticket] = vif.cb.cycle;  // the edge that took the request
     vif.cb.req_valid <= 1'b0;
     vif.cb.req_key   <= '0;
+    vif.cb.req_salt  <= '0;
     s.ticket     = ticket;
     s.op         = op;
     s.ctx        = ctx;
@@ -191,6 +206,9 @@ class jice_kl_driver;
     s = sent_q.pop_front();
     rsp_status[s.ticket] = status;
     rsp_cycle[s.ticket]  = vif.cb.cycle;
+    rsp_xpn[s.ticket]          = vif.cb.rsp_xpn;
+    rsp_tx_next_pn[s.ticket]   = vif.cb.rsp_tx_next_pn;
+    rsp_rx_lowest_pn[s.ticket] = vif.cb.rsp_rx_lowest_pn;
     if (vif.cb.rsp_op != s.op) begin
       jice_env_report::error(
         $sformatf("key load %s ctx %0d: response op %0d", s.op.name(), s.ctx, vif.cb.rsp_op));

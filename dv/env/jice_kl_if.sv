@@ -1,5 +1,6 @@
 // Key-load port of jice_top (core clock domain): request from the HSM side, response back. An
-// install also carries the SCI, the replay window, the initial PN and the usage policy.
+// install also carries the cipher suite (XPN with SSCI and salt, else the SCI), the replay window,
+// the initial PN and the usage policy; the PN operations answer with the context's PN state.
 //
 // The signals are plain vectors of the widths of the programming model ("Key-load port";
 // jice_env_spec_pkg), not the RTL's types: the encodings the testbench drives and expects are the
@@ -23,7 +24,10 @@ interface jice_kl_if (
   logic [       KlCtxBits-1:0] req_ctx;
   logic [     KeySizeBits-1:0] req_key_size;
   logic [         KeyBits-1:0] req_key;
+  logic                        req_xpn;
   logic [         SciBits-1:0] req_sci;
+  logic [        SsciBits-1:0] req_ssci;
+  logic [        SaltBits-1:0] req_salt;
   logic [ReplayWindowBits-1:0] req_replay_window;
   logic [      NextPnBits-1:0] req_next_pn;
   logic [     PolicyWidth-1:0] req_policy;
@@ -32,23 +36,29 @@ interface jice_kl_if (
   logic [        KlOpBits-1:0] rsp_op;
   logic [       KlCtxBits-1:0] rsp_ctx;
   logic [    KlStatusBits-1:0] rsp_status;
+  logic                        rsp_xpn;
+  logic [     PnStateBits-1:0] rsp_tx_next_pn;
+  logic [     PnStateBits-1:0] rsp_rx_lowest_pn;
   // core clock cycles since time 0 (the same count as the AXI4 interface's), for time stamps
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
   clocking cb @(posedge clk);
     default input #1step output #0;
-    output req_valid, req_op, req_ctx, req_key_size, req_key, req_sci, req_replay_window;
-    output req_next_pn, req_policy, rsp_ready;
-    input req_ready, rsp_valid, rsp_op, rsp_ctx, rsp_status, rst_n, cycle;
+    output req_valid, req_op, req_ctx, req_key_size, req_key, req_xpn, req_sci, req_ssci;
+    output req_salt, req_replay_window, req_next_pn, req_policy, rsp_ready;
+    input req_ready, rsp_valid, rsp_op, rsp_ctx, rsp_status, rsp_xpn, rsp_tx_next_pn;
+    input rsp_rx_lowest_pn, rst_n, cycle;
   endclocking
 
   `JICE_ASSERT(
     KlReqStable_A,
     req_valid && !req_ready |=> req_valid && $stable
-    ({req_op, req_ctx, req_key_size, req_key, req_sci, req_replay_window, req_next_pn, req_policy}),
+    ({req_op, req_ctx, req_key_size, req_key, req_xpn, req_sci, req_ssci, req_salt,
+      req_replay_window, req_next_pn, req_policy}),
     clk, rst_n)
   `JICE_ASSERT(KlRspStable_A, rsp_valid && !rsp_ready |=> rsp_valid && $stable
-                              ({rsp_op, rsp_ctx, rsp_status}), clk, rst_n)
+                              ({rsp_op, rsp_ctx, rsp_status, rsp_xpn, rsp_tx_next_pn,
+                                rsp_rx_lowest_pn}), clk, rst_n)
 
 endinterface : jice_kl_if

@@ -137,19 +137,25 @@ class jice_ref_spec;
   // -----------------------------------------------------------------------------------------------
   // Key-load port (programming model, "Key-load port"): field widths and encodings
   // -----------------------------------------------------------------------------------------------
-  localparam int unsigned KlOpBits = 2;  // OP
+  localparam int unsigned KlOpBits = 3;  // OP
   localparam int unsigned KeySizeBits = 2;  // KEY_SIZE
   localparam int unsigned KeyBits = 256;  // KEY, block order from bit 255
   localparam int unsigned SciBits = 64;  // SCI
+  localparam int unsigned SsciBits = 32;  // SSCI (XPN)
+  localparam int unsigned SaltBits = 96;  // SALT (XPN)
   localparam int unsigned ReplayWindowBits = 32;  // REPLAY_WINDOW
-  localparam int unsigned NextPnBits = 32;  // NEXT_PN
+  localparam int unsigned NextPnBits = 64;  // NEXT_PN
+  localparam int unsigned PnStateBits = 65;  // TX_NEXT_PN, RX_LOWEST_PN of the PN operations
   localparam int unsigned PolicyBits = 13;  // POLICY
-  localparam int unsigned KlStatusBits = 2;  // response status
+  localparam int unsigned KlStatusBits = 3;  // response status
 
   typedef enum bit [KlOpBits-1:0] {
-    KL_INSTALL  = 2'd0,
-    KL_ZERO_ONE = 2'd1,
-    KL_ZERO_ALL = 2'd2
+    KL_INSTALL   = 3'd0,
+    KL_ZERO_ONE  = 3'd1,
+    KL_ZERO_ALL  = 3'd2,
+    KL_SET_TX_PN = 3'd3,
+    KL_SET_RX_PN = 3'd4,
+    KL_READ_PN   = 3'd5
   } kl_op_e;
 
   typedef enum bit [KeySizeBits-1:0] {
@@ -160,10 +166,13 @@ class jice_ref_spec;
 
   // Response codes in the order the programming model lists them
   typedef enum bit [KlStatusBits-1:0] {
-    KLR_OK       = 2'd0,
-    KLR_BAD_CTX  = 2'd1,  // context number not below NumContexts
-    KLR_BAD_SIZE = 2'd2,  // key size not built (or not a key size)
-    KLR_BAD_OP   = 2'd3   // not an operation
+    KLR_OK         = 3'd0,
+    KLR_BAD_CTX    = 3'd1,  // context number not below NumContexts
+    KLR_BAD_SIZE   = 3'd2,  // key size not built (or not a key size)
+    KLR_BAD_OP     = 3'd3,  // not an operation
+    KLR_BAD_PN     = 3'd4,  // a PN of 2^32 or more for a context of 32-bit PNs
+    KLR_BAD_WINDOW = 3'd5,  // XPN install with a replay window above 2^30
+    KLR_ECC_ERR    = 3'd6   // PN operation: uncorrectable PN word
   } kl_status_e;
 
   // -----------------------------------------------------------------------------------------------

@@ -173,7 +173,10 @@ module tb_jice_top;
     .kl_req_ctx_i     (kl_if.req_ctx),
     .kl_req_key_size_i(kl_if.req_key_size),
     .kl_req_key_i     (kl_if.req_key),
+    .kl_req_xpn_i     (kl_if.req_xpn),
     .kl_req_sci_i     (kl_if.req_sci),
+    .kl_req_ssci_i    (kl_if.req_ssci),
+    .kl_req_salt_i    (kl_if.req_salt),
     .kl_req_replay_window_i(kl_if.req_replay_window),
     .kl_req_next_pn_i (kl_if.req_next_pn),
     .kl_req_policy_i  (kl_if.req_policy),
@@ -181,7 +184,10 @@ module tb_jice_top;
     .kl_rsp_ready_i   (kl_if.rsp_ready),
     .kl_rsp_op_o      (kl_if.rsp_op),
     .kl_rsp_ctx_o     (kl_if.rsp_ctx),
-    .kl_rsp_status_o  (kl_if.rsp_status)
+    .kl_rsp_status_o  (kl_if.rsp_status),
+    .kl_rsp_xpn_o     (kl_if.rsp_xpn),
+    .kl_rsp_tx_next_pn_o(kl_if.rsp_tx_next_pn),
+    .kl_rsp_rx_lowest_pn_o(kl_if.rsp_rx_lowest_pn)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -1,23 +1,22 @@
-// Context store: key-load port (install, zeroize one, zeroize all), the formatter's context
-// reads, the inline port's frame start and frame end, on two single-port SECDED-coded RAMs: key
-// words (jice_ctx_ram) and PN words (jice_ctx_pn), with the H-power unit (jice_ctx_hpow).
+// Context store: key-load port (install, zeroize one, zeroize all, PN set and read), the
+// formatter's context reads, the inline port's frame start and frame end, on two single-port
+// SECDED-coded RAMs: key words (jice_ctx_ram) and PN words (jice_ctx_pn), with the H-power unit
+// (jice_ctx_hpow) and the PN threshold events (jice_ctx_pn_event).
 //
 // Key-load requests run one at a time; responses in request order; no read is ever held.
-// Install: H and its powers are computed in working registers while the context serves its
-// old key; one write, announced two cycles ahead, stores key word and PN word; then the store
-// waits for the jobs and frames that read the context before the write (a snapshot of the
-// formatter's job tags that read it; the marked entries of the open-frame FIFO until their
-// results leave the crypto core; the marked validated frames until their frame end), a RAM
-// read after the write replaces the RAM output, key_purge_o pulses, KLR_OK follows. Zeroize
-// one and zeroize all (zero writes, reads answered zero meanwhile, every open frame marked) end
-// the same way. Working registers are zeroed at the write and on the purge.
+// Install: H and its powers are computed while the context serves its old key; one write,
+// announced two cycles ahead, stores key word and PN word; then the store waits for the jobs and
+// frames that read the context before the write (a snapshot of the formatter's job tags; the
+// marked entries of the open-frame FIFO; the marked validated frames until their frame end), a
+// RAM read after the write replaces the RAM output, key_purge_o pulses, KLR_OK follows. Zeroize
+// one and zeroize all end the same way. PN operations only pass through the PN pipeline.
 // Latency (idle engine, request to response): install LA + ceil(log2 q) LM + q + 7 cycles (LA,
-// LM: lent AES and multiply latency); zeroize one 7; zeroize all NumContexts + 6; under traffic
-// until the jobs and frames that read before the write are done (document "Context store",
-// "Cycles from request to response"). Reset sweep: NumContexts + 4 cycles, ending like a
-// zeroize (purge read, key_purge_o) without a response. Context reads (one per cycle), frame
-// starts and frame ends: response 2 cycles after the request.
-// Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hkey_aes, hkey_mul.
+// LM: lent AES and multiply latency); zeroize one 7; zeroize all NumContexts + 6; PN operations
+// 6; under traffic until the jobs and frames that read before the write are done (document
+// "Context store", "Cycles from request to response"). Reset sweep: NumContexts + 4 cycles,
+// ending like a zeroize without a response. Context reads (one per cycle), frame starts and
+// frame ends: response 2 cycles after the request.
+// Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hkey_aes, hkey_mul, pn_event.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_ctx
@@ -87,6 +86,12 @@ module jice_ctx
   input  logic [127:0]           hkey_mul_res_i,
   // a key-load operation or the reset sweep is running
   output logic                   kl_busy_o,
+  // PN thresholds (32-bit PNs, XPN) and the threshold events, one context at a time
+  input  logic [31:0]            pn_thresh_i,
+  input  logic [63:0]            xpn_thresh_i,
+  output logic                   pn_event_valid_o,
+  input  logic                   pn_event_ready_i,
+  output logic [CtxIdxWidth-1:0] pn_event_ctx_o,
   // one-cycle pulse at the end of every install and zeroize, before its response, and at the
   // end of the reset sweep: every unit clears its idle key and H holding registers
   output logic                   key_purge_o,
@@ -102,7 +107,7 @@ module jice_ctx
   localparam int unsigned CtxDataBits = jice_ctx_used_bits(Cfg.GhashLanes);
   localparam int unsigned CtxEccWords = jice_ctx_ecc_words(Cfg.GhashLanes);
   localparam int unsigned CtxCtrlLsb = jice_ctx_ctrl_lsb(Cfg.GhashLanes);
-  localparam int unsigned CtxSciLsb = CtxCtrlLsb + CtxSciOfs;
+  localparam int unsigned CtxIvBaseLsb = CtxCtrlLsb + CtxIvBaseOfs;
   localparam int unsigned CtxPolicyLsb = CtxCtrlLsb + CtxPolicyOfs;
   localparam int unsigned CtxInstalledBit = CtxCtrlLsb + CtxInstalledOfs;
   localparam int unsigned CtxKeySizeLsb = CtxCtrlLsb + CtxKeySizeOfs;
@@ -124,13 +129,17 @@ module jice_ctx
                       "InlFrames must be 4..256")
 
   typedef enum logic [3:0] {
+    CS_PN_ANNOUNCE,  // PN operation: announced to the PN unit
+    CS_PN_ISSUE,     // PN operation in the PN pipeline's R slot
+    CS_PN_WAIT,      // PN operation decided (C)
+    CS_PN_RESULT,    // PN operation's word in W: the response is loaded
     CS_INIT,        // zero sweep after reset
     CS_INIT_READ,   // after the reset sweep: a read replaces the RAM output (as CS_SNAP does)
     CS_INIT_PURGE,  // key purge pulse of the reset sweep; no response
     CS_IDLE,
     CS_HPOW,      // install: H powers computed, the context still serves its old key
     CS_ZERO_ONE,  // zeroize one: the write is announced to the PN unit
-    CS_PREP,      // the PN RAM port is kept free of writes for the next cycle
+    CS_PREP,      // the PN RAM port is kept free of writes for the next cycle (also PN operations)
     CS_WRITE,     // key word and PN word written (install: new words, zeroize one: zero)
     CS_SWEEP,     // zeroize all: zero words written, reads answered with zero
     CS_SNAP,      // snapshot of the jobs and frames that read before the write
@@ -140,7 +149,7 @@ module jice_ctx
 
   // Key word of an installed context; reserved bits zero
   function automatic ctx_data_t ctx_pack(jice_key_size_e key_size, logic [KeyBits-1:0] key,
-                                         jice_hpow_t hpow, logic [CtxSciBits-1:0] sci,
+                                         jice_hpow_t hpow, logic [CtxIvBaseBits-1:0] iv_base,
                                          jice_policy_t policy);
     ctx_data_t w;
     w = '0;
@@ -148,7 +157,7 @@ module jice_ctx
     for (int unsigned i = 0; i < Cfg.GhashLanes; i++) begin
       w[CtxHpowLsb+BlockBits*i+:BlockBits] = hpow[i];
     end
-    w[CtxSciLsb+:CtxSciBits]       = sci;
+    w[CtxIvBaseLsb+:CtxIvBaseBits] = iv_base;
     w[CtxPolicyLsb+:CtxPolicyBits] = policy;
     w[CtxInstalledBit]             = 1'b1;
     w[CtxKeySizeLsb+:2]            = key_size;
@@ -163,9 +172,13 @@ module jice_ctx
   logic all_q;  // zeroize all
   logic install_q;  // install (else zeroize)
   jice_key_size_e key_size_q;
-  logic [CtxSciBits-1:0] sci_q;
+  logic pn_op_q;  // a PN operation (set or read)
+  jice_ctx_pn_op_e pn_op_kind_q;
+  logic xpn_q;
+  logic [CtxIvBaseBits-1:0] iv_base_d;
+  logic [CtxIvBaseBits-1:0] iv_base_q;
   logic [31:0] window_q;
-  logic [31:0] next_pn_q;
+  logic [KlPnBits-1:0] next_pn_q;
   jice_policy_t policy_q;
   logic [KeyBits-1:0] key_d;
   logic [KeyBits-1:0] key_q;
@@ -201,6 +214,10 @@ module jice_ctx
   logic ctx_ok;
   logic size_ok;
   logic install_ok;
+  logic install_pn_ok;  // 32-bit PNs: the initial PN below 2^32
+  logic install_window_ok;  // XPN: the window at most 2^30
+  logic pn_op_req;  // the request is a PN operation
+  jice_ctx_pn_op_e pn_op_kind;
   logic [KeyBits-1:0] key_masked;
 
   // RAM writes and reads
@@ -210,7 +227,21 @@ module jice_ctx
   logic force_zero;
   logic set_valid;
   jice_ctx_pn_t set_word;
+  jice_ctx_pn_op_e set_op;
+  logic [KlPnBits-1:0] set_pn;  // max(1, NEXT_PN)
   logic [PnStateBits-1:0] first_pn;
+  logic [PnStateBits:0] first_lowest;  // P - window, one bit wider for its sign
+  logic op_rsp_valid;
+  jice_kl_status_e op_rsp_status;
+  /* verilator lint_off UNUSEDSIGNAL */  // the window is not returned
+  jice_ctx_pn_t op_rsp_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pn_result;  // the PN operation's result is loaded into the response
+  logic thr_clear;
+  logic thr_check;
+  logic [CtxIdxWidth-1:0] thr_ctx;
+  logic thr_xpn;
+  logic [PnStateBits-1:0] thr_pn;
   logic pn_sweep_wr;
   logic [CtxIdxWidth-1:0] pn_sweep_ctx;
   logic ram_rd;
@@ -220,7 +251,7 @@ module jice_ctx
   logic [CtxIdxWidth-1:0] inl_rd_ctx;
   logic inl_word_valid;
   jice_ctx_t inl_word_ctx;
-  logic [CtxSciBits-1:0] inl_word_sci;
+  logic [CtxIvBaseBits-1:0] inl_word_iv_base;
   jice_policy_t inl_word_policy;
   logic [CtxEccWords-1:0] inl_word_uncorr;  // uncorrectable flag of each code word
   logic crypto_start;
@@ -243,7 +274,24 @@ module jice_ctx
 
   assign ctx_ok     = ({1'b0, kl_req_i.ctx} < (CtxWidth + 1)'(NumContexts));
   assign size_ok    = (kl_req_i.key_size != CtxKeySizeReserved) && KeySizes[kl_req_i.key_size];
-  assign install_ok = (kl_req_i.op == KL_INSTALL) && ctx_ok && size_ok;
+  assign install_pn_ok     = kl_req_i.xpn || (kl_req_i.next_pn[63:32] == '0);
+  assign install_window_ok = !kl_req_i.xpn || (kl_req_i.replay_window <= KlXpnMaxWindow);
+  assign install_ok        = (kl_req_i.op == KL_INSTALL) && ctx_ok && size_ok && install_pn_ok &&
+                             install_window_ok;
+  assign pn_op_req         = (kl_req_i.op == KL_SET_TX_PN) || (kl_req_i.op == KL_SET_RX_PN) ||
+                             (kl_req_i.op == KL_READ_PN);
+
+  always_comb begin
+    unique case (kl_req_i.op)
+      KL_SET_TX_PN: pn_op_kind = PN_OP_SET_TX;
+      KL_SET_RX_PN: pn_op_kind = PN_OP_SET_RX;
+      default:      pn_op_kind = PN_OP_READ;
+    endcase
+  end
+
+  // IV base of the inline port: IV = base XOR (0^32 || PN), for both suites
+  assign iv_base_d = kl_req_i.xpn ? ({kl_req_i.ssci, 64'd0} ^ kl_req_i.salt) :
+                                    {kl_req_i.sci, 32'd0};
 
   // Key bits that the key size does not use are stored as zero
   always_comb begin
@@ -261,7 +309,9 @@ module jice_ctx
   // The key-load write of an install or zeroize one reads the PN word it replaces, so its cycle
   // has no PN RAM write: two cycles ahead the PN unit takes no request (CS_PREP in between)
   assign write_now  = (state_q == CS_WRITE);
-  assign set_soon   = ((state_q == CS_HPOW) && hp_done) || (state_q == CS_ZERO_ONE);
+  assign set_soon   = ((state_q == CS_HPOW) && hp_done) || (state_q == CS_ZERO_ONE) ||
+                      (state_q == CS_PN_ANNOUNCE);
+  assign pn_result  = (state_q == CS_PN_RESULT);
   assign key_purge  = (state_q == CS_PURGE) || (state_q == CS_INIT_PURGE);
   assign init_phase = (state_q == CS_INIT) || (state_q == CS_INIT_READ) ||
                       (state_q == CS_INIT_PURGE);
@@ -271,7 +321,7 @@ module jice_ctx
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     state_d     = state_q;
-    rsp_d       = rsp_q;  // loaded only with req_take
+    rsp_d       = rsp_q;  // loaded only with req_take and with a PN operation's result
     rsp_valid_d = rsp_valid_q && !kl_rsp_ready_i;
     hp_start    = 1'b0;
     unique case (state_q)
@@ -290,6 +340,7 @@ module jice_ctx
       end
       CS_IDLE: begin
         if (req_take) begin
+          rsp_d        = '0;
           rsp_d.op     = kl_req_i.op;
           rsp_d.ctx    = kl_req_i.ctx;
           rsp_d.status = KLR_OK;
@@ -300,6 +351,12 @@ module jice_ctx
                 rsp_valid_d  = 1'b1;
               end else if (!size_ok) begin
                 rsp_d.status = KLR_BAD_SIZE;
+                rsp_valid_d  = 1'b1;
+              end else if (!install_pn_ok) begin
+                rsp_d.status = KLR_BAD_PN;
+                rsp_valid_d  = 1'b1;
+              end else if (!install_window_ok) begin
+                rsp_d.status = KLR_BAD_WINDOW;
                 rsp_valid_d  = 1'b1;
               end else begin
                 state_d  = CS_HPOW;
@@ -317,6 +374,14 @@ module jice_ctx
             KL_ZERO_ALL: begin
               state_d = CS_SWEEP;
             end
+            KL_SET_TX_PN, KL_SET_RX_PN, KL_READ_PN: begin
+              if (!ctx_ok) begin
+                rsp_d.status = KLR_BAD_CTX;
+                rsp_valid_d  = 1'b1;
+              end else begin
+                state_d = CS_PN_ANNOUNCE;
+              end
+            end
             default: begin
               rsp_d.status = KLR_BAD_OP;
               rsp_valid_d  = 1'b1;
@@ -332,8 +397,28 @@ module jice_ctx
       CS_ZERO_ONE: begin
         state_d = CS_PREP;
       end
+      CS_PN_ANNOUNCE: begin
+        state_d = CS_PREP;
+      end
       CS_PREP: begin
-        state_d = CS_WRITE;
+        state_d = pn_op_q ? CS_PN_ISSUE : CS_WRITE;
+      end
+      CS_PN_ISSUE: begin
+        state_d = CS_PN_WAIT;
+      end
+      CS_PN_WAIT: begin
+        state_d = CS_PN_RESULT;
+      end
+      // The word after the operation is in W: status and PN state into the response
+      CS_PN_RESULT: begin
+        rsp_d.status = op_rsp_status;
+        if (op_rsp_status == KLR_OK) begin
+          rsp_d.xpn          = op_rsp_word.xpn;
+          rsp_d.tx_next_pn   = op_rsp_word.tx_next;
+          rsp_d.rx_lowest_pn = op_rsp_word.rx_lowest;
+        end
+        rsp_valid_d = 1'b1;
+        state_d     = CS_IDLE;
       end
       CS_WRITE: begin
         state_d = CS_SNAP;
@@ -450,13 +535,17 @@ module jice_ctx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_q <= '0;
-      all_q     <= 1'b0;
-      install_q <= 1'b0;
+      ctx_q        <= '0;
+      all_q        <= 1'b0;
+      install_q    <= 1'b0;
+      pn_op_q      <= 1'b0;
+      pn_op_kind_q <= PN_OP_READ;
     end else if (req_take) begin
-      ctx_q     <= kl_req_i.ctx[CtxIdxWidth-1:0];
-      all_q     <= (kl_req_i.op == KL_ZERO_ALL);
-      install_q <= (kl_req_i.op == KL_INSTALL);
+      ctx_q        <= kl_req_i.ctx[CtxIdxWidth-1:0];
+      all_q        <= (kl_req_i.op == KL_ZERO_ALL);
+      install_q    <= (kl_req_i.op == KL_INSTALL);
+      pn_op_q      <= pn_op_req;
+      pn_op_kind_q <= pn_op_kind;
     end
   end
 
@@ -470,7 +559,8 @@ module jice_ctx
 
   always_ff @(posedge req_clk) begin
     key_size_q <= kl_req_i.key_size;
-    sci_q      <= kl_req_i.sci;
+    xpn_q      <= kl_req_i.xpn;
+    iv_base_q  <= iv_base_d;
     window_q   <= kl_req_i.replay_window;
     next_pn_q  <= kl_req_i.next_pn;
     policy_q   <= kl_req_i.policy;
@@ -487,9 +577,10 @@ module jice_ctx
     key_q <= key_d;
   end
 
-  // The response is prepared when the request is taken; status KLR_OK unless a check failed
+  // The response is prepared when the request is taken (status KLR_OK unless a check failed)
+  // and completed with a PN operation's result
   always_ff @(posedge clk_i) begin
-    if (req_take) begin
+    if (req_take || pn_result) begin
       rsp_q <= rsp_d;
     end
   end
@@ -523,20 +614,26 @@ module jice_ctx
   assign wr_valid     = write_now || (sweeping && (32'(sweep_q) < NumContexts));
   assign wr_ctx       = sweeping ? CtxIdxWidth'(sweep_q) : ctx_q;
   assign wr_data      = install_q ?
-                        ctx_pack(key_size_q, key_q, hp_pow, sci_q, policy_q) : '0;
+                        ctx_pack(key_size_q, key_q, hp_pow, iv_base_q, policy_q) : '0;
 
-  // Install: both next PNs start at the initial PN, 0 counting as 1
+  // Install: transmit next PN P (the initial PN, 0 counting as 1), lowest acceptable PN
+  // max(1, P - window); formed from the request bank while the powers are computed
   assign first_pn     = (next_pn_q == '0) ? PnOne : PnStateBits'(next_pn_q);
-  assign set_valid    = write_now;
+  assign first_lowest = {1'b0, first_pn} - (PnStateBits + 1)'(window_q);
+  assign set_pn       = (next_pn_q == '0) ? KlPnBits'(1) : next_pn_q;
+  assign set_valid    = write_now || (state_q == CS_PN_ISSUE);
+  assign set_op       = write_now ? PN_OP_SET : pn_op_kind_q;
   assign pn_sweep_wr  = sweeping && (32'(sweep_q) >= PnSweepLag);
   assign pn_sweep_ctx = CtxIdxWidth'(sweep_q - SweepWidth'(PnSweepLag));
 
   always_comb begin
     set_word = '0;
     if (install_q) begin
-      set_word.window  = window_q;
-      set_word.tx_next = first_pn;
-      set_word.rx_next = first_pn;
+      set_word.xpn       = xpn_q;
+      set_word.window    = window_q;
+      set_word.tx_next   = first_pn;
+      set_word.rx_lowest = (first_lowest[PnStateBits] || (first_lowest == '0)) ? PnOne :
+                           first_lowest[PnStateBits-1:0];
     end
   end
 
@@ -555,7 +652,7 @@ module jice_ctx
     .inl_rd_ctx_i     (inl_rd_ctx),
     .inl_word_valid_o (inl_word_valid),
     .inl_word_ctx_o   (inl_word_ctx),
-    .inl_word_sci_o   (inl_word_sci),
+    .inl_word_iv_base_o(inl_word_iv_base),
     .inl_word_policy_o(inl_word_policy),
     .inl_word_uncorr_o(inl_word_uncorr),
     .fmt_req_valid_i  (ctx_req_valid_i),
@@ -598,13 +695,23 @@ module jice_ctx
     .key_rd_ctx_o     (inl_rd_ctx),
     .key_word_valid_i (inl_word_valid),
     .key_word_ctx_i   (inl_word_ctx),
-    .key_word_sci_i   (inl_word_sci),
+    .key_word_iv_base_i(inl_word_iv_base),
     .key_word_policy_i(inl_word_policy),
     .key_word_uncorr_i(inl_word_uncorr),
     .set_soon_i        (set_soon),
     .set_valid_i      (set_valid),
+    .set_op_i         (set_op),
     .set_ctx_i        (ctx_q),
     .set_word_i       (set_word),
+    .set_pn_i         (set_pn),
+    .op_rsp_valid_o   (op_rsp_valid),
+    .op_rsp_status_o  (op_rsp_status),
+    .op_rsp_word_o    (op_rsp_word),
+    .thr_clear_o      (thr_clear),
+    .thr_check_o      (thr_check),
+    .thr_ctx_o        (thr_ctx),
+    .thr_xpn_o        (thr_xpn),
+    .thr_pn_o         (thr_pn),
     .mark_all_i        ((state_q == CS_SWEEP) && (sweep_q == '0)),
     .rsp_clear_i      ((state_q == CS_INIT) || key_purge),
     .sweep_wr_i       (pn_sweep_wr),
@@ -615,6 +722,25 @@ module jice_ctx
     .stale_pending_o   (stale_pending),
     .ecc_corr_o        (pn_ecc_corr),
     .ecc_uncorr_o      (pn_ecc_uncorr)
+  );
+
+  // PN threshold events: flags cleared by every sweep (zeroize all, reset)
+  jice_ctx_pn_event #(
+    .Cfg(Cfg)
+  ) u_pn_event (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .pn_thresh_i  (pn_thresh_i),
+    .xpn_thresh_i (xpn_thresh_i),
+    .clear_i      (thr_clear),
+    .check_i      (thr_check),
+    .ctx_i        (thr_ctx),
+    .xpn_i        (thr_xpn),
+    .pn_i         (thr_pn),
+    .clear_all_i  (sweeping),
+    .event_valid_o(pn_event_valid_o),
+    .event_ready_i(pn_event_ready_i),
+    .event_ctx_o  (pn_event_ctx_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -686,8 +812,9 @@ module jice_ctx
   `JICE_ASSERT(KlRspStable_A, kl_rsp_wait |=> kl_rsp_valid_o && $stable(kl_rsp_o))
   `JICE_ASSERT(OneRequestAtATime_A, kl_busy_o || kl_rsp_valid_o |-> !kl_req_ready_o)
   // KLR_OK of an operation only once everything that read the old word is done
-  `JICE_ASSERT(ResponseAfterDrain_A,
-               rsp_rise && op_running |-> (snap_tags_q == '0) && !open_marked && !stale_pending)
+  `JICE_ASSERT(
+    ResponseAfterDrain_A,
+    rsp_rise && op_running && !pn_op_q |-> (snap_tags_q == '0) && !open_marked && !stale_pending)
   `JICE_ASSERT(InstallWriteAfterPowers_A, write_now && install_q |-> hp_done)
   // The key RAM output holds a word read after the last key RAM write whenever the store is
   // idle and at every key purge (reset leaves it stale: flops without reset keep their word)
@@ -695,7 +822,7 @@ module jice_ctx
   `JICE_ASSERT(RamOutFreshPurge_A, key_purge_o |-> !ram_out_stale_q)
   // After reset no key-load request is taken and no response given before the first key purge
   `JICE_ASSERT(ResetPurgeFirst_A, kl_req_ready_o || kl_rsp_valid_o |-> purge_seen_q)
-  `JICE_ASSERT(PurgeBeforeResponse_A, rsp_rise && op_running |-> key_purge_o)
+  `JICE_ASSERT(PurgeBeforeResponse_A, rsp_rise && op_running && !pn_op_q |-> key_purge_o)
   // No frame start with crypto work in the snapshot cycle: the marks cover every earlier one
   `JICE_ASSERT(NoStartAtSnapshot_A, snap_load |-> !crypto_start)
   `JICE_ASSERT(QueryStable_A, op_running && $past(op_running) |-> $stable(ctx_busy_query_o)
@@ -705,6 +832,9 @@ module jice_ctx
   // No key or H bits stay in the working registers between operations
   `JICE_ASSERT(KeyZeroIdle_A, (state_q == CS_IDLE) |-> (key_q == '0) && (hp_pow == '0))
   `JICE_ASSERT(WriteRange_A, wr_valid |-> 32'(wr_ctx) < NumContexts)
+  // The PN operation's result is in W in the cycle the response takes it
+  `JICE_ASSERT(PnResultInW_A, pn_result |-> op_rsp_valid)
+  `JICE_ASSERT(PnOpNoKeyWrite_A, pn_op_q && (state_q != CS_IDLE) && !init_phase |-> !wr_valid)
   `JICE_ASSERT(SweepRange_A, sweeping |-> 32'(sweep_q) < NumContexts + PnSweepLag)
 
 endmodule : jice_ctx

@@ -6,15 +6,16 @@
 //   [255:0]                       key, block order from bit 255 (AES-128 uses [255:128])
 //   [256 + 128*i +: 128]          H^(i+1), i = 0..q-1, block order
 //   ctrl_lsb = 256 + 128*q:
-//   [ctrl_lsb +  0 +: 64]         SCI (secure channel identifier of the inline port)
-//   [ctrl_lsb + 64 +: 13]         usage policy (jice_policy_t)
-//   [ctrl_lsb + 77]               installed
-//   [ctrl_lsb + 78 +: 2]          key size (jice_key_size_e)
-//   ecc_lsb = ctrl_lsb + 80:      8 check bits per 64 data bits (code word i at ecc_lsb + 8*i)
+//   [ctrl_lsb +  0 +: 96]         IV base of the inline port: SCI || 0^32 (GCM-AES) or
+//                                 (SSCI || 0^64) XOR salt (GCM-AES-XPN); IV = base ^ (0^32 || PN)
+//   [ctrl_lsb + 96 +: P]          usage policy (jice_policy_t, P = its width)
+//   [ctrl_lsb + 96 + P]           installed
+//   [ctrl_lsb + 97 + P +: 2]      key size (jice_key_size_e)
+//   ecc_lsb = ctrl_lsb + 99 + P:  8 check bits per 64 data bits (code word i at ecc_lsb + 8*i)
 //   the rest up to the word width reserved, written zero
 // The word width rounds the data and check bits up to whole 256-bit macro columns: 1024 bits at
 // q = 4 (four 256x256 macros at 256 contexts), 768 bits at q = 2.
-// PN word (jice_ctx_pn_t, 98 bits) and its 16 check bits: 114 bits in the PN RAM.
+// PN word (jice_ctx_pn_t, 163 bits) and its 24 check bits: 187 bits in the PN RAM.
 package jice_ctx_pkg;
 
   import jice_pkg::*;
@@ -26,10 +27,10 @@ package jice_ctx_pkg;
   localparam int unsigned CtxKeyLsb = 0;
   localparam int unsigned CtxHpowLsb = CtxKeyLsb + KeyBits;
   // Offsets of the control fields from the first bit after the H powers
-  localparam int unsigned CtxSciBits = 64;
+  localparam int unsigned CtxIvBaseBits = 96;
   localparam int unsigned CtxPolicyBits = $bits(jice_policy_t);
-  localparam int unsigned CtxSciOfs = 0;
-  localparam int unsigned CtxPolicyOfs = CtxSciOfs + CtxSciBits;
+  localparam int unsigned CtxIvBaseOfs = 0;
+  localparam int unsigned CtxPolicyOfs = CtxIvBaseOfs + CtxIvBaseBits;
   localparam int unsigned CtxInstalledOfs = CtxPolicyOfs + CtxPolicyBits;
   localparam int unsigned CtxKeySizeOfs = CtxInstalledOfs + 1;
   localparam int unsigned CtxCtrlBits = CtxKeySizeOfs + 2;
@@ -66,30 +67,59 @@ package jice_ctx_pkg;
 
   // ---------------------------------------------------------------------------------------------
   // PN state of the inline port (document "Inline stream port", sections "Transmit PN" and
-  // "Receive replay state")
+  // "Receive replay state"; "Context store", "Context word layout")
   // ---------------------------------------------------------------------------------------------
-  // Next PNs are 33 bits: 2^32 is the transmit PN after 0xFFFF_FFFF (exhausted), and the receive
-  // next PN after a frame with PN 0xFFFF_FFFF
-  localparam int unsigned PnStateBits = 33;
+  // PNs are 65 bits: the state after the suite's last PN M (2^32 - 1, or 2^64 - 1 for XPN) is
+  // M + 1, a value and not a wrap. Transmit: M + 1 is the exhausted state. Receive: the lowest
+  // acceptable PN is M + 1 once the frame with PN M was validated with window 0.
+  localparam int unsigned PnStateBits = 65;
   localparam logic [PnStateBits-1:0] PnOne = PnStateBits'(1);
+  // Bit that is set past the last PN of a suite
+  localparam int unsigned PnEndBit32 = 32;
+  localparam int unsigned PnEndBit64 = 64;
 
   typedef struct packed {
-    logic [31:0]            window;   // replay window, 0 = strict order
-    logic [PnStateBits-1:0] tx_next;  // transmit next PN; bit 32 set: exhausted
-    logic [PnStateBits-1:0] rx_next;  // receive next expected PN
+    logic                   xpn;        // cipher suite: GCM-AES-XPN (64-bit PNs)
+    logic [31:0]            window;     // replay window, 0 = strict order
+    logic [PnStateBits-1:0] tx_next;    // transmit next PN; past the last PN: exhausted
+    logic [PnStateBits-1:0] rx_lowest;  // lowest acceptable PN (at least 1 once installed)
   } jice_ctx_pn_t;
 
   localparam int unsigned PnWordWidth = $bits(jice_ctx_pn_t);
-  // PN RAM word: the PN word, then the check bits of its two code words (63:0 and 97:64)
+  // PN RAM word: the PN word, then the check bits of its code words (63:0, 127:64, 162:128)
   localparam int unsigned PnEccWords = (PnWordWidth + EccDataBits - 1) / EccDataBits;
   localparam int unsigned PnRamWidth = PnWordWidth + EccCheckBits * PnEccWords;
 
   // Operations of the PN read-modify-write pipeline
-  typedef enum logic [1:0] {
-    PN_OP_START = 2'd0,  // frame start: start errors, protect takes the transmit PN
-    PN_OP_END   = 2'd1,  // frame end of a validated frame: replay check and update
-    PN_OP_SET   = 2'd2   // key-load write: install values or zero
+  typedef enum logic [2:0] {
+    PN_OP_START  = 3'd0,  // frame start: start errors, protect takes the transmit PN
+    PN_OP_END    = 3'd1,  // frame end of a validated frame: replay check and update
+    PN_OP_SET    = 3'd2,  // install or zeroize one: the whole word
+    PN_OP_SET_TX = 3'd3,  // transmit next PN := max(itself, value)
+    PN_OP_SET_RX = 3'd4,  // lowest acceptable PN := max(itself, value)
+    PN_OP_READ   = 3'd5   // PN state read back, unchanged
   } jice_ctx_pn_op_e;
+
+  // The transmit next PN is past the last PN of the suite
+  function automatic logic jice_ctx_pn_exhausted(logic xpn, logic [PnStateBits-1:0] tx_next);
+    return xpn ? tx_next[PnEndBit64] : tx_next[PnEndBit32];
+  endfunction
+
+  // Recovery of an XPN frame's 64-bit PN from the SecTAG's 32 bits and the lowest acceptable PN
+  // (IEEE 802.1AE-2018): the epoch of the lowest PN, or the one above it when the 32 bits are
+  // below its low half. The compare and the increment run side by side; where no epoch above
+  // exists the result wraps below the lowest PN and fails the replay check (a lowest PN of 2^64,
+  // bit 64, admits nothing: its upper half reads zero here).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [63:0] jice_ctx_pn_recover(logic [31:0] pn_lo,
+                                                      logic [PnStateBits-1:0] lowest);
+    logic [31:0] hi;
+    logic [31:0] hi_next;
+    hi      = lowest[63:32];
+    hi_next = hi + 32'd1;
+    return {(pn_lo < lowest[31:0]) ? hi_next : hi, pn_lo};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Direction bit of the inline frame start request
   localparam logic CtxInlProtect = 1'b0;

@@ -1,19 +1,19 @@
 // PN unit of the context store: the inline port's frame start and frame end on the PN RAM
 // (jice_ram_1p, one SECDED-coded jice_ctx_pn_t per context) through a three-stage
-// read-modify-write pipeline, with the key-load writes of the PN word in the same pipeline.
+// read-modify-write pipeline, with the key-load PN operations in the same pipeline.
 //
-// R (request taken): the PN word is read (protect start, frame end, key-load write); a frame
-// start also reads its key word in the key RAM. C (next cycle): the words are at the RAM
-// outputs and decoded; the start errors (CTX_ERR, NO_KEY, POLICY_FAIL, PN_EXHAUST), the PN, the
-// replay check and the new PN word are decided and registered into the responses and W. W: the
-// new word (or the corrected one) is written with its check bits. A word written by W is
-// forwarded to the operation in C, so read-modify-writes of one context back to back are exact.
-// A key-load write reads the word it replaces: its receive state lives on in the replaced-state
-// register for the validated frames that started before the write (marked in the frame FIFO at
-// the write); their frame ends are checked and update against it, never against the new state.
-// Zeroize all marks every open frame and keeps no state: those frame ends fail. The sweep of
-// zeroize all writes zero words directly, after the last W write of the operations before it.
-// Latency: frame start taken at t, response at t + 2; frame end taken at t, response at t + 2.
+// R (request taken): the PN word is read (frame start, frame end, key-load operation); a frame
+// start also reads its key word in the key RAM. C: the words are decoded; start errors, the
+// frame's 64-bit PN (transmit PN, or the XPN recovery from the lowest acceptable PN), its IV,
+// the replay check and the new word are decided and registered into the responses and W. W: the
+// new (or corrected) word is written with its check bits and forwarded to the operation in C.
+// A validated frame's replay candidate max(0, PN + 1 - window) is formed the cycle after C and
+// queued beside its frame-FIFO entry, so the frame end makes compares only. A key-load write
+// (install, zeroize one) keeps the replaced lowest PN for the validated frames that started
+// before it (marked in the frame FIFO); zeroize all marks every open frame and keeps no state.
+// W also carries the PN-operation result and the PN of the threshold compare (jice_ctx_pn_event).
+// Latency: frame start taken at t, response at t + 2; frame end taken at t, response at t + 2;
+// a key-load operation in R at t is in W (result) at t + 2.
 // Handshakes: valid/ready; requests are taken while the response register is free and the
 // pipeline holds no request of the same kind, so one start and one end per 3 cycles at most.
 `include "jice_assert.svh"
@@ -57,16 +57,29 @@ module jice_ctx_pn
   output logic [CtxIdxWidth-1:0] key_rd_ctx_o,
   input  logic                   key_word_valid_i,
   input  jice_ctx_t              key_word_ctx_i,
-  input  logic [CtxSciBits-1:0]  key_word_sci_i,
+  input  logic [CtxIvBaseBits-1:0] key_word_iv_base_i,
   input  jice_policy_t           key_word_policy_i,
   input  logic [CtxEccWords-1:0] key_word_uncorr_i,
-  // key-load writes: install or zeroize one (announced two cycles ahead by set_soon_i, so that
-  // its cycle has no W write), zeroize all (every open validated frame marked), the sweep's
-  // zero words
+  // key-load operations: install or zeroize one (PN_OP_SET with the whole word), the PN sets
+  // (value already at least 1) and the read, announced two cycles ahead by set_soon_i so that
+  // their cycle has no W write; zeroize all (every open validated frame marked); sweep writes
   input  logic                   set_soon_i,
   input  logic                   set_valid_i,
+  input  jice_ctx_pn_op_e        set_op_i,
   input  logic [CtxIdxWidth-1:0] set_ctx_i,
   input  jice_ctx_pn_t           set_word_i,
+  input  logic [KlPnBits-1:0]    set_pn_i,
+  // result of a key-load operation in W: status (KLR_OK, KLR_BAD_PN, KLR_ECC_ERR) and the word
+  output logic                   op_rsp_valid_o,
+  output jice_kl_status_e        op_rsp_status_o,
+  output jice_ctx_pn_t           op_rsp_word_o,
+  // threshold compare of the word in W: clear the context's flag (install, zeroize one), then
+  // compare its transmit PN (the PN a protect took, an install's or a set's new value)
+  output logic                   thr_clear_o,
+  output logic                   thr_check_o,
+  output logic [CtxIdxWidth-1:0] thr_ctx_o,
+  output logic                   thr_xpn_o,
+  output logic [PnStateBits-1:0] thr_pn_o,
   input  logic                   mark_all_i,
   input  logic                   rsp_clear_i,  // reset sweep, key purge: zero the free responses
   input  logic                   sweep_wr_i,
@@ -86,8 +99,8 @@ module jice_ctx_pn
   localparam int unsigned NumContexts = Cfg.NumContexts;
   localparam int unsigned RamDepth = (NumContexts > 1) ? NumContexts : 2;
   localparam int unsigned EccPadBits = PnEccWords * EccDataBits;
-  // PN + window - rx_next, from -2^33 to 2^33 (PN and window below 2^32, rx_next at most 2^32)
-  localparam int unsigned ReplaySumBits = 35;
+  // PN + 1 - window, from -2^32 to 2^64: the replay candidate before it is clamped at zero
+  localparam int unsigned CandSumBits = PnStateBits + 1;
 
   `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
                       "Cfg.NumContexts must be 1..256")
@@ -99,7 +112,6 @@ module jice_ctx_pn
   // ---------------------------------------------------------------------------------------------
   logic [CtxIdxWidth-1:0] start_ctx;
   logic [CtxIdxWidth-1:0] end_ctx;
-  logic start_protect;
   logic start_pn_rd;  // the start needs the PN word
   logic start_take;
   logic end_take;
@@ -109,6 +121,9 @@ module jice_ctx_pn
   logic frames_head_valid;
   logic [CtxIdxWidth-1:0] frames_head_ctx;
   logic frames_push;
+  logic frames_mark;
+  logic cand_out_valid;
+  logic [PnStateBits-1:0] cand_head;
 
   // C stage register
   logic c_valid_q;
@@ -119,13 +134,15 @@ module jice_ctx_pn
   logic [CtxIdxWidth-1:0] c_ctx_q;
   logic c_dir_q;
   logic c_forced_q;
-  logic [31:0] c_pn_q;
+  logic [KlPnBits-1:0] c_pn_q;  // start: the SecTAG's 32 bits; end: the frame's PN; set: value
   logic c_ok_q;
   logic c_stale_q;
+  logic [PnStateBits-1:0] c_cand_q;  // frame end: its queued replay candidate
   jice_ctx_pn_t c_set_q;
   logic c_start;
   logic c_end;
-  logic c_set;
+  logic c_set;  // install or zeroize one
+  logic c_kl;  // any key-load operation
   logic c_clk;
 
   // W stage register
@@ -140,6 +157,14 @@ module jice_ctx_pn
   logic [PnStateBits-1:0] w_tx_next_inc_q;
   jice_ctx_pn_t w_word;  // the word W writes: w_word_q, its transmit next PN incremented or not
   logic w_clk;
+  logic w_kl_d;  // W holds the result of a key-load operation
+  logic w_kl_q;
+  jice_kl_status_e w_status_d;
+  jice_kl_status_e w_status_q;
+  logic w_thr_clear_d;
+  logic w_thr_clear_q;
+  logic w_thr_check_d;
+  logic w_thr_check_q;
 
   // Response registers
   logic start_rsp_valid_q;
@@ -147,11 +172,11 @@ module jice_ctx_pn
 
   assign start_ctx     = start_req_i.ctx[CtxIdxWidth-1:0];
   assign end_ctx       = end_req_i.ctx[CtxIdxWidth-1:0];
-  assign start_protect = (start_req_i.dir == CtxInlProtect);
-  assign start_pn_rd   = start_protect && !force_zero_i;
+  assign start_pn_rd   = !force_zero_i;
   assign c_start       = c_valid_q && (c_op_q == PN_OP_START);
   assign c_end         = c_valid_q && (c_op_q == PN_OP_END);
   assign c_set         = c_valid_q && (c_op_q == PN_OP_SET);
+  assign c_kl          = c_valid_q && (c_op_q != PN_OP_START) && (c_op_q != PN_OP_END);
 
   // A key-load write of the PN word and the first cycle of zeroize all take the R slot; then
   // frame starts go first (their ready depends on registers and the request only, so the key
@@ -263,7 +288,7 @@ module jice_ctx_pn
     c_op_d  = PN_OP_END;
     c_ctx_d = end_ctx;
     if (set_valid_i) begin
-      c_op_d  = PN_OP_SET;
+      c_op_d  = set_op_i;
       c_ctx_d = set_ctx_i;
     end else if (start_take) begin
       c_op_d  = PN_OP_START;
@@ -293,9 +318,10 @@ module jice_ctx_pn
     c_ctx_q    <= c_ctx_d;
     c_dir_q    <= start_req_i.dir;
     c_forced_q <= force_zero_i;
-    c_pn_q     <= (c_op_d == PN_OP_END) ? end_req_i.pn[31:0] : start_req_i.pn;
+    c_pn_q     <= set_valid_i ? set_pn_i : start_take ? KlPnBits'(start_req_i.pn) : end_req_i.pn;
     c_ok_q     <= end_req_i.ok;
     c_stale_q  <= end_stale;
+    c_cand_q   <= cand_head;
     c_set_q    <= set_word_i;
   end
 
@@ -313,16 +339,17 @@ module jice_ctx_pn
   logic installed;
   logic protect;
   logic policy_fail;
+  logic tx_exhausted;  // the transmit next PN is past the suite's last PN
   logic exhausted;
   logic crypto;
-  logic [PnStateBits-1:0] chk_rx_next;
-  logic [31:0] chk_window;
-  logic [ReplaySumBits-1:0] replay_csa_sum;
-  logic [ReplaySumBits-1:0] replay_csa_carry;
-  logic [ReplaySumBits-1:0] replay_diff;
+  logic [63:0] rx_pn;  // validated frame: the SecTAG's PN, recovered to 64 bits for XPN
+  logic [63:0] frame_pn;
+  logic [PnStateBits-1:0] chk_lowest;
   logic replay_pass;
   logic replay_ok;
   logic replay_update;
+  logic set_pn_bad;  // a PN set of 2^32 or more on a context of 32-bit PNs
+  logic [PnStateBits-1:0] set_pn;
   jice_inl_start_rsp_t start_rsp_d;
   jice_inl_start_rsp_t start_rsp_q;
   jice_ctx_t start_ctx_d;
@@ -335,17 +362,15 @@ module jice_ctx_pn
   jice_inl_end_rsp_t end_rsp_q;
   logic end_rsp_valid_d;
 
-  // Receive state of the context before its last key-load write (install, zeroize one), for the
-  // frames that started before that write
+  // Lowest acceptable PN of the context before its last key-load write (install, zeroize one),
+  // for the frames that started before that write
   logic old_valid_d;
   logic old_valid_q;
   logic old_load;
   logic [CtxIdxWidth-1:0] old_ctx_d;
   logic [CtxIdxWidth-1:0] old_ctx_q;
-  logic [PnStateBits-1:0] old_rx_next_d;
-  logic [PnStateBits-1:0] old_rx_next_q;
-  logic [31:0] old_window_d;
-  logic [31:0] old_window_q;
+  logic [PnStateBits-1:0] old_lowest_d;
+  logic [PnStateBits-1:0] old_lowest_q;
   logic old_clk;
 
   // The word W writes in this cycle is newer than the RAM output of the read one cycle before
@@ -358,48 +383,42 @@ module jice_ctx_pn
   // Frame start: CTX_ERR alone; else NO_KEY alone; else POLICY_FAIL and, when protecting,
   // PN_EXHAUST as they apply. The key word arrives unmasked with the flag of each code word:
   // crypto, which lets the key through, is one AND of the flags and the fields (no OR over the
-  // code words in series with it); the word's ecc_error from the key RAM is clear.
+  // code words in series with it); the word's ecc_error from the key RAM is clear. Both
+  // directions need the PN word (the suite, the transmit PN, the lowest PN of the recovery).
   assign protect         = (c_dir_q == CtxInlProtect);
   assign key_bad         = |key_word_uncorr_i;
   assign key_policy_fail = jice_ctx_inl_policy_fail(key_word_policy_i, c_dir_q);
-  assign ctx_err         = key_bad || (protect && pn_bad);
+  assign tx_exhausted    = jice_ctx_pn_exhausted(pn_cur.xpn, pn_cur.tx_next);
+  assign ctx_err         = key_bad || pn_bad;
   assign installed       = key_word_ctx_i.installed && !ctx_err;
   assign policy_fail     = installed && key_policy_fail;
-  assign exhausted       = installed && protect && pn_cur.tx_next[32];
-  assign crypto          = key_word_ctx_i.installed && !key_bad && !(protect && pn_bad) &&
-                           !key_policy_fail && !(protect && pn_cur.tx_next[32]);
+  assign exhausted       = installed && protect && tx_exhausted;
+  assign crypto          = key_word_ctx_i.installed && !key_bad && !pn_bad && !key_policy_fail &&
+                           !(protect && tx_exhausted);
 
-  // Frame end: PN >= max(1, rx_next - window), written as PN + window >= rx_next (no negative
-  // value); the receive next PN moves to PN + 1 only when ok and PN >= rx_next. A frame that
+  // The frame's PN: the transmit next PN, or the SecTAG's 32 bits with the upper half of the
+  // lowest acceptable PN's epoch (or the next one) for XPN; IV = base XOR (0^32 || PN)
+  assign rx_pn    = pn_cur.xpn ? jice_ctx_pn_recover(c_pn_q[31:0], pn_cur.rx_lowest) :
+                                 64'(c_pn_q[31:0]);
+  assign frame_pn = protect ? pn_cur.tx_next[63:0] : rx_pn;
+
+  // Frame end: PN >= the lowest acceptable PN (PN 0 never passes); with ok, the lowest PN
+  // becomes the queued candidate max(0, PN + 1 - window) when that is higher. A frame that
   // started before the last key-load write of its context is checked against the replaced
   // state; without one (zeroize all, a corrupt replaced word) it fails. A corrupt word fails.
-  assign chk_rx_next    = c_stale_q ? old_rx_next_q : pn_cur.rx_next;
-  assign chk_window     = c_stale_q ? old_window_q : pn_cur.window;
-  // The sign of PN + window - rx_next, with the subtraction as + ~rx_next + 1: one carry-save
-  // stage (sum and carry, the + 1 in the carry's free bit 0) and one carry chain, instead of an
-  // adder followed by a comparator
-  always_comb begin
-    logic [ReplaySumBits-1:0] a;
-    logic [ReplaySumBits-1:0] b;
-    logic [ReplaySumBits-1:0] c;
-    logic [ReplaySumBits-2:0] majority;  // the top carry leaves the sum
-    a                = ReplaySumBits'(c_pn_q);
-    b                = ReplaySumBits'(chk_window);
-    c                = ~ReplaySumBits'(chk_rx_next);
-    majority         = (ReplaySumBits - 1)'((a & b) | (a & c) | (b & c));
-    replay_csa_sum   = a ^ b ^ c;
-    replay_csa_carry = {majority, 1'b1};
-  end
+  assign chk_lowest    = c_stale_q ? old_lowest_q : pn_cur.rx_lowest;
+  assign replay_pass   = (c_pn_q != '0) && (PnStateBits'(c_pn_q) >= chk_lowest);
+  assign replay_ok     = replay_pass && (c_stale_q ? old_valid_q : !pn_bad);
+  assign replay_update = c_ok_q && replay_ok && (c_cand_q > chk_lowest);
 
-  assign replay_diff = replay_csa_sum + replay_csa_carry;
-  assign replay_pass = (c_pn_q != '0) && !replay_diff[ReplaySumBits-1];
-  assign replay_ok      = replay_pass && (c_stale_q ? old_valid_q : !pn_bad);
-  assign replay_update  = c_ok_q && replay_ok && (PnStateBits'(c_pn_q) >= chk_rx_next);
+  // PN sets: the value is at least 1 (jice_ctx); 32-bit PNs take values below 2^32 only
+  assign set_pn     = PnStateBits'(c_pn_q);
+  assign set_pn_bad = !pn_cur.xpn && (c_pn_q[63:32] != '0);
 
   always_comb begin
     start_rsp_d             = '0;
-    start_rsp_d.pn          = !crypto ? '0 : protect ? 64'(pn_cur.tx_next[31:0]) : 64'(c_pn_q);
-    start_rsp_d.iv          = ctx_err ? '0 : {key_word_sci_i, start_rsp_d.pn[31:0]};
+    start_rsp_d.pn          = crypto ? frame_pn : '0;
+    start_rsp_d.iv          = crypto ? (key_word_iv_base_i ^ CtxIvBaseBits'(frame_pn)) : '0;
     start_rsp_d.ctx_err     = ctx_err;
     start_rsp_d.no_key      = !ctx_err && !key_word_ctx_i.installed;
     start_rsp_d.policy_fail = policy_fail;
@@ -419,34 +438,66 @@ module jice_ctx_pn
   assign w_tx_next_inc_d = pn_cur.tx_next + PnOne;
 
   always_comb begin
-    w_write_d  = 1'b0;
-    w_word_d   = pn_cur;
-    w_tx_inc_d = 1'b0;
+    w_write_d     = 1'b0;
+    w_word_d      = pn_cur;
+    w_tx_inc_d    = 1'b0;
+    w_status_d    = KLR_OK;
+    w_thr_clear_d = 1'b0;
+    w_thr_check_d = 1'b0;
     if (c_valid_q) begin
       unique case (c_op_q)
         PN_OP_START: begin
-          w_write_d  = (crypto && protect) || pn_corr;
-          w_tx_inc_d = crypto && protect;
+          w_write_d     = (crypto && protect) || pn_corr;
+          w_tx_inc_d    = crypto && protect;
+          w_thr_check_d = crypto && protect;
         end
         PN_OP_END: begin
           w_write_d = !c_stale_q && (replay_update || pn_corr);
           if (replay_update) begin
-            w_word_d.rx_next = PnStateBits'(c_pn_q) + PnOne;
+            w_word_d.rx_lowest = c_cand_q;
           end
         end
+        PN_OP_SET: begin
+          w_write_d     = 1'b1;
+          w_word_d      = c_set_q;
+          w_thr_clear_d = 1'b1;
+          w_thr_check_d = |c_set_q.tx_next;  // an install (a zeroize writes zero)
+        end
         default: begin
-          w_write_d = 1'b1;
-          w_word_d  = c_set_q;
+          // KL_SET_TX_PN, KL_SET_RX_PN, KL_READ_PN
+          if (pn_bad) begin
+            w_status_d = KLR_ECC_ERR;
+          end else if ((c_op_q != PN_OP_READ) && set_pn_bad) begin
+            w_status_d = KLR_BAD_PN;
+            w_write_d  = pn_corr;
+          end else begin
+            w_write_d = pn_corr || (c_op_q != PN_OP_READ);
+            if ((c_op_q == PN_OP_SET_TX) && (set_pn > pn_cur.tx_next)) begin
+              w_word_d.tx_next = set_pn;
+            end
+            if ((c_op_q == PN_OP_SET_RX) && (set_pn > pn_cur.rx_lowest)) begin
+              w_word_d.rx_lowest = set_pn;
+            end
+            w_thr_check_d = (c_op_q == PN_OP_SET_TX);
+          end
         end
       endcase
     end
   end
 
+  assign w_kl_d = c_kl && !c_set;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_write_q <= 1'b0;
+      w_write_q     <= 1'b0;
+      w_kl_q        <= 1'b0;
+      w_thr_clear_q <= 1'b0;
+      w_thr_check_q <= 1'b0;
     end else begin
-      w_write_q <= w_write_d;
+      w_write_q     <= w_write_d;
+      w_kl_q        <= w_kl_d;
+      w_thr_clear_q <= w_thr_clear_d;
+      w_thr_check_q <= w_thr_check_d;
     end
   end
 
@@ -457,32 +508,42 @@ module jice_ctx_pn
     .clk_o    (w_clk)
   );
 
-  // w_tx_inc_q is used only with w_write_q, like the rest of the bank
+  // w_tx_inc_q and w_status_q are used only with w_write_q or w_kl_q, like the rest of the bank
   always_ff @(posedge w_clk) begin
     w_ctx_q         <= c_ctx_q;
     w_word_q        <= w_word_d;
     w_tx_inc_q      <= w_tx_inc_d;
     w_tx_next_inc_q <= w_tx_next_inc_d;
+    w_status_q      <= w_status_d;
   end
+
+  // Result of a key-load PN operation; the threshold compare of the word in W (a protect's PN
+  // is the transmit next PN before the increment)
+  assign op_rsp_valid_o  = w_kl_q;
+  assign op_rsp_status_o = w_status_q;
+  assign op_rsp_word_o   = w_word;
+  assign thr_clear_o     = w_thr_clear_q;
+  assign thr_check_o     = w_thr_check_q;
+  assign thr_ctx_o       = w_ctx_q;
+  assign thr_xpn_o       = w_word_q.xpn;
+  assign thr_pn_o        = w_word_q.tx_next;
 
   // Replaced state: taken from the word a key-load write replaces (forwarding included), moved
   // by the frame ends of the frames that started before it, cleared by zeroize all
   always_comb begin
-    old_valid_d   = old_valid_q;
-    old_load      = 1'b0;
-    old_ctx_d     = c_ctx_q;
-    old_rx_next_d = pn_cur.rx_next;
-    old_window_d  = pn_cur.window;
+    old_valid_d  = old_valid_q;
+    old_load     = 1'b0;
+    old_ctx_d    = c_ctx_q;
+    old_lowest_d = pn_cur.rx_lowest;
     if (mark_all_i) begin
       old_valid_d = 1'b0;
     end else if (c_set) begin
       old_valid_d = !pn_bad;
       old_load    = 1'b1;
     end else if (c_end && c_stale_q && replay_update) begin
-      old_load      = 1'b1;
-      old_ctx_d     = old_ctx_q;
-      old_rx_next_d = PnStateBits'(c_pn_q) + PnOne;
-      old_window_d  = old_window_q;
+      old_load     = 1'b1;
+      old_ctx_d    = old_ctx_q;
+      old_lowest_d = c_cand_q;
     end
   end
 
@@ -502,14 +563,14 @@ module jice_ctx_pn
   );
 
   always_ff @(posedge old_clk) begin
-    old_ctx_q     <= old_ctx_d;
-    old_rx_next_q <= old_rx_next_d;
-    old_window_q  <= old_window_d;
+    old_ctx_q    <= old_ctx_d;
+    old_lowest_q <= old_lowest_d;
   end
 
   // Validated frames with crypto work queue their context for their frame end; a key-load
   // write marks those of its context (zeroize all: all), which are then stale
   assign frames_push = c_start && crypto && !protect;
+  assign frames_mark = (set_valid_i && (set_op_i == PN_OP_SET)) || mark_all_i;
 
   jice_ctx_frames #(
     .Depth   (InlFrames),
@@ -520,7 +581,7 @@ module jice_ctx_pn
     .push_i       (frames_push),
     .push_ctx_i   (c_ctx_q),
     .pop_i        (end_take),
-    .mark_i       (set_valid_i || mark_all_i),
+    .mark_i       (frames_mark),
     .mark_all_i   (mark_all_i),
     .mark_ctx_i   (set_ctx_i),
     .head_valid_o (frames_head_valid),
@@ -528,6 +589,59 @@ module jice_ctx_pn
     .head_marked_o(end_stale),
     .any_marked_o (stale_pending_o),
     .room_o       (frame_room)
+  );
+
+  // Replay candidate of each queued frame, one cycle behind its frame-FIFO entry: the frame's
+  // PN and window are registered at C, and max(0, PN + 1 - window) is formed from registers in
+  // the next cycle (no adder after the RAM). A frame end comes many cycles after its start.
+  logic cand_push_q;
+  logic [63:0] cand_pn_q;
+  logic [31:0] cand_window_q;
+  logic [CandSumBits-1:0] cand_sum;
+  logic [PnStateBits-1:0] cand_in;
+  logic cand_in_ready;
+  logic cand_clk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_push_q <= 1'b0;
+    end else begin
+      cand_push_q <= frames_push;
+    end
+  end
+
+  jice_clk_gate u_cand_cg (
+    .clk_i    (clk_i),
+    .en_i     (frames_push),
+    .test_en_i(test_en_i),
+    .clk_o    (cand_clk)
+  );
+
+  always_ff @(posedge cand_clk) begin
+    cand_pn_q     <= rx_pn;
+    cand_window_q <= pn_cur.window;
+  end
+
+  assign cand_sum = CandSumBits'(cand_pn_q) + CandSumBits'(1) - CandSumBits'(cand_window_q);
+  assign cand_in  = cand_sum[CandSumBits-1] ? '0 : cand_sum[PnStateBits-1:0];
+
+  jice_fifo #(
+    .T    (logic [PnStateBits-1:0]),
+    .Depth(InlFrames)
+  ) u_cand (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .flush_i    (1'b0),
+    .in_valid_i (cand_push_q),
+    .in_ready_o (cand_in_ready),
+    .in_data_i  (cand_in),
+    .out_valid_o(cand_out_valid),
+    .out_ready_i(end_take),
+    .out_data_o (cand_head),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count_o    ()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign crypto_start_o     = c_start && crypto;
@@ -635,7 +749,7 @@ module jice_ctx_pn
   `JICE_ASSERT(SetNotForced_A, set_valid_i |-> !force_zero_i && !sweep_wr_i)
   // An operation in C that uses the PN word has read it; responses wait for free registers
   `JICE_ASSERT(ReadBeforeUse_A,
-               (c_start && !c_forced_q && protect) || (c_end && !c_stale_q) || c_set |-> c_rd_q)
+               (c_start && !c_forced_q) || (c_end && !c_stale_q) || c_kl |-> c_rd_q)
   `JICE_ASSERT(StartRspFree_A, c_start |-> !start_rsp_valid_q)
   `JICE_ASSERT(EndRspFree_A, c_end |-> !end_rsp_valid_q)
   `JICE_ASSERT(ForcedNoKey_A, c_start && c_forced_q |-> !crypto)
@@ -643,6 +757,12 @@ module jice_ctx_pn
   `JICE_ASSERT(StaleOwnContext_A, c_end && c_stale_q && old_valid_q |-> old_ctx_q == c_ctx_q)
   // A frame with a start error or a corrupt word writes nothing but a correction
   `JICE_ASSERT(NoWriteFromCorrupt_A, pn_bad && !c_set |-> !w_write_d)
+  // Every queued frame has its replay candidate one cycle later; the candidate FIFO never fills
+  `JICE_ASSERT(CandPushRoom_A, cand_push_q |-> cand_in_ready)
+  `JICE_ASSERT(CandAtEnd_A, end_take |-> cand_out_valid)
+  // A key-load operation other than install and zeroize one leaves its result in W
+  `JICE_ASSERT(OpResultInW_A, set_valid_i && (set_op_i != PN_OP_SET) |=> ##1 op_rsp_valid_o)
+  `JICE_ASSERT(SetOpLegal_A, set_valid_i |-> (set_op_i != PN_OP_START) && (set_op_i != PN_OP_END))
   // A CTX_ERR start response carries no other flag and no key or H
   logic start_rsp_err_only;
   assign start_rsp_err_only = !start_rsp_o.no_key && !start_rsp_o.policy_fail &&

@@ -47,7 +47,7 @@ module jice_ctx_ram
   input  logic [CtxIdxWidth-1:0]  inl_rd_ctx_i,
   output logic                    inl_word_valid_o,
   output jice_ctx_t               inl_word_ctx_o,
-  output logic [CtxSciBits-1:0]   inl_word_sci_o,
+  output logic [CtxIvBaseBits-1:0] inl_word_iv_base_o,
   output jice_policy_t            inl_word_policy_o,
   output logic [CtxEccWords-1:0]  inl_word_uncorr_o,
   // formatter context reads and responses
@@ -72,7 +72,7 @@ module jice_ctx_ram
   localparam int unsigned RamDepth = (NumContexts > 1) ? NumContexts : 2;
   // Key word layout (jice_ctx_pkg)
   localparam int unsigned CtxCtrlLsb = jice_ctx_ctrl_lsb(Cfg.GhashLanes);
-  localparam int unsigned CtxSciLsb = CtxCtrlLsb + CtxSciOfs;
+  localparam int unsigned CtxIvBaseLsb = CtxCtrlLsb + CtxIvBaseOfs;
   localparam int unsigned CtxPolicyLsb = CtxCtrlLsb + CtxPolicyOfs;
   localparam int unsigned CtxInstalledBit = CtxCtrlLsb + CtxInstalledOfs;
   localparam int unsigned CtxKeySizeLsb = CtxCtrlLsb + CtxKeySizeOfs;
@@ -306,7 +306,7 @@ module jice_ctx_ram
 
   assign inl_word_valid_o  = inl_c_q;
   assign inl_word_ctx_o    = inl_c_zero_q ? '0 : word_fields;
-  assign inl_word_sci_o    = inl_c_zero_q ? '0 : word_data[CtxSciLsb+:CtxSciBits];
+  assign inl_word_iv_base_o = inl_c_zero_q ? '0 : word_data[CtxIvBaseLsb+:CtxIvBaseBits];
   assign inl_word_policy_o = inl_c_zero_q ? '0 :
                              jice_policy_t'(word_data[CtxPolicyLsb+:CtxPolicyBits]);
   assign inl_word_uncorr_o = inl_c_zero_q ? '0 : cw_uncorr;

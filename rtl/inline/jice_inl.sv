@@ -84,10 +84,7 @@ module jice_inl
   output logic                 inl_res_ready_o,
   input  jice_jres_t           inl_res_i,
   output logic                 inl_busy_o,  // a frame is in the port: keep the core's clock on
-  // register file: PN exhaustion threshold and event, frame counters (wrapping)
-  input  logic [31:0]          pn_thresh_i,
-  output logic                 pn_event_o,
-  output logic [CtxWidth-1:0]  pn_event_ctx_o,
+  // register file: frame counters (wrapping)
   output logic [31:0]          cnt_protected_o,
   output logic [31:0]          cnt_validated_o,
   output logic [31:0]          cnt_icv_fail_o,
@@ -178,9 +175,6 @@ module jice_inl
     .beat_done_i      (beat_done),
     .frame_done_i     (frame_done),
     .credits_empty_o  (credits_empty),
-    .pn_thresh_i      (pn_thresh_i),
-    .pn_event_o       (pn_event_o),
-    .pn_event_ctx_o   (pn_event_ctx_o),
     .idle_o           (ingress_idle)
   );
 

@@ -70,10 +70,6 @@ module jice_inl_ingress
   input  logic                     beat_done_i,
   input  logic                     frame_done_i,
   output logic                     credits_empty_o,  // no egress buffer credit left
-  // PN exhaustion threshold and its event (context of a protect that used PN = threshold)
-  input  logic [31:0]              pn_thresh_i,
-  output logic                     pn_event_o,
-  output logic [CtxWidth-1:0]      pn_event_ctx_o,
   // no frame inside, every credit home
   output logic                     idle_o
 );
@@ -498,31 +494,6 @@ module jice_inl_ingress
     assign unused_drain_beat = ^drain_beat_d;
     assign drain_beat_q      = '0;
   end
-
-  // PN exhaustion threshold event: a protect that takes PN = INL_PN_THRESH
-  logic                pn_event_d;
-  logic                pn_event_q;
-  logic [CtxWidth-1:0] pn_event_ctx_q;
-
-  assign pn_event_d = go && is_first && start_crypto && (head.sb.dir == InlDirProtect) &&
-                      (start_rsp_i.pn[31:0] == pn_thresh_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pn_event_q <= 1'b0;
-    end else begin
-      pn_event_q <= pn_event_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pn_event_d) begin
-      pn_event_ctx_q <= head.sb.ctx;
-    end
-  end
-
-  assign pn_event_o     = pn_event_q;
-  assign pn_event_ctx_o = pn_event_ctx_q;
 
   assign idle_o = intake_idle && !owed_q && !drain_q;
 

@@ -101,18 +101,31 @@ package jice_pkg;
   } jice_item_kind_e;
 
   // Key-load port
-  typedef enum logic [1:0] {
-    KL_INSTALL  = 2'd0,
-    KL_ZERO_ONE = 2'd1,
-    KL_ZERO_ALL = 2'd2
+  typedef enum logic [2:0] {
+    KL_INSTALL   = 3'd0,
+    KL_ZERO_ONE  = 3'd1,
+    KL_ZERO_ALL  = 3'd2,
+    KL_SET_TX_PN = 3'd3,  // transmit next PN := max(itself, next_pn, 1)
+    KL_SET_RX_PN = 3'd4,  // lowest acceptable PN := max(itself, next_pn, 1)
+    KL_READ_PN   = 3'd5   // PN state of the context, unchanged
   } jice_kl_op_e;
 
-  typedef enum logic [1:0] {
-    KLR_OK       = 2'd0,
-    KLR_BAD_CTX  = 2'd1,  // context number not below NumContexts
-    KLR_BAD_SIZE = 2'd2,  // key size not built in this configuration
-    KLR_BAD_OP   = 2'd3
+  typedef enum logic [2:0] {
+    KLR_OK         = 3'd0,
+    KLR_BAD_CTX    = 3'd1,  // context number not below NumContexts
+    KLR_BAD_SIZE   = 3'd2,  // key size not built in this configuration
+    KLR_BAD_OP     = 3'd3,
+    KLR_BAD_PN     = 3'd4,  // a PN of 2^32 or more for a context of 32-bit PNs
+    KLR_BAD_WINDOW = 3'd5,  // an XPN install with a replay window above 2^30
+    KLR_ECC_ERR    = 3'd6   // PN operation: uncorrectable PN word
   } jice_kl_status_e;
+
+  // Key-load field widths
+  localparam int unsigned KlPnBits = 64;  // initial PN and the PN of the sets
+  localparam int unsigned KlPnStateBits = 65;  // PN state read back: 2^32 or 2^64 is past the end
+  localparam int unsigned KlSsciBits = 32;
+  localparam int unsigned KlSaltBits = 96;
+  localparam logic [31:0] KlXpnMaxWindow = 32'h4000_0000;  // 2^30
 
   // AXI4 encodings
   localparam logic [1:0] AxiBurstIncr = 2'b01;
@@ -242,23 +255,31 @@ package jice_pkg;
     logic       allow_encrypt;    // look-aside encryption and GMAC, inline protect
   } jice_policy_t;
 
-  // Key-load request. Install: key, SCI, replay window, initial PN (transmit and receive next
-  // PN after the install; 0 counts as 1) and usage policy; the zeroize operations use op and ctx
+  // Key-load request. Install: key, cipher suite (xpn: GCM-AES-XPN with ssci and salt, else
+  // GCM-AES with sci), replay window, initial PN (0 counts as 1) and usage policy; the zeroize
+  // operations use op and ctx; the PN sets op, ctx and next_pn; KL_READ_PN op and ctx
   typedef struct packed {
-    jice_kl_op_e         op;
-    logic [CtxWidth-1:0] ctx;
-    jice_key_size_e      key_size;
-    logic [255:0]        key;
-    logic [63:0]         sci;
-    logic [31:0]         replay_window;
-    logic [31:0]         next_pn;
-    jice_policy_t        policy;
+    jice_kl_op_e             op;
+    logic [CtxWidth-1:0]     ctx;
+    jice_key_size_e          key_size;
+    logic [255:0]            key;
+    logic                    xpn;
+    logic [63:0]             sci;
+    logic [KlSsciBits-1:0]   ssci;
+    logic [KlSaltBits-1:0]   salt;
+    logic [31:0]             replay_window;
+    logic [KlPnBits-1:0]     next_pn;
+    jice_policy_t            policy;
   } jice_kl_req_t;
 
+  // Key-load response; xpn and the PN state only for a PN operation answered KLR_OK (else zero)
   typedef struct packed {
-    jice_kl_op_e         op;
-    logic [CtxWidth-1:0] ctx;
-    jice_kl_status_e     status;
+    jice_kl_op_e                op;
+    logic [CtxWidth-1:0]        ctx;
+    jice_kl_status_e            status;
+    logic                       xpn;
+    logic [KlPnStateBits-1:0]   tx_next_pn;
+    logic [KlPnStateBits-1:0]   rx_lowest_pn;
   } jice_kl_rsp_t;
 
   // ---------------------------------------------------------------------------------------------

@@ -91,6 +91,10 @@ module jice_regs_apb
   logic ctrl_en_q;
   logic [31:0] pn_thresh_d;
   logic [31:0] pn_thresh_q;
+  logic [31:0] xpn_thresh_lo_d;
+  logic [31:0] xpn_thresh_lo_q;
+  logic [31:0] xpn_thresh_hi_d;
+  logic [31:0] xpn_thresh_hi_q;
 
   logic                 q_en_d       [NumQueues];
   logic                 q_en_q       [NumQueues];
@@ -227,6 +231,20 @@ module jice_regs_apb
           dec_hit     = 1'b1;
           dec_ro      = 1'b1;
           local_rdata = pn_ctx;
+        end
+        RegInlXpnThreshLo: begin
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_XPN_THRESH_LO_WR;
+          dec_wdata   = pwdata_i;
+          local_rdata = xpn_thresh_lo_q;
+        end
+        RegInlXpnThreshHi: begin
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_XPN_THRESH_HI_WR;
+          dec_wdata   = pwdata_i;
+          local_rdata = xpn_thresh_hi_q;
         end
         RegInlProtected: begin
           dec_hit     = 1'b1;
@@ -431,12 +449,20 @@ module jice_regs_apb
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     ctrl_en_d   = ctrl_en_q;
-    pn_thresh_d = pn_thresh_q;
+    pn_thresh_d     = pn_thresh_q;
+    xpn_thresh_lo_d = xpn_thresh_lo_q;
+    xpn_thresh_hi_d = xpn_thresh_hi_q;
     if (core_wr && (dec_op == CDC_CTRL_WR)) begin
       ctrl_en_d = dec_wdata[0];
     end
     if (core_wr && (dec_op == CDC_PN_THRESH_WR)) begin
       pn_thresh_d = dec_wdata;
+    end
+    if (core_wr && (dec_op == CDC_XPN_THRESH_LO_WR)) begin
+      xpn_thresh_lo_d = dec_wdata;
+    end
+    if (core_wr && (dec_op == CDC_XPN_THRESH_HI_WR)) begin
+      xpn_thresh_hi_d = dec_wdata;
     end
   end
 
@@ -505,12 +531,16 @@ module jice_regs_apb
       rdata_q     <= '0;
       ctrl_en_q   <= 1'b0;
       pn_thresh_q <= PnThreshReset;
+      xpn_thresh_lo_q <= XpnThreshLoReset;
+      xpn_thresh_hi_q <= XpnThreshHiReset;
     end else begin
       state_q     <= state_d;
       live_q      <= 1'b1;
       rdata_q     <= rdata_d;
       ctrl_en_q   <= ctrl_en_d;
       pn_thresh_q <= pn_thresh_d;
+      xpn_thresh_lo_q <= xpn_thresh_lo_d;
+      xpn_thresh_hi_q <= xpn_thresh_hi_d;
     end
   end
 

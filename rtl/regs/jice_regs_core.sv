@@ -1,7 +1,7 @@
 // Core-domain register block of the register file.
 //
 // Holds the core-domain copies of the configuration (global enable, per-queue jice_qcfg_t,
-// producer indices, INL_PN_THRESH; Q_COAL in jice_regs_coal) and turns flush requests into
+// producer indices, PN thresholds; Q_COAL in jice_regs_coal) and turns flush requests into
 // one-cycle qflush_o pulses. Each request from the APB domain (destination side of the request
 // crossing) is applied or read in the cycle it is taken and answered with one registered
 // response word on the response crossing; a new request is taken only after the previous
@@ -13,8 +13,10 @@
 // bits, with the first pending error's and PN event's information. When the event message
 // register is empty, the pending bits move into it and are cleared in the same cycle, so every
 // cause is either pending or in the message: none is lost, and none is sent twice. The message
-// register is held until the event crossing takes it. Completion events, PN events and stale
-// pulses are always accepted (no ready), at most one of each per cycle and per source.
+// register is held until the event crossing takes it. Completion events and stale pulses are
+// always accepted (no ready), at most one of each per cycle and per source. PN threshold events
+// (the context store's queue) are taken one at a time: the next only after software cleared
+// IRQ_STATUS.INL_PN (its W1C reaches this block), so INL_PN_CTX never drops a context.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_regs_types.svh"
@@ -56,7 +58,9 @@ module jice_regs_core
   input  logic                kl_busy_i,
   // inline port: PN threshold, threshold events, frame counters
   output logic [31:0]         inl_pn_thresh_o,
-  input  logic                inl_pn_event_i,
+  output logic [63:0]         inl_xpn_thresh_o,
+  input  logic                inl_pn_event_valid_i,
+  output logic                inl_pn_event_ready_o,
   input  logic [CtxWidth-1:0] inl_pn_event_ctx_i,
   input  logic [31:0]         inl_cnt_protected_i,
   input  logic [31:0]         inl_cnt_validated_i,
@@ -78,6 +82,10 @@ module jice_regs_core
   logic gen_q;
   logic [31:0] pn_thresh_d;
   logic [31:0] pn_thresh_q;
+  logic [31:0] xpn_thresh_lo_d;
+  logic [31:0] xpn_thresh_lo_q;
+  logic [31:0] xpn_thresh_hi_d;
+  logic [31:0] xpn_thresh_hi_q;
   logic                en_d        [NumQueues];
   logic                en_q        [NumQueues];
   logic [3:0]          weight_d    [NumQueues];
@@ -115,12 +123,20 @@ module jice_regs_core
 
   always_comb begin
     gen_d       = gen_q;
-    pn_thresh_d = pn_thresh_q;
+    pn_thresh_d     = pn_thresh_q;
+    xpn_thresh_lo_d = xpn_thresh_lo_q;
+    xpn_thresh_hi_d = xpn_thresh_hi_q;
     if (take && (req_i.op == CDC_CTRL_WR)) begin
       gen_d = req_i.data[0];
     end
     if (take && (req_i.op == CDC_PN_THRESH_WR)) begin
       pn_thresh_d = req_i.data;
+    end
+    if (take && (req_i.op == CDC_XPN_THRESH_LO_WR)) begin
+      xpn_thresh_lo_d = req_i.data;
+    end
+    if (take && (req_i.op == CDC_XPN_THRESH_HI_WR)) begin
+      xpn_thresh_hi_d = req_i.data;
     end
   end
 
@@ -197,7 +213,8 @@ module jice_regs_core
   assign rsp_valid_o     = rsp_valid_q;
   assign rsp_o           = rsp_q;
   assign global_enable_o = gen_q;
-  assign inl_pn_thresh_o = pn_thresh_q;
+  assign inl_pn_thresh_o  = pn_thresh_q;
+  assign inl_xpn_thresh_o = {xpn_thresh_hi_q, xpn_thresh_lo_q};
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_qcfg
     assign qcfg_o[q].enable    = en_q[q];
@@ -235,6 +252,27 @@ module jice_regs_core
   // ---------------------------------------------------------------------------------------------
   // Interrupt causes and first-error capture
   // ---------------------------------------------------------------------------------------------
+  // PN threshold events: one context is taken and held until the W1C of IRQ_STATUS.INL_PN
+  // arrives (the APB side has then cleared INL_PN_CTX), so every context reaches INL_PN_CTX
+  logic pn_held_d;
+  logic pn_held_q;
+  logic pn_w1c;
+  logic pn_event_take;
+
+  assign pn_w1c               = take && (req_i.op == CDC_IRQ_W1C) && req_i.data[IrqInlPnBit];
+  assign inl_pn_event_ready_o = !pn_held_q;
+  assign pn_event_take        = inl_pn_event_valid_i && inl_pn_event_ready_o;
+
+  always_comb begin
+    pn_held_d = pn_held_q;
+    if (pn_w1c) begin
+      pn_held_d = 1'b0;
+    end
+    if (pn_event_take) begin
+      pn_held_d = 1'b1;
+    end
+  end
+
   jice_regs_evt_t pend_d;  // causes not yet in the message register
   jice_regs_evt_t pend_q;
   jice_regs_evt_t msg_d;  // message held for the event crossing
@@ -268,10 +306,8 @@ module jice_regs_core
     if (ctx_ecc_uncorr_i) begin
       pend_d.ctx_ecc = 1'b1;
     end
-    if (inl_pn_event_i) begin
-      if (!pend_d.inl_pn) begin
-        pend_d.pn_ctx = inl_pn_event_ctx_i;
-      end
+    if (pn_event_take) begin
+      pend_d.pn_ctx = inl_pn_event_ctx_i;
       pend_d.inl_pn = 1'b1;
     end
     if (new_err) begin
@@ -308,6 +344,9 @@ module jice_regs_core
     if (!rst_ni) begin
       gen_q       <= 1'b0;
       pn_thresh_q <= PnThreshReset;
+      xpn_thresh_lo_q <= XpnThreshLoReset;
+      xpn_thresh_hi_q <= XpnThreshHiReset;
+      pn_held_q   <= 1'b0;
       stale_cnt_q <= '0;
       ecc_cnt_q   <= '0;
       rsp_valid_q <= 1'b0;
@@ -318,6 +357,9 @@ module jice_regs_core
     end else begin
       gen_q       <= gen_d;
       pn_thresh_q <= pn_thresh_d;
+      xpn_thresh_lo_q <= xpn_thresh_lo_d;
+      xpn_thresh_hi_q <= xpn_thresh_hi_d;
+      pn_held_q   <= pn_held_d;
       stale_cnt_q <= stale_cnt_d;
       ecc_cnt_q   <= ecc_cnt_d;
       rsp_valid_q <= rsp_valid_d;
@@ -372,11 +414,12 @@ module jice_regs_core
   `JICE_ASSERT(MsgNotEmpty_A, !msg_valid_q || msg_any)
   // An error cause always carries its information in the same message
   `JICE_ASSERT(MsgErrInfo_A, !msg_valid_q || (msg_q.err == msg_q.info_valid))
-  // A PN event's context is the first one since the previous message
-  `JICE_ASSERT(
-    PnCtxFirst_A,
-    inl_pn_event_i && !pend_q.inl_pn && !load_msg |=> pend_q.inl_pn && (pend_q.pn_ctx == $past
-    (inl_pn_event_ctx_i)))
+  // A PN event is taken only while none is held; it reaches the pending bits with its context
+  `JICE_ASSERT(PnOneHeld_A, pn_event_take |-> !pn_held_q)
+  `JICE_ASSERT(PnCtxTaken_A, pn_event_take |=> pend_q.inl_pn || msg_q.inl_pn)
+  `JICE_ASSERT(PnEventStable_A,
+               inl_pn_event_valid_i && !inl_pn_event_ready_o |=> inl_pn_event_valid_i && $stable
+               (inl_pn_event_ctx_i))
   // Flush is requested only for a disabled queue (the APB side masks FLUSH with ENABLE)
   for (genvar q = 0; q < NumQueues; q++) begin : g_flush_chk
     `JICE_ASSERT(FlushDisabled_A, !flush_q[q] || !en_q[q])

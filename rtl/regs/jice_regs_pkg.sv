@@ -26,6 +26,8 @@ package jice_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegCoal = 12'h040;
   localparam logic [ApbAddrWidth-1:0] RegInlPnThresh = 12'h050;
   localparam logic [ApbAddrWidth-1:0] RegInlPnCtx = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] RegInlXpnThreshLo = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] RegInlXpnThreshHi = 12'h05C;
   localparam logic [ApbAddrWidth-1:0] RegInlProtected = 12'h060;
   localparam logic [ApbAddrWidth-1:0] RegInlValidated = 12'h064;
   localparam logic [ApbAddrWidth-1:0] RegInlIcvFail = 12'h068;
@@ -67,6 +69,9 @@ package jice_regs_pkg;
 
   // INL_PN_THRESH reset value and INL_PN_CTX fields
   localparam logic [31:0] PnThreshReset = 32'hC000_0000;
+  // INL_XPN_THRESH_LO and _HI reset values (0xC000_0000_0000_0000)
+  localparam logic [31:0] XpnThreshLoReset = 32'h0000_0000;
+  localparam logic [31:0] XpnThreshHiReset = 32'hC000_0000;
   localparam int unsigned PnCtxCtxLsb = 0;  // [7:0]
   localparam int unsigned PnCtxValidBit = 31;
 
@@ -139,7 +144,9 @@ package jice_regs_pkg;
     CDC_INL_REPLAY_RD = 5'd18,
     CDC_INL_ERR_RD    = 5'd19,
     CDC_STALE_RD      = 5'd20,
-    CDC_ECC_CORR_RD   = 5'd21
+    CDC_ECC_CORR_RD   = 5'd21,
+    CDC_XPN_THRESH_LO_WR = 5'd22,
+    CDC_XPN_THRESH_HI_WR = 5'd23
   } jice_regs_op_e;
 
   // Response of the core-domain register block: read data, zero for writes

@@ -105,19 +105,26 @@ module jice_top
   // Key-load port from the HSM (core clock domain)
   input  logic                         kl_req_valid_i,
   output logic                         kl_req_ready_o,
-  input  logic [1:0]                   kl_req_op_i,
+  input  logic [2:0]                   kl_req_op_i,
   input  logic [7:0]                   kl_req_ctx_i,
   input  logic [1:0]                   kl_req_key_size_i,
   input  logic [255:0]                 kl_req_key_i,
+  input  logic                         kl_req_xpn_i,
   input  logic [63:0]                  kl_req_sci_i,
+  input  logic [31:0]                  kl_req_ssci_i,
+  input  logic [95:0]                  kl_req_salt_i,
   input  logic [31:0]                  kl_req_replay_window_i,
-  input  logic [31:0]                  kl_req_next_pn_i,
+  input  logic [63:0]                  kl_req_next_pn_i,
   input  logic [PolicyWidth-1:0]       kl_req_policy_i,
   output logic                         kl_rsp_valid_o,
   input  logic                         kl_rsp_ready_i,
-  output logic [1:0]                   kl_rsp_op_o,
+  output logic [2:0]                   kl_rsp_op_o,
   output logic [7:0]                   kl_rsp_ctx_o,
-  output logic [1:0]                   kl_rsp_status_o
+  output logic [2:0]                   kl_rsp_status_o,
+  // PN operations: the context's suite and PN state (65 bits: past the suite's last PN)
+  output logic                         kl_rsp_xpn_o,
+  output logic [64:0]                  kl_rsp_tx_next_pn_o,
+  output logic [64:0]                  kl_rsp_rx_lowest_pn_o
 );
 
   // The ports use no configuration-dependent type, so the shared stream types of this
@@ -360,10 +367,13 @@ module jice_top
   jice_jres_t          inl_res;
   logic                inl_busy;
 
-  // Inline port <-> register file
+  // Context store and inline port <-> register file
   logic [31:0]         inl_pn_thresh;
-  logic                inl_pn_event;
+  logic [63:0]         inl_xpn_thresh;
+  logic                inl_pn_event_valid;
+  logic                inl_pn_event_ready;
   logic [CtxWidth-1:0] inl_pn_event_ctx;
+  logic [CtxIdxWidth-1:0] ctx_pn_event_ctx;
   logic [31:0]         inl_cnt_protected;
   logic [31:0]         inl_cnt_validated;
   logic [31:0]         inl_cnt_icv_fail;
@@ -401,7 +411,9 @@ module jice_top
     .core_idle_i          (engine_idle),
     .kl_busy_i            (kl_busy),
     .inl_pn_thresh_o      (inl_pn_thresh),
-    .inl_pn_event_i       (inl_pn_event),
+    .inl_xpn_thresh_o     (inl_xpn_thresh),
+    .inl_pn_event_valid_i (inl_pn_event_valid),
+    .inl_pn_event_ready_o (inl_pn_event_ready),
     .inl_pn_event_ctx_i   (inl_pn_event_ctx),
     .inl_cnt_protected_i  (inl_cnt_protected),
     .inl_cnt_validated_i  (inl_cnt_validated),
@@ -588,14 +600,21 @@ module jice_top
   assign kl_req.ctx      = kl_req_ctx_i;
   assign kl_req.key_size = jice_key_size_e'(kl_req_key_size_i);
   assign kl_req.key           = kl_req_key_i;
+  assign kl_req.xpn           = kl_req_xpn_i;
   assign kl_req.sci           = kl_req_sci_i;
+  assign kl_req.ssci          = kl_req_ssci_i;
+  assign kl_req.salt          = kl_req_salt_i;
   assign kl_req.replay_window = kl_req_replay_window_i;
   assign kl_req.next_pn       = kl_req_next_pn_i;
   assign kl_req.policy        = jice_policy_t'(kl_req_policy_i);
 
-  assign kl_rsp_op_o     = kl_rsp.op;
-  assign kl_rsp_ctx_o    = kl_rsp.ctx;
-  assign kl_rsp_status_o = kl_rsp.status;
+  assign kl_rsp_op_o           = kl_rsp.op;
+  assign kl_rsp_ctx_o          = kl_rsp.ctx;
+  assign kl_rsp_status_o       = kl_rsp.status;
+  assign kl_rsp_xpn_o          = kl_rsp.xpn;
+  assign kl_rsp_tx_next_pn_o   = kl_rsp.tx_next_pn;
+  assign kl_rsp_rx_lowest_pn_o = kl_rsp.rx_lowest_pn;
+  assign inl_pn_event_ctx      = CtxWidth'(ctx_pn_event_ctx);
 
   jice_ctx #(
     .Cfg(Cfg)
@@ -646,6 +665,11 @@ module jice_top
     .hkey_mul_res_valid_i(hkey_mul_res_valid),
     .hkey_mul_res_i      (hkey_mul_res),
     .kl_busy_o         (kl_busy),
+    .pn_thresh_i       (inl_pn_thresh),
+    .xpn_thresh_i      (inl_xpn_thresh),
+    .pn_event_valid_o  (inl_pn_event_valid),
+    .pn_event_ready_i  (inl_pn_event_ready),
+    .pn_event_ctx_o    (ctx_pn_event_ctx),
     .key_purge_o       (key_purge),
     .ecc_corr_o        (ctx_ecc_corr),
     .ecc_uncorr_o      (ctx_ecc_uncorr)
@@ -845,9 +869,6 @@ module jice_top
     .inl_res_ready_o      (inl_res_ready),
     .inl_res_i            (inl_res),
     .inl_busy_o           (inl_busy),
-    .pn_thresh_i          (inl_pn_thresh),
-    .pn_event_o           (inl_pn_event),
-    .pn_event_ctx_o       (inl_pn_event_ctx),
     .cnt_protected_o      (inl_cnt_protected),
     .cnt_validated_o      (inl_cnt_validated),
     .cnt_icv_fail_o       (inl_cnt_icv_fail),

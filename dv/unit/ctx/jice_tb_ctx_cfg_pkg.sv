@@ -27,6 +27,9 @@ package jice_tb_ctx_cfg_pkg;
   localparam kl_op_e KL_INSTALL = jice_ref_spec::KL_INSTALL;
   localparam kl_op_e KL_ZERO_ONE = jice_ref_spec::KL_ZERO_ONE;
   localparam kl_op_e KL_ZERO_ALL = jice_ref_spec::KL_ZERO_ALL;
+  localparam kl_op_e KL_SET_TX_PN = jice_ref_spec::KL_SET_TX_PN;
+  localparam kl_op_e KL_SET_RX_PN = jice_ref_spec::KL_SET_RX_PN;
+  localparam kl_op_e KL_READ_PN = jice_ref_spec::KL_READ_PN;
   localparam key_size_e KEY_128 = jice_ref_spec::KEY_128;
   localparam key_size_e KEY_192 = jice_ref_spec::KEY_192;
   localparam key_size_e KEY_256 = jice_ref_spec::KEY_256;
@@ -34,6 +37,9 @@ package jice_tb_ctx_cfg_pkg;
   localparam kl_status_e KLR_BAD_CTX = jice_ref_spec::KLR_BAD_CTX;
   localparam kl_status_e KLR_BAD_SIZE = jice_ref_spec::KLR_BAD_SIZE;
   localparam kl_status_e KLR_BAD_OP = jice_ref_spec::KLR_BAD_OP;
+  localparam kl_status_e KLR_BAD_PN = jice_ref_spec::KLR_BAD_PN;
+  localparam kl_status_e KLR_BAD_WINDOW = jice_ref_spec::KLR_BAD_WINDOW;
+  localparam kl_status_e KLR_ECC_ERR = jice_ref_spec::KLR_ECC_ERR;
   localparam int unsigned KlOpBits = jice_ref_spec::KlOpBits;
   localparam int unsigned KlStatusBits = jice_ref_spec::KlStatusBits;
 
@@ -42,7 +48,10 @@ package jice_tb_ctx_cfg_pkg;
     bit [jice_ref_spec::CtxBits-1:0]          ctx;
     key_size_e                                key_size;
     bit [jice_ref_spec::KeyBits-1:0]          key;
+    bit                                       xpn;
     bit [jice_ref_spec::SciBits-1:0]          sci;
+    bit [jice_ref_spec::SsciBits-1:0]         ssci;
+    bit [jice_ref_spec::SaltBits-1:0]         salt;
     bit [jice_ref_spec::ReplayWindowBits-1:0] replay_window;
     bit [jice_ref_spec::NextPnBits-1:0]       next_pn;
     policy_t                                  policy;
@@ -53,18 +62,18 @@ package jice_tb_ctx_cfg_pkg;
   localparam int unsigned MaxJobs = SpecMaxJobs;
   localparam bit [2:0] KeySizes = SpecAesKeySizes;
   localparam int unsigned CtxIdxWidth = (SpecNumContexts > 1) ? $clog2(SpecNumContexts) : 1;
-  // Key word (doc/ctx.rst, "Context word layout" and "ECC"): key, q H powers, 80 control bits,
+  // Key word (doc/ctx.rst, "Context word layout" and "ECC"): key, q H powers, 112 control bits,
   // then 8 check bits per code word of 64 data bits, rounded up to whole 256-bit columns
-  localparam int unsigned WordUsedBits = 256 + 128 * SpecGhashLanes + 80;
+  localparam int unsigned WordUsedBits = 256 + 128 * SpecGhashLanes + 112;
   localparam int unsigned EccCheckBits = 8;
   localparam int unsigned KeyEccWords = (WordUsedBits + 63) / 64;
   localparam int unsigned KeyEccLsb = WordUsedBits;
   localparam int unsigned WordWidth =
       ((WordUsedBits + EccCheckBits * KeyEccWords + 255) / 256) * 256;
   localparam int unsigned CtrlLsb = 256 + 128 * SpecGhashLanes;
-  // PN word: 98 data bits in two code words (63:0 and 97:64), check bits at 98 and 106
-  localparam int unsigned PnDataBits = 98;
-  localparam int unsigned PnEccWords = 2;
+  // PN word: 163 data bits in three code words (63:0, 127:64, 162:128), check bits from 163
+  localparam int unsigned PnDataBits = 163;
+  localparam int unsigned PnEccWords = 3;
   localparam int unsigned PnRamWidth = PnDataBits + EccCheckBits * PnEccWords;
   // Storage of the ASAP7 mapping (doc/ctx.rst, "ECC", test backdoor): the macro index S in the
   // wrapper's candidate list and the macro width; the PN RAM of body-controller stays in flops
@@ -73,11 +82,17 @@ package jice_tb_ctx_cfg_pkg;
   localparam int unsigned KeyMacroSel = IsZonalGateway ? 0 : 1;
   localparam int unsigned KeyMacroWidth = 256;
   localparam int unsigned KeyMacroCols = WordWidth / KeyMacroWidth;
-  localparam int unsigned PnMacroSel = IsZonalGateway ? 3 : 1;
+  localparam int unsigned PnMacroSel = IsZonalGateway ? 0 : 1;
   // Rounds of independent products of the H-power computation: ceil(log2 q)
   localparam int unsigned HpowRounds = (SpecGhashLanes > 1) ? $clog2(SpecGhashLanes) : 0;
-  // PN state (doc/inline.rst): 33-bit next PNs, 2^32 exhausted
-  localparam bit [32:0] PnExhausted = 33'h1_0000_0000;
+  // PN state (doc/inline.rst, doc/ctx.rst): 65-bit PNs; past the suite's last PN (2^32 - 1 or
+  // 2^64 - 1) the transmit PN is exhausted; XPN replay windows up to 2^30; the thresholds' reset
+  // values (INL_PN_THRESH, INL_XPN_THRESH)
+  localparam bit [64:0] PnEnd32 = 65'h0_0000_0001_0000_0000;
+  localparam bit [64:0] PnEnd64 = 65'h1_0000_0000_0000_0000;
+  localparam bit [31:0] XpnMaxWindow = 32'h4000_0000;
+  localparam bit [31:0] SpecPnThreshReset = 32'hC000_0000;
+  localparam bit [63:0] SpecXpnThreshReset = 64'hC000_0000_0000_0000;
 
 endpackage : jice_tb_ctx_cfg_pkg
 /* verilator lint_on UNUSEDPARAM */

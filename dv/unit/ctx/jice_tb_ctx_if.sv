@@ -35,6 +35,12 @@ interface jice_tb_ctx_if (
   logic                   kl_rsp_ready;
   jice_kl_rsp_t           kl_rsp;
   logic                   kl_busy;
+  // PN thresholds and threshold events
+  logic [31:0]            pn_thresh;
+  logic [63:0]            xpn_thresh;
+  logic                   pn_event_valid;
+  logic                   pn_event_ready;
+  logic [CtxIdxWidth-1:0] pn_event_ctx;
   // formatter reads and the job-tag vector
   logic                   ctx_req_valid;
   logic                   ctx_req_ready;

@@ -1,24 +1,29 @@
-// Inline-port stand-in of the context store test, written from doc/inline.rst ("Transmit PN",
-// "Receive replay state", "Errors", "Interfaces") and doc/ctx.rst: frame starts {ctx, dir},
-// frame results of the frames with crypto work (inl_res_done, in order, after a random delay)
-// and, for validated frames, the frame end {ctx, pn, ok} after the result.
+// Inline-port stand-in of the context store test, written from doc/inline.rst ("GCM mapping",
+// "Transmit PN", "Receive replay state", "Errors", "Interfaces") and doc/ctx.rst: frame starts
+// {ctx, dir, pn}, frame results of the frames with crypto work (inl_res_done, in order, after a
+// random delay) and, for validated frames, the frame end {ctx, pn, ok} after the result, with
+// the 64-bit PN of the start response (the port's contract).
 // Each start response must equal the one the specification gives for one of the versions the
 // model allows for the start's cycle: start errors NO_KEY alone, else POLICY_FAIL and (protect)
-// PN_EXHAUST as they apply; a frame without a start error (crypto work) gets the key record and,
-// when protecting, the version's transmit next PN, which then counts up by one; a frame with a
-// start error gets no key and consumes no PN; an uncorrectable key word (or PN word, protect)
-// gives CTX_ERR alone with no key and no H. A frame end is checked against the receive state
-// of the version its frame used, also when the context was installed or zeroized since the
-// frame started (doc/inline.rst, "Receive replay state"): lowest acceptable PN
-// max(1, rx_next - window), PN 0 never passes, rx_next = max(rx_next, PN + 1) only when ok and
-// the check passes; an end of a frame across a zeroize all, or one that reads an uncorrectable
-// PN word, fails and updates nothing.
+// PN_EXHAUST (past the suite's last PN) as they apply; a frame without a start error (crypto
+// work) gets the key record, its PN (protect: the version's transmit next PN, which then counts
+// up by one; validate: the SecTAG's 32 bits, with the upper half recovered from the lowest
+// acceptable PN for XPN) and IV = base XOR (0^32 || PN); a frame with a start error gets no
+// key, a zero PN and IV and consumes no PN; an uncorrectable key word or PN word gives CTX_ERR
+// alone with no key and no H. A frame end is checked against the receive state of the version
+// its frame used, also when the context was installed or zeroized since the frame started
+// (doc/inline.rst, "Receive replay state"): PN >= the lowest acceptable PN L (PN 0 never
+// passes); with ok and a pass, L = max(L, PN + 1 - window); an end of a frame across a zeroize
+// all, or one that reads an uncorrectable PN word, fails and updates nothing. A protect with
+// crypto work whose PN reaches the threshold of its suite expects the threshold event of its
+// version (once per version, doc/ctx.rst "PN threshold events").
 class jice_tb_ctx_inl;
 
   typedef struct {
     int unsigned ctx;
     bit          dir;  // 0 protect, 1 validate
     bit [31:0]   pn;   // validate: the SecTAG's PN of the request
+    bit          ok;   // validate: the frame end's ok
     longint      t;
   } start_t;
 
@@ -26,6 +31,8 @@ class jice_tb_ctx_inl;
     int unsigned        ctx;
     bit                 dir;
     jice_tb_ctx_version ver;
+    bit [63:0]          pn;  // the start response's PN
+    bit                 ok;
     longint             t_start;
     longint             due;  // frame result
   } frame_t;
@@ -33,7 +40,7 @@ class jice_tb_ctx_inl;
   typedef struct {
     int unsigned        ctx;
     jice_tb_ctx_version ver;
-    bit [31:0]          pn;
+    bit [63:0]          pn;
     bit                 ok;
     longint             t_start;
     longint             t;
@@ -97,7 +104,8 @@ class jice_tb_ctx_inl;
   longint unsigned n_zero_all_fail = 0;
   longint unsigned n_ctx_err = 0;
   longint unsigned n_ecc_end = 0;
-  bit [31:0] pn_log[$];  // PNs given to protected frames of log_ctx
+  bit [63:0] pn_log[$];  // PNs given to protected frames of log_ctx
+  bit [63:0] rx_log[$];  // PNs given to validated frames of log_ctx
   int log_ctx = -1;
 
   function new(virtual jice_tb_ctx_if vif_i, jice_tb_ctx_model model_i);
@@ -157,19 +165,46 @@ class jice_tb_ctx_inl;
       if (end_history.size() > HistoryMax) void'(end_history.pop_front());
     end
     if (vif.end_rsp_valid && vif.end_rsp_ready) check_end(t);
-    // New frames
+    // New frames: a scripted validated frame takes its SecTAG PN and ok from end_script
     if (start_script.size() != 0) begin
-      if (start_pend.size() < 2) start_pend.push_back(start_script.pop_front());
+      if (start_pend.size() < 2) begin
+        start_t s;
+        s = start_script.pop_front();
+        if (s.dir && end_script.size() != 0) begin
+          end_choice_t c;
+          c    = end_script.pop_front();
+          s.pn = c.pn;
+          s.ok = c.ok;
+        end
+        start_pend.push_back(s);
+      end
     end else if (enable && start_pend.size() == 0 && frames.size() < max_open && ($urandom_range(
         99
       ) < start_pct)) begin
       start_t s;
       s.ctx = pick_ctx();
       s.dir = ($urandom_range(99) < validate_pct);
-      s.pn  = $urandom();
+      s.pn  = rand_pn(model.current(s.ctx));
+      s.ok  = ($urandom_range(99) < ok_pct);
       s.t   = -1;
       start_pend.push_back(s);
     end
+  endfunction
+
+  // A SecTAG PN near the lowest acceptable PN of the version (inside, at, and below the window,
+  // the ends of the 32-bit range)
+  function bit [31:0] rand_pn(jice_tb_ctx_version v);
+    bit [31:0] low;
+    low = v.rx_lowest[31:0];
+    case ($urandom_range(9))
+      0, 1:    return low;
+      2, 3:    return low + 32'(v.window) + 32'($urandom_range(4));
+      4:       return low - 32'($urandom_range(1, 3));
+      5:       return low + 32'($urandom_range(1, 3));
+      6:       return '0;
+      7:       return 32'hFFFF_FFFF;
+      default: return $urandom();
+    endcase
   endfunction
 
   function void check_start(longint t);
@@ -187,7 +222,7 @@ class jice_tb_ctx_inl;
     end
     s = start_taken.pop_front();
     n_start++;
-    if (model.key_bad[s.ctx] || (s.dir == 1'b0 && model.pn_bad[s.ctx])) begin
+    if (model.key_bad[s.ctx] || model.pn_bad[s.ctx]) begin
       exp               = '0;
       exp.ctx_err       = 1'b1;
       exp_ctx           = '0;
@@ -216,11 +251,11 @@ class jice_tb_ctx_inl;
     hit = 1'b0;
     for (int i = vs.size() - 1; i >= 0 && !hit; i--) begin
       pf              = vs[i].installed && policy_forbids(vs[i].policy, s.dir);
-      ex              = vs[i].installed && (s.dir == 1'b0) && (vs[i].tx_next >= PnExhausted);
+      ex              = vs[i].installed && (s.dir == 1'b0) && vs[i].exhausted();
       crypto          = vs[i].installed && !pf && !ex;
       exp             = '0;
-      exp.pn          = !crypto ? '0 : (s.dir == 1'b0) ? 64'(vs[i].tx_next[31:0]) : 64'(s.pn);
-      exp.iv          = {vs[i].sci, exp.pn[31:0]};
+      exp.pn          = !crypto ? '0 : (s.dir == 1'b0) ? vs[i].tx_next[63:0] : vs[i].recover(s.pn);
+      exp.iv          = !crypto ? '0 : vs[i].iv_base ^ 96'(exp.pn);
       exp.no_key      = !vs[i].installed;
       exp.policy_fail = pf;
       exp.pn_exhaust  = ex;
@@ -237,15 +272,19 @@ class jice_tb_ctx_inl;
           f.ctx     = s.ctx;
           f.dir     = s.dir;
           f.ver     = vs[i];
+          f.pn      = exp.pn;
+          f.ok      = s.ok;
           f.t_start = s.t;
           f.due     = t + 1 + $urandom_range(done_max, done_min);
           if (frames.size() != 0 && f.due < frames[$].due) f.due = frames[$].due;
           frames.push_back(f);
           if (s.dir == 1'b0) begin
-            if (int'(s.ctx) == log_ctx) pn_log.push_back(vs[i].tx_next[31:0]);
+            if (int'(s.ctx) == log_ctx) pn_log.push_back(vs[i].tx_next[63:0]);
+            model.thr_check(vs[i], vs[i].tx_next);
             vs[i].tx_next = vs[i].tx_next + 1;
             n_protect++;
           end else begin
+            if (int'(s.ctx) == log_ctx) rx_log.push_back(exp.pn);
             n_validate++;
           end
         end
@@ -254,9 +293,9 @@ class jice_tb_ctx_inl;
     if (!hit) begin
       jice_tb_report::fail($sformatf(
                            {
-                             "frame start ctx %0d dir %0d taken in cycle %0d: response (pn %08h ",
+                             "frame start ctx %0d dir %0d taken in cycle %0d: response (pn %016h ",
                              "no_key %0d policy %0d exhaust %0d key %064h) matches none of %0d ",
-                             "versions (newest %s, tx_next %09h)"
+                             "versions (newest %s, tx_next %017h)"
                            },
                            s.ctx,
                            s.dir,
@@ -306,39 +345,21 @@ class jice_tb_ctx_inl;
     history.push_back(d);
     if (history.size() > HistoryMax) void'(history.pop_front());
     if (f.dir == 1'b1) begin
-      end_t     e;
-      longint   rx;
-      int unsigned k;
+      end_t e;
       e.ctx     = f.ctx;
       e.ver     = f.ver;
       e.t_start = f.t_start;
       e.t       = -1;
-      rx    = longint'(f.ver.rx_next);
-      if (end_script.size() != 0) begin
-        end_choice_t c;
-        c    = end_script.pop_front();
-        e.pn = c.pn;
-        e.ok = c.ok;
-      end else begin
-        k = $urandom_range(9);
-        case (k)
-          0, 1:    e.pn = 32'(rx);
-          2, 3:    e.pn = 32'(rx + longint'($urandom_range(1, 4)));
-          4, 5:    e.pn = 32'(rx - longint'($urandom_range(1, f.ver.window + 2)));
-          6:       e.pn = '0;
-          7:       e.pn = 32'hFFFF_FFFF;
-          default: e.pn = $urandom();
-        endcase
-        e.ok = ($urandom_range(99) < ok_pct);
-      end
+      e.pn      = f.pn;
+      e.ok      = f.ok;
       end_pend.push_back(e);
     end
   endfunction
 
   function void check_end(longint t);
     end_t        e;
-    longint      low;
     bit          pass;
+    bit   [65:0] cand;
     int unsigned st;
     bit          got;
     if (end_taken.size() == 0) begin
@@ -348,9 +369,7 @@ class jice_tb_ctx_inl;
     e   = end_taken.pop_front();
     got = vif.end_rsp.replay_ok;
     n_end++;
-    low = longint'(e.ver.rx_next) - longint'(e.ver.window);
-    if (low < 1) low = 1;
-    pass = (e.pn != 0) && (longint'(e.pn) >= low);
+    pass = (e.pn != 0) && (65'(e.pn) >= e.ver.rx_lowest);
     st   = model.end_staleness(e.ver, e.t);
     if (st == 1) n_stale++;
     if (st == 2) n_undecided++;
@@ -368,14 +387,14 @@ class jice_tb_ctx_inl;
     if (got != pass) begin
       jice_tb_report::fail($sformatf(
                            {
-                             "frame end ctx %0d pn %08h ok %0d (%s, rx_next %09h window %0d, ",
+                             "frame end ctx %0d pn %016h ok %0d (%s, lowest %017h window %0d, ",
                              "staleness %0d) taken in cycle %0d: replay_ok %0d, expected %0d"
                            },
                            e.ctx,
                            e.pn,
                            e.ok,
                            e.ver.name(),
-                           e.ver.rx_next,
+                           e.ver.rx_lowest,
                            e.ver.window,
                            st,
                            e.t,
@@ -383,8 +402,9 @@ class jice_tb_ctx_inl;
                            pass
                            ));
     end
-    if (got && e.ok && longint'(e.pn) >= longint'(e.ver.rx_next)) begin
-      e.ver.rx_next = 33'(e.pn) + 33'd1;
+    cand = 66'(e.pn) + 66'd1 - 66'(e.ver.window);
+    if (got && e.ok && !cand[65] && cand[64:0] > e.ver.rx_lowest) begin
+      e.ver.rx_lowest = cand[64:0];
       n_update++;
     end
   endfunction

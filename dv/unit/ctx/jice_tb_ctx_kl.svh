@@ -1,9 +1,16 @@
 // Key-load agent of the context store test: presents the queued requests one at a time (stable
 // until taken), takes each response with random backpressure and checks it (doc/ctx.rst,
 // "Key-load operations"; doc/programming.rst, "Key-load port"):
-// * op, context and status: KLR_BAD_OP for op 3, KLR_BAD_CTX for a context not below
-//   NumContexts (install, zeroize one), KLR_BAD_SIZE for a key size not built (install); a
-//   refused request answers in the cycle after it was taken and changes nothing;
+// * op, context and status: KLR_BAD_OP for op 6 and 7, KLR_BAD_CTX for a context not below
+//   NumContexts (every operation but zeroize all), KLR_BAD_SIZE for a key size not built, then
+//   KLR_BAD_PN (32-bit PNs, initial PN of 2^32 or more) and KLR_BAD_WINDOW (XPN, window above
+//   2^30) for an install; a request refused there answers in the cycle after it was taken and
+//   changes nothing;
+// * PN operations (set transmit PN, set lowest acceptable PN, read): the state after the
+//   operation (max of the old value and the set value, at least 1), KLR_BAD_PN for a set of
+//   2^32 or more on a context of 32-bit PNs, KLR_ECC_ERR for an uncorrectable PN word, the
+//   response 6 cycles after the request whatever the traffic, no key purge; the test runs them
+//   with no frame of the context in flight;
 // * the cycle of the response: install max(X + 7, R + 4, D + 3, E + 3), X the last lent-slot
 //   result of the install (write W = X + 3); zeroize one max(t + 7, R + 4, D + 3, E + 3) (write
 //   W = t + 3); zeroize all max(t + N + 6, R + 4, D + 3, E + 3); t the request cycle, R the last
@@ -47,6 +54,7 @@ class jice_tb_ctx_kl;
   int unsigned n_purge = 0;
   longint unsigned n_ops = 0;
   longint unsigned n_refused = 0;
+  longint unsigned n_pn_ops = 0;
   // Reset sweep: running from reset until kl_busy falls
   bit sweep = 1'b1;
   longint t_sweep_start = -1;
@@ -133,7 +141,10 @@ class jice_tb_ctx_kl;
     p.ctx           = r.ctx;
     p.key_size      = jice_key_size_e'(r.key_size);
     p.key           = r.key;
+    p.xpn           = r.xpn;
     p.sci           = r.sci;
+    p.ssci          = r.ssci;
+    p.salt          = r.salt;
     p.replay_window = r.replay_window;
     p.next_pn       = r.next_pn;
     p.policy        = r.policy;
@@ -142,12 +153,18 @@ class jice_tb_ctx_kl;
 
   // Status the specification gives a request
   static function kl_status_e expected(kl_req_t r);
-    if (r.op == 2'd3) return KLR_BAD_OP;
+    if (r.op > KL_READ_PN) return KLR_BAD_OP;
     if (r.op == KL_ZERO_ALL) return KLR_OK;
     if (int'(r.ctx) >= NumContexts) return KLR_BAD_CTX;
-    if (r.op == KL_ZERO_ONE) return KLR_OK;
+    if (r.op != KL_INSTALL) return KLR_OK;  // a PN operation's status follows its PN word
     if (r.key_size == 2'd3 || !KeySizes[r.key_size]) return KLR_BAD_SIZE;
+    if (!r.xpn && r.next_pn[63:32] != 0) return KLR_BAD_PN;
+    if (r.xpn && r.replay_window > XpnMaxWindow) return KLR_BAD_WINDOW;
     return KLR_OK;
+  endfunction
+
+  static function bit is_pn_op(kl_req_t r);
+    return (r.op == KL_SET_TX_PN) || (r.op == KL_SET_RX_PN) || (r.op == KL_READ_PN);
   endfunction
 
   function void push(kl_req_t r);
@@ -193,6 +210,10 @@ class jice_tb_ctx_kl;
   function void taken(longint t);
     cur_ver.delete();
     erased.delete();
+    if (cur.exp == KLR_OK && is_pn_op(cur.req)) begin
+      pn_op(model.current(cur.req.ctx));
+      return;
+    end
     if (cur.exp != KLR_OK) return;
     if (cur.req.op == KL_ZERO_ALL) begin
       model.zero_all_t.push_back(t);
@@ -205,11 +226,34 @@ class jice_tb_ctx_kl;
       erased.push_back(model.current(cur.req.ctx));
       v = model.add(cur.req.ctx, t);
       if (cur.req.op == KL_INSTALL) begin
-        v.set_install(key_size_e'(cur.req.key_size), cur.req.key, cur.req.sci, cur.req.policy,
-                      cur.req.replay_window, cur.req.next_pn);
+        v.set_install(cur.req);
+        model.thr_check(v, v.tx_next);
       end
       cur_ver.push_back(v);
     end
+  endfunction
+
+  // A PN operation on the current version v (no frame of the context in flight): its status and
+  // the state after it, which the response must carry
+  bit [64:0] exp_tx;
+  bit [64:0] exp_rx;
+  bit        exp_xpn;
+
+  function void pn_op(jice_tb_ctx_version v);
+    bit [64:0] val;
+    val = (cur.req.next_pn == 0) ? 65'd1 : 65'(cur.req.next_pn);
+    if (model.pn_bad[cur.req.ctx]) begin
+      cur.exp = KLR_ECC_ERR;
+    end else if (cur.req.op != KL_READ_PN && !v.xpn && cur.req.next_pn[63:32] != 0) begin
+      cur.exp = KLR_BAD_PN;
+    end else begin
+      if (cur.req.op == KL_SET_TX_PN && val > v.tx_next) v.tx_next = val;
+      if (cur.req.op == KL_SET_RX_PN && val > v.rx_lowest) v.rx_lowest = val;
+      if (cur.req.op == KL_SET_TX_PN) model.thr_check(v, v.tx_next);
+    end
+    exp_xpn = (cur.exp == KLR_OK) ? v.xpn : 1'b0;
+    exp_tx  = (cur.exp == KLR_OK) ? v.tx_next : '0;
+    exp_rx  = (cur.exp == KLR_OK) ? v.rx_lowest : '0;
   endfunction
 
   function void responded(longint t);
@@ -244,10 +288,34 @@ class jice_tb_ctx_kl;
     r            = -1;
     d            = -1;
     e            = -1;
-    if (cur.exp != KLR_OK) begin
+    if (is_pn_op(cur.req) && int'(cur.req.ctx) < NumContexts && cur.req.op <= KL_READ_PN) begin
+      n_pn_ops++;
+      exp_t = t_req + 6;
+      if (n_purge != 0) jice_tb_report::fail("key purge pulse for a PN operation");
+      if (vif.kl_rsp.xpn != exp_xpn || vif.kl_rsp.tx_next_pn != exp_tx ||
+          vif.kl_rsp.rx_lowest_pn != exp_rx) begin
+        jice_tb_report::fail($sformatf(
+                             {
+                               "key load op %0d ctx %0d: PN state xpn %0d tx %017h lowest %017h, ",
+                               "expected xpn %0d tx %017h lowest %017h"
+                             },
+                             cur.req.op,
+                             cur.req.ctx,
+                             vif.kl_rsp.xpn,
+                             vif.kl_rsp.tx_next_pn,
+                             vif.kl_rsp.rx_lowest_pn,
+                             exp_xpn,
+                             exp_tx,
+                             exp_rx
+                             ));
+      end
+    end else if (cur.exp != KLR_OK) begin
       n_refused++;
       exp_t = t_req + 1;
       if (n_purge != 0) jice_tb_report::fail("key purge pulse for a refused request");
+      if (vif.kl_rsp.xpn || vif.kl_rsp.tx_next_pn != 0 || vif.kl_rsp.rx_lowest_pn != 0) begin
+        jice_tb_report::fail("key load: PN state in the response of a refused request");
+      end
     end else begin
       if (n_purge != 1 || t_purge != t - 1) begin
         jice_tb_report::fail($sformatf(
@@ -301,7 +369,7 @@ class jice_tb_ctx_kl;
                            e
                            ));
     end
-    if (cur.exp == KLR_OK && cur.req.op != KL_INSTALL) check_purged();
+    if (cur.exp == KLR_OK && cur.req.op != KL_INSTALL && !is_pn_op(cur.req)) check_purged();
   endfunction
 
   // No holding register of the store keeps a key or H of an erased version

@@ -12,6 +12,16 @@ class jice_tb_ctx_model;
   bit                 key_bad   [NumContexts];
   bit                 pn_bad    [NumContexts];
   longint             zero_all_t[          $];
+  // PN threshold events (doc/ctx.rst, "PN threshold events"): the thresholds the test drives
+  // and the events expected, by context and version, not yet reported
+  bit         [31:0]  pn_thresh = SpecPnThreshReset;
+  bit         [63:0]  xpn_thresh = SpecXpnThreshReset;
+  typedef struct {
+    int unsigned ctx;
+    int unsigned idx;
+  } event_t;
+  event_t             events[$];
+  longint unsigned    n_events = 0;
 
   function new();
     reset();
@@ -20,6 +30,7 @@ class jice_tb_ctx_model;
   // Reset: every context at its zero version
   function void reset();
     zero_all_t.delete();
+    events.delete();
     for (int unsigned c = 0; c < NumContexts; c++) begin
       jice_tb_ctx_version v;
       key_bad[c] = 1'b0;
@@ -29,6 +40,45 @@ class jice_tb_ctx_model;
       v.respond = -1;
       versions[c].push_back(v);
     end
+  endfunction
+
+  // A PN of version v that reaches its suite's threshold raises the version's one event
+  function void thr_check(jice_tb_ctx_version v, bit [64:0] pn);
+    event_t e;
+    if (!v.installed || v.warned) return;
+    if (v.xpn ? (pn < 65'(xpn_thresh)) : (pn < 65'(pn_thresh))) return;
+    v.warned = 1'b1;
+    e.ctx    = v.ctx;
+    e.idx    = v.idx;
+    events.push_back(e);
+  endfunction
+
+  // The store reported context c: an expected event of c, of any of its versions
+  function bit event_seen(int unsigned c);
+    foreach (events[i]) begin
+      if (events[i].ctx == c) begin
+        events.delete(i);
+        n_events++;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Events of current versions not reported (those of replaced versions may be dropped: an
+  // install or zeroize clears the context's pending event)
+  function int unsigned events_missing();
+    int unsigned n;
+    event_t      keep[$];
+    n = 0;
+    foreach (events[i]) begin
+      if (events[i].idx == current(events[i].ctx).idx) begin
+        n++;
+        keep.push_back(events[i]);
+      end
+    end
+    events = keep;
+    return n;
   endfunction
 
   function jice_tb_ctx_version current(int unsigned c);

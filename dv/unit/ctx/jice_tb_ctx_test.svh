@@ -2,13 +2,20 @@
 // 1. the reset sweep with context reads and frame starts running (all answered zero);
 // 2. idle latencies with ready lent slots: install of every built key size, zeroize one,
 //    zeroize all, every refused request (measured and checked against doc/ctx.rst);
-// 3. random key-load operations (installs with random SCI, policy, replay window and initial
-//    PN, zeroize one, zeroize all, refused requests) under random context reads, frame starts
-//    and frame ends on a few contexts, installs queued behind installs whose H powers are
-//    being computed, random lent-slot readiness;
+// 3. random key-load operations (installs of both suites with random SCI or SSCI and salt,
+//    policy, replay window and initial PN near 0, 2^32 and 2^64, zeroize one, zeroize all,
+//    refused requests) under random context reads, frame starts and frame ends on a few
+//    contexts, installs queued behind installs whose H powers are being computed, random
+//    lent-slot readiness, threshold events checked throughout;
 // 4. PN: protected frames back to back on one context (consecutive PNs through the
-//    read-modify-write pipeline), up to exhaustion and restarted by an install;
-// 5. replay: frame ends with chosen PNs against windows 0 and 4;
+//    read-modify-write pipeline), up to exhaustion and restarted by an install; XPN: across
+//    2^32 without reuse, up to 2^64 - 1 and exhaustion; install range checks (first and last
+//    legal PN and window of each suite, the first illegal one);
+// 5. replay: frame ends with chosen PNs against windows 0 and 4; XPN recovery of the upper half
+//    across the 2^32 boundary of the lowest acceptable PN, just below and above it, and at the
+//    top epoch (no epoch above); PN operations (set, read, range and ECC errors, first and last
+//    values) idle and under traffic on other contexts; threshold events of both suites, once
+//    per key, several contexts pending at once;
 // 6. rekey with frames in flight: validated frames that started before an install of their
 //    context end after it and are checked against the replaced state (PNs that pass only there,
 //    updates that must not reach the new state);
@@ -47,6 +54,7 @@ class jice_tb_ctx_test;
   // Key-word code words flipped per context in section 3 (one flip per code word at most)
   int unsigned           rand_flips  [NumContexts];
   longint unsigned       n_rand_flips               = 0;
+  int unsigned           event_ready_pct            = 50;
 
   function new(virtual jice_tb_ctx_if vif_i);
     vif   = vif_i;
@@ -76,9 +84,18 @@ class jice_tb_ctx_test;
         fmt.sample(cycle);
         inl.sample(cycle);
       end
+      if (vif.rst_ni && vif.pn_event_valid && vif.pn_event_ready) begin
+        if (!model.event_seen(int'(vif.pn_event_ctx))) begin
+          jice_tb_report::fail($sformatf("PN threshold event of context %0d not expected",
+                                         vif.pn_event_ctx));
+        end
+      end
       cycle++;
       jice_tb_report::cycle = cycle;
       @(negedge vif.clk_i);
+      vif.pn_thresh      <= model.pn_thresh;
+      vif.xpn_thresh     <= model.xpn_thresh;
+      vif.pn_event_ready <= ($urandom_range(99) < event_ready_pct);
       kl.drive(cycle);
       slots.drive(cycle);
       fmt.drive(cycle);
@@ -116,6 +133,22 @@ class jice_tb_ctx_test;
       end
     end
     wait_cycles(4);
+    wait_events(what);
+  endtask
+
+  // Every expected threshold event of a current version reported (a few cycles per event)
+  task wait_events(string what);
+    longint t0;
+    t0 = cycle;
+    while (model.events_missing() != 0) begin
+      @(posedge vif.clk_i);
+      if (cycle - t0 > 4000) begin
+        jice_tb_report::fail($sformatf("%s: %0d PN threshold events not reported", what,
+                                       model.events_missing()));
+        model.events.delete();
+        return;
+      end
+    end
   endtask
 
   function policy_t policy_all();
@@ -156,9 +189,29 @@ class jice_tb_ctx_test;
     r.key           = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
                        $urandom(), $urandom()};
     r.sci           = {$urandom(), $urandom()};
+    r.ssci          = $urandom();
+    r.salt          = {$urandom(), $urandom(), $urandom()};
     r.replay_window = window;
-    r.next_pn       = next_pn;
+    r.next_pn       = 64'(next_pn);
     r.policy        = p;
+    return r;
+  endfunction
+
+  // An install of the XPN suite (GCM-AES-XPN) with a random SSCI and salt
+  function kl_req_t xpn_req(int unsigned ctx, key_size_e size, policy_t p, bit [31:0] window,
+                            bit [63:0] next_pn);
+    kl_req_t r;
+    r         = install_req(ctx, size, p, window, 0);
+    r.xpn     = 1'b1;
+    r.next_pn = next_pn;
+    return r;
+  endfunction
+
+  // A PN operation
+  function kl_req_t pn_req(kl_op_e op, int unsigned ctx, bit [63:0] pn);
+    kl_req_t r;
+    r         = simple_req(op, ctx);
+    r.next_pn = pn;
     return r;
   endfunction
 
@@ -179,14 +232,23 @@ class jice_tb_ctx_test;
     c = fmt.pick_ctx();
     k = $urandom_range(99);
     pn = ($urandom_range(3) == 0) ? 32'hFFFF_FFF0 + $urandom_range(15) : $urandom_range(3);
-    if (k < 70) begin
+    if (k < 40) begin
       r = install_req(c, size_rand(), policy_rand(), $urandom_range(8), pn);
+    end else if (k < 70) begin
+      // XPN: PNs near 0, around 2^32 (the SecTAG's 32 bits wrap) and near 2^64
+      case ($urandom_range(2))
+        0:       r = xpn_req(c, size_rand(), policy_rand(), $urandom_range(8), 64'(pn));
+        1:       r = xpn_req(c, size_rand(), policy_rand(), $urandom_range(8),
+                             64'h1_0000_0000 - 64'($urandom_range(6)));
+        default: r = xpn_req(c, size_rand(), policy_rand(), $urandom_range(8),
+                             64'hFFFF_FFFF_FFFF_FFF8 + 64'($urandom_range(7)));
+      endcase
     end else if (k < 85) begin
       r = simple_req(KL_ZERO_ONE, c);
     end else if (k < 88) begin
       r = simple_req(KL_ZERO_ALL, 0);
     end else if (k < 92) begin
-      r = simple_req(kl_op_e'(2'd3), c);
+      r = simple_req(kl_op_e'(3'd6 + 3'($urandom_range(1))), c);
     end else if (k < 96) begin
       r = install_req(c, size_rand(), policy_rand(), 0, 0);
       r.key_size = key_size_e'(2'd3);
@@ -283,7 +345,7 @@ class jice_tb_ctx_test;
                            "PN exhaustion: %0d frames got a PN, expected 4", inl.pn_log.size()));
     end
     foreach (inl.pn_log[i]) begin
-      if (inl.pn_log[i] != 32'hFFFF_FFFC + i) jice_tb_report::fail("PN exhaustion: PN order");
+      if (inl.pn_log[i] != 64'hFFFF_FFFC + i) jice_tb_report::fail("PN exhaustion: PN order");
     end
     kl.push(install_req(c, size_rand(), policy_all(), 0, 0));
     wait_kl("PN restart");
@@ -292,6 +354,7 @@ class jice_tb_ctx_test;
     wait_drained("PN back to back", 1'b1);
     foreach (inl.pn_log[i]) begin
       exp = 32'(i + 1);
+      if (inl.pn_log[i][63:32] != 0) jice_tb_report::fail("back-to-back PNs: upper half set");
       if (inl.pn_log[i] != exp) begin
         jice_tb_report::fail(
           $sformatf("back-to-back PNs: frame %0d got %08h, expected %08h", i, inl.pn_log[i], exp));
@@ -509,7 +572,7 @@ class jice_tb_ctx_test;
   function automatic bit [31:0] rx_pn(int unsigned c);
     jice_tb_ctx_version v;
     v = model.current(c);
-    return v.rx_next[31:0];
+    return v.rx_lowest[31:0];
   endfunction
 
   // A validated frame of c whose frame end gives PN pn with ok
@@ -616,17 +679,22 @@ class jice_tb_ctx_test;
       ecc_frame_end(c, rx_pn(c), 1'b0);
       wait_drained("ECC PN single, next end", 1'b1);
       ecc_expect($sformatf("PN code word %0d, bit %0d, frame end", j, b1), k0, p0, u0, 0, 1, 0);
-      // Two bits: the protect start gets CTX_ERR and consumes no PN, the frame end fails and
-      // updates nothing, the word is never written
+      // Two bits: a validated frame in flight finds them at its frame end (fails, updates
+      // nothing), a protect start gets CTX_ERR and consumes no PN, the word is never written
       p0 = n_pn_corr;
+      inl.done_min = 60;
+      inl.done_max = 60;
+      ecc_frame_end(c, rx_pn(c), 1'b1);
+      wait_cycles(20);
       vif.flip(1, c, b1);
       vif.flip(1, c, b2);
       n_ecc_flips += 2;
       model.pn_bad[c] = 1'b1;
+      wait_drained("ECC PN double, end", 1'b1);
+      inl.done_min = 0;
+      inl.done_max = 80;
       ecc_start(c, 1'b0);
       wait_drained("ECC PN double, start", 1'b1);
-      ecc_frame_end(c, rx_pn(c), 1'b1);
-      wait_drained("ECC PN double, end", 1'b1);
       ecc_expect($sformatf("PN code word %0d, bits %0d and %0d", j, b1, b2), k0, p0, u0, 0, 0, 2);
       // Both bits back: the state is the one before the errors (the next PN was not consumed)
       vif.flip(1, c, b1);
@@ -657,6 +725,323 @@ class jice_tb_ctx_test;
                               "corrected key reads, %0d corrected PN reads, %0d uncorrectable ",
                               "reads"}, n_ecc_flips, KeyEccWords, PnEccWords, n_key_corr,
                                n_pn_corr, n_uncorr));
+  endtask
+
+  // A key-load request whose response status must be exp (the agent checks the rest)
+  task kl_expect(kl_req_t r, kl_status_e exp, string what);
+    if (jice_tb_ctx_kl::expected(r) != exp && !jice_tb_ctx_kl::is_pn_op(r)) begin
+      jice_tb_report::fail($sformatf("%s: the test expects status %0d, the agent %0d", what, exp,
+                                     jice_tb_ctx_kl::expected(r)));
+    end
+    kl.push(r);
+    wait_kl(what);
+    if (kl.cur.exp != exp) begin
+      jice_tb_report::fail($sformatf("%s: status %0d expected, the model gives %0d", what, exp,
+                                     kl.cur.exp));
+    end
+  endtask
+
+  // PN state of the current version of c against the values of the specification
+  function automatic void pn_state(int unsigned c, bit [64:0] tx, bit [64:0] low, string what);
+    jice_tb_ctx_version v;
+    v = model.current(c);
+    if (v.tx_next != tx || v.rx_lowest != low) begin
+      jice_tb_report::fail($sformatf("%s: tx_next %017h lowest %017h, expected %017h %017h", what,
+                                     v.tx_next, v.rx_lowest, tx, low));
+    end
+  endfunction
+
+  // Section 4 (XPN): the PN crosses 2^32 without reuse and ends at 2^64 - 1; install ranges
+  task xpn_sequences(int unsigned c);
+    jice_tb_ctx_inl::start_t s;
+    bit [63:0]               first;
+    s.ctx = c;
+    s.dir = 1'b0;
+    s.t   = -1;
+    inl.ready_pct = 100;
+    inl.log_ctx   = int'(c);
+    // Across the 2^32 boundary: six consecutive 64-bit PNs, the SecTAG's 32 bits wrap to 0
+    kl_expect(xpn_req(c, size_rand(), policy_all(), 0, 64'hFFFF_FFFD), KLR_OK, "XPN install 2^32");
+    inl.pn_log.delete();
+    repeat (6) inl.start_script.push_back(s);
+    wait_drained("XPN across 2^32", 1'b1);
+    first = 64'hFFFF_FFFD;
+    if (inl.pn_log.size() != 6) jice_tb_report::fail("XPN across 2^32: frames missing");
+    foreach (inl.pn_log[i]) begin
+      if (inl.pn_log[i] != first + 64'(i)) begin
+        jice_tb_report::fail($sformatf("XPN across 2^32: frame %0d PN %016h, expected %016h", i,
+                                       inl.pn_log[i], first + 64'(i)));
+      end
+    end
+    // The last PN 2^64 - 1, then exhausted (2^64)
+    kl_expect(xpn_req(c, size_rand(), policy_all(), 0, 64'hFFFF_FFFF_FFFF_FFFE), KLR_OK,
+              "XPN install near 2^64");
+    inl.pn_log.delete();
+    repeat (4) inl.start_script.push_back(s);
+    wait_drained("XPN exhaustion", 1'b1);
+    if (inl.pn_log.size() != 2 || inl.pn_log[1] != 64'hFFFF_FFFF_FFFF_FFFF) begin
+      jice_tb_report::fail($sformatf("XPN exhaustion: %0d frames got a PN, expected 2",
+                                     inl.pn_log.size()));
+    end
+    pn_state(c, PnEnd64, 65'hFFFF_FFFF_FFFF_FFFE, "XPN exhausted");
+    // Install ranges: first and last legal value, the first illegal one
+    kl_expect(install_req(c, size_rand(), policy_all(), 0, 32'hFFFF_FFFF), KLR_OK,
+              "GCM-AES install at 2^32 - 1");
+    inl.pn_log.delete();
+    repeat (2) inl.start_script.push_back(s);
+    wait_drained("GCM-AES last PN", 1'b1);
+    if (inl.pn_log.size() != 1 || inl.pn_log[0] != 64'hFFFF_FFFF) begin
+      jice_tb_report::fail("GCM-AES: the last PN 2^32 - 1 once, then exhausted");
+    end
+    pn_state(c, PnEnd32, 65'hFFFF_FFFF, "GCM-AES exhausted");
+    begin
+      kl_req_t r;
+      r         = install_req(c, size_rand(), policy_all(), 0, 0);
+      r.next_pn = 64'h1_0000_0000;
+      kl_expect(r, KLR_BAD_PN, "GCM-AES install at 2^32");
+      pn_state(c, PnEnd32, 65'hFFFF_FFFF, "refused install changes nothing");
+    end
+    kl_expect(xpn_req(c, size_rand(), policy_all(), XpnMaxWindow, 0), KLR_OK,
+              "XPN window 2^30");
+    pn_state(c, 65'd1, 65'd1, "XPN install at PN 0, window 2^30");
+    kl_expect(xpn_req(c, size_rand(), policy_all(), XpnMaxWindow + 1, 5), KLR_BAD_WINDOW,
+              "XPN window 2^30 + 1");
+    kl_expect(install_req(c, size_rand(), policy_all(), 32'hFFFF_FFFF, 32'hFFFF_FFFF), KLR_OK,
+              "GCM-AES window 2^32 - 1");
+    pn_state(c, 65'hFFFF_FFFF, 65'd1, "GCM-AES install, window 2^32 - 1");
+    kl_expect(xpn_req(c, size_rand(), policy_all(), 16, 64'hFFFF_FFFF_FFFF_FFFF), KLR_OK,
+              "XPN install at 2^64 - 1");
+    pn_state(c, 65'hFFFF_FFFF_FFFF_FFFF, 65'hFFFF_FFFF_FFFF_FFEF, "XPN install at 2^64 - 1");
+    inl.log_ctx   = -1;
+    inl.ready_pct = 80;
+  endtask
+
+  // A validated frame of c with SecTAG PN pn_lo and ok; its recovered PN is logged
+  task rx_frame(int unsigned c, bit [31:0] pn_lo, bit ok);
+    jice_tb_ctx_inl::start_t      s;
+    jice_tb_ctx_inl::end_choice_t e;
+    s.ctx = c;
+    s.dir = 1'b1;
+    s.t   = -1;
+    e.pn  = pn_lo;
+    e.ok  = ok;
+    inl.end_script.push_back(e);
+    inl.start_script.push_back(s);
+  endtask
+
+  // Section 5 (XPN): recovery of the upper half from the lowest acceptable PN, frames just below
+  // and above it, across the 2^32 boundary and at the top epoch
+  task recovery_sequences(int unsigned c);
+    bit [63:0] exp_pn[$];
+    bit        exp_ok[$];
+    inl.ready_pct = 100;
+    inl.log_ctx   = int'(c);
+    // P = 0x1_FFFF_FFF0, window 16: lowest 0x1_FFFF_FFE0
+    kl_expect(xpn_req(c, size_rand(), policy_all(), 16, 64'h1_FFFF_FFF0), KLR_OK,
+              "recovery install");
+    pn_state(c, 65'h1_FFFF_FFF0, 65'h1_FFFF_FFE0, "recovery install");
+    inl.rx_log.delete();
+    // at the lowest PN: same epoch; one below its low half: the epoch above (forged, ok 0);
+    // the wrapped 32 bits 5: the epoch above, valid, lowest becomes 0x2_0000_0006 - 16
+    rx_frame(c, 32'hFFFF_FFE0, 1'b1);
+    rx_frame(c, 32'hFFFF_FFDF, 1'b0);
+    rx_frame(c, 32'h0000_0005, 1'b1);
+    wait_drained("recovery across 2^32", 1'b1);
+    pn_state(c, 65'h1_FFFF_FFF0, 65'h1_FFFF_FFF6, "recovery across 2^32");
+    // just below the new lowest (recovered into the epoch above), at it, just above it
+    rx_frame(c, 32'hFFFF_FFF5, 1'b0);
+    rx_frame(c, 32'hFFFF_FFF6, 1'b1);
+    rx_frame(c, 32'hFFFF_FFF7, 1'b1);
+    wait_drained("recovery at the lowest PN", 1'b1);
+    exp_pn = '{64'h1_FFFF_FFE0, 64'h2_FFFF_FFDF, 64'h2_0000_0005, 64'h2_FFFF_FFF5,
+               64'h1_FFFF_FFF6, 64'h1_FFFF_FFF7};
+    if (inl.rx_log.size() != exp_pn.size()) begin
+      jice_tb_report::fail("recovery: validated frames missing");
+    end else begin
+      foreach (exp_pn[i]) begin
+        if (inl.rx_log[i] != exp_pn[i]) begin
+          jice_tb_report::fail($sformatf("recovery: frame %0d recovered %016h, expected %016h", i,
+                                         inl.rx_log[i], exp_pn[i]));
+        end
+      end
+    end
+    // Top epoch: lowest 0xFFFF_FFFF_0000_0010; 32 bits below its low half have no epoch above
+    // (the recovered PN is below the lowest and fails), 32 bits above it pass
+    kl_expect(pn_req(KL_SET_RX_PN, c, 64'hFFFF_FFFF_0000_0010), KLR_OK, "top epoch set");
+    inl.rx_log.delete();
+    rx_frame(c, 32'h0000_0005, 1'b1);
+    rx_frame(c, 32'h0000_0020, 1'b1);
+    rx_frame(c, 32'hFFFF_FFFF, 1'b1);
+    wait_drained("recovery at the top epoch", 1'b1);
+    exp_pn = '{64'h0000_0000_0000_0005, 64'hFFFF_FFFF_0000_0020, 64'hFFFF_FFFF_FFFF_FFFF};
+    foreach (exp_pn[i]) begin
+      if (i >= inl.rx_log.size() || inl.rx_log[i] != exp_pn[i]) begin
+        jice_tb_report::fail($sformatf("top epoch: frame %0d not recovered to %016h", i,
+                                       exp_pn[i]));
+      end
+    end
+    // The frame with PN 2^64 - 1 and window 16 leaves the lowest PN at 2^64 - 16
+    pn_state(c, 65'h1_FFFF_FFF0, 65'hFFFF_FFFF_FFFF_FFF0, "top epoch");
+    inl.log_ctx   = -1;
+    inl.ready_pct = 80;
+  endtask
+
+  // Section 5 (PN operations): sets only raise, reads change nothing, range and ECC errors
+  task pn_op_sequences(int unsigned c);
+    int unsigned bits[$];
+    int unsigned b1;
+    int unsigned b2;
+    jice_tb_ctx_inl::start_t s;
+    inl.ready_pct = 100;
+    // A zeroized context reads zero
+    kl_expect(simple_req(KL_ZERO_ONE, c), KLR_OK, "PN ops zeroize");
+    kl_expect(pn_req(KL_READ_PN, c, 0), KLR_OK, "PN read of a zeroized context");
+    // GCM-AES, P = 100, window 4: tx 100, lowest 96
+    kl_expect(install_req(c, size_rand(), policy_all(), 4, 100), KLR_OK, "PN ops install");
+    kl_expect(pn_req(KL_READ_PN, c, 64'hFFFF_FFFF_FFFF_FFFF), KLR_OK, "PN read");
+    pn_state(c, 65'd100, 65'd96, "PN read");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 50), KLR_OK, "set tx below");
+    pn_state(c, 65'd100, 65'd96, "set tx below: unchanged");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 0), KLR_OK, "set tx 0");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 200), KLR_OK, "set tx 200");
+    pn_state(c, 65'd200, 65'd96, "set tx 200");
+    s.ctx = c;
+    s.dir = 1'b0;
+    s.t   = -1;
+    inl.pn_log.delete();
+    inl.log_ctx = int'(c);
+    inl.start_script.push_back(s);
+    wait_drained("protect after set", 1'b1);
+    if (inl.pn_log.size() != 1 || inl.pn_log[0] != 64'd200) begin
+      jice_tb_report::fail("the protect after KL_SET_TX_PN 200 did not take PN 200");
+    end
+    kl_expect(pn_req(KL_SET_RX_PN, c, 0), KLR_OK, "set rx 0");
+    pn_state(c, 65'd201, 65'd96, "set rx 0: unchanged");
+    kl_expect(pn_req(KL_SET_RX_PN, c, 150), KLR_OK, "set rx 150");
+    rx_frame(c, 149, 1'b1);
+    rx_frame(c, 150, 1'b1);
+    wait_drained("validate after set rx", 1'b1);
+    pn_state(c, 65'd201, 65'd150, "set rx 150 and frames 149, 150 (window 4)");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 64'h1_0000_0000), KLR_BAD_PN, "set tx 2^32, 32-bit PNs");
+    kl_expect(pn_req(KL_SET_RX_PN, c, 64'h8000_0000_0000_0000), KLR_BAD_PN,
+              "set rx 2^63, 32-bit PNs");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 64'hFFFF_FFFF), KLR_OK, "set tx 2^32 - 1");
+    inl.pn_log.delete();
+    repeat (2) inl.start_script.push_back(s);
+    wait_drained("protect at 2^32 - 1", 1'b1);
+    if (inl.pn_log.size() != 1) jice_tb_report::fail("set tx 2^32 - 1: one frame, then exhausted");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 5), KLR_OK, "set tx on an exhausted context");
+    pn_state(c, PnEnd32, 65'd150, "exhausted stays exhausted");
+    kl_expect(pn_req(KL_SET_RX_PN, c, 64'hFFFF_FFFF), KLR_OK, "set rx 2^32 - 1");
+    pn_state(c, PnEnd32, 65'hFFFF_FFFF, "set rx 2^32 - 1");
+    // XPN: the whole 64-bit range
+    kl_expect(xpn_req(c, size_rand(), policy_all(), 0, 7), KLR_OK, "PN ops XPN install");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 64'h100_0000_0000), KLR_OK, "XPN set tx 2^40");
+    kl_expect(pn_req(KL_SET_RX_PN, c, 64'hFFFF_FFFF_FFFF_FFFF), KLR_OK, "XPN set rx 2^64 - 1");
+    kl_expect(pn_req(KL_READ_PN, c, 0), KLR_OK, "XPN read");
+    pn_state(c, 65'h100_0000_0000, 65'hFFFF_FFFF_FFFF_FFFF, "XPN sets");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 64'hFFFF_FFFF_FFFF_FFFF), KLR_OK, "XPN set tx 2^64 - 1");
+    pn_state(c, 65'hFFFF_FFFF_FFFF_FFFF, 65'hFFFF_FFFF_FFFF_FFFF, "XPN set tx 2^64 - 1");
+    // Refused: context out of range, operations 6 and 7
+    if (NumContexts < 256) begin
+      kl_expect(pn_req(KL_READ_PN, NumContexts, 0), KLR_BAD_CTX, "PN read, context out of range");
+    end
+    kl_expect(simple_req(kl_op_e'(3'd6), c), KLR_BAD_OP, "op 6");
+    kl_expect(simple_req(kl_op_e'(3'd7), c), KLR_BAD_OP, "op 7");
+    // An uncorrectable PN word: every PN operation answers KLR_ECC_ERR and writes nothing;
+    // a single-bit error is corrected and the state read exactly
+    code_word_bits(1, PnDataBits, PnDataBits, bits);
+    two_bits(bits, b1, b2);
+    vif.flip(1, c, b1);
+    kl_expect(pn_req(KL_READ_PN, c, 0), KLR_OK, "PN read, single-bit error");
+    vif.flip(1, c, b1);
+    vif.flip(1, c, b2);
+    model.pn_bad[c] = 1'b1;
+    kl_expect(pn_req(KL_SET_TX_PN, c, 9), KLR_ECC_ERR, "set tx, uncorrectable");
+    kl_expect(pn_req(KL_READ_PN, c, 0), KLR_ECC_ERR, "read, uncorrectable");
+    vif.flip(1, c, b1);
+    vif.flip(1, c, b2);
+    model.pn_bad[c] = 1'b0;
+    kl_expect(pn_req(KL_READ_PN, c, 0), KLR_OK, "read, restored");
+    pn_state(c, 65'hFFFF_FFFF_FFFF_FFFF, 65'hFFFF_FFFF_FFFF_FFFF, "restored");
+    inl.log_ctx   = -1;
+    inl.ready_pct = 80;
+  endtask
+
+  // Section 5 (PN operations under traffic): reads and sets of c answer 6 cycles after the
+  // request while frames and reads of other contexts run
+  task pn_op_traffic(int unsigned c);
+    int unsigned save_hot[$];
+    save_hot = inl.hot;
+    inl.hot.delete();
+    for (int unsigned d = 0; d < NumContexts && inl.hot.size() < 4; d++) begin
+      if (d != c) inl.hot.push_back(d);
+    end
+    for (int unsigned d = 0; d < inl.hot.size(); d++) begin
+      kl.push(xpn_req(inl.hot[d], size_rand(), policy_all(), 8, 64'hFFFF_FFF0));
+    end
+    kl_expect(xpn_req(c, size_rand(), policy_all(), 8, 64'hFFFF_FFF0), KLR_OK, "traffic install");
+    inl.enable    = 1'b1;
+    inl.start_pct = 60;
+    for (int unsigned i = 0; i < 40; i++) begin
+      kl_op_e op;
+      op = kl_op_e'(3'd3 + 3'($urandom_range(2)));
+      kl.push(pn_req(op, c, 64'hFFFF_FFF0 + 64'(i * 3)));
+      wait_kl("PN operations under traffic");
+    end
+    inl.enable    = 1'b0;
+    inl.start_pct = 30;
+    wait_drained("PN operations under traffic", 1'b1);
+    inl.hot = save_hot;
+  endtask
+
+  // Threshold events: once per key at the threshold of each suite, installs above it at once,
+  // several contexts pending while the register file takes none
+  task threshold_sequences(int unsigned c);
+    jice_tb_ctx_inl::start_t s;
+    longint unsigned         n0;
+    inl.ready_pct = 100;
+    s.ctx = c;
+    s.dir = 1'b0;
+    s.t   = -1;
+    model.pn_thresh  = 32'h0000_1000;
+    model.xpn_thresh = 64'h2_0000_0000;
+    wait_cycles(4);
+    n0 = model.n_events;
+    // 32-bit PNs: 0xFFE and 0xFFF raise nothing, 0x1000 raises the event, 0x1001 nothing more
+    kl_expect(install_req(c, size_rand(), policy_all(), 0, 32'h0FFE), KLR_OK, "threshold install");
+    repeat (4) inl.start_script.push_back(s);
+    wait_drained("threshold, 32-bit PNs", 1'b1);
+    if (model.n_events != n0 + 1) jice_tb_report::fail("threshold: one event at PN 0x1000");
+    // XPN: below at 2^33 - 1, the event at 2^33
+    kl_expect(xpn_req(c, size_rand(), policy_all(), 0, 64'h1_FFFF_FFFF), KLR_OK,
+              "threshold XPN install");
+    repeat (3) inl.start_script.push_back(s);
+    wait_drained("threshold, XPN", 1'b1);
+    if (model.n_events != n0 + 2) jice_tb_report::fail("threshold: one event at PN 2^33");
+    // A set above the threshold warns at once, a second set does not
+    kl_expect(install_req(c, size_rand(), policy_all(), 0, 5), KLR_OK, "threshold reinstall");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 32'h2000), KLR_OK, "threshold set");
+    kl_expect(pn_req(KL_SET_TX_PN, c, 32'h3000), KLR_OK, "threshold set again");
+    wait_drained("threshold, set", 1'b1);
+    if (model.n_events != n0 + 3) jice_tb_report::fail("threshold: one event for two sets");
+    // Installs above the threshold on several contexts while no event is taken: all pending,
+    // then reported one at a time
+    event_ready_pct = 0;
+    for (int unsigned d = 0; d < NumContexts && d < 8; d++) begin
+      kl.push(install_req(d, size_rand(), policy_all(), 0, 32'h8000));
+    end
+    wait_kl("threshold, installs above it");
+    wait_cycles(20);
+    event_ready_pct = 30;
+    wait_drained("threshold, pending events", 1'b1);
+    if (model.n_events < n0 + 3 + ((NumContexts < 8) ? NumContexts : 8)) begin
+      jice_tb_report::fail("threshold: an event of a pending context was lost");
+    end
+    event_ready_pct  = 50;
+    model.pn_thresh  = SpecPnThreshReset;
+    model.xpn_thresh = SpecXpnThreshReset;
+    inl.ready_pct    = 80;
   endtask
 
   task run();
@@ -701,6 +1086,11 @@ class jice_tb_ctx_test;
     fmt.enable = 1'b1;
     pn_sequences((NumContexts > 7) ? 7 : NumContexts - 1);
     replay_sequences((NumContexts > 8) ? 8 : 0);
+    xpn_sequences((NumContexts > 13) ? 13 : 5);
+    recovery_sequences((NumContexts > 13) ? 13 : 5);
+    pn_op_sequences((NumContexts > 14) ? 14 : 6);
+    pn_op_traffic((NumContexts > 14) ? 14 : 6);
+    threshold_sequences((NumContexts > 15) ? 15 : 7);
     epoch_sequence((NumContexts > 9) ? 9 : 1);
     rekey_sequence((NumContexts > 9) ? 9 : 1);
     drain_sequence((NumContexts > 11) ? 11 : 2, (NumContexts > 12) ? 12 : 3);

@@ -73,6 +73,11 @@ module tb_jice_ctx;
     .hkey_mul_res_valid_i   (u_if.mul_res_valid),
     .hkey_mul_res_i         (u_if.mul_res),
     .kl_busy_o            (u_if.kl_busy),
+    .pn_thresh_i          (u_if.pn_thresh),
+    .xpn_thresh_i         (u_if.xpn_thresh),
+    .pn_event_valid_o     (u_if.pn_event_valid),
+    .pn_event_ready_i     (u_if.pn_event_ready),
+    .pn_event_ctx_o       (u_if.pn_event_ctx),
     .key_purge_o          (u_if.key_purge),
     .ecc_corr_o           (u_if.ecc_corr),
     .ecc_uncorr_o         (u_if.ecc_uncorr)

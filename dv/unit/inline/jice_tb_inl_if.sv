@@ -79,9 +79,6 @@ interface jice_tb_inl_if (
   jice_jres_t                 res;
   logic                       busy;
   // register file
-  logic [31:0]                pn_thresh;
-  logic                       pn_event;
-  logic [CtxBits-1:0]         pn_event_ctx;
   logic [31:0]                cnt_protected;
   logic [31:0]                cnt_validated;
   logic [31:0]                cnt_icv_fail;

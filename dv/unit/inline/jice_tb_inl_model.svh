@@ -162,7 +162,6 @@ class jice_tb_inl_model;
     n  = in.size();
     pn = sa[sb.ctx].tx_next[31:0];
     sa[sb.ctx].tx_next = sa[sb.ctx].tx_next + 33'd1;
-    if (pn == pn_thresh) pn_events.push_back(sb.ctx);
     if (n < sb.aad_len || n > SpecFrameMaxBytes) f.malformed = 1'b1;
     out = seal(sb, pn, in, f.malformed);
     return f;

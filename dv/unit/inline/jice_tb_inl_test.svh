@@ -280,20 +280,6 @@ class jice_tb_inl_test;
     sink.sample();
     ctx.sample();
     core.sample();
-    if (vif.pn_event) begin
-      if (model.pn_events.size() == 0) begin
-        jice_tb_inl_util::fail($sformatf(
-                               "PN threshold event of context %0d not expected", vif.pn_event_ctx));
-      end else begin
-        if (vif.pn_event_ctx != model.pn_events[0]) begin
-          jice_tb_inl_util::fail(
-            $sformatf(
-            "PN threshold event of context %0d, expected %0d", vif.pn_event_ctx, model.pn_events[0]
-            ));
-        end
-        void'(model.pn_events.pop_front());
-      end
-    end
     // egress stall watchdog: frames expected, tready high, no beat
     if (vif.m_tvalid && sink.ready) begin
       quiet_cycles = 0;
@@ -359,10 +345,6 @@ class jice_tb_inl_test;
                              model.cnt_replay_fail,
                              model.cnt_err
                              ));
-    end
-    if (model.pn_events.size() != 0) begin
-      jice_tb_inl_util::fail($sformatf(
-                             "%s: %0d PN threshold events missing", phase, model.pn_events.size()));
     end
     if (ctx.open_q.size() != 0) begin
       jice_tb_inl_util::fail(
@@ -951,7 +933,6 @@ class jice_tb_inl_test;
   endtask
 
   task automatic run();
-    vif.pn_thresh = SpecPnThreshReset;
     do_reset(5);
     phase_latency();
     phase_sweep(1'b0);
