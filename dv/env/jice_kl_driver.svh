@@ -37,19 +37,19 @@ class jice_kl_driver;
 
   virtual jice_kl_if        vif;
   semaphore                 lock;
-  int unsigned              timeout                        = 100000;
-  int unsigned              rsp_ready_pct                  = 60;
+  int unsigned              timeout                             = 100000;
+  int unsigned              rsp_ready_pct                       = 60;
   longint unsigned          requests;
-  bit                       xpn                            = 1'b0;
-  bit                [63:0] sci                            = '0;
-  bit                [31:0] ssci                           = '0;
-  bit                [95:0] salt                           = '0;
-  bit                [31:0] replay_window                  = '0;
-  bit                [63:0] next_pn                        = '0;
-  jice_policy_t             policy                         = PolicyAll;
+  bit                       xpn                                 = 1'b0;
+  bit                [63:0] sci                                 = '0;
+  bit                [31:0] ssci                                = '0;
+  bit                [95:0] salt                                = '0;
+  bit                [31:0] replay_window                       = '0;
+  bit                [63:0] next_pn                             = '0;
+  jice_policy_t             policy                              = PolicyAll;
 
   int unsigned              tickets;
-  sent_t                    sent_q                    [$];
+  sent_t                    sent_q                         [$];
   // per ticket: response status and cycles (offered, request taken, response taken)
   jice_kl_status_e          rsp_status[int unsigned];
   longint unsigned          offer_cycle[int unsigned];

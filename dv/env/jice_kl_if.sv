@@ -54,11 +54,11 @@ interface jice_kl_if (
   `JICE_ASSERT(
     KlReqStable_A,
     req_valid && !req_ready |=> req_valid && $stable
-    ({req_op, req_ctx, req_key_size, req_key, req_xpn, req_sci, req_ssci, req_salt,
-      req_replay_window, req_next_pn, req_policy}),
-    clk, rst_n)
-  `JICE_ASSERT(KlRspStable_A, rsp_valid && !rsp_ready |=> rsp_valid && $stable
-                              ({rsp_op, rsp_ctx, rsp_status, rsp_xpn, rsp_tx_next_pn,
-                                rsp_rx_lowest_pn}), clk, rst_n)
+    ({req_op, req_ctx, req_key_size, req_key, req_xpn, req_sci, req_ssci, req_salt, req_replay_window, req_next_pn, req_policy}
+      ), clk, rst_n)
+  `JICE_ASSERT(KlRspStable_A,
+               rsp_valid && !rsp_ready |=> rsp_valid && $stable
+               ({rsp_op, rsp_ctx, rsp_status, rsp_xpn, rsp_tx_next_pn, rsp_rx_lowest_pn}), clk,
+               rst_n)
 
 endinterface : jice_kl_if

@@ -738,7 +738,8 @@ module jice_ctx_pn
   `JICE_ASSERT(KeyWordAligned_A, key_word_valid_i == c_start)
   // Every request taken reaches the pipeline slot C in the next cycle as itself: two requests
   // taken in one cycle would lose one of them
-  `JICE_ASSERT(SetInSlot_A, set_valid_i |=> c_set && (c_ctx_q == $past(set_ctx_i)))
+  `JICE_ASSERT(SetInSlot_A, set_valid_i |=> c_kl && (c_ctx_q == $past(set_ctx_i)
+                            ) && (c_op_q == $past(set_op_i)))
   `JICE_ASSERT(StartInSlot_A, start_take |=> c_start && (c_ctx_q == $past(start_ctx)))
   `JICE_ASSERT(EndInSlot_A, end_take |=> c_end && (c_ctx_q == $past(end_ctx)))
   // One user of the PN port per cycle; no W write during the sweep; a key-load write reads

@@ -25,6 +25,7 @@ class jice_tb_ctx_inl;
     bit [31:0]   pn;   // validate: the SecTAG's PN of the request
     bit          ok;   // validate: the frame end's ok
     longint      t;
+    bit [63:0]   rec[int unsigned];  // recovered PN by version, as the state was when taken
   } start_t;
 
   typedef struct {
@@ -44,6 +45,8 @@ class jice_tb_ctx_inl;
     bit                 ok;
     longint             t_start;
     longint             t;
+    bit                 pass;  // replay_ok decided when the end was taken
+    int unsigned        st;    // staleness when taken
   } end_t;
 
   typedef struct {
@@ -148,6 +151,16 @@ class jice_tb_ctx_inl;
       if (vif.start_req.ctx != 8'(s.ctx) || vif.start_req.dir != s.dir) begin
         jice_tb_report::fail("inline stand-in: start request changed while waiting");
       end
+      // The store recovers the PN from the receive state at the start's read; frame ends taken
+      // before it have already moved that state (their update is applied when they are taken)
+      s.rec.delete();
+      for (
+        int i = model.versions[s.ctx].size() - 1;
+        i >= 0 && i + 3 >= model.versions[s.ctx].size();
+        i--
+      ) begin
+        s.rec[model.versions[s.ctx][i].idx] = model.versions[s.ctx][i].recover(s.pn);
+      end
       start_taken.push_back(s);
     end
     if (vif.start_rsp_valid && vif.start_rsp_ready) check_start(t);
@@ -157,6 +170,7 @@ class jice_tb_ctx_inl;
       end_hist_t h;
       e   = end_pend.pop_front();
       e.t = t;
+      decide_end(e);
       end_taken.push_back(e);
       h.ctx     = e.ctx;
       h.t_start = e.t_start;
@@ -196,7 +210,9 @@ class jice_tb_ctx_inl;
   function bit [31:0] rand_pn(jice_tb_ctx_version v);
     bit [31:0] low;
     low = v.rx_lowest[31:0];
-    case ($urandom_range(9))
+    case ($urandom_range(
+      9
+    ))
       0, 1:    return low;
       2, 3:    return low + 32'(v.window) + 32'($urandom_range(4));
       4:       return low - 32'($urandom_range(1, 3));
@@ -254,7 +270,7 @@ class jice_tb_ctx_inl;
       ex              = vs[i].installed && (s.dir == 1'b0) && vs[i].exhausted();
       crypto          = vs[i].installed && !pf && !ex;
       exp             = '0;
-      exp.pn          = !crypto ? '0 : (s.dir == 1'b0) ? vs[i].tx_next[63:0] : vs[i].recover(s.pn);
+      exp.pn          = !crypto ? '0 : (s.dir == 1'b0) ? vs[i].tx_next[63:0] : s.rec[vs[i].idx];
       exp.iv          = !crypto ? '0 : vs[i].iv_base ^ 96'(exp.pn);
       exp.no_key      = !vs[i].installed;
       exp.policy_fail = pf;
@@ -295,7 +311,8 @@ class jice_tb_ctx_inl;
                            {
                              "frame start ctx %0d dir %0d taken in cycle %0d: response (pn %016h ",
                              "no_key %0d policy %0d exhaust %0d key %064h) matches none of %0d ",
-                             "versions (newest %s, tx_next %017h)"
+                             "versions (newest %s, xpn %0d tx_next %017h lowest %017h, ",
+                             "request pn %08h)"
                            },
                            s.ctx,
                            s.dir,
@@ -307,7 +324,10 @@ class jice_tb_ctx_inl;
                            vif.start_rsp_ctx.key,
                            vs.size(),
                            vs[$].name(),
-                           vs[$].tx_next
+                           vs[$].xpn,
+                           vs[$].tx_next,
+                           vs[$].rx_lowest,
+                           s.pn
                            ));
     end
   endfunction
@@ -356,12 +376,30 @@ class jice_tb_ctx_inl;
     end
   endfunction
 
+  // The replay decision of a frame end when it is taken (the store decides it in the next
+  // cycle, before any later start or end reads the state)
+  function void decide_end(ref end_t e);
+    bit [65:0] cand;
+    e.pass = (e.pn != 0) && (65'(e.pn) >= e.ver.rx_lowest);
+    e.st   = model.end_staleness(e.ver, e.t);
+    // The frame's own version decides; a zeroize all in between or a corrupt PN word fails it
+    if (model.crosses_zero_all(e.t_start, e.t)) begin
+      e.pass = 1'b0;
+      n_zero_all_fail++;
+    end else if (e.st == 0 && model.pn_bad[e.ctx]) begin
+      e.pass = 1'b0;
+      n_ecc_end++;
+    end
+    cand = 66'(e.pn) + 66'd1 - 66'(e.ver.window);
+    if (e.pass && e.ok && !cand[65] && cand[64:0] > e.ver.rx_lowest) begin
+      e.ver.rx_lowest = cand[64:0];
+      n_update++;
+    end
+  endfunction
+
   function void check_end(longint t);
-    end_t        e;
-    bit          pass;
-    bit   [65:0] cand;
-    int unsigned st;
-    bit          got;
+    end_t e;
+    bit   got;
     if (end_taken.size() == 0) begin
       jice_tb_report::fail("inline stand-in: frame end response without a request");
       return;
@@ -369,22 +407,12 @@ class jice_tb_ctx_inl;
     e   = end_taken.pop_front();
     got = vif.end_rsp.replay_ok;
     n_end++;
-    pass = (e.pn != 0) && (65'(e.pn) >= e.ver.rx_lowest);
-    st   = model.end_staleness(e.ver, e.t);
-    if (st == 1) n_stale++;
-    if (st == 2) n_undecided++;
-    if (st != 0 && got) n_stale_pass++;
+    if (e.st == 1) n_stale++;
+    if (e.st == 2) n_undecided++;
+    if (e.st != 0 && got) n_stale_pass++;
     if (got) n_pass++;
     else n_fail++;
-    // The frame's own version decides; a zeroize all in between or a corrupt PN word fails it
-    if (model.crosses_zero_all(e.t_start, e.t)) begin
-      pass = 1'b0;
-      n_zero_all_fail++;
-    end else if (st == 0 && model.pn_bad[e.ctx]) begin
-      pass = 1'b0;
-      n_ecc_end++;
-    end
-    if (got != pass) begin
+    if (got != e.pass) begin
       jice_tb_report::fail($sformatf(
                            {
                              "frame end ctx %0d pn %016h ok %0d (%s, lowest %017h window %0d, ",
@@ -396,16 +424,11 @@ class jice_tb_ctx_inl;
                            e.ver.name(),
                            e.ver.rx_lowest,
                            e.ver.window,
-                           st,
+                           e.st,
                            e.t,
                            got,
-                           pass
+                           e.pass
                            ));
-    end
-    cand = 66'(e.pn) + 66'd1 - 66'(e.ver.window);
-    if (got && e.ok && !cand[65] && cand[64:0] > e.ver.rx_lowest) begin
-      e.ver.rx_lowest = cand[64:0];
-      n_update++;
     end
   endfunction
 

@@ -393,7 +393,15 @@ class jice_tb_ctx_kl;
     end
     if (zero_all && (vif.probe_ram_out != '0 || vif.probe_rsp != '0 ||
                      vif.probe_start_ctx != '0)) begin
-      jice_tb_report::fail("zeroize all: the RAM output or a response register is not zero");
+      jice_tb_report::fail({
+                           $sformatf(
+                             "zeroize all: the RAM output (%0d) or a response register (%0d %0d) is not zero",
+                             vif.probe_ram_out != '0,
+                             vif.probe_rsp != '0,
+                             vif.probe_start_ctx != '0
+                           ),
+                           $sformatf(" %h", vif.probe_ram_out)
+                           });
     end
     if (zero_all && (vif.probe_skid != '0 || vif.probe_scrub != '0)) begin
       jice_tb_report::fail("zeroize all: the skid or the ECC write-back register is not zero");

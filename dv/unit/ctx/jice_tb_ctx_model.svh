@@ -8,20 +8,20 @@
 // them. zero_all_t holds the request cycles of the zeroize-all operations taken.
 class jice_tb_ctx_model;
 
-  jice_tb_ctx_version versions  [NumContexts] [$];
-  bit                 key_bad   [NumContexts];
-  bit                 pn_bad    [NumContexts];
-  longint             zero_all_t[          $];
+  jice_tb_ctx_version        versions  [NumContexts] [$];
+  bit                        key_bad   [NumContexts];
+  bit                        pn_bad    [NumContexts];
+  longint                    zero_all_t[          $];
   // PN threshold events (doc/ctx.rst, "PN threshold events"): the thresholds the test drives
   // and the events expected, by context and version, not yet reported
-  bit         [31:0]  pn_thresh = SpecPnThreshReset;
-  bit         [63:0]  xpn_thresh = SpecXpnThreshReset;
+  bit                 [31:0] pn_thresh                    = SpecPnThreshReset;
+  bit                 [63:0] xpn_thresh                   = SpecXpnThreshReset;
   typedef struct {
     int unsigned ctx;
     int unsigned idx;
   } event_t;
-  event_t             events[$];
-  longint unsigned    n_events = 0;
+  event_t          events  [$];
+  longint unsigned n_events     = 0;
 
   function new();
     reset();

@@ -41,20 +41,20 @@ class jice_tb_ctx_test;
   jice_tb_ctx_inl        inl;
   jice_tb_ctx_slots      slots;
   jice_tb_ctx_kl         kl;
-  longint                cycle                      = 0;
-  int unsigned           n_rand_ops                 = 300;
-  longint                stall_limit                = 50000;
+  longint                cycle                         = 0;
+  int unsigned           n_rand_ops                    = 300;
+  longint                stall_limit                   = 50000;
   // ECC events seen on the store's outputs
-  longint unsigned       n_key_corr                 = 0;
-  longint unsigned       n_pn_corr                  = 0;
-  longint unsigned       n_uncorr                   = 0;
-  longint unsigned       n_ecc_flips                = 0;
+  longint unsigned       n_key_corr                    = 0;
+  longint unsigned       n_pn_corr                     = 0;
+  longint unsigned       n_uncorr                      = 0;
+  longint unsigned       n_ecc_flips                   = 0;
   // ECC write-backs dropped by a key-load write, a sweep or a key purge (probe)
-  longint unsigned       n_scrub_drop               = 0;
+  longint unsigned       n_scrub_drop                  = 0;
   // Key-word code words flipped per context in section 3 (one flip per code word at most)
-  int unsigned           rand_flips  [NumContexts];
-  longint unsigned       n_rand_flips               = 0;
-  int unsigned           event_ready_pct            = 50;
+  int unsigned           rand_flips     [NumContexts];
+  longint unsigned       n_rand_flips                  = 0;
+  int unsigned           event_ready_pct               = 50;
 
   function new(virtual jice_tb_ctx_if vif_i);
     vif   = vif_i;
@@ -86,8 +86,8 @@ class jice_tb_ctx_test;
       end
       if (vif.rst_ni && vif.pn_event_valid && vif.pn_event_ready) begin
         if (!model.event_seen(int'(vif.pn_event_ctx))) begin
-          jice_tb_report::fail($sformatf("PN threshold event of context %0d not expected",
-                                         vif.pn_event_ctx));
+          jice_tb_report::fail($sformatf(
+                               "PN threshold event of context %0d not expected", vif.pn_event_ctx));
         end
       end
       cycle++;
@@ -143,8 +143,8 @@ class jice_tb_ctx_test;
     while (model.events_missing() != 0) begin
       @(posedge vif.clk_i);
       if (cycle - t0 > 4000) begin
-        jice_tb_report::fail($sformatf("%s: %0d PN threshold events not reported", what,
-                                       model.events_missing()));
+        jice_tb_report::fail(
+          $sformatf("%s: %0d PN threshold events not reported", what, model.events_missing()));
         model.events.delete();
         return;
       end
@@ -236,7 +236,9 @@ class jice_tb_ctx_test;
       r = install_req(c, size_rand(), policy_rand(), $urandom_range(8), pn);
     end else if (k < 70) begin
       // XPN: PNs near 0, around 2^32 (the SecTAG's 32 bits wrap) and near 2^64
-      case ($urandom_range(2))
+      case ($urandom_range(
+        2
+      ))
         0:       r = xpn_req(c, size_rand(), policy_rand(), $urandom_range(8), 64'(pn));
         1:       r = xpn_req(c, size_rand(), policy_rand(), $urandom_range(8),
                              64'h1_0000_0000 - 64'($urandom_range(6)));
@@ -730,14 +732,15 @@ class jice_tb_ctx_test;
   // A key-load request whose response status must be exp (the agent checks the rest)
   task kl_expect(kl_req_t r, kl_status_e exp, string what);
     if (jice_tb_ctx_kl::expected(r) != exp && !jice_tb_ctx_kl::is_pn_op(r)) begin
-      jice_tb_report::fail($sformatf("%s: the test expects status %0d, the agent %0d", what, exp,
-                                     jice_tb_ctx_kl::expected(r)));
+      jice_tb_report::fail(
+        $sformatf(
+        "%s: the test expects status %0d, the agent %0d", what, exp, jice_tb_ctx_kl::expected(r)));
     end
     kl.push(r);
     wait_kl(what);
     if (kl.cur.exp != exp) begin
-      jice_tb_report::fail($sformatf("%s: status %0d expected, the model gives %0d", what, exp,
-                                     kl.cur.exp));
+      jice_tb_report::fail($sformatf(
+                           "%s: status %0d expected, the model gives %0d", what, exp, kl.cur.exp));
     end
   endtask
 
@@ -746,8 +749,14 @@ class jice_tb_ctx_test;
     jice_tb_ctx_version v;
     v = model.current(c);
     if (v.tx_next != tx || v.rx_lowest != low) begin
-      jice_tb_report::fail($sformatf("%s: tx_next %017h lowest %017h, expected %017h %017h", what,
-                                     v.tx_next, v.rx_lowest, tx, low));
+      jice_tb_report::fail($sformatf(
+                           "%s: tx_next %017h lowest %017h, expected %017h %017h",
+                           what,
+                           v.tx_next,
+                           v.rx_lowest,
+                           tx,
+                           low
+                           ));
     end
   endfunction
 
@@ -769,8 +778,9 @@ class jice_tb_ctx_test;
     if (inl.pn_log.size() != 6) jice_tb_report::fail("XPN across 2^32: frames missing");
     foreach (inl.pn_log[i]) begin
       if (inl.pn_log[i] != first + 64'(i)) begin
-        jice_tb_report::fail($sformatf("XPN across 2^32: frame %0d PN %016h, expected %016h", i,
-                                       inl.pn_log[i], first + 64'(i)));
+        jice_tb_report::fail(
+          $sformatf(
+          "XPN across 2^32: frame %0d PN %016h, expected %016h", i, inl.pn_log[i], first + 64'(i)));
       end
     end
     // The last PN 2^64 - 1, then exhausted (2^64)
@@ -780,8 +790,8 @@ class jice_tb_ctx_test;
     repeat (4) inl.start_script.push_back(s);
     wait_drained("XPN exhaustion", 1'b1);
     if (inl.pn_log.size() != 2 || inl.pn_log[1] != 64'hFFFF_FFFF_FFFF_FFFF) begin
-      jice_tb_report::fail($sformatf("XPN exhaustion: %0d frames got a PN, expected 2",
-                                     inl.pn_log.size()));
+      jice_tb_report::fail($sformatf(
+                           "XPN exhaustion: %0d frames got a PN, expected 2", inl.pn_log.size()));
     end
     pn_state(c, PnEnd64, 65'hFFFF_FFFF_FFFF_FFFE, "XPN exhausted");
     // Install ranges: first and last legal value, the first illegal one
@@ -801,8 +811,7 @@ class jice_tb_ctx_test;
       kl_expect(r, KLR_BAD_PN, "GCM-AES install at 2^32");
       pn_state(c, PnEnd32, 65'hFFFF_FFFF, "refused install changes nothing");
     end
-    kl_expect(xpn_req(c, size_rand(), policy_all(), XpnMaxWindow, 0), KLR_OK,
-              "XPN window 2^30");
+    kl_expect(xpn_req(c, size_rand(), policy_all(), XpnMaxWindow, 0), KLR_OK, "XPN window 2^30");
     pn_state(c, 65'd1, 65'd1, "XPN install at PN 0, window 2^30");
     kl_expect(xpn_req(c, size_rand(), policy_all(), XpnMaxWindow + 1, 5), KLR_BAD_WINDOW,
               "XPN window 2^30 + 1");
@@ -853,15 +862,22 @@ class jice_tb_ctx_test;
     rx_frame(c, 32'hFFFF_FFF6, 1'b1);
     rx_frame(c, 32'hFFFF_FFF7, 1'b1);
     wait_drained("recovery at the lowest PN", 1'b1);
-    exp_pn = '{64'h1_FFFF_FFE0, 64'h2_FFFF_FFDF, 64'h2_0000_0005, 64'h2_FFFF_FFF5,
-               64'h1_FFFF_FFF6, 64'h1_FFFF_FFF7};
+    exp_pn = '{
+      64'h1_FFFF_FFE0,
+      64'h2_FFFF_FFDF,
+      64'h2_0000_0005,
+      64'h2_FFFF_FFF5,
+      64'h1_FFFF_FFF6,
+      64'h1_FFFF_FFF7
+    };
     if (inl.rx_log.size() != exp_pn.size()) begin
       jice_tb_report::fail("recovery: validated frames missing");
     end else begin
       foreach (exp_pn[i]) begin
         if (inl.rx_log[i] != exp_pn[i]) begin
-          jice_tb_report::fail($sformatf("recovery: frame %0d recovered %016h, expected %016h", i,
-                                         inl.rx_log[i], exp_pn[i]));
+          jice_tb_report::fail(
+            $sformatf(
+            "recovery: frame %0d recovered %016h, expected %016h", i, inl.rx_log[i], exp_pn[i]));
         end
       end
     end
@@ -876,8 +892,8 @@ class jice_tb_ctx_test;
     exp_pn = '{64'h0000_0000_0000_0005, 64'hFFFF_FFFF_0000_0020, 64'hFFFF_FFFF_FFFF_FFFF};
     foreach (exp_pn[i]) begin
       if (i >= inl.rx_log.size() || inl.rx_log[i] != exp_pn[i]) begin
-        jice_tb_report::fail($sformatf("top epoch: frame %0d not recovered to %016h", i,
-                                       exp_pn[i]));
+        jice_tb_report::fail($sformatf("top epoch: frame %0d not recovered to %016h", i, exp_pn[i]
+                             ));
       end
     end
     // The frame with PN 2^64 - 1 and window 16 leaves the lowest PN at 2^64 - 16
@@ -1210,6 +1226,9 @@ class jice_tb_ctx_test;
     int unsigned c;
     int unsigned bits[$];
     if ($urandom_range(3) != 0) return;
+    // Not into a zeroize all: the check after it wants a zero RAM output, not a flipped bit
+    if (kl.busy && kl.cur.req.op == KL_ZERO_ALL) return;
+    foreach (kl.ops[i]) if (kl.ops[i].req.op == KL_ZERO_ALL) return;
     c = fmt.pick_ctx();
     if (rand_flips[c] >= KeyEccWords) return;
     code_word_bits(rand_flips[c], WordUsedBits, KeyEccLsb, bits);
