@@ -184,9 +184,9 @@ The last PN of a suite is M = 2^32 - 1 (GCM-AES) or 2^64 - 1 (XPN). A transmit n
 M + 1 is the exhausted state (the frame with PN M was the last to leave); a lowest acceptable PN
 of M + 1 admits no frame (the frame with PN M was validated with the window 0). With 32-bit PNs
 both stay at or below 2^32 (installs and sets above M are refused, section "Key-load
-operations"). At zonal-gateway the PN RAM is 256 x 187 bits (with ``JICE_ASAP7_MACROS`` on a
-fakeram7_256x256 macro, the wrapper's choice), at body-controller 16 x 187 flops (2,992 bits,
-at most 4,096). The SCI, SSCI, salt, suite, policy, window and initial PN come only from the
+operations"). At zonal-gateway the PN RAM is 256 x 187 bits (with ``JICE_ASAP7_MACROS`` on three
+fakeram_256x64 macros side by side, the wrapper's choice of the fewest bits), at
+body-controller 16 x 187 flops (2,992 bits, at most 4,096). The SCI, SSCI, salt, suite, policy, window and initial PN come only from the
 key-load port; no register reaches them over APB, and no key-load response returns the SCI,
 SSCI, salt or window.
 
@@ -321,7 +321,8 @@ In the ASAP7 grid (``jice_ram_1p_asap7``, built with ``JICE_ASAP7_MACROS`` and t
 ``dv/tech/asap7``) a macro of MD words x MW bits holds column K = b / MW (bit B = b mod MW) of row
 R = c / MD (word A = c mod MD); S is the macro's index in the wrapper's candidate list.
 Zonal-gateway: key RAM S = 0 (``fakeram7_256x256``, MW = 256, one row, four columns), PN RAM
-S = 0 (``fakeram7_256x256``, one macro). Body-controller: key RAM S = 1 (``fakeram7_64x256``, one
+S = 4 (``fakeram_256x64``, MW = 64, one row, three columns: the wrapper's choice of the fewest
+bits). Body-controller: key RAM S = 1 (``fakeram7_64x256``, one
 row, three columns), PN RAM flops in both mappings (16 x 187 bits, at most 4,096). Mid (64
 contexts, q = 2): key RAM S = 1, three columns; PN RAM S = 1 (``fakeram7_64x256``, one macro).
 The macro's read-data output and the wrapper's hold register keep the last word read: a flip

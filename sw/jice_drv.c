@@ -310,6 +310,16 @@ void jice_inl_pn_threshold(const struct jice_dev *dev, uint32_t pn)
     jice_wr32(dev, JICE_REG(INL_PN_THRESH), JICE_FIELD(INL_PN_THRESH, THRESH, pn));
 }
 
+/* The upper half first: while it is being raised the threshold is never briefly lower than
+ * both the old and the new value */
+void jice_inl_xpn_threshold(const struct jice_dev *dev, uint64_t pn)
+{
+    jice_wr32(dev, JICE_REG(INL_XPN_THRESH_HI),
+              JICE_FIELD(INL_XPN_THRESH_HI, THRESH, (uint32_t)(pn >> 32)));
+    jice_wr32(dev, JICE_REG(INL_XPN_THRESH_LO),
+              JICE_FIELD(INL_XPN_THRESH_LO, THRESH, (uint32_t)pn));
+}
+
 int jice_inl_pn_event(const struct jice_dev *dev, unsigned *ctx)
 {
     uint32_t v = jice_rd32(dev, JICE_REG(INL_PN_CTX));

@@ -138,8 +138,9 @@ typedef void (*jice_cpl_fn)(void *arg, struct jice_queue *q, uint16_t idx,
 uint32_t jice_irq_service(struct jice_dev *dev, struct jice_queue *const qs[], unsigned nq,
                           jice_cpl_fn fn, void *arg, unsigned *taken);
 
-/* Inline port: PN exhaustion threshold, first threshold event (1 and *ctx when INL_PN_CTX is
- * valid), frame counters */
+/* Inline port: PN thresholds of 32-bit-PN and XPN contexts, the threshold event being reported
+ * (1 and *ctx when INL_PN_CTX is valid; clear IRQ_STATUS.INL_PN to get the next pending context),
+ * frame counters. The PN state of a context is read and set through the key-load port. */
 struct jice_inl_counters {
     uint32_t protect_ok;
     uint32_t validate_ok;
@@ -148,6 +149,7 @@ struct jice_inl_counters {
     uint32_t other_err;
 };
 void jice_inl_pn_threshold(const struct jice_dev *dev, uint32_t pn);
+void jice_inl_xpn_threshold(const struct jice_dev *dev, uint64_t pn);
 int  jice_inl_pn_event(const struct jice_dev *dev, unsigned *ctx);
 void jice_inl_read_counters(const struct jice_dev *dev, struct jice_inl_counters *c);
 /* AXI4 responses the engine dropped because no burst was waiting for them */

@@ -31,15 +31,17 @@ class jice_ref_ctx_table;
   endfunction
 
   function jice_ref_spec::kl_status_e request(
-    bit [1:0] op, bit [7:0] ctx, bit [1:0] size, bit [255:0] key_i,
+    bit [jice_ref_spec::KlOpBits-1:0] op, bit [7:0] ctx, bit [1:0] size, bit [255:0] key_i,
     jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll);
-    if (op > 2'(jice_ref_spec::KL_ZERO_ALL)) return jice_ref_spec::KLR_BAD_OP;
-    if (op == 2'(jice_ref_spec::KL_ZERO_ALL)) begin
+    if (op > jice_ref_spec::KlOpBits'(jice_ref_spec::KL_READ_PN)) return jice_ref_spec::KLR_BAD_OP;
+    if (op == jice_ref_spec::KlOpBits'(jice_ref_spec::KL_ZERO_ALL)) begin
       zero_all();
       return jice_ref_spec::KLR_OK;
     end
     if (int'(ctx) >= cfg.num_contexts) return jice_ref_spec::KLR_BAD_CTX;
-    if (op == 2'(jice_ref_spec::KL_ZERO_ONE)) begin
+    // The PN operations change no key; their status follows the PN word (not modelled here)
+    if (op >= jice_ref_spec::KlOpBits'(jice_ref_spec::KL_SET_TX_PN)) return jice_ref_spec::KLR_OK;
+    if (op == jice_ref_spec::KlOpBits'(jice_ref_spec::KL_ZERO_ONE)) begin
       installed[ctx] = 1'b0;
       key[ctx]       = '0;
       policy[ctx]    = '0;

@@ -96,7 +96,8 @@ class jice_test_directed extends jice_test_base;
   task key_port();
     jice_kl_status_e st;
     jice_env_report::info("key-load port responses");
-    env.key_op(jice_kl_op_e'(2'd3), 8'd1, KEY_128, '0, st);
+    env.key_op(jice_kl_op_e'(3'd6), 8'd1, KEY_128, '0, st);
+    env.key_op(jice_kl_op_e'(3'd7), 8'd1, KEY_128, '0, st);
     if (SpecAesKeySizes != 3'b111) begin
       env.key_op(KL_INSTALL, 8'd1, !SpecAesKeySizes[1] ? KEY_192 : KEY_256, '1, st);
     end

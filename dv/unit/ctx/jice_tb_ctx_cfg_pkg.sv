@@ -82,7 +82,10 @@ package jice_tb_ctx_cfg_pkg;
   localparam int unsigned KeyMacroSel = IsZonalGateway ? 0 : 1;
   localparam int unsigned KeyMacroWidth = 256;
   localparam int unsigned KeyMacroCols = WordWidth / KeyMacroWidth;
-  localparam int unsigned PnMacroSel = IsZonalGateway ? 0 : 1;
+  // PN RAM: zonal-gateway three fakeram_256x64 columns (S = 4), mid one fakeram7_64x256 (S = 1)
+  localparam int unsigned PnMacroSel = IsZonalGateway ? 4 : 1;
+  localparam int unsigned PnMacroWidth = IsZonalGateway ? 64 : 256;
+  localparam int unsigned PnMacroCols = (PnRamWidth + PnMacroWidth - 1) / PnMacroWidth;
   // Rounds of independent products of the H-power computation: ceil(log2 q)
   localparam int unsigned HpowRounds = (SpecGhashLanes > 1) ? $clog2(SpecGhashLanes) : 0;
   // PN state (doc/inline.rst, doc/ctx.rst): 65-bit PNs; past the suite's last PN (2^32 - 1 or

@@ -125,14 +125,15 @@ module tb_jice_ctx;
 
 `ifdef JICE_ASAP7_MACROS
   // Key RAM: column k of a grid of macros of kind M (g_m0 or g_m1) holds bits k * KeyMacroWidth
-  // and up; PN RAM: one macro of kind M (g_m3 or g_m1)
+  // and up; PN RAM: column k of a row of macros of kind M (g_m4 or g_m1)
   `define JICE_TB_CTX_KEY_FLIP(M) \
   `JICE_TB_CTX_FLIP(u_dut.u_ram.u_ram.g_macro.u_macro.g_row[0].g_col[k].M.u_ram.u_model.mem_q, \
                     (u_if.flip_ram == 0) && (u_if.flip_bit / KeyMacroWidth == k), \
                     u_if.flip_bit % KeyMacroWidth)
   `define JICE_TB_CTX_PN_FLIP(M) \
-  `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].M.u_ram.u_model.mem_q, \
-                    u_if.flip_ram == 1, u_if.flip_bit)
+  `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[k].M.u_ram.u_model.mem_q, \
+                    (u_if.flip_ram == 1) && (u_if.flip_bit / PnMacroWidth == k), \
+                    u_if.flip_bit % PnMacroWidth)
 
   for (genvar k = 0; k < KeyMacroCols; k++) begin : g_key_flip
     if (KeyMacroSel == 0) begin : g_m0
@@ -143,10 +144,14 @@ module tb_jice_ctx;
   end
   if (!PnInMacro) begin : g_pn_flip_flops
     `JICE_TB_CTX_ROW_FLIP(u_dut.u_pn.u_pn_ram, u_if.flip_ram == 1, u_if.flip_bit)
-  end else if (PnMacroSel == 3) begin : g_pn_flip_m3
-    `JICE_TB_CTX_PN_FLIP(g_m3)
-  end else begin : g_pn_flip_m1
-    `JICE_TB_CTX_PN_FLIP(g_m1)
+  end else begin : g_pn_flip_macro
+    for (genvar k = 0; k < PnMacroCols; k++) begin : g_col
+      if (PnMacroSel == 4) begin : g_m4
+        `JICE_TB_CTX_PN_FLIP(g_m4)
+      end else begin : g_m1
+        `JICE_TB_CTX_PN_FLIP(g_m1)
+      end
+    end
   end
   `undef JICE_TB_CTX_KEY_FLIP
   `undef JICE_TB_CTX_PN_FLIP

@@ -112,7 +112,7 @@ task automatic t_engine();
   check(ctxs.request(2'(KL_INSTALL), 8'd3, 2'(KEY_256), key) == KLR_OK, "install");
   check(ctxs.request(2'(KL_INSTALL), 8'd16, 2'(KEY_256), key) == KLR_BAD_CTX, "KLR_BAD_CTX");
   check(ctxs.request(2'(KL_INSTALL), 8'd4, 2'(KEY_192), key) == KLR_BAD_SIZE, "KLR_BAD_SIZE");
-  check(ctxs.request(2'd3, 8'd4, 2'(KEY_128), key) == KLR_BAD_OP, "KLR_BAD_OP");
+  check(ctxs.request(3'd6, 8'd4, 2'(KEY_128), key) == KLR_BAD_OP, "KLR_BAD_OP");
   check(!ctxs.installed[4], "failed install leaves the context empty");
   g = jice_ref_gcm::get(key, KEY_256);
 
