@@ -792,7 +792,13 @@ after reset, the response only after the drain, the install write only after the
 query during an operation, the snapshot only shrinking, the open-frame count without overflow or
 underflow, zero working registers between operations, every request taken (key-load write, frame
 start, frame end) in the PN pipeline slot the next cycle as itself, address ranges, and one key-load
-operation at a time. Elaboration checks, each message naming the field: ``Cfg.NumContexts`` 1..256,
+operation at a time; PN pipeline: every key-load operation in C the cycle after R with its
+operation code, the result of a PN operation in W two cycles after R and in the response cycle,
+no key RAM write during a PN operation, a replay candidate queued for every validated frame and
+present at its frame end (the candidate FIFO never full at a push); threshold events: the report
+stable while not taken, contexts in range, a pending bit only with its flag set, the priority
+tree's choice pending with no lower-numbered pending context; register file: one event held at
+a time. Elaboration checks, each message naming the field: ``Cfg.NumContexts`` 1..256,
 ``Cfg.AesKeySizes`` nonzero, ``Cfg.GhashLanes`` 1..8, ``Cfg.MaxJobs`` 1..32, ``InlFrames`` 4..255,
 word width.
 
@@ -812,15 +818,30 @@ newest version whose operation was taken before t if that operation had answered
 or the one before, always one version whole (key, key size, H powers of the reference model, policy;
 SCI, PN and flags for a frame start); a frame end is checked exactly against the receive state of
 the version its frame started with. Sections: reads during the reset sweep; idle latencies of every
-key size, zeroize one, zeroize all and every refused request; the read rate (reads offered in every
+key size, zeroize one, zeroize all and every refused request (operations 6 and 7, contexts out
+of range, key sizes not built, an initial PN of 2^32 for 32-bit PNs, an XPN window of
+2^30 + 1); the read rate (reads offered in every
 cycle: one per cycle with every response taken at once, checked exactly; with random backpressure,
-reported); 300 random operations (installs with random SCI, policy, window and initial PN near 0 and
-near 2^32, zeroize one, zeroize all, refused requests, installs queued behind an install whose
-powers are being computed) under random reads and frames on six contexts, with single-bit errors
+reported); 300 random operations (installs of both suites with random SCI or SSCI and salt, policy,
+window and initial PN near 0 and near 2^32, and for XPN just below 2^32 and near 2^64, zeroize
+one, zeroize all, refused requests, installs queued behind an install whose powers are being
+computed) under random reads and frames on six contexts, with single-bit errors
 flipped into the key words of those contexts (at most one per code word) so that write-backs race
 with installs and zeroizes (a write-back of a replaced word would bring an old version back);
 protected frames back to back on one context up to exhaustion and after a new install; frame ends
-with chosen PNs against windows 0 and 4; frames in flight across an install of their context
+with chosen PNs against windows 0 and 4; XPN: six PNs across 2^32 (0xFFFF_FFFD to
+0x1_0000_0002, consecutive, none reused), the last PN 2^64 - 1 then PN_EXHAUST, the last 32-bit
+PN 2^32 - 1 then PN_EXHAUST, installs at the first and last legal PN and window of each suite
+and the first illegal one (the PN state checked after each); XPN recovery with the lowest
+acceptable PN at 0x1_FFFF_FFE0 and 0x1_FFFF_FFF6 (32 bits at it, just below it, into the next
+epoch at 0x0000_0005, just above it; the recovered PNs checked against values typed from the
+specification) and at the top epoch 0xFFFF_FFFF_0000_0010 (no epoch above: the frame fails);
+PN operations (a zeroized context reads zero, sets below the current value change nothing, 0
+counts as 1, 2^32 refused on a 32-bit-PN context, 2^32 - 1 and 2^64 - 1 accepted, a set on an
+exhausted context, refused contexts and operations, a corrected and an uncorrectable PN word)
+and 40 PN operations answered in 6 cycles while frames of four other contexts run; threshold
+events at 0x1000 (32-bit PNs) and 2^33 (XPN) once per key, a set above the threshold once, eight
+installs above it pending while the register file takes none, then all reported; frames in flight across an install of their context
 (checked against the replaced state); an install of one context while long frames of another are
 open (answers at its idle latency) and a zeroize all that waits for them; ECC (one and two flipped
 bits in every code word of a key word and of a PN word through the backdoor above: corrected reads
@@ -835,7 +856,10 @@ keep the port busy while an install of it drops the waiting write-back, counted 
 later reads return the new word); zeroize one and all under traffic; a warm reset while installed
 keys are read and an install computes its powers (the test fails when the key RAM output holds no
 key at the reset), reads during the new sweep, an install after it. Checked: every response and
-frame-end answer, the response cycle of every operation (table above), the key purge pulse (one, in
+frame-end answer (the start's IV and 64-bit PN included), the PN state of every PN operation's
+response, every threshold event against the expected events of the contexts' versions (an
+unexpected one fails at once, a missing one of a current version when the traffic has
+drained), the response cycle of every operation (table above), the key purge pulse (one, in
 the cycle before the response of every accepted operation, and one in the last cycle of each reset
 sweep, which lasts N + 4 cycles with no request taken and no response), after each reset sweep that
 the RAM output, the working registers and the free response registers are zero, that no operation

@@ -171,7 +171,7 @@ module tb_jice_ctx;
   // macro models, and with JICE_ASAP7_CELLS the clock gates on the ICG cell model; a build that
   // fell back to flops or latches fails here
 `ifdef JICE_ASAP7_MACROS
-  localparam int unsigned ExpMacros = KeyMacroCols + (PnInMacro ? 1 : 0);
+  localparam int unsigned ExpMacros = KeyMacroCols + (PnInMacro ? PnMacroCols : 0);
 
   string       dut_scope;
   int unsigned n_macros;
