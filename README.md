@@ -72,8 +72,11 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   the configuration builds them): AXI4-Stream ingress and egress with the sideband word on the first
   beat and the status on the last; protect (the context's transmit PN written into the SecTAG, ICV
   appended) and validate (ICV checked and stripped, replay window) in the three modes integrity
-  only, confidentiality and confidentiality with an offset of 0 to 127 bytes; IV = SCI || PN; PN
-  exhaustion with a threshold interrupt; start and end errors on the last beat; inline items enter
+  only, confidentiality and confidentiality with an offset of 0 to 127 bytes; per context the
+  cipher suite GCM-AES (IV = SCI || PN, 32-bit PN) or GCM-AES-XPN (IV = (SSCI || PN) XOR salt,
+  64-bit PN recovered from the lowest acceptable PN on receive; so far checked by the context
+  store's unit test only, `doc/known-issues.rst`); PN exhaustion; PN threshold events queued per
+  context; PN set and read-back on the key-load port; start and end errors on the last beat; inline items enter
   the crypto core ahead of the look-aside items. Every frame of the scapy and cryptography vector
   file round-trips bit-exactly in both directions at both shipped configurations, and forged and
   replayed frames are flagged (`make test`: `top_inline_vectors`, `top_inline_vectors_bc`).
