@@ -8,9 +8,17 @@ name the make target that measured them.
 Features not built
 ==================
 
-* None listed. The usage policy (ST_POLICY, POLICY_FAIL) and the context store's ECC (ST_CTX_ERR,
+* The usage policy (ST_POLICY, POLICY_FAIL) and the context store's ECC (ST_CTX_ERR,
   CTX_ERR, ``CTX_ECC_CORR``) are built and run at the top level (``top_keys_policy(_bc)``,
   ``top_keys_ecc(_bc, _macro, _macro_bc)``).
+* GCM-AES-XPN (extended PNs, SSCI and salt), the key-load PN operations and the queued PN
+  threshold events are built in the context store and checked by its unit test
+  (``dv/unit/ctx``, ``ctx_bc`` and the ``_macro`` variants) only: the reference model has no XPN
+  yet and no top-level test installs an XPN context, sends XPN frames (scapy's ``xpn_en``) or
+  uses the PN operations; the inline port's latency and rate figures of ``make perf`` were not
+  measured with XPN frames.
+* PN read-back and set are on the key-load port only (the programming model's choice); no APB
+  register returns a context's PN.
 
 Targets
 =======
@@ -25,7 +33,11 @@ Targets
 Failing tests
 =============
 
-* None.
+* ``top_inline_errors`` and ``top_inline_errors_bc`` (KNOWN_FAIL): the test and the reference
+  model follow the earlier PN threshold rule (an event only at PN = INL_PN_THRESH, the first
+  context kept and later ones lost); the specification now raises the event at PN >= threshold
+  once per key, warns an install above the threshold at once and queues every context's event,
+  so after the W1C of INL_PN the next pending context is reported where the test expects none.
 
 Verification and sign-off not run yet
 =====================================
@@ -53,6 +65,24 @@ Verification and sign-off not run yet
 
 Weaknesses found by review and by the unit checks
 =================================================
+
+* The context store's 64-bit PN paths (XPN recovery and the IV's XOR after the PN word's
+  decode, the 65-bit compares of the frame end and of the PN sets, the 64-bit transmit
+  increment) have not been synthesized: ``make synth UNIT=ctx`` was not run after the change,
+  so the 500 MHz margin of the PN pipeline is not measured.
+* The context store takes the frame end's PN as the 64-bit PN of that frame's start response
+  (the inline port's contract; the replay candidate is queued at the start); no RTL assertion
+  checks that the two agree.
+* The unit test runs the PN operations only while no frame of the operation's context is in
+  flight (frames of other contexts run); a set racing a frame start or end of its own context is
+  not tested.
+* A validated frame start now reads the PN word too (for the suite and the XPN recovery), so it
+  waits one cycle behind a W-stage write of an earlier start or end as protect starts did; a PN
+  word with an uncorrectable error now gives CTX_ERR on validate as on protect. The inline
+  validate latency figure (``make perf``) was not measured again.
+* ``jice_ctx.sv`` holds about 690 lines without comments (declarations, instances and
+  assertions included) after the PN operations were added: past the 600-line guide, a split
+  (the sweep and drain control apart from the key-load sequencing) is not made.
 
 * Random initial state: the unit testbenches drive their reset low from time 0 without an
   edge, so their registers keep their random initial state up to the first clock edge (their
