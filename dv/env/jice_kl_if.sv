@@ -51,11 +51,28 @@ interface jice_kl_if (
     input rsp_rx_lowest_pn, rst_n, cycle;
   endclocking
 
-  `JICE_ASSERT(
-    KlReqStable_A,
-    req_valid && !req_ready |=> req_valid && $stable
-    ({req_op, req_ctx, req_key_size, req_key, req_xpn, req_sci, req_ssci, req_salt, req_replay_window, req_next_pn, req_policy}
-      ), clk, rst_n)
+  // the request's payload, one vector for the stability checks
+  logic [$bits(
+{req_op, req_ctx, req_key_size, req_key, req_xpn, req_sci, req_ssci, req_salt,
+                req_replay_window, req_next_pn, req_policy}
+)-1:0] req_payload;
+
+  assign req_payload = {
+    req_op,
+    req_ctx,
+    req_key_size,
+    req_key,
+    req_xpn,
+    req_sci,
+    req_ssci,
+    req_salt,
+    req_replay_window,
+    req_next_pn,
+    req_policy
+  };
+
+  `JICE_ASSERT(KlReqStable_A, req_valid && !req_ready |=> req_valid && $stable(req_payload), clk,
+               rst_n)
   `JICE_ASSERT(KlRspStable_A,
                rsp_valid && !rsp_ready |=> rsp_valid && $stable
                ({rsp_op, rsp_ctx, rsp_status, rsp_xpn, rsp_tx_next_pn, rsp_rx_lowest_pn}), clk,

@@ -403,7 +403,7 @@ module jice_regs_core
   // ---------------------------------------------------------------------------------------------
   `JICE_ASSERT(RspHold_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `JICE_ASSERT(EvtHold_A, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
-  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_ECC_CORR_RD))
+  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_XPN_THRESH_HI_WR))
   `JICE_ASSERT(ReqQueueLegal_A, !req_valid_i || (32'(req_i.qid) < NumQueues))
   `JICE_ASSERT(EvtQueueLegal_A, !cpl_evt_valid_i || (32'(cpl_evt_i.qid) < NumQueues))
   logic msg_any;  // the message holds at least one cause

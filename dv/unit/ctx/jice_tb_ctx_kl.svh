@@ -395,7 +395,10 @@ class jice_tb_ctx_kl;
                      vif.probe_start_ctx != '0)) begin
       jice_tb_report::fail({
                            $sformatf(
-                             "zeroize all: the RAM output (%0d) or a response register (%0d %0d) is not zero",
+                             {
+                               "zeroize all: the RAM output (%0d) or a response register ",
+                               "(%0d %0d) is not zero"
+                             },
                              vif.probe_ram_out != '0,
                              vif.probe_rsp != '0,
                              vif.probe_start_ctx != '0
