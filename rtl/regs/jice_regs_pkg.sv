@@ -47,7 +47,9 @@ package jice_regs_pkg;
     CDC_INL_REPLAY_RD = 5'd18,
     CDC_INL_ERR_RD    = 5'd19,
     CDC_STALE_RD      = 5'd20,
-    CDC_ECC_CORR_RD   = 5'd21
+    CDC_ECC_CORR_RD   = 5'd21,
+    CDC_XPN_THRESH_LO_WR = 5'd22,
+    CDC_XPN_THRESH_HI_WR = 5'd23
   } jice_regs_op_e;
 
   // Response of the core-domain register block: read data (zero for writes), and err for a

@@ -1,31 +1,39 @@
-// Inline-port stand-in of the context store test, written from doc/inline.rst ("Transmit PN",
-// "Receive replay state", "Errors", "Interfaces") and doc/ctx.rst: frame starts {ctx, dir},
-// frame results of the frames with crypto work (inl_res_done, in order, after a random delay)
-// and, for validated frames, the frame end {ctx, pn, ok} after the result.
+// Inline-port stand-in of the context store test, written from doc/inline.rst ("GCM mapping",
+// "Transmit PN", "Receive replay state", "Errors", "Interfaces") and doc/ctx.rst: frame starts
+// {ctx, dir, pn}, frame results of the frames with crypto work (inl_res_done, in order, after a
+// random delay) and, for validated frames, the frame end {ctx, pn, ok} after the result, with
+// the 64-bit PN of the start response (the port's contract).
 // Each start response must equal the one the specification gives for one of the versions the
 // model allows for the start's cycle: start errors NO_KEY alone, else POLICY_FAIL and (protect)
-// PN_EXHAUST as they apply; a frame without a start error (crypto work) gets the key record and,
-// when protecting, the version's transmit next PN, which then counts up by one; a frame with a
-// start error gets no key and consumes no PN; an uncorrectable key word (or PN word, protect)
-// gives CTX_ERR alone with no key and no H. A frame end is checked against the receive state
-// of the version its frame used, also when the context was installed or zeroized since the
-// frame started (doc/inline.rst, "Receive replay state"): lowest acceptable PN
-// max(1, rx_next - window), PN 0 never passes, rx_next = max(rx_next, PN + 1) only when ok and
-// the check passes; an end of a frame across a zeroize all, or one that reads an uncorrectable
-// PN word, fails and updates nothing.
+// PN_EXHAUST (past the suite's last PN) as they apply; a frame without a start error (crypto
+// work) gets the key record, its PN (protect: the version's transmit next PN, which then counts
+// up by one; validate: the SecTAG's 32 bits, with the upper half recovered from the lowest
+// acceptable PN for XPN) and IV = base XOR (0^32 || PN); a frame with a start error gets no
+// key, a zero PN and IV and consumes no PN; an uncorrectable key word or PN word gives CTX_ERR
+// alone with no key and no H. A frame end is checked against the receive state of the version
+// its frame used, also when the context was installed or zeroized since the frame started
+// (doc/inline.rst, "Receive replay state"): PN >= the lowest acceptable PN L (PN 0 never
+// passes); with ok and a pass, L = max(L, PN + 1 - window); an end of a frame across a zeroize
+// all, or one that reads an uncorrectable PN word, fails and updates nothing. A protect with
+// crypto work whose PN reaches the threshold of its suite expects the threshold event of its
+// version (once per version, doc/ctx.rst "PN threshold events").
 class jice_tb_ctx_inl;
 
   typedef struct {
     int unsigned ctx;
     bit          dir;  // 0 protect, 1 validate
     bit [31:0]   pn;   // validate: the SecTAG's PN of the request
+    bit          ok;   // validate: the frame end's ok
     longint      t;
+    bit [63:0]   rec[int unsigned];  // recovered PN by version, as the state was when taken
   } start_t;
 
   typedef struct {
     int unsigned        ctx;
     bit                 dir;
     jice_tb_ctx_version ver;
+    bit [63:0]          pn;  // the start response's PN
+    bit                 ok;
     longint             t_start;
     longint             due;  // frame result
   } frame_t;
@@ -33,10 +41,12 @@ class jice_tb_ctx_inl;
   typedef struct {
     int unsigned        ctx;
     jice_tb_ctx_version ver;
-    bit [31:0]          pn;
+    bit [63:0]          pn;
     bit                 ok;
     longint             t_start;
     longint             t;
+    bit                 pass;  // replay_ok decided when the end was taken
+    int unsigned        st;    // staleness when taken
   } end_t;
 
   typedef struct {
@@ -97,7 +107,8 @@ class jice_tb_ctx_inl;
   longint unsigned n_zero_all_fail = 0;
   longint unsigned n_ctx_err = 0;
   longint unsigned n_ecc_end = 0;
-  bit [31:0] pn_log[$];  // PNs given to protected frames of log_ctx
+  bit [63:0] pn_log[$];  // PNs given to protected frames of log_ctx
+  bit [63:0] rx_log[$];  // PNs given to validated frames of log_ctx
   int log_ctx = -1;
 
   function new(virtual jice_tb_ctx_if vif_i, jice_tb_ctx_model model_i);
@@ -140,6 +151,16 @@ class jice_tb_ctx_inl;
       if (vif.start_req.ctx != 8'(s.ctx) || vif.start_req.dir != s.dir) begin
         jice_tb_report::fail("inline stand-in: start request changed while waiting");
       end
+      // The store recovers the PN from the receive state at the start's read; frame ends taken
+      // before it have already moved that state (their update is applied when they are taken)
+      s.rec.delete();
+      for (
+        int i = model.versions[s.ctx].size() - 1;
+        i >= 0 && i + 3 >= model.versions[s.ctx].size();
+        i--
+      ) begin
+        s.rec[model.versions[s.ctx][i].idx] = model.versions[s.ctx][i].recover(s.pn);
+      end
       start_taken.push_back(s);
     end
     if (vif.start_rsp_valid && vif.start_rsp_ready) check_start(t);
@@ -149,6 +170,7 @@ class jice_tb_ctx_inl;
       end_hist_t h;
       e   = end_pend.pop_front();
       e.t = t;
+      decide_end(e);
       end_taken.push_back(e);
       h.ctx     = e.ctx;
       h.t_start = e.t_start;
@@ -157,19 +179,48 @@ class jice_tb_ctx_inl;
       if (end_history.size() > HistoryMax) void'(end_history.pop_front());
     end
     if (vif.end_rsp_valid && vif.end_rsp_ready) check_end(t);
-    // New frames
+    // New frames: a scripted validated frame takes its SecTAG PN and ok from end_script
     if (start_script.size() != 0) begin
-      if (start_pend.size() < 2) start_pend.push_back(start_script.pop_front());
+      if (start_pend.size() < 2) begin
+        start_t s;
+        s = start_script.pop_front();
+        if (s.dir && end_script.size() != 0) begin
+          end_choice_t c;
+          c    = end_script.pop_front();
+          s.pn = c.pn;
+          s.ok = c.ok;
+        end
+        start_pend.push_back(s);
+      end
     end else if (enable && start_pend.size() == 0 && frames.size() < max_open && ($urandom_range(
         99
       ) < start_pct)) begin
       start_t s;
       s.ctx = pick_ctx();
       s.dir = ($urandom_range(99) < validate_pct);
-      s.pn  = $urandom();
+      s.pn  = rand_pn(model.current(s.ctx));
+      s.ok  = ($urandom_range(99) < ok_pct);
       s.t   = -1;
       start_pend.push_back(s);
     end
+  endfunction
+
+  // A SecTAG PN near the lowest acceptable PN of the version (inside, at, and below the window,
+  // the ends of the 32-bit range)
+  function bit [31:0] rand_pn(jice_tb_ctx_version v);
+    bit [31:0] low;
+    low = v.rx_lowest[31:0];
+    case ($urandom_range(
+      9
+    ))
+      0, 1:    return low;
+      2, 3:    return low + 32'(v.window) + 32'($urandom_range(4));
+      4:       return low - 32'($urandom_range(1, 3));
+      5:       return low + 32'($urandom_range(1, 3));
+      6:       return '0;
+      7:       return 32'hFFFF_FFFF;
+      default: return $urandom();
+    endcase
   endfunction
 
   function void check_start(longint t);
@@ -187,7 +238,7 @@ class jice_tb_ctx_inl;
     end
     s = start_taken.pop_front();
     n_start++;
-    if (model.key_bad[s.ctx] || (s.dir == 1'b0 && model.pn_bad[s.ctx])) begin
+    if (model.key_bad[s.ctx] || model.pn_bad[s.ctx]) begin
       exp               = '0;
       exp.ctx_err       = 1'b1;
       exp_ctx           = '0;
@@ -216,11 +267,11 @@ class jice_tb_ctx_inl;
     hit = 1'b0;
     for (int i = vs.size() - 1; i >= 0 && !hit; i--) begin
       pf              = vs[i].installed && policy_forbids(vs[i].policy, s.dir);
-      ex              = vs[i].installed && (s.dir == 1'b0) && (vs[i].tx_next >= PnExhausted);
+      ex              = vs[i].installed && (s.dir == 1'b0) && vs[i].exhausted();
       crypto          = vs[i].installed && !pf && !ex;
       exp             = '0;
-      exp.pn          = !crypto ? '0 : (s.dir == 1'b0) ? 64'(vs[i].tx_next[31:0]) : 64'(s.pn);
-      exp.iv          = {vs[i].sci, exp.pn[31:0]};
+      exp.pn          = !crypto ? '0 : (s.dir == 1'b0) ? vs[i].tx_next[63:0] : s.rec[vs[i].idx];
+      exp.iv          = !crypto ? '0 : vs[i].iv_base ^ 96'(exp.pn);
       exp.no_key      = !vs[i].installed;
       exp.policy_fail = pf;
       exp.pn_exhaust  = ex;
@@ -237,15 +288,19 @@ class jice_tb_ctx_inl;
           f.ctx     = s.ctx;
           f.dir     = s.dir;
           f.ver     = vs[i];
+          f.pn      = exp.pn;
+          f.ok      = s.ok;
           f.t_start = s.t;
           f.due     = t + 1 + $urandom_range(done_max, done_min);
           if (frames.size() != 0 && f.due < frames[$].due) f.due = frames[$].due;
           frames.push_back(f);
           if (s.dir == 1'b0) begin
-            if (int'(s.ctx) == log_ctx) pn_log.push_back(vs[i].tx_next[31:0]);
+            if (int'(s.ctx) == log_ctx) pn_log.push_back(vs[i].tx_next[63:0]);
+            model.thr_check(vs[i], vs[i].tx_next);
             vs[i].tx_next = vs[i].tx_next + 1;
             n_protect++;
           end else begin
+            if (int'(s.ctx) == log_ctx) rx_log.push_back(exp.pn);
             n_validate++;
           end
         end
@@ -254,9 +309,10 @@ class jice_tb_ctx_inl;
     if (!hit) begin
       jice_tb_report::fail($sformatf(
                            {
-                             "frame start ctx %0d dir %0d taken in cycle %0d: response (pn %08h ",
+                             "frame start ctx %0d dir %0d taken in cycle %0d: response (pn %016h ",
                              "no_key %0d policy %0d exhaust %0d key %064h) matches none of %0d ",
-                             "versions (newest %s, tx_next %09h)"
+                             "versions (newest %s, xpn %0d tx_next %017h lowest %017h, ",
+                             "request pn %08h)"
                            },
                            s.ctx,
                            s.dir,
@@ -268,7 +324,10 @@ class jice_tb_ctx_inl;
                            vif.start_rsp_ctx.key,
                            vs.size(),
                            vs[$].name(),
-                           vs[$].tx_next
+                           vs[$].xpn,
+                           vs[$].tx_next,
+                           vs[$].rx_lowest,
+                           s.pn
                            ));
     end
   endfunction
@@ -306,41 +365,41 @@ class jice_tb_ctx_inl;
     history.push_back(d);
     if (history.size() > HistoryMax) void'(history.pop_front());
     if (f.dir == 1'b1) begin
-      end_t     e;
-      longint   rx;
-      int unsigned k;
+      end_t e;
       e.ctx     = f.ctx;
       e.ver     = f.ver;
       e.t_start = f.t_start;
       e.t       = -1;
-      rx    = longint'(f.ver.rx_next);
-      if (end_script.size() != 0) begin
-        end_choice_t c;
-        c    = end_script.pop_front();
-        e.pn = c.pn;
-        e.ok = c.ok;
-      end else begin
-        k = $urandom_range(9);
-        case (k)
-          0, 1:    e.pn = 32'(rx);
-          2, 3:    e.pn = 32'(rx + longint'($urandom_range(1, 4)));
-          4, 5:    e.pn = 32'(rx - longint'($urandom_range(1, f.ver.window + 2)));
-          6:       e.pn = '0;
-          7:       e.pn = 32'hFFFF_FFFF;
-          default: e.pn = $urandom();
-        endcase
-        e.ok = ($urandom_range(99) < ok_pct);
-      end
+      e.pn      = f.pn;
+      e.ok      = f.ok;
       end_pend.push_back(e);
     end
   endfunction
 
+  // The replay decision of a frame end when it is taken (the store decides it in the next
+  // cycle, before any later start or end reads the state)
+  function void decide_end(ref end_t e);
+    bit [65:0] cand;
+    e.pass = (e.pn != 0) && (65'(e.pn) >= e.ver.rx_lowest);
+    e.st   = model.end_staleness(e.ver, e.t);
+    // The frame's own version decides; a zeroize all in between or a corrupt PN word fails it
+    if (model.crosses_zero_all(e.t_start, e.t)) begin
+      e.pass = 1'b0;
+      n_zero_all_fail++;
+    end else if (e.st == 0 && model.pn_bad[e.ctx]) begin
+      e.pass = 1'b0;
+      n_ecc_end++;
+    end
+    cand = 66'(e.pn) + 66'd1 - 66'(e.ver.window);
+    if (e.pass && e.ok && !cand[65] && cand[64:0] > e.ver.rx_lowest) begin
+      e.ver.rx_lowest = cand[64:0];
+      n_update++;
+    end
+  endfunction
+
   function void check_end(longint t);
-    end_t        e;
-    longint      low;
-    bit          pass;
-    int unsigned st;
-    bit          got;
+    end_t e;
+    bit   got;
     if (end_taken.size() == 0) begin
       jice_tb_report::fail("inline stand-in: frame end response without a request");
       return;
@@ -348,44 +407,28 @@ class jice_tb_ctx_inl;
     e   = end_taken.pop_front();
     got = vif.end_rsp.replay_ok;
     n_end++;
-    low = longint'(e.ver.rx_next) - longint'(e.ver.window);
-    if (low < 1) low = 1;
-    pass = (e.pn != 0) && (longint'(e.pn) >= low);
-    st   = model.end_staleness(e.ver, e.t);
-    if (st == 1) n_stale++;
-    if (st == 2) n_undecided++;
-    if (st != 0 && got) n_stale_pass++;
+    if (e.st == 1) n_stale++;
+    if (e.st == 2) n_undecided++;
+    if (e.st != 0 && got) n_stale_pass++;
     if (got) n_pass++;
     else n_fail++;
-    // The frame's own version decides; a zeroize all in between or a corrupt PN word fails it
-    if (model.crosses_zero_all(e.t_start, e.t)) begin
-      pass = 1'b0;
-      n_zero_all_fail++;
-    end else if (st == 0 && model.pn_bad[e.ctx]) begin
-      pass = 1'b0;
-      n_ecc_end++;
-    end
-    if (got != pass) begin
+    if (got != e.pass) begin
       jice_tb_report::fail($sformatf(
                            {
-                             "frame end ctx %0d pn %08h ok %0d (%s, rx_next %09h window %0d, ",
+                             "frame end ctx %0d pn %016h ok %0d (%s, lowest %017h window %0d, ",
                              "staleness %0d) taken in cycle %0d: replay_ok %0d, expected %0d"
                            },
                            e.ctx,
                            e.pn,
                            e.ok,
                            e.ver.name(),
-                           e.ver.rx_next,
+                           e.ver.rx_lowest,
                            e.ver.window,
-                           st,
+                           e.st,
                            e.t,
                            got,
-                           pass
+                           e.pass
                            ));
-    end
-    if (got && e.ok && longint'(e.pn) >= longint'(e.ver.rx_next)) begin
-      e.ver.rx_next = 33'(e.pn) + 33'd1;
-      n_update++;
     end
   endfunction
 

@@ -73,6 +73,11 @@ module tb_jice_ctx;
     .hkey_mul_res_valid_i   (u_if.mul_res_valid),
     .hkey_mul_res_i         (u_if.mul_res),
     .kl_busy_o            (u_if.kl_busy),
+    .pn_thresh_i          (u_if.pn_thresh),
+    .xpn_thresh_i         (u_if.xpn_thresh),
+    .pn_event_valid_o     (u_if.pn_event_valid),
+    .pn_event_ready_i     (u_if.pn_event_ready),
+    .pn_event_ctx_o       (u_if.pn_event_ctx),
     .key_purge_o          (u_if.key_purge),
     .ecc_corr_o           (u_if.ecc_corr),
     .ecc_uncorr_o         (u_if.ecc_uncorr)
@@ -120,14 +125,15 @@ module tb_jice_ctx;
 
 `ifdef JICE_ASAP7_MACROS
   // Key RAM: column k of a grid of macros of kind M (g_m0 or g_m1) holds bits k * KeyMacroWidth
-  // and up; PN RAM: one macro of kind M (g_m3 or g_m1)
+  // and up; PN RAM: column k of a row of macros of kind M (g_m4 or g_m1)
   `define JICE_TB_CTX_KEY_FLIP(M) \
   `JICE_TB_CTX_FLIP(u_dut.u_ram.u_ram.g_macro.u_macro.g_row[0].g_col[k].M.u_ram.u_model.mem_q, \
                     (u_if.flip_ram == 0) && (u_if.flip_bit / KeyMacroWidth == k), \
                     u_if.flip_bit % KeyMacroWidth)
   `define JICE_TB_CTX_PN_FLIP(M) \
-  `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].M.u_ram.u_model.mem_q, \
-                    u_if.flip_ram == 1, u_if.flip_bit)
+  `JICE_TB_CTX_FLIP(u_dut.u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[k].M.u_ram.u_model.mem_q, \
+                    (u_if.flip_ram == 1) && (u_if.flip_bit / PnMacroWidth == k), \
+                    u_if.flip_bit % PnMacroWidth)
 
   for (genvar k = 0; k < KeyMacroCols; k++) begin : g_key_flip
     if (KeyMacroSel == 0) begin : g_m0
@@ -138,10 +144,14 @@ module tb_jice_ctx;
   end
   if (!PnInMacro) begin : g_pn_flip_flops
     `JICE_TB_CTX_ROW_FLIP(u_dut.u_pn.u_pn_ram, u_if.flip_ram == 1, u_if.flip_bit)
-  end else if (PnMacroSel == 3) begin : g_pn_flip_m3
-    `JICE_TB_CTX_PN_FLIP(g_m3)
-  end else begin : g_pn_flip_m1
-    `JICE_TB_CTX_PN_FLIP(g_m1)
+  end else begin : g_pn_flip_macro
+    for (genvar k = 0; k < PnMacroCols; k++) begin : g_col
+      if (PnMacroSel == 4) begin : g_m4
+        `JICE_TB_CTX_PN_FLIP(g_m4)
+      end else begin : g_m1
+        `JICE_TB_CTX_PN_FLIP(g_m1)
+      end
+    end
   end
   `undef JICE_TB_CTX_KEY_FLIP
   `undef JICE_TB_CTX_PN_FLIP
@@ -161,7 +171,7 @@ module tb_jice_ctx;
   // macro models, and with JICE_ASAP7_CELLS the clock gates on the ICG cell model; a build that
   // fell back to flops or latches fails here
 `ifdef JICE_ASAP7_MACROS
-  localparam int unsigned ExpMacros = KeyMacroCols + (PnInMacro ? 1 : 0);
+  localparam int unsigned ExpMacros = KeyMacroCols + (PnInMacro ? PnMacroCols : 0);
 
   string       dut_scope;
   int unsigned n_macros;
