@@ -1,0 +1,1 @@
+dv/unit/cmac/tb_jice_cmac_chain.sv

@@ -1,0 +1,2 @@
+rtl/cmac/jice_cmac_pkg.sv
+rtl/cmac/jice_cmac_chain.sv

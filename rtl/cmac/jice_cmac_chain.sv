@@ -1,0 +1,503 @@
+// AES-CMAC chaining unit: keeps up to Slots messages in flight and feeds the AES with their
+// blocks, C_i = E(K, C_(i-1) XOR M_i), C_0 = 0 (NIST SP 800-38B, section 6.2; the formatter has
+// already applied the subkey to the last block).
+//
+// Input: ITEM_CMAC blocks with the job's key. A hash_first block takes the lowest free slot (key
+// RAM row, job-tag table); a later block finds its slot by job tag. Blocks wait in the slot's
+// region of the block RAM (CmacSlotBlocks each). Stage R picks one slot per cycle: the slot whose
+// block leaves the AES in this cycle when it has a pending block, else a ready slot (busy, no
+// block in flight, a block pending) in round robin, and reads its key, block and chain value.
+// Stage I requests the AES (chain XOR block, meta: slot and last). An AES return of a middle
+// block writes the chain RAM; of a last block gives the MAC with the job tag (no ready) and
+// zeroes the slot's key row in the next cycle, which frees the slot.
+// Latency: first block taken at t -> AES input t + 2; next block AES input one cycle after its
+// previous block leaves the AES (LA + 1 per block); MAC at t + 1 + n (LA + 1) for n blocks.
+// Handshakes: valid/ready on the blocks (in_ready_o from registers, the item's hash_first and
+// job) and on the AES request (held while not taken); the AES return and the MAC are pulses.
+`include "jice_assert.svh"
+`include "jice_cfg_types.svh"
+module jice_cmac_chain
+  import jice_cfg_pkg::*;
+  import jice_pkg::*;
+  import jice_cmac_pkg::*;
+#(
+  parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  localparam type jice_item_t = `JICE_ITEM_T(Cfg),
+  localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
+) (
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic                   test_en_i,     // forces the clock gates open
+  // CMAC message blocks (ITEM_CMAC items) with the job's key
+  input  logic                   in_valid_i,
+  output logic                   in_ready_o,
+  input  jice_item_t             in_item_i,
+  input  jice_aes_op_t           in_aes_op_i,
+  // AES request of the next chained block
+  output logic                   aes_valid_o,
+  input  logic                   aes_ready_i,
+  output jice_aes_op_t           aes_op_o,
+  output jice_cmac_meta_t        aes_meta_o,
+  // AES output of a chained block
+  input  logic                   ret_valid_i,
+  input  jice_cmac_meta_t        ret_meta_i,
+  input  logic [127:0]           ret_block_i,
+  // MAC of a message (C_n, block order) with its job tag
+  output logic                   mac_valid_o,
+  output logic [JobTagWidth-1:0] mac_job_o,
+  output logic [127:0]           mac_o,
+  // a message or a request is held
+  output logic                   busy_o
+);
+
+  localparam int unsigned Slots = jice_cmac_slots(Cfg);
+  localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned NumJobs = 2 ** JobTagWidth;
+  localparam int unsigned BlkDepth = Slots * CmacSlotBlocks;
+  localparam int unsigned BlkAddrWidth = SlotWidth + CmacSlotBlockWidth;
+  localparam int unsigned CntWidth = $clog2(CmacSlotBlocks + 1);
+  localparam int unsigned FlyCntWidth = $clog2(Slots + 1);
+  localparam int unsigned KeyWidth = $bits(jice_key_size_e) + KeyBits;
+
+  `JICE_STATIC_ASSERT(SlotsRange_A, (Slots >= 2) && (Slots <= CmacMaxSlots),
+                      "jice_cmac_slots must give 2 to CmacMaxSlots slots")
+  `JICE_STATIC_ASSERT(SlotBlocks_A, CmacSlotBlocks == 2 ** CmacSlotBlockWidth,
+                      "CmacSlotBlocks must be a power of two (region address by concatenation)")
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [CmacSlotBlockWidth-1:0] bptr_t;
+
+  // Block RAM word: the block and whether it is the message's last
+  typedef struct packed {
+    logic         last;
+    logic [127:0] data;
+  } blk_word_t;
+
+  typedef struct packed {
+    jice_key_size_e size;
+    logic [255:0]   key;
+  } key_word_t;
+
+  // -----------------------------------------------------------------------------------------------
+  // Slot state
+  // -----------------------------------------------------------------------------------------------
+  logic       [Slots-1:0] busy_d;     // a message holds the slot (until its key row is zeroed)
+  logic       [Slots-1:0] busy_q;
+  logic       [Slots-1:0] fly_d;      // a block of the slot is in stage I or in the AES
+  logic       [Slots-1:0] fly_q;
+  logic       [Slots-1:0] fresh_d;    // no block has left the AES yet: the chain value is C_0
+  logic       [Slots-1:0] fresh_q;
+  logic       [CntWidth-1:0] cnt_d[Slots];  // pending blocks in the slot's region
+  logic       [CntWidth-1:0] cnt_q[Slots];
+  bptr_t                  wr_d[Slots];
+  bptr_t                  wr_q[Slots];
+  bptr_t                  rd_d[Slots];
+  bptr_t                  rd_q[Slots];
+  logic [JobTagWidth-1:0] job_d[Slots];
+  logic [JobTagWidth-1:0] job_q[Slots];
+  slot_t                  map_d[NumJobs];  // slot of the message of each job tag in progress
+  slot_t                  map_q[NumJobs];
+
+  // -----------------------------------------------------------------------------------------------
+  // Input: slot of the block and room
+  // -----------------------------------------------------------------------------------------------
+  logic  any_free;
+  slot_t free_slot;
+  slot_t in_slot;
+  logic  in_take;
+  logic  in_first;
+  logic  scrub_d;      // zero the key row of scrub_slot_q in this cycle
+  logic  scrub_q;
+  slot_t scrub_slot_d;
+  slot_t scrub_slot_q;
+
+  always_comb begin : p_free_slot
+    any_free  = 1'b0;
+    free_slot = '0;
+    for (int unsigned s = Slots; s > 0; s--) begin
+      if (!busy_q[s-1]) begin
+        any_free  = 1'b1;
+        free_slot = slot_t'(s - 1);
+      end
+    end
+  end
+
+  assign in_first = in_item_i.hash_first;
+  assign in_slot  = in_first ? free_slot : map_q[in_item_i.job];
+  // A first block needs a free slot and the key RAM's write port (taken by a zeroing); a later
+  // block room in its region (a full region is never read and written at one address)
+  assign in_ready_o = in_first ? (any_free && !scrub_q) :
+                                 (cnt_q[in_slot] != CntWidth'(CmacSlotBlocks));
+  assign in_take = in_valid_i && in_ready_o;
+
+  // -----------------------------------------------------------------------------------------------
+  // Stage R: pick a slot and read its key, next block and chain value
+  // -----------------------------------------------------------------------------------------------
+  logic       [Slots-1:0] ready_vec;
+  logic                   ret_cont;     // the returning slot has a pending block
+  logic                   r_adv;        // stage I is free or is taken in this cycle
+  logic                   rr_valid;
+  slot_t                  rr_slot;
+  slot_t                  rr_prio_d;
+  slot_t                  rr_prio_q;
+  logic                   pick;
+  logic                   pick_fast;
+  slot_t                  pick_slot;
+  logic                   aes_take;
+  logic                   i_valid_d;
+  logic                   i_valid_q;
+  logic                   i_fast_d;
+  logic                   i_fast_q;
+  logic                   i_fresh_d;
+  logic                   i_fresh_q;
+  slot_t                  i_slot_d;
+  slot_t                  i_slot_q;
+  logic [127:0]           i_chain;      // C_(i-1) of the fast path: the block that just left
+
+  for (genvar s = 0; s < Slots; s++) begin : g_ready
+    assign ready_vec[s] = busy_q[s] && !fly_q[s] && (cnt_q[s] != '0);
+  end
+
+  // Round robin: the first ready slot at or after rr_prio_q, else the first one
+  always_comb begin : p_rr
+    logic found_hi;
+    slot_t first_hi;
+    slot_t first_any;
+    logic found_any;
+    found_hi  = 1'b0;
+    first_hi  = '0;
+    found_any = 1'b0;
+    first_any = '0;
+    for (int unsigned s = Slots; s > 0; s--) begin
+      if (ready_vec[s-1]) begin
+        found_any = 1'b1;
+        first_any = slot_t'(s - 1);
+        if (slot_t'(s - 1) >= rr_prio_q) begin
+          found_hi = 1'b1;
+          first_hi = slot_t'(s - 1);
+        end
+      end
+    end
+    rr_valid = found_any;
+    rr_slot  = found_hi ? first_hi : first_any;
+  end
+
+  assign aes_take  = aes_valid_o && aes_ready_i;
+  assign r_adv     = !i_valid_q || aes_take;
+  assign ret_cont  = ret_valid_i && !ret_meta_i.last &&
+                     (cnt_q[slot_t'(ret_meta_i.slot)] != '0);
+  assign pick_fast = r_adv && ret_cont;
+  assign pick      = r_adv && (ret_cont || rr_valid);
+  assign pick_slot = ret_cont ? slot_t'(ret_meta_i.slot) : rr_slot;
+
+  always_comb begin : p_rr_prio
+    rr_prio_d = rr_prio_q;
+    if (pick && !pick_fast) begin
+      rr_prio_d = (rr_slot == slot_t'(Slots - 1)) ? '0 : rr_slot + 1'b1;
+    end
+  end
+
+  always_comb begin : p_stage_i
+    i_valid_d = i_valid_q;
+    i_fast_d  = i_fast_q;
+    i_fresh_d = i_fresh_q;
+    i_slot_d  = i_slot_q;
+    if (r_adv) begin
+      i_valid_d = pick;
+      i_fast_d  = pick_fast;
+      i_fresh_d = fresh_q[pick_slot] && !pick_fast;
+      i_slot_d  = pick_slot;
+    end
+  end
+
+  // The fast path's chain value: the AES output of the slot picked in its return cycle
+  jice_gated_reg #(
+    .T(logic [127:0])
+  ) u_fast_chain (
+    .clk_i    (clk_i),
+    .test_en_i(test_en_i),
+    .en_i     (pick_fast),
+    .d_i      (ret_block_i),
+    .q_o      (i_chain)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // RAMs: blocks, keys, chain values
+  // -----------------------------------------------------------------------------------------------
+  logic                    blk_wr;
+  logic [BlkAddrWidth-1:0] blk_wr_addr;
+  blk_word_t               blk_wr_data;
+  logic [BlkAddrWidth-1:0] blk_rd_addr;
+  blk_word_t               blk_rd_data;
+  logic                    key_wr;
+  slot_t                   key_wr_addr;
+  key_word_t               key_wr_data;
+  key_word_t               key_rd_data;
+  logic                    chain_wr;
+  logic                    chain_rd;
+  logic [127:0]            chain_rd_data;
+
+  assign blk_wr           = in_take;
+  assign blk_wr_addr      = {in_slot, wr_q[in_slot]};
+  assign blk_wr_data.last = in_item_i.hash_last;
+  assign blk_wr_data.data = in_item_i.data;
+  assign blk_rd_addr      = {pick_slot, rd_q[pick_slot]};
+
+  // The key row of a first block, or the zeroing of a freed slot's row (never in one cycle)
+  assign key_wr      = (in_take && in_first) || scrub_q;
+  assign key_wr_addr = scrub_q ? scrub_slot_q : free_slot;
+  always_comb begin : p_key_wr
+    key_wr_data = '0;
+    if (!scrub_q) begin
+      key_wr_data.size = in_aes_op_i.key_size;
+      key_wr_data.key  = in_aes_op_i.key;
+    end
+  end
+
+  // The chain RAM is read only off the fast path: the slot returning in this cycle (written
+  // now) is then never the one read
+  assign chain_wr = ret_valid_i && !ret_meta_i.last;
+  assign chain_rd = pick && !pick_fast;
+
+  jice_ram_2p #(
+    .Depth(BlkDepth),
+    .Width($bits(blk_word_t))
+  ) u_blk_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
+    .wr_en_i  (blk_wr),
+    .wr_addr_i(blk_wr_addr),
+    .wr_data_i(blk_wr_data),
+    .rd_en_i  (pick),
+    .rd_addr_i(blk_rd_addr),
+    .rd_data_o(blk_rd_data)
+  );
+
+  jice_ram_2p #(
+    .Depth(Slots),
+    .Width(KeyWidth)
+  ) u_key_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
+    .wr_en_i  (key_wr),
+    .wr_addr_i(key_wr_addr),
+    .wr_data_i(key_wr_data),
+    .rd_en_i  (pick),
+    .rd_addr_i(pick_slot),
+    .rd_data_o(key_rd_data)
+  );
+
+  jice_ram_2p #(
+    .Depth(Slots),
+    .Width(128)
+  ) u_chain_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
+    .wr_en_i  (chain_wr),
+    .wr_addr_i(slot_t'(ret_meta_i.slot)),
+    .wr_data_i(ret_block_i),
+    .rd_en_i  (chain_rd),
+    .rd_addr_i(pick_slot),
+    .rd_data_o(chain_rd_data)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Stage I: the AES request, C_(i-1) XOR M_i with the slot's key
+  // -----------------------------------------------------------------------------------------------
+  logic [127:0] i_chain_val;
+
+  assign i_chain_val        = i_fresh_q ? '0 : (i_fast_q ? i_chain : chain_rd_data);
+  assign aes_valid_o        = i_valid_q;
+  assign aes_op_o.ctr       = i_chain_val ^ blk_rd_data.data;
+  assign aes_op_o.key       = key_rd_data.key;
+  assign aes_op_o.key_size  = key_rd_data.size;
+  assign aes_meta_o.last    = blk_rd_data.last;
+  assign aes_meta_o.slot    = CmacSlotWidth'(i_slot_q);
+
+  // -----------------------------------------------------------------------------------------------
+  // AES return: chain value or MAC; zeroing of a freed slot's key row
+  // -----------------------------------------------------------------------------------------------
+  slot_t ret_slot;
+
+  assign ret_slot     = slot_t'(ret_meta_i.slot);
+  assign mac_valid_o  = ret_valid_i && ret_meta_i.last;
+  assign mac_job_o    = job_q[ret_slot];
+  assign mac_o        = ret_block_i;
+  assign scrub_d      = mac_valid_o;
+  assign scrub_slot_d = ret_slot;
+
+  // -----------------------------------------------------------------------------------------------
+  // Slot state updates, one block per event
+  // -----------------------------------------------------------------------------------------------
+  always_comb begin : p_slot_flags
+    busy_d  = busy_q;
+    fly_d   = fly_q;
+    fresh_d = fresh_q;
+    if (scrub_q) begin
+      busy_d[scrub_slot_q] = 1'b0;
+    end
+    if (ret_valid_i) begin
+      fly_d[ret_slot]   = 1'b0;
+      fresh_d[ret_slot] = 1'b0;
+    end
+    if (pick) begin
+      fly_d[pick_slot] = 1'b1;
+    end
+    if (in_take && in_first) begin
+      busy_d[free_slot]  = 1'b1;
+      fresh_d[free_slot] = 1'b1;
+    end
+  end
+
+  always_comb begin : p_slot_count
+    for (int unsigned s = 0; s < Slots; s++) begin
+      cnt_d[s] = cnt_q[s];
+      wr_d[s]  = wr_q[s];
+      rd_d[s]  = rd_q[s];
+      job_d[s] = job_q[s];
+      // A free slot has wr_q == rd_q (nothing pending): its pointers stay where they are
+      if (in_take && in_first && (free_slot == slot_t'(s))) begin
+        job_d[s] = in_item_i.job;
+      end
+      if (in_take && (in_slot == slot_t'(s))) begin
+        wr_d[s] = wr_q[s] + 1'b1;
+      end
+      if (pick && (pick_slot == slot_t'(s))) begin
+        rd_d[s] = rd_q[s] + 1'b1;
+      end
+      if ((in_take && (in_slot == slot_t'(s))) && !(pick && (pick_slot == slot_t'(s)))) begin
+        cnt_d[s] = cnt_q[s] + 1'b1;
+      end else if (!(in_take && (in_slot == slot_t'(s))) && (pick && (pick_slot == slot_t'(s))))
+      begin
+        cnt_d[s] = cnt_q[s] - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin : p_map
+    map_d = map_q;
+    if (in_take && in_first) begin
+      map_d[in_item_i.job] = free_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= '0;
+      fly_q        <= '0;
+      fresh_q      <= '0;
+      cnt_q        <= '{default: '0};
+      wr_q         <= '{default: '0};
+      rd_q         <= '{default: '0};
+      job_q        <= '{default: '0};
+      map_q        <= '{default: '0};
+      rr_prio_q    <= '0;
+      i_valid_q    <= 1'b0;
+      i_fast_q     <= 1'b0;
+      i_fresh_q    <= 1'b0;
+      i_slot_q     <= '0;
+      scrub_q      <= 1'b0;
+      scrub_slot_q <= '0;
+    end else begin
+      busy_q       <= busy_d;
+      fly_q        <= fly_d;
+      fresh_q      <= fresh_d;
+      cnt_q        <= cnt_d;
+      wr_q         <= wr_d;
+      rd_q         <= rd_d;
+      job_q        <= job_d;
+      map_q        <= map_d;
+      rr_prio_q    <= rr_prio_d;
+      i_valid_q    <= i_valid_d;
+      i_fast_q     <= i_fast_d;
+      i_fresh_q    <= i_fresh_d;
+      i_slot_q     <= i_slot_d;
+      scrub_q      <= scrub_d;
+      scrub_slot_q <= scrub_slot_d;
+    end
+  end
+
+  assign busy_o = (|busy_q) || i_valid_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+`ifndef JICE_NO_ASSERT
+  // Input contract: CMAC items only, held while refused; a first block names a job tag with no
+  // message in progress, a later block one with a message in progress that has not ended
+  logic [NumJobs-1:0] job_live_d;  // a message of the job tag is in progress (first block in)
+  logic [NumJobs-1:0] job_live_q;
+  logic [NumJobs-1:0] job_open_d;  // ... and its last block has not come in yet
+  logic [NumJobs-1:0] job_open_q;
+  always_comb begin : p_job_live
+    job_live_d = job_live_q;
+    job_open_d = job_open_q;
+    if (mac_valid_o) begin
+      job_live_d[mac_job_o] = 1'b0;
+    end
+    if (in_take && in_first) begin
+      job_live_d[in_item_i.job] = 1'b1;
+      job_open_d[in_item_i.job] = 1'b1;
+    end
+    if (in_take && in_item_i.hash_last) begin
+      job_open_d[in_item_i.job] = 1'b0;
+    end
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_live_q <= '0;
+      job_open_q <= '0;
+    end else begin
+      job_live_q <= job_live_d;
+      job_open_q <= job_open_d;
+    end
+  end
+  `JICE_ASSERT(InStable_A,
+               in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_item_i) && $stable(in_aes_op_i))
+  `JICE_ASSERT(InKind_A, in_valid_i |-> (in_item_i.kind == ITEM_CMAC))
+  `JICE_ASSERT(InFirstFree_A, in_valid_i && in_first |-> !job_live_q[in_item_i.job])
+  `JICE_ASSERT(InJobLive_A, in_valid_i && !in_first |-> job_open_q[in_item_i.job])
+  `JICE_ASSERT(InSlotBusy_A, in_take && !in_first |-> busy_q[in_slot])
+  // AES request held while not taken
+  `JICE_ASSERT(AesStable_A, aes_valid_o && !aes_ready_i |=> aes_valid_o && $stable(aes_op_o) &&
+                            $stable(aes_meta_o))
+  // A return names a busy slot with a block in flight; a MAC names the slot's job
+  `JICE_ASSERT(RetInFlight_A, ret_valid_i |-> (32'(ret_meta_i.slot) < Slots) && fly_q[ret_slot]
+                              && busy_q[ret_slot] && !(i_valid_q && (i_slot_q == ret_slot)))
+  `JICE_ASSERT(MacLive_A, mac_valid_o |-> job_live_q[mac_job_o] && (map_q[mac_job_o] == ret_slot))
+  // Slot bookkeeping: counts within the region, a free slot holds nothing, a pick finds a
+  // pending block of a busy slot without a block in flight (or the fast path's slot)
+  for (genvar s = 0; s < Slots; s++) begin : g_slot_check
+    `JICE_ASSERT(PendRange_A, cnt_q[s] <= CntWidth'(CmacSlotBlocks))
+    `JICE_ASSERT(PendPtr_A, CntWidth'(bptr_t'(wr_q[s] - rd_q[s])) == (cnt_q[s] &
+                            CntWidth'(CmacSlotBlocks - 1)))
+    `JICE_ASSERT(FreeEmpty_A, !busy_q[s] |-> !fly_q[s] && (cnt_q[s] == '0))
+  end
+  `JICE_ASSERT(PickReady_A, pick && !pick_fast |-> ready_vec[pick_slot])
+  `JICE_ASSERT(ScrubIdle_A, scrub_q |-> busy_q[scrub_slot_q] && !fly_q[scrub_slot_q] &&
+                            (cnt_q[scrub_slot_q] == '0) && !(in_take && in_first))
+  // Blocks in flight counted two ways: the slots' flags and the requests taken minus returns
+  logic [FlyCntWidth-1:0] fly_cnt_d;
+  logic [FlyCntWidth-1:0] fly_cnt_q;
+  always_comb begin : p_fly_cnt
+    fly_cnt_d = fly_cnt_q;
+    if (aes_take && !ret_valid_i) begin
+      fly_cnt_d = fly_cnt_q + 1'b1;
+    end else if (ret_valid_i && !aes_take) begin
+      fly_cnt_d = fly_cnt_q - 1'b1;
+    end
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fly_cnt_q <= '0;
+    end else begin
+      fly_cnt_q <= fly_cnt_d;
+    end
+  end
+  `JICE_ASSERT(InFlightCount_A, 32'($countones(fly_q)) == 32'(fly_cnt_q) + 32'(i_valid_q))
+`endif
+
+endmodule : jice_cmac_chain
