@@ -40,13 +40,18 @@ block, in block order (block order: byte 0 at bits [127:120]):
   ``status`` the job's status so far (a read error on a message word keeps the item sequence and
   sets the status; the result then carries that status). ``aes_op.key`` and ``aes_op.key_size``
   carry the job's key on every ``ITEM_CMAC`` item; ``aes_op.ctr`` is ignored.
-* A CMAC job has no J0, AAD, TEXT or LEN items. A job whose status is decided before the crypto
-  (malformed descriptor, no key, policy) sends one ``ITEM_END``, as a GCM job does.
+* A CMAC job has no J0, AAD, TEXT or LEN items and pushes no H-power set (``hpow``). A job whose
+  status is decided before the crypto (malformed descriptor, no key, policy) sends one
+  ``ITEM_END``, as a GCM job does.
 * Order: jobs enter in job order. The blocks of one message are in block order. Blocks of
   different CMAC messages may interleave (the unit finds a message's slot by its job tag), with
   two rules that keep the results in job order: the first blocks (``hash_first``) of the jobs
   come in job order, and so do their ``job_last`` items, relative to each other and to the GCM
-  jobs' items. A formatter that sends each job's items back to back satisfies both.
+  jobs' items. A formatter that sends each job's items back to back satisfies both. A formatter
+  that interleaves keeps at most ``Slots`` messages open at once (from the first block offered to
+  the last block taken): a first block waits for a free slot, and while it waits the blocks of
+  the open messages behind it cannot be offered, so a message more than the slots would stop
+  the stream until a slot frees, and with every slot held by an open message, forever.
 
 The job result is the usual ``jice_jres_t``: ``tag`` the MAC cut to ``tag_len`` bytes in bus
 order with the bytes past ``tag_len`` zero (generate, ST_OK), ST_OK or ST_AUTH_FAIL for verify

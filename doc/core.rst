@@ -233,19 +233,33 @@ Tag unit
 ========
 
 Each stream's output side has its own ``jice_tag``. E(K,J0) and the hash of a job share one entry:
-J0 leaving the AES pushes E(K,J0) into the next entry (its credit was taken at J0's admission), and
-a hash from GHASH is XORed into the oldest entry that has none, which then holds the tag block hash
-XOR E(K,J0). The unit takes, per job in order, the job info item and, unless the info is ITEM_END,
-the head entry's tag block, or the head entry XOR the hash arriving in that cycle (straight from
-GHASH into the compare). Formatter contract: a normal job sends J0 first, then AAD and TEXT items,
+J0 leaving the AES pushes E(K,J0) into the next entry (its credit was taken at J0's admission) with
+the job tag, and a hash from GHASH is XORed into the oldest GCM entry that has none (a ring of entry
+numbers keeps the GCM entries in job order), which then holds the tag block hash XOR E(K,J0). An
+AES-CMAC job's first-block marker takes the next entry in the same way with E(K,J0) = 0 and a CMAC
+mark, and its MAC from the chaining unit (``mac_valid_i`` with the job tag, no ready) is written
+into the CMAC entry of that job tag that has no MAC yet (a compare over the entries, which are
+flops; MACs of different messages come in any order). The unit takes, per job in order, the job
+info item and, unless the info is ITEM_END, the head entry's tag block, or the head entry XOR the
+hash arriving in that cycle (straight from GHASH into the compare; a MAC is joined from its entry,
+one cycle later). Formatter contract: a normal job sends J0 first, then AAD and TEXT items,
 then LEN (``hash_last``) and, when decrypting, TAG; ``job_last`` is on LEN (encryption, GMAC) or TAG
-(decryption). A job whose status is decided before the crypto (malformed, descriptor read error; no
-key if the formatter sends it so) sends one ITEM_END item and has no E(K,J0) and no hash. Any other
-job has both, also when its status is an error (read error on a data word, no key with the full item
-sequence): ``kind != ITEM_END`` decides. Inline contract ("Inline stream port", section
+(decryption). A CMAC job as the CMAC chaining unit document gives it ("Item contract"). A job
+whose status is decided before the crypto (malformed, descriptor read error; no key if the
+formatter sends it so) sends one ITEM_END item and has no entry. Any other job has an entry and a
+hash or MAC, also when its status is an error (read error on a data word, no key with the full
+item sequence): ``kind != ITEM_END`` decides. Inline contract ("Inline stream port", section
 "Interfaces"): J0, AAD, TEXT, LEN and (validate) TAG items of one frame, ``tag_len`` 16,
-``job_last`` on LEN (protect) or TAG (validate), status ST_OK; a frame with a start error sends
-nothing (an assertion rejects an inline END item or another tag length).
+``job_last`` on LEN (protect) or TAG (validate), status ST_OK, job tag 0; a frame with a start
+error sends nothing (an assertion rejects an inline END item or another tag length).
+
+Job check at the join. Each entry keeps the job tag of the item that took it. The join compares
+it with the info item's job tag, and a LEN info must meet a GCM entry and a CMAC info a CMAC
+entry (a TAG info either). A mismatch (one lost or extra item upstream would pair every later
+job with the wrong entry) ends the job with ST_JOB_ERR (``8'h09``, a new completion status:
+internal sequence error of the crypto core) and a zero tag, whatever the info's status, and the
+entry leaves as usual; the assertion ``JoinJob_A`` also reports it. ST_CTX_ERR is not used for
+this: it names an ECC error of a context word.
 
 Tag = hash XOR E(K,J0) (block order), cut to ``tag_len`` bytes (the first bytes of the block),
 returned in ``jres.tag`` in bus order (byte 0 at [7:0]) with the bytes past ``tag_len`` zero, for
@@ -255,7 +269,9 @@ the time does not depend on the data or on the position of a difference. A diffe
 ST_AUTH_FAIL when the status is ST_OK; an error status from the items wins. A tag length outside SP
 800-38D (4, 8, 12 to 16 bytes) gives ST_AUTH_FAIL as well, as a mask of zero bytes would pass any
 tag; the scheduler rejects such descriptors as malformed, so this never happens through the ports,
-and an assertion (``TagLenLegal_A``) reports a job with crypto work that carries one. Decryption and
+and an assertion (``TagLenLegal_A``) reports a job with crypto work that carries one. A CMAC
+entry takes MAC lengths of 1 to 16 bytes (NIST SP 800-38B, section 6.2, MSB_Tlen) and fails
+closed on 0 or more than 16. Decryption and
 error results carry a zero tag. ``detail`` and ``tag_len`` come from the info item. The result goes
 through a two-entry output register (the common clock-gated ``jice_spill_reg``, never cleared: a
 result

@@ -3,6 +3,7 @@
 -f rtl/aes/aes.f
 -f rtl/ghash/ghash.f
 -f rtl/tag/tag.f
+-f rtl/cmac/cmac.f
 -f rtl/core/core.f
 -f rtl/inline/inline.f
 -f rtl/dma/dma.f

@@ -22,6 +22,8 @@ module jice_cmac_chain
   import jice_cmac_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
+  // messages in flight (the formal proof sets a small count)
+  parameter int unsigned Slots = jice_cmac_slots(Cfg),
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
   localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
 ) (
@@ -50,7 +52,6 @@ module jice_cmac_chain
   output logic                   busy_o
 );
 
-  localparam int unsigned Slots = jice_cmac_slots(Cfg);
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned NumJobs = 2 ** JobTagWidth;
   localparam int unsigned BlkDepth = Slots * CmacSlotBlocks;
@@ -60,7 +61,7 @@ module jice_cmac_chain
   localparam int unsigned KeyWidth = $bits(jice_key_size_e) + KeyBits;
 
   `JICE_STATIC_ASSERT(SlotsRange_A, (Slots >= 2) && (Slots <= CmacMaxSlots),
-                      "jice_cmac_slots must give 2 to CmacMaxSlots slots")
+                      "Slots must be 2 to CmacMaxSlots")
   `JICE_STATIC_ASSERT(SlotBlocks_A, CmacSlotBlocks == 2 ** CmacSlotBlockWidth,
                       "CmacSlotBlocks must be a power of two (region address by concatenation)")
 
@@ -455,30 +456,37 @@ module jice_cmac_chain
       job_open_q <= job_open_d;
     end
   end
-  `JICE_ASSERT(InStable_A,
-               in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_item_i) && $stable(in_aes_op_i))
+  // A refused block offered again is the same block (the crypto core withdraws a block for a
+  // cycle while the AES admission refuses its marker; the formatter's hold is checked there)
+  `JICE_ASSERT(InStable_A, in_valid_i && !in_ready_o |=> !in_valid_i || ($stable(in_item_i)
+                           && $stable(in_aes_op_i)))
   `JICE_ASSERT(InKind_A, in_valid_i |-> (in_item_i.kind == ITEM_CMAC))
   `JICE_ASSERT(InFirstFree_A, in_valid_i && in_first |-> !job_live_q[in_item_i.job])
   `JICE_ASSERT(InJobLive_A, in_valid_i && !in_first |-> job_open_q[in_item_i.job])
   `JICE_ASSERT(InSlotBusy_A, in_take && !in_first |-> busy_q[in_slot])
   // AES request held while not taken
-  `JICE_ASSERT(AesStable_A, aes_valid_o && !aes_ready_i |=> aes_valid_o && $stable(aes_op_o) &&
-                            $stable(aes_meta_o))
+  `JICE_ASSERT(AesStable_A, aes_valid_o && !aes_ready_i |=> aes_valid_o && $stable(aes_op_o)
+                            && $stable(aes_meta_o))
   // A return names a busy slot with a block in flight; a MAC names the slot's job
-  `JICE_ASSERT(RetInFlight_A, ret_valid_i |-> (32'(ret_meta_i.slot) < Slots) && fly_q[ret_slot]
-                              && busy_q[ret_slot] && !(i_valid_q && (i_slot_q == ret_slot)))
+  logic ret_ok;  // the returning slot exists, is busy and has its one block in the AES
+  assign ret_ok = (32'(ret_meta_i.slot) < Slots) && fly_q[ret_slot] && busy_q[ret_slot] &&
+                  !(i_valid_q && (i_slot_q == ret_slot));
+  `JICE_ASSERT(RetInFlight_A, ret_valid_i |-> ret_ok)
   `JICE_ASSERT(MacLive_A, mac_valid_o |-> job_live_q[mac_job_o] && (map_q[mac_job_o] == ret_slot))
   // Slot bookkeeping: counts within the region, a free slot holds nothing, a pick finds a
   // pending block of a busy slot without a block in flight (or the fast path's slot)
   for (genvar s = 0; s < Slots; s++) begin : g_slot_check
     `JICE_ASSERT(PendRange_A, cnt_q[s] <= CntWidth'(CmacSlotBlocks))
-    `JICE_ASSERT(PendPtr_A, CntWidth'(bptr_t'(wr_q[s] - rd_q[s])) == (cnt_q[s] &
-                            CntWidth'(CmacSlotBlocks - 1)))
+    `JICE_ASSERT(
+      PendPtr_A,
+      CntWidth'(bptr_t'(wr_q[s] - rd_q[s])) == (cnt_q[s] & CntWidth'(CmacSlotBlocks - 1)))
     `JICE_ASSERT(FreeEmpty_A, !busy_q[s] |-> !fly_q[s] && (cnt_q[s] == '0))
   end
   `JICE_ASSERT(PickReady_A, pick && !pick_fast |-> ready_vec[pick_slot])
-  `JICE_ASSERT(ScrubIdle_A, scrub_q |-> busy_q[scrub_slot_q] && !fly_q[scrub_slot_q] &&
-                            (cnt_q[scrub_slot_q] == '0) && !(in_take && in_first))
+  logic scrub_ok;  // the zeroed row's slot holds no block and no first block takes the port
+  assign scrub_ok = busy_q[scrub_slot_q] && !fly_q[scrub_slot_q] && (cnt_q[scrub_slot_q] == '0) &&
+                    !(in_take && in_first);
+  `JICE_ASSERT(ScrubIdle_A, scrub_q |-> scrub_ok)
   // Blocks in flight counted two ways: the slots' flags and the requests taken minus returns
   logic [FlyCntWidth-1:0] fly_cnt_d;
   logic [FlyCntWidth-1:0] fly_cnt_q;

@@ -19,9 +19,12 @@ package jice_cmac_pkg;
   localparam int unsigned CmacMaxSlots = 32;
   localparam int unsigned CmacSlotWidth = $clog2(CmacMaxSlots);
 
+  // Takes the whole configuration (callers pass Cfg) and reads its AES implementation field
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned jice_cmac_slots(jice_cfg_t cfg);
     return cfg.AesUnrolled ? CmacSlotsUnrolled : CmacSlotsIterative;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // AES meta field of a chained block: its slot and whether it is the message's last block
   typedef struct packed {

@@ -10,8 +10,11 @@
 // the delay FIFO with its stream (one entry more than the AES holds blocks: never refused).
 // inl_item_ready_o depends on registers (gate, AES, credits, lent wait) and on the inline item's
 // kind and flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i, never on their own.
+// CMAC: the chained-block requests of jice_cmac_chain share the last place with the look-aside
+// items in turn (after a contention the loser goes first); la_hold_i stops a look-aside item
+// whose CMAC side cannot take it in this cycle (a marker enters only with its block).
 // Latency: none (combinational selection into the AES input).
-// Handshakes: valid/ready on the three sources.
+// Handshakes: valid/ready on the four sources.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_gcm_admit
@@ -44,12 +47,18 @@ module jice_gcm_admit
   input  logic          hkey_aes_valid_i,
   output logic          hkey_aes_ready_o,
   input  jice_aeslend_t hkey_aes_i,
+  // CMAC chained blocks (jice_cmac_chain), and the hold of a CMAC marker
+  input  logic          chain_valid_i,
+  output logic          chain_ready_o,
+  input  jice_aes_op_t  chain_op_i,
+  input  logic          la_hold_i,
   // AES input
   output logic          aes_valid_o,
   input  logic          aes_ready_i,
   output logic          aes_active_o,  // the cipher runs: J0, TEXT and lent slots
   output jice_aes_op_t  aes_op_o,
   output logic          aes_lent_o,    // AES meta bit: a lent slot
+  output logic          aes_chain_o,   // AES meta bit: a CMAC chained block
   // delay FIFO entry of an admitted item
   output logic          dly_push_o,
   output logic          dly_stream_o,
@@ -66,6 +75,13 @@ module jice_gcm_admit
   logic la_take;
   logic lent_wait_d;
   logic lent_wait_q;
+  logic base_ok;       // no inline item and no lent slot takes the AES input
+  logic la_want;
+  logic chain_ok;
+  logic chain_sel;
+  logic chain_take;
+  logic chain_turn_d;  // the chained block goes first at the next contention
+  logic chain_turn_q;
 
   // in_ready of the AES comes from registers: the AES sees a valid only when it can take it.
   // A waiting lent slot holds back an inline J0 only: the items of a frame enter back to back,
@@ -74,17 +90,35 @@ module jice_gcm_admit
   assign inl_ok           = gate_en_i && inl_cred_ok_i && !inl_hold;
   assign inl_go           = inl_ok && inl_item_valid_i;
   assign hk_sel           = gate_en_i && hkey_aes_valid_i && !inl_go;
-  assign la_ok            = gate_en_i && la_cred_ok_i && !hkey_aes_valid_i && !inl_go;
+  assign base_ok          = gate_en_i && !hkey_aes_valid_i && !inl_go;
+  assign la_want          = item_valid_i && la_cred_ok_i && !la_hold_i;
+  assign la_ok            = base_ok && la_cred_ok_i && !la_hold_i &&
+                            !(chain_valid_i && chain_turn_q);
+  assign chain_ok         = base_ok && !(la_want && !chain_turn_q);
+  assign chain_sel        = chain_ok && chain_valid_i;
   assign inl_item_ready_o = inl_ok && aes_ready_i;
   assign hkey_aes_ready_o = hk_sel && aes_ready_i;
   assign item_ready_o     = la_ok && aes_ready_i;
+  assign chain_ready_o    = chain_ok && aes_ready_i;
   assign inl_take         = inl_item_valid_i && inl_item_ready_o;
   assign hk_take          = hkey_aes_valid_i && hkey_aes_ready_o;
   assign la_take          = item_valid_i && item_ready_o;
+  assign chain_take       = chain_valid_i && chain_ready_o;
   assign inl_take_o       = inl_take;
   assign la_take_o        = la_take;
-  assign aes_valid_o      = inl_take || hk_take || la_take;
+  assign aes_valid_o      = inl_take || hk_take || la_take || chain_take;
   assign aes_lent_o       = hk_sel;
+  assign aes_chain_o      = chain_sel;
+
+  // CMAC turn: a contention lost by one of the two makes it the first at the next one
+  always_comb begin : p_chain_turn
+    chain_turn_d = chain_turn_q;
+    if (la_take && chain_valid_i) begin
+      chain_turn_d = 1'b1;
+    end else if (chain_take && la_want) begin
+      chain_turn_d = 1'b0;
+    end
+  end
 
   // The lent request has lost the AES input to an inline item; it holds until it is taken
   always_comb begin : p_lent_wait
@@ -98,9 +132,11 @@ module jice_gcm_admit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lent_wait_q <= 1'b0;
+      lent_wait_q  <= 1'b0;
+      chain_turn_q <= 1'b0;
     end else begin
-      lent_wait_q <= lent_wait_d;
+      lent_wait_q  <= lent_wait_d;
+      chain_turn_q <= chain_turn_d;
     end
   end
 
@@ -113,6 +149,9 @@ module jice_gcm_admit
       aes_op_o.key      = hkey_aes_i.key;
       aes_op_o.key_size = hkey_aes_i.key_size;
       aes_active_o      = 1'b1;
+    end else if (chain_sel) begin
+      aes_op_o     = chain_op_i;
+      aes_active_o = 1'b1;
     end else begin
       aes_op_o     = aes_op_i;
       aes_active_o = (item_i.kind == ITEM_J0) || (item_i.kind == ITEM_TEXT);
@@ -135,7 +174,9 @@ module jice_gcm_admit
   `JICE_ASSERT(InlKind_A,
                inl_item_valid_i |-> (inl_item_i.kind != ITEM_END) && (inl_item_i.tag_len == 5'd16))
   // At most one source is taken per cycle, and a lent request lives until it is taken
-  `JICE_ASSERT_ONEHOT0(OneTake_A, {inl_take, hk_take, la_take})
+  `JICE_ASSERT_ONEHOT0(OneTake_A, {inl_take, hk_take, la_take, chain_take})
+  `JICE_ASSERT(ChainStable_A, chain_valid_i && !chain_ready_o |=> chain_valid_i && $stable
+                              (chain_op_i))
   `JICE_ASSERT(LentWaitValid_A, lent_wait_q |-> hkey_aes_valid_i)
   // The order of the takes is checked against an independent record at the AES output
   // (jice_gcm_core, AesOrder_A); the bound of the lent slot's wait by counting frames

@@ -23,6 +23,7 @@ module jice_gcm_core
   import jice_aes_pkg::*;
   import jice_ghash_pkg::*;
   import jice_gcm_core_pkg::*;
+  import jice_cmac_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
@@ -189,14 +190,70 @@ module jice_gcm_core
   logic [127:0] aes_out_block;
   logic         aes_out_lent;
 
+  // -----------------------------------------------------------------------------------------------
+  // CMAC (CMAC chaining unit document, "Data flow in the crypto core"): an ITEM_CMAC item goes to
+  // the chaining unit; one with hash_first or job_last also enters the AES admission as an
+  // inactive look-aside marker in the same cycle (its tag-unit entry and its job info, in job
+  // order). The formatter's item is taken only when both sides take it.
+  // -----------------------------------------------------------------------------------------------
+  logic            cmac_item;      // the formatter's item is a CMAC block
+  logic            cmac_marker;    // ... that also needs a marker
+  logic            cmac_in_valid;
+  logic            cmac_in_ready;
+  logic            adm_item_valid;
+  logic            adm_item_ready;
+  logic            adm_la_hold;
+  logic            chain_valid;
+  logic            chain_ready;
+  jice_aes_op_t    chain_op;
+  jice_cmac_meta_t chain_meta;
+  logic            aes_in_chain;
+  logic            aes_out_chain;
+  jice_cmac_meta_t aes_out_cmac;
+  logic            cmac_mac_valid;
+  logic [JobTagWidth-1:0] cmac_mac_job;
+  logic [127:0]    cmac_mac;
+  logic            cmac_busy;
+
+  assign cmac_item      = (item_i.kind == ITEM_CMAC);
+  assign cmac_marker    = cmac_item && (item_i.hash_first || item_i.job_last);
+  assign adm_item_valid = item_valid_i && (!cmac_item || cmac_marker);
+  assign adm_la_hold    = cmac_item && !cmac_in_ready;
+  assign cmac_in_valid  = item_valid_i && cmac_item && (!cmac_marker || adm_item_ready);
+  assign item_ready_o   = cmac_item ? (cmac_in_ready && (!cmac_marker || adm_item_ready)) :
+                                      adm_item_ready;
+
+  jice_cmac_chain #(
+    .Cfg(Cfg)
+  ) u_cmac (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .in_valid_i (cmac_in_valid),
+    .in_ready_o (cmac_in_ready),
+    .in_item_i  (item_i),
+    .in_aes_op_i(aes_op_i),
+    .aes_valid_o(chain_valid),
+    .aes_ready_i(chain_ready),
+    .aes_op_o   (chain_op),
+    .aes_meta_o (chain_meta),
+    .ret_valid_i(aes_out_valid && aes_out_chain),
+    .ret_meta_i (aes_out_cmac),
+    .ret_block_i(aes_out_block),
+    .mac_valid_o(cmac_mac_valid),
+    .mac_job_o  (cmac_mac_job),
+    .mac_o      (cmac_mac),
+    .busy_o     (cmac_busy)
+  );
+
   jice_gcm_admit #(
     .Cfg(Cfg)
   ) u_admit (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .gate_en_i       (gate_en_q),
-    .item_valid_i    (item_valid_i),
-    .item_ready_o    (item_ready_o),
+    .item_valid_i    (adm_item_valid),
+    .item_ready_o    (adm_item_ready),
     .item_i          (item_i),
     .aes_op_i        (aes_op_i),
     .la_cred_ok_i    (la_cred_ok),
@@ -210,19 +267,28 @@ module jice_gcm_core
     .hkey_aes_valid_i  (hkey_aes_valid_i),
     .hkey_aes_ready_o  (hkey_aes_ready_o),
     .hkey_aes_i        (hkey_aes_i),
+    .chain_valid_i   (chain_valid),
+    .chain_ready_o   (chain_ready),
+    .chain_op_i      (chain_op),
+    .la_hold_i       (adm_la_hold),
     .aes_valid_o     (aes_in_valid),
     .aes_ready_i     (aes_in_ready),
     .aes_active_o    (aes_in_active),
     .aes_op_o        (aes_in_op),
     .aes_lent_o      (aes_in_lent),
+    .aes_chain_o     (aes_in_chain),
     .dly_push_o      (dly_push),
     .dly_stream_o    (dly_in.stream),
     .dly_item_o      (dly_in.item)
   );
 
+  // AES meta: {CMAC chained block, its slot and last flag, lent slot}
+  localparam int unsigned AesMetaWidth = 1 + CmacMetaWidth + 1;
+  logic [AesMetaWidth-1:0] aes_out_meta;
+
   jice_aes #(
     .Cfg      (Cfg),
-    .MetaWidth(1)
+    .MetaWidth(AesMetaWidth)
   ) u_aes (
     .clk_i      (gclk),
     .rst_ni     (rst_ni),
@@ -232,13 +298,17 @@ module jice_gcm_core
     .in_ready_o (aes_in_ready),
     .in_active_i(aes_in_active),
     .in_op_i    (aes_in_op),
-    .in_meta_i  (aes_in_lent),
+    .in_meta_i  ({aes_in_chain, chain_meta, aes_in_lent}),
     .out_valid_o(aes_out_valid),
     .out_block_o(aes_out_block),
-    .out_meta_o (aes_out_lent)
+    .out_meta_o (aes_out_meta)
   );
 
-  assign hkey_aes_res_valid_o = aes_out_valid && aes_out_lent;
+  assign aes_out_lent  = aes_out_meta[0];
+  assign aes_out_cmac  = jice_cmac_meta_t'(aes_out_meta[CmacMetaWidth:1]);
+  assign aes_out_chain = aes_out_meta[AesMetaWidth-1];
+
+  assign hkey_aes_res_valid_o = aes_out_valid && aes_out_lent && !aes_out_chain;
   assign hkey_aes_res_o       = aes_out_block;
 
   // Delay FIFO: the item and its stream beside the AES, popped by the item's AES output
@@ -247,7 +317,7 @@ module jice_gcm_core
   logic       dly_pop;
   dly_entry_t dly;
 
-  assign dly_pop = aes_out_valid && !aes_out_lent;
+  assign dly_pop = aes_out_valid && !aes_out_lent && !aes_out_chain;
 
   jice_gcm_fifo #(
     .T    (dly_entry_t),
@@ -329,6 +399,9 @@ module jice_gcm_core
     .aes_oblk_i  (oblk_in),
     .hash_valid_i(gh_hash_valid[StreamLookaside]),
     .hash_i      (gh_hash),
+    .mac_valid_i (cmac_mac_valid),
+    .mac_job_i   (cmac_mac_job),
+    .mac_i       (cmac_mac),
     .oblk_valid_o(oblk_valid_o),
     .oblk_ready_i(oblk_ready_i),
     .oblk_o      (oblk_o),
@@ -356,6 +429,9 @@ module jice_gcm_core
     .aes_oblk_i  (oblk_in),
     .hash_valid_i(gh_hash_valid[StreamInline]),
     .hash_i      (gh_hash),
+    .mac_valid_i (1'b0),
+    .mac_job_i   ('0),
+    .mac_i       ('0),
     .oblk_valid_o(inl_oblk_valid_o),
     .oblk_ready_i(inl_oblk_ready_i),
     .oblk_o      (inl_oblk_o),
@@ -516,7 +592,8 @@ module jice_gcm_core
   // complete hash; a look-ahead holding only an open hash keeps its blocks with the clock off.
   // A lent request counts from its arrival: the slot register is offered only with the gate open.
   assign active = item_valid_i || inl_item_valid_i || inl_busy_i || hkey_aes_valid_i ||
-                  hkey_aes_soon_i || lend_busy || (aes_cnt_q != '0) || pend_out_valid || gh_busy;
+                  hkey_aes_soon_i || lend_busy || (aes_cnt_q != '0) || pend_out_valid || gh_busy ||
+                  cmac_busy;
 
   always_comb begin : p_gate
     idle_cnt_d = idle_cnt_q;
@@ -550,6 +627,10 @@ module jice_gcm_core
   // Assertions
   // -----------------------------------------------------------------------------------------------
 `ifndef JICE_NO_ASSERT
+  // Formatter contract: an item is held until taken (for CMAC items the chaining unit and the
+  // admission see it only in the cycles where the other side can take it too)
+  `JICE_ASSERT(FmtItemStable_A, item_valid_i && !item_ready_o |=> item_valid_i && $stable(item_i)
+                                && $stable(aes_op_i))
   // FIFOs written behind the AES: the delay FIFO never refuses an admitted item and its head is
   // the item leaving the AES, the pending FIFO has room (lent-slot grant), GHASH takes an inline
   // block in the cycle it arrives
@@ -611,12 +692,14 @@ module jice_gcm_core
   localparam int unsigned ShadowCntWidth = $clog2(ShadowDepth + 1);
   typedef struct packed {
     logic       lent;
+    logic       chain;
     logic       stream;
     jice_item_t item;
   } shadow_t;
   logic                      sh_inl_take;
   logic                      sh_la_take;
   logic                      sh_lent_take;
+  logic                      sh_chain_take;
   logic                      sh_push;
   shadow_t                   sh_in;
   shadow_t                   sh_mem_q   [ShadowDepth];
@@ -629,13 +712,15 @@ module jice_gcm_core
   shadow_t                   sh_head;
 
   assign sh_inl_take  = inl_item_valid_i && inl_item_ready_o;
-  assign sh_la_take   = item_valid_i && item_ready_o;
+  assign sh_la_take   = adm_item_valid && adm_item_ready;
   assign sh_lent_take = hkey_aes_valid_i && hkey_aes_ready_o;
-  assign sh_push      = sh_inl_take || sh_la_take || sh_lent_take;
+  assign sh_chain_take = chain_valid && chain_ready;
+  assign sh_push      = sh_inl_take || sh_la_take || sh_lent_take || sh_chain_take;
   assign sh_head      = sh_mem_q[sh_rd_q];
 
   always_comb begin : p_shadow_in
     sh_in.lent   = sh_lent_take;
+    sh_in.chain  = sh_chain_take;
     sh_in.stream = sh_inl_take ? 1'(StreamInline) : 1'(StreamLookaside);
     sh_in.item   = sh_inl_take ? inl_item_i : item_i;
   end
@@ -675,13 +760,15 @@ module jice_gcm_core
     end
   end
 
-  `JICE_ASSERT_ONEHOT0(ShadowOneTake_A, {sh_inl_take, sh_la_take, sh_lent_take})
+  `JICE_ASSERT_ONEHOT0(ShadowOneTake_A, {sh_inl_take, sh_la_take, sh_lent_take, sh_chain_take})
   `JICE_ASSERT(ShadowRoom_A,
                sh_push && !aes_out_valid |-> (sh_cnt_q < ShadowCntWidth'(ShadowDepth)))
   logic aes_order_ok;  // the AES output is the oldest record
   assign aes_order_ok = (sh_cnt_q != '0) && (aes_out_lent == sh_head.lent) &&
-                        (sh_head.lent || (dly_out_valid && (dly.stream == sh_head.stream) &&
-                                          (dly.item == sh_head.item)));
+                        (aes_out_chain == sh_head.chain) &&
+                        (sh_head.lent || sh_head.chain ||
+                         (dly_out_valid && (dly.stream == sh_head.stream) &&
+                          (dly.item == sh_head.item)));
   `JICE_ASSERT(AesOrder_A, aes_out_valid |-> aes_order_ok)
 
   // Forward progress of the lent slots (crypto core specification, section "Lent slots under

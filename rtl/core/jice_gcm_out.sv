@@ -21,7 +21,8 @@ module jice_gcm_out
   parameter int unsigned OblkDepth = 8,  // output blocks: the credit loop of a TEXT item
   parameter int unsigned JobDepth = 4,  // tag-unit entries and job infos: jobs or frames in flight
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
-  localparam type jice_jres_t = `JICE_JRES_T(Cfg)
+  localparam type jice_jres_t = `JICE_JRES_T(Cfg),
+  localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
@@ -41,6 +42,10 @@ module jice_gcm_out
   // data hash of the stream from GHASH (pulse)
   input  logic         hash_valid_i,
   input  logic [127:0] hash_i,
+  // CMAC MAC from the chaining unit (pulse; tied off on the inline stream)
+  input  logic         mac_valid_i,
+  input  logic [JobTagWidth-1:0] mac_job_i,
+  input  logic [127:0] mac_i,
   // output blocks
   output logic         oblk_valid_o,
   input  logic         oblk_ready_i,
@@ -73,7 +78,9 @@ module jice_gcm_out
   logic info_pop;
 
   assign need_oblk  = (adm_item_i.kind == ITEM_TEXT);
-  assign need_entry = (adm_item_i.kind == ITEM_J0);
+  // CMAC: the first-block marker takes the job's tag-unit entry, as J0 does for GCM
+  assign need_entry = (adm_item_i.kind == ITEM_J0) ||
+                      ((adm_item_i.kind == ITEM_CMAC) && adm_item_i.hash_first);
   assign need_info  = adm_item_i.job_last;
   assign adm_ok_o   = (!need_oblk || oblk_cred_avail) && (!need_entry || entry_cred_avail) &&
                       (!need_info || info_cred_avail);
@@ -121,7 +128,10 @@ module jice_gcm_out
   logic info_in_ready;
 
   assign oblk_push = aes_valid_i && (aes_item_i.kind == ITEM_TEXT);
-  assign enc_j0_push = aes_valid_i && (aes_item_i.kind == ITEM_J0);
+  logic cmac_first;  // a CMAC job's first-block marker: its entry with E(K,J0) = 0
+
+  assign cmac_first  = (aes_item_i.kind == ITEM_CMAC) && aes_item_i.hash_first;
+  assign enc_j0_push = aes_valid_i && ((aes_item_i.kind == ITEM_J0) || cmac_first);
   assign info_push = aes_valid_i && aes_item_i.job_last;
 
   jice_gcm_fifo #(
@@ -173,9 +183,14 @@ module jice_gcm_out
     .test_en_i   (test_en_i),
     .key_purge_i (key_purge_i),
     .enc_j0_valid_i(enc_j0_push),
-    .enc_j0_i      (aes_block_i),
+    .enc_j0_i      (cmac_first ? '0 : aes_block_i),
+    .enc_j0_job_i  (aes_item_i.job),
+    .enc_j0_cmac_i (cmac_first),
     .hash_valid_i(hash_valid_i),
     .hash_i      (hash_i),
+    .mac_valid_i (mac_valid_i),
+    .mac_job_i   (mac_job_i),
+    .mac_i       (mac_i),
     .info_valid_i(info_valid),
     .info_ready_o(info_ready),
     .info_i      (info),

@@ -57,7 +57,8 @@ package jice_pkg;
     ST_NO_KEY      = 8'h05,  // context holds no installed key
     ST_DESC_RD_ERR = 8'h06,  // SLVERR or DECERR on the descriptor fetch
     ST_POLICY      = 8'h07,  // the context's usage policy forbids the job
-    ST_CTX_ERR     = 8'h08   // uncorrectable (double-bit) ECC error in the context's key word
+    ST_CTX_ERR     = 8'h08,  // uncorrectable (double-bit) ECC error in the context's key word
+    ST_JOB_ERR     = 8'h09   // the tag unit joined a job's info with another job's entry
   } jice_status_e;
 
   // Detail code of ST_MALFORMED

@@ -122,6 +122,12 @@ module tb_jice_cmac_chain;
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
 
+  // The driver waits on this clocking block only (never on the raw edge, so that a wait never ends
+  // in the time step it starts) and samples in_ready as the edge sees it
+  clocking cb @(posedge clk_i);
+    input in_ready;
+  endclocking
+
   longint unsigned cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;
 
@@ -138,6 +144,8 @@ module tb_jice_cmac_chain;
   int unsigned     max_busy = 0;    // most slots busy at once
   longint unsigned max_cycles;
   longint unsigned last_mac_cycle = 0;
+  longint unsigned start_cycle = 0;
+  bit              started = 1'b0;  // out of the first reset: the watchdog runs
   longint unsigned last_mac_done = 0;
   int unsigned     fill_pct = 0;
   exp_t            exp_by_tag[int unsigned];
@@ -159,13 +167,18 @@ module tb_jice_cmac_chain;
 
   function automatic jice_ref_aes new_aes(bit [255:0] key, jice_key_size_e size);
     jice_ref_aes a;
-    a = new(jice_ref_aes::key_used(key, jice_ref_spec::key_size_e'(size)),
-            jice_ref_spec::key_size_e'(size));
+    a = new(
+      jice_ref_aes::key_used(
+        key, jice_ref_spec::key_size_e'(size)
+      ),
+      jice_ref_spec::key_size_e'(size)
+    );
     return a;
   endfunction
 
   // Message blocks M_1..M_n* as the formatter sends them (section 6.2, steps 1 to 4)
-  function automatic void cmac_blocks(jice_ref_aes a, byte unsigned msg[], output bit [127:0] blk[$]);
+  function automatic void cmac_blocks(jice_ref_aes a, byte unsigned msg[],
+                                      output bit [127:0] blk[$]);
     bit [127:0] l;
     bit [127:0] k1;
     bit [127:0] k2;
@@ -211,6 +224,10 @@ module tb_jice_cmac_chain;
       if (fill_want && a_in_ready) n_fill++;
       if (fill_want && aes_valid && a_in_ready) n_lost++;
       if (in_valid && !in_ready) n_refused++;
+      if (verbose && in_valid && in_ready) begin
+        $display("@%0d block in: job tag %0d first %0d last %0d", cycle, in_item.job,
+                 in_item.hash_first, in_item.hash_last);
+      end
       nb = $countones(u_dut.busy_q);
       if (nb > max_busy) max_busy = nb;
       if (mac_valid) begin
@@ -221,8 +238,14 @@ module tb_jice_cmac_chain;
           fail($sformatf("MAC %h for job tag %0d without a message in flight", mac, t));
         end else begin
           if (mac !== exp_by_tag[t].mac) begin
-            fail($sformatf("job tag %0d (%0d bytes, key size %0d): MAC %h expected %h", t,
-                           exp_by_tag[t].nbytes, exp_by_tag[t].size, mac, exp_by_tag[t].mac));
+            fail($sformatf(
+                 "job tag %0d (%0d bytes, key size %0d): MAC %h expected %h",
+                 t,
+                 exp_by_tag[t].nbytes,
+                 exp_by_tag[t].size,
+                 mac,
+                 exp_by_tag[t].mac
+                 ));
           end else if (verbose) begin
             $display("@%0d job tag %0d MAC %h ok", cycle, t, mac);
           end
@@ -235,6 +258,14 @@ module tb_jice_cmac_chain;
     end
   end
 
+  always @(negedge clk_i) begin
+    if (verbose && in_valid) begin
+      $display("@%0d offered: job tag %0d first %0d last %0d (open %0d live %0d)", cycle,
+               in_item.job, in_item.hash_first, in_item.hash_last, u_dut.job_open_q[in_item.job],
+               u_dut.job_live_q[in_item.job]);
+    end
+  end
+
   // Filler slots at fill_pct percent of the cycles
   always @(posedge clk_i) begin
     fill_want <= rst_ni && ($urandom_range(99, 0) < fill_pct);
@@ -242,14 +273,16 @@ module tb_jice_cmac_chain;
 
   // Watchdog: total cycles and no MAC while messages are in flight
   always @(posedge clk_i) begin
-    if (cycle > max_cycles) begin
+    // cycle starts from the random initial state: counted from the first cycle after reset
+    if (started && longint'(cycle - start_cycle) > longint'(max_cycles)) begin
       $display("ERROR: watchdog, %0d cycles", cycle);
       $display("TEST FAILED");
       $finish;
     end
-    if (exp_by_tag.num() > 0 && cycle - last_mac_cycle > StallLimit) begin
-      $display("ERROR: no MAC for %0d cycles with %0d messages in flight", StallLimit,
-               exp_by_tag.num());
+    if (started && exp_by_tag.num() > 0 &&
+        longint'(cycle - last_mac_cycle) > longint'(StallLimit)) begin
+      $display("ERROR: no MAC for %0d cycles with %0d messages in flight (cycle %0d, last MAC %0d)",
+               StallLimit, exp_by_tag.num(), cycle, last_mac_cycle);
       $display("TEST FAILED");
       $finish;
     end
@@ -275,8 +308,9 @@ module tb_jice_cmac_chain;
   endfunction
 
   function automatic bit [255:0] rand_256();
-    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-            $urandom()};
+    return {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
   endfunction
 
   // Wait for a free job tag and take it
@@ -293,8 +327,8 @@ module tb_jice_cmac_chain;
           return;
         end
       end
-      @(posedge clk_i);
-      if (cycle - t0 > StallLimit) begin
+      @(cb);
+      if (longint'(cycle - t0) > longint'(StallLimit)) begin
         $display("ERROR: watchdog, no free job tag for %0d cycles", StallLimit);
         $display("TEST FAILED");
         $finish;
@@ -325,41 +359,46 @@ module tb_jice_cmac_chain;
   endtask
 
   // Offer the next block of m and hold it until it is taken
-  task automatic send_block(inout msg_t m);
+  task automatic send_raw(int unsigned tag, bit [255:0] key, jice_key_size_e size, bit [127:0] blk,
+                          bit first, bit last);
     longint unsigned t0;
-    in_valid            <= 1'b1;
-    in_item             <= '0;
-    in_item.kind        <= ITEM_CMAC;
-    in_item.data        <= m.blk[m.next];
-    in_item.nbytes      <= 5'd16;
-    in_item.hash_first  <= (m.next == 0);
-    in_item.hash_last   <= (m.next == m.blk.size() - 1);
-    in_item.job_last    <= (m.next == m.blk.size() - 1);
-    in_item.job         <= JobTagWidth'(m.tag);
-    in_item.tag_len     <= 5'd16;
-    in_item.status      <= ST_OK;
-    in_op.key           <= m.key;
-    in_op.key_size      <= m.size;
-    in_op.ctr           <= {$urandom(), $urandom(), $urandom(), $urandom()};  // ignored
+    in_valid           <= 1'b1;
+    in_item            <= '0;
+    in_item.kind       <= ITEM_CMAC;
+    in_item.data       <= blk;
+    in_item.nbytes     <= 5'd16;
+    in_item.hash_first <= first;
+    in_item.hash_last  <= last;
+    in_item.job_last   <= last;
+    in_item.job        <= JobTagWidth'(tag);
+    in_item.tag_len    <= 5'd16;
+    in_item.status     <= ST_OK;
+    in_op.key          <= key;
+    in_op.key_size     <= size;
+    in_op.ctr          <= {$urandom(), $urandom(), $urandom(), $urandom()};  // ignored
     t0 = cycle;
-    @(posedge clk_i);
-    while (!in_ready) begin
-      @(posedge clk_i);
-      if (cycle - t0 > StallLimit) begin
+    @(cb);
+    while (!cb.in_ready) begin
+      @(cb);
+      if (longint'(cycle - t0) > longint'(StallLimit)) begin
         $display("ERROR: watchdog, block refused for %0d cycles", StallLimit);
         $display("TEST FAILED");
         $finish;
       end
     end
-    m.next++;
     n_blocks++;
+  endtask
+
+  task automatic send_block(inout msg_t m);
+    send_raw(m.tag, m.key, m.size, m.blk[m.next], m.next == 0, m.next == m.blk.size() - 1);
+    m.next++;
   endtask
 
   task automatic idle(int unsigned n);
     in_valid     <= 1'b0;
     in_item.data <= {$urandom(), $urandom(), $urandom(), $urandom()};
     in_item.job  <= JobTagWidth'($urandom());
-    repeat (n) @(posedge clk_i);
+    repeat (n) @(cb);
   endtask
 
   function automatic void rand_msg(int unsigned len, output byte unsigned msg[]);
@@ -385,29 +424,58 @@ module tb_jice_cmac_chain;
     idle(1);
   endtask
 
-  // Up to width messages open at once, their blocks interleaved at random (round robin when rr)
-  task automatic run_interleaved(int unsigned njobs, int unsigned width, int unsigned min_len,
+  // Up to width messages open at once, their blocks interleaved at random (round robin when rr).
+  // Item contract: an interleaving formatter keeps at most as many messages open as the unit has
+  // slots (a first block waiting for a slot would stop the blocks of the open messages).
+  task automatic run_interleaved(int unsigned njobs, int unsigned width_req, int unsigned min_len,
                                  int unsigned max_len, bit rr, int unsigned gap_pct);
-    msg_t open[$];
+    localparam int unsigned MaxOpen = 16;
+    bit [127:0] pool_blk[MaxOpen][$];
+    int unsigned pool_next[MaxOpen];
+    int unsigned pool_tag[MaxOpen];
+    bit [255:0] pool_key[MaxOpen];
+    jice_key_size_e pool_size[MaxOpen];
+    bit pool_act[MaxOpen];
+    int unsigned n_open;
     int unsigned started;
     int unsigned turn;
+    int unsigned width;
+    width = (width_req < jice_cmac_slots(TbCfg)) ? width_req : jice_cmac_slots(TbCfg);
+    if (width > MaxOpen) width = MaxOpen;
+    foreach (pool_act[w]) pool_act[w] = 1'b0;
+    n_open  = 0;
     started = 0;
     turn    = 0;
-    while (started < njobs || open.size() > 0) begin
-      int unsigned k;
-      while (started < njobs && open.size() < width) begin
-        msg_t m;
-        byte unsigned msg[];
-        rand_msg($urandom_range(max_len, min_len), msg);
-        new_msg(m, msg, rand_256(), rand_size());
-        open.push_back(m);
-        started++;
+    while (started < njobs || n_open > 0) begin
+      int unsigned w;
+      for (int unsigned i = 0; i < width; i++) begin
+        if (!pool_act[i] && started < njobs) begin
+          msg_t m;
+          byte unsigned msg[];
+          rand_msg($urandom_range(max_len, min_len), msg);
+          new_msg(m, msg, rand_256(), rand_size());
+          pool_blk[i]  = m.blk;
+          pool_next[i] = 0;
+          pool_tag[i]  = m.tag;
+          pool_key[i]  = m.key;
+          pool_size[i] = m.size;
+          pool_act[i]  = 1'b1;
+          n_open++;
+          started++;
+        end
       end
-      k = rr ? (turn % open.size()) : $urandom_range(open.size() - 1, 0);
-      turn++;
+      // The next open message after the last one served (rr), or from a random start
+      w = rr ? (turn % width) : $urandom_range(width - 1, 0);
+      while (!pool_act[w]) w = (w + 1) % width;
+      turn = w + 1;
       if ($urandom_range(99, 0) < gap_pct) idle($urandom_range(4, 1));
-      send_block(open[k]);
-      if (open[k].next == open[k].blk.size()) open.delete(k);
+      send_raw(pool_tag[w], pool_key[w], pool_size[w], pool_blk[w][pool_next[w]], pool_next[w] == 0,
+               pool_next[w] == pool_blk[w].size() - 1);
+      pool_next[w]++;
+      if (pool_next[w] == pool_blk[w].size()) begin
+        pool_act[w] = 1'b0;
+        n_open--;
+      end
     end
     idle(1);
   endtask
@@ -416,14 +484,14 @@ module tb_jice_cmac_chain;
     longint unsigned t0;
     t0 = cycle;
     while (exp_by_tag.num() > 0 || busy) begin
-      @(posedge clk_i);
-      if (cycle - t0 > 10 * StallLimit) begin
+      @(cb);
+      if (longint'(cycle - t0) > 10 * longint'(StallLimit)) begin
         $display("ERROR: watchdog, drain of %0d messages", exp_by_tag.num());
         $display("TEST FAILED");
         $finish;
       end
     end
-    repeat (4) @(posedge clk_i);
+    repeat (4) @(cb);
   endtask
 
   // SP 800-38B appendix D (AES-128 D.1, AES-192 D.2, AES-256 D.3): message lengths 0, 16, 40
@@ -455,8 +523,8 @@ module tb_jice_cmac_chain;
         foreach (msg[i]) msg[i] = m[511-8*i-:8];
         a = new_aes(key[s], jice_key_size_e'(s));
         if (cmac(a, msg) != vec[s][v]) begin
-          fail($sformatf("testbench CMAC differs from SP 800-38B D.%0d, %0d bytes", s + 1,
-                         lens[v]));
+          fail($sformatf("testbench CMAC differs from SP 800-38B D.%0d, %0d bytes", s + 1, lens[v]
+               ));
         end
         new_msg(mm, msg, key[s], jice_key_size_e'(s));
         exp_by_tag[mm.tag].mac = vec[s][v];  // the DUT must give the typed-in value
@@ -482,18 +550,19 @@ module tb_jice_cmac_chain;
     run_contiguous(1, 4096, 4096, 3, 0);
     drain();
     per = real'(last_mac_done - t0) / 256.0;
-    $display("PERF one 4 KiB message alone: %0.3f cycles per block (LA + 1 = %0d)", per,
-             BlockTime);
+    $display("PERF one 4 KiB message alone: %0.3f cycles per block (LA + 1 = %0d)", per, BlockTime);
     if (SpecAesUnrolled && (per > real'(BlockTime) + 0.05)) begin
       fail($sformatf("one 4 KiB message: %0.3f cycles per block, specified %0d", per, BlockTime));
     end
-    // Eight 4 KiB messages, blocks interleaved in round robin
+    // Eight 4 KiB messages, blocks interleaved in round robin (at most Slots open at once)
     t0 = cycle;
     run_interleaved(8, 8, 4096, 4096, 1'b1, 0);
     drain();
     per = 8.0 * 256.0 * real'(BlockTime) / real'(last_mac_done - t0);
-    $display("PERF eight 4 KiB messages interleaved: %0.3f blocks per %0d cycles (target 8)",
-             per, BlockTime);
+    $display("PERF eight 4 KiB messages interleaved: %0.3f blocks per %0d cycles (target 8)", per,
+             BlockTime);
+    $display("PERF eight 4 KiB messages interleaved: %0.3f cycles per block",
+             real'(last_mac_done - t0) / (8.0 * 256.0));
     if (SpecAesUnrolled && (per < 7.5)) begin
       fail($sformatf("eight 4 KiB messages: %0.3f blocks per AES latency, target 8", per));
     end
@@ -511,8 +580,9 @@ module tb_jice_cmac_chain;
       run_contiguous(300, 64, 64, 2, 0);
       drain();
       per = real'(last_mac_done - t0) / real'(n_macs - j0);
-      $display("PERF 64-byte AES-256 messages back to back: %0.3f cycles per job, %0d slots busy at most",
-               per, max_busy);
+      $display(
+        "PERF 64-byte AES-256 messages back to back: %0.3f cycles per job, %0d slots busy at most",
+        per, max_busy);
       if (SpecAesUnrolled && (per > 16.0)) begin
         fail($sformatf("64-byte AES-256 messages: %0.3f cycles per job, target 16", per));
       end
@@ -534,10 +604,12 @@ module tb_jice_cmac_chain;
     in_op    = '0;
     foreach (tag_busy[i]) tag_busy[i] = 1'b0;
     rst_ni = 1'b0;
-    repeat (5) @(posedge clk_i);
+    repeat (5) @(cb);
     rst_ni <= 1'b1;
-    repeat (2) @(posedge clk_i);
+    repeat (2) @(cb);
     last_mac_cycle = cycle;
+    start_cycle    = cycle;
+    started        = 1'b1;
 
     appendix_d();
     measure();
@@ -555,19 +627,26 @@ module tb_jice_cmac_chain;
         default: run_contiguous(nj / 4, 0, 1000, 3, 0);
       endcase
       drain();
-      $display("phase %0d (fillers %0d %%): %0d MACs so far, %0d refused cycles, %0d lost to fillers",
-               p, fill_pct, n_macs, n_refused, n_lost);
+      $display(
+        "phase %0d (fillers %0d %%): %0d MACs so far, %0d refused cycles, %0d lost to fillers", p,
+        fill_pct, n_macs, n_refused, n_lost);
     end
     drain();
 
-    $display("jobs %0d, MACs %0d, blocks %0d (AES-128 %0d, AES-192 %0d, AES-256 %0d jobs; %0d empty, %0d partial), most slots busy %0d",
-             n_jobs, n_macs, n_blocks, n_size[0], n_size[1], n_size[2], n_empty, n_partial,
+    $display("jobs %0d, MACs %0d, blocks %0d, most slots busy %0d", n_jobs, n_macs, n_blocks,
              max_busy);
+    $display("jobs by key: AES-128 %0d, AES-192 %0d, AES-256 %0d; %0d empty, %0d partial",
+             n_size[0], n_size[1], n_size[2], n_empty, n_partial);
     if (n_macs != n_jobs) fail($sformatf("%0d jobs but %0d MACs", n_jobs, n_macs));
     if (busy) fail("busy_o set at the end");
     if (max_busy < jice_cmac_slots(TbCfg)) begin
-      fail($sformatf("never all %0d slots busy (most %0d): the full slot case was not reached",
-                     jice_cmac_slots(TbCfg), max_busy));
+      fail($sformatf(
+           "never all %0d slots busy (most %0d): the full slot case was not reached",
+           jice_cmac_slots(
+             TbCfg
+           ),
+           max_busy
+           ));
     end
     if (n_lost == 0) fail("no chain request lost the AES input: admission wait not exercised");
     if (errors == 0) $display("TEST PASSED");

@@ -6,27 +6,33 @@
 // are returned in bus order (byte 0 at [7:0]).
 class jice_core_tb_job;
 
-  int unsigned  stream;  // 0 look-aside, 1 inline
-  string        desc;
-  jice_item_t   items                                             [$];
-  jice_aes_op_t ops                                               [$];
-  bit           has_hash;  // every job but a single END item
-  jice_hpow_t   hpow;
-  bit           hpow_done;  // the H powers were taken by the core
-  jice_oblk_t   exp_oblk                                          [$];
-  jice_jres_t   exp_res;
-  int unsigned  first_hash;  // index of the first hash item
-  int unsigned  len_idx;  // index of the LEN item
-  int unsigned  n_hash;  // hash blocks
+  int unsigned stream;  // 0 look-aside, 1 inline
+  string desc;
+  jice_item_t items[$];
+  jice_aes_op_t ops[$];
+  bit has_hash;  // every job but a single END item
+  jice_hpow_t hpow;
+  bit hpow_done;  // the H powers were taken by the core
+  jice_oblk_t exp_oblk[$];
+  jice_jres_t exp_res;
+  int unsigned first_hash;  // index of the first hash item
+  int unsigned len_idx;  // index of the LEN item
+  int unsigned n_hash;  // hash blocks
   // cycles recorded by the test
-  longint       len_taken;
-  longint       res_valid;
+  longint len_taken;
+  longint res_valid;
+  // percent of the random look-aside jobs that are AES-CMAC jobs
+  static int unsigned cmac_pct = 0;
+  bit is_cmac;  // an AES-CMAC job (no H powers)
+  bit tag_claimed;  // CMAC: its job tag is free of older jobs (formatter's rule)
 
   function new(int unsigned stream_i);
     stream    = stream_i;
     has_hash  = 1'b0;
     hpow      = '0;
     hpow_done = 1'b0;
+    is_cmac   = 1'b0;
+    tag_claimed = 1'b0;
     len_taken = -1;
     res_valid = -1;
     exp_res   = '0;
@@ -203,6 +209,104 @@ class jice_core_tb_job;
     ops.push_back(op);
   endfunction
 
+  // AES-CMAC of NIST SP 800-38B, written from the standard: subkeys K1, K2 by doubling
+  // L = E(K, 0^128) with R_128 = 0x87 (section 6.1); the last block XOR K1 when complete, else
+  // padded 10* and XOR K2; C_i = E(K, C_(i-1) XOR M_i), T = C_n (section 6.2)
+  static function bit [127:0] cmac_dbl(bit [127:0] x);
+    return {x[126:0], 1'b0} ^ (x[127] ? 128'h87 : 128'h0);
+  endfunction
+
+  // A CMAC job (CMAC chaining unit document, "Item contract"): one ITEM_CMAC item per message
+  // block with the subkey applied to the last, and for a verify job an ITEM_TAG with the
+  // expected MAC (forge: one bit flipped); err from item err_from on
+  function void build_cmac(int unsigned job, bit [255:0] key, jice_key_size_e key_size,
+                           jice_ref_bytes_t msg, bit verify, int unsigned mac_len, bit forge,
+                           jice_status_e err, int unsigned err_from);
+    jice_ref_aes  a;
+    bit [127:0]   k1;
+    bit [127:0]   k2;
+    bit [127:0]   c;
+    bit [127:0]   exp_mac;
+    int unsigned  n;
+    bit           complete;
+    jice_item_t   it;
+    jice_aes_op_t op;
+    jice_status_e st;
+    a  = new(jice_ref_aes::key_used(key, jice_ref_spec::key_size_e'(key_size)),
+             jice_ref_spec::key_size_e'(key_size));
+    k1 = cmac_dbl(a.encrypt('0));
+    k2 = cmac_dbl(k1);
+    n  = (msg.size() == 0) ? 1 : (msg.size() + 15) / 16;
+    complete = (msg.size() != 0) && (msg.size() % 16 == 0);
+    op.key      = key;
+    op.key_size = key_size;
+    op.ctr      = '0;
+    c = '0;
+    for (int unsigned i = 0; i < n; i++) begin
+      bit [127:0] b;
+      b = '0;
+      for (int unsigned k = 0; k < 16; k++) begin
+        if (16 * i + k < msg.size()) b[127-8*k-:8] = msg[16*i+k];
+        else if (16 * i + k == msg.size()) b[127-8*k-:8] = 8'h80;
+      end
+      if (i == n - 1) b ^= complete ? k1 : k2;
+      c = a.encrypt(c ^ b);
+      it            = '0;
+      it.kind       = ITEM_CMAC;
+      it.data       = b;
+      it.nbytes     = 5'd16;
+      it.hash_first = (i == 0);
+      it.hash_last  = (i == n - 1);
+      it.job_last   = (i == n - 1) && !verify;
+      it.job        = job[$bits(it.job)-1:0];
+      it.dir        = verify;
+      it.tag_len    = 5'(mac_len);
+      it.detail     = MAL_NONE;
+      push(it, op, err, err_from);
+    end
+    exp_mac = c;
+    if (verify) begin
+      it          = items[0];
+      it.kind     = ITEM_TAG;
+      it.data     = exp_mac;
+      if (forge) begin
+        int unsigned fb;
+        fb = 8 * $urandom_range(mac_len - 1, 0) + $urandom_range(7, 0);
+        it.data[127-fb] = !it.data[127-fb];
+      end
+      it.nbytes     = 5'(mac_len);
+      it.hash_first = 1'b0;
+      it.hash_last  = 1'b0;
+      it.job_last   = 1'b1;
+      push(it, op, err, err_from);
+    end
+    has_hash   = 1'b0;
+    is_cmac    = 1'b1;
+    first_hash = 0;
+    len_idx    = n - 1;
+    n_hash     = 0;
+    st = items[items.size()-1].status;
+    exp_res.job     = it.job;
+    exp_res.detail  = MAL_NONE;
+    exp_res.tag_len = 5'(mac_len);
+    exp_res.status  = st;
+    exp_res.tag     = '0;
+    if (st == ST_OK && verify && forge) exp_res.status = ST_AUTH_FAIL;
+    if (st == ST_OK && !verify) begin
+      for (int unsigned i = 0; i < mac_len; i++) exp_res.tag[8*i+:8] = exp_mac[127-8*i-:8];
+    end
+    desc = $sformatf(
+      "job CMAC %s msg %0d mac %0d%s%s",
+      verify ? "verify" : "generate",
+      msg.size(),
+      mac_len,
+      forge ? " forged" : "",
+      (err != ST_OK) ? $sformatf(
+        " %s@%0d", err.name(), err_from
+      ) : ""
+    );
+  endfunction
+
   // A job that the scheduler ended (malformed or descriptor read error): one END item
   function void build_end(int unsigned job, jice_status_e st, jice_mal_e detail);
     jice_item_t   it;
@@ -246,6 +350,17 @@ class jice_core_tb_job;
     if (r < pct_err / 3) begin
       j.build_end(job, ($urandom_range(1, 0) != 0) ? ST_MALFORMED : ST_DESC_RD_ERR, ($urandom_range(
                   1, 0) != 0) ? MAL_TAG_LEN : MAL_LIST);
+      return j;
+    end
+    if ($urandom_range(99, 0) < cmac_pct) begin
+      bit v;
+      int unsigned len;
+      v   = ($urandom_range(1, 0) != 0);
+      len = ($urandom_range(3, 0) == 0) ? $urandom_range(4 * max_len, 0) :
+                                          $urandom_range(max_len, 0);
+      err = (r < pct_err) ? ST_RD_ERR : ST_OK;
+      j.build_cmac(job, rand_key(), rand_key_size(), rand_bytes(len), v, $urandom_range(16, 1),
+                   v && ($urandom_range(3, 0) == 0), err, $urandom_range(len / 16 + 1, 0));
       return j;
     end
     err = ST_OK;

@@ -254,6 +254,7 @@ module tb_jice_gcm_core;
         inl_busy <= 1'b1;
         repeat (3) @(posedge clk_i);
       end
+      while (j.is_cmac && !j.tag_claimed) @(posedge clk_i);
       wait_res[s].push_back(j);
       foreach (j.exp_oblk[i]) exp_oblk[s].push_back(j.exp_oblk[i]);
       foreach (j.items[i]) begin
@@ -290,6 +291,13 @@ module tb_jice_gcm_core;
       while (hpow_todo[s].size() == 0) @(posedge clk_i);
       j = hpow_todo[s].pop_front();
       if (hpow_delay_max > 0) repeat ($urandom_range(hpow_delay_max, 0)) @(posedge clk_i);
+      if (s == La && j.is_cmac) begin
+        // A CMAC job pushes no H powers; its tag is claimed in job order with the others
+        while (tag_busy[j.items[0].job]) @(posedge clk_i);
+        tag_busy[j.items[0].job] = 1'b1;
+        j.tag_claimed = 1'b1;
+        continue;
+      end
       if (s == La) begin
         while (tag_busy[j.items[0].job]) @(posedge clk_i);
         tag_busy[j.items[0].job] = 1'b1;
@@ -429,7 +437,7 @@ module tb_jice_gcm_core;
       return;
     end
     j = wait_res[s].pop_front();
-    if (s == La && j.has_hash) tag_busy[j.items[0].job] = 1'b0;
+    if (s == La && (j.has_hash || j.is_cmac)) tag_busy[j.items[0].job] = 1'b0;
     if (got !== j.exp_res) begin
       fail($sformatf(
            "stream %0d result of %s: got job %0d %s/%s tag %h len %0d",
@@ -652,7 +660,7 @@ module tb_jice_gcm_core;
       j = jice_core_tb_job::lookaside(job_tag % SpecMaxJobs, max_len, pct_err);
       job_tag++;
       todo[La].push_back(j);
-      if (j.has_hash) hpow_todo[La].push_back(j);
+      if (j.has_hash || j.is_cmac) hpow_todo[La].push_back(j);
     end
   endfunction
 
@@ -909,7 +917,9 @@ module tb_jice_gcm_core;
     drain("inline stalled");
     report("inline outputs stalled", t0);
 
-    // Random: collisions, gaps, backpressure, lent slots, errors
+    // Random: collisions, gaps, backpressure, lent slots, errors; from here on AES-CMAC jobs
+    // (generate and verify, MAC lengths 1 to 16, forged MACs, read errors) mixed with the GCM jobs
+    jice_core_tb_job::cmac_pct = 30;
     t0 = cycle;
     knobs(20, 20, 6, 20, 70, 4, 1'b1);
     add_jobs(njobs, 120, 15);

@@ -1,0 +1,1 @@
+dv/unit/cmac_tag/tb_jice_tag_join.sv
