@@ -132,7 +132,8 @@ key RAM              Slots x 258 (key and size)       24 x 258           6 x 258
 chain RAM            Slots x 128                      24 x 128           6 x 128
 ===================  ===============================  =================  =====================
 
-Sizing (``jice_cmac_pkg``). ``SlotBlocks`` = 4: a 64-byte message fits its region whole, so the
+Sizing (``jice_cmac_pkg``; the parameter ``Slots`` of ``jice_cmac_chain`` defaults to
+``jice_cmac_slots(Cfg)``, the formal proof sets 2). ``SlotBlocks`` = 4: a 64-byte message fits its region whole, so the
 formatter never waits on it. ``Slots``: a message of n blocks holds its slot for 1 + n (LA + 1)
 cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56): 16-byte messages at
 10 cycles per job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15
@@ -183,7 +184,52 @@ then it is zeroed in the next cycle, before the slot is free, so a free slot hol
 hold message blocks and chain values (not key material) and are not cleared. ``key_purge_i`` is
 not needed: no free slot holds a key.
 
+Verification
+============
+
+* ``dv/unit/cmac`` (zonal-gateway) and ``dv/unit/cmac_bc`` (body-controller): the chaining unit
+  with the AES pipeline of the configuration; the testbench is formatter and AES admission.
+  SP 800-38B (sections 6.1 and 6.2) is written in the testbench from the standard, with the
+  reference model's AES; the appendix D examples (AES-128, -192 where built, -256; 0, 16, 40
+  and 64 bytes) are typed in and checked both against the testbench's algorithm and against
+  the unit. Random jobs: every built key size, empty, one-block, partial and long messages (up
+  to 1,000 bytes), messages back to back and interleaved (up to ``Slots`` open), filler slots
+  that take the AES input ahead of the chain at 0, 30 and 80 % of the cycles, gaps. Checked:
+  every MAC by job tag against the testbench's CMAC, one MAC per message, every slot busy at
+  least once, chain requests that lost the AES input, ``busy_o`` low at the end, all assertions
+  of the unit on.
+* ``dv/unit/cmac_tag``: the tag unit's joins (GCM and CMAC entries in one job order, MACs out of
+  order, a MAC arriving while its info waits, truncation to 1, 9, 12 and 16 bytes, a forged
+  verify) and the job check (another job's tag, a LEN info on a CMAC entry, a CMAC info on a
+  GCM entry: ST_JOB_ERR and a zero tag), with the assertions off for that phase only.
+* ``dv/unit/core``: from its random sections on, 30 % of the look-aside jobs are CMAC jobs
+  (generate and verify, MAC lengths 1 to 16, forged MACs, read errors), mixed with GCM jobs and
+  inline frames, expected results from SP 800-38B written in that testbench.
+* ``make formal``: ``dv/formal/cmac_chain`` at body-controller with ``Slots`` = 2 (see
+  "What was run").
+
 What was run
 ============
 
-Written before the RTL; section filled in as tests run.
+``dv/bin/run_test`` (figures printed by the unit test, not by ``make perf``; the crypto core
+adds a marker slot per job and the formatter sets the engine's rate, which ``make perf`` would
+measure once the formatter issues CMAC jobs):
+
+* ``cmac_zgw``: passed. One 4 KiB message alone 57.004 cycles per block (LA + 1 = 57); eight
+  4 KiB messages interleaved in round robin 7.996 blocks per 57 cycles (target 8); 16-byte
+  messages back to back 3.502 cycles per job (target 10 for the engine); 64-byte AES-256
+  messages back to back 10.170 cycles per job (target 16 for the engine), all 24 slots busy;
+  3,346 jobs, 12 appendix D MACs.
+* ``cmac_bc``: INFO figures of the iterative AES (four blocks in its loop): one 4 KiB message
+  alone 57.004 cycles per block (AES-256 and AES-128 keys at random: the loop takes a block at
+  its next free slot), eight 4 KiB messages interleaved 3.529 blocks per 57 cycles (16.150 cycles
+  per block: the loop's four blocks are the limit), 16-byte messages 12.602 cycles per job,
+  64-byte AES-256 messages 56.057 cycles per job.
+* ``formal``: ``cmac_chain_slot`` (AesSlot_A: one block in flight per slot and a slot in range;
+  AesHold_A: a refused request is held) proved by abc pdr. ``cmac_chain_count`` (MacLive_A: a
+  MAC ends a complete message in progress; Blocks_A: the blocks taken and not yet requested fit
+  the regions and stage I) is a listed known failure: in one proof with the two above, abc pdr
+  left both undecided after 900 s; the file alone was not run.
+
+Not run: ``make perf`` (no CMAC traffic at the top level: the formatter does not issue CMAC jobs
+yet), the top-level tests with CMAC jobs, synthesis of the unit.

@@ -1,17 +1,16 @@
 // Formal wrapper of jice_cmac_chain (body-controller configuration, Slots = 2) for SymbiYosys
 // through the read_slang frontend: the in-flight bookkeeping of the chaining unit.
 //
-// Every input is free. Assumptions: reset in the first cycle only (no reset under traffic is
-// proved here; the unit tests do not reset under traffic either); CMAC items only; a first block names
-// a job tag with no message in progress, a later block one whose message is open (first block in,
-// last block not yet); the AES returns only a slot that has a block in the AES, with the last flag
-// it was issued with (an environment record per slot, set by each AES request taken). Assertions,
-// one expression each (a register of the last cycle instead of |=>): a request names a slot below
-// Slots that has no block in the AES (one block in flight per slot); a refused request is held; a
-// MAC names a job whose message is complete and in progress, and ends it (no second MAC); the
-// blocks taken and not yet requested stay within the regions and stage I. The same properties run as concurrent SVA in
-// Verilator: AesStable_A, RetInFlight_A, MacLive_A, InFlightCount_A and PendRange_A of
-// jice_cmac_chain in dv/unit/cmac and dv/unit/cmac_bc.
+// JICE_FV_COUNT undefined: the request properties (cmac_chain_slot.sby); defined: the MAC and
+// block-count properties (cmac_chain_count.sby). Every input is free. Assumptions: reset in the
+// first cycle only (no reset under traffic is proved); CMAC items only; a first block names a
+// job tag with no message in progress, a later block one whose message is open; the AES returns
+// only a slot that has a block in the AES, with the last flag it was issued with (a record per
+// slot, set by each AES request taken). Assertions, one expression each (a register of the last
+// cycle instead of |=>): a request names a slot below Slots with no block in the AES; a refused
+// request is held; a MAC ends a complete message in progress; the blocks taken and not yet
+// requested fit the regions and stage I. As concurrent SVA in Verilator (dv/unit/cmac*):
+// AesStable_A, RetInFlight_A, MacLive_A, InFlightCount_A, PendRange_A of jice_cmac_chain.
 `include "jice_cfg_types.svh"
 module jice_cmac_chain_fv
   import jice_cfg_pkg::*;
@@ -140,16 +139,19 @@ module jice_cmac_chain_fv
       InFirst_M : assume (!in_valid_i || !in_item_i.hash_first || !live_q[in_item_i.job]);
       InLater_M : assume (!in_valid_i || in_item_i.hash_first || open_q[in_item_i.job]);
       RetSlot_M : assume (!ret_valid_i || ret_slot_ok);
+`ifndef JICE_FV_COUNT
       // One block in flight per slot, slot in range
       AesSlot_A : assert (!aes_valid || ((32'(aes_meta.slot) < Slots) &&
                                          !issued_q[SlotWidth'(aes_meta.slot)]));
       // A refused request is held (meta; the operands come from RAM read registers)
       AesHold_A : assert (!aes_wait_q || (aes_valid && aes_meta == aes_meta_q));
+`else
       // A MAC ends a complete message in progress
       MacLive_A : assert (!mac_valid || (live_q[mac_job] && !open_q[mac_job]));
       // The blocks taken and not yet in the AES fit the regions and stage I: no block is
       // lost from the count and none is issued twice
       Blocks_A : assert (blocks_q <= 8'(Slots * CmacSlotBlocks + 1));
+`endif
     end
   end
   // verilog_format: on

@@ -122,11 +122,6 @@ module tb_jice_cmac_chain;
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
 
-  // The driver waits on this clocking block only (never on the raw edge, so that a wait never ends
-  // in the time step it starts) and samples in_ready as the edge sees it
-  clocking cb @(posedge clk_i);
-    input in_ready;
-  endclocking
 
   longint unsigned cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;
@@ -149,6 +144,9 @@ module tb_jice_cmac_chain;
   longint unsigned last_mac_done = 0;
   int unsigned     fill_pct = 0;
   exp_t            exp_by_tag[int unsigned];
+  // Transfers of the block input as the design sees them at the rising edge; the driver reads
+  // the count before it offers a block and waits until it moves
+  int unsigned     n_taken = 0;
   bit              tag_busy[NumTags];
   bit              verbose = 1'b0;
 
@@ -224,6 +222,7 @@ module tb_jice_cmac_chain;
       if (fill_want && a_in_ready) n_fill++;
       if (fill_want && aes_valid && a_in_ready) n_lost++;
       if (in_valid && !in_ready) n_refused++;
+      if (in_valid && in_ready) n_taken++;
       if (verbose && in_valid && in_ready) begin
         $display("@%0d block in: job tag %0d first %0d last %0d", cycle, in_item.job,
                  in_item.hash_first, in_item.hash_last);
@@ -327,7 +326,7 @@ module tb_jice_cmac_chain;
           return;
         end
       end
-      @(cb);
+      @(negedge clk_i);
       if (longint'(cycle - t0) > longint'(StallLimit)) begin
         $display("ERROR: watchdog, no free job tag for %0d cycles", StallLimit);
         $display("TEST FAILED");
@@ -362,6 +361,8 @@ module tb_jice_cmac_chain;
   task automatic send_raw(int unsigned tag, bit [255:0] key, jice_key_size_e size, bit [127:0] blk,
                           bit first, bit last);
     longint unsigned t0;
+    int unsigned     n0;
+    n0 = n_taken;
     in_valid           <= 1'b1;
     in_item            <= '0;
     in_item.kind       <= ITEM_CMAC;
@@ -377,15 +378,19 @@ module tb_jice_cmac_chain;
     in_op.key_size     <= size;
     in_op.ctr          <= {$urandom(), $urandom(), $urandom(), $urandom()};  // ignored
     t0 = cycle;
-    @(cb);
-    while (!cb.in_ready) begin
-      @(cb);
+    @(negedge clk_i);
+    while (n_taken == n0) begin
+      @(negedge clk_i);
       if (longint'(cycle - t0) > longint'(StallLimit)) begin
-        $display("ERROR: watchdog, block refused for %0d cycles", StallLimit);
+        $display("ERROR: watchdog, block refused for %0d cycles (cycle %0d, from %0d, n0 %0d)",
+                 StallLimit, cycle, t0, n0);
         $display("TEST FAILED");
         $finish;
       end
     end
+    // Valid drops unless the next offer follows in this time step (waits for a free job tag
+    // must not show the taken block again)
+    in_valid <= 1'b0;
     n_blocks++;
   endtask
 
@@ -398,7 +403,7 @@ module tb_jice_cmac_chain;
     in_valid     <= 1'b0;
     in_item.data <= {$urandom(), $urandom(), $urandom(), $urandom()};
     in_item.job  <= JobTagWidth'($urandom());
-    repeat (n) @(cb);
+    repeat (n) @(negedge clk_i);
   endtask
 
   function automatic void rand_msg(int unsigned len, output byte unsigned msg[]);
@@ -484,14 +489,14 @@ module tb_jice_cmac_chain;
     longint unsigned t0;
     t0 = cycle;
     while (exp_by_tag.num() > 0 || busy) begin
-      @(cb);
+      @(negedge clk_i);
       if (longint'(cycle - t0) > 10 * longint'(StallLimit)) begin
         $display("ERROR: watchdog, drain of %0d messages", exp_by_tag.num());
         $display("TEST FAILED");
         $finish;
       end
     end
-    repeat (4) @(cb);
+    repeat (4) @(negedge clk_i);
   endtask
 
   // SP 800-38B appendix D (AES-128 D.1, AES-192 D.2, AES-256 D.3): message lengths 0, 16, 40
@@ -604,9 +609,9 @@ module tb_jice_cmac_chain;
     in_op    = '0;
     foreach (tag_busy[i]) tag_busy[i] = 1'b0;
     rst_ni = 1'b0;
-    repeat (5) @(cb);
+    repeat (5) @(negedge clk_i);
     rst_ni <= 1'b1;
-    repeat (2) @(cb);
+    repeat (2) @(negedge clk_i);
     last_mac_cycle = cycle;
     start_cycle    = cycle;
     started        = 1'b1;

@@ -93,9 +93,16 @@ module tb_jice_tag_join;
         jice_jres_t e;
         e = exp_q.pop_front();
         if (jres !== e) begin
-          fail($sformatf("job %0d: got %s tag %h len %0d, expected %s tag %h len %0d", e.job,
-                         jres.status.name(), jres.tag, jres.tag_len, e.status.name(), e.tag,
-                         e.tag_len));
+          fail($sformatf(
+               "job %0d: got %s tag %h len %0d, expected %s tag %h len %0d",
+               e.job,
+               jres.status.name(),
+               jres.tag,
+               jres.tag_len,
+               e.status.name(),
+               e.tag,
+               e.tag_len
+               ));
         end
       end
     end
@@ -126,8 +133,8 @@ module tb_jice_tag_join;
   endtask
 
   // Offer the info item and wait for the join; the expected result goes in order
-  task automatic join(int unsigned job, jice_item_kind_e kind, bit dir, int unsigned len,
-                      bit [127:0] expected, jice_status_e st, bit [127:0] tag);
+  task automatic join_job(int unsigned job, jice_item_kind_e kind, bit dir, int unsigned len,
+                          bit [127:0] expected, jice_status_e st, bit [127:0] tag);
     jice_jres_t e;
     int unsigned n;
     info_valid    <= 1'b1;
@@ -188,7 +195,7 @@ module tb_jice_tag_join;
     // A GCM job: E(K,J0) XOR hash, 16 bytes
     entry(1, 1'b0, e1);
     give_hash(h1);
-    join(1, ITEM_LEN, 1'b0, 16, '0, ST_OK, bus_tag(e1 ^ h1, 16));
+    join_job(1, ITEM_LEN, 1'b0, 16, '0, ST_OK, bus_tag(e1 ^ h1, 16));
     // CMAC 5, GCM 6, CMAC 7, CMAC 8 in job order; MACs in the order 7, 8, 5, the hash of 6
     // between them; generate with a 1-byte MAC, GCM, verify with 16 bytes, forged 9-byte verify
     entry(5, 1'b1, '1);
@@ -200,14 +207,14 @@ module tb_jice_tag_join;
     give_hash(h6);
     give_mac(5, m5);
     forged = m8 ^ (128'h1 << (127 - 8 * 4));
-    join(5, ITEM_CMAC, 1'b0, 1, '0, ST_OK, bus_tag(m5, 1));
-    join(6, ITEM_LEN, 1'b0, 16, '0, ST_OK, bus_tag(e6 ^ h6, 16));
-    join(7, ITEM_TAG, 1'b1, 16, m7, ST_OK, '0);
-    join(8, ITEM_TAG, 1'b1, 9, forged, ST_AUTH_FAIL, '0);
+    join_job(5, ITEM_CMAC, 1'b0, 1, '0, ST_OK, bus_tag(m5, 1));
+    join_job(6, ITEM_LEN, 1'b0, 16, '0, ST_OK, bus_tag(e6 ^ h6, 16));
+    join_job(7, ITEM_TAG, 1'b1, 16, m7, ST_OK, '0);
+    join_job(8, ITEM_TAG, 1'b1, 9, forged, ST_AUTH_FAIL, '0);
     // A MAC for the head entry arriving while its info waits: joined from the entry
     entry(9, 1'b1, '1);
     fork
-      join(9, ITEM_CMAC, 1'b0, 16, '0, ST_OK, bus_tag(m5 ^ m7, 16));
+      join_job(9, ITEM_CMAC, 1'b0, 16, '0, ST_OK, bus_tag(m5 ^ m7, 16));
       begin
         repeat (3) @(posedge clk_i);
         give_mac(9, m5 ^ m7);
@@ -221,19 +228,19 @@ module tb_jice_tag_join;
     $assertoff;
     entry(10, 1'b0, e1);
     give_hash(h1);
-    join(11, ITEM_LEN, 1'b0, 16, '0, ST_JOB_ERR, '0);
+    join_job(11, ITEM_LEN, 1'b0, 16, '0, ST_JOB_ERR, '0);
     entry(12, 1'b1, '1);
     give_mac(12, m5);
-    join(12, ITEM_LEN, 1'b0, 16, '0, ST_JOB_ERR, '0);
+    join_job(12, ITEM_LEN, 1'b0, 16, '0, ST_JOB_ERR, '0);
     entry(13, 1'b0, e1);
     give_hash(h1);
-    join(13, ITEM_CMAC, 1'b0, 4, '0, ST_JOB_ERR, '0);
+    join_job(13, ITEM_CMAC, 1'b0, 4, '0, ST_JOB_ERR, '0);
     repeat (3) @(posedge clk_i);
     $asserton;
     // The unit goes on with the next job as usual
     entry(14, 1'b0, e6);
     give_hash(h6);
-    join(14, ITEM_LEN, 1'b0, 12, '0, ST_OK, bus_tag(e6 ^ h6, 12));
+    join_job(14, ITEM_LEN, 1'b0, 12, '0, ST_OK, bus_tag(e6 ^ h6, 12));
     n = 0;
     while (!idle) begin
       @(posedge clk_i);
@@ -245,7 +252,7 @@ module tb_jice_tag_join;
     end
     if (exp_q.size() != 0) fail($sformatf("%0d results missing", exp_q.size()));
     $display("tag unit joins: %0d results checked", n_res);
-    if (n_res != 13) fail($sformatf("%0d results, 13 expected", n_res));
+    if (n_res != 10) fail($sformatf("%0d results, 10 expected", n_res));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -254,7 +254,12 @@ module tb_jice_gcm_core;
         inl_busy <= 1'b1;
         repeat (3) @(posedge clk_i);
       end
-      while (j.is_cmac && !j.tag_claimed) @(posedge clk_i);
+      // A CMAC job waits for its job tag with nothing offered (the last item of the job before
+      // must not be offered again)
+      if (j.is_cmac && !j.tag_claimed) begin
+        drop_item(s);
+        while (!j.tag_claimed) @(posedge clk_i);
+      end
       wait_res[s].push_back(j);
       foreach (j.exp_oblk[i]) exp_oblk[s].push_back(j.exp_oblk[i]);
       foreach (j.items[i]) begin

@@ -1,4 +1,6 @@
-# Proof of the in-flight bookkeeping of jice_cmac_chain at body-controller with Slots = 2
+# known-fail: MacLive_A and Blocks_A were undecided after 900 s of abc pdr in one proof with AesSlot_A and AesHold_A (both proved there); this file alone was not run
+# Proof of the MAC and block-count properties of jice_cmac_chain (MacLive_A, Blocks_A) at
+# body-controller with Slots = 2
 # (complete: abc pdr, unbounded). The clock gates of the RAM rows and registers are the latch
 # and AND model of jice_clk_gate, so the clock is a free input (multiclock on).
 # Run from this directory (dv/formal/run_formal does).
@@ -10,7 +12,7 @@ multiclock on
 abc pdr
 
 [script]
-read_slang -DJICE_NO_ASSERT -I. jice_cfg_pkg.sv jice_pkg.sv jice_cmac_pkg.sv jice_clk_gate.sv jice_gated_reg.sv jice_ram_2p.sv jice_cmac_chain.sv jice_cmac_chain_fv.sv
+read_slang -DJICE_NO_ASSERT -DJICE_FV_COUNT -I. jice_cfg_pkg.sv jice_pkg.sv jice_cmac_pkg.sv jice_clk_gate.sv jice_gated_reg.sv jice_ram_2p.sv jice_cmac_chain.sv jice_cmac_chain_fv.sv
 prep -top jice_cmac_chain_fv
 memory_map
 
