@@ -205,8 +205,9 @@ Verification
 * ``dv/unit/core``: from its random sections on, 30 % of the look-aside jobs are CMAC jobs
   (generate and verify, MAC lengths 1 to 16, forged MACs, read errors), mixed with GCM jobs and
   inline frames, expected results from SP 800-38B written in that testbench.
-* ``make formal``: ``dv/formal/cmac_chain`` at body-controller with ``Slots`` = 2 (see
-  "What was run").
+* ``make formal``: ``dv/formal/cmac_chain`` at body-controller with ``Slots`` = 2, reset in the
+  first cycle only (see "What was run"). The concurrent forms of its properties are the
+  unit's assertions, run by the unit tests above.
 
 What was run
 ============
@@ -215,16 +216,23 @@ What was run
 adds a marker slot per job and the formatter sets the engine's rate, which ``make perf`` would
 measure once the formatter issues CMAC jobs):
 
-* ``cmac_zgw``: passed. One 4 KiB message alone 57.004 cycles per block (LA + 1 = 57); eight
-  4 KiB messages interleaved in round robin 7.996 blocks per 57 cycles (target 8); 16-byte
-  messages back to back 3.502 cycles per job (target 10 for the engine); 64-byte AES-256
-  messages back to back 10.170 cycles per job (target 16 for the engine), all 24 slots busy;
-  3,346 jobs, 12 appendix D MACs.
-* ``cmac_bc``: INFO figures of the iterative AES (four blocks in its loop): one 4 KiB message
-  alone 57.004 cycles per block (AES-256 and AES-128 keys at random: the loop takes a block at
-  its next free slot), eight 4 KiB messages interleaved 3.529 blocks per 57 cycles (16.150 cycles
-  per block: the loop's four blocks are the limit), 16-byte messages 12.602 cycles per job,
-  64-byte AES-256 messages 56.057 cycles per job.
+* ``cmac_zgw``: passed (on the testbench before its last two driver fixes: a driver that
+  waits for a free job tag offers nothing, transfers counted as the design sees them; not rerun
+  after them). One 4 KiB message alone 57.004 cycles per block (LA + 1 = 57); eight 4 KiB
+  messages interleaved in round robin 7.996 blocks per 57 cycles (target 8); 16-byte messages
+  back to back 3.502 cycles per job (target 10 for the engine); 64-byte AES-256 messages back
+  to back 10.170 cycles per job (target 16 for the engine), all 24 slots busy; 3,346 jobs, 12
+  appendix D MACs.
+* ``cmac_bc``: the measurement phase completed with every MAC correct (INFO, iterative AES with
+  four blocks in its loop): one 4 KiB message alone 57.004 cycles per block, eight 4 KiB
+  messages interleaved 3.529 blocks per 57 cycles (16.150 cycles per block: the loop's four
+  blocks are the limit), 16-byte messages 12.602 cycles per job, 64-byte AES-256 messages
+  56.057 cycles per job. Its random phases failed on the testbench driver faults named above;
+  the rerun with the fixes had not finished when this was written (not a pass).
+* ``cmac_tag``: all 10 results matched (the ST_JOB_ERR cases included), but the test failed on
+  its own expected result count (13 typed for 10 joins); corrected, not rerun.
+* ``core_zgw``: passed with CMAC jobs (crypto core document, "What was run"). ``core_bc``: the
+  run had not finished when this was written (not a pass).
 * ``formal``: ``cmac_chain_slot`` (AesSlot_A: one block in flight per slot and a slot in range;
   AesHold_A: a refused request is held) proved by abc pdr. ``cmac_chain_count`` (MacLive_A: a
   MAC ends a complete message in progress; Blocks_A: the blocks taken and not yet requested fit

@@ -575,6 +575,13 @@ look-aside items saturate the core (INFO lines of ``dv/unit/core_bc``).
 What was run
 ============
 
+With the AES-CMAC hook (CMAC chaining unit document) and the job check of the tag unit:
+``dv/unit/core`` (zonal-gateway) passed with 30 % CMAC jobs in its random sections (generate
+and verify, MAC lengths 1 to 16, forged MACs, read errors), every result against SP 800-38B
+written in that testbench; its latency figures (57, 64, 65 cycles and zero inline waits) are
+unchanged. ``dv/unit/cmac_tag`` runs the tag unit's joins and its ST_JOB_ERR cases. The earlier
+runs below were made before the hook.
+
 Unit tests (testbench and expected values from the reference model, written from this
 specification): ``dv/unit/core`` (zonal-gateway), ``dv/unit/core_bc`` (body-controller) and
 ``dv/unit/core_macro`` (zonal-gateway with the ASAP7 register-file macro models and the ICG cell
