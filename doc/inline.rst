@@ -118,7 +118,7 @@ Start errors are known from the sideband and the context before any data is proc
 * MALFORMED: MODE = 3, CONF_OFFSET nonzero outside INL_CONF_OFS, AAD_LEN below 20 or above 64,
   CTX not below NumContexts, reserved bits set.
 * NO_KEY: the context holds no key. POLICY_FAIL: the context's usage policy forbids inline frames
-  or this direction. PN_EXHAUST (protect). CTX_ERR: uncorrectable context-word error (the store's
+  (``allow_inline`` clear, or ``deny_gcm`` set: a CMAC-only context) or this direction. PN_EXHAUST (protect). CTX_ERR: uncorrectable context-word error (the store's
   ``ctx_err`` flag or the record's ``ecc_error``; the port takes either as the error, so a record
   read with an error never gives its key, H powers or SCI to an item).
 

@@ -45,7 +45,7 @@ package jice_env_pkg;
     jice_policy_t policy;
   } jice_sa_t;
 
-  // Policy allowing everything: every queue, every path, both directions
+  // Policy allowing everything: every queue, every path, both directions, GCM and CMAC
   function automatic jice_policy_t jice_policy_all();
     jice_policy_t p;
     p                 = '0;
@@ -54,6 +54,7 @@ package jice_env_pkg;
     p.allow_lookaside = 1'b1;
     p.allow_decrypt   = 1'b1;
     p.allow_encrypt   = 1'b1;
+    p.allow_cmac      = 1'b1;
     return p;
   endfunction
 

@@ -35,6 +35,10 @@ package jice_env_spec_pkg;
   localparam jice_mal_e MAL_GMAC_TEXT = jice_ref_spec::MAL_GMAC_TEXT;
   localparam jice_mal_e MAL_ADDR = jice_ref_spec::MAL_ADDR;
   localparam jice_mal_e MAL_LIST = jice_ref_spec::MAL_LIST;
+  localparam jice_mal_e MAL_CMAC_AAD = jice_ref_spec::MAL_CMAC_AAD;
+  localparam jice_mal_e MAL_CMAC_IV = jice_ref_spec::MAL_CMAC_IV;
+  localparam jice_mal_e MAL_MAC_LEN = jice_ref_spec::MAL_MAC_LEN;
+  localparam jice_mal_e MAL_CMAC_GMAC = jice_ref_spec::MAL_CMAC_GMAC;
 
   // -----------------------------------------------------------------------------------------------
   // Key-load port (programming model, "Key-load port"): operations, key sizes, response codes,
@@ -78,6 +82,9 @@ package jice_env_spec_pkg;
   // -----------------------------------------------------------------------------------------------
   localparam int unsigned DescBytes = jice_ref_spec::DescBytes;
   localparam bit [63:0] DescW0Reserved = jice_ref_spec::W0Reserved;
+  localparam int unsigned DescCmacBit = jice_ref_spec::CmacBit;  // AES-CMAC job
+  localparam int unsigned MacMinBytes = jice_ref_spec::MacMinBytes;  // CMAC MAC lengths
+  localparam int unsigned MacMaxBytes = jice_ref_spec::MacMaxBytes;
   localparam int unsigned IvMinBytes = jice_ref_spec::IvMinBytes;
   localparam int unsigned IvMaxBytes = jice_ref_spec::IvMaxBytes;
   localparam int unsigned IvInlineBytes = jice_ref_spec::IvInlineBytes;

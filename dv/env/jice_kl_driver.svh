@@ -15,8 +15,10 @@
 // not taken, or a response not given, within timeout cycles fails.
 class jice_kl_driver;
 
-  // Every queue, both directions, look-aside and inline, jobs with text
+  // Every queue, both directions, look-aside and inline, jobs with text, GCM and CMAC
   localparam jice_policy_t PolicyAll = '{
+    deny_gcm: 1'b0,
+    allow_cmac: 1'b1,
     queues: 8'hFF,
     gmac_only: 1'b0,
     allow_inline: 1'b1,

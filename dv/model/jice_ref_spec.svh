@@ -20,16 +20,17 @@ class jice_ref_spec;
   localparam int unsigned GmacBit = 9;  // authenticate the AAD only
   localparam int unsigned GatherBit = 10;  // 0 compact, 1 gather and scatter lists
   localparam int unsigned IrqBit = 11;  // raise IRQ_STATUS.CPL of the queue
-  localparam int unsigned TagLenLsb = 16;  // [20:16] tag bytes
+  localparam int unsigned CmacBit = 12;  // AES-CMAC job: DIR 0 generate, 1 verify
+  localparam int unsigned TagLenLsb = 16;  // [20:16] tag bytes (CMAC: MAC bytes)
   localparam int unsigned TagLenBits = 5;
   localparam int unsigned IvLenLsb = 24;  // [30:24] IV bytes
   localparam int unsigned IvLenBits = 7;
   localparam int unsigned AadLenLsb = 32;  // [47:32] AAD bytes
-  localparam int unsigned TextLenLsb = 48;  // [63:48] text bytes
+  localparam int unsigned TextLenLsb = 48;  // [63:48] text bytes (CMAC: message bytes)
   localparam int unsigned LenBits = 16;
-  // reserved bits: word 0 bits 15:12, 23:21 and 31; word 1 bits 63:32; word 7 when the IV sits
-  // behind a pointer
-  localparam bit [63:0] W0Reserved = (64'hf << 12) | (64'h7 << 21) | (64'h1 << 31);
+  // reserved bits: word 0 bits 15:13, 23:21 and 31; word 1 bits 63:32; word 7 when the IV of a
+  // GCM job sits behind a pointer
+  localparam bit [63:0] W0Reserved = (64'h7 << 13) | (64'h7 << 21) | (64'h1 << 31);
   localparam bit [63:0] W1Reserved = 64'hffff_ffff << 32;
   // word 1 [31:0] cookie; words 2 to 5 the AAD, text, output and tag pointers (list pointers in
   // the gather form); words 6 and 7 the IV bytes 0..15 or, past IvInlineBytes, the IV pointer
@@ -50,6 +51,23 @@ class jice_ref_spec;
   // Tag lengths that NIST SP 800-38D allows and the descriptor accepts: 4, 8, 12 to 16 bytes
   static function bit tag_len_ok(int unsigned len);
     return (len == 4) || (len == 8) || (len >= 12 && len <= 16);
+  endfunction
+
+  // MAC lengths of a CMAC job ("AES-CMAC jobs"): 1 to 16 bytes; IV_LEN and AAD_LEN must be 0,
+  // the GMAC bit clear; words 2, 4, 6 and 7 are ignored
+  localparam int unsigned MacMinBytes = 1;
+  localparam int unsigned MacMaxBytes = 16;
+
+  static function bit mac_len_ok(int unsigned len);
+    return (len >= MacMinBytes) && (len <= MacMaxBytes);
+  endfunction
+
+  // CMAC subkey step of NIST SP 800-38B, section 6.1: x << 1, XOR R (0x87) when the most
+  // significant bit of x is set; K1 = step(L), K2 = step(K1) with L = E(K, 0^128) = H
+  localparam bit [127:0] CmacR = 128'h87;
+
+  static function bit [127:0] cmac_subkey_step(bit [127:0] x);
+    return {x[126:0], 1'b0} ^ (x[127] ? CmacR : 128'h0);
   endfunction
 
   // -----------------------------------------------------------------------------------------------
@@ -94,23 +112,34 @@ class jice_ref_spec;
     MAL_CTX       = 8'h04,  // CTX not below NumContexts
     MAL_GMAC_TEXT = 8'h05,  // GMAC with TEXT_LEN
     MAL_ADDR      = 8'h06,  // a pointer in use with bits at or above AddrWidth
-    MAL_LIST      = 8'h07   // list pointer, over eight entries, zero length or sum mismatch
+    MAL_LIST      = 8'h07,  // list pointer, over eight entries, zero length or sum mismatch
+    MAL_CMAC_AAD  = 8'h08,  // CMAC with AAD_LEN > 0
+    MAL_CMAC_IV   = 8'h09,  // CMAC with IV_LEN > 0
+    MAL_MAC_LEN   = 8'h0A,  // CMAC with TAG_LEN 0 or over 16
+    MAL_CMAC_GMAC = 8'h0B   // CMAC with the GMAC bit
   } detail_e;
 
   // -----------------------------------------------------------------------------------------------
   // Usage policy of a context (programming model, "Key-load port", field POLICY; "Status codes",
   // ST_POLICY): set with the key by an install, cleared by a zeroize
   // -----------------------------------------------------------------------------------------------
+  // From bit 14 down: modes (deny_gcm, allow_cmac: 0 GCM and GMAC only, 1 GCM, GMAC and CMAC,
+  // 3 CMAC only, 2 none), queues, gmac_only, allow_inline, allow_lookaside, allow_decrypt,
+  // allow_encrypt
   typedef struct packed {
+    bit       deny_gcm;         // no GCM or GMAC job and no inline frame
+    bit       allow_cmac;       // CMAC jobs
     bit [7:0] queues;           // a bit per look-aside queue allowed to use the context
-    bit       gmac_only;        // look-aside jobs without text only
+    bit       gmac_only;        // GCM look-aside jobs without text only
     bit       allow_inline;     // inline frames
     bit       allow_lookaside;  // look-aside jobs
-    bit       allow_decrypt;    // look-aside decryption, inline validate
-    bit       allow_encrypt;    // look-aside encryption and GMAC, inline protect
+    bit       allow_decrypt;    // look-aside decryption and CMAC verify, inline validate
+    bit       allow_encrypt;    // look-aside encryption, GMAC and CMAC generate, inline protect
   } policy_t;
 
   localparam policy_t PolicyAll = '{
+    deny_gcm: 1'b0,
+    allow_cmac: 1'b1,
     queues: 8'hff,
     gmac_only: 1'b0,
     allow_inline: 1'b1,
@@ -120,16 +149,19 @@ class jice_ref_spec;
   };
 
   // The policy lets a look-aside job run: look-aside use allowed, the queue's bit set, the
-  // direction allowed (a decryption is DIR set without GMAC; encryption and GMAC need
-  // allow_encrypt), and no text on a gmac_only context
+  // direction allowed (a decryption is DIR set without GMAC, a CMAC verify DIR set; encryption,
+  // GMAC and CMAC generate need allow_encrypt), the mode allowed (CMAC: allow_cmac; GCM and
+  // GMAC: deny_gcm clear), and for a GCM job no text on a gmac_only context
   static function bit policy_allows(policy_t p, int unsigned queue_idx, bit dir, bit gmac,
-                                    int unsigned text_len);
+                                    int unsigned text_len, bit cmac = 1'b0);
     bit decrypt;
     decrypt = dir && !gmac;
     if (!p.allow_lookaside) return 1'b0;
     if (queue_idx >= 8 || !p.queues[queue_idx]) return 1'b0;
     if (decrypt && !p.allow_decrypt) return 1'b0;
     if (!decrypt && !p.allow_encrypt) return 1'b0;
+    if (cmac) return p.allow_cmac;
+    if (p.deny_gcm) return 1'b0;
     if (p.gmac_only && text_len != 0) return 1'b0;
     return 1'b1;
   endfunction
@@ -143,7 +175,7 @@ class jice_ref_spec;
   localparam int unsigned SciBits = 64;  // SCI
   localparam int unsigned ReplayWindowBits = 32;  // REPLAY_WINDOW
   localparam int unsigned NextPnBits = 32;  // NEXT_PN
-  localparam int unsigned PolicyBits = 13;  // POLICY
+  localparam int unsigned PolicyBits = 15;  // POLICY
   localparam int unsigned KlStatusBits = 2;  // response status
 
   typedef enum bit [KlOpBits-1:0] {

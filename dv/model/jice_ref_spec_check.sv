@@ -39,8 +39,12 @@ interface jice_ref_spec_check;
                    jice_ref_spec::KLR_BAD_SIZE)
   `JICE_SPEC_VALUE(KlrBadOp_A, "KLR_BAD_OP", jice_pkg::KLR_BAD_OP, jice_ref_spec::KLR_BAD_OP)
 
-  // Usage policy: 13 bits, each field at the specification's position
+  // Usage policy: 15 bits, each field at the specification's position
   `JICE_SPEC_VALUE(PolicyWidth_A, "POLICY width", jice_pkg::PolicyWidth, jice_ref_spec::PolicyBits)
+  `JICE_SPEC_FIELD(PolicyDenyGcm_A, "POLICY.deny_gcm", jice_pkg::jice_policy_t, spec_policy_t,
+                   deny_gcm)
+  `JICE_SPEC_FIELD(PolicyCmac_A, "POLICY.allow_cmac", jice_pkg::jice_policy_t, spec_policy_t,
+                   allow_cmac)
   `JICE_SPEC_FIELD(PolicyQueues_A, "POLICY.queues", jice_pkg::jice_policy_t, spec_policy_t, queues)
   `JICE_SPEC_FIELD(PolicyGmacOnly_A, "POLICY.gmac_only", jice_pkg::jice_policy_t, spec_policy_t,
                    gmac_only)
@@ -80,6 +84,25 @@ interface jice_ref_spec_check;
                    jice_ref_spec::MAL_GMAC_TEXT)
   `JICE_SPEC_VALUE(MalAddr_A, "MAL_ADDR", jice_pkg::MAL_ADDR, jice_ref_spec::MAL_ADDR)
   `JICE_SPEC_VALUE(MalList_A, "MAL_LIST", jice_pkg::MAL_LIST, jice_ref_spec::MAL_LIST)
+  `JICE_SPEC_VALUE(MalCmacAad_A, "MAL_CMAC_AAD", jice_pkg::MAL_CMAC_AAD,
+                   jice_ref_spec::MAL_CMAC_AAD)
+  `JICE_SPEC_VALUE(MalCmacIv_A, "MAL_CMAC_IV", jice_pkg::MAL_CMAC_IV, jice_ref_spec::MAL_CMAC_IV)
+  `JICE_SPEC_VALUE(MalMacLen_A, "MAL_MAC_LEN", jice_pkg::MAL_MAC_LEN, jice_ref_spec::MAL_MAC_LEN)
+  `JICE_SPEC_VALUE(MalCmacGmac_A, "MAL_CMAC_GMAC", jice_pkg::MAL_CMAC_GMAC,
+                   jice_ref_spec::MAL_CMAC_GMAC)
+
+  // Descriptor word 0: the CMAC bit, the reserved mask and the MAC length limit
+  `JICE_SPEC_VALUE(DescCmacBit_A, "descriptor CMAC bit", jice_pkg::DescCmacBit,
+                   jice_ref_spec::CmacBit)
+  `JICE_SPEC_VALUE(DescDirBit_A, "descriptor DIR bit", jice_pkg::DescDirBit, jice_ref_spec::DirBit)
+  `JICE_SPEC_VALUE(DescGmacBit_A, "descriptor GMAC bit", jice_pkg::DescGmacBit,
+                   jice_ref_spec::GmacBit)
+  `JICE_SPEC_VALUE(DescW0RsvLo_A, "descriptor word 0 reserved bits 31:0",
+                   jice_pkg::DescW0Reserved[31:0], jice_ref_spec::W0Reserved[31:0])
+  `JICE_SPEC_VALUE(DescW0RsvHi_A, "descriptor word 0 reserved bits 63:32",
+                   jice_pkg::DescW0Reserved[63:32], jice_ref_spec::W0Reserved[63:32])
+  `JICE_SPEC_VALUE(MacMaxBytes_A, "CMAC MAC length limit", jice_pkg::MacMaxBytes,
+                   jice_ref_spec::MacMaxBytes)
 
   // Inline sideband word: width, each field at the specification's position, the modes
   `JICE_SPEC_VALUE(SidebandWidth_A, "sideband width", jice_pkg::SidebandWidth,

@@ -7,10 +7,10 @@
 //   [256 + 128*i +: 128]          H^(i+1), i = 0..q-1, block order
 //   ctrl_lsb = 256 + 128*q:
 //   [ctrl_lsb +  0 +: 64]         SCI (secure channel identifier of the inline port)
-//   [ctrl_lsb + 64 +: 13]         usage policy (jice_policy_t)
-//   [ctrl_lsb + 77]               installed
-//   [ctrl_lsb + 78 +: 2]          key size (jice_key_size_e)
-//   ecc_lsb = ctrl_lsb + 80:      8 check bits per 64 data bits (code word i at ecc_lsb + 8*i)
+//   [ctrl_lsb + 64 +: 15]         usage policy (jice_policy_t)
+//   [ctrl_lsb + 79]               installed
+//   [ctrl_lsb + 80 +: 2]          key size (jice_key_size_e)
+//   ecc_lsb = ctrl_lsb + 82:      8 check bits per 64 data bits (code word i at ecc_lsb + 8*i)
 //   the rest up to the word width reserved, written zero
 // The word width rounds the data and check bits up to whole 256-bit macro columns: 1024 bits at
 // q = 4 (four 256x256 macros at 256 contexts), 768 bits at q = 2.
@@ -94,11 +94,12 @@ package jice_ctx_pkg;
   // Direction bit of the inline frame start request
   localparam logic CtxInlProtect = 1'b0;
 
-  // The usage policy forbids an inline frame: no inline use, or not this direction (the
-  // look-aside fields are not read)
+  // The usage policy forbids an inline frame: no inline use, a CMAC-only or no-mode context
+  // (deny_gcm: frames are GCM), or not this direction (the look-aside fields are not read)
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic jice_ctx_inl_policy_fail(jice_policy_t policy, logic dir);
-    return !policy.allow_inline || ((dir == CtxInlProtect) && !policy.allow_encrypt) ||
+    return !policy.allow_inline || policy.deny_gcm ||
+           ((dir == CtxInlProtect) && !policy.allow_encrypt) ||
            ((dir != CtxInlProtect) && !policy.allow_decrypt);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -96,7 +96,8 @@ package jice_pkg;
     ITEM_END  = 3'd5,  // job without crypto work (malformed, no key): status only
     // CMAC message block, block order, to the chaining unit: the last block of a message is
     // already XORed with K1 (complete block) or padded with 10* and XORed with K2; hash_first
-    // marks the first block of the message, job_last the last, whose cipher output is the MAC
+    // marks the first block of the message, hash_last the last, whose cipher output is the MAC;
+    // job_last is on the last block of a generate job and on the ITEM_TAG of a verify job
     ITEM_CMAC = 3'd6
   } jice_item_kind_e;
 
@@ -133,13 +134,13 @@ package jice_pkg;
   localparam int unsigned DescGatherBit = 10;  // [10]    0 compact, 1 gather and scatter lists
   localparam int unsigned DescIrqBit = 11;  // [11]    interrupt on completion
   localparam int unsigned DescCmacBit = 12;  // [12]    AES-CMAC: DIR 0 generate, 1 verify
-  localparam int unsigned DescTagLenLsb = 16;  // [20:16] tag bytes: 4, 8, 12..16
-  localparam int unsigned DescIvLenLsb = 24;  // [30:24] IV bytes: 1..64
+  localparam int unsigned DescTagLenLsb = 16;  // [20:16] tag bytes: 4, 8, 12..16 (CMAC 1..16)
+  localparam int unsigned DescIvLenLsb = 24;  // [30:24] IV bytes: 1..64 (CMAC 0)
   localparam int unsigned DescAadLenLsb = 32;  // [47:32] AAD bytes
   localparam int unsigned DescTextLenLsb = 48;  // [63:48] text bytes
-  localparam logic [63:0] DescW0Reserved = 64'h0000_0000_80E0_F000;
+  localparam logic [63:0] DescW0Reserved = 64'h0000_0000_80E0_E000;
   localparam int unsigned IvLenWidth = 7;  // IV bytes, 1..64
-  localparam int unsigned TagLenWidth = 5;  // tag bytes, 4, 8, 12..16
+  localparam int unsigned TagLenWidth = 5;  // tag bytes, 4, 8, 12..16; CMAC MAC bytes 1..16
   localparam int unsigned CookieWidth = 32;  // word 1 [31:0]
   localparam int unsigned ListAlignBits = 4;  // list pointers: 16-byte aligned list entries
   // word 1: [31:0] cookie, returned in the completion; [63:32] reserved
@@ -233,13 +234,17 @@ package jice_pkg;
   // Context store
   // ---------------------------------------------------------------------------------------------
   // Usage policy of a context, set with the key at install (key-load port only)
+  // Modes (deny_gcm, allow_cmac): 0 GCM and GMAC only, 1 GCM, GMAC and CMAC, 3 CMAC only,
+  // 2 none; the value 0 is the policy of a GCM-only key
   typedef struct packed {
+    logic       deny_gcm;         // GCM and GMAC jobs and inline frames may not use the context
+    logic       allow_cmac;       // CMAC jobs may use the context
     logic [7:0] queues;           // look-aside queues allowed to use the context, bit per queue
-    logic       gmac_only;        // look-aside: jobs without text only (GMAC, tag checks)
+    logic       gmac_only;        // look-aside GCM: jobs without text only (GMAC, tag checks)
     logic       allow_inline;     // inline frames may use the context
     logic       allow_lookaside;  // look-aside jobs may use the context
-    logic       allow_decrypt;    // look-aside decryption, inline validate
-    logic       allow_encrypt;    // look-aside encryption and GMAC, inline protect
+    logic       allow_decrypt;    // look-aside decryption and CMAC verify, inline validate
+    logic       allow_encrypt;    // look-aside encryption, GMAC and CMAC generate, inline protect
   } jice_policy_t;
 
   // Key-load request. Install: key, SCI, replay window, initial PN (transmit and receive next
@@ -328,6 +333,13 @@ package jice_pkg;
   // Legal tag lengths of SP 800-38D: 4, 8, 12, 13, 14, 15 and 16 bytes
   function automatic logic jice_tag_len_ok(logic [TagLenWidth-1:0] len);
     return (len == 5'd4) || (len == 5'd8) || ((len >= 5'd12) && (len <= 5'd16));
+  endfunction
+
+  // Legal MAC lengths of a CMAC job: 1 to 16 bytes
+  localparam int unsigned MacMaxBytes = 16;
+
+  function automatic logic jice_mac_len_ok(logic [TagLenWidth-1:0] len);
+    return (len != '0) && (len <= TagLenWidth'(MacMaxBytes));
   endfunction
 
 endpackage : jice_pkg
