@@ -4,7 +4,8 @@ Write DMA (jice_wdma) microarchitecture
 
 ``jice_wdma`` is the AXI4 write engine of Jerez-ICE. For every job, in the one global job order,
 it writes the job's output bytes across the job's output segments, then the tag (encryption and
-GMAC jobs whose result is ST_OK), then the 16-byte completion record, and pulses a completion
+GMAC jobs whose result is ST_OK) or the MAC (AES-CMAC generate jobs whose result is ST_OK, 1 to
+16 bytes), then the 16-byte completion record, and pulses a completion
 event after the record's write response. It owns the AW, W and B channels of the AXI4 master.
 The port list is the one of the architecture specification, section "Unit ports", with one more
 output, ``stale_rsp_o`` (one pulse per dropped B response, section "Reset and stale responses"),
@@ -29,7 +30,11 @@ Contract that the unit relies on and checks with assertions: ``dst_segs`` is 0 e
 ``text_len`` is 0; the segment lengths of a job add up to the bytes of its output blocks (checked
 where the data path ends a job: the job's last beat must use the job's last bus word and no beat
 may reach into the next job's words); every block but the last of a job is full;
-``jres.tag_len`` equals ``wjob.tag_len`` when the tag is written. A job that ends without crypto
+``jres.tag_len`` equals ``wjob.tag_len`` when the tag is written, 1..16 (a GCM tag of 4, 8 or 12
+to 16 bytes, a CMAC MAC of any length from 1 to 16). An AES-CMAC job comes as a write job with
+``text_len`` 0 and no segments (the unit does not know the mode): a generate writes its MAC
+through the tag path (``tag_wr`` set, ``tag_len`` the MAC length), a verify writes only its
+completion (``tag_wr`` clear). A job that ends without crypto
 work after its write job was issued (for example a context found without a key) must still
 deliver ``text_len`` bytes of output blocks, or carry ``text_len`` 0 and no segments: the unit
 pairs blocks with jobs by byte count only.
@@ -522,6 +527,12 @@ kind, random traffic, reset under traffic, and:
 * a reset of the design alone while write responses are due (the slave keeps them and answers,
   and drops its half-written bursts): every response after the reset dropped and counted on
   ``stale_rsp_o``, later jobs correct.
+* MAC writes of AES-CMAC jobs (phase ``mac``): write jobs without output whose MAC of every
+  length 1 to 16 is written at every offset of a 16-byte block, across a 4 KiB boundary and at a
+  page's end, back to back, with verify jobs (no MAC write, ST_OK and ST_AUTH_FAIL) and a job
+  whose result is an error (no MAC written) between them; the random phase mixes such jobs in
+  (one in ten, MAC lengths 1 to 16). Passed in ``wdma`` and ``wdma_bc``, with the cpl_page runs;
+  ``wdma_macro`` was not run after this phase was added.
 
 The benchmark (4 jobs of 16,384 to 65,535 bytes with tags and records, AW and W always ready,
 inputs always valid, 50-cycle write responses) gives 0.992 W beats per cycle at zonal-gateway

@@ -600,7 +600,8 @@ module jice_wdma_job
   `JICE_ASSERT(PointerLap_A, ptr_dist(alloc_q, e_q) <= WdmaJobs)
   `JICE_ASSERT(DataCreditNoWrap_A, !(d_job_done_i && (dcred_q == '1)))
   `JICE_ASSERT(DataCreditBound_A, 32'(dcred_q) <= ptr_dist(ag_q, t_q))
-  `JICE_ASSERT(TagLenLegal_A, t_fire && t_tag |-> jice_tag_len_ok(t_info.tag_len))
+  // 1..16 bytes: a GCM tag (4, 8, 12..16, checked at the formatter's job input) or a CMAC MAC
+  `JICE_ASSERT(TagLenLegal_A, t_fire && t_tag |-> jice_mac_len_ok(t_info.tag_len))
   `JICE_ASSERT(TagLenMatch_A, t_fire && t_tag |-> (jr.tag_len == t_info.tag_len))
   `JICE_ASSERT(OneRequest_A, !(c_fire && t_fire && t_tag))
   // A data or tag B belongs to a job whose completion is not requested yet (between c and

@@ -50,8 +50,17 @@ package jice_tb_dma_cfg_pkg;
     MAL_CTX       = 8'h04,
     MAL_GMAC_TEXT = 8'h05,
     MAL_ADDR      = 8'h06,
-    MAL_LIST      = 8'h07
+    MAL_LIST      = 8'h07,
+    MAL_CMAC_AAD  = 8'h08,
+    MAL_CMAC_IV   = 8'h09,
+    MAL_MAC_LEN   = 8'h0A,
+    MAL_CMAC_GMAC = 8'h0B
   } detail_e;
+
+  // Tag lengths of a GCM job (4, 8, 12..16) and MAC lengths of a CMAC job (programming model,
+  // "AES-CMAC jobs"): the write DMA writes 1..16 tag bytes
+  localparam int unsigned MacMinBytes = 1;
+  localparam int unsigned MacMaxBytes = 16;
 
   // AXI4 encodings and limits (AMBA AXI4; bursts of up to 16 beats, no 4 KiB crossing)
   localparam bit [1:0] AxiBurstIncr = 2'b01;

@@ -41,6 +41,11 @@ interface jice_tb_dma_spec_check;
   `JICE_SPEC_VALUE(MalGmacText_A, "MAL_GMAC_TEXT", jice_pkg::MAL_GMAC_TEXT, MAL_GMAC_TEXT)
   `JICE_SPEC_VALUE(MalAddr_A, "MAL_ADDR", jice_pkg::MAL_ADDR, MAL_ADDR)
   `JICE_SPEC_VALUE(MalList_A, "MAL_LIST", jice_pkg::MAL_LIST, MAL_LIST)
+  `JICE_SPEC_VALUE(MalCmacAad_A, "MAL_CMAC_AAD", jice_pkg::MAL_CMAC_AAD, MAL_CMAC_AAD)
+  `JICE_SPEC_VALUE(MalCmacIv_A, "MAL_CMAC_IV", jice_pkg::MAL_CMAC_IV, MAL_CMAC_IV)
+  `JICE_SPEC_VALUE(MalMacLen_A, "MAL_MAC_LEN", jice_pkg::MAL_MAC_LEN, MAL_MAC_LEN)
+  `JICE_SPEC_VALUE(MalCmacGmac_A, "MAL_CMAC_GMAC", jice_pkg::MAL_CMAC_GMAC, MAL_CMAC_GMAC)
+  `JICE_SPEC_VALUE(MacMaxBytes_A, "CMAC MAC length limit", jice_pkg::MacMaxBytes, MacMaxBytes)
 
   // AXI4
   `JICE_SPEC_VALUE(AxiBurstIncr_A, "AxiBurstIncr", jice_pkg::AxiBurstIncr, AxiBurstIncr)

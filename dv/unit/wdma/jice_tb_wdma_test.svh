@@ -22,6 +22,10 @@
 //             small-job target of the requirements, one job per 10 cycles at zonal-gateway; 0
 //             reports only): the tag's wait for its job's data responses overlaps other jobs
 //   cpl_page  completion records straddling a 4 KiB boundary (two bursts), with random jobs
+//   mac       jobs without output that write only a MAC (CMAC generate) of every length 1..16
+//             at every offset of a 16-byte block, straddling 4 KiB boundaries and at a page's
+//             end, back to back, and CMAC verify jobs (no MAC write, ST_OK and ST_AUTH_FAIL)
+//             between them; the random phase mixes such jobs in
 // Other phases place records 16-byte aligned (ring slots) or unaligned within one page.
 // The four input streams are fed independently (random valid gaps), in job order. The write
 // slave checks every written byte, that no data AW comes before its bytes were delivered, the
@@ -30,7 +34,7 @@
 // phase, watchdog. Plusargs: +seed=N, +max_cycles=N, +bench_min_pm=N (fail the benchmark below
 // N/1000 beats per cycle; 0 reports only), +small_max_cpj=N, +phases=MASK (bit 0 directed,
 // 1 errors, 2 random, 3 reset, 4 bench, 5 cpl_page (not in the default mask), 6 tag_err,
-// 7 stale, 8 tag_last, 9 small), +trace.
+// 7 stale, 8 tag_last, 9 small, 10 mac), +trace.
 class jice_tb_wdma_test;
 
   virtual jice_tb_rst_if rst_vif;
@@ -54,7 +58,7 @@ class jice_tb_wdma_test;
   int unsigned shuffle_period = 900;
   int unsigned bench_min_pm = 950;
   int unsigned small_max_cpj = 10;
-  bit [9:0] phases = 10'h3df;
+  bit [10:0] phases = 11'h7df;
   bit cpl_page = 1'b0;  // completion records may straddle a 4 KiB boundary
   // output blocks not yet transferred, with their jobs (block index in the job)
   jice_tb_wjob blk_job[$];
@@ -378,7 +382,7 @@ class jice_tb_wdma_test;
     else if (r < 92) st = ST_NO_KEY;
     else if (r < 96) begin
       st = ST_MALFORMED;
-      det = detail_e'($urandom_range(7, 1));
+      det = detail_e'($urandom_range(11, 1));
       no_data = 1'b1;
     end else begin
       st = ST_DESC_RD_ERR;
@@ -400,6 +404,11 @@ class jice_tb_wdma_test;
     detail_e    det;
     bit           no_data;
     rand_status(st, det, no_data);
+    // a CMAC job: no output, a MAC of 1..16 bytes written (generate) or not (verify)
+    if (jice_tb_chance(10)) begin
+      return make_job(0, 0, st, det, jice_tb_chance(60), -1, -1, -1, -1,
+                      $urandom_range(MacMaxBytes, MacMinBytes));
+    end
     return make_job(no_data ? 0 : rand_len(), $urandom_range(8, 1), st, det, jice_tb_chance(70));
   endfunction
 
@@ -515,6 +524,34 @@ class jice_tb_wdma_test;
     alloc.jump(64'h0001_0002_0000);
     drain("directed, long jobs");
     shuffle = 1'b0;
+  endtask
+
+  // CMAC jobs: MAC writes of every length at every offset and across page boundaries
+  task automatic phase_mac();
+    jice_tb_wjob j;
+    longint unsigned a;
+    jice_tb_report::info("phase mac");
+    knobs_random();
+    for (int unsigned len = MacMinBytes; len <= MacMaxBytes; len++) begin
+      for (int unsigned off = 0; off < BlockBytes; off++) begin
+        j = make_job(0, 0, ST_OK, MAL_NONE, 1'b1, -1, -1, -1, -1, int'(len));
+        a = alloc.take(len + BlockBytes, jice_tb_addr_alloc::PLACE_ALIGNED, 16) + off;
+        j.wj.tag_ptr = AddrWidth'(a);
+        issue(j);
+      end
+      repeat (4) begin
+        issue(make_job(0, 0, ST_OK, MAL_NONE, 1'b1, -1, jice_tb_addr_alloc::PLACE_STRADDLE, -1,
+                       -1, int'(len)));
+        issue(make_job(0, 0, ST_OK, MAL_NONE, 1'b1, -1, jice_tb_addr_alloc::PLACE_PAGE_END, -1,
+                       -1, int'(len)));
+      end
+      // verify jobs: the record only, whichever the outcome
+      issue(make_job(0, 0, ST_OK, MAL_NONE, 1'b0, -1, -1, -1, -1, int'(len)));
+      issue(make_job(0, 0, ST_AUTH_FAIL, MAL_NONE, 1'b0, -1, -1, -1, -1, int'(len)));
+      // a MAC job whose result is an error writes no MAC
+      issue(make_job(0, 0, ST_RD_ERR, MAL_NONE, 1'b1, -1, -1, -1, -1, int'(len)));
+    end
+    drain("mac");
   endtask
 
   task automatic phase_errors();
@@ -853,6 +890,7 @@ class jice_tb_wdma_test;
     if (phases[4]) phase_bench();
     if (phases[9]) phase_small();
     if (phases[5]) phase_cpl_page();
+    if (phases[10]) phase_mac();
     jice_tb_report::info($sformatf(
                          {
                            "%0d jobs completed (%0d tags), %0d AW, %0d W beats, bursts: ",
