@@ -143,21 +143,34 @@ also starts its list walk in the cycle it enters the FIFO (below), while the job
 are still issuing.
 
 Checks, in the order of the detail codes (the first failing one gives the detail), as the
-programming model orders them (section "Status codes"):
+programming model orders them (section "Status codes"). A GCM job (CMAC bit, word 0 bit 12,
+clear) takes the checks of codes 1 to 7, an AES-CMAC job those of codes 1, 4, 6, 7 and 8 to 11:
 
 =====================  =======================================================================
 Status / detail        Condition
 =====================  =======================================================================
 ST_DESC_RD_ERR         a word of the descriptor returned an error (cookie and IRQ taken as 0)
-MAL_RESERVED           word 0 bits 15:12, 23:21, 31; word 1 bits 63:32; word 7 if IV_LEN > 16
-MAL_IV_LEN             IV_LEN 0 or above 64
-MAL_TAG_LEN            TAG_LEN not 4, 8, 12..16
+MAL_RESERVED           word 0 bits 15:13, 23:21, 31; word 1 bits 63:32; GCM: word 7 if IV_LEN > 16
+MAL_IV_LEN             GCM: IV_LEN 0 or above 64
+MAL_TAG_LEN            GCM: TAG_LEN not 4, 8, 12..16
 MAL_CTX                CTX not below NumContexts
-MAL_GMAC_TEXT          GMAC with TEXT_LEN not 0
-MAL_ADDR               a bit at or above AddrWidth in a pointer that is used: AAD (AAD_LEN > 0),
-                       text and output (TEXT_LEN > 0), tag (always), IV (IV_LEN > 16)
-MAL_LIST               gather form: a used list pointer not 16-byte aligned
+MAL_GMAC_TEXT          GCM: GMAC with TEXT_LEN not 0
+MAL_ADDR               a bit at or above AddrWidth in a pointer that is used: GCM: AAD
+                       (AAD_LEN > 0), text and output (TEXT_LEN > 0), tag (always), IV
+                       (IV_LEN > 16); CMAC: message (TEXT_LEN > 0) and MAC (always)
+MAL_LIST               gather form: a used list pointer not 16-byte aligned (CMAC: the message
+                       list only)
+MAL_CMAC_AAD           CMAC with AAD_LEN not 0
+MAL_CMAC_IV            CMAC with IV_LEN not 0
+MAL_MAC_LEN            CMAC with TAG_LEN 0 or above 16
+MAL_CMAC_GMAC          CMAC with the GMAC bit set
 =====================  =======================================================================
+
+A CMAC job's message is its text: it has text read segments like a GCM job (one segment in the
+compact form, the message list's entries in the gather form) and no output. Its list walk reads
+no scatter list (``out_list`` clear in the walk request), so words 2 and 4 are never read, and
+issue gives it no output segments and a write job with ``text_len`` 0; the write job's
+``tag_len`` is the MAC length and ``tag_wr`` is set for a generate.
 
 List entry
 ==========
@@ -198,7 +211,8 @@ free slot. Three stages work on the slots in order, each behind the previous one
 reads of up to four gather jobs are in flight at once while earlier jobs issue:
 
 1. Request: for the slot at the request pointer, the first read of each list with a nonzero
-   length (AAD when AAD_LEN > 0, text and output when TEXT_LEN > 0), one request per cycle, of
+   length (AAD when AAD_LEN > 0, text when TEXT_LEN > 0, output when TEXT_LEN > 0 and the job
+   has output, that is not CMAC), one request per cycle, of
    up to ListReadEntries = 2 entries (32 bytes: most lists have one or two entries, and a short
    job then reads few beats), never past the list's 4 KiB page, so no read touches a page the
    list does not use. A record FIFO (13 entries: three first reads per slot and one
@@ -248,10 +262,11 @@ job.status/detail  decode's, or the list walker's for a gather job with decode S
 job.aad/text_len   the descriptor's with ST_OK, else 0
 job.aad/text_segs  compact: 1 if AAD_LEN (TEXT_LEN) > 0; gather: entry counts; else 0
 job.iv_inline      words 6 and 7 (bus order); ``iv_ptr`` = word 6
+job.cmac           the CMAC bit
 wjob.cpl_addr      cbase + (index mod size) * 16
-wjob.tag_wr        status ST_OK and (encryption or GMAC)
-wjob.text_len      TEXT_LEN with ST_OK, else 0
-wjob.dst_segs      compact: 1 if TEXT_LEN > 0; gather: output entry count; else 0
+wjob.tag_wr        status ST_OK and (encryption, GMAC or CMAC generate)
+wjob.text_len      TEXT_LEN with ST_OK for a GCM job, else 0 (a CMAC job writes no output)
+wjob.dst_segs      compact: 1 if TEXT_LEN > 0 and not CMAC; gather: output entry count; else 0
 wjob.cookie, irq   from the descriptor (0 for ST_DESC_RD_ERR)
 =================  ==========================================================================
 

@@ -39,6 +39,7 @@
     logic [jice_ctx_idx_width(Cfg)-1:0] ctx; \
     logic dir; \
     logic gmac; \
+    logic cmac; \
     logic [IvLenWidth-1:0] iv_len; \
     logic [127:0] iv_inline; \
     logic [AddrWidth-1:0] iv_ptr; \

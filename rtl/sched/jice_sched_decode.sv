@@ -15,6 +15,9 @@
 // ST_DESC_RD_ERR; otherwise the first failing check in detail-code order gives ST_MALFORMED.
 // Pointers are checked where used: AAD if AAD_LEN > 0, text and output if TEXT_LEN > 0, tag
 // always, IV if IV_LEN > 16. Gather form: a list pointer must be 16-byte aligned (MAL_LIST).
+// An AES-CMAC job (CMAC bit) is checked for codes 1, 4, 6, 7 and 8 to 11: its message is the text
+// (pointer or list checked if TEXT_LEN > 0), the MAC pointer is the tag pointer, AAD, output and
+// IV words are ignored; AAD_LEN and IV_LEN must be 0, the MAC length 1..16, the GMAC bit clear.
 `include "jice_assert.svh"
 `include "jice_sched_types.svh"
 module jice_sched_decode
@@ -235,6 +238,7 @@ module jice_sched_decode
   logic [LenWidth-1:0] text_len;
   logic             gather;
   logic             gmac;
+  logic             cmac;
   logic             iv_ptr_form;
   logic rsv_bad;
   logic iv_bad;
@@ -243,6 +247,14 @@ module jice_sched_decode
   logic gmac_bad;
   logic addr_bad;
   logic list_bad;
+  logic cmac_aad_bad;
+  logic cmac_iv_bad;
+  logic mac_len_bad;
+  logic cmac_gmac_bad;
+  logic gcm_addr_bad;
+  logic cmac_addr_bad;
+  logic gcm_list_bad;
+  logic cmac_list_bad;
   jice_sched_desc_t desc;
 
   assign w0 = a_q[0*64+:64];
@@ -260,19 +272,35 @@ module jice_sched_decode
   assign text_len    = w0[DescTextLenLsb+:LenWidth];
   assign gather      = w0[DescGatherBit];
   assign gmac        = w0[DescGmacBit];
+  assign cmac        = w0[DescCmacBit];
   assign iv_ptr_form = (iv_len > IvLenWidth'(IvInlineBytes));
 
-  assign rsv_bad  = (|(w0 & DescW0Reserved)) || (|w1[63:CookieWidth]) || (iv_ptr_form && (|w7));
-  assign iv_bad   = (iv_len < IvLenWidth'(IvMinBytes)) || (iv_len > IvLenWidth'(IvMaxBytes));
-  assign tag_bad  = !jice_tag_len_ok(tag_len);
+  // GCM checks (codes 1 to 7); a CMAC job skips the IV, tag length and GMAC checks and uses the
+  // text and tag pointers only
+  assign rsv_bad  = (|(w0 & DescW0Reserved)) || (|w1[63:CookieWidth]) ||
+                    (!cmac && iv_ptr_form && (|w7));
+  assign iv_bad   = !cmac &&
+                    ((iv_len < IvLenWidth'(IvMinBytes)) || (iv_len > IvLenWidth'(IvMaxBytes)));
+  assign tag_bad  = !cmac && !jice_tag_len_ok(tag_len);
   assign ctx_bad  = ({1'b0, w0[DescCtxLsb+:CtxWidth]} >= (CtxWidth + 1)'(NumContexts));
-  assign gmac_bad = gmac && (text_len != '0);
-  assign addr_bad = ((aad_len != '0) && jice_ptr_high(w2)) ||
-                    ((text_len != '0) && (jice_ptr_high(w3) || jice_ptr_high(w4))) ||
-                    jice_ptr_high(w5) || (iv_ptr_form && jice_ptr_high(w6));
-  assign list_bad = gather && (((aad_len != '0) && (w2[ListAlignBits-1:0] != '0)) ||
-                    ((text_len != '0) && ((w3[ListAlignBits-1:0] != '0) ||
-                                          (w4[ListAlignBits-1:0] != '0))));
+  assign gmac_bad = !cmac && gmac && (text_len != '0);
+
+  assign gcm_addr_bad  = ((aad_len != '0) && jice_ptr_high(w2)) ||
+                         ((text_len != '0) && (jice_ptr_high(w3) || jice_ptr_high(w4))) ||
+                         jice_ptr_high(w5) || (iv_ptr_form && jice_ptr_high(w6));
+  assign cmac_addr_bad = ((text_len != '0) && jice_ptr_high(w3)) || jice_ptr_high(w5);
+  assign addr_bad      = cmac ? cmac_addr_bad : gcm_addr_bad;
+  assign gcm_list_bad  = ((aad_len != '0) && (w2[ListAlignBits-1:0] != '0)) ||
+                         ((text_len != '0) && ((w3[ListAlignBits-1:0] != '0) ||
+                                               (w4[ListAlignBits-1:0] != '0)));
+  assign cmac_list_bad = (text_len != '0) && (w3[ListAlignBits-1:0] != '0);
+  assign list_bad      = gather && (cmac ? cmac_list_bad : gcm_list_bad);
+
+  // CMAC checks (codes 8 to 11)
+  assign cmac_aad_bad  = cmac && (aad_len != '0);
+  assign cmac_iv_bad   = cmac && (iv_len != '0);
+  assign mac_len_bad   = cmac && !jice_mac_len_ok(tag_len);
+  assign cmac_gmac_bad = cmac && gmac;
 
   always_comb begin
     desc          = '0;
@@ -281,6 +309,7 @@ module jice_sched_decode
     desc.ctx      = w0[DescCtxLsb+:CtxIdxWidth];
     desc.dir      = w0[DescDirBit];
     desc.gmac     = gmac;
+    desc.cmac     = cmac;
     desc.gather   = gather;
     desc.irq      = w0[DescIrqBit];
     desc.iv_len   = iv_len;
@@ -322,6 +351,18 @@ module jice_sched_decode
     end else if (list_bad) begin
       desc.status = ST_MALFORMED;
       desc.detail = MAL_LIST;
+    end else if (cmac_aad_bad) begin
+      desc.status = ST_MALFORMED;
+      desc.detail = MAL_CMAC_AAD;
+    end else if (cmac_iv_bad) begin
+      desc.status = ST_MALFORMED;
+      desc.detail = MAL_CMAC_IV;
+    end else if (mac_len_bad) begin
+      desc.status = ST_MALFORMED;
+      desc.detail = MAL_MAC_LEN;
+    end else if (cmac_gmac_bad) begin
+      desc.status = ST_MALFORMED;
+      desc.detail = MAL_CMAC_GMAC;
     end
   end
 
@@ -356,6 +397,7 @@ module jice_sched_decode
   assign walk_o.out_ptr  = desc.out_ptr;
   assign walk_o.aad_len  = desc.aad_len;
   assign walk_o.text_len = desc.text_len;
+  assign walk_o.out_list = !desc.cmac;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -367,5 +409,11 @@ module jice_sched_decode
   `JICE_ASSERT(PopWhenFree_A, !pop_fire || !rd_active_q || rd_last)
   `JICE_ASSERT(DecHold_A, dec_valid_o && !dec_ready_i |=> dec_valid_o && $stable(dec_o))
   `JICE_ASSERT(NoPopOnHold_A, !(hold_i && pop_fire))
+  // A CMAC job leaves with ST_OK only with its fields in range: no AAD, no IV, no GMAC bit, a
+  // MAC length of 1..16
+  `JICE_ASSERT(CmacFieldsOk_A,
+               !(a_done_q && desc.cmac && (desc.status == ST_OK)) ||
+               ((desc.aad_len == '0) && (desc.iv_len == '0) && !desc.gmac &&
+                jice_mac_len_ok(desc.tag_len)))
 
 endmodule : jice_sched_decode

@@ -10,7 +10,10 @@
 // status and the segment counts when the job reaches the head, and its segments are passed
 // through. A job with a status other than ST_OK has no segments, zero AAD and text lengths and
 // no tag write.
-// Completion address: cpl_addr from decode. tag_wr = status ST_OK and (encryption or GMAC).
+// An AES-CMAC job passes its message as the text segments; it has no output segments and its
+// write job has no text bytes.
+// Completion address: cpl_addr from decode. tag_wr = status ST_OK and (encryption, GMAC or CMAC
+// generate).
 // Latency: a record pushed in cycle t is at its FIFO output in cycle t + 1.
 // Handshakes: valid/ready on dec, lres, lrseg, lwseg, job, rseg, wjob and wseg.
 `include "jice_assert.svh"
@@ -104,7 +107,7 @@ module jice_sched_issue
     end else if (ok) begin
       aad_n  = ListCntWidth'(dec_i.aad_len != '0);
       text_n = ListCntWidth'(dec_i.text_len != '0);
-      out_n  = ListCntWidth'(dec_i.text_len != '0);
+      out_n  = ListCntWidth'((dec_i.text_len != '0) && !dec_i.cmac);
     end
   end
 
@@ -146,6 +149,7 @@ module jice_sched_issue
     job.ctx       = dec_i.ctx;
     job.dir       = dec_i.dir;
     job.gmac      = dec_i.gmac;
+    job.cmac      = dec_i.cmac;
     job.iv_len    = dec_i.iv_len;
     job.iv_inline = dec_i.iv;
     job.iv_ptr    = dec_i.iv[AddrWidth-1:0];
@@ -167,8 +171,9 @@ module jice_sched_issue
     wjob.cpl_addr = dec_i.cpl_addr;
     wjob.tag_ptr  = dec_i.tag_ptr;
     wjob.tag_len  = dec_i.tag_len;
+    // A CMAC job with ST_OK has the GMAC bit clear: it writes its MAC when it generates one
     wjob.tag_wr   = ok && (!dec_i.dir || dec_i.gmac);
-    wjob.text_len = ok ? dec_i.text_len : '0;
+    wjob.text_len = (ok && !dec_i.cmac) ? dec_i.text_len : '0;
     wjob.dst_segs = SegCountWidth'(out_n);
     wjob.irq      = dec_i.irq;
   end
@@ -334,6 +339,8 @@ module jice_sched_issue
   `JICE_ASSERT(LresHold_A, lres_valid_i && !lres_ready_o |=> lres_valid_i && $stable(lres_i))
   `JICE_ASSERT(RsegCount_A, rseg_cnt_q <= rseg_total || !dec_valid_i)
   `JICE_ASSERT(WsegCount_A, wseg_cnt_q <= out_n || !dec_valid_i)
+  // A CMAC job writes no output: no scatter segments, no output bytes
+  `JICE_ASSERT(CmacNoOutput_A, !(dec_valid_i && dec_i.cmac) || (out_n == '0))
 `ifndef JICE_NO_ASSERT
   logic head_flags;
   logic lres_legal;

@@ -134,7 +134,8 @@ module jice_sched_list
   assign rq_base[LIST_AAD]   = slot_walk_q[req_slot].aad_ptr;
   assign rq_base[LIST_TEXT]  = slot_walk_q[req_slot].text_ptr;
   assign rq_base[LIST_OUT]   = slot_walk_q[req_slot].out_ptr;
-  assign rq_need             = {slot_walk_q[req_slot].text_len != '0,
+  assign rq_need             = {slot_walk_q[req_slot].out_list &&
+                                (slot_walk_q[req_slot].text_len != '0),
                                 slot_walk_q[req_slot].text_len != '0,
                                 slot_walk_q[req_slot].aad_len != '0};
   assign rq_pend             = rq_active ? (rq_need & ~rq_done_q) : '0;

@@ -97,7 +97,8 @@ module jice_sched_list_walk
   assign total[LIST_AAD]  = walk_i.aad_len;
   assign total[LIST_TEXT] = walk_i.text_len;
   assign total[LIST_OUT]  = walk_i.text_len;
-  assign need             = {walk_i.text_len != '0, walk_i.text_len != '0, walk_i.aad_len != '0};
+  assign need             = {walk_i.out_list && (walk_i.text_len != '0), walk_i.text_len != '0,
+                             walk_i.aad_len != '0};
   assign first_sel        = jice_next_list(need, 0);
   assign next_sel         = jice_next_list(need, 32'(cur_q) + 1);
 

@@ -10,9 +10,10 @@
 //   (index mod ring size) * 16.
 // jice_sched_desc_t, decoded and checked descriptor (decode to issue): the descriptor fields; the
 //   AAD, text and output pointers are buffers (compact form) or lists (gather form); iv holds
-//   words 6 and 7 (inline IV, or the IV pointer in [63:0]); status is ST_OK, ST_MALFORMED or
-//   ST_DESC_RD_ERR.
-// jice_sched_walk_t, list walk of one gather job (issue to list walker).
+//   words 6 and 7 (inline IV, or the IV pointer in [63:0]); cmac marks an AES-CMAC job (the
+//   text is its message, it has no output); status is ST_OK, ST_MALFORMED or ST_DESC_RD_ERR.
+// jice_sched_walk_t, list walk of one gather job (issue to list walker); out_list is clear for a
+//   job without output (CMAC), whose scatter list is not read.
 `ifndef JICE_SCHED_TYPES_SVH
 `define JICE_SCHED_TYPES_SVH
 
@@ -31,6 +32,7 @@
     logic [jice_ctx_idx_width(Cfg)-1:0] ctx; \
     logic dir; \
     logic gmac; \
+    logic cmac; \
     logic gather; \
     logic irq; \
     logic [IvLenWidth-1:0] iv_len; \
@@ -55,6 +57,7 @@
     logic [AddrWidth-1:0] out_ptr; \
     logic [LenWidth-1:0] aad_len; \
     logic [LenWidth-1:0] text_len; \
+    logic out_list; \
   }
 
 `endif
