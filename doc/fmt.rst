@@ -4,11 +4,13 @@ Job formatter (``rtl/fmt``)
 
 ``jice_fmt`` turns each job of the scheduler and its read data into the crypto core's items: the
 J0 block, AAD, text, length and expected-tag blocks with their counters, byte counts, GHASH
-powers and flags. It reads the job's context from the context store, issues the job's IV, AAD,
+powers and flags for a GCM job, and the message blocks (the last one finished with the subkey
+K1 or K2) and the expected MAC for an AES-CMAC job. It reads the job's context from the context store, issues the job's IV, AAD,
 text and tag reads, computes J0 of IVs other than 96 bits in lent GHASH slots, and owns the job
 tags. Ports are those of the architecture specification, section "Unit ports".
 
 References: NIST SP 800-38D, sections 6.2 (inc32), 6.4 (GHASH) and 7.1 (J0, the length block);
+NIST SP 800-38B, sections 6.1 (subkeys) and 6.2 (the last block of a message);
 "High-Throughput GCM VLSI Architecture for IEEE 802.1ae Applications", section on the parallel
 GHASH (the tail powers H^n..H that the ``pow`` field selects).
 
@@ -89,8 +91,11 @@ RAM adds no cycle to a job at the head. They hold JobFifoDepth + 4 entries; the 
 the jobs held to MaxJobs.
 
 ``verify`` = DIR and not GMAC. A GMAC job always produces its tag, whatever DIR says (the
-programming model writes the tag of every GMAC job); only a decryption reads and checks one.
-The items carry ``verify`` in their ``dir`` field.
+programming model writes the tag of every GMAC job); only a decryption reads and checks one, and
+a CMAC verify its expected MAC (a CMAC job has the GMAC bit clear). The items carry ``verify`` in
+their ``dir`` field. The job record carries ``cmac``; a CMAC job has IV_LEN 0, no AAD and its
+message as the text (text segments read as RD_TEXT), so the read-request sequencer issues its
+text segments and, for a verify, the expected MAC (RD_TAG, TAG_LEN bytes) like any job.
 
 ``jice_fmt_rdreq`` issues each job's requests in a fixed order, one per cycle, from an output
 register: IV (client RD_IV, ``iv_len`` bytes at the IV pointer, ``last``; only when IV_LEN > 16),
@@ -158,6 +163,15 @@ valid only) return in slot order, which is the order of the hashed jobs, into th
 ``jice_fmt_prep``; every hashed job holds a prepared-job entry from before its first block, so
 the results never find the J0 entries full (assertion).
 
+An AES-CMAC job has no IV: the sequencer pushes it in the cycle it and its context response are
+present, as a 96-bit-IV job, with its subkey in place of the H powers (key material ``hpow[0]``,
+the other powers zero): K1 = dbl(L) when the message's last block is complete (TEXT_LEN > 0 and
+TEXT_LEN mod 16 = 0), else K2 = dbl(K1), with L = E(K, 0^128) = H^1 of the context response and
+dbl(x) = (x << 1) XOR (0x87 if the most significant bit of x is set), x in block order (NIST SP
+800-38B, section 6.1). The two shift-and-XOR steps and the select sit between the response
+register and the prepared-job entry (a few gate levels). A job that may not use its context
+gets a zero subkey with the rest of its zero key material.
+
 Status of a job with status ST_OK from the scheduler, first that applies: ST_CTX_ERR when the
 context response has ``ecc_error`` (an uncorrectable error in the context word: its control
 bits, ``installed`` and the policy cannot be trusted), ST_NO_KEY when the context is not
@@ -178,8 +192,9 @@ in that cycle), the ``hpow`` register when the core takes the powers.
 Usage policy (``ctx_rsp_policy_i``, checked against the job at the job FIFO head, programming
 model status ST_POLICY): the job is allowed when ``allow_lookaside`` is set, the bit of its queue
 in ``queues`` is set, its direction is allowed (``allow_decrypt`` for a decryption that verifies a
-tag, ``allow_encrypt`` for an encryption or a GMAC job) and, on a ``gmac_only`` context, it has no
-text. A job with a key and a forbidden use runs like a job without a key, with status ST_POLICY.
+tag or a CMAC verify, ``allow_encrypt`` for an encryption, a GMAC job or a CMAC generate), its
+mode is allowed (a CMAC job: ``allow_cmac``; a GCM or GMAC job: ``deny_gcm`` clear) and, for a
+GCM job on a ``gmac_only`` context, it has no text. A job with a key and a forbidden use runs like a job without a key, with status ST_POLICY.
 The check takes the policy of the job at the job FIFO head, whose response the store holds.
 
 Key material
@@ -194,7 +209,8 @@ Register                           Holds; cleared
 =================================  ===========================================================
 ``u_iv_hash.iv_hash_h_q``                  H power of the lent IV-hash slot; zeroed when the core
                                    takes the slot, and on ``key_purge_i`` while no slot waits
-``u_prep.g_entry[i].key_q``        key size, key and H powers of prepared job i; zeroed when
+``u_prep.g_entry[i].key_q``        key size, key and H powers (a CMAC job: its subkey in
+                                   place of H) of prepared job i; zeroed when
                                    the job leaves with its first item, and on ``key_purge_i``
                                    while the entry is free
 ``u_prep.g_entry[i].j0_q``         J0 of a hashed job; zeroed when its job leaves, and on
@@ -204,6 +220,9 @@ Register                           Holds; cleared
                                    ``key_purge_i`` while no job's item holds them (no job
                                    started, output register empty)
 ``u_item.ctr_q``                   J0 and the counters of the job; cleared with the key
+``u_item.subkey_q``                the CMAC subkey (K1 or K2) of the job's last block; loaded
+                                   with a CMAC job's first item (zero for a GCM job), cleared
+                                   with the key
 ``u_item.hpow_q``                  the job's H powers; zeroed when the core takes them, and on
                                    ``key_purge_i`` while no set waits
 =================================  ===========================================================
@@ -223,7 +242,8 @@ Item contract
 =============
 
 Every item carries ``job`` (tag), ``dir`` (``verify``), ``tag_len`` and ``status``; every item
-of a normal job carries the job's key and key size in ``aes_op_o`` (they change only with J0).
+of a normal job carries the job's key and key size in ``aes_op_o`` (they change only with a
+job's first item: J0, or the first CMAC item of a CMAC job).
 ``detail`` is MAL_NONE except on END items of scheduler errors.
 
 =========  ==================================================================================
@@ -243,6 +263,16 @@ TAG        ``verify`` only, after LEN: ``data`` = expected tag in block order, z
            ``tag_len``; ``job_last``.
 END        The only item of a job with status other than ST_OK from the scheduler (status
            and detail from the scheduler); ``job_last``.
+CMAC       AES-CMAC message block i of n (n = ceil(TEXT_LEN/16), 1 for the empty message), in
+           block order: M_i as read (zero past its bytes) for i < n; the last block M_n XOR K1
+           when complete, else (M_n with the byte 0x80 after its last byte, zeros after it)
+           XOR K2. ``nbytes`` = message bytes in the block (16, or TEXT_LEN mod 16 on a
+           partial last block, 0 for the empty message); ``hash_first`` on the first,
+           ``hash_last`` on the last block (whose cipher output is the MAC), ``job_last`` on
+           the last block of a generate; ``aes_op`` key and key size of the job on every
+           block, ``ctr`` zero; ``pow`` 0. A verify follows with TAG (the expected MAC,
+           TAG_LEN bytes, zero past them; ``job_last``). No J0, AAD, TEXT or LEN item and no
+           H-power set.
 =========  ==================================================================================
 
 ``pow`` of a hash block (AAD, TEXT, LEN) is min(q, hash blocks left including itself); the
@@ -305,6 +335,12 @@ LEN ([320]_64 || [0]_64, pow 1, h/l, j/l). Text requests: none.
 
 Empty encryption (no AAD, no text): J0, LEN ([0]_64 || [0]_64, pow 1, h/f, h/l, j/l).
 
+AES-CMAC generate, 40-byte message, 4-byte MAC: CMAC M_1 (h/f), CMAC M_2, CMAC (M_3 || 0x80 ||
+0^56) XOR K2 (nbytes 8, h/l, j/l); reads: RD_TEXT (40 bytes). A 16-byte message: one item,
+M_1 XOR K1 (h/f, h/l, j/l). The empty message: one item, (0x80 || 0^120) XOR K2 (nbytes 0,
+h/f, h/l, j/l), no read. A CMAC verify of a 32-byte message with an 8-byte MAC: CMAC M_1
+(h/f), CMAC M_2 XOR K1 (h/l), TAG (T_0..T_7 || 0^64, j/l); reads RD_TEXT, RD_TAG.
+
 At q = 2 (body-controller) the target job's powers are 2, 2, 2, 2, 2, 1.
 
 ST_MALFORMED or ST_DESC_RD_ERR from the scheduler: one END item with that status and detail;
@@ -341,7 +377,9 @@ spill register, GHASH L + 1, J0 entry).
 
 One item per cycle: the item generator issues one item in every cycle in which its input is
 present and ``item_ready_i`` (or the empty output register) allows, and the first item of the
-next job follows the last item of the current job in the next cycle: the next job waits at the
+next job follows the last item of the current job in the next cycle (a CMAC job opens with its
+first message block, so a 16-byte CMAC generate is one item and one cycle, with the key of the
+job loaded into the AES operand in the same cycle): the next job waits at the
 head of the prepared-job buffer (the IV-hash sequencer took its context response and sent its
 IV hash ahead of time), J0 of a 96-bit IV is formed from the record without delay, and the
 previous H powers have been taken. Items per job: 1 + ceil(A/16) + ceil(C/16) + 1, plus 1 for a
@@ -398,7 +436,11 @@ Checks
 ======
 
 Concurrent assertions cover every handshake (payload stable while valid and not ready, on the
-inputs as well as the outputs), the job FIFO against the context request FIFO, the prepared-job
+inputs as well as the outputs), the CMAC items (a CMAC job never hashed by the IV-hash
+sequencer, no H-power set for it, its message blocks from RD_TEXT with ``last`` and the byte
+count of the message's last block, zero key and subkey for a job that may not use its context,
+key and subkey zeroed after the job's last item), the CMAC fields of the job records (no IV, no
+AAD, GMAC clear, MAC length 1..16), the job FIFO against the context request FIFO, the prepared-job
 buffer (push only with room into a free entry, pop only a valid entry, a hashed job only with its
 J0, a J0 result only into a free entry, no more J0 entries than jobs), zero key material for a
 job that may not use its context (at the push and in the AES operand and ``hpow`` registers), the

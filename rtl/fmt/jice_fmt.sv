@@ -145,7 +145,8 @@ module jice_fmt
   logic [127:0] iv_masked;
 
   assign job_ok     = (job_i.status == ST_OK);
-  // A GMAC job always produces its tag; only a decryption reads and compares one
+  // A GMAC job always produces its tag; only a decryption reads and compares one, and a CMAC
+  // verify its MAC (a CMAC job has the GMAC bit clear)
   assign job_verify = job_i.dir && !job_i.gmac;
   assign job_reads  = (job_i.iv_len > IvLenInlineMax) || (job_i.aad_segs != '0) ||
                       (job_i.text_segs != '0) || job_verify;
@@ -166,6 +167,7 @@ module jice_fmt
     job_fifo_in.qid       = job_i.qid;
     job_fifo_in.status    = job_i.status;
     job_fifo_in.detail    = job_i.detail;
+    job_fifo_in.cmac      = job_i.cmac;
     job_fifo_in.verify    = job_verify;
     job_fifo_in.iv_len    = job_i.iv_len;
     job_fifo_in.iv_blk    = jice_bswap128(iv_masked);
@@ -377,17 +379,22 @@ module jice_fmt
 
   // ---------------------------------------------------------------------------------------------
   // Usage policy of the head job's context (programming model, status ST_POLICY): look-aside
-  // use, the queue's bit, the direction (a GMAC job encrypts, a decryption verifies), and for a
-  // gmac_only context no text
+  // use, the queue's bit, the direction (a GMAC job and a CMAC generate encrypt, a decryption
+  // and a CMAC verify verify), the mode (CMAC: allow_cmac; GCM and GMAC: deny_gcm clear), and
+  // for a GCM job on a gmac_only context no text
   // ---------------------------------------------------------------------------------------------
   logic ctx_policy_ok;
   logic policy_dir_ok;
+  logic policy_mode_ok;
 
-  assign policy_dir_ok = job_head.verify ? ctx_rsp_policy_i.allow_decrypt :
-                         ctx_rsp_policy_i.allow_encrypt;
-  assign ctx_policy_ok = ctx_rsp_policy_i.allow_lookaside &&
-                         ctx_rsp_policy_i.queues[3'(job_head.qid)] && policy_dir_ok &&
-                         !(ctx_rsp_policy_i.gmac_only && (job_head.text_len != '0));
+  assign policy_dir_ok  = job_head.verify ? ctx_rsp_policy_i.allow_decrypt :
+                          ctx_rsp_policy_i.allow_encrypt;
+  assign policy_mode_ok = job_head.cmac ? ctx_rsp_policy_i.allow_cmac :
+                          (!ctx_rsp_policy_i.deny_gcm &&
+                           !(ctx_rsp_policy_i.gmac_only && (job_head.text_len != '0)));
+  assign ctx_policy_ok  = ctx_rsp_policy_i.allow_lookaside &&
+                          ctx_rsp_policy_i.queues[3'(job_head.qid)] && policy_dir_ok &&
+                          policy_mode_ok;
 
   // ---------------------------------------------------------------------------------------------
   // Status, key material and J0 of each job, ahead of the item generator
@@ -492,17 +499,24 @@ module jice_fmt
   logic job_aad_ok;
   logic job_text_ok;
   logic job_err_ok;
+  logic job_tag_ok;
+  logic job_cmac_ok;
 
   assign job_wait     = job_valid_i && !job_ready_o;
   assign ctx_rsp_wait = ctx_rsp_valid_i && !ctx_rsp_ready_o;
   assign ctx_req_wait = ctx_req_valid_o && !ctx_req_ready_i;
   assign job_chk      = job_valid_i && (job_i.status == ST_OK);
   assign job_err      = job_valid_i && (job_i.status != ST_OK);
-  assign job_iv_ok    = (job_i.iv_len >= IvLenWidth'(IvMinBytes)) &&
-                        (job_i.iv_len <= IvLenWidth'(IvMaxBytes));
+  // A CMAC job has no IV and a MAC length of 1..16 bytes
+  assign job_iv_ok    = job_i.cmac ? (job_i.iv_len == '0) :
+                        ((job_i.iv_len >= IvLenWidth'(IvMinBytes)) &&
+                         (job_i.iv_len <= IvLenWidth'(IvMaxBytes)));
+  assign job_tag_ok   = job_i.cmac ? jice_mac_len_ok(job_i.tag_len) :
+                        jice_tag_len_ok(job_i.tag_len);
   assign job_aad_ok   = ((job_i.aad_len == '0) == (job_i.aad_segs == '0));
   assign job_text_ok  = (((job_i.text_len == '0) || job_i.gmac) == (job_i.text_segs == '0));
   assign job_err_ok   = (job_i.aad_segs == '0) && (job_i.text_segs == '0);
+  assign job_cmac_ok  = !job_i.cmac || ((job_i.aad_len == '0) && !job_i.gmac);
 
   `JICE_ASSERT(JobStable_A, job_wait |=> job_valid_i && $stable(job_i))
   `JICE_ASSERT(CtxRspStable_A, ctx_rsp_wait |=> ctx_rsp_valid_i && $stable(ctx_rsp_i))
@@ -514,7 +528,8 @@ module jice_fmt
   `JICE_ASSERT(JobAadSegs_A, job_chk |-> job_aad_ok)
   `JICE_ASSERT(JobTextSegs_A, job_chk |-> job_text_ok)
   `JICE_ASSERT(JobNoSegsOnError_A, job_err |-> job_err_ok)
-  `JICE_ASSERT(JobTagLen_A, job_chk |-> jice_tag_len_ok(job_i.tag_len))
+  `JICE_ASSERT(JobTagLen_A, job_chk |-> job_tag_ok)
+  `JICE_ASSERT(JobCmacFields_A, job_chk |-> job_cmac_ok)
   `JICE_ASSERT(JobCtxRange_A, job_chk |-> (32'(job_i.ctx) < NumContexts))
 
 endmodule : jice_fmt

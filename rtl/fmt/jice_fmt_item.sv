@@ -10,7 +10,10 @@
 // context (ST_CTX_ERR, ST_NO_KEY, ST_POLICY, decided by jice_fmt_iv_hash) runs its full item
 // sequence with that status and zero key material, so that the write DMA receives every output
 // byte it was told to expect; the crypto core writes zeros for items with an error status.
-// The AES operand (key and counter) is zeroed once the job's last item is taken, the hpow
+// AES-CMAC job: a CMAC item per message block (one if empty), hash_first on the first, hash_last
+// on the last, XORed with K1 (complete) or padded with 10* and XORed with K2 (subkey from hpow[0]
+// of the key material, held in the subkey register); then TAG for a verify. No H powers.
+// The AES operand (key, counter, subkey) is zeroed once the job's last item is taken, the hpow
 // register once the powers are taken, and both, while idle, on key_purge_i. A read error sets
 // ST_RD_ERR on the item that holds it and all later items of the job.
 // Latency: an item leaves the output register one cycle after its inputs are present.
@@ -66,7 +69,8 @@ module jice_fmt_item
     PH_AAD,
     PH_TEXT,
     PH_LEN,
-    PH_TAG
+    PH_TAG,
+    PH_CMAC  // CMAC message blocks after the first
   } phase_e;
 
   // Job state
@@ -114,6 +118,17 @@ module jice_fmt_item
   logic hash_ok;
   logic start_end;  // END item of a job with a scheduler status
   logic start_j0;  // J0 item of a normal job
+  logic start_cmac;  // first CMAC item of a CMAC job
+  logic head_msg_blk;  // the head CMAC job's first item takes a message block
+  logic cmac_last;  // the CMAC item of this cycle is the message's last block
+  logic [3:0] cmac_len_lo;  // message length mod 16 of the CMAC job of this cycle
+  logic cmac_empty;  // the empty message
+  logic [127:0] cmac_subkey;  // K1 or K2 for the last block of this cycle's CMAC job
+  logic [127:0] cmac_data;  // the CMAC item's block: the message block, the last one finished
+  logic [BlkCntWidth-1:0] cmac_nbytes;
+  logic [127:0] subkey_d;
+  logic [127:0] subkey_q;
+  jice_status_e status_base;  // the status of the item's job before this cycle's block
   logic emit;  // an item is loaded into the output register
   logic take;  // a block is consumed
   logic [127:0] j0;
@@ -133,14 +148,20 @@ module jice_fmt_item
   assign start_end   = (phase_q == PH_START) && adv && head_valid_i && head_i.sched_end;
   // A job that may not use its context takes the normal sequence with its error status
   assign start_j0    = (phase_q == PH_START) && adv && head_valid_i && !head_i.sched_end &&
-                       j0_ready && hpow_free;
-  assign job_load    = start_j0;
+                       !head_i.cmac && j0_ready && hpow_free;
+  // A CMAC job needs neither J0 nor H powers: its first item goes with its first message block
+  // (none for the empty message)
+  assign head_msg_blk = (head_i.text_blks != '0);
+  assign start_cmac   = (phase_q == PH_START) && adv && head_valid_i && !head_i.sched_end &&
+                        head_i.cmac && (!head_msg_blk || blk_valid_i);
+  assign job_load     = start_j0 || start_cmac;
 
   always_comb begin
     emit = 1'b0;
     unique case (phase_q)
-      PH_START: emit = start_end || start_j0;
+      PH_START: emit = start_end || start_j0 || start_cmac;
       PH_AAD, PH_TEXT: emit = adv && blk_valid_i && hash_ok;
+      PH_CMAC: emit = adv && blk_valid_i;
       PH_LEN: emit = adv && hash_ok;
       PH_TAG: emit = adv && blk_valid_i;
       default: emit = 1'b0;
@@ -150,12 +171,13 @@ module jice_fmt_item
   always_comb begin
     take = 1'b0;
     unique case (phase_q)
-      PH_AAD, PH_TEXT, PH_TAG: take = emit;
+      PH_AAD, PH_TEXT, PH_TAG, PH_CMAC: take = emit;
+      PH_START: take = start_cmac && head_msg_blk;
       default: take = 1'b0;
     endcase
   end
 
-  assign pop_o       = start_end || start_j0;
+  assign pop_o       = start_end || start_j0 || start_cmac;
   assign blk_ready_o = take;
 
   // J0 of the head: the IV hash, else 96-bit IV || 0^31 || 1 (a job without an IV hash and a
@@ -169,8 +191,41 @@ module jice_fmt_item
   assign text_nbytes = ((text_left_q == BlkNumWidth'(1)) && (text_len_q[3:0] != 4'h0)) ?
                        BlkCntWidth'(text_len_q[3:0]) : BlkCntWidth'(BlockBytes);
 
-  assign blk_rd_err = take && blk_i.err;
-  assign status_cur = ((status_q == ST_OK) && blk_rd_err) ? ST_RD_ERR : status_q;
+  assign blk_rd_err  = take && blk_i.err;
+  assign status_base = (phase_q == PH_START) ? head_i.status : status_q;
+  assign status_cur  = ((status_base == ST_OK) && blk_rd_err) ? ST_RD_ERR : status_base;
+
+  // CMAC last block (NIST SP 800-38B, section 6.2): a complete block XORed with K1, else the
+  // message bytes, the byte 0x80 and zeros (the block is zero past its bytes) XORed with K2
+  function automatic logic [127:0] cmac_pad(logic [3:0] nbytes);
+    logic [127:0] p;
+    p = '0;
+    for (int unsigned i = 0; i < BlockBytes; i++) begin
+      if (4'(i) == nbytes) begin
+        p[127-8*i-:8] = 8'h80;
+      end
+    end
+    return p;
+  endfunction
+
+  assign cmac_len_lo = (phase_q == PH_START) ? head_i.text_len[3:0] : text_len_q[3:0];
+  assign cmac_empty  = (phase_q == PH_START) && !head_msg_blk;
+  assign cmac_last   = (phase_q == PH_START) ? (head_i.text_blks <= BlkNumWidth'(1)) :
+                       (text_left_q == BlkNumWidth'(1));
+  assign cmac_subkey = (phase_q == PH_START) ? head_key_i.hpow[0] : subkey_q;
+
+  always_comb begin
+    cmac_data   = cmac_empty ? '0 : blk_i.data;
+    cmac_nbytes = cmac_empty ? '0 : BlkCntWidth'(BlockBytes);
+    if (cmac_last) begin
+      if (!cmac_empty && (cmac_len_lo == 4'h0)) begin
+        cmac_data = cmac_data ^ cmac_subkey;
+      end else begin
+        cmac_data   = (cmac_data | cmac_pad(cmac_len_lo)) ^ cmac_subkey;
+        cmac_nbytes = BlkCntWidth'(cmac_len_lo);
+      end
+    end
+  end
 
   // Phase sequence
   always_comb begin
@@ -185,6 +240,17 @@ module jice_fmt_item
           end else begin
             phase_d = PH_LEN;
           end
+        end else if (start_cmac) begin
+          if (!cmac_last) begin
+            phase_d = PH_CMAC;
+          end else if (head_i.verify) begin
+            phase_d = PH_TAG;
+          end
+        end
+      end
+      PH_CMAC: begin
+        if (emit && cmac_last) begin
+          phase_d = verify_q ? PH_TAG : PH_START;
         end
       end
       PH_AAD: begin
@@ -217,17 +283,23 @@ module jice_fmt_item
     text_left_d = text_left_q;
     first_d     = first_q;
     status_d    = status_q;
-    if (job_load) begin
+    if (start_j0) begin
       aad_left_d  = head_i.aad_blks;
       text_left_d = head_i.text_blks;
       first_d     = 1'b1;
       status_d    = head_i.status;
+    end else if (start_cmac) begin
+      // the first message block leaves with the first item
+      aad_left_d  = '0;
+      text_left_d = head_msg_blk ? (head_i.text_blks - 1'b1) : '0;
+      first_d     = 1'b0;
+      status_d    = status_cur;
     end else if (emit) begin
       status_d = status_cur;
       if (phase_q == PH_AAD) begin
         aad_left_d = aad_left_q - 1'b1;
       end
-      if (phase_q == PH_TEXT) begin
+      if ((phase_q == PH_TEXT) || (phase_q == PH_CMAC)) begin
         text_left_d = text_left_q - 1'b1;
       end
       if ((phase_q == PH_AAD) || (phase_q == PH_TEXT) || (phase_q == PH_LEN)) begin
@@ -255,10 +327,24 @@ module jice_fmt_item
           item_d.status   = head_i.status;
           item_d.detail   = head_i.detail;
           item_d.job_last = 1'b1;
+        end else if (head_i.cmac) begin
+          item_d.kind       = ITEM_CMAC;
+          item_d.data       = cmac_data;
+          item_d.nbytes     = cmac_nbytes;
+          item_d.hash_first = 1'b1;
+          item_d.hash_last  = cmac_last;
+          item_d.job_last   = cmac_last && !head_i.verify;
         end else begin
           item_d.kind   = ITEM_J0;
           item_d.status = head_i.status;
         end
+      end
+      PH_CMAC: begin
+        item_d.kind      = ITEM_CMAC;
+        item_d.data      = cmac_data;
+        item_d.nbytes    = cmac_nbytes;
+        item_d.hash_last = cmac_last;
+        item_d.job_last  = cmac_last && !verify_q;
       end
       PH_AAD: begin
         item_d.kind       = ITEM_AAD;
@@ -300,7 +386,7 @@ module jice_fmt_item
 
   always_comb begin
     hpow_valid_d = hpow_valid_q;
-    if (job_load) begin
+    if (start_j0) begin
       hpow_valid_d = 1'b1;
     end else if (hpow_ready_i) begin
       hpow_valid_d = 1'b0;
@@ -349,8 +435,8 @@ module jice_fmt_item
 
   // H powers of the job: loaded with J0 (zero when the job may not use its context), zeroed
   // once taken and, while no set waits, on a key purge
-  assign hpow_en = job_load || (hpow_valid_q && hpow_ready_i) || (key_purge_i && !hpow_valid_q);
-  assign hpow_d  = job_load ? head_key_i.hpow : '0;
+  assign hpow_en = start_j0 || (hpow_valid_q && hpow_ready_i) || (key_purge_i && !hpow_valid_q);
+  assign hpow_d  = start_j0 ? head_key_i.hpow : '0;
 
   logic hpow_clk;
   logic item_clk;
@@ -379,16 +465,16 @@ module jice_fmt_item
     item_q <= item_d;
   end
 
-  // AES operand: the counter changes with J0 and TEXT items, the key with J0 (zero when the job
-  // may not use its context). Both are zeroed when the job's last item is taken without a J0
-  // behind it (a counter of a hashed IV is derived from H), and on a key purge while no item
-  // holds them.
+  // AES operand: the counter changes with J0 and TEXT items, the key with a job's first item
+  // (zero when the job may not use its context), the CMAC subkey with a CMAC job's first item.
+  // All are zeroed when the job's last item is taken without another job's first item behind it
+  // (a counter of a hashed IV is derived from H), and on a key purge while no item holds them.
   assign key_idle  = (phase_q == PH_START) && !item_valid_q;
-  assign key_clear = (item_valid_q && item_ready_i && item_q.job_last && !start_j0) ||
-                     (key_purge_i && key_idle && !start_j0);
+  assign key_clear = (item_valid_q && item_ready_i && item_q.job_last && !job_load) ||
+                     (key_purge_i && key_idle && !job_load);
 
   always_comb begin
-    ctr_en = start_j0 || key_clear || (emit && (phase_q == PH_TEXT));
+    ctr_en = job_load || key_clear || (emit && (phase_q == PH_TEXT));
     ctr_d  = '0;
     if (start_j0) begin
       ctr_d = j0;
@@ -398,9 +484,11 @@ module jice_fmt_item
     end
   end
 
-  assign key_en     = start_j0 || key_clear;
-  assign key_d      = start_j0 ? head_key_i.key : '0;
-  assign key_size_d = start_j0 ? head_key_i.key_size : KEY_128;
+  assign key_en     = job_load || key_clear;
+  assign key_d      = job_load ? head_key_i.key : '0;
+  assign key_size_d = job_load ? head_key_i.key_size : KEY_128;
+  // Subkey of a CMAC message's last block: zero for a GCM job
+  assign subkey_d   = start_cmac ? head_key_i.hpow[0] : '0;
 
   jice_clk_gate u_ctr_cg (
     .clk_i    (clk_i),
@@ -423,6 +511,7 @@ module jice_fmt_item
   always_ff @(posedge key_clk) begin
     key_q      <= key_d;
     key_size_q <= key_size_d;
+    subkey_q   <= subkey_d;
   end
 
   assign item_valid_o = item_valid_q;
@@ -448,6 +537,10 @@ module jice_fmt_item
   logic item_take;
   logic hpow_take;
   logic item_starts_job;
+  logic item_gcm_first;
+  logic [JobTagWidth-1:0] blk_job_exp;
+  logic cmac_phase;
+  logic unusable_cmac;
   logic [HashNumWidth-1:0] hash_left_d;  // hash items of the job still to issue
   logic [HashNumWidth-1:0] hash_left_q;
   logic [1:0] pop_ahead_d;  // jobs popped minus J0 and END items taken
@@ -461,13 +554,22 @@ module jice_fmt_item
   assign hpow_wait       = hpow_valid_o && !hpow_ready_i;
   assign blk_wait        = blk_valid_i && !blk_ready_o;
   assign take_data       = take;
-  assign blk_client_exp  = (phase_q == PH_AAD) ? RD_AAD : (phase_q == PH_TEXT) ? RD_TEXT : RD_TAG;
+  assign cmac_phase      = (phase_q == PH_CMAC) || (phase_q == PH_START);
+  assign blk_client_exp  = (phase_q == PH_AAD) ? RD_AAD :
+                           ((phase_q == PH_TEXT) || cmac_phase) ? RD_TEXT : RD_TAG;
+  assign blk_job_exp     = (phase_q == PH_START) ? head_i.job : job_q;
   assign aad_last_exp    = (aad_left_q == BlkNumWidth'(1));
   assign text_last_exp   = (text_left_q == BlkNumWidth'(1));
   assign unusable_start  = start_j0 && (head_i.status inside {ST_CTX_ERR, ST_NO_KEY, ST_POLICY});
+  assign unusable_cmac   = start_cmac &&
+                           (head_i.status inside {ST_CTX_ERR, ST_NO_KEY, ST_POLICY});
   assign item_take       = item_valid_o && item_ready_i;
   assign hpow_take       = hpow_valid_o && hpow_ready_i;
-  assign item_starts_job = (item_o.kind == ITEM_J0) || (item_o.kind == ITEM_END);
+  // A job opens with J0, END or its first CMAC item; the first GHASH item of a GCM job takes its
+  // H powers (CMAC items take none)
+  assign item_starts_job = (item_o.kind == ITEM_J0) || (item_o.kind == ITEM_END) ||
+                           ((item_o.kind == ITEM_CMAC) && item_o.hash_first);
+  assign item_gcm_first  = item_o.hash_first && (item_o.kind != ITEM_CMAC);
 
   // Bookkeeping from the ports only: the hash items of a job (AAD + TEXT + LEN), the pops of
   // the prepared-job buffer against the job-opening items, the H-power sets against the first
@@ -475,15 +577,15 @@ module jice_fmt_item
   always_comb begin : p_assert_count
     hash_left_d  = hash_left_q;
     pop_ahead_d  = pop_ahead_q + 2'(pop_o) - 2'(item_take && item_starts_job);
-    hpow_ahead_d = hpow_ahead_q + 2'(hpow_take) - 2'(item_take && item_o.hash_first);
+    hpow_ahead_d = hpow_ahead_q + 2'(hpow_take) - 2'(item_take && item_gcm_first);
     in_job_d     = in_job_q;
-    if (job_load) begin
+    if (start_j0) begin
       hash_left_d = HashNumWidth'(head_i.aad_blks) + HashNumWidth'(head_i.text_blks) +
                     HashNumWidth'(1);
     end else if (emit && ((phase_q == PH_AAD) || (phase_q == PH_TEXT) || (phase_q == PH_LEN))) begin
       hash_left_d = hash_left_q - 1'b1;
     end
-    if (item_take && (item_o.kind == ITEM_J0)) begin
+    if (item_take && item_starts_job && !item_o.job_last) begin
       in_job_d = 1'b1;
     end else if (item_take && item_o.job_last) begin
       in_job_d = 1'b0;
@@ -515,16 +617,21 @@ module jice_fmt_item
   `JICE_ASSERT(ItemInsideJob_A, item_valid_o && !item_starts_job |-> in_job_q)
   // The job's H-power set is taken before (or with) its first hash item; one set per job
   `JICE_ASSERT(HpowAhead_A, hpow_ahead_q <= 2'd1)
-  `JICE_ASSERT(HashFirstAfterHpow_A, item_valid_o && item_o.hash_first |-> hpow_ahead_q == 2'd1)
-  // A job that may not use its context gets no key and no H powers
+  `JICE_ASSERT(HashFirstAfterHpow_A, item_valid_o && item_gcm_first |-> hpow_ahead_q == 2'd1)
+  // A job that may not use its context gets no key and no H powers (a CMAC job no subkey)
   `JICE_ASSERT(NoKeyUnusable_A, unusable_start |=> (aes_op_o.key == '0) && (hpow_q == '0))
-  // The key leaves the operand register with the job's last item
-  `JICE_ASSERT(
-    KeyClearedAfterJob_A,
-    item_valid_q && item_ready_i && item_q.job_last && !start_j0 |=> (aes_op_o.key == '0))
+  `JICE_ASSERT(NoKeyUnusableCmac_A, unusable_cmac |=> (aes_op_o.key == '0) && (subkey_q == '0))
+  // The key and the subkey leave the operand register with the job's last item
+  `JICE_ASSERT(KeyClearedAfterJob_A,
+               item_valid_q && item_ready_i && item_q.job_last && !job_load |=>
+               (aes_op_o.key == '0) && (subkey_q == '0))
   // The read stream matches the job: client, tag, stream ends and byte counts
   `JICE_ASSERT(BlkClient_A, take_data |-> blk_i.client == blk_client_exp)
-  `JICE_ASSERT(BlkUser_A, take_data |-> blk_i.user == UserWidth'(job_q))
+  `JICE_ASSERT(BlkUser_A, take_data |-> blk_i.user == UserWidth'(blk_job_exp))
+  `JICE_ASSERT(CmacLast_A, take && cmac_phase && (phase_q != PH_TAG) |-> blk_i.last == cmac_last)
+  `JICE_ASSERT(CmacBytes_A,
+               take && cmac_phase |->
+               blk_i.nbytes == ((cmac_last && (cmac_len_lo != 4'h0)) ? 5'(cmac_len_lo) : 5'd16))
   `JICE_ASSERT(AadLast_A, take && (phase_q == PH_AAD) |-> blk_i.last == aad_last_exp)
   `JICE_ASSERT(TextLast_A, take && (phase_q == PH_TEXT) |-> blk_i.last == text_last_exp)
   `JICE_ASSERT(TextBytes_A, take && (phase_q == PH_TEXT) |-> blk_i.nbytes == text_nbytes)

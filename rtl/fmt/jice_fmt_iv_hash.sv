@@ -8,6 +8,9 @@
 // entries of jice_fmt_prep. Status: the scheduler's, else ST_CTX_ERR (uncorrectable error in the
 // context word), ST_NO_KEY, ST_POLICY, then ST_RD_ERR for a read error on the IV stream. A job
 // that may not use its context gets zero key material and its IV read stream is dropped.
+// An AES-CMAC job has no IV: it is pushed at once with its last block's subkey in place of the H
+// powers (NIST SP 800-38B, 6.1: L = E(K, 0^128) = H^1, K1 = dbl(L) for a complete last block,
+// else K2 = dbl(K1); dbl(x) = (x << 1) XOR (0x87 if the msb of x is set)).
 // Blocks: the IV (from the descriptor for up to 16 bytes, else from the RD_IV stream), then the
 // length block; block i of n carries h = H^min(q, n - i) from the context response, which the
 // store holds until the job is pushed. The lent-slot power register is zeroed once the slot is
@@ -132,7 +135,8 @@ module jice_fmt_iv_hash
 
   assign can_start  = (state_q == IVH_START) && head_valid_i && prep_room_i &&
                       (sched_end || ctx_valid_i);
-  assign start_hash = can_start && !sched_end && usable && (head_i.iv_len != IvLen96);
+  assign start_hash = can_start && !sched_end && usable && !head_i.cmac &&
+                      (head_i.iv_len != IvLen96);
   assign start_drop = can_start && !sched_end && !usable && iv_stream;
 
   // Lent slot output
@@ -174,6 +178,7 @@ module jice_fmt_iv_hash
     prep_o.status    = job_status;
     prep_o.detail    = head_i.detail;
     prep_o.sched_end = sched_end;
+    prep_o.cmac      = head_i.cmac;
     prep_o.hashed    = (state_q == IVH_SEND);
     prep_o.iv_blk    = head_i.iv_blk;
     prep_o.aad_len   = head_i.aad_len;
@@ -182,13 +187,32 @@ module jice_fmt_iv_hash
     prep_o.text_blks = head_i.text_blks;
   end
 
+  // CMAC subkeys from L = H^1 (block order: bit 127 is the most significant bit of the block)
+  localparam logic [127:0] CmacR = 128'h87;
+
+  function automatic logic [127:0] cmac_dbl(logic [127:0] x);
+    return {x[126:0], 1'b0} ^ (x[127] ? CmacR : 128'h0);
+  endfunction
+
+  logic [127:0] cmac_k1;
+  logic [127:0] cmac_k2;
+  logic         cmac_complete;  // the last message block is a complete block: K1
+
+  assign cmac_k1       = cmac_dbl(ctx_i.hpow[0]);
+  assign cmac_k2       = cmac_dbl(cmac_k1);
+  assign cmac_complete = (head_i.text_len != '0) && (head_i.text_len[3:0] == 4'h0);
+
   // Key material only for a job that may use its context
   always_comb begin
     prep_key_o = '0;
     if (!sched_end && usable) begin
       prep_key_o.key_size = ctx_i.key_size;
       prep_key_o.key      = ctx_i.key;
-      prep_key_o.hpow     = ctx_i.hpow;
+      if (head_i.cmac) begin
+        prep_key_o.hpow[0] = cmac_complete ? cmac_k1 : cmac_k2;
+      end else begin
+        prep_key_o.hpow = ctx_i.hpow;
+      end
     end
   end
 
@@ -345,6 +369,8 @@ module jice_fmt_iv_hash
   `JICE_ASSERT(
     NoKeyUnusable_A,
     prep_push_o && (prep_o.status inside {ST_CTX_ERR, ST_NO_KEY, ST_POLICY}) |-> (prep_key_o == '0))
+  // A CMAC job is never hashed: it leaves from the start state
+  `JICE_ASSERT(CmacNotHashed_A, sending |-> !head_i.cmac)
   // A slot that was taken leaves no H power behind in the register
   `JICE_ASSERT(TakenSlotNoH_A, iv_hash_valid_q && iv_hash_ready_i && !send |=> iv_hash_o.h == '0)
 

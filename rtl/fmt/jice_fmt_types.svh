@@ -6,18 +6,20 @@
 // and jice_fmt_pkg.
 //
 // fmt_job_t, job record from the intake to the IV-hash sequencer and the item generator: job tag,
-//   queue (usage policy check), status and detail from the scheduler, verify (decryption: the
-//   expected tag is read and compared), IV length, the inline IV in block order with the bytes
+//   queue (usage policy check), status and detail from the scheduler, cmac (an AES-CMAC job: the
+//   text is its message), verify (decryption or CMAC verify: the expected tag or MAC is read and
+//   compared), IV length, the inline IV in block order with the bytes
 //   past iv_len cleared, AAD and text lengths and their block counts ceil(len / 16), tag length.
 // fmt_rdjob_t, job record of the read-request sequencer: job tag, iv_rd (IV longer than the
 //   inline field: read it at iv_ptr), segment counts, tag_rd (decryption: read the expected tag
 //   at tag_ptr).
 // fmt_prep_t, job record from the IV-hash sequencer to the item generator: job tag, verify, tag
 //   length, the job's status (scheduler status, or the context's and the IV read's), detail,
-//   sched_end (one END item), hashed (J0 is the IV hash, in the J0 queue), the 96-bit IV block,
+//   sched_end (one END item), cmac (CMAC items), hashed (J0 is the IV hash, in the J0 queue), the 96-bit IV block,
 //   AAD and text lengths and block counts.
 // fmt_key_t, key material of a prepared job: key size, key and H powers (all zero when the job
-//   may not use its context).
+//   may not use its context); for a CMAC job hpow[0] holds the subkey of its last block (K1 or
+//   K2 of NIST SP 800-38B) and the other powers are zero.
 `ifndef JICE_FMT_TYPES_SVH
 `define JICE_FMT_TYPES_SVH
 
@@ -26,6 +28,7 @@
     logic [jice_queue_width(Cfg)-1:0] qid; \
     jice_status_e status; \
     jice_mal_e detail; \
+    logic cmac; \
     logic verify; \
     logic [IvLenWidth-1:0] iv_len; \
     logic [127:0] iv_blk; \
@@ -55,6 +58,7 @@
     jice_status_e status; \
     jice_mal_e detail; \
     logic sched_end; \
+    logic cmac; \
     logic hashed; \
     logic [127:0] iv_blk; \
     logic [LenWidth-1:0] aad_len; \
