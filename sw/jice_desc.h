@@ -36,16 +36,20 @@ struct jice_desc {
 #define JICE_DESC_GMAC            (1ull << 9)
 #define JICE_DESC_GATHER          (1ull << 10)
 #define JICE_DESC_IRQ             (1ull << 11)
+#define JICE_DESC_CMAC            (1ull << 12)  /* AES-CMAC: DIR 0 generate, 1 verify */
 #define JICE_DESC_TAG_LEN(n)      ((uint64_t)((n) & 0x1Fu) << 16)
 #define JICE_DESC_IV_LEN(n)       ((uint64_t)((n) & 0x7Fu) << 24)
 #define JICE_DESC_AAD_LEN(n)      ((uint64_t)((n) & 0xFFFFu) << 32)
 #define JICE_DESC_TEXT_LEN(n)     ((uint64_t)((n) & 0xFFFFu) << 48)
-#define JICE_DESC_CTRL_RESERVED   0x0000000080E0F000ull
+#define JICE_DESC_CTRL_RESERVED   0x0000000080E0E000ull
 
 #define JICE_IV_MIN               1u
 #define JICE_IV_MAX               64u
 #define JICE_IV_INLINE_MAX        16u
 #define JICE_LIST_MAX_ENTRIES     8u
+/* AES-CMAC jobs: MAC length (TAG_LEN) 1..16 bytes; IV_LEN and AAD_LEN 0; the message is the text */
+#define JICE_MAC_MIN              1u
+#define JICE_MAC_MAX              16u
 
 /* Gather or scatter list entry (16 bytes) */
 struct jice_list_entry {
@@ -86,7 +90,11 @@ enum jice_mal_detail {
     JICE_MAL_CTX       = 0x04,
     JICE_MAL_GMAC_TEXT = 0x05,
     JICE_MAL_ADDR      = 0x06,
-    JICE_MAL_LIST      = 0x07
+    JICE_MAL_LIST      = 0x07,
+    JICE_MAL_CMAC_AAD  = 0x08,  /* CMAC with AAD_LEN > 0 */
+    JICE_MAL_CMAC_IV   = 0x09,  /* CMAC with IV_LEN > 0 */
+    JICE_MAL_MAC_LEN   = 0x0A,  /* CMAC with a MAC length of 0 or over 16 */
+    JICE_MAL_CMAC_GMAC = 0x0B   /* CMAC with the GMAC bit */
 };
 
 #endif /* JICE_DESC_H */

@@ -258,6 +258,36 @@ int jice_desc_compact(struct jice_desc *d, unsigned ctx, int decrypt, int gmac, 
     return 0;
 }
 
+int jice_desc_cmac(struct jice_desc *d, unsigned ctx, int verify, int gather, int irq,
+                   uint64_t msg_bus, unsigned msg_len, uint64_t mac_bus, unsigned mac_len,
+                   uint32_t cookie)
+{
+    if (d == NULL || ctx > 0xFFu || msg_len > 0xFFFFu || mac_len < JICE_MAC_MIN ||
+        mac_len > JICE_MAC_MAX) {
+        return -JICE_EINVAL;
+    }
+    if (gather && msg_len != 0u && (msg_bus % JICE_LIST_ALIGN) != 0u) {
+        return -JICE_EINVAL;
+    }
+    memset(d, 0, sizeof(*d));
+    /* IV_LEN and AAD_LEN stay 0; words 2, 4, 6 and 7 are ignored by the engine */
+    d->ctrl = JICE_DESC_CTX(ctx) | JICE_DESC_CMAC | JICE_DESC_TAG_LEN(mac_len) |
+              JICE_DESC_TEXT_LEN(msg_len);
+    if (verify) {
+        d->ctrl |= JICE_DESC_DIR_DEC;
+    }
+    if (gather) {
+        d->ctrl |= JICE_DESC_GATHER;
+    }
+    if (irq) {
+        d->ctrl |= JICE_DESC_IRQ;
+    }
+    d->cookie = cookie;
+    d->text   = msg_bus;
+    d->tag    = mac_bus;
+    return 0;
+}
+
 uint32_t jice_irq_status(const struct jice_dev *dev)
 {
     return jice_rd32(dev, JICE_REG(IRQ_STATUS));

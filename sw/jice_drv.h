@@ -121,6 +121,16 @@ int jice_desc_compact(struct jice_desc *d, unsigned ctx, int decrypt, int gmac, 
                       unsigned aad_len, uint64_t text_bus, unsigned text_len, uint64_t out_bus,
                       uint64_t tag_bus, unsigned tag_len, uint32_t cookie);
 
+/*
+ * AES-CMAC descriptor: the MAC of msg_len bytes (0..65535) at msg_bus (gather: msg_bus is a
+ * 16-byte aligned list of entries summing to msg_len), mac_len bytes (1..16) written to mac_bus
+ * (verify = 0) or compared with the expected MAC at mac_bus (verify = 1: ST_OK or
+ * ST_AUTH_FAIL, nothing written). The context's policy must allow CMAC.
+ */
+int jice_desc_cmac(struct jice_desc *d, unsigned ctx, int verify, int gather, int irq,
+                   uint64_t msg_bus, unsigned msg_len, uint64_t mac_bus, unsigned mac_len,
+                   uint32_t cookie);
+
 /* Interrupts */
 uint32_t jice_irq_status(const struct jice_dev *dev);
 void     jice_irq_clear(const struct jice_dev *dev, uint32_t bits);
