@@ -101,7 +101,7 @@ bits, four 256x256 macros: the key, H^1 and H^2, H^3 and H^4, and the control fi
 check bits each fill one macro. The ASAP7 macros have no write mask; every write writes the
 whole word with its check bits.
 
-Key word (U = 256 + 128 q + 80 data bits, n = ceil(U / 64) code words):
+Key word (U = 256 + 128 q + 82 data bits, n = ceil(U / 64) code words):
 
 =================================  ===================  ====================  ===============
 Field                              Bits, q = 4          Bits, q = 2           Written by
@@ -112,12 +112,12 @@ H^2                                511:384              511:384               in
 H^3                                639:512              --                    install
 H^4                                767:640              --                    install
 SCI                                831:768              575:512               install
-usage policy (``jice_policy_t``)   844:832              588:576               install
-installed                          845                  589                   install
-key size (``jice_key_size_e``)     847:846              591:590               install
-check bits, code word i            848 + 8i +: 8        592 + 8i +: 8         every write
+usage policy (``jice_policy_t``)   846:832              590:576               install
+installed                          847                  591                   install
+key size (``jice_key_size_e``)     849:848              593:592               install
+check bits, code word i            850 + 8i +: 8        594 + 8i +: 8         every write
                                    (i = 0..13)          (i = 0..9)
-reserved                           1023:960             767:672               zero
+reserved                           1023:962             767:674               zero
 =================================  ===================  ====================  ===============
 
 In general the powers sit at 256 + 128 i, the control fields at 256 + 128 q
@@ -159,11 +159,11 @@ numbering as the layout tables); its 8 check bits sit at the word's check-bit fi
 8 i .. 8 i + 7 of it. The last code word of a word is shortened: its data bits beyond the word's
 data (key word: bits at or above U; PN word: bits 98 and up) are not stored and count as zero.
 
-* Key word, q = 4 (U = 848, 14 code words): 0..3 the key (code word 0 is key bits 63:0), 4..11
+* Key word, q = 4 (U = 850, 14 code words): 0..3 the key (code word 0 is key bits 63:0), 4..11
   the H powers (two code words each, H^1 is 4 and 5), 12 the SCI, 13 the policy, installed and
-  key size (16 data bits); check bits at 848 + 8 i. q = 2 (U = 592, 10 code words): 0..3 the
+  key size (18 data bits); check bits at 850 + 8 i. q = 2 (U = 594, 10 code words): 0..3 the
   key, 4..7 H^1 and H^2, 8 the SCI, 9 the policy, installed and key size; check bits at
-  592 + 8 i.
+  594 + 8 i.
 * PN word (98 bits, 2 code words): code word 0 is bits 63:0 (``rx_next`` and ``tx_next`` bits
   30:0), check bits 105:98; code word 1 is bits 97:64 (``tx_next`` bits 32:31 and the window,
   34 data bits), check bits 113:106.
@@ -213,8 +213,8 @@ Write-back of a corrected key word (the PN word's is the W stage of its pipeline
 
 * Take: a formatter read or a frame-start key read whose word is used (not a purge read, not a
   read answered zero), with at least one corrected code word and none uncorrectable, loads the
-  corrected data bits and the context into the write-back register (``CtxDataBits`` bits: 848
-  at zonal-gateway, 592 at body-controller; a clock-gated bank) in the cycle the word is at the
+  corrected data bits and the context into the write-back register (``CtxDataBits`` bits: 850
+  at zonal-gateway, 594 at body-controller; a clock-gated bank) in the cycle the word is at the
   RAM output, when the register is free, no key-load write to the same context is in that cycle
   (the word read before it is then stale), no sweep runs and no key purge is in the cycle. One
   word at a time: a correction found while the register is full is not kept; the word is

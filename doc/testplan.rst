@@ -20,7 +20,7 @@ configuration that is not shipped) with a 500 MHz core clock (2 ns) and a 100 MH
 packages; the build fails when ``TbCfg`` differs from them. The reference model and the AXI4
 checker take the descriptor, list-entry and completion layouts, the status and detail codes, the
 tag-length rule, the reserved masks, the IV limits, the key-load port's field widths, operations,
-key sizes and response codes, the usage-policy layout (13 bits), the inline sideband word, modes
+key sizes and response codes, the usage-policy layout (15 bits), the inline sideband word, modes
 and egress status bits, and the AXI4 limits and attributes from ``jice_ref_spec``
 (``dv/model``), typed in from the programming model, the inline stream port and the
 architecture specification; the AXI4 address and ID widths are ``SpecAddrWidth`` and
@@ -433,6 +433,18 @@ wdma (_bc, _macro), cpl_page       ``wdma.rst``); ``_macro`` with the RAMs on th
                                    write alone fails, B latency 150 to 300 cycles: no tag write
                                    of that job on the bus, ST_WR_ERR) and ``small`` (400 jobs of
                                    64 bytes, fails above 10 cycles per job at zonal-gateway)
+                                   and ``mac`` (AES-CMAC MAC writes of 1 to 16 bytes at every
+                                   offset and across pages, verify jobs without a write)
+dv/unit/fmt (_bc)                  ``jice_fmt`` with stand-ins of the scheduler, context store,
+                                   read DMA and crypto core: AES-CMAC and GCM items against the
+                                   specification, every MAC length, empty and partial messages,
+                                   every policy mode, read errors, key purges; the CMAC items
+                                   chained through the reference AES against the MACs of NIST
+                                   SP 800-38B, Appendix D (AES-128, AES-256); back-to-back
+                                   16- and 64-byte CMAC jobs in cycles per job against a bound
+dv/unit/sched_decode (_bc)         ``jice_sched_decode``: random GCM and CMAC descriptors with
+                                   faults of every check, status and detail against the
+                                   programming model's order, every field and the walk request
 dv/unit/model_inline               self-test of the reference model's inline frame transform:
                                    the specification's cases, then every MACsec vector
 dv/formal/*                        the proofs of ``formal.rst`` (``make formal``)

@@ -541,6 +541,8 @@ module jice_fmt_item
   logic [JobTagWidth-1:0] blk_job_exp;
   logic cmac_phase;
   logic unusable_cmac;
+  logic key_zero;
+  logic [BlkCntWidth-1:0] cmac_blk_bytes;
   logic [HashNumWidth-1:0] hash_left_d;  // hash items of the job still to issue
   logic [HashNumWidth-1:0] hash_left_q;
   logic [1:0] pop_ahead_d;  // jobs popped minus J0 and END items taken
@@ -558,6 +560,9 @@ module jice_fmt_item
   assign blk_client_exp  = (phase_q == PH_AAD) ? RD_AAD :
                            ((phase_q == PH_TEXT) || cmac_phase) ? RD_TEXT : RD_TAG;
   assign blk_job_exp     = (phase_q == PH_START) ? head_i.job : job_q;
+  assign key_zero        = (aes_op_o.key == '0) && (subkey_q == '0);
+  assign cmac_blk_bytes  = (cmac_last && (cmac_len_lo != 4'h0)) ? BlkCntWidth'(cmac_len_lo) :
+                           BlkCntWidth'(BlockBytes);
   assign aad_last_exp    = (aad_left_q == BlkNumWidth'(1));
   assign text_last_exp   = (text_left_q == BlkNumWidth'(1));
   assign unusable_start  = start_j0 && (head_i.status inside {ST_CTX_ERR, ST_NO_KEY, ST_POLICY});
@@ -622,16 +627,12 @@ module jice_fmt_item
   `JICE_ASSERT(NoKeyUnusable_A, unusable_start |=> (aes_op_o.key == '0) && (hpow_q == '0))
   `JICE_ASSERT(NoKeyUnusableCmac_A, unusable_cmac |=> (aes_op_o.key == '0) && (subkey_q == '0))
   // The key and the subkey leave the operand register with the job's last item
-  `JICE_ASSERT(KeyClearedAfterJob_A,
-               item_valid_q && item_ready_i && item_q.job_last && !job_load |=>
-               (aes_op_o.key == '0) && (subkey_q == '0))
+  `JICE_ASSERT(KeyClearedAfterJob_A, item_take && item_q.job_last && !job_load |=> key_zero)
   // The read stream matches the job: client, tag, stream ends and byte counts
   `JICE_ASSERT(BlkClient_A, take_data |-> blk_i.client == blk_client_exp)
   `JICE_ASSERT(BlkUser_A, take_data |-> blk_i.user == UserWidth'(blk_job_exp))
   `JICE_ASSERT(CmacLast_A, take && cmac_phase && (phase_q != PH_TAG) |-> blk_i.last == cmac_last)
-  `JICE_ASSERT(CmacBytes_A,
-               take && cmac_phase |->
-               blk_i.nbytes == ((cmac_last && (cmac_len_lo != 4'h0)) ? 5'(cmac_len_lo) : 5'd16))
+  `JICE_ASSERT(CmacBytes_A, take && cmac_phase |-> blk_i.nbytes == cmac_blk_bytes)
   `JICE_ASSERT(AadLast_A, take && (phase_q == PH_AAD) |-> blk_i.last == aad_last_exp)
   `JICE_ASSERT(TextLast_A, take && (phase_q == PH_TEXT) |-> blk_i.last == text_last_exp)
   `JICE_ASSERT(TextBytes_A, take && (phase_q == PH_TEXT) |-> blk_i.nbytes == text_nbytes)

@@ -15,7 +15,8 @@
 //   at tag_ptr).
 // fmt_prep_t, job record from the IV-hash sequencer to the item generator: job tag, verify, tag
 //   length, the job's status (scheduler status, or the context's and the IV read's), detail,
-//   sched_end (one END item), cmac (CMAC items), hashed (J0 is the IV hash, in the J0 queue), the 96-bit IV block,
+//   sched_end (one END item), cmac (CMAC items), hashed (J0 is the IV hash, in the J0 queue),
+//   the 96-bit IV block,
 //   AAD and text lengths and block counts.
 // fmt_key_t, key material of a prepared job: key size, key and H powers (all zero when the job
 //   may not use its context); for a CMAC job hpow[0] holds the subkey of its last block (K1 or

@@ -411,9 +411,13 @@ module jice_sched_decode
   `JICE_ASSERT(NoPopOnHold_A, !(hold_i && pop_fire))
   // A CMAC job leaves with ST_OK only with its fields in range: no AAD, no IV, no GMAC bit, a
   // MAC length of 1..16
-  `JICE_ASSERT(CmacFieldsOk_A,
-               !(a_done_q && desc.cmac && (desc.status == ST_OK)) ||
-               ((desc.aad_len == '0) && (desc.iv_len == '0) && !desc.gmac &&
-                jice_mac_len_ok(desc.tag_len)))
+  logic cmac_out_ok;
+  logic cmac_fields_ok;
+
+  assign cmac_out_ok    = a_done_q && desc.cmac && (desc.status == ST_OK);
+  assign cmac_fields_ok = (desc.aad_len == '0) && (desc.iv_len == '0) && !desc.gmac &&
+                          jice_mac_len_ok(desc.tag_len);
+
+  `JICE_ASSERT(CmacFieldsOk_A, cmac_out_ok |-> cmac_fields_ok)
 
 endmodule : jice_sched_decode

@@ -26,7 +26,7 @@ class jice_test_keys_ecc extends jice_test_keys_base;
 
   // Context word layout (context store specification, "Context word layout" and "ECC")
   localparam int unsigned Q = SpecGhashLanes;
-  localparam int unsigned KeyDataBits = 256 + 128 * Q + 80;  // U
+  localparam int unsigned KeyDataBits = 256 + 128 * Q + 82;  // U
   localparam int unsigned CheckLsb = KeyDataBits;  // check bits of code word i at U + 8 i
   localparam int unsigned SciLsb = 256 + 128 * Q;
   localparam int unsigned PnCheckLsb = 98;

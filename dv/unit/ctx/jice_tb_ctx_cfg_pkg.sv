@@ -53,9 +53,9 @@ package jice_tb_ctx_cfg_pkg;
   localparam int unsigned MaxJobs = SpecMaxJobs;
   localparam bit [2:0] KeySizes = SpecAesKeySizes;
   localparam int unsigned CtxIdxWidth = (SpecNumContexts > 1) ? $clog2(SpecNumContexts) : 1;
-  // Key word (doc/ctx.rst, "Context word layout" and "ECC"): key, q H powers, 80 control bits,
+  // Key word (doc/ctx.rst, "Context word layout" and "ECC"): key, q H powers, 82 control bits,
   // then 8 check bits per code word of 64 data bits, rounded up to whole 256-bit columns
-  localparam int unsigned WordUsedBits = 256 + 128 * SpecGhashLanes + 80;
+  localparam int unsigned WordUsedBits = 256 + 128 * SpecGhashLanes + 82;
   localparam int unsigned EccCheckBits = 8;
   localparam int unsigned KeyEccWords = (WordUsedBits + 63) / 64;
   localparam int unsigned KeyEccLsb = WordUsedBits;

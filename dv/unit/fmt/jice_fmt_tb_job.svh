@@ -24,25 +24,25 @@ class jice_fmt_tb_job;
   } exp_item_t;
 
   int unsigned id;
-  bit          sched_err;  // ST_MALFORMED from the scheduler
-  bit          cmac;
-  bit          dir;  // GCM: 1 decrypt; CMAC: 1 verify
-  bit          gmac;
+  bit sched_err;  // ST_MALFORMED from the scheduler
+  bit cmac;
+  bit dir;  // GCM: 1 decrypt; CMAC: 1 verify
+  bit gmac;
   int unsigned qid;
   int unsigned ctx;
   int unsigned aad_len;
   int unsigned text_len;  // CMAC: message bytes
   int unsigned tag_len;  // CMAC: MAC bytes
-  bit [95:0]   iv;
-  bit [7:0]    aad[];
-  bit [7:0]    text[];
-  bit [7:0]    tag[];  // expected tag or MAC of a verify
+  bit [95:0] iv;
+  bit [7:0] aad[];
+  bit [7:0] text[];
+  bit [7:0] tag[];  // expected tag or MAC of a verify
   longint unsigned aad_ptr;
   longint unsigned text_ptr;
   longint unsigned tag_ptr;
-  int          err_blk = -1;  // text block whose read carries an error (-1: none)
-  bit          has_mac_ref;  // a MAC of a published example to compare with
-  bit [127:0]  mac_ref;
+  int err_blk = -1;  // text block whose read carries an error (-1: none)
+  bit has_mac_ref;  // a MAC of a published example to compare with
+  bit [127:0] mac_ref;
 
   function new(int unsigned id_i);
     id = id_i;
@@ -90,8 +90,17 @@ class jice_fmt_tb_job;
     s0 = base_status(installed, pol);
     usable = (s0 == ST_OK);
     q.delete();
-    e = '{kind: ITEM_END, data: '0, check_data: 1'b0, nbytes: 0, check_nbytes: 1'b0,
-          hash_first: 1'b0, hash_last: 1'b0, job_last: 1'b0, status: s0};
+    e = '{
+      kind: ITEM_END,
+      data: '0,
+      check_data: 1'b0,
+      nbytes: 0,
+      check_nbytes: 1'b0,
+      hash_first: 1'b0,
+      hash_last: 1'b0,
+      job_last: 1'b0,
+      status: s0
+    };
     if (sched_err) begin
       e.job_last = 1'b1;
       q.push_back(e);
@@ -200,8 +209,17 @@ class jice_fmt_tb_job;
     else if (gmac) kind = "GMAC";
     else kind = dir ? "GCM decrypt" : "GCM encrypt";
     if (sched_err) kind = {"malformed ", kind};
-    return $sformatf("job %0d (%s, ctx %0d, queue %0d, AAD %0d, text %0d, tag %0d, err blk %0d)",
-                     id, kind, ctx, qid, aad_len, text_len, tag_len, err_blk);
+    return $sformatf(
+      "job %0d (%s, ctx %0d, queue %0d, AAD %0d, text %0d, tag %0d, err blk %0d)",
+      id,
+      kind,
+      ctx,
+      qid,
+      aad_len,
+      text_len,
+      tag_len,
+      err_blk
+    );
   endfunction
 
 endclass : jice_fmt_tb_job

@@ -261,8 +261,16 @@ module tb_jice_fmt;
             1'b1, p);
     // 10..15: random keys of every built size, everything allowed
     for (int unsigned c = 10; c < NumCtx; c++) begin
-      set_ctx(c, {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                  $urandom(), $urandom()}, rand_ks(), 1'b1, jice_ref_spec::PolicyAll);
+      set_ctx(c, {
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom()
+              }, rand_ks(), 1'b1, jice_ref_spec::PolicyAll);
     end
   endfunction
 
@@ -401,15 +409,22 @@ module tb_jice_fmt;
       return;
     end
     e = cur_exp[cur_n];
-    if (it.kind != e.kind) fail($sformatf("%s: kind %s, expected %s", where, it.kind.name(),
-                                          e.kind.name()));
-    if (it.status != e.status) fail($sformatf("%s: status %s, expected %s", where,
-                                              it.status.name(), e.status.name()));
+    if (it.kind != e.kind)
+      fail($sformatf("%s: kind %s, expected %s", where, it.kind.name(), e.kind.name()));
+    if (it.status != e.status)
+      fail($sformatf("%s: status %s, expected %s", where, it.status.name(), e.status.name()));
     if (it.hash_first != e.hash_first || it.hash_last != e.hash_last ||
         it.job_last != e.job_last) begin
-      fail($sformatf("%s: flags first/last/job_last %0d%0d%0d, expected %0d%0d%0d", where,
-                     it.hash_first, it.hash_last, it.job_last, e.hash_first, e.hash_last,
-                     e.job_last));
+      fail($sformatf(
+           "%s: flags first/last/job_last %0d%0d%0d, expected %0d%0d%0d",
+           where,
+           it.hash_first,
+           it.hash_last,
+           it.job_last,
+           e.hash_first,
+           e.hash_last,
+           e.job_last
+           ));
     end
     if (e.check_data && it.data != e.data) begin
       fail($sformatf("%s: data %h, expected %h", where, it.data, e.data));
@@ -436,14 +451,20 @@ module tb_jice_fmt;
       if (it.hash_last && e.status == ST_OK) begin
         n_cmac_ok++;
         if (cur_chain != cur.mac_spec(ctx_aes[cur.ctx])) begin
-          fail($sformatf("%s: MAC %h, the specification gives %h", where, cur_chain,
-                         cur.mac_spec(ctx_aes[cur.ctx])));
+          fail($sformatf(
+               "%s: MAC %h, the specification gives %h",
+               where,
+               cur_chain,
+               cur.mac_spec(
+                 ctx_aes[cur.ctx]
+               )
+               ));
         end
         if (cur.has_mac_ref) begin
           n_mac_ref++;
           if (cur_chain != cur.mac_ref) begin
-            fail($sformatf("%s: MAC %h, the published example gives %h", where, cur_chain,
-                           cur.mac_ref));
+            fail($sformatf(
+                 "%s: MAC %h, the published example gives %h", where, cur_chain, cur.mac_ref));
           end
         end
       end
@@ -592,8 +613,8 @@ module tb_jice_fmt;
     while (exp_q.size() != 0 || cur != null || rel_due.size() != 0 || !idle) begin
       @(posedge clk_i);
       if (cycle - last_item_cycle > StallLimit && cycle - t0 > StallLimit) begin
-        fail($sformatf("%s: no item for %0d cycles, %0d jobs left", what, StallLimit,
-                       exp_q.size()));
+        fail($sformatf("%s: no item for %0d cycles, %0d jobs left", what, StallLimit, exp_q.size()
+             ));
         $display("TEST FAILED (%0d errors)", errors);
         $finish;
       end
@@ -618,8 +639,12 @@ module tb_jice_fmt;
     bit [127:0] mac128[4];
     bit [127:0] mac256[4];
     bit [511:0] m;
-    m = {128'h6bc1bee2_2e409f96_e93d7e11_7393172a, 128'hae2d8a57_1e03ac9c_9eb76fac_45af8e51,
-         128'h30c81c46_a35ce411_e5fbc119_1a0a52ef, 128'hf69f2445_df4f9b17_ad2b417b_e66c3710};
+    m = {
+      128'h6bc1bee2_2e409f96_e93d7e11_7393172a,
+      128'hae2d8a57_1e03ac9c_9eb76fac_45af8e51,
+      128'h30c81c46_a35ce411_e5fbc119_1a0a52ef,
+      128'hf69f2445_df4f9b17_ad2b417b_e66c3710
+    };
     for (int unsigned i = 0; i < 64; i++) example[i] = m[511-8*i-:8];
     lens = '{0, 16, 40, 64};
     mac128 = '{128'hbb1d6929_e9593728_7fa37d12_9b756746, 128'h070a16b4_6b4d4144_f79bdd9d_d04a287c,
@@ -675,8 +700,8 @@ module tb_jice_fmt;
     cpj = real'(rate_last - rate_first) / real'(n - 1);
     $display("jice_fmt: %0d-byte CMAC jobs back to back, key change on every job:", len);
     $display("  %.3f cycles per job (bound %.2f)", cpj, bound);
-    if (cpj > bound) fail($sformatf("%0d-byte CMAC jobs: %.3f cycles per job over %.2f", len, cpj,
-                                    bound));
+    if (cpj > bound)
+      fail($sformatf("%0d-byte CMAC jobs: %.3f cycles per job over %.2f", len, cpj, bound));
     item_ready_pct = 70;
     hpow_ready_pct = 70;
     in_pct = 80;
@@ -710,8 +735,7 @@ module tb_jice_fmt;
     section_rate(16, 1.5, 3.0);
     section_rate(64, 4.5, 9.0);
     // After the last job: the AES operand holds no key, counter or subkey
-    if (u_dut.u_item.key_q != '0 || u_dut.u_item.ctr_q != '0 || u_dut.u_item.subkey_q != '0)
-    begin
+    if (u_dut.u_item.key_q != '0 || u_dut.u_item.ctr_q != '0 || u_dut.u_item.subkey_q != '0) begin
       fail("key, counter or CMAC subkey left in the AES operand after the last job");
     end
     $display("jice_fmt: %0d jobs, %0d CMAC MACs chained and matched (%0d published examples),",

@@ -161,10 +161,21 @@ module tb_jice_sched_decode;
       det = 4;
     end else if (!cmac && gmac && text_len != 0) begin
       det = 5;
-    end else if (cmac ? ((text_len != 0 && high(d.w[3])) || high(d.w[5])) :
-                 ((aad_len != 0 && high(d.w[2])) ||
-                  (text_len != 0 && (high(d.w[3]) || high(d.w[4]))) || high(d.w[5]) ||
-                  (iv_ptr && high(d.w[6])))) begin
+    end else if (cmac ? ((text_len != 0 && high(
+        d.w[3]
+      )) || high(
+        d.w[5]
+      )) : ((aad_len != 0 && high(
+        d.w[2]
+      )) || (text_len != 0 && (high(
+        d.w[3]
+      ) || high(
+        d.w[4]
+      ))) || high(
+        d.w[5]
+      ) || (iv_ptr && high(
+        d.w[6]
+      )))) begin
       det = 6;
     end else if (gather && (cmac ? (text_len != 0 && d.w[3][3:0] != 0) :
                             ((aad_len != 0 && d.w[2][3:0] != 0) ||
@@ -254,7 +265,9 @@ module tb_jice_sched_decode;
     // faults: none (half), one, or several
     faults = chance(50) ? 0 : (chance(70) ? 1 : $urandom_range(4, 2));
     for (int unsigned f = 0; f < faults; f++) begin
-      unique case ($urandom_range(12, 0))
+      unique case ($urandom_range(
+        12, 0
+      ))
         0: begin
           for (int unsigned b = 0; b < 64; b++) begin
             if (jice_ref_spec::W0Reserved[b]) rsv_bits.push_back(b);
@@ -290,7 +303,7 @@ module tb_jice_sched_decode;
     end
     d.w[0] = make_w0(ctx, 1'($urandom()), gmac, gather, 1'($urandom()), cmac, tag_len, iv_len,
                      aad_len, text_len);
-    if (rsv_bits.size() != 0) d.w[0][rsv_bits[$urandom_range(rsv_bits.size() - 1, 0)]] = 1'b1;
+    if (rsv_bits.size() != 0) d.w[0][rsv_bits[$urandom_range(rsv_bits.size()-1, 0)]] = 1'b1;
     d.qid = (n / Cfg.PrefetchDepth) % SpecNumQueues;
     d.slot = n % Cfg.PrefetchDepth;
     d.idx = $urandom_range(65535, 0);
@@ -312,8 +325,8 @@ module tb_jice_sched_decode;
     expect_status(d, st, det);
     who = $sformatf("descriptor q %0d idx %0d w0 %h", d.qid, d.idx, w0);
     if (32'(o.status) != st || 32'(o.detail) != det) begin
-      fail($sformatf("%s: status %0h detail %0d, expected %0h detail %0d", who, o.status,
-                     o.detail, st, det));
+      fail($sformatf(
+           "%s: status %0h detail %0d, expected %0h detail %0d", who, o.status, o.detail, st, det));
     end
     if (st == 32'(jice_ref_spec::ST_OK)) n_ok++;
     if (d.err) n_rd_err++;
@@ -350,8 +363,10 @@ module tb_jice_sched_decode;
     w0 = d.w[0];
     n_walk++;
     if (o.out_list != !w0[jice_ref_spec::CmacBit]) begin
-      fail($sformatf("walk of idx %0d: out_list %0d for CMAC %0d", d.idx, o.out_list,
-                     w0[jice_ref_spec::CmacBit]));
+      fail(
+        $sformatf(
+        "walk of idx %0d: out_list %0d for CMAC %0d", d.idx, o.out_list, w0[jice_ref_spec::CmacBit]
+        ));
     end
     if (32'(o.qid) != d.qid ||
         64'(o.text_ptr) != (d.w[3] & ((64'd1 << jice_ref_spec::AddrWidth) - 1)) ||
@@ -395,8 +410,7 @@ module tb_jice_sched_decode;
           d = to_pop[0];
           all = {d.w[7], d.w[6], d.w[5], d.w[4], d.w[3], d.w[2], d.w[1], d.w[0]};
           for (int unsigned b = 0; b < Beats; b++) begin
-            pf_mem[(d.qid << (SlotWidth + BeatWidth)) | (d.slot << BeatWidth) | b] =
-              all[b*DW+:DW];
+            pf_mem[(d.qid<<(SlotWidth+BeatWidth))|(d.slot<<BeatWidth)|b] = all[b*DW+:DW];
           end
           pop_valid <= 1'b1;
           pop.qid <= QueueWidth'(d.qid);

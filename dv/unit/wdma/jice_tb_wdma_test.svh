@@ -540,10 +540,12 @@ class jice_tb_wdma_test;
         issue(j);
       end
       repeat (4) begin
-        issue(make_job(0, 0, ST_OK, MAL_NONE, 1'b1, -1, jice_tb_addr_alloc::PLACE_STRADDLE, -1,
-                       -1, int'(len)));
-        issue(make_job(0, 0, ST_OK, MAL_NONE, 1'b1, -1, jice_tb_addr_alloc::PLACE_PAGE_END, -1,
-                       -1, int'(len)));
+        issue(make_job(
+              0, 0, ST_OK, MAL_NONE, 1'b1, -1, jice_tb_addr_alloc::PLACE_STRADDLE, -1, -1, int'(len)
+              ));
+        issue(make_job(
+              0, 0, ST_OK, MAL_NONE, 1'b1, -1, jice_tb_addr_alloc::PLACE_PAGE_END, -1, -1, int'(len)
+              ));
       end
       // verify jobs: the record only, whichever the outcome
       issue(make_job(0, 0, ST_OK, MAL_NONE, 1'b0, -1, -1, -1, -1, int'(len)));
