@@ -491,5 +491,20 @@ models (the job FIFO's RAM on the register-file macro models)
 ``make perf`` (``top_perf``) gave the look-aside targets as met: 0.969 output beats per cycle on
 4 KiB AES-256 jobs (``aes256_4k_output_beats_per_cycle``, target 0.92) and 9.266 cycles per
 64-byte job with the key changing on every job (``key_change_cycles_per_job``, target 10).
-Not run on this RTL: Yosys on the multi-configuration wrapper, the mutants, coverage and
-synthesis of the formatter; the formatter has no unit testbench.
+On the RTL with the AES-CMAC items, subkeys and policy modes: the unit testbench
+``dv/unit/fmt`` (zonal-gateway) and ``dv/unit/fmt_bc`` (body-controller) passed (on the RTL
+before its assertions were reworded and formatted, no logic change): 1,040 jobs
+each, the eight AES-128 and AES-256 MACs of NIST SP 800-38B, Appendix D, matched by chaining
+the CMAC items through the reference AES, and every other CMAC job with ST_OK matched the MAC
+computed from the specification; back to back with the key changing on every job (one verify in
+four), 1.251 cycles per 16-byte CMAC job and 4.266 per 64-byte job at zonal-gateway (bounds 1.5
+and 4.5: one item per cycle); at body-controller the bounds 3.0 and 9.0 (two read words per
+block) held, the figures were not printed legibly in that run. Two faults applied to copies of the RTL (K1 and K2 swapped; the CMAC
+list check reading the ignored output pointer, in the decode) were caught by ``fmt_zgw`` and
+``sched_decode_zgw``. ``make lint`` and ``make elab`` clean. The top-level tests listed in the
+scheduler document's "What was run" for this change passed with GCM traffic; no top-level test
+sends a CMAC job (the crypto core's chaining unit and the reference model's CMAC are not on
+this RTL).
+Not run on this RTL: Yosys on the multi-configuration wrapper of the formatter alone, the
+mutants, coverage and synthesis of the formatter; ``top_perf`` (the GCM figures above are from
+the RTL before the CMAC items).

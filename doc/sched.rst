@@ -428,6 +428,19 @@ pass; Verilator ``-Wall`` and slang on ``jice_top`` and the three-configuration 
 Yosys ``hierarchy; proc; check -assert`` on the scheduler alone, are clean. Not run: scan
 (``test_en_i`` high) in simulation.
 
+On the RTL with the AES-CMAC checks: the decode unit testbench ``dv/unit/sched_decode`` and
+``sched_decode_bc`` (6,000 random GCM and CMAC descriptors each, faults of every check, alone and
+several at once; status, detail, fields and walk requests against the testbench's reading of
+the programming model; every detail code seen, MAL_CTX only at body-controller where a context
+number can be out of range) passed; a copy of decode whose CMAC list check also read the
+ignored output pointer failed it.
+Top-level tests with GCM traffic on this RTL: ``top_directed``, ``top_errors``,
+``top_directed_bc`` and ``top_errors_bc`` passed; ``top_smoke`` passed on the RTL before its
+assertions were reworded and formatted (no logic change). Not finished when this was written:
+``top_random``, ``top_random_bc``, ``top_keys_policy``, ``top_keys_policy_bc``, ``top_smoke_bc``;
+not run: the other top-level tests, and any top-level test with a CMAC descriptor (the reference
+model has no CMAC on this RTL).
+
 Not run: a formal proof of ``jice_sched_wrr`` (the proven ``jice_wrr_arb`` is no longer used by
 the scheduler); synthesis and timing of the scheduler; the mid-range configuration at the top
 level beyond ``top_smoke_mid`` and ``top_directed_mid``.
