@@ -129,7 +129,7 @@ bits, four 256x256 macros: the key, H^1 and H^2, H^3 and H^4, and the control fi
 check bits each fill one macro. The ASAP7 macros have no write mask; every write writes the
 whole word with its check bits.
 
-Key word (U = 256 + 128 q + 112 data bits, n = ceil(U / 64) code words):
+Key word (U = 256 + 128 q + 114 data bits, n = ceil(U / 64) code words):
 
 =================================  ===================  ====================  ===============
 Field                              Bits, q = 4          Bits, q = 2           Written by
@@ -140,12 +140,12 @@ H^2                                511:384              511:384               in
 H^3                                639:512              --                    install
 H^4                                767:640              --                    install
 IV base (96 bits, below)           863:768              607:512               install
-usage policy (``jice_policy_t``)   876:864              620:608               install
-installed                          877                  621                   install
-key size (``jice_key_size_e``)     879:878              623:622               install
-check bits, code word i            880 + 8i +: 8        624 + 8i +: 8         every write
+usage policy (``jice_policy_t``)   878:864              622:608               install
+installed                          879                  623                   install
+key size (``jice_key_size_e``)     881:880              625:624               install
+check bits, code word i            882 + 8i +: 8        626 + 8i +: 8         every write
                                    (i = 0..13)          (i = 0..9)
-reserved                           1023:992             767:704               zero
+reserved                           1023:994             767:706               zero
 =================================  ===================  ====================  ===============
 
 The IV base B is the part of the frame's IV that does not depend on the PN, so that every frame
@@ -203,11 +203,11 @@ numbering as the layout tables); its 8 check bits sit at the word's check-bit fi
 8 i .. 8 i + 7 of it. The last code word of a word is shortened: its data bits beyond the word's
 data (key word: bits at or above U; PN word: bits 163 and up) are not stored and count as zero.
 
-* Key word, q = 4 (U = 880, 14 code words): 0..3 the key (code word 0 is key bits 63:0), 4..11
+* Key word, q = 4 (U = 882, 14 code words): 0..3 the key (code word 0 is key bits 63:0), 4..11
   the H powers (two code words each, H^1 is 4 and 5), 12 the IV base bits 63:0, 13 the IV base
-  bits 95:64, the policy, installed and key size (48 data bits); check bits at 880 + 8 i. q = 2
-  (U = 624, 10 code words): 0..3 the key, 4..7 H^1 and H^2, 8 the IV base bits 63:0, 9 the IV
-  base bits 95:64, the policy, installed and key size; check bits at 624 + 8 i.
+  bits 95:64, the policy, installed and key size (50 data bits); check bits at 882 + 8 i. q = 2
+  (U = 626, 10 code words): 0..3 the key, 4..7 H^1 and H^2, 8 the IV base bits 63:0, 9 the IV
+  base bits 95:64, the policy, installed and key size; check bits at 626 + 8 i.
 * PN word (163 bits, 3 code words): code word 0 is bits 63:0 (``rx_lowest`` bits 63:0), check
   bits 170:163; code word 1 is bits 127:64 (``rx_lowest`` bit 64, ``tx_next`` bits 62:0), check
   bits 178:171; code word 2 is bits 162:128 (``tx_next`` bits 64:63, the window and ``xpn``,
@@ -258,8 +258,8 @@ Write-back of a corrected key word (the PN word's is the W stage of its pipeline
 
 * Take: a formatter read or a frame-start key read whose word is used (not a purge read, not a
   read answered zero), with at least one corrected code word and none uncorrectable, loads the
-  corrected data bits and the context into the write-back register (``CtxDataBits`` bits: 848
-  at zonal-gateway, 592 at body-controller; a clock-gated bank) in the cycle the word is at the
+  corrected data bits and the context into the write-back register (``CtxDataBits`` bits: 850
+  at zonal-gateway, 594 at body-controller; a clock-gated bank) in the cycle the word is at the
   RAM output, when the register is free, no key-load write to the same context is in that cycle
   (the word read before it is then stale), no sweep runs and no key purge is in the cycle. One
   word at a time: a correction found while the register is full is not kept; the word is

@@ -124,11 +124,12 @@ package jice_ctx_pkg;
   // Direction bit of the inline frame start request
   localparam logic CtxInlProtect = 1'b0;
 
-  // The usage policy forbids an inline frame: no inline use, or not this direction (the
-  // look-aside fields are not read)
+  // The usage policy forbids an inline frame: no inline use, a CMAC-only or no-mode context
+  // (deny_gcm: frames are GCM), or not this direction (the look-aside fields are not read)
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic jice_ctx_inl_policy_fail(jice_policy_t policy, logic dir);
-    return !policy.allow_inline || ((dir == CtxInlProtect) && !policy.allow_encrypt) ||
+    return !policy.allow_inline || policy.deny_gcm ||
+           ((dir == CtxInlProtect) && !policy.allow_encrypt) ||
            ((dir != CtxInlProtect) && !policy.allow_decrypt);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

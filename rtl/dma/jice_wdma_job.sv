@@ -606,7 +606,8 @@ module jice_wdma_job
   `JICE_ASSERT(PointerLap_A, ptr_dist(alloc_q, retire_ptr_q) <= WdmaJobs)
   `JICE_ASSERT(DataCreditNoWrap_A, !(d_job_done_i && (data_done_cnt_q == '1)))
   `JICE_ASSERT(DataCreditBound_A, 32'(data_done_cnt_q) <= ptr_dist(ag_q, tag_ptr_q))
-  `JICE_ASSERT(TagLenLegal_A, tag_fire && tag_write |-> jice_tag_len_ok(tag_job_info.tag_len))
+  // 1..16 bytes: a GCM tag (4, 8, 12..16, checked at the formatter's job input) or a CMAC MAC
+  `JICE_ASSERT(TagLenLegal_A, tag_fire && tag_write |-> jice_mac_len_ok(tag_job_info.tag_len))
   `JICE_ASSERT(TagLenMatch_A, tag_fire && tag_write |-> (jr.tag_len == tag_job_info.tag_len))
   `JICE_ASSERT(OneRequest_A, !(cpl_fire && tag_fire && tag_write))
   // A data or tag B belongs to a job whose completion is not requested yet (between cpl_ptr and
