@@ -81,6 +81,8 @@ elab:
 test:
 	@python3 dv/vectors/gen_vectors.py --check
 	@python3 dv/vectors/gen_macsec.py --check
+	@python3 dv/vectors/gen_cmac.py --check
+	@python3 dv/vectors/gen_macsec_xpn.py --check
 	@dv/bin/gen_regs --check
 	@dv/bin/run_tests dv
 

@@ -35,6 +35,10 @@ package jice_env_spec_pkg;
   localparam jice_mal_e MAL_GMAC_TEXT = jice_ref_spec::MAL_GMAC_TEXT;
   localparam jice_mal_e MAL_ADDR = jice_ref_spec::MAL_ADDR;
   localparam jice_mal_e MAL_LIST = jice_ref_spec::MAL_LIST;
+  localparam jice_mal_e MAL_CMAC_AAD = jice_ref_spec::MAL_CMAC_AAD;
+  localparam jice_mal_e MAL_CMAC_IV = jice_ref_spec::MAL_CMAC_IV;
+  localparam jice_mal_e MAL_MAC_LEN = jice_ref_spec::MAL_MAC_LEN;
+  localparam jice_mal_e MAL_CMAC_GMAC = jice_ref_spec::MAL_CMAC_GMAC;
 
   // -----------------------------------------------------------------------------------------------
   // Key-load port (programming model, "Key-load port"): operations, key sizes, response codes,

@@ -1,7 +1,9 @@
 // One case of the MACsec frame vector file dv/tests/cases/macsec.jsonl (format in the vector
 // document, section "MACsec frame vectors"): key, SCI, sideband fields, PN, the plaintext frame
-// and the protected frame, "pass" or "fail" (forged). load() reads a whole file; a line that
-// does not parse, or whose fields are out of range, is counted as bad.
+// and the protected frame, "pass" or "fail" (forged). An XPN case (macsec_xpn.jsonl, section
+// "MACsec XPN frame vectors") adds "xpn": "1", the SSCI, the salt and a 64-bit PN; pn keeps its
+// low 32 bits (the SecTAG's). load() reads a whole file; a line that does not parse, or whose
+// fields are out of range, is counted as bad.
 class jice_inl_vector;
 
   string                  name;
@@ -13,8 +15,21 @@ class jice_inl_vector;
   int unsigned            conf_offset;
   int unsigned            aad_len;
   bit              [31:0] pn;
+  bit              [63:0] pn64;  // the full PN (the SecTAG's 32 bits for a 32-bit case)
+  bit                     xpn;
+  bit              [31:0] ssci;
+  bit              [95:0] salt;
   jice_ref_bytes_t        frame;
   jice_ref_bytes_t        prot;
+
+  static function bit [95:0] hex_wide(string s);
+    jice_ref_bytes_t b;
+    bit [95:0]       v;
+    b = jice_ref_util::from_hex(s);
+    v = '0;
+    foreach (b[i]) v = {v[87:0], b[i]};
+    return v;
+  endfunction
 
   static function bit [63:0] hex_value(string s);
     jice_ref_bytes_t b;
@@ -40,7 +55,11 @@ class jice_inl_vector;
     conf_offset = f.atoi();
     f           = jice_ref_vector::field(line, "aad_len");
     aad_len     = f.atoi();
-    pn          = 32'(hex_value(jice_ref_vector::field(line, "pn")));
+    pn64        = hex_value(jice_ref_vector::field(line, "pn"));
+    pn          = pn64[31:0];
+    xpn         = jice_ref_vector::field(line, "xpn") == "1";
+    ssci        = 32'(hex_value(jice_ref_vector::field(line, "ssci")));
+    salt        = hex_wide(jice_ref_vector::field(line, "salt"));
     frame       = jice_ref_util::from_hex(jice_ref_vector::field(line, "frame"));
     prot        = jice_ref_util::from_hex(jice_ref_vector::field(line, "protected"));
     case (m)
@@ -56,6 +75,7 @@ class jice_inl_vector;
     if (conf_offset > 127 || (mode != jice_ref_inline::ModeConfOfs && conf_offset != 0)) begin
       return 1'b0;
     end
+    if (!xpn && pn64[63:32] != 0) return 1'b0;
     return name != "";
   endfunction
 

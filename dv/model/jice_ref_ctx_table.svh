@@ -3,7 +3,7 @@
 // key-load request and returns the response status the engine gives: KLR_BAD_OP for an unknown
 // operation, KLR_BAD_CTX for a context number not below NumContexts, KLR_BAD_SIZE for a key size
 // not built (checked for installs only); a failing request changes nothing. Zeroize clears the
-// key and the policy. ctx_err marks a context whose key word has an uncorrectable ECC error
+// key, the policy and the modes the key serves (GCM only after a zeroize). ctx_err marks a context whose key word has an uncorrectable ECC error
 // (context store specification, "ECC": set by a test's error injection, cleared by the next
 // install or zeroize, which rewrites the word).
 class jice_ref_ctx_table;
@@ -13,6 +13,7 @@ class jice_ref_ctx_table;
   jice_ref_spec::key_size_e         key_size [256];
   bit                       [255:0] key      [256];
   jice_ref_spec::policy_t           policy   [256];
+  jice_ref_spec::mode_use_t         mode_use [256];
   bit                               ctx_err  [256];
 
   function new(jice_ref_cfg cfg_i);
@@ -26,13 +27,15 @@ class jice_ref_ctx_table;
       key_size[i]  = jice_ref_spec::KEY_128;
       key[i]       = '0;
       policy[i]    = '0;
+      mode_use[i]  = jice_ref_spec::UseGcmOnly;
       ctx_err[i]   = 1'b0;
     end
   endfunction
 
   function jice_ref_spec::kl_status_e request(
     bit [1:0] op, bit [7:0] ctx, bit [1:0] size, bit [255:0] key_i,
-    jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll);
+    jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll,
+    jice_ref_spec::mode_use_t use_i = jice_ref_spec::UseGcmOnly);
     if (op > 2'(jice_ref_spec::KL_ZERO_ALL)) return jice_ref_spec::KLR_BAD_OP;
     if (op == 2'(jice_ref_spec::KL_ZERO_ALL)) begin
       zero_all();
@@ -43,6 +46,7 @@ class jice_ref_ctx_table;
       installed[ctx] = 1'b0;
       key[ctx]       = '0;
       policy[ctx]    = '0;
+      mode_use[ctx]  = jice_ref_spec::UseGcmOnly;
       ctx_err[ctx]   = 1'b0;
       return jice_ref_spec::KLR_OK;
     end
@@ -52,14 +56,17 @@ class jice_ref_ctx_table;
     key_size[ctx]  = jice_ref_spec::key_size_e'(size);
     key[ctx]       = key_i;
     policy[ctx]    = policy_i;
+    mode_use[ctx]  = use_i;
     ctx_err[ctx]   = 1'b0;
     return jice_ref_spec::KLR_OK;
   endfunction
 
   // Install a key directly (test set-up without the port)
   function void install(bit [7:0] ctx, jice_ref_spec::key_size_e size, bit [255:0] key_i,
-                        jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll);
+                        jice_ref_spec::policy_t policy_i = jice_ref_spec::PolicyAll,
+                        jice_ref_spec::mode_use_t use_i = jice_ref_spec::UseGcmOnly);
     installed[ctx] = 1'b1;
+    mode_use[ctx]  = use_i;
     key_size[ctx]  = size;
     key[ctx]       = key_i;
     policy[ctx]    = policy_i;

@@ -10,6 +10,7 @@ class jice_ref_desc;
   bit gmac;
   bit gather;
   bit irq;
+  bit cmac;  // AES-CMAC: dir 0 generate, 1 verify; the message is the text, the MAC at tag_ptr
   bit [jice_ref_spec::TagLenBits-1:0] tag_len;
   bit [jice_ref_spec::IvLenBits-1:0] iv_len;
   bit [jice_ref_spec::LenBits-1:0] aad_len;
@@ -55,7 +56,8 @@ class jice_ref_desc;
       0: begin
         return (64'(ctx) << jice_ref_spec::CtxLsb) | (64'(dir) << jice_ref_spec::DirBit)
           | (64'(gmac) << jice_ref_spec::GmacBit) | (64'(gather) << jice_ref_spec::GatherBit)
-          | (64'(irq) << jice_ref_spec::IrqBit) | (64'(tag_len) << jice_ref_spec::TagLenLsb)
+          | (64'(irq) << jice_ref_spec::IrqBit) | (64'(cmac) << jice_ref_spec::CmacBit)
+          | (64'(tag_len) << jice_ref_spec::TagLenLsb)
           | (64'(iv_len) << jice_ref_spec::IvLenLsb) | (64'(aad_len) << jice_ref_spec::AadLenLsb)
           | (64'(text_len) << jice_ref_spec::TextLenLsb) | (w0_rsv & jice_ref_spec::W0Reserved);
       end
@@ -94,6 +96,7 @@ class jice_ref_desc;
     gmac     = v[0][jice_ref_spec::GmacBit];
     gather   = v[0][jice_ref_spec::GatherBit];
     irq      = v[0][jice_ref_spec::IrqBit];
+    cmac     = v[0][jice_ref_spec::CmacBit];
     tag_len  = jice_ref_spec::TagLenBits'(field(v[0], jice_ref_spec::TagLenLsb,
                                                 jice_ref_spec::TagLenBits));
     iv_len   = jice_ref_spec::IvLenBits'(field(v[0], jice_ref_spec::IvLenLsb,
@@ -134,10 +137,11 @@ class jice_ref_desc;
   function string sprint();
     string s;
     s = $sformatf(
-      "ctx %0d dir %0d gmac %0d gather %0d tag_len %0d iv_len %0d aad %0d text %0d",
+      "ctx %0d dir %0d gmac %0d cmac %0d gather %0d tag_len %0d iv_len %0d aad %0d text %0d",
       ctx,
       dir,
       gmac,
+      cmac,
       gather,
       tag_len,
       iv_len,

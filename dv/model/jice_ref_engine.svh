@@ -27,7 +27,18 @@
 //   7. write error on the output or the tag (ST_WR_ERR)
 //   8. decryption tag mismatch (ST_AUTH_FAIL)
 // GMAC jobs compute and write the tag whatever DIR says. A job with empty text and no GMAC bit
-// is a GCM job on empty text: encryption writes the tag, decryption checks it.
+// is a GCM job on empty text: encryption writes the tag, decryption checks it. A GCM or GMAC job
+// on a context whose key serves CMAC only ends with ST_POLICY (step 5).
+//
+// An AES-CMAC job (CMAC bit) takes the text as its message (compact pointer or gather list,
+// 0 to 65,535 bytes), writes no output, and writes its MAC of TAG_LEN bytes at the tag pointer
+// (generate, DIR 0) or reads the expected MAC there and ends with ST_AUTH_FAIL on a mismatch
+// (verify, DIR 1). Its checks, in the same order: descriptor fetch; fields in ascending code
+// (1 reserved bit, 4 CTX, 6 a used pointer with bits at or above AddrWidth: the text with
+// TEXT_LEN, the tag always, 7 the text list not aligned, 8 AAD_LEN not zero, 9 IV_LEN not zero,
+// 10 TAG_LEN 0 or over 16, 11 the GMAC bit); the text list; context error and key; usage policy
+// (jice_ref_spec::cmac_policy_allows); read error on the text or the expected MAC; write error
+// on the MAC; verify mismatch.
 class jice_ref_engine;
 
   jice_ref_cfg       cfg;
@@ -69,6 +80,86 @@ class jice_ref_engine;
     end
     if (bad_list) return jice_ref_spec::MAL_LIST;
     return jice_ref_spec::MAL_NONE;
+  endfunction
+
+  // Field checks of a CMAC descriptor; MAL_NONE when every field is legal
+  function jice_ref_spec::detail_e check_fields_cmac(jice_ref_desc d);
+    bit bad_ptr;
+    if ((d.w0_rsv & jice_ref_spec::W0Reserved) != 0 || d.w1_rsv != 0) begin
+      return jice_ref_spec::MAL_RESERVED;
+    end
+    if (int'(d.ctx) >= cfg.num_contexts) return jice_ref_spec::MAL_CTX;
+    bad_ptr = !cfg.addr_ok(d.tag_ptr);
+    if (d.text_len != 0) bad_ptr |= !cfg.addr_ok(d.text_ptr);
+    if (bad_ptr) return jice_ref_spec::MAL_ADDR;
+    if (d.gather && d.text_len != 0 && !list_aligned(d.text_ptr)) return jice_ref_spec::MAL_LIST;
+    if (d.aad_len != 0) return jice_ref_spec::MAL_CMAC_AAD;
+    if (d.iv_len != 0) return jice_ref_spec::MAL_CMAC_IV;
+    if (int'(d.tag_len) < jice_ref_spec::MacMinBytes || int'(d.tag_len) > jice_ref_spec::MacMaxBytes)
+      return jice_ref_spec::MAL_MAC_LEN;
+    if (d.gmac) return jice_ref_spec::MAL_CMAC_GMAC;
+    return jice_ref_spec::MAL_NONE;
+  endfunction
+
+  // The rest of a CMAC job after its descriptor was read into r and d
+  function void run_cmac(jice_ref_desc d, bit [7:0] qid, jice_ref_result r);
+    jice_ref_spec::status_e st;
+    jice_ref_spec::detail_e det;
+    longint unsigned text_a[$];
+    int unsigned text_l[$];
+    jice_ref_bytes_t msg;
+    jice_ref_bytes_t exp_mac;
+    bit err;
+    bit rd_fail;
+    jice_ref_cmac c;
+    det = check_fields_cmac(d);
+    if (det != jice_ref_spec::MAL_NONE) begin
+      r.status = jice_ref_spec::ST_MALFORMED;
+      r.detail = det;
+      return;
+    end
+    st = buffer_segs(d.gather, d.text_ptr, 32'(d.text_len), det, text_a, text_l);
+    if (st != jice_ref_spec::ST_OK) begin
+      r.status = st;
+      r.detail = det;
+      return;
+    end
+    if (ctxs.ctx_err[d.ctx]) begin
+      r.status = jice_ref_spec::ST_CTX_ERR;
+      return;
+    end
+    if (!ctxs.installed[d.ctx]) begin
+      r.status = jice_ref_spec::ST_NO_KEY;
+      return;
+    end
+    if (!jice_ref_spec::cmac_policy_allows(
+        ctxs.policy[d.ctx], ctxs.mode_use[d.ctx], int'(qid), d.dir
+      )) begin
+      r.status = jice_ref_spec::ST_POLICY;
+      return;
+    end
+    msg     = read_segs(text_a, text_l, err);
+    rd_fail = err;
+    if (d.dir) begin
+      rd_fail |= mem.rd_err(d.tag_ptr, 64'(d.tag_len));
+      exp_mac = mem.read_bytes(d.tag_ptr, 32'(d.tag_len));
+    end
+    if (rd_fail) begin
+      r.status = jice_ref_spec::ST_RD_ERR;
+      return;
+    end
+    c = jice_ref_cmac::get(ctxs.key[d.ctx], ctxs.key_size[d.ctx]);
+    r.tag_bytes = c.gen_mac(msg, 32'(d.tag_len));
+    if (!d.dir && mem.wr_err(d.tag_ptr, 64'(d.tag_len))) begin
+      r.status = jice_ref_spec::ST_WR_ERR;
+      return;
+    end
+    r.out_defined = 1'b1;  // no output segments: nothing to find
+    if (d.dir && !jice_ref_util::bytes_equal(r.tag_bytes, exp_mac)) begin
+      r.status = jice_ref_spec::ST_AUTH_FAIL;
+      return;
+    end
+    r.tag_write = !d.dir;
   endfunction
 
   static function bit list_aligned(bit [63:0] ptr);
@@ -175,6 +266,10 @@ class jice_ref_engine;
     r.cookie   = d.cookie;
     r.irq      = d.irq;
     r.tag_addr = d.tag_ptr;
+    if (d.cmac) begin
+      run_cmac(d, qid, r);
+      return r;
+    end
 
     det = check_fields(d);
     if (det != jice_ref_spec::MAL_NONE) begin
@@ -205,7 +300,7 @@ class jice_ref_engine;
       return r;
     end
 
-    if (!jice_ref_spec::policy_allows(
+    if (!ctxs.mode_use[d.ctx].allow_gcm || !jice_ref_spec::policy_allows(
         ctxs.policy[d.ctx], int'(qid), d.dir, d.gmac, 32'(d.text_len)
       )) begin
       r.status = jice_ref_spec::ST_POLICY;

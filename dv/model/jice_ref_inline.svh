@@ -5,6 +5,15 @@
 // egress status flags, updating the PN and replay state as the specification orders it. One call
 // is one frame; frames of a context are processed in call order, as the port keeps frame order.
 //
+// Extended packet numbering (IEEE Std 802.1AE-2018, cipher suites GCM-AES-XPN-128 and -256,
+// sections 10.6 and 14.6): a context installed with the XPN cipher suite has a 32-bit SSCI and a
+// 96-bit salt; its PNs are 64 bits, the SecTAG carries the low 32, the IV is (SSCI || PN) XOR
+// salt (12 bytes, big-endian). The transmit PN is exhausted past 2^64 - 1 (2^32 - 1 for a 32-bit
+// context). On receive the upper 32 bits are recovered from the lowest acceptable PN: the
+// recovered PN is the smallest PN at or above the lowest acceptable one whose low 32 bits are
+// the SecTAG's, so it is in the lowest's epoch or one above it; a recovery past 2^64 - 1 fails the
+// replay check. The replay check and update then work on the recovered 64-bit PN.
+//
 // Cases the specification leaves open, resolved here (a checker may need to mask them):
 // * A sideband MALFORMED start error reads no context and carries MALFORMED alone; CTX_ERR and
 //   NO_KEY each come alone (the context word is not used further); POLICY_FAIL and PN_EXHAUST
@@ -43,8 +52,9 @@ class jice_ref_inline;
   localparam int unsigned IcvBytes = 16;
   localparam int unsigned PnOffset = 16;  // PN field: bytes 16 to 19, big-endian
   localparam int unsigned PnBytes = 4;
-  localparam bit [31:0] PnThreshReset = 32'hc000_0000;  // INL_PN_THRESH at reset
-  localparam bit [32:0] PnExhausted = 33'h1_0000_0000;  // transmit next PN past 0xFFFF_FFFF
+  localparam bit [63:0] PnThreshReset = 64'hc000_0000;  // INL_PN_THRESH at reset
+  localparam bit [64:0] PnExhausted = 65'h1_0000_0000;  // transmit next PN past 0xFFFF_FFFF
+  localparam bit [64:0] XpnExhausted = 65'h1_0000_0000_0000_0000;  // XPN: past 2^64 - 1
 
   typedef bit [EsWidth-1:0] flags_t;
 
@@ -73,8 +83,11 @@ class jice_ref_inline;
   bit [63:0] sci[256];
   policy_t policy[256];
   bit [31:0] replay_window[256];  // 0: strict order
-  bit [32:0] tx_next_pn[256];  // 2^32: exhausted
-  bit [32:0] rx_next_pn[256];
+  bit [64:0] tx_next_pn[256];  // 2^32 (XPN: 2^64): exhausted
+  bit [64:0] rx_next_pn[256];
+  bit xpn[256];  // XPN cipher suite: 64-bit PN, IV from SSCI and salt
+  bit [31:0] ssci[256];
+  bit [95:0] salt[256];
   bit ctx_err[256];  // error injection: uncorrectable context-word error
   // error injection: uncorrectable PN-word error alone (context store specification, "ECC"): a
   // protect start gets CTX_ERR, a validated frame's end fails its replay check and updates
@@ -82,7 +95,7 @@ class jice_ref_inline;
   bit pn_err[256];
 
   // Registers of the port
-  bit [31:0] pn_thresh;  // INL_PN_THRESH
+  bit [63:0] pn_thresh;  // INL_PN_THRESH (compared with the full PN)
   bit pn_status;  // interrupt status bit INL_PN
   bit [7:0] pn_ctx;  // INL_PN_CTX: context of the first threshold event
   bit [31:0] cnt_protected;
@@ -92,7 +105,7 @@ class jice_ref_inline;
   bit [31:0] cnt_malformed;
 
   // Details of the last frame (for a checker's messages and the self-test)
-  bit [31:0] last_pn;  // PN used (protect) or checked (validate)
+  bit [63:0] last_pn;  // PN used (protect) or checked (validate, recovered for XPN)
   bit [127:0] last_icv;  // ICV computed (protect: appended; validate: expected)
 
   function new(jice_ref_cfg cfg_i);
@@ -116,12 +129,18 @@ class jice_ref_inline;
   endfunction
 
   // Key install through the key-load port: the SA parameters; the transmit and the receive
-  // next PN both start at the install's initial PN (0 counts as 1)
+  // next PN both start at the install's initial PN (0 counts as 1; a 32-bit context keeps the
+  // low 32 bits of it)
   function void install(bit [7:0] ctx, jice_ref_spec::key_size_e size, bit [255:0] key_i,
                         bit [63:0] sci_i, policy_t policy_i = PolicyAll,
-                        bit [31:0] replay_window_i = '0, bit [31:0] next_pn_i = 32'd1);
-    bit [32:0] pn0;
-    pn0 = (next_pn_i == '0) ? 33'd1 : {1'b0, next_pn_i};
+                        bit [31:0] replay_window_i = '0, bit [63:0] next_pn_i = 64'd1,
+                        bit xpn_i = 1'b0, bit [31:0] ssci_i = '0, bit [95:0] salt_i = '0);
+    bit [64:0] pn0;
+    pn0 = xpn_i ? {1'b0, next_pn_i} : 65'(next_pn_i[31:0]);
+    if (pn0 == '0) pn0 = 65'd1;
+    xpn[ctx]           = xpn_i;
+    ssci[ctx]          = xpn_i ? ssci_i : '0;
+    salt[ctx]          = xpn_i ? salt_i : '0;
     installed[ctx]     = 1'b1;
     key_size[ctx]      = size;
     key[ctx]           = key_i;
@@ -141,18 +160,21 @@ class jice_ref_inline;
     sci[ctx]           = '0;
     policy[ctx]        = '0;
     replay_window[ctx] = '0;
-    tx_next_pn[ctx]    = 33'd1;
-    rx_next_pn[ctx]    = 33'd1;
+    tx_next_pn[ctx]    = 65'd1;
+    rx_next_pn[ctx]    = 65'd1;
+    xpn[ctx]           = 1'b0;
+    ssci[ctx]          = '0;
+    salt[ctx]          = '0;
     ctx_err[ctx]       = 1'b0;
     pn_err[ctx]        = 1'b0;
   endfunction
 
   // Test hooks: PN state that only long traffic reaches (no engine operation sets it)
-  function void set_tx_next_pn(bit [7:0] ctx, bit [32:0] pn);
+  function void set_tx_next_pn(bit [7:0] ctx, bit [64:0] pn);
     tx_next_pn[ctx] = pn;
   endfunction
 
-  function void set_rx_next_pn(bit [7:0] ctx, bit [32:0] pn);
+  function void set_rx_next_pn(bit [7:0] ctx, bit [64:0] pn);
     rx_next_pn[ctx] = pn;
   endfunction
 
@@ -171,10 +193,27 @@ class jice_ref_inline;
   endfunction
 
   // Lowest acceptable PN of a context: max(1, rx_next_pn - replay_window)
-  function longint lowest_pn(bit [7:0] ctx);
-    longint low;
-    low = longint'(rx_next_pn[ctx]) - longint'(replay_window[ctx]);
-    return (low < 1) ? 1 : low;
+  function bit [64:0] lowest_pn(bit [7:0] ctx);
+    bit [64:0] w;
+    w = 65'(replay_window[ctx]);
+    return (rx_next_pn[ctx] <= w + 65'd1) ? 65'd1 : rx_next_pn[ctx] - w;
+  endfunction
+
+  // The transmit PN is used up: past 2^32 - 1, or 2^64 - 1 for an XPN context
+  function bit tx_exhausted(bit [7:0] ctx);
+    return tx_next_pn[ctx] >= (xpn[ctx] ? XpnExhausted : PnExhausted);
+  endfunction
+
+  // PN of a received frame: the SecTAG's 32 bits, or for an XPN context the 64-bit PN recovered
+  // from the lowest acceptable PN (bit 64 set: the recovery passes 2^64 - 1)
+  function bit [64:0] rx_pn(bit [7:0] ctx, bit [31:0] pn_low);
+    bit [64:0] low;
+    bit [64:0] hi;
+    if (!xpn[ctx]) return 65'(pn_low);
+    low = lowest_pn(ctx);
+    hi  = {1'b0, low[63:32], 32'h0};
+    if (pn_low < low[31:0]) hi = hi + 65'h1_0000_0000;
+    return hi | 65'(pn_low);
   endfunction
 
   // Start-error flags from the sideband and the context (no state is read for a bad sideband)
@@ -191,7 +230,7 @@ class jice_ref_inline;
       if (!policy[sb.ctx].allow_inline) f[EsPolicyFail] = 1'b1;
       if (sb.dir == DirProtect && !policy[sb.ctx].allow_protect) f[EsPolicyFail] = 1'b1;
       if (sb.dir == DirValidate && !policy[sb.ctx].allow_validate) f[EsPolicyFail] = 1'b1;
-      if (sb.dir == DirProtect && tx_next_pn[sb.ctx] >= PnExhausted) f[EsPnExhaust] = 1'b1;
+      if (sb.dir == DirProtect && tx_exhausted(sb.ctx)) f[EsPnExhaust] = 1'b1;
     end
     return f;
   endfunction
@@ -208,11 +247,12 @@ class jice_ref_inline;
     return (a < n) ? a : n;
   endfunction
 
-  // IV = SCI || PN, 12 bytes, big-endian
-  function jice_ref_bytes_t iv_of(bit [7:0] ctx, bit [31:0] pn);
+  // IV, 12 bytes, big-endian: SCI || PN[31:0], or (SSCI || PN) XOR salt for an XPN context
+  function jice_ref_bytes_t iv_of(bit [7:0] ctx, bit [63:0] pn);
     jice_ref_bytes_t iv;
-    for (int i = 7; i >= 0; i--) iv.push_back(sci[ctx][8*i+:8]);
-    for (int i = 3; i >= 0; i--) iv.push_back(pn[8*i+:8]);
+    bit [95:0]       v;
+    v = xpn[ctx] ? ({ssci[ctx], pn} ^ salt[ctx]) : {sci[ctx], pn[31:0]};
+    for (int i = 11; i >= 0; i--) iv.push_back(v[8*i+:8]);
     return iv;
   endfunction
 
@@ -251,10 +291,10 @@ class jice_ref_inline;
     jice_ref_bytes_t iv;
     int unsigned     n;
     int unsigned     a;
-    bit [31:0]       pn;
+    bit [63:0]       pn;
     f  = '0;
-    pn = tx_next_pn[sb.ctx][31:0];
-    tx_next_pn[sb.ctx] = tx_next_pn[sb.ctx] + 33'd1;
+    pn = tx_next_pn[sb.ctx][63:0];
+    tx_next_pn[sb.ctx] = tx_next_pn[sb.ctx] + 65'd1;
     last_pn = pn;
     if (pn == pn_thresh && !pn_status) begin
       pn_status = 1'b1;
@@ -294,9 +334,11 @@ class jice_ref_inline;
     int unsigned     a;
     bit              icv_ok;
     bit              replay_ok;
-    bit [32:0]       pn_next;
+    bit [64:0]       pn_full;
+    bit [64:0]       pn_next;
     f = '0;
-    last_pn = sb.pn;
+    pn_full = rx_pn(sb.ctx, sb.pn);
+    last_pn = pn_full[63:0];
     n = ingress.size();
     if (n < int'(sb.aad_len) + IcvBytes || n > FrameMaxBytes) f[EsMalformed] = 1'b1;
     body = (n >= IcvBytes) ? n - IcvBytes : n;
@@ -305,17 +347,18 @@ class jice_ref_inline;
     for (int unsigned i = a; i < body; i++) ct.push_back(ingress[i]);
     for (int unsigned i = body; i < n; i++) icv.push_back(ingress[i]);
     g = jice_ref_gcm::get(key[sb.ctx], key_size[sb.ctx]);
-    iv = iv_of(sb.ctx, sb.pn);
+    iv = iv_of(sb.ctx, pn_full[63:0]);
     icv_ok = g.decrypt(iv, aad, ct, icv, pt) && icv.size() == IcvBytes;
     last_icv = g.last_tag;
     egress = {aad, pt};
     if (f[EsMalformed]) return f;  // no ICV check, no replay check, no replay update
     if (!icv_ok) f[EsIcvFail] = 1'b1;
-    replay_ok = longint'(sb.pn) >= lowest_pn(sb.ctx);  // the lowest is 1 or more: PN 0 fails
+    // the lowest is 1 or more: PN 0 fails; a recovery past 2^64 - 1 fails
+    replay_ok = !pn_full[64] && pn_full >= lowest_pn(sb.ctx);
     if (pn_err[sb.ctx]) replay_ok = 1'b0;  // the frame end read an uncorrectable PN word
     if (!replay_ok) f[EsReplayFail] = 1'b1;
     if (f == '0) begin
-      pn_next = {1'b0, sb.pn} + 33'd1;
+      pn_next = pn_full + 65'd1;
       if (pn_next > rx_next_pn[sb.ctx]) rx_next_pn[sb.ctx] = pn_next;
     end
     return f;

@@ -2,7 +2,8 @@
 //
 // Plain classes, one per included file: AES-128/192/256 (FIPS 197), GF(2^128) arithmetic and
 // GHASH, GCM and GMAC with IVs of any length and every tag length (NIST SP 800-38D), the H-power
-// helper with the q-lane GHASH form of the architecture specification, a byte-addressed memory
+// helper with the q-lane GHASH form of the architecture specification, AES-CMAC (NIST SP
+// 800-38B), extended packet numbering in the inline model (IEEE Std 802.1AE-2018), a byte-addressed memory
 // with error ranges, the context table of the key-load port, the descriptor codec and the job
 // model that predicts output, tag and completion record of one descriptor. Everything is written
 // from the specification (architecture and programming model); nothing is taken from the RTL.
@@ -28,6 +29,7 @@ package jice_ref_pkg;
   `include "jice_ref_ghash.svh"
   `include "jice_ref_aes.svh"
   `include "jice_ref_gcm.svh"
+  `include "jice_ref_cmac.svh"
   `include "jice_ref_hpow.svh"
   `include "jice_ref_mem.svh"
   `include "jice_ref_ctx_table.svh"

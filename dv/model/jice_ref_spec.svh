@@ -20,6 +20,7 @@ class jice_ref_spec;
   localparam int unsigned GmacBit = 9;  // authenticate the AAD only
   localparam int unsigned GatherBit = 10;  // 0 compact, 1 gather and scatter lists
   localparam int unsigned IrqBit = 11;  // raise IRQ_STATUS.CPL of the queue
+  localparam int unsigned CmacBit = 12;  // AES-CMAC: DIR 0 generate, 1 verify
   localparam int unsigned TagLenLsb = 16;  // [20:16] tag bytes
   localparam int unsigned TagLenBits = 5;
   localparam int unsigned IvLenLsb = 24;  // [30:24] IV bytes
@@ -27,9 +28,9 @@ class jice_ref_spec;
   localparam int unsigned AadLenLsb = 32;  // [47:32] AAD bytes
   localparam int unsigned TextLenLsb = 48;  // [63:48] text bytes
   localparam int unsigned LenBits = 16;
-  // reserved bits: word 0 bits 15:12, 23:21 and 31; word 1 bits 63:32; word 7 when the IV sits
+  // reserved bits: word 0 bits 15:13, 23:21 and 31; word 1 bits 63:32; word 7 when the IV sits
   // behind a pointer
-  localparam bit [63:0] W0Reserved = (64'hf << 12) | (64'h7 << 21) | (64'h1 << 31);
+  localparam bit [63:0] W0Reserved = (64'h7 << 13) | (64'h7 << 21) | (64'h1 << 31);
   localparam bit [63:0] W1Reserved = 64'hffff_ffff << 32;
   // word 1 [31:0] cookie; words 2 to 5 the AAD, text, output and tag pointers (list pointers in
   // the gather form); words 6 and 7 the IV bytes 0..15 or, past IvInlineBytes, the IV pointer
@@ -51,6 +52,10 @@ class jice_ref_spec;
   static function bit tag_len_ok(int unsigned len);
     return (len == 4) || (len == 8) || (len >= 12 && len <= 16);
   endfunction
+
+  // MAC lengths of a CMAC job (TAG_LEN): 1 to 16 bytes
+  localparam int unsigned MacMinBytes = 1;
+  localparam int unsigned MacMaxBytes = 16;
 
   // -----------------------------------------------------------------------------------------------
   // Gather and scatter list entry: 16 bytes
@@ -94,7 +99,11 @@ class jice_ref_spec;
     MAL_CTX       = 8'h04,  // CTX not below NumContexts
     MAL_GMAC_TEXT = 8'h05,  // GMAC with TEXT_LEN
     MAL_ADDR      = 8'h06,  // a pointer in use with bits at or above AddrWidth
-    MAL_LIST      = 8'h07   // list pointer, over eight entries, zero length or sum mismatch
+    MAL_LIST      = 8'h07,  // list pointer, over eight entries, zero length or sum mismatch
+    MAL_CMAC_AAD  = 8'h08,  // CMAC job with an AAD length
+    MAL_CMAC_IV   = 8'h09,  // CMAC job with an IV length
+    MAL_MAC_LEN   = 8'h0A,  // CMAC job with a MAC length of 0 or over 16 bytes
+    MAL_CMAC_GMAC = 8'h0B   // CMAC job with the GMAC bit
   } detail_e;
 
   // -----------------------------------------------------------------------------------------------
@@ -131,6 +140,28 @@ class jice_ref_spec;
     if (decrypt && !p.allow_decrypt) return 1'b0;
     if (!decrypt && !p.allow_encrypt) return 1'b0;
     if (p.gmac_only && text_len != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Which modes a context's key serves (programming model, "Key-load port", the CMAC use of the
+  // usage policy): GCM and GMAC, AES-CMAC, or both; a context installed without the field serves
+  // GCM only. Kept beside policy_t as decoded flags, the field's encoding in cmac_use_of().
+  typedef struct packed {
+    bit allow_gcm;   // GCM and GMAC jobs and inline frames
+    bit allow_cmac;  // AES-CMAC jobs
+  } mode_use_t;
+
+  localparam mode_use_t UseGcmOnly = '{allow_gcm: 1'b1, allow_cmac: 1'b0};
+  localparam mode_use_t UseCmacOnly = '{allow_gcm: 1'b0, allow_cmac: 1'b1};
+  localparam mode_use_t UseBoth = '{allow_gcm: 1'b1, allow_cmac: 1'b1};
+
+  // The policy lets a CMAC job run: look-aside use allowed, the queue's bit set, CMAC allowed,
+  // and the direction allowed (generate as encryption, verify as decryption)
+  static function bit cmac_policy_allows(policy_t p, mode_use_t u, int unsigned queue_idx, bit dir);
+    if (!u.allow_cmac || !p.allow_lookaside) return 1'b0;
+    if (queue_idx >= 8 || !p.queues[queue_idx]) return 1'b0;
+    if (dir && !p.allow_decrypt) return 1'b0;
+    if (!dir && !p.allow_encrypt) return 1'b0;
     return 1'b1;
   endfunction
 

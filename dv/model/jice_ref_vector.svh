@@ -1,6 +1,6 @@
-// One test vector of the JSON Lines case file written by dv/vectors/gen_vectors.py (format in
-// doc/vectors.rst): hex strings key, iv, aad, plaintext, ciphertext and tag, expect "pass" or
-// "fail", and an optional name. load() reads a whole file; the parser handles the flat objects
+// One test vector of the JSON Lines case files written by dv/vectors/gen_vectors.py and
+// gen_cmac.py (format in doc/vectors.rst): hex strings key, iv, aad, plaintext, ciphertext and
+// tag (GCM), or key, message and mac (AES-CMAC), expect "pass" or "fail", and an optional name. load() reads a whole file; the parser handles the flat objects
 // of that file only (string values, no escapes, no nesting).
 class jice_ref_vector;
 
@@ -11,6 +11,8 @@ class jice_ref_vector;
   jice_ref_bytes_t plaintext;
   jice_ref_bytes_t ciphertext;
   jice_ref_bytes_t tag;
+  jice_ref_bytes_t message;  // AES-CMAC case
+  jice_ref_bytes_t mac;  // AES-CMAC case: the MAC, 1 to 16 bytes
   bit              expect_pass;
 
   // String value of "field" in a flat JSON object, "" when absent
@@ -45,6 +47,8 @@ class jice_ref_vector;
     plaintext   = jice_ref_util::from_hex(field(line, "plaintext"));
     ciphertext  = jice_ref_util::from_hex(field(line, "ciphertext"));
     tag         = jice_ref_util::from_hex(field(line, "tag"));
+    message     = jice_ref_util::from_hex(field(line, "message"));
+    mac         = jice_ref_util::from_hex(field(line, "mac"));
     e           = field(line, "expect");
     expect_pass = (e == "pass");
     return (e == "pass" || e == "fail");

@@ -3,9 +3,11 @@
 // Galois/Counter Mode of Operation (GCM)", appendix B: cases 1 to 6 for AES-128, 7 and 8 for
 // AES-192, 13 to 16 for AES-256), the table GHASH against the bit-serial product, the q-lane
 // GHASH with tail powers against the sequential GHASH, every case of the vector file, and the
-// job model (descriptor forms, every status and ST_MALFORMED detail). +perf_jobs=N runs N
-// random jobs of up to 9 KiB of AAD and text through the job model (to time the model).
-// Plusargs: +seed=N, +vectors=<path>, +perf_jobs=N.
+// job model (descriptor forms, every status and ST_MALFORMED detail), then AES-CMAC: the NIST
+// SP 800-38B examples, every case of the CMAC vector file and the job model's CMAC descriptor.
+// +perf_jobs=N runs N random jobs of up to 9 KiB of AAD and text through the job model (to time
+// the model).
+// Plusargs: +seed=N, +vectors=<path>, +cmac_vectors=<path>, +perf_jobs=N.
 module tb_jice_ref_selftest;
 
   import jice_env_spec_pkg::*;  // the specification's constants (jice_ref_spec), never the RTL's
@@ -216,13 +218,16 @@ module tb_jice_ref_selftest;
   endtask
 
   `include "tb_jice_ref_selftest_engine.svh"
+  `include "tb_jice_ref_selftest_cmac.svh"
 
   initial begin
     int unsigned seed;
     string vec_path;
+    string cmac_path;
     int unsigned perf_jobs;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vectors=%s", vec_path)) vec_path = "dv/tests/cases/vectors.jsonl";
+    if (!$value$plusargs("cmac_vectors=%s", cmac_path)) cmac_path = "dv/tests/cases/cmac.jsonl";
     if (!$value$plusargs("perf_jobs=%d", perf_jobs)) perf_jobs = 0;
     void'($urandom(seed));
     t_fips197();
@@ -230,6 +235,9 @@ module tb_jice_ref_selftest;
     t_gcm_spec();
     t_vectors(vec_path);
     t_engine();
+    t_cmac_spec();
+    t_cmac_vectors(cmac_path);
+    t_cmac_engine();
     t_perf(perf_jobs);
     $display("model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");

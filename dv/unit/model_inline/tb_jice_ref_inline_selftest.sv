@@ -3,7 +3,9 @@
 // regions, the transmit PN with threshold and exhaustion, the replay window, every start and
 // end error, the zeroed egress of a start error, the counters), then every case of the MACsec
 // vector file (scapy's MACsec layer and the cryptography package, dv/vectors/gen_macsec.py) in
-// both directions. Plusargs: +seed=N, +macsec=<path>.
+// both directions, then extended packet numbering (IEEE Std 802.1AE-2018) and every case of the
+// XPN vector file (dv/vectors/gen_macsec_xpn.py). Plusargs: +seed=N, +macsec=<path>,
+// +macsec_xpn=<path>.
 module tb_jice_ref_inline_selftest;
 
   import jice_env_spec_pkg::*;  // the specification's constants (jice_ref_spec), never the RTL's
@@ -151,12 +153,15 @@ module tb_jice_ref_inline_selftest;
 
   `include "tb_jice_ref_inline_selftest_spec.svh"
   `include "tb_jice_ref_inline_selftest_vectors.svh"
+  `include "tb_jice_ref_inline_selftest_xpn.svh"
 
   initial begin
     int unsigned seed;
     string path;
+    string xpn_path;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("macsec=%s", path)) path = "dv/tests/cases/macsec.jsonl";
+    if (!$value$plusargs("macsec_xpn=%s", xpn_path)) xpn_path = "dv/tests/cases/macsec_xpn.jsonl";
     void'($urandom(seed));
     t_modes();
     t_tx_pn();
@@ -165,6 +170,8 @@ module tb_jice_ref_inline_selftest;
     t_end_errors();
     t_counters();
     t_vectors(path);
+    t_xpn_spec();
+    t_xpn_vectors(xpn_path);
     $display("inline model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
