@@ -9,10 +9,17 @@
 // sections 10.6 and 14.6): a context installed with the XPN cipher suite has a 32-bit SSCI and a
 // 96-bit salt; its PNs are 64 bits, the SecTAG carries the low 32, the IV is (SSCI || PN) XOR
 // salt (12 bytes, big-endian). The transmit PN is exhausted past 2^64 - 1 (2^32 - 1 for a 32-bit
-// context). On receive the upper 32 bits are recovered from the lowest acceptable PN: the
-// recovered PN is the smallest PN at or above the lowest acceptable one whose low 32 bits are
-// the SecTAG's, so it is in the lowest's epoch or one above it; a recovery past 2^64 - 1 fails the
-// replay check. The replay check and update then work on the recovered 64-bit PN.
+// context).
+//
+// Receive state (both suites): the lowest acceptable PN L (65 bits), max(1, P - window) after
+// an install with initial PN P; a validated frame passes the replay check when its PN is not 0
+// and at or above L, and a frame that leaves without a flag moves L to max(L, PN + 1 - window).
+// For XPN the upper 32 bits are recovered from L: with p the SecTAG's 32 bits, the PN is
+// (L[63:32] + (p < L[31:0])) mod 2^32 || p, L's epoch or the one above it; where no epoch above
+// exists the PN comes out below L and fails the replay check. The model keeps L as
+// max(rx_floor_pn, max(1, rx_next_pn - window)), with rx_next_pn the PN after the highest
+// validated one (or P) and rx_floor_pn the value of the last KL_SET_RX_PN (1 without one): the
+// same value while the window stays that of the install.
 //
 // Cases the specification leaves open, resolved here (a checker may need to mask them):
 // * A sideband MALFORMED start error reads no context and carries MALFORMED alone; CTX_ERR and
@@ -84,7 +91,8 @@ class jice_ref_inline;
   policy_t policy[256];
   bit [31:0] replay_window[256];  // 0: strict order
   bit [64:0] tx_next_pn[256];  // 2^32 (XPN: 2^64): exhausted
-  bit [64:0] rx_next_pn[256];
+  bit [64:0] rx_next_pn[256];  // highest validated PN + 1 (install: P)
+  bit [64:0] rx_floor_pn[256];  // lowest acceptable PN set by KL_SET_RX_PN (1 without one)
   bit xpn[256];  // XPN cipher suite: 64-bit PN, IV from SSCI and salt
   bit [31:0] ssci[256];
   bit [95:0] salt[256];
@@ -149,6 +157,7 @@ class jice_ref_inline;
     replay_window[ctx] = replay_window_i;
     tx_next_pn[ctx]    = pn0;
     rx_next_pn[ctx]    = pn0;
+    rx_floor_pn[ctx]   = 65'd1;
     ctx_err[ctx]       = 1'b0;
     pn_err[ctx]        = 1'b0;
   endfunction
@@ -162,6 +171,7 @@ class jice_ref_inline;
     replay_window[ctx] = '0;
     tx_next_pn[ctx]    = 65'd1;
     rx_next_pn[ctx]    = 65'd1;
+    rx_floor_pn[ctx]   = 65'd1;
     xpn[ctx]           = 1'b0;
     ssci[ctx]          = '0;
     salt[ctx]          = '0;
@@ -174,8 +184,30 @@ class jice_ref_inline;
     tx_next_pn[ctx] = pn;
   endfunction
 
+  // (receive state as after an install with initial PN pn)
   function void set_rx_next_pn(bit [7:0] ctx, bit [64:0] pn);
-    rx_next_pn[ctx] = pn;
+    rx_next_pn[ctx]  = pn;
+    rx_floor_pn[ctx] = 65'd1;
+  endfunction
+
+  // Key-load PN operations (programming model, "Key-load port"): KL_SET_TX_PN raises the
+  // transmit next PN, KL_SET_RX_PN the lowest acceptable PN, to max(current, v, 1); neither ever
+  // lowers it. A value of 2^32 or more on a 32-bit context is refused before (KLR_BAD_PN).
+  function void set_tx_pn_op(bit [7:0] ctx, bit [63:0] v);
+    bit [64:0] w;
+    w = (v == '0) ? 65'd1 : {1'b0, v};
+    if (w > tx_next_pn[ctx]) tx_next_pn[ctx] = w;
+  endfunction
+
+  function void set_rx_pn_op(bit [7:0] ctx, bit [63:0] v);
+    bit [64:0] w;
+    w = (v == '0) ? 65'd1 : {1'b0, v};
+    if (w > lowest_pn(ctx)) rx_floor_pn[ctx] = w;
+  endfunction
+
+  // max(1, p - w): the lowest acceptable PN of a state whose next expected PN is p
+  static function bit [64:0] low_of(bit [64:0] p, bit [31:0] w);
+    return (p <= 65'(w) + 65'd1) ? 65'd1 : p - 65'(w);
   endfunction
 
   // Clear the interrupt status bit INL_PN (the next threshold event is captured again)
@@ -192,11 +224,11 @@ class jice_ref_inline;
     return sb.reserved != '0;
   endfunction
 
-  // Lowest acceptable PN of a context: max(1, rx_next_pn - replay_window)
+  // Lowest acceptable PN of a context
   function bit [64:0] lowest_pn(bit [7:0] ctx);
-    bit [64:0] w;
-    w = 65'(replay_window[ctx]);
-    return (rx_next_pn[ctx] <= w + 65'd1) ? 65'd1 : rx_next_pn[ctx] - w;
+    bit [64:0] l;
+    l = low_of(rx_next_pn[ctx], replay_window[ctx]);
+    return (rx_floor_pn[ctx] > l) ? rx_floor_pn[ctx] : l;
   endfunction
 
   // The transmit PN is used up: past 2^32 - 1, or 2^64 - 1 for an XPN context
@@ -205,15 +237,14 @@ class jice_ref_inline;
   endfunction
 
   // PN of a received frame: the SecTAG's 32 bits, or for an XPN context the 64-bit PN recovered
-  // from the lowest acceptable PN (bit 64 set: the recovery passes 2^64 - 1)
-  function bit [64:0] rx_pn(bit [7:0] ctx, bit [31:0] pn_low);
+  // from the lowest acceptable PN (the epoch above L modulo 2^32 where p < L[31:0])
+  function bit [63:0] rx_pn(bit [7:0] ctx, bit [31:0] pn_low);
     bit [64:0] low;
-    bit [64:0] hi;
-    if (!xpn[ctx]) return 65'(pn_low);
+    bit [31:0] hi;
+    if (!xpn[ctx]) return 64'(pn_low);
     low = lowest_pn(ctx);
-    hi  = {1'b0, low[63:32], 32'h0};
-    if (pn_low < low[31:0]) hi = hi + 65'h1_0000_0000;
-    return hi | 65'(pn_low);
+    hi  = low[63:32] + ((pn_low < low[31:0]) ? 32'd1 : 32'd0);
+    return {hi, pn_low};
   endfunction
 
   // Start-error flags from the sideband and the context (no state is read for a bad sideband)
@@ -334,11 +365,11 @@ class jice_ref_inline;
     int unsigned     a;
     bit              icv_ok;
     bit              replay_ok;
-    bit [64:0]       pn_full;
-    bit [64:0]       pn_next;
+    bit [63:0]       pn_full;
+    bit [64:0]       cand;
     f = '0;
     pn_full = rx_pn(sb.ctx, sb.pn);
-    last_pn = pn_full[63:0];
+    last_pn = pn_full;
     n = ingress.size();
     if (n < int'(sb.aad_len) + IcvBytes || n > FrameMaxBytes) f[EsMalformed] = 1'b1;
     body = (n >= IcvBytes) ? n - IcvBytes : n;
@@ -347,19 +378,19 @@ class jice_ref_inline;
     for (int unsigned i = a; i < body; i++) ct.push_back(ingress[i]);
     for (int unsigned i = body; i < n; i++) icv.push_back(ingress[i]);
     g = jice_ref_gcm::get(key[sb.ctx], key_size[sb.ctx]);
-    iv = iv_of(sb.ctx, pn_full[63:0]);
+    iv = iv_of(sb.ctx, pn_full);
     icv_ok = g.decrypt(iv, aad, ct, icv, pt) && icv.size() == IcvBytes;
     last_icv = g.last_tag;
     egress = {aad, pt};
     if (f[EsMalformed]) return f;  // no ICV check, no replay check, no replay update
     if (!icv_ok) f[EsIcvFail] = 1'b1;
-    // the lowest is 1 or more: PN 0 fails; a recovery past 2^64 - 1 fails
-    replay_ok = !pn_full[64] && pn_full >= lowest_pn(sb.ctx);
+    // the lowest is 1 or more for an installed context; PN 0 never passes
+    replay_ok = (pn_full != '0) && ({1'b0, pn_full} >= lowest_pn(sb.ctx));
     if (pn_err[sb.ctx]) replay_ok = 1'b0;  // the frame end read an uncorrectable PN word
     if (!replay_ok) f[EsReplayFail] = 1'b1;
     if (f == '0) begin
-      pn_next = pn_full + 65'd1;
-      if (pn_next > rx_next_pn[sb.ctx]) rx_next_pn[sb.ctx] = pn_next;
+      cand = {1'b0, pn_full} + 65'd1;
+      if (cand > rx_next_pn[sb.ctx]) rx_next_pn[sb.ctx] = cand;
     end
     return f;
   endfunction

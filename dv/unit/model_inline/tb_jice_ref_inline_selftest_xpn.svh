@@ -35,7 +35,7 @@ task automatic t_xpn_spec();
   bit [255:0] key;
   bit [95:0] salt;
   bit [31:0] ssci;
-  bit [64:0] rec;
+  bit [63:0] rec;
   cfg  = new();
   m    = new(cfg);
   key  = rand_key();
@@ -87,15 +87,15 @@ task automatic t_xpn_spec();
   m.set_rx_next_pn(8'd6, 65'h1_ffff_fff8);
   check(m.lowest_pn(8'd6) == 65'h1_ffff_fff0, "lowest acceptable PN = next - window");
   rec = m.rx_pn(8'd6, 32'hffff_fff0);
-  check(rec == 65'h1_ffff_fff0, $sformatf("recovery at the lowest: %h", rec));
+  check(rec == 64'h1_ffff_fff0, $sformatf("recovery at the lowest: %h", rec));
   rec = m.rx_pn(8'd6, 32'hffff_ffff);
-  check(rec == 65'h1_ffff_ffff, $sformatf("recovery in the lowest's epoch: %h", rec));
+  check(rec == 64'h1_ffff_ffff, $sformatf("recovery in the lowest's epoch: %h", rec));
   rec = m.rx_pn(8'd6, 32'hffff_ffef);
-  check(rec == 65'h2_ffff_ffef, $sformatf("recovery one below the lowest: next epoch %h", rec));
+  check(rec == 64'h2_ffff_ffef, $sformatf("recovery one below the lowest: next epoch %h", rec));
   rec = m.rx_pn(8'd6, 32'h0000_0000);
-  check(rec == 65'h2_0000_0000, $sformatf("recovery across 2^32 boundary: %h", rec));
+  check(rec == 64'h2_0000_0000, $sformatf("recovery across 2^32 boundary: %h", rec));
   rec = m.rx_pn(8'd6, 32'h0000_0005);
-  check(rec == 65'h2_0000_0005, $sformatf("recovery past the boundary: %h", rec));
+  check(rec == 64'h2_0000_0005, $sformatf("recovery past the boundary: %h", rec));
   // Validate: frames under the recovered PNs; the replay state moves on 64 bits
   begin
     bit [63:0] pns[$];
@@ -115,6 +115,7 @@ task automatic t_xpn_spec();
       check_bytes(egress, frm, $sformatf("XPN validate frame %h", pns[k]));
     end
     check(m.rx_next_pn[6] == 65'h2_0000_0003, "XPN receive next PN on 64 bits");
+    check(m.lowest_pn(8'd6) == 65'h1_ffff_fffb, "XPN lowest acceptable PN = highest + 1 - window");
     // A frame one below the window: its low half recovers into the next epoch, the ICV fails
     frm = make_frame(20, 33, '0);
     for (int i = 0; i < 4; i++) frm[16+i] = 8'hff;
@@ -131,10 +132,24 @@ task automatic t_xpn_spec();
   // A recovery past 2^64 - 1 fails the replay check
   m.set_rx_next_pn(8'd6, 65'hffff_ffff_ffff_fff8);
   rec = m.rx_pn(8'd6, 32'h0000_0001);
-  check(rec[64], "recovery past 2^64 - 1 is flagged");
+  check(rec == 64'h0000_0000_0000_0001, "recovery past 2^64 - 1 wraps below the lowest");
   frm = make_frame(20, 33, '0);
   f   = m.frame(make_sb(8'd6, 1'b1, jice_ref_inline::ModeIntegrity, 20, 0, 32'h1), frm, egress);
   check(f[ReplayFail], "XPN recovery past 2^64 - 1: REPLAY_FAIL");
+  // PN operations: the sets only raise, the lowest acceptable PN moves the recovery
+  m.install(8'd7, KEY_128, key, 64'h1, jice_ref_inline::PolicyAll, 32'd4, 64'h5_0000_0010, 1'b1,
+            ssci, salt);
+  check(m.lowest_pn(8'd7) == 65'h5_0000_000c, "install: lowest acceptable PN = P - window");
+  m.set_tx_pn_op(8'd7, 64'h5_0000_0008);
+  check(m.tx_next_pn[7] == 65'h5_0000_0010, "KL_SET_TX_PN never lowers");
+  m.set_tx_pn_op(8'd7, 64'h6_0000_0000);
+  check(m.tx_next_pn[7] == 65'h6_0000_0000, "KL_SET_TX_PN raises");
+  m.set_rx_pn_op(8'd7, 64'h0);
+  check(m.lowest_pn(8'd7) == 65'h5_0000_000c, "KL_SET_RX_PN with 0 keeps the state");
+  m.set_rx_pn_op(8'd7, 64'h7_ffff_fff0);
+  check(m.lowest_pn(8'd7) == 65'h7_ffff_fff0, "KL_SET_RX_PN raises");
+  rec = m.rx_pn(8'd7, 32'h3);
+  check(rec == 64'h8_0000_0003, "recovery after KL_SET_RX_PN");
   // Zeroize clears the cipher suite, SSCI and salt
   m.zeroize(8'd6);
   check(!m.xpn[6] && m.ssci[6] == '0 && m.salt[6] == '0, "zeroize clears SSCI and salt");
