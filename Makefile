@@ -8,7 +8,8 @@
 #   make sim       the default top-level simulation at zonal-gateway
 #   make vectors VECTORS=FILE   JSON Lines vectors through the top level as look-aside jobs
 #   make perf      cycle measurements of the zonal-gateway targets (a MISSED target fails),
-#                  the inline figures at body-controller as INFO
+#                  the inline figures at body-controller as INFO; top_perf_next: the AES-CMAC
+#                  and XPN targets
 #   make regress   the 10,000-job random acceptance run
 #   make formal    SymbiYosys proofs of the small control cells
 #   make mutants   deliberate test bugs, each on a copy, against the test that should catch it
@@ -93,7 +94,7 @@ vectors:
 	@dv/bin/vectors $(VECTORS)
 
 perf:
-	@rc=0; for t in top_perf top_perf_bc; do \
+	@rc=0; for t in top_perf top_perf_bc top_perf_next top_perf_next_bc; do \
 	  dv/bin/run_test dv/top/$$t || rc=1; grep '^PERF' build/tests/$$t/run.log; \
 	done; exit $$rc
 

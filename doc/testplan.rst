@@ -604,3 +604,72 @@ Not covered yet
   domain's logic alone cannot happen in ``jice_top`` and is not tested.
 * The 10,000-job acceptance run is not part of CI: ``top_random`` runs a few hundred jobs on a
   fixed seed (``+jobs=N`` runs more).
+
+AES-CMAC
+========
+
+Written from the programming model (sections "AES-CMAC jobs", "Status codes" and "Key-load
+port", POLICY bits 14:13) and NIST SP 800-38B; expected MACs come from the model's
+``jice_ref_cmac`` and, for the vector test, from the cryptography package's CMAC.
+
+* Model (``dv/model/jice_ref_cmac.svh``, the CMAC descriptor in ``jice_ref_engine``): subkeys,
+  generate, verify, truncation, every key size, empty and partial messages; the CMAC field checks
+  in the specification's order (details 1, 4, 6, 7, 8, 9, 10, 11), the message list, the modes of
+  the policy (``mode_use_t`` with the specification's names ``deny_gcm`` and ``allow_cmac``), the
+  direction bits (generate as encryption, verify as decryption; ``gmac_only`` does not restrict
+  CMAC), read errors on the message and the expected MAC, the MAC write error, the verify
+  mismatch. ``model_selftest`` checks it against the SP 800-38B examples, the CMAC vector file
+  and directed descriptors of every status.
+* Job generator (``jice_job``): a CMAC job has no IV, AAD or output; the words the
+  specification says it ignores (2, 4, 6 and 7) get random values, so a read or a write through
+  them shows as a bus error or an unexpected write; descriptor faults for each CMAC detail.
+  Scoreboard: key versions carry the modes, so a job that meets an install which changes the
+  modes matches one version's outcome wholly. Coverage (``jice_coverage``, groups ``cg_cmac``
+  and ``cg_cmac_mal``): key size by direction, every MAC length, the message forms (empty, one
+  complete block, one partial block, several ending complete or partial) by direction, both
+  verify outcomes, every CMAC detail code.
+* ``top_cmac_vectors`` / ``_bc``: every vector as generate and verify on a CMAC-only context,
+  compact and gather; directed: every CMAC detail alone and in order, the policy modes (CMAC on
+  a GCM-only key and on a key with no mode, GCM on a CMAC-only key and on a key with no mode,
+  both on a key with both), the direction bits, ``gmac_only`` with CMAC, the empty message with
+  an unusable message pointer, CMAC and GCM jobs back to back on one queue.
+* ``top_cmac_random`` / ``_bc``: random CMAC and GCM jobs on every queue but the last (every
+  message form and MAC length, forged verifies, compact and gather, backpressure), bus errors at
+  every phase a job has, installs with random modes under traffic, and flush rounds of CMAC and
+  GCM batches on the last queue.
+* ``top_perf_next`` / ``_bc`` (``make perf``): the CMAC targets (16-byte messages, 4-byte MAC, key
+  change on every job across the queues, <= 10 cycles per job; 64-byte messages with AES-256,
+  <= 16; one 4 KiB message alone, INFO; eight 4 KiB messages on eight queues, >= 8 blocks per
+  AES-256 latency of 57 cycles).
+
+Not covered yet: the chaining unit's own testbench and proofs (the chaining unit's), CMAC jobs
+in ``top_random``'s 10,000-job acceptance run, a key install landing on the CMAC subkey
+derivation of a job in flight (only random rotation reaches it), and reset in the middle of a
+CMAC chain.
+
+Extended packet numbering
+=========================
+
+Written from IEEE Std 802.1AE-2018 (GCM-AES-XPN) and the context store and inline port
+specifications (cipher suite, SSCI and salt, 64-bit PN word, recovery from the lowest acceptable
+PN, replay on 64 bits, PN operations); expected frames come from the inline model, which
+``model_inline`` checks against scapy's MACsec layer.
+
+* Model (``jice_ref_inline``): per context the suite, SSCI and salt; IV = (SSCI || PN) XOR salt;
+  the 65-bit transmit next PN with exhaustion past 2^64 - 1 (2^32 - 1 for 32-bit contexts); the
+  lowest acceptable PN (install max(1, P - window), moved to max(L, PN + 1 - window) by frames
+  without a flag, raised by KL_SET_RX_PN); the recovery (L[63:32] + (p < L[31:0])) mod 2^32 || p
+  with its wrap below L failing the replay check; KL_SET_TX_PN. ``model_inline`` checks the IV,
+  the transmit PN across 2^32 and at 2^64 - 1, the recovery at and around the lowest and across
+  2^32, the window, the set operations and every case of the XPN vector file.
+* ``top_inline_xpn`` / ``_bc``: round trip in every mode and both key sizes across 2^32; PN
+  recovery across 2^32 with frames at, just above and just below the window; a window of 8 with
+  late and repeated frames; forged ICV, text and SecTAG PN; replays; the epoch that does not
+  exist above 2^64 - 2^32; exhaustion at 2^64 - 1 beside a 32-bit context at 2^32 - 1; mixed XPN
+  and 32-bit contexts with installs that switch the suite and a zeroize.
+* ``top_perf_next`` / ``_bc``: XPN protect latency, AES-256, target <= 72 cycles.
+
+Not covered yet: the PN threshold events of XPN contexts (the model keeps the 32-bit
+threshold's first-event form), KL_READ_PN and the key-load response's PN fields, the KLR_BAD_PN
+and KLR_BAD_WINDOW refusals, XPN frames in ``top_inline_random``, and frames of one XPN context
+whose frame start reads a lowest acceptable PN that an earlier frame's end raises across an epoch.

@@ -32,6 +32,8 @@ class jice_coverage;
   int unsigned detail;
   int unsigned err_phase;
   int unsigned queue;
+  int unsigned cmac_dir;  // 0 generate, 1 verify
+  int unsigned cmac_msg;  // message form (cmac_msg_of)
   // key-load port
   int unsigned key_op;  // install: index of the key size among the built ones; or below
   int unsigned hpow_event;  // 0 jobs of the context, 1 jobs of others, 2 a request queued
@@ -96,6 +98,38 @@ class jice_coverage;
     cp_queue: coverpoint queue {bins q[] = {[0 : SpecNumQueues - 1]};}
   endgroup
 
+  // AES-CMAC jobs that ran the cipher: key size by direction, every MAC length, the message
+  // forms of NIST SP 800-38B (empty, one complete block, one partial block, several blocks ending
+  // complete or partial), the verify outcomes; and the CMAC detail codes of ST_MALFORMED
+  covergroup cg_cmac;
+    cp_cmac_key: coverpoint key_size {bins k128 = {0}; bins k192 = {1}; bins k256 = {2};}
+    cp_cmac_dir: coverpoint cmac_dir {bins generate_mac = {0}; bins verify_mac = {1};}
+    cp_mac_len: coverpoint tag_len {bins m[] = {[1 : 16]};}
+    cp_msg: coverpoint cmac_msg {
+      bins empty = {0};
+      bins one_full = {1};
+      bins one_part = {2};
+      bins many_full = {3};
+      bins many_part = {4};
+    }
+    cp_cmac_result: coverpoint status {bins ok = {0}; bins auth_fail = {1};}
+    x_cmac_key_dir: cross cp_cmac_key, cp_cmac_dir;
+    x_cmac_msg_dir: cross cp_msg, cp_cmac_dir;
+  endgroup
+
+  covergroup cg_cmac_mal;
+    cp_cmac_detail: coverpoint detail {
+      bins d1 = {1};
+      bins d4 = {4};
+      bins d6 = {6};
+      bins d7 = {7};
+      bins d8 = {8};
+      bins d9 = {9};
+      bins d10 = {10};
+      bins d11 = {11};
+    }
+  endgroup
+
   // Key-load operations under traffic; the key sizes this configuration builds (bins named by
   // their index among them: make coverage judges the bins of each configuration apart)
   covergroup cg_keyload;
@@ -121,6 +155,16 @@ class jice_coverage;
     cg_iv      = new();
     cg_layout  = new();
     cg_status  = new();
+    cg_cmac    = new();
+    cg_cmac_mal = new();
+  endfunction
+
+  // Message form of a CMAC job: 0 empty, 1 one complete block, 2 one partial block, 3 several
+  // blocks ending complete, 4 several blocks ending partial
+  static function int unsigned cmac_msg_of(int unsigned n);
+    if (n == 0) return 0;
+    if (n <= 16) return (n == 16) ? 1 : 2;
+    return (n % 16 == 0) ? 3 : 4;
   endfunction
 
   static function int unsigned iv_class_of(int unsigned n);
@@ -155,6 +199,15 @@ class jice_coverage;
     detail     = int'(r.detail);
     err_phase  = int'(j.err_phase);
     queue      = j.q;
+    if (j.cmac) begin
+      cmac_dir = j.dir;
+      cmac_msg = cmac_msg_of(j.text.size());
+      if (r.status == ST_OK || r.status == ST_AUTH_FAIL) cg_cmac.sample();
+      if (r.status == ST_MALFORMED) cg_cmac_mal.sample();
+      cg_layout.sample();
+      cg_status.sample();
+      return;
+    end
     // crypto and length points only for jobs that ran the cipher
     if (r.status == ST_OK || r.status == ST_AUTH_FAIL) begin
       cg_crypto.sample();
@@ -190,6 +243,8 @@ class jice_coverage;
                     cg_iv.get_inst_coverage());
     msg = {msg, $sformatf(", layout %0.1f%%, status %0.1f%%", cg_layout.get_inst_coverage(),
                           cg_status.get_inst_coverage())};
+    msg = {msg, $sformatf(", cmac %0.1f%%, cmac details %0.1f%%", cg_cmac.get_inst_coverage(),
+                          cg_cmac_mal.get_inst_coverage())};
     jice_env_report::info(msg);
     jice_env_report::info($sformatf(
                           "coverage: key-load under traffic %0.1f%%, H-power events %0.1f%%",

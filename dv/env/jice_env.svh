@@ -215,13 +215,17 @@ class jice_env;
     s.installed = (op == KL_INSTALL);
     s.key_size  = (op == KL_INSTALL) ? size : KEY_128;
     s.key       = (op == KL_INSTALL) ? key : '0;
+    s.modes     = (op == KL_INSTALL) ? sa.modes : jice_ref_spec::UseGcmOnly;
     kl.lock.get(1);
     sn = 0;
     if (exp == KLR_OK) begin
       sn = sb.key_op_begin(op, ctx, s, (op == KL_INSTALL) ? model_policy(sa.policy) : '0);
     end
     // the driver sends its install fields with the request
+    kl.xpn           = sa.xpn;
     kl.sci           = sa.sci;
+    kl.ssci          = sa.ssci;
+    kl.salt          = sa.salt;
     kl.replay_window = sa.replay_window;
     kl.next_pn       = sa.next_pn;
     kl.policy        = sa.policy;
@@ -243,8 +247,11 @@ class jice_env;
     if (op == KL_ZERO_ALL) begin
       for (int unsigned c = 0; c < SpecNumContexts; c++) inl_model.zeroize(8'(c));
     end else if (op == KL_INSTALL) begin
-      inl_model.install(ctx, size, key, sa.sci, jice_sa_inline_policy(sa.policy), sa.replay_window,
-                        sa.next_pn);
+      jice_ref_inline::policy_t ip;
+      ip = jice_sa_inline_policy(sa.policy);
+      if (sa.modes.deny_gcm) ip.allow_inline = 1'b0;  // a CMAC-only (or no-mode) key
+      inl_model.install(ctx, size, key, sa.sci, ip, sa.replay_window, sa.next_pn, sa.xpn, sa.ssci,
+                        sa.salt);
     end else begin
       inl_model.zeroize(ctx);
     end

@@ -31,18 +31,24 @@ package jice_env_pkg;
 
   // Key state of one context: what a job on it computes with
   typedef struct {
-    bit             installed;
-    jice_key_size_e key_size;
-    bit [255:0]     key;
+    bit                       installed;
+    jice_key_size_e           key_size;
+    bit [255:0]               key;
+    jice_ref_spec::mode_use_t modes;  // GCM, CMAC or both (POLICY bits 14:13)
   } jice_key_state_t;
 
-  // Security-association fields of a key install (key-load port): SCI, replay window, initial
-  // PN (transmit and receive next PN; 0 counts as 1) and the usage policy
+  // Security-association fields of a key install (key-load port): cipher suite (XPN with SSCI
+  // and salt, else the SCI), replay window, initial PN (transmit next PN, and the receive state
+  // of a last valid frame PN - 1; 0 counts as 1) and the usage policy
   typedef struct {
+    bit           xpn;
     bit [63:0]    sci;
+    bit [31:0]    ssci;
+    bit [95:0]    salt;
     bit [31:0]    replay_window;
-    bit [31:0]    next_pn;
+    bit [63:0]    next_pn;
     jice_policy_t policy;
+    jice_ref_spec::mode_use_t modes;  // GCM, CMAC or both (POLICY bits 14:13)
   } jice_sa_t;
 
   // Policy allowing everything: every queue, every path, both directions
@@ -59,10 +65,14 @@ package jice_env_pkg;
 
   function automatic jice_sa_t jice_sa_default();
     jice_sa_t sa;
+    sa.xpn           = 1'b0;
     sa.sci           = '0;
+    sa.ssci          = '0;
+    sa.salt          = '0;
     sa.replay_window = '0;
     sa.next_pn       = '0;
     sa.policy        = jice_policy_all();
+    sa.modes         = jice_ref_spec::UseBoth;
     return sa;
   endfunction
 

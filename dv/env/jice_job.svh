@@ -9,6 +9,11 @@
 // see while a key install on its context is in progress). Field positions, reserved masks,
 // limits, detail and status codes are the specification's (jice_env_spec_pkg, through
 // jice_ref_spec and its descriptor codec), never the RTL's.
+//
+// An AES-CMAC job (cmac set; programming model, "AES-CMAC jobs") takes text as its message and
+// tag_len as its MAC length; dir 0 generates (the MAC buffer is a write region), dir 1 verifies
+// against tag_in. It has no IV, AAD or output buffer: the fields the specification says a CMAC
+// job ignores (words 2, 4, 6 and 7) get random values, so a read or write through them shows.
 class jice_job;
 
   typedef struct {
@@ -24,6 +29,7 @@ class jice_job;
   bit [7:0] ctx;
   bit dir;  // 0 encrypt, 1 decrypt
   bit gmac;
+  bit cmac;  // AES-CMAC: dir 0 generate, 1 verify; text is the message, tag_len the MAC length
   bit gather;
   bit irq;
   int unsigned tag_len;
@@ -84,6 +90,7 @@ class jice_job;
     ctx           = 0;
     dir           = 1'b0;
     gmac          = 1'b0;
+    cmac          = 1'b0;
     gather        = 1'b0;
     irq           = 1'b0;
     tag_len       = 16;
@@ -242,6 +249,7 @@ class jice_job;
     desc.ctx      = ctx;
     desc.dir      = dir;
     desc.gmac     = gmac;
+    desc.cmac     = cmac;
     desc.gather   = gather;
     desc.irq      = irq;
     desc.tag_len  = 5'(tag_len);
@@ -251,8 +259,12 @@ class jice_job;
     desc.cookie   = cookie;
     desc.w0_rsv   = '0;
     desc.w1_rsv   = '0;
-    // IV
-    if (iv.size() <= IvInlineBytes) begin
+    // IV (a CMAC job has none: words 6 and 7 are ignored and get random values)
+    if (cmac) begin
+      desc.w6 = {$urandom(), $urandom()};
+      desc.w7 = {$urandom(), $urandom()};
+      iv_addr = 0;
+    end else if (iv.size() <= IvInlineBytes) begin
       desc.set_iv_inline(iv);
       iv_addr = 0;
     end else begin
@@ -262,7 +274,9 @@ class jice_job;
     end
     desc.aad_ptr  = place_input(mem, alloc, 0, aad, aad_segs);
     desc.text_ptr = place_input(mem, alloc, 1, text, text_segs);
-    desc.out_ptr  = place_output(mem, alloc, text.size());
+    // a CMAC job writes no output: word 4 is ignored
+    if (cmac) desc.out_ptr = {$urandom(), $urandom()};
+    else desc.out_ptr = place_output(mem, alloc, text.size());
     // tag buffer: the expected tag of a decryption, or the area the tag is written to
     tag_addr = alloc.alloc(tag_len, 64, offset(alloc));
     if (dir && !gmac) begin
@@ -301,6 +315,10 @@ class jice_job;
           end
         endcase
       end
+      MAL_CMAC_AAD: desc.aad_len = 16'(1 + mal_variant % 65535);
+      MAL_CMAC_IV: desc.iv_len = 7'(1 + mal_variant % 127);
+      MAL_MAC_LEN: desc.tag_len = 5'((mal_variant % 16 == 0) ? 0 : 16 + mal_variant % 16);
+      MAL_CMAC_GMAC: desc.gmac = 1'b1;
       MAL_IV_LEN: desc.iv_len = (mal_variant % 2 == 0) ? 7'd0 : 7'(IvMaxBytes + 1 + mal_variant);
       MAL_TAG_LEN: begin
         int unsigned bad[$] = '{0, 1, 2, 3, 5, 6, 7, 9, 10, 11, 17, 20, 31};
@@ -311,13 +329,19 @@ class jice_job;
       MAL_ADDR: begin
         bit [63:0] high;
         high = 64'd1 << (AddrWidth + mal_variant % (64 - AddrWidth));
-        case (mal_variant % 5)
-          0: desc.tag_ptr = desc.tag_ptr | high;
-          1: desc.aad_ptr = desc.aad_ptr | high;
-          2: desc.text_ptr = desc.text_ptr | high;
-          3: desc.out_ptr = desc.out_ptr | high;
-          default: desc.w6 = desc.w6 | high;
-        endcase
+        // a CMAC job uses the message and MAC pointers only
+        if (cmac) begin
+          if (mal_variant % 2 == 0 || desc.text_len == 0) desc.tag_ptr = desc.tag_ptr | high;
+          else desc.text_ptr = desc.text_ptr | high;
+        end else begin
+          case (mal_variant % 5)
+            0: desc.tag_ptr = desc.tag_ptr | high;
+            1: desc.aad_ptr = desc.aad_ptr | high;
+            2: desc.text_ptr = desc.text_ptr | high;
+            3: desc.out_ptr = desc.out_ptr | high;
+            default: desc.w6 = desc.w6 | high;
+          endcase
+        end
       end
       MAL_LIST: begin
         // variants: 0 list pointer not 16-byte aligned; the others come from the segment
@@ -419,7 +443,9 @@ class jice_job;
       name,
       q,
       ctx,
-      jice_env_report::pick(
+      cmac ? jice_env_report::pick(
+        dir, "cmac-verify", "cmac-generate"
+      ) : jice_env_report::pick(
         gmac, "gmac", jice_env_report::pick(dir, "dec", "enc")
       ),
       jice_env_report::pick(

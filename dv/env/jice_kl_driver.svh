@@ -38,9 +38,12 @@ class jice_kl_driver;
   int unsigned              timeout                        = 100000;
   int unsigned              rsp_ready_pct                  = 60;
   longint unsigned          requests;
+  bit                       xpn                            = 1'b0;
   bit                [63:0] sci                            = '0;
+  bit                [31:0] ssci                           = '0;
+  bit                [95:0] salt                           = '0;
   bit                [31:0] replay_window                  = '0;
-  bit                [31:0] next_pn                        = '0;
+  bit                [63:0] next_pn                        = '0;
   jice_policy_t             policy                         = PolicyAll;
 
   int unsigned              tickets;

@@ -3,8 +3,9 @@
 // add() predicts every posted job with the reference model (jice_ref_engine) from the memory
 // image as posted. Key-load operations are kept as a timeline of key versions per context: each
 // operation that the port accepts (key_op_begin before its request is offered, key_op_end after
-// its response is taken) creates one version (key, key size, policy; zero for a zeroize). The
-// programming model says a job's context read returns the version of the last write before it;
+// its response is taken) creates one version (key, key size, modes, policy; zero for a
+// zeroize). The programming model says a job's context read returns the version of the last
+// write before it;
 // the write of an operation lies between its request and its response. The read lies after the
 // job's posting and before its first output or tag write (that write carries crypto work, which
 // needs the key), or before its completion record write when it wrote neither. check()
@@ -173,6 +174,7 @@ class jice_scoreboard;
     jice_ref_spec::policy_t pol;
     bit                     err;
     int unsigned            c;
+    jice_ref_spec::mode_use_t modes;
     c    = int'(j.desc.ctx);
     inst = ctxs.installed[c];
     size = ctxs.key_size[c];
@@ -184,7 +186,10 @@ class jice_scoreboard;
     ctxs.key[c]       = v.state.key;
     ctxs.policy[c]    = v.policy;
     ctxs.ctx_err[c]   = v.ctx_err;
+    modes             = ctxs.mode_use[c];
+    ctxs.mode_use[c]  = v.state.modes;
     r = eng.run_job(qid, 16'(j.idx), j.desc_addr, j.cpl_addr);
+    ctxs.mode_use[c]  = modes;
     ctxs.installed[c] = inst;
     ctxs.key_size[c]  = size;
     ctxs.key[c]       = key;
@@ -199,6 +204,7 @@ class jice_scoreboard;
     v.state.installed = ctxs.installed[ctx];
     v.state.key_size  = ctxs.key_size[ctx];
     v.state.key       = ctxs.key[ctx];
+    v.state.modes     = ctxs.mode_use[ctx];
     v.policy          = ctxs.policy[ctx];
     v.ctx_err         = ctxs.ctx_err[ctx];
     v.req_cycle       = 0;
@@ -341,6 +347,7 @@ class jice_scoreboard;
     ctxs.installed[ctx] = s.installed;
     ctxs.key_size[ctx]  = s.key_size;
     ctxs.key[ctx]       = s.key;
+    ctxs.mode_use[ctx]  = s.modes;
     ctxs.policy[ctx]    = pol;
     ctxs.ctx_err[ctx]   = 1'b0;
   endfunction

@@ -3,9 +3,10 @@
 // key-load request and returns the response status the engine gives: KLR_BAD_OP for an unknown
 // operation, KLR_BAD_CTX for a context number not below NumContexts, KLR_BAD_SIZE for a key size
 // not built (checked for installs only); a failing request changes nothing. Zeroize clears the
-// key, the policy and the modes the key serves (GCM only after a zeroize). ctx_err marks a context whose key word has an uncorrectable ECC error
-// (context store specification, "ECC": set by a test's error injection, cleared by the next
-// install or zeroize, which rewrites the word).
+// key, the policy and the modes the key serves (GCM only after a zeroize). ctx_err marks a
+// context whose key word has an uncorrectable ECC error (context store specification, "ECC":
+// set by a test's error injection, cleared by the next install or zeroize, which rewrites the
+// word).
 class jice_ref_ctx_table;
 
   jice_ref_cfg                      cfg;

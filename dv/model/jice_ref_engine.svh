@@ -95,8 +95,8 @@ class jice_ref_engine;
     if (d.gather && d.text_len != 0 && !list_aligned(d.text_ptr)) return jice_ref_spec::MAL_LIST;
     if (d.aad_len != 0) return jice_ref_spec::MAL_CMAC_AAD;
     if (d.iv_len != 0) return jice_ref_spec::MAL_CMAC_IV;
-    if (int'(d.tag_len) < jice_ref_spec::MacMinBytes || int'(d.tag_len) > jice_ref_spec::MacMaxBytes)
-      return jice_ref_spec::MAL_MAC_LEN;
+    if (int'(d.tag_len) < jice_ref_spec::MacMinBytes) return jice_ref_spec::MAL_MAC_LEN;
+    if (int'(d.tag_len) > jice_ref_spec::MacMaxBytes) return jice_ref_spec::MAL_MAC_LEN;
     if (d.gmac) return jice_ref_spec::MAL_CMAC_GMAC;
     return jice_ref_spec::MAL_NONE;
   endfunction
@@ -300,7 +300,7 @@ class jice_ref_engine;
       return r;
     end
 
-    if (!ctxs.mode_use[d.ctx].allow_gcm || !jice_ref_spec::policy_allows(
+    if (ctxs.mode_use[d.ctx].deny_gcm || !jice_ref_spec::policy_allows(
         ctxs.policy[d.ctx], int'(qid), d.dir, d.gmac, 32'(d.text_len)
       )) begin
       r.status = jice_ref_spec::ST_POLICY;

@@ -143,20 +143,23 @@ class jice_ref_spec;
     return 1'b1;
   endfunction
 
-  // Which modes a context's key serves (programming model, "Key-load port", the CMAC use of the
-  // usage policy): GCM and GMAC, AES-CMAC, or both; a context installed without the field serves
-  // GCM only. Kept beside policy_t as decoded flags, the field's encoding in cmac_use_of().
+  // The modes of a context (programming model, "Key-load port", POLICY bits 14:13, from the top:
+  // deny_gcm, allow_cmac): 0 GCM and GMAC only, 1 GCM, GMAC and CMAC, 3 CMAC only, 2 none. Kept
+  // here beside policy_t (POLICY bits 12:0), with the field names and values of the
+  // specification.
   typedef struct packed {
-    bit allow_gcm;   // GCM and GMAC jobs and inline frames
+    bit deny_gcm;    // no GCM or GMAC job and no inline frame
     bit allow_cmac;  // AES-CMAC jobs
   } mode_use_t;
 
-  localparam mode_use_t UseGcmOnly = '{allow_gcm: 1'b1, allow_cmac: 1'b0};
-  localparam mode_use_t UseCmacOnly = '{allow_gcm: 1'b0, allow_cmac: 1'b1};
-  localparam mode_use_t UseBoth = '{allow_gcm: 1'b1, allow_cmac: 1'b1};
+  localparam mode_use_t UseGcmOnly = '{deny_gcm: 1'b0, allow_cmac: 1'b0};
+  localparam mode_use_t UseCmacOnly = '{deny_gcm: 1'b1, allow_cmac: 1'b1};
+  localparam mode_use_t UseBoth = '{deny_gcm: 1'b0, allow_cmac: 1'b1};
+  localparam mode_use_t UseNone = '{deny_gcm: 1'b1, allow_cmac: 1'b0};
 
   // The policy lets a CMAC job run: look-aside use allowed, the queue's bit set, CMAC allowed,
-  // and the direction allowed (generate as encryption, verify as decryption)
+  // and the direction allowed (generate as encryption, verify as decryption); gmac_only does not
+  // restrict CMAC jobs
   static function bit cmac_policy_allows(policy_t p, mode_use_t u, int unsigned queue_idx, bit dir);
     if (!u.allow_cmac || !p.allow_lookaside) return 1'b0;
     if (queue_idx >= 8 || !p.queues[queue_idx]) return 1'b0;

@@ -1,7 +1,8 @@
 // One test vector of the JSON Lines case files written by dv/vectors/gen_vectors.py and
 // gen_cmac.py (format in doc/vectors.rst): hex strings key, iv, aad, plaintext, ciphertext and
-// tag (GCM), or key, message and mac (AES-CMAC), expect "pass" or "fail", and an optional name. load() reads a whole file; the parser handles the flat objects
-// of that file only (string values, no escapes, no nesting).
+// tag (GCM), or key, message and mac (AES-CMAC), expect "pass" or "fail", and an optional name.
+// load() reads a whole file; the parser handles the flat objects of that file only (string
+// values, no escapes, no nesting).
 class jice_ref_vector;
 
   string           name;

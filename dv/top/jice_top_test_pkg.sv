@@ -41,6 +41,10 @@ package jice_top_test_pkg;
   `include "jice_test_keys_ecc.svh"
   `include "jice_test_inline_ecc.svh"
   `include "jice_test_keys_zeroize.svh"
+  `include "jice_test_cmac_base.svh"
+  `include "jice_test_cmac_vectors.svh"
+  `include "jice_test_cmac_random.svh"
+  `include "jice_test_inline_xpn.svh"
   // the driver test links the C driver and its DPI-C glue, built only for it (test.conf)
 `ifdef JICE_TB_DRIVER
   `include "jice_test_driver.svh"
@@ -71,6 +75,9 @@ package jice_top_test_pkg;
     jice_test_keys_ecc t_keys_ecc;
     jice_test_inline_ecc t_inl_ecc;
     jice_test_keys_zeroize t_keys_zeroize;
+    jice_test_cmac_vectors t_cmac_vectors;
+    jice_test_cmac_random t_cmac_random;
+    jice_test_inline_xpn t_inl_xpn;
 `ifdef JICE_TB_DRIVER
     jice_test_driver t_driver;
     if (name == "top_driver") begin
@@ -174,6 +181,18 @@ package jice_top_test_pkg;
       "top_keys_zeroize": begin
         t_keys_zeroize = new(env);
         return t_keys_zeroize;
+      end
+      "top_cmac_vectors": begin
+        t_cmac_vectors = new(env);
+        return t_cmac_vectors;
+      end
+      "top_cmac_random": begin
+        t_cmac_random = new(env);
+        return t_cmac_random;
+      end
+      "top_inline_xpn": begin
+        t_inl_xpn = new(env);
+        return t_inl_xpn;
       end
       default: return null;
     endcase

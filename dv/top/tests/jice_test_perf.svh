@@ -18,6 +18,17 @@
 // input cycles while the loaded frames ran; at zonal-gateway also the look-aside tag write after
 // the last output beat. At another configuration than zonal-gateway (a) and (b) are not run and
 // (c) and (d) are INFO lines (the targets are zonal-gateway's).
+// With +perf_next=1 (folders top_perf_next and top_perf_next_bc) the test measures the targets
+// of AES-CMAC and extended packet numbering instead, each a PERF line as above:
+//   (e) 16-byte CMAC messages with a 4-byte MAC, a different context (key of every built size) on
+//       every job, eight queues: cycles per job in steady state, <= 10
+//   (f) 64-byte CMAC messages with AES-256 keys, the same traffic: cycles per job, <= 16
+//   (g) one 4 KiB CMAC message alone (AES-256): message blocks per AES-256 latency (INFO; the
+//       chain allows one block per AES latency)
+//   (h) eight 4 KiB CMAC messages on eight queues (AES-256): blocks per AES-256 latency, >= 8
+//   (i) inline, protected frames of an XPN context with AES-256, as (c): <= 72
+// The AES-256 latency of (g) and (h) is the pipeline's 57 cycles (the AES specification,
+// "Latency"; LatencyAes256 below), at body-controller too, where the figures are INFO.
 // A MISSED target always fails the test (a listed miss is a known failure of the test's folder,
 // never a pass). The test also fails when a measurement could not be taken (no job or frame, a
 // time-out, a job not completed), when the look-aside load did not hold the core during the loaded
@@ -53,12 +64,22 @@ class jice_test_perf extends jice_test_inline_base;
     if (!met) jice_env_report::error($sformatf("target %s MISSED", name));
   endfunction
 
+  localparam int unsigned LatencyAes256 = 57;  // cycles of one AES-256 block in the pipeline
+
   virtual task body();
     int unsigned nq;
+    int unsigned next;
     nq = SpecNumQueues;
     bring_up(nq, 6);
     env.slv.set_ideal(50);
     env.kl.rsp_ready_pct = 100;
+    next = 0;
+    void'($value$plusargs("perf_next=%d", next));
+    if (next != 0) begin
+      cmac_rates(nq);
+      inline_xpn_latency();
+      return;
+    end
     if (Targets) begin
       throughput(nq);
       key_change(nq);
@@ -447,6 +468,137 @@ class jice_test_perf extends jice_test_inline_base;
   endtask
 
   // (b) key change on every job
+  // A CMAC generate job of msg_len random bytes and a mac_len-byte MAC
+  function jice_job cmac_perf_job(int unsigned q, bit [7:0] ctx, int unsigned msg_len,
+                                  int unsigned mac_len);
+    jice_job j;
+    j         = new($sformatf("%s-cmac", name));
+    j.q       = q;
+    j.ctx     = ctx;
+    j.cmac    = 1'b1;
+    j.tag_len = mac_len;
+    j.text    = jice_job::rand_bytes(msg_len);
+    j.aligned = 1'b1;
+    return j;
+  endfunction
+
+  // Contexts 0..n-1 with CMAC keys: of every built size in turn, or all AES-256
+  task cmac_keys(int unsigned n, bit all_256);
+    for (int unsigned c = 0; c < n; c++) begin
+      jice_key_size_e ks;
+      jice_sa_t       sa;
+      ks = all_256 ? KEY_256 : jice_key_size_e'(c % 3);
+      if (!SpecAesKeySizes[int'(ks)]) ks = KEY_128;
+      if (!SpecAesKeySizes[int'(ks)]) ks = KEY_256;
+      sa       = jice_sa_default();
+      sa.modes = jice_ref_spec::UseCmacOnly;
+      env.install_sa(8'(c), ks, jice_env::rand_key(ks), sa);
+    end
+  endtask
+
+  // (e), (f): CMAC jobs with the key changing on every job across the queues
+  task cmac_key_change(string pname, int unsigned nq, int unsigned msg_len, int unsigned mac_len,
+                       bit all_256, real target);
+    int unsigned n;
+    real         cpj;
+    cmac_keys(SpecNumContexts, all_256);
+    n = 0;
+    for (int unsigned i = 0; i < 40; i++) begin
+      for (int unsigned q = 0; q < nq; q++) begin
+        jice_job j;
+        j = cmac_perf_job(q, 8'(n % SpecNumContexts), msg_len, mac_len);
+        j.build(env.mem, env.alloc);
+        env.sw.post(j);
+        n++;
+      end
+    end
+    env.sb.perf_clear();
+    env.sw.wait_all();
+    if (!steady_cycles_per_job(env.sb.cpl_cycles, cpj) || env.sb.cpl_cycles.size() != n) begin
+      jice_env_report::error($sformatf(
+                             "%s: %0d of %0d jobs completed", pname, env.sb.cpl_cycles.size(), n));
+      $display("PERF %s n/a %0.3f MISSED (not measured)", pname, target);
+      return;
+    end
+    perf_line(pname, cpj, target, 1'b0, $sformatf(
+              "cycles/job, %0d-byte messages, %0d-byte MAC, %0d queues", msg_len, mac_len, nq));
+  endtask
+
+  // (g), (h): 4 KiB CMAC messages (AES-256), nq of them on nq queues at once: message blocks
+  // per AES-256 latency from the doorbells to the last completion record
+  task cmac_long(int unsigned nq, output real blocks_per_lat, output bit ok);
+    longint unsigned t0;
+    longint unsigned t1;
+    cmac_keys(nq, 1'b1);
+    for (int unsigned q = 0; q < nq; q++) begin
+      jice_job j;
+      j = cmac_perf_job(q, 8'(q), 4096, 16);
+      j.build(env.mem, env.alloc);
+      env.sw.post(j);
+    end
+    env.sb.perf_clear();
+    t0 = env.slv.now;
+    env.sw.wait_all();
+    ok = env.sb.cpl_cycles.size() == nq;
+    blocks_per_lat = 0.0;
+    if (!ok) return;
+    t1 = 0;
+    foreach (env.sb.cpl_cycles[i]) if (env.sb.cpl_cycles[i] > t1) t1 = env.sb.cpl_cycles[i];
+    blocks_per_lat = real'(256 * nq) * real'(LatencyAes256) / real'(t1 - t0);
+  endtask
+
+  task cmac_rates(int unsigned nq);
+    real bpl;
+    bit  ok;
+    cmac_key_change("cmac16_mac4_key_change_cycles_per_job", nq, 16, 4, 1'b0, 10.0);
+    cmac_key_change("cmac64_aes256_key_change_cycles_per_job", nq, 64, 4, 1'b1, 16.0);
+    cmac_long(1, bpl, ok);
+    if (!ok) jice_env_report::error("cmac 4 KiB alone: not completed");
+    info_line("cmac_4k_alone_blocks_per_aes_latency", bpl, $sformatf(
+              "message blocks per %0d cycles, AES-256, one 4 KiB message", LatencyAes256));
+    cmac_long(nq, bpl, ok);
+    if (!ok) begin
+      jice_env_report::error("cmac 4 KiB on every queue: not completed");
+      $display("PERF cmac_4k_x%0d_blocks_per_aes_latency n/a 8 MISSED (not measured)", nq);
+      return;
+    end
+    perf_line($sformatf("cmac_4k_x%0d_blocks_per_aes_latency", nq), bpl, 8.0, 1'b1, $sformatf(
+              "message blocks per %0d cycles, AES-256, %0d messages of 4 KiB on %0d queues",
+              LatencyAes256,
+              nq,
+              nq
+              ));
+  endtask
+
+  // (i): protect latency of an XPN context, as (c), idle
+  task inline_xpn_latency();
+    bit [7:0]        ctx;
+    longint unsigned lat;
+    int              icv;
+    longint unsigned icv_in;
+    int unsigned     n;
+    jice_sa_t        sa;
+    bit [255:0]      key;
+    ctx = 8'(SpecNumContexts - 1);
+    env.snk.set_ready_always();
+    env.src.gap_pct = 0;
+    key = jice_env::rand_key(KEY_256);
+    sa = jice_sa_default();
+    sa.xpn = 1'b1;
+    sa.ssci = $urandom();
+    sa.salt = {$urandom(), $urandom(), $urandom()};
+    sa.next_pn = 64'hffff_fff0;  // the PNs cross 2^32 during the measurement
+    env.inline_key_op(KL_INSTALL, ctx, KEY_256, key, sa);
+    measure(ctx, 1'b0, lat, icv, icv_in, n);
+    if (n == 0) begin
+      jice_env_report::error("inline XPN latency: no protected frame measured");
+      $display("PERF inline_xpn_first_beat_latency n/a 72 MISSED (not measured)");
+      return;
+    end
+    perf_line("inline_xpn_first_beat_latency", real'(lat), 72.0, 1'b0, $sformatf(
+              "cycles, XPN AES-256 protect, worst of %0d frames alone in the port", n));
+  endtask
+
   task key_change(int unsigned nq);
     int unsigned per_q;
     int unsigned n;
