@@ -3,9 +3,10 @@
 // Plain classes, one per included file: AES-128/192/256 (FIPS 197), GF(2^128) arithmetic and
 // GHASH, GCM and GMAC with IVs of any length and every tag length (NIST SP 800-38D), the H-power
 // helper with the q-lane GHASH form of the architecture specification, AES-CMAC (NIST SP
-// 800-38B), extended packet numbering in the inline model (IEEE Std 802.1AE-2018), a byte-addressed memory
-// with error ranges, the context table of the key-load port, the descriptor codec and the job
-// model that predicts output, tag and completion record of one descriptor. Everything is written
+// 800-38B), a byte-addressed memory with error ranges, the context table of the key-load port,
+// the descriptor codec, the job model that predicts output, tag and completion record of one
+// descriptor, and the inline frame model with extended packet numbering (IEEE Std
+// 802.1AE-2018). Everything is written
 // from the specification (architecture and programming model); nothing is taken from the RTL.
 //
 // The configuration (contexts, key sizes, q, the address and ID widths) is the specification's,

@@ -115,6 +115,7 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
     jice_policy_t   p;
     jice_sa_t       sa;
     jice_key_size_e ks;
+    int unsigned    errs;
     ks = KEY_128;
     install_modes(8'd10, ks, jice_env::rand_key(ks), jice_ref_spec::UseCmacOnly);
     install_modes(8'd11, ks, jice_env::rand_key(ks), jice_ref_spec::UseGcmOnly);
@@ -132,7 +133,8 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
       j = cmac_job(0, 8'd10, v[0], 20, 8);
       j.mal = MAL_MAC_LEN;
       j.mal_variant = (v == 0) ? 0 : (v == 1) ? 1 : 15;  // MAC lengths 0, 17, 31
-      one(j, ST_MALFORMED, MAL_MAC_LEN, $sformatf("cmac-mac-len-%0d", v), passed, failed);
+      one(j, ST_MALFORMED, MAL_MAC_LEN, $sformatf(
+          "cmac-mac-len-%0d", (v == 0) ? 0 : (v == 1) ? 17 : 31), passed, failed);
     end
     j = cmac_job(0, 8'd10, 1'b0, 20, 8);
     j.mal = MAL_CMAC_GMAC;
@@ -220,6 +222,7 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
     j.desc.text_ptr = {$urandom(), $urandom()};
     one(j, ST_OK, MAL_NONE, "cmac-empty-message-pointer-unused", passed, failed, 1'b1);
     // CMAC, GCM and CMAC on one queue, back to back
+    errs = jice_env_report::errors;
     for (int unsigned i = 0; i < 6; i++) begin
       j = (i % 3 == 1) ? new_job(1, 8'd13, 1'b0, 12, 20, 70) :
         cmac_job(1, 8'd13, i[0], 16 * i + 3, 1 + i);
@@ -227,8 +230,13 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
       env.sw.post(j);
     end
     env.sw.wait_all();
-    passed++;
-    $display("DIRECTED cmac-gcm-interleaved: PASS (scoreboard)");
+    if (jice_env_report::errors == errs) begin
+      passed++;
+      $display("DIRECTED cmac-gcm-interleaved: PASS (scoreboard)");
+    end else begin
+      failed++;
+      $display("DIRECTED cmac-gcm-interleaved: FAIL");
+    end
   endtask
 
 endclass : jice_test_cmac_vectors

@@ -66,7 +66,8 @@ task automatic t_cmac_spec();
   check(c.l == jice_ref_gcm::get(jice_ref_util::key_field(kb), KEY_128).h, "L = H");
   foreach (keys[k]) begin
     kb = hx(keys[k]);
-    c  = jice_ref_cmac::get(jice_ref_util::key_field(kb), jice_ref_util::key_size_of_len(kb.size()));
+    c  = jice_ref_cmac::get(jice_ref_util::key_field(kb),
+                            jice_ref_util::key_size_of_len(kb.size()));
     foreach (lens[i]) begin
       m = sp800_38b_msg(lens[i]);
       t = c.gen_mac(m, 16);
