@@ -1,4 +1,4 @@
-# known-fail: MacLive_A and Blocks_A were undecided after 900 s of abc pdr in one proof with AesSlot_A and AesHold_A (both proved there); this file alone was not run
+# known-fail: MacLive_A and Blocks_A are undecided: 900 s of abc pdr left them open once (with AesSlot_A and AesHold_A, both proved there); make formal gives this file 120 s (timeout below), so it ends UNDECIDED
 # Proof of the MAC and block-count properties of jice_cmac_chain (MacLive_A, Blocks_A) at
 # body-controller with Slots = 2
 # (complete: abc pdr, unbounded). The clock gates of the RAM rows and registers are the latch
@@ -7,6 +7,7 @@
 [options]
 mode prove
 multiclock on
+timeout 120
 
 [engines]
 abc pdr
