@@ -48,6 +48,8 @@ check: lint elab formal test-rest coverage mutants
 test-rest:
 	@python3 dv/vectors/gen_vectors.py --check
 	@python3 dv/vectors/gen_macsec.py --check
+	@python3 dv/vectors/gen_cmac.py --check
+	@python3 dv/vectors/gen_macsec_xpn.py --check
 	@dv/bin/gen_regs --check
 	@TEST_EXCLUDE="$$(dv/bin/run_coverage --list)" dv/bin/run_tests dv
 
@@ -118,8 +120,10 @@ formal:
 mutants:
 	@dv/mutants/run_mutants
 
+# Exit code 2 of run_coverage: the goals are met and a test of its lists is a listed known
+# failure, which does not fail the run (as in run_tests); any other non-zero code does
 coverage:
-	@dv/bin/run_coverage
+	@dv/bin/run_coverage; rc=$$?; [ $$rc -eq 0 ] || [ $$rc -eq 2 ]
 
 regress:
 	@TEST_TIMEOUT=7200 dv/bin/run_test dv/top/top_random +jobs=10000 +max_cycles=400000000 \
