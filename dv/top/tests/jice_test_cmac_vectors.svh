@@ -23,6 +23,7 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
     int unsigned    passed;
     int unsigned    failed;
     int unsigned    skipped;
+    int unsigned    timeout;  // the environment's watchdog, restored after the vectors
     jice_env_report::max_errors = 100000;  // every case runs and reports
     path = "dv/tests/cases/cmac.jsonl";
     void'($value$plusargs("cmac_vectors=%s", path));
@@ -38,6 +39,7 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
     passed  = 0;
     failed  = 0;
     skipped = 0;
+    timeout = env.sw.wait_timeout;
     foreach (vecs[i]) begin
       jice_ref_vector  v;
       jice_job         g;
@@ -55,6 +57,10 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
       end
       ctx  = 8'(i % 8);
       errs = jice_env_report::errors;
+      // The watchdog allows the chained message's own time (CMAC chaining unit document,
+      // "Latency": one block per AES latency plus one cycle, at most 57 core cycles at either
+      // configuration), counted as one APB cycle per core cycle, beyond the default wait
+      env.sw.wait_timeout = timeout + 57 * (v.message.size() / 16 + 1);
       why  = "";
       install_modes(ctx, v.key_size(), v.key_field(), jice_ref_spec::UseCmacOnly);
       // generate
@@ -85,6 +91,7 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
         if (jice_env_report::errors == errs) jice_env_report::errors++;
       end
     end
+    env.sw.wait_timeout = timeout;
     directed(passed, failed);
     env.sw.check_irq();
     jice_env_report::info($sformatf("top_cmac_vectors: %0d cases skipped", skipped));
