@@ -326,6 +326,9 @@ module tb_jice_cmac_chain;
           return;
         end
       end
+      // A wait for a job tag shows no block (the taken one is not offered again); gaps and
+      // drains start with idle, which drops the valid too
+      in_valid <= 1'b0;
       @(negedge clk_i);
       if (longint'(cycle - t0) > longint'(StallLimit)) begin
         $display("ERROR: watchdog, no free job tag for %0d cycles", StallLimit);
@@ -388,9 +391,6 @@ module tb_jice_cmac_chain;
         $finish;
       end
     end
-    // Valid drops unless the next offer follows in this time step (waits for a free job tag
-    // must not show the taken block again)
-    in_valid <= 1'b0;
     n_blocks++;
   endtask
 
