@@ -99,11 +99,13 @@ module jice_sched_issue
   assign detail    = need_walk ? res_q.detail : dec_i.detail;
   assign ok        = (status == ST_OK);
 
+  // Segment counts of a gather job come from its walk result once it is taken: until then res_q
+  // holds the previous gather job's result (or nothing since reset), and the counts are zero
   always_comb begin
     aad_n  = '0;
     text_n = '0;
     out_n  = '0;
-    if (ok && need_walk) begin
+    if (ok && need_walk && res_got_q) begin
       aad_n  = res_q.aad_n;
       text_n = res_q.text_n;
       out_n  = res_q.out_n;
