@@ -46,6 +46,7 @@ class jice_sw;
     bit [15:0]       prod;      // next index to post
     bit [15:0]       rung;      // last PROD written
     bit [15:0]       cpl_seen;  // completions handed to the scoreboard
+    bit [15:0]       cpl_hw;    // the last Q_CPL read (CPL is at least this)
     int unsigned     region;
   } queue_t;
 
@@ -75,6 +76,7 @@ class jice_sw;
       qs[i].prod      = 0;
       qs[i].rung      = 0;
       qs[i].cpl_seen  = 0;
+      qs[i].cpl_hw    = 0;
     end
   endfunction
 
@@ -136,6 +138,7 @@ class jice_sw;
     apb.read_check(qreg(q, QCons), 32'(qs[q].prod), 32'hffff, "Q_CONS of an idle queue");
     apb.read_check(qreg(q, QCpl), 32'(qs[q].prod), 32'hffff, "Q_CPL of an idle queue");
     qs[q].cpl_seen = qs[q].prod;
+    qs[q].cpl_hw   = qs[q].prod;
     fill_stale(q);
     apb.write(qreg(q, QCtrl), 32'h1 | (32'(weight % 16) << 8));
     qs[q].enabled = 1'b1;
@@ -200,8 +203,42 @@ class jice_sw;
     qs[q].prod++;
   endtask
 
+  // The engine refuses a PROD more than the ring size ahead of CPL (programming model, "Rings
+  // and doorbells"). Records are found by PHASE, which may be before CPL counts them (the record
+  // is in memory before its B response), so when the new PROD is more than the ring size ahead
+  // of the last Q_CPL read, Q_CPL is read again until it is not.
   task doorbell(int unsigned q);
     if (qs[q].rung != qs[q].prod) begin
+      int unsigned waited;
+      bit [15:0]   size;
+      waited = 0;
+      size   = 16'(ring_size(q));
+      while (16'(qs[q].prod - qs[q].cpl_hw) > size) begin
+        bit [31:0] v;
+        if (waited != 0) repeat (poll_gap) @(vif.cb);
+        apb.read(qreg(q, QCpl), v);
+        if (16'(v[15:0] - qs[q].cpl_hw) > 16'(qs[q].rung - qs[q].cpl_hw)) begin
+          jice_env_report::error($sformatf(
+                                 "queue %0d: Q_CPL %0d outside the last read %0d .. doorbell %0d",
+                                 q,
+                                 v[15:0],
+                                 qs[q].cpl_hw,
+                                 qs[q].rung
+                                 ));
+          return;
+        end
+        qs[q].cpl_hw = v[15:0];
+        waited += poll_gap + 8;
+        if (waited > wait_timeout) begin
+          jice_env_report::error($sformatf(
+                                 "queue %0d: Q_CPL %0d stays more than the ring below PROD %0d",
+                                 q,
+                                 qs[q].cpl_hw,
+                                 qs[q].prod
+                                 ));
+          return;
+        end
+      end
       apb.write(qreg(q, QProd), 32'(qs[q].prod));
       qs[q].rung = qs[q].prod;
     end
@@ -222,12 +259,15 @@ class jice_sw;
   // advances CPL only after the record write's B response, so every completion it counts has
   // its record in memory, except one whose record write failed (ST_WR_ERR in ERR_INFO; the slot
   // keeps its stale content): such a slot is taken as it is and the scan goes on. Q_CPL never
-  // passes the doorbell.
+  // passes the doorbell. A record may be in memory, and found by its PHASE, before its B
+  // response has returned and CPL has counted it, so Q_CPL may be behind the records found, by
+  // at most the ring size (records written and not yet acknowledged).
   task poll(int unsigned q, output int unsigned n);
     bit [31:0] v;
     bit [15:0] cpl;
     bit        cross_chk;
     bit [15:0] owed;  // completions Q_CPL counted that are not taken yet
+    bit [15:0] lo;    // the lowest Q_CPL the records found allow
     n         = 0;
     owed      = '0;
     cross_chk = (polls % poll_cpl_every) == 0;
@@ -235,17 +275,28 @@ class jice_sw;
     if (cross_chk) begin
       apb.read(qreg(q, QCpl), v);
       cpl = v[15:0];
-      if (16'(cpl - qs[q].cpl_seen) > 16'(qs[q].rung - qs[q].cpl_seen)) begin
+      lo = 16'(qs[q].cpl_seen - 16'(ring_size(q)));
+      if (16'(cpl - lo) > 16'(qs[q].rung - lo)) begin
         jice_env_report::error($sformatf(
-                               "queue %0d: Q_CPL %0d is outside the records %0d .. doorbell %0d",
+                               "queue %0d: Q_CPL %0d is outside records %0d - ring .. doorbell %0d",
                                q,
                                cpl,
                                qs[q].cpl_seen,
                                qs[q].rung
                                ));
         cross_chk = 1'b0;
+      end else if (16'(cpl - qs[q].cpl_hw) > 16'(qs[q].rung - qs[q].cpl_hw)) begin
+        jice_env_report::error($sformatf(
+                               "queue %0d: Q_CPL %0d is below the last read %0d (doorbell %0d)",
+                               q,
+                               cpl,
+                               qs[q].cpl_hw,
+                               qs[q].rung
+                               ));
+        cross_chk = 1'b0;
       end else begin
-        owed = 16'(cpl - qs[q].cpl_seen);
+        qs[q].cpl_hw = cpl;
+        if (16'(cpl - lo) > 16'(qs[q].cpl_seen - lo)) owed = 16'(cpl - qs[q].cpl_seen);
       end
     end
     while (qs[q].cpl_seen != qs[q].rung) begin
@@ -303,7 +354,10 @@ class jice_sw;
     bit [31:0] v;
     for (int unsigned i = 0; i < 64; i++) begin
       apb.read(qreg(q, QCpl), v);
-      if (v[15:0] == qs[q].cpl_seen) return;
+      if (v[15:0] == qs[q].cpl_seen) begin
+        qs[q].cpl_hw = v[15:0];
+        return;
+      end
     end
     jice_env_report::error(
       $sformatf(
@@ -395,6 +449,7 @@ class jice_sw;
     end while (!v[1]);
     apb.read_check(qreg(q, QCons), 32'(qs[q].prod), 32'hffff, "Q_CONS after a flush");
     apb.read_check(qreg(q, QCpl), 32'(qs[q].prod), 32'hffff, "Q_CPL after a flush");
+    qs[q].cpl_hw = qs[q].prod;
     if (v[0]) jice_env_report::error($sformatf("queue %0d: Q_STATUS.BUSY after the flush", q));
     while (qs[q].cpl_seen != qs[q].prod) begin
       longint unsigned slot;

@@ -238,6 +238,7 @@ class jice_test_rings extends jice_test_base;
     env.sw.qs[q].prod     = target;
     env.sw.qs[q].rung     = target;
     env.sw.qs[q].cpl_seen = target;
+    env.sw.qs[q].cpl_hw   = target;
     enable(q);
     for (int unsigned i = 0; i < 3; i++) post_job(q, 80 + 16 * i, !i[0]);
     env.sw.wait_all();
