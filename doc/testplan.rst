@@ -93,7 +93,10 @@ environment ``dv/env`` (package ``jice_env_pkg``, plain classes, one per file, n
   look-aside job and for the look-aside share of the core's input in ``top_perf``.
 * ``jice_sw``: the software driver of the programming model (rings, doorbells, completions
   found by their PHASE bit with Q_CPL cross-checks, or waiting on the interrupt, completion
-  records, IRQ_STATUS, ERR_INFO, flush).
+  records, IRQ_STATUS, ERR_INFO, flush). A record can be in memory before its B response, so
+  Q_CPL may trail the records found (by at most the ring size) but never moves back; a doorbell
+  more than the ring size ahead of the last Q_CPL read first reads Q_CPL until it is not, so the
+  engine's overrun rule (PROD at most the ring size ahead of CPL) refuses no doorbell.
 * ``jice_scoreboard``: per job, the model's predicted outcome from the memory image as posted;
   checks of the completion record (and that a slot the engine could not write stays unchanged),
   output bytes, written tag or untouched tag buffer, 32 guard bytes around every buffer, and that
