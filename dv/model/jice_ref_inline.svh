@@ -61,6 +61,7 @@ class jice_ref_inline;
   localparam int unsigned PnOffset = 16;  // PN field: bytes 16 to 19, big-endian
   localparam int unsigned PnBytes = 4;
   localparam bit [63:0] PnThreshReset = 64'hc000_0000;  // INL_PN_THRESH at reset
+  localparam bit [63:0] XpnThreshReset = 64'hc000_0000_0000_0000;  // INL_XPN_THRESH at reset
   localparam bit [64:0] PnExhausted = 65'h1_0000_0000;  // transmit next PN past 0xFFFF_FFFF
   localparam bit [64:0] XpnExhausted = 65'h1_0000_0000_0000_0000;  // XPN: past 2^64 - 1
 
@@ -104,10 +105,19 @@ class jice_ref_inline;
   bit pn_err[256];
 
   // Registers of the port
-  bit [63:0] pn_thresh;  // INL_PN_THRESH (compared with the full PN)
+  bit [63:0] pn_thresh;  // INL_PN_THRESH (contexts of 32-bit PNs; bits 31:0 are compared)
+  bit [63:0] xpn_thresh;  // INL_XPN_THRESH_HI || _LO (XPN contexts)
   bit pn_status;  // interrupt status bit INL_PN
+  // PN threshold events (context store specification, "PN threshold events"): a flag per
+  // context (its event was raised since its install), the pending bitmap and the store's report
+  // register, loaded from the lowest pending context while free and taken into INL_PN_CTX while
+  // INL_PN is clear
+  bit warned[256];
+  bit pn_pending[256];
+  bit report_valid;
+  bit [7:0] report_ctx;
   bit end_err_in;  // the frame in frame() has an upstream or tkeep end error
-  bit [7:0] pn_ctx;  // INL_PN_CTX: context of the first threshold event
+  bit [7:0] pn_ctx;  // INL_PN_CTX: context of the threshold event being reported
   bit [31:0] cnt_protected;
   bit [31:0] cnt_validated;
   bit [31:0] cnt_icv_fail;
@@ -127,7 +137,10 @@ class jice_ref_inline;
   function void reset();
     foreach (installed[i]) zeroize(8'(i));
     pn_thresh       = PnThreshReset;
+    xpn_thresh      = XpnThreshReset;
     pn_status       = 1'b0;
+    report_valid    = 1'b0;
+    report_ctx      = '0;
     end_err_in      = 1'b0;
     pn_ctx          = '0;
     cnt_protected   = '0;
@@ -163,6 +176,9 @@ class jice_ref_inline;
     rx_floor_pn[ctx]   = 65'd1;
     ctx_err[ctx]       = 1'b0;
     pn_err[ctx]        = 1'b0;
+    warned[ctx]        = 1'b0;
+    pn_pending[ctx]    = 1'b0;
+    pn_reach(ctx, pn0);  // an install at or above the threshold warns at once
   endfunction
 
   function void zeroize(bit [7:0] ctx);
@@ -180,6 +196,42 @@ class jice_ref_inline;
     salt[ctx]          = '0;
     ctx_err[ctx]       = 1'b0;
     pn_err[ctx]        = 1'b0;
+    warned[ctx]        = 1'b0;
+    pn_pending[ctx]    = 1'b0;  // a context already in the report register is still reported
+  endfunction
+
+  // PN threshold event: a PN of the context at or above its suite's threshold, once per key;
+  // the event queues in the pending bitmap and moves on as the report path is free
+  function void pn_reach(bit [7:0] ctx, bit [64:0] pn);
+    bit [64:0] thr;
+    thr = xpn[ctx] ? {1'b0, xpn_thresh} : 65'(pn_thresh[31:0]);
+    if (!warned[ctx] && pn >= thr) begin
+      warned[ctx]     = 1'b1;
+      pn_pending[ctx] = 1'b1;
+    end
+    pn_report();
+  endfunction
+
+  // The report register takes the lowest pending context while free; INL_PN_CTX takes the
+  // report register's context while INL_PN is clear
+  function void pn_report();
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (!pn_status && report_valid) begin
+        pn_status    = 1'b1;
+        pn_ctx       = report_ctx;
+        report_valid = 1'b0;
+      end
+      if (!report_valid) begin
+        for (int c = 0; c < 256; c++) begin
+          if (pn_pending[c]) begin
+            report_valid  = 1'b1;
+            report_ctx    = 8'(c);
+            pn_pending[c] = 1'b0;
+            break;
+          end
+        end
+      end
+    end
   endfunction
 
   // Test hooks: PN state that only long traffic reaches (no engine operation sets it)
@@ -200,6 +252,7 @@ class jice_ref_inline;
     bit [64:0] w;
     w = (v == '0) ? 65'd1 : {1'b0, v};
     if (w > tx_next_pn[ctx]) tx_next_pn[ctx] = w;
+    pn_reach(ctx, tx_next_pn[ctx]);  // a set that leaves T at or above the threshold
   endfunction
 
   function void set_rx_pn_op(bit [7:0] ctx, bit [63:0] v);
@@ -213,9 +266,10 @@ class jice_ref_inline;
     return (p <= 65'(w) + 65'd1) ? 65'd1 : p - 65'(w);
   endfunction
 
-  // Clear the interrupt status bit INL_PN (the next threshold event is captured again)
+  // Clear the interrupt status bit INL_PN (the next pending context's event follows)
   function void clear_pn_status();
     pn_status = 1'b0;
+    pn_report();
   endfunction
 
   // MALFORMED start error of the sideband word
@@ -340,10 +394,7 @@ class jice_ref_inline;
     pn = tx_next_pn[sb.ctx][63:0];
     tx_next_pn[sb.ctx] = tx_next_pn[sb.ctx] + 65'd1;
     last_pn = pn;
-    if (pn == pn_thresh && !pn_status) begin
-      pn_status = 1'b1;
-      pn_ctx    = sb.ctx;
-    end
+    pn_reach(sb.ctx, {1'b0, pn});
     frm = ingress;
     n   = frm.size();
     for (int unsigned i = 0; i < PnBytes; i++) begin

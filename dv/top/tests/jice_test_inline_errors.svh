@@ -9,7 +9,9 @@
 // than AAD_LEN (every length 1..AAD_LEN-1: no ICV, the PN consumed), validate shorter than
 // AAD_LEN + 16 (every length 1..AAD_LEN+15; 16 bytes leave as the null beat), frames of 16,383
 // bytes (good) and 16,384 and 16,400 bytes (MALFORMED), ICV_FAIL and REPLAY_FAIL. The PN
-// threshold event (IRQ_STATUS.INL_PN, INL_PN_CTX first event kept, W1C clear, irq_o) and the
+// threshold event at or above INL_PN_THRESH, once per key (IRQ_STATUS.INL_PN, INL_PN_CTX; an
+// install at the threshold warns at once; a second context's event queues behind the first and
+// follows its W1C; the W1C of the last clears; a new install warns again; irq_o) and the
 // frame counters (at the end, and with +step_counters after each drained step as well) are
 // checked against the model.
 // CTX_ERR (an uncorrectable context-word error) is covered by top_keys_ecc and top_inline_ecc.
@@ -156,7 +158,7 @@ class jice_test_inline_errors extends jice_test_inline_base;
     setup_sa(c_exh, KEY_256, 32'd0, 32'hffff_fffd);
     for (int unsigned i = 0; i < 3; i++) begin
       f = protect_frame(c_exh, jice_ref_inline::ModeConf, 0, 28, 40 + i);
-      send(f, 0);  // PNs 0xFFFF_FFFD, 0xFFFF_FFFE (threshold), 0xFFFF_FFFF
+      send(f, 0);  // PNs 0xFFFF_FFFD, 0xFFFF_FFFE (threshold), 0xFFFF_FFFF (warned already)
     end
     for (int unsigned i = 0; i < 3; i++) begin
       f = protect_frame(c_exh, jice_ref_inline::ModeIntegrity, 0, 20, 50);
@@ -168,19 +170,24 @@ class jice_test_inline_errors extends jice_test_inline_base;
     check_pn_event("threshold PN 0xFFFF_FFFE");
     repeat (40) @(posedge env.rst_vif.apb_clk);
     if (!env.apb_vif.irq) jice_env_report::error("irq_o low with IRQ_STATUS.INL_PN enabled");
-    // a second context reaching the threshold does not replace the first event
+    // a second context at the threshold (its install warns) does not replace the first event:
+    // it is pending and follows the W1C of the first
     setup_sa(c_a, KEY_128, 32'd0, 32'hffff_fffe);
     f = protect_frame(c_a, jice_ref_inline::ModeConf, 0, 20, 64);
     send(f, 0);
     step($sformatf("%s step 3", name));
     check_pn_event("second threshold event");
     clear_pn_event();
+    repeat (8) @(posedge env.rst_vif.apb_clk);
+    check_pn_event("after W1C: the pending context follows");
+    clear_pn_event();
+    repeat (8) @(posedge env.rst_vif.apb_clk);
     check_pn_event("after W1C");
     set_pn_thresh(32'd12);
     setup_sa(c_exh, KEY_128, 32'd0, 32'd10);  // a new install restarts the PN
     for (int unsigned i = 0; i < 4; i++) begin
       f = protect_frame(c_exh, jice_ref_inline::ModeConf, 0, 20, 64);
-      send(f, 0);  // PNs 10..13: 12 is the threshold
+      send(f, 0);  // PNs 10..13: 12 reaches the threshold, 13 raises nothing more
     end
     step($sformatf("%s step 4", name));
     check_pn_event("threshold PN 12 on a new install");

@@ -12,7 +12,9 @@
 // * PN recovery across 2^32: from a lowest acceptable PN just below 2^32, frames of the lowest's
 //   epoch and of the epoch above it; a frame just below the window (its 32 bits below the
 //   lowest's) is recovered into the epoch above and fails its ICV; frames at the lowest and just
-//   above it pass; with a window of 8, late frames in the window pass and keep the state.
+//   above it pass; with a window of 8, late frames in the window pass and keep the state. Each
+//   of these frames starts after the earlier frames of its context have left, since the
+//   recovery reads the lowest acceptable PN at the frame start.
 // * Forged ICVs, text and SecTAG PNs, replays of a validated PN, PN 0 of the SecTAG in the epoch
 //   above 0 (valid for XPN), the epoch past 2^64 - 2^32 that does not exist (REPLAY_FAIL).
 // * Exhaustion: the last PN 2^64 - 1 leaves, the next frame gets PN_EXHAUST; a 32-bit context
@@ -101,6 +103,16 @@ class jice_test_inline_xpn extends jice_test_inline_base;
     send(f, exp);
   endfunction
 
+  // A validated frame sent once the earlier frames of its context have left: its PN is recovered
+  // from the lowest acceptable PN at its frame start ("Receive replay state"), which a frame
+  // still in flight has not updated yet, while the model recovers it from the state after every
+  // earlier frame. The frames of the directed recovery cases cross or sit below the lowest PN's
+  // low half, where the two differ.
+  task vs(bit [7:0] ctx, bit [63:0] pn, int exp, forge_e forge = FORGE_NONE);
+    env.wait_frames_ctx(ctx);
+    v(ctx, pn, exp, forge);
+  endtask
+
   function void p(bit [7:0] ctx, int exp, bit [1:0] mode = jice_ref_inline::ModeConf,
                   int unsigned ofs = 0, int unsigned user_len = 64);
     jice_inl_frame f;
@@ -152,34 +164,34 @@ class jice_test_inline_xpn extends jice_test_inline_base;
 
     // Recovery across 2^32: lowest acceptable PN 0xFFFF_FFF0, window 0
     setup_xpn(8'd8, KEY_128, 1'b1, 64'hffff_fff0);
-    v(8'd8, 64'hffff_fff0, 0);  // at the lowest
-    v(8'd8, 64'hffff_fff5, 0);  // the lowest's epoch
-    v(8'd8, 64'h1_0000_0000, 0);  // the epoch above: SecTAG PN 0
-    v(8'd8, 64'h1_0000_0003, 0);
-    v(8'd8, 64'hffff_fff8, FlagIcv);  // just below the window: recovered into epoch 1
-    v(8'd8, 64'h1_0000_0003, FlagIcv);  // a replay: recovered into epoch 2
-    v(8'd8, 64'h1_0000_0004, 0);  // just above: the lowest
-    v(8'd8, 64'h1_0000_0100, FlagIcv, FORGE_ICV);
-    v(8'd8, 64'h1_0000_0101, FlagIcv, FORGE_TEXT);
-    v(8'd8, 64'h1_0000_0102, -1, FORGE_TAG_PN);  // the model decides (recovery of the flip)
-    v(8'd8, 64'h1_0000_0005, 0);  // the forged frames did not move the state
+    vs(8'd8, 64'hffff_fff0, 0);  // at the lowest
+    vs(8'd8, 64'hffff_fff5, 0);  // the lowest's epoch
+    vs(8'd8, 64'h1_0000_0000, 0);  // the epoch above: SecTAG PN 0
+    vs(8'd8, 64'h1_0000_0003, 0);
+    vs(8'd8, 64'hffff_fff8, FlagIcv);  // just below the window: recovered into epoch 1
+    vs(8'd8, 64'h1_0000_0003, FlagIcv);  // a replay: recovered into epoch 2
+    vs(8'd8, 64'h1_0000_0004, 0);  // just above: the lowest
+    vs(8'd8, 64'h1_0000_0100, FlagIcv, FORGE_ICV);
+    vs(8'd8, 64'h1_0000_0101, FlagIcv, FORGE_TEXT);
+    vs(8'd8, 64'h1_0000_0102, -1, FORGE_TAG_PN);  // the model decides (recovery of the flip)
+    vs(8'd8, 64'h1_0000_0005, 0);  // the forged frames did not move the state
     drained("recovery");
 
     // Window 8 at 0x2_0000_0010: lowest 0x2_0000_0008
     setup_xpn(8'd9, KEY_256, 1'b1, 64'h2_0000_0010, 32'd8);
-    v(8'd9, 64'h2_0000_0008, 0);  // the lowest
-    v(8'd9, 64'h2_0000_0007, FlagIcv);  // one below: the epoch above
-    v(8'd9, 64'h2_0000_0020, 0);  // lowest becomes 0x2_0000_0019
-    v(8'd9, 64'h2_0000_001a, 0);  // late, in the window
-    v(8'd9, 64'h2_0000_001a, 0);  // a repeat inside the window passes (no bitmap)
-    v(8'd9, 64'h2_0000_0018, FlagIcv);  // below the window
+    vs(8'd9, 64'h2_0000_0008, 0);  // the lowest
+    vs(8'd9, 64'h2_0000_0007, FlagIcv);  // one below: the epoch above
+    vs(8'd9, 64'h2_0000_0020, 0);  // lowest becomes 0x2_0000_0019
+    vs(8'd9, 64'h2_0000_001a, 0);  // late, in the window
+    vs(8'd9, 64'h2_0000_001a, 0);  // a repeat inside the window passes (no bitmap)
+    vs(8'd9, 64'h2_0000_0018, FlagIcv);  // below the window
     drained("window");
 
     // The last epoch: lowest 0xFFFF_FFFF_0000_0005; a SecTAG PN below it has no epoch above
     setup_xpn(8'd10, KEY_128, 1'b1, 64'hffff_ffff_0000_0005);
-    v(8'd10, 64'hffff_ffff_0000_0005, 0);
-    v(8'd10, 64'hffff_ffff_ffff_fff0, 0);
-    v(8'd10, 64'hffff_ffff_0000_0003, -1);  // no epoch above: the model flags it
+    vs(8'd10, 64'hffff_ffff_0000_0005, 0);
+    vs(8'd10, 64'hffff_ffff_ffff_fff0, 0);
+    vs(8'd10, 64'hffff_ffff_0000_0003, -1);  // no epoch above: the model flags it
     drained("last epoch");
 
     // Exhaustion: 2^64 - 1 is the last PN; a 32-bit context beside it at 2^32 - 1
