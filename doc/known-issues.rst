@@ -23,11 +23,12 @@ Features not built
   CTX_ERR, ``CTX_ECC_CORR``) are built and run at the top level (``top_keys_policy(_bc)``,
   ``top_keys_ecc(_bc, _macro, _macro_bc)``).
 * GCM-AES-XPN (extended PNs, SSCI and salt), the key-load PN operations and the queued PN
-  threshold events are built in the context store and checked by its unit test
-  (``dv/unit/ctx``, ``ctx_bc`` and the ``_macro`` variants) only: the reference model has no XPN
-  yet and no top-level test installs an XPN context, sends XPN frames (scapy's ``xpn_en``) or
-  uses the PN operations; the inline port's latency and rate figures of ``make perf`` were not
-  measured with XPN frames.
+  threshold events are built in the context store, checked by its unit test (``dv/unit/ctx``,
+  ``ctx_bc`` and the ``_macro`` variants) and at the top level by ``top_inline_xpn(_bc)`` (XPN
+  frames across 2^32, recovery, replay, exhaustion) and ``top_inline_errors`` (threshold events
+  of 32-bit contexts); no top-level test sets INL_XPN_THRESH or uses KL_SET_TX_PN against the
+  threshold; the inline port's latency and rate figures of ``make perf`` were not measured with
+  XPN frames.
 * PN read-back and set are on the key-load port only (the programming model's choice); no APB
   register returns a context's PN.
 
@@ -59,11 +60,12 @@ Failing tests
 =============
 
 * ``top_perf`` (KNOWN_FAIL): the validate stream figures above are MISSED lines of the test.
-* ``top_inline_errors`` and ``top_inline_errors_bc`` (KNOWN_FAIL): the test and the reference
-  model follow the earlier PN threshold rule (an event only at PN = INL_PN_THRESH, the first
-  context kept and later ones lost); the specification now raises the event at PN >= threshold
-  once per key, warns an install above the threshold at once and queues every context's event,
-  so after the W1C of INL_PN the next pending context is reported where the test expects none.
+* ``top_inline_errors`` (KNOWN_FAIL): at seed 35 (zonal-gateway) the egress hold's assertion
+  ``LastInPhase_A`` (a frame's last item taken outside its item phase) stops the run at
+  53,097,000 ps; the cause is not yet analysed, and the checks after that point did not run. The
+  test and the reference model now follow the PN threshold rule of the specification (event at
+  PN >= threshold once per key, an install at the threshold warns at once, events queued per
+  context and reported one per W1C of INL_PN).
 
 Verification and sign-off not run yet
 =====================================
