@@ -65,7 +65,8 @@ Failing tests
   53,097,000 ps; the cause is not yet analysed, and the checks after that point did not run. The
   test and the reference model now follow the PN threshold rule of the specification (event at
   PN >= threshold once per key, an install at the threshold warns at once, events queued per
-  context and reported one per W1C of INL_PN).
+  context and reported one per W1C of INL_PN); ``top_inline_errors_bc`` (seed 135,
+  body-controller) passes with them.
 
 Verification and sign-off not run yet
 =====================================
