@@ -60,9 +60,9 @@ Failing tests
 =============
 
 * ``top_perf`` (KNOWN_FAIL): the validate stream figures above are MISSED lines of the test.
-* ``top_inline_errors`` (KNOWN_FAIL): at seed 35 (zonal-gateway) the egress hold's assertion
-  ``LastInPhase_A`` (a frame's last item taken outside its item phase) stops the run at
-  53,097,000 ps; the cause is not yet analysed, and the checks after that point did not run. The
+* ``top_inline_errors`` and ``top_inline_errors_steps`` (KNOWN_FAIL): at seed 35
+  (zonal-gateway) the egress hold's assertion ``LastInPhase_A`` (a frame's last item taken
+  outside its item phase) stops the runs at 53,097,000 ps and 47,957,000 ps; the cause is not yet analysed, and the checks after that point did not run. The
   test and the reference model now follow the PN threshold rule of the specification (event at
   PN >= threshold once per key, an install at the threshold warns at once, events queued per
   context and reported one per W1C of INL_PN); ``top_inline_errors_bc`` (seed 135,
