@@ -115,8 +115,10 @@ formal:
 mutants:
 	@dv/mutants/run_mutants
 
+# Exit code 2 of run_coverage: the goals are met and a test of its lists is a listed known
+# failure, which does not fail the run (as in run_tests); any other non-zero code does
 coverage:
-	@dv/bin/run_coverage
+	@dv/bin/run_coverage; rc=$$?; [ $$rc -eq 0 ] || [ $$rc -eq 2 ]
 
 regress:
 	@TEST_TIMEOUT=7200 dv/bin/run_test dv/top/top_random +jobs=10000 +max_cycles=400000000 \
