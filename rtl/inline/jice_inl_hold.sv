@@ -66,6 +66,9 @@ module jice_inl_hold #(
   logic                ph_released;  // its counter released it already
   logic                ph_end;  // its last item is taken in this cycle
   logic                ph_insert;  // its age moves into the delay line
+  // A frame of one slot (a validated frame of 16 bytes: its J0 rides its LEN item) has no item
+  // phase: it enters its direction's delay line at age 0 in the cycle of that slot
+  logic                one_slot;
 
   assign ph_len      = ph_dir_q ? AgeWidth'(LineLen[1]) : AgeWidth'(LineLen[0]);
   assign advance     = !phase_q || item_taken_i;
@@ -73,6 +76,7 @@ module jice_inl_hold #(
   assign ph_released = phase_q && (age_q > ph_len);
   assign ph_end      = phase_q && item_taken_i && item_last_i;
   assign ph_insert   = ph_end && (age_q < ph_len);
+  assign one_slot    = item_taken_i && item_j0_i && item_last_i;
 
   always_comb begin : p_phase
     phase_d  = phase_q;
@@ -84,7 +88,7 @@ module jice_inl_hold #(
     if (ph_end) begin
       phase_d = 1'b0;
     end
-    if (item_taken_i && item_j0_i) begin
+    if (item_taken_i && item_j0_i && !item_last_i) begin
       phase_d  = 1'b1;
       ph_dir_d = item_dir_i;
       age_d    = AgeWidth'(1);
@@ -144,6 +148,7 @@ module jice_inl_hold #(
       for (int unsigned i = 0; i < Len; i++) begin
         line_ins[i] = ph_insert && (ph_dir_q == 1'(d)) && (age_q == AgeWidth'(i));
       end
+      line_ins[0] = line_ins[0] || (one_slot && (item_dir_i == 1'(d)));
     end
 
     assign line_d = {line_q[Len-2:0], 1'b0} | line_ins;
@@ -184,7 +189,7 @@ module jice_inl_hold #(
   // Item phases follow the frame order: a J0 only after the previous frame's last item, and a
   // frame's last item only in its item phase
   `JICE_ASSERT(J0OutsidePhase_A, item_taken_i && item_j0_i |-> !phase_q)
-  `JICE_ASSERT(LastInPhase_A, item_taken_i && item_last_i |-> phase_q)
+  `JICE_ASSERT(LastInPhase_A, item_taken_i && item_last_i && !item_j0_i |-> phase_q)
   `JICE_ASSERT(AgeRange_A, age_q <= AgeWidth'(MaxLen + 1))
   // A frame starts only after its J0 (its release or its result follows the J0)
   `JICE_ASSERT(StartAfterJ0_A, start_i |-> (pending_q != '0) || (item_taken_i && item_j0_i))
