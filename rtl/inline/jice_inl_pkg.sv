@@ -130,13 +130,15 @@ package jice_inl_pkg;
   // frame's byte N, whose index trails the slots from J0 to LEN by at most 2 cycles, and it
   // reaches the port one cycle after the result. Validate: the status waits for the replay
   // read-modify-write (one request register and end_rsp_latency cycles in the store) and trails
-  // by at most 3 cycles, then one cycle to the port.
+  // by at most 3 cycles, then one cycle to the port, plus one cycle of margin: the store takes
+  // no frame end in a cycle in which it takes a frame start or writes a PN word, so the answer
+  // to the frame end of a short validated frame that follows another can come one cycle late.
   function automatic int unsigned inl_hold_protect(jice_cfg_t cfg);
     return inl_res_latency(cfg) + 3;
   endfunction
 
   function automatic int unsigned inl_hold_validate(jice_cfg_t cfg, int unsigned end_rsp_latency);
-    return inl_res_latency(cfg) + end_rsp_latency + 4;
+    return inl_res_latency(cfg) + end_rsp_latency + 5;
   endfunction
 
   // Egress buffer and text buffer entries (beats), a power of two: the whole frame of
