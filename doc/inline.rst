@@ -533,17 +533,23 @@ EgressDelay
     frame); at 64 bits by at most the last data beat's index + 2 (blocks wait for beats). The first
     ICV byte is in egress beat floor(N/DataBytes); the result reaches the port one cycle after it
     arrives. The largest difference is 2, so R + 1 + 2.
-  * validate: R + EndRspLatency + 4: the same count against the last data beat, plus the request
-    register and the store's answer.
+  * validate: R + EndRspLatency + 5: the same count against the last data beat, plus the request
+    register and the store's answer, plus one cycle of margin: the store takes no frame end in
+    a cycle in which it takes a frame start or writes a PN word, so the answer to the frame end
+    of a short validated frame right behind another can come one cycle after EndRspLatency
+    (``top_inline_errors_steps`` paused two validated frames of 42 and 43 bytes without it).
 
   Text blocks need less: a block is on the port LA + 3 cycles after its item, at most 61 cycles
   after J0 at zonal-gateway. Both values are exact: one cycle less makes a frame of the unit test
-  pause (planted fault, below). The iterative AES has no EgressDelay (whole-frame release).
+  pause (planted fault, below), and the validate value is one more for the margin above. A frame
+of one slot (a validated frame of 16 bytes, whose J0 rides its LEN item) has no item phase in
+the hold: it enters its direction's delay line at age 0 in the cycle of that slot. The iterative
+AES has no EgressDelay (whole-frame release).
 
 =====================  ===============  ===============  ===============================
 Size                   zonal-gateway    body-controller  mid (128-bit, iterative AES-128)
 =====================  ===============  ===============  ===============================
-EgressDelay P / V      67 / 72          (whole frame)    (whole frame)
+EgressDelay P / V      67 / 73          (whole frame)    (whole frame)
 BufDepth (beats)       128              256              128
 beat buffer bits       128 x 136        256 x 71         128 x 136
 text buffer bits       128 x 129        256 x 129        128 x 129
@@ -863,3 +869,11 @@ and the other top-level inline tests, ``dv/unit/inline_bc``, ``inline_mid``, ``i
 top-level inline tests at body-controller (the time ran out on a loaded machine).
 
 Not run: formal proofs of the port's control blocks and a coverage run on this RTL.
+
+The two paragraphs above describe the egress rework and the inline slots each on its own tree.
+On the merged RTL the hold gained the one-slot frame (the first merged runs of
+``dv/unit/inline`` and ``inline_macro`` stopped on ``LastInPhase_A``, a validated 16-byte frame's
+LEN item carrying its J0) and the validate margin of one cycle (``top_inline_errors_steps``
+paused two validated frames); validated frames now leave 79 cycles after their first ingress
+beat. The merged tree's runs are those of ``make check`` (``bash .ci/run``) and the figures of
+``make perf`` (``top_perf``).

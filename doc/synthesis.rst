@@ -233,28 +233,30 @@ Layout results
 --------------
 
 Runs of this release, each on a clone of the main line in its own folder, in the background on
-the shared eight-core machine (a load of 25 to 35 from other builds and tests). Figures in ps;
-WNS/TNS of setup and hold at the slow (WC) and fast (BC) corner. No unit has a complete row yet:
+the shared eight-core machine (a load of 25 to 35 from other builds and tests for most of the
+time). Figures in ps; WNS/TNS of setup and hold at the slow (WC) and fast (BC) corner on the
+routed design with its extracted parasitics (``syn/pnr_corners.tcl``), table printed by
+``syn/pnr_report.py``:
 
-=====  =======  ======  ======  ==============================================================
-Unit   Commit   Cells   Macros  State and figures
-=====  =======  ======  ======  ==============================================================
-aes    a7f0601  14,488  0       First run (the flow settings before the macro placement and
-                                the hold margin, which do not change a unit without macros):
-                                stopped in detailed routing, its process killed when the
-                                machine ran out of memory (other builds), after 56 minutes of
-                                routing. After clock tree synthesis (estimated parasitics, read
-                                from its 4_cts.odb with ``syn/pnr_corners.tcl``): area
-                                1,871.1 um^2, utilization 52.4 %; WC setup +534.9/0.0, hold
-                                +34.3/0.0; BC setup +953.9/0.0, hold +0.8/0.0; power grid VDD
-                                and VSS connected. Second attempt, detailed routing resumed
-                                from the global route in the same folder: its process killed
-                                again when the machine ran out of memory, after 29 minutes.
-                                Two attempts, neither ended by the flow: listed, not rerun.
-tag    main +   --      0       First run with the settings of this release (``syn/`` of this
-       syn/                     release over the main line's RTL): in detailed routing at this
-                                writing.
-=====  =======  ======  ======  ==============================================================
+======  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
+Unit    Commit   Cells   Macros  Area um^2  Util %  WC setup    WC hold    BC setup    BC hold    DRC  Grid  Routed
+======  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
+aes-bc  a7f0601  14,488  0       1,871.1    52.4    +522.5/0.0  +39.0/0.0  +969.9/0.0  +8.4/0.0   0    ok    yes
+======  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
+
+``aes`` at body-controller: routed with no router DRC violation, no negative setup or hold slack
+at either corner, power grid VDD and VSS connected. The run took three attempts in the same
+folder: the first two were killed in detailed routing when the machine ran out of memory (other
+builds), after 56 and 29 minutes; the third resumed from the global route and ended. It ran with
+the SDC of this release and the flow settings before the fixed macro placement and the hold
+margin of 20 ps, which do not apply to a unit without macros (its hold repair aimed at 0 and
+left +39.0 and +8.4 ps). The unit's RTL (``rtl/aes``) is unchanged from that commit to this
+release; the packages it reads changed only in fields it does not use (the configuration's
+``InlFrameBytes`` and the inline egress status).
+
+``tag`` at body-controller (``syn/`` of this release over the main line's RTL, commit 060ced2;
+``rtl/tag`` is the same in this release): its detailed routing was killed the same way and was
+resumed from the global route; it had not ended when this table was written, so it has no row.
 
 Not run: ``ghash`` (35,881 cells), ``ctx`` (33,670 cells, the first run of the fixed macro
 placement and the hold margin) and the units of 35,000 cells and more, which take 3 to 4 hours
