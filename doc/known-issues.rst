@@ -31,7 +31,8 @@ Targets
   egress beat count plus one), at both key sizes; the protect streams meet theirs (6.000 and
   97.000). Best figures after two designs of the first-beat admission (8.000 and 99.000 with an
   empty intake FIFO as the rule). The cause is not found: every validated frame keeps its first-
-  beat latency (78 cycles), so the cycle is lost before the port accepts the first beat; not
+  beat latency (78 cycles when measured, 79 with the validate margin added at the merge), so the
+  cycle is lost before the port accepts the first beat; not
   examined in a waveform (suspects: the ICV strip of the head stage, the context store's frame
   start and frame end sharing the PN pipeline).
 * The inline first-beat latency meets its 72 cycles with no cycle to spare (``make perf``: 72 for
@@ -149,10 +150,11 @@ Weaknesses found by review and by the unit checks
   state was erased), as the context store specification states; an install or a zeroize of one
   context lets that context's frames in flight finish on the replaced state.
 * A key-load operation can hold an inline frame end for more than the port's 4 cycles of frame-end
-  response latency; that validated frame then pauses in the egress (no data lost). The
-  frame-end allowance of 4 cycles makes the validate first-beat latency 78 cycles (``make perf``,
-  INFO; no target), where it was 76 with 2 cycles, which let 3 of the 326 MACsec vectors pause
-  inside a validated frame.
+  response latency (and one cycle more, the validate hold's margin for a frame end that meets a
+  frame start or a PN write); that validated frame then pauses in the egress (no data lost). The
+  frame-end allowance of 4 cycles and the margin make the validate first-beat latency 79 cycles
+  (INFO; no target), where it was 76 with 2 cycles and no margin, which let 3 of the 326 MACsec
+  vectors pause inside a validated frame.
 * The context store writes a corrected key word back in a free cycle of the key RAM port; no free
   cycle is guaranteed (formatter reads at one per cycle with frame starts could take every
   cycle), and until the write-back every read corrects the word again and counts in
