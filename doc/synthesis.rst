@@ -242,6 +242,7 @@ routed design with its extracted parasitics (``syn/pnr_corners.tcl``), table pri
 Unit    Commit   Cells   Macros  Area um^2  Util %  WC setup    WC hold    BC setup    BC hold    DRC  Grid  Routed
 ======  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 aes-bc  a7f0601  14,488  0       1,871.1    52.4    +522.5/0.0  +39.0/0.0  +969.9/0.0  +8.4/0.0   0    ok    yes
+tag-bc  060ced2  5,394   0       714.8      55.3    +392.3/0.0  +62.2/0.0  +588.2/0.0  +23.0/0.0  0    ok    yes
 ======  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 
 ``aes`` at body-controller: routed with no router DRC violation, no negative setup or hold slack
@@ -254,9 +255,11 @@ left +39.0 and +8.4 ps). The unit's RTL (``rtl/aes``) is unchanged from that com
 release; the packages it reads changed only in fields it does not use (the configuration's
 ``InlFrameBytes`` and the inline egress status).
 
-``tag`` at body-controller (``syn/`` of this release over the main line's RTL, commit 060ced2;
-``rtl/tag`` is the same in this release): its detailed routing was killed the same way and was
-resumed from the global route; it had not ended when this table was written, so it has no row.
+``tag`` at body-controller: the main line's RTL at commit 060ced2 (``rtl/tag`` is the same in
+this release) with the ``syn/`` files of this release (the same but for the mid configuration's
+value in ``syn/config.mk``, which a body-controller run does not read); routed with no DRC
+violation and no negative slack at either corner, power grid connected. Its detailed routing
+was killed once when the machine ran out of memory and was resumed from the global route.
 
 Not run: ``ghash`` (35,881 cells), ``ctx`` (33,670 cells, the first run of the fixed macro
 placement and the hold margin) and the units of 35,000 cells and more, which take 3 to 4 hours

@@ -127,7 +127,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.266 | `make perf` |
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
 | Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
-| Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (97); <= 72 cycles for every protected frame | protect 6.000 and 97.000 cycles/frame, worst first-beat latency 72 over every frame, also under look-aside saturation; validate 7.000 and 98.000 (missed, `doc/known-issues.rst`), first beat 78 | `make perf` (`top_perf`) |
+| Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (97); <= 72 cycles for every protected frame | protect 6.000 and 97.000 cycles/frame, worst first-beat latency 72 over every frame, also under look-aside saturation; validate 7.000 and 98.000 (missed, `doc/known-issues.rst`), first beat 79 (no target) | `make perf` (`top_perf`) |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
@@ -140,7 +140,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | register to register +296.6 ps (worst: crypto core delay-FIFO read pointer into the H-power table macro's read address); 555,574 cells; 95,694.9 um^2 (848.8 kGE standard cells, macros 21,443.9 um^2); 101,860 flops, 732 ICGs, 10,285 flops with an enable and no ICG | `make synth UNIT=top` |
 | Whole engine, body-controller | positive slack | register to register +512.2 ps; 295,495 cells; 47,740.4 um^2 (471.7 kGE standard cells); 67,235 flops, 522 ICGs, 5,448 flops with an enable and no ICG | `make synth UNIT=top CONFIG=bc` |
 | Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | all positive, worst the crypto core at zonal-gateway +303.1 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
-| Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack | `jice_aes`: 14,488 cells, routed, 0 DRC, WC setup +522.5 ps, hold +39.0 ps; BC setup +969.9 ps, hold +8.4 ps; power grid connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes` |
+| Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack | `jice_aes`: 14,488 cells, routed, 0 DRC, WC setup +522.5 ps, hold +39.0 ps; BC setup +969.9 ps, hold +8.4 ps; `jice_tag`: 5,394 cells, routed, 0 DRC, WC +392.3 / +62.2 ps, BC +588.2 / +23.0 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=tag` |
 | Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC | proved | 19 proved, 0 failed | `make formal` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
 | Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | 34 killed, 0 survived, 2 waived with reasons | `make mutants` |
