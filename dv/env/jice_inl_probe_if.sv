@@ -1,8 +1,9 @@
 // Probe of the crypto core's two item inputs inside jice_top, for the inline cover points and
 // the performance test: the testbench connects the handshakes of the look-aside items (with
-// job_last) and of the inline items (with the J0 kind). A look-aside job is open from its first
-// item taken to its job_last item; j0_mid pulses when an inline J0 item is taken while one is
-// open (an inline frame entering the core in the middle of a look-aside job). la_cycles and
+// job_last) and of the inline slots (with the flag of the slot that carries a frame's J0). A
+// look-aside job is open from its first item taken to its job_last item; j0_mid pulses when an
+// inline J0 slot is taken while one is open (an inline frame entering the core in the middle of
+// a look-aside job). la_cycles and
 // inl_cycles count the cycles in which each stream had an item taken.
 interface jice_inl_probe_if (
   input logic clk,

@@ -256,7 +256,7 @@ module tb_jice_top;
   assign probe_if.la_job_last = u_dut.item.job_last;
   assign probe_if.inl_take    = u_dut.inl_item_valid && u_dut.inl_item_ready;
   // (the item kinds are an encoding between two units inside the design, not of the ports)
-  assign probe_if.inl_j0      = (u_dut.inl_item.kind == jice_pkg::ITEM_J0);
+  assign probe_if.inl_j0      = u_dut.inl_item_j0;  // the slot carries the frame's J0
 
   // ---------------------------------------------------------------------------------------------
   // Test selection, watchdog and verdict
