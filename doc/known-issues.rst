@@ -52,6 +52,12 @@ Failing tests
 =============
 
 * ``top_perf`` (KNOWN_FAIL): the validate stream figures above are MISSED lines of the test.
+* ``top_keys_rotate_bc`` (KNOWN_FAIL): the test's own stimulus check fails: with seed 22 on this
+  RTL and environment no job is posted after a zeroize's response (52 jobs decided by a request,
+  95 after an install, 0 after a zeroize), so the zeroize side of the key-ordering rule is not
+  exercised at body-controller; every job the scoreboard checked matched. Not analysed (the
+  random stream or the timing of the merged inline and sign-off changes); the zonal-gateway test
+  passes.
 
 Verification and sign-off not run yet
 =====================================

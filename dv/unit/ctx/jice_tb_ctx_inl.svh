@@ -166,7 +166,9 @@ class jice_tb_ctx_inl;
       start_t s;
       s.ctx = pick_ctx();
       s.dir = ($urandom_range(99) < validate_pct);
-      s.pn  = $urandom();
+      // the SecTAG PN of a validate start, derived without a draw (the request carries it to the
+      // response; the replay check is driven by the frame ends' own PNs)
+      s.pn  = 32'(n_start + start_pend.size()) * 32'h9E37_79B9;
       s.t   = -1;
       start_pend.push_back(s);
     end
