@@ -167,20 +167,15 @@ runs all of them. `make perf`, `make vectors VECTORS=FILE`, `make regress [SEED=
 with `make pnr-report`, and `make gatesim` are described in the Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
-CI time. `bash .ci/run` took 36 to 43 minutes on 8 cores before the top-level tests ran only
-once (one run took 127 minutes while other builds shared the machine); the CPU time of each
-phase was not measured here, so the 2-core wall time is not stated. What `make check` builds: 58
-test models in `make test` before (17 of them of the top-level testbench), 44 in `test-rest` now
-(3 of the top-level testbench), plus the 4 coverage models and one model per mutant copy (36);
-the test, coverage and mutant runners start half as many jobs as the machine has cores (1 to 4),
-each build with the cores shared among them. Samples taken with `/usr/bin/time` on the shared machine at a load of
-25 to 35 (CPU time is user plus system): `make lint` 188 s (1,509 s wall), `make elab` 134 s
-(1,259 s wall); the model of `top_smoke_bc` built and ran in 452 s at Verilator's default `-Os`
-and in 186 s with `TEST_CXX_OPT=-O0` (`dv/bin/run_test`; the run itself 0.15 s and 0.7 s), so the
-mutant copies, each a model for one short test, build at `-O0`. Earlier figures of the other
-phases, from their documents: `make coverage` 535 s wall and `make mutants` 361 s wall on a clean
-clone with nothing else running, `make mutants` 34 minutes of CPU time, `make formal` about 3
-minutes. The phases were not summed into a 2-core figure.
+CI time. `bash .ci/run` on a clean clone with an empty HOME, 8 cores shared with other builds
+(`/usr/bin/time`): lint, elab, formal, `test-rest` and `coverage` took 19 min 15 s wall and
+4,493 s of CPU time (user plus system); `make mutants` then took about 11 minutes wall (36
+copies built at `-O0`, run beside a coverage run; its CPU time was not measured). Earlier runs
+of the whole `make check`: 36 to 43 minutes on 8 cores (one run took 127 minutes while other
+builds shared the machine). On 2 cores the measured CPU time alone gives at least 38 minutes for
+the phases before the mutants; the whole run was not timed with `taskset -c 0,1`, so no 2-core
+wall time is stated. The test, coverage and mutant runners start half as many jobs as the
+machine has cores (1 to 4), each build with the cores shared among them.
 
 The vector generator uses the Python `cryptography` package (pinned in `dv/requirements.txt`) and
 OpenSSL's libcrypto through ctypes for IV lengths that `AESGCM` rejects.
