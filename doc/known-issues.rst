@@ -68,6 +68,12 @@ Failing tests
   PN >= threshold once per key, an install at the threshold warns at once, events queued per
   context and reported one per W1C of INL_PN); ``top_inline_errors_bc`` (seed 135,
   body-controller) passes with them.
+* ``top_keys_rotate_bc`` (KNOWN_FAIL): the test's own stimulus check fails: with seed 22 on this
+  RTL and environment no job is posted after a zeroize's response (52 jobs decided by a request,
+  95 after an install, 0 after a zeroize), so the zeroize side of the key-ordering rule is not
+  exercised at body-controller; every job the scoreboard checked matched. Not analysed (the
+  random stream or the timing of the merged inline and sign-off changes); the zonal-gateway test
+  passes.
 
 Verification and sign-off not run yet
 =====================================
