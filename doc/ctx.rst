@@ -56,7 +56,9 @@ start and their result, and validated frames between their frame start and their
   output key_purge_o,             // one cycle at the end of every install and zeroize,
                                   // and at the end of the reset sweep
   output [1:0] ecc_corr_o,        // reads that corrected a code word (bit 0 key, bit 1 PN RAM)
-  output ecc_uncorr_o             // a read found an uncorrectable word
+  output ecc_uncorr_o,            // a read found an uncorrectable word
+  output jice_ctx_ecc_err_t ecc_err_o  // with ecc_uncorr_o: {pn_word, code_word [4:0], ctx [7:0]}
+                                       // of that word (the key word when both RAMs report one)
 
 The inline records (``jice_inl_start_req_t`` {ctx, dir, pn [31:0]}, ``jice_inl_start_rsp_t``
 {iv [95:0], pn [63:0], ctx_err, no_key, policy_fail, pn_exhaust}, ``jice_inl_end_req_t`` {ctx,
@@ -88,12 +90,15 @@ Structure
 =================  =============================================================================
 Module             Function
 =================  =============================================================================
-jice_ctx           Key-load control (one operation at a time), request checks, working
-                   registers, reset sweep and zeroize-all sweep, the drain after a write
-                   (snapshot of the formatter's job tags, marks in the open-frame FIFO), the
-                   purge read, the key purge pulse, key-load response (with the PN state of
-                   the PN operations), ECC event registers; packs the key word and the
-                   install's PN word.
+jice_ctx           Key-load sequencing (one operation at a time), request checks, working
+                   registers, the purge read, the key purge pulse, key-load response (with the
+                   PN state of the PN operations), ECC event registers (with the word and
+                   context of an uncorrectable event); packs the key word and the install's PN
+                   word.
+jice_ctx_drain     Sweep and drain control: the sweep step of the reset sweep and of zeroize
+                   all (key and PN sweep writes), the snapshot of the formatter's job tags, the
+                   open-frame FIFO with its marks, the drained condition of an operation, and
+                   the check that the key RAM output was read after the last write.
 jice_ctx_ram       Key RAM (``jice_ram_1p``, NumContexts x CtxWordWidth; two words when
                    NumContexts = 1, as the wrapper needs two) and its port: key-load writes,
                    inline frame-start reads, formatter reads, purge reads, ECC write-backs, in
@@ -111,7 +116,9 @@ jice_ctx_pn_event  PN threshold events: the compare stage behind the PN pipeline
                    one context at a time to the register file.
 jice_ctx_frames    FIFO of the contexts of open frames with a mark per entry (marked in one
                    cycle by a parallel compare), used for the open frames and the validated
-                   frames awaiting their end.
+                   frames awaiting their end. The free entry at the write pointer takes the
+                   pushed context in every cycle, so the push (decided after the RAM decode)
+                   drives only the entry state.
 jice_ctx_hpow      H-power unit: H = E(K, 0^128) through the lent AES slot, H^2..H^q through
                    the lent GHASH raw multiply in rounds of independent products.
 jice_ctx_pkg       Key word layout (offsets, and the positions that depend on q as functions of
@@ -159,8 +166,8 @@ In general the powers sit at 256 + 128 i, the control fields at 256 + 128 q
 (``jice_ctx_ctrl_lsb``) and the check bits at U (``jice_ctx_ecc_lsb``); the modules take q and
 NumContexts from their parameter ``Cfg``. Body-controller: 16 x 768 bits. Key bits that the key
 size does not use (127:0 for AES-128, 63:0 for AES-192) are stored as zero. A zeroize writes
-the whole word zero: all-zero data has all-zero check bits (the code is linear), so a zeroized
-word is a valid code word.
+zero data bits; their check bits are the address fold of the word (section "ECC"), so a
+zeroized word is a valid code word of its own row only.
 
 PN word (``jice_ctx_pn_t``, 163 data bits and 24 check bits, 187 bits in the RAM; the replay
 window and the suite sit beside the state they apply to, so a frame start and a frame end read
@@ -223,6 +230,24 @@ bit is wrong; P = 1 and s = p(j), data bit j is flipped back; any other case (P 
 nonzero, or P = 1 and s above p(63) = 71) is uncorrectable. In a shortened code word a syndrome
 that names a data bit not stored is an error of three or more bits; it is reported as corrected
 and leaves the stored bits as read (SECDED makes no promise beyond two bits).
+
+Address fold. The row address (the context number c, zero-extended to 8 bits) and the word index
+w of each code word are folded into its check bits, so that a word read from another row is
+not a code word there: code word w of the word of context c is stored with its Hamming check
+bits 0..6 XOR F and its check bit 7 XOR the parity of F, with F = (c >> (w mod 2)) XOR w, seven
+bits (c bits 6:0 in the even code words, c bits 7:1 in the odd ones, each XOR the word index).
+The word index is the code word's number i in the key word, and 64 + i in the PN word. Every
+write folds the address it writes (``jice_ctx_ecc_fold`` in ``jice_ctx_pkg``, after the
+encoder) and every read unfolds the address it asked for (before the decoder), both from
+registers (the write's context, the read's context registered with the read). A word of row c'
+read for row c (a read-address fault) then differs from a code word by an even number of check
+bits, F(c) XOR F(c') in bits 0..6 and its parity in bit 7, and F(c) XOR F(c') is nonzero in code
+word 0 or in code word 1 for every c' other than c (the difference d = c XOR c' has bits 6:0
+or bits 7:1 nonzero): a syndrome with P = 0 and s nonzero, uncorrectable. Such a read is
+therefore handled as a double-bit error (below) in the key RAM and in the PN RAM; the code
+words of the word whose F agrees decode clean. A read-address fault together with a flipped
+bit in the one code word that shows it can be miscorrected (SECDED's limit of two bits). Tested
+in ``dv/unit/ctx`` (section "address faults") with a fault at the first and the last context.
 
 Encoding: every write of a key word (install, zeroize one, zeroize all, the reset sweep and the
 write-back of a corrected word) and
@@ -301,6 +326,18 @@ read for use:
   ``IRQ_ENABLE.CTX_ECC``). It is not counted in ``CTX_ECC_CORR``. An install's read of the PN
   word that it replaces is such a read: a double-bit error there raises ``CTX_ECC`` too, although
   the install then overwrites the word.
+* Error capture: with each such read the store reports where it found the word on ``ecc_err_o``
+  (registered with ``ecc_uncorr_o``): the word (key word or PN word), the first code word of it
+  with an uncorrectable syndrome (its number in the layout above; a read-address fault shows in
+  code word 0 or 1) and the context read. When both RAMs find one in the same cycle (a frame
+  start, or two reads of different contexts) the key word's is reported. The register file
+  keeps the first report in ``CTX_ECC_ERR`` (APB, read-only: VALID, PN_WORD, CODE_WORD, CTX)
+  until the W1C of ``IRQ_STATUS.CTX_ECC`` reaches the core domain; the next report after it is
+  kept (one in the cycle of the clear too). A report that comes after software read
+  ``CTX_ECC_ERR`` and before its W1C is not kept: ``IRQ_STATUS.CTX_ECC`` is then set again with
+  ``CTX_ECC_ERR`` not valid, and software finds the context by reading or reinstalling. Tested
+  at the first and the last context by ``top_keys_ecc`` and ``top_keys_ecc_bc`` (and every report
+  of the unit test's uncorrectable reads against the context and code word flipped).
 * The corrupt word stays in the RAM until the next install or zeroize of the context (a zeroize
   all rewrites every word); every read of it reports the error again.
 
@@ -327,6 +364,11 @@ row, three columns), PN RAM flops in both mappings (16 x 187 bits, at most 4,096
 contexts, q = 2): key RAM S = 1, three columns; PN RAM S = 1 (``fakeram7_64x256``, one macro).
 The macro's read-data output and the wrapper's hold register keep the last word read: a flip
 shows at the next read of the word, not in a word already read.
+
+Address-fault hook (testbench only): the unit testbench forces the address input of the RAM
+wrapper (``u_ram.u_ram.addr_i``, ``u_pn.u_pn_ram.addr_i``) to another row in every read of a
+chosen row, so that the read returns the other row's stored word as a read-address decoder
+fault would; writes keep their address.
 
 Formatter context reads
 =======================
@@ -528,6 +570,19 @@ purge: frames and jobs keep flowing (a frame start or end waits at most one cycl
 announcement and one for the operation's R slot). A KL_SET_TX_PN that leaves T at or above the
 suite's threshold raises the threshold event at once if the context has not had it since its
 install.
+
+A PN operation and the frames of its own context are ordered by the operation's R slot (cycle
+3), as in any read-modify-write of the pipeline: a frame start or end taken in cycle 2 or before
+is applied first (its W write reaches the operation's C stage through the forwarding), one taken
+in cycle 4 or later sees the operation's word (no request is taken in cycles 1 and 3). So a
+protect start taken before the slot takes T and a KL_SET_TX_PN then leaves max(T + 1, V); one
+taken after it takes max(T, V). A frame end before the slot checks against L and may raise it to
+K, and a KL_SET_RX_PN then leaves max(L, K, V); one after it checks against max(L, V) (the final
+L is the same either way, only the replay check of that frame differs). The response carries
+the word after the operation, so it already includes the frames ordered before it. This rule is
+built and asserted as part of the pipeline (``SetInSlot_A``, ``SetPortFree_A``); the unit test
+runs PN operations only while no frame of their own context is in flight (listed in "Known
+issues").
 
 Zeroize all and the reset sweep clear every threshold flag and pending event.
 

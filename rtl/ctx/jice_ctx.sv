@@ -1,7 +1,8 @@
 // Context store: key-load port (install, zeroize one, zeroize all, PN set and read), the
 // formatter's context reads, the inline port's frame start and frame end, on two single-port
 // SECDED-coded RAMs: key words (jice_ctx_ram) and PN words (jice_ctx_pn), with the H-power unit
-// (jice_ctx_hpow) and the PN threshold events (jice_ctx_pn_event).
+// (jice_ctx_hpow), the PN threshold events (jice_ctx_pn_event) and the sweep and drain control
+// (jice_ctx_drain). This module sequences the key-load operations.
 //
 // Key-load requests run one at a time; responses in request order; no read is ever held.
 // Install: H and its powers are computed while the context serves its old key; one write,
@@ -98,7 +99,10 @@ module jice_ctx
   // ECC events of the cycle: reads that corrected a code word (bit 0 key RAM, bit 1 PN RAM) and
   // reads that found an uncorrectable word
   output logic [1:0]             ecc_corr_o,
-  output logic                   ecc_uncorr_o
+  output logic                   ecc_uncorr_o,
+  // with ecc_uncorr_o: the word, code word and context found uncorrectable (the key word when
+  // both RAMs report one in the same cycle)
+  output jice_ctx_ecc_err_t      ecc_err_o
 );
 
   localparam int unsigned NumContexts = Cfg.NumContexts;
@@ -111,9 +115,6 @@ module jice_ctx
   localparam int unsigned CtxPolicyLsb = CtxCtrlLsb + CtxPolicyOfs;
   localparam int unsigned CtxInstalledBit = CtxCtrlLsb + CtxInstalledOfs;
   localparam int unsigned CtxKeySizeLsb = CtxCtrlLsb + CtxKeySizeOfs;
-  // Sweep steps 0..NumContexts+1: key words at steps 0..N-1, PN words two steps behind
-  localparam int unsigned SweepWidth = $clog2(NumContexts + 2);
-  localparam int unsigned PnSweepLag = 2;
   // Inline frames with crypto work between frame start and frame result: the inline port
   // holds at most inl_max_frames (16 at 128 bits), so the open-frame FIFO never stops a start
   localparam int unsigned OpenFrames = InlFrames;
@@ -186,16 +187,13 @@ module jice_ctx
   logic key_clk;
   logic req_clk;
 
-  // Sweep step, snapshots and purge
-  logic [SweepWidth-1:0] sweep_d;
-  logic [SweepWidth-1:0] sweep_q;
+  // Sweep, drain and purge
   logic sweeping;
   logic sweep_last;
-  logic [MaxJobs-1:0] snap_tags_d;
-  logic [MaxJobs-1:0] snap_tags_q;
-  logic snap_load;
+  logic zero_all_first;  // the first cycle of zeroize all: every open validated frame marked
+  logic sweep_key_wr;
+  logic [CtxIdxWidth-1:0] sweep_key_ctx;
   logic open_room;  // room in the open-frame FIFO
-  logic open_marked;  // frames that read before the write have not finished
   logic stale_pending;  // validated frames that started before the write wait for their end
   logic drained;
   logic write_now;  // the install or zeroize-one write of this cycle
@@ -262,6 +260,12 @@ module jice_ctx
   logic pn_ecc_uncorr;
   logic [1:0] ecc_corr_q;
   logic ecc_uncorr_q;
+  logic [CtxIdxWidth-1:0] key_ecc_err_ctx;
+  logic [EccCodeWordBits-1:0] key_ecc_err_word;
+  logic [CtxIdxWidth-1:0] pn_ecc_err_ctx;
+  logic [EccCodeWordBits-1:0] pn_ecc_err_word;
+  jice_ctx_ecc_err_t ecc_err_d;
+  jice_ctx_ecc_err_t ecc_err_q;
 
   // H-power unit
   logic hp_start;
@@ -304,8 +308,6 @@ module jice_ctx
   end
 
   assign sweeping   = (state_q == CS_INIT) || (state_q == CS_SWEEP);
-  assign sweep_last = (32'(sweep_q) == NumContexts + PnSweepLag - 1);
-  assign drained    = (snap_tags_q == '0) && !open_marked && !stale_pending;
   // The key-load write of an install or zeroize one reads the PN word it replaces, so its cycle
   // has no PN RAM write: two cycles ahead the PN unit takes no request (CS_PREP in between)
   assign write_now  = (state_q == CS_WRITE);
@@ -460,54 +462,38 @@ module jice_ctx
   // The powers are zeroed with the install write, after reset and on the key purge
   assign hp_clear = (write_now && install_q) || (state_q == CS_INIT) || key_purge;
 
-  // Sweep step of the reset sweep and of zeroize all
-  always_comb begin
-    sweep_d = '0;
-    if (sweeping && !sweep_last) begin
-      sweep_d = sweep_q + 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
   // Drain: the jobs and frames that read before the write, and the purge of the RAM output
   // ---------------------------------------------------------------------------------------------
-  // The snapshot is taken one cycle after the write (zeroize all: after the first sweep write,
-  // while the sweep goes on): the formatter's tag vector then covers every read taken before the
-  // write, and every frame start taken before it has been answered and has its entry in the
-  // open-frame FIFO. Later reads return the new word and do not join it, except, for zeroize
-  // all, a read taken in the first sweep cycle (answered zero). A snapshot tag clears for good
-  // once its tag is released; a marked frame once its result has left the crypto core. Frames
-  // of other contexts are not marked (zeroize all marks every frame).
-  assign snap_load = ((state_q == CS_SNAP) && !all_q) ||
-                     ((state_q == CS_SWEEP) && (sweep_q == SweepWidth'(1)));
-
-  always_comb begin
-    snap_tags_d = snap_tags_q & ctx_busy_tags_i;
-    if (snap_load) begin
-      snap_tags_d = ctx_busy_tags_i;
-    end
-  end
-
-  // Inline frames with crypto work, from their answered start to their result, in order
-  jice_ctx_frames #(
-    .Depth   (OpenFrames),
-    .CtxWidth(CtxIdxWidth)
-  ) u_open (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_i       (crypto_start),
-    .push_ctx_i   (crypto_start_ctx),
-    .pop_i        (inl_res_done_i),
-    .mark_i       (snap_load),
-    .mark_all_i   (all_q),
-    .mark_ctx_i   (ctx_q),
-    /* verilator lint_off PINCONNECTEMPTY */  // results leave in order: the head is not needed
-    .head_valid_o (),
-    .head_ctx_o   (),
-    .head_marked_o(),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .any_marked_o (open_marked),
-    .room_o       (open_room)
+  jice_ctx_drain #(
+    .Cfg      (Cfg),
+    .InlFrames(OpenFrames)
+  ) u_drain (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .sweep_run_i       (sweeping),
+    .sweep_all_i       (state_q == CS_SWEEP),
+    .zero_all_first_o  (zero_all_first),
+    .sweep_last_o      (sweep_last),
+    .sweep_key_wr_o    (sweep_key_wr),
+    .sweep_key_ctx_o   (sweep_key_ctx),
+    .sweep_pn_wr_o     (pn_sweep_wr),
+    .sweep_pn_ctx_o    (pn_sweep_ctx),
+    .snap_one_i        ((state_q == CS_SNAP) && !all_q),
+    .all_i             (all_q),
+    .ctx_i             (ctx_q),
+    .draining_i        (state_q == CS_DRAIN),
+    .busy_tags_i       (ctx_busy_tags_i),
+    .crypto_start_i    (crypto_start),
+    .crypto_start_ctx_i(crypto_start_ctx),
+    .res_done_i        (inl_res_done_i),
+    .open_room_o       (open_room),
+    .stale_pending_i   (stale_pending),
+    .drained_o         (drained),
+    .key_wr_i          (wr_valid),
+    .key_rd_i          (ram_rd),
+    .idle_i            (state_q == CS_IDLE),
+    .key_purge_i       (key_purge)
   );
 
   // The RAM output holds the last word read: the snapshot cycle writes nothing, so in it a read
@@ -522,13 +508,9 @@ module jice_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= CS_INIT;
-      sweep_q     <= '0;
-      snap_tags_q <= '0;
       rsp_valid_q <= 1'b0;
     end else begin
       state_q     <= state_d;
-      sweep_q     <= sweep_d;
-      snap_tags_q <= snap_tags_d;
       rsp_valid_q <= rsp_valid_d;
     end
   end
@@ -604,15 +586,32 @@ module jice_ctx
     end
   end
 
+  // Where the uncorrectable word was found, registered with its event (key RAM first)
+  always_comb begin
+    ecc_err_d           = '0;
+    ecc_err_d.pn_word   = !key_ecc_uncorr;
+    ecc_err_d.code_word = key_ecc_uncorr ? key_ecc_err_word : pn_ecc_err_word;
+    ecc_err_d.ctx       = CtxWidth'(key_ecc_uncorr ? key_ecc_err_ctx : pn_ecc_err_ctx);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_err_q <= '0;
+    end else if (key_ecc_uncorr || pn_ecc_uncorr) begin
+      ecc_err_q <= ecc_err_d;
+    end
+  end
+
   assign ecc_corr_o   = ecc_corr_q;
   assign ecc_uncorr_o = ecc_uncorr_q;
+  assign ecc_err_o    = ecc_err_q;
 
   // ---------------------------------------------------------------------------------------------
   // Key RAM and PN RAM writes
   // ---------------------------------------------------------------------------------------------
   assign force_zero   = sweeping;
-  assign wr_valid     = write_now || (sweeping && (32'(sweep_q) < NumContexts));
-  assign wr_ctx       = sweeping ? CtxIdxWidth'(sweep_q) : ctx_q;
+  assign wr_valid     = write_now || sweep_key_wr;
+  assign wr_ctx       = sweeping ? sweep_key_ctx : ctx_q;
   assign wr_data      = install_q ?
                         ctx_pack(key_size_q, key_q, hp_pow, iv_base_q, policy_q) : '0;
 
@@ -623,8 +622,6 @@ module jice_ctx
   assign set_pn       = (next_pn_q == '0) ? KlPnBits'(1) : next_pn_q;
   assign set_valid    = write_now || (state_q == CS_PN_ISSUE);
   assign set_op       = write_now ? PN_OP_SET : pn_op_kind_q;
-  assign pn_sweep_wr  = sweeping && (32'(sweep_q) >= PnSweepLag);
-  assign pn_sweep_ctx = CtxIdxWidth'(sweep_q - SweepWidth'(PnSweepLag));
 
   always_comb begin
     set_word = '0;
@@ -666,7 +663,9 @@ module jice_ctx
     .purge_ctx_i      (purge_ctx),
     .ram_rd_o         (ram_rd),
     .ecc_corr_o       (key_ecc_corr),
-    .ecc_uncorr_o     (key_ecc_uncorr)
+    .ecc_uncorr_o     (key_ecc_uncorr),
+    .ecc_err_ctx_o    (key_ecc_err_ctx),
+    .ecc_err_word_o   (key_ecc_err_word)
   );
 
   jice_ctx_pn #(
@@ -712,7 +711,7 @@ module jice_ctx
     .thr_ctx_o        (thr_ctx),
     .thr_xpn_o        (thr_xpn),
     .thr_pn_o         (thr_pn),
-    .mark_all_i        ((state_q == CS_SWEEP) && (sweep_q == '0)),
+    .mark_all_i        (zero_all_first),
     .rsp_clear_i      ((state_q == CS_INIT) || key_purge),
     .sweep_wr_i       (pn_sweep_wr),
     .sweep_ctx_i      (pn_sweep_ctx),
@@ -721,7 +720,9 @@ module jice_ctx
     .open_room_i       (open_room),
     .stale_pending_o   (stale_pending),
     .ecc_corr_o        (pn_ecc_corr),
-    .ecc_uncorr_o      (pn_ecc_uncorr)
+    .ecc_uncorr_o      (pn_ecc_uncorr),
+    .ecc_err_ctx_o     (pn_ecc_err_ctx),
+    .ecc_err_word_o    (pn_ecc_err_word)
   );
 
   // PN threshold events: flags cleared by every sweep (zeroize all, reset)
@@ -777,29 +778,16 @@ module jice_ctx
   logic kl_rsp_wait;
   logic op_running;
   logic rsp_rise;
-  logic ram_out_stale_d;
-  logic ram_out_stale_q;  // a key RAM write since the last key RAM read, or reset
   logic purge_seen_d;
   logic purge_seen_q;  // a key purge since reset
-
-  always_comb begin
-    ram_out_stale_d = ram_out_stale_q;
-    if (wr_valid) begin
-      ram_out_stale_d = 1'b1;
-    end else if (ram_rd) begin
-      ram_out_stale_d = 1'b0;
-    end
-  end
 
   assign purge_seen_d = purge_seen_q || key_purge_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ram_out_stale_q <= 1'b1;
-      purge_seen_q    <= 1'b0;
+      purge_seen_q <= 1'b0;
     end else begin
-      ram_out_stale_q <= ram_out_stale_d;
-      purge_seen_q    <= purge_seen_d;
+      purge_seen_q <= purge_seen_d;
     end
   end
 
@@ -812,29 +800,18 @@ module jice_ctx
   `JICE_ASSERT(KlRspStable_A, kl_rsp_wait |=> kl_rsp_valid_o && $stable(kl_rsp_o))
   `JICE_ASSERT(OneRequestAtATime_A, kl_busy_o || kl_rsp_valid_o |-> !kl_req_ready_o)
   // KLR_OK of an operation only once everything that read the old word is done
-  `JICE_ASSERT(
-    ResponseAfterDrain_A,
-    rsp_rise && op_running && !pn_op_q |-> (snap_tags_q == '0) && !open_marked && !stale_pending)
+  `JICE_ASSERT(ResponseAfterDrain_A, rsp_rise && op_running && !pn_op_q |-> drained)
   `JICE_ASSERT(InstallWriteAfterPowers_A, write_now && install_q |-> hp_done)
-  // The key RAM output holds a word read after the last key RAM write whenever the store is
-  // idle and at every key purge (reset leaves it stale: flops without reset keep their word)
-  `JICE_ASSERT(RamOutFreshIdle_A, (state_q == CS_IDLE) |-> !ram_out_stale_q)
-  `JICE_ASSERT(RamOutFreshPurge_A, key_purge_o |-> !ram_out_stale_q)
   // After reset no key-load request is taken and no response given before the first key purge
   `JICE_ASSERT(ResetPurgeFirst_A, kl_req_ready_o || kl_rsp_valid_o |-> purge_seen_q)
   `JICE_ASSERT(PurgeBeforeResponse_A, rsp_rise && op_running && !pn_op_q |-> key_purge_o)
-  // No frame start with crypto work in the snapshot cycle: the marks cover every earlier one
-  `JICE_ASSERT(NoStartAtSnapshot_A, snap_load |-> !crypto_start)
   `JICE_ASSERT(QueryStable_A, op_running && $past(op_running) |-> $stable(ctx_busy_query_o)
                               && $stable(ctx_busy_all_o))
-  // The snapshot only shrinks while the store waits
-  `JICE_ASSERT(SnapshotShrinks_A, (state_q == CS_DRAIN) |-> (snap_tags_d & ~snap_tags_q) == '0)
   // No key or H bits stay in the working registers between operations
   `JICE_ASSERT(KeyZeroIdle_A, (state_q == CS_IDLE) |-> (key_q == '0) && (hp_pow == '0))
   `JICE_ASSERT(WriteRange_A, wr_valid |-> 32'(wr_ctx) < NumContexts)
   // The PN operation's result is in W in the cycle the response takes it
   `JICE_ASSERT(PnResultInW_A, pn_result |-> op_rsp_valid)
   `JICE_ASSERT(PnOpNoKeyWrite_A, pn_op_q && (state_q != CS_IDLE) && !init_phase |-> !wr_valid)
-  `JICE_ASSERT(SweepRange_A, sweeping |-> 32'(sweep_q) < NumContexts + PnSweepLag)
 
 endmodule : jice_ctx

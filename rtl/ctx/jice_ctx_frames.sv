@@ -7,7 +7,9 @@
 // parallel compare of the entries, no search. A mark stays with its entry until the entry is
 // popped; head_marked_o tells whether the oldest frame is marked, any_marked_o whether any is.
 // room_o is high while at least two entries are free (a push may be decided one cycle after
-// the room was seen).
+// the room was seen). The entry at the write pointer takes push_ctx_i in every cycle in which it
+// is free, push or not, so that push_i (decided late in its cycle) drives the entry state only
+// and not the enables of the stored context numbers.
 // Latency: the entry state is registered; head, marks and room are read from registers.
 // Handshakes: push only with room for it, pop only when an entry is open (asserted).
 `include "jice_assert.svh"
@@ -50,6 +52,7 @@ module jice_ctx_frames #(
   logic [CntWidth-1:0] count_d;
   logic [CntWidth-1:0] count_q;
   logic [Depth-1:0] push_sel;  // one-hot: the entry written by a push
+  logic [Depth-1:0] free_sel;  // one-hot or zero: the entry at the write pointer, when free
   logic [Depth-1:0] pop_sel;   // one-hot: the entry freed by a pop
   logic [Depth-1:0] ctx_match;
 
@@ -60,14 +63,17 @@ module jice_ctx_frames #(
   always_comb begin
     push_sel = '0;
     pop_sel  = '0;
+    free_sel = '0;
     push_sel[wr_ptr_q] = push_i;
     pop_sel[rd_ptr_q]  = pop_i;
+    free_sel[wr_ptr_q] = !open_q[wr_ptr_q];
   end
 
-  // Entries of the marked context: the stored ones, and the one pushed in this cycle
+  // Entries of the marked context: the stored ones, and the free one at the write pointer with
+  // the context a push in this cycle brings (it counts only when pushed)
   for (genvar i = 0; i < Depth; i++) begin : g_match
     assign ctx_match[i] = mark_all_i ||
-                          (push_sel[i] ? (push_ctx_i == mark_ctx_i) : (ctx_q[i] == mark_ctx_i));
+                          (free_sel[i] ? (push_ctx_i == mark_ctx_i) : (ctx_q[i] == mark_ctx_i));
   end
 
   always_comb begin
@@ -102,7 +108,7 @@ module jice_ctx_frames #(
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     always_ff @(posedge clk_i) begin
-      if (push_sel[i]) begin
+      if (free_sel[i]) begin
         ctx_q[i] <= push_ctx_i;
       end
     end
@@ -115,6 +121,7 @@ module jice_ctx_frames #(
   assign room_o        = (32'(count_q) + 2 <= Depth);
 
   `JICE_ASSERT(PushRoom_A, push_i |-> 32'(count_q) < Depth)
+  `JICE_ASSERT(PushFree_A, push_i |-> (push_sel & ~free_sel) == '0)
   `JICE_ASSERT(PopOpen_A, pop_i |-> head_valid_o)
   // The entry state follows the count: marks only on open entries
   `JICE_ASSERT(CountOpen_A, 32'(count_q) == 32'($countones(open_q)))

@@ -49,6 +49,25 @@ package jice_ctx_pkg;
   localparam int unsigned EccDataBits = 64;
   localparam int unsigned EccCheckBits = jice_secded_check_bits(EccDataBits);
 
+  // Address folded into the check bits: code word w of the word of context c is stored with its
+  // Hamming check bits XOR F = (c >> w[0]) XOR w (seven bits: c[6:0] in even code words, c[7:1]
+  // in odd ones) and its parity bit XOR the parity of F, so the stored word is a code word only
+  // for its own address. A word read at another address of the same RAM differs from the
+  // expected fold by a nonzero F in code word 0 or 1 (a context difference d has d[6:0] or
+  // d[7:1] nonzero) and by an even number of check bits: an even-parity nonzero syndrome, which
+  // the decoder reports as uncorrectable. w is the word index: the code word's number in the key
+  // word, and EccPnWordBase plus its number in the PN word.
+  localparam int unsigned EccHammingBits = EccCheckBits - 1;
+  localparam int unsigned EccFoldCtxBits = 8;
+  localparam int unsigned EccPnWordBase = 64;
+
+  function automatic logic [EccCheckBits-1:0] jice_ctx_ecc_fold(int unsigned word,
+                                                                logic [EccFoldCtxBits-1:0] ctx);
+    logic [EccHammingBits-1:0] fold;
+    fold = EccHammingBits'(ctx >> (word & 1)) ^ EccHammingBits'(word);
+    return {^fold, fold};
+  endfunction
+
   // Code words of a key word, and the first check bit (right after the data bits)
   function automatic int unsigned jice_ctx_ecc_words(int unsigned ghash_lanes);
     return (jice_ctx_used_bits(ghash_lanes) + EccDataBits - 1) / EccDataBits;

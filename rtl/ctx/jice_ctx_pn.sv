@@ -91,9 +91,12 @@ module jice_ctx_pn
   input  logic                   open_room_i,
   // validated frames that started before the last key-load write still wait for their end
   output logic                   stale_pending_o,
-  // PN RAM reads of this cycle (C) whose word was used: corrected, uncorrectable
+  // PN RAM reads of this cycle (C) whose word was used: corrected, uncorrectable (with the
+  // context read and its first uncorrectable code word)
   output logic                   ecc_corr_o,
-  output logic                   ecc_uncorr_o
+  output logic                   ecc_uncorr_o,
+  output logic [CtxIdxWidth-1:0] ecc_err_ctx_o,
+  output logic [EccCodeWordBits-1:0] ecc_err_word_o
 );
 
   localparam int unsigned NumContexts = Cfg.NumContexts;
@@ -104,6 +107,9 @@ module jice_ctx_pn
 
   `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
                       "Cfg.NumContexts must be 1..256")
+  `JICE_STATIC_ASSERT(FoldCheck_A,
+                      (EccHammingBits >= EccFoldCtxBits - 1) && (CtxIdxWidth <= EccFoldCtxBits),
+                      "the address fold needs 7 Hamming check bits and at most 8 context bits")
   `JICE_STATIC_ASSERT(FramesCheck_A, (InlFrames >= 4) && (InlFrames <= 256),
                       "InlFrames must be 4..256")
 
@@ -131,7 +137,6 @@ module jice_ctx_pn
   jice_ctx_pn_op_e c_op_d;
   jice_ctx_pn_op_e c_op_q;
   logic [CtxIdxWidth-1:0] c_ctx_d;
-  logic [CtxIdxWidth-1:0] c_ctx_q;
   logic c_dir_q;
   logic c_forced_q;
   logic [KlPnBits-1:0] c_pn_q;  // start: the SecTAG's 32 bits; end: the frame's PN; set: value
@@ -215,6 +220,8 @@ module jice_ctx_pn
   logic [PnEccWords-1:0] pn_cw_uncorr;
   jice_ctx_pn_t pn_rdata;  // the RAM output, corrected
   logic c_rd_q;  // the operation in C read the PN RAM
+  logic [CtxIdxWidth-1:0] pn_wr_ctx;  // the context of the write: its address fold
+  logic [CtxIdxWidth-1:0] c_ctx_q;  // the context of the operation in C (its read's address)
 
   // The transmit PN increment of a protect start is chosen here, in W, from registers: the
   // start decision in C (key word decode, flags of all its code words, policy) then ends at one
@@ -243,22 +250,34 @@ module jice_ctx_pn
     end
   end
 
+  assign pn_wr_ctx    = sweep_wr_i ? sweep_ctx_i : w_ctx_q;
   assign pn_wdata_pad = EccPadBits'(pn_wdata);
   assign pn_rdata_pad = EccPadBits'(pn_ram_rdata[PnWordWidth-1:0]);
 
+  // The address of the write, and of the read (the context in C), is folded into the check
+  // bits of each code word, word index EccPnWordBase + i (jice_ctx_pkg): a word read from
+  // another row decodes as uncorrectable
   for (genvar i = 0; i < PnEccWords; i++) begin : g_ecc
+    logic [EccCheckBits-1:0] enc_check;
+    logic [EccCheckBits-1:0] rd_check;
+
     jice_secded_enc #(
       .DataWidth(EccDataBits)
     ) u_enc (
       .data_i (pn_wdata_pad[EccDataBits*i+:EccDataBits]),
-      .check_o(pn_ram_wdata[PnWordWidth+EccCheckBits*i+:EccCheckBits])
+      .check_o(enc_check)
     );
+
+    assign pn_ram_wdata[PnWordWidth+EccCheckBits*i+:EccCheckBits] =
+        enc_check ^ jice_ctx_ecc_fold(EccPnWordBase + i, EccFoldCtxBits'(pn_wr_ctx));
+    assign rd_check = pn_ram_rdata[PnWordWidth+EccCheckBits*i+:EccCheckBits] ^
+                      jice_ctx_ecc_fold(EccPnWordBase + i, EccFoldCtxBits'(c_ctx_q));
 
     jice_secded_dec #(
       .DataWidth(EccDataBits)
     ) u_dec (
       .data_i         (pn_rdata_pad[EccDataBits*i+:EccDataBits]),
-      .check_i        (pn_ram_rdata[PnWordWidth+EccCheckBits*i+:EccCheckBits]),
+      .check_i        (rd_check),
       .data_o         (pn_fixed_pad[EccDataBits*i+:EccDataBits]),
       .corrected_o    (pn_cw_corr[i]),
       .uncorrectable_o(pn_cw_uncorr[i])
@@ -648,6 +667,17 @@ module jice_ctx_pn
   assign crypto_start_ctx_o = c_ctx_q;
   assign ecc_corr_o         = pn_corr;
   assign ecc_uncorr_o       = pn_bad;
+  assign ecc_err_ctx_o      = c_ctx_q;
+
+  // The first code word with an uncorrectable syndrome (for the error capture register only)
+  always_comb begin
+    ecc_err_word_o = '0;
+    for (int i = PnEccWords - 1; i >= 0; i--) begin
+      if (pn_cw_uncorr[i]) begin
+        ecc_err_word_o = EccCodeWordBits'(i);
+      end
+    end
+  end
 
   // Start response register: zeroed when the inline port takes it, and while free on a clear
   always_comb begin
@@ -761,6 +791,15 @@ module jice_ctx_pn
   // Every queued frame has its replay candidate one cycle later; the candidate FIFO never fills
   `JICE_ASSERT(CandPushRoom_A, cand_push_q |-> cand_in_ready)
   `JICE_ASSERT(CandAtEnd_A, end_take |-> cand_out_valid)
+  // A frame end's PN is its start response's PN (the inline port's contract): the candidate
+  // queued at the start, max(0, PN + 1 - window), is formed again from the end's PN and the
+  // window of the word read (a frame not marked stale ends on the key it started with, and no
+  // PN operation changes the window). Exact while PN + 1 > window; below that both clamp to 0.
+  logic [CandSumBits-1:0] end_cand_sum;
+  logic [PnStateBits-1:0] end_cand;
+  assign end_cand_sum = CandSumBits'(c_pn_q) + CandSumBits'(1) - CandSumBits'(pn_cur.window);
+  assign end_cand     = end_cand_sum[CandSumBits-1] ? '0 : end_cand_sum[PnStateBits-1:0];
+  `JICE_ASSERT(EndPnOfStart_A, c_end && !c_stale_q && !pn_bad |-> c_cand_q == end_cand)
   // A key-load operation other than install and zeroize one leaves its result in W
   `JICE_ASSERT(OpResultInW_A, set_valid_i && (set_op_i != PN_OP_SET) |=> ##1 op_rsp_valid_o)
   `JICE_ASSERT(SetOpLegal_A, set_valid_i |-> (set_op_i != PN_OP_START) && (set_op_i != PN_OP_END))

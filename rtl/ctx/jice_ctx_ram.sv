@@ -62,9 +62,12 @@ module jice_ctx_ram
   input  logic                    purge_req_i,
   input  logic [CtxIdxWidth-1:0]  purge_ctx_i,
   output logic                    ram_rd_o,
-  // key RAM reads of this cycle whose word was used: corrected, uncorrectable
+  // key RAM reads of this cycle whose word was used: corrected, uncorrectable (with the
+  // context read and its first uncorrectable code word)
   output logic                    ecc_corr_o,
-  output logic                    ecc_uncorr_o
+  output logic                    ecc_uncorr_o,
+  output logic [CtxIdxWidth-1:0]  ecc_err_ctx_o,
+  output logic [EccCodeWordBits-1:0] ecc_err_word_o
 );
 
   localparam int unsigned NumContexts = Cfg.NumContexts;
@@ -85,6 +88,13 @@ module jice_ctx_ram
 
   `JICE_STATIC_ASSERT(ContextsCheck_A, (NumContexts >= 1) && (NumContexts <= 256),
                       "Cfg.NumContexts must be 1..256")
+  localparam bit FoldOk = (EccHammingBits >= EccFoldCtxBits - 1) &&
+                          (CtxIdxWidth <= EccFoldCtxBits) && (CtxEccWords <= EccPnWordBase);
+
+  `JICE_STATIC_ASSERT(FoldCheck_A, FoldOk,
+                      "the address fold needs 7 Hamming check bits and at most 8 context bits")
+  `JICE_STATIC_ASSERT(CodeWordsCheck_A, CtxEccWords <= 2 ** EccCodeWordBits,
+                      "too many code words for the ECC error capture")
   `JICE_STATIC_ASSERT(WordCheck_A, CtxWordWidth >= CtxEccLsb + EccCheckBits * CtxEccWords,
                       "key word too narrow for the check bits of Cfg.GhashLanes H powers")
 
@@ -171,6 +181,7 @@ module jice_ctx_ram
   ctx_data_t scrub_data_d;
   ctx_data_t scrub_data_q;
   ctx_data_t ram_wr_data;
+  logic [CtxIdxWidth-1:0] ram_wr_ctx;  // the context of the write: its address fold
 
   // Room for a formatter read taken now: its word reaches the RAM output in the next cycle and
   // needs a free response or skid register then. Both are free, or one is and no other word is
@@ -212,6 +223,7 @@ module jice_ctx_ram
   // between the RAM output and the response registers (an XOR tree of about 36 inputs, the
   // syndrome compare and one XOR per bit).
   assign ram_wr_data = wr_valid_i ? wr_data_i : scrub_data_q;
+  assign ram_wr_ctx  = wr_valid_i ? wr_ctx_i : scrub_ctx_q;
   assign wr_data_pad = EccPadBits'(ram_wr_data);
   assign rd_data_pad = EccPadBits'(ram_rdata[CtxDataBits-1:0]);
 
@@ -221,19 +233,30 @@ module jice_ctx_ram
     ram_wdata[CtxEccLsb+:EccCheckBits*CtxEccWords] = wr_check;
   end
 
+  // The address of the write, and of the read (rd_ctx_q), is folded into the check bits of each
+  // code word (jice_ctx_pkg): a word read from another row decodes as uncorrectable. Both folds
+  // come from registers and add one XOR input to each check bit.
   for (genvar i = 0; i < CtxEccWords; i++) begin : g_ecc
+    logic [EccCheckBits-1:0] enc_check;
+    logic [EccCheckBits-1:0] rd_check;
+
     jice_secded_enc #(
       .DataWidth(EccDataBits)
     ) u_enc (
       .data_i (wr_data_pad[EccDataBits*i+:EccDataBits]),
-      .check_o(wr_check[EccCheckBits*i+:EccCheckBits])
+      .check_o(enc_check)
     );
+
+    assign wr_check[EccCheckBits*i+:EccCheckBits] =
+        enc_check ^ jice_ctx_ecc_fold(i, EccFoldCtxBits'(ram_wr_ctx));
+    assign rd_check = ram_rdata[CtxEccLsb+EccCheckBits*i+:EccCheckBits] ^
+                      jice_ctx_ecc_fold(i, EccFoldCtxBits'(rd_ctx_q));
 
     jice_secded_dec #(
       .DataWidth(EccDataBits)
     ) u_dec (
       .data_i         (rd_data_pad[EccDataBits*i+:EccDataBits]),
-      .check_i        (ram_rdata[CtxEccLsb+EccCheckBits*i+:EccCheckBits]),
+      .check_i        (rd_check),
       .data_o         (rd_fixed_pad[EccDataBits*i+:EccDataBits]),
       .corrected_o    (cw_corr[i]),
       .uncorrectable_o(cw_uncorr[i])
@@ -303,6 +326,17 @@ module jice_ctx_ram
   assign word_used    = (fmt_c_q && !fmt_c_zero_q) || (inl_c_q && !inl_c_zero_q);
   assign ecc_corr_o   = word_used && (|cw_corr) && !word_bad;
   assign ecc_uncorr_o = word_used && word_bad;
+  assign ecc_err_ctx_o = rd_ctx_q;
+
+  // The first code word with an uncorrectable syndrome (for the error capture register only)
+  always_comb begin
+    ecc_err_word_o = '0;
+    for (int i = CtxEccWords - 1; i >= 0; i--) begin
+      if (cw_uncorr[i]) begin
+        ecc_err_word_o = EccCodeWordBits'(i);
+      end
+    end
+  end
 
   assign inl_word_valid_o  = inl_c_q;
   assign inl_word_ctx_o    = inl_c_zero_q ? '0 : word_fields;

@@ -289,6 +289,15 @@ package jice_pkg;
     logic [KlPnStateBits-1:0]   rx_lowest_pn;
   } jice_kl_rsp_t;
 
+  // Context store: where an uncorrectable ECC event was found (with its event pulse): the word
+  // (key word or PN word), its first code word with an uncorrectable syndrome, the context
+  localparam int unsigned EccCodeWordBits = 5;
+  typedef struct packed {
+    logic                       pn_word;
+    logic [EccCodeWordBits-1:0] code_word;
+    logic [CtxWidth-1:0]        ctx;
+  } jice_ctx_ecc_err_t;
+
   // ---------------------------------------------------------------------------------------------
   // Register file to scheduler (core clock domain copies)
   // ---------------------------------------------------------------------------------------------

@@ -97,5 +97,32 @@ package jice_tb_ctx_cfg_pkg;
   localparam bit [31:0] SpecPnThreshReset = 32'hC000_0000;
   localparam bit [63:0] SpecXpnThreshReset = 64'hC000_0000_0000_0000;
 
+  // Address fold of the check bits (doc/ctx.rst, "ECC"): code word w of context c is stored
+  // with its seven Hamming check bits XOR F = (c >> (w mod 2)) XOR w, its parity bit XOR the
+  // parity of F; the PN word's code words have the word index 64 + i
+  localparam int unsigned EccPnWordBase = 64;
+
+  function automatic bit [EccCheckBits-1:0] ecc_fold(int unsigned w, int unsigned c);
+    bit [6:0] f;
+    f = 7'((c >> (w % 2)) & 'h7f) ^ 7'(w);
+    return {^f, f};
+  endfunction
+
+  // The key RAM word of context c after a zeroize: zero data, check bits the address fold
+  function automatic bit [WordWidth-1:0] zero_key_word(int unsigned c);
+    bit [WordWidth-1:0] w;
+    w = '0;
+    for (int unsigned i = 0; i < KeyEccWords; i++)
+    w[KeyEccLsb+EccCheckBits*i+:EccCheckBits] = ecc_fold(i, c);
+    return w;
+  endfunction
+
+  // The RAM output holds the zero word of some context (the purge read or a requester's read
+  // after a sweep)
+  function automatic bit is_zero_key_word(bit [WordWidth-1:0] w);
+    for (int unsigned c = 0; c < NumContexts; c++) if (w == zero_key_word(c)) return 1'b1;
+    return 1'b0;
+  endfunction
+
 endpackage : jice_tb_ctx_cfg_pkg
 /* verilator lint_on UNUSEDPARAM */

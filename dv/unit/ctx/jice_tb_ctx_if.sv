@@ -18,6 +18,7 @@ interface jice_tb_ctx_if (
   import jice_pkg::jice_policy_t;
   import jice_pkg::jice_aeslend_t;
   import jice_pkg::jice_ghlend_t;
+  import jice_pkg::jice_ctx_ecc_err_t;
   import jice_inl_pkg::jice_inl_start_req_t;
   import jice_inl_pkg::jice_inl_start_rsp_t;
   import jice_inl_pkg::jice_inl_end_req_t;
@@ -83,12 +84,19 @@ interface jice_tb_ctx_if (
   logic                   key_purge;
   logic [1:0]             ecc_corr;
   logic                   ecc_uncorr;
+  jice_ctx_ecc_err_t      ecc_err;  // with ecc_uncorr: word, code word and context
   // ECC backdoor: the testbench top inverts bit flip_bit of context flip_ctx's word in the key
   // RAM (flip_ram 0) or the PN RAM (1) on flip_ev
   event                   flip_ev;
   int unsigned            flip_ram;
   int unsigned            flip_ctx;
   int unsigned            flip_bit;
+  // Address fault (test hook of the testbench top): while af_on, every read of row af_from of
+  // the key RAM (af_ram 0) or the PN RAM (1) selects row af_to; writes keep their address
+  logic                   af_on;
+  int unsigned            af_ram;
+  int unsigned            af_from;
+  int unsigned            af_to;
   // probes of the holding registers (read only)
   logic [WordWidth-1:0]   probe_ram_out;       // key RAM output
   logic                   probe_rsp_valid;     // formatter response register

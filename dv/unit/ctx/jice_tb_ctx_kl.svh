@@ -118,7 +118,9 @@ class jice_tb_ctx_kl;
                            t
                            ));
     end
-    if (vif.probe_ram_out != '0 || vif.probe_key != '0 || vif.probe_hpow != '0 ||
+    if (!is_zero_key_word(
+        vif.probe_ram_out
+      ) || vif.probe_key != '0 || vif.probe_hpow != '0 ||
         (!vif.probe_rsp_valid && vif.probe_rsp != '0) ||
         (!vif.probe_start_valid && vif.probe_start_ctx != '0)) begin
       jice_tb_report::fail({
@@ -391,15 +393,18 @@ class jice_tb_ctx_kl;
     if (!vif.probe_scrub_valid && vif.probe_scrub != '0) begin
       jice_tb_report::fail("zeroize: the empty ECC write-back register is not zero");
     end
-    if (zero_all && (vif.probe_ram_out != '0 || vif.probe_rsp != '0 ||
-                     vif.probe_start_ctx != '0)) begin
+    if (zero_all && (!is_zero_key_word(
+        vif.probe_ram_out
+      ) || vif.probe_rsp != '0 || vif.probe_start_ctx != '0)) begin
       jice_tb_report::fail({
                            $sformatf(
                              {
                                "zeroize all: the RAM output (%0d) or a response register ",
                                "(%0d %0d) is not zero"
                              },
-                             vif.probe_ram_out != '0,
+                             !is_zero_key_word(
+                               vif.probe_ram_out
+                             ),
                              vif.probe_rsp != '0,
                              vif.probe_start_ctx != '0
                            ),

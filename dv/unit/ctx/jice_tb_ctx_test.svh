@@ -35,26 +35,28 @@
 // +aes_latency=N and +mul_latency=N (lent slots), +no_time_check (response cycles not checked).
 class jice_tb_ctx_test;
 
-  virtual jice_tb_ctx_if vif;
-  jice_tb_ctx_model      model;
-  jice_tb_ctx_fmt        fmt;
-  jice_tb_ctx_inl        inl;
-  jice_tb_ctx_slots      slots;
-  jice_tb_ctx_kl         kl;
-  longint                cycle                         = 0;
-  int unsigned           n_rand_ops                    = 300;
-  longint                stall_limit                   = 50000;
+  virtual jice_tb_ctx_if        vif;
+  jice_tb_ctx_model             model;
+  jice_tb_ctx_fmt               fmt;
+  jice_tb_ctx_inl               inl;
+  jice_tb_ctx_slots             slots;
+  jice_tb_ctx_kl                kl;
+  longint                       cycle                         = 0;
+  int unsigned                  n_rand_ops                    = 300;
+  longint                       stall_limit                   = 50000;
   // ECC events seen on the store's outputs
-  longint unsigned       n_key_corr                    = 0;
-  longint unsigned       n_pn_corr                     = 0;
-  longint unsigned       n_uncorr                      = 0;
-  longint unsigned       n_ecc_flips                   = 0;
+  longint unsigned              n_key_corr                    = 0;
+  longint unsigned              n_pn_corr                     = 0;
+  longint unsigned              n_uncorr                      = 0;
+  // Every uncorrectable event's report: {PN word, code word (8 bits), context (32 bits)}
+  bit                    [40:0] ecc_events     [          $];
+  longint unsigned              n_ecc_flips                   = 0;
   // ECC write-backs dropped by a key-load write, a sweep or a key purge (probe)
-  longint unsigned       n_scrub_drop                  = 0;
+  longint unsigned              n_scrub_drop                  = 0;
   // Key-word code words flipped per context in section 3 (one flip per code word at most)
-  int unsigned           rand_flips     [NumContexts];
-  longint unsigned       n_rand_flips                  = 0;
-  int unsigned           event_ready_pct               = 50;
+  int unsigned                  rand_flips     [NumContexts];
+  longint unsigned              n_rand_flips                  = 0;
+  int unsigned                  event_ready_pct               = 50;
 
   function new(virtual jice_tb_ctx_if vif_i);
     vif   = vif_i;
@@ -78,6 +80,10 @@ class jice_tb_ctx_test;
         n_key_corr += vif.ecc_corr[0];
         n_pn_corr += vif.ecc_corr[1];
         n_uncorr += vif.ecc_uncorr;
+        if (vif.ecc_uncorr) begin
+          ecc_events.push_back({vif.ecc_err.pn_word, 8'(vif.ecc_err.code_word), 32'(vif.ecc_err.ctx)
+                               });
+        end
         n_scrub_drop += vif.probe_scrub_drop;
         kl.sample(cycle);
         slots.sample(cycle);
@@ -263,6 +269,7 @@ class jice_tb_ctx_test;
 
   task reset_dut();
     vif.rst_ni <= 1'b0;
+    vif.af_on = 1'b0;
     kl.reset();
     model.reset();
     fmt.reset();
@@ -562,6 +569,26 @@ class jice_tb_ctx_test;
     end
   endtask
 
+  // The reports of the uncorrectable events since event u0 name word pn_word, code word cw and
+  // context c
+  task ecc_where(string what, longint unsigned u0, bit pn_word, int unsigned cw, int unsigned c);
+    for (longint unsigned i = u0; i < n_uncorr; i++) begin
+      if (ecc_events[i] != {pn_word, 8'(cw), 32'(c)}) begin
+        jice_tb_report::fail($sformatf(
+                             "ECC %s: event %0d reports PN word %0d, code word %0d, ctx %0d; %s",
+                             what,
+                             i,
+                             ecc_events[i][40],
+                             ecc_events[i][39:32],
+                             ecc_events[i][31:0],
+                             $sformatf(
+                               "expected %0d, %0d, %0d", pn_word, cw, c
+                             )
+                             ));
+      end
+    end
+  endtask
+
   task ecc_start(int unsigned c, bit dir);
     jice_tb_ctx_inl::start_t s;
     s.ctx = c;
@@ -636,6 +663,7 @@ class jice_tb_ctx_test;
       fmt.read_script.push_back(c);
       wait_drained("ECC key double, again");
       ecc_expect($sformatf("key code word %0d, bits %0d and %0d", i, b1, b2), k0, p0, u0, 0, 0, 3);
+      ecc_where($sformatf("key code word %0d", i), u0, 1'b0, i, c);
       // Both bits back: the word reads clean
       vif.flip(0, c, b1);
       vif.flip(0, c, b2);
@@ -698,6 +726,7 @@ class jice_tb_ctx_test;
       ecc_start(c, 1'b0);
       wait_drained("ECC PN double, start", 1'b1);
       ecc_expect($sformatf("PN code word %0d, bits %0d and %0d", j, b1, b2), k0, p0, u0, 0, 0, 2);
+      ecc_where($sformatf("PN code word %0d", j), u0, 1'b1, j, c);
       // Both bits back: the state is the one before the errors (the next PN was not consumed)
       vif.flip(1, c, b1);
       vif.flip(1, c, b2);
@@ -727,6 +756,92 @@ class jice_tb_ctx_test;
                               "corrected key reads, %0d corrected PN reads, %0d uncorrectable ",
                               "reads"}, n_ecc_flips, KeyEccWords, PnEccWords, n_key_corr,
                                n_pn_corr, n_uncorr));
+  endtask
+
+  // The first code word (word index from base) whose address folds of contexts a and b differ
+  function automatic int unsigned first_fold_diff(int unsigned base, int unsigned a,
+                                                  int unsigned b);
+    for (int unsigned w = 0; w < KeyEccWords; w++) begin
+      if (ecc_fold(base + w, a) != ecc_fold(base + w, b)) return w;
+    end
+    return 0;
+  endfunction
+
+  // Section 8c: address faults. A read of the first context's row returns the last context's
+  // stored word and the other way round, in the key RAM and in the PN RAM (the test hook of the
+  // testbench top): each such read must decode as uncorrectable (the address is folded into the
+  // check bits), so the formatter's record has ecc_error, a protect start gets CTX_ERR and
+  // consumes no PN, a KL_READ_PN answers KLR_ECC_ERR; with the fault removed the words read clean
+  task addr_fault_sequences();
+    int unsigned     last;
+    int unsigned     from;
+    int unsigned     to;
+    longint unsigned k0;
+    longint unsigned p0;
+    longint unsigned u0;
+    last = NumContexts - 1;
+    kl.push(install_req(0, size_rand(), policy_all(), 4, 100));
+    kl.push(install_req(last, size_rand(), policy_all(), 4, 7000));
+    wait_kl("address fault installs");
+    fmt.enable = 1'b0;
+    wait_drained("address fault start");
+    inl.ready_pct = 100;
+    for (int unsigned n = 0; n < 2; n++) begin
+      from = (n == 0) ? 0 : last;
+      to   = (n == 0) ? last : 0;
+      // Key RAM: a formatter read and a protect start of the faulted context
+      k0 = n_key_corr;
+      p0 = n_pn_corr;
+      u0 = n_uncorr;
+      vif.af_ram  = 0;
+      vif.af_from = from;
+      vif.af_to   = to;
+      vif.af_on   = 1'b1;
+      model.key_bad[from] = 1'b1;
+      fmt.read_script.push_back(from);
+      wait_drained("address fault, key RAM, read");
+      ecc_start(from, 1'b0);
+      wait_drained("address fault, key RAM, start");
+      // the other context still reads its own row
+      fmt.read_script.push_back(to);
+      wait_drained("address fault, key RAM, other context");
+      ecc_expect($sformatf("key RAM row of ctx %0d read for ctx %0d", to, from), k0, p0, u0, 0, 0,
+                 2);
+      ecc_where("key RAM address fault", u0, 1'b0, first_fold_diff(0, from, to), from);
+      vif.af_on = 1'b0;
+      model.key_bad[from] = 1'b0;
+      u0 = n_uncorr;
+      fmt.read_script.push_back(from);
+      ecc_start(from, 1'b0);
+      wait_drained("address fault removed, key RAM");
+      ecc_expect($sformatf("key RAM of ctx %0d without the fault", from), k0, p0, u0, 0, 0, 0);
+      // PN RAM: a protect start and a PN read of the faulted context
+      vif.af_ram = 1;
+      vif.af_on  = 1'b1;
+      model.pn_bad[from] = 1'b1;
+      ecc_start(from, 1'b0);
+      wait_drained("address fault, PN RAM, start");
+      kl.push(pn_req(KL_READ_PN, from, 0));
+      wait_kl("address fault, PN RAM, read PN");
+      ecc_start(to, 1'b0);
+      wait_drained("address fault, PN RAM, other context");
+      ecc_expect($sformatf("PN RAM row of ctx %0d read for ctx %0d", to, from), k0, p0, u0, 0, 0,
+                 2);
+      ecc_where("PN RAM address fault", u0, 1'b1, first_fold_diff(EccPnWordBase, from, to), from);
+      vif.af_on = 1'b0;
+      model.pn_bad[from] = 1'b0;
+      u0 = n_uncorr;
+      ecc_start(from, 1'b0);
+      wait_drained("address fault removed, PN RAM, start");
+      kl.push(pn_req(KL_READ_PN, from, 0));
+      wait_kl("address fault removed, PN RAM, read PN");
+      wait_drained("address fault removed, PN RAM");
+      ecc_expect($sformatf("PN RAM of ctx %0d without the fault", from), k0, p0, u0, 0, 0, 0);
+    end
+    inl.ready_pct = 80;
+    fmt.enable    = 1'b1;
+    $display("INFO: address faults between ctx 0 and ctx %0d: every faulted read uncorrectable",
+             last);
   endtask
 
   // A key-load request whose response status must be exp (the agent checks the rest)
@@ -1112,6 +1227,7 @@ class jice_tb_ctx_test;
     drain_sequence((NumContexts > 11) ? 11 : 2, (NumContexts > 12) ? 12 : 3);
     ecc_sequences((NumContexts > 10) ? 10 : 4);
     ecc_scrub_traffic((NumContexts > 10) ? 10 : 4);
+    addr_fault_sequences();
     // Section 9
     inl.enable = 1'b1;
     for (int unsigned c = 0; c < 4; c++) kl.push(install_req(c, size_rand(), policy_all(), 3, 0));
@@ -1150,7 +1266,7 @@ class jice_tb_ctx_test;
     kl.push(install_req(n - 1, size_rand(), policy_all(), 3, 0));
     wait_cycles(slots.aes_latency / 2 + 3);
     // The phase only shows something when the RAM output holds an installed key at the reset
-    if (vif.probe_ram_out == '0) begin
+    if (is_zero_key_word(vif.probe_ram_out)) begin
       jice_tb_report::fail("warm reset: the key RAM output holds no key before the reset");
     end
     fmt.enable = 1'b0;

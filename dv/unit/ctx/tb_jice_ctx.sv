@@ -80,7 +80,8 @@ module tb_jice_ctx;
     .pn_event_ctx_o       (u_if.pn_event_ctx),
     .key_purge_o          (u_if.key_purge),
     .ecc_corr_o           (u_if.ecc_corr),
-    .ecc_uncorr_o         (u_if.ecc_uncorr)
+    .ecc_uncorr_o         (u_if.ecc_uncorr),
+    .ecc_err_o            (u_if.ecc_err)
   );
 
   // The announcement that wakes the crypto core's clock gate ("Cycles from request to
@@ -103,6 +104,24 @@ module tb_jice_ctx;
   assign u_if.probe_start_ctx   = u_dut.u_pn.start_ctx_q;
   assign u_if.probe_key         = u_dut.key_q;
   assign u_if.probe_hpow        = u_dut.u_hpow.hpow_q;
+
+  // Address fault: the test hook of doc/ctx.rst ("ECC"). While u_if.af_on, the address input of
+  // the RAM wrapper is forced to row af_to in every read of row af_from (a read-address decoder
+  // fault); the store decodes the word with the address fold of the row it asked for
+  logic [CtxIdxWidth-1:0] key_fault_addr;
+  logic [CtxIdxWidth-1:0] pn_fault_addr;
+
+  assign key_fault_addr = (!u_dut.u_ram.ram_we && (32'(u_dut.u_ram.ram_addr) == u_if.af_from)) ?
+                          CtxIdxWidth'(u_if.af_to) : u_dut.u_ram.ram_addr;
+  assign pn_fault_addr  = (!u_dut.u_pn.pn_we && (32'(u_dut.u_pn.pn_addr) == u_if.af_from)) ?
+                          CtxIdxWidth'(u_if.af_to) : u_dut.u_pn.pn_addr;
+
+  always @(u_if.af_on or u_if.af_ram) begin
+    if (u_if.af_on && (u_if.af_ram == 0)) force u_dut.u_ram.u_ram.addr_i = key_fault_addr;
+    else release u_dut.u_ram.u_ram.addr_i;
+    if (u_if.af_on && (u_if.af_ram == 1)) force u_dut.u_pn.u_pn_ram.addr_i = pn_fault_addr;
+    else release u_dut.u_pn.u_pn_ram.addr_i;
+  end
 
   // ECC backdoor: u_if.flip(ram, ctx, bit) inverts the bit in the storage array. Each block
   // below waits for the flip event and inverts bit IDX of word u_if.flip_ctx of storage array MEM
