@@ -205,6 +205,24 @@ extern "C" {
 #define JICE__CTX_ECC_CORR__COUNT_bw 32
 #define JICE__CTX_ECC_CORR__COUNT_reset 0x0
 
+// reg - jice.CTX_ECC_ERR
+#define JICE__CTX_ECC_ERR__CTX_bm 0xff
+#define JICE__CTX_ECC_ERR__CTX_bp 0
+#define JICE__CTX_ECC_ERR__CTX_bw 8
+#define JICE__CTX_ECC_ERR__CTX_reset 0x0
+#define JICE__CTX_ECC_ERR__CODE_WORD_bm 0x1f00
+#define JICE__CTX_ECC_ERR__CODE_WORD_bp 8
+#define JICE__CTX_ECC_ERR__CODE_WORD_bw 5
+#define JICE__CTX_ECC_ERR__CODE_WORD_reset 0x0
+#define JICE__CTX_ECC_ERR__PN_WORD_bm 0x10000
+#define JICE__CTX_ECC_ERR__PN_WORD_bp 16
+#define JICE__CTX_ECC_ERR__PN_WORD_bw 1
+#define JICE__CTX_ECC_ERR__PN_WORD_reset 0x0
+#define JICE__CTX_ECC_ERR__VALID_bm 0x80000000
+#define JICE__CTX_ECC_ERR__VALID_bp 31
+#define JICE__CTX_ECC_ERR__VALID_bw 1
+#define JICE__CTX_ECC_ERR__VALID_reset 0x0
+
 // reg - jice.Q[].Q_CTRL
 #define JICE__QX__Q_CTRL__ENABLE_bm 0x1
 #define JICE__QX__Q_CTRL__ENABLE_bp 0
@@ -330,7 +348,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t INL_ERR;
     uint32_t BUS_STALE;
     uint32_t CTX_ECC_CORR;
-    uint8_t RESERVED_7c_ff[0x84];
+    uint32_t CTX_ECC_ERR;
+    uint8_t RESERVED_80_ff[0x80];
     jice__Qx__stride40_t Q[8];
 } jice_t;
 

@@ -297,6 +297,23 @@ PN RAM reads whose data were used; one per read, whatever the number of code wor
     COUNT->desc = "count, saturates at 0xFFFFFFFF";
   } CTX_ECC_CORR @ 0x078;
 
+  reg {
+    desc = "First uncorrectable ECC event of the context store since IRQ_STATUS.CTX_ECC was last
+cleared: the word and context whose read found it. Held until the W1C of IRQ_STATUS.CTX_ECC;
+the next such event is then captured (an event in the cycle of the clear is captured).";
+    jice_wait_read = true;
+    jice_ro_f CTX[7:0] = 0;
+    CTX->desc = "context number of the word";
+    jice_ro_f CODE_WORD[12:8] = 0;
+    CODE_WORD->desc = "first code word of the word with an uncorrectable syndrome (the layout of
+the context store document, section ECC)";
+    jice_ro_f PN_WORD[16:16] = 0;
+    PN_WORD->desc = "1: the PN word (PN RAM), 0: the key word (key RAM); the key word when both
+were found in the same cycle";
+    jice_ro_f VALID[31:31] = 0;
+    VALID->desc = "an event is captured";
+  } CTX_ECC_ERR @ 0x07C;
+
   // -------------------------------------------------------------------------------------------
   // Queue registers: queue n at 0x100 + 0x40 * n
   // -------------------------------------------------------------------------------------------

@@ -72,7 +72,8 @@ module jice_regs
   // context store: reads that corrected a code word (bit 0 key RAM, bit 1 PN RAM), reads with
   // an uncorrectable word (core clock domain)
   input  logic [1:0]              ctx_ecc_corr_i,
-  input  logic                    ctx_ecc_uncorr_i
+  input  logic                    ctx_ecc_uncorr_i,
+  input  jice_ctx_ecc_err_t       ctx_ecc_err_i  // with ctx_ecc_uncorr_i: where it was found
 );
 
   // request crossing
@@ -205,7 +206,8 @@ module jice_regs
     .rd_stale_i           (rd_stale_i),
     .wr_stale_i           (wr_stale_i),
     .ctx_ecc_corr_i       (ctx_ecc_corr_i),
-    .ctx_ecc_uncorr_i     (ctx_ecc_uncorr_i)
+    .ctx_ecc_uncorr_i     (ctx_ecc_uncorr_i),
+    .ctx_ecc_err_i        (ctx_ecc_err_i)
   );
 
   // APB4: PSLVERR is valid only in the cycle that completes an access; a core-domain response

@@ -294,6 +294,12 @@ module jice_regs_apb
           dec_core_rd = 1'b1;
           dec_op      = CDC_ECC_CORR_RD;
         end
+        RegCtxEccErr: begin
+          dec_hit     = 1'b1;
+          dec_ro      = 1'b1;
+          dec_core_rd = 1'b1;
+          dec_op      = CDC_ECC_ERR_RD;
+        end
         default: ;
       endcase
     end else if (in_queue) begin

@@ -7,7 +7,8 @@
 // the queue's state forbids (ENABLE or PROD during a flush, PROD outside the ring, a ring
 // register of a queue that is not idle) is answered with err and changes nothing. A new request
 // is taken only after the previous response has left. Reads of the queue status, the inline
-// counters, BUS_STALE and CTX_ECC_CORR (saturating) return their values at that cycle.
+// counters, BUS_STALE and CTX_ECC_CORR (saturating) return their values at that cycle; CTX_ECC_ERR
+// holds the first uncorrectable context-store ECC event until the W1C of IRQ_STATUS.CTX_ECC.
 // Interrupt causes (coalesced CPL per queue, ERR, AUTH, INL_PN, STALE, CTX_ECC) set pending
 // bits, with the first pending error's and PN event's information; when the event message
 // register is empty the pending bits move into it and are cleared in the same cycle, so every
@@ -70,7 +71,8 @@ module jice_regs_core
   input  logic                wr_stale_i,
   // context store: reads that corrected a code word (two RAMs), reads of an uncorrectable word
   input  logic [1:0]          ctx_ecc_corr_i,
-  input  logic                ctx_ecc_uncorr_i
+  input  logic                ctx_ecc_uncorr_i,
+  input  jice_ctx_ecc_err_t   ctx_ecc_err_i  // with ctx_ecc_uncorr_i: where it was found
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -116,6 +118,11 @@ module jice_regs_core
   logic [32:0] ecc_sum;  // CTX_ECC_CORR
   logic [31:0] ecc_cnt_d;
   logic [31:0] ecc_cnt_q;
+  logic ecc_cap_valid_d;  // CTX_ECC_ERR: the first uncorrectable event since the CTX_ECC W1C
+  logic ecc_cap_valid_q;
+  logic ecc_cap_load;
+  logic ecc_w1c;
+  jice_ctx_ecc_err_t ecc_cap_q;
 
   assign req_ready_o = !rsp_valid_q;
   assign qstat_sel   = qstat_i[req_i.qid];
@@ -250,6 +257,12 @@ module jice_regs_core
         CDC_INL_ERR_RD:    rsp_d.data = inl_cnt_err_i;
         CDC_STALE_RD:      rsp_d.data = stale_cnt_q;
         CDC_ECC_CORR_RD:   rsp_d.data = ecc_cnt_q;
+        CDC_ECC_ERR_RD: begin
+          rsp_d.data[CtxEccErrCtxLsb+:CtxEccErrCtxWidth]           = ecc_cap_q.ctx;
+          rsp_d.data[CtxEccErrCodeWordLsb+:CtxEccErrCodeWordWidth] = ecc_cap_q.code_word;
+          rsp_d.data[CtxEccErrPnWordLsb]                           = ecc_cap_q.pn_word;
+          rsp_d.data[CtxEccErrValidLsb]                            = ecc_cap_valid_q;
+        end
         default: ;
       endcase
     end
@@ -316,6 +329,21 @@ module jice_regs_core
     end
     if (pn_event_take) begin
       pn_held_d = 1'b1;
+    end
+  end
+
+  // CTX_ECC_ERR: the first uncorrectable event is held until the W1C of IRQ_STATUS.CTX_ECC
+  // arrives; an event in the cycle of that W1C is captured
+  assign ecc_w1c      = take && (req_i.op == CDC_IRQ_W1C) && req_i.data[IrqStatusCtxEccLsb];
+  assign ecc_cap_load = ctx_ecc_uncorr_i && (!ecc_cap_valid_q || ecc_w1c);
+
+  always_comb begin
+    ecc_cap_valid_d = ecc_cap_valid_q;
+    if (ecc_w1c) begin
+      ecc_cap_valid_d = 1'b0;
+    end
+    if (ecc_cap_load) begin
+      ecc_cap_valid_d = 1'b1;
     end
   end
 
@@ -395,6 +423,7 @@ module jice_regs_core
       pn_held_q   <= 1'b0;
       stale_cnt_q <= '0;
       ecc_cnt_q   <= '0;
+      ecc_cap_valid_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       rsp_q       <= '0;
       pend_q      <= '0;
@@ -408,6 +437,7 @@ module jice_regs_core
       pn_held_q   <= pn_held_d;
       stale_cnt_q <= stale_cnt_d;
       ecc_cnt_q   <= ecc_cnt_d;
+      ecc_cap_valid_q <= ecc_cap_valid_d;
       rsp_valid_q <= rsp_valid_d;
       rsp_q       <= rsp_d;
       pend_q      <= pend_d;
@@ -444,12 +474,22 @@ module jice_regs_core
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_cap_q <= '0;
+    end else if (ecc_cap_load) begin
+      ecc_cap_q <= ctx_ecc_err_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `JICE_ASSERT(RspHold_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `JICE_ASSERT(EvtHold_A, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
-  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_XPN_THRESH_HI_WR))
+  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_ECC_ERR_RD))
+  // The captured ECC event is the first one: it changes only while nothing is held or at a clear
+  `JICE_ASSERT(EccCapHeld_A, ecc_cap_valid_q && !ecc_w1c |=> ecc_cap_valid_q && $stable(ecc_cap_q))
   `JICE_ASSERT(ReqQueueLegal_A, !req_valid_i || (32'(req_i.qid) < NumQueues))
   `JICE_ASSERT(EvtQueueLegal_A, !cpl_evt_valid_i || (32'(cpl_evt_i.qid) < NumQueues))
   logic msg_any;  // the message holds at least one cause

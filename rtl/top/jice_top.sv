@@ -325,6 +325,7 @@ module jice_top
   // ECC events of the context store (-> register file CTX_ECC_CORR, IRQ_STATUS.CTX_ECC)
   logic [1:0]          ctx_ecc_corr;
   logic                ctx_ecc_uncorr;
+  jice_ctx_ecc_err_t   ctx_ecc_err;  // where the uncorrectable word was found (CTX_ECC_ERR)
 
   // Idle flags
   logic                sched_idle;
@@ -427,7 +428,8 @@ module jice_top
     .rd_stale_i           (rd_stale),
     .wr_stale_i           (wr_stale),
     .ctx_ecc_corr_i       (ctx_ecc_corr),
-    .ctx_ecc_uncorr_i     (ctx_ecc_uncorr)
+    .ctx_ecc_uncorr_i     (ctx_ecc_uncorr),
+    .ctx_ecc_err_i        (ctx_ecc_err)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -669,7 +671,8 @@ module jice_top
     .pn_event_ctx_o    (ctx_pn_event_ctx),
     .key_purge_o       (key_purge),
     .ecc_corr_o        (ctx_ecc_corr),
-    .ecc_uncorr_o      (ctx_ecc_uncorr)
+    .ecc_uncorr_o      (ctx_ecc_uncorr),
+    .ecc_err_o         (ctx_ecc_err)
   );
 
   // ---------------------------------------------------------------------------------------------

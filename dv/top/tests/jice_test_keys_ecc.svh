@@ -21,15 +21,20 @@
 //      the word (its read of the replaced word finds the error and sets CTX_ECC once more) and
 //      protect frames run again from its initial PN, CTX_ECC clear. (Frame ends on such a word,
 //      REPLAY_FAIL without an update, are not predicted by the inline model and not sent.)
+//   6. A double-bit error in code word 3 of the key word of the first and of the last context:
+//      jobs end with ST_CTX_ERR, and CTX_ECC_ERR names the context, the key word and code word 3.
+// After every uncorrectable case CTX_ECC_ERR holds the first event (valid, word, code word,
+// context, as the register map and the store's ECC section give them) until the W1C of
+// IRQ_STATUS.CTX_ECC, and reads not valid after it.
 // Expected counter values come from the specification's counting rule, never from the design.
 class jice_test_keys_ecc extends jice_test_keys_base;
 
   // Context word layout (context store specification, "Context word layout" and "ECC")
   localparam int unsigned Q = SpecGhashLanes;
-  localparam int unsigned KeyDataBits = 256 + 128 * Q + 82;  // U
+  localparam int unsigned KeyDataBits = 256 + 128 * Q + 114;  // U
   localparam int unsigned CheckLsb = KeyDataBits;  // check bits of code word i at U + 8 i
-  localparam int unsigned SciLsb = 256 + 128 * Q;
-  localparam int unsigned PnCheckLsb = 98;
+  localparam int unsigned SciLsb = 256 + 128 * Q;  // the IV base (SCI || 0^32)
+  localparam int unsigned PnCheckLsb = 163;
 
   localparam bit [7:0] CtxClean = 8'd0;  // look-aside, never corrupted
   localparam bit [7:0] CtxCorr = 8'd1;  // look-aside, single-bit errors
@@ -70,6 +75,7 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     double_key();
     double_inline();
     double_pn();
+    first_last();
     drain();
     finish_inline(name);
     check_counter("at the end");
@@ -86,10 +92,21 @@ class jice_test_keys_ecc extends jice_test_keys_base;
                        name, ": CTX_ECC_CORR ", what});
   endtask
 
-  // IRQ_STATUS.CTX_ECC against exp, then cleared (W1C)
-  task check_ecc_irq(bit exp, string what);
+  // IRQ_STATUS.CTX_ECC against exp, and with it CTX_ECC_ERR (the first uncorrectable event:
+  // PN word pn_word, code word cw, context c), then cleared (W1C): CTX_ECC_ERR not valid after it
+  task check_ecc_irq(bit exp, string what, bit pn_word = 1'b0, int unsigned cw = 0,
+                     int unsigned c = 0);
     bit [31:0] v;
+    bit [31:0] cap;
     repeat (30) @(posedge env.rst_vif.clk);
+    cap = '0;
+    if (exp) begin
+      cap[jice_regmap_pkg::CtxEccErrValidLsb] = 1'b1;
+      cap[jice_regmap_pkg::CtxEccErrPnWordLsb] = pn_word;
+      cap[jice_regmap_pkg::CtxEccErrCodeWordLsb+:jice_regmap_pkg::CtxEccErrCodeWordWidth] = 5'(cw);
+      cap[jice_regmap_pkg::CtxEccErrCtxLsb+:jice_regmap_pkg::CtxEccErrCtxWidth] = 8'(c);
+    end
+    env.apb.read_check(jice_regmap_pkg::RegCtxEccErr, cap, '1, {name, ": CTX_ECC_ERR ", what});
     env.apb.read(jice_regmap_pkg::RegIrqStatus, v);
     if (v[jice_regmap_pkg::IrqStatusCtxEccLsb] != exp) begin
       jice_env_report::error($sformatf(
@@ -104,6 +121,29 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     env.apb.read(jice_regmap_pkg::RegIrqStatus, v);
     if (v[jice_regmap_pkg::IrqStatusCtxEccLsb]) begin
       jice_env_report::error({name, ": IRQ_STATUS.CTX_ECC still set after its W1C write"});
+    end
+    env.apb.read_check(jice_regmap_pkg::RegCtxEccErr, '0, '1, {
+                       name, ": CTX_ECC_ERR after the W1C of CTX_ECC ", what});
+  endtask
+
+  // 6. A double-bit error in code word 3 of the key word of the first and the last context
+  task first_last();
+    int unsigned bits[$];
+    int unsigned c;
+    for (int unsigned n = 0; n < 2; n++) begin
+      c = (n == 0) ? 0 : SpecNumContexts - 1;
+      if (c != CtxClean) install_keys(1, c);
+      quiet(8'(c));
+      bits = '{64 * 3 + 1, 64 * 3 + 40};  // both in code word 3 (key bits 255:192)
+      jice_ecc_probe::flip(1'b0, 8'(c), bits);
+      env.sb.set_ctx_err(8'(c), 1'b1);
+      jobs_on(8'(c), SpecNumQueues, ST_CTX_ERR);
+      check_counter($sformatf("after jobs on ctx %0d with a double-bit error", c));
+      check_ecc_irq(1'b1, $sformatf("after reads of the uncorrectable key word of ctx %0d", c),
+                    1'b0, 3, c);
+      install_keys(1, c);
+      jobs_on(8'(c), SpecNumQueues, ST_OK);
+      check_ecc_irq(1'b0, $sformatf("after the new install of ctx %0d", c));
     end
   endtask
 
@@ -203,7 +243,7 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     jobs_on(CtxUncorr, 2 * SpecNumQueues, ST_CTX_ERR);
     jobs_on(CtxClean, SpecNumQueues, ST_OK);
     check_counter("after jobs on a key word with a double-bit error");
-    check_ecc_irq(1'b1, "after reads of an uncorrectable key word");
+    check_ecc_irq(1'b1, "after reads of an uncorrectable key word", 1'b0, 2, CtxUncorr);
     // a new install rewrites the word
     install_keys(1, CtxUncorr);
     jobs_on(CtxUncorr, SpecNumQueues, ST_OK);
@@ -224,7 +264,7 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     frames_on(CtxInlUncorr, 8, flags_t'(1 << jice_ref_inline::EsCtxErr));
     jobs_on(CtxInlUncorr, SpecNumQueues, ST_CTX_ERR);
     check_counter("after frames on a key word with a double-bit error");
-    check_ecc_irq(1'b1, "after frame starts on an uncorrectable key word");
+    check_ecc_irq(1'b1, "after frame starts on an uncorrectable key word", 1'b0, 5, CtxInlUncorr);
     new_sa(CtxInlUncorr);
     frames_on(CtxInlUncorr, 4, '0);
     check_ecc_irq(1'b0, "after the new install of the inline context");
@@ -236,7 +276,7 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     env.sa_busy[CtxInlPn] = 1'b1;
     env.wait_frames_ctx(CtxInlPn);
     quiet(CtxInlPn);
-    bits = '{3, 50};  // both in code word 0 (rx_next bits 3 and tx_next bit 17)
+    bits = '{3, 50};  // both in code word 0 (rx_lowest bits 3 and 50)
     jice_ecc_probe::flip(1'b1, CtxInlPn, bits);
     // the inline model's uncorrectable-context flag gives a protect start CTX_ERR alone
     env.inl_model.ctx_err[CtxInlPn] = 1'b1;
@@ -245,11 +285,12 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     // the key word is clean: look-aside jobs of the context are not affected
     jobs_on(CtxInlPn, SpecNumQueues, ST_OK);
     check_counter("after protect starts on a PN word with a double-bit error");
-    check_ecc_irq(1'b1, "after protect starts on an uncorrectable PN word");
+    check_ecc_irq(1'b1, "after protect starts on an uncorrectable PN word", 1'b1, 0, CtxInlPn);
     // the install's write reads the PN word it replaces (for the replaced receive state): a read
     // of the uncorrectable word, which sets CTX_ECC again and leaves no replaced state
     new_sa(CtxInlPn);
-    check_ecc_irq(1'b1, "after the install that read the replaced uncorrectable PN word");
+    check_ecc_irq(1'b1, "after the install that read the replaced uncorrectable PN word", 1'b1, 0,
+                  CtxInlPn);
     protect_on(CtxInlPn, 4, '0);
     check_ecc_irq(1'b0, "after protect frames on the rewritten PN word");
   endtask
