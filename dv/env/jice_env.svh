@@ -218,7 +218,9 @@ class jice_env;
     s.modes     = (op == KL_INSTALL) ? sa.modes : jice_ref_spec::UseGcmOnly;
     kl.lock.get(1);
     sn = 0;
-    if (exp == KLR_OK) begin
+    // the PN operations change no key: the scoreboard and the inline model do not follow them
+    // here (a test applies their effect to the inline model itself)
+    if (exp == KLR_OK && op < KL_SET_TX_PN) begin
       sn = sb.key_op_begin(op, ctx, s, (op == KL_INSTALL) ? model_policy(sa.policy) : '0);
     end
     // the driver sends its install fields with the request

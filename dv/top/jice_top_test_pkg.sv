@@ -48,6 +48,7 @@ package jice_top_test_pkg;
   `include "jice_test_cmac_vectors.svh"
   `include "jice_test_cmac_random.svh"
   `include "jice_test_inline_xpn.svh"
+  `include "jice_test_inline_xpn_thresh.svh"
   // the driver test links the C driver and its DPI-C glue, built only for it (test.conf)
 `ifdef JICE_TB_DRIVER
   `include "jice_test_driver.svh"
@@ -84,6 +85,7 @@ package jice_top_test_pkg;
     jice_test_cmac_vectors t_cmac_vectors;
     jice_test_cmac_random t_cmac_random;
     jice_test_inline_xpn t_inl_xpn;
+    jice_test_inline_xpn_thresh t_inl_xpn_thresh;
 `ifdef JICE_TB_DRIVER
     jice_test_driver t_driver;
     if (name == "top_driver") begin
@@ -211,6 +213,10 @@ package jice_top_test_pkg;
       "top_inline_xpn": begin
         t_inl_xpn = new(env);
         return t_inl_xpn;
+      end
+      "top_inline_xpn_thresh": begin
+        t_inl_xpn_thresh = new(env);
+        return t_inl_xpn_thresh;
       end
       default: return null;
     endcase

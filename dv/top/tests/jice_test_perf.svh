@@ -34,7 +34,9 @@
 //   (g) one 4 KiB CMAC message alone (AES-256): message blocks per AES-256 latency (INFO; the
 //       chain allows one block per AES latency)
 //   (h) eight 4 KiB CMAC messages on eight queues (AES-256): blocks per AES-256 latency, >= 8
-//   (i) inline, protected frames of an XPN context with AES-256, as (c): <= 72
+//   (i) inline, protected frames of an XPN context with AES-256, as (c): <= 72, ICV <= 16, and
+//       back-to-back protect streams of it as (e) (64 B: 6 cycles/frame, 1,514 B: egress beats
+//       + 1, first beat <= 72 and ICV <= 16 over every frame)
 // The AES-256 latency of (g) and (h) is the pipeline's 57 cycles (the AES specification,
 // "Latency"; LatencyAes256 below), at body-controller too, where the figures are INFO.
 // A MISSED target always fails the test (a listed miss is a known failure of the test's folder,
@@ -711,6 +713,15 @@ class jice_test_perf extends jice_test_inline_base;
     end
     perf_line("inline_xpn_first_beat_latency", real'(lat), 72.0, 1'b0, $sformatf(
               "cycles, XPN AES-256 protect, worst of %0d frames alone in the port", n));
+    inline_xpn_streams(ctx, icv);
+  endtask
+
+  // (i), continued: the ICV delay of those frames, and back-to-back protect streams of the XPN
+  // context (its PNs past 2^32) with the targets of the 32-bit streams of (e)
+  task inline_xpn_streams(bit [7:0] ctx, int icv);
+    perf_line("inline_xpn_icv_after_last_beat", real'(icv), 16.0, 1'b0,
+              "cycles from the egress beat of the last payload byte to the last ICV byte, XPN");
+    foreach (StreamBytes[b]) stream_lines(ctx, "xpn_aes256", 1'b0, StreamBytes[b], "");
   endtask
 
   task key_change(int unsigned nq);
