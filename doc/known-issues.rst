@@ -25,10 +25,15 @@ Features not built
 * GCM-AES-XPN (extended PNs, SSCI and salt), the key-load PN operations and the queued PN
   threshold events are built in the context store, checked by its unit test (``dv/unit/ctx``,
   ``ctx_bc`` and the ``_macro`` variants) and at the top level by ``top_inline_xpn(_bc)`` (XPN
-  frames across 2^32, recovery, replay, exhaustion) and ``top_inline_errors`` (threshold events
-  of 32-bit contexts); no top-level test sets INL_XPN_THRESH or uses KL_SET_TX_PN against the
-  threshold; the inline port's latency and rate figures of ``make perf`` were not measured with
-  XPN frames.
+  frames across 2^32, recovery, replay, exhaustion), ``top_inline_errors`` (threshold events
+  of 32-bit contexts) and ``top_inline_xpn_thresh(_bc)`` (INL_XPN_THRESH, KL_SET_TX_PN against
+  it, an install above it, five contexts crossing together, first and last context). XPN
+  validate streams are not measured by ``make perf`` (``top_perf_next`` has the XPN protect
+  latency, ICV and protect stream lines only).
+* The top-level environment applies no PN operation to its scoreboard or inline model: a test
+  that issues KL_SET_TX_PN or KL_SET_RX_PN updates the inline model itself between frames of the
+  context (``top_inline_xpn_thresh``); the key-load response's PN fields are not checked at the
+  top level (the unit test checks them).
 * PN read-back and set are on the key-load port only (the programming model's choice); no APB
   register returns a context's PN.
 
@@ -129,18 +134,29 @@ Weaknesses found by review and by the unit checks
   increment) have not been synthesized: ``make synth UNIT=ctx`` was not run after the change,
   so the 500 MHz margin of the PN pipeline is not measured.
 * The context store takes the frame end's PN as the 64-bit PN of that frame's start response
-  (the inline port's contract; the replay candidate is queued at the start); no RTL assertion
-  checks that the two agree.
+  (the inline port's contract; the replay candidate is queued at the start). The assertion
+  ``EndPnOfStart_A`` of ``jice_ctx_pn`` forms the candidate again from the end's PN and the
+  window: exact while PN + 1 > window; below that (both clamped to 0) a wrong PN passes it.
 * The unit test runs the PN operations only while no frame of the operation's context is in
   flight (frames of other contexts run); a set racing a frame start or end of its own context is
-  not tested.
+  not tested (the rule, ordering at the operation's R slot, is specified in the context store's
+  document, "Key-load operations"): the unit test's model applies a PN operation at its request
+  and a frame start's PN at its response, so it cannot yet predict the order of the two.
 * A validated frame start now reads the PN word too (for the suite and the XPN recovery), so it
   waits one cycle behind a W-stage write of an earlier start or end as protect starts did; a PN
   word with an uncorrectable error now gives CTX_ERR on validate as on protect. The inline
   validate latency figure (``make perf``) was not measured again.
-* ``jice_ctx.sv`` holds about 690 lines without comments (declarations, instances and
-  assertions included) after the PN operations were added: past the 600-line guide, a split
-  (the sweep and drain control apart from the key-load sequencing) is not made.
+* The sweep and drain control left ``jice_ctx.sv`` for ``jice_ctx_drain.sv`` (122 lines), but
+  ``jice_ctx.sv`` still holds 682 lines without comments and blank lines (ports, declarations, six
+  instances with their connections and assertions included; the logic itself is about 300), and
+  ``jice_ctx_pn.sv`` 639: both past the 600-line guide by that count. A further split of
+  ``jice_ctx_pn`` (start decision and replay check apart from the RAM port and forwarding) is not
+  made.
+* SECDED with the address folded in detects a read of another row when no bit of the row read is
+  flipped; a read-address fault together with a flipped bit in the code word that shows the
+  fault can be miscorrected (two faults, beyond SECDED). CTX_ECC_ERR keeps the first event only,
+  and an event between software's read of it and the W1C of IRQ_STATUS.CTX_ECC sets CTX_ECC
+  again with CTX_ECC_ERR not valid.
 
 * Random initial state: the unit testbenches drive their reset low from time 0 without an
   edge, so their registers keep their random initial state up to the first clock edge (their

@@ -382,8 +382,12 @@ Every context word is stored with SECDED check bits ("Context store", section "E
 error is corrected on every read and counted in ``CTX_ECC_CORR``; an uncorrectable error ends a
 job with ST_CTX_ERR, a frame with CTX_ERR (or, on its frame end, REPLAY_FAIL), a PN operation
 with KLR_ECC_ERR, sets ``IRQ_STATUS.CTX_ECC``, and is never used; the next install or zeroize of
-the context rewrites the word. Software that sees CTX_ECC should zeroize and reinstall the
-contexts it uses.
+the context rewrites the word. ``CTX_ECC_ERR`` names the context, the word (key word or PN
+word) and the code word of the first such event since ``IRQ_STATUS.CTX_ECC`` was last cleared;
+software reads it, then clears CTX_ECC (which re-arms the capture) and zeroizes and reinstalls
+that context. With CTX_ECC set and CTX_ECC_ERR not valid (a second event came between the read
+and the clear), software zeroizes and reinstalls every context it uses. The check bits carry
+the context number, so a read of another context's row is such an event too.
 
 A response carries OP, CTX, STATUS (3 bits) and, for the PN operations with KLR_OK, XPN,
 TX_NEXT_PN (65 bits) and RX_LOWEST_PN (65 bits); those three fields are zero in every other
@@ -446,5 +450,6 @@ owns no memory; the platform passes ``struct jice_io``:
 completions counted in Q_CPL whose record write failed; ``jice_queue_flush`` returns the
 dropped range; ``jice_list_build`` and ``jice_desc_gather`` build gather descriptors;
 ``jice_err_info`` reads ERR_INFO and ERR_IDX; ``jice_ctx_ecc_corrected`` reads CTX_ECC_CORR;
+``jice_ctx_ecc_error`` reads CTX_ECC_ERR;
 ``JICE_IRQ_CTX_ECC``, ``JICE_ST_POLICY`` and ``JICE_ST_CTX_ERR`` are in the headers.
 ``top_driver`` and ``top_driver_bc`` run it through DPI-C (``dv/top/jice_drv_dpi.cpp``).

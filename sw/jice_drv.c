@@ -545,6 +545,21 @@ uint32_t jice_ctx_ecc_corrected(const struct jice_dev *dev)
     return jice_rd32(dev, JICE_REG(CTX_ECC_CORR));
 }
 
+int jice_ctx_ecc_error(const struct jice_dev *dev, struct jice_ctx_ecc_err *e)
+{
+    uint32_t v = jice_rd32(dev, JICE_REG(CTX_ECC_ERR));
+
+    if (JICE_GET(CTX_ECC_ERR, VALID, v) == 0u) {
+        return 0;
+    }
+    if (e != NULL) {
+        e->ctx       = JICE_GET(CTX_ECC_ERR, CTX, v);
+        e->code_word = JICE_GET(CTX_ECC_ERR, CODE_WORD, v);
+        e->pn_word   = JICE_GET(CTX_ECC_ERR, PN_WORD, v);
+    }
+    return 1;
+}
+
 int jice_err_info(const struct jice_dev *dev, struct jice_err_info *e)
 {
     uint32_t info = jice_rd32(dev, JICE_REG(ERR_INFO));

@@ -239,6 +239,14 @@ uint32_t jice_bus_stale(const struct jice_dev *dev);
 uint32_t jice_ctx_ecc_corrected(const struct jice_dev *dev);
 /* First error since IRQ_STATUS.ERR was cleared: 1 and *e filled when ERR_INFO is valid */
 int      jice_err_info(const struct jice_dev *dev, struct jice_err_info *e);
+/* First uncorrectable context-store ECC event since IRQ_STATUS.CTX_ECC was cleared (CTX_ECC_ERR):
+ * 1 and the fields filled when it is valid (pn_word 1: the PN word, 0: the key word) */
+struct jice_ctx_ecc_err {
+    unsigned ctx;
+    unsigned code_word;
+    unsigned pn_word;
+};
+int      jice_ctx_ecc_error(const struct jice_dev *dev, struct jice_ctx_ecc_err *e);
 
 #ifdef __cplusplus
 }
