@@ -68,6 +68,21 @@ package jice_ctx_pkg;
     return {^fold, fold};
   endfunction
 
+  // The parities of the context bits that the fold's parity bit needs: bit 0 of the seven bits
+  // of the even code words, bit 1 of the odd ones. A read registers them with its context, so
+  // that its fold is a constant XOR of register bits (no XOR tree before the decoder).
+  function automatic logic [1:0] jice_ctx_ecc_fold_par(logic [EccFoldCtxBits-1:0] ctx);
+    return {^EccHammingBits'(ctx >> 1), ^EccHammingBits'(ctx)};
+  endfunction
+
+  // jice_ctx_ecc_fold from the context and its registered parities
+  function automatic logic [EccCheckBits-1:0] jice_ctx_ecc_fold_reg(
+    int unsigned word, logic [EccFoldCtxBits-1:0] ctx, logic [1:0] par);
+    logic [EccHammingBits-1:0] w;
+    w = EccHammingBits'(word);
+    return {par[word&1] ^ (^w), EccHammingBits'(ctx >> (word & 1)) ^ w};
+  endfunction
+
   // Code words of a key word, and the first check bit (right after the data bits)
   function automatic int unsigned jice_ctx_ecc_words(int unsigned ghash_lanes);
     return (jice_ctx_used_bits(ghash_lanes) + EccDataBits - 1) / EccDataBits;

@@ -222,6 +222,7 @@ module jice_ctx_pn
   logic c_rd_q;  // the operation in C read the PN RAM
   logic [CtxIdxWidth-1:0] pn_wr_ctx;  // the context of the write: its address fold
   logic [CtxIdxWidth-1:0] c_ctx_q;  // the context of the operation in C (its read's address)
+  logic [1:0] c_par_q;  // parities of that context for the read's address fold
 
   // The transmit PN increment of a protect start is chosen here, in W, from registers: the
   // start decision in C (key word decode, flags of all its code words, policy) then ends at one
@@ -254,9 +255,9 @@ module jice_ctx_pn
   assign pn_wdata_pad = EccPadBits'(pn_wdata);
   assign pn_rdata_pad = EccPadBits'(pn_ram_rdata[PnWordWidth-1:0]);
 
-  // The address of the write, and of the read (the context in C), is folded into the check
-  // bits of each code word, word index EccPnWordBase + i (jice_ctx_pkg): a word read from
-  // another row decodes as uncorrectable
+  // The address of the write, and of the read (the context in C, with its parities registered
+  // beside it), is folded into the check bits of each code word, word index EccPnWordBase + i
+  // (jice_ctx_pkg): a word read from another row decodes as uncorrectable
   for (genvar i = 0; i < PnEccWords; i++) begin : g_ecc
     logic [EccCheckBits-1:0] enc_check;
     logic [EccCheckBits-1:0] rd_check;
@@ -271,7 +272,7 @@ module jice_ctx_pn
     assign pn_ram_wdata[PnWordWidth+EccCheckBits*i+:EccCheckBits] =
         enc_check ^ jice_ctx_ecc_fold(EccPnWordBase + i, EccFoldCtxBits'(pn_wr_ctx));
     assign rd_check = pn_ram_rdata[PnWordWidth+EccCheckBits*i+:EccCheckBits] ^
-                      jice_ctx_ecc_fold(EccPnWordBase + i, EccFoldCtxBits'(c_ctx_q));
+                      jice_ctx_ecc_fold_reg(EccPnWordBase + i, EccFoldCtxBits'(c_ctx_q), c_par_q);
 
     jice_secded_dec #(
       .DataWidth(EccDataBits)
@@ -335,6 +336,7 @@ module jice_ctx_pn
   always_ff @(posedge c_clk) begin
     c_op_q     <= c_op_d;
     c_ctx_q    <= c_ctx_d;
+    c_par_q    <= jice_ctx_ecc_fold_par(EccFoldCtxBits'(c_ctx_d));
     c_dir_q    <= start_req_i.dir;
     c_forced_q <= force_zero_i;
     c_pn_q     <= set_valid_i ? set_pn_i : start_take ? KlPnBits'(start_req_i.pn) : end_req_i.pn;

@@ -142,6 +142,7 @@ module jice_ctx_ram
   logic inl_c_q;
   logic inl_c_zero_q;
   logic [CtxIdxWidth-1:0] rd_ctx_q;
+  logic [1:0] rd_par_q;  // parities of the read's context for its address fold
 
   jice_ctx_t word_fields;  // the corrected word unpacked, not masked
   jice_ctx_t word_ctx;
@@ -235,7 +236,8 @@ module jice_ctx_ram
 
   // The address of the write, and of the read (rd_ctx_q), is folded into the check bits of each
   // code word (jice_ctx_pkg): a word read from another row decodes as uncorrectable. Both folds
-  // come from registers and add one XOR input to each check bit.
+  // come from registers; the read's parities are registered with its context, so its fold adds
+  // one XOR input to each check bit.
   for (genvar i = 0; i < CtxEccWords; i++) begin : g_ecc
     logic [EccCheckBits-1:0] enc_check;
     logic [EccCheckBits-1:0] rd_check;
@@ -250,7 +252,7 @@ module jice_ctx_ram
     assign wr_check[EccCheckBits*i+:EccCheckBits] =
         enc_check ^ jice_ctx_ecc_fold(i, EccFoldCtxBits'(ram_wr_ctx));
     assign rd_check = ram_rdata[CtxEccLsb+EccCheckBits*i+:EccCheckBits] ^
-                      jice_ctx_ecc_fold(i, EccFoldCtxBits'(rd_ctx_q));
+                      jice_ctx_ecc_fold_reg(i, EccFoldCtxBits'(rd_ctx_q), rd_par_q);
 
     jice_secded_dec #(
       .DataWidth(EccDataBits)
@@ -300,8 +302,10 @@ module jice_ctx_ram
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ctx_q <= '0;
+      rd_par_q <= '0;
     end else if (ram_rd_o) begin
       rd_ctx_q <= ram_addr;
+      rd_par_q <= jice_ctx_ecc_fold_par(EccFoldCtxBits'(ram_addr));
     end
   end
 
