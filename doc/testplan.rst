@@ -308,7 +308,12 @@ corrected, double-bit detected)    and macro models): single-bit errors in      
                                    counter unchanged) and in a PN word
                                    (protect starts CTX_ERR, jobs exact; the
                                    install that replaces it reads it and sets
-                                   CTX_ECC again), cleared by a new install
+                                   CTX_ECC again), cleared by a new install;
+                                   CTX_ECC_ERR (word, code word, context)
+                                   after each case and at the first and the
+                                   last context; address faults between the
+                                   first and the last context's rows in both
+                                   RAMs (unit test ctx, ctx_bc: uncorrectable)
 Key-load port responses            KLR_BAD_OP, KLR_BAD_SIZE (and KLR_BAD_CTX    top_directed
                                    where NumContexts < 256)
 Registers                          ID, VERSION, CONFIG; PSLVERR on unmapped,    top_directed,
@@ -707,9 +712,18 @@ PN, replay on 64 bits, PN operations); expected frames come from the inline mode
   late and repeated frames; forged ICV, text and SecTAG PN; replays; the epoch that does not
   exist above 2^64 - 2^32; exhaustion at 2^64 - 1 beside a 32-bit context at 2^32 - 1; mixed XPN
   and 32-bit contexts with installs that switch the suite and a zeroize.
-* ``top_perf_next`` / ``_bc``: XPN protect latency, AES-256, target <= 72 cycles.
+* ``top_inline_xpn_thresh`` / ``_bc``: INL_XPN_THRESH (HI then LO) at 2^32 + 2; the first
+  context's protect frames across 2^32 raise the event once at the threshold PN, a 32-bit context
+  beside it with a PN above the XPN threshold's low half none; an install of the last context
+  above the threshold warns at once; KL_SET_TX_PN below the threshold raises nothing, above it
+  warns at once and the next frame takes the set PN, a later lower set changes nothing; five
+  contexts (the first, three between, the last) cross together while INL_PN is held: each is
+  reported once through INL_PN_CTX, one W1C each, none lost, nothing after the last.
+* ``top_perf_next`` / ``_bc``: XPN protect latency, AES-256, target <= 72 cycles; the ICV delay
+  (<= 16) and back-to-back XPN protect streams of 64 and 1,514 bytes (6 cycles per frame and the
+  egress beats + 1, first beat <= 72 and ICV <= 16 over every frame); INFO at body-controller.
 
-Not covered yet: the PN threshold events of XPN contexts (the model keeps the 32-bit
-threshold's first-event form), KL_READ_PN and the key-load response's PN fields, the KLR_BAD_PN
+Not covered yet: KL_READ_PN and the key-load response's PN fields at the top level (the unit
+test checks them), XPN validate streams in ``make perf``, the KLR_BAD_PN
 and KLR_BAD_WINDOW refusals, XPN frames in ``top_inline_random``, and frames of one XPN context
 whose frame start reads a lowest acceptable PN that an earlier frame's end raises across an epoch.

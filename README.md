@@ -58,8 +58,10 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   Horner form on one Karatsuba-Ofman multiplier pipelined in L stages (L > q rejected at
   elaboration), with tail powers and lent slots.
 - 256 key contexts in single-port SRAM, read once per job at up to one read per cycle, with
-  SECDED ECC per word (single-bit errors corrected, counted and written back, double-bit errors end the job with ST_CTX_ERR, flag the frame and raise an
-  interrupt), loaded only through the key-load port: install with the H-power computation
+  SECDED ECC per word with the context number folded into the check bits (single-bit errors
+  corrected, counted and written back; double-bit errors and reads of another context's row end
+  the job with ST_CTX_ERR, flag the frame, raise an interrupt and are captured with their context
+  in CTX_ECC_ERR), loaded only through the key-load port: install with the H-power computation
   pipelined through the lent multiplier and an interlock that waits only for that context's jobs
   and frames, zeroize one, zeroize all (NumContexts + 6 cycles); a usage policy set with the key
   (directions, look-aside or inline path, GMAC only, queues) that ends a violating job with
