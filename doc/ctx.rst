@@ -782,8 +782,16 @@ multiplexer and the IV's XOR) and the 64-bit increment of T are in C after the P
 decode, like the 33-bit increment and replay sum before; the frame end's two 65-bit compares
 (PN >= L, K > L) are in C, and its candidate K = PN + 1 - W is computed from registers in the
 cycle after the frame start's C, not after the RAM; the sets' max() is one 65-bit compare in C;
-the threshold compares are in their own stage behind W. These paths have not been synthesized
-yet (``make synth UNIT=ctx`` was not run for this change); the figures below are from before it.
+the threshold compares are in their own stage behind W. The address fold adds one XOR input to
+each check bit before the decoders (the read's fold comes from its context and two parities
+registered with the read). Measured with ``make synth UNIT=ctx`` and ``CONFIG=bc`` after these
+changes (document "Synthesis and timing", section "Units", with the figures before them):
++275.5 ps register to register at zonal-gateway (+379.4 before the fold and the ECC capture,
+with extended PNs already in) and +445.0 ps at body-controller (+393.3). The worst path at
+zonal-gateway is the key RAM's read flag, the hold multiplexer, the fold, a key code word's
+decoder, the start decision and the open-frame FIFO's marks; the pipeline is not split after the
+decode (the frame start's response is on the first-beat budget), so the 400 ps margin below is
+not kept at zonal-gateway. The figures below are older (before extended PNs).
 
 The frame start is on the inline port's first-beat budget (context read 2 cycles, section
 "Latency and priority" of "Inline stream port"), so the key word read in R is decoded and the
@@ -908,7 +916,12 @@ access, the word rewritten by the next install); ECC write-back under traffic (r
 backpressure and frame starts on five other contexts, one error per code word of a key word: one
 corrected read per error, none at a read 40 cycles later; then reads of the context in every cycle
 keep the port busy while an install of it drops the waiting write-back, counted through a probe, and
-later reads return the new word); zeroize one and all under traffic; a warm reset while installed
+later reads return the new word); address faults (a read of the first context's row returns
+the last context's stored word and the other way round, in the key RAM and in the PN RAM,
+through the address-fault hook: formatter reads, protect starts and KL_READ_PN of the faulted
+context are uncorrectable, the other context reads clean, and with the hook released both read
+clean; every uncorrectable read's report on ``ecc_err_o`` is checked against the context, word
+and code word that the specification gives); zeroize one and all under traffic; a warm reset while installed
 keys are read and an install computes its powers (the test fails when the key RAM output holds no
 key at the reset), reads during the new sweep, an install after it. Checked: every response and
 frame-end answer (the start's IV and 64-bit PN included), the PN state of every PN operation's
@@ -917,7 +930,8 @@ unexpected one fails at once, a missing one of a current version when the traffi
 drained), the response cycle of every operation (table above), the key purge pulse (one, in
 the cycle before the response of every accepted operation, and one in the last cycle of each reset
 sweep, which lasts N + 4 cycles with no request taken and no response), after each reset sweep that
-the RAM output, the working registers and the free response registers are zero, that no operation
+the RAM output holds a zeroized word (zero data, the check bits of some context's address fold)
+and the working registers and the free response registers are zero, that no operation
 answers while a job or frame with the replaced version runs, and after each zeroize that the working
 registers, the RAM output and the response and skid registers and the ECC write-back register hold
 no erased key or H bits (zeroize all: all zero), and after each reset sweep that the free skid
@@ -940,4 +954,8 @@ not dropped by a key-load write to its context (section 3: frame starts and read
 replaced key, and an operation answered while a job ran with it), a corrected word kept in the cycle
 of a key-load write to its context (section 8b: the read after a zeroize returned the old key), the
 read-room check without the word at the RAM output (assertion ``RspRoom_A``), the skid register not
-zeroed when its word moves on (the zeroize check of the skid register).
+zeroed when its word moves on (the zeroize check of the skid register). With the address fold,
+one more (same kind of run, ``dv/unit/ctx_bc``): the fold removed (``jice_ctx_ecc_fold``
+returning zero) is caught by the address-fault section (the faulted reads return the other
+context's key and PN state with no uncorrectable report) and by the zero-word checks after each
+sweep.

@@ -129,10 +129,15 @@ Verification and sign-off not run yet
 Weaknesses found by review and by the unit checks
 =================================================
 
-* The context store's 64-bit PN paths (XPN recovery and the IV's XOR after the PN word's
-  decode, the 65-bit compares of the frame end and of the PN sets, the 64-bit transmit
-  increment) have not been synthesized: ``make synth UNIT=ctx`` was not run after the change,
-  so the 500 MHz margin of the PN pipeline is not measured.
+* The context store's PN pipeline is not split after the SECDED decode: the frame start's
+  decode, start decision and response stay in one cycle (its 2-cycle response is on the inline
+  port's 72-cycle first-beat budget, which has no cycle to spare), and the frame end's 65-bit
+  compares follow the PN word's decode in the same cycle. ``make synth UNIT=ctx`` gives +275.5 ps
+  register to register at zonal-gateway (+379.4 ps before the address fold; worst path: key RAM
+  read flag, hold multiplexer, fold, decoder, start decision, open-frame FIFO marks) and
+  +445.0 ps at body-controller, below the 400 ps pre-placement margin the context store aims at
+  for zonal-gateway; not placed. A split needs one more cycle of frame-start latency found
+  elsewhere on the inline path.
 * The context store takes the frame end's PN as the 64-bit PN of that frame's start response
   (the inline port's contract; the replay candidate is queued at the start). The assertion
   ``EndPnOfStart_A`` of ``jice_ctx_pn`` forms the candidate again from the end's PN and the

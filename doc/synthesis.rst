@@ -416,14 +416,14 @@ ghash   zgw     +977.5    +173.6    51,207   6,630.4   75.8   ``make synth UNIT=
 ghash   bc      +1,013.7  +334.0    35,881   4,664.1   53.3   ``make synth UNIT=ghash CONFIG=bc``
 core    zgw     +303.1    +303.1    308,597  43,944.6  457.1  ``make synth UNIT=core``
 core    bc      +565.3    +324.2    94,308   12,815.6  146.5  ``make synth UNIT=core CONFIG=bc``
-ctx     zgw     +504.4    +504.4    40,815   17,754.3  61.4   ``make synth UNIT=ctx``
-ctx     bc      +578.1    +541.5    33,670   9,181.4   52.9   ``make synth UNIT=ctx CONFIG=bc``
+ctx     zgw     +275.5    +271.0    57,078   20,719.5  87.4   ``make synth UNIT=ctx``
+ctx     bc      +445.0    +256.2    51,577   11,658.3  81.2   ``make synth UNIT=ctx CONFIG=bc``
 tag     mid     +1,308.9  +567.5    4,958    655.2     7.5    ``syn/run_synth tag mid``
 ======  ======  ========  ========  =======  ========  =====  ===================================
 
 Flops and clock gates (the units have no APB clock, so the apb_clk and crossing figures are
 "none"; the crypto core at zonal-gateway has 48 fakeregfile_32x46 macros, the context store
-4 fakeram7_256x256 and 1 fakeram_256x128 at zonal-gateway, 3 fakeram7_64x256 at body-controller, the other units none):
+4 fakeram7_256x256 and 3 fakeram_256x64 at zonal-gateway, 3 fakeram7_64x256 at body-controller, the other units none):
 
 ======  ======  ======  ===================  ====  ==================
 Unit    Config  Flops   With an enable, no   ICG   Yosys run time
@@ -435,8 +435,8 @@ ghash   zgw     6,937   60                   36    1 min 14 s
 ghash   bc      4,030   28                   20    1 min 8 s
 core    zgw     46,416  655                  238   12 min 55 s
 core    bc      17,221  239                  95    2 min 18 s
-ctx     zgw     6,485   612                  15    1 min 8 s
-ctx     bc      6,465   343                  29    50 s
+ctx     zgw     9,874   758                  48    7 min 52 s
+ctx     bc      10,530  481                  62    2 min 30 s
 tag     mid     836     14                   6     12 s
 ======  ======  ======  ===================  ====  ==================
 
@@ -451,6 +451,46 @@ Hierarchy costs area: the flow does not optimize across the kept module boundari
 once on ``jice_ghash`` at zonal-gateway (before its clock gates) with a copy of
 ``syn/config.mk`` with ``SYNTH_HIERARCHICAL = 0``, in a scratch folder: 6.1 % less area than the
 hierarchical run. The figures above are hierarchical.
+
+Context store (the ``ctx`` rows, remeasured for extended PNs, the address fold and the ECC
+capture; the other rows are older, see below). ``make synth UNIT=ctx`` and ``CONFIG=bc`` on the
+tree before these changes (extended PNs built, their paths never synthesized) and after them,
+one configuration at a time on the shared machine (the run times differ with its load), with the
+constraints as they are now (clock uncertainty, input drive, output load):
+
+==============================  ===================  ===================
+Figure                          zgw before / after   bc before / after
+==============================  ===================  ===================
+R2R setup slack, slow corner    +379.4 / +275.5 ps   +393.3 / +445.0 ps
+All paths with port delays      +260.5 / +271.0 ps   +277.7 / +256.2 ps
+R2R setup slack, fast corner    +1,099.6 / +1,056.8  +1,113.9 / +1,124.0
+R2R hold slack, fast corner     -1.3 / -7.0 ps       +5.2 / +5.2 ps
+R2R hold slack, slow corner     +57.2 / +50.7 ps     +57.2 / +56.7 ps
+Cells                           56,714 / 57,078      50,042 / 51,577
+Standard cells (kGE)            86.4 / 87.4          79.9 / 81.2
+Flops                           9,856 / 9,874        10,516 / 10,530
+==============================  ===================  ===================
+
+Worst register-to-register paths. Zonal-gateway before: the key RAM's read flag through the
+macro grid's hold multiplexer, the decoder of a key code word, the start decision and the push of
+the validated-frame FIFO into a stored context number (1,542 ps). After: the same start up to
+the decoder, one more XOR (the read's address fold on the check bits, about 45 ps), the start
+decision and the push of the open-frame FIFO into an entry's mark (1,675 ps); the frame FIFOs'
+free entry now takes the pushed context in every cycle, so the push no longer drives the stored
+context numbers. An intermediate run with the read fold formed from the context register (an XOR
+tree of the context bits before the decoder) gave +245.3 ps at zonal-gateway, from the PN
+pipeline's context register through the fold, the PN word's decoder and the 65-bit compare of a
+frame end into the W word; the read's fold now comes from registered parities. Body-controller
+before: the PN pipeline's context register through the PN word's decoder and the 65-bit
+replay compare into the clock-gate enable of the replaced-state register; after, the worst
+register-to-register path is 445.0 ps short of the period and the worst path overall runs from
+the key-load request port to ``hkey_aes_soon_o``. The hold figures are with ideal clocks before
+placement (the -7.0 ps at zonal-gateway is a register-to-register hold path of the core clock,
+to be fixed by the flow's hold buffering after clock-tree synthesis; not run). The PN pipeline
+is not split: the frame start's decode, decision and response stay in one cycle (the 2-cycle
+start response is on the inline port's 72-cycle first-beat budget, which has no cycle to spare),
+so the store keeps less than the 400 ps margin the context store document aims at
+(known-issues list).
 
 Not run: the units at the mid configuration except ``tag``; anything after synthesis
 (placement, clock tree, routing: see "Layout"). The figures above were measured before the
