@@ -28,9 +28,12 @@
 // * A frame with a MALFORMED end error has neither an ICV check (no ICV_FAIL) nor, when
 //   validated, a replay check (no REPLAY_FAIL) or replay update. A protected one has consumed
 //   its PN and leaves with the text encrypted and no ICV.
-// * A frame end that reads a PN word with an uncorrectable error (pn_err) fails its replay check
-//   (REPLAY_FAIL, beside ICV_FAIL when the ICV also fails) and updates nothing; a MALFORMED
-//   validated frame has no replay check, so it reports no REPLAY_FAIL there either.
+// * A frame start that reads a PN word with an uncorrectable error (pn_err) gets CTX_ERR in both
+//   directions (a validated frame needs the PN word for its suite and its recovery: context
+//   store, "Inline frame start and frame end"). A frame end that reads one (the frame started
+//   before the error) fails its replay check (REPLAY_FAIL, beside ICV_FAIL when the ICV also
+//   fails) and updates nothing; a MALFORMED validated frame has no replay check, so it reports no
+//   REPLAY_FAIL there either (such frame ends are checked by the context store's unit test).
 // * The counters count frames that leave without a flag (protected, validated) and frames that
 //   leave with ICV_FAIL, REPLAY_FAIL or MALFORMED.
 class jice_ref_inline;
@@ -100,8 +103,9 @@ class jice_ref_inline;
   bit [95:0] salt[256];
   bit ctx_err[256];  // error injection: uncorrectable context-word error
   // error injection: uncorrectable PN-word error alone (context store specification, "ECC"): a
-  // protect start gets CTX_ERR, a validated frame's end fails its replay check and updates
-  // nothing; the key word is clean, so a validated frame's start is not affected
+  // frame start gets CTX_ERR in both directions (a validated frame reads the PN word at its
+  // start too); the end of a validated frame that started before the error fails its replay
+  // check and updates nothing
   bit pn_err[256];
 
   // Registers of the port
@@ -310,7 +314,7 @@ class jice_ref_inline;
     f = '0;
     if (sideband_malformed(sb)) begin
       f[EsMalformed] = 1'b1;
-    end else if (ctx_err[sb.ctx] || (sb.dir == DirProtect && pn_err[sb.ctx])) begin
+    end else if (ctx_err[sb.ctx] || pn_err[sb.ctx]) begin
       f[EsCtxErr] = 1'b1;
     end else if (!installed[sb.ctx]) begin
       f[EsNoKey] = 1'b1;

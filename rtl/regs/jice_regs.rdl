@@ -300,7 +300,8 @@ PN RAM reads whose data were used; one per read, whatever the number of code wor
   reg {
     desc = "First uncorrectable ECC event of the context store since IRQ_STATUS.CTX_ECC was last
 cleared: the word and context whose read found it. Held until the W1C of IRQ_STATUS.CTX_ECC;
-the next such event is then captured (an event in the cycle of the clear is captured).";
+the next such event is then captured (an event in the cycle of the clear is captured). The
+fields keep their last value while VALID is clear.";
     jice_wait_read = true;
     jice_ro_f CTX[7:0] = 0;
     CTX->desc = "context number of the word";

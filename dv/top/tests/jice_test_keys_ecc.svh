@@ -106,7 +106,10 @@ class jice_test_keys_ecc extends jice_test_keys_base;
       cap[jice_regmap_pkg::CtxEccErrCodeWordLsb+:jice_regmap_pkg::CtxEccErrCodeWordWidth] = 5'(cw);
       cap[jice_regmap_pkg::CtxEccErrCtxLsb+:jice_regmap_pkg::CtxEccErrCtxWidth] = 8'(c);
     end
-    env.apb.read_check(jice_regmap_pkg::RegCtxEccErr, cap, '1, {name, ": CTX_ECC_ERR ", what});
+    // not valid: the fields keep their last value, only VALID is checked
+    env.apb.read_check(jice_regmap_pkg::RegCtxEccErr, cap,
+                       exp ? '1 : (32'd1 << jice_regmap_pkg::CtxEccErrValidLsb), {
+                       name, ": CTX_ECC_ERR ", what});
     env.apb.read(jice_regmap_pkg::RegIrqStatus, v);
     if (v[jice_regmap_pkg::IrqStatusCtxEccLsb] != exp) begin
       jice_env_report::error($sformatf(
@@ -122,7 +125,8 @@ class jice_test_keys_ecc extends jice_test_keys_base;
     if (v[jice_regmap_pkg::IrqStatusCtxEccLsb]) begin
       jice_env_report::error({name, ": IRQ_STATUS.CTX_ECC still set after its W1C write"});
     end
-    env.apb.read_check(jice_regmap_pkg::RegCtxEccErr, '0, '1, {
+    env.apb.read_check(jice_regmap_pkg::RegCtxEccErr, '0,
+                       32'd1 << jice_regmap_pkg::CtxEccErrValidLsb, {
                        name, ": CTX_ECC_ERR after the W1C of CTX_ECC ", what});
   endtask
 

@@ -23,6 +23,8 @@ class jice_test_keys_rotate extends jice_test_keys_base;
   int unsigned zero_ones;
   int unsigned zero_alls;
   int unsigned doubles;
+  // Longest wait of a zeroize one for a job that ends ST_NO_KEY on the zeroized state
+  localparam int unsigned ZeroWaitCycles = 40_000;
 
   function new(jice_env env);
     super.new("top_keys_rotate", env);
@@ -135,13 +137,22 @@ class jice_test_keys_rotate extends jice_test_keys_base;
 
   task zero_one_la(bit [7:0] ctx);
     jice_kl_status_e st;
+    int unsigned     n0;
     env.key_op(KL_ZERO_ONE, ctx, KEY_128, '0, st);
     key_ops_done++;
     zero_ones++;
     // jobs of the context end with ST_NO_KEY until the next install: one posted at once, the
-    // random traffic adds more
+    // random traffic adds more. The install waits until a job posted after the response has
+    // ended ST_NO_KEY on the zeroized state (at most ZeroWaitCycles more): behind the queues'
+    // backlog at body-controller the job posted at once can otherwise read its context only
+    // after the next install, and no job is decided by the zeroize side of the rule
+    n0 = env.sb.no_key_after_zeroize;
     post_job(la_job($urandom_range(SpecNumQueues - 1), ctx, la_max_len), 1'b1);
     repeat ($urandom_range(2500, 300)) @(posedge env.rst_vif.clk);
+    // (the traffic thread polls the completions meanwhile; the job's queue was rung)
+    for (int unsigned t = 0; t < ZeroWaitCycles && env.sb.no_key_after_zeroize == n0; t++) begin
+      @(posedge env.rst_vif.clk);
+    end
     install_rand(ctx);
   endtask
 
