@@ -853,14 +853,17 @@ REPLAY_FAIL).
   were queued, every later frame uses the new state, checked frame by frame. The test fails if no
   install meets a frame of its context in the port. Drain points (the inline frames stop, the
   port empties, look-aside jobs go on) compare the frame counters during the traffic.
-* ``top_inline_ecc(_bc)``: frame ends on a PN word with an uncorrectable error (section
-  "Errors", ``ctx.rst`` "ECC"), three rounds with the double-bit error in code word 0 (receive
-  next PN), code word 1 (window) and one data and one check bit of code word 0: validated frames
-  leave with REPLAY_FAIL (with ICV_FAIL when forged), a MALFORMED one with MALFORMED alone,
-  protect frames with CTX_ERR, a later frame fails too (no frame end rewrote the word),
-  IRQ_STATUS.CTX_ECC set, CTX_ECC_CORR 0; a new install rewrites the word. The reference model
-  predicts these frames from its PN-word error flag (``pn_err``). On a copy of the context store
-  whose frame end ignores the uncorrectable flag the test fails (planted faults, above).
+* ``top_inline_ecc(_bc)``: frames on a PN word with an uncorrectable error (section "Errors",
+  context store "ECC"), three rounds with the double-bit error in code word 0 (lowest acceptable
+  PN), code word 2 (window) and one data and one check bit of code word 0: every frame start
+  of the context reads the PN word, so validated frames (forged or not) and protect frames leave
+  with CTX_ERR alone, a later frame fails too (nothing rewrote the word), IRQ_STATUS.CTX_ECC set,
+  CTX_ECC_ERR names the PN word and the context, CTX_ECC_CORR 0; a new install rewrites the word.
+  The reference model predicts these frames from its PN-word error flag (``pn_err``). Since a
+  validated frame's start reads the PN word (extended PNs), frame ends on a corrupt word happen
+  only for frames that started before the error: the context store's unit test covers them
+  (ECC section: a frame in flight finds the flipped bits at its end); the planted fault above was
+  run on the test's earlier form and not again.
 * The frame counters are compared whenever the port has drained in ``top_inline_replay``,
   ``top_inline_ecc`` and the drain points of ``top_inline_random``, and at the end of every
   test. ``top_inline_errors_steps`` is ``top_inline_errors`` with the counters compared after

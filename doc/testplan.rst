@@ -376,12 +376,13 @@ Inline under traffic               look-aside jobs, key installs and zeroizes,  
                                    with frames in the port, ingress gaps,
                                    egress backpressure and long stalls,
                                    continuity, cg_inl_events
-Inline frame end on a corrupt      a double-bit error in the PN word (code      top_inline_ecc(_bc)
-PN word                            word 0, code word 1, data and check bit):
-                                   REPLAY_FAIL without an update, ICV_FAIL
-                                   beside it, MALFORMED alone, protect frames
-                                   CTX_ERR, IRQ_STATUS.CTX_ECC, a new install
-                                   rewrites the word
+Inline frames on a corrupt PN      a double-bit error in the PN word (code      top_inline_ecc(_bc)
+word                               word 0, code word 2, data and check bit):    (frame ends: unit
+                                   frame starts of both directions CTX_ERR      test ctx, ctx_bc)
+                                   (no PN used, no update), IRQ_STATUS.CTX_ECC
+                                   and CTX_ECC_ERR, a new install rewrites the
+                                   word; frame ends of frames started before
+                                   the error REPLAY_FAIL (unit test)
 Inline frame counters              INL_PROTECTED, INL_VALIDATED, INL_ICV_FAIL,  every top_inline_* test
                                    INL_REPLAY_FAIL, INL_ERR against the
                                    scoreboard whenever the port has drained
