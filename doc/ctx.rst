@@ -858,12 +858,16 @@ start, frame end) in the PN pipeline slot the next cycle as itself, address rang
 operation at a time; PN pipeline: every key-load operation in C the cycle after R with its
 operation code, the result of a PN operation in W two cycles after R and in the response cycle,
 no key RAM write during a PN operation, a replay candidate queued for every validated frame and
-present at its frame end (the candidate FIFO never full at a push); threshold events: the report
+present at its frame end (the candidate FIFO never full at a push), a frame end's PN that of its
+start (``EndPnOfStart_A``: the queued candidate formed again from the end's PN and the window, a
+frame not marked stale, exact while PN + 1 > window); frame FIFOs: a push only into the free
+entry at the write pointer; threshold events: the report
 stable while not taken, contexts in range, a pending bit only with its flag set, the priority
 tree's choice pending with no lower-numbered pending context; register file: one event held at
 a time. Elaboration checks, each message naming the field: ``Cfg.NumContexts`` 1..256,
 ``Cfg.AesKeySizes`` nonzero, ``Cfg.GhashLanes`` 1..8, ``Cfg.MaxJobs`` 1..32, ``InlFrames`` 4..255,
-word width.
+word width, the address fold (seven Hamming check bits, at most 8 context bits, fewer key code
+words than the PN word's index base) and the code-word count of the ECC report.
 
 Tests
 =====
