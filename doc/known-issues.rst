@@ -73,12 +73,6 @@ Failing tests
   PN >= threshold once per key, an install at the threshold warns at once, events queued per
   context and reported one per W1C of INL_PN); ``top_inline_errors_bc`` (seed 135,
   body-controller) passes with them.
-* ``top_keys_rotate_bc`` (KNOWN_FAIL): the test's own stimulus check fails: with seed 22 on this
-  RTL and environment no job is posted after a zeroize's response (52 jobs decided by a request,
-  95 after an install, 0 after a zeroize), so the zeroize side of the key-ordering rule is not
-  exercised at body-controller; every job the scoreboard checked matched. Not analysed (the
-  random stream or the timing of the merged inline and sign-off changes); the zonal-gateway test
-  passes.
 
 Verification and sign-off not run yet
 =====================================
@@ -157,6 +151,16 @@ Weaknesses found by review and by the unit checks
   ``jice_ctx_pn.sv`` 639: both past the 600-line guide by that count. A further split of
   ``jice_ctx_pn`` (start decision and replay check apart from the RAM port and forwarding) is not
   made.
+* ``top_keys_rotate_bc`` posted its job after a zeroize one's response behind the queues'
+  backlog, so the job read its context only after the reinstall, 300 to 2,500 cycles later, and
+  no job was decided by the zeroize side of the ordering rule (seed 22: 0). The test's stream now
+  holds the reinstall until a job posted after the response has ended ST_NO_KEY (at most 40,000
+  cycles; seed 22: 6 such jobs, the test passes); the cause was read from the counts, not from a
+  waveform.
+* ``top_inline_ecc(_bc)`` no longer reaches a frame end on a corrupt PN word: since extended PNs
+  a validated frame's start reads the PN word and gets CTX_ERR, so only frames that started
+  before the error end on it; the context store's unit test covers that case, the top level
+  does not.
 * SECDED with the address folded in detects a read of another row when no bit of the row read is
   flipped; a read-address fault together with a flipped bit in the code word that shows the
   fault can be miscorrected (two faults, beyond SECDED). CTX_ECC_ERR keeps the first event only,
