@@ -151,12 +151,6 @@ Weaknesses found by review and by the unit checks
   ``jice_ctx_pn.sv`` 639: both past the 600-line guide by that count. A further split of
   ``jice_ctx_pn`` (start decision and replay check apart from the RAM port and forwarding) is not
   made.
-* ``top_keys_rotate_bc`` posted its job after a zeroize one's response behind the queues'
-  backlog, so the job read its context only after the reinstall, 300 to 2,500 cycles later, and
-  no job was decided by the zeroize side of the ordering rule (seed 22: 0). The test's stream now
-  holds the reinstall until a job posted after the response has ended ST_NO_KEY (at most 40,000
-  cycles; seed 22: 6 such jobs, the test passes); the cause was read from the counts, not from a
-  waveform.
 * ``top_inline_ecc(_bc)`` no longer reaches a frame end on a corrupt PN word: since extended PNs
   a validated frame's start reads the PN word and gets CTX_ERR, so only frames that started
   before the error end on it; the context store's unit test covers that case, the top level
