@@ -90,7 +90,10 @@ at any PN; with 32-bit PNs it must be below 2^32). The next PN of a context is r
 back in one interlocked read-modify-write (``ctx.rst``, "Inline frame start and frame end"), so
 frames of one context back to back take consecutive PNs; a frame with a start error consumes no
 PN. The key-load operation KL_SET_TX_PN raises the next PN (never lowers it) and KL_READ_PN reads
-it back (programming model, "Key-load port").
+it back (programming model, "Key-load port"). A set and the frames of its own context are
+ordered in the same read-modify-write pipeline, at the cycle the set takes its slot: a frame
+started before it takes the old next PN and the set then leaves max(that PN + 1, value); a frame
+started after it takes max(next PN, value) (``ctx.rst``, "Key-load operations").
 
 * Threshold: a protect whose PN is at or above the threshold of its suite (``INL_PN_THRESH``,
   32 bits, reset 0xC000_0000, for 32-bit PNs; ``INL_XPN_THRESH_HI`` and ``_LO``, 64 bits, reset
@@ -113,7 +116,9 @@ Per context: the lowest acceptable PN (``rx_lowest``, 65 bits) and the replay wi
 2^30 for XPN, the standard's maximum). An install with initial PN P sets the lowest acceptable
 PN to max(1, P - window): the state of a security association whose last valid frame was
 P - 1 (IEEE 802.1AE, replay protection: lowest acceptable PN = highest valid PN + 1 - window).
-KL_SET_RX_PN raises it (never lowers it), KL_READ_PN reads it back. A validated frame:
+KL_SET_RX_PN raises it (never lowers it), KL_READ_PN reads it back; a frame end before the set's
+slot in the PN pipeline is checked against the old lowest PN, one after it against the raised
+one. A validated frame:
 
 * has the 64-bit PN: the SecTAG's PN for GCM-AES; for XPN the SecTAG's 32 bits p with the upper
   32 bits recovered from the lowest acceptable PN L at the frame start (IEEE 802.1AE-2018):
