@@ -3,17 +3,20 @@
 // already applied the subkey to the last block).
 //
 // Input: ITEM_CMAC blocks with the job's key. A hash_first block takes the lowest free slot (key
-// RAM row, job-tag table); a later block finds its slot by job tag. Blocks wait in the slot's
-// region of the block RAM (CmacSlotBlocks each). Stage R picks one slot per cycle: the slot whose
-// block leaves the AES in this cycle when it has a pending block, else a ready slot (busy, no
-// block in flight, a block pending) in round robin, and reads its key, block and chain value.
-// Stage I requests the AES (chain XOR block, meta: slot and last). An AES return of a middle
-// block writes the chain RAM; of a last block gives the MAC with the job tag (no ready) and
-// zeroes the slot's key row in the next cycle, which frees the slot.
+// RAM row, job-tag table); a later block finds its slot by job tag. Every block takes an entry of
+// the block pool (PoolBlocks entries shared by the slots, a linked list per slot: head, tail and
+// count registers, a link RAM), so the formatter sends a message whole and goes on to the next
+// while the earlier ones chain. Stage R picks one slot per cycle: the slot whose block leaves the
+// AES in this cycle when it has a pending block, else a ready slot (busy, no block in flight, a
+// block pending) in round robin, reads its key, head block and chain value, and frees the head
+// entry (its successor, read from the link RAM, is the head one cycle later). Stage I requests the
+// AES (chain XOR block, meta: slot and last). An AES return of a middle block writes the chain
+// RAM; of a last block gives the MAC with the job tag (no ready) and zeroes the slot's key row in
+// the next cycle, which frees the slot.
 // Latency: first block taken at t -> AES input t + 2; next block AES input one cycle after its
 // previous block leaves the AES (LA + 1 per block); MAC at t + 1 + n (LA + 1) for n blocks.
-// Handshakes: valid/ready on the blocks (in_ready_o from registers, the item's hash_first and
-// job) and on the AES request (held while not taken); the AES return and the MAC are pulses.
+// Handshakes: valid/ready on the blocks (in_ready_o from registers and the item's hash_first) and
+// on the AES request (held while not taken); the AES return and the MAC are pulses.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_cmac_chain
@@ -22,8 +25,9 @@ module jice_cmac_chain
   import jice_cmac_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
-  // messages in flight (the formal proof sets a small count)
+  // messages in flight and pending blocks (the formal proof sets small counts)
   parameter int unsigned Slots = jice_cmac_slots(Cfg),
+  parameter int unsigned PoolBlocks = jice_cmac_pool_blocks(Cfg),
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
   localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg)
 ) (
@@ -54,19 +58,17 @@ module jice_cmac_chain
 
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned NumJobs = 2 ** JobTagWidth;
-  localparam int unsigned BlkDepth = Slots * CmacSlotBlocks;
-  localparam int unsigned BlkAddrWidth = SlotWidth + CmacSlotBlockWidth;
-  localparam int unsigned CntWidth = $clog2(CmacSlotBlocks + 1);
+  localparam int unsigned PoolAddrWidth = $clog2(PoolBlocks);
+  localparam int unsigned CntWidth = $clog2(PoolBlocks + 1);
   localparam int unsigned FlyCntWidth = $clog2(Slots + 1);
   localparam int unsigned KeyWidth = $bits(jice_key_size_e) + KeyBits;
 
   `JICE_STATIC_ASSERT(SlotsRange_A, (Slots >= 2) && (Slots <= CmacMaxSlots),
                       "Slots must be 2 to CmacMaxSlots")
-  `JICE_STATIC_ASSERT(SlotBlocks_A, CmacSlotBlocks == 2 ** CmacSlotBlockWidth,
-                      "CmacSlotBlocks must be a power of two (region address by concatenation)")
+  `JICE_STATIC_ASSERT(PoolRange_A, PoolBlocks >= 4, "PoolBlocks must be at least 4")
 
   typedef logic [SlotWidth-1:0] slot_t;
-  typedef logic [CmacSlotBlockWidth-1:0] bptr_t;
+  typedef logic [PoolAddrWidth-1:0] pidx_t;  // entry of the block pool
 
   // Block RAM word: the block and whether it is the message's last
   typedef struct packed {
@@ -88,19 +90,19 @@ module jice_cmac_chain
   logic       [Slots-1:0] fly_q;
   logic       [Slots-1:0] fresh_d;    // no block has left the AES yet: the chain value is C_0
   logic       [Slots-1:0] fresh_q;
-  logic       [CntWidth-1:0] cnt_d[Slots];  // pending blocks in the slot's region
+  logic       [CntWidth-1:0] cnt_d[Slots];  // pending blocks of the slot in the pool
   logic       [CntWidth-1:0] cnt_q[Slots];
-  bptr_t                  wr_d[Slots];
-  bptr_t                  wr_q[Slots];
-  bptr_t                  rd_d[Slots];
-  bptr_t                  rd_q[Slots];
+  pidx_t                  head_d[Slots];  // pool entry of the slot's next block
+  pidx_t                  head_q[Slots];
+  pidx_t                  tail_d[Slots];  // pool entry of the slot's newest block
+  pidx_t                  tail_q[Slots];
   logic [JobTagWidth-1:0] job_d[Slots];
   logic [JobTagWidth-1:0] job_q[Slots];
   slot_t                  map_d[NumJobs];  // slot of the message of each job tag in progress
   slot_t                  map_q[NumJobs];
 
   // -----------------------------------------------------------------------------------------------
-  // Input: slot of the block and room
+  // Input: slot of the block and a pool entry
   // -----------------------------------------------------------------------------------------------
   logic  any_free;
   slot_t free_slot;
@@ -111,6 +113,8 @@ module jice_cmac_chain
   logic  scrub_q;
   slot_t scrub_slot_d;
   slot_t scrub_slot_q;
+  logic  alloc_ok;     // a pool entry is free
+  pidx_t alloc_idx;    // the entry the block of this cycle takes
 
   always_comb begin : p_free_slot
     any_free  = 1'b0;
@@ -125,10 +129,9 @@ module jice_cmac_chain
 
   assign in_first = in_item_i.hash_first;
   assign in_slot  = in_first ? free_slot : map_q[in_item_i.job];
-  // A first block needs a free slot and the key RAM's write port (taken by a zeroing); a later
-  // block room in its region (a full region is never read and written at one address)
-  assign in_ready_o = in_first ? (any_free && !scrub_q) :
-                                 (cnt_q[in_slot] != CntWidth'(CmacSlotBlocks));
+  // Every block needs a pool entry; a first block also a free slot and the key RAM's write port
+  // (taken by a zeroing)
+  assign in_ready_o = alloc_ok && (!in_first || (any_free && !scrub_q));
   assign in_take = in_valid_i && in_ready_o;
 
   // -----------------------------------------------------------------------------------------------
@@ -226,9 +229,9 @@ module jice_cmac_chain
   // RAMs: blocks, keys, chain values
   // -----------------------------------------------------------------------------------------------
   logic                    blk_wr;
-  logic [BlkAddrWidth-1:0] blk_wr_addr;
+  pidx_t                   blk_wr_addr;
   blk_word_t               blk_wr_data;
-  logic [BlkAddrWidth-1:0] blk_rd_addr;
+  pidx_t                   blk_rd_addr;
   blk_word_t               blk_rd_data;
   logic                    key_wr;
   slot_t                   key_wr_addr;
@@ -239,10 +242,10 @@ module jice_cmac_chain
   logic [127:0]            chain_rd_data;
 
   assign blk_wr           = in_take;
-  assign blk_wr_addr      = {in_slot, wr_q[in_slot]};
+  assign blk_wr_addr      = alloc_idx;
   assign blk_wr_data.last = in_item_i.hash_last;
   assign blk_wr_data.data = in_item_i.data;
-  assign blk_rd_addr      = {pick_slot, rd_q[pick_slot]};
+  assign blk_rd_addr      = head_q[pick_slot];
 
   // The key row of a first block, or the zeroing of a freed slot's row (never in one cycle)
   assign key_wr      = (in_take && in_first) || scrub_q;
@@ -261,7 +264,7 @@ module jice_cmac_chain
   assign chain_rd = pick && !pick_fast;
 
   jice_ram_2p #(
-    .Depth(BlkDepth),
+    .Depth(PoolBlocks),
     .Width($bits(blk_word_t))
   ) u_blk_ram (
     .clk_i    (clk_i),
@@ -304,6 +307,89 @@ module jice_cmac_chain
     .rd_addr_i(pick_slot),
     .rd_data_o(chain_rd_data)
   );
+
+  // -----------------------------------------------------------------------------------------------
+  // Block pool: free entries and the per-slot lists
+  // -----------------------------------------------------------------------------------------------
+  // Entries are handed out first in address order after reset (init_idx_q), then from the free
+  // FIFO, which takes the head entry of every pick (the block RAM has read it in that cycle; the
+  // entry is written again at the earliest in the next cycle, and the read register holds the
+  // block for stage I). The link RAM holds each entry's successor in its slot's list: written
+  // when the successor is appended (link of the tail), read when the entry is picked while it
+  // has a successor (count of 2 or more, so never the entry written in that cycle); the new head
+  // is loaded from it in the next cycle (head_upd_q), when the slot has a block in flight and
+  // cannot be picked.
+  logic  init_left_d;        // entries not yet handed out since reset remain
+  logic  init_left_q;
+  pidx_t init_idx_d;
+  pidx_t init_idx_q;
+  logic  free_valid;
+  logic  free_pop;
+  logic  free_push;
+  pidx_t free_idx;
+  logic  link_wr;
+  pidx_t link_wr_addr;
+  logic  link_rd;
+  pidx_t link_rd_data;
+  logic [$clog2(PoolBlocks+4)-1:0] free_count;  // entries in the free FIFO
+  logic  head_upd_d;     // load the head of head_upd_slot_q from the link RAM in this cycle
+  logic  head_upd_q;
+  slot_t head_upd_slot_d;
+  slot_t head_upd_slot_q;
+  logic  free_room;      // the free FIFO has room (always: it holds every entry)
+
+  assign alloc_ok  = init_left_q || free_valid;
+  assign alloc_idx = init_left_q ? init_idx_q : free_idx;
+  assign free_pop  = in_take && !init_left_q;
+  assign free_push = pick;
+
+  always_comb begin : p_pool_init
+    init_left_d     = init_left_q;
+    init_idx_d = init_idx_q;
+    if (in_take && init_left_q) begin
+      init_idx_d = init_idx_q + 1'b1;
+      init_left_d     = (init_idx_q != pidx_t'(PoolBlocks - 1));
+    end
+  end
+
+  jice_ram_fifo #(
+    .T    (pidx_t),
+    .Depth(PoolBlocks)
+  ) u_free_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .in_valid_i (free_push),
+    .in_ready_o (free_room),
+    .in_data_i  (head_q[pick_slot]),
+    .out_valid_o(free_valid),
+    .out_ready_i(free_pop),
+    .out_data_o (free_idx),
+    .count_o    (free_count)
+  );
+
+  // The tail's link names the new block when the slot already holds one
+  assign link_wr      = in_take && (cnt_q[in_slot] != '0);
+  assign link_wr_addr = tail_q[in_slot];
+  assign link_rd      = pick && (cnt_q[pick_slot] >= CntWidth'(2));
+
+  jice_ram_2p #(
+    .Depth(PoolBlocks),
+    .Width(PoolAddrWidth)
+  ) u_link_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
+    .wr_en_i  (link_wr),
+    .wr_addr_i(link_wr_addr),
+    .wr_data_i(alloc_idx),
+    .rd_en_i  (link_rd),
+    .rd_addr_i(head_q[pick_slot]),
+    .rd_data_o(link_rd_data)
+  );
+
+  assign head_upd_d      = link_rd;
+  assign head_upd_slot_d = pick_slot;
 
   // -----------------------------------------------------------------------------------------------
   // Stage I: the AES request, C_(i-1) XOR M_i with the slot's key
@@ -355,24 +441,30 @@ module jice_cmac_chain
 
   always_comb begin : p_slot_count
     for (int unsigned s = 0; s < Slots; s++) begin
+      logic add;
+      logic sub;
+      add      = in_take && (in_slot == slot_t'(s));
+      sub      = pick && (pick_slot == slot_t'(s));
       cnt_d[s] = cnt_q[s];
-      wr_d[s]  = wr_q[s];
-      rd_d[s]  = rd_q[s];
+      head_d[s] = head_q[s];
+      tail_d[s] = tail_q[s];
       job_d[s] = job_q[s];
-      // A free slot has wr_q == rd_q (nothing pending): its pointers stay where they are
       if (in_take && in_first && (free_slot == slot_t'(s))) begin
         job_d[s] = in_item_i.job;
       end
-      if (in_take && (in_slot == slot_t'(s))) begin
-        wr_d[s] = wr_q[s] + 1'b1;
+      if (head_upd_q && (head_upd_slot_q == slot_t'(s))) begin
+        head_d[s] = link_rd_data;
       end
-      if (pick && (pick_slot == slot_t'(s))) begin
-        rd_d[s] = rd_q[s] + 1'b1;
+      if (add) begin
+        tail_d[s] = alloc_idx;
+        // the new block is the head of an empty list, or of one whose only block leaves now
+        if ((cnt_q[s] == '0) || (sub && (cnt_q[s] == CntWidth'(1)))) begin
+          head_d[s] = alloc_idx;
+        end
       end
-      if ((in_take && (in_slot == slot_t'(s))) && !(pick && (pick_slot == slot_t'(s)))) begin
+      if (add && !sub) begin
         cnt_d[s] = cnt_q[s] + 1'b1;
-      end else if (!(in_take && (in_slot == slot_t'(s))) && (pick && (pick_slot == slot_t'(s))))
-      begin
+      end else if (!add && sub) begin
         cnt_d[s] = cnt_q[s] - 1'b1;
       end
     end
@@ -391,8 +483,12 @@ module jice_cmac_chain
       fly_q        <= '0;
       fresh_q      <= '0;
       cnt_q        <= '{default: '0};
-      wr_q         <= '{default: '0};
-      rd_q         <= '{default: '0};
+      head_q       <= '{default: '0};
+      tail_q       <= '{default: '0};
+      init_left_q  <= 1'b1;
+      init_idx_q   <= '0;
+      head_upd_q   <= 1'b0;
+      head_upd_slot_q <= '0;
       job_q        <= '{default: '0};
       map_q        <= '{default: '0};
       rr_prio_q    <= '0;
@@ -407,8 +503,12 @@ module jice_cmac_chain
       fly_q        <= fly_d;
       fresh_q      <= fresh_d;
       cnt_q        <= cnt_d;
-      wr_q         <= wr_d;
-      rd_q         <= rd_d;
+      head_q       <= head_d;
+      tail_q       <= tail_d;
+      init_left_q  <= init_left_d;
+      init_idx_q   <= init_idx_d;
+      head_upd_q   <= head_upd_d;
+      head_upd_slot_q <= head_upd_slot_d;
       job_q        <= job_d;
       map_q        <= map_d;
       rr_prio_q    <= rr_prio_d;
@@ -476,12 +576,36 @@ module jice_cmac_chain
   // Slot bookkeeping: counts within the region, a free slot holds nothing, a pick finds a
   // pending block of a busy slot without a block in flight (or the fast path's slot)
   for (genvar s = 0; s < Slots; s++) begin : g_slot_check
-    `JICE_ASSERT(PendRange_A, cnt_q[s] <= CntWidth'(CmacSlotBlocks))
-    `JICE_ASSERT(
-      PendPtr_A,
-      CntWidth'(bptr_t'(wr_q[s] - rd_q[s])) == (cnt_q[s] & CntWidth'(CmacSlotBlocks - 1)))
+    `JICE_ASSERT(PendRange_A, cnt_q[s] <= CntWidth'(PoolBlocks))
     `JICE_ASSERT(FreeEmpty_A, !busy_q[s] |-> !fly_q[s] && (cnt_q[s] == '0))
   end
+  // Pool credits: every entry is pending in a slot, in the free FIFO or not yet handed out
+  logic [CntWidth+SlotWidth:0] pend_sum;
+  always_comb begin : p_pend_sum
+    pend_sum = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      pend_sum = pend_sum + (CntWidth + SlotWidth + 1)'(cnt_q[s]);
+    end
+  end
+  logic [CntWidth+SlotWidth:0] free_held;  // entries in the free FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_held <= '0;
+    end else begin
+      free_held <= free_held + (CntWidth + SlotWidth + 1)'(free_push) -
+                   (CntWidth + SlotWidth + 1)'(free_pop);
+    end
+  end
+  logic [31:0] init_held;  // entries not yet handed out since reset
+  assign init_held = init_left_q ? (PoolBlocks - 32'(init_idx_q)) : 32'd0;
+  `JICE_ASSERT(PoolCredits_A, 32'(pend_sum) + 32'(free_held) + init_held == PoolBlocks)
+  `JICE_ASSERT(FreePushRoom_A, free_push |-> free_room)
+  `JICE_ASSERT(FreeCount_A, 32'(free_count) == 32'(free_held))
+  `JICE_ASSERT(FreePopValid_A, free_pop |-> free_valid)
+  // The head of a slot is reloaded from the link RAM in the cycle after its pick; the slot
+  // cannot be picked in that cycle (its block is in flight)
+  `JICE_ASSERT(HeadUpdNoPick_A, head_upd_q && pick |-> (pick_slot != head_upd_slot_q))
+  `JICE_ASSERT(PickPending_A, pick |-> (cnt_q[pick_slot] != '0))
   `JICE_ASSERT(PickReady_A, pick && !pick_fast |-> ready_vec[pick_slot])
   logic scrub_ok;  // the zeroed row's slot holds no block and no first block takes the port
   assign scrub_ok = busy_q[scrub_slot_q] && !fly_q[scrub_slot_q] && (cnt_q[scrub_slot_q] == '0) &&

@@ -1,5 +1,5 @@
 # Proof of the AES request properties of jice_cmac_chain (AesSlot_A, AesHold_A) at
-# body-controller with Slots = 2
+# body-controller with Slots = 2 and a pool of 8 blocks
 # (complete: abc pdr, unbounded). The clock gates of the RAM rows and registers are the latch
 # and AND model of jice_clk_gate, so the clock is a free input (multiclock on).
 # Run from this directory (dv/formal/run_formal does).
@@ -11,7 +11,7 @@ multiclock on
 abc pdr
 
 [script]
-read_slang -DJICE_NO_ASSERT -I. jice_cfg_pkg.sv jice_pkg.sv jice_cmac_pkg.sv jice_clk_gate.sv jice_gated_reg.sv jice_ram_2p.sv jice_cmac_chain.sv jice_cmac_chain_fv.sv
+read_slang -DJICE_NO_ASSERT -I. jice_cfg_pkg.sv jice_pkg.sv jice_cmac_pkg.sv jice_clk_gate.sv jice_gated_reg.sv jice_ram_2p.sv jice_fifo.sv jice_ram_fifo.sv jice_cmac_chain.sv jice_cmac_chain_fv.sv
 prep -top jice_cmac_chain_fv
 memory_map
 
@@ -24,5 +24,7 @@ memory_map
 ../../../rtl/common/jice_clk_gate.sv
 ../../../rtl/common/jice_gated_reg.sv
 ../../../rtl/common/jice_ram_2p.sv
+../../../rtl/common/jice_fifo.sv
+../../../rtl/common/jice_ram_fifo.sv
 ../../../rtl/cmac/jice_cmac_chain.sv
 jice_cmac_chain_fv.sv

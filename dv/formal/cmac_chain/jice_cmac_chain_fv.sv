@@ -1,15 +1,17 @@
-// Formal wrapper of jice_cmac_chain (body-controller configuration, Slots = 2) for SymbiYosys
-// through the read_slang frontend: the in-flight bookkeeping of the chaining unit.
+// Formal wrapper of jice_cmac_chain (body-controller configuration, Slots = 2, a pool of 8
+// blocks) for SymbiYosys through the read_slang frontend: the in-flight bookkeeping of the
+// chaining unit.
 //
-// JICE_FV_COUNT undefined: the request properties (cmac_chain_slot.sby); defined: the MAC and
-// block-count properties (cmac_chain_count.sby). Every input is free. Assumptions: reset in the
-// first cycle only (no reset under traffic is proved); CMAC items only; a first block names a
-// job tag with no message in progress, a later block one whose message is open; the AES returns
-// only a slot that has a block in the AES, with the last flag it was issued with (a record per
-// slot, set by each AES request taken). Assertions, one expression each (a register of the last
-// cycle instead of |=>): a request names a slot below Slots with no block in the AES; a refused
+// JICE_FV_COUNT undefined: the request properties (cmac_chain_slot.sby); defined: with
+// JICE_FV_MAC the MAC property (cmac_chain_mac.sby), else the block count
+// (cmac_chain_count.sby). Every input is free. Assumptions: reset in the first cycle only (no
+// reset under traffic is proved); CMAC items only; a first block names a job tag with no
+// message in progress, a later block one whose message is open; the AES returns only a slot
+// that has a block in the AES, with the last flag it was issued with (a record per slot, set by
+// each AES request taken). Assertions, one expression each (a register of the last cycle
+// instead of |=>): a request names a slot below Slots with no block in the AES; a refused
 // request is held; a MAC ends a complete message in progress; the blocks taken and not yet
-// requested fit the regions and stage I. As concurrent SVA in Verilator (dv/unit/cmac*):
+// requested fit the pool and stage I. As concurrent SVA in Verilator (dv/unit/cmac*):
 // AesStable_A, RetInFlight_A, MacLive_A, InFlightCount_A, PendRange_A of jice_cmac_chain.
 `include "jice_cfg_types.svh"
 module jice_cmac_chain_fv
@@ -18,6 +20,7 @@ module jice_cmac_chain_fv
   import jice_cmac_pkg::*;
 #(
   parameter int unsigned Slots = 2,
+  parameter int unsigned PoolBlocks = 8,
   localparam jice_cfg_t Cfg = JiceCfgBodyController,
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
   localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg),
@@ -45,8 +48,9 @@ module jice_cmac_chain_fv
   logic                   busy;
 
   jice_cmac_chain #(
-    .Cfg  (Cfg),
-    .Slots(Slots)
+    .Cfg       (Cfg),
+    .Slots     (Slots),
+    .PoolBlocks(PoolBlocks)
   ) u_dut (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -145,12 +149,13 @@ module jice_cmac_chain_fv
                                          !issued_q[SlotWidth'(aes_meta.slot)]));
       // A refused request is held (meta; the operands come from RAM read registers)
       AesHold_A : assert (!aes_wait_q || (aes_valid && aes_meta == aes_meta_q));
-`else
+`elsif JICE_FV_MAC
       // A MAC ends a complete message in progress
       MacLive_A : assert (!mac_valid || (live_q[mac_job] && !open_q[mac_job]));
+`else
       // The blocks taken and not yet in the AES fit the regions and stage I: no block is
       // lost from the count and none is issued twice
-      Blocks_A : assert (blocks_q <= 8'(Slots * CmacSlotBlocks + 1));
+      Blocks_A : assert (blocks_q <= 8'(PoolBlocks + 1));
 `endif
     end
   end

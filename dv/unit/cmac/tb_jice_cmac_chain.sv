@@ -12,8 +12,9 @@
 // by job tag. Directed: the SP 800-38B appendix D examples for every built key size (typed in,
 // also checked against the testbench's own algorithm). Measured (printed): one 4 KiB message
 // alone (cycles per block, LA + 1 at zonal-gateway required), eight 4 KiB messages interleaved
-// (blocks per LA + 1 cycles), 16-byte and 64-byte AES-256 messages back to back (cycles per
-// job). Every job must end with one MAC; busy_o low at the end. Watchdog on every wait.
+// and sent whole in turn (blocks per LA + 1 cycles; at least 7.5 and 6.5), 16-byte and 64-byte
+// AES-256 messages back to back (cycles per job). Every job must end with one MAC; busy_o low at
+// the end. Watchdog on every wait.
 // Plusargs: +seed=N, +jobs=N (random jobs), +max_cycles=N.
 `include "jice_assert.svh"
 module tb_jice_cmac_chain;
@@ -570,6 +571,19 @@ module tb_jice_cmac_chain;
              real'(last_mac_done - t0) / (8.0 * 256.0));
     if (SpecAesUnrolled && (per < 7.5)) begin
       fail($sformatf("eight 4 KiB messages: %0.3f blocks per AES latency, target 8", per));
+    end
+    // Eight 4 KiB messages, each sent whole after the other (as the formatter sends them): the
+    // block pool holds the pending blocks, so each message starts as soon as its first block is
+    // in and they chain side by side; without the pool they would run one after the other
+    t0 = cycle;
+    run_contiguous(8, 4096, 4096, 3, 0);
+    drain();
+    per = 8.0 * 256.0 * real'(BlockTime) / real'(last_mac_done - t0);
+    $display("PERF eight 4 KiB messages sent whole in turn: %0.3f blocks per %0d cycles", per,
+             BlockTime);
+    // The last message starts about 7 x 256 cycles after the first: at most about 7.1
+    if (SpecAesUnrolled && (per < 6.5)) begin
+      fail($sformatf("eight 4 KiB messages sent in turn: %0.3f blocks per AES latency", per));
     end
     // 16-byte messages, a new key on every job
     t0 = cycle;

@@ -1,0 +1,32 @@
+# known-fail: MacLive_A and Blocks_A are undecided: 900 s of abc pdr left them open once (with AesSlot_A and AesHold_A, both proved there); make formal gives this file 120 s (timeout below), so it ends UNDECIDED
+# Proof of the MAC and block-count properties of jice_cmac_chain (MacLive_A, Blocks_A) at
+# body-controller with Slots = 2 and a pool of 8 blocks
+# (complete: abc pdr, unbounded). The clock gates of the RAM rows and registers are the latch
+# and AND model of jice_clk_gate, so the clock is a free input (multiclock on).
+# Run from this directory (dv/formal/run_formal does).
+[options]
+mode prove
+multiclock on
+timeout 120
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DJICE_NO_ASSERT -DJICE_FV_COUNT -DJICE_FV_MAC -I. jice_cfg_pkg.sv jice_pkg.sv jice_cmac_pkg.sv jice_clk_gate.sv jice_gated_reg.sv jice_ram_2p.sv jice_fifo.sv jice_ram_fifo.sv jice_cmac_chain.sv jice_cmac_chain_fv.sv
+prep -top jice_cmac_chain_fv
+memory_map
+
+[files]
+../../../rtl/common/jice_assert.svh
+../../../rtl/pkg/jice_cfg_types.svh
+../../../rtl/pkg/jice_cfg_pkg.sv
+../../../rtl/pkg/jice_pkg.sv
+../../../rtl/cmac/jice_cmac_pkg.sv
+../../../rtl/common/jice_clk_gate.sv
+../../../rtl/common/jice_gated_reg.sv
+../../../rtl/common/jice_ram_2p.sv
+../../../rtl/common/jice_fifo.sv
+../../../rtl/common/jice_ram_fifo.sv
+../../../rtl/cmac/jice_cmac_chain.sv
+jice_cmac_chain_fv.sv
