@@ -1,5 +1,5 @@
-# known-fail: MacLive_A and Blocks_A are undecided: 900 s of abc pdr left them open once (with AesSlot_A and AesHold_A, both proved there); make formal gives this file 120 s (timeout below), so it ends UNDECIDED
-# Proof of the MAC and block-count properties of jice_cmac_chain (MacLive_A, Blocks_A) at
+# known-fail: Blocks_A is undecided: run alone, 1,500 s of abc pdr left it open (on the RTL with the block pool); make formal gives this file 120 s (timeout below), so it ends UNDECIDED
+# Proof of the block-count property of jice_cmac_chain (Blocks_A) at
 # body-controller with Slots = 2 and a pool of 8 blocks
 # (complete: abc pdr, unbounded). The clock gates of the RAM rows and registers are the latch
 # and AND model of jice_clk_gate, so the clock is a free input (multiclock on).

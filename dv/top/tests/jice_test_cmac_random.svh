@@ -8,7 +8,11 @@
 // again with batches of CMAC and GCM jobs on it (register map, "Access details": FLUSH with
 // ENABLE = 0): the jobs it had taken must complete as the model predicts, the others must leave
 // no trace, and the queue must run the next jobs. At the end the interrupt bits match the
-// completions and the engine is idle. +jobs=N sets the random jobs, +flush_rounds=N the rounds.
+// completions and the engine is idle. Progress watchdog: a queue (other than the flushed one)
+// with rung jobs outstanding must see its next completion record in memory within
+// StallCycles core cycles (found by its PHASE bit, without a register read); the longest wait
+// of any queue and the longest gap without a write burst while the formatter holds a job are
+// printed. +jobs=N sets the random jobs, +flush_rounds=N the rounds.
 class jice_test_cmac_random extends jice_test_cmac_base;
 
   int unsigned n_jobs;
@@ -22,6 +26,20 @@ class jice_test_cmac_random extends jice_test_cmac_base;
   bit          done;
   bit          rot_stopped;
   bit          flush_done;
+  // Longest message of the test
+  localparam int unsigned MaxMsgBytes = 4096;
+  // Bound of a queue's wait for its next completion: results leave in job order, so a job waits
+  // for the jobs ahead of it in the engine (at most MaxJobs); their CMAC messages chain side by
+  // side, so the wait is about the longest of them chained alone (one block per AES latency, at
+  // most 57 cycles with the cycle of re-issue: 257 x 57 = 14,649 cycles for 4 KiB) plus the
+  // reads of the jobs ahead (32 x 4 KiB at 0.7 beats per cycle: about 11,700 cycles). Three
+  // times the longest chain covers both with margin; messages chained one after another (each
+  // job's wait the sum of the chains ahead of it) exceed it.
+  localparam int unsigned StallCycles = 3 * (MaxMsgBytes / 16 + 1) * 57;
+  longint unsigned gap_max;  // longest gap without a write burst while a job was held
+  longint unsigned gap_max_end;  // cycle at which it ended
+  longint unsigned wait_max;  // longest wait of a queue for its next completion
+  int unsigned     wait_max_q;
 
   function new(jice_env env);
     super.new("top_cmac_random", env);
@@ -74,16 +92,21 @@ class jice_test_cmac_random extends jice_test_cmac_base;
     done        = 1'b0;
     rot_stopped = 1'b0;
     flush_done  = 1'b0;
+    gap_max     = 0;
+    gap_max_end = 0;
+    wait_max    = 0;
+    wait_max_q  = 0;
     fork
       rotate_keys();
       flush_rounds();
+      progress_watch();
     join_none
     for (int unsigned i = 0; i < n_jobs; i++) begin
       jice_job         j;
       jice_err_phase_e p;
       jice_status_e    st;
       // verify jobs take their expected MAC from the key as posted; a rotation may change it
-      j = any_job((fq == 0) ? 1 : fq, 4096);
+      j = any_job((fq == 0) ? 1 : fq, MaxMsgBytes);
       if (env.sw.space(j.q) == 0) env.sw.wait_space(j.q);
       j.build(env.mem, env.alloc);
       p = ERR_NONE;
@@ -119,7 +142,101 @@ class jice_test_cmac_random extends jice_test_cmac_base;
                           rotations,
                           n_rounds
                           ));
+    jice_env_report::info($sformatf(
+                          {
+                            "top_cmac_random: longest wait of a queue for its next completion: ",
+                            "%0d cycles (queue %0d, limit %0d); longest gap without a write ",
+                            "burst while a job was held: %0d cycles (ending at cycle %0d)"
+                          },
+                          wait_max,
+                          wait_max_q,
+                          StallCycles,
+                          gap_max,
+                          gap_max_end
+                          ));
     check_engine_idle("top_cmac_random");
+  endtask
+
+  // Progress watchdog (see the header), checked every WatchStep cycles
+  localparam int unsigned WatchStep = 64;
+  task progress_watch();
+    bit              [15:0] seen    [SpecNumQueues];  // records found in memory per queue
+    longint unsigned        waited  [SpecNumQueues];
+    bit                     reported[SpecNumQueues];
+    longint unsigned        last_wr;
+    longint unsigned        since;
+    if (!jice_test_idle_probe::present) begin
+      jice_env_report::error("top_cmac_random: the idle probe is not in the build: no watchdog");
+      return;
+    end
+    foreach (seen[q]) begin
+      seen[q]     = env.sw.qs[q].cpl_seen;
+      waited[q]   = 0;
+      reported[q] = 1'b0;
+    end
+    last_wr = env.slv.wr_bursts;
+    since   = 0;
+    while (!(done && rot_stopped && flush_done)) begin
+      repeat (WatchStep) @(posedge env.rst_vif.clk);
+      // no write burst while the formatter holds a job (information)
+      if (env.slv.wr_bursts != last_wr || jice_test_idle_probe::fmt_idle) begin
+        last_wr = env.slv.wr_bursts;
+        since   = 0;
+      end else begin
+        since += WatchStep;
+        if (since > gap_max) begin
+          gap_max     = since;
+          gap_max_end = env.slv.now;
+        end
+      end
+      for (int unsigned q = 0; q < fq; q++) begin
+        bit progress;
+        progress = 1'b0;
+        // the software may have taken records the scan has not (a failed record write)
+        if (16'(env.sw.qs[q].cpl_seen - seen[q]) != 0 &&
+            16'(env.sw.qs[q].cpl_seen - seen[q]) <= 16'(env.sw.qs[q].rung - seen[q])) begin
+          seen[q]  = env.sw.qs[q].cpl_seen;
+          progress = 1'b1;
+        end
+        // the newest record with its new PHASE: the records before it are written too, or their
+        // write failed (ST_WR_ERR: the slot keeps its stale content)
+        for (bit [15:0] k = seen[q]; k != env.sw.qs[q].rung; k++) begin
+          longint unsigned slot;
+          jice_ref_bytes_t rec;
+          bit              ph;  // the slot's PHASE bit
+          slot = longint'(k) & ((64'd1 << env.sw.qs[q].ring_log2) - 1);
+          rec  = env.mem.read_bytes(env.sw.qs[q].cbase + slot * CplBytes, CplBytes);
+          ph   = rec[jice_ref_spec::CplPhaseBit/8][jice_ref_spec::CplPhaseBit%8];
+          if (ph == env.sw.phase_of(q, k)) begin
+            seen[q]  = k + 1'b1;
+            progress = 1'b1;
+          end
+        end
+        if (progress || seen[q] == env.sw.qs[q].rung) begin
+          waited[q] = 0;
+          continue;
+        end
+        waited[q] += WatchStep;
+        if (waited[q] > wait_max) begin
+          wait_max   = waited[q];
+          wait_max_q = q;
+        end
+        if (waited[q] >= StallCycles && !reported[q]) begin
+          reported[q] = 1'b1;
+          jice_env_report::error($sformatf(
+                                 {
+                                   "top_cmac_random: queue %0d has waited %0d cycles for its ",
+                                   "next completion (record %0d, doorbell %0d; busy:%s)"
+                                 },
+                                 q,
+                                 waited[q],
+                                 seen[q],
+                                 env.sw.qs[q].rung,
+                                 jice_test_idle_probe::busy_units()
+                                 ));
+        end
+      end
+    end
   endtask
 
   // New keys with random modes on contexts in use, every few thousand cycles
