@@ -319,7 +319,7 @@ module jice_cmac_chain
   // has a successor (count of 2 or more, so never the entry written in that cycle); the new head
   // is loaded from it in the next cycle (head_upd_q), when the slot has a block in flight and
   // cannot be picked.
-  logic  init_left_d;        // entries not yet handed out since reset remain
+  logic  init_left_d;    // entries not yet handed out since reset remain
   logic  init_left_q;
   pidx_t init_idx_d;
   pidx_t init_idx_q;
@@ -344,11 +344,11 @@ module jice_cmac_chain
   assign free_push = pick;
 
   always_comb begin : p_pool_init
-    init_left_d     = init_left_q;
-    init_idx_d = init_idx_q;
+    init_left_d = init_left_q;
+    init_idx_d  = init_idx_q;
     if (in_take && init_left_q) begin
-      init_idx_d = init_idx_q + 1'b1;
-      init_left_d     = (init_idx_q != pidx_t'(PoolBlocks - 1));
+      init_idx_d  = init_idx_q + 1'b1;
+      init_left_d = (init_idx_q != pidx_t'(PoolBlocks - 1));
     end
   end
 
