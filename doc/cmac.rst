@@ -92,18 +92,33 @@ Microarchitecture
 =================
 
 Slots. The unit holds ``Slots`` messages at once. A slot holds the job tag, the key (key RAM),
-the chain value C_i (chain RAM), up to ``SlotBlocks`` pending blocks (block RAM, one region
-per slot, with the ``hash_last`` flag) and the control state: busy, the block in flight, the
-count of pending blocks, the region pointers, whether the chain value is still C_0. A table
-indexed by job tag gives the slot of each message in progress.
+the chain value C_i (chain RAM), its pending blocks (a list in the block pool, below) and the
+control state: busy, the block in flight, the count of pending blocks, the list's head and tail
+entries, whether the chain value is still C_0. A table indexed by job tag gives the slot of each
+message in progress.
+
+Block pool. The pending blocks of all slots share one block RAM of ``PoolBlocks`` entries (the
+block and its ``hash_last`` flag), so one message may hold any number of them: the formatter
+sends each message whole, at the read rate, and goes on to the next message while the earlier
+ones chain, one block per AES latency each. Each slot's blocks form a linked list: a link RAM
+holds the successor of each entry, written when the successor is appended at the tail (the
+tail's link, when the slot holds a block), read when the entry is picked while it has a
+successor (a count of 2 or more, so the entry's link is never the one written in that cycle);
+the head register takes the link one cycle after the pick, when the slot has its block in
+flight and cannot be picked again. The entries are handed out first in address order after
+reset (a counter), then from the free FIFO (``jice_ram_fifo`` of ``PoolBlocks`` entries), into
+which every pick returns its head entry: the block RAM has read that entry in the pick's cycle
+and its read register holds the block for stage I, and the entry is written again at the
+earliest in the next cycle.
 
 Input (``in_valid_i`` / ``in_ready_o``, one block per cycle). A ``hash_first`` block takes the
 lowest free slot (writes the key RAM row and the job-tag table); any other block the slot of its
-job tag. The block is written into the slot's region. ``in_ready_o`` is set when a free slot
-exists (for a first block) or the job's region has room; it depends on registers and on the
-item's ``hash_first`` and ``job``. A message longer than ``SlotBlocks`` blocks stops the input
-while its region is full: a long message alone stops the look-aside stream behind it for its
-whole length (one block per AES latency, section "Latency").
+job tag. The block takes a pool entry and is appended to the slot's list. ``in_ready_o`` is set
+when a pool entry is free and, for a first block, a free slot exists and the key RAM's write
+port is not taken by a zeroing; it depends on registers and on the item's ``hash_first``. Only
+a pool full of pending blocks stops the input: a message longer than the pool (or messages
+whose pending blocks fill it) stops the look-aside stream until the chains free entries, one
+per block issued.
 
 Issue. A slot is ready when it is busy, has no block in flight and has a pending block. Stage R
 picks one slot per cycle (the slot whose block leaves the AES in this cycle first, so a message
@@ -127,14 +142,20 @@ register-file macros in the ASAP7 build):
 ===================  ===============================  =================  =====================
 RAM                  Words x bits                     zonal-gateway      body-controller
 ===================  ===============================  =================  =====================
-block RAM            Slots x SlotBlocks x 129         96 x 129           24 x 129
+block RAM (pool)     PoolBlocks x 129                 2,048 x 129        512 x 129
+link RAM             PoolBlocks x log2(PoolBlocks)    2,048 x 11         512 x 9
+free FIFO (RAM)      PoolBlocks x log2(PoolBlocks)    2,048 x 11         512 x 9
 key RAM              Slots x 258 (key and size)       24 x 258           6 x 258
 chain RAM            Slots x 128                      24 x 128           6 x 128
 ===================  ===============================  =================  =====================
 
-Sizing (``jice_cmac_pkg``; the parameter ``Slots`` of ``jice_cmac_chain`` defaults to
-``jice_cmac_slots(Cfg)``, the formal proof sets 2). ``SlotBlocks`` = 4: a 64-byte message fits its region whole, so the
-formatter never waits on it. ``Slots``: a message of n blocks holds its slot for 1 + n (LA + 1)
+Sizing (``jice_cmac_pkg``; the parameters ``Slots`` and ``PoolBlocks`` of ``jice_cmac_chain``
+default to ``jice_cmac_slots(Cfg)`` and ``jice_cmac_pool_blocks(Cfg)``, the formal proof sets 2
+and 8). ``PoolBlocks`` = 256 per queue (``NumQueues`` x 256): a 4 KiB message on every queue at
+once (the eight-message target) fits whole, so the formatter reaches the eighth message after
+about 2,048 read cycles rather than after the seven before it have chained. The pool is the
+unit's largest storage (about 264,000 bits in the block RAM at zonal-gateway, 66,000 at
+body-controller); its area was not synthesized. ``Slots``: a message of n blocks holds its slot for 1 + n (LA + 1)
 cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56): 16-byte messages at
 10 cycles per job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15
 slots. ``Slots`` = 24 at zonal-gateway leaves room for the cycles a slot waits for the AES input
@@ -152,13 +173,14 @@ Zonal-gateway, unrolled AES of latency LA = 56, AES input free:
 * MAC of an n-block message: ``mac_valid_o`` at t + 1 + 57 n; the tag unit writes it into the
   entry at the next edge and joins it with the job info when that is at the head.
 
-One message alone: one block per LA + 1 = 57 cycles. Eight messages whose blocks the formatter
-interleaves: up to eight blocks per 57 cycles (one per slot per block time), limited by the
-input rate and by ``SlotBlocks`` per slot. With each job's items back to back (the formatter as
-it is), eight 4 KiB messages run one at a time: the input stops on the full region of the
-message in progress; the target of eight blocks per AES latency needs the formatter to
-interleave the blocks of up to eight messages (for example round robin over the queues'
-CMAC jobs, one block each, with first blocks and ``job_last`` items kept in job order).
+One message alone: one block per LA + 1 = 57 cycles. Several messages: one block per slot per
+57 cycles, up to one block per cycle. The formatter sends each message whole at the read rate
+(at most one block per cycle), so eight 4 KiB messages start about 256 cycles apart and the
+last one starts about 1,800 cycles after the first: eight blocks per 57 cycles are reached only
+while all eight chain, and the whole run of 2,048 blocks gives at most about 2,048 x 57 /
+(1,800 + 256 x 57) = 7.1 blocks per 57 cycles. Eight in full needs the blocks of the eight
+messages read interleaved (the formatter's read requests and item generator keeping several
+CMAC jobs open), which is not built (``doc/known-issues.rst``).
 
 Body-controller: the iterative AES takes a block when its loop has a free slot; a block takes
 4 Nr cycles plus its wait, so a slot's next block follows its previous one after the AES's
@@ -172,17 +194,27 @@ Handshakes and assertions
   always one that is (``InFirstFree_A``, ``InJobLive_A``).
 * ``aes_valid_o`` / ``aes_ready_i``: the request holds while not taken (``AesStable_A``).
 * AES return: a chain output names a slot with a block in flight (``RetInFlight_A``).
-* Slot bookkeeping: pending count within ``SlotBlocks`` (``PendRange_A``), at most one block in
-  flight per slot, a free slot holds nothing (``FreeEmpty_A``), the blocks in flight counted
-  two ways agree (``InFlightCount_A``).
+* Slot bookkeeping: pending count within ``PoolBlocks`` (``PendRange_A``), a pick only of a
+  slot with a pending block (``PickPending_A``, ``PickReady_A``), at most one block in flight
+  per slot, a free slot holds nothing (``FreeEmpty_A``), the blocks in flight counted two ways
+  agree (``InFlightCount_A``), a MAC names a live message of its slot (``MacLive_A``), a zeroed
+  key row belongs to an idle slot (``ScrubIdle_A``).
+* Pool credits: every entry is pending in a slot, in the free FIFO or not yet handed out
+  (``PoolCredits_A``); the free FIFO has room for every return and an entry for every take
+  (``FreePushRoom_A``, ``FreePopValid_A``), and its count agrees with pushes minus pops
+  (``FreeCount_A``); no pick of the slot whose head is reloaded from the link RAM
+  (``HeadUpdNoPick_A``).
 
 Key material
 ============
 
 The key RAM row of a slot holds the job's key from its first block until the slot is freed;
-then it is zeroed in the next cycle, before the slot is free, so a free slot holds no key. The block RAM and the chain RAM
-hold message blocks and chain values (not key material) and are not cleared. ``key_purge_i`` is
-not needed: no free slot holds a key.
+then it is zeroed in the next cycle, before the slot is free, so a free slot holds no key. The
+block pool and the chain RAM hold message blocks and chain values and are not cleared. The
+pool entry of a message's last block holds M_n XOR K1 (or the padded block XOR K2), from which
+the subkey, and from it L = E(K, 0^128), the H of the context, follow for anyone who knows the
+message; such an entry stays in the pool after the key's zeroize (``doc/known-issues.rst``).
+``key_purge_i`` is not connected to the unit.
 
 Verification
 ============
@@ -212,32 +244,50 @@ Verification
 What was run
 ============
 
-``dv/bin/run_test`` (figures printed by the unit test, not by ``make perf``; the crypto core
-adds a marker slot per job and the formatter sets the engine's rate, which ``make perf`` would
-measure once the formatter issues CMAC jobs):
+On this RTL (the block pool of section "Microarchitecture"), with ``dv/bin/run_test`` unless a
+make target is named:
 
-* ``cmac_zgw``: passed (on the testbench before its last two driver fixes: a driver that
-  waits for a free job tag offers nothing, transfers counted as the design sees them; not rerun
-  after them). One 4 KiB message alone 57.004 cycles per block (LA + 1 = 57); eight 4 KiB
-  messages interleaved in round robin 7.996 blocks per 57 cycles (target 8); 16-byte messages
-  back to back 3.502 cycles per job (target 10 for the engine); 64-byte AES-256 messages back
-  to back 10.170 cycles per job (target 16 for the engine), all 24 slots busy; 3,346 jobs, 12
-  appendix D MACs.
-* ``cmac_bc``: the measurement phase completed with every MAC correct (INFO, iterative AES with
-  four blocks in its loop): one 4 KiB message alone 57.004 cycles per block, eight 4 KiB
-  messages interleaved 3.529 blocks per 57 cycles (16.150 cycles per block: the loop's four
-  blocks are the limit), 16-byte messages 12.602 cycles per job, 64-byte AES-256 messages
-  56.057 cycles per job. Its random phases failed on the testbench driver faults named above;
-  the rerun with the fixes had not finished when this was written (not a pass).
-* ``cmac_tag``: all 10 results matched (the ST_JOB_ERR cases included), but the test failed on
-  its own expected result count (13 typed for 10 joins); corrected, not rerun.
-* ``core_zgw``: passed with CMAC jobs (crypto core document, "What was run"). ``core_bc``: the
-  run had not finished when this was written (not a pass).
-* ``formal``: ``cmac_chain_slot`` (AesSlot_A: one block in flight per slot and a slot in range;
-  AesHold_A: a refused request is held) proved by abc pdr. ``cmac_chain_count`` (MacLive_A: a
-  MAC ends a complete message in progress; Blocks_A: the blocks taken and not yet requested fit
-  the regions and stage I) is a listed known failure: in one proof with the two above, abc pdr
-  left both undecided after 900 s; the file alone was not run.
+* ``cmac_zgw`` and ``cmac_bc`` (``dv/unit/cmac``, ``dv/unit/cmac_bc``): passed, every MAC
+  matched (zonal-gateway 3,346 jobs and 12 appendix D MACs, body-controller 1,767 jobs and 8).
+  Printed by the unit test (the chaining unit alone, AES input free): one 4 KiB message alone
+  57.004 cycles per block at both configurations (LA + 1 = 57); eight 4 KiB messages interleaved
+  in round robin 7.996 blocks per 57 cycles at zonal-gateway, 3.831 at body-controller (the
+  iterative AES's four blocks in its loop are the limit); 16-byte messages back to back 3.502
+  and 12.675 cycles per job; 64-byte AES-256 messages 10.170 and 56.057 cycles per job, all
+  slots busy. Eight 4 KiB messages sent whole one after the other, as the formatter sends
+  them (zonal-gateway; the test requires at least 6.5): 7.125 blocks per 57 cycles, the pool's
+  figure (each message starts when its first block is in, 256 cycles after the one before).
+* ``make perf`` folder ``top_perf_next`` (zonal-gateway, 50-cycle reads; on this RTL before a
+  whitespace-only edit of ``jice_cmac_chain.sv``): ``cmac16_mac4_key_change_cycles_per_job``
+  5.884 (target 10, met), ``cmac64_aes256_key_change_cycles_per_job`` 9.937 (target 16, met),
+  ``cmac_4k_alone_blocks_per_aes_latency`` 0.988 blocks per 57 cycles (INFO: one block per
+  AES latency, the window from the doorbell to the completion record), and
+  ``cmac_4k_x8_blocks_per_aes_latency`` 6.957 (target 8, missed: listed,
+  ``doc/known-issues.rst``); ``inline_xpn_first_beat_latency`` 72 (met) in the same run. The
+  test ends KNOWN-FAIL on that one MISSED line.
+* ``top_cmac_random`` (zonal-gateway, seed 33): passed: 167 CMAC and 181 GCM jobs, 31 with bus
+  errors, 15 key installs under traffic, 6 flush rounds, every job matched the reference model,
+  engine idle at the end. Longest wait of a queue for its next completion 15,168 cycles (the
+  watchdog's limit 43,947), longest gap without a write burst while the formatter held a job
+  8,064 cycles; the run took 247,728 ns of simulated time. On the RTL before the block pool the
+  same seed took 687,378 ns, its longest gap without a write burst was 13,360 cycles (one
+  4 KiB message chaining while the item stream stood), and the software's own wait on queue 0
+  failed ("no completion within 20000 APB cycles"): the stall of the known problem, whose cause
+  was each CMAC message of more than four blocks holding the formatter's item stream for its
+  whole chain (one block per 57 cycles) while every queue's jobs waited behind it. The new
+  per-queue watchdog was not run on that RTL.
+* Not finished when this was written (not a pass): ``top_cmac_vectors``, ``top_cmac_random_bc``,
+  ``top_cmac_vectors_bc``, ``top_perf_next_bc`` on this RTL; ``core_zgw`` and ``core_bc`` (the
+  crypto core's unit tests with CMAC jobs) and ``core_macro`` were not run with the pool. On
+  the RTL before the pool, the full run of every test gave ``top_cmac_vectors_bc`` passed (305
+  vectors) and ``top_cmac_random_bc`` with every job matched but one error, the idle probe
+  missing from its build (now in its file list).
+* ``make formal`` files, each run alone with a 1,500 s bound (``sby`` in the build folder, not
+  through ``make formal``): ``cmac_chain_slot`` (AesSlot_A, AesHold_A) proved by abc pdr in
+  7 s; ``cmac_chain_mac`` (MacLive_A) and ``cmac_chain_count`` (Blocks_A), each alone, were
+  left undecided by abc pdr after 1,500 s on the loaded machine (TIMEOUT): listed known
+  failures (``doc/known-issues.rst``); ``make formal`` gives each 120 s.
 
-Not run: ``make perf`` (no CMAC traffic at the top level: the formatter does not issue CMAC jobs
-yet), the top-level tests with CMAC jobs, synthesis of the unit.
+Not run: ``make perf`` as a whole (only its CMAC and XPN folders ``top_perf_next`` and
+``top_perf_next_bc``), ``make coverage``, ``make mutants``, synthesis of the unit or of the
+engine with the block pool (its area and timing are not measured).

@@ -508,3 +508,11 @@ this RTL).
 Not run on this RTL: Yosys on the multi-configuration wrapper of the formatter alone, the
 mutants, coverage and synthesis of the formatter; ``top_perf`` (the GCM figures above are from
 the RTL before the CMAC items).
+
+On the RTL with the chaining unit's block pool (the formatter unchanged; the CMAC chaining
+unit document, "What was run"): the formatter sends each CMAC message whole, one block per
+cycle as the read data arrives, and the chaining unit takes every block while its pool has a
+free entry, so a long CMAC message no longer stops the item stream for its chain time (before
+the pool, a message of more than four blocks held the stream at one block per AES latency).
+``top_cmac_random`` passed at zonal-gateway with the pool (the CMAC chaining unit document,
+"What was run"). The formatter's unit tests were not rerun (no formatter file changed).

@@ -35,6 +35,17 @@ Features not built
 Targets
 =======
 
+* AES-CMAC, eight 4 KiB messages on eight queues (``make perf``, ``top_perf_next``,
+  ``cmac_4k_x8_blocks_per_aes_latency``): 6.957 blocks per AES-256 latency of 57 cycles (target
+  8; before the chaining unit's block pool about 1, one message after the other). The formatter
+  sends each message whole at the read rate, so the eighth message starts about 1,800 cycles
+  after the first; the chaining unit alone reaches 7.125 with messages sent that way and 7.996
+  with their blocks interleaved (``dv/unit/cmac``). Reaching 8 needs the blocks of several
+  messages read interleaved (the formatter's read requests and item generator keeping several
+  CMAC jobs open), which is not built. Even then the test's window (doorbells to the last
+  completion record) holds the start-up (descriptor, first read, last MAC and record writes,
+  about 250 cycles by estimate, not measured) beside 256 x 57 = 14,592 cycles of chain, which bounds the figure to about
+  7.9: the target is reachable only as a rate in steady state.
 * Inline validate streams at zonal-gateway (``make perf``, ``top_perf``): 64-byte clear frames
   back to back take 7.000 cycles per frame (target 6) and 1,514-byte frames 98.000 (target 96, the
   egress beat count plus one), at both key sizes; the protect streams meet theirs (6.000 and
@@ -60,6 +71,13 @@ Targets
 Failing tests
 =============
 
+* ``top_perf_next`` (KNOWN_FAIL): the eight-message CMAC line above is a MISSED line of the test.
+* ``make formal``: ``cmac_chain_mac`` (MacLive_A, a MAC ends a complete message in progress) and
+  ``cmac_chain_count`` (Blocks_A, the blocks taken and not yet issued fit the pool and stage I)
+  are listed known failures: each, run alone, was left undecided by 1,500 s of abc pdr on a
+  loaded machine (the request properties of ``cmac_chain_slot`` prove in seconds). Both are also
+  concurrent assertions of ``jice_cmac_chain`` (``MacLive_A``, ``PoolCredits_A``) that the unit
+  and top-level CMAC tests run.
 * ``top_perf`` (KNOWN_FAIL): the validate stream figures above are MISSED lines of the test.
 * ``top_inline_errors`` and ``top_inline_errors_steps`` (KNOWN_FAIL): at seed 35
   (zonal-gateway) the egress hold's assertion ``LastInPhase_A`` (a frame's last item taken
@@ -124,6 +142,24 @@ Verification and sign-off not run yet
 Weaknesses found by review and by the unit checks
 =================================================
 
+* AES-CMAC results leave in job order with the GCM jobs (the tag unit's join), so a queue's job
+  behind a long CMAC message waits for that message's chain (one block per AES latency: about
+  14,600 cycles for 4 KiB), whatever queue it is on; the block pool lets the jobs behind it run
+  meanwhile, but their completions wait. ``top_cmac_random`` bounds the wait of a queue at three
+  times that chain and prints the longest (15,168 cycles at zonal-gateway, seed 33).
+* The chaining unit's block pool keeps the last block of each message, M_n XOR K1 or the padded
+  block XOR K2, after the message: with the message known, it gives the subkey and from it
+  L = E(K, 0^128), the context's H. Pool entries are not cleared on a key purge (not readable
+  through any port, but a copy of key-derived material that the purge of the other units
+  removes).
+* The block pool (``PoolBlocks`` = 256 x ``NumQueues`` entries: 2,048 x 129 bits with a
+  2,048 x 11 link RAM and free FIFO at zonal-gateway, 512 entries at body-controller) is far
+  larger than the rest of the chaining unit. In the ASAP7 build ``jice_ram_2p`` picks the grid
+  of fewest bits, here the 32 x 46 register file: 192 macros for the block RAM and 64 each for
+  the link RAM and the free FIFO at zonal-gateway (320), which no floorplan would take; a pool
+  on single-port macros in two banks, or a smaller pool that gives up part of the eight-message
+  figure, is the way out. Area and timing were not synthesized (``make synth`` not run) and
+  ``core_macro`` was not run with the pool.
 * The context store's 64-bit PN paths (XPN recovery and the IV's XOR after the PN word's
   decode, the 65-bit compares of the frame end and of the PN sets, the 64-bit transmit
   increment) have not been synthesized: ``make synth UNIT=ctx`` was not run after the change,

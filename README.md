@@ -43,6 +43,12 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   1 to 64 bytes (96-bit IVs directly, others through GHASH(IV) in lent GHASH slots), AAD and
   text of 0 to 65,535 bytes, every tag length of NIST SP 800-38D (4, 8, 12 to 16 bytes), with a
   constant-time tag compare.
+- Look-aside AES-CMAC (NIST SP 800-38B) generate and verify with AES-128, -192 and -256 keys,
+  messages of 0 to 65,535 bytes, MACs of 1 to 16 bytes with a constant-time compare, subkeys
+  derived from the context's H, a usage-policy mode per context (GCM, CMAC or both), mixed
+  with GCM jobs; a chaining unit in the crypto core keeps up to 24 messages in flight (6 at
+  body-controller) with their pending blocks in a shared block pool (`doc/cmac.rst`;
+  `top_cmac_random` at zonal-gateway; `make perf`, `top_perf_next`, for the rates below).
 - Descriptor rings (up to eight queues, weighted round robin, four descriptors prefetched per
   queue), compact and gather/scatter descriptors, completion records written after their data
   with a PHASE bit that flips on every ring wrap (software finds completions without a register
@@ -132,6 +138,10 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 |------|--------|----------|-------------|
 | AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.969 | `make perf` |
 | 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.266 | `make perf` |
+| AES-CMAC, 16 B messages, 4 B MAC, key change on every job, 8 queues | <= 10 cycles/job | 5.884 | `make perf` (`top_perf_next`) |
+| AES-CMAC, 64 B messages, AES-256 keys, key change on every job, 8 queues | <= 16 cycles/job | 9.937 | `make perf` (`top_perf_next`) |
+| AES-CMAC, one 4 KiB message alone (INFO) | one block per AES latency | 0.988 blocks per 57 cycles (doorbell to completion record; the chaining unit alone: 57.004 cycles per block, `dv/unit/cmac`) | `make perf` (`top_perf_next`) |
+| AES-CMAC, eight 4 KiB messages on eight queues | >= 8 blocks per AES latency | 6.957 (missed, `doc/known-issues.rst`) | `make perf` (`top_perf_next`) |
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
 | Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
 | Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (97); <= 72 cycles for every protected frame | protect 6.000 and 97.000 cycles/frame, worst first-beat latency 72 over every frame, also under look-aside saturation; validate 7.000 and 98.000 (missed, `doc/known-issues.rst`), first beat 79 (no target) | `make perf` (`top_perf`) |
