@@ -8,7 +8,7 @@
 // (cycles inside the frame in which tready was high and no beat was offered).
 typedef struct {
   jice_ref_bytes_t bytes;
-  bit [7:0]        tuser;
+  bit [jice_ref_spec::EgressStatusBits-1:0] tuser;
   longint unsigned beat_cycle[$];
   int unsigned     pauses;
   bit              null_beat;

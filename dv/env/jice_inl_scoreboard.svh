@@ -4,7 +4,8 @@
 // it, in ingress order, so the model's PN and replay state follow the frames as the port keeps
 // them; the expected frame waits in order. egress() takes each frame the sink saw and checks it
 // against the oldest expected one: every byte and the length (the null beat only where nothing
-// is left), the status flags of the last beat, and, for a frame with vector values, that the
+// is left), the status word of the last beat (the model's flags, and the frame's context and
+// direction from its sideband word, on every frame), and, for a frame with vector values, that the
 // model agrees with the vector and the egress with both. Every frame that the source offered
 // without a pause of its own must leave without a pause (continuity, inline port specification,
 // "Egress"), also when the port held tready low inside it; at a configuration with the iterative
@@ -168,7 +169,7 @@ class jice_inl_scoreboard;
     perf_t         p;
     if (exp_q.size() == 0) begin
       jice_env_report::error($sformatf(
-                             "inline egress: a frame of %0d bytes (status 0x%02h) %s",
+                             "inline egress: a frame of %0d bytes (status 0x%05h) %s",
                              e.bytes.size(),
                              e.tuser,
                              "without an ingress frame"
@@ -180,16 +181,20 @@ class jice_inl_scoreboard;
     errs = jice_env_report::errors;
     ctx_open[int'(f.sb.ctx)]--;
     void'(bytes_match(what, e.bytes, f.exp_egress));
-    if (e.tuser != f.exp_flags) begin
+    // the status word: the model's flags, the frame's context and direction
+    if (e.tuser != jice_ref_inline::status(f.sb, f.exp_flags)) begin
       jice_env_report::error($sformatf(
-                             "%s: status %s (0x%02h), expected %s",
+                             "%s: status %s (0x%05h), expected %s (0x%05h)",
                              what,
                              jice_ref_inline::flags_name(
-                               e.tuser
+                               flags_t'(e.tuser)
                              ),
                              e.tuser,
                              jice_ref_inline::flags_name(
                                f.exp_flags
+                             ),
+                             jice_ref_inline::status(
+                               f.sb, f.exp_flags
                              )
                              ));
     end
@@ -198,12 +203,12 @@ class jice_inl_scoreboard;
     end
     if (f.has_vec) begin
       void'(bytes_match({what, " against the vector"}, e.bytes, f.vec_egress));
-      if (e.tuser != f.vec_flags) begin
+      if (flags_t'(e.tuser) != f.vec_flags) begin
         jice_env_report::error($sformatf(
                                "%s: status %s, the vector expects %s",
                                what,
                                jice_ref_inline::flags_name(
-                                 e.tuser
+                                 flags_t'(e.tuser)
                                ),
                                jice_ref_inline::flags_name(
                                  f.vec_flags
@@ -227,7 +232,7 @@ class jice_inl_scoreboard;
       end
     end
     // counters of the register map
-    if (e.tuser == '0) begin
+    if (flags_t'(e.tuser) == '0) begin
       good_count++;
       if (f.sb.dir) cnt_validated++;
       else cnt_protected++;
@@ -273,9 +278,14 @@ class jice_inl_scoreboard;
       failed++;
     end
     checked++;
-    jice_env_report::debug(
-      $sformatf(
-      "%s: checked, %s, latency %0d", what, jice_ref_inline::flags_name(e.tuser), p.first_latency));
+    jice_env_report::debug($sformatf(
+                           "%s: checked, %s, latency %0d",
+                           what,
+                           jice_ref_inline::flags_name(
+                             flags_t'(e.tuser)
+                           ),
+                           p.first_latency
+                           ));
   endfunction
 
   // Forget every frame in flight (reset): the model's state is reset by the caller

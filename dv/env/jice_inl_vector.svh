@@ -2,7 +2,9 @@
 // document, section "MACsec frame vectors"): key, SCI, sideband fields, PN, the plaintext frame
 // and the protected frame, "pass" or "fail" (forged). An XPN case (macsec_xpn.jsonl, section
 // "MACsec XPN frame vectors") adds "xpn": "1", the SSCI, the salt and a 64-bit PN; pn keeps its
-// low 32 bits (the SecTAG's). load() reads a whole file; a line that does not parse, or whose
+// low 32 bits (the SecTAG's). A padded case adds "pad": the octets after the ICV of the
+// protected frame (SL nonzero), which a protection does not produce and a validation drops.
+// load() reads a whole file; a line that does not parse, or whose
 // fields are out of range, is counted as bad.
 class jice_inl_vector;
 
@@ -21,6 +23,7 @@ class jice_inl_vector;
   bit              [95:0] salt;
   jice_ref_bytes_t        frame;
   jice_ref_bytes_t        prot;
+  int unsigned            pad;  // octets of padding at the end of prot
 
   static function bit [95:0] hex_wide(string s);
     jice_ref_bytes_t b;
@@ -62,6 +65,8 @@ class jice_inl_vector;
     salt        = hex_wide(jice_ref_vector::field(line, "salt"));
     frame       = jice_ref_util::from_hex(jice_ref_vector::field(line, "frame"));
     prot        = jice_ref_util::from_hex(jice_ref_vector::field(line, "protected"));
+    f           = jice_ref_vector::field(line, "pad");
+    pad         = f.atoi();
     case (m)
       "INL_INTEGRITY": mode = jice_ref_inline::ModeIntegrity;
       "INL_CONF":      mode = jice_ref_inline::ModeConf;
@@ -70,13 +75,21 @@ class jice_inl_vector;
     endcase
     if (e != "pass" && e != "fail") return 1'b0;
     if (key.size() != 16 && key.size() != 32) return 1'b0;
-    if (prot.size() != frame.size() + 16 || frame.size() < aad_len) return 1'b0;
+    if (prot.size() != frame.size() + 16 + pad || frame.size() < aad_len) return 1'b0;
     if (aad_len < jice_ref_inline::AadLenMin || aad_len > jice_ref_inline::AadLenMax) return 1'b0;
     if (conf_offset > 127 || (mode != jice_ref_inline::ModeConfOfs && conf_offset != 0)) begin
       return 1'b0;
     end
     if (!xpn && pn64[63:32] != 0) return 1'b0;
     return name != "";
+  endfunction
+
+  // The protected frame as a protection gives it: without the padding
+  function jice_ref_bytes_t prot_unpadded();
+    jice_ref_bytes_t b;
+    b = prot;
+    repeat (pad) void'(b.pop_back());
+    return b;
   endfunction
 
   function jice_key_size_e key_size();

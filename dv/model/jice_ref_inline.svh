@@ -33,6 +33,15 @@
 //   validated frame has no replay check, so it reports no REPLAY_FAIL there either.
 // * The counters count frames that leave without a flag (protected, validated) and frames that
 //   leave with ICV_FAIL, REPLAY_FAIL or MALFORMED.
+// * SecTAG short length (IEEE Std 802.1AE-2018, 9.7; sl_rule()): the SL octet (byte 15) of a
+//   frame with crypto work is read when the frame has more than 16 bytes (shorter frames are
+//   MALFORMED by their length anyway). The SecTAG ends at byte 20, or 28 with the TCI's SC bit.
+//   An octet of 48 or more is MALFORMED. SL 1..47 sets the frame's length: protect, SecTAG + SL
+//   exactly; validate, SecTAG + SL + 16 at least, the octets after it padding that is dropped
+//   (never hashed, never sent), and an SL whose end lies in the AAD_LEN header is MALFORMED. SL 0
+//   asks for 48 octets of secure data at least (validate: and the ICV). A frame that breaks its
+//   rule is MALFORMED (an end error); a padded validated frame is processed as its first
+//   SecTAG + SL + 16 bytes.
 class jice_ref_inline;
 
   // Egress status flags, bit positions, and the sideband fields: the specification's
@@ -45,7 +54,8 @@ class jice_ref_inline;
   localparam int unsigned EsPolicyFail = jice_ref_spec::EsPolicyFail;
   localparam int unsigned EsCtxErr = jice_ref_spec::EsCtxErr;
   localparam int unsigned EsRxErr = jice_ref_spec::EsRxErr;
-  localparam int unsigned EsWidth = jice_ref_spec::EgressStatusBits;
+  localparam int unsigned EsWidth = jice_ref_spec::EsFlagBits;
+  localparam int unsigned StatusWidth = jice_ref_spec::EgressStatusBits;
 
   localparam bit DirProtect = 1'b0;
   localparam bit DirValidate = 1'b1;
@@ -60,12 +70,22 @@ class jice_ref_inline;
   localparam int unsigned IcvBytes = 16;
   localparam int unsigned PnOffset = 16;  // PN field: bytes 16 to 19, big-endian
   localparam int unsigned PnBytes = 4;
+  // SecTAG (IEEE Std 802.1AE-2018, clause 9): TCI/AN in byte 14 with its SC bit, the SL octet in
+  // byte 15; the SecTAG ends at byte 20, 28 with the SCI
+  localparam int unsigned TciOffset = 14;
+  localparam int unsigned TciScBit = 5;
+  localparam int unsigned SlOffset = 15;
+  localparam int unsigned SecTagEnd = 20;
+  localparam int unsigned SciBytes = 8;
+  localparam int unsigned SlLimit = 48;
   localparam bit [63:0] PnThreshReset = 64'hc000_0000;  // INL_PN_THRESH at reset
   localparam bit [63:0] XpnThreshReset = 64'hc000_0000_0000_0000;  // INL_XPN_THRESH at reset
   localparam bit [64:0] PnExhausted = 65'h1_0000_0000;  // transmit next PN past 0xFFFF_FFFF
   localparam bit [64:0] XpnExhausted = 65'h1_0000_0000_0000_0000;  // XPN: past 2^64 - 1
 
   typedef bit [EsWidth-1:0] flags_t;
+  // The egress status word: the frame's context and direction beside its flags
+  typedef bit [StatusWidth-1:0] status_t;
 
   // Sideband word fields (the values as the MAC gives them; checked by frame())
   typedef jice_ref_spec::sideband_t sb_t;
@@ -323,6 +343,35 @@ class jice_ref_inline;
     return f;
   endfunction
 
+  // SecTAG short length rule of one frame with crypto work ("Frame format"): bad when the SL
+  // octet breaks it (MALFORMED), keep the bytes of the frame that count (validate: up to the
+  // ICV's end where SL 1..47 sets it and the frame is long enough; else the whole frame)
+  static function void sl_rule(sb_t sb, const ref jice_ref_bytes_t in, output bit bad,
+                               output int unsigned keep);
+    int unsigned n;
+    int unsigned tag_end;
+    int unsigned sl;
+    int unsigned lim;
+    int unsigned icv;
+    n    = in.size();
+    bad  = 1'b0;
+    keep = n;
+    if (n <= SlOffset + 1) return;
+    tag_end = in[TciOffset][TciScBit] ? SecTagEnd + SciBytes : SecTagEnd;
+    sl      = in[SlOffset];
+    icv     = (sb.dir == DirValidate) ? IcvBytes : 0;
+    if (sl >= SlLimit) begin
+      bad = 1'b1;
+    end else if (sl != 0) begin
+      lim = tag_end + sl + icv;
+      if (lim < int'(sb.aad_len) + icv || n < lim) bad = 1'b1;
+      if (sb.dir == DirProtect && n != lim) bad = 1'b1;
+      if (sb.dir == DirValidate && n >= lim) keep = lim;
+    end else if (n < tag_end + SlLimit + icv) begin
+      bad = 1'b1;
+    end
+  endfunction
+
   // Length of the AAD region of a frame region of n bytes (the ICV excluded); the text is the
   // rest. A user-data region shorter than CONF_OFFSET leaves no text.
   static function int unsigned aad_bytes(sb_t sb, int unsigned n);
@@ -390,6 +439,8 @@ class jice_ref_inline;
     int unsigned     a;
     bit [63:0]       pn;
     bit              end_err;
+    bit              sl_bad;
+    int unsigned     keep;
     f  = '0;
     pn = tx_next_pn[sb.ctx][63:0];
     tx_next_pn[sb.ctx] = tx_next_pn[sb.ctx] + 65'd1;
@@ -401,6 +452,8 @@ class jice_ref_inline;
       if (PnOffset + i < n) frm[PnOffset+i] = pn[8*(PnBytes-1-i)+:8];
     end
     if (n < int'(sb.aad_len) || n > FrameMaxBytes) f[EsMalformed] = 1'b1;
+    sl_rule(sb, ingress, sl_bad, keep);
+    if (sl_bad) f[EsMalformed] = 1'b1;
     end_err = f[EsMalformed] || end_err_in;
     a = aad_bytes(sb, n);
     for (int unsigned i = 0; i < a; i++) aad.push_back(frm[i]);
@@ -432,16 +485,21 @@ class jice_ref_inline;
     bit              replay_ok;
     bit [63:0]       pn_full;
     bit [64:0]       cand;
+    bit              sl_bad;
+    int unsigned     keep;
     f = '0;
     pn_full = rx_pn(sb.ctx, sb.pn);
     last_pn = pn_full;
     n = ingress.size();
     if (n < int'(sb.aad_len) + IcvBytes || n > FrameMaxBytes) f[EsMalformed] = 1'b1;
-    body = (n >= IcvBytes) ? n - IcvBytes : n;
+    // SL: a padded frame counts up to its ICV's end; the padding is dropped
+    sl_rule(sb, ingress, sl_bad, keep);
+    if (sl_bad) f[EsMalformed] = 1'b1;
+    body = (keep >= IcvBytes) ? keep - IcvBytes : keep;
     a    = aad_bytes(sb, body);
     for (int unsigned i = 0; i < a; i++) aad.push_back(ingress[i]);
     for (int unsigned i = a; i < body; i++) ct.push_back(ingress[i]);
-    for (int unsigned i = body; i < n; i++) icv.push_back(ingress[i]);
+    for (int unsigned i = body; i < keep; i++) icv.push_back(ingress[i]);
     g = jice_ref_gcm::get(key[sb.ctx], key_size[sb.ctx]);
     iv = iv_of(sb.ctx, pn_full);
     icv_ok = g.decrypt(iv, aad, ct, icv, pt) && icv.size() == IcvBytes;
@@ -459,6 +517,16 @@ class jice_ref_inline;
       if (cand > rx_next_pn[sb.ctx]) rx_next_pn[sb.ctx] = cand;
     end
     return f;
+  endfunction
+
+  // Egress status word of a frame ("Egress"): its flags, its direction and its context as the
+  // sideband word gave them (a sideband with a MALFORMED start error included)
+  static function status_t status(sb_t sb, flags_t f);
+    jice_ref_spec::egress_word_t w;
+    w.ctx   = sb.ctx;
+    w.dir   = sb.dir;
+    w.flags = jice_ref_spec::egress_status_t'(f);
+    return status_t'(w);
   endfunction
 
   // Flags as text, for messages

@@ -263,7 +263,9 @@ class jice_ref_spec;
   localparam bit [1:0] InlModeConf = 2'd1;  // AAD_LEN bytes of AAD, the user data is text
   localparam bit [1:0] InlModeConfOfs = 2'd2;  // AAD_LEN + CONF_OFFSET bytes of AAD, then text
 
-  // Egress status on the last egress beat: bit positions
+  // Egress status on the last egress beat ("Egress"): the error flags in bits 7:0 (zero when the
+  // frame is good), the frame's direction in bit 8 and its context in bits 16:9, both as the
+  // frame's sideband word gave them. Bit positions:
   localparam int unsigned EsIcvFail = 0;  // validate: ICV mismatch
   localparam int unsigned EsReplayFail = 1;  // validate: PN below the lowest acceptable PN
   localparam int unsigned EsNoKey = 2;  // the context holds no key
@@ -272,9 +274,12 @@ class jice_ref_spec;
   localparam int unsigned EsPolicyFail = 5;  // the usage policy forbids the frame
   localparam int unsigned EsCtxErr = 6;  // uncorrectable context-word error
   localparam int unsigned EsRxErr = 7;  // upstream error flag on the frame's last ingress beat
-  localparam int unsigned EgressStatusBits = 8;
+  localparam int unsigned EsFlagBits = 8;
+  localparam int unsigned EsDir = 8;  // 0 protect, 1 validate
+  localparam int unsigned EsCtxLsb = 9;  // context, CtxBits bits
+  localparam int unsigned EgressStatusBits = EsCtxLsb + CtxBits;
 
-  // The same flags as a packed struct, from bit 7 down
+  // The flags as a packed struct, from bit 7 down
   typedef struct packed {
     bit rx_err;
     bit ctx_err;
@@ -285,6 +290,13 @@ class jice_ref_spec;
     bit replay_fail;
     bit icv_fail;
   } egress_status_t;
+
+  // The whole status word, from its top bit down
+  typedef struct packed {
+    bit [CtxBits-1:0] ctx;
+    bit               dir;
+    egress_status_t   flags;
+  } egress_word_t;
 
   // -----------------------------------------------------------------------------------------------
   // AXI4 master

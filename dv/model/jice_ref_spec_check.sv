@@ -136,22 +136,29 @@ interface jice_ref_spec_check;
   // Inline egress status: width and each flag's bit
   `JICE_SPEC_VALUE(EgressStatusWidth_A, "egress status width", jice_pkg::EgressStatusWidth,
                    jice_ref_spec::EgressStatusBits)
-  `JICE_SPEC_BIT(EsIcvFail_A, "egress status ICV_FAIL", jice_pkg::jice_es_t, icv_fail,
+  `JICE_SPEC_BIT(EsIcvFail_A, "egress status ICV_FAIL", jice_pkg::jice_es_t, flags.icv_fail,
                  jice_ref_spec::EsIcvFail)
-  `JICE_SPEC_BIT(EsReplayFail_A, "egress status REPLAY_FAIL", jice_pkg::jice_es_t, replay_fail,
-                 jice_ref_spec::EsReplayFail)
-  `JICE_SPEC_BIT(EsNoKey_A, "egress status NO_KEY", jice_pkg::jice_es_t, no_key,
+  `JICE_SPEC_BIT(EsReplayFail_A, "egress status REPLAY_FAIL", jice_pkg::jice_es_t,
+                 flags.replay_fail, jice_ref_spec::EsReplayFail)
+  `JICE_SPEC_BIT(EsNoKey_A, "egress status NO_KEY", jice_pkg::jice_es_t, flags.no_key,
                  jice_ref_spec::EsNoKey)
-  `JICE_SPEC_BIT(EsPnExhaust_A, "egress status PN_EXHAUST", jice_pkg::jice_es_t, pn_exhaust,
+  `JICE_SPEC_BIT(EsPnExhaust_A, "egress status PN_EXHAUST", jice_pkg::jice_es_t, flags.pn_exhaust,
                  jice_ref_spec::EsPnExhaust)
-  `JICE_SPEC_BIT(EsMalformed_A, "egress status MALFORMED", jice_pkg::jice_es_t, malformed,
+  `JICE_SPEC_BIT(EsMalformed_A, "egress status MALFORMED", jice_pkg::jice_es_t, flags.malformed,
                  jice_ref_spec::EsMalformed)
-  `JICE_SPEC_BIT(EsPolicyFail_A, "egress status POLICY_FAIL", jice_pkg::jice_es_t, policy_fail,
-                 jice_ref_spec::EsPolicyFail)
-  `JICE_SPEC_BIT(EsCtxErr_A, "egress status CTX_ERR", jice_pkg::jice_es_t, ctx_err,
+  `JICE_SPEC_BIT(EsPolicyFail_A, "egress status POLICY_FAIL", jice_pkg::jice_es_t,
+                 flags.policy_fail, jice_ref_spec::EsPolicyFail)
+  `JICE_SPEC_BIT(EsCtxErr_A, "egress status CTX_ERR", jice_pkg::jice_es_t, flags.ctx_err,
                  jice_ref_spec::EsCtxErr)
-  `JICE_SPEC_BIT(EsRxErr_A, "egress status RX_ERR", jice_pkg::jice_es_t, rx_err,
+  `JICE_SPEC_BIT(EsRxErr_A, "egress status RX_ERR", jice_pkg::jice_es_t, flags.rx_err,
                  jice_ref_spec::EsRxErr)
+  `JICE_SPEC_BIT(EsDir_A, "egress status direction", jice_pkg::jice_es_t, dir, jice_ref_spec::EsDir)
+  `JICE_SPEC_FIELD(EsCtx_A, "egress status context", jice_pkg::jice_es_t,
+                   jice_ref_spec::egress_word_t, ctx)
+  `JICE_SPEC_BIT(SpecEsDir_A, "specification egress status direction",
+                 jice_ref_spec::egress_word_t, dir, jice_ref_spec::EsDir)
+  `JICE_SPEC_BIT(SpecEsCtx_A, "specification egress status context", jice_ref_spec::egress_word_t,
+                 ctx[0], jice_ref_spec::EsCtxLsb)
 
   // The specification's own struct of the egress status (the unit testbenches build the expected
   // flags in it) against its bit positions

@@ -29,6 +29,7 @@ package jice_top_test_pkg;
   `include "jice_test_inline_random.svh"
   `include "jice_test_inline_continuity.svh"
   `include "jice_test_inline_upstream.svh"
+  `include "jice_test_inline_sl.svh"
   `include "jice_test_inline_cross.svh"
   `include "jice_test_inline_install.svh"
   `include "jice_test_regs.svh"
@@ -68,6 +69,7 @@ package jice_top_test_pkg;
     jice_test_inline_random t_inl_random;
     jice_test_inline_continuity t_inl_continuity;
     jice_test_inline_upstream t_inl_upstream;
+    jice_test_inline_sl t_inl_sl;
     jice_test_inline_cross t_inl_cross;
     jice_test_inline_install t_inl_install;
     jice_test_reset_domain t_reset_domain;
@@ -155,6 +157,10 @@ package jice_top_test_pkg;
       "top_inline_upstream": begin
         t_inl_upstream = new(env);
         return t_inl_upstream;
+      end
+      "top_inline_sl": begin
+        t_inl_sl = new(env);
+        return t_inl_sl;
       end
       "top_inline_cross": begin
         t_inl_cross = new(env);

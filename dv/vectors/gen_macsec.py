@@ -22,6 +22,13 @@ Sources, independent of the engine and of its reference model:
   PN of a protected frame; scapy's decrypt (or AESGCM for "aesgcm" cases) must reject the frame
   with InvalidTag. Their plaintext frame is what a validation sends before it flags the frame:
   the forged frame without its ICV, the text decrypted with the cryptography package's AES-CTR.
+* Padded cases ("pad": the number of octets after the ICV): short frames whose SecTAG carries a
+  nonzero SL (IEEE Std 802.1AE-2018, 9.7; scapy's encap sets it), the protected frame padded
+  after its ICV as a MAC pads a frame below the 60-byte minimum (or by more). The receiver finds
+  the ICV at SecTAG + SL: scapy's decrypt of the frame cut there must give the plaintext frame,
+  and the same decrypt of the whole padded frame must fail (so the padding matters). Protecting
+  the plaintext frame gives the protected frame without the padding. A forged padded case flips
+  a bit of the ICV.
 
   python3 dv/vectors/gen_macsec.py           write the case file
   python3 dv/vectors/gen_macsec.py --check   regenerate in memory, exit 1 if the file differs
@@ -38,13 +45,15 @@ from cryptography.exceptions import InvalidTag
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 from scapy.compat import raw
-from scapy.contrib.macsec import MACsecSA
+from scapy.contrib.macsec import MACsec, MACsecSA
 from scapy.layers.l2 import Ether
 from scapy.packet import Raw
 
 SEED = 0x4D414353
 OUT = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "macsec.jsonl"
 MAX_BYTES = 2_000_000  # the file is kept under about 2 MB
+TCI_OFS, TCI_SC, SL_OFS = 14, 0x20, 15  # TCI/AN with its SC bit, and the SL octet
+SL_LIMIT = 48  # SL 1..47 gives the secure data's length; 0 means 48 octets or more
 
 ICV_LEN = 16
 HDR_NO_SCI = 20  # DA, SA, EtherType 88-E5, TCI/AN, SL, PN
@@ -90,6 +99,16 @@ def spec_validate(key, sci, pn, mode, aad_len, conf_offset, prot):
     return body[:a] + pt
 
 
+def sl_cut(frame):
+    """A received frame up to the end of its ICV: SecTAG + SL + ICV when SL is 1..47 (IEEE Std
+    802.1AE-2018, 9.7; the SecTAG is 20 bytes, 28 with the SC bit), else the whole frame."""
+    tag_end = HDR_SCI if frame[TCI_OFS] & TCI_SC else HDR_NO_SCI
+    sl = frame[SL_OFS]
+    if 0 < sl < SL_LIMIT:
+        return frame[:tag_end + sl + ICV_LEN]
+    return frame
+
+
 def ctr_decrypt(key, sci, pn, mode, aad_len, conf_offset, prot):
     """What a validation sends before it flags a frame: the frame without its ICV, the text
     decrypted with AES-CTR from inc32(J0) (cryptography package; no tag check)."""
@@ -105,6 +124,7 @@ class Generator:
         self.rng = random.Random(SEED)
         self.cases = []
         self.pn_turn = 0
+        self.ofs_of = {}  # confidentiality offset of a padded offset-mode case
 
     def next_pn(self):
         """PNs from 1 to 2^32 - 1: the special values in turn, random ones between them."""
@@ -121,8 +141,8 @@ class Generator:
         return Ether(dst=mac(rb(6)), src=mac(rb(6)), type=et) / Raw(rb(user_len - 2))
 
     def emit(self, name, expect, source, key, sci, an, send_sci, mode, conf_offset, aad_len, pn,
-             frame, prot):
-        self.cases.append({
+             frame, prot, pad=0):
+        case = {
             "name": name,
             "expect": expect,
             "source": source,
@@ -136,7 +156,10 @@ class Generator:
             "pn": f"{pn:08x}",
             "frame": frame.hex(),
             "protected": prot.hex(),
-        })
+        }
+        if pad:
+            case["pad"] = str(pad)
+        self.cases.append(case)
 
     def scapy_case(self, name, klen, send_sci, encrypt, user_len, pn=None):
         """A frame protected by scapy's MACsec layer, checked in both directions."""
@@ -231,6 +254,53 @@ class Generator:
         self.emit(name, "fail", source, key, sci, an, sa.send_sci, mode, conf_offset, aad_len,
                   rx_pn, egress, bad)
 
+    def padded(self, name, base, source):
+        """A padded copy of a short protected frame (SL nonzero), and a forged one with a bit of
+        its ICV flipped."""
+        sa, key, sci, an, mode, aad_len, pn, frame, prot = base
+        hdr_len = HDR_SCI if sa.send_sci else HDR_NO_SCI
+        user_len = len(frame) - hdr_len
+        if not 0 < user_len < SL_LIMIT or prot[SL_OFS] != user_len:
+            raise RuntimeError(f"case {name}: SL {prot[SL_OFS]} for {user_len} octets")
+        pad = ETH_MIN - len(prot)
+        if pad <= 0:
+            pad = self.rng.randrange(1, 49)
+        fill = bytes(pad) if len(self.cases) % 2 else self.rng.randbytes(pad)
+        padded = prot + fill
+        conf_offset = self.ofs_of.get(name, 0) if mode == MODE_CONF_OFS else 0
+        if sl_cut(padded) != prot:
+            raise RuntimeError(f"case {name}: the SL cut differs")
+        if source == "scapy":
+            if Ether(padded)[MACsec].SL != user_len:
+                raise RuntimeError(f"case {name}: scapy reads another SL")
+            if raw(sa.decrypt(Ether(sl_cut(padded)))) != frame:
+                raise RuntimeError(f"case {name}: scapy does not decrypt the cut frame")
+        if spec_validate(key, sci, pn, mode, aad_len, conf_offset, sl_cut(padded)) != frame:
+            raise RuntimeError(f"case {name}: AESGCM validation of the cut frame differs")
+        try:
+            spec_validate(key, sci, pn, mode, aad_len, conf_offset, padded)
+        except InvalidTag:
+            pass
+        else:
+            raise RuntimeError(f"case {name}: the padding goes unnoticed without the SL cut")
+        self.emit(name, "pass", source, key, sci, an, sa.send_sci, mode, conf_offset, aad_len, pn,
+                  frame, padded, pad)
+        # forged: one bit of the ICV (before the padding) flipped
+        bad = bytearray(padded)
+        bad[len(prot) - 1 - self.rng.randrange(ICV_LEN)] ^= 1 << self.rng.randrange(8)
+        bad = bytes(bad)
+        try:
+            spec_validate(key, sci, pn, mode, aad_len, conf_offset, sl_cut(bad))
+        except InvalidTag:
+            pass
+        else:
+            raise RuntimeError(f"case {name}: the forged padded frame was accepted")
+        egress = ctr_decrypt(key, sci, pn, mode, aad_len, conf_offset, sl_cut(bad))
+        if egress != frame:
+            raise RuntimeError(f"case {name}: the forged ICV changes the text")
+        self.emit(f"{name}-forged-icv", "fail", source, key, sci, an, sa.send_sci, mode,
+                  conf_offset, aad_len, pn, egress, bad, pad)
+
     def build(self):
         kinds = [(klen, sci, enc) for klen in (16, 32) for sci in (False, True)
                  for enc in (True, False)]
@@ -315,6 +385,26 @@ class Generator:
                 base = self.aesgcm_case(f"base-{where}-ofs{ofs}", 16 + 16 * sci, sci,
                                         MODE_CONF_OFS, ofs, hdr, ofs + 21)
                 self.forge(f"forged-{where}-ofs{ofs}", where, base, ofs, "aesgcm")
+
+        # Padded short frames (SL nonzero): every key size, SCI on and off, confidentiality and
+        # integrity only at the SL boundaries (2, the EtherType alone, and 47), more lengths over
+        # the kinds in turn, and the offset mode with offsets 0 and 30
+        for user_len in (2, 47):
+            for klen, sci, enc in kinds:
+                tag = f"k{8 * klen}-{'sci' if sci else 'nosci'}-{'conf' if enc else 'int'}"
+                name = f"pad-{tag}-u{user_len}"
+                self.padded(name, self.scapy_case(f"base-{name}", klen, sci, enc, user_len),
+                            "scapy")
+        for i, user_len in enumerate((3, 15, 16, 17, 23, 24, 31, 32, 33, 46)):
+            klen, sci, enc = kinds[(i + 3) % len(kinds)]
+            name = f"pad-u{user_len}"
+            self.padded(name, self.scapy_case(f"base-{name}", klen, sci, enc, user_len), "scapy")
+        for ofs, user_len, sci in ((0, 9, False), (30, 40, True), (30, 12, False)):
+            hdr = HDR_SCI if sci else HDR_NO_SCI
+            name = f"pad-ofs{ofs}-u{user_len}"
+            self.ofs_of[name] = ofs
+            self.padded(name, self.aesgcm_case(f"base-{name}", 16 + 16 * sci, sci, MODE_CONF_OFS,
+                                               ofs, hdr, user_len), "aesgcm")
         return self.cases
 
 

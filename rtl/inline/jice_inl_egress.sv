@@ -235,7 +235,8 @@ module jice_inl_egress
   logic                    cur_crypto_q;
   logic                    cur_dir_q;
   logic                    cur_has_text_q;
-  jice_es_t                cur_start_err_q;
+  jice_es_flags_t          cur_start_err_q;
+  logic [CtxWidth-1:0]     cur_ctx_q;  // context of the frame, for the status
   logic [PreWidth-1:0]     pre_cnt_q;  // beats before the first text beat
   logic [PreWidth-1:0]     pre_cnt_d;
   logic                    text_on_q;  // the first text beat has left
@@ -263,7 +264,8 @@ module jice_inl_egress
   logic       cur_crypto;
   logic       cur_dir;
   logic       cur_has_text;
-  jice_es_t   cur_start_err;
+  jice_es_flags_t cur_start_err;
+  logic [CtxWidth-1:0] cur_ctx;
   logic       complete;
   logic       released;
   logic       frame_ok;
@@ -275,13 +277,16 @@ module jice_inl_egress
   logic       go;
   logic       append;
   axis_beat_t out_beat;
-  jice_es_t   flags;
+  jice_es_flags_t flags;
+  jice_es_t   status;  // the frame's status word, on its last data beat
+  jice_es_t   icv_status;  // the status on the last ICV beat of a protected frame
 
   assign at_start       = !in_frame_q;
   assign cur_crypto    = at_start ? head_frm.crypto : cur_crypto_q;
   assign cur_dir       = at_start ? head_frm.dir : cur_dir_q;
   assign cur_has_text  = at_start ? head_frm.has_text : cur_has_text_q;
   assign cur_start_err = at_start ? head_frm.start_err : cur_start_err_q;
+  assign cur_ctx       = at_start ? head_frm.ctx : cur_ctx_q;
   assign complete    = (ends_q != '0);
   // The head frame's result exists only once its last beat is in the buffer (the LEN item
   // follows the last beat), so a result means the whole frame is ready
@@ -325,6 +330,18 @@ module jice_inl_egress
     end
   end
 
+  // Status word: the context and direction of the frame beside its flags. A protected frame
+  // that gets its ICV has no flag; its ICV beats follow its last data beat while cur_ctx_q and
+  // cur_dir_q still hold it (no frame starts before its last ICV beat)
+  always_comb begin : p_status
+    status.ctx       = cur_ctx;
+    status.dir       = cur_dir;
+    status.flags     = flags;
+    icv_status.ctx   = cur_ctx_q;
+    icv_status.dir   = InlDirProtect;
+    icv_status.flags = '0;
+  end
+
   // Output beat: frame bytes, text bytes from the window, ICV bytes past the last byte
   logic [255:0]         text_win;
   logic [255:0]         text_shift;
@@ -352,11 +369,12 @@ module jice_inl_egress
       out_beat.data = icv_rem_q[DataWidth-1:0];
       out_beat.keep = (icv_beats_q == IcvCntWidth'(1)) ? keep_of(last_cnt_q) : '1;
       out_beat.last = (icv_beats_q == IcvCntWidth'(1));
+      out_beat.user = (icv_beats_q == IcvCntWidth'(1)) ? icv_status : '0;
     end else begin
       out_beat.data = beat_data;
       out_beat.keep = (head_beat.last && !append) ? keep_of(head_beat.cnt) : '1;
       out_beat.last = head_beat.last && !append;
-      out_beat.user = (head_beat.last && !append) ? flags : '0;
+      out_beat.user = (head_beat.last && !append) ? status : '0;
     end
   end
 
@@ -431,7 +449,8 @@ module jice_inl_egress
   logic                 cur_crypto_d;
   logic                 cur_dir_d;
   logic                 cur_has_text_d;
-  jice_es_t             cur_start_err_d;
+  jice_es_flags_t       cur_start_err_d;
+  logic [CtxWidth-1:0]  cur_ctx_d;
   logic [BeatShift-1:0] text_lane_d;
 
   assign cur_load = go && at_start;
@@ -441,12 +460,14 @@ module jice_inl_egress
     cur_dir_d       = cur_dir_q;
     cur_has_text_d  = cur_has_text_q;
     cur_start_err_d = cur_start_err_q;
+    cur_ctx_d       = cur_ctx_q;
     text_lane_d     = text_lane_q;
     if (cur_load) begin
       cur_crypto_d    = head_frm.crypto;
       cur_dir_d       = head_frm.dir;
       cur_has_text_d  = head_frm.has_text;
       cur_start_err_d = head_frm.start_err;
+      cur_ctx_d       = head_frm.ctx;
       text_lane_d     = head_frm.text_start[BeatShift-1:0];
     end
   end
@@ -457,12 +478,14 @@ module jice_inl_egress
       cur_dir_q       <= 1'b0;
       cur_has_text_q  <= 1'b0;
       cur_start_err_q <= '0;
+      cur_ctx_q       <= '0;
       text_lane_q     <= '0;
     end else begin
       cur_crypto_q    <= cur_crypto_d;
       cur_dir_q       <= cur_dir_d;
       cur_has_text_q  <= cur_has_text_d;
       cur_start_err_q <= cur_start_err_d;
+      cur_ctx_q       <= cur_ctx_d;
       text_lane_q     <= text_lane_d;
     end
   end
@@ -553,8 +576,8 @@ module jice_inl_egress
   logic     done_q;
   logic     done_dir_d;
   logic     done_dir_q;
-  jice_es_t done_flags_d;
-  jice_es_t done_flags_q;
+  jice_es_flags_t done_flags_d;
+  jice_es_flags_t done_flags_q;
 
   assign frame_done_o = (go && head_beat.last && !append) ||
                         (icv_go && (icv_beats_q == IcvCntWidth'(1)));

@@ -9,9 +9,11 @@
 // zeroes a frame with a start error, and hands each data beat to the egress buffer and, for a
 // frame with crypto work, to the assembler. End errors at the last beat: MALFORMED for a length
 // outside the limits or a tkeep violation on any beat of the frame; RX_ERR, the upstream error
-// flag of the last beat's tuser (bit InlRxErrBit), on every frame. A validated frame is delayed
+// flag of the last beat's tuser (bit InlRxErrBit), on every frame; MALFORMED also for a SecTAG
+// SL octet that does not fit the frame (IEEE Std 802.1AE-2018, 9.7). A validated frame is delayed
 // by IcvBeats beats so that its last data beat is known when the ICV arrives; the ICV goes to the
-// assembler with it.
+// assembler with it. With SL nonzero its ICV ends at SecTAG + SL + 16 and the padding after it
+// is dropped (the beat that holds the ICV's end waits in a register for the last beat's flags).
 // Latency: a first beat on the port is in the head stage 1 cycle later; its context request
 // leaves 1 cycle after the port; a beat leaves the head stage in the cycle it is processed.
 // Handshakes: valid/ready on s_axis, start_req and asm; the response is read while valid, used by
@@ -82,11 +84,17 @@ module jice_inl_ingress
   localparam int unsigned PnBeat = InlPnOffset / DataBytes;
   localparam int unsigned HeldWidth = $clog2(IcvBeats + 1);
   localparam int unsigned StripBits = (IcvBeats + 1) * DataWidth;
+  // The SecTAG's TCI/AN and SL octets share one beat: beat 0 at 128 bits, beat 1 at 64
+  localparam int unsigned SlBeat = InlSlOffset / DataBytes;
+  localparam int unsigned SlLane = InlSlOffset % DataBytes;
+  localparam int unsigned TciLane = InlTciOffset % DataBytes;
 
   `JICE_STATIC_ASSERT(DataWidthCheck_A, (DataWidth == 64) || (DataWidth == 128),
                       "Cfg.DataWidth must be 64 or 128")
   `JICE_STATIC_ASSERT(PnAlignCheck_A, (InlPnOffset % DataBytes) == 0,
                       "the PN field must start a beat (Cfg.DataWidth)")
+  `JICE_STATIC_ASSERT(SlBeatCheck_A, (InlTciOffset / DataBytes) == SlBeat,
+                      "the TCI/AN and SL octets must share a beat (Cfg.DataWidth)")
 
   // -----------------------------------------------------------------------------------------------
   // Intake: credits, sideband checks, context requests, intake FIFO
@@ -134,7 +142,7 @@ module jice_inl_ingress
   logic     rsp_ok;
   logic     ctx_usable;
   logic     start_crypto;
-  jice_es_t start_err;
+  jice_es_flags_t start_err;
   logic     is_first;
 
   logic     rsp_ctx_err;
@@ -245,10 +253,83 @@ module jice_inl_ingress
                                        InlFrameCntWidth'(InlIcvBytes)));
   assign keep_bad    = head.keep_bad || (!is_first && f_keep_bad_q);
   // Start-error frames have no end checks; RX_ERR is reported on every frame
-  assign mal_end     = cur_crypto && (len_over || len_short || keep_bad);
+  assign mal_end     = cur_crypto && (len_over || len_short || keep_bad || sl_len_bad);
   assign rx_err      = head.last && head.sb.reserved[InlRxErrBit];
   // An end error: no ICV (protect), no ICV or replay check and no replay update (validate)
   assign end_err     = mal_end || rx_err;
+
+  // -----------------------------------------------------------------------------------------------
+  // Head stage: SecTAG short length (SL)
+  // -----------------------------------------------------------------------------------------------
+  // The SL octet is read from the beat that holds bytes 14 and 15 (with the SC bit of the TCI,
+  // which gives the SecTAG's end). sl_lim is the frame length it sets: protect, SecTAG + SL
+  // (exactly) or SecTAG + 48 at least (SL 0); validate, the same plus the ICV, where with SL
+  // nonzero the octets past it are padding. An SL octet of 48 or more (reserved bits included),
+  // or an SL whose end lies inside the AAD_LEN header, is MALFORMED.
+  logic                        sl_load;
+  logic [7:0]                  sl_oct;
+  logic                        sl_sc;
+  logic [7:0]                  sl_tag_end;
+  logic                        sl_ok;
+  logic                        sl_nz;
+  logic [7:0]                  sl_lim;
+  logic [7:0]                  sl_len_min;
+  logic                        sl_bad;
+  logic                        f_sl_seen_q;  // the frame's SL octet was read
+  logic                        f_sl_seen_d;
+  logic                        f_sl_nz_q;  // SL 1..47: the frame's length is set by it
+  logic                        f_sl_nz_d;
+  logic                        f_sl_bad_q;  // the SL octet is MALFORMED
+  logic                        f_sl_bad_d;
+  logic [7:0]                  f_sl_lim_q;
+  logic [7:0]                  f_sl_lim_d;
+  logic [7:0]                  f_sl_rem_q;  // validate, SL nonzero: bytes to the ICV's end
+  logic [7:0]                  f_sl_rem_d;
+  logic                        sl_len_bad;
+
+  assign sl_load    = go && (cur_beat_idx == 2'(SlBeat)) && (head.cnt > BeatCntWidth'(SlLane));
+  assign sl_oct     = head.data[8*SlLane+:8];
+  assign sl_sc      = head.data[8*TciLane+InlTciScBit];
+  assign sl_tag_end = 8'(InlSecTagEnd) + (sl_sc ? 8'(InlSciBytes) : 8'd0);
+  assign sl_ok      = (sl_oct < 8'(InlSlLimit));
+  assign sl_nz      = sl_ok && (sl_oct != 8'd0);
+  assign sl_lim     = sl_tag_end + (sl_nz ? sl_oct : 8'(InlSlLimit)) +
+                      ((cur_dir == InlDirValidate) ? 8'(InlIcvBytes) : 8'd0);
+  assign sl_len_min = cur_aad_len + ((cur_dir == InlDirValidate) ? 8'(InlIcvBytes) : 8'd0);
+  assign sl_bad     = !sl_ok || (sl_nz && (sl_lim < sl_len_min));
+
+  always_comb begin : p_sl_state
+    f_sl_seen_d = f_sl_seen_q;
+    f_sl_nz_d   = f_sl_nz_q;
+    f_sl_bad_d  = f_sl_bad_q;
+    f_sl_lim_d  = f_sl_lim_q;
+    f_sl_rem_d  = f_sl_rem_q;
+    if (go && is_first) begin
+      f_sl_seen_d = 1'b0;
+      f_sl_nz_d   = 1'b0;
+    end
+    if (go && (f_sl_rem_q > 8'(head.cnt))) begin
+      f_sl_rem_d = f_sl_rem_q - 8'(head.cnt);
+    end else if (go) begin
+      f_sl_rem_d = '0;
+    end
+    if (sl_load) begin
+      f_sl_seen_d = 1'b1;
+      f_sl_nz_d   = sl_nz;
+      f_sl_bad_d  = sl_bad;
+      f_sl_lim_d  = sl_lim;
+      // bytes after this beat up to the length SL sets (this beat ends at byte 15 or before)
+      f_sl_rem_d  = sl_lim - 8'(bytes_after);
+    end
+  end
+
+  // End check at the last beat (the SL octet is read before the last beat of every frame long
+  // enough to pass the AAD_LEN checks): shorter than the SL's length, a protected frame longer
+  // than a nonzero SL gives, or a MALFORMED octet
+  assign sl_len_bad = !is_first && f_sl_seen_q && (f_sl_bad_q ||
+                                      (bytes_after < InlFrameCntWidth'(f_sl_lim_q)) ||
+                                      ((cur_dir == InlDirProtect) && f_sl_nz_q &&
+                                       (bytes_after != InlFrameCntWidth'(f_sl_lim_q))));
 
   // -----------------------------------------------------------------------------------------------
   // Head stage: ICV strip of a validated frame
@@ -264,13 +345,26 @@ module jice_inl_ingress
   jice_inl_beat_t                     drain_beat_d;
   logic [StripBits-1:0]               strip_win;
   logic [127:0]                       strip_icv;
+  // Padding after the ICV of a validated frame with SL nonzero: the beat that holds the ICV's
+  // last byte waits in pad_data_q (its bytes up to that one: pad_cnt_q) for the frame's last beat
+  logic                               f_pad_q;  // the frame's padding is being dropped
+  logic                               f_pad_d;
+  logic [DataWidth-1:0]               pad_data_q;
+  logic [BeatCntWidth-1:0]            pad_cnt_q;
+  logic                               sl_end;  // this beat holds the ICV's last byte
+  logic [BeatCntWidth-1:0]            end_cnt;  // bytes of the last beat that count
+  logic                               pad_load;
 
-  assign held = is_first ? '0 : st_num_q;
+  assign held    = is_first ? '0 : st_num_q;
+  assign sl_end  = cur_strip && !is_first && f_sl_nz_q && !f_pad_q && (f_sl_rem_q != '0) &&
+                   (f_sl_rem_q <= 8'(head.cnt));
+  assign end_cnt = f_pad_q ? pad_cnt_q : (sl_end ? BeatCntWidth'(f_sl_rem_q) : head.cnt);
 
-  // The received ICV: the last 16 bytes of the held beats and the last beat
+  // The received ICV: the 16 bytes before the frame's end (the last beat, or the beat that holds
+  // the ICV's last byte when padding follows) in the held beats and that beat
   always_comb begin : p_strip_win
-    strip_win = {head.data, st_data_q};
-    strip_icv = 128'(strip_win >> (8 * head.cnt));
+    strip_win = {(f_pad_q ? pad_data_q : head.data), st_data_q};
+    strip_icv = 128'(strip_win >> (8 * end_cnt));
   end
 
   // One data beat out (or none) per processed beat
@@ -292,9 +386,27 @@ module jice_inl_ingress
     st_num_d         = is_first ? '0 : st_num_q;
     short_two        = 1'b0;
     drops            = '0;
+    pad_load         = 1'b0;
     if (drain_q) begin
       // no intake beat is processed in a drain cycle
       out_beat = drain_beat_q;
+    end else if (cur_strip && f_pad_q) begin
+      out_valid = 1'b0;
+      drops     = 2'd1;
+      if (head.last) begin
+        // the frame's end: the oldest held beat is the last data beat, as below, with the
+        // count of the beat that holds the ICV's end
+        out_valid     = 1'b1;
+        out_beat.data = st_data_q[0];
+        out_beat.cnt  = pad_cnt_q;
+        out_icv       = strip_icv;
+        st_num_d      = '0;
+        drops         = 2'(IcvBeats + 1);
+      end
+    end else if (cur_strip && sl_end && !head.last) begin
+      // the ICV ends in this beat and padding follows: the beat waits for the last one
+      out_valid = 1'b0;
+      pad_load  = 1'b1;
     end else if (cur_strip) begin
       if (!head.last) begin
         if (held == HeldWidth'(IcvBeats)) begin
@@ -310,8 +422,10 @@ module jice_inl_ingress
           st_num_d        = held + 1'b1;
         end
       end else if (held == HeldWidth'(IcvBeats)) begin
-        // the oldest held beat is the last data beat, with the count of the last beat
+        // the oldest held beat is the last data beat, with the count of the last beat (up to
+        // the ICV's end where SL sets it)
         out_beat.data = st_data_q[0];
+        out_beat.cnt  = end_cnt;
         out_icv       = strip_icv;
         st_num_d      = '0;
         drops         = 2'(IcvBeats);
@@ -390,6 +504,7 @@ module jice_inl_ingress
   // Frame records
   always_comb begin : p_efrm
     efrm_o.crypto     = start_crypto;
+    efrm_o.ctx        = head.sb.ctx;
     efrm_o.dir        = head.sb.dir;
     efrm_o.has_text   = first_hdr.has_text;
     efrm_o.text_start = first_text_start;
@@ -440,6 +555,33 @@ module jice_inl_ingress
           f_first_out_d = 1'b0;
         end
       end
+    end
+  end
+
+  always_comb begin : p_pad
+    f_pad_d = f_pad_q;
+    if (go && (is_first || head.last)) begin
+      f_pad_d = 1'b0;
+    end else if (go && pad_load) begin
+      f_pad_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_sl_seen_q <= 1'b0;
+      f_sl_nz_q   <= 1'b0;
+      f_sl_bad_q  <= 1'b0;
+      f_sl_lim_q  <= '0;
+      f_sl_rem_q  <= '0;
+      f_pad_q     <= 1'b0;
+    end else begin
+      f_sl_seen_q <= f_sl_seen_d;
+      f_sl_nz_q   <= f_sl_nz_d;
+      f_sl_bad_q  <= f_sl_bad_d;
+      f_sl_lim_q  <= f_sl_lim_d;
+      f_sl_rem_q  <= f_sl_rem_d;
+      f_pad_q     <= f_pad_d;
     end
   end
 
@@ -500,6 +642,24 @@ module jice_inl_ingress
     st_data_q <= st_data_d;
   end
 
+  // The beat that holds the ICV's end of a padded frame, clocked only when it loads
+  logic pad_en;
+  logic pad_clk;
+
+  assign pad_en = go && pad_load;
+
+  jice_clk_gate u_pad_cg (
+    .clk_i    (clk_i),
+    .en_i     (pad_en),
+    .test_en_i(test_en_i),
+    .clk_o    (pad_clk)
+  );
+
+  always_ff @(posedge pad_clk) begin
+    pad_data_q <= data_x;
+    pad_cnt_q  <= BeatCntWidth'(f_sl_rem_q);
+  end
+
   if (IcvBeats > 1) begin : g_drain_beat
     logic drain_en;
     logic drain_clk;
@@ -542,5 +702,9 @@ module jice_inl_ingress
                             && $stable(asm_first_o) && $stable(asm_hdr_o) && $stable(asm_icv_o))
   // A drain cycle belongs to a validated frame with crypto work
   `JICE_ASSERT(DrainOnlyValidate_A, drain_q |-> f_crypto_q && (f_dir_q == InlDirValidate))
+  // Padding: only in a validated frame with SL nonzero, whose ICV's end follows IcvBeats held
+  // beats (SL frames are at least SecTAG + 1 + 16 = 37 bytes long)
+  `JICE_ASSERT(PadOnlySl_A, f_pad_q |-> f_crypto_q && (f_dir_q == InlDirValidate) && f_sl_nz_q)
+  `JICE_ASSERT(PadHeld_A, go && (pad_load || sl_end) |-> (held == HeldWidth'(IcvBeats)))
 
 endmodule : jice_inl_ingress

@@ -16,6 +16,16 @@ package jice_inl_pkg;
   // Frame format ("Inline stream port", section "Frame format")
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned InlPnOffset = 16;  // PN field: bytes 16 to 19, big-endian
+  // SecTAG (IEEE Std 802.1AE-2018, clause 9): TCI/AN in byte 14 with the SC bit (an SCI follows
+  // the PN), the SL octet in byte 15 (short length: the secure data's octets when fewer than
+  // 48, else 0; its two top bits are reserved and zero). The SecTAG ends at byte 20, or 28 with
+  // the SCI; the secure data (user data, then the ICV) follows it.
+  localparam int unsigned InlTciOffset = 14;
+  localparam int unsigned InlTciScBit = 5;
+  localparam int unsigned InlSlOffset = 15;
+  localparam int unsigned InlSecTagEnd = 20;  // without the SCI
+  localparam int unsigned InlSciBytes = 8;
+  localparam int unsigned InlSlLimit = 48;  // SL values 1..47 give the length; 0 means 48 or more
   localparam int unsigned InlPnBytes = 4;
   localparam int unsigned InlAadLenMin = 20;  // DA, SA and SecTAG without the SCI
   localparam int unsigned InlAadLenMax = 64;
@@ -87,10 +97,11 @@ package jice_inl_pkg;
   // Frame info, ingress to egress, one per frame at its first beat
   typedef struct packed {
     logic                         crypto;  // no start error: the frame has items and a result
+    logic [CtxWidth-1:0]          ctx;  // the sideband's context (egress status)
     logic                         dir;
     logic                         has_text;
     logic [InlTextStartWidth-1:0] text_start;
-    jice_es_t                     start_err;  // start-error flags
+    jice_es_flags_t               start_err;  // start-error flags
   } jice_inl_efrm_t;
 
   // Tail record of a frame with crypto work, ingress to result stage at its last beat

@@ -327,7 +327,7 @@ package jice_pkg;
     logic [11:0]         reserved;     // zero
   } jice_sb_t;  // 70 bits
 
-  // Egress status on the last beat of a frame; zero on every other beat
+  // Error flags of the egress status (zero when the frame is good)
   typedef struct packed {
     logic rx_err;       // upstream error flag on the frame's last ingress beat
     logic ctx_err;      // uncorrectable error in the context word
@@ -337,7 +337,15 @@ package jice_pkg;
     logic no_key;       // context holds no key
     logic replay_fail;  // validate: PN below the lowest acceptable PN
     logic icv_fail;     // validate: ICV mismatch
-  } jice_es_t;
+  } jice_es_flags_t;
+
+  // Egress status on the last beat of a frame, zero on every other beat: the frame's context
+  // and direction (as its sideband word gave them) and its error flags
+  typedef struct packed {
+    logic [CtxWidth-1:0] ctx;    // context number of the sideband word
+    logic                dir;    // 0 protect, 1 validate
+    jice_es_flags_t      flags;  // zero when the frame is good
+  } jice_es_t;  // 17 bits
 
   localparam int unsigned PolicyWidth = $bits(jice_policy_t);
   localparam int unsigned SidebandWidth = $bits(jice_sb_t);

@@ -100,12 +100,14 @@ class jice_test_inline_base extends jice_test_base;
   endfunction
 
   // A plaintext frame of aad_len header bytes and user_len user-data bytes (cut to total bytes
-  // when total is given and shorter); the PN field holds pn
+  // when total is given and shorter); the PN field holds pn, the SL octet the frame's short
+  // length
   function jice_ref_bytes_t make_plain(bit [7:0] ctx, bit [1:0] mode, int unsigned aad_len,
                                        int unsigned user_len, bit [31:0] pn, int total = -1);
     jice_ref_bytes_t f;
     bit [63:0]       sci;
     bit [7:0]        tci;
+    int unsigned     tag_end;
     sci = sa_of.exists(int'(ctx)) ? sa_of[int'(ctx)].sci : rand_sci();
     for (int unsigned i = 0; i < 12; i++) f.push_back(8'($urandom()));  // DA, SA
     f.push_back(8'h88);
@@ -114,13 +116,19 @@ class jice_test_inline_base extends jice_test_base;
     if (aad_len >= 28) tci |= TciSc;
     if (mode != jice_ref_inline::ModeIntegrity) tci |= TciEc;
     f.push_back(tci);
-    f.push_back((user_len < 48) ? 8'(user_len) : 8'h00);  // SL
+    f.push_back(8'h00);  // SL, set below from the frame's length
     for (int i = 3; i >= 0; i--) f.push_back(pn[8*i+:8]);
     if (aad_len >= 28) for (int i = 7; i >= 0; i--) f.push_back(sci[8*i+:8]);
     while (f.size() < aad_len) f.push_back(8'($urandom()));
     while (f.size() > aad_len) void'(f.pop_back());
     for (int unsigned i = 0; i < user_len; i++) f.push_back(8'($urandom()));
     if (total >= 0) while (f.size() > total) void'(f.pop_back());
+    // SL (IEEE Std 802.1AE-2018, 9.7): the octets after the SecTAG (20 bytes, 28 with the SCI)
+    // when fewer than 48, else 0
+    tag_end = (aad_len >= 28) ? 28 : 20;
+    if (f.size() > 15) begin
+      f[15] = (f.size() >= tag_end && f.size() - tag_end < 48) ? 8'(f.size() - tag_end) : 8'h00;
+    end
     return f;
   endfunction
 

@@ -7,7 +7,9 @@
 // bit-exactly; validate of the protected frame (sideband PN = the case's PN) must give the
 // plaintext frame with no flag; the same frame again is a replay (window 0: REPLAY_FAIL, the
 // model's prediction). A "fail" (forged) case: validate must give the case's decrypted bytes
-// with ICV_FAIL alone. The model must agree with every vector (checked at prediction). A few
+// with ICV_FAIL alone. A padded case (SL nonzero, octets after the ICV) validates the padded
+// frame, whose padding must be dropped, and protects to the frame without the padding; the file
+// must hold padded cases. The model must agree with every vector (checked at prediction). A few
 // frames have gaps; the egress has mild random backpressure. Prints one line per 50 cases and
 // "N passed, N failed" over the cases.
 class jice_test_inline_vectors extends jice_test_inline_base;
@@ -36,6 +38,13 @@ class jice_test_inline_vectors extends jice_test_inline_base;
       return;
     end
     if (bad != 0) jice_env_report::error($sformatf("%s: %0d lines do not parse", path, bad));
+    begin
+      int unsigned n_pad;
+      n_pad = 0;
+      foreach (vecs[k]) if (vecs[k].pad != 0) n_pad++;
+      if (n_pad == 0) jice_env_report::error($sformatf("%s: no padded case", path));
+      else $display("macsec vectors: %0d padded cases (SL nonzero)", n_pad);
+    end
     if (vecs.size() < 300) begin
       jice_env_report::error($sformatf("%s: only %0d cases", path, vecs.size()));
     end
@@ -91,7 +100,7 @@ class jice_test_inline_vectors extends jice_test_inline_base;
       f.ingress = v.frame;
       if (i % 2 == 1) for (int unsigned k = 16; k < 20; k++) f.ingress[k] = 8'h00;
       f.has_vec    = 1'b1;
-      f.vec_egress = v.prot;
+      f.vec_egress = v.prot_unpadded();
       f.vec_flags  = '0;
       f.gaps_inside = (i % 7 == 3);
       send(f);

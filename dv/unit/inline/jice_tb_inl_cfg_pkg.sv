@@ -23,6 +23,7 @@ package jice_tb_inl_cfg_pkg;
   // the test builds and expects, the modes, key sizes, usage policy and the frame result status
   typedef jice_ref_spec::sideband_t sb_t;
   typedef jice_ref_spec::egress_status_t es_t;
+  typedef jice_ref_spec::egress_word_t es_word_t;
   typedef jice_ref_spec::key_size_e key_size_e;
   typedef jice_ref_spec::policy_t policy_t;
   typedef enum bit [1:0] {

@@ -110,8 +110,9 @@ class jice_tb_inl_sink;
     end
   endfunction
 
-  function void finish_frame(es_t user, longint unsigned now);
+  function void finish_frame(es_word_t user, longint unsigned now);
     jice_tb_inl_frame f;
+    es_word_t         exp;
     int unsigned      bad;
     n_frames++;
     if (exp_q.size() == 0) begin
@@ -121,9 +122,21 @@ class jice_tb_inl_sink;
     f = exp_q.pop_front();
     f.out_first_cycle = first_valid_cycle;
     f.out_last_cycle  = now;
-    if (user != f.expect_flags) begin
+    // the status word: the flags, the frame's direction and context from its sideband word
+    exp.ctx   = f.sb.ctx;
+    exp.dir   = f.sb.dir;
+    exp.flags = f.expect_flags;
+    if (user != exp) begin
       jice_tb_inl_util::fail($sformatf(
-                             "%s: tuser %b, expected %b", f.describe(), user, f.expect_flags));
+                             "%s: tuser ctx %0d dir %0d flags %b, expected %0d %0d %b",
+                             f.describe(),
+                             user.ctx,
+                             user.dir,
+                             user.flags,
+                             exp.ctx,
+                             exp.dir,
+                             exp.flags
+                             ));
     end
     if (got.size() != f.expect_bytes.size()) begin
       jice_tb_inl_util::fail(

@@ -132,15 +132,20 @@ class jice_tb_inl_test;
   // -----------------------------------------------------------------------------------------------
   // Frames
   // -----------------------------------------------------------------------------------------------
-  // A plain frame: DA, SA, EtherType 88-E5, TCI/AN, SL, PN field, the SCI when AAD_LEN is 28,
-  // then user data; random bytes elsewhere
-  function jice_ref_bytes_t plain(int unsigned len);
+  // A plain frame: DA, SA, EtherType 88-E5, TCI/AN (its SC bit set when AAD_LEN is 28 or more,
+  // where an SCI follows the PN), SL (the octets after the SecTAG when fewer than 48, IEEE Std
+  // 802.1AE-2018, 9.7), PN field, then user data; random bytes elsewhere
+  function jice_ref_bytes_t plain(int unsigned len, int unsigned aad);
     jice_ref_bytes_t b;
+    int unsigned     tag_end;
+    tag_end = (aad >= 28) ? 28 : 20;
     for (int unsigned i = 0; i < len; i++) b.push_back(8'($urandom()));
     if (len > 13) begin
       b[12] = 8'h88;
       b[13] = 8'hE5;
     end
+    if (len > 14) b[14] = (aad >= 28) ? (b[14] | 8'h20) : (b[14] & 8'hDF);
+    if (len > 15) b[15] = (len >= tag_end && len - tag_end < 48) ? 8'(len - tag_end) : 8'h00;
     return b;
   endfunction
 
@@ -163,7 +168,7 @@ class jice_tb_inl_test;
     f         = new();
     f.kind    = "protect";
     f.sb      = sideband(c, 1'b0, mode, ofs, aad);
-    f.ingress = plain(len);
+    f.ingress = plain(len, aad);
     return f;
   endfunction
 
@@ -182,7 +187,7 @@ class jice_tb_inl_test;
       rx_pn[c]++;
     end
     f.sb.pn   = pn;
-    p         = plain(len);
+    p         = plain(len, aad);
     f.ingress = model.seal(f.sb, pn, p);
     return f;
   endfunction
@@ -934,6 +939,83 @@ class jice_tb_inl_test;
     phase_random(50, "after purge", 400);
   endtask
 
+  // SecTAG short length (IEEE Std 802.1AE-2018, 9.7): secure data of 1..48 octets (SL 1..47 and
+  // 0) in every mode, both AAD lengths and both directions; validated frames padded after the ICV
+  // (0, 1, 15, 16, 17 and 1..64 random octets, as a MAC pads short frames), back to back; SL
+  // octets that do not fit the frame (protect: SL one off, 0 for a short frame, 48, a reserved
+  // bit; validate: truncated inside the ICV, no secure data); the model gives every expectation,
+  // and the frames meant good must be good in it
+  task automatic phase_short_length();
+    int unsigned secure[10] = '{1, 2, 15, 16, 17, 31, 32, 46, 47, 48};
+    int unsigned pads[6] = '{0, 1, 15, 16, 17, 99};
+    int unsigned c;
+    int unsigned n_good;
+    knobs(100, 0, 0);
+    c      = 0;
+    n_good = 0;
+    for (int unsigned m = 0; m < 4; m++) begin
+      inl_mode_e   mode;
+      int unsigned ofs;
+      mode = (m == 0) ? INL_INTEGRITY : (m == 1) ? INL_CONF : INL_CONF_OFS;
+      ofs  = (m == 3) ? 30 : 0;
+      for (int unsigned a = 0; a < 2; a++) begin
+        int unsigned aad;
+        aad = a ? 28 : 20;
+        foreach (secure[i]) begin
+          jice_tb_inl_frame f;
+          int unsigned      len;
+          len = aad + secure[i];
+          f = protect_frame(c, mode, ofs, aad, len);
+          f.kind = $sformatf("SL protect, %0d octets", secure[i]);
+          submit(f);
+          if (f.expect_flags != '0) jice_tb_inl_util::fail({f.describe(), ": model flags"});
+          n_good++;
+          foreach (pads[k]) begin
+            int unsigned p;
+            p = (pads[k] == 99) ? $urandom_range(64, 1) : pads[k];
+            f = validate_frame(c, mode, ofs, aad, len);
+            for (int unsigned j = 0; j < p; j++) f.ingress.push_back(8'($urandom()));
+            f.kind = $sformatf("SL validate, %0d octets, %0d padding", secure[i], p);
+            submit(f);
+            if (secure[i] < 48 && f.expect_flags != '0) begin
+              jice_tb_inl_util::fail({f.describe(), ": model flags"});
+            end
+            n_good++;
+            c = (c + 1) % NumGood;
+          end
+          // SL octets that do not fit the frame: MALFORMED (the model's rule)
+          f = protect_frame(c, mode, ofs, aad, len);
+          case (i % 4)
+            0: f.ingress[15] = 8'(secure[i] % 47 + 1);
+            1: f.ingress[15] = 8'd48;
+            2: f.ingress[15] = f.ingress[15] | 8'h40;
+            default: f.ingress[15] = (secure[i] < 48) ? 8'h00 : 8'h2f;
+          endcase
+          f.kind = "SL protect, octet wrong";
+          submit(f);
+          if (!f.expect_flags.malformed) jice_tb_inl_util::fail({f.describe(), ": model flags"});
+          if (secure[i] < 48) begin
+            f = validate_frame(c, mode, ofs, aad, len);
+            repeat ($urandom_range(16, 1)) void'(f.ingress.pop_back());
+            f.kind = "SL validate, truncated";
+            submit(f);
+          end
+          while (src.q.size() > 32) cycle();
+        end
+        // no secure data: SL 0 with fewer than 48 octets
+        begin
+          jice_tb_inl_frame f;
+          f = validate_frame(c, mode, 0, aad, aad);
+          f.kind = "SL validate, no secure data";
+          submit(f);
+          if (!f.expect_flags.malformed) jice_tb_inl_util::fail({f.describe(), ": model flags"});
+        end
+      end
+    end
+    drain("short length");
+    jice_tb_inl_util::info($sformatf("short length: %0d frames meant good", n_good));
+  endtask
+
   task automatic run();
     do_reset(5);
     phase_latency();
@@ -941,6 +1023,7 @@ class jice_tb_inl_test;
     phase_sweep(1'b1);
     phase_errors();
     phase_forge_replay();
+    phase_short_length();
     phase_one_context();
     phase_rekey(n_rekey);
     phase_policy_ecc(n_policy);

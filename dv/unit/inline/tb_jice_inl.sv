@@ -113,7 +113,7 @@ module tb_jice_inl;
   localparam int unsigned SpecBeatBufGates = buf_gates(SpecBeatBits);
   localparam int unsigned SpecTextBufGates = buf_gates(SpecTextBits);
   localparam int unsigned SpecDrainGates = (SpecDataWidth == 64) ? 1 : 0;
-  localparam int unsigned SpecIcgCount = 28 + SpecDrainGates + SpecMaxFrames + SpecBeatBufGates +
+  localparam int unsigned SpecIcgCount = 29 + SpecDrainGates + SpecMaxFrames + SpecBeatBufGates +
       SpecTextBufGates;
 
   string       dut_scope;

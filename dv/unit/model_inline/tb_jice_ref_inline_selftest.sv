@@ -94,15 +94,18 @@ module tb_jice_ref_inline_selftest;
   endfunction
 
   // A frame with a SecTAG: DA, SA, 88-E5, TCI/AN, SL, PN (zero), [SCI], then header bytes up to
-  // hdr_len and user_len bytes of user data
+  // hdr_len and user_len bytes of user data; SL the octets after the SecTAG (20 bytes, 28 with
+  // the SCI) when fewer than 48 (IEEE Std 802.1AE-2018, 9.7)
   function automatic jice_ref_bytes_t make_frame(int unsigned hdr_len, int unsigned user_len,
                                                  bit [63:0] sci);
     jice_ref_bytes_t f;
+    int unsigned     secure;
+    secure = hdr_len + user_len - ((hdr_len >= 28) ? 28 : 20);
     f = rand_bytes(12);
     f.push_back(8'h88);
     f.push_back(8'he5);
     f.push_back((hdr_len >= 28) ? 8'h2c : 8'h0c);
-    f.push_back(8'h00);
+    f.push_back((secure < 48) ? 8'(secure) : 8'h00);
     for (int unsigned i = 0; i < 4; i++) f.push_back(8'h00);
     if (hdr_len >= 28) for (int i = 7; i >= 0; i--) f.push_back(sci[8*i+:8]);
     while (f.size() < hdr_len) f.push_back(8'($urandom()));
@@ -168,6 +171,7 @@ module tb_jice_ref_inline_selftest;
     t_replay();
     t_start_errors();
     t_end_errors();
+    t_sl();
     t_counters();
     t_vectors(path);
     t_xpn_spec();

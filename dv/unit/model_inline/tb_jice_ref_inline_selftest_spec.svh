@@ -55,6 +55,8 @@ task automatic t_modes();
         foreach (ofss[o]) begin
           if (mode != 2 && o > 0) continue;
           foreach (ulens[u]) begin
+            // no secure data after the SecTAG is MALFORMED (SL 0 asks for 48 octets): t_sl
+            if (hdrs[h] <= 28 && ulens[u] == 0) continue;
             what = $sformatf("mode %0d key %0d hdr %0d ofs %0d user %0d", mode, k, hdrs[h],
                              ofss[o], ulens[u]);
             frame = make_frame(hdrs[h], ulens[u], SciA);
@@ -144,13 +146,18 @@ task automatic t_tx_pn();
   m.set_tx_next_pn(8'd9, 33'hc000_0000);
   void'(m.frame(make_sb(8'd9, 1'b0, 2'd1, 20), frame, egress));
   check(m.pn_status && m.pn_ctx == 8'd3, "first event kept until the status bit is cleared");
+  // the second context's event waited in the queue ("PN threshold events"): it follows the clear
+  m.clear_pn_status();
+  check(m.pn_status && m.pn_ctx == 8'd9, "the queued event follows the clear");
   m.clear_pn_status();
   void'(m.frame(make_sb(8'd9, 1'b0, 2'd1, 20), frame, egress));
   check(!m.pn_status, "PN past the threshold: no event");
+  // (once per key: a context not warned yet)
   m.pn_thresh = 32'h10;
-  m.set_tx_next_pn(8'd9, 33'h10);
-  void'(m.frame(make_sb(8'd9, 1'b0, 2'd1, 20), frame, egress));
-  check(m.pn_status && m.pn_ctx == 8'd9, "event at a threshold written by software");
+  m.install(8'd11, KEY_128, key, SciA);
+  m.set_tx_next_pn(8'd11, 33'h10);
+  void'(m.frame(make_sb(8'd11, 1'b0, 2'd1, 20), frame, egress));
+  check(m.pn_status && m.pn_ctx == 8'd11, "event at a threshold written by software");
   m.clear_pn_status();
   m.pn_thresh = 32'hc000_0000;
 
@@ -439,11 +446,11 @@ task automatic t_end_errors();
   f = m.frame(make_sb(8'd1, 1'b0, 2'd0, 20), frame, egress);
   check_flags(f, flag(Malformed), "protect of 10 bytes");
   check_bytes(egress, frame, "protect of 10 bytes: no PN field to write");
-  // exactly AAD_LEN bytes: an empty text, GMAC over the header
-  frame = make_frame(28, 0, SciA);
-  f = m.frame(make_sb(8'd1, 1'b0, 2'd1, 28), frame, egress);
+  // exactly AAD_LEN bytes past the SecTAG: an empty text, GMAC over the header
+  frame = make_frame(36, 0, SciA);
+  f = m.frame(make_sb(8'd1, 1'b0, 2'd1, 36), frame, egress);
   check_flags(f, '0, "protect of AAD_LEN bytes");
-  check_bytes(egress, expect_protect(key, KEY_128, SciA, 32'd42, 2'd1, 28, 0, frame),
+  check_bytes(egress, expect_protect(key, KEY_128, SciA, 32'd42, 2'd1, 36, 0, frame),
               "protect of AAD_LEN bytes");
 
   // the longest frame and one byte more
@@ -458,10 +465,10 @@ task automatic t_end_errors();
 
   // validate shorter than AAD_LEN + 16: MALFORMED, stripped when 16 bytes or more
   m.set_rx_next_pn(8'd1, 33'd1);
-  frame = make_frame(28, 0, SciA);
+  frame = make_frame(28, 1, SciA);
   prot = expect_protect(key, KEY_128, SciA, 32'd5, 2'd1, 28, 0, frame);
   f = validate(m, 8'd1, 2'd1, 28, 0, 32'd5, prot, egress);
-  check(f == '0 && m.rx_next_pn[1] == 33'd6, "validate of AAD_LEN + 16 bytes");
+  check(f == '0 && m.rx_next_pn[1] == 33'd6, "validate of AAD_LEN + 17 bytes");
   prot = slice(prot, 0, 43);
   f = validate(m, 8'd1, 2'd1, 28, 0, 32'd7, prot, egress);
   check_flags(f, flag(Malformed), "validate of 43 bytes with AAD_LEN 28");
@@ -533,4 +540,104 @@ task automatic t_counters();
   m.cnt_protected = 32'hffff_ffff;
   void'(m.frame(make_sb(8'd0, 1'b0, 2'd1, 20), frame, egress));
   check(m.cnt_protected == 0, "counters wrap");
+endtask
+
+// SecTAG short length ("Frame format", "Short length and padding"; IEEE Std 802.1AE-2018, 9.7):
+// the table of the specification case by case, the expected bytes from expect_protect()
+task automatic t_sl();
+  jice_ref_cfg cfg;
+  jice_ref_inline m;
+  jice_ref_bytes_t frame;
+  jice_ref_bytes_t plain;
+  jice_ref_bytes_t prot;
+  jice_ref_bytes_t ing;
+  jice_ref_bytes_t egress;
+  bit [255:0] key;
+  flags_t f;
+  int unsigned hdrs[3] = '{20, 28, 36};
+  int unsigned secs[4] = '{1, 10, 47, 48};
+  bit [31:0] pn;
+  cfg = new();
+  m = new(cfg);
+  key = rand_key();
+  m.install(8'd4, KEY_128, key, SciA);
+  pn = 32'd100;
+  foreach (hdrs[h]) begin
+    foreach (secs[s]) begin
+      int unsigned tag_end;
+      int unsigned user;
+      string what;
+      tag_end = (hdrs[h] >= 28) ? 28 : 20;
+      if (tag_end + secs[s] < hdrs[h]) continue;  // the secure data starts inside the header
+      user = tag_end + secs[s] - hdrs[h];
+      what = $sformatf("SL hdr %0d secure %0d", hdrs[h], secs[s]);
+      frame = make_frame(hdrs[h], user, SciA);
+      check(frame[15] == ((secs[s] < 48) ? 8'(secs[s]) : 8'h00), {what, ": the SL octet"});
+      // protect: good; one octet longer or shorter with the same SL: MALFORMED, no ICV
+      prot = protect_pn(m, 8'd4, pn, 2'd1, hdrs[h], frame);
+      check_bytes(prot, expect_protect(key, KEY_128, SciA, pn, 2'd1, hdrs[h], 0, frame), {
+                  what, ": protect"});
+      plain = frame;
+      for (int i = 0; i < 4; i++) plain[16+i] = pn[31-8*i-:8];
+      if (secs[s] < 48) begin
+        ing = frame;
+        ing.push_back(8'h00);
+        m.set_tx_next_pn(8'd4, {1'b0, pn + 32'd1});
+        f = m.frame(make_sb(8'd4, 1'b0, 2'd1, hdrs[h]), ing, egress);
+        check_flags(f, flag(Malformed), {what, ": protect one octet longer than SL"});
+        check(egress.size() == ing.size(), {what, ": protect one octet longer, no ICV"});
+        ing = frame;
+        ing[15] = 8'h00;
+        f = m.frame(make_sb(8'd4, 1'b0, 2'd1, hdrs[h]), ing, egress);
+        check_flags(f, flag(Malformed), {what, ": protect with SL 0"});
+      end
+      // validate: as it is, padded by 1 and by up to the 60-byte minimum frame, cut in its ICV
+      m.set_rx_next_pn(8'd4, {1'b0, pn});
+      f = validate(m, 8'd4, 2'd1, hdrs[h], 0, pn, prot, egress);
+      check_flags(f, '0, {what, ": validate"});
+      check_bytes(egress, plain, {what, ": validate"});
+      if (secs[s] < 48) begin
+        for (int unsigned p = 1; p <= 45; p += 22) begin
+          ing = prot;
+          repeat (p) ing.push_back(8'($urandom()));
+          m.set_rx_next_pn(8'd4, {1'b0, pn});
+          f = validate(m, 8'd4, 2'd1, hdrs[h], 0, pn, ing, egress);
+          check_flags(f, '0, $sformatf("%s: validate padded by %0d", what, p));
+          check_bytes(egress, plain, $sformatf("%s: padding of %0d dropped", what, p));
+        end
+        ing = prot;
+        void'(ing.pop_back());
+        m.set_rx_next_pn(8'd4, {1'b0, pn});
+        f = validate(m, 8'd4, 2'd1, hdrs[h], 0, pn, ing, egress);
+        check_flags(f, flag(Malformed), {what, ": validate cut in the ICV"});
+        check(m.rx_next_pn[4] == {1'b0, pn}, {what, ": a cut frame does not move the state"});
+      end else begin
+        // SL 0: the ICV is the last 16 octets; one octet of padding makes the ICV fail
+        ing = prot;
+        ing.push_back(8'h00);
+        m.set_rx_next_pn(8'd4, {1'b0, pn});
+        f = validate(m, 8'd4, 2'd1, hdrs[h], 0, pn, ing, egress);
+        check_flags(f, flag(IcvFail), {what, ": SL 0 with an octet after the ICV"});
+      end
+      pn = pn + 32'd10;
+    end
+  end
+  // reserved SL values, no secure data, an SL that ends inside the AAD_LEN header
+  frame = make_frame(20, 30, SciA);
+  frame[15] = 8'd48;
+  m.set_tx_next_pn(8'd4, 33'd500);
+  f = m.frame(make_sb(8'd4, 1'b0, 2'd1, 20), frame, egress);
+  check_flags(f, flag(Malformed), "protect with SL 48");
+  frame[15] = 8'h40 | 8'd30;
+  f = m.frame(make_sb(8'd4, 1'b0, 2'd1, 20), frame, egress);
+  check_flags(f, flag(Malformed), "protect with a reserved SL bit");
+  frame = make_frame(20, 0, SciA);
+  f = m.frame(make_sb(8'd4, 1'b0, 2'd1, 20), frame, egress);
+  check_flags(f, flag(Malformed), "protect without secure data");
+  frame = make_frame(36, 4, SciA);
+  frame[15] = 8'd5;
+  prot = expect_protect(key, KEY_128, SciA, 32'd600, 2'd1, 36, 0, frame);
+  m.set_rx_next_pn(8'd4, 33'd600);
+  f = validate(m, 8'd4, 2'd1, 36, 0, 32'd600, prot, egress);
+  check_flags(f, flag(Malformed), "validate with an SL that ends inside the header");
 endtask

@@ -5,7 +5,9 @@
 // case, so the model must write it); validate of the protected frame gives the plaintext frame
 // and moves the next expected PN past the case's PN; the same frame again is a replay. A "fail"
 // (forged) case: validate flags ICV_FAIL alone, sends the case's plaintext (the bytes decrypted
-// before the flag) and leaves the replay state unchanged.
+// before the flag) and leaves the replay state unchanged. A padded case ("pad", SL nonzero):
+// protect gives the protected frame without its padding; validate of the padded frame drops
+// the padding.
 
 // One case of the file, the fields as the flat JSON object gives them
 typedef struct {
@@ -21,6 +23,7 @@ typedef struct {
   bit [31:0]       pn;
   jice_ref_bytes_t frame;
   jice_ref_bytes_t prot;
+  int unsigned     pad;  // octets after the ICV of prot
 } macsec_case_t;
 
 function automatic bit [63:0] hex_bits(string s);
@@ -52,6 +55,8 @@ function automatic bit parse_case(string line, output macsec_case_t c);
   c.pn = 32'(hex_bits(jice_ref_vector::field(line, "pn")));
   c.frame = jice_ref_util::from_hex(jice_ref_vector::field(line, "frame"));
   c.prot = jice_ref_util::from_hex(jice_ref_vector::field(line, "protected"));
+  f = jice_ref_vector::field(line, "pad");
+  c.pad = f.atoi();
   case (m)
     "INL_INTEGRITY": c.mode = jice_ref_inline::ModeIntegrity;
     "INL_CONF": c.mode = jice_ref_inline::ModeConf;
@@ -60,7 +65,7 @@ function automatic bit parse_case(string line, output macsec_case_t c);
   endcase
   if (e != "pass" && e != "fail") return 1'b0;
   if (c.key.size() != 16 && c.key.size() != 32) return 1'b0;
-  if (c.prot.size() != c.frame.size() + 16 || c.frame.size() < c.aad_len) return 1'b0;
+  if (c.prot.size() != c.frame.size() + 16 + c.pad || c.frame.size() < c.aad_len) return 1'b0;
   return c.name != "" && (c.source == "scapy" || c.source == "aesgcm");
 endfunction
 
@@ -69,8 +74,11 @@ function automatic void run_case(jice_ref_inline m, bit [7:0] ctx, macsec_case_t
                                  inout int unsigned n_scapy, inout int unsigned n_aesgcm);
   jice_ref_bytes_t ing;
   jice_ref_bytes_t egress;
+  jice_ref_bytes_t unpadded;
   flags_t f;
   bit [32:0] rx_before;
+  unpadded = c.prot;
+  repeat (c.pad) void'(unpadded.pop_back());
   m.install(ctx, jice_ref_util::key_size_of_len(c.key.size()), jice_ref_util::key_field(c.key),
             c.sci);
   if (c.expect_pass) begin
@@ -79,7 +87,7 @@ function automatic void run_case(jice_ref_inline m, bit [7:0] ctx, macsec_case_t
     m.set_tx_next_pn(ctx, {1'b0, c.pn});
     f = m.frame(make_sb(ctx, 1'b0, c.mode, c.aad_len, c.conf_offset, $urandom()), ing, egress);
     check_flags(f, '0, {c.name, " protect"});
-    check_bytes(egress, c.prot, {c.name, " protect"});
+    check_bytes(egress, unpadded, {c.name, " protect"});
     check(m.tx_next_pn[ctx] == {1'b0, c.pn} + 33'd1, {c.name, " transmit next PN"});
     m.set_rx_next_pn(ctx, {1'b0, c.pn});
     f = m.frame(make_sb(ctx, 1'b1, c.mode, c.aad_len, c.conf_offset, c.pn), c.prot, egress);

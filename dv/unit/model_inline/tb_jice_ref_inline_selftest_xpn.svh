@@ -134,6 +134,7 @@ task automatic t_xpn_spec();
   rec = m.rx_pn(8'd6, 32'h0000_0001);
   check(rec == 64'h0000_0000_0000_0001, "recovery past 2^64 - 1 wraps below the lowest");
   frm = make_frame(20, 33, '0);
+  frm[15] = 8'd17;  // SL of the 53-byte frame validated as it is
   f   = m.frame(make_sb(8'd6, 1'b1, jice_ref_inline::ModeIntegrity, 20, 0, 32'h1), frm, egress);
   check(f[ReplayFail], "XPN recovery past 2^64 - 1: REPLAY_FAIL");
   // PN operations: the sets only raise, the lowest acceptable PN moves the recovery
