@@ -27,7 +27,39 @@ and the frame ends with MALFORMED (section "Errors"). A frame at the ingress is:
 engine accepts 20 to 64. The PN field is bytes 16 to 19 (big-endian). Frames are 1 to 16,383
 bytes at the ingress; 9,216-byte jumbo frames are in range. The software or MAC side builds the
 SecTAG (TCI/AN with the E and C bits of the mode, SL, the SCI when the SC bit is set); the
-engine reads only the fields named below and writes only the PN field (protect).
+engine reads only the fields named below (the SC bit of TCI/AN and the SL octet, section "Short
+length and padding") and writes only the PN field (protect).
+
+Short length and padding
+------------------------
+
+IEEE Std 802.1AE-2018, 9.7: the SL octet (byte 15) gives the number of octets of secure data
+(the octets after the SecTAG, before the ICV) when there are fewer than 48, and is 0 otherwise;
+its two top bits are reserved and zero. The SecTAG ends at byte 20, or at byte 28 when the SC bit
+(bit 5 of TCI/AN, byte 14) says an SCI follows the PN; it does not depend on AAD_LEN, which may
+count header bytes past the SecTAG. The port reads both octets from the beat that holds them
+(beat 0 at 128 bits, beat 1 at 64) in every frame with crypto work (a frame with a start error is
+not read) and applies, with T the SecTAG's end and N the ingress length:
+
+==========================  ==================================  ==================================
+SL octet                    Protect                             Validate
+==========================  ==================================  ==================================
+1..47                       N = T + SL, else MALFORMED          N >= T + SL + 16, else MALFORMED
+                                                                (truncated); the ICV is bytes
+                                                                T + SL .. T + SL + 15 and the
+                                                                bytes after it are padding
+0                           N >= T + 48, else MALFORMED         N >= T + 48 + 16, else MALFORMED
+48..255 (reserved bits)     MALFORMED                           MALFORMED
+==========================  ==================================  ==================================
+
+An SL of 1..47 whose end lies inside the AAD_LEN header (T + SL below AAD_LEN) is MALFORMED as
+well. The MALFORMED cases are end errors (section "Errors"). Padding is accepted: a validated
+frame with SL 1..47 is processed as its first T + SL + 16 bytes, whatever follows (any length up
+to the 16,383-byte limit); the padding is never hashed, never compared and never sent (it leaves
+no egress byte), its beats return their buffer credits as they arrive, and a ``tkeep`` violation
+or RX_ERR on them still counts for the frame. A frame shorter than 17 bytes has no SL check
+(it is MALFORMED by its length). The engine does not write SL on protect: it enforces it, so a
+protected frame never leaves with an ICV over an SL that does not match it (known issues).
 
 Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; on the last beat
 only bit 0 counts, RX_ERR, below; the other beats' ``tuser`` is ignored), 70 bits, fields from
@@ -160,7 +192,8 @@ Start errors are known from the sideband and the context before any data is proc
 
 End errors are known at the last beat: MALFORMED when the frame is shorter than AAD_LEN (protect)
 or AAD_LEN + 16 (validate), or longer than 16,383 bytes, or when a beat of it broke the
-``tkeep`` contract (section "Frame format"); RX_ERR when bit 0 (``InlRxErrBit``) of the last
+``tkeep`` contract (section "Frame format"), or when its SL octet does not fit it (section
+"Short length and padding"); RX_ERR when bit 0 (``InlRxErrBit``) of the last
 beat's ``tuser`` is set, the MAC's upstream error for the frame (an FCS or PHY error, a
 truncated frame); ICV_FAIL; REPLAY_FAIL. MALFORMED and RX_ERR are end errors of the same kind: a
 protected frame leaves without an ICV (its PN is consumed), a validated frame has no ICV check,
@@ -197,10 +230,16 @@ Egress
   the last byte (in the free bytes of the last beat and the beats that follow).
 * Validate: the frame with the plaintext in place of the text, the last 16 bytes (the received
   ICV) stripped.
-* ``m_axis_tuser_o`` is ``jice_es_t`` on the last beat (zero when the frame is good), zero on the
-  other beats. Bits: 0 ICV_FAIL, 1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED,
-  5 POLICY_FAIL, 6 CTX_ERR, 7 RX_ERR. The status does not carry the direction or the context
-  (not built: frames leave in ingress order).
+* Validate with padding (SL 1..47): the frame up to SecTAG + SL, the ICV and the padding after
+  it stripped.
+* ``m_axis_tuser_o`` is the status word ``jice_es_t`` (17 bits) on the last beat, zero on the
+  other beats. Bits 7:0 are the flags, all zero when the frame is good: 0 ICV_FAIL,
+  1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED, 5 POLICY_FAIL, 6 CTX_ERR, 7 RX_ERR.
+  Bit 8 is the frame's direction (DIR: 0 protect, 1 validate) and bits 16:9 its context (CTX),
+  both as the frame's sideband word gave them, on every frame (a frame with a start error, a
+  sideband MALFORMED included, and a protected frame whose last beat is an ICV beat), so an
+  integrator pairs each status with its frame's direction and context without keeping the
+  ingress order. Frames still leave in ingress order.
 * Continuity: once a frame's first beat has left, every later beat of the frame leaves in the
   next cycle in which ``m_axis_tready_i`` is high, for every frame that the ingress offered
   without a pause of its own (``s_axis_tvalid_i`` high from its first beat to its last, the
@@ -479,7 +518,12 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   beat's byte count, and the received ICV is the 16 bytes that follow it (a shift of the held beats
   and the last beat by the registered byte count); the dropped beats return their credits. A
   validated frame of exactly 16 bytes leaves one null beat, a shorter one unstripped (at 64 bits a
-  two-beat frame takes one extra drain cycle). Frames with a start error are not delayed. The intake
+  two-beat frame takes one extra drain cycle). The SL octet and the SC bit are read from their
+  beat into registers (the SL's length, a down-counter of the bytes to the ICV's end); with SL
+  1..47 a validated frame's beat that holds the ICV's last byte is the strip's last beat: when
+  padding follows, that beat waits in a register (``pad_data_q``, with its count) while the
+  padding beats are dropped, and the frame's last beat then closes the strip from it with the
+  flags (MALFORMED, RX_ERR) of the whole frame. Frames with a start error are not delayed. The intake
   FIFO of 8 beats absorbs the context read of a frame (3 beats) and the slots of a frame that take
   no beat (LEN, the block split at the text start), so a frame alone in the port is taken at one
   beat per cycle. A first beat is taken only when the assembler's registered bound of the blocks
@@ -649,6 +693,7 @@ Clock gates            Bank
 1                      frame header (``f_pn_q``, ``f_ctx_q``, ``f_aad_len_q``,
                        ``f_hdr_q``)
 1                      held beats of the ICV strip (``st_data_q``)
+1                      beat of a padded frame's ICV end (``pad_data_q``, ``pad_cnt_q``)
 1 at 64 bits, else 0   drain beat (64 bits only)
 7 (one each)           assembler: window ``win_q``, received ICV ``icv_q``, frame header
                        (``frm_pn_q``, ``frm_dir_q``, ``frm_has_text_q``), tail
@@ -667,9 +712,9 @@ R + 3 each             beat buffer and text buffer (``jice_ram_fifo`` of BufDept
                        read register) and 3 for the output entries
 =====================  ===================================================================
 
-In all 28 + MaxFrames (+ 1 at 64 bits) plus the two buffers': at zonal-gateway with
-``JICE_ASAP7_MACROS`` 28 + 16 + 4 + 4 = 52 (both buffers over 4,096 bits, on macros), in flops
-28 + 16 + 132 + 132 = 308; body-controller with the macros 29 + 8 + 4 + 4 = 45. ``inline_macro``
+In all 29 + MaxFrames (+ 1 at 64 bits) plus the two buffers': at zonal-gateway with
+``JICE_ASAP7_MACROS`` 29 + 16 + 4 + 4 = 53 (both buffers over 4,096 bits, on macros), in flops
+29 + 16 + 132 + 132 = 309; body-controller with the macros 30 + 8 + 4 + 4 = 46. ``inline_macro``
 checks the count of ICG cell models below the port against this table. Narrow control
 registers, the request and frame FIFOs and the answer FIFO stay on ``clk_i`` with enables.
 ``test_en_i`` opens every gate for scan. No gate adds a cycle: each bank loads in the same cycle

@@ -96,29 +96,82 @@ Frames and side signals
     protected frame still consumes its PN). The other bits of the last beat and every bit of the
     beats in between are ignored. On a frame of one beat the first beat is the last one: bit 0
     of the sideband's reserved field is then RX_ERR and is not checked as reserved.
-  * ``m_axis_tuser_o`` on the last egress beat: the status ``jice_es_t``, zero when the frame is
-    good; bits 0 ICV_FAIL, 1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED, 5 POLICY_FAIL,
-    6 CTX_ERR, 7 RX_ERR. Zero on every other beat. A MAC drops (or counts and drops) every frame
-    with a nonzero status. Frames leave in ingress order; the status does not carry the
-    direction or the context (not built, ``known-issues.rst``), so a MAC that mixes directions
-    on one port keeps the order of what it sent.
-  * Padding and SL: the port writes the PN field of a protected frame and reads no other SecTAG
-    byte; the MAC side builds TCI/AN, SL and the SCI (an SL for secure data shorter than 48
-    octets, IEEE Std 802.1AE-2018, 9.7). A validated frame's ICV is taken as its last 16 bytes:
-    the MAC must strip the Ethernet padding of a short frame (the bytes after SecTAG + SL + 16)
-    before the port, as the port does not yet honour SL (``known-issues.rst``).
+
+Status word
+  ``m_axis_tuser_o`` (``jice_es_t``, 17 bits, ``EgressStatusWidth``) is valid on the last egress
+  beat of every frame and zero on every other beat:
+
+  =====  ===========  ========================================================================
+  Bits   Field        Meaning
+  =====  ===========  ========================================================================
+  16:9   CTX          context of the frame, as its sideband word gave it
+  8      DIR          0 protect, 1 validate, as the sideband word gave it
+  7      RX_ERR       the MAC flagged the frame on its last ingress beat
+  6      CTX_ERR      uncorrectable ECC error in the context (start error)
+  5      POLICY_FAIL  the context's usage policy refuses the frame (start error)
+  4      MALFORMED    sideband, length, ``tkeep`` or SL octet outside the specification
+  3      PN_EXHAUST   protect: the context's transmit PN is used up (start error)
+  2      NO_KEY       the context holds no key (start error)
+  1      REPLAY_FAIL  validate: PN below the lowest acceptable PN
+  0      ICV_FAIL     validate: ICV mismatch
+  =====  ===========  ========================================================================
+
+  A frame is good when bits 7:0 are zero; a MAC drops (or counts and drops) every frame with a
+  flag. Frames leave in ingress order, and CTX and DIR come with every frame (one with a start
+  error, a sideband MALFORMED included), so a MAC that mixes directions and contexts on one port
+  pairs each status with its frame without keeping a copy of the ingress order. A frame with a
+  start error leaves with its ingress length and every byte zero; a validated frame with
+  ICV_FAIL or REPLAY_FAIL has already sent its decrypted bytes (the flag on the last beat is
+  what the receive path acts on). Frame counters: ``INL_PROTECTED``, ``INL_VALIDATED``,
+  ``INL_ICV_FAIL``, ``INL_REPLAY_FAIL``, ``INL_ERR`` (``registers.rst``).
+
+Short length (SL) and padding
+  The port reads the SecTAG's SL octet and the SC bit of TCI/AN and writes only the PN field
+  (``inline.rst``, section "Short length and padding"; IEEE Std 802.1AE-2018, 9.7). On protect
+  the MAC side (or software) writes SL: the number of octets after the SecTAG when fewer than
+  48, else 0; the port checks it against the frame's length and a frame whose SL does not fit
+  leaves with MALFORMED and without an ICV (its PN is consumed), so no protected frame carries
+  an ICV over a wrong SL. The port does not compute SL itself (``known-issues.rst``: the SL octet
+  is hashed in the first AAD block, before a frame's length is known). A transmit MAC pads a
+  short protected frame after the ICV as for any short frame. On validate the port takes a
+  frame padded by the link as the MAC receives it: with SL 1..47 the ICV is at SecTAG + SL and
+  the octets after it are padding, dropped from the egress, never hashed and never compared; a
+  frame shorter than SecTAG + SL + 16 is MALFORMED. With SL 0 the ICV is the last 16 octets, and
+  a frame with fewer than 48 octets of secure data is MALFORMED. The receive MAC therefore needs
+  no padding logic of its own; it strips the FCS as before.
+
+PN management
+  The engine owns the transmit PN: protect takes the context's next PN, writes its low 32 bits
+  into the SecTAG and stores PN + 1, so no two frames of a key share a PN. The sideband's PN is
+  ignored on protect; on validate it is the SecTAG's PN as the MAC parsed it (a different value
+  fails the ICV check). Through the key-load port, without a reinstall and without touching the
+  key (``programming.rst``, "Key-load port"; ``ctx.rst``): KL_INSTALL sets the initial PN (the
+  transmit next PN and, with the replay window, the lowest acceptable PN); KL_SET_TX_PN raises
+  the transmit next PN and KL_SET_RX_PN the lowest acceptable PN (neither ever lowers it);
+  KL_READ_PN reads both back (the PN state is not secret). A protect at or above the threshold
+  of the context's suite (``INL_PN_THRESH`` for 32-bit PNs, ``INL_XPN_THRESH_HI``/``_LO`` for
+  XPN), an install above it or a KL_SET_TX_PN that moves the PN there raises the context's
+  threshold event once per key; events queue per context in the context store and are reported
+  one at a time in ``IRQ_STATUS.INL_PN`` with the context in ``INL_PN_CTX`` (clearing
+  ``INL_PN`` lets the next one in): software starts the key agreement's rekey then. Past the
+  suite's last PN the context protects nothing more (PN_EXHAUST) until a new install.
 
 Rate and stall contract of the ingress
-  * A frame alone in the port is taken at one beat per cycle from its first beat to its last.
+  * A frame alone in the port is taken at one beat per cycle from its first beat to its last,
+    padding included (padding beats are taken and dropped at one per cycle).
   * Frames back to back are taken at the rate of the crypto core's items: a frame of B beats at
-    128 bits needs up to B + 4 item cycles (J0, LEN, TAG, a block split at the text start), so
+    128 bits needs up to B + 2 item cycles (LEN, a block split at the text start), so
     ``s_axis_tready_o`` goes low between and inside frames of a stream of short frames, also
-    with the egress always ready. Measured longest run of ``tready`` low with the egress free
-    (``make test``, ``top_inline_continuity``: PERF lines; a stream of 200 frames each):
-    at zonal-gateway 2 cycles in streams of 64-byte frames (protect and validate) and 11 cycles
-    in a stream of 21-byte protected frames (AAD_LEN 20, one byte of user data);
-    at body-controller (iterative AES) 51, 52 and 52 cycles in the same three streams. No analytic bound is given; the receive MAC's FIFO
-    must hold at least the longest run (plus its own latency) at line rate.
+    with the egress always ready. The port holds ``tready`` low before a frame's first beat
+    rather than accept it and queue it past the first-beat bound. Longest run of ``tready``
+    low with the egress free, measured by ``top_inline_continuity`` and
+    ``top_inline_continuity_bc`` (``make test``, their PERF lines; streams of 200 frames each;
+    the run on the tree this branch started from): at zonal-gateway 2 cycles in a stream of
+    64-byte protected frames, 3 in a stream of 64-byte validated frames and 14 in a stream of
+    21-byte protected frames (AAD_LEN 20, one octet of user data); at body-controller
+    (iterative AES, store and forward) 101, 51 and 53 cycles in the same three streams. No
+    analytic bound is given; the receive MAC's FIFO must hold at least the longest run (plus its
+    own latency) at line rate.
   * Egress backpressure fills the egress buffer (``inl_egress_depth`` beats: 128 at
     zonal-gateway, 256 at body-controller with ``InlFrameBytes`` = 2,000) and then stops the
     ingress for as long as it lasts.
@@ -126,15 +179,19 @@ Rate and stall contract of the ingress
     every later beat of it is ready whenever ``m_axis_tready_i`` is high, for every frame the
     ingress offered without a pause of its own, also one the port stalled; with the iterative
     AES for frames up to ``InlFrameBytes`` (store and forward), longer frames may pause. A MAC
-    transmit path that must not underrun can therefore start sending on the first beat.
+    transmit path that must not underrun can therefore start sending on the first beat. A
+    validated frame's padding arrives after its last egress byte is due, so its first egress
+    beat leaves later by the padding's beats (the hold counts no progress while they pass).
 
 Priority and look-aside share
   Inline items enter the crypto core ahead of look-aside items in the cycle they are ready
   (strict priority, as the requirements state): a saturating inline stream stops the
   look-aside jobs (and a key install that waits for such a job) for as long as it lasts.
   An optional minimum share of the core's slots for the look-aside path (a register, 0 keeping
-  strict priority) is not built (``known-issues.rst``); an integrator who needs a bound on the
-  look-aside latency limits the inline rate upstream.
+  strict priority) is not built here (``known-issues.rst``); where it is built, its register
+  and its effect on the inline latency are given in ``registers.rst`` and ``core.rst``. Without
+  it, an integrator who needs a bound on the look-aside latency limits the inline rate
+  upstream.
 
 Clocks and resets
 =================

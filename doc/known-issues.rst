@@ -8,17 +8,20 @@ name the make target that measured them.
 Features not built
 ==================
 
-* Inline port, IEEE Std 802.1AE-2018 SL (9.7): the port neither sets SL on protect (secure data
-  shorter than 48 octets) nor honours it on validate (the ICV at SecTAG + SL, padding after it
-  dropped); the MAC side writes SL and strips the padding of a short frame before the port
-  (integration guide, "Inline port"). Setting SL on protect needs the frame length before the
-  first AAD block: holding beat 0 until byte AAD_LEN + 47 is seen costs about 2 cycles of the
-  72-cycle first-beat budget at zonal-gateway, which has none to spare.
-* Inline egress status: ``jice_es_t`` carries no direction and no context (its one reserved bit
-  is now RX_ERR); an integrator keeps the ingress order to pair the status with a frame.
+* Inline port, IEEE Std 802.1AE-2018 SL (9.7) on protect: the port does not write SL; it checks
+  the SL octet that the MAC side wrote against the frame's length and ends a frame whose SL does
+  not fit with MALFORMED and no ICV (inline port specification, "Short length and padding").
+  Writing SL needs the frame's length before the first AAD block (the SL octet is hashed in
+  it, and GHASH of block 0 starts 5 cycles after the first beat): the length is known only at
+  byte SecTAG + 47, in ingress beat 4 at AAD_LEN 20 to 32 and up to beat 6 at AAD_LEN 64 at
+  zonal-gateway, so holding the first AAD block for it would cost every protected frame, long
+  ones included, 2 to 4 cycles of the 72-cycle first-beat budget, which has none to spare
+  (derived from the budget of "Latency and priority", not built or measured). The ways that
+  keep the bound (a sideband length field from the MAC; a late GHASH correction of block 0,
+  which needs H^n for n up to the frame's block count) are not built.
 * Look-aside minimum share of the crypto core under inline traffic (a register, 0 keeping strict
-  priority): not built; strict priority stands (integration guide, "Inline port").
-* Top-level tests with padded short frames: none (SL not built).
+  priority): not built on this branch; strict priority stands (integration guide, "Inline
+  port").
 * The usage policy (ST_POLICY, POLICY_FAIL) and the context store's ECC (ST_CTX_ERR,
   CTX_ERR, ``CTX_ECC_CORR``) are built and run at the top level (``top_keys_policy(_bc)``,
   ``top_keys_ecc(_bc, _macro, _macro_bc)``).

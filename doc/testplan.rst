@@ -426,6 +426,13 @@ dv/top/top_inline_continuity       egress continuity: back-to-back 64-byte and 1
                                    the ingress inside frames; fails when fewer than 20 checked
                                    frames were stalled at the ingress; PERF lines of the longest
                                    tready low with the egress free (INFO)
+dv/top/top_inline_sl (_bc)         SecTAG short length: secure data of 0, 1, 2, 15, 16, 17, 32,
+                                   46, 47, 48 and 49 octets in every mode, both directions, AAD_LEN
+                                   20 and 28, every built key size; validated frames padded after
+                                   the ICV (1, 16, to the 60-byte minimum, 1..64 random octets);
+                                   SL octets that do not fit (one off, 0 for a short frame, 48, a
+                                   reserved bit, a frame cut in its ICV: MALFORMED; SL lowered by
+                                   one: ICV_FAIL); fails without a padded frame
 dv/top/top_inline_upstream (_bc)   RX_ERR on the last beat's tuser and tkeep violations (a hole,
                                    a half beat, a zero beat, a hole in the last beat) in every
                                    mode and direction among good frames: flagged, no ICV, no
@@ -444,8 +451,10 @@ dv/unit/inline (_bc, _mid,         ``jice_inl`` with stand-ins of the context st
 _macro)                            crypto core; every egress frame against a model of the frame
                                    transform; phases of key installs and zeroizes with frames of
                                    that context in the port, policy and context-error frames
-                                   among good traffic, and key purges while the core stalls;
-                                   ``_macro`` on the ASAP7 macro and ICG models
+                                   among good traffic, key purges while the core stalls, and the
+                                   SecTAG short length (SL 1..47 and 0, padding after the ICV, SL
+                                   octets that do not fit); the status word's context and direction
+                                   on every frame; ``_macro`` on the ASAP7 macro and ICG models
 dv/unit/aes (_bc, _mid, _asap7),   the AES and GHASH units at each configuration, with key
 ghash (_bc, _mid, _asap7)          purges in traffic and idle (every idle bank zero after each
                                    edge); ``_asap7`` on the platform's ICG cell model, counting
@@ -474,7 +483,9 @@ dv/unit/sched_decode (_bc)         ``jice_sched_decode``: random GCM and CMAC de
                                    faults of every check, status and detail against the
                                    programming model's order, every field and the walk request
 dv/unit/model_inline               self-test of the reference model's inline frame transform:
-                                   the specification's cases, then every MACsec vector
+                                   the specification's cases (the SL table among them), then
+                                   every MACsec vector (padded cases: protect without the
+                                   padding, validate drops it)
 dv/formal/*                        the proofs of ``formal.rst`` (``make formal``)
 =================================  =============================================================
 

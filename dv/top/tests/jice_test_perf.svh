@@ -17,7 +17,8 @@
 //       worst first-beat latency <= 72 and the worst ICV delay <= 16 (protect); the same
 //       AES-256 protect streams again under look-aside saturation. Idle egress cycles per
 //       frame and the validate latency are INFO lines.
-// Information lines (PERF <name> <measured> - INFO), at every configuration: cycles per job of
+// Information lines (PERF <name> <measured> - INFO), at every configuration: the first-beat
+// latency of short frames (SL nonzero: protected, and validated with padding); cycles per job of
 // empty jobs, of GMAC-only jobs and of 64-byte jobs with 12-, 13- and 64-byte IVs back to back;
 // read beats per cycle of 4 KiB jobs at 100- and 200-cycle read latency and the most read
 // bursts outstanding; cycles from a key-load request to its response (install of every built
@@ -352,6 +353,54 @@ class jice_test_perf extends jice_test_inline_base;
                           ));
   endtask
 
+  // Short frames (SecTAG SL nonzero, AAD_LEN 20, secure data of 1, 16, 32 and 47 octets, every
+  // mode), each alone in the port: protected as they are, validated padded after the ICV to the
+  // 60-byte minimum frame (information lines: the protect target line above covers longer frames)
+  task short_latency(bit [7:0] ctx);
+    int unsigned secure[4] = '{1, 16, 32, 47};
+    for (int d = 0; d < 2; d++) begin
+      jice_inl_frame   fs[$];
+      longint unsigned lat;
+      bit [31:0]       pn;
+      pn = env.inl_model.rx_next_pn[ctx][31:0];
+      foreach (secure[i]) begin
+        for (int unsigned m = 0; m < 3; m++) begin
+          jice_inl_frame f;
+          if (d == 0) begin
+            f = protect_frame(ctx, 2'(m), 0, 20, secure[i]);
+          end else begin
+            f = validate_frame(ctx, 2'(m), 0, 20, secure[i], pn++);
+            while (f.ingress.size() < 60) f.ingress.push_back(8'h00);
+          end
+          fs.push_back(f);
+        end
+      end
+      env.inl_sb.perf.delete();
+      env.inl_sb.keep_perf = 1'b1;
+      foreach (fs[i]) begin
+        send(fs[i], 0);
+        env.wait_frames();
+        repeat (8) @(posedge env.rst_vif.clk);
+      end
+      env.inl_sb.keep_perf = 1'b0;
+      lat = 0;
+      foreach (env.inl_sb.perf[i]) begin
+        if (env.inl_sb.perf[i].first_latency > lat) lat = env.inl_sb.perf[i].first_latency;
+      end
+      if (env.inl_sb.perf.size() == 0) begin
+        jice_env_report::error("inline short frames: no frame measured");
+      end
+      info_line(
+        (d == 0) ? "inline_short_protect_first_beat_latency" :
+                "inline_short_padded_validate_first_beat_latency",
+        real'(lat), $sformatf(
+        "cycles, AES-256, SL 1..47, %s, worst of %0d frames alone in the port",
+        (d == 0) ? "protect" : "validate padded to 60 bytes",
+        env.inl_sb.perf.size()
+        ));
+    end
+  endtask
+
   // (c) and (d): idle, then under look-aside saturation
   task inline_latency(int unsigned nq);
     bit [7:0]        ctx;
@@ -381,6 +430,7 @@ class jice_test_perf extends jice_test_inline_base;
     measure(ctx, 1'b1, lat, icv, icv_in, n);
     $display("PERF inline_validate_first_beat_latency %0d - INFO (cycles, AES-256, %0d frames)",
              lat, n);
+    short_latency(ctx);
     // (e) back-to-back streams, idle engine, both key sizes
     setup_sa(ctx - 8'd1, KEY_128, 32'd0, 32'd1);
     foreach (StreamBytes[b]) begin

@@ -74,7 +74,8 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   interrupt status, enable and error capture.
 - Inline MACsec port (IEEE 802.1AE frame format; GCM-AES-128 and GCM-AES-256, and AES-192 keys where
   the configuration builds them): AXI4-Stream ingress and egress with the sideband word on the first
-  beat and the status on the last; protect (the context's transmit PN written into the SecTAG, ICV
+  beat and the status word on the last (error flags, and the frame's direction and context);
+  protect (the context's transmit PN written into the SecTAG, ICV
   appended) and validate (ICV checked and stripped, replay window) in the three modes integrity
   only, confidentiality and confidentiality with an offset of 0 to 127 bytes; per context the
   cipher suite GCM-AES (IV = SCI || PN, 32-bit PN) or GCM-AES-XPN (IV = (SSCI || PN) XOR salt,
@@ -82,7 +83,9 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   store's unit test only, `doc/known-issues.rst`); PN exhaustion; PN threshold events queued per
   context; PN set and read-back on the key-load port; start and end errors on the last beat, the
   MAC's upstream error flag (RX_ERR, tuser on the last beat) and tkeep violations (MALFORMED)
-  among them; egress continuity built into the release of each frame (a hold that counts the
+  among them; the SecTAG's SL (IEEE 802.1AE-2018, 9.7) honoured on validate (a padded short
+  frame's padding dropped) and checked on protect (a frame whose SL does not fit it is MALFORMED;
+  the port does not write SL, `doc/known-issues.rst`); egress continuity built into the release of each frame (a hold that counts the
   frame's progress at the unrolled AES, store and forward of frames up to `InlFrameBytes`, 2,000
   bytes by default, at the iterative AES); inline items enter the crypto core ahead of the
   look-aside items. Every frame of the scapy and cryptography vector
@@ -136,7 +139,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
 | Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (97); <= 72 cycles for every protected frame | protect 6.000 and 97.000 cycles/frame, worst first-beat latency 72 over every frame, also under look-aside saturation; validate 7.000 and 98.000 (missed, `doc/known-issues.rst`), first beat 79 (no target) | `make perf` (`top_perf`) |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
-| MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
+| MACsec vectors (scapy and cryptography), both directions | all match | 413 passed, 0 failed at zonal-gateway (58 of them padded short frames, SL nonzero); body-controller: see `doc/inline.rst`, "What was run" | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
 | Key install to response, idle (INFO) | none | 79 cycles for AES-128, -192 and -256, as the context store document gives (checked by `top_keys_hpow`); body-controller 53 and 69 (`top_perf_bc`) | `make perf` |
 | Zeroize one / all 256 contexts (INFO) | none | 7 / 262 cycles | `make perf` |
