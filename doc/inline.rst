@@ -333,9 +333,10 @@ Module             Function
 =================  ============================================================================
 jice_inl           The port: instances below, the context-response handshake shared by the
                    ingress and the assembler, ``inl_busy_o``.
-jice_inl_ingress   Head stage: start errors, PN insertion, zeroing, ICV strip, frame byte
-                   count and end errors; data beats to the assembler and the egress, frame
-                   records, PN threshold event; holds ``jice_inl_intake``.
+jice_inl_ingress   Head stage: start errors, PN insertion, zeroing, ICV strip, SL check and
+                   padding drop, frame byte count and end errors; data beats to the assembler
+                   and the egress, frame records, PN threshold event; holds
+                   ``jice_inl_intake``.
 jice_inl_intake    Intake FIFO, credits of the egress buffer and of frames, sideband checks,
                    context request FIFO.
 jice_inl_asm       Block assembler: AAD and text bytes into 128-bit blocks (block order, zero
@@ -958,3 +959,24 @@ LEN item carrying its J0) and the validate margin of one cycle (``top_inline_err
 paused two validated frames); validated frames now leave 79 cycles after their first ingress
 beat. The merged tree's runs are those of ``make check`` (``bash .ci/run``) and the figures of
 ``make perf`` (``top_perf``).
+
+Short length, padding and the status word (``dv/bin/run_test DIR`` on each folder, this RTL,
+the tree with the SL rules and the 17-bit status word):
+``dv/unit/inline`` and ``dv/unit/inline_bc`` pass, with a short-length phase (secure data of 1,
+2, 15, 16, 17, 31, 32, 46, 47 and 48 octets in four modes and both AAD lengths, validated frames
+padded by 0, 1, 15, 16, 17 and 1..64 octets, SL octets that do not fit, frames cut in their ICV,
+no secure data; 560 frames meant good, each checked against the model, for continuity too) and
+the sink checking the status word (flags, direction, context) of every frame: zonal-gateway 8,801
+frames out in 181,448 cycles, body-controller 8,081 in 1,610,432. ``dv/unit/model_inline``
+passes (the SL table of this section case by case, and every vector case). ``top_inline_sl``
+(zonal-gateway: 1,896 frames, 768 of them padded, 648 with an SL octet that does not fit or a
+cut) and ``top_inline_sl_bc`` (1,264, 512, 432) pass; ``top_inline_vectors`` and
+``top_inline_vectors_bc`` pass all 413 cases (58 padded ones), ``top_inline_upstream`` passes;
+``top_perf`` ends as its listed known failure (the validate stream lines), with the protect
+target lines met (72 cycles to the first egress beat) and the INFO lines
+``inline_short_protect_first_beat_latency`` 72 and
+``inline_short_padded_validate_first_beat_latency`` 79 (cycles, AES-256, frames alone in the
+port). The scoreboard of every top-level inline test checks each frame's status word against
+the model's flags and the frame's sideband context and direction. The generator
+``gen_macsec.py --check`` matches the committed file under Python 3.11.7 and 3.13.5 (venvs with
+``dv/requirements.txt``'s cryptography and scapy).

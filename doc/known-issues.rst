@@ -226,6 +226,17 @@ Weaknesses found by review and by the unit checks
   body-controller.
 * Inline port, not covered by the top-level tests: POLICY_FAIL with PN_EXHAUST on one frame (not
   reachable through the ports), and ``top_inline_ecc`` with the ASAP7 memory models.
+* Inline SL and padding, not covered by any test: RX_ERR or a ``tkeep`` violation on the padding
+  beats of a validated frame (the rule, an end error for the frame, is specified and built but
+  only reasoned), padded frames under long egress backpressure, and padded frames in the
+  ``top_inline_random`` and ``top_inline_continuity`` streams (the unit test's short-length
+  phase and ``top_inline_sl(_bc)`` send them back to back with mild backpressure only).
+* Inline padding costs time, not only buffer room: the padding beats of a validated frame are
+  taken at one per cycle, hold egress-buffer credits until the head stage drops them, and come
+  before the frame's last beat, so its ICV check and first egress beat wait for them (a frame
+  with SL 1 padded to 1,500 bytes is as slow as a 1,500-byte frame). Padded to the 60-byte
+  minimum, no cost was seen: ``inline_short_padded_validate_first_beat_latency`` 79 cycles, as
+  unpadded validated frames (``make perf``, INFO; no target for validate).
 * Inline port at body-controller (and every iterative-AES configuration): store and forward, a
   frame leaves once it is whole and its result is in, so the first egress beat of a 1,500-byte
   frame follows its first ingress beat by about 1,610 cycles in ``dv/unit/inline_bc`` (it was

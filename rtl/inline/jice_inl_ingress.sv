@@ -144,6 +144,7 @@ module jice_inl_ingress
   logic     start_crypto;
   jice_es_flags_t start_err;
   logic     is_first;
+  logic     go;  // the head stage takes its beat in this cycle
 
   logic     rsp_ctx_err;
 
@@ -226,6 +227,7 @@ module jice_inl_ingress
   logic                        rx_err;
   logic                        mal_end;
   logic                        end_err;
+  logic                        sl_len_bad;  // the SL octet does not fit the frame (below)
 
   always_comb begin : p_data_x
     data_x = head.data;
@@ -285,7 +287,6 @@ module jice_inl_ingress
   logic [7:0]                  f_sl_lim_d;
   logic [7:0]                  f_sl_rem_q;  // validate, SL nonzero: bytes to the ICV's end
   logic [7:0]                  f_sl_rem_d;
-  logic                        sl_len_bad;
 
   assign sl_load    = go && (cur_beat_idx == 2'(SlBeat)) && (head.cnt > BeatCntWidth'(SlLane));
   assign sl_oct     = head.data[8*SlLane+:8];
@@ -372,7 +373,6 @@ module jice_inl_ingress
   logic           short_two;
   jice_inl_beat_t out_beat;
   logic [127:0]   out_icv;
-  logic           go;
 
   always_comb begin : p_out
     out_valid        = 1'b1;

@@ -358,6 +358,8 @@ class jice_test_perf extends jice_test_inline_base;
   // 60-byte minimum frame (information lines: the protect target line above covers longer frames)
   task short_latency(bit [7:0] ctx);
     int unsigned secure[4] = '{1, 16, 32, 47};
+    string       line_name;
+    string       line_what;
     for (int d = 0; d < 2; d++) begin
       jice_inl_frame   fs[$];
       longint unsigned lat;
@@ -390,14 +392,19 @@ class jice_test_perf extends jice_test_inline_base;
       if (env.inl_sb.perf.size() == 0) begin
         jice_env_report::error("inline short frames: no frame measured");
       end
-      info_line(
-        (d == 0) ? "inline_short_protect_first_beat_latency" :
-                "inline_short_padded_validate_first_beat_latency",
-        real'(lat), $sformatf(
-        "cycles, AES-256, SL 1..47, %s, worst of %0d frames alone in the port",
-        (d == 0) ? "protect" : "validate padded to 60 bytes",
-        env.inl_sb.perf.size()
-        ));
+      // (string variables: a conditional of two literals pads the shorter one)
+      if (d == 0) begin
+        line_name = "inline_short_protect_first_beat_latency";
+        line_what = "protect";
+      end else begin
+        line_name = "inline_short_padded_validate_first_beat_latency";
+        line_what = "validate padded to 60 bytes where shorter";
+      end
+      info_line(line_name, real'(lat), $sformatf(
+                "cycles, AES-256, SL 1..47, %s, worst of %0d frames alone in the port",
+                line_what,
+                env.inl_sb.perf.size()
+                ));
     end
   endtask
 

@@ -139,7 +139,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
 | Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (97); <= 72 cycles for every protected frame | protect 6.000 and 97.000 cycles/frame, worst first-beat latency 72 over every frame, also under look-aside saturation; validate 7.000 and 98.000 (missed, `doc/known-issues.rst`), first beat 79 (no target) | `make perf` (`top_perf`) |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
-| MACsec vectors (scapy and cryptography), both directions | all match | 413 passed, 0 failed at zonal-gateway (58 of them padded short frames, SL nonzero); body-controller: see `doc/inline.rst`, "What was run" | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
+| MACsec vectors (scapy and cryptography), both directions | all match | 413 passed, 0 failed at zonal-gateway and at body-controller (58 of the cases padded short frames, SL nonzero) | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
 | Key install to response, idle (INFO) | none | 79 cycles for AES-128, -192 and -256, as the context store document gives (checked by `top_keys_hpow`); body-controller 53 and 69 (`top_perf_bc`) | `make perf` |
 | Zeroize one / all 256 contexts (INFO) | none | 7 / 262 cycles | `make perf` |
