@@ -971,7 +971,14 @@ frames out in 181,448 cycles, body-controller 8,081 in 1,610,432. ``dv/unit/mode
 passes (the SL table of this section case by case, and every vector case). ``top_inline_sl``
 (zonal-gateway: 1,896 frames, 768 of them padded, 648 with an SL octet that does not fit or a
 cut) and ``top_inline_sl_bc`` (1,264, 512, 432) pass; ``top_inline_vectors`` and
-``top_inline_vectors_bc`` pass all 413 cases (58 padded ones), ``top_inline_upstream`` passes;
+``top_inline_vectors_bc`` pass all 413 cases (58 padded ones); ``top_inline_upstream``,
+``top_inline_upstream_bc``, ``top_inline_continuity`` and ``top_inline_continuity_bc`` pass (the
+longest ``tready`` low with the egress free as before: 2, 3 and 14 cycles at zonal-gateway, 101,
+51 and 53 at body-controller); ``top_inline_errors`` passes at its seed 35 (its listed failure,
+``LastInPhase_A``, did not recur: the stimulus now carries SL octets that fit, so the frames and
+their timing differ; the cause of the listed failure was not analysed); ``top_perf_bc`` passes
+(INFO lines ``inline_short_protect_first_beat_latency`` 124 and
+``inline_short_padded_validate_first_beat_latency`` 129 cycles at body-controller);
 ``top_perf`` ends as its listed known failure (the validate stream lines), with the protect
 target lines met (72 cycles to the first egress beat) and the INFO lines
 ``inline_short_protect_first_beat_latency`` 72 and
@@ -979,4 +986,16 @@ target lines met (72 cycles to the first egress beat) and the INFO lines
 port). The scoreboard of every top-level inline test checks each frame's status word against
 the model's flags and the frame's sideband context and direction. The generator
 ``gen_macsec.py --check`` matches the committed file under Python 3.11.7 and 3.13.5 (venvs with
-``dv/requirements.txt``'s cryptography and scapy).
+``dv/requirements.txt``'s cryptography and scapy). ``dv/unit/inline_mid`` and
+``dv/unit/inline_macro`` pass (53 ICG cell models below the port, as the clock-gate table
+gives). Planted faults, each on a copy of the tree in the build folder against
+``dv/unit/inline``, all caught: padding never dropped (``sl_end`` held low: the forged-header
+frames whose SL octet a flip changed, then the short-length phase, leave with the wrong
+length), the SL end check removed from MALFORMED (frames of the sweep leave with an ICV and no
+flag), the status word's context held at zero and the direction of a protected frame's last
+ICV beat inverted (the sink's status-word check on the first frames).
+Not run on this RTL: ``top_inline_errors_steps``, the top-level inline tests at body-controller
+other than those named above (``top_inline_errors_bc``, ``_random_bc``, ``_replay_bc``,
+``_cross_bc``, ``_ecc_bc``, ``_xpn_bc``, ``top_keys_policy_bc``, ``top_keys_ecc_bc``), formal
+and coverage; ``make synth`` of the port was not run after the SL logic (its paths were not
+timed).
