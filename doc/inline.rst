@@ -27,7 +27,39 @@ and the frame ends with MALFORMED (section "Errors"). A frame at the ingress is:
 engine accepts 20 to 64. The PN field is bytes 16 to 19 (big-endian). Frames are 1 to 16,383
 bytes at the ingress; 9,216-byte jumbo frames are in range. The software or MAC side builds the
 SecTAG (TCI/AN with the E and C bits of the mode, SL, the SCI when the SC bit is set); the
-engine reads only the fields named below and writes only the PN field (protect).
+engine reads only the fields named below (the SC bit of TCI/AN and the SL octet, section "Short
+length and padding") and writes only the PN field (protect).
+
+Short length and padding
+------------------------
+
+IEEE Std 802.1AE-2018, 9.7: the SL octet (byte 15) gives the number of octets of secure data
+(the octets after the SecTAG, before the ICV) when there are fewer than 48, and is 0 otherwise;
+its two top bits are reserved and zero. The SecTAG ends at byte 20, or at byte 28 when the SC bit
+(bit 5 of TCI/AN, byte 14) says an SCI follows the PN; it does not depend on AAD_LEN, which may
+count header bytes past the SecTAG. The port reads both octets from the beat that holds them
+(beat 0 at 128 bits, beat 1 at 64) in every frame with crypto work (a frame with a start error is
+not read) and applies, with T the SecTAG's end and N the ingress length:
+
+==========================  ==================================  ==================================
+SL octet                    Protect                             Validate
+==========================  ==================================  ==================================
+1..47                       N = T + SL, else MALFORMED          N >= T + SL + 16, else MALFORMED
+                                                                (truncated); the ICV is bytes
+                                                                T + SL .. T + SL + 15 and the
+                                                                bytes after it are padding
+0                           N >= T + 48, else MALFORMED         N >= T + 48 + 16, else MALFORMED
+48..255 (reserved bits)     MALFORMED                           MALFORMED
+==========================  ==================================  ==================================
+
+An SL of 1..47 whose end lies inside the AAD_LEN header (T + SL below AAD_LEN) is MALFORMED as
+well. The MALFORMED cases are end errors (section "Errors"). Padding is accepted: a validated
+frame with SL 1..47 is processed as its first T + SL + 16 bytes, whatever follows (any length up
+to the 16,383-byte limit); the padding is never hashed, never compared and never sent (it leaves
+no egress byte), its beats return their buffer credits as they arrive, and a ``tkeep`` violation
+or RX_ERR on them still counts for the frame. A frame shorter than 17 bytes has no SL check
+(it is MALFORMED by its length). The engine does not write SL on protect: it enforces it, so a
+protected frame never leaves with an ICV over an SL that does not match it (known issues).
 
 Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; on the last beat
 only bit 0 counts, RX_ERR, below; the other beats' ``tuser`` is ignored), 70 bits, fields from
@@ -165,7 +197,8 @@ Start errors are known from the sideband and the context before any data is proc
 
 End errors are known at the last beat: MALFORMED when the frame is shorter than AAD_LEN (protect)
 or AAD_LEN + 16 (validate), or longer than 16,383 bytes, or when a beat of it broke the
-``tkeep`` contract (section "Frame format"); RX_ERR when bit 0 (``InlRxErrBit``) of the last
+``tkeep`` contract (section "Frame format"), or when its SL octet does not fit it (section
+"Short length and padding"); RX_ERR when bit 0 (``InlRxErrBit``) of the last
 beat's ``tuser`` is set, the MAC's upstream error for the frame (an FCS or PHY error, a
 truncated frame); ICV_FAIL; REPLAY_FAIL. MALFORMED and RX_ERR are end errors of the same kind: a
 protected frame leaves without an ICV (its PN is consumed), a validated frame has no ICV check,
@@ -202,10 +235,16 @@ Egress
   the last byte (in the free bytes of the last beat and the beats that follow).
 * Validate: the frame with the plaintext in place of the text, the last 16 bytes (the received
   ICV) stripped.
-* ``m_axis_tuser_o`` is ``jice_es_t`` on the last beat (zero when the frame is good), zero on the
-  other beats. Bits: 0 ICV_FAIL, 1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED,
-  5 POLICY_FAIL, 6 CTX_ERR, 7 RX_ERR. The status does not carry the direction or the context
-  (not built: frames leave in ingress order).
+* Validate with padding (SL 1..47): the frame up to SecTAG + SL, the ICV and the padding after
+  it stripped.
+* ``m_axis_tuser_o`` is the status word ``jice_es_t`` (17 bits) on the last beat, zero on the
+  other beats. Bits 7:0 are the flags, all zero when the frame is good: 0 ICV_FAIL,
+  1 REPLAY_FAIL, 2 NO_KEY, 3 PN_EXHAUST, 4 MALFORMED, 5 POLICY_FAIL, 6 CTX_ERR, 7 RX_ERR.
+  Bit 8 is the frame's direction (DIR: 0 protect, 1 validate) and bits 16:9 its context (CTX),
+  both as the frame's sideband word gave them, on every frame (a frame with a start error, a
+  sideband MALFORMED included, and a protected frame whose last beat is an ICV beat), so an
+  integrator pairs each status with its frame's direction and context without keeping the
+  ingress order. Frames still leave in ingress order.
 * Continuity: once a frame's first beat has left, every later beat of the frame leaves in the
   next cycle in which ``m_axis_tready_i`` is high, for every frame that the ingress offered
   without a pause of its own (``s_axis_tvalid_i`` high from its first beat to its last, the
@@ -299,9 +338,10 @@ Module             Function
 =================  ============================================================================
 jice_inl           The port: instances below, the context-response handshake shared by the
                    ingress and the assembler, ``inl_busy_o``.
-jice_inl_ingress   Head stage: start errors, PN insertion, zeroing, ICV strip, frame byte
-                   count and end errors; data beats to the assembler and the egress, frame
-                   records, PN threshold event; holds ``jice_inl_intake``.
+jice_inl_ingress   Head stage: start errors, PN insertion, zeroing, ICV strip, SL check and
+                   padding drop, frame byte count and end errors; data beats to the assembler
+                   and the egress, frame records, PN threshold event; holds
+                   ``jice_inl_intake``.
 jice_inl_intake    Intake FIFO, credits of the egress buffer and of frames, sideband checks,
                    context request FIFO.
 jice_inl_asm       Block assembler: AAD and text bytes into 128-bit blocks (block order, zero
@@ -484,7 +524,12 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   beat's byte count, and the received ICV is the 16 bytes that follow it (a shift of the held beats
   and the last beat by the registered byte count); the dropped beats return their credits. A
   validated frame of exactly 16 bytes leaves one null beat, a shorter one unstripped (at 64 bits a
-  two-beat frame takes one extra drain cycle). Frames with a start error are not delayed. The intake
+  two-beat frame takes one extra drain cycle). The SL octet and the SC bit are read from their
+  beat into registers (the SL's length, a down-counter of the bytes to the ICV's end); with SL
+  1..47 a validated frame's beat that holds the ICV's last byte is the strip's last beat: when
+  padding follows, that beat waits in a register (``pad_data_q``, with its count) while the
+  padding beats are dropped, and the frame's last beat then closes the strip from it with the
+  flags (MALFORMED, RX_ERR) of the whole frame. Frames with a start error are not delayed. The intake
   FIFO of 8 beats absorbs the context read of a frame (3 beats) and the slots of a frame that take
   no beat (LEN, the block split at the text start), so a frame alone in the port is taken at one
   beat per cycle. A first beat is taken only when the assembler's registered bound of the blocks
@@ -654,6 +699,7 @@ Clock gates            Bank
 1                      frame header (``f_pn_q``, ``f_ctx_q``, ``f_aad_len_q``,
                        ``f_hdr_q``)
 1                      held beats of the ICV strip (``st_data_q``)
+1                      beat of a padded frame's ICV end (``pad_data_q``, ``pad_cnt_q``)
 1 at 64 bits, else 0   drain beat (64 bits only)
 7 (one each)           assembler: window ``win_q``, received ICV ``icv_q``, frame header
                        (``frm_pn_q``, ``frm_dir_q``, ``frm_has_text_q``), tail
@@ -672,9 +718,9 @@ R + 3 each             beat buffer and text buffer (``jice_ram_fifo`` of BufDept
                        read register) and 3 for the output entries
 =====================  ===================================================================
 
-In all 28 + MaxFrames (+ 1 at 64 bits) plus the two buffers': at zonal-gateway with
-``JICE_ASAP7_MACROS`` 28 + 16 + 4 + 4 = 52 (both buffers over 4,096 bits, on macros), in flops
-28 + 16 + 132 + 132 = 308; body-controller with the macros 29 + 8 + 4 + 4 = 45. ``inline_macro``
+In all 29 + MaxFrames (+ 1 at 64 bits) plus the two buffers': at zonal-gateway with
+``JICE_ASAP7_MACROS`` 29 + 16 + 4 + 4 = 53 (both buffers over 4,096 bits, on macros), in flops
+29 + 16 + 132 + 132 = 309; body-controller with the macros 30 + 8 + 4 + 4 = 46. ``inline_macro``
 checks the count of ICG cell models below the port against this table. Narrow control
 registers, the request and frame FIFOs and the answer FIFO stay on ``clk_i`` with enables.
 ``test_en_i`` opens every gate for scan. No gate adds a cycle: each bank loads in the same cycle
@@ -921,3 +967,43 @@ LEN item carrying its J0) and the validate margin of one cycle (``top_inline_err
 paused two validated frames); validated frames now leave 79 cycles after their first ingress
 beat. The merged tree's runs are those of ``make check`` (``bash .ci/run``) and the figures of
 ``make perf`` (``top_perf``).
+
+Short length, padding and the status word (``dv/bin/run_test DIR`` on each folder, this RTL,
+the tree with the SL rules and the 17-bit status word):
+``dv/unit/inline`` and ``dv/unit/inline_bc`` pass, with a short-length phase (secure data of 1,
+2, 15, 16, 17, 31, 32, 46, 47 and 48 octets in four modes and both AAD lengths, validated frames
+padded by 0, 1, 15, 16, 17 and 1..64 octets, SL octets that do not fit, frames cut in their ICV,
+no secure data; 560 frames meant good, each checked against the model, for continuity too) and
+the sink checking the status word (flags, direction, context) of every frame: zonal-gateway 8,801
+frames out in 181,448 cycles, body-controller 8,081 in 1,610,432. ``dv/unit/model_inline``
+passes (the SL table of this section case by case, and every vector case). ``top_inline_sl``
+(zonal-gateway: 1,896 frames, 768 of them padded, 648 with an SL octet that does not fit or a
+cut) and ``top_inline_sl_bc`` (1,264, 512, 432) pass; ``top_inline_vectors`` and
+``top_inline_vectors_bc`` pass all 413 cases (58 padded ones); ``top_inline_upstream``,
+``top_inline_upstream_bc``, ``top_inline_continuity`` and ``top_inline_continuity_bc`` pass (the
+longest ``tready`` low with the egress free as before: 2, 3 and 14 cycles at zonal-gateway, 101,
+51 and 53 at body-controller); ``top_inline_errors`` passes at its seed 35 (its listed failure,
+``LastInPhase_A``, did not recur: the stimulus now carries SL octets that fit, so the frames and
+their timing differ; the cause of the listed failure was not analysed); ``top_perf_bc`` passes
+(INFO lines ``inline_short_protect_first_beat_latency`` 124 and
+``inline_short_padded_validate_first_beat_latency`` 129 cycles at body-controller);
+``top_perf`` ends as its listed known failure (the validate stream lines), with the protect
+target lines met (72 cycles to the first egress beat) and the INFO lines
+``inline_short_protect_first_beat_latency`` 72 and
+``inline_short_padded_validate_first_beat_latency`` 79 (cycles, AES-256, frames alone in the
+port). The scoreboard of every top-level inline test checks each frame's status word against
+the model's flags and the frame's sideband context and direction. The generator
+``gen_macsec.py --check`` matches the committed file under Python 3.11.7 and 3.13.5 (venvs with
+``dv/requirements.txt``'s cryptography and scapy). ``dv/unit/inline_mid`` and
+``dv/unit/inline_macro`` pass (53 ICG cell models below the port, as the clock-gate table
+gives). Planted faults, each on a copy of the tree in the build folder against
+``dv/unit/inline``, all caught: padding never dropped (``sl_end`` held low: the forged-header
+frames whose SL octet a flip changed, then the short-length phase, leave with the wrong
+length), the SL end check removed from MALFORMED (frames of the sweep leave with an ICV and no
+flag), the status word's context held at zero and the direction of a protected frame's last
+ICV beat inverted (the sink's status-word check on the first frames).
+Not run on this RTL: ``top_inline_errors_steps``, the top-level inline tests at body-controller
+other than those named above (``top_inline_errors_bc``, ``_random_bc``, ``_replay_bc``,
+``_cross_bc``, ``_ecc_bc``, ``_xpn_bc``, ``top_keys_policy_bc``, ``top_keys_ecc_bc``), formal
+and coverage; ``make synth`` of the port was not run after the SL logic (its paths were not
+timed).

@@ -82,7 +82,8 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   interrupt status, enable and error capture.
 - Inline MACsec port (IEEE 802.1AE frame format; GCM-AES-128 and GCM-AES-256, and AES-192 keys where
   the configuration builds them): AXI4-Stream ingress and egress with the sideband word on the first
-  beat and the status on the last; protect (the context's transmit PN written into the SecTAG, ICV
+  beat and the status word on the last (error flags, and the frame's direction and context);
+  protect (the context's transmit PN written into the SecTAG, ICV
   appended) and validate (ICV checked and stripped, replay window) in the three modes integrity
   only, confidentiality and confidentiality with an offset of 0 to 127 bytes; per context the
   cipher suite GCM-AES (IV = SCI || PN, 32-bit PN) or GCM-AES-XPN (IV = (SSCI || PN) XOR salt,
@@ -90,7 +91,9 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   store's unit test only, `doc/known-issues.rst`); PN exhaustion; PN threshold events queued per
   context; PN set and read-back on the key-load port; start and end errors on the last beat, the
   MAC's upstream error flag (RX_ERR, tuser on the last beat) and tkeep violations (MALFORMED)
-  among them; egress continuity built into the release of each frame (a hold that counts the
+  among them; the SecTAG's SL (IEEE 802.1AE-2018, 9.7) honoured on validate (a padded short
+  frame's padding dropped) and checked on protect (a frame whose SL does not fit it is MALFORMED;
+  the port does not write SL, `doc/known-issues.rst`); egress continuity built into the release of each frame (a hold that counts the
   frame's progress at the unrolled AES, store and forward of frames up to `InlFrameBytes`, 2,000
   bytes by default, at the iterative AES); inline items enter the crypto core ahead of the
   look-aside items. Every frame of the scapy and cryptography vector
@@ -149,7 +152,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (97); <= 72 cycles for every protected frame | protect 6.000 and 97.000 cycles/frame, worst first-beat latency 72 over every frame, also under look-aside saturation; validate 7.000 and 98.000 (missed, `doc/known-issues.rst`), first beat 79 (no target) | `make perf` (`top_perf`) |
 | Inline XPN (GCM-AES-XPN-256) protect: first ingress beat to first egress beat, ICV delay, back-to-back 64 B and 1,514 B streams | <= 72 cycles, <= 16 cycles, 6 and egress beats + 1 cycles/frame | 72 alone and worst over both streams, ICV 1, 6.000 and 97.000 cycles/frame (PNs across 2^32) | `make perf` (`top_perf_next`) |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
-| MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
+| MACsec vectors (scapy and cryptography), both directions | all match | 413 passed, 0 failed at zonal-gateway and at body-controller (58 of the cases padded short frames, SL nonzero) | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
 | Key install to response, idle (INFO) | none | 79 cycles for AES-128, -192 and -256, as the context store document gives (checked by `top_keys_hpow`); body-controller 53 and 69 (`top_perf_bc`) | `make perf` |
 | Zeroize one / all 256 contexts (INFO) | none | 7 / 262 cycles | `make perf` |
