@@ -75,25 +75,33 @@ if {[llength [get_clocks -quiet apb_clk]]} {
     set_output_delay [expr 0.3 * $apb_period] -clock apb_clk $apb_outs
   }
 
-  # Every path between the clocks, in both directions, is held to one core period of wire and
-  # logic delay, without the clocks' phase relation. The destination captures the data word at
-  # least two destination cycles after req rose (two synchronizer flops), so one period of the
-  # faster clock leaves more than one cycle of margin for the req synchronizer to resolve in
-  # either direction, and it bounds the skew between the word's bits. A crossing that does not
-  # go through jice_hs_cdc is timed here instead of being hidden by a clock-group exception.
-  # OpenSTA's form of a datapath-only bound is -ignore_clock_latency (it has no -datapath_only);
-  # the hold checks between the clocks are cut, as their edges have no fixed relation.
-  foreach {from to} {apb_clk core_clk core_clk apb_clk} {
-    set_max_delay -ignore_clock_latency $clk_period -from [get_clocks $from] -to [get_clocks $to]
-    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+  # The bound between the clocks is scoped to the data word of each handshake crossing
+  # (jice_hs_cdc: src_data_q to dst_data_q, both directions): one core period of wire and logic
+  # delay, without the clocks' phase relation. The destination captures the word at least two
+  # destination cycles after req rose (two synchronizer flops), so one period of the faster
+  # clock leaves more than one cycle of margin for the req synchronizer to resolve in either
+  # direction, and it bounds the skew between the word's bits. OpenSTA's form of a
+  # datapath-only bound is -ignore_clock_latency (it has no -datapath_only); the hold checks of
+  # these paths are cut, as their edges have no fixed relation. Every other path between the
+  # clocks keeps its default (synchronous) check and syn/sta.tcl fails when one exists.
+  set cdc_src [get_cells -quiet -hierarchical {*_cdc*src_data_q*}]
+  # (synthesis may name the destination flops after the output they drive, dst_data_o)
+  set cdc_dst [get_cells -quiet -hierarchical {*_cdc*dst_data_q* *_cdc*dst_data_o*}]
+  if {[llength $cdc_src] == 0 || [llength $cdc_dst] == 0} {
+    error "jice.sdc: no handshake crossing data flops (src_data_q, dst_data_q) found"
   }
+  set_max_delay -ignore_clock_latency $clk_period -from $cdc_src -to $cdc_dst
+  set_false_path -hold -from $cdc_src -to $cdc_dst
 
   # The first flop of each req and ack synchronizer samples a level that may change at any time
   # in its cycle: its setup check is meaningless, metastability resolves in the second flop, and a
-  # late bit is only seen one destination cycle later, which the handshake tolerates.
+  # late bit is only seen one destination cycle later, which the handshake tolerates. The
+  # exception starts at the dedicated req and ack flops only, so any other logic reaching a
+  # synchronizer input stays timed (and fails the check of syn/sta.tcl).
   set sync_first [get_cells -quiet -hierarchical {*u_req_sync*meta_q* *u_ack_sync*meta_q*}]
-  if {[llength $sync_first] == 0} {
-    error "jice.sdc: no synchronizer first stage (u_req_sync, u_ack_sync meta_q) found"
+  set sync_from [get_cells -quiet -hierarchical {*_cdc*src_req_q* *_cdc*dst_ack_q*}]
+  if {[llength $sync_first] == 0 || [llength $sync_from] == 0} {
+    error "jice.sdc: no synchronizer first stage or req/ack flop of jice_hs_cdc found"
   }
-  set_false_path -to $sync_first
+  set_false_path -from $sync_from -to $sync_first
 }

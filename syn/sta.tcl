@@ -5,7 +5,9 @@
 #   reg2reg_core_clk, reg2reg_apb_clk  register-to-register setup paths of each clock (flops,
 #                                      ICG enables and macro pins), port paths excluded
 #   group_core_clk, group_apb_clk      every setup path captured by the clock, port paths included
-#   cdc                                the bounded paths between the clocks (set_max_delay)
+#   cdc                                the bounded data paths of the crossings (set_max_delay)
+#   cdc_other                          the number of other timed paths between the clocks; the
+#                                      script prints each and exits 1 when there is one
 #   hold_core_clk                      register-to-register hold paths of core_clk (ideal clocks)
 # The recovery checks of the unbuffered reset nets fall in OpenSTA's "asynchronous" group and are
 # left out. A group without paths prints "none".
@@ -69,6 +71,46 @@ if {[llength $clocks] > 1} {
 } else {
   puts "figure cdc none"
 }
+# Paths between the clocks. The domains may meet only in the handshake crossings (jice_hs_cdc):
+# the data word (src_data_q to dst_data_q, bounded by set_max_delay in the SDC) and the req and
+# ack flops into the first synchronizer stage (a false path in the SDC, so not reported here).
+# The other path allowed is the asynchronous assertion of the reset synchronizers (jice_rst_sync),
+# whose reset pins take both reset ports: their recovery and removal checks against the other
+# clock's port delay are left out (the release is synchronized by the cell's two flops). Every
+# other timed path from one clock to the other, setup or hold, is a crossing outside the
+# common cells and fails the run.
+proc cross_paths {from to} {
+  set bad {}
+  foreach delay {max min} {
+    foreach path [find_timing_paths -path_delay $delay -from [get_clocks $from] \
+                    -to [get_clocks $to] -group_path_count 100000 -endpoint_path_count 1] {
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+      if {[string match {*_cdc*src_data_q*} $start] && ([string match {*_cdc*dst_data_q*} $end] ||
+                                                      [string match {*_cdc*dst_data_o*} $end])} {
+        continue
+      }
+      if {[string match {*_rst_sync*} $end] && [regexp {/(RESETN|SETN)$} $end]} {
+        continue
+      }
+      lappend bad "$delay $from -> $to: $start -> $end"
+    }
+  }
+  return $bad
+}
+if {[llength $clocks] > 1} {
+  set other [concat [cross_paths apb_clk core_clk] [cross_paths core_clk apb_clk]]
+  puts "==== paths between the clocks outside the handshake crossings: [llength $other]"
+  foreach p [lrange $other 0 49] { puts "  $p" }
+  puts "figure cdc_other [llength $other]"
+  if {[llength $other]} {
+    puts "ERROR: [llength $other] timed paths between core_clk and apb_clk outside jice_hs_cdc"
+    exit 1
+  }
+} else {
+  puts "figure cdc_other none"
+}
+
 if {[lsearch $clocks core_clk] >= 0} {
   report_checks -path_delay min -group_path_count 1 -digits 1 -path_group core_clk \
     -from $from_pins -to $to_pins

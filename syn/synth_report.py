@@ -165,7 +165,7 @@ def main():
                  f"{m_cells.group(1) if m_cells else 'no count'} in {args.stat}")
 
     names = ["reg2reg_core_clk", "reg2reg_apb_clk", "group_core_clk", "group_apb_clk", "cdc",
-             "hold_core_clk"]
+             "cdc_other", "hold_core_clk"]
     corner = {}
     for path in (args.sta, args.sta_bc):
         corner[path] = dict(re.findall(r"^figure (\S+) (\S+)$", open(path).read(), re.M))
@@ -197,6 +197,8 @@ def main():
         + slack_text(figures["reg2reg_apb_clk"]),
         "worst slack of the clock-domain crossings, max delay one core period (ps): "
         + slack_text(figures["cdc"]),
+        "timed paths between the clocks outside the crossings' data words and synchronizers: "
+        + figures["cdc_other"] + (" (must be 0)" if figures["cdc_other"] != "none" else ""),
         "worst setup slack, all paths with port delays (ps): " + worst_all,
         "fast corner (BC): worst setup slack, register to register, core_clk (ps): "
         + slack_text(fast["reg2reg_core_clk"]),
