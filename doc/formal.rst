@@ -1,5 +1,5 @@
 =====================================
-Formal proofs of the control cells
+Formal proofs
 =====================================
 
 SymbiYosys proves the contract of the common cells document for the small control cells of
@@ -17,6 +17,11 @@ candidate, no grant in the
 reload cycle, a refused grant held, credit rising only at a reload, the waiting bound), which every
 top-level test runs.
 
+Beyond the cells, three proofs cover crypto core logic whose correctness rested on a written
+argument (section "Crypto core: inline GHASH take and pending-FIFO room"), and two equivalence
+proofs compare RTL modules with their copies carrying a mutant of the mutant table (section
+"Equivalent mutants"; deliberate test bugs document).
+
 Running
 =======
 
@@ -26,6 +31,9 @@ run, ``PROVED``, ``FAIL`` or ``UNDECIDED`` for a proof (an UNKNOWN or TIMEOUT st
 undecided and counts as a failure) and ``COVERED`` or ``FAIL`` for a cover run, then
 ``N proved, N failed``; it exits non-zero unless every proof is proved and every cover point
 reached. ``FORMAL_TIMEOUT`` (seconds, default 1200) bounds each ``.sby``.
+``dv/formal/run_formal NAME...`` runs only the named ``.sby`` files (base names). Before any
+file of ``dv/formal/mutant_eq`` runs, ``dv/formal/mutant_eq/make_copies`` writes the mutated
+copies it compares into ``build/formal/mutant_eq/`` (a failure to write one fails the run).
 
 The Verilator runs are ordinary test folders (``dv/formal/<cell>/test.conf``) and run with
 ``make test``.
@@ -110,7 +118,21 @@ wrr_arb_n3_w2                  N 3, WeightWidth 2              abc pdr   PROVED 
 wrr_arb_n3_w2_stable           as above, CheckStable 1         abc pdr   PROVED        1 s
 sched_wrr_n2, sched_wrr_n3     jice_sched_wrr, N 2, 3          abc pdr   PROVED (2)    2, 57 s
 hs_cdc                         T 8 bits, two free clocks       abc pdr   PROVED        6 s
+ghash_take_bc, _zgw            jice_ghash, body-controller,    abc pdr   PROVED (2)    12, 37 s
+                               zonal-gateway; clock free
+pend_room_bc                   pending FIFO, jice_gcm_lend,    abc pdr   PROVED        21 s
+                               jice_ghash; body-controller
+c10_bc, c10_zgw                mutant miter, jice_ctx_hpow     abc pdr   PROVED (2)    21, 60 s
+c15                            mutant miter, jice_wdma_agen,   smtbmc    PROVED        15 s
+                               body-controller                 yices,
+                                                               k-ind. 4
 =============================  ==============================  ========  ============  =======
+
+The five proofs below the line were run one by one (``sby`` on each file, times on a machine
+with a load average of about 25) and again inside ``dv/mutants/run_mutants c10 c15``
+(``EQUIVALENT`` for both, each with its cover run); their cover runs (``ghash_take_cover`` bc
+and zgw 24 steps, ``pend_room_cover`` bc and zgw 60 steps, ``c10_cover`` 40, ``c15_cover`` 20)
+reached every cover point.
 
 Closing line: ``19 proved, 0 failed`` (again after the two cells became one each with the
 ``ClockGate`` parameter and ``clear_i`` on both spill register variants). The 17 cover runs (FIFO
@@ -279,6 +301,96 @@ turn order is unchanged, so the bound of ``WaitBound_A`` stays (N - 1) x (2^Weig
 is proved. A copy of the cell without the hold register fails ``Hold_A`` and ``GntStable_A`` in
 the proof and in the Verilator run.
 
+Crypto core: inline GHASH take and pending-FIFO room
+=====================================================
+
+Both rest on the crypto core document ("GHASH and the lent slots"; "Credits and FIFO depths", the
+pending FIFO paragraph) and were checked only by the core's assertions ``InlGhashTake_A`` and
+``PendRoom_A`` in simulation. Each is now proved on the smallest set of modules that holds its
+logic, with every input free but for assumptions that the crypto core's simulation asserts
+where the core drives them.
+
+Inline GHASH take (``dv/formal/ghash_take``, ``jice_ghash_take_fv``)
+  Module: ``jice_ghash`` (both look-aheads, the multiplier priority: inline block, lent slot,
+  look-aside block). Free: both streams' blocks and flags, both streams' H powers, the lent slots,
+  the purge. Assumptions on the inline stream only: reset first; a refused H-power offer holds
+  (``HpowHold_M``); the H powers of a hash are offered no later than its first block
+  (``HpowAhead_M``: while a first block is offered, or first blocks were taken whose powers were
+  not, ``hpow_valid_i`` is high). Claim: ``InlTake_A``, an offered inline block is always taken.
+  Lemma ``FirstsRange_A``. Fault check (copies in ``build/`` only): without ``HpowAhead_M`` the
+  proof fails in 3 steps (a held first block without its powers stops the look-ahead), and with
+  the inline grant also waiting for a lent slot (``issue[StreamInline]`` and
+  ``!lend_valid_i``) it fails in 3 steps.
+Pending-FIFO room (``dv/formal/pend_room``, ``jice_gcm_pend_fv``)
+  Modules, connected as ``jice_gcm_core`` connects them: the pending FIFO (``jice_fifo``, Depth
+  PendDepth = LendBurst + 1 + q, clock-gated entries), the lent-slot unit (``jice_gcm_lend``,
+  LendLimit = PendDepth - q, with its arbiter and two-entry register) and ``jice_ghash``.
+  Free: a block leaving the AES for one stream per cycle at most (``OneArrival_M``: the AES
+  output is one block per cycle, and the core sends it to one stream by the delay entry's stream
+  bit), blocks and flags, both streams' H powers, both lenders' requests, the purge. Assumptions:
+  reset first; ``HpowHold_M`` and ``HpowAhead_M`` for each stream; the GHASH clock runs in every
+  cycle (``gate_en_i`` high: the core keeps its gate open while the pending FIFO holds a block, a
+  slot is offered or a block is in flight, crypto core document "Clock gating", and a closed gate
+  is a cycle in which none of this logic moves). Claim: ``PendRoom_A``, a look-aside block never
+  finds the pending FIFO full, so no admission credit is needed. Fault check: the lent offer
+  allowed up to a full FIFO (LendLimit = PendDepth) fails in 35 steps; one entry less
+  (PendDepth = LendBurst + q with LendLimit kept at LendBurst + 1) fails in 39 steps, so the
+  depth is tight; PendDepth 1 or 2 smaller with LendLimit = PendDepth - q still proves (the
+  bound is LendLimit + q - 1 blocks).
+Simulation of the assumptions (``dv/formal/ghash_take/jice_ghash_take_sva.sv``)
+  The checker is bound to both streams of every ``jice_ghash`` instance
+  (``jice_ghash_take_bind.sv``) and asserts, as concurrent SVA, ``HpowHold_A`` and
+  ``HpowAhead_A`` per stream and ``InlTake_A`` on the inline stream, in the crypto core unit test
+  run with it: ``formal_ghash_take_sva_bc`` (``dv/formal/ghash_take``, body-controller, 200
+  jobs) and ``formal_ghash_take_sva`` (``dv/formal/ghash_take/zgw``, zonal-gateway, 600 jobs);
+  both passed (``dv/bin/run_tests``, 232 s and 308 s with the model builds). ``PendRoom_A`` and
+  ``InlGhashTake_A`` stay concurrent assertions of ``jice_gcm_core``, run by every core and
+  top-level test. ``OneArrival_M`` holds by construction (one delay-FIFO pop, one stream bit).
+Lines the proofs depend on (the RTL of ``jice_gcm_core`` is restated in the wrapper, not read)
+  ``jice_gcm_core``: ``PendDepth = LendBurst + 1 + Lanes``, ``LendLimit = PendDepth - Lanes``,
+  the pending FIFO's ``in_valid_i (gh_push && la_out)`` and ``out_ready_i
+  (gh_blk_ready[StreamLookaside])``, ``gh_blk_valid[StreamInline] = gh_push && inl_out``,
+  ``jice_gcm_lend``'s ``pend_count_i (pend_count)`` and ``gate_en_i (gate_en_q)``. A change
+  there must be made in ``jice_gcm_pend_fv`` too. ``jice_ghash``, ``jice_ghash_lookahead`` and
+  ``jice_gcm_lend`` are read as they are.
+
+Equivalent mutants
+==================
+
+``dv/formal/mutant_eq`` holds a miter per mutant that survived its test: the original module and
+its copy with the fault (``make_copies`` applies the row of ``dv/mutants/mutants.tsv`` exactly
+as ``dv/mutants/run_mutants`` does and renames the module), both fed the same free inputs from
+the same initial state (reset in the first step; the registers without reset and the gated
+clocks assumed equal there, as one power-up state feeds both), with ``test_en_i`` low and the
+clock free (multiclock: the clock gates are modelled as in silicon, so a gated register captures
+its D input only at an edge its enable opened). The claim is that the outputs are equal at every
+step; lemmas, asserted as well, state that the copies' registers are equal (they read the
+copies' registers by hierarchical name), which makes the claim inductive. A cover run per miter
+shows that the cycles in which the copies differ are reached.
+
+c10 (``jice_ctx_hpow``, reset value of ``issued_q`` 1 instead of 0; ``c10.sby``)
+  Every output equal at every step, except the payload of the lent multiply request, which is
+  equal whenever ``hkey_mul_valid_o`` is high and outside reset and the cycle after it (a
+  valid/ready payload has no meaning without its valid; the consumer, ``jice_gcm_lend``'s
+  arbiter, passes it on only with valid). ``issued_q`` itself is equal from the first clock edge
+  after reset. Body-controller and zonal-gateway, ``abc pdr``. Cover: the copies' ``issued_q``
+  differ after reset, a product request is taken, the computation ends.
+c15 (``jice_wdma_agen``, default of ``split_left_d`` 0 instead of ``split_left_q``; ``c15.sby``)
+  Every output equal at every step, and every register, FIFO entry and gated clock of the two
+  copies equal (``split_left_q`` among them): the register is clocked only through
+  ``u_split_pos_cg``, opened by the two branches that assign it. Body-controller (the flop build
+  of the segment FIFO), k-induction (``smtbmc yices``, depth 4). Cover: a burst of a multi-burst
+  segment leaves, and a burst is held under backpressure with the copies' ``split_left_d``
+  different.
+
+Fault check (copies in ``build/`` only): a c10 copy that also keeps ``issued_q`` outside HP_MUL
+fails ``EqIssued_A`` in 3 steps; a c15 copy whose clock gate is always open
+(``split_pos_en = 1``) fails at the first step, as does one with an inverted ``idle_o``. A first
+version of the miters compared the clock-gate latches by hierarchical name: through
+``read_slang`` such a reference turned the latch into a constant and no gated register loaded
+(a copy with the gate always open passed 30 steps of BMC), so the lemmas compare the gated
+clocks (``clk_o`` nets) instead, and the cover runs check that the gated registers load.
+
 Not proved
 ==========
 
@@ -289,7 +401,14 @@ Not proved
   inputs by design. That a word put into ``jice_hs_cdc`` eventually arrives is not proved (it
   needs both clocks to keep running); the cover run shows that words do cross.
 * Only the configurations in the table; other Depth, N, Lock and WeightWidth values and payload
-  types other than 8 bits (see Data above) are not proved. ``jice_sched_wrr`` is proved at N = 2,
+  types other than 8 bits (see Data above) are not proved. The crypto core proofs and the c10
+  miter run at body-controller and zonal-gateway, the c15 miter at body-controller only (the
+  zonal-gateway segment FIFO is the RAM build, ``jice_ram_fifo``).
+* The pending-FIFO proof takes the GHASH clock as always running (``gate_en_i`` high) and
+  restates the core's connections (section "Crypto core"); the look-aside H powers' timing is
+  asserted in simulation by the bound checker, not proved.
+* The mutant miters compare the modules with ``test_en_i`` low; with the scan enable high every
+  gated register loads on each cycle and c15 would show (scan is not a functional mode). ``jice_sched_wrr`` is proved at N = 2,
   3 and 4; the shipped configurations use N = 8 (zonal-gateway) and 2 (body-controller), so
   zonal-gateway's eight queues rest on the Verilator run at N = 8 (``formal_sched_wrr_n8_sva``)
   and on the top-level tests, not on a proof.

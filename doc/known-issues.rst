@@ -87,16 +87,17 @@ Verification and sign-off not run yet
   (``make gatesim``); no top-level test has run on the netlist (``tb_jice_top`` reads internal
   signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and the
   platform's flop models are UDP tables that Verilator does not read).
-* The cross-clock bound of ``syn/jice.sdc`` applies to every path between the two clocks, not
-  only to the data flops of the handshake crossings, and no check fails on a path between the
-  clocks outside ``jice_hs_cdc``.
-* ``make mutants``: two of the 30 drawn faults are waived, not proved equivalent (no eqy, mcy or
-  SymbiYosys proof was made; each mutant's test is run first on the unmutated tree): c10, the reset value of ``issued_q`` in ``jice_ctx_hpow`` (overwritten on the
-  first clock edge after reset), and c15, the default of ``g_left_d`` in ``jice_wdma_agen`` (the
-  register is clocked only through its clock gate, so the default is never captured in
-  function; it would show with ``test_en_i`` high). The class rule of the draw is mechanical
-  (a word list), so a few lines sit in a class a designer would not choose (the scheduler's list
-  index counts as datapath), and some drawn lines feed only assertions.
+* The check of the paths between the two clocks (``syn/sta.tcl``) ran once, in ``make synth
+  UNIT=top CONFIG=bc`` (0 paths outside the crossings' data words and the reset synchronizers);
+  the zonal-gateway engine was not resynthesized with it, and the layout flow (``make pnr``)
+  reads the scoped SDC but does not run the check.
+* ``make mutants``: the two drawn faults that survive their tests, c10 and c15, are proved
+  equivalent by SymbiYosys miters (``dv/formal/mutant_eq``) with ``test_en_i`` low, not by eqy
+  (its register-by-register comparison takes neither the valid qualification of c10 nor the
+  clock gate of c15); c15 would show with the scan enable high. The whole ``make mutants`` was
+  not rerun with the proofs, only ``dv/mutants/run_mutants c10 c15``. The class rule of the draw
+  is mechanical (a word list), so a few lines sit in a class a designer would not choose (the
+  scheduler's list index counts as datapath), and some drawn lines feed only assertions.
 * Synthesis (``make synth``) is timed before placement only (both corners; the fast corner's hold
   with ideal clocks); the unit and whole-engine figures of ``doc/synthesis.rst`` were measured
   before the SDC gained clock uncertainty, input drive and output load and were not rerun. The worst register-to-register path of the whole engine at
@@ -115,8 +116,11 @@ Verification and sign-off not run yet
   fills, the error phase and beat from the AXI monitor) are not built.
 * The random generators do not reach the inc32 counter wrap: a wrong carry into bit 32 is caught
   only by ``top_directed``'s wrap cases, not by ``top_random`` or ``top_vectors``.
-* No proof of the crypto core's pending-FIFO room bound or of the inline GHASH take: both rest on
-  a written argument and simulation assertions.
+* The proofs of the crypto core's pending-FIFO room bound and of the inline GHASH take
+  (``dv/formal/pend_room``, ``dv/formal/ghash_take``) restate the core's connections and depth
+  formulas in their wrapper rather than reading ``jice_gcm_core``, and take the GHASH clock as
+  always running; the H-power timing they assume is asserted in the crypto core unit tests
+  (``formal_ghash_take_sva``, ``formal_ghash_take_sva_bc``), not proved.
 * ``make formal`` proves the scheduler's round robin ``jice_sched_wrr`` with two and three
   queues only: the proof with four queues was undecided after 20 minutes (15 of 23 properties
   proved) and is not in the suite; eight queues are covered by simulation (``top_wrr``).

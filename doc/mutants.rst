@@ -7,7 +7,9 @@ Deliberate test bugs
 the product) and runs the test named for it there. The table holds two parts: 30 faults on lines
 drawn at random across the units, half in control logic, and the six faults chosen by hand
 before the draw (kept as a second part, run the same way). Each row gives the old text (found
-exactly once in its file), the new text, the test and, for a survivor that is waived, the reason.
+exactly once in its file), the new text, the test and, for a survivor, the equivalence proofs
+that show it equivalent to the original (``equivalent:NAME,...``, files of
+``dv/formal/mutant_eq``) or the reason it is waived. No row is waived.
 
 Rules of the run:
 
@@ -26,9 +28,12 @@ Rules of the run:
   ``VERILATOR_JOBS=2``;
   ``dv/mutants/run_mutants ID...`` runs only the rows named. Each copy keeps its test logs under
   ``build/mutants/<id>/build/tests/``; its model build is removed after the run.
-* The run prints one line per mutant (``KILLED``, ``SURVIVED`` or ``WAIVED``) and closes with
-  ``N killed, N survived, N waived``. It fails on any survivor that is not waived and when more
-  than two are waived.
+* A survivor whose row names equivalence proofs runs them (``dv/formal/run_formal NAME...``:
+  the proof and its cover run); it counts as equivalent only when every one is proved and every
+  cover point reached, otherwise (failed, undecided, not run) as survived.
+* The run prints one line per mutant (``KILLED``, ``SURVIVED``, ``EQUIVALENT`` or ``WAIVED``)
+  and closes with ``N killed, N survived, N waived, N proved equivalent``. It fails on any
+  survivor that is neither proved equivalent nor waived and when more than two are waived.
 * Each test is the fastest one that should catch the fault in the smallest configuration that
   has the line: a unit test at body-controller where the unit has one (the common cells: their
   Verilator property benches under ``dv/formal/``), otherwise a top-level test at
@@ -175,7 +180,7 @@ Part 1, drawn
      - ``rtl/ctx/jice_ctx_hpow.sv:160``
      - issued_q resets to 1
      - ``unit/ctx_bc``
-     - survived, waived (equivalent in function, "Survivors")
+     - survived; proved equivalent (``mutant_eq/c10``, "Survivors")
    * - c11
      - control
      - ``rtl/ctx/jice_ctx.sv:394``
@@ -205,7 +210,7 @@ Part 1, drawn
      - ``rtl/dma/jice_wdma_agen.sv:232``
      - split_left_d defaults to 0 instead of holding
      - ``unit/wdma_bc``
-     - survived, waived (equivalent in function, "Survivors")
+     - survived; proved equivalent (``mutant_eq/c15``, "Survivors")
    * - d01
      - datapath
      - ``rtl/ghash/jice_ghash.sv:278``
@@ -368,23 +373,28 @@ c14 (``jice_gcm_lend``: a lent GHASH slot offered at ``pend_count_i <= LendLimit
   blocks pending and the fault fails the new check ("lent slot offered with 6 blocks in the
   pending FIFO").
 
-c10 (``jice_ctx_hpow``: reset value of ``issued_q`` 1 instead of 0), waived
-  Equivalent in function: ``issued_d`` is 0 in every state but HP_MUL and ``state_q`` resets
-  to HP_IDLE, so the reset value is replaced at the first clock edge after reset, before any
-  request can issue. Until that edge it moves only the operand ``hkey_mul_o.h`` while
-  ``hkey_mul_valid_o`` is low. Not proved by eqy: the raw output differs in that cycle, so a
-  proof needs the handshake qualification that eqy's partition-wise comparison does not take.
+c10 (``jice_ctx_hpow``: reset value of ``issued_q`` 1 instead of 0), proved equivalent
+  ``issued_d`` is 0 in every state but HP_MUL and ``state_q`` resets to HP_IDLE, so the reset
+  value is replaced at the first clock edge after reset, before any request can issue; until
+  that edge it moves only the operand ``hkey_mul_o.h`` while ``hkey_mul_valid_o`` is low. eqy's
+  partition-wise comparison finds that raw output different in that cycle, so the proof is a
+  SymbiYosys miter of the original and the mutated copy from one reset
+  (``dv/formal/mutant_eq/c10.sby``, formal proofs document, "Equivalent mutants"): every output
+  equal at every step, the multiply payload whenever it is offered, at body-controller and
+  zonal-gateway (``abc pdr``, complete).
 
-c15 (``jice_wdma_agen``: default ``split_left_d = '0`` instead of holding ``split_left_q``), waived
-  Equivalent in function: ``split_left_q`` is clocked only through ``u_split_pos_cg``, which opens on
-  ``split_load || split_step``, the two branches that assign ``split_left_d``; the default is never
-  captured while ``test_en_i`` is low. With ``test_en_i`` high (scan, not a functional mode,
-  "Known issues") every gated register loads on each cycle and the fault would show. Not proved
-  by eqy, which compares the register's D input and does not take the clock gate as an enable.
+c15 (``jice_wdma_agen``: default ``split_left_d = '0`` instead of holding ``split_left_q``),
+proved equivalent
+  ``split_left_q`` is clocked only through ``u_split_pos_cg``, which opens on
+  ``split_load || split_step``, the two branches that assign ``split_left_d``, so the default is
+  never captured while ``test_en_i`` is low. eqy compares the register's D input and does not
+  take the clock gate as an enable, so the proof is a SymbiYosys miter with the clock free and
+  the clock gates modelled as in silicon (``dv/formal/mutant_eq/c15.sby``): every output and
+  every register of the two copies equal at every step, at body-controller (k-induction,
+  complete). With ``test_en_i`` high (scan, not a functional mode, "Known issues") every gated
+  register loads on each cycle and the fault would show; the proof holds ``test_en_i`` low.
 
-No eqy or mcy configuration is committed: c10 is not equivalent cycle by cycle at the raw
-outputs, and c15 is equivalent only through its clock gate, which eqy's register-by-register
-comparison does not take as an enable. Both use the two waivers the specification allows.
+Both proofs run in ``make formal`` and, for the two survivors, in ``make mutants``.
 
 Runs
 ====

@@ -132,20 +132,38 @@ Timing constraints
   and every output has a load of 2 fF (about four ``BUFx2`` inputs), so the port paths see a
   real driver and load.
 * The clock domains meet only in the three ``jice_hs_cdc`` crossings of ``jice_regs``. Instead of
-  asynchronous clock groups, which would leave every crossing untimed, each path between the two
-  clocks, in both directions, is bounded to one core period (2,000 ps) of data path delay,
-  ``set_max_delay -ignore_clock_latency`` (OpenSTA's datapath-only form; it has no
-  ``-datapath_only``), and the hold checks between the clocks are cut. The data word of a
-  crossing is stable from the rise of req until the destination captures it, at least two
-  destination cycles later (two synchronizer flops); one period of the faster clock leaves more
-  than a cycle of margin in either direction, bounds the skew between the word's bits, and costs
-  nothing, as the word goes flop to flop. A crossing added outside ``jice_hs_cdc`` is timed by
-  the same bound instead of being hidden.
-* A false path to the first flop (``meta_q``) of each req and ack synchronizer (``u_req_sync``,
-  ``u_ack_sync``): it samples a level that may change anywhere in its cycle, so its setup check
-  has no meaning; metastability resolves in the second flop, and a late bit is seen one cycle
-  later, which the handshake tolerates. The SDC stops with an error if it finds no such flop in a
-  design with both clocks.
+  asynchronous clock groups, which would leave every crossing untimed, the data word of each
+  crossing, from its source flops (``src_data_q``) to its destination flops (``dst_data_q``,
+  which synthesis may name after the output they drive, ``dst_data_o``), in both directions, is
+  bounded to one core period (2,000 ps) of data path delay, ``set_max_delay
+  -ignore_clock_latency`` (OpenSTA's datapath-only form; it has no ``-datapath_only``), and the
+  hold checks of those paths are cut. The data word of a crossing is stable from the rise of req
+  until the destination captures it, at least two destination cycles later (two synchronizer
+  flops); one period of the faster clock leaves more than a cycle of margin in either
+  direction, bounds the skew between the word's bits, and costs nothing, as the word goes flop
+  to flop. The bound names those flops only (the SDC stops with an error if it finds none), so
+  every other path between the clocks keeps its default check, and ``syn/sta.tcl`` fails on
+  it (below).
+* A false path from the req and ack flops (``src_req_q``, ``dst_ack_q``) to the first flop
+  (``meta_q``) of each req and ack synchronizer (``u_req_sync``, ``u_ack_sync``): it samples a
+  level that may change anywhere in its cycle, so its setup check has no meaning; metastability
+  resolves in the second flop, and a late bit is seen one cycle later, which the handshake
+  tolerates. The SDC stops with an error if it finds no such flop in a design with both clocks.
+  Logic other than the req or ack flop that reached a synchronizer input would be timed and fail
+  the check below.
+* Check of the crossings (``syn/sta.tcl``, at both corners of ``make synth`` with both clocks):
+  every timed path from one clock to the other, setup and hold, is listed
+  (``find_timing_paths`` from each clock to the other, one path per end point), leaving out the
+  data words of the crossings and the recovery and removal checks of the reset synchronizers
+  (``jice_rst_sync``: both reset ports reach the reset pins of both synchronizers for the
+  asynchronous assertion; the release is synchronized by the cell's two flops). Any other path
+  is printed and ends the STA run with an error (``run_synth`` then fails), and the report gives
+  their count ("timed paths between the clocks outside the crossings' data words and
+  synchronizers", which must be 0). Run once, ``make synth UNIT=top CONFIG=bc`` on the RTL of
+  this branch: 0 such paths at both corners; the same query found the 120 data-word paths of the
+  three crossings and the 8 reset-synchronizer paths (both ports, both synchronizers, both
+  flops, recovery and removal) that it leaves out, so it does see paths between the clocks. The
+  zonal-gateway engine and the units (one clock each: the check prints "none") were not rerun.
 
 Layout
 ======
