@@ -122,6 +122,8 @@ ghash_take_bc, _zgw            jice_ghash, body-controller,    abc pdr   PROVED 
                                zonal-gateway; clock free
 pend_room_bc                   pending FIFO, jice_gcm_lend,    abc pdr   PROVED        21 s
                                jice_ghash; body-controller
+pend_room_zgw_zgw              as above, zonal-gateway         abc pdr   PROVED        1,124 s
+                                                                                       (254 s CPU)
 c10_bc, c10_zgw                mutant miter, jice_ctx_hpow     abc pdr   PROVED (2)    21, 60 s
 c15                            mutant miter, jice_wdma_agen,   smtbmc    PROVED        15 s
                                body-controller                 yices,
@@ -401,17 +403,17 @@ Not proved
   inputs by design. That a word put into ``jice_hs_cdc`` eventually arrives is not proved (it
   needs both clocks to keep running); the cover run shows that words do cross.
 * Only the configurations in the table; other Depth, N, Lock and WeightWidth values and payload
-  types other than 8 bits (see Data above) are not proved. The crypto core proofs and the c10
-  miter run at body-controller and zonal-gateway, the c15 miter at body-controller only (the
-  zonal-gateway segment FIFO is the RAM build, ``jice_ram_fifo``).
+  types other than 8 bits (see Data above) are not proved. ``jice_sched_wrr`` is proved at N = 2,
+  3 and 4; the shipped configurations use N = 8 (zonal-gateway) and 2 (body-controller), so
+  zonal-gateway's eight queues rest on the Verilator run at N = 8 (``formal_sched_wrr_n8_sva``)
+  and on the top-level tests, not on a proof. The crypto core proofs and the c10 miter run at
+  body-controller and zonal-gateway, the c15 miter at body-controller only (the zonal-gateway
+  segment FIFO is the RAM build, ``jice_ram_fifo``).
 * The pending-FIFO proof takes the GHASH clock as always running (``gate_en_i`` high) and
   restates the core's connections (section "Crypto core"); the look-aside H powers' timing is
   asserted in simulation by the bound checker, not proved.
 * The mutant miters compare the modules with ``test_en_i`` low; with the scan enable high every
-  gated register loads on each cycle and c15 would show (scan is not a functional mode). ``jice_sched_wrr`` is proved at N = 2,
-  3 and 4; the shipped configurations use N = 8 (zonal-gateway) and 2 (body-controller), so
-  zonal-gateway's eight queues rest on the Verilator run at N = 8 (``formal_sched_wrr_n8_sva``)
-  and on the top-level tests, not on a proof.
+  gated register loads on each cycle and c15 would show (scan is not a functional mode).
 * The gated cells with ``test_en_i`` high (scan), and the ICG cell mapping
   (``JICE_ASAP7_CELLS``): the proofs read the latch-and-AND model of ``jice_clk_gate``.
 * ``jice_hs_cdc``: no metastability model (the synchronizers are ideal two-flop delays, so their

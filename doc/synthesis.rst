@@ -159,11 +159,13 @@ Timing constraints
   asynchronous assertion; the release is synchronized by the cell's two flops). Any other path
   is printed and ends the STA run with an error (``run_synth`` then fails), and the report gives
   their count ("timed paths between the clocks outside the crossings' data words and
-  synchronizers", which must be 0). Run once, ``make synth UNIT=top CONFIG=bc`` on the RTL of
-  this branch: 0 such paths at both corners; the same query found the 120 data-word paths of the
-  three crossings and the 8 reset-synchronizer paths (both ports, both synchronizers, both
-  flops, recovery and removal) that it leaves out, so it does see paths between the clocks. The
-  zonal-gateway engine and the units (one clock each: the check prints "none") were not rerun.
+  synchronizers", which must be 0). Run once, ``make synth UNIT=top CONFIG=bc``: 0 such paths
+  at both corners. A copy of the script that also counted what it leaves out, run once at the
+  slow corner on a body-controller netlist of the same RTL, found the 120 data-word paths of the
+  three crossings and the 8 reset-synchronizer paths (both reset ports into the other domain's
+  synchronizer, both flops, recovery and removal), so the query does see the paths between the
+  clocks. The zonal-gateway engine and the units (one clock each: the check prints "none") were
+  not rerun.
 
 Layout
 ======
