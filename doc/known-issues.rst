@@ -90,7 +90,9 @@ Verification and sign-off not run yet
 * The check of the paths between the two clocks (``syn/sta.tcl``) ran once, in ``make synth
   UNIT=top CONFIG=bc`` (0 paths outside the crossings' data words and the reset synchronizers);
   the zonal-gateway engine was not resynthesized with it, and the layout flow (``make pnr``)
-  reads the scoped SDC but does not run the check.
+  reads the scoped SDC but does not run the check. The check lists one path per end point, so
+  a second path from the other clock into a crossing's destination data flop, behind its
+  data-word path, would not be seen.
 * ``make mutants``: the two drawn faults that survive their tests, c10 and c15, are proved
   equivalent by SymbiYosys miters (``dv/formal/mutant_eq``) with ``test_en_i`` low, not by eqy
   (its register-by-register comparison takes neither the valid qualification of c10 nor the

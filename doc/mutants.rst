@@ -418,5 +418,13 @@ machine shared with other builds (load average about 15), so the times depend on
   on a clean clone, with nothing else running, 34 killed, 0 survived, 2 waived in 361 s
   (``MUTANT_JOBS=4``).
 
-Not run: eqy or mcy; the rest of the test suite (the RTL is unchanged and only the crypto core
-bench changed).
+* ``MUTANT_JOBS=2 dv/mutants/run_mutants c10 c15`` with the equivalence proofs (RTL of this
+  release, the machine loaded by a synthesis and proof runs): both baselines passed, both
+  mutants survived their tests and were proved equivalent with their cover runs: ``0 killed, 0
+  survived, 0 waived, 2 proved equivalent``, 1,011 s wall time (a first run printed the same
+  two ``EQUIVALENT`` lines; its closing line was lost because the script was edited while it
+  ran).
+
+Not run: mcy; eqy (on the machine, not used for the reasons under "Survivors"); the whole
+``make mutants`` with the equivalence rows (only c10 and c15 were run; the other 34 rows and the
+script's kill path are unchanged); the rest of the test suite (the RTL is unchanged).

@@ -153,7 +153,8 @@ Timing constraints
   the check below.
 * Check of the crossings (``syn/sta.tcl``, at both corners of ``make synth`` with both clocks):
   every timed path from one clock to the other, setup and hold, is listed
-  (``find_timing_paths`` from each clock to the other, one path per end point), leaving out the
+  (``find_timing_paths`` from each clock to the other, one path per end point, so a second path
+  into a crossing's destination flop behind its data-word path is not seen), leaving out the
   data words of the crossings and the recovery and removal checks of the reset synchronizers
   (``jice_rst_sync``: both reset ports reach the reset pins of both synchronizers for the
   asynchronous assertion; the release is synchronized by the cell's two flops). Any other path

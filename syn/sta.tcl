@@ -78,7 +78,8 @@ if {[llength $clocks] > 1} {
 # whose reset pins take both reset ports: their recovery and removal checks against the other
 # clock's port delay are left out (the release is synchronized by the cell's two flops). Every
 # other timed path from one clock to the other, setup or hold, is a crossing outside the
-# common cells and fails the run.
+# common cells and fails the run. One path per end point is listed: a second path into a
+# crossing's destination flop, behind its data-word path, is not seen (a known issue).
 proc cross_paths {from to} {
   set bad {}
   foreach delay {max min} {
