@@ -58,6 +58,8 @@ class jice_axi_slave;
     bit [1:0]         resp;
     longint unsigned  ready_cycle;
     jice_axi_wr_rec   rec;
+    longint unsigned  err_addr[$];  // bus words of the beats with an error response
+    int unsigned      err_pos[$];  // their places in the burst (beat_pos)
   } b_t;
 
   virtual jice_axi_if vif;
@@ -104,6 +106,10 @@ class jice_axi_slave;
   longint unsigned    rd_win_last;
   int unsigned        rd_burst_beats_max;
   int unsigned        stall_left                         [NumChans];
+  // Error responses the engine took (R beats, B responses), by bus word address: bits 3:0 the
+  // places of the beat in its burst (1 << beat_pos), bit 4 SLVERR, bit 5 DECERR; read by the
+  // coverage (take_err) once the job the word belongs to has completed
+  int unsigned        err_beats[longint unsigned];
   longint unsigned    long_stalls                        [NumChans];
   longint unsigned    long_stall_cycles                  [NumChans];
 
@@ -210,6 +216,34 @@ class jice_axi_slave;
     return (hi <= lo) ? lo : $urandom_range(hi, lo);
   endfunction
 
+  // Place of beat n in a burst of len + 1 beats: 0 the only beat, 1 first, 2 middle, 3 last
+  static function int unsigned beat_pos(int unsigned n, int unsigned len);
+    if (len == 0) return 0;
+    if (n == 0) return 1;
+    return (n == len) ? 3 : 2;
+  endfunction
+
+  // An error response on the bus word at addr, beat place pos, taken by the engine
+  function void note_err(longint unsigned addr, int unsigned pos, bit [1:0] resp);
+    longint unsigned w;
+    w = addr & ~longint'(StrbWidth - 1);
+    if (!err_beats.exists(w)) err_beats[w] = 0;
+    err_beats[w] |= (1 << pos);
+    if (resp == jice_ref_spec::AxiRespSlv) err_beats[w] |= 32'h10;
+    if (resp == jice_ref_spec::AxiRespDec) err_beats[w] |= 32'h20;
+  endfunction
+
+  // The error responses seen on the bus word of addr (0: none), forgotten once read
+  function int unsigned take_err(longint unsigned addr);
+    longint unsigned w;
+    int unsigned     m;
+    w = addr & ~longint'(StrbWidth - 1);
+    if (!err_beats.exists(w)) return 0;
+    m = err_beats[w];
+    err_beats.delete(w);
+    return m;
+  endfunction
+
   function bit chance(int unsigned pct);
     return (pct >= 100) ? 1'b1 : ($urandom_range(99) < pct);
   endfunction
@@ -301,6 +335,10 @@ class jice_axi_slave;
         if (vif.slv_cb.cycle < rd_win_first) rd_win_first = vif.slv_cb.cycle;
         rd_win_last = vif.slv_cb.cycle;
         id = IdWidth'(cur_id);
+        if (rd_q[id][0].resp[rd_q[id][0].beat] != jice_ref_spec::AxiRespOkay) begin
+          note_err(beat_addr(rd_q[id][0].addr, rd_q[id][0].size, rd_q[id][0].beat), beat_pos(
+                   rd_q[id][0].beat, rd_q[id][0].len), rd_q[id][0].resp[rd_q[id][0].beat]);
+        end
         if (rd_q[id][0].beat == rd_q[id][0].len) begin
           void'(rd_q[id].pop_front());
           rd_outstanding--;
@@ -489,6 +527,12 @@ class jice_axi_slave;
     b.resp        = rec.resp;
     b.ready_cycle = vif.slv_cb.cycle + draw(b_lat_min, b_lat_max);
     b.rec         = rec;
+    foreach (resp[n]) begin
+      if (resp[n] != jice_ref_spec::AxiRespOkay) begin
+        b.err_addr.push_back(beat_addr(a.addr, a.size, n));
+        b.err_pos.push_back(beat_pos(n, beats.size() - 1));
+      end
+    end
     b_q[a.id].push_back(b);
     wr_bursts++;
   endfunction
@@ -517,6 +561,9 @@ class jice_axi_slave;
         b.rec.b_cycle = vif.slv_cb.cycle;
         b.rec.b_done  = 1'b1;
         presenting    = 1'b0;
+        if (b.resp != jice_ref_spec::AxiRespOkay) begin
+          foreach (b.err_addr[k]) note_err(b.err_addr[k], b.err_pos[k], b.resp);
+        end
       end
       if (!presenting) begin
         int cand[$];

@@ -3,7 +3,9 @@
 // Cover points: key size x direction x tag length; AAD and text block counts modulo q (q from
 // jice_tb_cfg_pkg) crossed, and the bytes of their partial last blocks; IV length classes (12,
 // below 12, 13 to 16, over 16); segments per list and buffer alignment (compact or gather,
-// aligned or not); completion status, malformed detail and bus error phase. Key-load port: each
+// aligned or not); the status and malformed detail of the completion record the engine wrote,
+// the injected bus error phase, and (cg_bus_err) the phase, place in the burst and response of
+// each error response the AXI4 memory agent gave the engine for it. Key-load port: each
 // operation (install of each built key size, zeroize one, zeroize all) taken while look-aside
 // jobs are outstanding, and the events of an install during the H-power computation (jobs of
 // the context and of other contexts waiting, another request waiting in the port), sampled by
@@ -37,10 +39,15 @@ class jice_coverage;
   // key-load port
   int unsigned key_op;  // install: index of the key size among the built ones; or below
   int unsigned hpow_event;  // 0 jobs of the context, 1 jobs of others, 2 a request queued
+  // bus error seen by the AXI4 memory
+  int unsigned bus_phase;  // jice_err_phase_e of the job's injected error
+  int unsigned bus_beat;  // place in the burst (jice_axi_slave::beat_pos)
+  int unsigned bus_resp;  // 0 SLVERR, 1 DECERR
 
   localparam int unsigned NumKeySizes = $countones(SpecAesKeySizes);
   localparam int unsigned OpZeroOne = 8;
   localparam int unsigned OpZeroAll = 9;
+  localparam int unsigned NoRecord = 255;  // status of a job whose record write failed
 
   covergroup cg_crypto;
     cp_key_size: coverpoint key_size {bins k128 = {0}; bins k192 = {1}; bins k256 = {2};}
@@ -86,6 +93,10 @@ class jice_coverage;
       bins desc_rd_err = {6};
       bins policy = {7};
       bins ctx_err = {8};
+      // ST_JOB_ERR (crypto core specification, "Job check at the join"): the tag unit joined a
+      // job's info with another job's entry, an internal sequence error (make coverage excludes
+      // it with its reason)
+      bins job_err = {9};
     }
     cp_detail: coverpoint detail iff (status == 4) {
       bins d1 = {1};
@@ -95,6 +106,10 @@ class jice_coverage;
       bins d5 = {5};
       bins d6 = {6};
       bins d7 = {7};
+      bins d8_cmac_aad = {8};
+      bins d9_cmac_iv = {9};
+      bins d10_mac_len = {10};
+      bins d11_cmac_gmac = {11};
     }
     cp_err_phase: coverpoint err_phase {bins p[] = {[1 : 9]};}
     cp_queue: coverpoint queue {bins q[] = {[0 : SpecNumQueues - 1]};}
@@ -142,12 +157,26 @@ class jice_coverage;
     }
   endgroup
 
+  // Bus errors as the AXI4 memory answered them to the engine (jice_axi_slave.take_err): the
+  // phase of the job's buffer that holds the failing bus word, the place of the failing beat in
+  // its burst, and the response
+  covergroup cg_bus_err;
+    cp_bus_phase: coverpoint bus_phase {bins p[] = {[1 : 9]};}
+    cp_bus_beat: coverpoint bus_beat {
+      bins only_beat = {0}; bins first_beat = {1}; bins middle_beat = {2}; bins last_beat = {3};
+    }
+    cp_bus_resp: coverpoint bus_resp {bins slverr = {0}; bins decerr = {1};}
+  endgroup
+
   // An install whose H powers are being computed while work waits
   covergroup cg_hpow;
     cp_hpow_event: coverpoint hpow_event {
       bins jobs_same_ctx = {0}; bins jobs_other_ctx = {1}; bins request_queued = {2};
     }
   endgroup
+
+  // the memory agent whose error responses are sampled (set by the env)
+  jice_axi_slave slv;
 
   function new();
     cg_keyload = new();
@@ -159,6 +188,8 @@ class jice_coverage;
     cg_status  = new();
     cg_cmac    = new();
     cg_cmac_mal = new();
+    cg_bus_err = new();
+    slv        = null;
   endfunction
 
   // Message form of a CMAC job: 0 empty, 1 one complete block, 2 one partial block, 3 several
@@ -176,7 +207,9 @@ class jice_coverage;
     return 3;
   endfunction
 
-  function void sample_job(jice_job j, jice_ref_result r);
+  // j: the checked job, r: the model's outcome it matched, rec: the completion record the
+  // engine wrote (status and detail are taken from it; not when its write failed)
+  function void sample_job(jice_job j, jice_ref_result r, const ref jice_ref_bytes_t rec);
     int unsigned ablk;
     int unsigned tblk;
     key_size   = int'(j.key_size);
@@ -197,10 +230,15 @@ class jice_coverage;
     if (segs > 8) segs = 8;
     unaligned = 0;
     foreach (j.bufs[b]) if (j.bufs[b].addr[3:0] != 0 && j.bufs[b].len != 0) unaligned = 1;
-    status     = int'(r.status);
-    detail     = int'(r.detail);
+    status     = NoRecord;
+    detail     = 0;
+    if (!r.cpl_err && rec.size() == CplBytes) begin
+      status = int'(rec[jice_ref_spec::CplStatusLsb/8]);
+      detail = int'(rec[jice_ref_spec::CplDetailLsb/8]);
+    end
     err_phase  = int'(j.err_phase);
     queue      = j.q;
+    sample_bus_err(j);
     if (j.cmac) begin
       cmac_dir = j.dir;
       cmac_msg = cmac_msg_of(j.text.size());
@@ -218,6 +256,26 @@ class jice_coverage;
     end
     cg_layout.sample();
     cg_status.sample();
+  endfunction
+
+  // The error responses the memory gave on the bus word of the job's injected error, if the
+  // engine took any (a phase the job never reached leaves none)
+  function void sample_bus_err(jice_job j);
+    int unsigned m;
+    if (slv == null || j.err_len == 0 || j.err_phase == ERR_NONE) return;
+    m = slv.take_err(j.err_addr);
+    bus_phase = int'(j.err_phase);
+    for (int unsigned p = 0; p < 4; p++) begin
+      if (m[p]) begin
+        bus_beat = p;
+        bus_resp = m[5] && !m[4];
+        cg_bus_err.sample();
+        if (m[4] && m[5]) begin
+          bus_resp = 1;
+          cg_bus_err.sample();
+        end
+      end
+    end
   endfunction
 
   // A key-load operation answered that began while jobs were outstanding
@@ -247,6 +305,7 @@ class jice_coverage;
                           cg_status.get_inst_coverage())};
     msg = {msg, $sformatf(", cmac %0.1f%%, cmac details %0.1f%%", cg_cmac.get_inst_coverage(),
                           cg_cmac_mal.get_inst_coverage())};
+    msg = {msg, $sformatf(", bus errors %0.1f%%", cg_bus_err.get_inst_coverage())};
     jice_env_report::info(msg);
     jice_env_report::info($sformatf(
                           "coverage: key-load under traffic %0.1f%%, H-power events %0.1f%%",

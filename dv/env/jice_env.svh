@@ -24,6 +24,7 @@ class jice_env;
   virtual jice_axis_src_if #(SpecDataWidth, SidebandWidth) ingress_vif;
   virtual jice_axis_snk_if #(SpecDataWidth, EgressStatusWidth) egress_vif;
   virtual jice_inl_probe_if probe_vif;
+  virtual jice_cov_probe_if cov_vif;
 
   jice_ref_cfg cfg;
   jice_ref_ctx_table ctxs;
@@ -34,6 +35,7 @@ class jice_env;
   jice_apb_master apb;
   jice_kl_driver kl;
   jice_coverage cov;
+  jice_event_coverage ev_cov;  // design-event cover points (probe of the RTL)
   jice_scoreboard sb;
   jice_sw sw;
   // inline stream port
@@ -54,7 +56,7 @@ class jice_env;
                virtual jice_axi_if axi_vif, virtual jice_kl_if kl_vif,
                virtual jice_axis_src_if #(SpecDataWidth, SidebandWidth) ingress_vif,
                virtual jice_axis_snk_if #(SpecDataWidth, EgressStatusWidth) egress_vif,
-               virtual jice_inl_probe_if probe_vif);
+               virtual jice_inl_probe_if probe_vif, virtual jice_cov_probe_if cov_vif);
     this.rst_vif     = rst_vif;
     this.apb_vif     = apb_vif;
     this.axi_vif     = axi_vif;
@@ -62,6 +64,7 @@ class jice_env;
     this.ingress_vif = ingress_vif;
     this.egress_vif  = egress_vif;
     this.probe_vif   = probe_vif;
+    this.cov_vif     = cov_vif;
     cfg        = new();
     ctxs       = new(cfg);
     mem        = new(8'h00);
@@ -71,7 +74,9 @@ class jice_env;
     apb        = new(apb_vif);
     kl         = new(kl_vif);
     cov        = new();
+    ev_cov     = new(cov_vif);
     sb         = new(cfg, mem, slv, alloc, ctxs, cov);
+    cov.slv    = slv;
     sw         = new(apb, apb_vif, mem, ring_alloc, sb);
     inl_model  = new(cfg);
     inl_cov    = new();
@@ -92,6 +97,9 @@ class jice_env;
     slv.run();
     src.run();
     snk.run();
+    fork
+      ev_cov.run();
+    join_none
     fork
       forever begin
         @(probe_vif.cb);
@@ -321,6 +329,7 @@ class jice_env;
     string msg;
     sb.report();
     cov.report();
+    ev_cov.report();
     inl_sb.report();
     inl_cov.report();
     msg = $sformatf("inline port: %0d frames and %0d beats in, %0d frames and %0d beats out",

@@ -101,6 +101,7 @@ package jice_env_pkg;
   `include "jice_mem_alloc.svh"
   `include "jice_job.svh"
   `include "jice_coverage.svh"
+  `include "jice_event_coverage.svh"
   `include "jice_scoreboard.svh"
   `include "jice_sw.svh"
   `include "jice_env.svh"

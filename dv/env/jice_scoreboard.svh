@@ -741,7 +741,7 @@ class jice_scoreboard;
       if (r.status == jice_ref_spec::ST_AUTH_FAIL) exp_irq[IrqAuthBit] = 1'b1;
       else if (r.status != jice_ref_spec::ST_OK) exp_irq[IrqErrBit] = 1'b1;
     end
-    if (cov != null) cov.sample_job(j, r);
+    if (cov != null) cov.sample_job(j, r, rec);
     jice_env_report::debug($sformatf("checked %s: %s", what, r.sprint()));
     j.release_job(mem);
     prune(j.desc.ctx);

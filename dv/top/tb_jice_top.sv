@@ -96,6 +96,11 @@ module tb_jice_top;
     .rst_n(eng_rst_n)
   );
 
+  jice_cov_probe_if cov_probe_if (
+    .clk  (clk),
+    .rst_n(eng_rst_n)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------------------------
@@ -264,6 +269,42 @@ module tb_jice_top;
   // (the item kinds are an encoding between two units inside the design, not of the ports)
   assign probe_if.inl_j0      = u_dut.inl_item_j0;  // the slot carries the frame's J0
 
+  // Design events of the test plan's corner cases (jice_event_coverage): the look-aside items
+  // at the crypto core's input, the GHASH unit's look-aside stream and lent IV-hash slots, the
+  // context store's H-power unit and the reads of the context it serves
+  assign cov_probe_if.item_take        = u_dut.item_valid && u_dut.item_ready;
+  assign cov_probe_if.item_j0          = u_dut.item.kind == jice_pkg::ITEM_J0;
+  assign cov_probe_if.item_aad         = u_dut.item.kind == jice_pkg::ITEM_AAD;
+  assign cov_probe_if.item_text        = u_dut.item.kind == jice_pkg::ITEM_TEXT;
+  assign cov_probe_if.item_len         = u_dut.item.kind == jice_pkg::ITEM_LEN;
+  assign cov_probe_if.item_tag         = u_dut.item.kind == jice_pkg::ITEM_TAG;
+  assign cov_probe_if.item_end         = u_dut.item.kind == jice_pkg::ITEM_END;
+  assign cov_probe_if.item_cmac        = u_dut.item.kind == jice_pkg::ITEM_CMAC;
+  assign cov_probe_if.item_nbytes      = 5'(u_dut.item.nbytes);
+  assign cov_probe_if.item_hash_first  = u_dut.item.hash_first;
+  assign cov_probe_if.item_job_last    = u_dut.item.job_last;
+  assign cov_probe_if.item_status      = 8'(u_dut.item.status);
+  assign cov_probe_if.item_ctr_low     = u_dut.aes_op.ctr[31:0];
+  assign cov_probe_if.gh_la_first_take =
+      u_dut.u_core.u_ghash.blk_valid_i[jice_ghash_pkg::StreamLookaside] &&
+      u_dut.u_core.u_ghash.blk_ready_o[jice_ghash_pkg::StreamLookaside] &&
+      u_dut.u_core.u_ghash.blk_i[jice_ghash_pkg::StreamLookaside].first;
+  assign cov_probe_if.gh_la_hash_out   =
+      u_dut.u_core.u_ghash.hash_valid_o[jice_ghash_pkg::StreamLookaside];
+  assign cov_probe_if.gh_la_issue_wait =
+      u_dut.u_core.u_ghash.issue_valid[jice_ghash_pkg::StreamLookaside];
+  assign cov_probe_if.gh_la_blk_wait   =
+      u_dut.u_core.u_ghash.blk_valid_i[jice_ghash_pkg::StreamLookaside] &&
+      !u_dut.u_core.u_ghash.blk_ready_o[jice_ghash_pkg::StreamLookaside];
+  assign cov_probe_if.gh_iv_take       = u_dut.u_core.u_ghash.iv_take;
+  assign cov_probe_if.hpow_start       = u_dut.u_ctx.u_hpow.start_i;
+  assign cov_probe_if.hpow_done        = u_dut.u_ctx.u_hpow.done_o;
+  assign cov_probe_if.op_ctx           = 8'(u_dut.u_ctx.ctx_busy_query_o);
+  assign cov_probe_if.op_ctx_jobs      = |u_dut.u_ctx.ctx_busy_tags_i;
+  assign cov_probe_if.ctx_req_valid    = u_dut.u_ctx.ctx_req_valid_i;
+  assign cov_probe_if.ctx_req_ctx      = 8'(u_dut.u_ctx.ctx_req_i);
+  assign cov_probe_if.kl_req_wait      = kl_if.req_valid && !kl_if.req_ready;
+
   // ---------------------------------------------------------------------------------------------
   // Test selection, watchdog and verdict
   // ---------------------------------------------------------------------------------------------
@@ -289,7 +330,7 @@ module tb_jice_top;
     void'($value$plusargs("seed=%d", seed));
     if ($test$plusargs("verbose")) jice_env_report::verbose = 1'b1;
     void'($urandom(seed));
-    env  = new(rst_if, apb_if, axi_if, kl_if, ingress_if, egress_if, probe_if);
+    env  = new(rst_if, apb_if, axi_if, kl_if, ingress_if, egress_if, probe_if, cov_probe_if);
     test = create_test(test_name, env);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", test_name);
