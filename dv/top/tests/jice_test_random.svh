@@ -56,7 +56,9 @@ class jice_test_random extends jice_test_base;
     wait (rot_stopped);
     env.sw.check_irq();
     jice_env_report::info(
-      $sformatf("top_random: %0d jobs, %0d key installs under traffic", n_jobs, rotations));
+      $sformatf(
+      "top_random: %0d jobs (%0d with an IV solved for the %s", n_jobs, wrap_ivs, "counter wrap)"));
+    jice_env_report::info($sformatf("top_random: %0d key installs under traffic", rotations));
   endtask
 
   // Install new keys (random sizes) on contexts in use, every few thousand cycles
