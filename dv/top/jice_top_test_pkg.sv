@@ -16,6 +16,7 @@ package jice_top_test_pkg;
   `include "jice_test_idle_probe.svh"
   `include "jice_test_err_base.svh"
   `include "jice_test_errors.svh"
+  `include "jice_test_err_next.svh"
   `include "jice_test_flush.svh"
   `include "jice_test_reset.svh"
   `include "jice_test_reset_domain.svh"
@@ -58,6 +59,7 @@ package jice_top_test_pkg;
     jice_test_directed t_directed;
     jice_test_random t_random;
     jice_test_errors t_errors;
+    jice_test_err_next t_err_next;
     jice_test_flush t_flush;
     jice_test_reset t_reset;
     jice_test_vectors t_vectors;
@@ -107,6 +109,10 @@ package jice_top_test_pkg;
       "top_errors": begin
         t_errors = new(env);
         return t_errors;
+      end
+      "top_err_next": begin
+        t_err_next = new(env);
+        return t_err_next;
       end
       "top_flush": begin
         t_flush = new(env);
