@@ -20,11 +20,12 @@ Build          Configuration     Tests
 =============  ================  ===============================================================
 ``zgw``        zonal-gateway     top_smoke, top_directed, top_random, top_errors, top_flush,
                                  top_reset, top_lists, top_vectors, top_regs, top_wrr,
-                                 top_driver, top_inline_vectors, top_inline_random,
+                                 top_driver, top_rings, top_inline_vectors, top_inline_random,
                                  top_inline_errors, top_inline_replay, top_inline_cross,
-                                 top_keys_rotate, top_keys_hpow, top_keys_policy,
-                                 top_keys_ecc, top_keys_zeroize, top_inline_ecc,
-                                 top_inline_install, top_reset_domain
+                                 top_inline_upstream, top_inline_xpn, top_keys_rotate,
+                                 top_keys_hpow, top_keys_policy, top_keys_ecc,
+                                 top_keys_zeroize, top_inline_ecc, top_inline_install,
+                                 top_reset_domain, top_cmac_vectors, top_cmac_random
 ``bc``         body-controller   the same tests (``_bc`` directories, ``top_keys_hpow_bc``
                                  among them) but top_vectors (its vector file has AES-192
                                  cases, which body-controller does not build) and
@@ -44,14 +45,20 @@ The builds add ``dv/top/jice_cov_dpi.cpp`` and ``+define+JICE_TB_COVERAGE`` (see
 run: the mid-range tests (``top_smoke_mid``, ``top_directed_mid``; not a shipped
 configuration), ``top_smoke_seeded_init`` (the smoke test again from another initial state),
 ``top_inline_errors_steps`` (``top_inline_errors`` again with more counter reads; a known
-failure) and
-``top_perf(_bc)``: a run with them showed no line, branch or bin that only they hit, so they
-would add about 45 s of test time for nothing.
+failure),
+``top_perf(_bc)`` (a run with them showed no line, branch or bin that only they hit, so they
+would add about 45 s of test time for nothing), ``top_perf_next(_bc)`` (the AES-CMAC and XPN
+performance figures) and ``top_inline_continuity(_bc)`` (380,000 cycles at body-controller);
+whether these last two hit a line, branch or bin that the list misses was not measured. The
+AES-CMAC tests (``top_cmac_vectors``, ``top_cmac_random``), ``top_inline_xpn``,
+``top_inline_upstream`` and ``top_rings`` (and their ``_bc`` directories) joined the lists with
+the cover points of the AES-CMAC status and detail codes and of the design events.
 
-The four builds and all tests share a pool of ``COV_JOBS`` slots (4 by default): a model is
-built as soon as a slot is free and its tests are queued behind it, so the tests of one build
-run while the next model builds. Each build runs ``VERILATOR_JOBS`` C++ jobs (default: the
-cores divided by ``COV_JOBS``). The tests run with the plusargs of their own ``test.conf``,
+The four builds and all tests share a pool of ``COV_JOBS`` slots (``TEST_JOBS`` when only it
+is set; half the cores, 1 to 4, by default), and the builds take one more token each, so at
+most one model builds at a time: a model is built as soon as the build token and a slot are
+free and its tests are queued behind it, so the tests of one build run while the next model
+builds. Each build runs ``VERILATOR_JOBS`` C++ jobs (default: the cores divided by the slots). The tests run with the plusargs of their own ``test.conf``,
 ``+verilator+rand+reset+2`` and ``+verilator+seed+N`` (N the test's ``+seed``, as
 ``dv/bin/run_test``), longest first, each writing ``build/cov/<test>/coverage.dat``; the
 wall-clock limit of each is twice that of its ``test.conf``.
@@ -78,11 +85,18 @@ What is reported
 * Line coverage (LCOV ``DA`` records) and branch coverage (LCOV ``BRDA`` records: each arm of an
   ``if``/``else``, of a ``?:`` and each ``case`` item, which Verilator 5 emits with
   ``--coverage-line``) of the files under ``rtl/`` only, without the excluded code below; the
-  testbench, the reference model and the Verilator library are left out. A line or branch
-  compiled in several builds counts once and is covered when any build hits it. Figures are
-  given per unit folder of ``rtl/`` and in total.
-* Cover points: every bin and cross bin of the covergroups of ``dv/env/jice_coverage.svh`` and
-  ``dv/env/jice_inl_coverage.svh``, per configuration and covergroup. A bin is hit in a
+  testbench, the reference model and the Verilator library are left out. Figures are given
+  per unit folder of ``rtl/`` and in total, three times: for the merged data of both
+  configurations (a line or branch compiled in several builds counts once and is covered when
+  any build hits it; ``build/cov/merged.info``), and for each configuration alone, from the
+  data of its plain and ASAP7 builds (``build/cov/merged_zgw.info``, ``merged_bc.info``; lines
+  ``CONFIG zgw UNIT ...``, ``CONFIG zgw COVERAGE line ...``). A configuration's figures count
+  only the code elaborated there (the generate blocks of the other configuration have no
+  records). The 90 % goals hold for the merged data and for each configuration.
+* Cover points: every bin and cross bin of the covergroups of ``dv/env/jice_coverage.svh``,
+  ``dv/env/jice_event_coverage.svh`` (the requirements' corner cases as design events, test
+  plan section "Cover points") and ``dv/env/jice_inl_coverage.svh``, per configuration and
+  covergroup. A bin is hit in a
   configuration when a test of that configuration (plain or ASAP7 build) hits it: the bins of one
   name differ between configurations (block-count residues modulo q, the built key sizes), so a
   bin hit at one configuration does not count for the other.
@@ -140,6 +154,11 @@ Cover-point bins, each reported with its reason and how many of its bins were hi
 * ``zgw:cg_status.cp_detail.d4``: malformed detail 4 (context number) at zonal-gateway: with 256
   contexts the 8-bit context field cannot name a context that does not exist
   (``top_directed_bc`` reaches it at body-controller).
+* ``*:cg_status.cp_status.job_err``: ST_JOB_ERR at both configurations. The crypto core writes
+  it only when its tag unit joins a job with another job's entry, an internal sequence error
+  that the core's senders never cause (assertion ``JoinJob_A``); no stimulus at the ports can
+  reach it. ``dv/unit/cmac_tag`` forces it with that assertion off. (The programming model's
+  status table does not list 0x09; the crypto core specification defines it.)
 
 No other line, branch, file, unit or bin is excluded.
 

@@ -161,9 +161,16 @@ IV length class            12 bytes, below 12, 13..16 (inline, hashed), over 16 
                            (pointer), crossed with the key size
 form and alignment         compact or gather, a buffer off a 16-byte boundary or     cg_layout
                            not; segments per list 1..8
-status, detail             every status code; every malformed detail 1..7            cg_status
+status, detail             every status code (ST_JOB_ERR too), from the completion   cg_status
+                           record the engine wrote; every malformed detail 1..11
+                           (the AES-CMAC details 8..11 too)
 error phase                descriptor, list, IV, AAD, text, expected tag, output     cg_status
-                           write, tag write, completion write
+                           write, tag write, completion write (the phase the test
+                           injected)
+bus error                  the same phases, the place of the failing beat in its     cg_bus_err
+                           burst (only beat, first, middle, last) and the response
+                           (SLVERR, DECERR), from the AXI4 memory agent's error
+                           responses that the engine took
 queue                      0..NumQueues-1                                            cg_status
 inline frame               mode and offset class {integrity, conf, offset 0, 30,     cg_inl_frame
                            50, other} x direction x ceil(frame bytes / 16) mod q x
@@ -185,25 +192,71 @@ install during H powers    the store in its H-power state (probe) with jobs of t
                            the port
 =========================  ========================================================  =========
 
+Corner cases of the requirements as design events. These cover points are sampled by
+``jice_event_coverage`` from the probe ``jice_cov_probe_if``, which ``tb_jice_top`` connects by
+hierarchical name to signals inside ``jice_top`` (read only), never from the stimulus or the
+model; one sample per event:
+
+=========================  ========================================================  ===============
+Cover point                Design event sampled                                      Group
+=========================  ========================================================  ===============
+AAD and text residues,     per look-aside GCM job, at the crypto core's input        cg_core_lengths
+both ending partial        (formatter item handshake, at the item with job_last):
+                           the AAD and TEXT items counted modulo q, crossed where
+                           the last AAD and the last TEXT item both hold fewer than
+                           16 bytes (q x q cells); how each ends (none, a full
+                           block, a partial block), crossed
+GMAC-only and empty jobs   the same items: J0 and LEN only (empty), AAD but no       cg_core_kinds
+                           TEXT (GMAC only), AAD and TEXT, TEXT only, an END item
+                           alone (no crypto work), AES-CMAC items
+inc32 counter wrap         a TEXT item with status ST_OK whose AES counter (the      cg_ctr_wrap
+                           formatter's operand beside the item) has the low word
+                           2^32 - 1, and one whose low word wrapped to 0
+install during the         while the context store's H-power unit computes an        cg_hpow_busy
+H-power computation        install's powers (from its start to its done): the
+                           formatter reports jobs in flight that read the
+                           installed context (the store's busy-tags query); the
+                           formatter offers a read of that context; another
+                           key-load request waits at the port
+non-96-bit IV ahead of     the GHASH multiplier takes a lent IV-hash slot while      cg_iv_slots
+data                       a look-aside data block is ready to issue (the slot
+                           goes first), or while one waits at the GHASH input
+read error on a job's      GHASH takes the first block of a look-aside hash while    cg_err_next
+last read, next job's      the hash of the job before is still in flight (hashes
+accumulator filling        leave in order), and that job's ST_RD_ERR first marked
+                           its last TEXT item, its last AAD item (no text) or its
+                           expected tag (the job's last read)
+=========================  ========================================================  ===============
+
+The read error of ``cg_err_next`` is located where the formatter marks it (the first item with
+ST_RD_ERR), not by bus address; ``cg_bus_err`` gives the bus side of the same errors (the
+memory agent records each error response the engine took, by bus word, and the group is
+sampled when the job whose injected error lies in that word is checked). ``tb_jice_top`` reads
+the item kinds and the GHASH stream index from the RTL packages (``jice_pkg``,
+``jice_ghash_pkg``): they are encodings inside the design, as for the inline probe.
+
 The crypto, length and IV groups are sampled only for jobs that ran the cipher (ST_OK or
 ST_AUTH_FAIL). ``get_inst_coverage()`` of each group is printed at the end of every test; with
 ``--coverage-user`` the bins and crosses go to ``coverage.dat``.
 
-``make coverage`` (``dv/bin/run_coverage``, described in "Coverage") builds one coverage model
-per shipped configuration and one per configuration with the ASAP7 mappings, runs the whole
-top-level suite of both shipped configurations on them, and fails (exit code 1, a ``GOAL
-MISSED`` line each) when line or branch coverage of ``rtl/`` is below 90 % or a bin of the
-cover points above is not hit, and (a ``SECTION MISSING`` line each) when a covergroup of the
-table above has no bins in the data of a configuration or a unit folder of ``rtl/`` has no line
-figure; the missed bins are listed (all of them in ``build/cov/missed_bins.txt``). The cover
-points are judged per configuration: a bin must be hit by a test of the configuration whose
-bins it is (the residues modulo q and the built key sizes differ between them). Excluded, with
-the reason printed by the script:
+``make coverage`` (``dv/bin/run_coverage``, described in "Coverage") builds one coverage model per
+shipped configuration and one per configuration with the ASAP7 mappings, runs the top-level suite
+of both shipped configurations on them (the tests that ``dv/bin/run_coverage --list`` names), and
+fails (exit code 1, a ``GOAL MISSED`` line each) when line or branch coverage of ``rtl/`` is below
+90 % (both configurations merged, or either alone) or a bin of the cover points above is not hit,
+and (a ``SECTION MISSING`` line each) when a covergroup of the tables above has no bins in the data
+of a configuration or a unit folder of ``rtl/`` has no line figure; the missed bins are listed (all
+of them in ``build/cov/missed_bins.txt``). The cover points are judged per configuration: a bin
+must be hit by a test of the configuration whose bins it is (the residues modulo q and the built
+key sizes differ between them). Excluded, with the reason printed by the script:
 
 * body-controller, every bin of AES-192 (``cg_crypto``, ``cg_iv``, ``cg_inl_frame``): the
   configuration builds AES-128 and AES-256 only;
 * zonal-gateway, malformed detail 4 (``cg_status.cp_detail.d4``, context number): with 256
-  contexts the 8-bit context field cannot name a context that does not exist.
+  contexts the 8-bit context field cannot name a context that does not exist;
+* both configurations, ST_JOB_ERR (``cg_status.cp_status.job_err``): the crypto core writes it
+  only on an internal sequence error at its tag unit, which no stimulus at the ports can cause
+  (``dv/unit/cmac_tag`` forces it).
 
 Features and tests
 ==================
@@ -222,7 +275,11 @@ mod q with partial last blocks                                                  
 IV lengths 1..64, J0 from GHASH    IV class; lengths 1, 8, 12, 13, 16, 17, 64   top_directed,
                                                                                 top_random,
                                                                                 top_vectors
-inc32 counter wrap                 IVs solved for J0 ending in 0xfffffffc..f    top_directed
+inc32 counter wrap                 IVs solved for J0 ending in 0xfffffffc..f    top_directed,
+                                   (directed); one in four random jobs with     top_random
+                                   text and an IV of 16 to 64 bytes gets an
+                                   IV solved for J0 = 2^32 - k, k in 1..b + 1
+                                   (b text blocks); cg_ctr_wrap
 Tag check (ST_AUTH_FAIL)           forged tags of 4, 8, 13, 16 bytes; "fail"    top_directed,
                                    vectors; output holds the plaintext          top_random,
                                                                                 top_vectors
@@ -248,6 +305,14 @@ ST_WR_ERR, ST_DESC_RD_ERR)         AAD, text, expected tag, output, tag,
                                    end STATUS.IDLE, Q_STATUS, CONS = CPL =
                                    PROD, BUS_STALE 0 and the idle outputs of
                                    every unit (``jice_idle_bind``)
+Read error on a job's last read    an SLVERR or DECERR on the last beat of the  top_err_next(_bc)
+while the next job's hash fills    text (encryption), of the AAD (GMAC) and of
+                                   the expected tag (decryption), text or AAD
+                                   of 1 to q + 1 blocks, each followed at once
+                                   by a good job on the queue: ST_RD_ERR and
+                                   ST_OK by the model, ERR_INFO; fails unless
+                                   cg_err_next saw each of the three; idle at
+                                   the end as top_errors
 Completion after data              B of every data and tag write before the     every test
                                    completion record write
 Key install and rotation           installs under traffic on contexts in use;   top_random,
@@ -417,6 +482,8 @@ top_keys_policy (_bc),             read-only) and ``jice_ecc_bind.sv`` (the RAM 
 top_keys_ecc (_bc, _macro,         context store's specification, section "ECC");
 _macro_bc), top_keys_zeroize       top_keys_zeroize (_bc) lists ``jice_key_scan_bind.sv``
 (_bc)                              (below)
+dv/top/top_err_next (_bc)          read errors on the last read of a job while the next job's
+                                   hash fills (see "Read error on a job's last read" above)
 dv/top/top_inline_cross (_bc)      one good frame of every cell of the inline frame cover point
                                    (see the inline rows above)
 dv/top/top_inline_continuity       egress continuity: back-to-back 64-byte and 1,514-byte frames
@@ -635,10 +702,12 @@ Not covered yet
   completion record write (observable events), not by its context read: a job posted before a
   request but read after the write may use the new key, which the programming model allows, so
   it is admitted with both versions.
-* ``make coverage`` runs the top-level tests of both shipped configurations, the mid-range
-  tests (``top_smoke_mid``, ``top_directed_mid``: not a shipped configuration) and
-  ``top_smoke_seeded_init`` (the smoke test again, from another initial state) excepted; the
-  unit testbenches (``dv/unit``) are not part of it.
+* ``make coverage`` runs the top-level tests of both shipped configurations but the mid-range
+  tests (``top_smoke_mid``, ``top_directed_mid``: not a shipped configuration),
+  ``top_smoke_seeded_init`` (the smoke test again, from another initial state),
+  ``top_inline_errors_steps``, ``top_perf(_bc)``, ``top_perf_next(_bc)`` and
+  ``top_inline_continuity(_bc)`` (coverage document, "What is run"); the unit testbenches
+  (``dv/unit``) are not part of it.
 * A reset of one input alone resets both domains (integration guide); ``top_reset_domain`` and
   ``top_reset_domain_bc`` pulse each input alone under jobs and APB traffic. A reset of one
   domain's logic alone cannot happen in ``jice_top`` and is not tested.
