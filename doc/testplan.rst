@@ -235,6 +235,14 @@ sampled when the job whose injected error lies in that word is checked). ``tb_ji
 the item kinds and the GHASH stream index from the RTL packages (``jice_pkg``,
 ``jice_ghash_pkg``): they are encodings inside the design, as for the inline probe.
 
+The counter wrap in random traffic: ``top_random`` (seed 13, 300 jobs) drew 40 IVs solved for
+the wrap (``jice_test_base::rand_job``), and ``cg_ctr_wrap`` saw 26 TEXT items with the counter
+low word 2^32 - 1 and 23 wrapped to 0. On a copy of the tree whose formatter increments the
+counter over all 128 bits (``ctr_d = ctr_q + 128'd1`` in ``jice_fmt_item``, a carry into bit
+32), ``top_random`` failed on the output bytes and tags of those jobs against the model (its
+first error at cycle 8,059); the unchanged tree passes. That copy was run once in the build
+folder and is not a row of the mutant table.
+
 The crypto, length and IV groups are sampled only for jobs that ran the cipher (ST_OK or
 ST_AUTH_FAIL). ``get_inst_coverage()`` of each group is printed at the end of every test; with
 ``--coverage-user`` the bins and crosses go to ``coverage.dat``.

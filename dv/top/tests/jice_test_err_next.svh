@@ -60,6 +60,7 @@ class jice_test_err_next extends jice_test_err_base;
           env.sw.wait_all();
           env.sw.check_err_info(ST_RD_ERR, MAL_NONE, 0, 16'(e.idx));
           err_jobs.delete();
+          env.sw.check_irq();  // clears ERR for the next error job
         end
       end
     end
@@ -77,7 +78,6 @@ class jice_test_err_next extends jice_test_err_base;
                                });
       end
     end
-    env.sw.check_irq();
     check_engine_idle("top_err_next");
   endtask
 
