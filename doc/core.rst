@@ -296,9 +296,20 @@ together, each with its own set and key; nothing in the core is shared between t
 addresses. ``dv/unit/core`` gives every job a key and H of its own (a new random key per job) and
 checks every tag against the reference model, so a set used for the wrong hash gives a wrong tag.
 
-A look-aside entry is zeroed in the cycle after GHASH took it (the write port then refuses a set:
-``hpow_ready_o`` low for one cycle after a take), an inline entry in the first cycle without a set
-to write (``inl_hpow_ready_o`` never waits for it), and after reset every entry of both tables is
+Each look-aside entry has a valid bit (set by the write, cleared when GHASH takes the set) and a
+dirty bit (set by the take, cleared when the entry's data is zero). Taken entries are zeroed
+lazily through the write port, as the inline ring's are: in a cycle without a set to write, the
+lowest dirty entry is written with zero; a set written into a dirty entry replaces its old data
+and drops its zeroing. The table reads only valid entries (assertion ``ReadValid_A``), so an old
+set is never read while it waits for its zeroing, and the write port never refuses a set for it
+(``hpow_ready_o`` is low only while the tables are zeroed after reset and while a purge zeroes
+the dirty entries, assertion ``NoZeroRefusal_A``). ``dv/unit/core`` counts the refused write
+cycles outside those two windows: 0 of 1,902 offered cycles at zonal-gateway and 0 of 1,173 at
+body-controller; the same test on the tree before the change (every taken entry zeroed in the
+next cycle with the write refused) counted 153 of 2,059 and 4 of 1,177 and failed. The test
+also checks, with no purge, that every look-aside entry is zero MaxJobs cycles after the last
+result. The inline ring zeroes a taken entry in the first cycle without a set to write
+(``inl_hpow_ready_o`` never waits for it). After reset every entry of both tables is
 zeroed, one per cycle, with both write ports refusing sets for max(MaxJobs, InlHpowSlots) cycles (a
 reset under traffic would otherwise leave the sets of the lost jobs). The tables therefore hold only
 the sets of hashes that have not started. Rate: GMAC-only jobs (J0, AAD, LEN) and empty jobs (J0,
@@ -556,8 +567,11 @@ Register                                    Cleared on ``key_purge_i``
 ``u_lend.u_entries``                        the lent-slot register entries (IV-hash block with
 (``jice_spill_reg`` in                      its H power, raw-product operands of the H-power
 ``jice_gcm_lend``)                          unit) that are empty after the cycle
-``u_hpow.u_la_table``,                      not on the purge: each entry is zeroed in the
-``u_hpow.u_inl_table`` (``jice_gcm_hpow``)  cycle after GHASH took it, and every entry in the
+``u_hpow.u_la_table``,                      the taken look-aside entries not yet zeroed: the
+``u_hpow.u_inl_table`` (``jice_gcm_hpow``)  purge gives their zeroing priority over the writes
+                                            (at most MaxJobs cycles); otherwise each taken
+                                            entry is zeroed in a cycle without a write, and
+                                            every entry in the
                                             cycles after reset (max(MaxJobs, InlHpowSlots)
                                             cycles, the writes refused meanwhile: a reset
                                             under traffic would leave the sets of the lost
@@ -568,8 +582,10 @@ Register                                    Cleared on ``key_purge_i``
                                             jobs keep their E(K,J0); an entry is also zeroed in
                                             the cycle its job leaves, so it holds E(K,J0) and
                                             then the tag block only while its job is in flight
-``u_hpow.la_rd_data``, ``inl_rd_data``      the tables' read registers: re-read from the last
-                                            taken (zeroed) entry when no set is loaded; after
+``u_hpow.la_rd_data``, ``inl_rd_data``      the tables' read registers: re-read from a zero
+                                            entry (look-aside: the lowest entry with neither a
+                                            set nor old data; inline: the last taken entry once
+                                            zeroed) when no set is loaded; after
                                             reset loaded from entry 0 once it is zeroed
 ``u_ghash.g_stream[s].u_lookahead.hpow_q``  the stream's power register when no hash is open
 ``u_ghash.acc_q``, ``iv_acc_q``             the lane accumulators of every set (and the IV set)

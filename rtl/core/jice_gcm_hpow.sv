@@ -1,20 +1,17 @@
 // H-power tables of the crypto core: the powers H^1..H^q of each data hash, written once when the
 // sender has them and read by GHASH when the hash's first block issues.
 //
-// Look-aside: a table indexed by job tag (Cfg.MaxJobs entries). A tag is held from before its
-// job's push until after its job's result, so an entry is never rewritten before its hash has
-// started: no credit. The tags of the look-aside first blocks wait, from the AES output to their
-// issue in GHASH, in a FIFO of TagDepth entries; the table reads the head's entry in the cycle
-// the previous head is taken, so GHASH finds the next powers at its port without a bubble.
-// Inline: frames have no tag and come in order, so their sets go to a ring of InlSlots entries,
-// read the same way. A taken entry is zeroed: look-aside in the next cycle (the write port then
-// refuses a set for that cycle), inline in the next cycle without a set to write (the inline port
-// never waits for it, so the inline latency does not move). key_purge_i re-reads a zeroed entry
-// into an idle read register, so no H power of a started hash stays in a table. After reset both
-// tables are zeroed, one entry per cycle with the writes refused (sets of hashes lost by a reset
-// under traffic would stay otherwise), and both read registers are loaded from a zeroed entry.
-// Latency: a set written at t is at the GHASH port from t + 2 when its head slot is free; the
-// next head follows one cycle after a take.
+// Look-aside: a table indexed by job tag (Cfg.MaxJobs entries) with a valid bit per entry (set by
+// the write, cleared by GHASH's take; only valid entries are read). The tags of the look-aside
+// first blocks wait, from the AES output to their issue in GHASH, in a FIFO of TagDepth entries;
+// the table reads the head's entry in the cycle the previous head is taken, so GHASH finds the
+// next powers without a bubble. Inline: frames come in order, so their sets go to a ring of
+// InlSlots entries, read the same way. Taken entries are zeroed lazily through the write port
+// in cycles without a set to write (the lowest first; a set written into such an entry replaces
+// it), so the writes are never refused for it. key_purge_i gives that zeroing priority over the
+// look-aside writes until no taken entry holds data, and re-reads a zeroed entry into an idle read
+// register. After reset both tables are zeroed, one entry per cycle with the writes refused.
+// Latency: a set written at t is at the GHASH port from t + 2 when its head slot is free.
 // Handshakes: valid/ready on the writes and toward GHASH; la_first_i has no ready.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -107,10 +104,16 @@ module jice_gcm_hpow
   logic [JobTagWidth-1:0] la_rd_addr;
   logic                   la_loaded_d;         // the read register holds the head's set
   logic                   la_loaded_q;
-  logic                   la_clr_q;            // zero the entry taken in the previous cycle
-  logic [JobTagWidth-1:0] la_clr_tag_q;
-  logic                   la_used_d;           // an entry was taken since reset
-  logic                   la_used_q;
+  logic [Jobs-1:0]        la_valid_d;          // entries holding a set not yet taken
+  logic [Jobs-1:0]        la_valid_q;
+  logic [Jobs-1:0]        la_dirty_d;          // taken entries whose data is not yet zeroed
+  logic [Jobs-1:0]        la_dirty_q;
+  logic                   la_zero;             // zero one dirty entry in this cycle
+  logic [JobTagWidth-1:0] la_zero_sel;
+  logic                   la_flush_d;          // a purge waits for the dirty entries' zeroing
+  logic                   la_flush_q;
+  logic                   la_clean;            // an entry holds no set and no old data
+  logic [JobTagWidth-1:0] la_clean_sel;
   logic                   la_purge_d;          // a purge read is still owed
   logic                   la_purge_q;
   logic [SetCntWidth-1:0] la_sets_d;           // sets written and not yet taken
@@ -119,7 +122,9 @@ module jice_gcm_hpow
   logic [JobTagWidth-1:0] la_wr_addr;
   jice_hpow_t             la_rd_data;
 
-  assign hpow_ready_o = !la_clr_q && !scrub_q;
+  // Writes are refused only while the tables are zeroed after reset and while a purge zeroes
+  // the taken entries (at most Cfg.MaxJobs cycles after a zeroize or an install)
+  assign hpow_ready_o = !scrub_q && !la_flush_q;
   assign la_push      = hpow_valid_i && hpow_ready_o;
   assign la_take      = gh_hpow_valid_o[StreamLookaside] && gh_hpow_ready_i[StreamLookaside];
 
@@ -141,16 +146,60 @@ module jice_gcm_hpow
     end
   end
 
-  // A read when the head changes; otherwise a purge re-reads the last taken entry once it is zero
+  // Lazy zeroing: the lowest dirty entry in a cycle without a set to write. A push into a dirty
+  // entry overwrites its old data, so its zeroing is dropped.
+  always_comb begin : p_la_zero
+    la_zero     = 1'b0;
+    la_zero_sel = '0;
+    for (int i = Jobs - 1; i >= 0; i--) begin
+      if (la_dirty_q[i] && !la_push && !scrub_q) begin
+        la_zero     = 1'b1;
+        la_zero_sel = JobTagWidth'(i);
+      end
+    end
+  end
+
+  // The entry a purge re-reads: the lowest one that is zero and holds no set
+  always_comb begin : p_la_clean
+    la_clean     = 1'b0;
+    la_clean_sel = '0;
+    for (int i = Jobs - 1; i >= 0; i--) begin
+      if (!la_valid_q[i] && !la_dirty_q[i]) begin
+        la_clean     = 1'b1;
+        la_clean_sel = JobTagWidth'(i);
+      end
+    end
+  end
+
+  // Entry state: a take clears the valid bit and marks the data dirty; a push sets the valid bit
+  // and overwrites dirty data; scrubbing after reset leaves every entry zero and invalid
+  always_comb begin : p_la_entries
+    la_valid_d = la_valid_q;
+    la_dirty_d = la_dirty_q;
+    if (la_zero) begin
+      la_dirty_d[la_zero_sel] = 1'b0;
+    end
+    if (la_take) begin
+      la_valid_d[tag_q[0]] = 1'b0;
+      la_dirty_d[tag_q[0]] = 1'b1;
+    end
+    if (la_push) begin
+      la_valid_d[hpow_job_i] = 1'b1;
+      la_dirty_d[hpow_job_i] = 1'b0;
+    end
+  end
+
+  assign la_flush_d = (key_purge_i || la_flush_q) && (la_dirty_d != '0);
+
+  // A read when the head changes; otherwise a purge re-reads a zero entry
   assign la_rd       = la_next && (la_take || !la_loaded_q);
-  assign la_purge_rd = (key_purge_i || la_purge_q) && !la_next && la_used_q && !la_clr_q &&
-                       !(la_push && (hpow_job_i == la_clr_tag_q));
-  assign la_rd_addr  = la_rd ? la_next_tag : la_clr_tag_q;
+  assign la_purge_rd = (key_purge_i || la_purge_q) && !la_next && la_clean &&
+                       !(la_push && (hpow_job_i == la_clean_sel));
+  assign la_rd_addr  = la_rd ? la_next_tag : la_clean_sel;
   assign la_loaded_d = la_next && (la_rd || la_loaded_q);
   assign la_purge_d  = (key_purge_i || la_purge_q) && !la_purge_rd && !la_next;
-  assign la_used_d   = la_used_q || la_take;
-  assign la_wr       = la_push || la_clr_q || scrub_q;
-  assign la_wr_addr  = scrub_q ? JobTagWidth'(scrub_ptr_q) : la_clr_q ? la_clr_tag_q : hpow_job_i;
+  assign la_wr       = la_push || la_zero || scrub_q;
+  assign la_wr_addr  = scrub_q ? JobTagWidth'(scrub_ptr_q) : la_push ? hpow_job_i : la_zero_sel;
 
   always_comb begin : p_la_counts
     tag_cnt_d = tag_cnt_q;
@@ -193,23 +242,19 @@ module jice_gcm_hpow
     if (!rst_ni) begin
       tag_cnt_q   <= '0;
       la_loaded_q <= 1'b0;
-      la_clr_q    <= 1'b0;
-      la_used_q   <= 1'b0;
+      la_valid_q  <= '0;
+      la_dirty_q  <= '0;
+      la_flush_q  <= 1'b0;
       la_purge_q  <= 1'b0;
       la_sets_q   <= '0;
     end else begin
       tag_cnt_q   <= tag_cnt_d;
       la_loaded_q <= la_loaded_d;
-      la_clr_q    <= la_take;
-      la_used_q   <= la_used_d;
+      la_valid_q  <= la_valid_d;
+      la_dirty_q  <= la_dirty_d;
+      la_flush_q  <= la_flush_d;
       la_purge_q  <= la_purge_d;
       la_sets_q   <= la_sets_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (la_take) begin
-      la_clr_tag_q <= tag_q[0];
     end
   end
 
@@ -222,7 +267,7 @@ module jice_gcm_hpow
     .test_en_i(test_en_i),
     .wr_en_i  (la_wr),
     .wr_addr_i(la_wr_addr),
-    .wr_data_i((la_clr_q || scrub_q) ? '0 : HpowBits'(hpow_i)),
+    .wr_data_i(la_push ? HpowBits'(hpow_i) : '0),
     .rd_en_i  (la_rd || la_purge_rd || scrub_rd),
     .rd_addr_i(scrub_rd ? '0 : la_rd_addr),
     .rd_data_o(la_rd_data)
@@ -371,27 +416,20 @@ module jice_gcm_hpow
   `JICE_ASSERT(TagRoom_A, la_first_i && !la_take |-> (tag_cnt_q != TagCntWidth'(TagDepth)))
   `JICE_ASSERT(InlTakeLoaded_A, inl_take |-> (inl_cnt_q != '0))
   // No first block arrives, and no set is read or zeroed, while the tables are zeroed after reset
-  `JICE_ASSERT(ScrubAlone_A, scrub_q |-> !la_first_i && !la_rd && !inl_rd && !la_clr_q && !inl_clr)
+  `JICE_ASSERT(ScrubAlone_A, scrub_q |-> !la_first_i && !la_rd && !inl_rd && !la_zero && !inl_clr)
   // A set is never written into the slot being read, nor zeroed while live
   `JICE_ASSERT(InlClearDead_A, inl_clr |-> !(inl_next && (inl_clr_sel == inl_rd_ptr_d)))
   // Entry life, per job tag: written once while free, taken once after its first block left the
   // AES. A first block whose tag holds no set, or a set written over a live one, is an error of
   // the sender's job-tag use.
-  logic [Jobs-1:0] live_d;
-  logic [Jobs-1:0] live_q;
   logic [Jobs-1:0] arrived_d;
   logic [Jobs-1:0] arrived_q;
 
-  // A take clears its entry first; a write or a first block of the same cycle sets it again
+  // A take clears its entry first; a first block of the same cycle sets it again
   always_comb begin : p_entry_life
-    live_d    = live_q;
     arrived_d = arrived_q;
     if (la_take) begin
-      live_d[tag_q[0]]    = 1'b0;
       arrived_d[tag_q[0]] = 1'b0;
-    end
-    if (la_push) begin
-      live_d[hpow_job_i] = 1'b1;
     end
     if (la_first_i) begin
       arrived_d[la_first_job_i] = 1'b1;
@@ -400,18 +438,25 @@ module jice_gcm_hpow
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q    <= '0;
       arrived_q <= '0;
     end else begin
-      live_q    <= live_d;
       arrived_q <= arrived_d;
     end
   end
 
-  `JICE_ASSERT(SetFree_A, la_push |-> !live_q[hpow_job_i])
-  `JICE_ASSERT(SetBeforeFirst_A, la_first_i |-> live_q[la_first_job_i])
+  `JICE_ASSERT(SetFree_A, la_push |-> !la_valid_q[hpow_job_i])
+  `JICE_ASSERT(SetBeforeFirst_A, la_first_i |-> la_valid_q[la_first_job_i])
   `JICE_ASSERT(OneFirstPerSet_A, la_first_i |-> !arrived_q[la_first_job_i])
-  `JICE_ASSERT(TakeLive_A, la_take |-> live_q[tag_q[0]] && arrived_q[tag_q[0]])
+  `JICE_ASSERT(TakeLive_A, la_take |-> la_valid_q[tag_q[0]] && arrived_q[tag_q[0]])
+  // Stale data is never read: the head read finds a valid entry, a purge read a zeroed one
+  `JICE_ASSERT(ReadValid_A, la_rd |-> la_valid_q[la_rd_addr])
+  `JICE_ASSERT(PurgeReadZero_A,
+               la_purge_rd && !la_rd |-> !la_valid_q[la_rd_addr] && !la_dirty_q[la_rd_addr])
+  // A purge ends with the taken entries zeroed
+  `JICE_ASSERT(FlushZeroes_A, la_flush_q && !la_push |-> la_zero)
+  `JICE_ASSERT(ValidNotDirty_A, (la_valid_q & la_dirty_q) == '0)
+  // Lazy zeroing never refuses a write outside the purge and the zeroing after reset
+  `JICE_ASSERT(NoZeroRefusal_A, hpow_valid_i && !hpow_ready_o |-> scrub_q || la_flush_q)
 `endif
 
 endmodule : jice_gcm_hpow

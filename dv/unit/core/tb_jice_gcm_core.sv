@@ -214,6 +214,39 @@ module tb_jice_gcm_core;
     if (key_purge) n_purge++;
   end
 
+  // Refusals of the look-aside H-power write port. The specification allows them only while the
+  // tables are zeroed after reset and while a key purge zeroes the taken entries (at most
+  // MaxJobs cycles after the pulse); a refusal outside those windows is a conflict with the
+  // zeroing of taken entries, which is done lazily in cycles without a write.
+  int unsigned n_hpow_offered = 0;  // cycles with a set offered
+  int unsigned n_hpow_refused = 0;  // ... refused outside the two windows
+  longint      refuse_ok_until = 0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      refuse_ok_until <= cycle + SpecMaxJobs + 16;
+    end else begin
+      if (key_purge && (cycle + SpecMaxJobs + 2 > refuse_ok_until)) begin
+        refuse_ok_until <= cycle + SpecMaxJobs + 2;
+      end
+      if (hpow_valid) begin
+        n_hpow_offered++;
+        if (!hpow_ready && (cycle > refuse_ok_until)) n_hpow_refused++;
+      end
+    end
+  end
+
+  // No stale H: once no set is waiting and the zeroing has had MaxJobs cycles, every entry of the
+  // look-aside table is zero without a purge (flop mapping: the macro models keep their words)
+  task automatic check_tables_zeroed();
+`ifndef JICE_ASAP7_MACROS
+    foreach (u_dut.u_hpow.u_la_table.g_flops.mem[i]) begin
+      if (u_dut.u_hpow.u_la_table.g_flops.mem[i] != '0) begin
+        fail($sformatf("idle: look-aside H-power entry %0d holds a taken set", i));
+      end
+    end
+`endif
+  endtask
+
   // -----------------------------------------------------------------------------------------------
   // Drivers
   // -----------------------------------------------------------------------------------------------
@@ -1045,6 +1078,13 @@ module tb_jice_gcm_core;
     // Idle at the end: every credit home
     repeat (20) @(posedge clk_i);
     if (!idle) fail("idle_o low after every result");
+    repeat (SpecMaxJobs) @(posedge clk_i);
+    check_tables_zeroed();
+    $display("INFO look-aside H-power write port: %0d of %0d offered cycles refused outside %s",
+             n_hpow_refused, n_hpow_offered, "the zeroing after reset and after a key purge");
+    if (n_hpow_refused != 0) begin
+      fail($sformatf("%0d H-power writes refused by the zeroing of taken entries", n_hpow_refused));
+    end
     // A purge with nothing in flight leaves no H power in the core's holding registers
     purge_force = 1'b1;
     @(posedge clk_i);
