@@ -141,6 +141,7 @@ AesKeySizes           {256,192,128} mask  nonzero           111              101
 GhashLanes (q)        GHASH lanes         1..8              4                2
 GhashMulStages (L)    multiplier stages   1..q              4                2
 InlFrameBytes         inline frame bytes  64..16383         2000             2000
+SecureRegs            secure-only regs    0, 1              1                1
 ====================  ==================  ================  ===============  ===============
 
 ``jice_top`` checks every field against its legal range at elaboration
@@ -151,6 +152,14 @@ nonzero key-size mask in both implementations (``aes.rst``). ``RobBeats`` is the
 the read DMA's reorder buffer: the read DMA sizes it to the larger of ``RobBeats`` and
 MaxReadBursts x 16 beats rounded up to a power of two, so that every outstanding burst can be a
 full 16-beat burst (256 beats at zonal-gateway, 64 at body-controller; ``rdma.rst``).
+
+``SecureRegs`` = 1 builds the secure-only access of the register map (``registers.rst``,
+"Access details"; ``regs.rst``, "Secure-only access"): a non-secure APB access (PPROT[1] = 1)
+to a security-relevant register, or to any register of a queue whose Q_PROT makes it secure,
+ends with PSLVERR. Both shipped configurations set it: an SoC without a secure world ties
+PPROT[1] to 0 and sees no difference, while an SoC with one gets the separation without a
+rebuild; the check costs a few gates in the APB decode and one request bit of the crossing.
+A one-bit field has no illegal value.
 
 ``InlFrameBytes`` is the longest inline frame (ingress bytes) that the inline port's egress
 buffer holds whole: the egress buffer and the text buffer take ceil(InlFrameBytes / DataBytes)
@@ -188,7 +197,8 @@ global job order: the scheduler issues jobs in one sequence to the formatter and
 DMA, and every later unit keeps it.
 
 Scheduler to read DMA, formatter to read DMA (``jice_rd_req_t``)
-  Segments of a read stream: address, byte length (1..65535), client, user field, last. The two
+  Segments of a read stream: address, byte length (1..65535), client, user field, queue (the
+  read DMA drives ARPROT from the queue's Q_PROT), last. The two
   requesters share the read DMA through ``jice_rr_arb`` in ``jice_top``. A stream is the
   consecutive segments of one requester up to one with ``last``; the arbiter keeps a stream's
   segments together (it re-arbitrates only after a ``last``).

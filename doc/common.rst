@@ -84,6 +84,27 @@ jice_wrr_arb       ``#(int unsigned N = 2, int unsigned WeightWidth = 4)``; ``cl
 The assertion macros are in ``jice_assert.svh`` (``JICE_ASSERT``, ``JICE_ASSERT_KNOWN``,
 ``JICE_ASSERT_ONEHOT0``, ``JICE_STATIC_ASSERT``).
 
+Popped entries and secrets
+==========================
+
+``jice_fifo``, ``jice_ram_fifo`` and the crypto core's ``jice_gcm_fifo`` do not clear an entry
+when it is popped, and have no clear input: a popped entry keeps its word until the entry is
+written again (only an entry's write opens its clock gate). Therefore no key, round key, H power
+or other secret may pass through them. The FIFOs of this RTL carry descriptors, job and write-job
+records, read requests, read data, output blocks, AXI4 commands and beats, items (job tag,
+block, flags: the key travels beside the AES in its key window), inline beats and frame records,
+results and PN state; none of these types has a key or H field (read from the types in
+``jice_cfg_types.svh``, ``jice_pkg``, and the units' type files; the formatter's prepared keys sit
+in its per-entry key banks, not in a FIFO). Key and H material passes only through registers that
+the key purge clears (the context store's and crypto core's "Key material" lists) and through two
+``jice_spill_reg`` instances whose ``clear_i`` is the key purge: the lent-slot entries of
+``jice_gcm_lend`` (H-power operands) and the output register of ``jice_inl_asm`` (key and H of the
+assembled inline item). ``top_keys_zeroize`` and ``top_keys_zeroize_bc`` scan, after each zeroize,
+every entry of every ``jice_fifo`` and ``jice_spill_reg`` instance (and the flop storage of the RAM
+wrappers) for the erased keys, round keys and H powers, and find none; a FIFO that carried a
+secret would show there. A new FIFO instance that carries key or H bits needs a clear on the key
+purge first (or a spill register with ``clear_i``).
+
 RAM wrappers and their technology mapping
 =========================================
 

@@ -57,7 +57,8 @@ legal range; an illegal value stops elaboration with a message naming the field:
       AesKeySizes:    3'b001,  // AES-128 only
       GhashLanes:     2,
       GhashMulStages: 1,
-      InlFrameBytes:  2000     // inline frames the egress buffer holds whole
+      InlFrameBytes:  2000,    // inline frames the egress buffer holds whole
+      SecureRegs:     1'b1     // secure-only registers refuse non-secure (PPROT[1]) accesses
   };
 
   jice_top #(
@@ -187,6 +188,48 @@ simulation (``rdma.rst`` and ``wdma.rst``, sections "Reset and stale responses")
 response of an old transaction that arrives after the engine has issued a new one with the same
 ID cannot be told from the new one's response and would be taken for it: this is what the rule
 excludes.
+
+Security
+========
+
+The security section covers the bus protection types and scan; the inline port's SecTAG rules
+are in section "Inline port".
+
+Secure-only registers (PPROT). With ``Cfg.SecureRegs`` = 1 (both shipped configurations) the
+register file checks PPROT[1] of every APB access: the security-relevant registers (CTRL, the PN
+thresholds, INL_PN_CTX, CTX_ECC_CORR, Q_PROT of every queue) and every register of a secure
+queue (Q_PROT.AXPROT[1] = 0) refuse a non-secure access with PSLVERR, read zero and keep their
+value (``registers.rst``, "Access details"; ``regs.rst``, "Secure-only access"). Connect
+``pprot_i`` to the APB interconnect's PPROT. An SoC without a secure world ties ``pprot_i`` to
+3'b000 (or builds with SecureRegs = 0, where PPROT is not checked); an SoC where the secure world
+only enables the engine and a non-secure driver runs the rings leaves Q_PROT at its reset value
+(non-secure) for those queues. Keys never pass over APB: the key-load port is the HSM's only.
+IRQ_STATUS and IRQ_ENABLE are not split by world (one interrupt line): a non-secure driver can
+mask the PN-threshold and ECC causes (``known-issues.rst``).
+
+Bus protection type of the DMA (AxPROT). ARPROT and AWPROT of every transaction are the Q_PROT
+of the queue the transaction serves: descriptor and gather-list reads, IV, AAD, text and
+expected-tag reads, output, tag and completion writes. The reset value, 3'b010 (unprivileged,
+non-secure, data), is the fixed value of earlier versions. Q_PROT is a ring register: it is
+written only while its queue is idle, so a job's transactions all carry one value. A secure
+queue's rings and buffers must lie in memory that the interconnect opens to secure accesses;
+the engine does not check addresses against a world. Inline frames make no AXI4 transaction.
+
+Scan and key material (test mode): not built. ``test_en_i`` today only opens every clock gate
+and passes the resets through; it purges nothing. With the gates open every gated bank takes its
+next value on every edge (``common.rst``, ``jice_gated_reg``), so the functional key purge of the
+context store cannot be relied on once ``test_en_i`` is high, and the keys in the AES stage
+registers and key windows, the formatter's key banks, the crypto core's H tables and the key
+RAM's read registers (and, in the flop builds, the key RAM rows) could be shifted out. The
+secure-scan policy this section specifies for a later version: the rising edge of ``test_en_i``
+(synchronized to ``clk_i``) clears, through a synchronous clear that takes precedence over every
+enable and so works with the gates open, every register of the context store's and crypto
+core's "Key material" lists and the formatter's and inline port's key copies, and blocks the key
+RAM's read data (forced to zero while ``test_en_i`` is high; flop builds also zero the rows);
+leaving test mode requires a reset. Until then an integrator that needs secure scan keeps
+``test_en_i`` low outside a reset and starts scan only after a reset of the engine (the reset
+sweep erases every context, ``ctx.rst``), or isolates the engine's scan chains by the SoC's
+test controller (``known-issues.rst``).
 
 SRAM macros
 ===========

@@ -35,6 +35,14 @@ read rate to 0.59 words per cycle at a 200-cycle read latency (section "Throughp
 body-controller (4 bursts) and at the mid-range configuration of the integration specification
 (8 bursts, RobBeats 64: 128 beats) the rule gives 64 and 128 beats.
 
+ARPROT is the Q_PROT register of the read's queue: every request carries its queue
+(``jice_rd_req_t.qid``: the descriptor ring's for descriptor and list reads, the job's for the
+IV, AAD, text and expected-tag reads), the splitter registers ``qprot_i[qid]`` with the segment
+and puts it on each burst command (``jice_rdma_cmd_t.prot``), and the AR issue drives it.
+Q_PROT changes only while its queue is idle; ``top_secure`` and ``top_secure_bc`` check every
+AR against the Q_PROT of the queue that owns the address. ARCACHE, ARLOCK and ARQOS are
+constants of ``jice_top``.
+
 Elaboration checks: Cfg.MaxReadBursts in 1..16 and at most 2^IdWidth; Cfg.RobBeats a power of
 two and at least one maximum burst (16 beats); RobDepth a power of two covering MaxBursts full
 bursts; Cfg.DataWidth 64 or 128.

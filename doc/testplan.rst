@@ -397,6 +397,12 @@ Directory                          What it checks
 =================================  =============================================================
 dv/top/top_regs (_bc)              every register of the map (from the register source, not the
                                    RTL package): reset values, bits outside fields, access types
+dv/top/top_secure (_bc)            secure-only registers: every register the map marks secure
+                                   refuses non-secure reads and writes (PSLVERR, zero, value
+                                   kept), the others answer; a secure queue's registers refuse
+                                   them, through the APB-domain and the core-domain checks, at
+                                   the first and last queue; AxPROT: every AR and AW of jobs of
+                                   every kind on every queue carries its queue's Q_PROT
 dv/top/top_driver (_bc)            the C driver of ``sw/`` (gcc, warnings as errors) through
                                    DPI-C: queue setup with coalescing, compact descriptors,
                                    doorbells, sleeping on ``irq_o``, completions of every job

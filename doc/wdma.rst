@@ -573,5 +573,10 @@ Known limitations
   trips for a job with a tag; with write response latencies far above 50 cycles the job table
   and the job result FIFO (JresDepth results waiting for their data responses), not the bus,
   limit the rate of small jobs.
-* AWCACHE, AWPROT, AWLOCK and AWQOS are constants driven by ``jice_top`` (not in
-  ``jice_axi_ax_t``).
+* AWCACHE, AWLOCK and AWQOS are constants driven by ``jice_top`` (not in ``jice_axi_ax_t``).
+  AWPROT is the Q_PROT register of the job's queue (``jice_axi_ax_t.prot``): the job tracker
+  captures ``qprot_i[qid]`` into the job's slot at acceptance (three flops per slot, clocked
+  with the slot's other fields) and ``jice_wdma_axi`` drives every AW of the slot, data, tag
+  and completion, with it (``slot_prot_i[seq]``). Q_PROT changes only while its queue is idle,
+  so every write of a job carries the value the queue had when the job was posted; checked by
+  ``top_secure`` and ``top_secure_bc`` against each queue's Q_PROT.

@@ -238,6 +238,15 @@ int jice_queue_coalesce(struct jice_queue *q, unsigned count, uint32_t timeout)
     return 0;
 }
 
+int jice_queue_prot(struct jice_queue *q, unsigned axprot)
+{
+    if (q == NULL || axprot > JICE__QX__Q_PROT__AXPROT_bm) {
+        return -JICE_EINVAL;
+    }
+    Q_WR(q, Q_PROT, JICE_QFIELD(Q_PROT, AXPROT, axprot));
+    return 0;
+}
+
 unsigned jice_space(const struct jice_queue *q)
 {
     return (1u << q->log2) - (uint16_t)(q->prod - q->done);

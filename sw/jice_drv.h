@@ -161,6 +161,14 @@ int jice_queue_flush(struct jice_queue *q, unsigned max_polls, jice_cpl_fn fn, v
  */
 int jice_queue_coalesce(struct jice_queue *q, unsigned count, uint32_t timeout);
 
+/*
+ * AXI4 protection type of the queue's reads and writes (ARPROT/AWPROT, bit 1 non-secure); bit 1
+ * at 0 also makes the queue's registers secure-only. Call it from the secure world while the
+ * queue is disabled (jice_queue_enable(q, 0)) and idle, nothing posted that has not completed:
+ * the engine refuses the write otherwise (a bus error of the store).
+ */
+int jice_queue_prot(struct jice_queue *q, unsigned axprot);
+
 /* Copy one descriptor into the ring (no doorbell). -JICE_EBUSY when the ring is full. */
 int  jice_post(struct jice_queue *q, const struct jice_desc *d);
 /* Make every posted descriptor visible to the engine (barrier) and write Q_PROD. */

@@ -287,6 +287,12 @@ extern "C" {
 #define JICE__QX__Q_COAL__TIMEOUT_bw 24
 #define JICE__QX__Q_COAL__TIMEOUT_reset 0x0
 
+// reg - jice.Q[].Q_PROT
+#define JICE__QX__Q_PROT__AXPROT_bm 0x7
+#define JICE__QX__Q_PROT__AXPROT_bp 0
+#define JICE__QX__Q_PROT__AXPROT_bw 3
+#define JICE__QX__Q_PROT__AXPROT_reset 0x2
+
 // regfile - jice.Q[]
 typedef struct __attribute__ ((__packed__)) {
     uint32_t Q_CTRL;
@@ -301,7 +307,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t Q_CONS;
     uint32_t Q_CPL;
     uint32_t Q_COAL;
-    uint8_t RESERVED_30_3f[0x10];
+    uint32_t Q_PROT;
+    uint8_t RESERVED_34_3f[0xc];
 } jice__Qx__stride40_t;
 
 // addrmap - jice

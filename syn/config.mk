@@ -41,7 +41,7 @@ JICE_CFG_zgw = jice_cfg_pkg::JiceCfgZonalGateway
 JICE_CFG_bc  = jice_cfg_pkg::JiceCfgBodyController
 JICE_CFG_mid = '{DataWidth:128,NumQueues:4,NumContexts:64,PrefetchDepth:2,MaxJobs:16,$\
                MaxReadBursts:8,RobBeats:64,AesUnrolled:0,AesKeySizes:1,GhashLanes:2,$\
-               GhashMulStages:1,InlFrameBytes:2000}
+               GhashMulStages:1,InlFrameBytes:2000,SecureRegs:1}
 ifeq ($(JICE_CFG_$(JICE_CONFIG)),)
   $(error JICE_CONFIG must be zgw, bc or mid)
 endif

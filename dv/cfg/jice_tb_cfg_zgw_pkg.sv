@@ -26,6 +26,7 @@ package jice_tb_cfg_pkg;
   localparam int unsigned SpecGhashLanes = 4;
   localparam int unsigned SpecGhashMulStages = 4;
   localparam int unsigned SpecInlFrameBytes = 2000;
+  localparam bit SpecSecureRegs = 1'b1;
   // Widths that the architecture specification fixes for every configuration (section
   // "Configuration parameters"): AXI4 address and descriptor pointer bits, AXI4 ID bits;
   // jice_ref_spec_check and the unit testbenches' checks compare them with jice_pkg
@@ -39,6 +40,6 @@ package jice_tb_cfg_pkg;
       (TbCfg.MaxReadBursts == SpecMaxReadBursts) && (TbCfg.RobBeats == SpecRobBeats) &&
       (TbCfg.AesUnrolled == SpecAesUnrolled) && (TbCfg.AesKeySizes == SpecAesKeySizes) &&
       (TbCfg.GhashLanes == SpecGhashLanes) && (TbCfg.GhashMulStages == SpecGhashMulStages) &&
-      (TbCfg.InlFrameBytes == SpecInlFrameBytes);
+      (TbCfg.InlFrameBytes == SpecInlFrameBytes) && (TbCfg.SecureRegs == SpecSecureRegs);
 
 endpackage : jice_tb_cfg_pkg

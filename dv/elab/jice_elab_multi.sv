@@ -23,7 +23,8 @@ module jice_elab_multi
       AesKeySizes: 3'b001,
       GhashLanes: 2,
       GhashMulStages: 1,
-      InlFrameBytes: 2000
+      InlFrameBytes: 2000,
+      SecureRegs: 1'b1
   },
   localparam int unsigned NumEngines = 3,
   localparam jice_cfg_t [NumEngines-1:0] EngineCfgs = {

@@ -1,15 +1,19 @@
 // APB4 master agent on the register port of jice_top (APB clock domain).
 //
 // write() and read() run one transfer each (setup phase, then access phase until PREADY) and
-// compare PSLVERR with the expectation of the caller. A semaphore serializes transfers from
-// several test threads. A transfer that waits longer than timeout cycles for PREADY fails.
+// compare PSLVERR with the expectation of the caller; prot is their PPROT. A semaphore
+// serializes transfers from several test threads. A transfer that waits longer than timeout
+// cycles for PREADY fails.
 class jice_apb_master;
 
-  virtual jice_apb_if vif;
-  semaphore           lock;
-  int unsigned        timeout    = 4000;
-  int unsigned        idle_pct   = 0;  // chance of an idle APB cycle before a transfer
-  longint unsigned    transfers;
+  virtual jice_apb_if       vif;
+  semaphore                 lock;
+  int unsigned              timeout    = 4000;
+  int unsigned              idle_pct   = 0;  // chance of an idle APB cycle before a transfer
+  longint unsigned          transfers;
+  // PPROT of the transfers: secure unprivileged data access by default (the secure-only
+  // registers accept it); bit 1 set makes the transfers non-secure
+  bit                 [2:0] prot       = 3'b000;
 
   function new(virtual jice_apb_if vif);
     this.vif  = vif;
@@ -40,7 +44,7 @@ class jice_apb_master;
     vif.cb.paddr   <= addr;
     vif.cb.pwdata  <= write ? wdata : 32'($urandom());
     vif.cb.pstrb   <= write ? strb : 4'h0;
-    vif.cb.pprot   <= 3'b010;
+    vif.cb.pprot   <= prot;
     @(vif.cb);
     vif.cb.penable <= 1'b1;
     waited = 0;

@@ -105,12 +105,18 @@ module jice_axi_checker
   `JICE_ASSERT(ArSize_A, arvalid_i |-> arsize_i <= 3'(BusSize))
   `JICE_ASSERT(AwPage_A, awvalid_i |-> page_ok(awaddr_i, awlen_i, awsize_i))
   `JICE_ASSERT(ArPage_A, arvalid_i |-> page_ok(araddr_i, arlen_i, arsize_i))
-  `JICE_ASSERT(
-    AwAttr_A,
-    awvalid_i |-> awcache_i == AxCache && awprot_i == AxProt && !awlock_i && awqos_i == 4'd0)
-  `JICE_ASSERT(
-    ArAttr_A,
-    arvalid_i |-> arcache_i == AxCache && arprot_i == AxProt && !arlock_i && arqos_i == 4'd0)
+  // AxPROT is the Q_PROT of the transaction's queue: its reset value unless the test sets
+  // +axprot_per_queue (it then checks each transaction against its queue's Q_PROT)
+  bit prot_any = 1'b0;
+  initial prot_any = $test$plusargs("axprot_per_queue");
+  logic aw_prot_ok;
+  logic ar_prot_ok;
+  assign aw_prot_ok = prot_any || (awprot_i == AxProt);
+  assign ar_prot_ok = prot_any || (arprot_i == AxProt);
+  `JICE_ASSERT(AwAttr_A,
+               awvalid_i |-> awcache_i == AxCache && aw_prot_ok && !awlock_i && awqos_i == 4'd0)
+  `JICE_ASSERT(ArAttr_A,
+               arvalid_i |-> arcache_i == AxCache && ar_prot_ok && !arlock_i && arqos_i == 4'd0)
   `JICE_ASSERT(ArIdSlot_A, arvalid_i |-> 32'(arid_i) < SpecMaxReadBursts)
   // the write DMA issues every write with AWID 0 (responses in issue order)
   `JICE_ASSERT(AwId0_A, awvalid_i |-> awid_i == WriteId)

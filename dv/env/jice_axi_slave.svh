@@ -46,6 +46,13 @@ class jice_axi_slave;
     longint unsigned  cycle;
   } aw_t;
 
+  // Address and protection type of one accepted AR or AW (the protection log)
+  typedef struct {
+    bit              write;
+    longint unsigned addr;
+    bit [2:0]        prot;
+  } prot_rec_t;
+
   typedef struct {
     bit [SpecDataWidth-1:0] data;
     bit [StrbWidth-1:0] strb;
@@ -87,6 +94,8 @@ class jice_axi_slave;
   b_t                 b_q                                [  NumIds] [$];
   jice_axi_wr_rec     wr_log                             [       $];
   bit                 log_writes                                         = 1'b1;
+  prot_rec_t          prot_log                           [       $];
+  bit                 log_prot                                           = 1'b0;
 
   // Statistics
   longint unsigned    rd_bursts;
@@ -261,6 +270,7 @@ class jice_axi_slave;
     b.addr        = longint'(vif.slv_cb.araddr);
     b.len         = int'(vif.slv_cb.arlen);
     b.size        = int'(vif.slv_cb.arsize);
+    if (log_prot) prot_log.push_back('{1'b0, b.addr, vif.slv_cb.arprot});
     b.ready_cycle = vif.slv_cb.cycle + draw(rd_lat_min, rd_lat_max);
     b.beat        = 0;
     // a read beat answers for its whole bus word
@@ -381,6 +391,7 @@ class jice_axi_slave;
         a.addr  = longint'(vif.slv_cb.awaddr);
         a.len   = int'(vif.slv_cb.awlen);
         a.size  = int'(vif.slv_cb.awsize);
+        if (log_prot) prot_log.push_back('{1'b1, a.addr, vif.slv_cb.awprot});
         a.cycle = vif.slv_cb.cycle;
         aw_q.push_back(a);
       end

@@ -34,6 +34,7 @@ package jice_regmap_pkg;
     bit          ring;        // writes refused while the queue is enabled
     bit          wait_read;   // reads wait for the core clock domain
     bit          wait_write;  // writes wait for the core clock domain
+    bit          secure;      // secure-only: non-secure accesses end with PSLVERR
     int unsigned first_field; // index of its first field in the field table
     int unsigned num_fields;
   } rm_reg_t;
@@ -73,6 +74,7 @@ package jice_regmap_pkg;
   localparam bit [11:0] RegQCons = 12'h024;
   localparam bit [11:0] RegQCpl = 12'h028;
   localparam bit [11:0] RegQCoal = 12'h02c;
+  localparam bit [11:0] RegQProt = 12'h030;
 
   localparam int unsigned IdIdLsb = 0;
   localparam int unsigned IdIdWidth = 32;
@@ -184,10 +186,12 @@ package jice_regmap_pkg;
   localparam int unsigned QCoalCountWidth = 8;
   localparam int unsigned QCoalTimeoutLsb = 8;
   localparam int unsigned QCoalTimeoutWidth = 24;
+  localparam int unsigned QProtAxprotLsb = 0;
+  localparam int unsigned QProtAxprotWidth = 3;
 
   function automatic void add_reg(ref rm_reg_t regs[$], input string name, input bit [11:0] offset,
                                   input bit in_queue, input bit ring, input bit wait_read,
-                                  input bit wait_write, input int unsigned first,
+                                  input bit wait_write, input bit secure, input int unsigned first,
                                   input int unsigned num);
     rm_reg_t r;
     r.name        = name;
@@ -196,6 +200,7 @@ package jice_regmap_pkg;
     r.ring        = ring;
     r.wait_read   = wait_read;
     r.wait_write  = wait_write;
+    r.secure      = secure;
     r.first_field = first;
     r.num_fields  = num;
     regs.push_back(r);
@@ -225,94 +230,96 @@ package jice_regmap_pkg;
   function automatic void jice_regmap(ref rm_reg_t regs[$], ref rm_field_t fields[$]);
     regs.delete();
     fields.delete();
-    add_reg(regs, "ID", RegId, 1'b0, 1'b0, 1'b0, 1'b0, 0, 1);
+    add_reg(regs, "ID", RegId, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 1);
     add_field(fields, "ID", "ID", 0, 32, RM_RO, 1'b1, 32'h4a494345, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "VERSION", RegVersion, 1'b0, 1'b0, 1'b0, 1'b0, 1, 1);
+    add_reg(regs, "VERSION", RegVersion, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1, 1);
     add_field(fields, "VERSION", "VERSION", 0, 32, RM_RO, 1'b1, 32'h10000, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "CONFIG", RegConfig, 1'b0, 1'b0, 1'b0, 1'b0, 2, 6);
+    add_reg(regs, "CONFIG", RegConfig, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 2, 6);
     add_field(fields, "CONFIG", "QUEUES", 0, 4, RM_RO, 1'b0, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "CONFIG", "CONTEXTS", 4, 8, RM_RO, 1'b0, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "CONFIG", "LANES", 12, 4, RM_RO, 1'b0, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "CONFIG", "DATA128", 16, 1, RM_RO, 1'b0, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "CONFIG", "UNROLLED", 17, 1, RM_RO, 1'b0, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "CONFIG", "KEYSIZES", 18, 3, RM_RO, 1'b0, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "CTRL", RegCtrl, 1'b0, 1'b0, 1'b0, 1'b1, 8, 1);
+    add_reg(regs, "CTRL", RegCtrl, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 8, 1);
     add_field(fields, "CTRL", "ENABLE", 0, 1, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "STATUS", RegStatus, 1'b0, 1'b0, 1'b1, 1'b0, 9, 2);
+    add_reg(regs, "STATUS", RegStatus, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 9, 2);
     add_field(fields, "STATUS", "IDLE", 0, 1, RM_RO, 1'b1, 32'h1, 1'b0, 1'b0, 0, 0);
     add_field(fields, "STATUS", "KEYLOAD_BUSY", 1, 1, RM_RO, 1'b1, 32'h1, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "IRQ_STATUS", RegIrqStatus, 1'b0, 1'b0, 1'b0, 1'b1, 11, 6);
+    add_reg(regs, "IRQ_STATUS", RegIrqStatus, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 11, 6);
     add_field(fields, "IRQ_STATUS", "CPL", 0, 8, RM_W1C, 1'b1, 32'h0, 1'b1, 1'b0, 0, 0);
     add_field(fields, "IRQ_STATUS", "ERR", 8, 1, RM_W1C, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "IRQ_STATUS", "AUTH", 9, 1, RM_W1C, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "IRQ_STATUS", "INL_PN", 10, 1, RM_W1C, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "IRQ_STATUS", "STALE", 11, 1, RM_W1C, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "IRQ_STATUS", "CTX_ECC", 12, 1, RM_W1C, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "IRQ_ENABLE", RegIrqEnable, 1'b0, 1'b0, 1'b0, 1'b0, 17, 6);
+    add_reg(regs, "IRQ_ENABLE", RegIrqEnable, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 17, 6);
     add_field(fields, "IRQ_ENABLE", "CPL", 0, 8, RM_RW, 1'b1, 32'h0, 1'b1, 1'b0, 0, 0);
     add_field(fields, "IRQ_ENABLE", "ERR", 8, 1, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "IRQ_ENABLE", "AUTH", 9, 1, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "IRQ_ENABLE", "INL_PN", 10, 1, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "IRQ_ENABLE", "STALE", 11, 1, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "IRQ_ENABLE", "CTX_ECC", 12, 1, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "ERR_INFO", RegErrInfo, 1'b0, 1'b0, 1'b0, 1'b0, 23, 4);
+    add_reg(regs, "ERR_INFO", RegErrInfo, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 23, 4);
     add_field(fields, "ERR_INFO", "STATUS", 0, 8, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "ERR_INFO", "DETAIL", 8, 8, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "ERR_INFO", "QUEUE", 16, 8, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "ERR_INFO", "VALID", 31, 1, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "ERR_IDX", RegErrIdx, 1'b0, 1'b0, 1'b0, 1'b0, 27, 1);
+    add_reg(regs, "ERR_IDX", RegErrIdx, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 27, 1);
     add_field(fields, "ERR_IDX", "IDX", 0, 16, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "INL_PN_THRESH", RegInlPnThresh, 1'b0, 1'b0, 1'b0, 1'b1, 28, 1);
+    add_reg(regs, "INL_PN_THRESH", RegInlPnThresh, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 28, 1);
     add_field(fields, "INL_PN_THRESH", "THRESH", 0, 32, RM_RW, 1'b1, 32'hc0000000, 1'b0, 1'b0, 0,
               0);
-    add_reg(regs, "INL_PN_CTX", RegInlPnCtx, 1'b0, 1'b0, 1'b0, 1'b0, 29, 2);
+    add_reg(regs, "INL_PN_CTX", RegInlPnCtx, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 29, 2);
     add_field(fields, "INL_PN_CTX", "CTX", 0, 8, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "INL_PN_CTX", "VALID", 31, 1, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "INL_XPN_THRESH_LO", RegInlXpnThreshLo, 1'b0, 1'b0, 1'b0, 1'b1, 31, 1);
+    add_reg(regs, "INL_XPN_THRESH_LO", RegInlXpnThreshLo, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 31, 1);
     add_field(fields, "INL_XPN_THRESH_LO", "THRESH", 0, 32, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "INL_XPN_THRESH_HI", RegInlXpnThreshHi, 1'b0, 1'b0, 1'b0, 1'b1, 32, 1);
+    add_reg(regs, "INL_XPN_THRESH_HI", RegInlXpnThreshHi, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 32, 1);
     add_field(fields, "INL_XPN_THRESH_HI", "THRESH", 0, 32, RM_RW, 1'b1, 32'hc0000000, 1'b0, 1'b0,
               0, 0);
-    add_reg(regs, "INL_PROTECTED", RegInlProtected, 1'b0, 1'b0, 1'b1, 1'b0, 33, 1);
+    add_reg(regs, "INL_PROTECTED", RegInlProtected, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 33, 1);
     add_field(fields, "INL_PROTECTED", "COUNT", 0, 32, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "INL_VALIDATED", RegInlValidated, 1'b0, 1'b0, 1'b1, 1'b0, 34, 1);
+    add_reg(regs, "INL_VALIDATED", RegInlValidated, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 34, 1);
     add_field(fields, "INL_VALIDATED", "COUNT", 0, 32, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "INL_ICV_FAIL", RegInlIcvFail, 1'b0, 1'b0, 1'b1, 1'b0, 35, 1);
+    add_reg(regs, "INL_ICV_FAIL", RegInlIcvFail, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 35, 1);
     add_field(fields, "INL_ICV_FAIL", "COUNT", 0, 32, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "INL_REPLAY_FAIL", RegInlReplayFail, 1'b0, 1'b0, 1'b1, 1'b0, 36, 1);
+    add_reg(regs, "INL_REPLAY_FAIL", RegInlReplayFail, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 36, 1);
     add_field(fields, "INL_REPLAY_FAIL", "COUNT", 0, 32, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "INL_ERR", RegInlErr, 1'b0, 1'b0, 1'b1, 1'b0, 37, 1);
+    add_reg(regs, "INL_ERR", RegInlErr, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 37, 1);
     add_field(fields, "INL_ERR", "COUNT", 0, 32, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "BUS_STALE", RegBusStale, 1'b0, 1'b0, 1'b1, 1'b0, 38, 1);
+    add_reg(regs, "BUS_STALE", RegBusStale, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 38, 1);
     add_field(fields, "BUS_STALE", "COUNT", 0, 32, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "CTX_ECC_CORR", RegCtxEccCorr, 1'b0, 1'b0, 1'b1, 1'b0, 39, 1);
+    add_reg(regs, "CTX_ECC_CORR", RegCtxEccCorr, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 39, 1);
     add_field(fields, "CTX_ECC_CORR", "COUNT", 0, 32, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_CTRL", RegQCtrl, 1'b1, 1'b0, 1'b0, 1'b1, 40, 3);
+    add_reg(regs, "Q_CTRL", RegQCtrl, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 40, 3);
     add_field(fields, "Q_CTRL", "ENABLE", 0, 1, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "Q_CTRL", "FLUSH", 1, 1, RM_WO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "Q_CTRL", "WEIGHT", 8, 4, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_STATUS", RegQStatus, 1'b1, 1'b0, 1'b1, 1'b0, 43, 2);
+    add_reg(regs, "Q_STATUS", RegQStatus, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 43, 2);
     add_field(fields, "Q_STATUS", "BUSY", 0, 1, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "Q_STATUS", "FLUSHED", 1, 1, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_RING_SIZE", RegQRingSize, 1'b1, 1'b1, 1'b0, 1'b1, 45, 1);
+    add_reg(regs, "Q_RING_SIZE", RegQRingSize, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 45, 1);
     add_field(fields, "Q_RING_SIZE", "LOG2", 0, 4, RM_RW, 1'b1, 32'h2, 1'b0, 1'b1, 2, 12);
-    add_reg(regs, "Q_DBASE_LO", RegQDbaseLo, 1'b1, 1'b1, 1'b0, 1'b1, 46, 1);
+    add_reg(regs, "Q_DBASE_LO", RegQDbaseLo, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 46, 1);
     add_field(fields, "Q_DBASE_LO", "BASE", 6, 26, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_DBASE_HI", RegQDbaseHi, 1'b1, 1'b1, 1'b0, 1'b1, 47, 1);
+    add_reg(regs, "Q_DBASE_HI", RegQDbaseHi, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 47, 1);
     add_field(fields, "Q_DBASE_HI", "BASE", 0, 16, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_CBASE_LO", RegQCbaseLo, 1'b1, 1'b1, 1'b0, 1'b1, 48, 1);
+    add_reg(regs, "Q_CBASE_LO", RegQCbaseLo, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 48, 1);
     add_field(fields, "Q_CBASE_LO", "BASE", 4, 28, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_CBASE_HI", RegQCbaseHi, 1'b1, 1'b1, 1'b0, 1'b1, 49, 1);
+    add_reg(regs, "Q_CBASE_HI", RegQCbaseHi, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 49, 1);
     add_field(fields, "Q_CBASE_HI", "BASE", 0, 16, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_PROD", RegQProd, 1'b1, 1'b0, 1'b0, 1'b1, 50, 1);
+    add_reg(regs, "Q_PROD", RegQProd, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 50, 1);
     add_field(fields, "Q_PROD", "IDX", 0, 16, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_CONS", RegQCons, 1'b1, 1'b0, 1'b1, 1'b0, 51, 1);
+    add_reg(regs, "Q_CONS", RegQCons, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 51, 1);
     add_field(fields, "Q_CONS", "IDX", 0, 16, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_CPL", RegQCpl, 1'b1, 1'b0, 1'b1, 1'b0, 52, 1);
+    add_reg(regs, "Q_CPL", RegQCpl, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 52, 1);
     add_field(fields, "Q_CPL", "IDX", 0, 16, RM_RO, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
-    add_reg(regs, "Q_COAL", RegQCoal, 1'b1, 1'b0, 1'b0, 1'b1, 53, 2);
+    add_reg(regs, "Q_COAL", RegQCoal, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 53, 2);
     add_field(fields, "Q_COAL", "COUNT", 0, 8, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
     add_field(fields, "Q_COAL", "TIMEOUT", 8, 24, RM_RW, 1'b1, 32'h0, 1'b0, 1'b0, 0, 0);
+    add_reg(regs, "Q_PROT", RegQProt, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 55, 1);
+    add_field(fields, "Q_PROT", "AXPROT", 0, 3, RM_RW, 1'b1, 32'h2, 1'b0, 1'b0, 0, 0);
   endfunction
 
 endpackage : jice_regmap_pkg

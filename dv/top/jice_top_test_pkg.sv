@@ -32,6 +32,7 @@ package jice_top_test_pkg;
   `include "jice_test_inline_cross.svh"
   `include "jice_test_inline_install.svh"
   `include "jice_test_regs.svh"
+  `include "jice_test_secure.svh"
   `include "jice_test_wrr.svh"
   `include "jice_test_lists.svh"
   `include "jice_test_keys_base.svh"
@@ -72,6 +73,7 @@ package jice_top_test_pkg;
     jice_test_inline_install t_inl_install;
     jice_test_reset_domain t_reset_domain;
     jice_test_regs t_regs;
+    jice_test_secure t_secure;
     jice_test_wrr t_wrr;
     jice_test_lists t_lists;
     jice_test_keys_rotate t_keys_rotate;
@@ -163,6 +165,10 @@ package jice_top_test_pkg;
       "top_regs": begin
         t_regs = new(env);
         return t_regs;
+      end
+      "top_secure": begin
+        t_secure = new(env);
+        return t_secure;
       end
       "top_wrr": begin
         t_wrr = new(env);

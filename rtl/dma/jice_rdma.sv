@@ -37,6 +37,8 @@ module jice_rdma
   input  logic          req_valid_i,
   output logic          req_ready_o,
   input  jice_rd_req_t  req_i,
+  // ARPROT of each queue's reads (Q_PROT; static while the queue has reads in flight)
+  input  logic [2:0]    qprot_i [Cfg.NumQueues],
   // Packed stream words to the scheduler and the formatter
   output logic          data_valid_o,
   input  logic          data_ready_i,
@@ -61,6 +63,7 @@ module jice_rdma
                       "Cfg.DataWidth must be 64 or 128")
 
   localparam int unsigned CmdCntWidth = $clog2(CmdFifoDepth + 1);
+  localparam int unsigned QueueWidth = jice_queue_width(Cfg);
 
   jice_rdma_seg_t         req_in;
   logic                   seg_valid;
@@ -110,6 +113,7 @@ module jice_rdma
     .req_ready_o   (seg_ready),
     .req_i         (seg.req),
     .req_page_inc_i(seg.page_inc),
+    .req_prot_i    (qprot_i[QueueWidth'(seg.req.qid)]),
     .cmd_valid_o   (split_cmd_valid),
     .cmd_ready_i   (split_cmd_ready),
     .cmd_o         (split_cmd),
@@ -176,6 +180,7 @@ module jice_rdma
   // Assertions on the unit ports (the AXI4 rules are checked in jice_rdma_rob)
   // -------------------------------------------------------------------------------------------
   `JICE_ASSERT(ReqLenNonZero_A, req_valid_i |-> (req_i.len != '0))
+  `JICE_ASSERT(ReqQueueLegal_A, req_valid_i |-> (32'(req_i.qid) < Cfg.NumQueues))
   `JICE_ASSERT(ReqStable_A, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))
   `JICE_ASSERT(DataStable_A, data_valid_o && !data_ready_i |=> data_valid_o && $stable(data_o))
   `JICE_ASSERT(ArStable_A, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))

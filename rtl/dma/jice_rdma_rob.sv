@@ -185,6 +185,7 @@ module jice_rdma_rob
     ar_in.len   = AxiLenWidth'(cmd_i.burst.len_m1);
     ar_in.size  = AxiSizeBeat;
     ar_in.burst = AxiBurstIncr;
+    ar_in.prot  = cmd_i.prot;
   end
 
   jice_spill_reg #(

@@ -34,6 +34,7 @@ module jice_rdma_split
   output logic           req_ready_o,
   input  jice_rd_req_t   req_i,
   input  logic [PageNumWidth-1:0] req_page_inc_i,  // page number of req_i.addr plus one
+  input  logic [2:0]     req_prot_i,       // ARPROT of req_i (Q_PROT of its queue)
   // Burst commands to AR issue
   output logic           cmd_valid_o,
   input  logic           cmd_ready_i,
@@ -99,6 +100,8 @@ module jice_rdma_split
   jice_rd_client_e         client_q;
   logic [UserWidth-1:0]    user_d;
   logic [UserWidth-1:0]    user_q;
+  logic [2:0]              prot_d;
+  logic [2:0]              prot_q;
 
   logic                    emit;      // a burst moves to the command FIFO
   logic                    load;      // a new segment enters the segment registers
@@ -125,6 +128,7 @@ module jice_rdma_split
     cmd_o.burst.stream_last = seg_done && last_q;
     cmd_o.burst.client      = client_q;
     cmd_o.burst.user        = user_q;
+    cmd_o.prot              = prot_q;
   end
 
   assign cmd_valid_o = seg_valid_q;
@@ -167,6 +171,7 @@ module jice_rdma_split
     last_d   = last_q;
     client_d = client_q;
     user_d   = user_q;
+    prot_d   = prot_q;
     if (load) begin
       page_d   = req_page;
       beat_d   = req_i.addr[PageOffWidth-1:BeatOffWidth];
@@ -177,6 +182,7 @@ module jice_rdma_split
       last_d   = req_i.last;
       client_d = req_i.client;
       user_d   = req_i.user;
+      prot_d   = req_prot_i;
     end
   end
 
@@ -208,7 +214,7 @@ module jice_rdma_split
     page_inc_q <= page_inc_d;
   end
 
-  // Segment registers (76 bits at 128-bit data), clocked only when a segment loads or a burst
+  // Segment registers (79 bits at 128-bit data), clocked only when a segment loads or a burst
   // leaves
   logic seg_en;
   logic seg_clk;
@@ -232,6 +238,7 @@ module jice_rdma_split
     last_q   <= last_d;
     client_q <= client_d;
     user_q   <= user_d;
+    prot_q   <= prot_d;
   end
 
   // -------------------------------------------------------------------------------------------

@@ -19,10 +19,11 @@
     logic [UserWidth-1:0] user; \
   }
 
-// Burst command, splitter to AR issue (through the command FIFO): beat-aligned address and the
-// burst attributes (BurstT, a type of the form above)
+// Burst command, splitter to AR issue (through the command FIFO): beat-aligned address, ARPROT
+// (the Q_PROT of the stream's queue) and the burst attributes (BurstT, a type of the form above)
 `define JICE_RDMA_CMD_T(BurstT) struct packed { \
     logic [AddrWidth-1:0] addr; \
+    logic [2:0] prot; \
     BurstT burst; \
   }
 

@@ -41,6 +41,8 @@ module jice_wdma
   input  logic          wjob_valid_i,
   output logic          wjob_ready_o,
   input  jice_wjob_t    wjob_i,
+  // AWPROT of each queue's writes (Q_PROT; static while the queue has jobs)
+  input  logic [2:0]    qprot_i [Cfg.NumQueues],
   input  logic          seg_valid_i,
   output logic          seg_ready_o,
   input  jice_seg_t     seg_i,
@@ -91,6 +93,7 @@ module jice_wdma
   logic              d_aw_valid;
   logic              d_aw_ready;
   jice_wdma_aw_cmd_t d_aw;
+  logic [2:0]        slot_prot [jice_wdma_jobs(Cfg)];  // AWPROT of each job slot
   logic              d_cmd_valid;
   logic              d_cmd_ready;
   jice_wdma_w_cmd_t  d_cmd;
@@ -136,6 +139,8 @@ module jice_wdma
     .wjob_valid_i   (wjob_valid_i),
     .wjob_ready_o   (wjob_ready_o),
     .wjob_i         (wjob_i),
+    .qprot_i        (qprot_i),
+    .slot_prot_o    (slot_prot),
     .jres_valid_i   (jres_valid_i),
     .jres_ready_o   (jres_ready_o),
     .jres_i         (jres_i),
@@ -244,6 +249,7 @@ module jice_wdma
     .s_aw_valid_i (s_aw_valid),
     .s_aw_ready_o (s_aw_ready),
     .s_aw_i       (s_aw),
+    .slot_prot_i  (slot_prot),
     .d_w_valid_i  (d_w_valid),
     .d_w_ready_o  (d_w_ready),
     .d_w_i        (d_w),

@@ -43,6 +43,8 @@ module jice_wdma_axi
   input  logic              s_aw_valid_i,
   output logic              s_aw_ready_o,
   input  jice_wdma_aw_cmd_t s_aw_i,
+  // AWPROT of each job slot (the Q_PROT of the slot's queue)
+  input  logic [2:0]        slot_prot_i[jice_wdma_jobs(Cfg)],
   // Beats of the data path and of the short-write formatter
   input  logic              d_w_valid_i,
   output logic              d_w_ready_o,
@@ -138,6 +140,7 @@ module jice_wdma_axi
     ax.len   = 8'(sel.len);
     ax.size  = AxiSizeBeat;
     ax.burst = AxiBurstIncr;
+    ax.prot  = slot_prot_i[sel.seq];
 
     word_in.short_src = take_s;
     word_in.len       = sel.len;

@@ -40,6 +40,9 @@ module jice_wdma_job
   input  logic            wjob_valid_i,
   output logic            wjob_ready_o,
   input  jice_wjob_t      wjob_i,
+  // AWPROT of each queue (Q_PROT), captured per job slot at acceptance
+  input  logic [2:0]      qprot_i    [Cfg.NumQueues],
+  output logic [2:0]      slot_prot_o[jice_wdma_jobs(Cfg)],
   // Job results from the crypto core
   input  logic            jres_valid_i,
   output logic            jres_ready_o,
@@ -224,12 +227,14 @@ module jice_wdma_job
     tag_info_in.tag_wr  = wjob_i.tag_wr;
   end
 
-  // Segment count and tag fields of each slot (58 bits), clocked only when the slot is taken
+  // Segment count, tag fields and AWPROT of each slot (61 bits), clocked only when the slot is
+  // taken
   for (genvar j = 0; j < WdmaJobs; j++) begin : g_alloc_slot
     logic                alloc_en;
     logic                alloc_clk;
     logic [3:0]          slot_segs_q;
     jice_wdma_tag_info_t slot_tag_info_q;
+    logic [2:0]          slot_prot_q;
 
     assign alloc_en = accept && (alloc_idx == jice_wdma_seq_t'(j));
 
@@ -243,7 +248,11 @@ module jice_wdma_job
     always_ff @(posedge alloc_clk) begin
       slot_segs_q     <= wjob_i.dst_segs;
       slot_tag_info_q <= tag_info_in;
+      slot_prot_q     <= qprot_i[wjob_i.qid];
     end
+
+    // The slot's AWPROT, for every AW of the job (data, tag, completion) until the slot is free
+    assign slot_prot_o[j] = slot_prot_q;
 
     assign segs_q[j]     = slot_segs_q;
     assign tag_info_q[j] = slot_tag_info_q;

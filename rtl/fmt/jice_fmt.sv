@@ -180,6 +180,7 @@ module jice_fmt
 
   always_comb begin
     req_fifo_in.job       = tag_alloc;
+    req_fifo_in.qid       = job_i.qid;
     req_fifo_in.iv_rd     = (job_i.iv_len > IvLenInlineMax);
     req_fifo_in.iv_len    = job_i.iv_len;
     req_fifo_in.iv_ptr    = job_i.iv_ptr;

@@ -40,6 +40,7 @@ module jice_fmt_rdreq
 
   // Current job: addresses and what is left to request
   logic [JobTagWidth-1:0] job_q;
+  logic [jice_queue_width(Cfg)-1:0] qid_q;
   logic [IvLenWidth-1:0] iv_len_q;
   logic [AddrWidth-1:0] iv_ptr_q;
   logic [TagLenWidth-1:0] tag_len_q;
@@ -118,6 +119,7 @@ module jice_fmt_rdreq
   // The request chosen this cycle (loaded with issue)
   always_comb begin
     req_d.user = UserWidth'(job_q);
+    req_d.qid  = 3'(qid_q);
     if (sel_iv) begin
       req_d.addr   = iv_ptr_q;
       req_d.len    = LenWidth'(iv_len_q);
@@ -175,6 +177,7 @@ module jice_fmt_rdreq
 
   always_ff @(posedge job_clk) begin
     job_q     <= job_i.job;
+    qid_q     <= job_i.qid;
     iv_len_q  <= job_i.iv_len;
     iv_ptr_q  <= job_i.iv_ptr;
     tag_len_q <= job_i.tag_len;

@@ -10,9 +10,9 @@
 //   text is its message), verify (decryption or CMAC verify: the expected tag or MAC is read and
 //   compared), IV length, the inline IV in block order with the bytes
 //   past iv_len cleared, AAD and text lengths and their block counts ceil(len / 16), tag length.
-// fmt_rdjob_t, job record of the read-request sequencer: job tag, iv_rd (IV longer than the
-//   inline field: read it at iv_ptr), segment counts, tag_rd (decryption: read the expected tag
-//   at tag_ptr).
+// fmt_rdjob_t, job record of the read-request sequencer: job tag, queue (its ARPROT), iv_rd
+//   (IV longer than the inline field: read it at iv_ptr), segment counts, tag_rd (decryption:
+//   read the expected tag at tag_ptr).
 // fmt_prep_t, job record from the IV-hash sequencer to the item generator: job tag, verify, tag
 //   length, the job's status (scheduler status, or the context's and the IV read's), detail,
 //   sched_end (one END item), cmac (CMAC items), hashed (J0 is the IV hash, in the J0 queue),
@@ -42,6 +42,7 @@
 
 `define JICE_FMT_RDJOB_T(Cfg) struct packed { \
     logic [jice_job_tag_width(Cfg)-1:0] job; \
+    logic [jice_queue_width(Cfg)-1:0] qid; \
     logic iv_rd; \
     logic [IvLenWidth-1:0] iv_len; \
     logic [AddrWidth-1:0] iv_ptr; \

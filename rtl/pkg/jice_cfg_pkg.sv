@@ -20,6 +20,7 @@ package jice_cfg_pkg;
     int unsigned GhashLanes;      // q: 1..8
     int unsigned GhashMulStages;  // L: multiplier pipeline stages, 1..q
     int unsigned InlFrameBytes;   // inline frames the egress buffer holds whole: 64..16383 bytes
+    bit          SecureRegs;      // 1: security-relevant registers refuse PPROT[1] = 1 accesses
   } jice_cfg_t;
 
   // Shipped configurations (architecture specification, section "Configuration parameters")
@@ -35,7 +36,8 @@ package jice_cfg_pkg;
     AesKeySizes: 3'b111,
     GhashLanes: 4,
     GhashMulStages: 4,
-    InlFrameBytes: 2000
+    InlFrameBytes: 2000,
+    SecureRegs: 1'b1
   };
 
   localparam jice_cfg_t JiceCfgBodyController = '{
@@ -50,7 +52,8 @@ package jice_cfg_pkg;
     AesKeySizes: 3'b101,
     GhashLanes: 2,
     GhashMulStages: 2,
-    InlFrameBytes: 2000
+    InlFrameBytes: 2000,
+    SecureRegs: 1'b1
   };
 
   // Widths derived from a configuration

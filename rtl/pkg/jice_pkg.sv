@@ -182,6 +182,7 @@ package jice_pkg;
     logic [7:0]           len;
     logic [2:0]           size;
     logic [1:0]           burst;
+    logic [2:0]           prot;   // AxPROT: Q_PROT of the transaction's queue
   } jice_axi_ax_t;  // AR and AW
 
   typedef struct packed {
@@ -199,6 +200,7 @@ package jice_pkg;
     logic [LenWidth-1:0]  len;     // bytes, 1..65535
     jice_rd_client_e      client;
     logic [UserWidth-1:0] user;    // returned on every word of the stream
+    logic [2:0]           qid;     // queue of the descriptor or job (ARPROT from its Q_PROT)
     logic                 last;
   } jice_rd_req_t;
 

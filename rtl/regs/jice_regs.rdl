@@ -21,6 +21,10 @@ property jice_wait_write {
   type = boolean;
   component = reg;
 };
+property jice_secure {
+  type = boolean;
+  component = reg;
+};
 property jice_per_queue {
   type = boolean;
   component = field;
@@ -79,8 +83,16 @@ An access refused by the decode (unmapped, read-only, strobes, a field's range, 
 of an enabled queue) never waits; a write refused by the state of the queue waits as the write
 does and ends with PSLVERR.";
   jice_notes = "* Reset values are those of the Reset column; CONFIG reads the build configuration.
-* An address with PADDR[1:0] not zero is unmapped (PSLVERR). PPROT is not checked. PSTRB is
-  ignored on reads.
+* An address with PADDR[1:0] not zero is unmapped (PSLVERR). PSTRB is ignored on reads.
+* Secure-only access (built when the configuration's SecureRegs is 1, as in both shipped
+  configurations): the registers marked S in the Wait column, and every register of a queue
+  whose Q_PROT.AXPROT[1] is 0 (a secure queue), accept only secure accesses (PPROT[1] = 0). A
+  non-secure access (PPROT[1] = 1) to them, read or write, ends with PSLVERR, changes nothing
+  and reads zero. PPROT[0] and PPROT[2] are not checked. The check of a register kept in the core
+  domain is made there: PPROT travels with the request through the handshake crossing, and the
+  access waits as its register's accesses do before it ends with PSLVERR. IRQ_STATUS,
+  IRQ_ENABLE, ERR_INFO and ERR_IDX stay open to non-secure accesses (one interrupt line serves
+  both worlds). With SecureRegs 0 PPROT is not checked.
 * The queue registers of queue n exist for n below CONFIG.QUEUES; the others are unmapped. The
   CPL bits of IRQ_STATUS and IRQ_ENABLE exist for the built queues only (the others read zero
   and ignore writes).
@@ -95,7 +107,7 @@ does and ends with PSLVERR.";
   no descriptor posted after the flush started is dropped; software waits for FLUSHED, then
   enables the queue and rings its doorbell. Disabling a queue without a flush keeps its
   prefetched descriptors, which run when it is enabled again.
-* Ring registers (Q_RING_SIZE, Q_DBASE_LO/HI, Q_CBASE_LO/HI) accept writes only while the queue
+* Ring registers (Q_RING_SIZE, Q_DBASE_LO/HI, Q_CBASE_LO/HI, Q_PROT) accept writes only while the queue
   is idle: Q_CTRL.ENABLE 0 (else PSLVERR at once), Q_STATUS.BUSY 0 (nothing prefetched, in
   flight or flushing) and Q_CPL equal to Q_PROD (nothing posted that has not completed); the
   last two are checked in the core domain, and a write refused by them waits and ends with
@@ -170,6 +182,7 @@ does and ends with PSLVERR.";
 
   reg {
     desc = "Engine control.";
+    jice_secure = true;
     jice_wait_write = true;
     jice_rw_f ENABLE[0:0] = 0;
     ENABLE->desc = "the scheduler starts jobs";
@@ -243,6 +256,7 @@ number is in INL_PN_CTX; clearing the bit lets the next pending context in";
 
   reg {
     desc = "Transmit PN threshold of the inline port's contexts of 32-bit PNs (GCM-AES).";
+    jice_secure = true;
     jice_wait_write = true;
     jice_rw_f THRESH[31:0] = 0xC0000000;
     THRESH->desc = "a protect that uses a PN at or above this value, an install whose initial PN
@@ -253,6 +267,7 @@ event, once per key";
   reg {
     desc = "Context of the PN threshold event being reported (IRQ_STATUS.INL_PN); the next
 pending context's event comes when INL_PN is cleared.";
+    jice_secure = true;
     jice_ro_f CTX[7:0] = 0;
     CTX->desc = "context";
     jice_ro_f VALID[31:31] = 0;
@@ -261,6 +276,7 @@ pending context's event comes when INL_PN is cleared.";
 
   reg {
     desc = "Transmit PN threshold of the inline port's XPN contexts (GCM-AES-XPN), bits 31:0.";
+    jice_secure = true;
     jice_wait_write = true;
     jice_rw_f THRESH[31:0] = 0x00000000;
     THRESH->desc = "bits 31:0 of the 64-bit threshold, compared as INL_PN_THRESH is for 32-bit
@@ -270,6 +286,7 @@ raising it)";
 
   reg {
     desc = "Transmit PN threshold of the inline port's XPN contexts, bits 63:32.";
+    jice_secure = true;
     jice_wait_write = true;
     jice_rw_f THRESH[31:0] = 0xC0000000;
     THRESH->desc = "bits 63:32 of the 64-bit threshold";
@@ -292,6 +309,7 @@ raising it)";
   reg {
     desc = "Context store reads whose word had a single-bit ECC error, corrected (key RAM and
 PN RAM reads whose data were used; one per read, whatever the number of code words corrected).";
+    jice_secure = true;
     jice_wait_read = true;
     jice_ro_f COUNT[31:0] = 0;
     COUNT->desc = "count, saturates at 0xFFFFFFFF";
@@ -402,5 +420,16 @@ one)";
       TIMEOUT->desc = "core cycles from the oldest pending completion to CPL[n] (0: no
 time-out)";
     } Q_COAL @ 0x2C;
+
+    reg {
+      desc = "AXI4 protection type of the queue's transactions.";
+      jice_ring = true;
+      jice_wait_write = true;
+      jice_secure = true;
+      jice_rw_f AXPROT[2:0] = 2;
+      AXPROT->desc = "ARPROT of the descriptor, list, IV and gather reads and AWPROT of the
+scatter, tag and completion writes of the queue's jobs: bit 0 privileged, bit 1 non-secure,
+bit 2 instruction; with bit 1 at 0 the queue's registers are secure-only";
+    } Q_PROT @ 0x30;
   } Q[8] @ 0x100 += 0x40;
 };

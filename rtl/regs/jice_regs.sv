@@ -49,6 +49,7 @@ module jice_regs
   output jice_qcfg_t              qcfg_o   [NumQueues],
   output logic [IdxWidth-1:0]     qprod_o  [NumQueues],
   output logic                    qflush_o [NumQueues],
+  output logic [2:0]              qprot_o  [NumQueues],
   input  jice_qstat_t             qstat_i  [NumQueues],
   // completion events and status (core clock domain)
   input  logic                    cpl_evt_valid_i,
@@ -187,6 +188,7 @@ module jice_regs
     .qcfg_o         (qcfg_o),
     .qprod_o        (qprod_o),
     .qflush_o       (qflush_o),
+    .qprot_o        (qprot_o),
     .qstat_i        (qstat_i),
     .cpl_evt_valid_i(cpl_evt_valid_i),
     .cpl_evt_i      (cpl_evt_i),

@@ -2,16 +2,18 @@
 //
 // Decodes the register map and holds the APB-domain copies of all read-write registers; the
 // interrupt status, enable and captures are in jice_regs_irq. Accesses to registers that live in
-// the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL, INL_PN_THRESH and
-// IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters) become one request on the
-// request crossing; PREADY stays low until the core-domain block answers on the response crossing
+// the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL, the PN thresholds
+// and IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters) become one request
+// on the request crossing, PPROT[1] with it; PREADY stays low until the core-domain block answers
 // (about 4 APB cycles plus 3 core cycles), and the APB copy of a written register takes the new
-// value with the response, unless the core refused the write by the queue's state (PSLVERR). Every
-// other access, and every access that the decode refuses, completes in the first cycle of the
-// access phase with nothing sent across. Interrupt cause messages from the core domain are always
-// accepted. During a reset (of either domain: both reset together) and in its first cycle after
-// release every access ends in its first access cycle with PSLVERR and changes nothing; one waiting
-// for a response when the reset came then ends the same way.
+// value with the response unless the core refused it (PSLVERR). Every other access, and every
+// access that the decode refuses, completes in the first cycle of the access phase. With
+// Cfg.SecureRegs a non-secure access (PPROT[1] = 1) to a secure-only register (the map's, and
+// every register of a queue whose Q_PROT.AXPROT[1] is 0) is refused here when it would complete
+// here, else in the core domain: PSLVERR, read data zero, nothing changed. Interrupt cause
+// messages are always accepted. During a reset (of either domain: both reset together) and in
+// its first cycle after release every access ends in its first access cycle with PSLVERR and
+// changes nothing; one waiting for a response when the reset came then ends the same way.
 `include "jice_assert.svh"
 `include "jice_regs_types.svh"
 module jice_regs_apb
@@ -35,7 +37,7 @@ module jice_regs_apb
   input  logic [ApbAddrWidth-1:0] paddr_i,
   input  logic [31:0]             pwdata_i,
   input  logic [3:0]              pstrb_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // protection type is not checked by the register map
+  /* verilator lint_off UNUSEDSIGNAL */  // PPROT[0] (privileged), PPROT[2] (instruction) unused
   input  logic [2:0]              pprot_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic [31:0]             prdata_o,
@@ -122,6 +124,8 @@ module jice_regs_apb
   logic [IdxWidth-1:0]  q_prod_q     [NumQueues];
   logic [31:0]          q_coal_d     [NumQueues];
   logic [31:0]          q_coal_q     [NumQueues];
+  logic [2:0]           q_prot_d     [NumQueues];
+  logic [2:0]           q_prot_q     [NumQueues];
 
   // Interrupt status, enable and captures (jice_regs_irq)
   logic [IrqBits-1:0]   irq_status;
@@ -146,6 +150,8 @@ module jice_regs_apb
   logic                   dec_rsize;     // Q_RING_SIZE: value checked
   logic                   dec_core_wr;   // a write crosses to the core domain
   logic                   dec_core_rd;   // a read crosses to the core domain
+  logic                   dec_secure;    // secure-only register (of the map, or of a secure queue)
+  logic                   prot_err;      // a non-secure access to it that completes here
   jice_regs_op_e          dec_op;
   logic [31:0]            dec_wdata;     // write value masked to the register's fields
   logic [31:0]            local_rdata;
@@ -169,12 +175,27 @@ module jice_regs_apb
     dec_rsize   = 1'b0;
     dec_core_wr = 1'b0;
     dec_core_rd = 1'b0;
+    dec_secure  = 1'b0;
     dec_op      = CDC_CTRL_WR;
     dec_wdata   = '0;
     local_rdata = '0;
     if (paddr_i[1:0] != 2'b00) begin
       // unaligned: unmapped
     end else if (paddr_i < QueueBase) begin
+      // Secure-only registers of the map (RegXSecure of the generated map package)
+      unique case (paddr_i)
+        RegCtrl:           dec_secure = RegCtrlSecure;
+        RegIrqStatus:      dec_secure = RegIrqStatusSecure;
+        RegIrqEnable:      dec_secure = RegIrqEnableSecure;
+        RegErrInfo:        dec_secure = RegErrInfoSecure;
+        RegErrIdx:         dec_secure = RegErrIdxSecure;
+        RegInlPnThresh:    dec_secure = RegInlPnThreshSecure;
+        RegInlPnCtx:       dec_secure = RegInlPnCtxSecure;
+        RegInlXpnThreshLo: dec_secure = RegInlXpnThreshLoSecure;
+        RegInlXpnThreshHi: dec_secure = RegInlXpnThreshHiSecure;
+        RegCtxEccCorr:     dec_secure = RegCtxEccCorrSecure;
+        default:           dec_secure = 1'b0;
+      endcase
       unique case (paddr_i)
         RegId: begin
           dec_hit     = 1'b1;
@@ -297,6 +318,8 @@ module jice_regs_apb
         default: ;
       endcase
     end else if (in_queue) begin
+      // Every register of a secure queue, and Q_PROT of every queue
+      dec_secure = !q_prot_q[qsel][1] || ((qoffs == RegQProt) && RegQProtSecure);
       unique case (qoffs)
         RegQCtrl: begin
           dec_hit     = 1'b1;
@@ -382,20 +405,31 @@ module jice_regs_apb
           dec_wdata   = pwdata_i;
           local_rdata = q_coal_q[qsel];
         end
+        RegQProt: begin
+          dec_hit     = 1'b1;
+          dec_ring    = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_QPROT_WR;
+          dec_wdata   = {29'b0, pwdata_i[2:0]};
+          local_rdata = {29'b0, q_prot_q[qsel]};
+        end
         default: ;
       endcase
     end
   end
 
   // PSLVERR: unmapped; on writes also read-only, partial strobes, a ring register of an enabled
-  // queue, or an illegal ring size
+  // queue, or an illegal ring size; a non-secure access to a secure-only register that does not
+  // cross (one that crosses is checked in the core domain)
   always_comb begin
     if (pwrite_i) begin
-      acc_err = !dec_hit || dec_ro || (pstrb_i != 4'hF) || (dec_ring && q_en_q[qsel]) ||
-                (dec_rsize && !rsize_legal);
+      prot_err = Cfg.SecureRegs && pprot_i[1] && dec_secure && !dec_core_wr;
+      acc_err  = !dec_hit || dec_ro || (pstrb_i != 4'hF) || (dec_ring && q_en_q[qsel]) ||
+                 (dec_rsize && !rsize_legal) || prot_err;
       needs_core = !acc_err && dec_core_wr;
     end else begin
-      acc_err    = !dec_hit;
+      prot_err   = Cfg.SecureRegs && pprot_i[1] && dec_secure && !dec_core_rd;
+      acc_err    = !dec_hit || prot_err;
       needs_core = !acc_err && dec_core_rd;
     end
   end
@@ -414,6 +448,7 @@ module jice_regs_apb
   assign req_valid_o = (state_q == APB_IDLE) && access && needs_core && live_q;
   assign req_o.op    = dec_op;
   assign req_o.qid   = qsel;
+  assign req_o.nonsecure = pprot_i[1];
   assign req_o.data  = dec_wdata;
   assign start_core  = req_valid_o && req_ready_i;
   assign local_wr    = (state_q == APB_IDLE) && access && pwrite_i && !acc_err && !dec_core_wr &&
@@ -490,6 +525,7 @@ module jice_regs_apb
       q_cbase_hi_d[q] = q_cbase_hi_q[q];
       q_prod_d[q]     = q_prod_q[q];
       q_coal_d[q]     = q_coal_q[q];
+      q_prot_d[q]     = q_prot_q[q];
       if (core_wr && (qsel == QueueWidth'(q))) begin
         unique case (dec_op)
           CDC_QCTRL_WR: begin
@@ -503,6 +539,7 @@ module jice_regs_apb
           CDC_CBASE_HI_WR: q_cbase_hi_d[q] = dec_wdata;
           CDC_PROD_WR:     q_prod_d[q]     = dec_wdata[IdxWidth-1:0];
           CDC_QCOAL_WR:    q_coal_d[q]     = dec_wdata;
+          CDC_QPROT_WR:    q_prot_d[q]     = dec_wdata[2:0];
           default: ;
         endcase
       end
@@ -572,6 +609,7 @@ module jice_regs_apb
         q_cbase_hi_q[q] <= '0;
         q_prod_q[q]     <= '0;
         q_coal_q[q]     <= '0;
+        q_prot_q[q]     <= QProtAxprotReset;
       end
     end else begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -584,6 +622,7 @@ module jice_regs_apb
         q_cbase_hi_q[q] <= q_cbase_hi_d[q];
         q_prod_q[q]     <= q_prod_d[q];
         q_coal_q[q]     <= q_coal_d[q];
+        q_prot_q[q]     <= q_prot_d[q];
       end
     end
   end
@@ -603,7 +642,12 @@ module jice_regs_apb
   `JICE_ASSERT(RspExpected_A, rsp_valid_i |-> state_q == APB_WAIT, apb_clk_i, apb_rst_ni)
   `JICE_ASSERT(StateLegal_A, state_q inside {APB_IDLE, APB_WAIT, APB_DONE}, apb_clk_i, apb_rst_ni)
   `JICE_ASSERT(ErrOnlyWithReady_A, !pslverr_o || pready_o, apb_clk_i, apb_rst_ni)
-  // The core domain refuses writes only
-  `JICE_ASSERT(RspErrOnWrite_A, rsp_valid_i && rsp_i.err |-> pwrite_i, apb_clk_i, apb_rst_ni)
+  // The core domain refuses reads only for their protection type, and a refused read returns 0
+  `JICE_ASSERT(RspErrOnWrite_A, rsp_valid_i && rsp_i.err |-> pwrite_i || pprot_i[1], apb_clk_i,
+               apb_rst_ni)
+  `JICE_ASSERT(RspErrZero_A, rsp_valid_i && rsp_i.err |-> rsp_i.data == '0, apb_clk_i, apb_rst_ni)
+  // A non-secure access to a secure-only register never changes an APB-domain register
+  `JICE_ASSERT(SecureNoLocalWrite_A, local_wr |-> !(Cfg.SecureRegs && pprot_i[1] && dec_secure),
+               apb_clk_i, apb_rst_ni)
 
 endmodule : jice_regs_apb

@@ -5,7 +5,9 @@
 // one-cycle qflush_o pulses. Each request from the APB domain is applied or read in the cycle it
 // is taken and answered with one registered response on the response crossing; a write that
 // the queue's state forbids (ENABLE or PROD during a flush, PROD outside the ring, a ring
-// register of a queue that is not idle) is answered with err and changes nothing. A new request
+// register of a queue that is not idle) is answered with err and changes nothing, as is, with
+// Cfg.SecureRegs, a non-secure request (nonsecure, PPROT[1] of the access) for a secure-only
+// register or a register of a secure queue (Q_PROT.AXPROT[1] = 0), read data zero. A new request
 // is taken only after the previous response has left. Reads of the queue status, the inline
 // counters, BUS_STALE and CTX_ECC_CORR (saturating) return their values at that cycle.
 // Interrupt causes (coalesced CPL per queue, ERR, AUTH, INL_PN, STALE, CTX_ECC) set pending
@@ -49,6 +51,7 @@ module jice_regs_core
   output jice_qcfg_t          qcfg_o   [NumQueues],
   output logic [IdxWidth-1:0] qprod_o  [NumQueues],
   output logic                qflush_o [NumQueues],
+  output logic [2:0]          qprot_o  [NumQueues],  // AXPROT of each queue's transactions
   input  jice_qstat_t         qstat_i  [NumQueues],
   input  logic                cpl_evt_valid_i,
   input  jice_cpl_evt_t       cpl_evt_i,
@@ -102,9 +105,14 @@ module jice_regs_core
   logic [IdxWidth-1:0] prod_q      [NumQueues];
   logic                flush_d     [NumQueues];
   logic                flush_q     [NumQueues];
+  logic [2:0]          prot_d      [NumQueues];
+  logic [2:0]          prot_q      [NumQueues];
 
   logic                take;     // request taken and applied this cycle
-  logic                refuse;   // the request is a write that the queue's state forbids
+  logic                refuse;   // the request is a write that the queue's state forbids, or
+                                 // a non-secure access to a secure-only register
+  logic                refuse_state;
+  logic                refuse_prot;
   logic                refused;  // request taken and refused this cycle
   logic rsp_valid_d;
   logic rsp_valid_q;
@@ -153,13 +161,19 @@ module jice_regs_core
 
   always_comb begin
     unique case (req_i.op)
-      CDC_QCTRL_WR:    refuse = flushing_sel && req_i.data[QCtrlEnableLsb];
-      CDC_PROD_WR:     refuse = flushing_sel || !prod_ok;
-      CDC_RSIZE_WR, CDC_DBASE_LO_WR, CDC_DBASE_HI_WR, CDC_CBASE_LO_WR, CDC_CBASE_HI_WR:
-                       refuse = !ring_idle_sel;
-      default:         refuse = 1'b0;
+      CDC_QCTRL_WR:    refuse_state = flushing_sel && req_i.data[QCtrlEnableLsb];
+      CDC_PROD_WR:     refuse_state = flushing_sel || !prod_ok;
+      CDC_RSIZE_WR, CDC_DBASE_LO_WR, CDC_DBASE_HI_WR, CDC_CBASE_LO_WR, CDC_CBASE_HI_WR,
+      CDC_QPROT_WR:    refuse_state = !ring_idle_sel;
+      default:         refuse_state = 1'b0;
     endcase
   end
+
+  // Secure-only: the map's registers, and every register of a queue whose AXPROT[1] is 0
+  assign refuse_prot = Cfg.SecureRegs && req_i.nonsecure &&
+                       (jice_regs_op_secure(req_i.op) ||
+                        (jice_regs_op_queue(req_i.op) && !prot_q[req_i.qid][1]));
+  assign refuse      = refuse_state || refuse_prot;
 
   always_comb begin
     gen_d       = gen_q;
@@ -191,6 +205,7 @@ module jice_regs_core
       cbase_hi_d[q] = cbase_hi_q[q];
       prod_d[q]     = prod_q[q];
       flush_d[q]    = 1'b0;
+      prot_d[q]     = prot_q[q];
       if (take && (req_i.qid == QueueWidth'(q))) begin
         unique case (req_i.op)
           CDC_QCTRL_WR: begin
@@ -204,6 +219,7 @@ module jice_regs_core
           CDC_CBASE_LO_WR: cbase_lo_d[q] = req_i.data;
           CDC_CBASE_HI_WR: cbase_hi_d[q] = req_i.data;
           CDC_PROD_WR:     prod_d[q]     = req_i.data[IdxWidth-1:0];
+          CDC_QPROT_WR:    prot_d[q]     = req_i.data[2:0];
           default: ;
         endcase
       end
@@ -269,6 +285,7 @@ module jice_regs_core
     assign qcfg_o[q].cbase     = AddrWidth'({cbase_hi_q[q], cbase_lo_q[q]});
     assign qprod_o[q]          = prod_q[q];
     assign qflush_o[q]         = flush_q[q];
+    assign qprot_o[q]          = prot_q[q];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -428,6 +445,7 @@ module jice_regs_core
         cbase_hi_q[q] <= '0;
         prod_q[q]     <= '0;
         flush_q[q]    <= 1'b0;
+        prot_q[q]     <= QProtAxprotReset;
       end
     end else begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -440,6 +458,7 @@ module jice_regs_core
         cbase_hi_q[q] <= cbase_hi_d[q];
         prod_q[q]     <= prod_d[q];
         flush_q[q]    <= flush_d[q];
+        prot_q[q]     <= prot_d[q];
       end
     end
   end
@@ -449,7 +468,7 @@ module jice_regs_core
   // ---------------------------------------------------------------------------------------------
   `JICE_ASSERT(RspHold_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `JICE_ASSERT(EvtHold_A, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
-  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_XPN_THRESH_HI_WR))
+  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_QPROT_WR))
   `JICE_ASSERT(ReqQueueLegal_A, !req_valid_i || (32'(req_i.qid) < NumQueues))
   `JICE_ASSERT(EvtQueueLegal_A, !cpl_evt_valid_i || (32'(cpl_evt_i.qid) < NumQueues))
   logic msg_any;  // the message holds at least one cause
@@ -481,7 +500,11 @@ module jice_regs_core
     // PROD never runs more than the ring size ahead of CPL
     `JICE_ASSERT(ProdInRing_A, 32'(prod_ahead) <= (32'd1 << rsize_q[q]))
   end
-  // Only writes are refused
-  `JICE_ASSERT(RefuseOnlyWrites_A, !refused || (req_i.op <= CDC_IRQ_W1C))
+  // The queue's state refuses writes only (a read is refused only for its protection type)
+  logic req_is_write;
+
+  assign req_is_write = (req_i.op <= CDC_IRQ_W1C) || (req_i.op >= CDC_XPN_THRESH_LO_WR);
+
+  `JICE_ASSERT(RefuseOnlyWrites_A, req_valid_i && refuse_state |-> req_is_write)
 
 endmodule : jice_regs_core

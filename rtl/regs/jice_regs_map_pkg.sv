@@ -45,6 +45,41 @@ package jice_regs_map_pkg;
   localparam logic [QueueOffsWidth-1:0] RegQCons = 6'h24;
   localparam logic [QueueOffsWidth-1:0] RegQCpl = 6'h28;
   localparam logic [QueueOffsWidth-1:0] RegQCoal = 6'h2c;
+  localparam logic [QueueOffsWidth-1:0] RegQProt = 6'h30;
+
+  // Secure-only registers (a non-secure access ends with PSLVERR)
+  localparam bit RegIdSecure = 1'b0;
+  localparam bit RegVersionSecure = 1'b0;
+  localparam bit RegConfigSecure = 1'b0;
+  localparam bit RegCtrlSecure = 1'b1;
+  localparam bit RegStatusSecure = 1'b0;
+  localparam bit RegIrqStatusSecure = 1'b0;
+  localparam bit RegIrqEnableSecure = 1'b0;
+  localparam bit RegErrInfoSecure = 1'b0;
+  localparam bit RegErrIdxSecure = 1'b0;
+  localparam bit RegInlPnThreshSecure = 1'b1;
+  localparam bit RegInlPnCtxSecure = 1'b1;
+  localparam bit RegInlXpnThreshLoSecure = 1'b1;
+  localparam bit RegInlXpnThreshHiSecure = 1'b1;
+  localparam bit RegInlProtectedSecure = 1'b0;
+  localparam bit RegInlValidatedSecure = 1'b0;
+  localparam bit RegInlIcvFailSecure = 1'b0;
+  localparam bit RegInlReplayFailSecure = 1'b0;
+  localparam bit RegInlErrSecure = 1'b0;
+  localparam bit RegBusStaleSecure = 1'b0;
+  localparam bit RegCtxEccCorrSecure = 1'b1;
+  localparam bit RegQCtrlSecure = 1'b0;
+  localparam bit RegQStatusSecure = 1'b0;
+  localparam bit RegQRingSizeSecure = 1'b0;
+  localparam bit RegQDbaseLoSecure = 1'b0;
+  localparam bit RegQDbaseHiSecure = 1'b0;
+  localparam bit RegQCbaseLoSecure = 1'b0;
+  localparam bit RegQCbaseHiSecure = 1'b0;
+  localparam bit RegQProdSecure = 1'b0;
+  localparam bit RegQConsSecure = 1'b0;
+  localparam bit RegQCplSecure = 1'b0;
+  localparam bit RegQCoalSecure = 1'b0;
+  localparam bit RegQProtSecure = 1'b1;
 
   localparam int unsigned IdIdLsb = 0;
   localparam int unsigned IdIdWidth = 32;
@@ -207,6 +242,9 @@ package jice_regs_map_pkg;
   localparam int unsigned QCoalTimeoutLsb = 8;
   localparam int unsigned QCoalTimeoutWidth = 24;
   localparam logic [23:0] QCoalTimeoutReset = 24'h0;
+  localparam int unsigned QProtAxprotLsb = 0;
+  localparam int unsigned QProtAxprotWidth = 3;
+  localparam logic [2:0] QProtAxprotReset = 3'h2;
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage : jice_regs_map_pkg

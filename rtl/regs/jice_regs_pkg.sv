@@ -49,11 +49,52 @@ package jice_regs_pkg;
     CDC_STALE_RD      = 5'd20,
     CDC_ECC_CORR_RD   = 5'd21,
     CDC_XPN_THRESH_LO_WR = 5'd22,
-    CDC_XPN_THRESH_HI_WR = 5'd23
+    CDC_XPN_THRESH_HI_WR = 5'd23,
+    CDC_QPROT_WR      = 5'd24   // data[2:0]: AXPROT of the queue
   } jice_regs_op_e;
 
+  // Operations on the registers of one queue (secure-only when the queue is secure)
+  function automatic logic jice_regs_op_queue(jice_regs_op_e op);
+    return op inside {CDC_QCTRL_WR, CDC_RSIZE_WR, CDC_DBASE_LO_WR, CDC_DBASE_HI_WR,
+                      CDC_CBASE_LO_WR, CDC_CBASE_HI_WR, CDC_PROD_WR, CDC_QCOAL_WR,
+                      CDC_QSTATUS_RD, CDC_QCONS_RD, CDC_QCPL_RD, CDC_QPROT_WR};
+  endfunction
+
+  // Operations on registers that the map marks secure-only (each operation's register)
+  function automatic logic jice_regs_op_secure(jice_regs_op_e op);
+    unique case (op)
+      CDC_CTRL_WR:          return RegCtrlSecure;
+      CDC_QCTRL_WR:         return RegQCtrlSecure;
+      CDC_RSIZE_WR:         return RegQRingSizeSecure;
+      CDC_DBASE_LO_WR:      return RegQDbaseLoSecure;
+      CDC_DBASE_HI_WR:      return RegQDbaseHiSecure;
+      CDC_CBASE_LO_WR:      return RegQCbaseLoSecure;
+      CDC_CBASE_HI_WR:      return RegQCbaseHiSecure;
+      CDC_PROD_WR:          return RegQProdSecure;
+      CDC_QCOAL_WR:         return RegQCoalSecure;
+      CDC_PN_THRESH_WR:     return RegInlPnThreshSecure;
+      CDC_IRQ_W1C:          return RegIrqStatusSecure;
+      CDC_STATUS_RD:        return RegStatusSecure;
+      CDC_QSTATUS_RD:       return RegQStatusSecure;
+      CDC_QCONS_RD:         return RegQConsSecure;
+      CDC_QCPL_RD:          return RegQCplSecure;
+      CDC_INL_PROT_RD:      return RegInlProtectedSecure;
+      CDC_INL_VAL_RD:       return RegInlValidatedSecure;
+      CDC_INL_ICV_RD:       return RegInlIcvFailSecure;
+      CDC_INL_REPLAY_RD:    return RegInlReplayFailSecure;
+      CDC_INL_ERR_RD:       return RegInlErrSecure;
+      CDC_STALE_RD:         return RegBusStaleSecure;
+      CDC_ECC_CORR_RD:      return RegCtxEccCorrSecure;
+      CDC_XPN_THRESH_LO_WR: return RegInlXpnThreshLoSecure;
+      CDC_XPN_THRESH_HI_WR: return RegInlXpnThreshHiSecure;
+      CDC_QPROT_WR:         return RegQProtSecure;
+      default:              return 1'b1;
+    endcase
+  endfunction
+
   // Response of the core-domain register block: read data (zero for writes), and err for a
-  // write that the queue's state refuses (the access ends with PSLVERR, nothing changed)
+  // write that the queue's state refuses or a non-secure access to a secure-only register (the
+  // access ends with PSLVERR, nothing changed, read data zero)
   typedef struct packed {
     logic        err;
     logic [31:0] data;

@@ -7,7 +7,8 @@
 // and jice_regs_pkg.
 //
 // jice_regs_req_t, request from the APB domain to the core-domain register block: operation,
-//   queue, and for writes the register value already masked to its fields.
+//   queue, PPROT[1] of the access (non-secure), and for writes the register value already
+//   masked to its fields.
 // jice_regs_evt_t, interrupt causes collected in the core domain since the previous message, and
 //   the first error and PN threshold event among them: cpl, per queue, the coalescing of the
 //   queue raised CPL; err, a status other than ST_OK and ST_AUTH_FAIL; auth, ST_AUTH_FAIL;
@@ -20,6 +21,7 @@
 `define JICE_REGS_REQ_T(Cfg) struct packed { \
     jice_regs_op_e op; \
     logic [jice_queue_width(Cfg)-1:0] qid; \
+    logic nonsecure; \
     logic [31:0] data; \
   }
 

@@ -233,6 +233,7 @@ module jice_sched_fetch
     f_req.len    = LenWidth'({f_cnt_q, 6'b0});
     f_req.client = RD_DESC;
     f_req.user   = UserWidth'(f_qid_q);
+    f_req.qid    = 3'(f_qid_q);
     f_req.last   = 1'b1;
   end
 

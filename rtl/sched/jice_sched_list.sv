@@ -186,6 +186,7 @@ module jice_sched_list
     if (sel_cont_d) begin
       req_o.addr   = cont_addr;
       req_o.user   = UserWidth'(slot_walk_q[walk_slot].qid);
+      req_o.qid    = 3'(slot_walk_q[walk_slot].qid);
       rec_in.slot  = walk_slot;
       rec_in.list  = cont_list;
       rec_in.start = ListEntWidth'(fetched_q[walk_slot][cont_list]);
@@ -193,6 +194,7 @@ module jice_sched_list
     end else begin
       req_o.addr   = rq_base[rq_sel.list];
       req_o.user   = UserWidth'(slot_walk_q[req_slot].qid);
+      req_o.qid    = 3'(slot_walk_q[req_slot].qid);
       rec_in.slot  = req_slot;
       rec_in.list  = rq_sel.list;
       rec_in.start = '0;

@@ -165,10 +165,10 @@ module jice_top
   `JICE_STATIC_ASSERT(CfgReadIds_A, Cfg.MaxReadBursts <= (1 << IdWidth),
                       "Cfg.MaxReadBursts must not exceed the 2^IdWidth AXI4 IDs")
 
-  // Bus attributes of every AXI4 transaction: normal non-cacheable bufferable, unprivileged
-  // non-secure data access, no exclusive access, no QoS
+  // Bus attributes of every AXI4 transaction: normal non-cacheable bufferable, no exclusive
+  // access, no QoS; AxPROT is the Q_PROT register of the transaction's queue (reset value:
+  // unprivileged non-secure data access)
   localparam logic [3:0] AxiCache = 4'b0011;
-  localparam logic [2:0] AxiProt = 3'b010;
 
   // ---------------------------------------------------------------------------------------------
   // Resets
@@ -205,6 +205,7 @@ module jice_top
   jice_qcfg_t          qcfg  [NumQueues];
   logic [IdxWidth-1:0] qprod [NumQueues];
   logic                qflush[NumQueues];
+  logic [2:0]          qprot[NumQueues];   // AxPROT of each queue's reads and writes
   jice_qstat_t         qstat [NumQueues];
 
   // Completion events (write DMA -> scheduler, register file)
@@ -409,6 +410,7 @@ module jice_top
     .qcfg_o         (qcfg),
     .qprod_o        (qprod),
     .qflush_o       (qflush),
+    .qprot_o        (qprot),
     .qstat_i        (qstat),
     .cpl_evt_valid_i(cpl_evt_valid),
     .cpl_evt_i      (cpl_evt),
@@ -522,6 +524,7 @@ module jice_top
     .req_valid_i (rdma_req_valid),
     .req_ready_o (rdma_req_ready),
     .req_i       (rdma_req),
+    .qprot_i     (qprot),
     .data_valid_o(rd_data_valid),
     .data_ready_i(rd_data_ready),
     .data_o      (rd_data),
@@ -744,6 +747,7 @@ module jice_top
     .wjob_valid_i   (wjob_valid),
     .wjob_ready_o   (wjob_ready),
     .wjob_i         (wjob),
+    .qprot_i        (qprot),
     .seg_valid_i    (wseg_valid),
     .seg_ready_o    (wseg_ready),
     .seg_i          (wseg),
@@ -778,7 +782,7 @@ module jice_top
   assign m_axi_awburst_o = aw.burst;
   assign m_axi_awlock_o  = 1'b0;
   assign m_axi_awcache_o = AxiCache;
-  assign m_axi_awprot_o  = AxiProt;
+  assign m_axi_awprot_o  = aw.prot;
   assign m_axi_awqos_o   = 4'd0;
   assign m_axi_awvalid_o = aw_valid;
   assign aw_ready        = m_axi_awready_i;
@@ -801,7 +805,7 @@ module jice_top
   assign m_axi_arburst_o = ar.burst;
   assign m_axi_arlock_o  = 1'b0;
   assign m_axi_arcache_o = AxiCache;
-  assign m_axi_arprot_o  = AxiProt;
+  assign m_axi_arprot_o  = ar.prot;
   assign m_axi_arqos_o   = 4'd0;
   assign m_axi_arvalid_o = ar_valid;
   assign ar_ready        = m_axi_arready_i;

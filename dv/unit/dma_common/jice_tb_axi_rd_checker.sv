@@ -39,6 +39,8 @@ module jice_tb_axi_rd_checker
   `JICE_ASSERT(ArLen_A, ar_valid_i |-> ar_i.len < 8'(AxiMaxBurstBeats))
   `JICE_ASSERT(ArSize_A, ar_valid_i |-> ar_i.size == 3'(SizeLog2))
   `JICE_ASSERT(ArBurst_A, ar_valid_i |-> ar_i.burst == AxiBurstIncr)
+  // The unit benches give every queue the reset value of Q_PROT
+  `JICE_ASSERT(ArProt_A, ar_valid_i |-> ar_i.prot == 3'b010)
   `JICE_ASSERT(ArPage_A, ar_valid_i |-> !crosses_page(ar_i.addr, ar_i.len))
   `JICE_ASSERT(ArId_A, ar_valid_i |-> 32'(ar_i.id) < MaxIds)
   `JICE_ASSERT(RStable_A, r_valid_i && !r_ready_i |=> r_valid_i && $stable(r_i))

@@ -44,6 +44,8 @@ module jice_tb_axi_wr_checker
   `JICE_ASSERT(WStable_A, w_valid_i && !w_ready_i |=> w_valid_i && $stable(w_i))
   `JICE_ASSERT(AwLen_A, aw_valid_i |-> aw_i.len < 8'(AxiMaxBurstBeats))
   `JICE_ASSERT(AwSize_A, aw_valid_i |-> aw_i.size == 3'(SizeLog2))
+  // The unit benches give every queue the reset value of Q_PROT
+  `JICE_ASSERT(AwProt_A, aw_valid_i |-> aw_i.prot == 3'b010)
   `JICE_ASSERT(AwBurst_A, aw_valid_i |-> aw_i.burst == AxiBurstIncr)
   `JICE_ASSERT(AwPage_A, aw_valid_i |-> !crosses_page(aw_i.addr, aw_i.len))
   `JICE_ASSERT(BStable_A, b_valid_i && !b_ready_i |=> b_valid_i && $stable(b_i))

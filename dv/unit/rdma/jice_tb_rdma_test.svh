@@ -218,6 +218,7 @@ class jice_tb_rdma_test;
       r.len = LenWidth'(s.len[i]);
       r.client = s.client;
       r.user = s.user;
+      r.qid = '0;
       r.last = (i == s.addr.size() - 1);
       req.push(r);
     end

@@ -33,6 +33,9 @@ module tb_jice_rdma;
     .req_valid_i (u_port_if.req_valid),
     .req_ready_o (u_port_if.req_ready),
     .req_i       (u_port_if.req),
+    // ARPROT per queue: the reset value of Q_PROT (the per-queue values are checked by
+    // top_secure, which maps every AR to the queue that owns its address)
+    .qprot_i     ('{default: 3'b010}),
     .data_valid_o(u_port_if.data_valid),
     .data_ready_i(u_port_if.data_ready),
     .data_o      (u_port_if.data),

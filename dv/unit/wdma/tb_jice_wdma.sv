@@ -34,6 +34,8 @@ module tb_jice_wdma;
     .wjob_valid_i   (u_port_if.wjob_valid),
     .wjob_ready_o   (u_port_if.wjob_ready),
     .wjob_i         (u_port_if.wjob),
+    // AWPROT per queue: the reset value of Q_PROT (per-queue values: top_secure)
+    .qprot_i        ('{default: 3'b010}),
     .seg_valid_i    (u_port_if.seg_valid),
     .seg_ready_o    (u_port_if.seg_ready),
     .seg_i          (u_port_if.seg),

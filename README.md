@@ -108,6 +108,7 @@ The configuration is set by parameters alone: `jice_top` takes one parameter, `C
 | `MaxReadBursts` (outstanding reads)       | 16                              | 4                       |
 | `PrefetchDepth`, `MaxJobs`, `RobBeats`    | 4, 32, 128                      | 4, 8, 64                |
 | `InlFrameBytes` (inline egress buffer)    | 2,000                           | 2,000                   |
+| `SecureRegs` (secure-only registers)      | 1                               | 1                       |
 
 ```systemverilog
 jice_top #(
