@@ -149,7 +149,8 @@ apb_clk_i      100 MHz      APB4 slave, register storage, irq_o
 rst_ni         async, low   reset of the whole block (both domains); released synchronously
                             in each domain (jice_rst_sync)
 apb_rst_ni     async, low   reset of the whole block (both domains), like ``rst_ni``
-test_en_i      static       scan: opens the clock gates, passes the resets through
+test_en_i      static       scan: opens the clock gates, passes the resets through; purges no
+                            key material (section "Security")
 =============  ===========  ==================================================================
 
 The two clocks have no phase relation; every crossing is inside ``jice_regs`` through

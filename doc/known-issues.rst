@@ -32,6 +32,21 @@ Features not built
 * PN read-back and set are on the key-load port only (the programming model's choice); no APB
   register returns a context's PN.
 
+* Test-mode purge (secure scan): not built. ``test_en_i`` opens every clock gate and purges
+  nothing, so the keys in the AES stage registers, the formatter's key banks, the crypto core's
+  H tables and the key RAM's read registers (in flop builds the key RAM rows too) can be shifted
+  out by scan; the functional key purge cannot serve, as open gates let every gated bank load
+  on each edge. The policy is specified in the integration guide ("Security"); it needs a
+  synchronous clear in each unit and an input of the context store.
+* Completion and tag writes keep AWID 0 with the data writes, so a slow completion-ring slave
+  delays the B responses of every later job's data (``wdma.rst``, "ID use and ordering
+  argument"); their own AWID, with the completion issued after its data's B responses, and the
+  before/after figure with a slow completion slave are not built or measured.
+* IRQ_STATUS and IRQ_ENABLE are not split by PPROT (one interrupt line): a non-secure driver can
+  mask or clear the INL_PN and CTX_ECC causes that the secure world relies on.
+* ``Cfg.SecureRegs`` = 0 is elaborated by no lint or test configuration (both shipped
+  configurations and the mid-range one set it), so the build without the PPROT check is not run.
+
 Targets
 =======
 
