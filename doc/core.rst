@@ -311,10 +311,11 @@ also checks, with no purge, that every look-aside entry is zero MaxJobs cycles a
 result. The inline ring zeroes a taken entry in the first cycle without a set to write
 (``inl_hpow_ready_o`` never waits for it). After reset every entry of both tables is
 zeroed, one per cycle, with both write ports refusing sets for max(MaxJobs, InlHpowSlots) cycles (a
-reset under traffic would otherwise leave the sets of the lost jobs). The tables therefore hold only
-the sets of hashes that have not started. Rate: GMAC-only jobs (J0, AAD, LEN) and empty jobs (J0,
-LEN) back to back run at one item per cycle, measured by ``dv/unit/core`` (section "GMAC-only and
-empty jobs": 2.530 cycles per job for 2.523 items per job); the H-power FIFO of 10 sets allowed only
+reset under traffic would otherwise leave the sets of the lost jobs). The tables therefore hold the
+sets of hashes that have not started and, until their zeroing, taken sets that are never read.
+Rate: GMAC-only jobs (J0, AAD, LEN) and empty jobs (J0, LEN) back to back run at one item per
+cycle, measured by ``dv/unit/core`` (section "GMAC-only and empty jobs": 2.538 cycles per job for
+2.523 items per job with the lazy zeroing, 2.530 for 2.523 before it); the H-power FIFO of 10 sets allowed only
 about one job per 6 cycles, as each set waited the AES latency and the look-ahead (about 60 cycles)
 for its hash. In the engine such jobs run at 5.295 (empty) and 8.266 (GMAC-only, 64 bytes of AAD)
 cycles per job (``make perf``, INFO), a rate set before the core (the context store answers one
@@ -575,8 +576,9 @@ Register                                    Cleared on ``key_purge_i``
                                             cycles after reset (max(MaxJobs, InlHpowSlots)
                                             cycles, the writes refused meanwhile: a reset
                                             under traffic would leave the sets of the lost
-                                            jobs), so the tables hold only the sets of hashes
-                                            that have not started
+                                            jobs), so the tables hold the sets of hashes that
+                                            have not started and taken sets waiting for their
+                                            zeroing (never read)
 ``u_la_out.u_tag``, ``u_inl_out.u_tag``     every entry that holds no job (``live_q`` clear):
 (``jice_tag`` entries)                      after a reset under traffic the entries of the lost
                                             jobs keep their E(K,J0); an entry is also zeroed in
