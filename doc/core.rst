@@ -315,7 +315,8 @@ reset under traffic would otherwise leave the sets of the lost jobs). The tables
 sets of hashes that have not started and, until their zeroing, taken sets that are never read.
 Rate: GMAC-only jobs (J0, AAD, LEN) and empty jobs (J0, LEN) back to back run at one item per
 cycle, measured by ``dv/unit/core`` (section "GMAC-only and empty jobs": 2.538 cycles per job for
-2.523 items per job with the lazy zeroing, 2.530 for 2.523 before it); the H-power FIFO of 10 sets allowed only
+2.523 items per job with the lazy zeroing; 2.495 for 2.497 on the tree before it, with the
+other item mix that its timing drew: about one item per cycle in both); the H-power FIFO of 10 sets allowed only
 about one job per 6 cycles, as each set waited the AES latency and the look-ahead (about 60 cycles)
 for its hash. In the engine such jobs run at 5.295 (empty) and 8.266 (GMAC-only, 64 bytes of AAD)
 cycles per job (``make perf``, INFO), a rate set before the core (the context store answers one
