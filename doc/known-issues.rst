@@ -93,6 +93,14 @@ Failing tests
 Verification and sign-off not run yet
 =====================================
 
+* The crypto core's H-power table gives the zeroing of taken entries priority over writes during
+  a key purge (``la_flush_q``, assertion ``FlushZeroes_A``), but no test fails without it: the
+  unit test's traffic leaves cycles without a write right after each purge, where the lazy
+  zeroing alone clears the entries.
+* ``make synth`` was not run after the lazy H-power zeroing (two 32-bit entry-state vectors and
+  two 32-entry priority encoders at zonal-gateway), the PPROT check and Q_PROT (ARPROT and AWPROT
+  per queue, three flops per write-DMA job slot): the README's area and slack figures predate them.
+
 * ``make pnr`` (layout of body-controller, unit by unit: ``doc/synthesis.rst``, "Layout") has
   laid out only the units of the table there; the crypto core's glue (``core``) and the top-level
   glue (``top``) need the laid-out units as blocks with abstracts, which the flow setup does not
