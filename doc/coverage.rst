@@ -54,14 +54,14 @@ AES-CMAC tests (``top_cmac_vectors``, ``top_cmac_random``), ``top_inline_xpn``,
 ``top_inline_upstream`` and ``top_rings`` (and their ``_bc`` directories) joined the lists with
 the cover points of the AES-CMAC status and detail codes and of the design events.
 
-The four builds and all tests share a pool of ``COV_JOBS`` slots (``TEST_JOBS`` when only it
-is set; half the cores, 1 to 4, by default), and the builds take one more token each, so at
-most one model builds at a time: a model is built as soon as the build token and a slot are
-free and its tests are queued behind it, so the tests of one build run while the next model
-builds. Each build runs ``VERILATOR_JOBS`` C++ jobs (default: the cores divided by the slots). The tests run with the plusargs of their own ``test.conf``,
-``+verilator+rand+reset+2`` and ``+verilator+seed+N`` (N the test's ``+seed``, as
-``dv/bin/run_test``), longest first, each writing ``build/cov/<test>/coverage.dat``; the
-wall-clock limit of each is twice that of its ``test.conf``.
+The four builds and all tests share a pool of ``COV_JOBS`` slots (``TEST_JOBS`` when only it is
+set; half the cores, 1 to 4, by default), and the builds take one more token each, so at most one
+model builds at a time: a model is built as soon as the build token and a slot are free and its
+tests are queued behind it, so the tests of one build run while the next model builds. Each build
+runs ``VERILATOR_JOBS`` C++ jobs (default: the cores divided by the slots). The tests run with the
+plusargs of their own ``test.conf``, ``+verilator+rand+reset+2`` and ``+verilator+seed+N`` (N the
+test's ``+seed``, as ``dv/bin/run_test``), longest first, each writing
+``build/cov/<test>/coverage.dat``; the wall-clock limit of each is twice that of its ``test.conf``.
 
 A test passes by the rule of ``dv/bin/run_test`` (exit code 0, a ``TEST PASSED`` line, no
 ``TEST FAILED`` or ``%Error`` line) and must also write its ``coverage.dat``. A test listed as a
@@ -154,6 +154,8 @@ Cover-point bins, each reported with its reason and how many of its bins were hi
 * ``zgw:cg_status.cp_detail.d4``: malformed detail 4 (context number) at zonal-gateway: with 256
   contexts the 8-bit context field cannot name a context that does not exist
   (``top_directed_bc`` reaches it at body-controller).
+* ``zgw:cg_cmac_mal.cp_cmac_detail.d4``: the AES-CMAC jobs' malformed detail 4 at
+  zonal-gateway, for the same reason (added after the run below, which counted it as missed).
 * ``*:cg_status.cp_status.job_err``: ST_JOB_ERR at both configurations. The crypto core writes
   it only when its tag unit joins a job with another job's entry, an internal sequence error
   that the core's senders never cause (assertion ``JoinJob_A``); no stimulus at the ports can
@@ -165,68 +167,98 @@ No other line, branch, file, unit or bin is excluded.
 Results
 =======
 
-One full run of ``make coverage`` with ``COV_JOBS=3`` and ``VERILATOR_JOBS=2``, on the
-eight-core machine while other builds (a synthesis run, the mutant run, the 10,000-job
-regression and a CI check) kept it at a load of about 15 to 20: the whole run took 1,058 s,
-every test passed, and it ended with ``COVERAGE all goals met`` (exit code 0). The times depend
-on the load; an earlier run with ``COV_JOBS=4`` took 788 s, and the run of ``make check`` in
-``bash .ci/run`` on a clean clone, with nothing else running, took 535 s (the same figures, all
-goals met).
+One run of ``make coverage`` with ``TEST_JOBS=2 VERILATOR_JOBS=2`` (two slots, one model build
+at a time), on the tree of the design-event cover points (the RTL unchanged from the branch
+point), on the eight-core machine at a load of 25 to 37 from other builds: the builds took 730 s
+(``zgw``), 506 s (``bc``) and 355 s (``bc_macro``), the whole run 3,284 s, and it ended with
+``COVERAGE FAILED`` (exit code 1). Of the 64 tests of ``dv/bin/run_coverage --list``, 57 passed
+(six of them listed as known failures that passed: top_cmac_random(_bc),
+top_cmac_vectors(_bc), top_inline_errors, top_keys_rotate_bc) and these did not:
 
-=========  ======================  ======================
-Unit       Line                    Branch
-=========  ======================  ======================
-aes        100.0 % (345/345)       100.0 % (245/245)
-common     98.0 % (195/199)        97.5 % (237/243)
-core       100.0 % (254/254)       100.0 % (229/229)
-ctx        100.0 % (525/525)       99.5 % (187/188)
-dma        99.7 % (667/669)        100.0 % (218/218)
-fmt        100.0 % (500/500)       100.0 % (160/160)
-ghash      100.0 % (274/274)       100.0 % (177/177)
-inline     100.0 % (569/569)       100.0 % (516/516)
-regs       100.0 % (484/484)       99.0 % (97/98)
-sched      100.0 % (652/652)       99.6 % (270/271)
-tag        100.0 % (62/62)         100.0 % (82/82)
-top        100.0 % (1/1)           100.0 % (2/2)
-**Total**  **99.9 % (4528/4534)**  **99.6 % (2420/2429)**
-=========  ======================  ======================
+* the ``zgw_macro`` model did not build (``dv/top/tests/jice_ecc_bind.sv`` names
+  ``g_m3`` in the context store's PN RAM macro grid, which the zonal-gateway ASAP7 mapping does
+  not have), so top_smoke_macro, top_random_macro and top_keys_ecc_macro did not run and the
+  zonal-gateway figures below have no ASAP7 data;
+* top_inline_ecc and top_inline_ecc_bc failed (a validated frame on a corrupt PN word ended
+  with CTX_ERR where the test expects REPLAY_FAIL) and stopped at the error limit, so their
+  coverage is lost;
+* top_err_next failed on a fault of the test (it read ERR_INFO after every error job without
+  clearing it; fixed after this run) and lost its coverage; top_err_next_bc failed on the same
+  fault (coverage kept). After the fix, ``dv/bin/run_test``: top_err_next passes (next hash
+  started while the error job's hash was in flight: 9 of 10 jobs with the error on the last
+  text beat, 9 on the last AAD beat, 8 on the expected tag); top_err_next_bc is a known failure
+  (3 of 10 on the last text beat, none on the AAD or the tag).
 
-Both totals meet the 90 % target (``COVERAGE line 99.9 target 90 MET``, ``COVERAGE branch 99.6
-target 90 MET``); the excluded functions hold 170 line and 90 branch records, none of them hit.
-Cover points: 616 of 669 bins hit, 53 excluded (52 AES-192 bins at body-controller, detail 4 at
-zonal-gateway), none missed: at zonal-gateway cg_crypto 76/76, cg_hpow 3/3, cg_inl_events 2/2,
-cg_inl_flags 8/8, cg_inl_frame 159/159, cg_iv 19/19, cg_keyload 5/5, cg_layout 16/16,
-cg_lengths 64/64, cg_status 30/31; at body-controller cg_crypto 54/76, cg_hpow 3/3,
-cg_inl_events 2/2, cg_inl_flags 8/8, cg_inl_frame 60/85, cg_iv 14/19, cg_keyload 4/4,
-cg_layout 16/16, cg_lengths 48/48, cg_status 25/25 (the rest excluded). Of them,
-``top_inline_cross`` alone hit two zonal-gateway cells of cg_inl_frame that the random frames
-of the other inline tests missed (protect, offset 0, one block over a multiple of q, AES-128;
-validate, offset 0, the same residue, AES-256).
+Line and branch coverage of ``rtl/``, both configurations merged (``UNIT`` and ``COVERAGE``
+lines):
 
-These figures are of the run above, before cg_status gained the bins of ST_POLICY and ST_CTX_ERR
-(``cp_status.policy``, ``cp_status.ctx_err``: two bins more at each configuration, which
-``top_keys_policy(_bc)`` and ``top_keys_ecc(_bc)`` are written to reach); ``make coverage`` has
-not been run since, so whether they are hit is not measured.
+======  ==================  ==================
+Unit    Line                Branch
+======  ==================  ==================
+aes     100.0 % (345/345)   100.0 % (245/245)
+cmac    100.0 % (146/146)   100.0 % (63/63)
+common  98.0 % (199/203)    97.5 % (233/239)
+core    100.0 % (296/296)   100.0 % (250/250)
+ctx     97.5 % (620/636)    97.0 % (230/237)
+dma     99.7 % (682/684)    100.0 % (224/224)
+fmt     100.0 % (568/568)   100.0 % (210/210)
+ghash   100.0 % (274/274)   100.0 % (177/177)
+inline  100.0 % (649/649)   100.0 % (585/585)
+regs    100.0 % (537/537)   99.1 % (109/110)
+sched   100.0 % (664/664)   99.6 % (270/271)
+tag     100.0 % (75/75)     100.0 % (97/97)
+top     100.0 % (1/1)       100.0 % (2/2)
+Total   99.6 % (5056/5078)  99.4 % (2695/2710)
+======  ==================  ==================
 
-The 6 lines and 9 branches not hit in this run, none excluded, were not itemized again; the
-earlier run (788 s, before the common cells were folded into one FIFO and one spill register
-and before the context store's faster read path) missed 14 lines and 19 branches, none excluded
-(the code is simulated; these arms are counted as misses): the ``flush_i`` arms of ``jice_fifo`` and ``jice_gated_fifo`` (every
-instance ties ``flush_i`` low; 7 lines, 9 branches); the ``default`` arms of state-machine cases
-(the state registers are reset and only take named states: ``jice_hs_cdc`` source and
-destination, ``jice_ctx_hpow``, ``jice_fmt_iv_hash``, ``jice_sched_list_emit``; 5 lines, 2
-branches); the
-first part of a completion record that crosses a 4 KiB boundary (``jice_wdma_job``, 2 lines:
-the completion ring base is 16-byte aligned, so no 16-byte record crosses one); constant arms of
-the shipped configurations (the one-lane arm of ``jice_ctx_hpow``, q = 1; the one-descriptor
-arm of the prefetch slot in ``jice_sched_fetch``); the scan bypass of ``jice_rst_sync``
-(``test_en_i`` stays low in every test); the saturation of ``CTX_ECC_CORR`` (2^32
-corrections); and four arms that the tests did not reach (not analysed further): the
-round-past arm of the iterative AES loop's round counter, the CDC destination's valid state
-held without ``dst_ready_i``, a frame-end response of ``jice_ctx_pn`` held without its ready,
-and a PN threshold event of ``jice_regs_core`` while one is pending (``top_inline_errors``
-raises a second threshold event and checks that INL_PN_CTX keeps the first; the arm was still
-not hit). ``build/cov/merged.info`` lists every record.
+The same for each configuration alone (``CONFIG zgw ...``, ``CONFIG bc ...`` lines; zgw is
+zonal-gateway without its ASAP7 build, bc body-controller with it):
+
+======  ==================  ==================  ==================  ==================
+Unit    Line, zgw           Branch, zgw         Line, bc            Branch, bc
+======  ==================  ==================  ==================  ==================
+aes     100.0 % (290/290)   100.0 % (215/215)   100.0 % (345/345)   100.0 % (105/105)
+cmac    100.0 % (146/146)   98.4 % (62/63)      100.0 % (146/146)   100.0 % (63/63)
+common  97.8 % (179/183)    97.3 % (215/221)    98.0 % (199/203)    97.5 % (233/239)
+core    100.0 % (296/296)   100.0 % (155/155)   100.0 % (296/296)   100.0 % (155/155)
+ctx     95.9 % (610/636)    95.2 % (200/210)    97.5 % (620/636)    95.7 % (201/210)
+dma     99.7 % (677/679)    100.0 % (220/220)   99.7 % (682/684)    100.0 % (224/224)
+fmt     100.0 % (541/541)   100.0 % (202/202)   100.0 % (568/568)   100.0 % (210/210)
+ghash   100.0 % (274/274)   100.0 % (139/139)   100.0 % (254/254)   100.0 % (129/129)
+inline  98.5 % (637/647)    97.7 % (254/260)    100.0 % (601/601)   100.0 % (372/372)
+regs    100.0 % (537/537)   99.1 % (109/110)    100.0 % (537/537)   99.1 % (109/110)
+sched   99.5 % (657/660)    99.6 % (223/224)    100.0 % (664/664)   99.6 % (225/226)
+tag     100.0 % (75/75)     100.0 % (97/97)     100.0 % (75/75)     100.0 % (97/97)
+top     100.0 % (1/1)       100.0 % (2/2)       100.0 % (1/1)       100.0 % (2/2)
+Total   99.1 % (4920/4965)  98.8 % (2093/2118)  99.6 % (4988/5010)  99.2 % (2125/2142)
+======  ==================  ==================  ==================  ==================
+
+Every total meets the 90 % target (merged, zonal-gateway and body-controller; without the
+lost coverage of top_err_next, top_inline_ecc(_bc) and the zonal-gateway ASAP7 tests). The
+lines and branches not hit were not itemized in this run (``build/cov/merged.info`` and the
+per-configuration files list every record).
+
+Cover points: 861 of 923 bins hit, 58 excluded, 4 missed (``COVERAGE user 93.3``):
+
+* missed: ``zgw:cg_err_next.cp_err_next.last_aad`` (only top_err_next reaches it, and its
+  coverage was lost in this run; the fixed test reaches it alone, above),
+  ``bc:cg_err_next.cp_err_next.last_aad`` and ``bc:cg_err_next.cp_err_next.expected_tag`` (not
+  reached at body-controller: top_err_next_bc, a known failure),
+  ``zgw:cg_cmac_mal.cp_cmac_detail.d4`` (the AES-CMAC detail 4, context number, cannot occur
+  with 256 contexts, as for cg_status; the exclusion was added after this run);
+* design-event groups: at zonal-gateway cg_core_lengths 47/47, cg_core_kinds 6/6, cg_ctr_wrap
+  2/2, cg_hpow_busy 3/3, cg_iv_slots 2/2, cg_err_next 2/3, cg_bus_err 15/15; at
+  body-controller 27/27, 6/6, 2/2, 3/3, 2/2, 1/3, 15/15;
+* job-sampled groups: at zonal-gateway cg_crypto 76/76, cg_lengths 64/64, cg_iv 19/19,
+  cg_layout 16/16, cg_status 36/38 (2 excluded: detail 4 and ST_JOB_ERR; ST_POLICY and
+  ST_CTX_ERR hit), cg_cmac 44/44, cg_cmac_mal 7/8, cg_keyload 5/5, cg_hpow 3/3, cg_inl_frame
+  159/159, cg_inl_flags 8/8, cg_inl_events 2/2; at body-controller cg_crypto, cg_iv, cg_cmac
+  and cg_inl_frame every bin but the excluded AES-192 bins, cg_lengths 48/48, cg_layout 16/16,
+  cg_status 31/32 (ST_JOB_ERR excluded), cg_cmac_mal 8/8, cg_keyload 4/4, cg_hpow 3/3,
+  cg_inl_flags 8/8, cg_inl_events 2/2.
+
+The earlier runs (1,058 s and 788 s, before the AES-CMAC, XPN and design-event work) are
+superseded; their figures are not repeated.
 
 What is not measured
 ====================
