@@ -262,6 +262,8 @@ key sizes differ between them). Excluded, with the reason printed by the script:
   configuration builds AES-128 and AES-256 only;
 * zonal-gateway, malformed detail 4 (``cg_status.cp_detail.d4``, context number): with 256
   contexts the 8-bit context field cannot name a context that does not exist;
+* zonal-gateway, the AES-CMAC detail 4 (``cg_cmac_mal.cp_cmac_detail.d4``), for the same
+  reason;
 * both configurations, ST_JOB_ERR (``cg_status.cp_status.job_err``): the crypto core writes it
   only on an internal sequence error at its tag unit, which no stimulus at the ports can cause
   (``dv/unit/cmac_tag`` forces it).
@@ -320,7 +322,9 @@ while the next job's hash fills    text (encryption), of the AAD (GMAC) and of
                                    by a good job on the queue: ST_RD_ERR and
                                    ST_OK by the model, ERR_INFO; fails unless
                                    cg_err_next saw each of the three; idle at
-                                   the end as top_errors
+                                   the end as top_errors (at body-controller
+                                   a known failure: only the text case was
+                                   reached)
 Completion after data              B of every data and tag write before the     every test
                                    completion record write
 Key install and rotation           installs under traffic on contexts in use;   top_random,
