@@ -122,19 +122,29 @@ ghash_take_bc, _zgw            jice_ghash, body-controller,    abc pdr   PROVED 
                                zonal-gateway; clock free
 pend_room_bc                   pending FIFO, jice_gcm_lend,    abc pdr   PROVED        21 s
                                jice_ghash; body-controller
-pend_room_zgw_zgw              as above, zonal-gateway         abc pdr   PROVED        1,124 s
-                                                                                       (254 s CPU)
+pend_room_zgw_zgw              as above, zonal-gateway         abc pdr   PROVED        80-1,124 s
+                                                                                       (76-634 s
+                                                                                       CPU)
 c10_bc, c10_zgw                mutant miter, jice_ctx_hpow     abc pdr   PROVED (2)    21, 60 s
 c15                            mutant miter, jice_wdma_agen,   smtbmc    PROVED        15 s
                                body-controller                 yices,
                                                                k-ind. 4
 =============================  ==============================  ========  ============  =======
 
-The five proofs below the line were run one by one (``sby`` on each file, times on a machine
-with a load average of about 25) and again inside ``dv/mutants/run_mutants c10 c15``
-(``EQUIVALENT`` for both, each with its cover run); their cover runs (``ghash_take_cover`` bc
-and zgw 24 steps, ``pend_room_cover`` bc and zgw 60 steps, ``c10_cover`` 40, ``c15_cover`` 20)
-reached every cover point.
+The proofs below hs_cdc were run one by one (``sby`` on each file, times on a machine with a
+load average of about 25), inside ``dv/mutants/run_mutants c10 c15`` (``EQUIVALENT`` for both,
+each with its cover run) and in ``make formal`` (below); their cover runs (``ghash_take_cover``
+bc and zgw 24 steps, ``pend_room_cover`` bc and zgw 60 steps, ``c10_cover`` 40, ``c15_cover``
+20) reached every cover point. The zonal-gateway pending-FIFO proof varies most: 76, 254 and
+634 s of CPU time in three runs (abc pdr), within the 1,200 s of ``FORMAL_TIMEOUT`` but the
+longest file of the suite.
+
+``make formal`` with these files (RTL of this release, load average about 15 to 25): ``27
+proved, 0 failed``, 23 cover runs reached every cover point, 1 known failure
+(``cmac_chain_count``, listed in the known issues), 18 minutes wall time. A run before it
+counted 1 failure, ``c15_cover``: ``dv/mutants/run_mutants`` ran the same cover run in the same
+work folder at the same time (both reached every cover point); ``run_mutants`` now runs its
+proofs in its own folder (``FORMAL_OUT``).
 
 Closing line: ``19 proved, 0 failed`` (again after the two cells became one each with the
 ``ClockGate`` parameter and ``clear_i`` on both spill register variants). The 17 cover runs (FIFO
