@@ -976,7 +976,11 @@ cut) and ``top_inline_sl_bc`` (1,264, 512, 432) pass; ``top_inline_vectors`` and
 longest ``tready`` low with the egress free as before: 2, 3 and 14 cycles at zonal-gateway, 101,
 51 and 53 at body-controller); ``top_inline_errors`` passes at its seed 35 (its listed failure,
 ``LastInPhase_A``, did not recur: the stimulus now carries SL octets that fit, so the frames and
-their timing differ; the cause of the listed failure was not analysed); ``top_perf_bc`` passes
+their timing differ; the cause of the listed failure was not analysed); ``top_inline_random``, ``top_inline_replay``, ``top_inline_cross``, ``top_inline_xpn``,
+``top_inline_install``, ``top_keys_policy`` and ``top_keys_ecc`` pass; ``top_inline_ecc`` passes
+with the model's CTX_ERR for validated frames on an uncorrectable PN word (a frame start reads
+the PN word in both directions, "Errors") and the PN word's layout of the context store (check
+bits of code word 0 at 170:163, the window at 161:130); ``top_perf_bc`` passes
 (INFO lines ``inline_short_protect_first_beat_latency`` 124 and
 ``inline_short_padded_validate_first_beat_latency`` 129 cycles at body-controller);
 ``top_perf`` ends as its listed known failure (the validate stream lines), with the protect
@@ -994,8 +998,9 @@ frames whose SL octet a flip changed, then the short-length phase, leave with th
 length), the SL end check removed from MALFORMED (frames of the sweep leave with an ICV and no
 flag), the status word's context held at zero and the direction of a protected frame's last
 ICV beat inverted (the sink's status-word check on the first frames).
-Not run on this RTL: ``top_inline_errors_steps``, the top-level inline tests at body-controller
-other than those named above (``top_inline_errors_bc``, ``_random_bc``, ``_replay_bc``,
-``_cross_bc``, ``_ecc_bc``, ``_xpn_bc``, ``top_keys_policy_bc``, ``top_keys_ecc_bc``), formal
-and coverage; ``make synth`` of the port was not run after the SL logic (its paths were not
+``top_perf`` on a copy of the tree before these changes gives the same validate stream figures
+(7.065 cycles per 64-byte frame). Not run on this RTL: ``top_inline_errors_steps``, the top-level
+inline tests at body-controller other than those named above (``top_inline_errors_bc``,
+``_random_bc``, ``_replay_bc``, ``_cross_bc``, ``_ecc_bc``, ``_xpn_bc``, ``top_keys_policy_bc``,
+``top_keys_ecc_bc``), formal and coverage; ``make synth`` of the port was not run after the SL logic (its paths were not
 timed).

@@ -39,9 +39,12 @@ Targets
 =======
 
 * Inline validate streams at zonal-gateway (``make perf``, ``top_perf``): 64-byte clear frames
-  back to back take 7.000 cycles per frame (target 6) and 1,514-byte frames 98.000 (target 96, the
-  egress beat count plus one), at both key sizes; the protect streams meet theirs (6.000 and
-  97.000). Best figures after two designs of the first-beat admission (8.000 and 99.000 with an
+  back to back take 7.065 cycles per frame (target 6; worst first-beat latency in the stream 80)
+  and 1,514-byte frames 98.000 (target 96, the egress beat count plus one), at both key sizes;
+  the protect streams meet theirs (6.000 and 97.000). The 7.065 was measured on this tree and,
+  the same, on the tree before the SL rules and the 17-bit status word (a copy in the build
+  folder); this list gave 7.000 before; the difference was not analysed (a candidate: a
+  validated frame start now reads the PN word, below, which was not measured in ``make perf``). Best figures after two designs of the first-beat admission (8.000 and 99.000 with an
   empty intake FIFO as the rule). The cause is not found: every validated frame keeps its first-
   beat latency (78 cycles when measured, 79 with the validate margin added at the merge), so the
   cycle is lost before the port accepts the first beat; not
@@ -70,7 +73,10 @@ Failing tests
   test and the reference model now follow the PN threshold rule of the specification (event at
   PN >= threshold once per key, an install at the threshold warns at once, events queued per
   context and reported one per W1C of INL_PN); ``top_inline_errors_bc`` (seed 135,
-  body-controller) passes with them.
+  body-controller) passes with them. With the SL rules (the test's frames now carry SL octets
+  that fit them, so frames and timing differ) ``top_inline_errors`` passed at seed 35: the
+  assertion did not recur, its cause is still not analysed, so the entry stays;
+  ``top_inline_errors_steps`` was not rerun.
 * ``top_keys_rotate_bc`` (KNOWN_FAIL): the test's own stimulus check fails: with seed 22 on this
   RTL and environment no job is posted after a zeroize's response (52 jobs decided by a request,
   95 after an install, 0 after a zeroize), so the zeroize side of the key-ordering rule is not
@@ -226,6 +232,13 @@ Weaknesses found by review and by the unit checks
   body-controller.
 * Inline port, not covered by the top-level tests: POLICY_FAIL with PN_EXHAUST on one frame (not
   reachable through the ports), and ``top_inline_ecc`` with the ASAP7 memory models.
+* Frame end on a PN word with an uncorrectable error (REPLAY_FAIL, no update): no top-level test
+  reaches it any more. A frame start reads the PN word in both directions, so once the word is
+  corrupt every frame of the context ends with CTX_ERR at its start; ``top_inline_ecc(_bc)``
+  now expects CTX_ERR for its validated frames, and only a word corrupted between a frame's start
+  and its end (not injected by any test) reaches the frame-end rule. The context store
+  specification's ECC section still names the PN word for protect starts only, beside the
+  pipeline section's rule for both directions.
 * Inline SL and padding, not covered by any test: RX_ERR or a ``tkeep`` violation on the padding
   beats of a validated frame (the rule, an end error for the frame, is specified and built but
   only reasoned), padded frames under long egress backpressure, and padded frames in the

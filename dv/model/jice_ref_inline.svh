@@ -120,8 +120,9 @@ class jice_ref_inline;
   bit [95:0] salt[256];
   bit ctx_err[256];  // error injection: uncorrectable context-word error
   // error injection: uncorrectable PN-word error alone (context store specification, "ECC"): a
-  // protect start gets CTX_ERR, a validated frame's end fails its replay check and updates
-  // nothing; the key word is clean, so a validated frame's start is not affected
+  // frame start of either direction gets CTX_ERR (it reads the PN word); a frame end on such a
+  // word fails its replay check and updates nothing (only a word corrupted between a frame's
+  // start and its end, which one frame() call does not model)
   bit pn_err[256];
 
   // Registers of the port
@@ -330,7 +331,8 @@ class jice_ref_inline;
     f = '0;
     if (sideband_malformed(sb)) begin
       f[EsMalformed] = 1'b1;
-    end else if (ctx_err[sb.ctx] || (sb.dir == DirProtect && pn_err[sb.ctx])) begin
+    end else if (ctx_err[sb.ctx] || pn_err[sb.ctx]) begin
+      // a frame start reads the PN word in both directions (the suite, the XPN recovery)
       f[EsCtxErr] = 1'b1;
     end else if (!installed[sb.ctx]) begin
       f[EsNoKey] = 1'b1;

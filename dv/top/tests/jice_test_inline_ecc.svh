@@ -1,20 +1,22 @@
-// top_inline_ecc: frame ends on a PN word with an uncorrectable error (context store
-// specification, "ECC"; inline port specification, "Receive replay state" and "Errors"). In three
-// rounds on one inline context with a replay window (the double-bit error in code word 0 within
-// the receive next PN, in code word 1 within the window, and one data and one check bit of code
-// word 0), between frames of the context, the RAM backdoor (jice_ecc_bind) flips two bits of its
-// PN word; the key word stays clean. Then, between good frames of a clean context: validated
-// frames at PNs that pass the replay check leave with REPLAY_FAIL, a forged one with ICV_FAIL and
-// REPLAY_FAIL, a MALFORMED one with MALFORMED alone (no replay check), protect frames with
-// CTX_ERR; a later good frame fails too, so no frame end rewrote the word. IRQ_STATUS.CTX_ECC is
-// set, CTX_ECC_CORR stays 0. A new install rewrites the word (its read of the replaced word sets
+// top_inline_ecc: frames on a PN word with an uncorrectable error (context store specification,
+// "ECC"; inline port specification, "Receive replay state" and "Errors"). In three rounds on one
+// inline context with a replay window (the double-bit error in code word 0 within the lowest
+// acceptable PN, in code word 2 within the window, and one data and one check bit of code word
+// 0), between frames of the context, the RAM backdoor (jice_ecc_bind) flips two bits of its PN
+// word; the key word stays clean. Then, between good frames of a clean context: every frame of
+// the context leaves with CTX_ERR alone, zeroed (a frame start reads the PN word in both
+// directions: validated frames at PNs that would pass, a forged one, a MALFORMED one, protect
+// frames); a later frame fails too, so nothing rewrote the word. IRQ_STATUS.CTX_ECC is set,
+// CTX_ECC_CORR stays 0. A new install rewrites the word (its read of the replaced word sets
 // CTX_ECC once more) and frames pass again. The expected flags come from the inline model with
 // its PN-word error flag (pn_err); the test states the flags it means and the model must agree.
 // The frame counters are compared after every step.
 class jice_test_inline_ecc extends jice_test_inline_base;
 
-  localparam int unsigned PnCheckLsb = 98;  // check bits of PN code word 0 (context store layout)
-  localparam int unsigned PnWindowLsb = 66;  // replay window, in code word 1
+  // PN word of the context store (its specification, "ECC": 163 data bits, code word 0 bits
+  // 63:0 with check bits 170:163, code word 2 bits 162:128 holding the window at 161:130)
+  localparam int unsigned PnCheckLsb = 163;  // check bits of PN code word 0
+  localparam int unsigned PnWindowLsb = 130;  // replay window, in code word 2
 
   bit [7:0] ctx_err_ctx;  // the context whose PN word is corrupted
   bit [7:0] ctx_clean;  // frames around them, never corrupted
@@ -76,25 +78,25 @@ class jice_test_inline_ecc extends jice_test_inline_base;
     env.inl_model.pn_err[ctx_err_ctx] = 1'b1;
     env.sa_busy[ctx_err_ctx] = 1'b0;
     // frames that would pass and move the state, a forged and a MALFORMED one, protect frames
-    good(ctx_err_ctx, base + 4, FlagReplay);
+    good(ctx_err_ctx, base + 4, FlagCtxErr);
     clean_frame(0);
-    good(ctx_err_ctx, base + 5, FlagReplay);
+    good(ctx_err_ctx, base + 5, FlagCtxErr);
     clean_frame(1);
     f = validate_frame(ctx_err_ctx, jice_ref_inline::ModeConf, 0, 28, 80, base + 6, FORGE_ICV);
     f.name = $sformatf("%s forged pn %0d", name, base + 6);
-    send(f, FlagIcv | FlagReplay);
+    send(f, FlagCtxErr);
     clean_frame(2);
     f = validate_frame(ctx_err_ctx, jice_ref_inline::ModeConf, 0, 28, 0, base + 7, FORGE_NONE, 27);
     f.name = $sformatf("%s malformed pn %0d", name, base + 7);
-    send(f, FlagMalformed);
+    send(f, FlagCtxErr);
     clean_frame(3);
     send(protect_frame(ctx_err_ctx, 2'($urandom_range(2)), 0, 20, 100), FlagCtxErr);
     clean_frame(4);
     // the word was not rewritten by a frame end: a later frame still fails
-    good(ctx_err_ctx, base + 8, FlagReplay, 300);
+    good(ctx_err_ctx, base + 8, FlagCtxErr, 300);
     clean_frame(5);
     drained($sformatf("%s round %0d on the corrupt PN word", name, r));
-    check_ecc_irq(1'b1, "after frame ends on an uncorrectable PN word");
+    check_ecc_irq(1'b1, "after frame starts on an uncorrectable PN word");
     // a new install rewrites the word; it reads the replaced word first (CTX_ECC again)
     setup_sa(ctx_err_ctx, jice_env::rand_key_size(), 32'd8, base + 100);
     check_ecc_irq(1'b1, "after the install that read the replaced uncorrectable PN word");
