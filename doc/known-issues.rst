@@ -44,8 +44,9 @@ Targets
   the protect streams meet theirs (6.000 and 97.000). The 7.065 was measured on this tree and,
   the same, on the tree before the SL rules and the 17-bit status word (a copy in the build
   folder); this list gave 7.000 before; the difference was not analysed (a candidate: a
-  validated frame start now reads the PN word, below, which was not measured in ``make perf``). Best figures after two designs of the first-beat admission (8.000 and 99.000 with an
-  empty intake FIFO as the rule). The cause is not found: every validated frame keeps its first-
+  validated frame start now reads the PN word, below, which was not measured in ``make perf``).
+  Best figures after two designs of the first-beat admission (8.000 and 99.000 with an empty
+  intake FIFO as the rule). The cause is not found: every validated frame keeps its first-
   beat latency (78 cycles when measured, 79 with the validate margin added at the merge), so the
   cycle is lost before the port accepts the first beat; not
   examined in a waveform (suspects: the ICV strip of the head stage, the context store's frame
