@@ -978,8 +978,8 @@ longest ``tready`` low with the egress free as before: 2, 3 and 14 cycles at zon
 ``LastInPhase_A``, did not recur: the stimulus now carries SL octets that fit, so the frames and
 their timing differ; the cause of the listed failure was not analysed); ``top_inline_random``, ``top_inline_replay``, ``top_inline_cross``, ``top_inline_xpn``,
 ``top_inline_install``, ``top_keys_policy`` and ``top_keys_ecc`` pass, and at body-controller
-``top_inline_replay_bc``, ``top_inline_cross_bc``, ``top_inline_xpn_bc``, ``top_keys_policy_bc``
-and ``top_keys_ecc_bc``; ``top_inline_ecc`` and ``top_inline_ecc_bc`` pass
+``top_inline_replay_bc``, ``top_inline_cross_bc``, ``top_inline_xpn_bc``, ``top_inline_errors_bc``,
+``top_inline_random_bc``, ``top_keys_policy_bc`` and ``top_keys_ecc_bc``; ``top_inline_ecc`` and ``top_inline_ecc_bc`` pass
 with the model's CTX_ERR for validated frames on an uncorrectable PN word (a frame start reads
 the PN word in both directions, "Errors") and the PN word's layout of the context store (check
 bits of code word 0 at 170:163, the window at 161:130); ``top_perf_bc`` passes
@@ -1001,6 +1001,6 @@ length), the SL end check removed from MALFORMED (frames of the sweep leave with
 flag), the status word's context held at zero and the direction of a protected frame's last
 ICV beat inverted (the sink's status-word check on the first frames).
 ``top_perf`` on a copy of the tree before these changes gives the same validate stream figures
-(7.065 cycles per 64-byte frame). Not run on this RTL: ``top_inline_errors_steps``, the top-level
-inline tests ``top_inline_errors_bc`` and ``top_inline_random_bc``, formal and coverage; ``make synth`` of the port was not run after the SL logic (its paths were not
+(7.065 cycles per 64-byte frame). Not run on this RTL: ``top_inline_errors_steps``, formal and
+coverage; ``make synth`` of the port was not run after the SL logic (its paths were not
 timed).
