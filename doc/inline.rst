@@ -976,11 +976,12 @@ cut) and ``top_inline_sl_bc`` (1,264, 512, 432) pass; ``top_inline_vectors`` and
 longest ``tready`` low with the egress free as before: 2, 3 and 14 cycles at zonal-gateway, 101,
 51 and 53 at body-controller); ``top_inline_errors`` passes at its seed 35 (its listed failure,
 ``LastInPhase_A``, did not recur: the stimulus now carries SL octets that fit, so the frames and
-their timing differ; the cause of the listed failure was not analysed); ``top_inline_random``, ``top_inline_replay``, ``top_inline_cross``, ``top_inline_xpn``,
-``top_inline_install``, ``top_keys_policy`` and ``top_keys_ecc`` pass, and at body-controller
-``top_inline_replay_bc``, ``top_inline_cross_bc``, ``top_inline_xpn_bc``, ``top_inline_errors_bc``,
-``top_inline_random_bc``, ``top_keys_policy_bc`` and ``top_keys_ecc_bc``; ``top_inline_ecc`` and ``top_inline_ecc_bc`` pass
-with the model's CTX_ERR for validated frames on an uncorrectable PN word (a frame start reads
+their timing differ; the cause of the listed failure was not analysed); ``top_inline_random``,
+``top_inline_replay``, ``top_inline_cross``, ``top_inline_xpn``, ``top_inline_install``,
+``top_keys_policy`` and ``top_keys_ecc`` pass, and at body-controller ``top_inline_replay_bc``,
+``top_inline_cross_bc``, ``top_inline_xpn_bc``, ``top_inline_errors_bc``,
+``top_inline_random_bc``, ``top_keys_policy_bc`` and ``top_keys_ecc_bc``; ``top_inline_ecc``
+and ``top_inline_ecc_bc`` pass with the model's CTX_ERR for validated frames on an uncorrectable PN word (a frame start reads
 the PN word in both directions, "Errors") and the PN word's layout of the context store (check
 bits of code word 0 at 170:163, the window at 161:130); ``top_perf_bc`` passes
 (INFO lines ``inline_short_protect_first_beat_latency`` 124 and
