@@ -97,6 +97,7 @@ module jice_inl
 );
 
   localparam int unsigned BufDepth = inl_egress_depth(Cfg, EndRspLatency);
+  localparam int unsigned WinCntWidth = $clog2(BlockBytes + DataBytes + 1);
   localparam int unsigned MaxFrames = inl_max_frames(Cfg);
   localparam int unsigned ProtectDelay = inl_hold_protect(Cfg);
   localparam int unsigned ValidateDelay = inl_hold_validate(Cfg, EndRspLatency);
@@ -139,6 +140,8 @@ module jice_inl
   logic           ingress_idle;
   logic           asm_idle;
   logic [1:0]     asm_blocks;
+  logic [WinCntWidth-1:0] asm_avail;
+  logic           asm_open;
   logic           result_idle;
   logic           egress_idle;
 
@@ -166,6 +169,8 @@ module jice_inl
     .start_rsp_taken_i(start_rsp_take),
     .start_rsp_done_i (rsp_pop_q),
     .asm_blocks_i     (asm_blocks),
+    .asm_avail_i      (asm_avail),
+    .asm_open_i       (asm_open),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),
     .asm_beat_o       (asm_beat),
@@ -226,6 +231,8 @@ module jice_inl
     .j0_done_o   (j0_done),
     .j0_dir_o    (j0_dir),
     .win_blocks_o(asm_blocks),
+    .win_avail_o (asm_avail),
+    .win_open_o  (asm_open),
     .idle_o      (asm_idle)
   );
 

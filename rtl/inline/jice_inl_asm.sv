@@ -1,25 +1,21 @@
 // Block assembler of the inline port: the data beats of a frame with crypto work become the
 // crypto core's slots AAD, TEXT and LEN, one slot per cycle; J0 rides the frame's first hash
 // slot and a validated frame's received ICV its LEN slot, so a frame costs its GHASH blocks.
-//
-// The beats of one frame enter a window of 16 + DataBytes bytes (newest beat on top); ptr_q is
-// the window position of the frame's next byte. A block is the 16 bytes from ptr_q (a shift by
-// the registered ptr_q), cut to the bytes left in the AAD region (AAD_LEN + CONF_OFFSET, known
-// from the header) or in the frame (known once its last beat is in the window), zero padded and
-// byte reversed into block order. AAD blocks start at frame byte 0, text blocks at the text
-// start; GHASH takes them in that order and selects the tail powers itself (pow = 0). The
-// frame's context response is taken with its first beat: key, IV || 1 (J0) and H powers into
-// registers, so the J0 operand leaves from registers with the first hash slot. TEXT counters are
-// inc32 from J0; LEN carries the AAD and text bit lengths. Only J0 slots and TEXT carry the AES
-// operand; other slots carry zero. The next frame's first beat enters while the LEN waits.
+// The beats of one frame enter a window of 16 + DataBytes bytes (newest beat on top); a block is
+// the 16 bytes from ptr_q (the frame's next byte), cut to the bytes left in the AAD region
+// (AAD_LEN + CONF_OFFSET) or in the frame, zero padded and byte reversed into block order. AAD
+// blocks start at frame byte 0, text blocks at the text start; GHASH selects the tail powers
+// itself (pow = 0). The context response is taken with the first beat (key, IV || 1 and H powers
+// into registers); TEXT counters are inc32 from J0; LEN carries the bit lengths. Only J0 slots
+// and TEXT carry the AES operand. The next frame's first beat enters while the LEN waits.
 // Latency: a block leaves one cycle after the beat that completes it entered the window; the
 // frame's first block (with J0) two cycles after its first beat was offered to a free window.
-// Key material: key_q, ctr_q (IV || counter), hpow_q and the two item register entries
-// (the operand of a J0 or TEXT slot) are zeroed on key_purge_i where no frame holds them.
-// Handshakes: valid/ready on the beats, items and H powers; a hash's first slot is offered only
-// after the frame's H powers were taken. win_blocks_o (register): an upper bound, saturating at
-// 3, of the data blocks the window's bytes still give for its frame (the intake adds its beats
-// to decide when a frame's first beat may be accepted).
+// Key material: key_q, ctr_q, hpow_q and the item register entries are zeroed on key_purge_i
+// where no frame holds them. Handshakes: valid/ready on the beats, items and H powers; a hash's
+// first slot is offered only after the frame's H powers were taken. For the intake's first-beat
+// admission (registers): win_blocks_o, an upper bound (saturating at 3) of the data blocks the
+// window's bytes still give; win_avail_o, those bytes, with win_open_o when the frame has no AAD
+// cut ahead and its last beat is still to come (the intake then counts its blocks exactly).
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_inl_types.svh"
@@ -34,7 +30,8 @@ module jice_inl_asm
   localparam type jice_ctx_t = `JICE_CTX_T(Cfg),
   localparam type jice_inl_beat_t = `JICE_INL_BEAT_T(Cfg),
   localparam int unsigned DataBytes = jice_data_bytes(Cfg),
-  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg)
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg),
+  localparam int unsigned WinCntWidth = $clog2(BlockBytes + DataBytes + 1)
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -69,6 +66,8 @@ module jice_inl_asm
   output logic                j0_dir_o,
   // data blocks the window's bytes still give, at most 3 (intake: first-beat admission)
   output logic [1:0]          win_blocks_o,
+  output logic [WinCntWidth-1:0] win_avail_o,  // bytes of the frame in the window
+  output logic                win_open_o,  // ... which has no AAD cut ahead and more beats due
   // no frame, item or H powers inside
   output logic                idle_o
 );
@@ -142,6 +141,9 @@ module jice_inl_asm
   // Admission of the next frame's first beat at the intake
   logic [1:0]              win_blocks_q;
   logic [1:0]              win_blocks_d;
+  logic [PtrWidth-1:0]     win_avail_q;
+  logic                    win_open_q;
+  logic                    win_open_d;
 
   // -----------------------------------------------------------------------------------------------
   // Data blocks from the window
@@ -389,6 +391,13 @@ module jice_inl_asm
     end
   end
 
+  // The window's frame has no AAD cut ahead and its last beat is still to come: its remaining
+  // blocks are the window's bytes and the intake's beats, divided into 16-byte blocks
+  logic top_last_d;
+
+  assign top_last_d = beat_take ? beat_i.last : (frame_end ? 1'b0 : top_last_q);
+  assign win_open_d = frm_busy_d && win_valid_d && !top_last_d && !split_d;
+
   always_comb begin : p_hpow
     hpow_valid_d = hpow_valid_q;
     if (first_take) begin
@@ -413,6 +422,8 @@ module jice_inl_asm
       tail_len_q   <= 1'b0;
       hpow_valid_q <= 1'b0;
       win_blocks_q <= '0;
+      win_avail_q  <= '0;
+      win_open_q   <= 1'b0;
       first_open_q <= 1'b0;
     end else begin
       win_valid_q  <= win_valid_d;
@@ -426,6 +437,8 @@ module jice_inl_asm
       tail_len_q   <= tail_len_d;
       hpow_valid_q <= hpow_valid_d;
       win_blocks_q <= win_blocks_d;
+      win_avail_q  <= avail_d;
+      win_open_q   <= win_open_d;
       first_open_q <= first_open_d;
       if (beat_take) begin
         top_cnt_q  <= beat_i.cnt;
@@ -596,6 +609,8 @@ module jice_inl_asm
   assign j0_done_o       = item_valid_o && item_ready_i && item_j0_o;
   assign j0_dir_o        = item_o.dir;
   assign win_blocks_o    = win_blocks_q;
+  assign win_avail_o     = WinCntWidth'(win_avail_q);
+  assign win_open_o      = win_open_q;
 
   assign idle_o = !frm_busy_q && !tail_busy && !spill_out_valid && !hpow_valid_q;
 

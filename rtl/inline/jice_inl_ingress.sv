@@ -32,7 +32,8 @@ module jice_inl_ingress
   localparam type jice_inl_intake_t = `JICE_INL_INTAKE_T(Cfg),
   localparam int unsigned DataWidth = Cfg.DataWidth,
   localparam int unsigned DataBytes = jice_data_bytes(Cfg),
-  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg)
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg),
+  localparam int unsigned WinCntWidth = $clog2(BlockBytes + DataBytes + 1)
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
@@ -56,6 +57,8 @@ module jice_inl_ingress
   input  logic                     start_rsp_done_i,  // the response is taken from the store
   // data beats of frames with crypto work to the assembler
   input  logic [1:0]               asm_blocks_i,  // assembler: blocks its window still gives
+  input  logic [WinCntWidth-1:0]   asm_avail_i,  // assembler: bytes of its open frame
+  input  logic                     asm_open_i,  // assembler: frame open, no AAD cut ahead
   output logic                     asm_valid_o,
   input  logic                     asm_ready_i,
   output jice_inl_beat_t           asm_beat_o,
@@ -119,6 +122,8 @@ module jice_inl_ingress
     .head_o           (head),
     .strip_drops_i    (drops),
     .asm_blocks_i     (asm_blocks_i),
+    .asm_avail_i      (asm_avail_i),
+    .asm_open_i       (asm_open_i),
     .beat_done_i      (beat_done_i),
     .frame_done_i     (frame_done_i),
     .credits_empty_o  (credits_empty_o),

@@ -1,22 +1,21 @@
 // Intake of the inline port's ingress: AXI4-Stream beats into the intake FIFO, the beat and frame
 // credits of the egress, the sideband checks and the frame start requests to the context store.
-//
 // A beat is taken only with a credit of the egress buffer and, on a first beat, a frame credit
 // and room for its context request, so every beat behind the intake has its egress entry. A
-// first beat is taken only when the blocks still due for earlier frames, the assembler's window
-// bound (asm_blocks_i) plus one per beat in the intake FIFO, are at most 3: they leave within the
-// three cycles the new first beat needs to reach the window (intake FIFO, context read), so an
-// accepted first beat never queues behind an earlier frame and its J0 enters the crypto core at
-// a fixed distance, which the egress hold and the 72-cycle latency bound count on.
-// s_axis_tready_o depends on registers only. The sideband word of a first beat is checked here
-// (MALFORMED start error) and travels with the beat; a frame without it sends its context
-// request {ctx, dir} in the cycle its first beat is taken (request FIFO, out one cycle later).
-// tkeep: a beat before the last counts DataBytes bytes, the last beat up to its highest set
-// bit (at least one byte); a byte whose tkeep is clear is taken as zero, and any tkeep other
-// than contiguous from bit 0 (full before the last beat) marks the beat (keep_bad: the frame
-// ends MALFORMED).
-// Beat credits return when a beat leaves the egress buffer or when the ICV strip of the head
-// stage drops held beats (strip_drops_i with head_ready_i); frame credits when a frame leaves.
+// first beat is taken only when the blocks still due for earlier frames (the assembler's window
+// and the intake FIFO's beats, counted exactly when the FIFO holds just the rest of the window's
+// frame) leave before it reaches the window: at most 3 for a protected frame (intake FIFO,
+// context read), 4 for a validated one (the head stage's ICV strip holds each beat one cycle
+// more). An accepted first beat so never queues behind an earlier frame and its J0 enters the
+// core at a fixed distance, which the 72-cycle latency bound counts on. s_axis_tready_o depends
+// on registers and, on a first beat, on the offered sideband's DIR bit (a select after the
+// registered comparisons). A first beat's sideband is checked here (MALFORMED start error); a
+// frame without that error sends its request {ctx, dir} when its first beat is taken (request
+// FIFO, out one cycle later). tkeep: a beat before the last counts DataBytes bytes, the last
+// beat up to its highest set bit (at least one); a byte whose tkeep is clear is taken as zero,
+// and any other tkeep than the contiguous bytes of the count marks the beat (keep_bad: MALFORMED).
+// Beat credits return when a beat leaves the egress buffer or the ICV strip drops it
+// (strip_drops_i with head_ready_i); frame credits when a frame leaves.
 // Latency: a beat on the port is at the FIFO output one cycle later.
 // Handshakes: valid/ready on s_axis, start_req and the intake FIFO output (head).
 `include "jice_assert.svh"
@@ -33,7 +32,8 @@ module jice_inl_intake
   localparam type jice_inl_intake_t = `JICE_INL_INTAKE_T(Cfg),
   localparam int unsigned DataWidth = Cfg.DataWidth,
   localparam int unsigned DataBytes = jice_data_bytes(Cfg),
-  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg)
+  localparam int unsigned BeatCntWidth = jice_beat_cnt_width(Cfg),
+  localparam int unsigned WinCntWidth = $clog2(BlockBytes + DataBytes + 1)
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
@@ -54,8 +54,11 @@ module jice_inl_intake
   input  logic                 head_ready_i,
   output jice_inl_intake_t     head_o,
   input  logic [1:0]           strip_drops_i,  // beats the ICV strip drops with this head
-  // data blocks the assembler's window still gives for its frame, at most 3 (register)
+  // data blocks the assembler's window still gives for its frame, at most 3; the window's
+  // bytes of a frame with no AAD cut ahead and its last beat still to come (registers)
   input  logic [1:0]           asm_blocks_i,
+  input  logic [WinCntWidth-1:0] asm_avail_i,
+  input  logic                 asm_open_i,
   // credit returns: a beat left the egress buffer, a frame left the egress
   input  logic                 beat_done_i,
   input  logic                 frame_done_i,
@@ -72,6 +75,12 @@ module jice_inl_intake
   // Cycles from a first beat accepted to the assembler's window taking it (intake FIFO, context
   // read): the earlier frames' blocks that may still be due when it is accepted
   localparam int unsigned AdmitBlocks = 3;
+  // The same for a validated frame's first beat, which the ICV strip holds one cycle more
+  localparam int unsigned AdmitBlocksValidate = AdmitBlocks + 1;
+  // The exact count of a frame's remaining blocks (128-bit beats: no drain beat of a short
+  // validated frame sits outside the window and the intake FIFO)
+  localparam bit ExactCount = (DataWidth == 128);
+  localparam int unsigned RemWidth = $clog2(BlockBytes + DataBytes + IntakeDepth * DataBytes + 16);
   localparam int unsigned BufCntWidth = $clog2(BufDepth + 1);
   localparam int unsigned FrmCntWidth = $clog2(MaxFrames + 1);
 
@@ -100,6 +109,17 @@ module jice_inl_intake
   logic                    beat_cred_avail;
   logic                    frame_cred_avail;
   logic                    first_admit;
+  logic                    admit_protect;  // earlier blocks allow a protected first beat
+  logic                    admit_validate;  // earlier blocks allow a validated first beat
+  logic [$clog2(IntakeDepth+4)-1:0] blocks_due;
+  logic [$clog2(IntakeDepth+4)-1:0] blocks_bound;  // window bound plus one per beat
+  logic [$clog2(IntakeDepth+4)-1:0] blocks_exact;  // the blocks of the window's frame
+  logic                    exact_ok;
+  logic [RemWidth-1:0]     rem_bytes;  // bytes the window's frame still gives
+  logic [$clog2(IntakeDepth+1)-1:0] lasts_q;  // last beats of frames in the intake FIFO
+  logic [$clog2(IntakeDepth+1)-1:0] lasts_d;
+  logic [BeatCntWidth-1:0] last_cnt_q;  // bytes of the newest last beat taken
+  logic [BeatCntWidth-1:0] last_cnt_d;
   logic [$clog2(IntakeDepth+1)-1:0] intake_count;
 
   // Sideband checks of "Inline stream port", section "Errors" (MALFORMED start error)
@@ -151,9 +171,26 @@ module jice_inl_intake
 
   assign beat_cred_avail  = (beat_cred_q != '0);
   assign frame_cred_avail = (frame_cred_q != '0);
-  // A first beat waits until the earlier frames' blocks leave the assembler within 3 cycles
-  assign first_admit      = (32'(asm_blocks_i) + 32'(intake_count) <= AdmitBlocks);
-  // tready depends on registers only
+  // A first beat waits until the earlier frames' blocks leave the assembler before it reaches
+  // the window: within 3 cycles (protect) or 4 (validate). Both comparisons are of registers;
+  // the offered beat's DIR bit only selects one of them.
+  // The bound counts the window's partly filled block and the intake beat that completes it
+  // twice. When the intake FIFO holds the rest of the window's frame and nothing else (one last
+  // beat, and it is the newest beat: the port waits for a first beat), the frame's remaining
+  // blocks are exact: the window's bytes, DataBytes for each beat before the last and the last
+  // beat's bytes, in 16-byte blocks (text phase or no text: no AAD cut). For a validated frame
+  // the beat held by the ICV strip (16 bytes) stands for the 16 ICV bytes in the intake beats.
+  assign blocks_bound     = $bits(blocks_due)'(asm_blocks_i) + $bits(blocks_due)'(intake_count);
+  assign exact_ok         = ExactCount && asm_open_i && at_first_q && (32'(lasts_q) == 1);
+  assign rem_bytes        = RemWidth'(asm_avail_i) + RemWidth'(last_cnt_q) +
+                            RemWidth'(DataBytes) * (RemWidth'(intake_count) - RemWidth'(1));
+  assign blocks_exact     = $bits(blocks_due)'((rem_bytes + RemWidth'(BlockBytes - 1)) >>
+                                               $clog2(BlockBytes));
+  assign blocks_due       = exact_ok ? blocks_exact : blocks_bound;
+  assign admit_protect    = (blocks_due <= $bits(blocks_due)'(AdmitBlocks));
+  assign admit_validate   = (blocks_due <= $bits(blocks_due)'(AdmitBlocksValidate));
+  assign first_admit      = (s_axis_tuser_i.dir == InlDirValidate) ? admit_validate :
+                                                                     admit_protect;
   assign s_axis_tready_o  = intake_ready && beat_cred_avail &&
                             (!at_first_q || (frame_cred_avail && req_ready && first_admit));
   assign take             = s_axis_tvalid_i && s_axis_tready_o;
@@ -185,6 +222,13 @@ module jice_inl_intake
                   (head_pop ? BufCntWidth'(strip_drops_i) : '0);
   end
 
+  // Last beats in the intake FIFO, and the byte count of the newest one taken
+  always_comb begin : p_lasts
+    lasts_d    = lasts_q + $bits(lasts_q)'(take && s_axis_tlast_i) -
+                 $bits(lasts_q)'(head_pop && head_o.last);
+    last_cnt_d = (take && s_axis_tlast_i) ? port_cnt : last_cnt_q;
+  end
+
   // Frame credits: taken by a first beat, returned when the frame's last beat leaves the egress
   always_comb begin : p_frame_cred
     frame_cred_d = frame_cred_q - FrmCntWidth'(take && at_first_q) + FrmCntWidth'(frame_done_i);
@@ -195,8 +239,12 @@ module jice_inl_intake
       at_first_q   <= 1'b1;
       beat_cred_q  <= BufCntWidth'(BufDepth);
       frame_cred_q <= FrmCntWidth'(MaxFrames);
+      lasts_q      <= '0;
+      last_cnt_q   <= '0;
     end else begin
       at_first_q   <= at_first_d;
+      lasts_q      <= lasts_d;
+      last_cnt_q   <= last_cnt_d;
       beat_cred_q  <= beat_cred_d;
       frame_cred_q <= frame_cred_d;
     end
@@ -271,5 +319,9 @@ module jice_inl_intake
   // Every beat in the intake FIFO holds a beat credit, so its egress buffer entry is reserved:
   // a credit returned early by the egress or the ICV strip shows here as a deficit
   `JICE_ASSERT(IntakeBeatsHeld_A, 32'(intake_count) <= (BufDepth - 32'(beat_cred_q)))
+  // First-beat admission: the exact count never exceeds the bound it refines, and the last
+  // beats in the intake FIFO are among its beats
+  `JICE_ASSERT(ExactBelowBound_A, exact_ok |-> (blocks_exact <= blocks_bound))
+  `JICE_ASSERT(LastsRange_A, lasts_q <= intake_count)
 
 endmodule : jice_inl_intake
