@@ -135,6 +135,12 @@ extern "C" {
 #define JICE__ERR_IDX__IDX_bw 16
 #define JICE__ERR_IDX__IDX_reset 0x0
 
+// reg - jice.INL_LA_SHARE
+#define JICE__INL_LA_SHARE__N_bm 0xff
+#define JICE__INL_LA_SHARE__N_bp 0
+#define JICE__INL_LA_SHARE__N_bw 8
+#define JICE__INL_LA_SHARE__N_reset 0x0
+
 // reg - jice.INL_PN_THRESH
 #define JICE__INL_PN_THRESH__THRESH_bm 0xffffffff
 #define JICE__INL_PN_THRESH__THRESH_bp 0
@@ -318,7 +324,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_28_2f[0x8];
     uint32_t ERR_INFO;
     uint32_t ERR_IDX;
-    uint8_t RESERVED_38_4f[0x18];
+    uint8_t RESERVED_38_4b[0x14];
+    uint32_t INL_LA_SHARE;
     uint32_t INL_PN_THRESH;
     uint32_t INL_PN_CTX;
     uint32_t INL_XPN_THRESH_LO;

@@ -31,6 +31,7 @@ package jice_top_test_pkg;
   `include "jice_test_inline_upstream.svh"
   `include "jice_test_inline_cross.svh"
   `include "jice_test_inline_install.svh"
+  `include "jice_test_inline_share.svh"
   `include "jice_test_regs.svh"
   `include "jice_test_wrr.svh"
   `include "jice_test_lists.svh"
@@ -70,6 +71,7 @@ package jice_top_test_pkg;
     jice_test_inline_upstream t_inl_upstream;
     jice_test_inline_cross t_inl_cross;
     jice_test_inline_install t_inl_install;
+    jice_test_inline_share t_inl_share;
     jice_test_reset_domain t_reset_domain;
     jice_test_regs t_regs;
     jice_test_wrr t_wrr;
@@ -123,6 +125,10 @@ package jice_top_test_pkg;
       "top_inline_install": begin
         t_inl_install = new(env);
         return t_inl_install;
+      end
+      "top_inline_share": begin
+        t_inl_share = new(env);
+        return t_inl_share;
       end
       "top_vectors": begin
         t_vectors = new(env);

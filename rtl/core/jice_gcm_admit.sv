@@ -1,23 +1,23 @@
 // AES input arbitration of the crypto core: one item or lent slot per cycle into jice_aes.
-//
 // Priority: an inline slot, in the cycle it is valid, when the gate is open and its stream holds
 // a credit for every entry it will write (strict priority at block granularity: a look-aside job
 // is paused between two items, never drained first; an inline slot without credits lets the
 // others go); then the lent AES slot hkey_aes (AES meta bit, no delay-FIFO entry); then a
-// look-aside item with its credits. An inline slot is an AAD, TEXT or LEN item; the slot of a
-// frame's first hash item also carries the frame's J0 (inl_j0_i: the AES operand is J0's), so a
-// frame costs its GHASH blocks and J0 no cycle of its own. Forward progress of the lent slots:
-// while the lent AES slot has lost the AES input to an inline slot, or a lent GHASH slot waits
-// at the multiplier, the next J0 slot waits one cycle (once), so each frame leaves one cycle
-// free at the AES and, AES latency later, at GHASH; no frame is cut by a gap between its slots.
-// An admitted item also enters the delay FIFO with its stream and J0 flag.
-// inl_item_ready_o depends on registers (gate, AES, credits, lent waits) and on the inline
-// slot's kind and flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i.
+// look-aside item with its credits. An inline slot is an AAD, TEXT or LEN item; a frame's first
+// hash slot also carries its J0 (inl_j0_i: the AES operand is J0's). Forward progress: while the
+// lent AES slot has lost the AES input to an inline slot, or a lent GHASH slot waits at the
+// multiplier, or the look-aside minimum share is due (la_share_i = N > 0: N inline slots have
+// entered while a look-aside item or CMAC chained block waited), the next J0 slot waits one
+// cycle (once), so the frame leaves one cycle free at the AES and, AES latency later, at GHASH;
+// no frame is cut by a gap between its slots. N = 0 keeps strict inline priority.
+// An admitted item also enters the delay FIFO with its stream and J0 flag. inl_item_ready_o
+// depends on registers (gate, AES, credits, lent waits, share) and on the inline slot's kind and
+// flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i.
 // CMAC: the chained-block requests of jice_cmac_chain share the last place with the look-aside
 // items in turn (after a contention the loser goes first); la_hold_i stops a look-aside item
 // whose CMAC side cannot take it in this cycle (a marker enters only with its block).
-// Latency: none (combinational selection into the AES input).
-// Handshakes: valid/ready on the four sources.
+// Latency: none (combinational selection into the AES input). Handshakes: valid/ready on the
+// four sources.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_gcm_admit
@@ -53,6 +53,8 @@ module jice_gcm_admit
   input  jice_aeslend_t hkey_aes_i,
   // a lent GHASH slot waits at the multiplier (registered)
   input  logic          lend_wait_i,
+  // look-aside minimum share: inline slots after which a waiting look-aside item goes first
+  input  logic [7:0]    la_share_i,
   // CMAC chained blocks (jice_cmac_chain), and the hold of a CMAC marker
   input  logic          chain_valid_i,
   output logic          chain_ready_o,
@@ -91,11 +93,18 @@ module jice_gcm_admit
   logic chain_take;
   logic chain_turn_d;  // the chained block goes first at the next contention
   logic chain_turn_q;
+  logic       la_wait;      // a look-aside item or chained block waits with its credits
+  logic       la_wait_q;
+  logic [7:0] share_cnt_d;  // inline slots taken while the look-aside side waited
+  logic [7:0] share_cnt_q;
+  logic       share_due_d;  // the look-aside side has its share due: hold the next J0 slot
+  logic       share_due_q;
 
   // in_ready of the AES comes from registers: the AES sees a valid only when it can take it.
   // A waiting lent slot holds back an inline J0 slot only, and only for one cycle: the slots of
   // a frame enter back to back, as the egress hold of the inline port counts from the J0 slot.
-  assign inl_hold         = inl_j0_i && (lent_wait_q || (lend_wait_i && !j0_held_q));
+  assign inl_hold         = inl_j0_i && (lent_wait_q ||
+                                         ((lend_wait_i || share_due_q) && !j0_held_q));
   assign inl_ok           = gate_en_i && inl_cred_ok_i && !inl_hold;
   assign inl_go           = inl_ok && inl_item_valid_i;
   assign hk_sel           = gate_en_i && hkey_aes_valid_i && !inl_go;
@@ -129,6 +138,23 @@ module jice_gcm_admit
     end
   end
 
+  // Look-aside share: count the inline slots taken while the look-aside side waited (as seen a
+  // cycle earlier: registers only reach inl_item_ready_o); due after N of them, until the
+  // look-aside side takes a cycle or stops waiting
+  assign la_wait = la_want || chain_valid_i;
+
+  always_comb begin : p_share
+    share_cnt_d = share_cnt_q;
+    share_due_d = share_due_q;
+    if ((la_share_i == '0) || !la_wait_q || la_take || chain_take) begin
+      share_cnt_d = '0;
+      share_due_d = 1'b0;
+    end else if (inl_take && !share_due_q) begin
+      share_cnt_d = share_cnt_q + 8'd1;
+      share_due_d = (share_cnt_d >= la_share_i);
+    end
+  end
+
   // The lent request has lost the AES input to an inline item; it holds until it is taken
   always_comb begin : p_lent_wait
     lent_wait_d = lent_wait_q;
@@ -155,10 +181,16 @@ module jice_gcm_admit
       lent_wait_q  <= 1'b0;
       j0_held_q    <= 1'b0;
       chain_turn_q <= 1'b0;
+      la_wait_q    <= 1'b0;
+      share_cnt_q  <= '0;
+      share_due_q  <= 1'b0;
     end else begin
       lent_wait_q  <= lent_wait_d;
       j0_held_q    <= j0_held_d;
       chain_turn_q <= chain_turn_d;
+      la_wait_q    <= la_wait;
+      share_cnt_q  <= share_cnt_d;
+      share_due_q  <= share_due_d;
     end
   end
 
@@ -210,6 +242,11 @@ module jice_gcm_admit
   `JICE_ASSERT(ChainStable_A, chain_valid_i && !chain_ready_o |=> chain_valid_i && $stable
                               (chain_op_i))
   `JICE_ASSERT(LentWaitValid_A, lent_wait_q |-> hkey_aes_valid_i)
+  // Look-aside share: the count stops at N (never wraps), and with N = 0 nothing is held for it
+  `JICE_ASSERT(
+    ShareCntNoWrap_A,
+    inl_take && la_wait_q && !share_due_q && (la_share_i != '0) |-> (share_cnt_q != 8'hFF))
+  `JICE_ASSERT(ShareOffNoHold_A, (la_share_i == '0) |=> !share_due_q)
   // The order of the takes is checked against an independent record at the AES output
   // (jice_gcm_core, AesOrder_A); the bound of the lent slot's wait by counting frames
   // (jice_gcm_core, LentAesBound_A)

@@ -98,6 +98,9 @@ module jice_gcm_core
   output jice_jres_t    inl_res_o,
   // the inline port holds a frame: keep the clock gate open for its items
   input  logic          inl_busy_i,
+  // look-aside minimum share: after la_share_i inline slots with a look-aside item waiting, the
+  // next inline J0 slot waits one cycle for it (0: strict inline priority)
+  input  logic [7:0]    la_share_i,
   // no item, lent operation or result in flight
   output logic          idle_o
 );
@@ -282,6 +285,7 @@ module jice_gcm_core
     .hkey_aes_ready_o  (hkey_aes_ready_o),
     .hkey_aes_i        (hkey_aes_i),
     .lend_wait_i     (lend_hold),
+    .la_share_i      (la_share_i),
     .chain_valid_i   (chain_valid),
     .chain_ready_o   (chain_ready),
     .chain_op_i      (chain_op),

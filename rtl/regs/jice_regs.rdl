@@ -242,6 +242,16 @@ number is in INL_PN_CTX; clearing the bit lets the next pending context in";
   } ERR_IDX @ 0x034;
 
   reg {
+    desc = "Minimum share of the crypto core's input for look-aside items under inline traffic.";
+    jice_wait_write = true;
+    jice_rw_f N[7:0] = 0;
+    N->desc = "0: strict priority of the inline port (an inline slot always goes first). 1 to
+255: once N inline slots have entered the crypto core while a look-aside item waited, the next
+inline frame start (its J0 slot) waits one cycle and the look-aside item takes that cycle; a
+frame in progress is never cut";
+  } INL_LA_SHARE @ 0x04C;
+
+  reg {
     desc = "Transmit PN threshold of the inline port's contexts of 32-bit PNs (GCM-AES).";
     jice_wait_write = true;
     jice_rw_f THRESH[31:0] = 0xC0000000;

@@ -58,6 +58,8 @@ module jice_regs
   // inline port: PN threshold, threshold events, frame counters (core clock domain)
   output logic [31:0]             inl_pn_thresh_o,
   output logic [63:0]             inl_xpn_thresh_o,
+  // crypto core: look-aside minimum share (INL_LA_SHARE.N)
+  output logic [7:0]              la_share_o,
   input  logic                    inl_pn_event_valid_i,
   output logic                    inl_pn_event_ready_o,
   input  logic [CtxWidth-1:0]     inl_pn_event_ctx_i,
@@ -194,6 +196,7 @@ module jice_regs
     .kl_busy_i            (kl_busy_i),
     .inl_pn_thresh_o      (inl_pn_thresh_o),
     .inl_xpn_thresh_o     (inl_xpn_thresh_o),
+    .la_share_o           (la_share_o),
     .inl_pn_event_valid_i (inl_pn_event_valid_i),
     .inl_pn_event_ready_o (inl_pn_event_ready_o),
     .inl_pn_event_ctx_i   (inl_pn_event_ctx_i),

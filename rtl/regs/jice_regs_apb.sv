@@ -2,16 +2,17 @@
 //
 // Decodes the register map and holds the APB-domain copies of all read-write registers; the
 // interrupt status, enable and captures are in jice_regs_irq. Accesses to registers that live in
-// the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL, INL_PN_THRESH and
-// IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters) become one request on the
-// request crossing; PREADY stays low until the core-domain block answers on the response crossing
-// (about 4 APB cycles plus 3 core cycles), and the APB copy of a written register takes the new
-// value with the response, unless the core refused the write by the queue's state (PSLVERR). Every
-// other access, and every access that the decode refuses, completes in the first cycle of the
-// access phase with nothing sent across. Interrupt cause messages from the core domain are always
-// accepted. During a reset (of either domain: both reset together) and in its first cycle after
-// release every access ends in its first access cycle with PSLVERR and changes nothing; one waiting
-// for a response when the reset came then ends the same way.
+// the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL, INL_PN_THRESH,
+// INL_LA_SHARE and IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters) become
+// one request on the request crossing; PREADY stays low until the core-domain block answers on
+// the response crossing (about 4 APB cycles plus 3 core cycles), and the APB copy of a written
+// register takes the new value with the response, unless the core refused the write by the
+// queue's state (PSLVERR). Every other access, and every access that the decode refuses,
+// completes in the first cycle of the access phase with nothing sent across. Interrupt cause
+// messages from the core domain are always accepted. During a reset (of either domain: both
+// reset together) and in its first cycle after release every access ends in its first access
+// cycle with PSLVERR and changes nothing; one waiting for a response when the reset came then
+// ends the same way.
 `include "jice_assert.svh"
 `include "jice_regs_types.svh"
 module jice_regs_apb
@@ -103,6 +104,8 @@ module jice_regs_apb
   logic [31:0] xpn_thresh_lo_q;
   logic [31:0] xpn_thresh_hi_d;
   logic [31:0] xpn_thresh_hi_q;
+  logic [7:0]  la_share_d;
+  logic [7:0]  la_share_q;
 
   logic                 q_en_d       [NumQueues];
   logic                 q_en_q       [NumQueues];
@@ -225,6 +228,13 @@ module jice_regs_apb
           dec_hit     = 1'b1;
           dec_ro      = 1'b1;
           local_rdata = 32'(err_idx);
+        end
+        RegInlLaShare: begin
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_LA_SHARE_WR;
+          dec_wdata   = 32'(pwdata_i[InlLaShareNLsb+:InlLaShareNWidth]) << InlLaShareNLsb;
+          local_rdata = 32'(la_share_q) << InlLaShareNLsb;
         end
         RegInlPnThresh: begin
           dec_hit     = 1'b1;
@@ -465,6 +475,7 @@ module jice_regs_apb
     pn_thresh_d     = pn_thresh_q;
     xpn_thresh_lo_d = xpn_thresh_lo_q;
     xpn_thresh_hi_d = xpn_thresh_hi_q;
+    la_share_d      = la_share_q;
     if (core_wr && (dec_op == CDC_CTRL_WR)) begin
       ctrl_en_d = dec_wdata[0];
     end
@@ -476,6 +487,9 @@ module jice_regs_apb
     end
     if (core_wr && (dec_op == CDC_XPN_THRESH_HI_WR)) begin
       xpn_thresh_hi_d = dec_wdata;
+    end
+    if (core_wr && (dec_op == CDC_LA_SHARE_WR)) begin
+      la_share_d = dec_wdata[InlLaShareNLsb+:InlLaShareNWidth];
     end
   end
 
@@ -548,6 +562,7 @@ module jice_regs_apb
       pn_thresh_q <= InlPnThreshThreshReset;
       xpn_thresh_lo_q <= InlXpnThreshLoThreshReset;
       xpn_thresh_hi_q <= InlXpnThreshHiThreshReset;
+      la_share_q <= InlLaShareNReset;
     end else begin
       state_q     <= state_d;
       live_q      <= 1'b1;
@@ -557,6 +572,7 @@ module jice_regs_apb
       pn_thresh_q <= pn_thresh_d;
       xpn_thresh_lo_q <= xpn_thresh_lo_d;
       xpn_thresh_hi_q <= xpn_thresh_hi_d;
+      la_share_q <= la_share_d;
     end
   end
 

@@ -1,13 +1,13 @@
 // Core-domain register block of the register file.
 //
 // Holds the core-domain copies of the configuration (global enable, per-queue jice_qcfg_t,
-// producer indices, INL_PN_THRESH; Q_COAL in jice_regs_coal) and turns flush requests into
-// one-cycle qflush_o pulses. Each request from the APB domain is applied or read in the cycle it
-// is taken and answered with one registered response on the response crossing; a write that
-// the queue's state forbids (ENABLE or PROD during a flush, PROD outside the ring, a ring
-// register of a queue that is not idle) is answered with err and changes nothing. A new request
-// is taken only after the previous response has left. Reads of the queue status, the inline
-// counters, BUS_STALE and CTX_ECC_CORR (saturating) return their values at that cycle.
+// producer indices, the PN thresholds, INL_LA_SHARE; Q_COAL in jice_regs_coal) and turns flush
+// requests into one-cycle qflush_o pulses. Each request from the APB domain is applied or read
+// in the cycle it is taken and answered with one registered response on the response crossing;
+// a write that the queue's state forbids (ENABLE or PROD during a flush, PROD outside the ring,
+// a ring register of a queue that is not idle) is answered with err and changes nothing. A new
+// request is taken only after the previous response has left. Reads of the queue status, the
+// inline counters, BUS_STALE and CTX_ECC_CORR (saturating) return their values at that cycle.
 // Interrupt causes (coalesced CPL per queue, ERR, AUTH, INL_PN, STALE, CTX_ECC) set pending
 // bits, with the first pending error's and PN event's information; when the event message
 // register is empty the pending bits move into it and are cleared in the same cycle, so every
@@ -57,6 +57,8 @@ module jice_regs_core
   // inline port: PN threshold, threshold events, frame counters
   output logic [31:0]         inl_pn_thresh_o,
   output logic [63:0]         inl_xpn_thresh_o,
+  // crypto core: look-aside minimum share (INL_LA_SHARE.N, 0 = strict inline priority)
+  output logic [7:0]          la_share_o,
   input  logic                inl_pn_event_valid_i,
   output logic                inl_pn_event_ready_o,
   input  logic [CtxWidth-1:0] inl_pn_event_ctx_i,
@@ -84,6 +86,8 @@ module jice_regs_core
   logic [31:0] xpn_thresh_lo_q;
   logic [31:0] xpn_thresh_hi_d;
   logic [31:0] xpn_thresh_hi_q;
+  logic [7:0]  la_share_d;
+  logic [7:0]  la_share_q;
   logic                en_d        [NumQueues];
   logic                en_q        [NumQueues];
   logic [3:0]          weight_d    [NumQueues];
@@ -166,6 +170,7 @@ module jice_regs_core
     pn_thresh_d     = pn_thresh_q;
     xpn_thresh_lo_d = xpn_thresh_lo_q;
     xpn_thresh_hi_d = xpn_thresh_hi_q;
+    la_share_d      = la_share_q;
     if (take && (req_i.op == CDC_CTRL_WR)) begin
       gen_d = req_i.data[0];
     end
@@ -177,6 +182,9 @@ module jice_regs_core
     end
     if (take && (req_i.op == CDC_XPN_THRESH_HI_WR)) begin
       xpn_thresh_hi_d = req_i.data;
+    end
+    if (take && (req_i.op == CDC_LA_SHARE_WR)) begin
+      la_share_d = req_i.data[InlLaShareNLsb+:InlLaShareNWidth];
     end
   end
 
@@ -260,6 +268,7 @@ module jice_regs_core
   assign global_enable_o = gen_q;
   assign inl_pn_thresh_o  = pn_thresh_q;
   assign inl_xpn_thresh_o = {xpn_thresh_hi_q, xpn_thresh_lo_q};
+  assign la_share_o       = la_share_q;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_qcfg
     assign qcfg_o[q].enable    = en_q[q];
@@ -392,6 +401,7 @@ module jice_regs_core
       pn_thresh_q <= InlPnThreshThreshReset;
       xpn_thresh_lo_q <= InlXpnThreshLoThreshReset;
       xpn_thresh_hi_q <= InlXpnThreshHiThreshReset;
+      la_share_q  <= InlLaShareNReset;
       pn_held_q   <= 1'b0;
       stale_cnt_q <= '0;
       ecc_cnt_q   <= '0;
@@ -405,6 +415,7 @@ module jice_regs_core
       pn_thresh_q <= pn_thresh_d;
       xpn_thresh_lo_q <= xpn_thresh_lo_d;
       xpn_thresh_hi_q <= xpn_thresh_hi_d;
+      la_share_q  <= la_share_d;
       pn_held_q   <= pn_held_d;
       stale_cnt_q <= stale_cnt_d;
       ecc_cnt_q   <= ecc_cnt_d;
@@ -449,7 +460,7 @@ module jice_regs_core
   // ---------------------------------------------------------------------------------------------
   `JICE_ASSERT(RspHold_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `JICE_ASSERT(EvtHold_A, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
-  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_XPN_THRESH_HI_WR))
+  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_LA_SHARE_WR))
   `JICE_ASSERT(ReqQueueLegal_A, !req_valid_i || (32'(req_i.qid) < NumQueues))
   `JICE_ASSERT(EvtQueueLegal_A, !cpl_evt_valid_i || (32'(cpl_evt_i.qid) < NumQueues))
   logic msg_any;  // the message holds at least one cause

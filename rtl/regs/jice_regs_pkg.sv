@@ -49,7 +49,8 @@ package jice_regs_pkg;
     CDC_STALE_RD      = 5'd20,
     CDC_ECC_CORR_RD   = 5'd21,
     CDC_XPN_THRESH_LO_WR = 5'd22,
-    CDC_XPN_THRESH_HI_WR = 5'd23
+    CDC_XPN_THRESH_HI_WR = 5'd23,
+    CDC_LA_SHARE_WR   = 5'd24   // data[7:0]: INL_LA_SHARE.N
   } jice_regs_op_e;
 
   // Response of the core-domain register block: read data (zero for writes), and err for a

@@ -374,6 +374,7 @@ module jice_top
   // Context store and inline port <-> register file
   logic [31:0]         inl_pn_thresh;
   logic [63:0]         inl_xpn_thresh;
+  logic [7:0]          la_share;  // INL_LA_SHARE.N: look-aside minimum share of the core
   logic                inl_pn_event_valid;
   logic                inl_pn_event_ready;
   logic [CtxWidth-1:0] inl_pn_event_ctx;
@@ -416,6 +417,7 @@ module jice_top
     .kl_busy_i            (kl_busy),
     .inl_pn_thresh_o      (inl_pn_thresh),
     .inl_xpn_thresh_o     (inl_xpn_thresh),
+    .la_share_o           (la_share),
     .inl_pn_event_valid_i (inl_pn_event_valid),
     .inl_pn_event_ready_o (inl_pn_event_ready),
     .inl_pn_event_ctx_i   (inl_pn_event_ctx),
@@ -729,6 +731,7 @@ module jice_top
     .inl_res_ready_i   (inl_res_ready),
     .inl_res_o         (inl_res),
     .inl_busy_i        (inl_busy),
+    .la_share_i        (la_share),
     .idle_o            (core_idle)
   );
 

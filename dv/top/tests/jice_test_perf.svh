@@ -23,7 +23,9 @@
 // bursts outstanding; cycles from a key-load request to its response (install of every built
 // key size, zeroize one, zeroize all); the WRR shares and gather-job rates (sched_info); the
 // validate latency, the ICV after the last ingress beat and the look-aside share of the core's
-// input cycles while the loaded frames ran; at zonal-gateway also the look-aside tag write after
+// input cycles while the loaded frames ran; a 64-byte protect stream under the look-aside load
+// with the look-aside minimum share INL_LA_SHARE.N = 4 (cycles per frame, look-aside share of
+// the input cycles, worst first-beat latency); at zonal-gateway also the look-aside tag write after
 // the last output beat. At another configuration than zonal-gateway (a) and (b) are not run and
 // (c) and (d) are INFO lines (the targets are zonal-gateway's).
 // With +perf_next=1 (folders top_perf_next and top_perf_next_bc) the test measures the targets
@@ -60,6 +62,8 @@ class jice_test_perf extends jice_test_inline_base;
   // Frame lengths of the back-to-back streams (clear frame bytes: DA, SA, SecTAG with SCI, data)
   localparam int unsigned StreamBytes[2] = '{64, 1514};
   localparam int unsigned StreamAadLen = 28;
+  // INL_LA_SHARE.N of the INFO stream with the look-aside minimum share
+  localparam int unsigned LaShareInfo = 4;
 
   // A target line; at another configuration an INFO line. A MISSED target is an error.
   function void perf_line(string name, real measured, real target, bit higher_better, string unit);
@@ -439,6 +443,8 @@ class jice_test_perf extends jice_test_inline_base;
               "cycles, under look-aside saturation");
     // (e) under the same load: AES-256 protect streams
     foreach (StreamBytes[b]) stream_lines(ctx, "aes256", 1'b0, StreamBytes[b], "_under_lookaside");
+    // the same 64-byte stream with the look-aside minimum share set (INFO: no target)
+    share_stream(ctx, LaShareInfo);
     if (env.sb.outstanding() == 0) begin
       jice_env_report::error("look-aside jobs finished before the loaded inline streams");
     end
@@ -503,6 +509,35 @@ class jice_test_perf extends jice_test_inline_base;
     cpf  = real'(env.inl_sb.perf[hi].out_first - env.inl_sb.perf[lo].out_first) / real'(hi - lo);
     idle = real'(gap_sum) / real'(hi - lo);
     ok   = 1'b1;
+  endtask
+
+  // INFO lines of a 64-byte AES-256 protect stream under the look-aside load with INL_LA_SHARE.N
+  // = n: cycles per frame, the look-aside share of the core's input cycles, worst first-beat
+  // latency (a frame whose J0 slot gives its cycle to a look-aside item starts one cycle later)
+  task share_stream(bit [7:0] ctx, int unsigned n);
+    real             cpf;
+    real             idle;
+    longint unsigned lat;
+    int              icv;
+    int unsigned     beats;
+    bit              ok;
+    longint unsigned la0;
+    longint unsigned cyc0;
+    real             la_share;
+    string           tag;
+    env.apb.write(jice_regmap_pkg::RegInlLaShare, 32'(n));
+    la0  = env.probe_vif.la_cycles;
+    cyc0 = env.axi_vif.cycle;
+    stream(ctx, 1'b0, StreamBytes[0], 48, cpf, idle, lat, icv, beats, ok);
+    la_share = real'(env.probe_vif.la_cycles - la0) / real'(env.axi_vif.cycle - cyc0);
+    env.apb.write(jice_regmap_pkg::RegInlLaShare, 32'd0);
+    if (!ok) return;
+    tag = $sformatf("inline_protect_64b_aes256_la_share%0d_under_lookaside", n);
+    info_line({tag, "_cycles_per_frame"}, cpf, $sformatf(
+              "cycles/frame, INL_LA_SHARE.N = %0d, 64-byte frames back to back", n));
+    info_line({tag, "_lookaside_item_share"}, la_share,
+              "core input cycles with a look-aside item during the stream");
+    info_line({tag, "_first_beat_latency_worst"}, real'(lat), "cycles, worst over the stream");
   endtask
 
   // The lines of one stream: name inline_<dir>_<bytes>b_<key>[suffix]_<figure>

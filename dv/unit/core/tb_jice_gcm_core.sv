@@ -92,6 +92,15 @@ module tb_jice_gcm_core;
   logic          key_purge;
   logic [$bits(item.job)-1:0] hpow_job;
 
+  // Look-aside minimum share of the core input (+la_share=N; 0, strict priority, by default)
+  logic [7:0] la_share;
+  initial begin
+    int unsigned n;
+    n = 0;
+    void'($value$plusargs("la_share=%d", n));
+    la_share = 8'(n);
+  end
+
   jice_gcm_core #(
     .Cfg(TbCfg)
   ) u_dut (
@@ -145,6 +154,7 @@ module tb_jice_gcm_core;
     .inl_res_ready_i   (inl_res_ready),
     .inl_res_o         (inl_res),
     .inl_busy_i        (inl_busy),
+    .la_share_i        (la_share),
     .idle_o            (idle)
   );
 
@@ -186,6 +196,8 @@ module tb_jice_gcm_core;
   // measurements
   int unsigned n_inl_meas = 0;
   int unsigned n_inl_wait = 0;       // inline items that waited a cycle or more
+  // J0 slots that waited exactly one cycle with the look-aside share set (counted apart)
+  int unsigned n_inl_share_held = 0;
   int unsigned n_collide = 0;        // cycles with an item of each stream valid
   int unsigned n_meas_cycles = 0;
   longint      inl_wait_max = 0;
@@ -287,7 +299,8 @@ module tb_jice_gcm_core;
         if (j.items[i].kind == ITEM_TEXT) text_taken[s].push_back(cycle);
         if (s == Inl && measure) begin
           n_inl_meas++;
-          if (cycle != offered) n_inl_wait++;
+          if ((la_share != '0) && j.j0s[i] && (cycle == offered + 1)) n_inl_share_held++;
+          else if (cycle != offered) n_inl_wait++;
           if (cycle - offered > inl_wait_max) inl_wait_max = cycle - offered;
         end
       end
@@ -706,6 +719,7 @@ module tb_jice_gcm_core;
   function automatic void clear_meas();
     n_inl_meas   = 0;
     n_inl_wait   = 0;
+    n_inl_share_held = 0;
     inl_wait_max = 0;
     n_collide    = 0;
     n_meas_cycles = 0;
@@ -740,6 +754,13 @@ module tb_jice_gcm_core;
     report(name, t0);
     $display("INFO %s: %0d inline items, %0d waited (longest %0d cycles)", name, n_inl_meas,
              n_inl_wait, inl_wait_max);
+    $display("INFO %s: %0d J0 slots held one cycle for the look-aside share (N = %0d)", name,
+             n_inl_share_held, la_share);
+    // with the share set the look-aside stream saturates too: some J0 slot must have given
+    // its cycle, and no other inline slot may wait
+    if ((la_share != '0) && (n_inl_share_held == 0)) begin
+      fail($sformatf("%s: no J0 slot was held for the look-aside share", name));
+    end
     $display("INFO %s: both streams valid in %0d of %0d cycles", name, n_collide, n_meas_cycles);
     $display("INFO %s: inline item -> output block %0d..%0d cycles (%0d blocks)", name,
              oblk_lat_min[Inl], oblk_lat_max[Inl], n_oblk_lat[Inl]);
