@@ -187,6 +187,47 @@ enters the window). The port holds
 former). The core takes an inline slot in the cycle it is offered (strict priority, its own
 credits) except for the one-cycle hold of a J0 slot below.
 
+Three refinements of that count make validated frames and long frames run at the slot bound
+and keep the bound for a frame behind a held one:
+
+* A validated frame's first beat reaches the window at cycle 4, not 3: the head stage's ICV
+  strip holds every beat of such a frame until the next beat is processed (the ICV may start in
+  it), so the first beat goes to the assembler together with the second, and J0 enters the core
+  at 6. The intake therefore accepts a validated first beat with up to 4 blocks due
+  (``AdmitBlocksValidate``); the offered beat's DIR bit selects between the two registered
+  comparisons, the only input that reaches ``s_axis_tready_o`` (a select after registers). With
+  3 for both directions the window stood free in cycle 3 of every validated frame: one slot lost
+  per frame, which was the cause of the validate stream misses (7.065 and 98.000 cycles per
+  frame measured before, targets 6 and 96). Found in a cycle trace of the intake's admission
+  (blocks due, DIR, ``tready``), the head stage, the window and the item port, on a copy of the
+  earlier RTL with a trace module bound into ``dv/unit/inline`` (build folder only, not a
+  target): in the back-to-back sweep 1,097 validated first beats waited for the limit of 3
+  (refused with 4 due), and for 906 of them the item port offered nothing in the cycle before
+  their J0 slot (protected first beats: 374 of 1,278, from the double count below).
+* The bound counts a window that holds more than 16 bytes as two blocks and every intake beat as
+  one, so the block that a partly filled window completes with the next beat is counted twice.
+  When the intake FIFO holds exactly the rest of the window's frame (one last beat, the newest:
+  the port waits for a first beat) and no AAD cut is ahead, ``jice_inl_intake`` counts that
+  frame's blocks exactly: ceil((window bytes + DataBytes (beats - 1) + last beat bytes) / 16),
+  plus one cycle when the window holds less than a block (it must take a beat before its next
+  block, after an ingress pause inside the frame), from the assembler's registered byte count
+  (``win_avail_o``, ``win_open_o``) and its own register of the newest last beat's bytes. For a
+  validated frame the 16 bytes the ICV strip holds stand for the 16 ICV bytes among the intake
+  beats, so the same sum holds. 128-bit beats only (at 64 bits a short validated frame's drain
+  beat sits outside both). The exact count exceeds the bound at most by that cycle
+  (``ExactBelowBound_A``): the bound itself does not count it, so a protected frame offered
+  right after a frame whose source paused, with the window waiting for that frame's last beat,
+  could start a cycle late under the bound alone (found by reading, not seen in a test). The
+  exact count removes the extra cycle of the 1,514-byte streams (97 cycles per frame for 96
+  slots before).
+* A slot that waits at the core (a J0 slot held for a lent slot or the look-aside share, below)
+  fills the assembler's two-entry item register, and the window gives no block in the next
+  cycle: every block still due leaves one cycle later. The assembler's registered
+  ``win_stall_o`` (item register full) adds that cycle to the count (unrolled AES only). Without
+  it a frame accepted in that cycle started one cycle late: with the look-aside share at N = 1
+  and 4, ``top_inline_share`` measured 74 cycles to the first egress beat, the frame's own held
+  J0 slot and the previous frame's.
+
 Lent slots under inline traffic
 -------------------------------
 
@@ -238,10 +279,11 @@ the whole stream, and the key-load port would not answer. The bounds:
   serves the formatter's IV hashes and the H-power products in round robin, so a product waits
   behind at most one IV-hash slot.
 
-Look-aside items stay below the inline stream, as the specification's strict priority asks: a
-look-aside job can wait for as long as the inline port keeps the AES input busy, and so can a
-key install of a context that such a job read before the install's write, since the install's
-drain waits for that job ("Context store", section "Cycles from request to response").
+With ``INL_LA_SHARE.N`` = 0 (the reset value) look-aside items stay below the inline stream,
+as the specification's strict priority asks: a look-aside job can wait for as long as the inline
+port keeps the AES input busy, and so can a key install of a context that such a job read before
+the install's write, since the install's drain waits for that job ("Context store", section
+"Cycles from request to response").
 
 Measured by ``top_inline_install`` (``dv/bin/run_test``, zonal-gateway, seed 61): 160 64-byte
 protected frames back to back per install, inline items in 98 to 99 % of the core's input
@@ -251,6 +293,41 @@ The same test on the RTL without the lent-slot wait (a copy of the tree) failed:
 cycles, each install answered only after the 160 frames had gone. ``make perf`` (``top_perf``)
 gave the same figures before and after the change: 72 cycles to the first inline egress beat
 idle and under look-aside saturation (target 72), the ICV 1 cycle after the last payload beat.
+
+Look-aside minimum share
+------------------------
+
+``INL_LA_SHARE.N`` (register map; ``la_share_i`` of ``jice_gcm_core``, 8 bits) bounds the wait of
+the look-aside path under inline traffic. With N > 0, ``jice_gcm_admit`` counts the inline slots
+that enter the AES while a look-aside item (with its credits) or a CMAC chained block waited in
+the cycle before (``share_cnt_q``; the wait is registered so that ``inl_item_ready_o`` still
+depends on registers only). Once N slots are counted the share is due (``share_due_q``): the
+next inline J0 slot waits one cycle, as for a waiting lent GHASH slot, and the look-aside side
+takes that AES input cycle (a waiting lent AES slot goes first, as it always does). The count
+restarts whenever the look-aside side takes a cycle or stops waiting. Only a J0 slot is held,
+never a slot inside a frame: the egress hold counts from the J0 slot and a frame that has started
+to leave must not pause ("Inline stream port", section "Egress"), so the share is served at the
+next frame boundary.
+
+* Look-aside progress: while the look-aside side waits, it gets at least one AES input cycle in
+  every N + F cycles, F the slots of the inline frame in progress (its GHASH blocks: 6 for a
+  64-byte clear frame with AAD_LEN 28, at most 1,026), since the J0 slot of the frame that
+  starts after the N-th counted slot is held. With a lent AES slot waiting at the same J0, the
+  lent slot takes the cycle and the share stays due for the next frame.
+* Cost to the inline stream: one AES input cycle per grant, at most one per frame. The frame
+  whose J0 slot is held starts one cycle later, whole (no gap between its slots): its first
+  egress beat follows its first ingress beat by 73 cycles at zonal-gateway (the 72 of the
+  requirements plus the held cycle); the frames behind it are admitted by the intake's count and
+  keep their own budget (the count includes the cycle the held slot costs the frame before it,
+  section "Inline slots"). A share of 1 in N so delays an inline frame by at most one cycle, and
+  two held frames are at least N inline slots apart. A stream of back-to-back 64-byte frames
+  then runs at 7 cycles per frame instead of 6 while look-aside items wait (N <= 6: every frame
+  gives one cycle).
+* N = 0 keeps the strict priority of the requirements and changes nothing (``ShareOffNoHold_A``).
+
+Measured: ``top_inline_share`` (``dv/bin/run_test``, zonal-gateway) and the INFO lines
+``inline_protect_64b_aes256_la_share4_under_lookaside_*`` of ``make perf`` (``top_perf``); the
+figures are in the test's PERF lines and in ``README.md``.
 
 H powers by reference
 ---------------------

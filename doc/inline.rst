@@ -256,9 +256,18 @@ the port (0): intake FIFO output 1, context read 2 (request, RAM output register
 takes the first beat with the response at 3 (key, IV || 1 and H powers into registers), the
 first block into the item register at 4, the J0 slot (J0 riding the first AAD block) into the
 core at 5: E(K,J0) starts at 5. The intake accepts a first beat only when the blocks still due
-for earlier frames (the assembler's window bound plus one per beat in the intake FIFO) are at
-most 3, so every frame of a back-to-back stream keeps this budget ("Crypto core", section
-"Inline slots").
+for earlier frames (the assembler's window bound plus one per beat in the intake FIFO, or the
+exact count of the window's frame when the intake holds just its rest) are at most 3, so every
+frame of a back-to-back stream keeps this budget; a validated frame's first beat, which the ICV
+strip holds one cycle more (J0 at 6), is accepted with up to 4 ("Crypto core", section "Inline
+slots").
+Validate streams: with the limit of 3 for both directions, a validated frame's first beat
+waited one cycle more than its window needed, and the core's input stood without an inline slot
+in the cycle before its J0 slot: 7.065 cycles per 64-byte frame and 98.000 per 1,514-byte frame
+(``make perf``), the cause found in a cycle trace of the admission, the head stage, the window and
+the item port ("Crypto core", "Inline slots"). With the limit of 4 for validated first beats and
+the exact count of the window's frame: 6.000 and 96.000 at AES-128 and AES-256 (targets 6 and 96),
+and the protected 1,514-byte streams 96.000 (97.000 before, target 97).
 Tail: the last text block leaves the AES at t, the length block at t + 1, the GHASH
 look-ahead drains the frame's last q blocks by t + 5, the last product is out at t + 9, the hash
 and E(K,J0) combine in the tag unit's output register (the frame result LA + q + L = 64 cycles
@@ -460,8 +469,8 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   The intake (credits, sideband check, request FIFO, intake FIFO) is the module
   ``jice_inl_intake``; the head stage is the rest of ``jice_inl_ingress``. The two are joined by
   the intake FIFO's output handshake and the credit return of the ICV strip, without a register
-  between them. A beat is taken (``s_axis_tready_o``, from registers only) when the intake FIFO
-  has room, a credit of the egress buffer is left and, on a first beat, a frame credit and room
+  between them. A beat is taken (``s_axis_tready_o``, from registers, and on a first beat the
+  offered DIR bit, which selects the admission limit) when the intake FIFO has room, a credit of the egress buffer is left and, on a first beat, a frame credit and room
   in the request FIFO. So
   every beat behind the intake has its egress entry and every frame its records. The sideband check
   (MALFORMED) is made on the port; a frame that passes sends ``{ctx, dir}`` through the two-entry
@@ -521,6 +530,29 @@ Result stage (``jice_inl_result``)
   the egress uses the core's result (or the store's answer) in the cycle it arrives. The oldest
   result is always the one the egress needs next, so a full result FIFO (egress backpressure) only
   leaves the next results in the core and never blocks the egress.
+
+Registered hand-offs on the inline path
+  Each register between two units on the path from the J0 slot to the first egress beat adds one
+  cycle to EgressDelay, and the 72-cycle bound has none to spare (5 cycles to the J0 slot plus
+  EgressDelay 67). Not added, for that reason, on this RTL:
+
+  * tag unit output register -> result FIFO bypass -> egress release (``go``): a register
+    instead of the bypass moves the result one cycle later, EgressDelay 68, first beat 73.
+  * GHASH hash output into both tag units: ``hash_o`` of ``jice_ghash`` is the XOR of the
+    accumulator banks (combinational, about 46 loads a bit: both tag units' entry registers and
+    their output bypass). A register there makes R = LA + q + L + 1 = 65, EgressDelay 68,
+    first beat 73. The loads could be halved without a cycle by one XOR tree per tag unit; not
+    done.
+  * context response -> start decision -> J0: the response is used from the store's output
+    register into the assembler's key, counter and H-power registers (the J0 slot leaves from
+    those); a register in front of the decision moves J0 to cycle 6 (73).
+
+  Finding the cycle elsewhere on the path (the aim of 64 cycles) was not attempted on this RTL:
+  the candidates are the context read (request register and RAM output register: 2 cycles
+  from the intake to the response) and the item register between the window and the core.
+  Before placement these paths have slack (``jice_inl`` alone +666.9 ps, "Timing" above;
+  the whole engine, ``make synth UNIT=top``, +296.6 ps on another path); placement was not run,
+  so whether they need the registers after placement is not known.
 
 Egress (``jice_inl_egress``)
   The beat buffer (BufDepth entries) and the text buffer (BufDepth blocks) are ``jice_ram_2p``
@@ -864,11 +896,13 @@ REPLAY_FAIL).
 * The frame counters are compared whenever the port has drained in ``top_inline_replay``,
   ``top_inline_ecc`` and the drain points of ``top_inline_random``, and at the end of every
   test. ``top_inline_errors_steps`` is ``top_inline_errors`` with the counters compared after
-  each of its drained steps (``+step_counters``): it is a known failure. The wait and the register
-  reads shift the later frames against the egress backpressure pattern, and two short validated
-  frames back to back (MALFORMED, 38 and 39 bytes) then pause in the egress with ``tready`` high
-  (continuity check). Suspected cause, not confirmed in a waveform: a frame-end answer of the
-  store later than EndRspLatency for frame ends of short frames back to back.
+  each of its drained steps (``+step_counters``). Both pass at seed 35 on the RTL with the
+  one-slot frame of the hold, the validate margin and the intake's admission of "Latency and
+  priority" (``dv/bin/run_test``; the runs that stopped on ``LastInPhase_A`` were on the RTL
+  before the one-slot frame). Earlier, the wait and the register reads shifted the later frames
+  against the egress backpressure pattern, and two short validated frames back to back
+  (MALFORMED, 38 and 39 bytes) paused in the egress with ``tready`` high: a frame-end answer of
+  the store later than EndRspLatency (the validate margin of "EgressDelay" covers it).
 
 Continuity and end errors (``dv/bin/run_test`` on each folder, this RTL, the hold that counts
 progress, store and forward, RX_ERR and ``tkeep``): ``dv/unit/inline``, ``inline_bc`` and
@@ -878,7 +912,8 @@ ingress; first-beat latency 72 protect and 78 validate as before; body-controlle
 frames 1,609 cycles to the first egress beat, store and forward). ``top_inline_continuity``
 (zonal-gateway): 960 frames, all 960 checked for continuity, 685 of them stalled at the
 ingress by the port, 93 long egress stalls; longest ``tready`` low with the egress free 2
-cycles (64-byte streams) and 11 (21-byte stream). ``top_inline_continuity_bc``: 960 frames, 912
+cycles (64-byte streams) and 11 (21-byte stream; 14 on the RTL with the intake's count of a
+full item register, ``top_inline_continuity`` rerun). ``top_inline_continuity_bc``: 960 frames, 912
 checked (the 48 longer than ``InlFrameBytes`` are not owed continuity), 895 of them stalled at
 the ingress; longest ``tready`` low with the egress free 51 to 52 cycles.
 ``top_inline_upstream`` (362 frames, 74 with RX_ERR, 72 with a ``tkeep`` violation) and

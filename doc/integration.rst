@@ -110,13 +110,19 @@ Frames and side signals
 
 Rate and stall contract of the ingress
   * A frame alone in the port is taken at one beat per cycle from its first beat to its last.
+  * ``s_axis_tready_o`` comes from registers, except on a frame's first beat, where the offered
+    sideband's DIR bit selects between two registered admission checks (a validated frame may
+    be taken with one more earlier block due): one gate level from ``s_axis_tuser_i`` to
+    ``s_axis_tready_o``, to be timed with the MAC's output and input delays.
   * Frames back to back are taken at the rate of the crypto core's items: a frame of B beats at
     128 bits needs up to B + 4 item cycles (J0, LEN, TAG, a block split at the text start), so
     ``s_axis_tready_o`` goes low between and inside frames of a stream of short frames, also
     with the egress always ready. Measured longest run of ``tready`` low with the egress free
     (``make test``, ``top_inline_continuity``: PERF lines; a stream of 200 frames each):
-    at zonal-gateway 2 cycles in streams of 64-byte frames (protect and validate) and 11 cycles
-    in a stream of 21-byte protected frames (AAD_LEN 20, one byte of user data);
+    at zonal-gateway 2 cycles in streams of 64-byte frames (protect and validate) and 14 cycles
+    in a stream of 21-byte protected frames (AAD_LEN 20, one byte of user data; 11 before the
+    intake counted a full item register as a cycle of the blocks due, ``core.rst``, "Inline
+    slots");
     at body-controller (iterative AES) 51, 52 and 52 cycles in the same three streams. No analytic bound is given; the receive MAC's FIFO
     must hold at least the longest run (plus its own latency) at line rate.
   * Egress backpressure fills the egress buffer (``inl_egress_depth`` beats: 128 at
@@ -130,11 +136,16 @@ Rate and stall contract of the ingress
 
 Priority and look-aside share
   Inline items enter the crypto core ahead of look-aside items in the cycle they are ready
-  (strict priority, as the requirements state): a saturating inline stream stops the
-  look-aside jobs (and a key install that waits for such a job) for as long as it lasts.
-  An optional minimum share of the core's slots for the look-aside path (a register, 0 keeping
-  strict priority) is not built (``known-issues.rst``); an integrator who needs a bound on the
-  look-aside latency limits the inline rate upstream.
+  (strict priority, as the requirements state): with ``INL_LA_SHARE.N`` = 0 a saturating inline
+  stream stops the look-aside jobs (and a key install that waits for such a job) for as long as
+  it lasts.
+  An optional minimum share of the core's slots for the look-aside path is the register
+  ``INL_LA_SHARE`` (field N, reset 0 = strict priority): with N > 0, once N inline slots have
+  entered the core while a look-aside item waited, the next inline frame starts one cycle later
+  and the look-aside item takes that cycle, so the look-aside path gets at least one core cycle
+  in every N + F (F the slots of the inline frame in progress, 6 for a 64-byte frame); each such
+  frame leaves its first egress beat 73 cycles after its first ingress beat instead of 72
+  (``core.rst``, "Look-aside minimum share"; ``known-issues.rst``).
 
 Clocks and resets
 =================

@@ -16,8 +16,6 @@ Features not built
   72-cycle first-beat budget at zonal-gateway, which has none to spare.
 * Inline egress status: ``jice_es_t`` carries no direction and no context (its one reserved bit
   is now RX_ERR); an integrator keeps the ingress order to pair the status with a frame.
-* Look-aside minimum share of the crypto core under inline traffic (a register, 0 keeping strict
-  priority): not built; strict priority stands (integration guide, "Inline port").
 * Top-level tests with padded short frames: none (SL not built).
 * The usage policy (ST_POLICY, POLICY_FAIL) and the context store's ECC (ST_CTX_ERR,
   CTX_ERR, ``CTX_ECC_CORR``) are built and run at the top level (``top_keys_policy(_bc)``,
@@ -35,20 +33,12 @@ Features not built
 Targets
 =======
 
-* Inline validate streams at zonal-gateway (``make perf``, ``top_perf``): 64-byte clear frames
-  back to back take 7.000 cycles per frame (target 6) and 1,514-byte frames 98.000 (target 96, the
-  egress beat count plus one), at both key sizes; the protect streams meet theirs (6.000 and
-  97.000). Best figures after two designs of the first-beat admission (8.000 and 99.000 with an
-  empty intake FIFO as the rule). The cause is not found: every validated frame keeps its first-
-  beat latency (78 cycles when measured, 79 with the validate margin added at the merge), so the
-  cycle is lost before the port accepts the first beat; not
-  examined in a waveform (suspects: the ICV strip of the head stage, the context store's frame
-  start and frame end sharing the PN pipeline).
 * The inline first-beat latency meets its 72 cycles with no cycle to spare (``make perf``: 72 for
   every protected frame alone, in back-to-back streams of 64- and 1,514-byte frames and under
   look-aside saturation), so any added register on the inline path misses it; the registered
-  hand-offs tag output to result bypass to egress go and GHASH hash output to the tag units are
-  not built for that reason.
+  hand-offs tag output to result bypass to egress go, GHASH hash output to the tag units and
+  context response to J0 are not built for that reason (each would cost one cycle: 73; "Inline
+  stream port", "Registered hand-offs on the inline path"), and no cycle was found elsewhere.
 * Inline first-beat latency, corner cases outside ``make perf``: a frame whose J0 slot waits one
   cycle at the crypto core's input, behind a key install's lent AES slot, during the 16 cycles
   after it (the install's H-power products are due: ``LendSoonCycles``) or while a lent GHASH
@@ -56,18 +46,21 @@ Targets
   by 73 cycles (target 72; from the design of the hold rule, not measured). Only frames that meet
   an install or a waiting lent GHASH slot (an IV hash of a look-aside job with a non-96-bit IV)
   are affected, one cycle each.
+* Inline first-beat admission, found by reading (not seen in a test): where the intake FIFO
+  holds more than the rest of the assembler's frame, the intake's bound of the blocks due does
+  not count the cycle in which a window with less than a block waits for its frame's next beat
+  (after an ingress pause inside that frame), so a protected frame offered behind it could
+  start one cycle late (first egress beat 73 cycles after its first ingress beat, target 72).
+  The exact count used when the FIFO holds just the rest of the frame includes that cycle.
+* Inline first-beat latency with the look-aside minimum share set (``INL_LA_SHARE.N`` > 0, reset
+  value 0): a frame whose J0 slot gives its cycle to a waiting look-aside item starts one cycle
+  later, so its first egress beat follows its first ingress beat by 73 cycles (target 72), at most
+  one frame in every N inline slots ("Crypto core", "Look-aside minimum share"); with N = 0 the
+  bound is met as before. A saturating stream of 64-byte frames then runs at 7 cycles per frame.
 
 Failing tests
 =============
 
-* ``top_perf`` (KNOWN_FAIL): the validate stream figures above are MISSED lines of the test.
-* ``top_inline_errors`` and ``top_inline_errors_steps`` (KNOWN_FAIL): at seed 35
-  (zonal-gateway) the egress hold's assertion ``LastInPhase_A`` (a frame's last item taken
-  outside its item phase) stops the runs at 53,097,000 ps and 47,957,000 ps; the cause is not yet analysed, and the checks after that point did not run. The
-  test and the reference model now follow the PN threshold rule of the specification (event at
-  PN >= threshold once per key, an install at the threshold warns at once, events queued per
-  context and reported one per W1C of INL_PN); ``top_inline_errors_bc`` (seed 135,
-  body-controller) passes with them.
 * ``top_keys_rotate_bc`` (KNOWN_FAIL): the test's own stimulus check fails: with seed 22 on this
   RTL and environment no job is posted after a zeroize's response (52 jobs decided by a request,
   95 after an install, 0 after a zeroize), so the zeroize side of the key-ordering rule is not

@@ -426,6 +426,11 @@ dv/top/top_inline_continuity       egress continuity: back-to-back 64-byte and 1
                                    the ingress inside frames; fails when fewer than 20 checked
                                    frames were stalled at the ingress; PERF lines of the longest
                                    tready low with the egress free (INFO)
+dv/top/top_inline_share            the look-aside minimum share (INL_LA_SHARE.N 0, 1, 4, 12, 0)
+                                   under a saturating stream of 64-byte protected frames with
+                                   AES-256 look-aside jobs waiting: look-aside and inline shares
+                                   of the core's input cycles against their bounds, every frame
+                                   and job checked, PERF lines (INFO)
 dv/top/top_inline_upstream (_bc)   RX_ERR on the last beat's tuser and tkeep violations (a hole,
                                    a half beat, a zero beat, a hole in the last beat) in every
                                    mode and direction among good frames: flagged, no ICV, no
@@ -440,6 +445,10 @@ _bc_macro, _mid_macro)             formatter, the inline port and the lent slots
                                    the ASAP7 macro and ICG models
 dv/unit/core (_bc)                 ``jice_gcm_core`` with the look-aside and inline item streams
                                    as their senders give them, against the reference model
+dv/unit/core_share                 dv/unit/core with the look-aside minimum share set
+                                   (``+la_share=3``): inline J0 slots wait one cycle for waiting
+                                   look-aside items (at least one must), no other inline slot
+                                   waits
 dv/unit/inline (_bc, _mid,         ``jice_inl`` with stand-ins of the context store and the
 _macro)                            crypto core; every egress frame against a model of the frame
                                    transform; phases of key installs and zeroizes with frames of

@@ -142,6 +142,7 @@ module jice_inl
   logic [1:0]     asm_blocks;
   logic [WinCntWidth-1:0] asm_avail;
   logic           asm_open;
+  logic           asm_stall;
   logic           result_idle;
   logic           egress_idle;
 
@@ -171,6 +172,7 @@ module jice_inl
     .asm_blocks_i     (asm_blocks),
     .asm_avail_i      (asm_avail),
     .asm_open_i       (asm_open),
+    .asm_stall_i      (asm_stall),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),
     .asm_beat_o       (asm_beat),
@@ -233,6 +235,7 @@ module jice_inl
     .win_blocks_o(asm_blocks),
     .win_avail_o (asm_avail),
     .win_open_o  (asm_open),
+    .win_stall_o (asm_stall),
     .idle_o      (asm_idle)
   );
 

@@ -15,7 +15,8 @@
 // first slot is offered only after the frame's H powers were taken. For the intake's first-beat
 // admission (registers): win_blocks_o, an upper bound (saturating at 3) of the data blocks the
 // window's bytes still give; win_avail_o, those bytes, with win_open_o when the frame has no AAD
-// cut ahead and its last beat is still to come (the intake then counts its blocks exactly).
+// cut ahead and its last beat is still to come (the intake then counts its blocks exactly);
+// win_stall_o, the item register is full (a slot waited at the core: no block this cycle).
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_inl_types.svh"
@@ -68,6 +69,7 @@ module jice_inl_asm
   output logic [1:0]          win_blocks_o,
   output logic [WinCntWidth-1:0] win_avail_o,  // bytes of the frame in the window
   output logic                win_open_o,  // ... which has no AAD cut ahead and more beats due
+  output logic                win_stall_o,  // the item register is full: no block this cycle
   // no frame, item or H powers inside
   output logic                idle_o
 );
@@ -611,6 +613,7 @@ module jice_inl_asm
   assign win_blocks_o    = win_blocks_q;
   assign win_avail_o     = WinCntWidth'(win_avail_q);
   assign win_open_o      = win_open_q;
+  assign win_stall_o     = !spill_in_ready;
 
   assign idle_o = !frm_busy_q && !tail_busy && !spill_out_valid && !hpow_valid_q;
 

@@ -59,6 +59,7 @@ module jice_inl_ingress
   input  logic [1:0]               asm_blocks_i,  // assembler: blocks its window still gives
   input  logic [WinCntWidth-1:0]   asm_avail_i,  // assembler: bytes of its open frame
   input  logic                     asm_open_i,  // assembler: frame open, no AAD cut ahead
+  input  logic                     asm_stall_i,  // assembler: item register full
   output logic                     asm_valid_o,
   input  logic                     asm_ready_i,
   output jice_inl_beat_t           asm_beat_o,
@@ -124,6 +125,7 @@ module jice_inl_ingress
     .asm_blocks_i     (asm_blocks_i),
     .asm_avail_i      (asm_avail_i),
     .asm_open_i       (asm_open_i),
+    .asm_stall_i      (asm_stall_i),
     .beat_done_i      (beat_done_i),
     .frame_done_i     (frame_done_i),
     .credits_empty_o  (credits_empty_o),

@@ -59,6 +59,9 @@ module jice_inl_intake
   input  logic [1:0]           asm_blocks_i,
   input  logic [WinCntWidth-1:0] asm_avail_i,
   input  logic                 asm_open_i,
+  // the assembler's item register is full (a slot waited at the core): every block one cycle
+  // later (register)
+  input  logic                 asm_stall_i,
   // credit returns: a beat left the egress buffer, a frame left the egress
   input  logic                 beat_done_i,
   input  logic                 frame_done_i,
@@ -80,6 +83,7 @@ module jice_inl_intake
   // The exact count of a frame's remaining blocks (128-bit beats: no drain beat of a short
   // validated frame sits outside the window and the intake FIFO)
   localparam bit ExactCount = (DataWidth == 128);
+  localparam bit CountStall = Cfg.AesUnrolled;
   localparam int unsigned RemWidth = $clog2(BlockBytes + DataBytes + IntakeDepth * DataBytes + 16);
   localparam int unsigned BufCntWidth = $clog2(BufDepth + 1);
   localparam int unsigned FrmCntWidth = $clog2(MaxFrames + 1);
@@ -178,15 +182,23 @@ module jice_inl_intake
   // twice. When the intake FIFO holds the rest of the window's frame and nothing else (one last
   // beat, and it is the newest beat: the port waits for a first beat), the frame's remaining
   // blocks are exact: the window's bytes, DataBytes for each beat before the last and the last
-  // beat's bytes, in 16-byte blocks (text phase or no text: no AAD cut). For a validated frame
-  // the beat held by the ICV strip (16 bytes) stands for the 16 ICV bytes in the intake beats.
+  // beat's bytes, in 16-byte blocks (text phase or no text: no AAD cut), and one cycle more when
+  // the window holds less than a block (it takes a beat before its next block: after an ingress
+  // pause inside the frame). For a validated frame the beat held by the ICV strip (16 bytes)
+  // stands for the 16 ICV bytes in the intake beats.
   assign blocks_bound     = $bits(blocks_due)'(asm_blocks_i) + $bits(blocks_due)'(intake_count);
   assign exact_ok         = ExactCount && asm_open_i && at_first_q && (32'(lasts_q) == 1);
   assign rem_bytes        = RemWidth'(asm_avail_i) + RemWidth'(last_cnt_q) +
                             RemWidth'(DataBytes) * (RemWidth'(intake_count) - RemWidth'(1));
   assign blocks_exact     = $bits(blocks_due)'((rem_bytes + RemWidth'(BlockBytes - 1)) >>
-                                               $clog2(BlockBytes));
-  assign blocks_due       = exact_ok ? blocks_exact : blocks_bound;
+                                               $clog2(BlockBytes)) +
+                            $bits(blocks_due)'(asm_avail_i < WinCntWidth'(BlockBytes));
+  // A full item register (a slot that waited at the core, as a J0 slot held for a lent slot or
+  // the look-aside share) keeps the window from giving a block in this cycle: one more cycle.
+  // Counted with the unrolled AES only, where the first-beat bound applies (the iterative AES
+  // stalls its items by nature and its frames leave by store and forward).
+  assign blocks_due       = (exact_ok ? blocks_exact : blocks_bound) +
+                            $bits(blocks_due)'(CountStall && asm_stall_i);
   assign admit_protect    = (blocks_due <= $bits(blocks_due)'(AdmitBlocks));
   assign admit_validate   = (blocks_due <= $bits(blocks_due)'(AdmitBlocksValidate));
   assign first_admit      = (s_axis_tuser_i.dir == InlDirValidate) ? admit_validate :
@@ -319,9 +331,9 @@ module jice_inl_intake
   // Every beat in the intake FIFO holds a beat credit, so its egress buffer entry is reserved:
   // a credit returned early by the egress or the ICV strip shows here as a deficit
   `JICE_ASSERT(IntakeBeatsHeld_A, 32'(intake_count) <= (BufDepth - 32'(beat_cred_q)))
-  // First-beat admission: the exact count never exceeds the bound it refines, and the last
-  // beats in the intake FIFO are among its beats
-  `JICE_ASSERT(ExactBelowBound_A, exact_ok |-> (blocks_exact <= blocks_bound))
+  // First-beat admission: the exact count exceeds the bound only by the cycle of a window that
+  // waits for a beat, and the last beats in the intake FIFO are among its beats
+  `JICE_ASSERT(ExactBelowBound_A, exact_ok |-> (blocks_exact <= blocks_bound + 1'b1))
   `JICE_ASSERT(LastsRange_A, lasts_q <= intake_count)
 
 endmodule : jice_inl_intake

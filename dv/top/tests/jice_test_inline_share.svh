@@ -10,8 +10,9 @@
 //   slot waits one cycle for it, so look-aside items take at least one cycle in every N + F
 //   (F = 6, the slots of a frame: the frame in progress is never cut). The test requires at
 //   least half that share, and the inline slots still at least 1 - 1/(N + 1) - 5 % of the cycles.
-// Every frame and job is checked by the scoreboards; the worst first-beat latency of the frames
-// of each round is an INFO line (a held frame starts one cycle later: 73 cycles with N > 0).
+// Every frame and job is checked by the scoreboards. The worst first-beat latency of the frames of
+// each round must be at most 72 cycles with N = 0 and 73 with N > 0 (a frame whose J0 slot gives
+// its cycle starts one cycle later; the intake's count keeps the frames behind it on time).
 class jice_test_inline_share extends jice_test_inline_base;
 
   localparam int unsigned AadBytes = 28;
@@ -118,6 +119,15 @@ class jice_test_inline_share extends jice_test_inline_base;
                              n,
                              la_frac,
                              la_min
+                             ));
+    end
+    if (lat_max > ((n == 0) ? 72 : 73)) begin
+      jice_env_report::error($sformatf(
+                             "%s: N = %0d: worst first-beat latency %0d cycles, at most %0d",
+                             name,
+                             n,
+                             lat_max,
+                             (n == 0) ? 72 : 73
                              ));
     end
     if (inl_frac < inl_min) begin

@@ -134,7 +134,8 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.266 | `make perf` |
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
 | Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
-| Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (97); <= 72 cycles for every protected frame | protect 6.000 and 97.000 cycles/frame, worst first-beat latency 72 over every frame, also under look-aside saturation; validate 7.000 and 98.000 (missed, `doc/known-issues.rst`), first beat 79 (no target) | `make perf` (`top_perf`) |
+| Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (protect 97, validate 96); <= 72 cycles for every protected frame | protect 6.000 and 96.000 cycles/frame, validate 6.000 and 96.000, AES-128 and AES-256; worst first-beat latency 72 over every protected frame, also under look-aside saturation; validate first beat 79 (no target) | `make perf` (`top_perf`) |
+| Look-aside minimum share under a saturating stream of 64-byte protected frames (`INL_LA_SHARE.N`, INFO) | none (0 keeps strict priority) | look-aside share of the core's input cycles 0.000 with N = 0, 0.143 with N = 1 and 4 (one cycle per frame), 0.077 with N = 12; worst first beat 72 with N = 0, 73 with N > 0; the stream at N = 4 under look-aside load 7.000 cycles/frame (`doc/core.rst`, "Look-aside minimum share") | `make test` (`top_inline_share`), `make perf` |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 326 passed, 0 failed at zonal-gateway and at body-controller | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
