@@ -470,7 +470,8 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   ``jice_inl_intake``; the head stage is the rest of ``jice_inl_ingress``. The two are joined by
   the intake FIFO's output handshake and the credit return of the ICV strip, without a register
   between them. A beat is taken (``s_axis_tready_o``, from registers, and on a first beat the
-  offered DIR bit, which selects the admission limit) when the intake FIFO has room, a credit of the egress buffer is left and, on a first beat, a frame credit and room
+  offered DIR bit, which selects the admission limit) when the intake FIFO has room, a credit of
+  the egress buffer is left and, on a first beat, a frame credit and room
   in the request FIFO. So
   every beat behind the intake has its egress entry and every frame its records. The sideband check
   (MALFORMED) is made on the port; a frame that passes sends ``{ctx, dir}`` through the two-entry
@@ -948,3 +949,19 @@ LEN item carrying its J0) and the validate margin of one cycle (``top_inline_err
 paused two validated frames); validated frames now leave 79 cycles after their first ingress
 beat. The merged tree's runs are those of ``make check`` (``bash .ci/run``) and the figures of
 ``make perf`` (``top_perf``).
+
+First-beat admission (validated first beats with 4 blocks due, the exact count of the window's
+frame, the full item register counted) and the look-aside minimum share, this RTL,
+``dv/bin/run_test`` on each folder: at zonal-gateway ``dv/unit/inline`` (first beat 72 for every
+isolated protected frame, 78 to 79 validated), ``top_perf`` (no MISSED line: the figures of
+"Latency and priority"), ``top_inline_share``, ``top_inline_errors``,
+``top_inline_errors_steps``, ``top_inline_vectors``, ``top_inline_continuity``,
+``top_inline_install`` (installs answered after 90 to 93 cycles, bound 169, inline items 95 % of
+the core's input cycles), ``top_inline_upstream``, ``top_inline_replay``, ``top_inline_cross``,
+``top_regs``, ``dv/unit/inline_mid``, ``dv/unit/core`` and ``dv/unit/core_share`` pass; at
+body-controller ``top_inline_vectors_bc``, ``top_inline_continuity_bc``, ``top_inline_errors_bc``,
+``top_perf_bc`` (INFO lines), ``top_regs_bc``, ``dv/unit/inline_bc`` and ``dv/unit/core_bc`` pass.
+Without the count of a full item register, ``top_inline_share`` measured 74 cycles to the first
+egress beat with N = 1 and 4 (its check allows 73). Not run on this RTL: ``inline_macro``,
+``top_inline_random_bc``, ``top_inline_ecc_bc``, ``top_inline_xpn(_bc)``,
+``top_inline_replay_bc`` (time), formal proofs and coverage.
