@@ -956,8 +956,11 @@ frame, the full item register counted) and the look-aside minimum share, this RT
 isolated protected frame, 78 to 79 validated), ``top_perf`` (no MISSED line: the figures of
 "Latency and priority"), ``top_inline_share``, ``top_inline_errors``,
 ``top_inline_errors_steps``, ``top_inline_vectors``, ``top_inline_continuity``,
-``top_inline_install`` (installs answered after 90 to 93 cycles, bound 169, inline items 95 % of
-the core's input cycles), ``top_inline_upstream``, ``top_inline_replay``, ``top_inline_cross``,
+``top_inline_install`` (installs answered after 90 to 94 cycles, bound 169, inline items 95 % of
+the core's input cycles; "Crypto core" gives 98 to 99 % on an earlier RTL: with the count of a
+full item register a frame behind a J0 slot held for a lent slot is accepted a cycle later
+instead of starting late; not measured apart),
+``top_inline_upstream``, ``top_inline_replay``, ``top_inline_cross``,
 ``top_regs``, ``dv/unit/inline_mid``, ``dv/unit/core`` and ``dv/unit/core_share`` pass; at
 body-controller ``top_inline_vectors_bc``, ``top_inline_continuity_bc``, ``top_inline_errors_bc``,
 ``top_perf_bc`` (INFO lines), ``top_regs_bc``, ``dv/unit/inline_bc`` and ``dv/unit/core_bc`` pass.
