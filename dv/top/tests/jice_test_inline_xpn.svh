@@ -221,6 +221,7 @@ class jice_test_inline_xpn extends jice_test_inline_base;
     end
     for (int unsigned k = 0; k < n_mixed; k++) begin
       int unsigned i;
+      int unsigned sel;
       bit [7:0] c;
       i = $urandom_range(3);
       c = ctxs[i];
@@ -238,9 +239,14 @@ class jice_test_inline_xpn extends jice_test_inline_base;
         setup_xpn(c, KEY_128, is_xpn[i], 64'hffff_fffc);
         continue;
       end
-      case ($urandom_range(
-        4
-      ))
+      sel = $urandom_range(4);
+      // A 32-bit context whose next receive PN is within 3 of 2^32 has no PN left for the
+      // transmitter model (it refuses with PN_EXHAUST): a protected frame goes instead
+      if (!is_xpn[i] && (sel >= 2) &&
+          (64'(env.inl_model.rx_next_pn[c]) + 64'd3 > 64'h0000_0000_ffff_ffff)) begin
+        sel = 0;
+      end
+      case (sel)
         0: p(c, -1, jice_ref_inline::ModeConf, 0, $urandom_range(200, 2));
         1: p(c, -1, jice_ref_inline::ModeIntegrity, 0, $urandom_range(200, 2));
         2: v(c, 64'(env.inl_model.rx_next_pn[c]), -1, FORGE_NONE, jice_ref_inline::ModeConfOfs, 30,
