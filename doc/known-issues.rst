@@ -61,6 +61,14 @@ Targets
 Failing tests
 =============
 
+* ``top_inline_ecc`` (zonal-gateway, seed 47 of its folder; not marked KNOWN_FAIL in its
+  test.conf): validated frames on a context whose PN word has an uncorrectable error leave
+  with CTX_ERR (a start error: the frame start now reads the PN word, as "Inline stream port",
+  "Receive replay state" specifies for both directions), while the test and the reference model
+  still expect REPLAY_FAIL from the frame end; the frame counters differ accordingly. Seen with
+  ``dv/bin/run_test`` on this RTL and on the tree before the inline admission and share changes
+  (the same first error at the same frame), so it comes from the context store's validate start,
+  not from the inline port. ``top_inline_ecc_bc`` was not run.
 * ``top_keys_rotate_bc`` (KNOWN_FAIL): the test's own stimulus check fails: with seed 22 on this
   RTL and environment no job is posted after a zeroize's response (52 jobs decided by a request,
   95 after an install, 0 after a zeroize), so the zeroize side of the key-ordering rule is not
