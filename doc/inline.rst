@@ -964,11 +964,12 @@ instead of starting late; not measured apart),
 ``top_regs``, ``dv/unit/inline_mid``, ``dv/unit/core`` and ``dv/unit/core_share`` pass; at
 body-controller ``top_inline_vectors_bc``, ``top_inline_continuity_bc``, ``top_inline_errors_bc``,
 ``top_perf_bc`` (INFO lines), ``top_regs_bc``, ``dv/unit/inline_bc`` and ``dv/unit/core_bc`` pass.
-``top_inline_random`` and ``top_inline_xpn`` pass (the latter after a change of its mixed phase:
+``top_inline_random``, ``top_inline_xpn`` and ``top_inline_xpn_bc`` pass (the first XPN one after a
+change of its mixed phase:
 its random draw, which follows the engine's timing, asked the transmitter model for validated
 frames of an exhausted 32-bit context). ``top_inline_ecc`` fails, as on the tree before these
 changes (known issues, "Failing tests").
 Without the count of a full item register, ``top_inline_share`` measured 74 cycles to the first
 egress beat with N = 1 and 4 (its check allows 73). Not run on this RTL: ``inline_macro``,
-``top_inline_random_bc``, ``top_inline_ecc_bc``, ``top_inline_xpn_bc``,
-``top_inline_replay_bc`` (time), formal proofs and coverage.
+``top_inline_random_bc``, ``top_inline_ecc_bc``, ``top_inline_replay_bc`` (time), formal proofs
+and coverage.
