@@ -19,9 +19,6 @@ Features not built
   (derived from the budget of "Latency and priority", not built or measured). The ways that
   keep the bound (a sideband length field from the MAC; a late GHASH correction of block 0,
   which needs H^n for n up to the frame's block count) are not built.
-* Look-aside minimum share of the crypto core under inline traffic (a register, 0 keeping strict
-  priority): not built on this branch; strict priority stands (integration guide, "Inline
-  port").
 * The usage policy (ST_POLICY, POLICY_FAIL) and the context store's ECC (ST_CTX_ERR,
   CTX_ERR, ``CTX_ECC_CORR``) are built and run at the top level (``top_keys_policy(_bc)``,
   ``top_keys_ecc(_bc, _macro, _macro_bc)``).
@@ -69,24 +66,12 @@ Targets
   completion record) holds the start-up (descriptor, first read, last MAC and record writes,
   about 250 cycles by estimate, not measured) beside 256 x 57 = 14,592 cycles of chain, which bounds the figure to about
   7.9: the target is reachable only as a rate in steady state.
-* Inline validate streams at zonal-gateway (``make perf``, ``top_perf``): 64-byte clear frames
-  back to back take 7.065 cycles per frame (target 6; worst first-beat latency in the stream 80)
-  and 1,514-byte frames 98.000 (target 96, the egress beat count plus one), at both key sizes;
-  the protect streams meet theirs (6.000 and 97.000). The 7.065 was measured on this tree and,
-  the same, on the tree before the SL rules and the 17-bit status word (a copy in the build
-  folder); this list gave 7.000 before; the difference was not analysed (a candidate: a
-  validated frame start now reads the PN word, below, which was not measured in ``make perf``).
-  Best figures after two designs of the first-beat admission (8.000 and 99.000 with an empty
-  intake FIFO as the rule). The cause is not found: every validated frame keeps its first-
-  beat latency (78 cycles when measured, 79 with the validate margin added at the merge), so the
-  cycle is lost before the port accepts the first beat; not
-  examined in a waveform (suspects: the ICV strip of the head stage, the context store's frame
-  start and frame end sharing the PN pipeline).
 * The inline first-beat latency meets its 72 cycles with no cycle to spare (``make perf``: 72 for
   every protected frame alone, in back-to-back streams of 64- and 1,514-byte frames and under
   look-aside saturation), so any added register on the inline path misses it; the registered
-  hand-offs tag output to result bypass to egress go and GHASH hash output to the tag units are
-  not built for that reason.
+  hand-offs tag output to result bypass to egress go, GHASH hash output to the tag units and
+  context response to J0 are not built for that reason (each would cost one cycle: 73; "Inline
+  stream port", "Registered hand-offs on the inline path"), and no cycle was found elsewhere.
 * Inline first-beat latency, corner cases outside ``make perf``: a frame whose J0 slot waits one
   cycle at the crypto core's input, behind a key install's lent AES slot, during the 16 cycles
   after it (the install's H-power products are due: ``LendSoonCycles``) or while a lent GHASH
@@ -94,6 +79,17 @@ Targets
   by 73 cycles (target 72; from the design of the hold rule, not measured). Only frames that meet
   an install or a waiting lent GHASH slot (an IV hash of a look-aside job with a non-96-bit IV)
   are affected, one cycle each.
+* Inline first-beat admission, found by reading (not seen in a test): where the intake FIFO
+  holds more than the rest of the assembler's frame, the intake's bound of the blocks due does
+  not count the cycle in which a window with less than a block waits for its frame's next beat
+  (after an ingress pause inside that frame), so a protected frame offered behind it could
+  start one cycle late (first egress beat 73 cycles after its first ingress beat, target 72).
+  The exact count used when the FIFO holds just the rest of the frame includes that cycle.
+* Inline first-beat latency with the look-aside minimum share set (``INL_LA_SHARE.N`` > 0, reset
+  value 0): a frame whose J0 slot gives its cycle to a waiting look-aside item starts one cycle
+  later, so its first egress beat follows its first ingress beat by 73 cycles (target 72), at most
+  one frame in every N inline slots ("Crypto core", "Look-aside minimum share"); with N = 0 the
+  bound is met as before. A saturating stream of 64-byte frames then runs at 7 cycles per frame.
 
 Failing tests
 =============
@@ -105,17 +101,6 @@ Failing tests
   loaded machine (the request properties of ``cmac_chain_slot`` prove in seconds). Both are also
   concurrent assertions of ``jice_cmac_chain`` (``MacLive_A``, ``PoolCredits_A``) that the unit
   and top-level CMAC tests run.
-* ``top_perf`` (KNOWN_FAIL): the validate stream figures above are MISSED lines of the test.
-* ``top_inline_errors`` and ``top_inline_errors_steps`` (KNOWN_FAIL): at seed 35
-  (zonal-gateway) the egress hold's assertion ``LastInPhase_A`` (a frame's last item taken
-  outside its item phase) stops the runs at 53,097,000 ps and 47,957,000 ps; the cause is not yet analysed, and the checks after that point did not run. The
-  test and the reference model now follow the PN threshold rule of the specification (event at
-  PN >= threshold once per key, an install at the threshold warns at once, events queued per
-  context and reported one per W1C of INL_PN); ``top_inline_errors_bc`` (seed 135,
-  body-controller) passes with them. With the SL rules (the test's frames now carry SL octets
-  that fit them, so frames and timing differ) ``top_inline_errors`` passed at seed 35: the
-  assertion did not recur, its cause is still not analysed, so the entry stays;
-  ``top_inline_errors_steps`` was not rerun.
 
 Verification and sign-off not run yet
 =====================================

@@ -2,9 +2,10 @@
 //
 // Decodes the register map and holds the APB-domain copies of all read-write registers; the
 // interrupt status, enable and captures are in jice_regs_irq. Accesses to registers that live in
-// the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL, the PN thresholds
-// and IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters) become one request
-// on the request crossing, PPROT[1] with it; PREADY stays low until the core-domain block answers
+// the core domain (writes of CTRL, Q_CTRL, the ring registers, Q_PROD, Q_COAL, the PN thresholds,
+// INL_LA_SHARE and IRQ_STATUS; reads of STATUS, Q_STATUS, Q_CONS, Q_CPL and the counters) become
+// one request on the request crossing, PPROT[1] with it; PREADY stays low until the core-domain
+// block answers
 // (about 4 APB cycles plus 3 core cycles), and the APB copy of a written register takes the new
 // value with the response unless the core refused it (PSLVERR). Every other access, and every
 // access that the decode refuses, completes in the first cycle of the access phase. With
@@ -105,6 +106,8 @@ module jice_regs_apb
   logic [31:0] xpn_thresh_lo_q;
   logic [31:0] xpn_thresh_hi_d;
   logic [31:0] xpn_thresh_hi_q;
+  logic [7:0]  la_share_d;
+  logic [7:0]  la_share_q;
 
   logic                 q_en_d       [NumQueues];
   logic                 q_en_q       [NumQueues];
@@ -246,6 +249,13 @@ module jice_regs_apb
           dec_hit     = 1'b1;
           dec_ro      = 1'b1;
           local_rdata = 32'(err_idx);
+        end
+        RegInlLaShare: begin
+          dec_hit     = 1'b1;
+          dec_core_wr = 1'b1;
+          dec_op      = CDC_LA_SHARE_WR;
+          dec_wdata   = 32'(pwdata_i[InlLaShareNLsb+:InlLaShareNWidth]) << InlLaShareNLsb;
+          local_rdata = 32'(la_share_q) << InlLaShareNLsb;
         end
         RegInlPnThresh: begin
           dec_hit     = 1'b1;
@@ -506,6 +516,7 @@ module jice_regs_apb
     pn_thresh_d     = pn_thresh_q;
     xpn_thresh_lo_d = xpn_thresh_lo_q;
     xpn_thresh_hi_d = xpn_thresh_hi_q;
+    la_share_d      = la_share_q;
     if (core_wr && (dec_op == CDC_CTRL_WR)) begin
       ctrl_en_d = dec_wdata[0];
     end
@@ -517,6 +528,9 @@ module jice_regs_apb
     end
     if (core_wr && (dec_op == CDC_XPN_THRESH_HI_WR)) begin
       xpn_thresh_hi_d = dec_wdata;
+    end
+    if (core_wr && (dec_op == CDC_LA_SHARE_WR)) begin
+      la_share_d = dec_wdata[InlLaShareNLsb+:InlLaShareNWidth];
     end
   end
 
@@ -591,6 +605,7 @@ module jice_regs_apb
       pn_thresh_q <= InlPnThreshThreshReset;
       xpn_thresh_lo_q <= InlXpnThreshLoThreshReset;
       xpn_thresh_hi_q <= InlXpnThreshHiThreshReset;
+      la_share_q <= InlLaShareNReset;
     end else begin
       state_q     <= state_d;
       live_q      <= 1'b1;
@@ -600,6 +615,7 @@ module jice_regs_apb
       pn_thresh_q <= pn_thresh_d;
       xpn_thresh_lo_q <= xpn_thresh_lo_d;
       xpn_thresh_hi_q <= xpn_thresh_hi_d;
+      la_share_q <= la_share_d;
     end
   end
 

@@ -1,7 +1,7 @@
 // Core-domain register block of the register file.
 //
 // Holds the core-domain copies of the configuration (global enable, per-queue jice_qcfg_t,
-// producer indices, INL_PN_THRESH; Q_COAL in jice_regs_coal) and turns flush requests into
+// producer indices, the PN thresholds, INL_LA_SHARE; Q_COAL in jice_regs_coal) and turns flush requests into
 // one-cycle qflush_o pulses. Each request from the APB domain is applied or read in the cycle it
 // is taken and answered with one registered response on the response crossing; a write that
 // the queue's state forbids (ENABLE or PROD during a flush, PROD outside the ring, a ring
@@ -61,6 +61,8 @@ module jice_regs_core
   // inline port: PN threshold, threshold events, frame counters
   output logic [31:0]         inl_pn_thresh_o,
   output logic [63:0]         inl_xpn_thresh_o,
+  // crypto core: look-aside minimum share (INL_LA_SHARE.N, 0 = strict inline priority)
+  output logic [7:0]          la_share_o,
   input  logic                inl_pn_event_valid_i,
   output logic                inl_pn_event_ready_o,
   input  logic [CtxWidth-1:0] inl_pn_event_ctx_i,
@@ -89,6 +91,8 @@ module jice_regs_core
   logic [31:0] xpn_thresh_lo_q;
   logic [31:0] xpn_thresh_hi_d;
   logic [31:0] xpn_thresh_hi_q;
+  logic [7:0]  la_share_d;
+  logic [7:0]  la_share_q;
   logic                en_d        [NumQueues];
   logic                en_q        [NumQueues];
   logic [3:0]          weight_d    [NumQueues];
@@ -187,6 +191,7 @@ module jice_regs_core
     pn_thresh_d     = pn_thresh_q;
     xpn_thresh_lo_d = xpn_thresh_lo_q;
     xpn_thresh_hi_d = xpn_thresh_hi_q;
+    la_share_d      = la_share_q;
     if (take && (req_i.op == CDC_CTRL_WR)) begin
       gen_d = req_i.data[0];
     end
@@ -198,6 +203,9 @@ module jice_regs_core
     end
     if (take && (req_i.op == CDC_XPN_THRESH_HI_WR)) begin
       xpn_thresh_hi_d = req_i.data;
+    end
+    if (take && (req_i.op == CDC_LA_SHARE_WR)) begin
+      la_share_d = req_i.data[InlLaShareNLsb+:InlLaShareNWidth];
     end
   end
 
@@ -289,6 +297,7 @@ module jice_regs_core
   assign global_enable_o = gen_q;
   assign inl_pn_thresh_o  = pn_thresh_q;
   assign inl_xpn_thresh_o = {xpn_thresh_hi_q, xpn_thresh_lo_q};
+  assign la_share_o       = la_share_q;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_qcfg
     assign qcfg_o[q].enable    = en_q[q];
@@ -437,6 +446,7 @@ module jice_regs_core
       pn_thresh_q <= InlPnThreshThreshReset;
       xpn_thresh_lo_q <= InlXpnThreshLoThreshReset;
       xpn_thresh_hi_q <= InlXpnThreshHiThreshReset;
+      la_share_q  <= InlLaShareNReset;
       pn_held_q   <= 1'b0;
       stale_cnt_q <= '0;
       ecc_cnt_q   <= '0;
@@ -451,6 +461,7 @@ module jice_regs_core
       pn_thresh_q <= pn_thresh_d;
       xpn_thresh_lo_q <= xpn_thresh_lo_d;
       xpn_thresh_hi_q <= xpn_thresh_hi_d;
+      la_share_q  <= la_share_d;
       pn_held_q   <= pn_held_d;
       stale_cnt_q <= stale_cnt_d;
       ecc_cnt_q   <= ecc_cnt_d;
@@ -506,7 +517,7 @@ module jice_regs_core
   // ---------------------------------------------------------------------------------------------
   `JICE_ASSERT(RspHold_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `JICE_ASSERT(EvtHold_A, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
-  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_QPROT_WR))
+  `JICE_ASSERT(ReqOpLegal_A, !req_valid_i || (req_i.op <= CDC_LA_SHARE_WR))
   // The captured ECC event is the first one: it changes only while nothing is held or at a clear
   `JICE_ASSERT(EccCapHeld_A, ecc_cap_valid_q && !ecc_w1c |=> ecc_cap_valid_q && $stable(ecc_cap_q))
   `JICE_ASSERT(ReqQueueLegal_A, !req_valid_i || (32'(req_i.qid) < NumQueues))

@@ -51,7 +51,8 @@ package jice_regs_pkg;
     CDC_XPN_THRESH_LO_WR = 5'd22,
     CDC_XPN_THRESH_HI_WR = 5'd23,
     CDC_ECC_ERR_RD    = 5'd24,
-    CDC_QPROT_WR      = 5'd25   // data[2:0]: AXPROT of the queue
+    CDC_QPROT_WR      = 5'd25,  // data[2:0]: AXPROT of the queue
+    CDC_LA_SHARE_WR   = 5'd26   // data[7:0]: INL_LA_SHARE.N
   } jice_regs_op_e;
 
   // Operations on the registers of one queue (secure-only when the queue is secure)
@@ -90,6 +91,7 @@ package jice_regs_pkg;
       CDC_XPN_THRESH_LO_WR: return RegInlXpnThreshLoSecure;
       CDC_XPN_THRESH_HI_WR: return RegInlXpnThreshHiSecure;
       CDC_QPROT_WR:         return RegQProtSecure;
+      CDC_LA_SHARE_WR:      return RegInlLaShareSecure;
       default:              return 1'b1;
     endcase
   endfunction
