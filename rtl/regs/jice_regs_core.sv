@@ -1,22 +1,22 @@
 // Core-domain register block of the register file.
 //
-// Holds the core-domain copies of the configuration (global enable, per-queue jice_qcfg_t,
-// producer indices, the PN thresholds, INL_LA_SHARE; Q_COAL in jice_regs_coal) and turns flush requests into
-// one-cycle qflush_o pulses. Each request from the APB domain is applied or read in the cycle it
-// is taken and answered with one registered response on the response crossing; a write that
-// the queue's state forbids (ENABLE or PROD during a flush, PROD outside the ring, a ring
-// register of a queue that is not idle) is answered with err and changes nothing, as is, with
-// Cfg.SecureRegs, a non-secure request (nonsecure, PPROT[1] of the access) for a secure-only
-// register or a register of a secure queue (Q_PROT.AXPROT[1] = 0), read data zero. A new request
-// is taken only after the previous response has left. Reads of the queue status, the inline
-// counters, BUS_STALE and CTX_ECC_CORR (saturating) return their values at that cycle; CTX_ECC_ERR
-// holds the first uncorrectable context-store ECC event until the W1C of IRQ_STATUS.CTX_ECC.
-// Interrupt causes (coalesced CPL per queue, ERR, AUTH, INL_PN, STALE, CTX_ECC) set pending
-// bits, with the first pending error's and PN event's information; when the event message
-// register is empty the pending bits move into it and are cleared in the same cycle, so every
-// cause is either pending or in the message: none is lost, none is sent twice. The message is
-// held until the event crossing takes it. Completion events, PN events and stale pulses are
-// always accepted (no ready), at most one of each per cycle and per source.
+// Holds the core-domain copies of the configuration (global enable, per-queue jice_qcfg_t, producer
+// indices, the PN thresholds, INL_LA_SHARE; Q_COAL in jice_regs_coal) and turns flush requests into
+// one-cycle qflush_o pulses. Each request from the APB domain is applied or read in the cycle it is
+// taken and answered with one registered response on the response crossing; a write that the
+// queue's state forbids (ENABLE or PROD during a flush, PROD outside the ring, a ring register of a
+// queue that is not idle) is answered with err and changes nothing, as is, with Cfg.SecureRegs, a
+// non-secure request (nonsecure, PPROT[1] of the access) for a secure-only register or a register
+// of a secure queue (Q_PROT.AXPROT[1] = 0), read data zero. A new request is taken only after the
+// previous response has left. Reads of the queue status, the inline counters, BUS_STALE and
+// CTX_ECC_CORR (saturating) return their values at that cycle; CTX_ECC_ERR holds the first
+// uncorrectable context-store ECC event until the W1C of IRQ_STATUS.CTX_ECC. Interrupt causes
+// (coalesced CPL per queue, ERR, AUTH, INL_PN, STALE, CTX_ECC) set pending bits, with the first
+// pending error's and PN event's information; when the event message register is empty the pending
+// bits move into it and are cleared in the same cycle, so every cause is either pending or in the
+// message: none is lost, none is sent twice. The message is held until the event crossing takes it.
+// Completion events, PN events and stale pulses are always accepted (no ready), at most one of each
+// per cycle and per source.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_regs_types.svh"
