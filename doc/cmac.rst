@@ -155,8 +155,8 @@ and 8). ``PoolBlocks`` = 256 per queue (``NumQueues`` x 256): a 4 KiB message on
 once (the eight-message target) fits whole, so the formatter reaches the eighth message after
 about 2,048 read cycles rather than after the seven before it have chained. The pool is the
 unit's largest storage (about 264,000 bits in the block RAM at zonal-gateway, 66,000 at
-body-controller); its area was not synthesized. ``Slots``: a message of n blocks holds its slot for 1 + n (LA + 1)
-cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56): 16-byte messages at
+body-controller); its area was not synthesized (``doc/known-issues.rst``). ``Slots``: a
+message of n blocks holds its slot for 1 + n (LA + 1) cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56): 16-byte messages at
 10 cycles per job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15
 slots. ``Slots`` = 24 at zonal-gateway leaves room for the cycles a slot waits for the AES input
 under GCM and inline traffic. Body-controller (iterative AES, four blocks in its loop): 6 slots,
@@ -276,7 +276,11 @@ make target is named:
   was each CMAC message of more than four blocks holding the formatter's item stream for its
   whole chain (one block per 57 cycles) while every queue's jobs waited behind it. The new
   per-queue watchdog was not run on that RTL.
-* Not finished when this was written (not a pass): ``top_cmac_vectors``, ``top_cmac_random_bc``,
+* ``top_cmac_random_bc`` (body-controller, seed 34): passed: 184 CMAC and 151 GCM jobs, 38 with
+  bus errors, 42 key installs, 6 flush rounds, every job matched, engine idle at the end;
+  longest wait of a queue 12,352 cycles (limit 43,947), longest gap without a write burst
+  10,048; 432,228 ns of simulated time (737,888 ns on the RTL before the pool).
+* Not finished when this was written (not a pass): ``top_cmac_vectors``,
   ``top_cmac_vectors_bc``, ``top_perf_next_bc`` on this RTL; ``core_zgw`` and ``core_bc`` (the
   crypto core's unit tests with CMAC jobs) and ``core_macro`` were not run with the pool. On
   the RTL before the pool, the full run of every test gave ``top_cmac_vectors_bc`` passed (305

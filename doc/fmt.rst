@@ -514,5 +514,5 @@ unit document, "What was run"): the formatter sends each CMAC message whole, one
 cycle as the read data arrives, and the chaining unit takes every block while its pool has a
 free entry, so a long CMAC message no longer stops the item stream for its chain time (before
 the pool, a message of more than four blocks held the stream at one block per AES latency).
-``top_cmac_random`` passed at zonal-gateway with the pool (the CMAC chaining unit document,
+``top_cmac_random`` and ``top_cmac_random_bc`` passed with the pool (the CMAC chaining unit document,
 "What was run"). The formatter's unit tests were not rerun (no formatter file changed).
