@@ -280,12 +280,20 @@ make target is named:
   bus errors, 42 key installs, 6 flush rounds, every job matched, engine idle at the end;
   longest wait of a queue 12,352 cycles (limit 43,947), longest gap without a write burst
   10,048; 432,228 ns of simulated time (737,888 ns on the RTL before the pool).
-* Not finished when this was written (not a pass): ``top_cmac_vectors``,
-  ``top_cmac_vectors_bc``, ``top_perf_next_bc`` on this RTL; ``core_zgw`` and ``core_bc`` (the
-  crypto core's unit tests with CMAC jobs) and ``core_macro`` were not run with the pool. On
-  the RTL before the pool, the full run of every test gave ``top_cmac_vectors_bc`` passed (305
-  vectors) and ``top_cmac_random_bc`` with every job matched but one error, the idle probe
-  missing from its build (now in its file list).
+* ``top_cmac_vectors_bc``: passed: 204 vectors of the cryptography package's CMAC matched (101
+  AES-192 vectors skipped, not built at body-controller) and the directed malformed-descriptor
+  cases.
+* ``top_perf_next_bc`` (body-controller, INFO lines): 23.549 cycles per 16-byte job, 81.686 per
+  64-byte AES-256 job, one 4 KiB message 0.987 blocks per 57 cycles, two 4 KiB messages on
+  the two queues 1.901; passed.
+* ``top_cmac_vectors`` (zonal-gateway): stopped by the wall-clock limit of 900 s on the loaded
+  machine (a FAIL, not a pass); a rerun with a longer limit had not finished when this was
+  written.
+* Not run with the pool: ``core_zgw`` and ``core_bc`` (the crypto core's unit tests with CMAC
+  jobs) and ``core_macro``. On the RTL before the pool, the full run of every test gave
+  ``top_cmac_vectors_bc`` passed and ``top_cmac_random_bc`` with every job matched but one
+  error, the idle probe missing from its build (now in its file list).
+* ``make lint`` and ``make elab``: clean.
 * ``make formal`` files, each run alone with a 1,500 s bound (``sby`` in the build folder, not
   through ``make formal``): ``cmac_chain_slot`` (AesSlot_A, AesHold_A) proved by abc pdr in
   7 s; ``cmac_chain_mac`` (MacLive_A) and ``cmac_chain_count`` (Blocks_A), each alone, were
