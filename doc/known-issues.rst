@@ -44,8 +44,8 @@ Targets
   messages read interleaved (the formatter's read requests and item generator keeping several
   CMAC jobs open), which is not built. Even then the test's window (doorbells to the last
   completion record) holds the start-up (descriptor, first read, last MAC and record writes,
-  about 250 cycles by estimate, not measured) beside 256 x 57 = 14,592 cycles of chain, which bounds the figure to about
-  7.9: the target is reachable only as a rate in steady state.
+  about 250 cycles by estimate, not measured) beside 256 x 57 = 14,592 cycles of chain, which
+  bounds the figure to about 7.9: the target is reachable only as a rate in steady state.
 * Inline validate streams at zonal-gateway (``make perf``, ``top_perf``): 64-byte clear frames
   back to back take 7.000 cycles per frame (target 6) and 1,514-byte frames 98.000 (target 96, the
   egress beat count plus one), at both key sizes; the protect streams meet theirs (6.000 and
