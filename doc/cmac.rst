@@ -289,7 +289,8 @@ make target is named:
 * ``top_cmac_vectors`` (zonal-gateway): stopped by the wall-clock limit of 900 s on the loaded
   machine (a FAIL, not a pass); a rerun with a longer limit had not finished when this was
   written.
-* ``core_bc`` (the crypto core's unit test, CMAC jobs among its random sections): passed.
+* ``core_zgw`` and ``core_bc`` (the crypto core's unit tests, CMAC jobs among their random
+  sections): passed.
 * Not run with the pool: ``core_macro``. On the RTL before the pool, the full run of every test gave
   ``top_cmac_vectors_bc`` passed and ``top_cmac_random_bc`` with every job matched but one
   error, the idle probe missing from its build (now in its file list).
