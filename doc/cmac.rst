@@ -291,7 +291,8 @@ make target is named:
   written.
 * ``core_zgw`` and ``core_bc`` (the crypto core's unit tests, CMAC jobs among their random
   sections): passed.
-* Not run with the pool: ``core_macro``. On the RTL before the pool, the full run of every test gave
+* ``core_macro`` (the crypto core's unit test with the ASAP7 macro and clock-gate models, so the
+  pool, link RAM and free FIFO on the register-file macro models): passed. On the RTL before the pool, the full run of every test gave
   ``top_cmac_vectors_bc`` passed and ``top_cmac_random_bc`` with every job matched but one
   error, the idle probe missing from its build (now in its file list).
 * ``make lint`` and ``make elab``: clean.

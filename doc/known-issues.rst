@@ -158,8 +158,8 @@ Weaknesses found by review and by the unit checks
   of fewest bits, here the 32 x 46 register file: 192 macros for the block RAM and 64 each for
   the link RAM and the free FIFO at zonal-gateway (320), which no floorplan would take; a pool
   on single-port macros in two banks, or a smaller pool that gives up part of the eight-message
-  figure, is the way out. Area and timing were not synthesized (``make synth`` not run) and
-  ``core_macro`` was not run with the pool.
+  figure, is the way out. Area and timing were not synthesized (``make synth`` not run);
+  ``core_macro`` passed with the pool on the macro models.
 * The context store's 64-bit PN paths (XPN recovery and the IV's XOR after the PN word's
   decode, the 65-bit compares of the frame end and of the PN sets, the 64-bit transmit
   increment) have not been synthesized: ``make synth UNIT=ctx`` was not run after the change,
