@@ -286,9 +286,10 @@ make target is named:
 * ``top_perf_next_bc`` (body-controller, INFO lines): 23.549 cycles per 16-byte job, 81.686 per
   64-byte AES-256 job, one 4 KiB message 0.987 blocks per 57 cycles, two 4 KiB messages on
   the two queues 1.901; passed.
-* ``top_cmac_vectors`` (zonal-gateway): stopped by the wall-clock limit of 900 s on the loaded
-  machine (a FAIL, not a pass); a rerun with a longer limit had not finished when this was
-  written.
+* ``top_cmac_vectors`` (zonal-gateway): passed: all 305 vectors of the cryptography package's
+  CMAC (every key size, messages of 0 to 65,535 bytes, every MAC length, forged MACs) and the
+  directed cases, 330 checks; its first run was stopped by the wall-clock limit of 900 s on the
+  loaded machine, the rerun took 1,085 s (the folder's limit is now 1,800 s).
 * ``core_zgw`` and ``core_bc`` (the crypto core's unit tests, CMAC jobs among their random
   sections): passed.
 * ``core_macro`` (the crypto core's unit test with the ASAP7 macro and clock-gate models, so the

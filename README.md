@@ -48,7 +48,7 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   derived from the context's H, a usage-policy mode per context (GCM, CMAC or both), mixed
   with GCM jobs; a chaining unit in the crypto core keeps up to 24 messages in flight (6 at
   body-controller) with their pending blocks in a shared block pool (`doc/cmac.rst`;
-  `top_cmac_random`, `top_cmac_random_bc`, `top_cmac_vectors_bc`; `make perf`, `top_perf_next`, for the rates below).
+  `top_cmac_vectors`, `top_cmac_vectors_bc`, `top_cmac_random`, `top_cmac_random_bc`; `make perf`, `top_perf_next`, for the rates below).
 - Descriptor rings (up to eight queues, weighted round robin, four descriptors prefetched per
   queue), compact and gather/scatter descriptors, completion records written after their data
   with a PHASE bit that flips on every ring wrap (software finds completions without a register
