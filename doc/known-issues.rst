@@ -64,8 +64,8 @@ Targets
   messages read interleaved (the formatter's read requests and item generator keeping several
   CMAC jobs open), which is not built. Even then the test's window (doorbells to the last
   completion record) holds the start-up (descriptor, first read, last MAC and record writes,
-  about 250 cycles by estimate, not measured) beside 256 x 57 = 14,592 cycles of chain, which bounds the figure to about
-  7.9: the target is reachable only as a rate in steady state.
+  about 250 cycles by estimate, not measured) beside 256 x 57 = 14,592 cycles of chain, which
+  bounds the figure to about 7.9: the target is reachable only as a rate in steady state.
 * The inline first-beat latency meets its 72 cycles with no cycle to spare (``make perf``: 72 for
   every protected frame alone, in back-to-back streams of 64- and 1,514-byte frames and under
   look-aside saturation), so any added register on the inline path misses it; the registered
@@ -193,8 +193,8 @@ Weaknesses found by review and by the unit checks
   of fewest bits, here the 32 x 46 register file: 192 macros for the block RAM and 64 each for
   the link RAM and the free FIFO at zonal-gateway (320), which no floorplan would take; a pool
   on single-port macros in two banks, or a smaller pool that gives up part of the eight-message
-  figure, is the way out. Area and timing were not synthesized (``make synth`` not run) and
-  ``core_macro`` was not run with the pool.
+  figure, is the way out. Area and timing were not synthesized (``make synth`` not run);
+  ``core_macro`` passed with the pool on the macro models.
 * The context store takes the frame end's PN as the 64-bit PN of that frame's start response
   (the inline port's contract; the replay candidate is queued at the start). The assertion
   ``EndPnOfStart_A`` of ``jice_ctx_pn`` forms the candidate again from the end's PN and the
