@@ -49,8 +49,9 @@ Features not built
   before/after figure with a slow completion slave are not built or measured.
 * IRQ_STATUS and IRQ_ENABLE are not split by PPROT (one interrupt line): a non-secure driver can
   mask or clear the INL_PN and CTX_ECC causes that the secure world relies on.
-* ``Cfg.SecureRegs`` = 0 is elaborated by no lint or test configuration (both shipped
-  configurations and the mid-range one set it), so the build without the PPROT check is not run.
+* ``Cfg.SecureRegs`` = 0 is built only in the mid-range test configuration (``make lint``,
+  ``make elab`` and ``top_smoke_mid``, ``top_directed_mid``), whose tests send only secure
+  accesses: no test sends a non-secure access to a build without the PPROT check.
 
 Targets
 =======

@@ -27,7 +27,7 @@ package jice_tb_cfg_pkg;
     GhashLanes: 2,
     GhashMulStages: 1,
     InlFrameBytes: 2000,
-    SecureRegs: 1'b1
+    SecureRegs: 1'b0
   };
 
   localparam int unsigned SpecDataWidth = 128;
@@ -42,7 +42,7 @@ package jice_tb_cfg_pkg;
   localparam int unsigned SpecGhashLanes = 2;
   localparam int unsigned SpecGhashMulStages = 1;
   localparam int unsigned SpecInlFrameBytes = 2000;
-  localparam bit SpecSecureRegs = 1'b1;
+  localparam bit SpecSecureRegs = 1'b0;  // the SecureRegs = 0 build (PPROT not checked)
   // Widths that the architecture specification fixes for every configuration (section
   // "Configuration parameters"): AXI4 address and descriptor pointer bits, AXI4 ID bits;
   // jice_ref_spec_check and the unit testbenches' checks compare them with jice_pkg

@@ -10,7 +10,8 @@ module jice_elab_multi
   import jice_pkg::*;
 #(
   // Mid-range configuration: 128-bit, iterative AES-128 only, q = 2, L = 1, 64 contexts,
-  // four queues, prefetch 2, 16 job tags, 8 read bursts
+  // four queues, prefetch 2, 16 job tags, 8 read bursts, no secure-only registers (PPROT not
+  // checked: the SecureRegs = 0 build)
   localparam jice_cfg_t JiceCfgMid = '{
       DataWidth: 128,
       NumQueues: 4,
@@ -24,7 +25,7 @@ module jice_elab_multi
       GhashLanes: 2,
       GhashMulStages: 1,
       InlFrameBytes: 2000,
-      SecureRegs: 1'b1
+      SecureRegs: 1'b0
   },
   localparam int unsigned NumEngines = 3,
   localparam jice_cfg_t [NumEngines-1:0] EngineCfgs = {
