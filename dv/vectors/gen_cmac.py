@@ -21,14 +21,14 @@ unchanged message), or the MAC of another key.
   python3 dv/vectors/gen_cmac.py --check   regenerate in memory, exit 1 if the file differs
 """
 
-import argparse
-import json
 import pathlib
 import random
 import sys
 
 from cryptography.hazmat.primitives import cmac
 from cryptography.hazmat.primitives.ciphers import algorithms
+
+import case_file  # the case-file writer beside this file
 
 SEED = 0x434D4143
 OUT = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "cmac.jsonl"
@@ -131,37 +131,8 @@ class Generator:
         return self.cases
 
 
-def render(cases):
-    return "".join(json.dumps(c, separators=(", ", ": ")) + "\n" for c in cases)
-
-
 def main():
-    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--check", action="store_true",
-                    help="regenerate in memory and compare with the committed file")
-    ap.add_argument("--out", type=pathlib.Path, default=OUT, help="case file path")
-    args = ap.parse_args()
-    cases = Generator().build()
-    text = render(cases)
-    if len(text) > MAX_BYTES:
-        print(f"gen_cmac: {len(text)} bytes, over the limit of {MAX_BYTES}", file=sys.stderr)
-        return 1
-    n_fail = sum(c["expect"] == "fail" for c in cases)
-    if args.check:
-        try:
-            old = args.out.read_text()
-        except OSError as e:
-            print(f"gen_cmac: cannot read {args.out}: {e}", file=sys.stderr)
-            return 1
-        if old != text:
-            print(f"gen_cmac: {args.out} differs from the generator output", file=sys.stderr)
-            return 1
-        print(f"gen_cmac: {args.out} matches ({len(cases)} cases, {n_fail} forged)")
-        return 0
-    args.out.parent.mkdir(parents=True, exist_ok=True)
-    args.out.write_text(text)
-    print(f"gen_cmac: wrote {len(cases)} cases ({n_fail} forged, {len(text)} bytes) to {args.out}")
-    return 0
+    return case_file.main("gen_cmac", __doc__, OUT, lambda: Generator().build(), max_bytes=MAX_BYTES)
 
 
 if __name__ == "__main__":

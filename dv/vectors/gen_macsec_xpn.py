@@ -25,8 +25,6 @@ Sources, independent of the engine and of its reference model:
   python3 dv/vectors/gen_macsec_xpn.py --check   regenerate in memory, exit 1 if the file differs
 """
 
-import argparse
-import json
 import pathlib
 import random
 import struct
@@ -39,6 +37,8 @@ from scapy.compat import raw
 from scapy.contrib.macsec import MACsecSA
 from scapy.layers.l2 import Ether
 from scapy.packet import Raw
+
+import case_file  # the case-file writer beside this file
 
 SEED = 0x58504E31
 OUT = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "macsec_xpn.jsonl"
@@ -219,40 +219,8 @@ class Generator:
         return self.cases
 
 
-def render(cases):
-    return "".join(json.dumps(c, separators=(", ", ": ")) + "\n" for c in cases)
-
-
 def main():
-    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--check", action="store_true",
-                    help="regenerate in memory and compare with the committed file")
-    ap.add_argument("--out", type=pathlib.Path, default=OUT, help="case file path")
-    args = ap.parse_args()
-    cases = Generator().build()
-    text = render(cases)
-    if len(text) > MAX_BYTES:
-        print(f"gen_macsec_xpn: {len(text)} bytes, over the limit of {MAX_BYTES}",
-              file=sys.stderr)
-        return 1
-    n_fail = sum(c["expect"] == "fail" for c in cases)
-    if args.check:
-        try:
-            old = args.out.read_text()
-        except OSError as e:
-            print(f"gen_macsec_xpn: cannot read {args.out}: {e}", file=sys.stderr)
-            return 1
-        if old != text:
-            print(f"gen_macsec_xpn: {args.out} differs from the generator output",
-                  file=sys.stderr)
-            return 1
-        print(f"gen_macsec_xpn: {args.out} matches ({len(cases)} cases, {n_fail} forged)")
-        return 0
-    args.out.parent.mkdir(parents=True, exist_ok=True)
-    args.out.write_text(text)
-    print(f"gen_macsec_xpn: wrote {len(cases)} cases ({n_fail} forged, {len(text)} bytes) to "
-          f"{args.out}")
-    return 0
+    return case_file.main("gen_macsec_xpn", __doc__, OUT, lambda: Generator().build(), max_bytes=MAX_BYTES)
 
 
 if __name__ == "__main__":

@@ -20,10 +20,8 @@ stops on a case that breaks either rule.
   python3 dv/vectors/gen_vectors.py --check   regenerate in memory, exit 1 if the file differs
 """
 
-import argparse
 import ctypes
 import ctypes.util
-import json
 import pathlib
 import random
 import sys
@@ -31,6 +29,8 @@ import sys
 from cryptography.exceptions import InvalidTag
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
+
+import case_file  # the case-file writer beside this file
 
 SEED = 0x4A494345
 OUT = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "vectors.jsonl"
@@ -294,32 +294,8 @@ class Generator:
         return self.cases
 
 
-def render(cases):
-    return "".join(json.dumps(c, separators=(", ", ": ")) + "\n" for c in cases)
-
-
 def main():
-    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--check", action="store_true",
-                    help="regenerate in memory and compare with the committed file")
-    ap.add_argument("--out", type=pathlib.Path, default=OUT, help="case file path")
-    args = ap.parse_args()
-    text = render(Generator().build())
-    if args.check:
-        try:
-            old = args.out.read_text()
-        except OSError as e:
-            print(f"gen_vectors: cannot read {args.out}: {e}", file=sys.stderr)
-            return 1
-        if old != text:
-            print(f"gen_vectors: {args.out} differs from the generator output", file=sys.stderr)
-            return 1
-        print(f"gen_vectors: {args.out} matches ({text.count(chr(10))} cases)")
-        return 0
-    args.out.parent.mkdir(parents=True, exist_ok=True)
-    args.out.write_text(text)
-    print(f"gen_vectors: wrote {text.count(chr(10))} cases to {args.out}")
-    return 0
+    return case_file.main("gen_vectors", __doc__, OUT, lambda: Generator().build())
 
 
 if __name__ == "__main__":
