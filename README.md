@@ -87,8 +87,8 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   appended) and validate (ICV checked and stripped, replay window) in the three modes integrity
   only, confidentiality and confidentiality with an offset of 0 to 127 bytes; per context the
   cipher suite GCM-AES (IV = SCI || PN, 32-bit PN) or GCM-AES-XPN (IV = (SSCI || PN) XOR salt,
-  64-bit PN recovered from the lowest acceptable PN on receive; so far checked by the context
-  store's unit test only, `doc/known-issues.rst`); PN exhaustion; PN threshold events queued per
+  64-bit PN recovered from the lowest acceptable PN on receive; `top_inline_xpn`,
+  `top_inline_xpn_thresh` and their body-controller runs); PN exhaustion; PN threshold events queued per
   context; PN set and read-back on the key-load port; start and end errors on the last beat, the
   MAC's upstream error flag (RX_ERR, tuser on the last beat) and tkeep violations (MALFORMED)
   among them; the SecTAG's SL (IEEE 802.1AE-2018, 9.7) honoured on validate (a padded short
