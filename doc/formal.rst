@@ -30,7 +30,10 @@ paths are relative to it) with the work directories in ``build/formal/``. It pri
 run, ``PROVED``, ``FAIL`` or ``UNDECIDED`` for a proof (an UNKNOWN or TIMEOUT status is
 undecided and counts as a failure) and ``COVERED`` or ``FAIL`` for a cover run, then
 ``N proved, N failed``; it exits non-zero unless every proof is proved and every cover point
-reached. ``FORMAL_TIMEOUT`` (seconds, default 1200) bounds each ``.sby``.
+reached. ``FORMAL_TIMEOUT`` (seconds, default 1200) bounds each ``.sby``; up to ``FORMAL_JOBS``
+(default: the number of cores) ``.sby`` files run at once, and the lines are printed in file
+order once all have ended (with 4 at once, the whole suite took 7 min 29 s of wall time and
+11 min 16 s of CPU time on a loaded machine).
 ``dv/formal/run_formal NAME...`` runs only the named ``.sby`` files (base names). Before any
 file of ``dv/formal/mutant_eq`` runs, ``dv/formal/mutant_eq/make_copies`` writes the mutated
 copies it compares into ``build/formal/mutant_eq/`` (a failure to write one fails the run).
