@@ -31,8 +31,9 @@ run, ``PROVED``, ``FAIL`` or ``UNDECIDED`` for a proof (an UNKNOWN or TIMEOUT st
 undecided and counts as a failure) and ``COVERED`` or ``FAIL`` for a cover run, then
 ``N proved, N failed``; it exits non-zero unless every proof is proved and every cover point
 reached. ``FORMAL_TIMEOUT`` (seconds, default 1200) bounds each ``.sby``; up to ``FORMAL_JOBS``
-(default: the number of cores) ``.sby`` files run at once, and the lines are printed in file
-order once all have ended (with 4 at once, the whole suite took 7 min 29 s of wall time and
+(default: the number of cores) ``.sby`` files run at once (those whose header gives a longer
+limit, ``# formal-timeout: SECONDS``, start first: the zonal-gateway pending-FIFO proof has
+3,600 s), and the lines are printed in file order once all have ended (with 4 at once, the whole suite took 7 min 29 s of wall time and
 11 min 16 s of CPU time on a loaded machine).
 ``dv/formal/run_formal NAME...`` runs only the named ``.sby`` files (base names). Before any
 file of ``dv/formal/mutant_eq`` runs, ``dv/formal/mutant_eq/make_copies`` writes the mutated

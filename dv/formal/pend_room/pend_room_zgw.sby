@@ -1,7 +1,9 @@
+# formal-timeout: 3600
 # Proof of the crypto core's pending-FIFO room bound (PendRoom_A of jice_gcm_pend_fv: a
 # look-aside block never finds the GHASH pending FIFO full) at zonal-gateway (q = 4, L = 4)
-# (complete: abc pdr, unbounded; about 4 minutes of CPU time, a file of its own so that it has
-# the whole FORMAL_TIMEOUT of dv/formal/run_formal). The FIFO entries, look-ahead entries and
+# (complete: abc pdr, unbounded; 76 to 987 s of CPU time across runs, a file of its own with a
+# limit of 3,600 s of wall time, as a loaded machine took it past the default 1,200 s once).
+# The FIFO entries, look-ahead entries and
 # lent-slot register are clock-gated, so the clock is a free input (multiclock on).
 # Run from this directory (dv/formal/run_formal does): [files] paths are relative to it.
 [tasks]
