@@ -95,6 +95,13 @@ Targets
 Failing tests
 =============
 
+* ``top_err_next_bc`` (KNOWN_FAIL): at body-controller only the case of a read error on a job's
+  last text beat while the next job's hash starts is reached; for a read error on the last AAD
+  beat and on the expected tag the next job's hash was not seen to start before the job ended
+  (the iterative AES and the job's remaining items leave no overlap in that test's stream; not
+  analysed further). ``make coverage`` reports the two bins as known misses
+  (``KNOWN_MISSED_BINS`` of ``dv/bin/run_coverage``: the run ends as a known failure, not a
+  pass); the zonal-gateway test (``top_err_next``) reaches all three.
 * ``top_perf_next`` (KNOWN_FAIL): the eight-message CMAC line above is a MISSED line of the test.
 * ``make formal``: ``cmac_chain_mac`` (MacLive_A, a MAC ends a complete message in progress) and
   ``cmac_chain_count`` (Blocks_A, the blocks taken and not yet issued fit the pool and stage I)

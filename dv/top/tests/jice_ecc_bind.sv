@@ -5,10 +5,11 @@
 //   key RAM, flops:  u_ram.u_ram.g_flops.g_row[c].u_row.bank_q[b]
 //   key RAM, ASAP7:  u_ram.u_ram.g_macro.u_macro.g_row[0].g_col[K].g_mS.u_ram.u_model.mem_q[c][B]
 //   PN RAM, flops:   u_pn.u_pn_ram.g_flops.g_row[c].u_row.bank_q[b]
-//   PN RAM, ASAP7:   u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].g_m3.u_ram.u_model.mem_q[c][b]
-// with K = b / 256, B = b mod 256; zonal-gateway: key RAM S = 0 (256x256 macros, four columns),
-// PN RAM S = 3; body-controller: key RAM S = 1 (64x256 macros, three columns), PN RAM flops in
-// both mappings. One row in each (the contexts fit one macro's words). Testbench only.
+//   PN RAM, ASAP7:   u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[P].g_m4.u_ram.u_model.mem_q[c][Q]
+// with K = b / 256, B = b mod 256, P = b / 64, Q = b mod 64; zonal-gateway: key RAM S = 0
+// (256x256 macros, four columns), PN RAM S = 4 (256x64 macros, three columns); body-controller:
+// key RAM S = 1 (64x256 macros, three columns), PN RAM flops in both mappings. One row in each
+// (the contexts fit one macro's words). Testbench only.
 module jice_ecc_bind (
   input logic clk_i
 );
@@ -18,6 +19,8 @@ module jice_ecc_bind (
 
   localparam int unsigned MacroBits = 256;  // key RAM macro width, both configurations
   localparam int unsigned KeyCols = (SpecGhashLanes > 2) ? 4 : 3;
+  localparam int unsigned PnMacroBits = 64;  // PN RAM macro width at zonal-gateway
+  localparam int unsigned PnCols = 3;
 
   logic go = 1'b0;
 
@@ -66,12 +69,16 @@ module jice_ecc_bind (
     `JICE_ECC_KEY_COLUMNS(g_m1)
   end
   `undef JICE_ECC_KEY_COLUMNS
-  // PN RAM: one fakeram_256x128 macro (S = 3) at 256 contexts; flops at 16 contexts
+  // PN RAM: three fakeram_256x64 macros side by side (S = 4: the 187-bit PN word with its
+  // check bits) at 256 contexts; flops at 16 contexts. Column K takes the requested bits b with
+  // b / PnMacroBits == K, at bit b mod PnMacroBits of that column's macro.
   if (SpecNumContexts > 64) begin : g_pn_macro_flip
-    always @(posedge clk_i) begin
-      if (go && jice_ecc_probe::pn_ram) begin
-        `JICE_ECC_FLIP(u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[0].g_m3.u_ram.u_model.mem_q,
-                       1'b1, b)
+    for (genvar k = 0; k < PnCols; k++) begin : g_pn_col
+      always @(posedge clk_i) begin
+        if (go && jice_ecc_probe::pn_ram) begin
+          `JICE_ECC_FLIP(u_pn.u_pn_ram.g_macro.u_macro.g_row[0].g_col[k].g_m4.u_ram.u_model.mem_q,
+                         b / PnMacroBits == k, b % PnMacroBits)
+        end
       end
     end
   end else begin : g_pn_flops_flip
