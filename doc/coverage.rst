@@ -114,7 +114,12 @@ coverage below 90 %, a cover-point bin not hit and not excluded, or excluded cod
 simulation (a ``GOAL MISSED`` line each). Exit codes: 0 with ``COVERAGE all goals met`` (a full
 run, every test passed, every goal met); 1 with ``COVERAGE FAILED``; 2 when the goals are met but
 a test is a known failure (``COVERAGE goals met, but not all tests passed``); 3 for a partial run
-that missed nothing (``COVERAGE partial run``).
+that missed nothing (``COVERAGE partial run``). A bin that a listed known failure leaves unhit is
+named in ``KNOWN_MISSED_BINS`` of the script with that test and the reason: its miss prints
+``COVERPOINT KNOWN-MISSED`` and makes the run end with exit code 2 (a known failure, never a
+pass); a pattern that matches no bin is a missing section. Today: the AAD-last and expected-tag
+bins of ``cg_err_next`` at body-controller, left unhit by ``top_err_next_bc``
+(``known-issues.rst``).
 
 Exclusions
 ==========
