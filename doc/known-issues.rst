@@ -125,7 +125,10 @@ Verification and sign-off not run yet
   laid out only the units of the table there; the crypto core's glue (``core``) and the top-level
   glue (``top``) need the laid-out units as blocks with abstracts, which the flow setup does not
   produce, so ``syn/run_pnr`` stops on them and they are not laid out. The README quotes no
-  placed figure for the units not in the table.
+  placed figure for the units not in the table. Laid out: ``aes``, ``tag`` and ``ghash``; not
+  yet: ``ctx``, ``regs``, ``sched``, ``rdma``, ``wdma``, ``fmt``, ``inl`` (about 3 hours each on
+  this machine, one at a time). The ``tag`` row is of the RTL before the AES-CMAC join and the
+  job tag per entry: the unit changed after it and is to be laid out again.
 * Gate-level: the body-controller netlist runs only the reset test from X in Icarus
   (``make gatesim``); no top-level test has run on the netlist (``tb_jice_top`` reads internal
   signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and the

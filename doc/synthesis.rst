@@ -259,12 +259,13 @@ time). Figures in ps; WNS/TNS of setup and hold at the slow (WC) and fast (BC) c
 routed design with its extracted parasitics (``syn/pnr_corners.tcl``), table printed by
 ``syn/pnr_report.py``:
 
-======  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
-Unit    Commit   Cells   Macros  Area um^2  Util %  WC setup    WC hold    BC setup    BC hold    DRC  Grid  Routed
-======  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
-aes-bc  a7f0601  14,488  0       1,871.1    52.4    +522.5/0.0  +39.0/0.0  +969.9/0.0  +8.4/0.0   0    ok    yes
-tag-bc  060ced2  5,394   0       714.8      55.3    +392.3/0.0  +62.2/0.0  +588.2/0.0  +23.0/0.0  0    ok    yes
-======  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
+========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
+Unit      Commit   Cells   Macros  Area um^2  Util %  WC setup    WC hold    BC setup    BC hold    DRC  Grid  Routed
+========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
+aes-bc    a7f0601  14,488  0       1,871.1    52.4    +522.5/0.0  +39.0/0.0  +969.9/0.0  +8.4/0.0   0    ok    yes
+tag-bc    060ced2  5,394   0       714.8      55.3    +392.3/0.0  +62.2/0.0  +588.2/0.0  +23.0/0.0  0    ok    yes
+ghash-bc  3de7114  36,783  0       4,884.6    52.5    +97.9/0.0   +70.9/0.0  +501.6/0.0  +25.6/0.0  0    ok    yes
+========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 
 ``aes`` at body-controller: routed with no router DRC violation, no negative setup or hold slack
 at either corner, power grid VDD and VSS connected. The run took three attempts in the same
@@ -276,11 +277,22 @@ left +39.0 and +8.4 ps). The unit's RTL (``rtl/aes``) is unchanged from that com
 release; the packages it reads changed only in fields it does not use (the configuration's
 ``InlFrameBytes`` and the inline egress status).
 
-``tag`` at body-controller: the main line's RTL at commit 060ced2 (``rtl/tag`` is the same in
-this release) with the ``syn/`` files of this release (the same but for the mid configuration's
-value in ``syn/config.mk``, which a body-controller run does not read); routed with no DRC
-violation and no negative slack at either corner, power grid connected. Its detailed routing
-was killed once when the machine ran out of memory and was resumed from the global route.
+``tag`` at body-controller: the main line's RTL at commit 060ced2 with the ``syn/`` files of
+the release before this one; routed with no DRC violation and no negative slack at either
+corner, power grid connected. Its detailed routing was killed once when the machine ran out of
+memory and was resumed from the global route. ``rtl/tag`` changed after that run (the AES-CMAC
+join and the job tag checked per entry): the row stands for the earlier RTL and the unit is to
+be laid out again (``known-issues.rst``).
+
+``ghash`` at body-controller: the main line at commit 3de7114 (``rtl/ghash`` and the common cells
+it uses are the same in this release; the ``syn/`` changes since then are in the two-clock part
+of the SDC, which a one-clock unit does not read, and a configuration field the unit does not
+use); 36,783 cells, routed with no router DRC violation and no negative setup or hold slack at
+either corner, power grids VDD and VSS connected (``make pnr UNIT=ghash``, 4 threads, on a
+machine shared with other builds: about 3 hours to the routed database). The final report stage
+first stopped when the disk filled (other builds) and was run again on the routed database
+(the same flow targets, then ``syn/pnr_corners.tcl``). The slow-corner setup slack, +97.9 ps, is
+the smallest of the laid-out units.
 
 Not run: ``ghash`` (35,881 cells), ``ctx`` (33,670 cells, the first run of the fixed macro
 placement and the hold margin) and the units of 35,000 cells and more, which take 3 to 4 hours
