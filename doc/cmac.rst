@@ -289,7 +289,9 @@ make target is named:
 * ``top_cmac_vectors`` (zonal-gateway): passed: all 305 vectors of the cryptography package's
   CMAC (every key size, messages of 0 to 65,535 bytes, every MAC length, forged MACs) and the
   directed cases, 330 checks; its first run was stopped by the wall-clock limit of 900 s on the
-  loaded machine, the rerun took 1,085 s (the folder's limit is now 1,800 s).
+  loaded machine, the rerun took 1,085 s (the folder's limit is now 1,800 s). Since then the
+  zonal-gateway run skips the two 65,535-byte cases (``+cmac_max_message=9216``), which
+  ``top_cmac_vectors_bc`` runs (test plan).
 * ``core_zgw`` and ``core_bc`` (the crypto core's unit tests, CMAC jobs among their random
   sections): passed.
 * ``core_macro`` (the crypto core's unit test with the ASAP7 macro and clock-gate models, so the

@@ -183,7 +183,8 @@ Part 1, drawn
      - survived; proved equivalent (``mutant_eq/c10``, "Survivors")
    * - c11
      - control
-     - ``rtl/ctx/jice_ctx.sv:394``
+     - ``rtl/ctx/jice_ctx.sv:482`` (drawn at line 394; the term moved into the port connection
+       of ``jice_ctx_drain`` when the sweep and drain control were split out)
      - snapshot load also for zeroize all (all_q term dropped)
      - ``unit/ctx_bc``
      - killed: key-load response later than the specification's timing

@@ -785,7 +785,10 @@ port", POLICY bits 14:13) and NIST SP 800-38B; expected MACs come from the model
   compact and gather; directed: every CMAC detail alone and in order, the policy modes (CMAC on
   a GCM-only key and on a key with no mode, GCM on a CMAC-only key and on a key with no mode,
   both on a key with both), the direction bits, ``gmac_only`` with CMAC, the empty message with
-  an unusable message pointer, CMAC and GCM jobs back to back on one queue.
+  an unusable message pointer, CMAC and GCM jobs back to back on one queue. At zonal-gateway
+  (``+cmac_max_message=9216``) the two 65,535-byte cases are skipped with SKIP lines and run
+  at body-controller only, where they take a small part of the time (each chains 4,097 blocks,
+  generated and verified).
 * ``top_cmac_random`` / ``_bc``: random CMAC and GCM jobs on every queue but the last (every
   message form and MAC length, forged verifies, compact and gather, backpressure), bus errors at
   every phase a job has, installs with random modes under traffic, and flush rounds of CMAC and

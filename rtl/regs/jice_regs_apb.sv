@@ -197,6 +197,8 @@ module jice_regs_apb
         RegInlXpnThreshLo: dec_secure = RegInlXpnThreshLoSecure;
         RegInlXpnThreshHi: dec_secure = RegInlXpnThreshHiSecure;
         RegCtxEccCorr:     dec_secure = RegCtxEccCorrSecure;
+        RegCtxEccErr:      dec_secure = RegCtxEccErrSecure;
+        RegInlLaShare:     dec_secure = RegInlLaShareSecure;
         default:           dec_secure = 1'b0;
       endcase
       unique case (paddr_i)

@@ -3,7 +3,10 @@
 // jobs on a context installed CMAC only. Each case generates the MAC of its message (checked
 // against the model and, for a "pass" case, against the file's MAC) and verifies the file's MAC:
 // "pass" must end with ST_OK, "fail" (forged) with ST_AUTH_FAIL. Cases of a key size the
-// configuration does not build are skipped, each with a SKIP line. Compact and gather forms
+// configuration does not build are skipped, each with a SKIP line, as are cases whose message is
+// longer than +cmac_max_message=N bytes when that is given (top_cmac_vectors at zonal-gateway
+// leaves the 65,535-byte cases to top_cmac_vectors_bc: one such case chains 4,097 blocks twice,
+// most of the run's cycles on the larger model). Compact and gather forms
 // alternate. Then directed jobs: every CMAC detail code of ST_MALFORMED alone and in the
 // specification's order, the policy modes (CMAC on a GCM-only key, GCM on a CMAC-only key, a
 // key with neither), the direction bits of the policy for generate and verify, the empty
@@ -24,9 +27,12 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
     int unsigned    failed;
     int unsigned    skipped;
     int unsigned    timeout;  // the environment's watchdog, restored after the vectors
+    int unsigned    max_message;  // longest message run (bytes): +cmac_max_message, else all
     jice_env_report::max_errors = 100000;  // every case runs and reports
     path = "dv/tests/cases/cmac.jsonl";
     void'($value$plusargs("cmac_vectors=%s", path));
+    max_message = 32'hFFFF_FFFF;
+    void'($value$plusargs("cmac_max_message=%d", max_message));
     jice_ref_vector::load(path, vecs, bad);
     if (bad < 0 || vecs.size() == 0) begin
       jice_env_report::error($sformatf("cannot read CMAC vectors from %s", path));
@@ -53,6 +59,12 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
         skipped++;
         $display("VECTOR %s: SKIP (key size %0d bits not built in this configuration)", v.name,
                  8 * v.key.size());
+        continue;
+      end
+      if (v.message.size() > max_message) begin
+        skipped++;
+        $display("VECTOR %s: SKIP (message %0d bytes, over +cmac_max_message=%0d)", v.name,
+                 v.message.size(), max_message);
         continue;
       end
       ctx  = 8'(i % 8);

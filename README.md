@@ -142,8 +142,8 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 
 | What | Target | Measured | Make target |
 |------|--------|----------|-------------|
-| AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.969 | `make perf` |
-| 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.266 | `make perf` |
+| AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.963 | `make perf` |
+| 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.111 | `make perf` |
 | AES-CMAC, 16 B messages, 4 B MAC, key change on every job, 8 queues | <= 10 cycles/job | 5.884 | `make perf` (`top_perf_next`) |
 | AES-CMAC, 64 B messages, AES-256 keys, key change on every job, 8 queues | <= 16 cycles/job | 9.937 | `make perf` (`top_perf_next`) |
 | AES-CMAC, one 4 KiB message alone (INFO) | one block per AES latency | 0.988 blocks per 57 cycles (doorbell to completion record; the chaining unit alone: 57.004 cycles per block, `dv/unit/cmac`) | `make perf` (`top_perf_next`) |
@@ -158,9 +158,9 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
 | Key install to response, idle (INFO) | none | 79 cycles for AES-128, -192 and -256, as the context store document gives (checked by `top_keys_hpow`); body-controller 53 and 69 (`top_perf_bc`) | `make perf` |
 | Zeroize one / all 256 contexts (INFO) | none | 7 / 262 cycles | `make perf` |
-| Empty jobs / GMAC-only jobs (64 B AAD) back to back (INFO) | none | 5.295 / 8.266 cycles per job (the crypto core alone: 2.5; the context store reads one context per cycle, the formatter sets this rate) | `make perf` |
-| 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.232 and 13.019 cycles per job (12-byte IV: 9.208) | `make perf` |
-| Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.956 and 0.927 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
+| Empty jobs / GMAC-only jobs (64 B AAD) back to back (INFO) | none | 5.589 / 8.068 cycles per job (the crypto core alone: 2.5; the context store reads one context per cycle, the formatter sets this rate) | `make perf` |
+| 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.203 and 12.923 cycles per job (12-byte IV: 9.198) | `make perf` |
+| Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.961 and 0.919 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
 | Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
 | Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | register to register +296.6 ps (worst: crypto core delay-FIFO read pointer into the H-power table macro's read address); 555,574 cells; 95,694.9 um^2 (848.8 kGE standard cells, macros 21,443.9 um^2); 101,860 flops, 732 ICGs, 10,285 flops with an enable and no ICG | `make synth UNIT=top` |
 | Whole engine, body-controller | positive slack | register to register +512.2 ps; 295,495 cells; 47,740.4 um^2 (471.7 kGE standard cells); 67,235 flops, 522 ICGs, 5,448 flops with an enable and no ICG | `make synth UNIT=top CONFIG=bc` |
