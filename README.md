@@ -168,8 +168,8 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack | `jice_aes`: 14,488 cells, routed, 0 DRC, WC setup +522.5 ps, hold +39.0 ps; BC setup +969.9 ps, hold +8.4 ps; `jice_tag` (RTL before the AES-CMAC join, to be laid out again): 5,394 cells, routed, 0 DRC, WC +392.3 / +62.2 ps, BC +588.2 / +23.0 ps; `jice_ghash`: 36,783 cells, routed, 0 DRC, WC +97.9 / +70.9 ps, BC +501.6 / +25.6 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=tag`, `make pnr UNIT=ghash` |
 | Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | 27 proved, 0 failed, 23 cover runs reached; 2 listed known failures (the chaining unit's MAC and block-count properties, undecided: `doc/known-issues.rst`) | `make formal` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
-| Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | 34 killed, 0 survived, 2 waived with reasons | `make mutants` |
-| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | line 99.9 %, branch 99.6 %; 616 of 669 cover-point bins hit, 53 excluded with reasons, 0 missed | `make coverage` |
+| Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | previous tree: 34 killed, 0 survived, 2 waived; this tree: the two former waivers proved equivalent by SymbiYosys miters (`make formal`, `dv/mutants/run_mutants c10 c15`: 2 proved equivalent), c11 moved with its line and killed (`dv/unit/ctx_bc`); the whole `make mutants` not rerun on this tree | `make mutants` |
+| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | one run during this release's work, before its last fixes (seven tests then failed or did not build): line 99.6 % / branch 99.4 % merged, zonal-gateway 99.1 / 98.8 %, body-controller 99.6 / 99.2 %; 861 of 923 cover-point bins hit (design-event cover points included), 58 excluded with reasons, 4 missed (two of them the listed known misses of `top_err_next_bc`); not rerun on this tree | `make coverage` |
 
 Layout (`make pnr`): the units laid out so far are in `doc/synthesis.rst` ("Layout results");
 what is not laid out is in `doc/known-issues.rst`.
@@ -185,22 +185,21 @@ the same files under every version):
                   # build/venv, then make check
 
 `make check` runs `lint`, `elab`, `formal`, `test-rest`, `coverage` and `mutants`: the top-level
-tests of the coverage lists (52 of the 102 test directories) run once, on the coverage models,
-which give both their verdicts and the coverage; `test-rest` runs the other 50, and `make test`
+tests of the coverage lists (64 of the 135 test directories) run once, on the coverage models,
+which give both their verdicts and the coverage; `test-rest` runs the other 71, and `make test`
 runs all of them. `make perf`, `make vectors VECTORS=FILE`, `make regress [SEED=N]`,
 `make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]`, `make pnr UNIT=... [CONFIG=bc]`
 with `make pnr-report`, and `make gatesim` are described in the Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
-CI time. `bash .ci/run` on a clean clone with an empty HOME, 8 cores shared with other builds
-(`/usr/bin/time`): lint, elab, formal, `test-rest` and `coverage` took 19 min 15 s wall and
-4,493 s of CPU time (user plus system); `make mutants` then took about 11 minutes wall (36
-copies built at `-O0`, run beside a coverage run; its CPU time was not measured). Earlier runs
-of the whole `make check`: 36 to 43 minutes on 8 cores (one run took 127 minutes while other
-builds shared the machine). On 2 cores the measured CPU time alone gives at least 38 minutes for
-the phases before the mutants; the whole run was not timed with `taskset -c 0,1`, so no 2-core
-wall time is stated. The test, coverage and mutant runners start half as many jobs as the
-machine has cores (1 to 4), each build with the cores shared among them.
+CI time. The whole `bash .ci/run` was not timed on this tree: on a clean clone with an empty
+HOME, on the eight-core machine shared with other builds, lint and elab took about 12 minutes
+and `make formal` (proof files run in parallel) about 12 minutes; `test-rest`, `coverage` and
+`mutants` were not timed end to end. The previous release's tree (fewer tests and proofs)
+passed the landing CI in 1,786 s. No 2-core run (`taskset -c 0,1`) was completed: one was
+started and stopped when the disk filled, so no 2-core figure is stated. The test, coverage
+and mutant runners start half as many jobs as the machine has cores (1 to 4), each build with
+the cores shared among them; the formal runner starts one proof file per core.
 
 The vector generator uses the Python `cryptography` package (pinned in `dv/requirements.txt`) and
 OpenSSL's libcrypto through ctypes for IV lengths that `AESGCM` rejects.
