@@ -113,6 +113,13 @@ Failing tests
 Verification and sign-off not run yet
 =====================================
 
+* CI time on 2 cores: ``bash .ci/run`` took 150 min of CPU time for lint, elab, formal and
+  ``test-rest`` alone (51 min 14 s of wall time on 8 shared cores), so on a 2-core machine those
+  phases need at least 75 minutes and the whole run with ``coverage`` and ``mutants`` is expected
+  to exceed the 120-minute budget; not timed with ``taskset -c 0,1`` (a run was stopped when the
+  disk filled). The per-landing suite has to be made cheaper (fewer model builds, shorter
+  top-level streams in CI with the long ones kept for ``make test``) before a 2-core machine
+  runs it.
 * The crypto core's H-power table gives the zeroing of taken entries priority over writes during
   a key purge (``la_flush_q``, assertion ``FlushZeroes_A``), but no test fails without it: the
   unit test's traffic leaves cycles without a write right after each purge, where the lazy

@@ -192,12 +192,13 @@ runs all of them. `make perf`, `make vectors VECTORS=FILE`, `make regress [SEED=
 with `make pnr-report`, and `make gatesim` are described in the Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
-CI time. The whole `bash .ci/run` was not timed on this tree: on a clean clone with an empty
-HOME, on the eight-core machine shared with other builds, lint and elab took about 12 minutes
-and `make formal` (proof files run in parallel) about 12 minutes; `test-rest`, `coverage` and
-`mutants` were not timed end to end. The previous release's tree (fewer tests and proofs)
-passed the landing CI in 1,786 s. No 2-core run (`taskset -c 0,1`) was completed: one was
-started and stopped when the disk filled, so no 2-core figure is stated. The test, coverage
+CI time. `bash .ci/run` on a clean clone with an empty HOME, on the eight-core machine shared
+with other builds (`time`): lint, elab, formal and `test-rest` took 51 min 14 s of wall time and
+150 min of CPU time (user plus system); `coverage` and `mutants` were not timed on this tree.
+The previous release's tree (fewer tests and proofs) passed the landing CI in 1,786 s. No
+2-core run (`taskset -c 0,1`) was completed (one was stopped when the disk filled); from the CPU
+time alone the phases before coverage need at least 75 minutes on 2 cores, so the whole run on
+2 cores is expected to exceed 120 minutes (`doc/known-issues.rst`). The test, coverage
 and mutant runners start half as many jobs as the machine has cores (1 to 4), each build with
 the cores shared among them; the formal runner starts one proof file per core.
 
