@@ -1,10 +1,15 @@
 # Timing constraints of Jerez-ICE: core clock 500 MHz, APB clock 100 MHz (times in ps, the
 # unit of the ASAP7 cell libraries).
-# Port delays: 30 % of the period on every input and output, so a unit timed alone keeps its
-# port-to-register paths within the clock budget.
+# Port delays: a maximum of 30 % of the period on every input and output, so a unit timed alone
+# keeps its port-to-register paths within the clock budget; a minimum of 0 on every input (the
+# outside data may change at the clock edge: a driving flop with no clock-to-Q delay) and of
+# -PortHoldPs on every output (a receiving flop that needs the data held PortHoldPs after the
+# edge; the ASAP7 DFFHQNx1 hold is at most about 16 ps over the fast corner's table), so the hold
+# checks at the ports can fail.
 # The flow reads its synthesis clock target from the "set clk_period" line.
 set clk_period 2000.0
 set apb_period 10000.0
+set port_hold_ps 20.0
 
 if {[llength [get_ports -quiet clk_i]]} {
   create_clock -name core_clk -period $clk_period [get_ports clk_i]
@@ -29,10 +34,12 @@ set apb_ports [get_ports -quiet {psel_i penable_i pwrite_i paddr_i* pwdata_i* ps
 set apb_outs  [get_ports -quiet {prdata_o* pready_o pslverr_o irq_o}]
 
 if {[llength $core_ins]} {
-  set_input_delay  [expr 0.3 * $clk_period] -clock core_clk $core_ins
+  set_input_delay  -max [expr 0.3 * $clk_period] -clock core_clk $core_ins
+  set_input_delay  -min 0.0 -clock core_clk $core_ins
 }
 if {[llength $core_outs]} {
-  set_output_delay [expr 0.3 * $clk_period] -clock core_clk $core_outs
+  set_output_delay -max [expr 0.3 * $clk_period] -clock core_clk $core_outs
+  set_output_delay -min [expr -$port_hold_ps] -clock core_clk $core_outs
 }
 
 # Functional timing: the test enable is held at 0 (scan shift is not timed at the stated clock).
@@ -47,7 +54,8 @@ if {[llength [get_ports -quiet test_en_i]]} {
 # stands for the output of the top level's reset synchronizer, a flop of the same clock.
 foreach {port clk period} {rst_ni core_clk clk_period apb_rst_ni apb_clk apb_period} {
   if {[llength [get_ports -quiet $port]] && [llength [get_clocks -quiet $clk]]} {
-    set_input_delay [expr 0.3 * [set $period]] -clock $clk [get_ports $port]
+    set_input_delay -max [expr 0.3 * [set $period]] -clock $clk [get_ports $port]
+    set_input_delay -min 0.0 -clock $clk [get_ports $port]
   }
 }
 
@@ -71,8 +79,10 @@ set_load 2.0 [all_outputs]
 # word crosses flop to flop, static from the rise of req until the destination has captured it.
 if {[llength [get_clocks -quiet apb_clk]]} {
   if {[llength $apb_ports]} {
-    set_input_delay  [expr 0.3 * $apb_period] -clock apb_clk $apb_ports
-    set_output_delay [expr 0.3 * $apb_period] -clock apb_clk $apb_outs
+    set_input_delay  -max [expr 0.3 * $apb_period] -clock apb_clk $apb_ports
+    set_input_delay  -min 0.0 -clock apb_clk $apb_ports
+    set_output_delay -max [expr 0.3 * $apb_period] -clock apb_clk $apb_outs
+    set_output_delay -min [expr -$port_hold_ps] -clock apb_clk $apb_outs
   }
 
   # The bound between the clocks is scoped to the data word of each handshake crossing
