@@ -78,7 +78,8 @@ jice_wrr_arb       ``#(int unsigned N = 2, int unsigned WeightWidth = 4)``; ``cl
                    gnt_accept_i``. Weighted round robin: the current requester keeps the
                    grant for up to max(weight, 1) accepted grants, then the next requester in
                    round-robin order with a request takes it. A grant not yet accepted stays
-                   while its requester requests.
+                   while its requester requests. A changed weight applies at once; the
+                   grants already accepted in the turn count against it.
 =================  ============================================================================
 
 The assertion macros are in ``jice_assert.svh`` (``JICE_ASSERT``, ``JICE_ASSERT_KNOWN``,

@@ -663,25 +663,29 @@ the formatter's IV hashes). The crypto core bounds those waits ("Crypto core", s
 slots under inline traffic"): the lent AES slot waits at most the rest of one inline frame
 (F - 1 cycles, F the items of the longest inline frame: 1,028 for 16,383 bytes at
 zonal-gateway), and each of the q - 1 lent multiplies at most q inline frames (q F cycles), or
-2 q F behind the formatter's IV hashes in the round robin of the lent GHASH port. Under inline
-traffic of any kind, with no look-aside job of the context in flight, an install therefore
+2 q F behind the formatter's IV hashes in the round robin of the lent GHASH port. These waits
+count one inline item per cycle at the AES input, which holds at the unrolled AES only. There,
+under inline traffic of any kind, with no look-aside job of the context in flight, an install
 answers within
 
   (idle figure) + (F - 1) + (q - 1) q F  cycles (2 (q - 1) q F with IV hashes waiting)
 
-at zonal-gateway: 79 + 6 + 84 = 169 cycles for back-to-back 64-byte protected frames (F = 7),
-about 13,400 for frames of 16,383 bytes. Look-aside jobs have no such bound: they stay below
-the inline stream (the specification's strict priority), so R, and with it the install of a
+at zonal-gateway: 79 + 6 + 84 = 169 cycles for back-to-back 64-byte protected frames (F = 7), about
+13,400 for frames of 16,383 bytes. At the iterative AES an item enters only when a slot of the round
+unit is free, so the waits last longer than the formula's cycles, and no bound is derived for it:
+installs at body-controller under back-to-back 64-byte protected frames (idle figure 69, F = 7, q =
+2, where the formula gives 89) answered after 95 to 128 cycles in a run outside the project's tests;
+no make target measures it (``known-issues.rst``). Look-aside jobs have no such bound: they stay
+below the inline stream (the specification's strict priority), so R, and with it the install of a
 context that a look-aside job read before W, can wait as long as inline frames keep the crypto
-core's input busy. Zeroize operations use no lent slot and are bounded by R, D and E alone.
-R, D and E are bounded by the remaining time of the longest job or
-frame of the context in flight at the write: a job of 64 KiB AAD and 64 KiB text streams for
-about 8,200 items plus its read and core latency, longer when the write DMA is back-pressured; a
-16,383-byte frame takes about 1,024 beats plus the inline latency (about 72 cycles at
-zonal-gateway) and its frame end a few cycles more. Nothing else waits: the write never waits
-for a read (the two cycles before it hold frame starts and ends for one cycle at most), and
-reads never wait for an operation. The unit test checks every response against these formulas
-exactly.
+core's input busy. Zeroize operations use no lent slot and are bounded by R, D and E alone. R, D and
+E are bounded by the remaining time of the longest job or frame of the context in flight at the
+write: a job of 64 KiB AAD and 64 KiB text streams for about 8,200 items plus its read and core
+latency, longer when the write DMA is back-pressured; a 16,383-byte frame takes about 1,024 beats
+plus the inline latency (about 72 cycles at zonal-gateway) and its frame end a few cycles more.
+Nothing else waits: the write never waits for a read (the two cycles before it hold frame starts and
+ends for one cycle at most), and reads never wait for an operation. The unit test checks every
+response against these formulas exactly.
 
 The lent AES request (``hkey_aes_valid_o``) rises in cycle 1, from the H-power unit's state
 register. In cycle 0, the cycle the install is taken, ``hkey_aes_soon_o`` announces it to the

@@ -52,14 +52,15 @@ SL octet                    Protect                             Validate
 48..255 (reserved bits)     MALFORMED                           MALFORMED
 ==========================  ==================================  ==================================
 
-An SL of 1..47 whose end lies inside the AAD_LEN header (T + SL below AAD_LEN) is MALFORMED as
-well. The MALFORMED cases are end errors (section "Errors"). Padding is accepted: a validated
-frame with SL 1..47 is processed as its first T + SL + 16 bytes, whatever follows (any length up
-to the 16,383-byte limit); the padding is never hashed, never compared and never sent (it leaves
-no egress byte), its beats return their buffer credits as they arrive, and a ``tkeep`` violation
-or RX_ERR on them still counts for the frame. A frame shorter than 17 bytes has no SL check
-(it is MALFORMED by its length). The engine does not write SL on protect: it enforces it, so a
-protected frame never leaves with an ICV over an SL that does not match it (known issues).
+An SL of 1..47 whose end lies inside the AAD_LEN header (T + SL below AAD_LEN) is MALFORMED as well.
+The MALFORMED cases are end errors (section "Errors"). Padding is accepted: a validated frame with
+SL 1..47 is processed as its first T + SL + 16 bytes, also when its SL end lies inside the AAD_LEN
+header (MALFORMED), whatever follows (any length up to the 16,383-byte limit), and leaves with T +
+SL bytes; the padding is never hashed, never compared and never sent (it leaves no egress byte), its
+beats return their buffer credits as they arrive, and a ``tkeep`` violation or RX_ERR on them still
+counts for the frame. A frame shorter than 17 bytes has no SL check (it is MALFORMED by its length).
+The engine does not write SL on protect: it enforces it, so a protected frame never leaves with an
+ICV over an SL that does not match it (known issues).
 
 Sideband word (``jice_sb_t``, ``s_axis_tuser_i`` on the first beat of a frame; on the last beat
 only bit 0 counts, RX_ERR, below; the other beats' ``tuser`` is ignored), 70 bits, fields from
@@ -155,7 +156,9 @@ one. A validated frame:
 * has the 64-bit PN: the SecTAG's PN for GCM-AES; for XPN the SecTAG's 32 bits p with the upper
   32 bits recovered from the lowest acceptable PN L at the frame start (IEEE 802.1AE-2018):
   L[63:32] when p >= L[31:0], else L[63:32] + 1 (the epoch above L), so the recovered PN is at
-  or above L; the IV uses that PN;
+  or above L; the IV uses that PN. An XPN frame with no epoch above L (p below L[31:0], L at or
+  above 2^64 - 2^32): its upper 32 bits wrap to 0, the IV uses that PN, and it leaves with
+  REPLAY_FAIL;
 * passes the replay check when its PN >= the lowest acceptable PN at its frame end (PN 0 never
   passes; an XPN frame whose epoch above L does not exist, L at or above 2^64 - 2^32, never
   passes);
@@ -189,11 +192,11 @@ Start errors are known from the sideband and the context before any data is proc
 * MALFORMED: MODE = 3, CONF_OFFSET nonzero outside INL_CONF_OFS, AAD_LEN below 20 or above 64,
   CTX not below NumContexts, reserved bits set.
 * NO_KEY: the context holds no key. POLICY_FAIL: the context's usage policy forbids inline frames
-  or this direction. PN_EXHAUST (protect: the context's transmit PN is past the suite's last PN).
-  CTX_ERR: uncorrectable error in the context's key word or PN word (the store's
-  (``allow_inline`` clear, or ``deny_gcm`` set: a CMAC-only context) or this direction. PN_EXHAUST (protect). CTX_ERR: uncorrectable context-word error (the store's
-  ``ctx_err`` flag or the record's ``ecc_error``; the port takes either as the error, so a record
-  read with an error never gives its key, H powers or SCI to an item).
+  (``allow_inline`` clear, or ``deny_gcm`` set: a CMAC-only context) or this direction. PN_EXHAUST
+  (protect: the context's transmit PN is past the suite's last PN). CTX_ERR: uncorrectable error in
+  the context's key word or PN word (the store's ``ctx_err`` flag or the record's ``ecc_error``; the
+  port takes either as the error, so a record read with an error never gives its key, H powers or
+  SCI to an item).
 
 End errors are known at the last beat: MALFORMED when the frame is shorter than AAD_LEN (protect)
 or AAD_LEN + 16 (validate), or longer than 16,383 bytes, or when a beat of it broke the
@@ -204,7 +207,8 @@ truncated frame); ICV_FAIL; REPLAY_FAIL. MALFORMED and RX_ERR are end errors of 
 protected frame leaves without an ICV (its PN is consumed), a validated frame has no ICV check,
 no replay check and no replay update (its frame end sends ``ok`` = 0), so a frame marked bad
 upstream never leaves as good and never moves the receive state. RX_ERR is reported on every
-frame whose last beat carries it, a frame with a start error included.
+frame whose last beat carries it, a frame with a start error included. A frame with a start
+error gets no end error other than RX_ERR (no MALFORMED for its length, ``tkeep`` or SL).
 
 Precedence of the start errors: MALFORMED alone (the frame sends no context request); else
 CTX_ERR alone; else NO_KEY alone; else POLICY_FAIL and, when protecting, PN_EXHAUST, each as it
@@ -482,12 +486,11 @@ The PN state of a context is read and set through the key-load port (programming
 
 The threshold events are the context store's (``ctx.rst``, "PN threshold events"): the register
 file gives the store the two thresholds and takes one pending context at a time from it. The
-counters leave the port as 32-bit values, ``cnt_protected_o`` and ``cnt_validated_o`` (frames
-that left without a flag), ``cnt_icv_fail_o`` and ``cnt_replay_fail_o`` (frames that left with
-that flag), ``cnt_err_o`` (frames that left with MALFORMED, NO_KEY, PN_EXHAUST, POLICY_FAIL or
-CTX_ERR, one count per frame: the register INL_ERR), each updated one cycle after the frame's
-last beat left, all in the egress (``jice_inl_egress``), which owns the frame's last beat and
-its status.
+counters leave the port as 32-bit values, ``cnt_protected_o`` and ``cnt_validated_o`` (frames that
+left without a flag), ``cnt_icv_fail_o`` and ``cnt_replay_fail_o`` (frames that left with that
+flag), ``cnt_err_o`` (frames that left with MALFORMED, NO_KEY, PN_EXHAUST, POLICY_FAIL, CTX_ERR or
+RX_ERR, one count per frame: the register INL_ERR), each updated one cycle after the frame's last
+beat left, all in the egress (``jice_inl_egress``), which owns the frame's last beat and its status.
 
 Microarchitecture
 =================

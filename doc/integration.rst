@@ -218,9 +218,10 @@ test_en_i      static       scan: opens the clock gates, passes the resets throu
 =============  ===========  ==================================================================
 
 The two clocks have no phase relation; every crossing is inside ``jice_regs`` through
-``jice_hs_cdc`` and ``jice_sync``. The constraints do not declare them as asynchronous clock
-groups: every path between the clocks is bounded to one core period (section "Timing
-constraints"). The key-load port and the AXI4 master are synchronous to ``clk_i``.
+``jice_hs_cdc`` and ``jice_sync``. The constraints do not declare them as asynchronous clock groups:
+the data words of the crossings are bounded to one core period, and any other path between the
+clocks fails the timing check (section "Timing constraints"). The key-load port and the AXI4 master
+are synchronous to ``clk_i``.
 
 Reset contract. Either reset input resets the whole block: each domain's synchronizer
 (``u_core_rst_sync``, ``u_apb_rst_sync``, the common ``jice_rst_sync`` with two inputs) takes
@@ -318,11 +319,14 @@ Timing constraints
 ==================
 
 ``syn/jice.sdc`` (``synthesis.rst``, "Timing constraints"): both clocks (``core_clk`` 2,000 ps,
-``apb_clk`` 10,000 ps), 30 % of the period as input and output delay on every port of its
-domain, and a false path from the reset and test inputs (their recovery and removal are checked
-after reset-tree synthesis). Every path between the two clocks, in both directions, is bounded
-to one core period of data path delay (``set_max_delay -ignore_clock_latency``) with the hold
-checks between the clocks cut, so that a crossing added outside ``jice_hs_cdc`` is timed instead
-of hidden; the first flop of each req and ack synchronizer (``u_req_sync``, ``u_ack_sync``) is a
-false-path endpoint, and the SDC stops with an error if it finds none. ``make synth UNIT=...``
-times a unit at the slow corner after synthesis.
+``apb_clk`` 10,000 ps); on every data port of its domain a maximum input and output delay of
+30 % of the period, a minimum input delay of 0 and a minimum output delay of -20 ps (a receiving
+flop's hold), so that the hold checks at the ports can fail; the resets ``rst_ni`` and
+``apb_rst_ni`` have the same input delays and no false path (their recovery and removal are
+timed from clock tree synthesis on); ``test_en_i`` is held at 0 by case analysis. Between the
+two clocks only the data word of each ``jice_hs_cdc`` crossing is bounded, to one core period of
+data path delay (``set_max_delay -ignore_clock_latency``, hold cut), and the first flop of each
+req and ack synchronizer (``u_req_sync``, ``u_ack_sync``) is a false-path endpoint from the
+dedicated req and ack flops; every other path between the clocks keeps its synchronous check,
+and ``syn/sta.tcl`` fails when one exists. The SDC stops with an error if it finds no crossing
+flops. ``make synth UNIT=...`` times a unit at the slow and the fast corner after synthesis.

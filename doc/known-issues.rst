@@ -127,6 +127,10 @@ Verification and sign-off not run yet
 * ``make synth`` was not run after the lazy H-power zeroing (two 32-bit entry-state vectors and
   two 32-entry priority encoders at zonal-gateway), the PPROT check and Q_PROT (ARPROT and AWPROT
   per queue, three flops per write-DMA job slot): the README's area and slack figures predate them.
+* Install under inline traffic at the iterative AES: no bound is derived (the context store
+  specification's formula counts one item per cycle at the AES input, true at the unrolled AES
+  only); no make target measures installs under inline traffic at body-controller
+  (``top_inline_install`` runs at zonal-gateway).
 
 * ``make pnr`` (layout of body-controller, unit by unit: ``doc/synthesis.rst``, "Layout") has
   laid out only the units of the table there; the crypto core's glue (``core``) and the top-level

@@ -270,11 +270,10 @@ NEXT_PN         64      install: the initial PN (0 counts as 1): transmit next P
                         transmit next PN to set. KL_SET_RX_PN: the lowest acceptable PN to
                         set. With XPN = 0 (install) or on a context installed with XPN = 0
                         (set), a value of 2^32 or more is refused (KLR_BAD_PN)
-POLICY          13      install: usage policy (``jice_policy_t``): ``queues`` (8 bits, a bit per
-                        look-aside queue), ``gmac_only`` (look-aside jobs without text only),
-                        ``allow_inline``, ``allow_lookaside``, ``allow_decrypt`` (look-aside
-                        decryption, inline validate), ``allow_encrypt`` (look-aside encryption and
-                        GMAC, inline protect)
+POLICY          15      install: usage policy (``jice_policy_t``, bits below): ``allow_encrypt``,
+                        ``allow_decrypt``, ``allow_lookaside``, ``allow_inline``, ``gmac_only``,
+                        ``queues`` (8 bits, a bit per look-aside queue), ``allow_cmac`` and
+                        ``deny_gcm``
 ==============  ======  ========================================================================
 
 The zeroize operations use OP and CTX only; the PN operations use OP, CTX and (the two sets)
@@ -284,12 +283,6 @@ XPN = 1, SSCI and SALT with XPN = 0. SSCI and salt are key material: they are in
 key, kept in the key word (as the 96-bit IV base, "Context store", section "Context word
 layout") and cleared by every zeroize and by the next install like the key; the PN operations
 never return them.
-SCI             64      install: secure channel identifier of the inline port (IV = SCI || PN)
-REPLAY_WINDOW   32      install: replay window of the inline port, 0 = strict order
-NEXT_PN         32      install: transmit and receive next PN of the inline port after the
-                        install; 0 counts as 1
-POLICY          15      install: usage policy (``jice_policy_t``, below)
-==============  ======  ========================================================================
 
 POLICY, from bit 0 (the fields of ``jice_policy_t`` from its least significant end):
 
@@ -316,9 +309,6 @@ key for CMAC installs it CMAC only. A CMAC job on a context without ``allow_cmac
 GMAC job on a context with ``deny_gcm``, end with ST_POLICY; an inline frame on a context with
 ``deny_gcm`` is flagged POLICY_FAIL ("Inline stream port"). The direction and queue bits apply
 to CMAC jobs as to GCM jobs.
-
-The zeroize operations use OP and CTX only. The SCI, window, initial PN and policy reach the
-engine only through this port; no register sets or returns them, nor any key or H bit.
 
 KL_INSTALL computes H = E(K, 0^128) through a lent AES slot and H^2..H^q through lent GHASH
 multiplier slots while the context keeps serving its old key, writes the new context in one

@@ -5,9 +5,10 @@ Synthesis and timing
 ``make synth UNIT=<unit> [CONFIG=<config>]`` (or ``syn/run_synth UNIT [CONFIG]``, from the
 repository root, with ``FLOW_HOME`` pointing to the OpenROAD flow) runs the stock OpenROAD flow's
 synthesis step on ASAP7 (Yosys with the slang front end, settings in ``syn/config.mk``) and times
-the netlist with OpenSTA at the slow corner against ``syn/jice.sdc``. It writes the flow's folders
-and the report to ``build/syn/UNIT-CONFIG/`` (``report.txt``, ``sta.log`` with the worst paths,
-``flow.log``) and prints the report. A missing or unparsed figure fails the run.
+the netlist with OpenSTA at the slow (WC) and the fast (BC) corner against ``syn/jice.sdc``. It
+writes the flow's folders and the report to ``build/syn/UNIT-CONFIG/`` (``report.txt``, ``sta.log``
+with the worst paths, ``flow.log``) and prints the report. A missing or unparsed figure fails the
+run.
 
 =====  ================  ==========================================================
 UNIT   Top module        Contents
@@ -113,18 +114,22 @@ Timing constraints
 
 * ``core_clk`` on ``clk_i``, 2,000 ps; ``apb_clk`` on ``apb_clk_i``, 10,000 ps; ideal clocks.
   The flow reads its synthesis clock target from the line ``set clk_period 2000.0``.
-* 30 % of the period as input and output delay on every data port of the clock's domain, so a
-  unit timed alone keeps its port-to-register paths within the budget.
+* 30 % of the period as maximum input and output delay on every data port of the clock's
+  domain, so a unit timed alone keeps its port-to-register paths within the budget; a minimum
+  input delay of 0 (the outside data may change at the clock edge) and a minimum output delay of
+  -20 ps (a receiving flop that needs its data held 20 ps after the edge; the ASAP7 DFFHQNx1 hold
+  stays below about 16 ps over the fast corner's table), so that the hold checks at the ports
+  can fail.
 * ``test_en_i`` is held at 0 by case analysis: scan shift is not timed at the stated clock, and
   with the test enable free every clock gate would be timed as open.
-* An input delay (30 % of the period of its domain) on ``rst_ni`` and ``apb_rst_ni``, no false
-  path: from clock tree synthesis on (the flow propagates the clocks and has buffered the reset
-  nets) their recovery and removal checks are timed against the propagated clocks. In a unit run
-  the reset port stands for the output of the top level's reset synchronizer, a flop of the same
-  clock. Before placement the reset nets are unbuffered (the synchronizer's output drives every
-  reset pin of its domain), so these checks fall in OpenSTA's ``asynchronous`` path group, which
-  the synthesis report leaves out. (A false path from the resets, the earlier setting, left them
-  untimed at every stage.)
+* An input delay (maximum 30 % of the period of its domain, minimum 0) on ``rst_ni`` and
+  ``apb_rst_ni``, no false path: from clock tree synthesis on (the flow propagates the clocks and
+  has buffered the reset nets) their recovery and removal checks are timed against the
+  propagated clocks. In a unit run the reset port stands for the output of the top level's reset
+  synchronizer, a flop of the same clock. Before placement the reset nets are unbuffered (the
+  synchronizer's output drives every reset pin of its domain), so these checks fall in
+  OpenSTA's ``asynchronous`` path group, which the synthesis report leaves out. A false path
+  from the resets would leave them untimed at every stage.
 * Clock uncertainty 50 ps for setup and 10 ps for hold on both clocks (jitter and the skew
   margin before the clock tree exists; the flow keeps it after clock tree synthesis, on top of
   the propagated clocks).
@@ -371,11 +376,21 @@ ICG cells, latches, macros
 Results
 =======
 
-All at the slow corner, 2.0 ns core clock, before placement, with the settings above, on the
-RTL configured by the ``Cfg`` parameter (one file list), with the stock memory limit of the flow
-(4,096 bits). Every figure below was measured by the make target named in its row, on the RTL
-of this release (the units on the same RTL as the whole engine but the formatter's last change,
-which no unit of the table contains).
+All at the slow corner, 2.0 ns core clock, before placement, with the settings of that time, on
+the RTL configured by the ``Cfg`` parameter (one file list), with the stock memory limit of the
+flow (4,096 bits). Each figure was measured by the make target named in its row, on the RTL of
+an earlier commit of the main line, named below for each table; the SDC then had no clock
+uncertainty, input drive, output load or minimum port delay. The RTL delivered now differs from
+those commits (among the changes: the lazy zeroing of the H-power table, the PPROT check and
+Q_PROT, and the AES-CMAC chaining unit's block pool; with the RAM wrappers' macro mapping the
+delivered RTL holds 423 macro instances at zonal-gateway (4 fakeram7_256x256, 3 fakeram_256x64,
+7 fakeregfile_128x64, 407 fakeregfile_32x46, 2 fakeregfile_64x64) against the 95 below, and 124
+at body-controller (3 fakeram7_64x256, 1 fakeregfile_128x64, 120 fakeregfile_32x46) against 24,
+counted on the design elaborated by Yosys with the macro mapping, not synthesized): the area and
+timing of the delivered RTL have not been measured, and these tables do not describe it.
+
+Measured on: the whole engine, both configurations, commit 4577b1e; the units ``aes`` and
+``ghash`` commit 8b3953e; ``core`` and ``tag`` commit 6cc658c; ``ctx`` commit 487cd00.
 
 Whole engine
 ------------

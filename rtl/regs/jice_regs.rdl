@@ -192,7 +192,7 @@ does and ends with PSLVERR.";
     desc = "Engine status.";
     jice_wait_read = true;
     jice_ro_f IDLE[0:0] = 1;
-    IDLE->desc = "no job in flight";
+    IDLE->desc = "no look-aside job, inline frame or install's crypto-core work in flight";
     jice_ro_f KEYLOAD_BUSY[1:1] = 1;
     KEYLOAD_BUSY->desc = "a key-load request is in progress, or the sweep that clears every
 context after reset (NumContexts core cycles)";
@@ -313,7 +313,7 @@ raising it)";
   INL_REPLAY_FAIL->desc = "Inline frames that left with REPLAY_FAIL.";
   jice_counter_r INL_ERR @ 0x070;
   INL_ERR->desc = "Inline frames that left with any other error flag (MALFORMED, NO_KEY,
-    PN_EXHAUST, POLICY_FAIL or CTX_ERR; one count per frame).";
+    PN_EXHAUST, POLICY_FAIL, CTX_ERR or RX_ERR; one count per frame).";
   jice_counter_r BUS_STALE @ 0x074;
   BUS_STALE->desc = "AXI4 R and B responses that no burst was waiting for (dropped).";
 
