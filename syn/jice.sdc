@@ -1,11 +1,12 @@
 # Timing constraints of Jerez-ICE: core clock 500 MHz, APB clock 100 MHz (times in ps, the
 # unit of the ASAP7 cell libraries).
-# Port delays: a maximum of 30 % of the period on every input and output, so a unit timed alone
-# keeps its port-to-register paths within the clock budget; a minimum of 0 on every input (the
-# outside data may change at the clock edge: a driving flop with no clock-to-Q delay) and of
-# -PortHoldPs on every output (a receiving flop that needs the data held PortHoldPs after the
-# edge; the ASAP7 DFFHQNx1 hold is at most about 16 ps over the fast corner's table), so the hold
-# checks at the ports can fail.
+# Port delays, taken from the clock pin of a flop of the block (below): a maximum of 30 % of the
+# period on every input and output, so a unit timed alone keeps its port-to-register paths within
+# the clock budget; a minimum of 0 on every input (the outside flop's data may change as the
+# clock reaches it: no clock-to-Q delay counted) and of -port_hold_ps on every output (a
+# receiving flop that needs the data held port_hold_ps after the clock reaches it; the ASAP7
+# DFFHQNx1 hold stays below about 16 ps over the fast corner's table), so that the hold checks
+# at the ports can fail.
 # The flow reads its synthesis clock target from the "set clk_period" line.
 set clk_period 2000.0
 set apb_period 10000.0
@@ -33,13 +34,33 @@ foreach p [all_outputs] {
 set apb_ports [get_ports -quiet {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
 set apb_outs  [get_ports -quiet {prdata_o* pready_o pslverr_o irq_o}]
 
+# The outside flops that drive and receive the ports sit on the same clock tree as this block's
+# flops: every port delay is taken from the clock's arrival at the clock pin of one flop of the
+# block (-reference_pin), so that, once the flow propagates the clocks, a port's hold check
+# compares its data path with the skew between flops, not with the whole insertion delay (an
+# ideal outside clock would need a hold buffer chain as long as the clock tree on every input).
+# With ideal clocks (synthesis) the reference pin's arrival is 0.
+proc jice_ref_pin {clk} {
+  set names {}
+  foreach pin [all_registers -clock $clk -edge_triggered -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+  if {[llength $names] == 0} { error "jice.sdc: no flop of clock $clk for the port reference" }
+  return [get_pins [lindex [lsort $names] 0]]
+}
+if {[llength $core_ins] || [llength $core_outs]} {
+  set core_ref [jice_ref_pin core_clk]
+}
 if {[llength $core_ins]} {
-  set_input_delay  -max [expr 0.3 * $clk_period] -clock core_clk $core_ins
-  set_input_delay  -min 0.0 -clock core_clk $core_ins
+  set_input_delay  -max [expr 0.3 * $clk_period] -clock core_clk -reference_pin $core_ref \
+    $core_ins
+  set_input_delay  -min 0.0 -clock core_clk -reference_pin $core_ref $core_ins
 }
 if {[llength $core_outs]} {
-  set_output_delay -max [expr 0.3 * $clk_period] -clock core_clk $core_outs
-  set_output_delay -min [expr -$port_hold_ps] -clock core_clk $core_outs
+  set_output_delay -max [expr 0.3 * $clk_period] -clock core_clk -reference_pin $core_ref \
+    $core_outs
+  set_output_delay -min [expr -$port_hold_ps] -clock core_clk -reference_pin $core_ref \
+    $core_outs
 }
 
 # Functional timing: the test enable is held at 0 (scan shift is not timed at the stated clock).
@@ -54,8 +75,10 @@ if {[llength [get_ports -quiet test_en_i]]} {
 # stands for the output of the top level's reset synchronizer, a flop of the same clock.
 foreach {port clk period} {rst_ni core_clk clk_period apb_rst_ni apb_clk apb_period} {
   if {[llength [get_ports -quiet $port]] && [llength [get_clocks -quiet $clk]]} {
-    set_input_delay -max [expr 0.3 * [set $period]] -clock $clk [get_ports $port]
-    set_input_delay -min 0.0 -clock $clk [get_ports $port]
+    set ref [jice_ref_pin $clk]
+    set_input_delay -max [expr 0.3 * [set $period]] -clock $clk -reference_pin $ref \
+      [get_ports $port]
+    set_input_delay -min 0.0 -clock $clk -reference_pin $ref [get_ports $port]
   }
 }
 
@@ -79,10 +102,14 @@ set_load 2.0 [all_outputs]
 # word crosses flop to flop, static from the rise of req until the destination has captured it.
 if {[llength [get_clocks -quiet apb_clk]]} {
   if {[llength $apb_ports]} {
-    set_input_delay  -max [expr 0.3 * $apb_period] -clock apb_clk $apb_ports
-    set_input_delay  -min 0.0 -clock apb_clk $apb_ports
-    set_output_delay -max [expr 0.3 * $apb_period] -clock apb_clk $apb_outs
-    set_output_delay -min [expr -$port_hold_ps] -clock apb_clk $apb_outs
+    set apb_ref [jice_ref_pin apb_clk]
+    set_input_delay  -max [expr 0.3 * $apb_period] -clock apb_clk -reference_pin $apb_ref \
+      $apb_ports
+    set_input_delay  -min 0.0 -clock apb_clk -reference_pin $apb_ref $apb_ports
+    set_output_delay -max [expr 0.3 * $apb_period] -clock apb_clk -reference_pin $apb_ref \
+      $apb_outs
+    set_output_delay -min [expr -$port_hold_ps] -clock apb_clk -reference_pin $apb_ref \
+      $apb_outs
   }
 
   # The bound between the clocks is scoped to the data word of each handshake crossing
