@@ -321,7 +321,8 @@ Timing constraints
 ``syn/jice.sdc`` (``synthesis.rst``, "Timing constraints"): both clocks (``core_clk`` 2,000 ps,
 ``apb_clk`` 10,000 ps); on every data port of its domain a maximum input and output delay of
 30 % of the period, a minimum input delay of 0 and a minimum output delay of -20 ps (a receiving
-flop's hold), so that the hold checks at the ports can fail; the resets ``rst_ni`` and
+flop's hold), so that the hold checks at the ports can fail, all taken from the clock pin of a
+flop of the block (``-reference_pin``: the outside flops are on the same clock tree); the resets ``rst_ni`` and
 ``apb_rst_ni`` have the same input delays and no false path (their recovery and removal are
 timed from clock tree synthesis on); ``test_en_i`` is held at 0 by case analysis. Between the
 two clocks only the data word of each ``jice_hs_cdc`` crossing is bounded, to one core period of

@@ -116,10 +116,13 @@ Timing constraints
   The flow reads its synthesis clock target from the line ``set clk_period 2000.0``.
 * 30 % of the period as maximum input and output delay on every data port of the clock's
   domain, so a unit timed alone keeps its port-to-register paths within the budget; a minimum
-  input delay of 0 (the outside data may change at the clock edge) and a minimum output delay of
-  -20 ps (a receiving flop that needs its data held 20 ps after the edge; the ASAP7 DFFHQNx1 hold
-  stays below about 16 ps over the fast corner's table), so that the hold checks at the ports
-  can fail.
+  input delay of 0 (the outside data may change as the clock reaches the driving flop) and a
+  minimum output delay of -20 ps (a receiving flop that needs its data held 20 ps after the
+  edge; the ASAP7 DFFHQNx1 hold stays below about 16 ps over the fast corner's table), so that
+  the hold checks at the ports can fail. Every port delay is taken from the clock pin of one flop
+  of the block of the same clock (``-reference_pin``, the first in name order): the outside flops
+  sit on the same clock tree, so once the flow propagates the clocks a port's hold check sees the
+  skew between flops, not the whole insertion delay. With ideal clocks the reference pin's arrival is 0.
 * ``test_en_i`` is held at 0 by case analysis: scan shift is not timed at the stated clock, and
   with the test enable free every clock gate would be timed as open.
 * An input delay (maximum 30 % of the period of its domain, minimum 0) on ``rst_ni`` and
