@@ -1,13 +1,12 @@
-# known-fail: Blocks_A is undecided: run alone, 1,500 s of abc pdr left it open (on the RTL with the block pool); make formal gives this file 120 s (timeout below), so it ends UNDECIDED
 # Proof of the block-count property of jice_cmac_chain (Blocks_A) at
-# body-controller with Slots = 2 and a pool of 8 blocks
-# (complete: abc pdr, unbounded). The clock gates of the RAM rows and registers are the latch
-# and AND model of jice_clk_gate, so the clock is a free input (multiclock on).
+# body-controller with Slots = 2 and a pool of 8 blocks, with its inductive form as lemmas
+# (BlocksPending_A, PoolEntries_A: complete, abc pdr, unbounded). The clock gates of the RAM
+# rows and registers are the latch and AND model of jice_clk_gate, so the clock is a free input
+# (multiclock on).
 # Run from this directory (dv/formal/run_formal does).
 [options]
 mode prove
 multiclock on
-timeout 120
 
 [engines]
 abc pdr

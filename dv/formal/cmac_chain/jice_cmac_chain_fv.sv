@@ -13,6 +13,8 @@
 // request is held; a MAC ends a complete message in progress; the blocks taken and not yet
 // requested fit the pool and stage I. As concurrent SVA in Verilator (dv/unit/cmac*):
 // AesStable_A, RetInFlight_A, MacLive_A, InFlightCount_A, PendRange_A of jice_cmac_chain.
+// The MAC and block-count claims are not inductive through the ports: their lemmas, asserted
+// and proved with them, read the unit's registers by hierarchical name (lists, pool, stage I).
 `include "jice_cfg_types.svh"
 module jice_cmac_chain_fv
   import jice_cfg_pkg::*;
@@ -131,6 +133,197 @@ module jice_cmac_chain_fv
     aes_meta_q <= aes_meta;
   end
 
+`ifdef JICE_FV_COUNT
+  // Lemma terms, read from the chaining unit's registers: blocks pending in the slots' lists,
+  // pool entries not yet handed out since reset
+  logic [7:0] pend_sum;
+  logic [7:0] init_held;
+  always_comb begin : p_pend_sum
+    pend_sum = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      pend_sum = pend_sum + 8'(u_dut.cnt_q[s]);
+    end
+  end
+  assign init_held = u_dut.init_left_q ? 8'(PoolBlocks) - 8'(u_dut.init_idx_q) : 8'd0;
+`endif
+
+`ifdef JICE_FV_MAC
+  // Lemmas of the MAC property. A ghost record per pool entry (pending in a slot's list, the
+  // slot, the position in the list) follows the unit's takes and picks; the lemmas tie it to
+  // the unit's lists (head, tail, count, links), to the free FIFO and to the slots' jobs, and
+  // state where a message's last block can be: pending, in stage I or in the AES
+  localparam int unsigned PoolAddrWidth = $clog2(PoolBlocks);
+  typedef logic [PoolAddrWidth-1:0] entry_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  logic   [PoolBlocks-1:0] g_pend_q;              // the entry holds a pending block
+  slot_t                   g_own_q [PoolBlocks];  // its slot
+  logic   [7:0]            g_rank_q[PoolBlocks];  // its position in the slot's list (0: head)
+  entry_t                  pick_entry;
+
+  assign pick_entry = u_dut.head_q[u_dut.pick_slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_pend_q <= '0;
+      g_own_q  <= '{default: '0};
+      g_rank_q <= '{default: '0};
+    end else begin
+      for (int unsigned e = 0; e < PoolBlocks; e++) begin
+        if (u_dut.pick && g_pend_q[e] && (g_own_q[e] == u_dut.pick_slot)) begin
+          if (entry_t'(e) == pick_entry) g_pend_q[e] <= 1'b0;
+          else g_rank_q[e] <= g_rank_q[e] - 8'd1;
+        end
+        if (u_dut.in_take && (entry_t'(e) == u_dut.alloc_idx)) begin
+          g_pend_q[e] <= 1'b1;
+          g_own_q[e]  <= u_dut.in_slot;
+          g_rank_q[e] <= 8'(u_dut.cnt_q[u_dut.in_slot]) -
+                         8'(u_dut.pick && (u_dut.pick_slot == u_dut.in_slot));
+        end
+      end
+    end
+  end
+
+  // The last bit of an entry's block, the free FIFO's window
+  logic [PoolBlocks-1:0] blk_last;
+  logic [PoolBlocks-1:0] fifo_used;   // FIFO position p holds a free entry
+  entry_t                fifo_entry[PoolBlocks];
+  entry_t                fifo_rd_ptr;
+  entry_t                fifo_wr_ptr;
+  for (genvar e = 0; e < PoolBlocks; e++) begin : g_entry
+    assign blk_last[e]   = u_dut.u_blk_ram.g_flops.mem[e][128];
+    assign fifo_entry[e] = u_dut.u_free_fifo.g_flops.u_fifo.mem[e];
+    assign fifo_used[e]  = ((e + PoolBlocks - 32'(fifo_rd_ptr)) % PoolBlocks) <
+                           32'(u_dut.free_count);
+  end
+  assign fifo_rd_ptr = u_dut.u_free_fifo.g_flops.u_fifo.rd_ptr_q;
+  assign fifo_wr_ptr = u_dut.u_free_fifo.g_flops.u_fifo.wr_ptr_q;
+
+  // Lemma families, each the AND over entries, positions and slots
+  logic rank_ok;     // a pending entry's position is below its slot's count, positions unique
+  logic count_ok;    // a slot's pending entries number its count
+  logic ends_ok;     // head and tail of a slot with blocks are its first and last entries
+  logic link_ok;     // a pending entry other than the last links to the next one
+  logic free_ok;     // entries not handed out and entries in the free FIFO are not pending,
+                     // and each entry is in the FIFO at most once
+  logic flight_ok;   // stage I and the AES hold at most one block per slot, of a busy slot
+  logic job_ok;      // a busy slot's job is live and maps to it; a live job's slot holds it
+  logic last_ok;     // a last block belongs to a busy slot whose message is complete, and
+                     // nothing follows it
+  always_comb begin : p_lemmas
+    logic [7:0] n;
+    logic       has_last;
+    logic       later;
+    rank_ok   = 1'b1;
+    count_ok  = 1'b1;
+    ends_ok   = 1'b1;
+    link_ok   = 1'b1;
+    free_ok   = 1'b1;
+    flight_ok = 1'b1;
+    job_ok    = 1'b1;
+    last_ok   = 1'b1;
+    for (int unsigned e = 0; e < PoolBlocks; e++) begin
+      if (g_pend_q[e]) begin
+        rank_ok &= g_rank_q[e] < 8'(u_dut.cnt_q[g_own_q[e]]);
+        for (int unsigned f = 0; f < PoolBlocks; f++) begin
+          if ((f != e) && g_pend_q[f] && (g_own_q[f] == g_own_q[e])) begin
+            rank_ok &= g_rank_q[f] != g_rank_q[e];
+          end
+        end
+        if (g_rank_q[e] + 8'd1 < 8'(u_dut.cnt_q[g_own_q[e]])) begin
+          link_ok &= g_pend_q[u_dut.u_link_ram.g_flops.mem[e]] &&
+                     (g_own_q[u_dut.u_link_ram.g_flops.mem[e]] == g_own_q[e]) &&
+                     (g_rank_q[u_dut.u_link_ram.g_flops.mem[e]] == g_rank_q[e] + 8'd1);
+        end
+        // a pending last block is its slot's last entry
+        if (blk_last[e]) begin
+          last_ok &= g_rank_q[e] + 8'd1 == 8'(u_dut.cnt_q[g_own_q[e]]);
+        end
+      end
+      if (e == 0) begin
+        free_ok &= 32'(fifo_wr_ptr) == (32'(fifo_rd_ptr) + 32'(u_dut.free_count)) % PoolBlocks;
+      end
+      if (u_dut.init_left_q && (entry_t'(e) >= u_dut.init_idx_q)) begin
+        free_ok &= !g_pend_q[e];
+      end
+      if (fifo_used[e]) begin
+        free_ok &= !g_pend_q[fifo_entry[e]];
+        free_ok &= !(u_dut.init_left_q && (fifo_entry[e] >= u_dut.init_idx_q));
+        for (int unsigned f = 0; f < PoolBlocks; f++) begin
+          if ((f != e) && fifo_used[f]) free_ok &= fifo_entry[f] != fifo_entry[e];
+        end
+      end
+    end
+    for (int unsigned s = 0; s < Slots; s++) begin
+      n = '0;
+      has_last = 1'b0;
+      for (int unsigned e = 0; e < PoolBlocks; e++) begin
+        if (g_pend_q[e] && (g_own_q[e] == slot_t'(s))) begin
+          n = n + 8'd1;
+          has_last |= blk_last[e];
+        end
+      end
+      count_ok &= n == 8'(u_dut.cnt_q[s]);
+      if (u_dut.cnt_q[s] != '0) begin
+        ends_ok &= g_pend_q[u_dut.tail_q[s]] && (g_own_q[u_dut.tail_q[s]] == slot_t'(s)) &&
+                   (g_rank_q[u_dut.tail_q[s]] + 8'd1 == 8'(u_dut.cnt_q[s]));
+        if (u_dut.head_upd_q && (u_dut.head_upd_slot_q == slot_t'(s))) begin
+          ends_ok &= g_pend_q[u_dut.link_rd_data] &&
+                     (g_own_q[u_dut.link_rd_data] == slot_t'(s)) &&
+                     (g_rank_q[u_dut.link_rd_data] == 8'd0);
+        end else begin
+          ends_ok &= g_pend_q[u_dut.head_q[s]] && (g_own_q[u_dut.head_q[s]] == slot_t'(s)) &&
+                     (g_rank_q[u_dut.head_q[s]] == 8'd0);
+        end
+      end
+      // blocks in flight: stage I, then the AES (the wrapper's record); the head is reloaded
+      // while the slot's block is in stage I
+      if (u_dut.i_valid_q && (u_dut.i_slot_q == slot_t'(s))) begin
+        flight_ok &= u_dut.fly_q[s] && !issued_q[s];
+        has_last |= u_dut.blk_rd_data.last;
+        later = u_dut.blk_rd_data.last;
+      end else begin
+        later = 1'b0;
+      end
+      if (issued_q[s]) begin
+        flight_ok &= u_dut.fly_q[s];
+        has_last |= issued_last_q[s];
+        later |= issued_last_q[s];
+      end
+      if (u_dut.fly_q[s]) begin
+        flight_ok &= issued_q[s] || (u_dut.i_valid_q && (u_dut.i_slot_q == slot_t'(s)));
+      end
+      if (u_dut.head_upd_q && (u_dut.head_upd_slot_q == slot_t'(s))) begin
+        flight_ok &= u_dut.i_valid_q && (u_dut.i_slot_q == slot_t'(s));
+      end
+      if (!u_dut.busy_q[s]) begin
+        flight_ok &= !u_dut.fly_q[s] && (u_dut.cnt_q[s] == '0);
+      end
+      // a busy slot outside its zeroing cycle
+      if (u_dut.busy_q[s] && !(u_dut.scrub_q && (u_dut.scrub_slot_q == slot_t'(s)))) begin
+        job_ok &= live_q[u_dut.job_q[s]] && (u_dut.map_q[u_dut.job_q[s]] == slot_t'(s));
+        if (has_last) last_ok &= !open_q[u_dut.job_q[s]];
+      end else begin
+        last_ok &= !has_last;
+      end
+      // a last block in stage I or the AES is the slot's last block
+      if (later) last_ok &= u_dut.cnt_q[s] == '0;
+    end
+    for (int unsigned j = 0; j < NumJobs; j++) begin
+      if (live_q[j]) begin
+        job_ok &= u_dut.busy_q[u_dut.map_q[j]] && (u_dut.job_q[u_dut.map_q[j]] == j) &&
+                  !(u_dut.scrub_q && (u_dut.scrub_slot_q == u_dut.map_q[j]));
+      end
+      if (open_q[j]) job_ok &= live_q[j];
+    end
+    if (u_dut.scrub_q) begin
+      job_ok &= u_dut.busy_q[u_dut.scrub_slot_q] && !u_dut.fly_q[u_dut.scrub_slot_q] &&
+                (u_dut.cnt_q[u_dut.scrub_slot_q] == '0);
+    end
+  end
+`endif
+
+
   // verilog_format: off  (one clause of a property per line)
   always_comb begin
     if (init_q) begin
@@ -152,10 +345,34 @@ module jice_cmac_chain_fv
 `elsif JICE_FV_MAC
       // A MAC ends a complete message in progress
       MacLive_A : assert (!mac_valid || (live_q[mac_job] && !open_q[mac_job]));
+      // Lemmas (inductive form, above)
+      PoolEntries_A : assert (pend_sum + 8'(u_dut.free_count) + init_held == 8'(PoolBlocks));
+      Rank_A : assert (rank_ok);
+      Count_A : assert (count_ok);
+      Ends_A : assert (ends_ok);
+      Link_A : assert (link_ok);
+      Free_A : assert (free_ok);
+      Flight_A : assert (flight_ok);
+      Job_A : assert (job_ok);
+      Last_A : assert (last_ok);
 `else
       // The blocks taken and not yet in the AES fit the regions and stage I: no block is
       // lost from the count and none is issued twice
       Blocks_A : assert (blocks_q <= 8'(PoolBlocks + 1));
+      // Lemmas (inductive form): those blocks are the slots' pending counts and stage I, and
+      // every pool entry is pending, in the free FIFO or not yet handed out
+      BlocksPending_A : assert (blocks_q == pend_sum + 8'(u_dut.i_valid_q));
+      PoolEntries_A : assert (pend_sum + 8'(u_dut.free_count) + init_held == 8'(PoolBlocks));
+`endif
+`ifdef JICE_FV_COVER
+      // Non-vacuity (cmac_chain_cover.sby): a MAC; both slots with pending blocks; the fast
+      // path; every pool entry pending and a block refused for want of one; an entry reused
+      MacOut_C : cover (mac_valid);
+      TwoSlots_C : cover ((u_dut.cnt_q[0] != '0) && (u_dut.cnt_q[1] != '0));
+      FastPick_C : cover (u_dut.pick_fast);
+      PoolFull_C : cover (!u_dut.init_left_q && (u_dut.free_count == '0) && in_valid_i &&
+                          !in_ready);
+      Reuse_C : cover (u_dut.free_pop);
 `endif
     end
   end
