@@ -5,10 +5,12 @@
 // unknown enable or address corrupts the array). Every flop starts X, as in silicon at power-on.
 // Both resets are held low for ResetCycles core cycles with every input known and test_en_i
 // low, then released. From the second core edge in reset (the asynchronous resets have acted)
-// to CheckCycles core cycles after the release, every control output (the valid, ready and last
-// of each AXI4, stream and key-load channel, the APB response and the interrupt) must be known
-// on every rising edge of its clock. Data outputs may stay X behind a
-// low valid. Latency: none. Handshakes: all inputs idle (valid low, ready high).
+// to CheckCycles core cycles after the release, on every rising edge of its clock: each valid
+// and ready of the AXI4, stream and key-load channels, the APB pready_o and pslverr_o and the
+// interrupt must be known; each payload (last flags and tuser included) must be known in every
+// edge in which its valid is 1. A payload register without reset may stay X behind a low valid
+// (AXI4 and AXI4-Stream define no payload then). Latency: none. Handshakes: all inputs idle
+// (valid low, ready high), every port connected at its width.
 `timescale 1ns / 1ps
 module tb_jice_gate_reset;
 
@@ -26,37 +28,73 @@ module tb_jice_gate_reset;
   localparam int unsigned IdWidth = 4;
   localparam int unsigned AddrWidth = 48;
   localparam int unsigned SidebandWidth = 70;
-  localparam int unsigned EgressStatusWidth = 8;
-  localparam int unsigned PolicyWidth = 13;
+  localparam int unsigned EgressStatusWidth = 17;
+  localparam int unsigned PolicyWidth = 15;
+  localparam int unsigned KeyLoadOpWidth = 3;
+  localparam int unsigned KeyLoadStatusWidth = 3;
+  localparam int unsigned PnStateWidth = 65;
+  localparam int unsigned AxAttrWidth = 25;  // AxLEN, SIZE, BURST, LOCK, CACHE, PROT and QOS
 
   logic clk = 1'b0;
   logic apb_clk = 1'b0;
   logic rst_n = 1'b0;
   logic checking = 1'b0;
   int unsigned errors = 0;
+  int unsigned valid_edges = 0;  // edges with a valid at 1 (payload checked)
 
   always #(CorePeriodPs / 2.0 / 1000.0) clk = ~clk;
   always #(ApbPeriodPs / 2.0 / 1000.0) apb_clk = ~apb_clk;
 
-  // Control outputs
+  // APB response and interrupt
   logic [31:0] prdata;
-  logic pready, pslverr, irq;
-  logic awvalid, wvalid, wlast, bready, arvalid, rready;
-  logic s_tready, m_tvalid, m_tlast;
-  logic kl_req_ready, kl_rsp_valid;
-  // Data outputs (not checked)
-  logic [IdWidth-1:0] awid, arid;
-  logic [AddrWidth-1:0] awaddr, araddr;
-  logic [7:0] awlen, arlen;
-  logic [2:0] awsize, arsize, awprot, arprot;
-  logic [1:0] awburst, arburst;
-  logic awlock, arlock;
-  logic [3:0] awcache, arcache, awqos, arqos;
-  logic [DataWidth-1:0] wdata, m_tdata;
-  logic [DataBytes-1:0] wstrb, m_tkeep;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  // AXI4 write address
+  logic [IdWidth-1:0] awid;
+  logic [AddrWidth-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic awvalid;
+  // AXI4 write data and response
+  logic [DataWidth-1:0] wdata;
+  logic [DataBytes-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic bready;
+  // AXI4 read address and data
+  logic [IdWidth-1:0] arid;
+  logic [AddrWidth-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic arvalid;
+  logic rready;
+  // AXI4-Stream ingress ready, egress
+  logic s_tready;
+  logic m_tvalid;
+  logic [DataWidth-1:0] m_tdata;
+  logic [DataBytes-1:0] m_tkeep;
+  logic m_tlast;
   logic [EgressStatusWidth-1:0] m_tuser;
-  logic [1:0] kl_rsp_op, kl_rsp_status;
+  // Key-load request ready, response
+  logic kl_req_ready;
+  logic kl_rsp_valid;
+  logic [KeyLoadOpWidth-1:0] kl_rsp_op;
   logic [7:0] kl_rsp_ctx;
+  logic [KeyLoadStatusWidth-1:0] kl_rsp_status;
+  logic kl_rsp_xpn;
+  logic [PnStateWidth-1:0] kl_rsp_tx_next_pn;
+  logic [PnStateWidth-1:0] kl_rsp_rx_lowest_pn;
 
   jice_top u_dut (
     // Clocks, resets, scan
@@ -132,51 +170,87 @@ module tb_jice_gate_reset;
     // Key-load port idle, response ready
     .kl_req_valid_i        (1'b0),
     .kl_req_ready_o        (kl_req_ready),
-    .kl_req_op_i           (2'b00),
+    .kl_req_op_i           ({KeyLoadOpWidth{1'b0}}),
     .kl_req_ctx_i          (8'h00),
     .kl_req_key_size_i     (2'b00),
     .kl_req_key_i          (256'h0),
+    .kl_req_xpn_i          (1'b0),
     .kl_req_sci_i          (64'h0),
+    .kl_req_ssci_i         (32'h0),
+    .kl_req_salt_i         (96'h0),
     .kl_req_replay_window_i(32'h0),
-    .kl_req_next_pn_i      (32'h0),
+    .kl_req_next_pn_i      (64'h0),
     .kl_req_policy_i       ({PolicyWidth{1'b0}}),
     .kl_rsp_valid_o        (kl_rsp_valid),
     .kl_rsp_ready_i        (1'b1),
     .kl_rsp_op_o           (kl_rsp_op),
     .kl_rsp_ctx_o          (kl_rsp_ctx),
-    .kl_rsp_status_o       (kl_rsp_status)
+    .kl_rsp_status_o       (kl_rsp_status),
+    .kl_rsp_xpn_o          (kl_rsp_xpn),
+    .kl_rsp_tx_next_pn_o   (kl_rsp_tx_next_pn),
+    .kl_rsp_rx_lowest_pn_o (kl_rsp_rx_lowest_pn)
   );
 
-  task automatic check_known(input string name, input logic value);
-    if ($isunknown(value)) begin
+  // A control output must be known on every checked edge
+  task automatic check_known(input string name, input logic unknown);
+    if (unknown) begin
       errors++;
-      if (errors <= 20) $display("ERROR: %0t ps: %s is %b", $time, name, value);
+      if (errors <= 20) $display("ERROR: %0t ps: %s is unknown", $time, name);
     end
   endtask
 
+  // A payload must be known on every checked edge on which its valid is 1 (the valid itself is
+  // checked by check_known)
+  task automatic check_payload(input string name, input logic valid, input logic unknown);
+    if (valid === 1'b1) begin
+      valid_edges++;
+      check_known(name, unknown);
+    end
+  endtask
+
+  // Payloads judged with their valid (the stream egress tuser on a last beat only)
+  logic [IdWidth+AddrWidth+AxAttrWidth-1:0] aw_payload;
+  logic [IdWidth+AddrWidth+AxAttrWidth-1:0] ar_payload;
+  logic [KeyLoadOpWidth+8+KeyLoadStatusWidth+1+2*PnStateWidth-1:0] kl_rsp_payload;
+  assign aw_payload = {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos};
+  assign ar_payload = {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos};
+  assign kl_rsp_payload = {
+    kl_rsp_op, kl_rsp_ctx, kl_rsp_status, kl_rsp_xpn, kl_rsp_tx_next_pn, kl_rsp_rx_lowest_pn
+  };
+
   always @(posedge clk) begin
     if (checking) begin
-      check_known("m_axi_awvalid_o", awvalid);
-      check_known("m_axi_wvalid_o", wvalid);
-      check_known("m_axi_wlast_o", wlast);
-      check_known("m_axi_bready_o", bready);
-      check_known("m_axi_arvalid_o", arvalid);
-      check_known("m_axi_rready_o", rready);
-      check_known("s_axis_tready_o", s_tready);
-      check_known("m_axis_tvalid_o", m_tvalid);
-      check_known("m_axis_tlast_o", m_tlast);
-      check_known("kl_req_ready_o", kl_req_ready);
-      check_known("kl_rsp_valid_o", kl_rsp_valid);
+      check_known("m_axi_awvalid_o", $isunknown(awvalid));
+      check_known("m_axi_wvalid_o", $isunknown(wvalid));
+      check_known("m_axi_bready_o", $isunknown(bready));
+      check_known("m_axi_arvalid_o", $isunknown(arvalid));
+      check_known("m_axi_rready_o", $isunknown(rready));
+      check_known("s_axis_tready_o", $isunknown(s_tready));
+      check_known("m_axis_tvalid_o", $isunknown(m_tvalid));
+      check_known("kl_req_ready_o", $isunknown(kl_req_ready));
+      check_known("kl_rsp_valid_o", $isunknown(kl_rsp_valid));
+      check_payload("m_axi_aw payload", awvalid, $isunknown(aw_payload));
+      check_payload("m_axi_wlast_o", wvalid, $isunknown(wlast));
+      check_payload("m_axi_wstrb_o", wvalid, $isunknown(wstrb));
+      check_payload("m_axi_ar payload", arvalid, $isunknown(ar_payload));
+      check_payload("m_axis_tlast_o", m_tvalid, $isunknown(m_tlast));
+      check_payload("m_axis_tkeep_o", m_tvalid, $isunknown(m_tkeep));
+      check_payload("m_axis_tuser_o", m_tvalid && (m_tlast === 1'b1), $isunknown(m_tuser));
+      check_payload("kl_rsp payload", kl_rsp_valid, $isunknown(kl_rsp_payload));
     end
   end
 
   always @(posedge apb_clk) begin
     if (checking) begin
-      check_known("pready_o", pready);
-      check_known("pslverr_o", pslverr);
-      check_known("irq_o", irq);
+      check_known("pready_o", $isunknown(pready));
+      check_known("pslverr_o", $isunknown(pslverr));
+      check_known("irq_o", $isunknown(irq));
     end
   end
+
+  // Write data and stream data are not judged: their bytes are defined by the strobes and keep
+  logic unused;
+  assign unused = ^{prdata, wdata, m_tdata};
 
   initial begin
     $display("tb_jice_gate_reset: body-controller netlist, resets low for %0d core cycles",
@@ -186,7 +260,8 @@ module tb_jice_gate_reset;
     repeat (ResetCycles - 2) @(posedge clk);
     #0.3 rst_n = 1'b1;
     repeat (CheckCycles) @(posedge clk);
-    $display("tb_jice_gate_reset: %0d core cycles checked after the release", CheckCycles);
+    $display("tb_jice_gate_reset: %0d core cycles checked after the release, %0d payload checks",
+             CheckCycles, valid_edges);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
