@@ -18,19 +18,25 @@ reload cycle, a refused grant held, credit rising only at a reload, the waiting 
 top-level test runs.
 
 Beyond the cells, three proofs cover crypto core logic whose correctness rested on a written
-argument (section "Crypto core: inline GHASH take and pending-FIFO room"), and two equivalence
-proofs compare RTL modules with their copies carrying a mutant of the mutant table (section
-"Equivalent mutants"; deliberate test bugs document).
+argument (section "Crypto core: inline GHASH take and pending-FIFO room"), three the
+bookkeeping of the AES-CMAC chaining unit ``jice_cmac_chain`` (section "AES-CMAC chaining
+unit"), and two equivalence proofs compare RTL modules with their copies carrying a mutant of
+the mutant table (section "Equivalent mutants"; deliberate test bugs document).
 
 Running
 =======
 
 ``dv/formal/run_formal`` runs every ``dv/formal/*/*.sby`` inside its own folder (the ``[files]``
 paths are relative to it) with the work directories in ``build/formal/``. It prints one line per
-run, ``PROVED``, ``FAIL`` or ``UNDECIDED`` for a proof (an UNKNOWN or TIMEOUT status is
-undecided and counts as a failure) and ``COVERED`` or ``FAIL`` for a cover run, then
-``N proved, N failed``; it exits non-zero unless every proof is proved and every cover point
-reached. ``FORMAL_TIMEOUT`` (seconds, default 1200) bounds each ``.sby``; up to ``FORMAL_JOBS``
+run, ``PROVED``, ``FAIL`` or ``UNDECIDED`` for a proof and ``COVERED`` or ``FAIL`` for a cover
+run, then ``N proved, N failed``; it exits non-zero unless every proof is proved and every cover
+point reached. A proof is undecided on an UNKNOWN or TIMEOUT status, or without a status when
+the time limit ended ``sby``; it counts as a failure. FAIL, ERROR, and no status after ``sby``
+ended by itself, are failures. A ``.sby`` file with a line ``# known-undecided: REASON`` is a
+proof listed in the known issues as undecided: only an undecided result of it prints
+``KNOWN-UNDECIDED`` and leaves the run passing (counted in the line ``N listed undecided
+proofs``); its FAIL or ERROR fails the run like any other. No file of the suite carries the
+line at present. ``FORMAL_TIMEOUT`` (seconds, default 1200) bounds each ``.sby``; up to ``FORMAL_JOBS``
 (default: the number of cores) ``.sby`` files run at once (those whose header gives a longer
 limit, ``# formal-timeout: SECONDS``, start first: the zonal-gateway pending-FIFO proof has
 3,600 s), and the lines are printed in file order once all have ended (with 4 at once, the whole suite took 7 min 29 s of wall time and
@@ -47,7 +53,8 @@ Method
 
 * **Wrapper.** The formal wrapper instantiates the cell with every input free, adds the
   environment assumptions and a small reference, and asserts the contract against the reference
-  through the ports only; no property reads a signal inside the cell. The cells' own
+  through the ports only; no property reads a signal inside the cell (the lemmas of the
+  AES-CMAC chaining unit, and of the mutant miters, do: see their sections). The cells' own
   ``JICE_ASSERT`` checks are compiled out (``read_slang -DJICE_NO_ASSERT``); they run in the
   Verilator tests.
 * **Frontend limits.** Through ``read_slang`` a proof takes immediate assertions and clocked
@@ -78,7 +85,9 @@ Method
   (``TrackedInside_A``) and be at the output with its data once nothing is ahead
   (``TrackedHead_A``). As the solver may pick every word, this holds for all words.
 * **Engine.** Every proof uses ``abc pdr`` (property-directed reachability), which finds an
-  inductive invariant and gives an unbounded, complete proof; no result below is a bounded one.
+  inductive invariant and gives an unbounded, complete proof, except ``c15`` and
+  ``cmac_chain_mac``: k-induction (``smtbmc yices``), complete as well once the base case and
+  the induction step both pass; no result below is a bounded one.
   ``smtbmc yices`` in prove mode (k-induction, depth 20) was tried on the FIFO, spill register and
   both arbiters and returned UNKNOWN: through the ports only, the properties are not k-inductive
   without invariants on the cells' internal registers, which the wrappers do not read.
@@ -133,22 +142,32 @@ c10_bc, c10_zgw                mutant miter, jice_ctx_hpow     abc pdr   PROVED 
 c15                            mutant miter, jice_wdma_agen,   smtbmc    PROVED        15 s
                                body-controller                 yices,
                                                                k-ind. 4
+cmac_chain_slot                jice_cmac_chain, body-          abc pdr   PROVED        16 s
+                               controller, Slots 2, pool 8;                            (2 s CPU)
+                               clock free
+cmac_chain_count               as above, with lemmas           abc pdr   PROVED        123 s
+                                                                                       (17 s CPU)
+cmac_chain_mac                 as above, pool 4, with lemmas   smtbmc    PROVED        50 s
+                                                               yices,                  (8 s CPU)
+                                                               k-ind. 3
 =============================  ==============================  ========  ============  =======
 
 The proofs below hs_cdc were run one by one (``sby`` on each file, times on a machine with a
 load average of about 25), inside ``dv/mutants/run_mutants c10 c15`` (``EQUIVALENT`` for both,
 each with its cover run) and in ``make formal`` (below); their cover runs (``ghash_take_cover``
 bc and zgw 24 steps, ``pend_room_cover`` bc and zgw 60 steps, ``c10_cover`` 40, ``c15_cover``
-20) reached every cover point. The zonal-gateway pending-FIFO proof varies most: 76, 254 and
+20) reached every cover point. The three ``cmac_chain`` times are of ``make formal`` at a load
+average of about 30 (``cmac_chain_count`` alone: 16 s); ``cmac_chain_cover`` (40 steps, 18 s)
+reached every cover point. The zonal-gateway pending-FIFO proof varies most: 76, 254 and
 634 s of CPU time in three runs (abc pdr), within the 1,200 s of ``FORMAL_TIMEOUT`` but the
 longest file of the suite.
 
-``make formal`` with these files (RTL of this release, load average about 15 to 25): ``27
-proved, 0 failed``, 23 cover runs reached every cover point, 1 known failure
-(``cmac_chain_count``, listed in the known issues), 18 minutes wall time. A run before it
-counted 1 failure, ``c15_cover``: ``dv/mutants/run_mutants`` ran the same cover run in the same
-work folder at the same time (both reached every cover point); ``run_mutants`` now runs its
-proofs in its own folder (``FORMAL_OUT``).
+``make formal`` on this tree (``FORMAL_JOBS=4``, load average about 30 to 50): 49 runs ended
+with PASS (every proof of the table and every cover run but two, the three ``cmac_chain`` proofs
+among them); ``c15_cover`` and ``pend_room_cover`` ended at the 1,200 s limit and
+``pend_room_zgw`` at its 3,600 s limit, which the runner counts as failures; the run was ended
+before its closing lines were printed, so no closing line of this tree is quoted.
+``cmac_chain_cover`` was run alone (``COVERED``).
 
 Closing line: ``19 proved, 0 failed`` (again after the two cells became one each with the
 ``ClockGate`` parameter and ``clear_i`` on both spill register variants). The 17 cover runs (FIFO
@@ -370,6 +389,51 @@ Lines the proofs depend on (the RTL of ``jice_gcm_core`` is restated in the wrap
   there must be made in ``jice_gcm_pend_fv`` too. ``jice_ghash``, ``jice_ghash_lookahead`` and
   ``jice_gcm_lend`` are read as they are.
 
+AES-CMAC chaining unit
+======================
+
+``dv/formal/cmac_chain`` proves the in-flight bookkeeping of ``jice_cmac_chain`` (AES-CMAC
+document) at body-controller with ``Slots`` = 2, the clock free and the clock gates of its RAM
+rows modelled (``jice_cmac_chain_fv``). Every input is free. Assumptions: reset in the first
+cycle only (no reset under traffic is proved); CMAC items only; a first block names a job tag
+with no message in progress, a later block one whose message is open; the AES returns only a
+slot that has a block in the AES, with the last flag it was issued with.
+
+cmac_chain_slot (pool of 8 blocks)
+  ``AesSlot_A`` (a request names a slot below ``Slots`` with no block in the AES) and
+  ``AesHold_A`` (a refused request is held).
+cmac_chain_count (pool of 8 blocks)
+  ``Blocks_A``: the blocks taken and not yet requested fit the pool and stage I. Lemmas:
+  ``BlocksPending_A`` (those blocks are the slots' pending counts plus stage I) and
+  ``PoolEntries_A`` (pending blocks, free FIFO entries and entries not yet handed out since
+  reset number ``PoolBlocks``).
+cmac_chain_mac (pool of 4 blocks, the smallest the unit allows)
+  ``MacLive_A``: a MAC ends a complete message in progress (its job's first and last blocks
+  were taken, no MAC of it yet). Lemmas: a ghost record per pool entry (pending, slot, position
+  in the slot's list) follows the unit's takes and picks; ``Rank_A`` and ``Count_A`` (a slot's
+  pending entries hold the positions 0 to count - 1), ``Ends_A`` (head and tail registers name
+  the first and last of them; during the cycle the head is reloaded, the link RAM's read
+  register does), ``Link_A`` (each pending entry but the last links to the next),
+  ``PoolEntries_A`` and ``Free_A`` (entries not yet handed out and the free FIFO's window hold
+  no pending entry, the window no entry twice, its write pointer is the read pointer plus its
+  count), ``Flight_A`` (stage I and the AES hold at most one block per slot, of a busy slot),
+  ``Job_A`` (a busy slot's job is live and maps to it, a live job's slot holds it) and
+  ``Last_A`` (a last block, pending, in stage I or in the AES, belongs to a busy slot whose
+  message is no longer open, and no block follows it).
+
+Through the ports alone neither claim is inductive (abc pdr left each undecided after 1,500 s),
+so their lemmas read the unit's registers by hierarchical name (lists, pool, FIFO, stage I);
+the lemmas are asserted and proved with the claim, never assumed. At a pool of 8 the MAC proof's
+induction step was still open after 10 minutes (yices and boolector, load average about 45), so
+it runs at the smallest pool. ``cmac_chain_cover`` (``smtbmc yices``, 40 steps) reaches a MAC,
+both slots with pending blocks, the fast path (a slot's next block picked in the cycle its
+previous one leaves the AES), the pool full with a block refused, and an entry reused.
+
+Fault check (copies outside the tree, BMC of 40 steps): ``in_ready_o`` without the pool check
+fails ``PoolEntries_A`` at step 21 and, with the lemmas removed, ``Blocks_A`` at step 21; the
+MAC's job taken from slot 0 fails ``MacLive_A`` at step 9; the link written at the slot's head
+instead of its tail fails ``Link_A`` at step 9.
+
 Equivalent mutants
 ==================
 
@@ -417,7 +481,10 @@ Not proved
   inputs by design. That a word put into ``jice_hs_cdc`` eventually arrives is not proved (it
   needs both clocks to keep running); the cover run shows that words do cross.
 * Only the configurations in the table; other Depth, N, Lock and WeightWidth values and payload
-  types other than 8 bits (see Data above) are not proved. ``jice_sched_wrr`` is proved at N = 2,
+  types other than 8 bits (see Data above) are not proved. ``jice_cmac_chain`` is proved at two
+  slots with pools of 8 and 4 blocks (the MAC property at 4 only), with reset in the first
+  cycle only; the shipped sizes (6 and 24 slots, pools of 512 and 2,048 blocks) rest on the unit
+  and top-level CMAC tests. ``jice_sched_wrr`` is proved at N = 2,
   3 and 4; the shipped configurations use N = 8 (zonal-gateway) and 2 (body-controller), so
   zonal-gateway's eight queues rest on the Verilator run at N = 8 (``formal_sched_wrr_n8_sva``)
   and on the top-level tests, not on a proof. The crypto core proofs and the c10 miter run at

@@ -103,12 +103,6 @@ Failing tests
   (``KNOWN_MISSED_BINS`` of ``dv/bin/run_coverage``: the run ends as a known failure, not a
   pass); the zonal-gateway test (``top_err_next``) reaches all three.
 * ``top_perf_next`` (KNOWN_FAIL): the eight-message CMAC line above is a MISSED line of the test.
-* ``make formal``: ``cmac_chain_mac`` (MacLive_A, a MAC ends a complete message in progress) and
-  ``cmac_chain_count`` (Blocks_A, the blocks taken and not yet issued fit the pool and stage I)
-  are listed known failures: each, run alone, was left undecided by 1,500 s of abc pdr on a
-  loaded machine (the request properties of ``cmac_chain_slot`` prove in seconds). Both are also
-  concurrent assertions of ``jice_cmac_chain`` (``MacLive_A``, ``PoolCredits_A``) that the unit
-  and top-level CMAC tests run.
 
 Verification and sign-off not run yet
 =====================================
@@ -136,8 +130,10 @@ Verification and sign-off not run yet
   yet: ``ctx``, ``regs``, ``sched``, ``rdma``, ``wdma``, ``fmt``, ``inl`` (about 3 hours each on
   this machine, one at a time). The ``tag`` row is of the RTL before the AES-CMAC join and the
   job tag per entry: the unit changed after it and is to be laid out again.
-* Gate-level: the body-controller netlist runs only the reset test from X in Icarus
-  (``make gatesim``); no top-level test has run on the netlist (``tb_jice_top`` reads internal
+* Gate-level: ``make gatesim`` has not run on a netlist of this RTL (the synthesis of
+  body-controller was stopped unfinished on the loaded machine), so the requirement that the
+  netlist leaves reset from X with every control output known is not shown. The netlist runs
+  only the reset test from X in Icarus; no top-level test has run on the netlist (``tb_jice_top`` reads internal
   signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and the
   platform's flop models are UDP tables that Verilator does not read).
 * The check of the paths between the two clocks (``syn/sta.tcl``) ran once, in ``make synth

@@ -310,21 +310,31 @@ with the platform's standard-cell Verilog models (4-state; the flops are UDP tab
 X) and the memory macros as the 4-state models of ``dv/tech/asap7`` (the same models the
 ``*_macro`` tests use: contents and read data start X, an unknown enable or address corrupts the
 whole array; the ICG is the cell library's model). The test, ``dv/gate/tb_jice_gate_reset.sv``,
-holds both resets low from time 0 for 20 core cycles with every input known, ``test_en_i`` low,
-every valid low and every ready high, releases them, and checks on every edge of its clock, from
-the second cycle of reset to 200 cycles after the release, that every control output is known:
-the valid, ready and last of the AXI4 write, write response, read and read data channels, of the
-stream ingress and egress and of the key-load request and response, the APB ``pready_o`` and
-``pslverr_o``, and ``irq_o``. Data outputs may stay X behind a low valid. It passes on a
+connects every port of ``jice_top`` at its width, holds both resets low from time 0 for 20 core
+cycles with every input known, ``test_en_i`` low, every valid low and every ready high,
+releases them, and checks on every edge of its clock, from the second cycle of reset to 200
+cycles after the release:
+
+* every valid and ready of the AXI4 write address, write data, write response, read address and
+  read data channels, of the stream ingress and egress and of the key-load request and
+  response, the APB ``pready_o`` and ``pslverr_o``, and ``irq_o`` are known;
+* each payload is known on every edge on which its valid is 1: the address channels' fields,
+  ``m_axi_wlast_o`` and ``m_axi_wstrb_o``, ``m_axis_tlast_o`` and ``m_axis_tkeep_o``,
+  ``m_axis_tuser_o`` on a last beat, and the key-load response's fields.
+
+A payload register without reset may stay X behind a low valid until the first write burst or
+frame (those of ``m_axi_wlast_o`` and ``m_axis_tlast_o`` do), which AXI4 and AXI4-Stream allow.
+Write data, stream data and ``prdata_o`` are not judged. With every input idle no valid rises,
+so in this test the payload checks judge nothing; they bind only once traffic runs. It passes on a
 ``TEST PASSED`` line, no ``ERROR`` or ``TEST FAILED`` line and no port-width warning; it is not
 part of ``make check``.
 
-Not run to its end for this release: the netlist's synthesis (``make synth UNIT=top CONFIG=bc``,
-15 minutes on an idle machine) had not finished at this writing on the loaded machine. The Icarus
-build of the standard-cell models and a synthesized netlist was checked on the tag unit's
-netlist, and the flop models on a small bench (a plain flop starts X, a flop with asynchronous
-reset is known in reset). No top-level test (``tb_jice_top``) runs on the netlist: see the
-known issues.
+Not run on a netlist for this release: ``make synth UNIT=top CONFIG=bc`` (RTL of commit
+12a15e9) was still in its ABC mapping after about two hours on a machine with a load average of
+about 45 and was stopped, so no netlist of this RTL exists to simulate. The bench was built in
+Icarus against a stand-in of ``jice_top`` with the RTL's port list: no warning, and with the
+stand-in's outputs undriven it fails (2,085 unknown control outputs), so its checks can fail.
+No top-level test (``tb_jice_top``) runs on the netlist: see the known issues.
 
 Figures of the report
 =====================

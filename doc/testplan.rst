@@ -587,10 +587,17 @@ dv/unit/model_inline               self-test of the reference model's inline fra
                                    every MACsec vector (padded cases: protect without the
                                    padding, validate drops it)
 dv/formal/*                        the proofs of ``formal.rst`` (``make formal``)
+dv/gate/tb_jice_gate_reset         the body-controller netlist of ``make synth UNIT=top
+                                   CONFIG=bc`` from X in Icarus (``make gatesim``, outside
+                                   ``make check``): every valid and ready, the APB response and
+                                   the interrupt known from the second reset cycle to 200 cycles
+                                   after the release, each payload known while its valid is 1
+                                   (``synthesis.rst``, "Gate-level simulation")
 =================================  =============================================================
 
 None of these was run for this document; the list was read from the test directories and the
-headers of their tests.
+headers of their tests. ``make gatesim`` has not run on a netlist of this RTL (synthesis document, "Gate-level
+simulation").
 
 Registers scanned after a zeroize
 =================================
