@@ -442,4 +442,25 @@ class jice_core_tb_job;
     return j;
   endfunction
 
+  // A protected inline frame with AES-256: aad_len header bytes (DA, SA, SecTAG), text_len data
+  // bytes, 96-bit IV (SCI || PN), 16-byte ICV
+  static function jice_core_tb_job frame_protect(int unsigned aad_len, int unsigned text_len);
+    jice_core_tb_job j;
+    j = new(1);
+    j.build(0, rand_key(), KEY_256, rand_bytes(12), rand_bytes(aad_len), rand_bytes(text_len), 1'b0,
+            16, 1'b0, ST_OK, 0);
+    j.inline_slots();
+    return j;
+  endfunction
+
+  // A look-aside AES-256 encryption with a 12-byte IV and a 16-byte tag
+  static function jice_core_tb_job la_encrypt(int unsigned job, int unsigned aad_len,
+                                              int unsigned text_len);
+    jice_core_tb_job j;
+    j = new(0);
+    j.build(job, rand_key(), KEY_256, rand_bytes(12), rand_bytes(aad_len), rand_bytes(text_len),
+            1'b0, 16, 1'b0, ST_OK, 0);
+    return j;
+  endfunction
+
 endclass : jice_core_tb_job

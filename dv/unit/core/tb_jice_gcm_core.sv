@@ -12,8 +12,9 @@
 // from the design. Sections measure, with the look-aside stream saturating the core: the wait of
 // each inline item (zero at an unrolled AES: it enters in the cycle it is offered), its
 // output-block latency and the frame result latency after the LEN item; and check that a stalled
-// output of one stream does not stop the other. Plusargs: +seed=N, +jobs=N (random section),
-// +verbose.
+// output of one stream does not stop the other; and, under a back-to-back inline stream, the
+// completion time of look-aside jobs against the bound of the look-aside minimum share.
+// Plusargs: +seed=N, +jobs=N (random section), +la_share=N, +share_frames=N, +verbose.
 `include "jice_assert.svh"
 module tb_jice_gcm_core;
 
@@ -34,6 +35,7 @@ module tb_jice_gcm_core;
   localparam int unsigned InlResLatency = AesLatency + Lanes + MulStages;
   localparam int unsigned LaResLatency = AesLatency + Lanes + MulStages + 1;
   localparam longint StallLimit = 20000;
+  localparam int unsigned ShareJobs = 4;  // look-aside jobs posted under the inline stream
   localparam int unsigned La = 0;
   localparam int unsigned Inl = 1;
 
@@ -199,6 +201,23 @@ module tb_jice_gcm_core;
   // J0 slots that waited exactly one cycle with the look-aside share set (counted apart)
   int unsigned n_inl_share_held = 0;
   int unsigned n_collide = 0;        // cycles with an item of each stream valid
+  int unsigned n_inl_j0 = 0;         // inline J0 slots taken (frames started)
+  // AES input cycles (the AES can take an input: every cycle at an unrolled AES), counted in
+  // total and, per look-aside item, from its offer to the cycle before its take
+  longint      n_aes_in = 0;
+  int unsigned la_in_wait = 0;
+  int unsigned la_in_wait_max = 0;
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.aes_in_ready) begin
+      n_aes_in++;
+      if (item_valid && !item_ready) la_in_wait++;
+    end
+    if (item_valid && item_ready) begin
+      if (la_in_wait > la_in_wait_max) la_in_wait_max = la_in_wait;
+      la_in_wait = 0;
+    end
+  end
+  longint      inl_last_take = 0;    // cycle of the last inline item taken
   int unsigned n_meas_cycles = 0;
   longint      inl_wait_max = 0;
   longint      oblk_lat_min[2];
@@ -328,6 +347,10 @@ module tb_jice_gcm_core;
         offered = cycle;
         while (!item_ready_of(s)) @(posedge clk_i);
         n_items[s]++;
+        if (s == Inl) begin
+          inl_last_take = cycle;
+          if (j.j0s[i]) n_inl_j0++;
+        end
         if (i == j.len_idx) j.len_taken = cycle;
         if (j.items[i].kind == ITEM_TEXT) text_taken[s].push_back(cycle);
         if (s == Inl && measure) begin
@@ -824,9 +847,117 @@ module tb_jice_gcm_core;
     end
   endtask
 
+
+  // Look-aside jobs under a back-to-back inline stream (crypto core document, "Look-aside
+  // minimum share"): protected 64-byte frames (AAD 28, 36 data bytes, AES-256) offered without a
+  // gap; once five frames have started, four look-aside encryptions of 64 bytes with 16-byte AAD
+  // and a 96-bit IV. With INL_LA_SHARE.N > 0 each look-aside item waits at most N + F AES input
+  // cycles (cycles in which the AES can take an input) and the last job's result is valid within
+  // (I + G + 2q + A) (N + F + 1) + LA + q + L + 1 AES input cycles of the posting: I and G the
+  // AES items and GHASH blocks of the four jobs, F the frame's slots, A = 0 at an unrolled AES
+  // and 4 at the iterative one.
+  task automatic share_bound(string name, int unsigned n_frames);
+    jice_core_tb_job jobs[ShareJobs];
+    jice_core_tb_job fr;
+    longint          t0;
+    longint          t_post;
+    longint          t_stream_end;
+    longint          done_max;
+    longint          bound;
+    longint          a_post;
+    longint          a_done;
+    bit              res_seen_q;
+    int unsigned     j0_start;
+    int unsigned     n_la_items;
+    int unsigned     n_la_blocks;
+    int unsigned     frame_slots;
+    int unsigned     period;
+    int unsigned     extra;
+    string           figs;
+    t0 = cycle;
+    clear_meas();
+    knobs(0, 0, 0, 0, 100, 0, 1'b0);
+    j0_start   = n_inl_j0;
+    a_done     = -1;
+    res_seen_q = 1'b0;
+    for (int unsigned i = 0; i < n_frames; i++) begin
+      fr = jice_core_tb_job::frame_protect(28, 36);
+      todo[Inl].push_back(fr);
+      hpow_todo[Inl].push_back(fr);
+    end
+    frame_slots = fr.items.size();
+    while (n_inl_j0 < j0_start + 5) @(posedge clk_i);
+    n_la_items  = 0;
+    n_la_blocks = 0;
+    for (int unsigned i = 0; i < ShareJobs; i++) begin
+      jobs[i] = jice_core_tb_job::la_encrypt(job_tag % SpecMaxJobs, 16, 64);
+      job_tag++;
+      n_la_items += jobs[i].items.size();
+      n_la_blocks += jobs[i].n_hash;
+      todo[La].push_back(jobs[i]);
+      hpow_todo[La].push_back(jobs[i]);
+    end
+    t_post = cycle;
+    a_post = n_aes_in;
+    la_in_wait_max = 0;
+    fork
+      begin
+        int unsigned seen;
+        seen = 0;
+        while (seen < ShareJobs) begin
+          @(posedge clk_i);
+          if (jres_valid && !res_seen_q) begin
+            seen++;
+            if (seen == ShareJobs) a_done = n_aes_in - a_post;
+          end
+          res_seen_q = jres_valid && !jres_ready;
+        end
+      end
+    join_none
+    drain(name);
+    t_stream_end = inl_last_take;
+    done_max = 0;
+    figs = "";
+    foreach (jobs[i]) begin
+      figs = {figs, $sformatf(" %0d", jobs[i].res_valid - t_post)};
+      if (jobs[i].res_valid - t_post > done_max) done_max = jobs[i].res_valid - t_post;
+    end
+    period = la_share + frame_slots + 1;
+    extra  = SpecAesUnrolled ? 0 : 4;
+    bound  = longint'(n_la_items + n_la_blocks + 2 * Lanes + extra) * period + AesLatency + Lanes +
+             MulStages + 1;
+    report(name, t0);
+    $display("INFO %s: N = %0d, %0d frames of %0d slots, %0d cycles from the first frame to the",
+             name, la_share, n_frames, frame_slots, t_stream_end - t0);
+    $display("INFO %s: last inline item (%0.3f cycles per frame); jobs posted at +%0d", name,
+             real'(t_stream_end - t0) / real'(n_frames), t_post - t0);
+    $display("INFO %s: job results valid at +%s cycles after posting (stream ends at +%0d)", name,
+             figs, t_stream_end - t_post);
+    $display("INFO %s: last result after %0d AES input cycles; a look-aside item waited at most",
+             name, a_done);
+    $display("INFO %s: %0d AES input cycles", name, la_in_wait_max);
+    if (la_share != '0) begin
+      $display("INFO %s: bound %0d AES input cycles (I %0d, G %0d, P %0d), item wait bound %0d",
+               name, bound, n_la_items, n_la_blocks, period, la_share + frame_slots);
+      if ((a_done < 0) || (a_done > bound)) begin
+        fail($sformatf(
+             "%s: the look-aside jobs took %0d AES input cycles, bound %0d", name, a_done, bound));
+      end
+      if (la_in_wait_max > la_share + frame_slots) begin
+        fail($sformatf(
+             "%s: a look-aside item waited %0d AES input cycles, bound %0d",
+             name,
+             la_in_wait_max,
+             la_share + frame_slots
+             ));
+      end
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned njobs;
+    int unsigned share_frames;
     longint t0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", njobs)) njobs = 400;
@@ -918,6 +1049,11 @@ module tb_jice_gcm_core;
     // Inline frames of 64 bytes and longer while look-aside jobs saturate the core
     saturation("saturated, 64-byte frames", 40, 64, 64);
     saturation("saturated, frames of 64..600 bytes", 30, 64, 600);
+
+    // Look-aside jobs under a back-to-back inline stream
+    if (!$value$plusargs("share_frames=%d", share_frames))
+      share_frames = SpecAesUnrolled ? 400 : 60;
+    share_bound("look-aside under an inline stream", share_frames);
 
     // Idle periods that close the clock gate; the inline port reports each frame ahead
     t0 = cycle;
