@@ -234,7 +234,8 @@ Lent slots under inline traffic
 With the overlapped slots a stream of frames offers GHASH an inline block in every cycle, so a
 waiting lent GHASH slot (an IV hash, an H-power product of an install) would wait for the end of
 the stream. The bound: while a lent GHASH slot waits (registered, ``lend_wait_q``) the next
-inline J0 slot is held for one cycle, once per frame (``j0_held_q`` of ``jice_gcm_admit``); the
+inline J0 slot is held for one cycle in which the AES can take an input, once per frame
+(``j0_held_q`` of ``jice_gcm_admit``); the
 free AES input cycle becomes, AES latency later, a cycle without an inline block at GHASH, and
 the lent slot is taken by the q-th such cycle (argument below). Held frames are shifted whole
 by one cycle, so the egress hold, which counts from the J0 slot, is not cut; such a frame can
@@ -297,37 +298,93 @@ idle and under look-aside saturation (target 72), the ICV 1 cycle after the last
 Look-aside minimum share
 ------------------------
 
-``INL_LA_SHARE.N`` (register map; ``la_share_i`` of ``jice_gcm_core``, 8 bits) bounds the wait of
-the look-aside path under inline traffic. With N > 0, ``jice_gcm_admit`` counts the inline slots
-that enter the AES while a look-aside item (with its credits) or a CMAC chained block waited in
-the cycle before (``share_cnt_q``; the wait is registered so that ``inl_item_ready_o`` still
-depends on registers only). Once N slots are counted the share is due (``share_due_q``): the
-next inline J0 slot waits one cycle, as for a waiting lent GHASH slot, and the look-aside side
-takes that AES input cycle (a waiting lent AES slot goes first, as it always does). The count
-restarts whenever the look-aside side takes a cycle or stops waiting. Only a J0 slot is held,
-never a slot inside a frame: the egress hold counts from the J0 slot and a frame that has started
-to leave must not pause ("Inline stream port", section "Egress"), so the share is served at the
-next frame boundary.
+``INL_LA_SHARE.N`` (register map; ``la_share_i`` of ``jice_gcm_core``, 8 bits) bounds the time
+a look-aside job takes under inline traffic. The look-aside side *waits* while a look-aside item
+(with its credits) or a CMAC chained block waits at the AES input, and also while a look-aside
+hash whose last item (LEN) has entered the AES has no result yet: its tail blocks are then in
+the AES, the pending FIFO or the look-aside look-ahead of GHASH, which gives the multiplier to an
+inline block whenever one issues (section "GHASH and the lent slots"). The core counts the
+look-aside last items admitted against the look-aside hash results (``la_hash_cnt_q``, at most
+one per job tag) and gives ``jice_gcm_admit`` the registered ``la_hash_wait``.
 
-* Look-aside progress: while the look-aside side waits, it gets at least one AES input cycle in
-  every N + F cycles, F the slots of the inline frame in progress (its GHASH blocks: 6 for a
-  64-byte clear frame with AAD_LEN 28, at most 1,026), since the J0 slot of the frame that
-  starts after the N-th counted slot is held. With a lent AES slot waiting at the same J0, the
-  lent slot takes the cycle and the share stays due for the next frame.
+With N > 0, ``jice_gcm_admit`` counts the inline slots that enter the AES while the look-aside
+side waited in the cycle before (``share_cnt_q``; the wait is registered so that
+``inl_item_ready_o`` still depends on registers only). Once N slots are counted the share is due
+(``share_due_q``): the next inline J0 slot waits for one cycle in which the AES can take an
+input, as for a waiting lent GHASH slot (every cycle at the unrolled AES; at the iterative AES a
+cycle with ``aes_ready_i``, a loop slot free: a held cycle without one would free nothing). That
+cycle is the share's *grant*: a waiting look-aside item or chained block takes it, or it stays
+free; a waiting lent AES slot goes first, as it always does, and the share then stays due for
+the next frame. The count restarts after a grant, whenever the look-aside side takes an AES
+input cycle, and when it stops waiting. Only a J0 slot is held, never a slot inside a frame:
+the egress hold counts from the J0 slot and a frame that has started to leave must not pause
+("Inline stream port", section "Egress"), so the share is served at the next frame boundary
+(``ShareJ0Held_A``: no J0 slot enters while the share is due without its held cycle).
+
+From a grant to the multiplier. Every inline slot carries a GHASH block in every mode (AAD, TEXT
+or LEN; integrity only, confidentiality, confidentiality with an offset; J0 and the ICV ride
+those slots), so an AES input cycle that no inline slot takes becomes, after the AES, a cycle
+without an inline block arriving at GHASH (a *gap*): at the unrolled AES exactly LA cycles
+later; the iterative AES keeps the order, so a grant removes one inline block from its output
+sequence, of which at most its four loop blocks were already inside. The inline look-ahead holds
+at most q - 1 blocks and issues one only when a block arrives or while it drains a complete
+frame tail, so over any interval the multiplier has at least (gaps - (q - 1)) cycles without an
+inline block (a gap right after a frame's LEN is issued only q - 1 cycles later, when the
+look-ahead has drained that frame's tail). A lent slot takes such a cycle first; otherwise the
+look-aside look-ahead issues in it whenever it can, and with its hash complete in GHASH it can
+in every cycle except while it fills from the pending FIFO (at most q - 1 cycles per hash,
+blocks move in without the multiplier). A complete look-aside hash with R blocks left therefore
+has them issued within R + 2 (q - 1) gaps, and its result L cycles after the last issue.
+``LaTailBound_A`` of ``jice_gcm_core`` checks this step by step: while a look-aside last block
+is inside GHASH without its result, the look-aside stream moves (a pending-FIFO pop or a hash
+result) or a lent slot is taken within 2q + L + 1 gaps.
+
+Bound. Count time in AES input cycles (cycles in which the AES can take an input: every cycle
+at the unrolled AES; at the iterative AES at most LA cycles apart). Let F be the slots of the
+longest inline frame of the stream (its GHASH blocks, ceil(A/16) + ceil(T/16) + 1: 6 for a
+64-byte clear frame with AAD_LEN 28, at most 1,026), and let a look-aside job, together with the
+look-aside work ahead of it in the core, have I AES items (J0, AAD and TEXT blocks, LEN, the TAG
+item of a decryption; for AES-CMAC its chained blocks and markers) and G GHASH blocks (AAD, TEXT
+and LEN). While the look-aside side waits it gets a grant in every N + F + 1 AES input cycles
+(one for the registered wait, N counted slots, at most F - 1 more slots of the frame in
+progress; the grant is the next), so a waiting look-aside item enters within N + F + 1 AES input
+cycles. From its first item at the core's input to its result (``jres``), the job takes at most
+
+   (I + G + 2q + A) (N + F + 1) + LA + q + L + 1 AES input cycles,
+
+with A = 0 at the unrolled AES (a grant reaches GHASH exactly LA cycles later) and A = 4 at the
+iterative AES (its four loop blocks): I grants put its items into the AES, G + 2q + A more cover
+its GHASH blocks with the look-ahead slack, and LA + q + L + 1 is the latency from the LEN item
+to the result without inline traffic. Each lent slot served in the meantime (an IV hash of a
+later job, an H-power product or lent AES slot of an install) adds N + F + 1. The bound assumes
+what the inline path does not control: the formatter offers the items and the look-aside output
+side keeps its credits (the write DMA takes output blocks and results). After the result
+nothing is shared with the inline path: the look-aside tag unit, job-info FIFO and result port
+and the write DMA serve look-aside jobs only, so the tag and the completion record follow as
+without inline traffic.
+
+* Zonal-gateway (unrolled, LA = 56, q = L = 4): four 64-byte encryptions with 16-byte AAD and a
+  96-bit IV (I = 28, G = 24) under back-to-back 64-byte protected frames (F = 6) complete within
+  60 (N + 7) + 65 cycles: 725 for N = 4, 545 for N = 1, 1,205 for N = 12.
+* Body-controller (iterative, LA = 56, q = L = 2): the same jobs within 60 (N + 7) + 61 AES
+  input cycles, each at most 56 cycles apart.
 * Cost to the inline stream: one AES input cycle per grant, at most one per frame. The frame
-  whose J0 slot is held starts one cycle later, whole (no gap between its slots): its first
-  egress beat follows its first ingress beat by 73 cycles at zonal-gateway (the 72 of the
-  requirements plus the held cycle); the frames behind it are admitted by the intake's count and
-  keep their own budget (the count includes the cycle the held slot costs the frame before it,
-  section "Inline slots"). A share of 1 in N so delays an inline frame by at most one cycle, and
-  two held frames are at least N inline slots apart. A stream of back-to-back 64-byte frames
-  then runs at 7 cycles per frame instead of 6 while look-aside items wait (N <= 6: every frame
-  gives one cycle).
+  whose J0 slot is held starts one cycle later (at the iterative AES: at its next AES input
+  cycle), whole (no gap between its slots): its first egress beat follows its first ingress beat
+  by 73 cycles at zonal-gateway (the 72 of the requirements plus the held cycle); the frames
+  behind it are admitted by the intake's count and keep their own budget (the count includes
+  the cycle the held slot costs the frame before it, section "Inline slots"). A share of 1 in N
+  so delays an inline frame by at most one cycle, and two held frames are at least N inline
+  slots apart. A stream of back-to-back 64-byte frames then runs at 7 cycles per frame instead
+  of 6 while the look-aside side waits (N <= 6: every frame gives one cycle).
 * N = 0 keeps the strict priority of the requirements and changes nothing (``ShareOffNoHold_A``).
 
-Measured: ``top_inline_share`` (``dv/bin/run_test``, zonal-gateway) and the INFO lines
+Measured: ``dv/unit/core_share`` (zonal-gateway) and ``dv/unit/core_share_bc``
+(body-controller), section "look-aside under an inline stream" (the jobs above under 400 and 60
+frames; each look-aside item's wait and the last result against the bound, in AES input
+cycles), ``top_inline_share`` (``dv/bin/run_test``, zonal-gateway) and the INFO lines
 ``inline_protect_64b_aes256_la_share4_under_lookaside_*`` of ``make perf`` (``top_perf``); the
-figures are in the test's PERF lines and in ``README.md``.
+figures are in the tests' INFO and PERF lines and in ``README.md``.
 
 H powers by reference
 ---------------------

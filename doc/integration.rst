@@ -195,11 +195,14 @@ Priority and look-aside share
   it lasts.
   An optional minimum share of the core's slots for the look-aside path is the register
   ``INL_LA_SHARE`` (field N, reset 0 = strict priority): with N > 0, once N inline slots have
-  entered the core while a look-aside item waited, the next inline frame starts one cycle later
-  and the look-aside item takes that cycle, so the look-aside path gets at least one core cycle
-  in every N + F (F the slots of the inline frame in progress, 6 for a 64-byte frame); each such
-  frame leaves its first egress beat 73 cycles after its first ingress beat instead of 72
-  (``core.rst``, "Look-aside minimum share"; ``known-issues.rst``).
+  entered the core while look-aside work waited (a look-aside item at the AES input, or a
+  look-aside hash whose last block has entered the core and whose tag is not yet computed), the
+  next inline frame starts one AES input cycle later and the look-aside path takes that cycle
+  (at GHASH too, where it finishes the hash). The look-aside path so gets at least one AES input
+  cycle in every N + F + 1 (F the slots of the longest inline frame, 6 for a 64-byte frame), and
+  a look-aside job completes within the bound that "Crypto core", section "Look-aside minimum
+  share", gives in N, F, q, the AES latency and the job's size. Each such frame leaves its first
+  egress beat 73 cycles after its first ingress beat instead of 72 ("Known issues").
 
 Clocks and resets
 =================

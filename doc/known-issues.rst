@@ -87,7 +87,7 @@ Targets
   start one cycle late (first egress beat 73 cycles after its first ingress beat, target 72).
   The exact count used when the FIFO holds just the rest of the frame includes that cycle.
 * Inline first-beat latency with the look-aside minimum share set (``INL_LA_SHARE.N`` > 0, reset
-  value 0): a frame whose J0 slot gives its cycle to a waiting look-aside item starts one cycle
+  value 0): a frame whose J0 slot gives its cycle to waiting look-aside work starts one cycle
   later, so its first egress beat follows its first ingress beat by 73 cycles (target 72), at most
   one frame in every N inline slots ("Crypto core", "Look-aside minimum share"); with N = 0 the
   bound is met as before. A saturating stream of 64-byte frames then runs at 7 cycles per frame.

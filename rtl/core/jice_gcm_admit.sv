@@ -7,9 +7,11 @@
 // hash slot also carries its J0 (inl_j0_i: the AES operand is J0's). Forward progress: while the
 // lent AES slot has lost the AES input to an inline slot, or a lent GHASH slot waits at the
 // multiplier, or the look-aside minimum share is due (la_share_i = N > 0: N inline slots have
-// entered while a look-aside item or CMAC chained block waited), the next J0 slot waits one
-// cycle (once), so the frame leaves one cycle free at the AES and, AES latency later, at GHASH;
-// no frame is cut by a gap between its slots. N = 0 keeps strict inline priority.
+// entered while a look-aside item or CMAC chained block waited, or while a look-aside hash whose
+// last item has entered waits for its result), the next J0 slot waits for one cycle in which
+// the AES can take an input (once), so the frame leaves one AES input cycle free and, after the
+// AES, one cycle without an inline block at GHASH; no frame is cut by a gap between its slots.
+// N = 0 keeps strict inline priority.
 // An admitted item also enters the delay FIFO with its stream and J0 flag. inl_item_ready_o
 // depends on registers (gate, AES, credits, lent waits, share) and on the inline slot's kind and
 // flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i.
@@ -53,6 +55,8 @@ module jice_gcm_admit
   input  jice_aeslend_t hkey_aes_i,
   // a lent GHASH slot waits at the multiplier (registered)
   input  logic          lend_wait_i,
+  // a look-aside hash whose last item has entered the AES has no result yet (registered)
+  input  logic          la_hash_wait_i,
   // look-aside minimum share: inline slots after which a waiting look-aside item goes first
   input  logic [7:0]    la_share_i,
   // CMAC chained blocks (jice_cmac_chain), and the hold of a CMAC marker
@@ -99,6 +103,8 @@ module jice_gcm_admit
   logic [7:0] share_cnt_q;
   logic       share_due_d;  // the look-aside side has its share due: hold the next J0 slot
   logic       share_due_q;
+  logic       j0_hold_cycle;  // the first cycle of a J0 hold in which the AES can take an input
+  logic       share_served;   // the look-aside side had its AES input cycle
 
   // in_ready of the AES comes from registers: the AES sees a valid only when it can take it.
   // A waiting lent slot holds back an inline J0 slot only, and only for one cycle: the slots of
@@ -140,13 +146,17 @@ module jice_gcm_admit
 
   // Look-aside share: count the inline slots taken while the look-aside side waited (as seen a
   // cycle earlier: registers only reach inl_item_ready_o); due after N of them, until the
-  // look-aside side takes a cycle or stops waiting
-  assign la_wait = la_want || chain_valid_i;
+  // look-aside side takes a cycle, or the held J0 cycle passes without a lent AES slot taking
+  // it (a look-aside hash inside GHASH needs that cycle free, as a gap at the multiplier), or
+  // the look-aside side stops waiting
+  assign la_wait       = la_want || chain_valid_i || la_hash_wait_i;
+  assign j0_hold_cycle = inl_item_valid_i && gate_en_i && aes_ready_i && inl_hold && !j0_held_q;
+  assign share_served  = la_take || chain_take || (j0_hold_cycle && !hk_take);
 
   always_comb begin : p_share
     share_cnt_d = share_cnt_q;
     share_due_d = share_due_q;
-    if ((la_share_i == '0) || !la_wait_q || la_take || chain_take) begin
+    if ((la_share_i == '0) || !la_wait_q || share_served) begin
       share_cnt_d = '0;
       share_due_d = 1'b0;
     end else if (inl_take && !share_due_q) begin
@@ -165,13 +175,15 @@ module jice_gcm_admit
     end
   end
 
-  // A J0 slot held for a lent GHASH slot goes in the next cycle (one free GHASH cycle per frame);
-  // held for the lent AES slot, it waits until that slot is taken
+  // A J0 slot held for a lent GHASH slot or the share goes after one cycle in which the AES could
+  // take an input (the iterative AES takes one only when a loop slot is free: a held cycle
+  // without one would free nothing); held for the lent AES slot, it waits until that slot is
+  // taken
   always_comb begin : p_j0_held
     j0_held_d = j0_held_q;
     if (inl_take) begin
       j0_held_d = 1'b0;
-    end else if (inl_item_valid_i && gate_en_i && inl_hold) begin
+    end else if (j0_hold_cycle) begin
       j0_held_d = 1'b1;
     end
   end
@@ -247,6 +259,9 @@ module jice_gcm_admit
     ShareCntNoWrap_A,
     inl_take && la_wait_q && !share_due_q && (la_share_i != '0) |-> (share_cnt_q != 8'hFF))
   `JICE_ASSERT(ShareOffNoHold_A, (la_share_i == '0) |=> !share_due_q)
+  // While the share is due no inline J0 slot enters without its held cycle: the look-aside side
+  // gets an AES input cycle before the next frame starts (unless a lent AES slot takes it)
+  `JICE_ASSERT(ShareJ0Held_A, inl_take && inl_j0_i && share_due_q |-> j0_held_q)
   // The order of the takes is checked against an independent record at the AES output
   // (jice_gcm_core, AesOrder_A); the bound of the lent slot's wait by counting frames
   // (jice_gcm_core, LentAesBound_A)

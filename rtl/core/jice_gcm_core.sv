@@ -205,6 +205,7 @@ module jice_gcm_core
   logic         aes_out_lent;
   logic         lend_wait_q;
   logic         lend_hold;  // hold the next inline J0 slot once: a lent GHASH slot waits or is due
+  logic         la_hash_wait;  // a look-aside hash whose last item has entered has no result yet
 
   // -----------------------------------------------------------------------------------------------
   // CMAC (CMAC chaining unit document, "Data flow in the crypto core"): an ITEM_CMAC item goes to
@@ -285,6 +286,7 @@ module jice_gcm_core
     .hkey_aes_ready_o  (hkey_aes_ready_o),
     .hkey_aes_i        (hkey_aes_i),
     .lend_wait_i     (lend_hold),
+    .la_hash_wait_i  (la_hash_wait),
     .la_share_i      (la_share_i),
     .chain_valid_i   (chain_valid),
     .chain_ready_o   (chain_ready),
@@ -624,6 +626,38 @@ module jice_gcm_core
     .busy_o          (gh_busy)
   );
 
+  // Look-aside hashes from the admission of their last item (LEN) to their result: while one is
+  // inside, the look-aside minimum share keeps holding inline J0 slots, so that the free AES
+  // input cycles reach the multiplier as cycles without an inline block, where the look-ahead
+  // issues the hash's tail ("Look-aside minimum share"). At most one per job tag.
+  localparam int unsigned LaHashCntWidth = $clog2(Cfg.MaxJobs + 1);
+  logic                      la_last_take;  // a look-aside item with the last hash block enters
+  logic [LaHashCntWidth-1:0] la_hash_cnt_d;
+  logic [LaHashCntWidth-1:0] la_hash_cnt_q;
+
+  assign la_last_take = la_take && item_i.hash_last &&
+                        ((item_i.kind == ITEM_AAD) || (item_i.kind == ITEM_TEXT) ||
+                         (item_i.kind == ITEM_LEN));
+
+  always_comb begin : p_la_hash_count
+    la_hash_cnt_d = la_hash_cnt_q;
+    if (la_last_take && !gh_hash_valid[StreamLookaside]) begin
+      la_hash_cnt_d = la_hash_cnt_q + 1'b1;
+    end else if (gh_hash_valid[StreamLookaside] && !la_last_take) begin
+      la_hash_cnt_d = la_hash_cnt_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      la_hash_cnt_q <= '0;
+    end else begin
+      la_hash_cnt_q <= la_hash_cnt_d;
+    end
+  end
+
+  assign la_hash_wait = (la_hash_cnt_q != '0);
+
   assign iv_hash_res_valid_o    = gh_res_valid && (gh_res_id == LendIdIvh);
   assign iv_hash_res_o          = gh_res;
   assign hkey_mul_res_valid_o = gh_res_valid && (gh_res_id == LendIdMul);
@@ -873,6 +907,56 @@ module jice_gcm_core
   end
 
   `JICE_ASSERT(LentAesBound_A, lent_aes_wait && lent_j0_take |-> (lent_j0_cnt_q == '0))
+
+  // Look-aside hashes counted from their last item: one result per counted hash, at most one
+  // per job tag
+  `JICE_ASSERT(LaHashResult_A, gh_hash_valid[StreamLookaside] |-> (la_hash_cnt_q != '0))
+  `JICE_ASSERT(LaHashMax_A, 32'(la_hash_cnt_q) <= Cfg.MaxJobs)
+
+  // Look-aside tail at the multiplier (crypto core specification, "Look-aside minimum share"):
+  // while a look-aside hash whose last block has left the AES waits for its result, the
+  // look-aside stream moves (a pending FIFO pop or a hash result) or a lent slot is taken within
+  // 2q + L + 1 cycles without an inline block arriving at GHASH: q - 1 of them the inline
+  // look-ahead can absorb, q - 1 issue held tail blocks without a pop, one issues a block
+  // entering from the pending FIFO (a pop), and the last product leaves the multiplier L cycles
+  // after its issue; one more for the pending FIFO's registered output
+  localparam int unsigned TailGapLimit = 2 * Lanes + MulStages + 1;
+  localparam int unsigned TailGapWidth = $clog2(TailGapLimit + 2);
+  logic [LaHashCntWidth-1:0] la_tail_cnt_d;  // look-aside last blocks inside GHASH
+  logic [LaHashCntWidth-1:0] la_tail_cnt_q;
+  logic                      la_tail_in;
+  logic                      la_tail_move;
+  logic [TailGapWidth-1:0]   la_tail_gap_d;
+  logic [TailGapWidth-1:0]   la_tail_gap_q;
+
+  assign la_tail_in   = gh_push && la_out && gh_in.last;
+  assign la_tail_move = (pend_out_valid && gh_blk_ready[StreamLookaside]) ||
+                        gh_hash_valid[StreamLookaside] || (lend_valid && gh_lend_ready);
+
+  always_comb begin : p_la_tail
+    la_tail_cnt_d = la_tail_cnt_q;
+    if (la_tail_in && !gh_hash_valid[StreamLookaside]) begin
+      la_tail_cnt_d = la_tail_cnt_q + 1'b1;
+    end else if (gh_hash_valid[StreamLookaside] && !la_tail_in) begin
+      la_tail_cnt_d = la_tail_cnt_q - 1'b1;
+    end
+    la_tail_gap_d = '0;
+    if ((la_tail_cnt_q != '0) && !la_tail_move && (la_tail_gap_q != '1)) begin
+      la_tail_gap_d = la_tail_gap_q + TailGapWidth'(!gh_blk_valid[StreamInline]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      la_tail_cnt_q <= '0;
+      la_tail_gap_q <= '0;
+    end else begin
+      la_tail_cnt_q <= la_tail_cnt_d;
+      la_tail_gap_q <= la_tail_gap_d;
+    end
+  end
+
+  `JICE_ASSERT(LaTailBound_A, 32'(la_tail_gap_q) <= TailGapLimit)
   `JICE_ASSERT(LendWaitBound_A, lend_wait |-> (32'(lend_gap_cnt_q) + 32'(lend_gap) < Lanes))
 `endif
 
