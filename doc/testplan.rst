@@ -529,6 +529,18 @@ dv/top/top_inline_share            the look-aside minimum share (INL_LA_SHARE.N 
                                    AES-256 look-aside jobs waiting: look-aside and inline shares
                                    of the core's input cycles against their bounds, every frame
                                    and job checked, PERF lines (INFO)
+dv/top/top_inline_share_bound      the look-aside minimum share bounds a job's wait: under a
+(_bc)                              back-to-back stream of 64-byte protected frames (AES-256),
+                                   four (and one) 64-byte AES-256 encryption jobs posted with one
+                                   doorbell once five frames have started; with INL_LA_SHARE.N 1,
+                                   4, 12 (1, 12 at body-controller) every record is written
+                                   before the stream's last ingress beat and within a bound from
+                                   the share (one turn in every N + F AES input cycles for each
+                                   AES item, GHASH block and the tag of the job and of the jobs
+                                   ahead of it: the test's header; the stream, 400 frames or 60
+                                   at body-controller, grows to outlast that bound); N = 0
+                                   (strict priority): no bound, the jobs complete correctly;
+                                   every frame and job checked, PERF lines (INFO)
 dv/top/top_inline_upstream (_bc)   RX_ERR on the last beat's tuser and tkeep violations (a hole,
                                    a half beat, a zero beat, a hole in the last beat) in every
                                    mode and direction among good frames: flagged, no ICV, no
