@@ -102,6 +102,15 @@ Failing tests
   analysed further). ``make coverage`` reports the two bins as known misses
   (``KNOWN_MISSED_BINS`` of ``dv/bin/run_coverage``: the run ends as a known failure, not a
   pass); the zonal-gateway test (``top_err_next``) reaches all three.
+* ``top_inline_share_bound`` and ``top_inline_share_bound_bc`` (KNOWN_FAIL): with
+  ``INL_LA_SHARE.N`` > 0 a look-aside job's wait under a back-to-back stream of protected 64-byte
+  frames is not bounded ("Crypto core", "Look-aside minimum share"). The share serves only the
+  AES input: a job's last GHASH blocks wait at the multiplier, which takes an inline block
+  whenever one issues, and at the iterative AES the held J0 cycle may be one in which the AES
+  takes no input. Zonal-gateway, N = 1, 4 and 12: the fourth of four jobs writes its record
+  about 2,450 cycles after the doorbell, 87 cycles after the stream's last ingress beat (bounds
+  of the test 1,182 to 1,974); body-controller: no record before about 300 cycles after the
+  stream's end.
 * ``top_perf_next`` (KNOWN_FAIL): the eight-message CMAC line above is a MISSED line of the test.
 * ``make formal``: ``cmac_chain_mac`` (MacLive_A, a MAC ends a complete message in progress) and
   ``cmac_chain_count`` (Blocks_A, the blocks taken and not yet issued fit the pool and stage I)
