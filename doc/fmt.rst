@@ -490,7 +490,8 @@ models (the job FIFO's RAM on the register-file macro models)
 ``top_smoke_macro``, ``top_random_macro``.
 ``make perf`` (``top_perf``) gave the look-aside targets as met: 0.969 output beats per cycle on
 4 KiB AES-256 jobs (``aes256_4k_output_beats_per_cycle``, target 0.92) and 9.266 cycles per
-64-byte job with the key changing on every job (``key_change_cycles_per_job``, target 10).
+64-byte job with the key changing on every job, queue weights 1 to 4, encryptions
+(``key_change_weights1to4_encrypt_cycles_per_job``, target 10).
 On the RTL with the AES-CMAC items, subkeys and policy modes: the unit testbench
 ``dv/unit/fmt`` (zonal-gateway) and ``dv/unit/fmt_bc`` (body-controller) passed (on the RTL
 before its assertions were reworded and formatted, no logic change): 1,040 jobs

@@ -3,7 +3,10 @@
 //   (a) AES-256-GCM, 4 KiB text and 32 bytes of AAD per job, 16 jobs back to back across the
 //       queues: output W beats per cycle from the first to the last output beat, >= 0.92
 //   (b) 64 bytes of text and 16 of AAD per job, a different context (key) on every job, eight
-//       queues: cycles per job between completion record writes in steady state, <= 10
+//       queues: cycles per job between completion record writes in steady state, <= 10, in
+//       three set-ups (queue weights 1 to 4, encryptions; every queue at its reset WEIGHT,
+//       encryptions; reset weights with half of the jobs decryptions), each its own line, met
+//       only below the target by more than one job period over the window
 //   (c) inline, protected frames with AES-256, each alone in the port, the egress always
 //       ready: cycles from the first ingress beat to the first egress beat, <= 72, with the
 //       port otherwise idle and again while AES-256 look-aside jobs saturate the crypto core
@@ -118,15 +121,24 @@ class jice_test_perf extends jice_test_inline_base;
   // Cycles per job in steady state from the start cycles of the completion record writes: the
   // first quarter (doorbells, ramp) and the last tenth are left out. 0 when too few were seen.
   function bit steady_cycles_per_job(longint unsigned cpl[$], output real cpj);
+    int unsigned intervals;
+    return steady_window(cpl, cpj, intervals);
+  endfunction
+
+  // The same, with the job periods that the window spans
+  function bit steady_window(longint unsigned cpl[$], output real cpj,
+                             output int unsigned intervals);
     longint unsigned t[$];
     int unsigned     lo;
     int unsigned     hi;
+    intervals = 0;
     t = cpl;
     t.sort();
     cpj = 0.0;
     if (t.size() < 16) return 1'b0;
     lo  = t.size() / 4;
     hi  = t.size() - t.size() / 10 - 1;
+    intervals = hi - lo;
     cpj = real'(t[hi] - t[lo]) / real'(hi - lo);
     jice_env_report::info($sformatf(
                           "%0d completions in cycles %0d..%0d, steady state %0d..%0d",
@@ -816,22 +828,59 @@ class jice_test_perf extends jice_test_inline_base;
     foreach (StreamBytes[b]) stream_lines(ctx, "xpn_aes256", 1'b0, StreamBytes[b], "");
   endtask
 
+  // Jobs per queue of one key-change set-up and its ring size: the steady window (the jobs
+  // after the first quarter and before the last tenth) then spans 623 job periods, so that one
+  // period at either end moves the figure by 0.016 cycles per job
+  localparam int unsigned KeyChangeJobsPerQueue = 120;
+  localparam int unsigned KeyChangeRingLog2 = 7;
+
+  // (b) 64-byte jobs with 16 bytes of AAD, the key changing on every job across the eight
+  // queues, in three set-ups, each its own line against the same target: the queue weights 1 to
+  // 4 with encryptions only, every queue at its reset WEIGHT (0, served as 1) with encryptions
+  // only, and the reset weights with every other job of each queue a decryption (which reads
+  // its expected tag: one more read burst and R beat per job)
   task key_change(int unsigned nq);
-    int unsigned per_q;
-    int unsigned n;
-    real         cpj;
-    per_q = 40;
     for (int unsigned c = 0; c < SpecNumContexts; c++) begin
       jice_key_size_e ks;
       ks = jice_key_size_e'(c % 3);
       if (!SpecAesKeySizes[c%3]) ks = KEY_128;
       env.install(8'(c), ks, jice_env::rand_key(ks));
     end
-    n = 0;
-    for (int unsigned i = 0; i < per_q; i++) begin
+    key_change_setup(nq, "key_change_weights1to4_encrypt_cycles_per_job", 1'b0, 1'b0,
+                     "weights 1 to 4, encryptions");
+    key_change_setup(nq, "key_change_reset_weights_encrypt_cycles_per_job", 1'b1, 1'b0,
+                     "reset WEIGHT on every queue, encryptions");
+    key_change_setup(nq, "key_change_reset_weights_half_decrypt_cycles_per_job", 1'b1, 1'b1,
+                     "reset WEIGHT on every queue, every other job of a queue a decryption");
+    // the later measurements run on rings as bring_up left them
+    for (int unsigned q = 0; q < nq; q++) env.sw.setup_queue(q, 6, 1 + q % 4);
+  endtask
+
+  // One key-change set-up: KeyChangeJobsPerQueue jobs on each queue, the context (key) changing
+  // on every job; reset_weights: every queue at WEIGHT 0 (its reset value), else weights 1 to 4;
+  // half_decrypt: every other job of each queue a decryption of the model's ciphertext. The
+  // target is met only when the figure is below it by more than one job period spread over the
+  // window (the window's ends, each known to within a period, cannot decide it).
+  task key_change_setup(int unsigned nq, string pname, bit reset_weights, bit half_decrypt,
+                        string what);
+    int unsigned n;
+    int unsigned intervals;
+    int unsigned ndec;
+    real         cpj;
+    real         resolution;
+    for (int unsigned q = 0; q < nq; q++) begin
+      env.sw.setup_queue(q, KeyChangeRingLog2, reset_weights ? 0 : 1 + q % 4);
+    end
+    n    = 0;
+    ndec = 0;
+    for (int unsigned i = 0; i < KeyChangeJobsPerQueue; i++) begin
       for (int unsigned q = 0; q < nq; q++) begin
         jice_job j;
-        j         = new_job(q, 8'(n % SpecNumContexts), 1'b0, 12, 16, 64, 16);
+        j = new_job(q, 8'(n % SpecNumContexts), 1'b0, 12, 16, 64, 16);
+        if (half_decrypt && ((i + q) % 2 == 1)) begin
+          make_decrypt(j);
+          ndec++;
+        end
         j.aligned = 1'b1;
         j.build(env.mem, env.alloc);
         env.sw.post(j);
@@ -840,12 +889,33 @@ class jice_test_perf extends jice_test_inline_base;
     end
     env.sb.perf_clear();
     env.sw.wait_all();
-    if (!steady_cycles_per_job(env.sb.cpl_cycles, cpj)) begin
-      jice_env_report::error("key change: too few completions measured");
-      $display("PERF key_change_cycles_per_job n/a 10 MISSED (not measured)");
+    if (env.sb.outstanding() != 0 || env.sb.cpl_cycles.size() != n || !steady_window(
+        env.sb.cpl_cycles, cpj, intervals
+      )) begin
+      jice_env_report::error($sformatf(
+                             "%s: %0d of %0d jobs completed", pname, env.sb.cpl_cycles.size(), n));
+      $display("PERF %s n/a 10 MISSED (not measured)", pname);
       return;
     end
-    perf_line("key_change_cycles_per_job", cpj, 10.0, 1'b0, "cycles/job");
+    resolution = 10.0 / real'(intervals);
+    key_change_line(pname, cpj, 10.0, resolution, $sformatf(
+                    "cycles/job, %s, %0d queues, %0d jobs, %0d decryptions, window %0d periods",
+                    what,
+                    nq,
+                    n,
+                    ndec,
+                    intervals
+                    ));
   endtask
+
+  // A key-change line: MET when measured + resolution <= target, else MISSED (an error)
+  function void key_change_line(string name, real measured, real target, real resolution,
+                                string unit);
+    bit met;
+    met = (measured + resolution <= target);
+    $display("PERF %s %0.3f %0.3f %s (%s; one period at the window's ends: %0.3f)", name, measured,
+             target, jice_env_report::pick(met, "MET", "MISSED"), unit, resolution);
+    if (!met) jice_env_report::error($sformatf("target %s MISSED", name));
+  endfunction
 
 endclass : jice_test_perf
