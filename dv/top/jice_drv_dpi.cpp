@@ -15,8 +15,11 @@
 // doorbells, wait for the interrupt and service it (jice_irq_service, completions found by their
 // phase bit), until every job has its completion; then read the inline and stale-response
 // counters, the error capture and the ECC counter, check the list builder's limits, and flush
-// every queue (nothing may be dropped) and set it up again. The platform barrier hook checks
-// that every ring write is followed by a write barrier before the next register write.
+// every queue (nothing may be dropped) and set it up again. Then the cases on queue 0 that the
+// test gives jobs for (jice_test_driver.svh): a record write that fails, and a flush that drops
+// descriptors, each followed by more jobs in the slots the driver passed over. The platform
+// barrier hook checks that every ring write is followed by a write barrier before the next
+// register write.
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -32,7 +35,14 @@
 namespace {
 
 // Requests to the SystemVerilog side (jice_drv_req_e of jice_test_driver.svh)
-enum Req : int { kDone = 0, kApbRead = 1, kApbWrite = 2, kWaitIrq = 3 };
+enum Req : int {
+  kDone = 0,
+  kApbRead = 1,
+  kApbWrite = 2,
+  kWaitIrq = 3,
+  kWait = 4,
+  kHoldRd = 5
+};
 
 constexpr size_t kStackBytes = 1u << 20;
 constexpr unsigned kIrqWaitCycles = 200000;  // APB cycles before the program gives up
@@ -202,6 +212,136 @@ void check_lists() {
   }
 }
 
+// Post the next job of the test into q (error and false when there is none or no room)
+bool post_next(Program& p, jice_queue* q) {
+  Job job;
+  if (!next_job(&job)) {
+    error("the test gave no job for queue %u", q->qid);
+    return false;
+  }
+  uint16_t idx = q->prod;
+  int rc = jice_post(q, &job.desc);
+  if (rc != 0) {
+    error("jice_post on queue %u: %u", q->qid, unsigned(-rc));
+    return false;
+  }
+  tb_job_posted(job.id, idx);
+  p.outstanding++;
+  return true;
+}
+
+// Ring the doorbell of q (a refused doorbell ends with PSLVERR, an error of the run)
+void ring(jice_queue* q) { jice_doorbell(q); }
+
+// Sleep on the interrupt and service it (false: no interrupt in time)
+bool serve_irq(Program& p, uint32_t* st) {
+  if (!request(kWaitIrq, 0, kIrqWaitCycles)) {
+    error("no interrupt within %u APB cycles, %u jobs outstanding", kIrqWaitCycles,
+          p.outstanding);
+    return false;
+  }
+  unsigned taken = 0;
+  *st = jice_irq_service(&p.dev, p.qptr, p.nq, on_completion, &p, &taken);
+  return true;
+}
+
+// Queue 0 on new rings of 2^log2 entries, every completion raising the interrupt
+bool case_queue(Program& p, unsigned log2) {
+  unsigned long long dbase, cbase;
+  tb_case_ring(log2, &dbase, &cbase);
+  jice_queue* q = &p.queues[0];
+  int rc = jice_queue_enable(q, 0);
+  if (rc == 0) rc = jice_queue_setup(q, &p.dev, 0, log2, nullptr, dbase, nullptr, cbase, 1);
+  if (rc == 0) rc = jice_queue_coalesce(q, 0, 0);
+  if (rc == 0) rc = jice_queue_enable(q, 1);
+  if (rc != 0) error("set-up of queue 0 for a case: %u", unsigned(-rc));
+  return rc == 0;
+}
+
+// A record write that fails (index 1 of a ring of 4): jobs 0 to 3, taken by PHASE and, for
+// index 1, through jice_take_lost; job 4; then job 5 into slot 1 with descriptor reads held, and
+// the interrupt of job 4 served: nothing may be taken for index 5 before its descriptor is read
+void case_lost_record(Program& p) {
+  if (!case_queue(p, 2) || tb_case_begin(1) == 0) return;
+  jice_queue* q = &p.queues[0];
+  for (unsigned i = 0; i < 4; i++) {
+    if (!post_next(p, q)) return;
+  }
+  ring(q);
+  uint32_t st = 0;
+  bool err_seen = false;
+  while (p.outstanding != 0) {
+    if (!serve_irq(p, &st)) return;
+    err_seen = err_seen || (st & JICE_IRQ_ERR) != 0;
+  }
+  if (!err_seen) error("lost record: IRQ_STATUS.ERR never set");
+  if (!post_next(p, q)) return;
+  ring(q);
+  if (!request(kWaitIrq, 0, kIrqWaitCycles)) {
+    error("lost record: no interrupt for job 4");
+    return;
+  }
+  request(kHoldRd, 0, 1);
+  if (!post_next(p, q)) return;
+  ring(q);
+  request(kWait, 0, 200);
+  if (!serve_irq(p, &st)) return;
+  if (q->done != 5) {
+    error("lost record: %u completions taken with the descriptor of index 5 unread (4 due)",
+          unsigned(uint16_t(q->done)));
+  }
+  request(kHoldRd, 0, 0);
+  while (p.outstanding != 0) {
+    if (!serve_irq(p, &st)) return;
+  }
+}
+
+// Wait for the next completion of q by polling its PHASE (false: none in time)
+bool poll_one(Program& p, jice_queue* q) {
+  jice_cpl c;
+  uint16_t idx = 0;
+  for (unsigned n = 0; n < 2000; n++) {
+    if (jice_poll(q, &c, &idx) == 1) {
+      on_completion(&p, q, idx, &c);
+      return true;
+    }
+    request(kWait, 0, 20);
+  }
+  error("queue %u: no completion for index %u", q->qid, unsigned(q->done));
+  return false;
+}
+
+// A flush that drops descriptors (ring of 16, sixteen jobs), then forty jobs one at a time
+// after jice_queue_enable
+void case_flush(Program& p) {
+  if (!case_queue(p, 4) || tb_case_begin(2) == 0) return;
+  jice_queue* q = &p.queues[0];
+  for (unsigned i = 0; i < 16; i++) {
+    if (!post_next(p, q)) return;
+  }
+  ring(q);
+  jice_dropped d{};
+  int rc = jice_queue_flush(q, 100000, on_completion, &p, &d);
+  if (rc != 0) {
+    error("flush: rc %u", unsigned(-rc));
+    return;
+  }
+  if (d.count == 0) error("flush: nothing dropped, the case is not exercised");
+  tb_dropped(q->qid, d.first, d.count);
+  if (p.outstanding < d.count) {
+    error("flush: %u dropped of %u outstanding", d.count, p.outstanding);
+    return;
+  }
+  p.outstanding -= d.count;
+  jice_queue_enable(q, 1);
+  for (unsigned i = 0; i < 40; i++) {
+    if (!post_next(p, q)) return;
+    ring(q);
+    if (!poll_one(p, q)) return;
+  }
+  jice_irq_clear(&p.dev, jice_irq_status(&p.dev));
+}
+
 void drv_main() {
   Program& p = g_prog;
   int rc = jice_init(&p.dev, nullptr, &p.io);
@@ -245,7 +385,7 @@ void drv_main() {
         have = next_job(&job);
       }
       for (unsigned q = 0; q < p.nq; q++) {
-        if (rung[q]) jice_doorbell(&p.queues[q]);
+        if (rung[q]) ring(&p.queues[q]);
       }
       // sleep on the interrupt, then service it
       p.waits++;
@@ -285,6 +425,8 @@ void drv_main() {
                             p.queues[q].desc_bus, nullptr, p.queues[q].cpl_bus, 1);
       if (rc != 0) error("set-up of queue %u after its flush: %u", q, unsigned(-rc));
     }
+    case_lost_record(p);
+    case_flush(p);
   }
   tb_drv_done(p.irqs, p.completions, p.waits);
   g_finished = true;

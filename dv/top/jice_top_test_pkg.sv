@@ -48,6 +48,7 @@ package jice_top_test_pkg;
   `include "jice_test_inline_ecc.svh"
   `include "jice_test_keys_zeroize.svh"
   `include "jice_test_rings.svh"
+  `include "jice_test_doorbell.svh"
   `include "jice_test_cmac_base.svh"
   `include "jice_test_cmac_vectors.svh"
   `include "jice_test_cmac_random.svh"
@@ -90,6 +91,7 @@ package jice_top_test_pkg;
     jice_test_inline_ecc t_inl_ecc;
     jice_test_keys_zeroize t_keys_zeroize;
     jice_test_rings t_rings;
+    jice_test_doorbell t_doorbell;
     jice_test_cmac_vectors t_cmac_vectors;
     jice_test_cmac_random t_cmac_random;
     jice_test_inline_xpn t_inl_xpn;
@@ -225,6 +227,10 @@ package jice_top_test_pkg;
       "top_rings": begin
         t_rings = new(env);
         return t_rings;
+      end
+      "top_doorbell": begin
+        t_doorbell = new(env);
+        return t_doorbell;
       end
       "top_cmac_vectors": begin
         t_cmac_vectors = new(env);

@@ -8,7 +8,19 @@
 // compares every descriptor the driver wrote with the job's own, and hands every completion
 // record to the scoreboard, which checks the job against the reference model.
 // Checks besides the scoreboard: every job completed once, through the interrupt path; the
-// coalescing took fewer interrupts than completions; no driver error.
+// coalescing took fewer interrupts than completions; no Q_PROD write refused (PSLVERR); no driver
+// error. +b_lat=N gives every write response N core cycles after its data (1 by default);
+// +ring_mix gives queue q a ring of 2^(2 + q mod 4) entries (else +ring_log2, 3 by default).
+// Then two cases on queue 0 (+cases=0 leaves them out), each slot checked when the driver posts
+// into it (its PHASE must be the opposite of the job's record; a slot that is not is reported
+// and left as it is, so that the driver takes what it finds):
+// - lost record: a ring of 4, jobs 0 to 3 with an error response to the record write of index
+//   1 (taken through jice_take_lost); job 4 completes, then descriptor reads are held, job 5 is
+//   posted into slot 1 and the interrupt of job 4 is served: nothing may be taken for index 5
+//   before its descriptor was read; then reads resume and job 5 completes.
+// - flush: a ring of 16, sixteen jobs of 1,000 to 2,000 bytes, jice_queue_flush at once after
+//   the doorbell (it must drop some), their drop checked, jice_queue_enable, then forty jobs one
+//   at a time with jice_post, jice_doorbell and jice_poll.
 // ---------------------------------------------------------------------------------------------
 // DPI-C interface of the driver program (dv/top/jice_drv_dpi.cpp)
 // ---------------------------------------------------------------------------------------------
@@ -16,7 +28,9 @@ typedef enum int {
   DRV_DONE      = 0,
   DRV_APB_READ  = 1,
   DRV_APB_WRITE = 2,
-  DRV_WAIT_IRQ  = 3
+  DRV_WAIT_IRQ  = 3,
+  DRV_WAIT      = 4,  // data: APB cycles
+  DRV_HOLD_RD   = 5   // data: 1 holds every AR (no read accepted), 0 resumes
 } jice_drv_req_e;
 
 typedef class jice_test_driver;
@@ -36,11 +50,18 @@ class jice_test_driver extends jice_test_base;
   int unsigned next;
   longint unsigned dbase[SpecNumQueues];
   longint unsigned cbase[SpecNumQueues];
+  int unsigned qlog2[SpecNumQueues];
   int unsigned completed;
   int unsigned drv_irqs;
   int unsigned drv_completions;
   int unsigned drv_waits;
   bit done;
+  int unsigned avail;  // jobs the program may take (the cases add theirs when they start)
+  int unsigned b_lat;
+  bit ring_mix;
+  int unsigned cases;
+  int unsigned saved_ar_pct;
+  longint unsigned case_cbase;
 
   function new(jice_env env);
     super.new("top_driver", env);
@@ -50,6 +71,8 @@ class jice_test_driver extends jice_test_base;
     next       = 0;
     completed  = 0;
     done       = 1'b0;
+    b_lat      = 1;
+    cases      = 1;
   endfunction
 
   // Coalescing of queue q: COUNT, TIMEOUT (core cycles); every queue that waits for more than
@@ -78,7 +101,13 @@ class jice_test_driver extends jice_test_base;
 
   virtual task body();
     void'($value$plusargs("jobs=%d", num_jobs));
+    void'($value$plusargs("ring_log2=%d", ring_log2));
+    void'($value$plusargs("b_lat=%d", b_lat));
+    void'($value$plusargs("cases=%d", cases));
+    ring_mix = $test$plusargs("ring_mix");
     env.reset();
+    env.slv.b_lat_min = b_lat;
+    env.slv.b_lat_max = b_lat;
     install_keys(8);
     for (int unsigned i = 0; i < num_jobs; i++) begin
       jice_job     j;
@@ -94,13 +123,18 @@ class jice_test_driver extends jice_test_base;
       j.build(env.mem, env.alloc);
       jobs.push_back(j);
     end
+    avail    = jobs.size();
     drv_test = this;
     run_program();
     if (!done) jice_env_report::error("the driver program did not finish");
-    if (completed != num_jobs || env.sb.outstanding() != 0) begin
-      jice_env_report::error(
-        $sformatf(
-        "%0d of %0d jobs completed, %0d outstanding", completed, num_jobs, env.sb.outstanding()));
+    if (completed + env.sb.dropped != jobs.size() || env.sb.outstanding() != 0) begin
+      jice_env_report::error($sformatf(
+                             "%0d of %0d jobs completed, %0d dropped, %0d outstanding",
+                             completed,
+                             jobs.size(),
+                             env.sb.dropped,
+                             env.sb.outstanding()
+                             ));
     end
     if (drv_irqs == 0 || drv_irqs >= drv_completions) begin
       jice_env_report::error(
@@ -140,6 +174,14 @@ class jice_test_driver extends jice_test_base;
           for (n = 0; n < data && !env.apb_vif.cb.irq; n++) @(env.apb_vif.cb);
           rsp = env.apb_vif.cb.irq;
         end
+        DRV_WAIT: begin
+          repeat (data) @(env.apb_vif.cb);
+          rsp = 0;
+        end
+        DRV_HOLD_RD: begin
+          case_reads(data != 0);
+          rsp = 0;
+        end
         default: begin
           jice_env_report::error($sformatf("driver program: unknown request %0d", req));
           break;
@@ -159,17 +201,74 @@ class jice_test_driver extends jice_test_base;
       q = 0;
     end
     coal_of(q, count, timeout);
-    log2   = ring_log2;
+    log2   = ring_mix ? 2 + q % 4 : ring_log2;
     weight = 1 + q % 4;
-    db     = env.ring_alloc.alloc(DescBytes << ring_log2, 4096, 64 * $urandom_range(63));
-    cb     = env.ring_alloc.alloc(CplBytes << ring_log2, 16, 16 * $urandom_range(15));
-    void'(env.mem.add_wr_region(cb, CplBytes << ring_log2, "completion ring"));
+    db     = env.ring_alloc.alloc(DescBytes << log2, 4096, 64 * $urandom_range(63));
+    cb     = env.ring_alloc.alloc(CplBytes << log2, 16, 16 * $urandom_range(15));
+    void'(env.mem.add_wr_region(cb, CplBytes << log2, "completion ring"));
     dbase[q] = db;
     cbase[q] = cb;
+    qlog2[q] = log2;
+  endfunction
+
+  // New rings of 2^log2 entries for queue 0, for a case
+  function void case_ring(int unsigned log2, output longint unsigned db,
+                          output longint unsigned cb);
+    db       = env.ring_alloc.alloc(DescBytes << log2, 4096, 64 * $urandom_range(63));
+    cb       = env.ring_alloc.alloc(CplBytes << log2, 16, 16 * $urandom_range(15));
+    void'(env.mem.add_wr_region(cb, CplBytes << log2, "completion ring"));
+    dbase[0] = db;
+    cbase[0] = cb;
+    qlog2[0] = log2;
+  endfunction
+
+  // The jobs of a case on queue 0: c = 1 the lost record (six 64-byte encryptions, an error
+  // response to the record write of index 1 of the ring), c = 2 the flush (sixteen jobs of 1,000
+  // to 2,000 bytes, then forty of up to 256 bytes); returns their number (0: the case is off)
+  function int unsigned case_begin(int unsigned c);
+    int unsigned n;
+    if (cases == 0) return 0;
+    n = (c == 1) ? 6 : 56;
+    for (int unsigned i = 0; i < n; i++) begin
+      jice_job j;
+      int unsigned len;
+      len = (c == 1) ? 64 : (i < 16) ? $urandom_range(2000, 1000) : $urandom_range(256, 1);
+      j   = new_job(0, 8'($urandom_range(7)), 1'b0, 12, 16, len);
+      j.irq = 1'b1;
+      j.build(env.mem, env.alloc);
+      jobs.push_back(j);
+    end
+    if (c == 1) env.mem.add_wr_err(cbase[0] + CplBytes, CplBytes);
+    avail = jobs.size();
+    return n;
+  endfunction
+
+  // Descriptor reads held (1) or resumed (0); holding also ends the record write error of the
+  // lost-record case, before the driver posts into that slot again
+  function void case_reads(bit hold);
+    if (hold) begin
+      env.mem.remove_errs_at(cbase[0] + CplBytes);
+      saved_ar_pct         = env.slv.ar_ready_pct;
+      env.slv.ar_ready_pct = 0;
+    end else begin
+      env.slv.ar_ready_pct = saved_ar_pct;
+    end
+  endfunction
+
+  // A flush of queue 0 dropped the descriptors first .. first + count - 1
+  function void dropped(int unsigned q, int unsigned first, int unsigned count);
+    for (int unsigned k = 0; k < count; k++) begin
+      if (env.sb.pending[q].size() == 0 || env.sb.pending[q][0].idx != 16'(first + k)) begin
+        jice_env_report::error($sformatf(
+                               "queue %0d: index %0d dropped, not the oldest job", q, first + k));
+        return;
+      end
+      env.sb.check_dropped(q, env.sb.pending[q][0]);
+    end
   endfunction
 
   function jice_job job_to_post(output int unsigned id);
-    if (next >= jobs.size()) return null;
+    if (next >= avail) return null;
     id = next;
     return jobs[next++];
   endfunction
@@ -186,7 +285,7 @@ class jice_test_driver extends jice_test_base;
       return;
     end
     j           = jobs[id];
-    slot        = longint'(idx) & ((64'd1 << ring_log2) - 1);
+    slot        = longint'(idx) & ((64'd1 << qlog2[j.q]) - 1);
     j.idx       = idx;
     j.desc_addr = dbase[j.q] + slot * DescBytes;
     j.cpl_addr  = cbase[j.q] + slot * CplBytes;
@@ -196,24 +295,59 @@ class jice_test_driver extends jice_test_base;
       jice_env_report::error(
         $sformatf("job %0d: the driver's descriptor differs from %s", id, j.desc.sprint()));
     end
-    // the driver filled the slot when it set the ring up; its phase must be the opposite one
-    j.cpl_phase = jice_ref_spec::cpl_phase(16'(idx), ring_log2);
+    // the driver prepared the slot (at set-up, or when it passed over a slot without a record):
+    // its phase must be the opposite one; a slot that is not is left as the driver has it
+    j.cpl_phase = jice_ref_spec::cpl_phase(16'(idx), qlog2[j.q]);
     if (!jice_scoreboard::is_stale_phase(
         env.mem.read_bytes(j.cpl_addr, CplBytes), j.cpl_phase
       )) begin
       jice_env_report::error($sformatf(
-                             "job %0d: completion slot %0d not prepared by the driver", id, slot));
+                             "job %0d: completion slot %0d (index %0d) shows the PHASE %s",
+                             id,
+                             slot,
+                             idx,
+                             "of its record before the engine wrote it"
+                             ));
+    end else begin
+      env.mem.write_bytes(j.cpl_addr, jice_scoreboard::stale_record(j.cpl_phase));
     end
-    env.mem.write_bytes(j.cpl_addr, jice_scoreboard::stale_record(j.cpl_phase));
     j.post_cycle = env.sb.slv.now;
     env.sb.add(j);
   endfunction
 
+  // A completion the driver took: the record it read, or one it built for a record write that
+  // failed (jice_take_lost: ST_WR_ERR, its queue and index, cookie 0), whose slot the scoreboard
+  // then checks as the engine left it (no record in it)
   function void completion(int unsigned q, int unsigned idx, longint unsigned w0,
                            longint unsigned w1);
     jice_ref_bytes_t rec;
+    jice_ref_bytes_t slot;
+    longint unsigned addr;
     for (int unsigned i = 0; i < 8; i++) rec.push_back(w0[8*i+:8]);
     for (int unsigned i = 0; i < 8; i++) rec.push_back(w1[8*i+:8]);
+    addr = cbase[q] + (longint'(idx) & ((64'd1 << qlog2[q]) - 1)) * CplBytes;
+    slot = env.mem.read_bytes(addr, CplBytes);
+    if (!jice_ref_util::bytes_equal(rec, slot)) begin
+      if (w0[7:0] != 8'(jice_ref_spec::ST_WR_ERR) || w0[23:16] != 8'(q) ||
+          w0[47:32] != 16'(idx) || w1 != 0 ||
+          !jice_scoreboard::is_stale_phase(
+          slot, jice_ref_spec::cpl_phase(16'(idx), qlog2[q])
+        )) begin
+        jice_env_report::error($sformatf(
+                               "queue %0d index %0d: driver's record %s is not the slot's %s %s",
+                               q,
+                               idx,
+                               jice_ref_util::to_hex(
+                                 rec
+                               ),
+                               jice_ref_util::to_hex(
+                                 slot
+                               ),
+                               "nor one of a failed record write"
+                               ));
+      end
+      rec = slot;
+    end
     env.sb.check(q, 16'(idx), rec);
     completed++;
   endfunction
@@ -230,6 +364,9 @@ export "DPI-C" function tb_mem_read64;
 export "DPI-C" function tb_drv_error;
 export "DPI-C" function tb_drv_info;
 export "DPI-C" function tb_drv_done;
+export "DPI-C" function tb_case_ring;
+export "DPI-C" function tb_case_begin;
+export "DPI-C" function tb_dropped;
 
 function automatic void tb_queue_cfg(input int unsigned q, output int unsigned log2,
                                      output int unsigned count, output int unsigned timeout,
@@ -294,6 +431,20 @@ endfunction
 
 function automatic void tb_drv_info(input string msg);
   jice_env_report::info({"driver program: ", msg});
+endfunction
+
+function automatic void tb_case_ring(input int unsigned log2, output longint unsigned dbase,
+                                     output longint unsigned cbase);
+  drv_test.case_ring(log2, dbase, cbase);
+endfunction
+
+function automatic int unsigned tb_case_begin(input int unsigned c);
+  return drv_test.case_begin(c);
+endfunction
+
+function automatic void tb_dropped(input int unsigned q, input int unsigned first,
+                                   input int unsigned count);
+  drv_test.dropped(q, first, count);
 endfunction
 
 function automatic void tb_drv_done(input int unsigned irqs, input int unsigned completions,
