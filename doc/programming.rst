@@ -17,10 +17,15 @@ jobs before the next queue with work.
 The engine enforces the ring rules (register map, "Access details"); each refused write ends
 with PSLVERR, which the CPU reports as a bus error on its store, and changes nothing:
 
-* PROD at most the ring size ahead of CPL. A doorbell that would overrun the ring (software
-  posting into slots whose completions it has not taken) is refused and PROD keeps its value,
-  so the engine never runs a stale descriptor. On a queue that is not disabled and idle PROD
-  only moves forward.
+* PROD at most the ring size ahead of the completions whose record write the engine has
+  started. That count is at least CPL and covers every record software can read: a record is
+  in memory, and software takes it by PHASE, before its B response moves CPL, and a slot may be
+  posted into again as soon as its completion was taken (the engine read the slot's previous
+  descriptor before that job ran). A doorbell that would overrun the ring (software posting
+  into slots whose completions it has not taken) is refused and PROD keeps its value, so the
+  engine never runs a stale descriptor; software that posts only into slots whose completions
+  it has taken, and rings no doorbell while a flush is pending, has no doorbell refused. On a
+  queue that is not disabled and idle PROD only moves forward.
 * Ring registers only on an idle queue: disabled, Q_STATUS.BUSY clear and CPL equal to PROD.
   To move a ring, disable the queue, flush it, wait for FLUSHED, then write the ring registers.
 * No ENABLE = 1 and no doorbell while a flush is pending: a flush ends with CONS and CPL at the
@@ -32,7 +37,12 @@ FLUSHED is set, CPL equals PROD; the records written are those of a prefix of th
 from the last completion software took: software takes them by PHASE, and the descriptors
 from the first slot without a new PHASE up to PROD - 1 were dropped, to be resubmitted or
 failed by software (the driver's ``jice_queue_flush`` returns this range; a failed record write
-in the prefix, reported by ERR_INFO, ends the prefix early).
+in the prefix, reported by ERR_INFO, ends the prefix early). Before it posts into those slots
+again (after it enables the queue), software writes the slot of every index i of the range
+with PHASE = NOT bit RING_SIZE of i, the PHASE of i's own record: the slot still holds the
+PHASE of the lap before, which is the PHASE the record of i + 2^RING_SIZE will carry, so it
+would read as that record's completion before the engine has written it (``jice_queue_flush``
+writes them).
 
 Descriptor (64 bytes, little-endian 64-bit words)
 =================================================
@@ -162,7 +172,13 @@ Q_CPL counts a completion after the B response of its record write, so every com
 Q_CPL counts has its record in memory, except one whose record write failed: that job's slot
 keeps its old content, IRQ_STATUS.ERR is set and ERR_INFO reports ST_WR_ERR with its queue and
 index. Software that sees ERR reads Q_CPL and takes the counted slots without a new PHASE as
-failed record writes (the driver's ``jice_take_lost``).
+failed record writes (the driver's ``jice_take_lost``). Before it posts into such a slot
+again, software writes it with PHASE = NOT bit RING_SIZE of its index i, the PHASE of i's own
+record: the old content carries the PHASE of i - 2^RING_SIZE, which is the PHASE of
+i + 2^RING_SIZE, so the slot would otherwise read as the next lap's completion before the
+engine has written it (``jice_take_lost`` writes it). The same holds for every slot that the
+engine passes over without a record: the dropped range of a flush (section "Rings and
+doorbells", paragraph "Flush and the dropped range").
 
 Status codes
 ============
@@ -446,10 +462,14 @@ owns no memory; the platform passes ``struct jice_io``:
 * ``cache_clean`` and ``cache_inval`` for rings in memory the engine does not snoop (the
   caller does the same for its data buffers and lists).
 
-``jice_poll`` finds completions by PHASE without a register read; ``jice_take_lost`` takes
-completions counted in Q_CPL whose record write failed; ``jice_queue_flush`` returns the
-dropped range; ``jice_list_build`` and ``jice_desc_gather`` build gather descriptors;
+``jice_doorbell`` writes Q_PROD and reads it back: a refused doorbell returns -JICE_EBUSY
+(declared with ``warn_unused_result`` where the compiler has it), the descriptors stay posted
+and the next call rings them; ``jice_poll`` finds completions by PHASE without a register read;
+``jice_take_lost`` takes completions counted in Q_CPL whose record write failed and rewrites
+their slots; ``jice_queue_flush`` returns the dropped range and rewrites its slots;
+``jice_list_build`` and ``jice_desc_gather`` build gather descriptors;
 ``jice_err_info`` reads ERR_INFO and ERR_IDX; ``jice_ctx_ecc_corrected`` reads CTX_ECC_CORR;
 ``jice_ctx_ecc_error`` reads CTX_ECC_ERR;
 ``JICE_IRQ_CTX_ECC``, ``JICE_ST_POLICY`` and ``JICE_ST_CTX_ERR`` are in the headers.
-``top_driver`` and ``top_driver_bc`` run it through DPI-C (``dv/top/jice_drv_dpi.cpp``).
+``top_driver``, ``top_driver_bc``, ``top_driver_slow`` and ``top_driver_slow_bc`` run it through
+DPI-C (``dv/top/jice_drv_dpi.cpp``).

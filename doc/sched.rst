@@ -27,7 +27,7 @@ Structure
             |                 checks                                 --> job_o, rseg_o,
             |                                                            wjob_o, wseg_o
    rd_req_o <- request FIFO <- list requests first, then prefetch requests
-   cpl_evt_i --> completion index;  qstat_o, idle_o
+   rec_req_i, cpl_evt_i --> record and completion indices;  qstat_o, idle_o
 
 ======================  ========================================================================
 Module                  Function
@@ -53,7 +53,7 @@ jice_sched_types.svh    stage records whose widths follow the configuration (han
 Queue indices
 =============
 
-Each queue has four free-running 16-bit indices, compared modulo 2^16:
+Each queue has five free-running 16-bit indices, compared modulo 2^16:
 
 =====  ==========================================================  =================
 Index  Meaning                                                     Reported as
@@ -61,10 +61,12 @@ Index  Meaning                                                     Reported as
 req    descriptors requested from memory                           
 land   descriptors whose last word has arrived                     
 take   descriptors handed to decode (a job will be issued)         Q_CONS
+rec    completion record writes requested by the write DMA         ``qstat_o.rec``
 cpl    completion events received                                  Q_CPL
 =====  ==========================================================  =================
 
-``take <= land <= req <= PROD`` and ``req - take <= PrefetchDepth`` always hold (assertions).
+``take <= land <= req <= PROD``, ``cpl <= rec <= take`` and ``req - take <= PrefetchDepth``
+always hold (assertions).
 Q_STATUS.BUSY is ``req != take`` or ``take != cpl`` or a flush in progress.
 
 Prefetch
@@ -275,13 +277,20 @@ DMA with that status.
 Completions and flush
 =====================
 
-Each completion event advances ``cpl`` of its queue. Events arrive in job order, so per queue
+Each record request of the write DMA (``rec_req_valid_i`` with ``rec_req_qid_i``) advances ``rec``
+of its queue; it comes after the job's data and tag writes were acknowledged and before the
+record's AW and W, so a record that software can read in memory is always counted in ``rec``.
+The register file bounds a new PROD by ``rec`` (PROD - rec at most the ring size): software may
+reuse a slot as soon as it has taken the slot's record by PHASE, which can be before the record's
+B response, and the descriptor of that slot was read before its job ran. Each completion event
+advances ``cpl`` of its queue. Events arrive in job order, so per queue
 in index order; assertions check that the event's index equals ``cpl`` and that the queue has a
 job in flight (``take != cpl``).
 
 A flush pulse (queue disabled) starts a flush: the queue takes no part in fetch or hand-over,
 and the flush ends when its reads have landed (``land == req``) and its jobs have completed
-(``take == cpl``). At the end ``req``, ``land``, ``take`` and ``cpl`` are all set to PROD, which
+(``take == cpl``, so ``rec`` equals them too). At the end ``req``, ``land``, ``take``, ``rec`` and
+``cpl`` are all set to PROD, which
 drops the prefetched descriptors, and FLUSHED is set; it clears when the queue is enabled or a
 new flush starts. ``qstat_o.flushing`` reports the pending flush to the register file, which
 refuses ENABLE = 1 and PROD writes of the queue until the flush ends ("Register file

@@ -95,8 +95,9 @@ environment ``dv/env`` (package ``jice_env_pkg``, plain classes, one per file, n
   found by their PHASE bit with Q_CPL cross-checks, or waiting on the interrupt, completion
   records, IRQ_STATUS, ERR_INFO, flush). A record can be in memory before its B response, so
   Q_CPL may trail the records found (by at most the ring size) but never moves back; a doorbell
-  more than the ring size ahead of the last Q_CPL read first reads Q_CPL until it is not, so the
-  engine's overrun rule (PROD at most the ring size ahead of CPL) refuses no doorbell.
+  more than the ring size ahead of the last Q_CPL read first reads Q_CPL until it is not, which
+  is stricter than the engine's overrun rule (PROD at most the ring size ahead of the records
+  whose write has started), so no doorbell of ``jice_sw`` is refused.
 * ``jice_scoreboard``: per job, the model's predicted outcome from the memory image as posted;
   checks of the completion record (and that a slot the engine could not write stays unchanged),
   output bytes, written tag or untouched tag buffer, 32 guard bytes around every buffer, and that
@@ -488,7 +489,26 @@ dv/top/top_secure (_bc)            secure-only registers: every register the map
                                    every kind on every queue carries its queue's Q_PROT
 dv/top/top_driver (_bc)            the C driver of ``sw/`` (gcc, warnings as errors) through
                                    DPI-C: queue setup with coalescing, compact descriptors,
-                                   doorbells, sleeping on ``irq_o``, completions of every job
+                                   doorbells, sleeping on ``irq_o``, completions of every job;
+                                   every slot checked when the driver posts into it (it must
+                                   not show the PHASE of the job's record); then on queue 0 a
+                                   record write answered with SLVERR (index 1 of a ring of 4,
+                                   through ``jice_take_lost``) and job 5 posted into its slot
+                                   with descriptor reads held while job 4's interrupt is served
+                                   (nothing taken for index 5); a flush of a ring of 16 right
+                                   after sixteen jobs of 1,000 to 2,000 bytes (some dropped,
+                                   checked as dropped), then forty jobs one at a time after
+                                   ``jice_queue_enable``; a doorbell refused by the engine
+                                   (PSLVERR), which ``jice_doorbell`` reports and rings again
+dv/top/top_driver_slow (_bc)       the driver's run with every write response 250 cycles after
+                                   its data, rings of 4 to 32, coalescing on (120 jobs at
+                                   zonal-gateway, 50 at body-controller): no Q_PROD write
+                                   refused, every job completes and is checked
+dv/top/top_doorbell (_bc)          queue 0, ring of 4, B responses 150 cycles after the data,
+                                   PROD = 4; in the cycle the record of index 0 shows its PHASE
+                                   (its B outstanding) descriptor 4 goes into slot 0 and PROD = 5
+                                   is written: accepted (no PSLVERR, Q_PROD 5), all five jobs
+                                   complete and match the model
 dv/top/top_flush (_bc)             the last queue flushed again and again under random traffic
                                    on the others (see "Queue flush" above)
 dv/top/top_wrr (_bc)               each queue's share of the jobs under saturation against its

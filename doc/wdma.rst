@@ -312,6 +312,11 @@ the status, and the engine continues with the next job. When the completion reco
 fails, the completion event carries ``cpl_err`` (the record in memory is then not trustworthy)
 and the status the record would have held. EXOKAY counts as OKAY.
 
+``rec_req_valid_o`` pulses, with the record's queue in ``rec_req_qid_o``, in the cycle after the
+completion stage requests a record (one pulse per record, in job order, before the record's AW
+and W): the scheduler counts the records whose write has started, which the register file takes
+as the bound of a new PROD ("Register file microarchitecture", section "Queue-state checks").
+
 ID use and ordering argument
 ============================
 
@@ -412,6 +417,9 @@ B of the job's last data write at ``b_i`` (result      tag AW at ``aw_o``, u+5
 waiting, tag due), u
 B of the job's last data or tag write at ``b_i``, u    completion AW at ``aw_o``, u+5
 B of the completion at ``b_i``, v                      ``cpl_evt_valid_o``, v+1
+completion requested (completion stage fires), r       ``rec_req_valid_o`` with
+                                                       ``rec_req_qid_o``, r+1; completion AW,
+                                                       r+3
 =====================================================  ======================================
 
 So from the last output block to the completion AW: 6 + (write response latency of the last data

@@ -90,6 +90,22 @@ static void ring_read(const struct jice_queue *q, uint64_t bus, const void *cpu,
     }
 }
 
+/* Write the completion slot of index idx with the phase of idx's own record, the opposite of
+ * the phase of the next record written there (index idx + ring size): for a slot the engine
+ * left without a record of idx (a failed record write, a descriptor dropped by a flush), which
+ * would otherwise still hold the phase of idx - ring size, and with it the phase of
+ * idx + ring size */
+static void slot_pass_over(const struct jice_queue *q, uint16_t idx)
+{
+    struct jice_cpl c;
+    unsigned        slot = idx & ((1u << q->log2) - 1u);
+
+    c.info   = (uint64_t)JICE_CPL_PHASE_OF(idx, q->log2) << JICE_CPL_PHASE_BIT;
+    c.cookie = 0u;
+    ring_write(q, q->cpl_bus + (uint64_t)slot * sizeof(c),
+               q->cpl == NULL ? NULL : q->cpl + slot, &c, sizeof(c));
+}
+
 int jice_init(struct jice_dev *dev, volatile void *regs, const struct jice_io *io)
 {
     uint32_t cfg;
@@ -223,6 +239,11 @@ int jice_queue_flush(struct jice_queue *q, unsigned max_polls, jice_cpl_fn fn, v
         dropped->first = q->done;
         dropped->count = (uint16_t)(end - q->done);
     }
+    /* No record was written for these indices: their slots still hold the phase of the lap
+     * before, which is the phase of the next lap's records */
+    for (idx = q->done; idx != end; idx++) {
+        slot_pass_over(q, idx);
+    }
     q->done = end;
     q->prod = end;
     return 0;
@@ -271,10 +292,19 @@ int jice_post(struct jice_queue *q, const struct jice_desc *d)
     return 0;
 }
 
-void jice_doorbell(struct jice_queue *q)
+int jice_doorbell(struct jice_queue *q)
 {
+    if (q == NULL) {
+        return -JICE_EINVAL;
+    }
     plat_barrier(q->dev, JICE_BARRIER_WMB);
     Q_WR(q, Q_PROD, JICE_QFIELD(Q_PROD, IDX, q->prod));
+    /* A refused write (PSLVERR) leaves Q_PROD as it was; the read is ordered after the write
+     * (same device), so it returns the value the engine kept */
+    if ((uint16_t)JICE_QGET(Q_PROD, IDX, Q_RD(q, Q_PROD)) != q->prod) {
+        return -JICE_EBUSY;
+    }
+    return 0;
 }
 
 int jice_poll(struct jice_queue *q, struct jice_cpl *out, uint16_t *idx)
@@ -328,6 +358,9 @@ unsigned jice_take_lost(struct jice_queue *q, unsigned max, jice_cpl_fn fn, void
         if (fn != NULL) {
             fn(arg, q, q->done, &c);
         }
+        /* The slot kept its old content, whose phase is the one of the next lap's record: it
+         * is rewritten before the slot is free to post into (q->done moves past it) */
+        slot_pass_over(q, q->done);
         q->done = (uint16_t)(q->done + 1u);
         n++;
     }

@@ -32,6 +32,13 @@ extern "C" {
 #define JICE_EBUSY    3  /* ring full, or queue not in the required state */
 #define JICE_ETIMEOUT 4  /* a bounded wait expired */
 
+/* A result the caller must look at (a refused doorbell is never dropped silently) */
+#if defined(__GNUC__) || defined(__clang__)
+#define JICE_MUST_CHECK __attribute__((warn_unused_result))
+#else
+#define JICE_MUST_CHECK
+#endif
+
 /* Register offsets and fields from the generated map (jice_regs.h) */
 typedef jice__Qx__stride40_t jice_queue_regs_t;
 #define JICE_MAX_QUEUES     ((unsigned)(sizeof(((jice_t *)0)->Q) / sizeof(jice_queue_regs_t)))
@@ -142,14 +149,24 @@ void jice_enable(const struct jice_dev *dev, int on);
 int jice_queue_setup(struct jice_queue *q, struct jice_dev *dev, unsigned qid, unsigned log2,
                      struct jice_desc *desc_ring, uint64_t desc_bus, struct jice_cpl *cpl_ring,
                      uint64_t cpl_bus, unsigned weight);
+/*
+ * Enable (on = 1) or disable the queue. It writes no completion slot: every slot already holds
+ * the phase opposite to the one of the next record written to it, from jice_queue_setup, or,
+ * for a slot the engine left without a record, from jice_take_lost or jice_queue_flush, which
+ * rewrite such a slot before it is posted into again. Enabling after jice_queue_flush is
+ * therefore as safe as after jice_queue_setup.
+ */
 int jice_queue_enable(struct jice_queue *q, int on);
 /*
  * Disable the queue, flush it and wait (bounded by max_polls reads) for FLUSHED. Then take every
  * completion the engine wrote before the flush ended (found by phase, fn called for each, as
  * jice_irq_service does) and report in *dropped the descriptors after them, which the flush
  * dropped without a completion; software resubmits or fails them. A record whose write failed
- * (ERR_INFO ST_WR_ERR) also ends the records found. The engine refuses doorbells and enabling
- * while the flush is pending; after this call the queue is idle and may be enabled or set up.
+ * (ERR_INFO ST_WR_ERR) also ends the records found. The slot of every index in *dropped gets
+ * the phase of that index's own record (no record was written there, and the slot's old phase
+ * is the one of the next lap's record), so that it is not taken as a completion one lap later.
+ * The engine refuses doorbells and enabling while the flush is pending; after this call the
+ * queue is idle and may be enabled (jice_queue_enable) or set up again.
  */
 typedef void (*jice_cpl_fn)(void *arg, struct jice_queue *q, uint16_t idx,
                             const struct jice_cpl *cpl);
@@ -171,14 +188,25 @@ int jice_queue_prot(struct jice_queue *q, unsigned axprot);
 
 /* Copy one descriptor into the ring (no doorbell). -JICE_EBUSY when the ring is full. */
 int  jice_post(struct jice_queue *q, const struct jice_desc *d);
-/* Make every posted descriptor visible to the engine (barrier) and write Q_PROD. */
-void jice_doorbell(struct jice_queue *q);
+/*
+ * Make every posted descriptor visible to the engine (barrier), write Q_PROD and read it back
+ * (one register read). 0: the engine took the doorbell. -JICE_EBUSY: the engine refused it
+ * (PSLVERR, Q_PROD unchanged: a flush is pending, or PROD would overrun the ring), and the
+ * caller must handle it: the descriptors stay posted, and a later jice_doorbell (after the
+ * flush, or after completions were taken) rings them. The engine refuses no doorbell of a
+ * driver that posts only into slots whose completions it has taken (jice_post) while no flush
+ * is pending. On a CPU that reports PSLVERR as an abort of the store, the abort comes first.
+ */
+JICE_MUST_CHECK int jice_doorbell(struct jice_queue *q);
 /* Take the next completion: 1 and *out filled (*idx its descriptor index, if not NULL), 0 when
  * none is there yet. The record is found by its phase bit, without a register read. */
 int  jice_poll(struct jice_queue *q, struct jice_cpl *out, uint16_t *idx);
 /* Completions counted in Q_CPL whose record is not in the ring: their record write failed
  * (IRQ_STATUS.ERR, ERR_INFO ST_WR_ERR). Returns their number, at most max, and gives each to fn
- * with a record built by the driver (status JICE_ST_WR_ERR, cookie 0); one register read. */
+ * with a record built by the driver (status JICE_ST_WR_ERR, cookie 0); one register read. After
+ * fn, and before the slot is free to post into, the slot gets the phase of that index's own
+ * record: it kept its old content, whose phase is the one of the next lap's record, and would
+ * otherwise be taken as that record's completion before the engine wrote it. */
 unsigned jice_take_lost(struct jice_queue *q, unsigned max, jice_cpl_fn fn, void *arg);
 /* Free descriptor slots of the ring */
 unsigned jice_space(const struct jice_queue *q);

@@ -203,10 +203,11 @@ class jice_sw;
     qs[q].prod++;
   endtask
 
-  // The engine refuses a PROD more than the ring size ahead of CPL (programming model, "Rings
-  // and doorbells"). Records are found by PHASE, which may be before CPL counts them (the record
-  // is in memory before its B response), so when the new PROD is more than the ring size ahead
-  // of the last Q_CPL read, Q_CPL is read again until it is not.
+  // The engine refuses a PROD more than the ring size ahead of the completions whose record
+  // write has started (programming model, "Rings and doorbells"), which is at least CPL. Records
+  // are found by PHASE, which may be before CPL counts them (the record is in memory before its
+  // B response); this driver is stricter than the rule: when the new PROD is more than the ring
+  // size ahead of the last Q_CPL read, Q_CPL is read again until it is not.
   task doorbell(int unsigned q);
     if (qs[q].rung != qs[q].prod) begin
       int unsigned waited;

@@ -17,9 +17,10 @@
 // counters, the error capture and the ECC counter, check the list builder's limits, and flush
 // every queue (nothing may be dropped) and set it up again. Then the cases on queue 0 that the
 // test gives jobs for (jice_test_driver.svh): a record write that fails, and a flush that drops
-// descriptors, each followed by more jobs in the slots the driver passed over. The platform
-// barrier hook checks that every ring write is followed by a write barrier before the next
-// register write.
+// descriptors, each followed by more jobs in the slots the driver passed over; and a doorbell
+// that the engine refuses, which jice_doorbell must report, and which a second call rings. The
+// platform barrier hook checks that every ring write is followed by a write barrier before the
+// next register write.
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -41,7 +42,8 @@ enum Req : int {
   kApbWrite = 2,
   kWaitIrq = 3,
   kWait = 4,
-  kHoldRd = 5
+  kHoldRd = 5,
+  kRefuseProd = 6
 };
 
 constexpr size_t kStackBytes = 1u << 20;
@@ -230,8 +232,11 @@ bool post_next(Program& p, jice_queue* q) {
   return true;
 }
 
-// Ring the doorbell of q (a refused doorbell ends with PSLVERR, an error of the run)
-void ring(jice_queue* q) { jice_doorbell(q); }
+// Ring the doorbell of q; a refusal is an error of the run
+void ring(jice_queue* q) {
+  int rc = jice_doorbell(q);
+  if (rc != 0) error("jice_doorbell of queue %u refused (%u)", q->qid, unsigned(-rc));
+}
 
 // Sleep on the interrupt and service it (false: no interrupt in time)
 bool serve_irq(Program& p, uint32_t* st) {
@@ -342,6 +347,25 @@ void case_flush(Program& p) {
   jice_irq_clear(&p.dev, jice_irq_status(&p.dev));
 }
 
+// A doorbell the engine refuses (the test turns the next Q_PROD write into an overrun, which
+// ends with PSLVERR): jice_doorbell returns -JICE_EBUSY and keeps the job posted, and the next
+// jice_doorbell rings it
+void case_refused_doorbell(Program& p) {
+  if (tb_case_begin(3) == 0) return;
+  jice_queue* q = &p.queues[0];
+  uint16_t prod = q->prod;
+  if (!post_next(p, q)) return;
+  request(kRefuseProd, 0, 0);
+  int rc = jice_doorbell(q);
+  if (rc != -JICE_EBUSY || q->prod != uint16_t(prod + 1)) {
+    error("refused doorbell: jice_doorbell returned %d, %u posted", rc,
+          unsigned(uint16_t(q->prod - prod)));
+  }
+  ring(q);
+  poll_one(p, q);
+  jice_irq_clear(&p.dev, jice_irq_status(&p.dev));
+}
+
 void drv_main() {
   Program& p = g_prog;
   int rc = jice_init(&p.dev, nullptr, &p.io);
@@ -427,6 +451,7 @@ void drv_main() {
     }
     case_lost_record(p);
     case_flush(p);
+    case_refused_doorbell(p);
   }
   tb_drv_done(p.irqs, p.completions, p.waits);
   g_finished = true;

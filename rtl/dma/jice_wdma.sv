@@ -10,7 +10,8 @@
 // every data and tag write of its job is acknowledged. Latency (no stalls): last output block at
 // oblk_i in cycle t -> its burst's AW valid in t+5, its W beat at w_o in t+6; the last data or tag
 // B of the job at b_i in cycle u -> completion AW valid in u+5; completion B in cycle v ->
-// cpl_evt_valid_o in v+1. Handshakes: wjob, seg, oblk, jres, AW and W are valid/ready; b_ready_o is
+// cpl_evt_valid_o in v+1; rec_req_valid_o pulses one cycle after a record's request, before its AW
+// and W. Handshakes: wjob, seg, oblk, jres, AW and W are valid/ready; b_ready_o is
 // constant 1; cpl_evt_valid_o and stale_rsp_o (a dropped B response) are one-cycle pulses without
 // ready. Configuration: Cfg.DataWidth (bus bits), Cfg.MaxJobs (job table of 2 x MaxJobs slots),
 // Cfg.NumQueues (queue field of the write jobs and events).
@@ -56,6 +57,9 @@ module jice_wdma
   // Completion events to the scheduler
   output logic          cpl_evt_valid_o,
   output jice_cpl_evt_t cpl_evt_o,
+  // completion record write requested, with its queue (one pulse per record, no ready)
+  output logic          rec_req_valid_o,
+  output logic [jice_queue_width(Cfg)-1:0] rec_req_qid_o,
   // AXI4 write channels
   output logic          aw_valid_o,
   input  logic          aw_ready_i,
@@ -155,6 +159,8 @@ module jice_wdma
     .bdone_valid_i  (bdone_valid),
     .bdone_i        (bdone),
     .bdone_err_i    (bdone_err),
+    .rec_req_valid_o(rec_req_valid_o),
+    .rec_req_qid_o  (rec_req_qid_o),
     .cpl_evt_valid_o(cpl_evt_valid_o),
     .cpl_evt_o      (cpl_evt_o),
     .idle_o         (job_idle)

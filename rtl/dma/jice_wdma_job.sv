@@ -8,8 +8,9 @@
 // (tag_wr, ST_OK, tag_len not 0) and data also waits for the B response of its last data burst
 // (B returns in AW order), then writes the tag only when none of its data writes failed.
 // Completion stage: waits for the B responses of the job's last data and tag bursts, then
-// requests the completion record (its PHASE from the write job); the record's B response pulses
-// the event. Completion fields sit in a RAM read ahead for that stage, the rest in flop tables.
+// requests the completion record (its PHASE from the write job; rec_req_valid_o pulses with its
+// queue in the next cycle); the record's B response pulses the event. Completion fields sit in a
+// RAM read ahead for that stage, the rest in flop tables.
 // Completion status: the result's status when neither ST_OK nor ST_AUTH_FAIL, else ST_WR_ERR
 // when a data or tag write returned SLVERR or DECERR, else the result's status.
 // Latency: result in cycle t, data Bs in -> tag request at short_req_o in t+2; last data B of a
@@ -62,6 +63,9 @@ module jice_wdma_job
   input  logic            bdone_valid_i,
   input  jice_wdma_brec_t bdone_i,
   input  logic            bdone_err_i,
+  // Completion record write requested (a pulse per record, in job order, before its AW and W)
+  output logic            rec_req_valid_o,
+  output logic [jice_queue_width(Cfg)-1:0] rec_req_qid_o,
   // Completion events
   output logic            cpl_evt_valid_o,
   output jice_cpl_evt_t   cpl_evt_o,
@@ -516,6 +520,24 @@ module jice_wdma_job
 
   assign cpl_evt_valid_o = evt_valid_q;
   assign cpl_evt_o       = evt_q;
+
+  // Record request pulse: the short-write register loads the record in the same cycle, so its
+  // AW and W follow this pulse
+  logic                  rec_req_valid_q;
+  logic [QueueWidth-1:0] rec_req_qid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_req_valid_q <= 1'b0;
+      rec_req_qid_q   <= '0;
+    end else begin
+      rec_req_valid_q <= cpl_fire;
+      if (cpl_fire) rec_req_qid_q <= cpl_info.qid;
+    end
+  end
+
+  assign rec_req_valid_o = rec_req_valid_q;
+  assign rec_req_qid_o   = rec_req_qid_q;
 
   // Completion event register (37 bits at zonal-gateway), clocked only for a completion's B
   logic evt_clk;

@@ -313,7 +313,8 @@ package jice_pkg;
 
   typedef struct packed {
     logic [IdxWidth-1:0] cons;     // descriptors taken by the engine
-    logic [IdxWidth-1:0] cpl;      // completions written
+    logic [IdxWidth-1:0] cpl;      // completions whose record write was acknowledged (Q_CPL)
+    logic [IdxWidth-1:0] rec;      // completions whose record write was requested (cpl..cons)
     logic                busy;     // jobs of the queue in flight or prefetched
     logic                flushed;  // a flush finished and the queue is idle
     logic                flushing; // a flush started and has not finished

@@ -114,7 +114,9 @@ does and ends with PSLVERR.";
   PSLVERR. A flush makes a disabled queue idle. Indices are free-running 16-bit counters; the
   slot of index i is i mod 2^RING_SIZE; indices are compared modulo 2^16.
 * Q_PROD may be written while no flush is pending. A new PROD must be at most 2^RING_SIZE
-  ahead of Q_CPL ((PROD - CPL) mod 2^16 <= 2^RING_SIZE), and, unless the queue is disabled
+  ahead of the completions whose record write the engine has started ((PROD - R) mod 2^16 <=
+  2^RING_SIZE, R between Q_CPL and Q_CONS: Q_CPL counts a record only at its write response,
+  and software may take a record by its PHASE before that), and, unless the queue is disabled
   with Q_STATUS.BUSY 0, at most 2^RING_SIZE ahead of the current PROD (it never moves back
   below descriptors the engine may have requested). A write that breaks either rule overruns
   the ring: it ends with PSLVERR (the bus error of the CPU's store) and PROD keeps its value, so
@@ -423,7 +425,7 @@ ENABLE = 1 and Q_PROD are refused until FLUSHED; reads 0";
       jice_wait_write = true;
       jice_rw_f IDX[15:0] = 0;
       IDX->desc = "written by software after it filled descriptors; at most the ring size
-ahead of CPL";
+ahead of the completions whose record write has started";
     } Q_PROD @ 0x20;
 
     reg {

@@ -149,13 +149,17 @@ module jice_regs_core
   // it, and the queue cannot be enabled. A ring register may change only on an idle queue:
   // disabled, nothing prefetched, in flight or flushing (Q_STATUS.BUSY clear), and nothing
   // posted that has not completed (CPL equal to PROD; a flush makes it so). PROD must stay
-  // within the ring ahead of CPL, and on a queue that is not idle it may only move forward
-  // (never below the descriptors already requested). Two 16-bit subtracts and compares.
+  // within the ring ahead of the records whose write the engine has requested (qstat.rec): a
+  // record can be in memory, and its slot taken by PHASE, before its B response moves CPL, and
+  // a slot is reused only after the record of its previous descriptor, which the engine wrote
+  // after that job's data, so that descriptor was read long before. On a queue that is not idle
+  // PROD may only move forward (never below the descriptors already requested). Two 16-bit
+  // subtracts and compares.
   logic                flushing_sel;
   logic                idle_sel;
   logic                ring_idle_sel;
   logic [IdxWidth-1:0] prod_new;
-  logic [IdxWidth-1:0] prod_ahead_cpl;   // new PROD - CPL, modulo 2^16
+  logic [IdxWidth-1:0] prod_ahead_rec;   // new PROD - records requested, modulo 2^16
   logic [IdxWidth-1:0] prod_ahead_prod;  // new PROD - current PROD, modulo 2^16
   logic [IdxWidth:0]   ring_entries;
   logic                prod_ok;
@@ -164,10 +168,10 @@ module jice_regs_core
   assign idle_sel        = !en_q[req_i.qid] && !qstat_sel.busy;
   assign ring_idle_sel   = idle_sel && (prod_q[req_i.qid] == qstat_sel.cpl);
   assign prod_new        = req_i.data[IdxWidth-1:0];
-  assign prod_ahead_cpl  = prod_new - qstat_sel.cpl;
+  assign prod_ahead_rec  = prod_new - qstat_sel.rec;
   assign prod_ahead_prod = prod_new - prod_q[req_i.qid];
   assign ring_entries    = (IdxWidth + 1)'(1) << rsize_q[req_i.qid];
-  assign prod_ok         = ((IdxWidth + 1)'(prod_ahead_cpl) <= ring_entries) &&
+  assign prod_ok         = ((IdxWidth + 1)'(prod_ahead_rec) <= ring_entries) &&
                            (idle_sel || ((IdxWidth + 1)'(prod_ahead_prod) <= ring_entries));
 
   always_comb begin
@@ -544,11 +548,11 @@ module jice_regs_core
     logic [IdxWidth-1:0] prod_ahead;
     assign flushing   = qstat_i[q].flushing;
     assign prod       = prod_q[q];
-    assign prod_ahead = prod_q[q] - qstat_i[q].cpl;
+    assign prod_ahead = prod_q[q] - qstat_i[q].rec;
     // No queue is enabled, and no PROD changes, while its flush is pending
     `JICE_ASSERT(FlushNoEnable_A, flushing |-> !en_q[q])
     `JICE_ASSERT(FlushProdHeld_A, flushing && $past(flushing) |-> $stable(prod))
-    // PROD never runs more than the ring size ahead of CPL
+    // PROD never runs more than the ring size ahead of the records requested
     `JICE_ASSERT(ProdInRing_A, 32'(prod_ahead) <= (32'd1 << rsize_q[q]))
   end
   // The queue's state refuses writes only (a read is refused only for its protection type)

@@ -71,6 +71,9 @@ module jice_sched
   // completion events from the write DMA, always accepted
   input  logic                cpl_evt_valid_i,
   input  jice_cpl_evt_t       cpl_evt_i,
+  // completion record write requests from the write DMA (queue of each), always accepted
+  input  logic                rec_req_valid_i,
+  input  logic [QueueWidth-1:0] rec_req_qid_i,
   // scheduler idle
   output logic                idle_o
 );
@@ -146,6 +149,8 @@ module jice_sched
     .pop_o          (pop),
     .cpl_evt_valid_i(cpl_evt_valid_i),
     .cpl_evt_i      (cpl_evt_i),
+    .rec_req_valid_i(rec_req_valid_i),
+    .rec_req_qid_i  (rec_req_qid_i),
     .idle_o         (fetch_idle)
   );
 

@@ -1,10 +1,10 @@
 // Scheduler queue state, descriptor prefetch and WRR queue selection.
-//
-// Per queue four free-running indices: req (descriptors requested), land (descriptors whose last
-// word has arrived), take (descriptors handed to decode, reported as CONS) and cpl (completions,
-// reported as CPL). The prefetch buffer slot of index i is i mod PrefetchDepth; req - take never
-// exceeds PrefetchDepth, so a read is requested only for slots that are free (space reserved
-// before the request): the read data of RD_DESC is accepted on every cycle.
+// Per queue five free-running indices: req (descriptors requested), land (descriptors whose last
+// word has arrived), take (descriptors handed to decode, reported as CONS), rec (completion record
+// writes requested by the write DMA: the register file's bound for PROD) and cpl (record writes
+// acknowledged, reported as CPL); cpl <= rec <= take. The prefetch buffer slot of index i is
+// i mod PrefetchDepth; req - take never exceeds PrefetchDepth, so a read is requested only for
+// free slots (space reserved before the request): RD_DESC read data is accepted on every cycle.
 // Fetch: a registered count per queue (ready one cycle after the state it is computed from; the
 // picked queue is blocked for the following cycle so a stale count is never used) gives the
 // descriptors to read: every free slot, up to PrefetchDepth, never across the ring end; as soon
@@ -16,8 +16,8 @@
 // descriptors are still in flight keeps its credit); an accepted grant hands {queue, index, slot,
 // error, completion address parts} to decode and advances take.
 // Flush (queue disabled): waits for the queue's outstanding reads and jobs, then sets req, land,
-// take and cpl to PROD, which drops the prefetched descriptors, and sets FLUSHED.
-// Handshakes: valid/ready on req and pop; read data and completion events are always accepted.
+// take, rec and cpl to PROD, which drops the prefetched descriptors, and sets FLUSHED.
+// Handshakes: valid/ready on req and pop; read data, record requests, completions always taken.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 `include "jice_sched_types.svh"
@@ -72,6 +72,9 @@ module jice_sched_fetch
   /* verilator lint_off UNUSEDSIGNAL */  // status fields are for the register file
   input  jice_cpl_evt_t             cpl_evt_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  // completion record write requests (queue of each), always accepted
+  input  logic                      rec_req_valid_i,
+  input  logic [QueueWidth-1:0]     rec_req_qid_i,
   // no read outstanding, no job in flight, nothing to hand over
   output logic                      idle_o
 );
@@ -99,6 +102,8 @@ module jice_sched_fetch
   logic [IdxWidth-1:0]      land_idx_q   [NumQueues];
   logic [IdxWidth-1:0]      take_idx_d   [NumQueues];
   logic [IdxWidth-1:0]      take_idx_q   [NumQueues];
+  logic [IdxWidth-1:0]      rec_idx_d    [NumQueues];
+  logic [IdxWidth-1:0]      rec_idx_q    [NumQueues];
   logic [IdxWidth-1:0]      cpl_idx_d    [NumQueues];
   logic [IdxWidth-1:0]      cpl_idx_q    [NumQueues];
   logic [PrefetchDepth-1:0] slot_err_d   [NumQueues];
@@ -342,6 +347,7 @@ module jice_sched_fetch
       req_idx_d[q]    = req_idx_q[q];
       land_idx_d[q]   = land_idx_q[q];
       take_idx_d[q]   = take_idx_q[q];
+      rec_idx_d[q]    = rec_idx_q[q];
       cpl_idx_d[q]    = cpl_idx_q[q];
       slot_err_d[q]   = slot_err_q[q];
       flush_end[q]    = flush_pend_q[q] && (land_idx_q[q] == req_idx_q[q]) &&
@@ -360,6 +366,9 @@ module jice_sched_fetch
       if (pop_fire && (gnt_idx == QueueWidth'(q))) begin
         take_idx_d[q] = take_idx_q[q] + 1'b1;
       end
+      if (rec_req_valid_i && (rec_req_qid_i == QueueWidth'(q))) begin
+        rec_idx_d[q] = rec_idx_q[q] + 1'b1;
+      end
       if (cpl_evt_valid_i && (cpl_evt_i.qid == QueueWidth'(q))) begin
         cpl_idx_d[q] = cpl_idx_q[q] + 1'b1;
       end
@@ -369,6 +378,7 @@ module jice_sched_fetch
         req_idx_d[q]  = qprod_i[q];
         land_idx_d[q] = qprod_i[q];
         take_idx_d[q] = qprod_i[q];
+        rec_idx_d[q]  = qprod_i[q];
         cpl_idx_d[q]  = qprod_i[q];
         flushed_d[q]  = 1'b1;
       end else if (qcfg_i[q].enable || qflush_i[q]) begin
@@ -387,6 +397,7 @@ module jice_sched_fetch
     idle_d = !f_valid_q;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       qstat_o[q].cons    = take_idx_q[q];
+      qstat_o[q].rec     = rec_idx_q[q];
       qstat_o[q].cpl     = cpl_idx_q[q];
       qstat_o[q].busy    = (req_idx_q[q] != take_idx_q[q]) || (take_idx_q[q] != cpl_idx_q[q]) ||
                            flush_pend_q[q];
@@ -410,6 +421,7 @@ module jice_sched_fetch
         req_idx_q[q]    <= '0;
         land_idx_q[q]   <= '0;
         take_idx_q[q]   <= '0;
+        rec_idx_q[q]    <= '0;
         cpl_idx_q[q]    <= '0;
         slot_err_q[q]   <= '0;
         fcnt_q[q]       <= '0;
@@ -422,6 +434,7 @@ module jice_sched_fetch
         req_idx_q[q]    <= req_idx_d[q];
         land_idx_q[q]   <= land_idx_d[q];
         take_idx_q[q]   <= take_idx_d[q];
+        rec_idx_q[q]    <= rec_idx_d[q];
         cpl_idx_q[q]    <= cpl_idx_d[q];
         slot_err_q[q]   <= slot_err_d[q];
         fcnt_q[q]       <= fcnt_d[q];
@@ -487,15 +500,25 @@ module jice_sched_fetch
   `JICE_ASSERT(CplInFlight_A,
                !cpl_evt_valid_i || (take_idx_q[cpl_evt_i.qid] != cpl_idx_q[cpl_evt_i.qid]))
   `JICE_ASSERT(CplInOrder_A, !cpl_evt_valid_i || (cpl_evt_i.idx == cpl_idx_q[cpl_evt_i.qid]))
+  `JICE_ASSERT(RecQueueLegal_A, !rec_req_valid_i || (32'(rec_req_qid_i) < NumQueues))
+  // A record is requested only for a job taken, and acknowledged only after its request
+  `JICE_ASSERT(RecInFlight_A,
+               !rec_req_valid_i || (take_idx_q[rec_req_qid_i] != rec_idx_q[rec_req_qid_i]))
+  `JICE_ASSERT(CplAfterRec_A,
+               !cpl_evt_valid_i || (rec_idx_q[cpl_evt_i.qid] != cpl_idx_q[cpl_evt_i.qid]))
   for (genvar q = 0; q < NumQueues; q++) begin : g_chk
     // Credit: descriptors requested and not taken never exceed the prefetch buffer
     `JICE_ASSERT(PfCredit_A, (req_idx_q[q] - take_idx_q[q]) <= IdxWidth'(PrefetchDepth))
     `JICE_ASSERT(LandBehindReq_A, (land_idx_q[q] - take_idx_q[q]) <= (req_idx_q[q] - take_idx_q[q]))
+    // cpl <= rec <= take, modulo 2^16
+    `JICE_ASSERT(RecBetweenCplTake_A,
+                 (rec_idx_q[q] - cpl_idx_q[q]) <= (take_idx_q[q] - cpl_idx_q[q]))
     `JICE_ASSERT(FlushDisabled_A, !qflush_i[q] || !qcfg_i[q].enable)
     `JICE_ASSERT(FlushEndQuiet_A,
                  !flush_end[q] || !((f_load && (pick_idx == QueueWidth'(q))) ||
                  (land_last && (dq == QueueWidth'(q))) ||
                  (pop_fire && (gnt_idx == QueueWidth'(q))) ||
+                 (rec_req_valid_i && (rec_req_qid_i == QueueWidth'(q))) ||
                  (cpl_evt_valid_i && (cpl_evt_i.qid == QueueWidth'(q)))))
   end
 

@@ -211,6 +211,8 @@ module jice_top
   // Completion events (write DMA -> scheduler, register file)
   logic                cpl_evt_valid;
   jice_cpl_evt_t       cpl_evt;
+  logic                rec_req_valid;  // completion record write requested (write DMA)
+  logic [jice_queue_width(Cfg)-1:0] rec_req_qid;
 
   // AXI4 responses that no burst was waiting for (DMA engines -> register file BUS_STALE)
   logic                rd_stale;
@@ -470,6 +472,8 @@ module jice_top
     .wseg_o         (wseg),
     .cpl_evt_valid_i(cpl_evt_valid),
     .cpl_evt_i      (cpl_evt),
+    .rec_req_valid_i(rec_req_valid),
+    .rec_req_qid_i  (rec_req_qid),
     .idle_o         (sched_idle)
   );
 
@@ -765,6 +769,8 @@ module jice_top
     .jres_i         (jres),
     .cpl_evt_valid_o(cpl_evt_valid),
     .cpl_evt_o      (cpl_evt),
+    .rec_req_valid_o(rec_req_valid),
+    .rec_req_qid_o  (rec_req_qid),
     .aw_valid_o     (aw_valid),
     .aw_ready_i     (aw_ready),
     .aw_o           (aw),

@@ -21,6 +21,9 @@
 // - flush: a ring of 16, sixteen jobs of 1,000 to 2,000 bytes, jice_queue_flush at once after
 //   the doorbell (it must drop some), their drop checked, jice_queue_enable, then forty jobs one
 //   at a time with jice_post, jice_doorbell and jice_poll.
+// - refused doorbell: the next Q_PROD write is sent as an overrun (PROD + 256), which the engine
+//   refuses with PSLVERR; jice_doorbell must report it and keep the job posted, and its next
+//   call rings the job, which completes.
 // ---------------------------------------------------------------------------------------------
 // DPI-C interface of the driver program (dv/top/jice_drv_dpi.cpp)
 // ---------------------------------------------------------------------------------------------
@@ -30,7 +33,8 @@ typedef enum int {
   DRV_APB_WRITE = 2,
   DRV_WAIT_IRQ  = 3,
   DRV_WAIT      = 4,  // data: APB cycles
-  DRV_HOLD_RD   = 5   // data: 1 holds every AR (no read accepted), 0 resumes
+  DRV_HOLD_RD   = 5,  // data: 1 holds every AR (no read accepted), 0 resumes
+  DRV_REFUSE    = 6   // the next Q_PROD write is sent as an overrun, which the engine refuses
 } jice_drv_req_e;
 
 typedef class jice_test_driver;
@@ -61,7 +65,7 @@ class jice_test_driver extends jice_test_base;
   bit ring_mix;
   int unsigned cases;
   int unsigned saved_ar_pct;
-  longint unsigned case_cbase;
+  bit refuse_prod;
 
   function new(jice_env env);
     super.new("top_driver", env);
@@ -166,8 +170,21 @@ class jice_test_driver extends jice_test_base;
           rsp = v;
         end
         DRV_APB_WRITE: begin
-          env.apb.write(12'(addr), data);
+          if (refuse_prod && (addr - jice_sw::qreg(
+              0, jice_sw::QProd
+            )) % 12'h40 == 0 && addr >= jice_sw::qreg(
+              0, jice_sw::QProd
+            )) begin
+            refuse_prod = 1'b0;
+            env.apb.write(12'(addr), data + 32'h100, 1'b1);
+          end else begin
+            env.apb.write(12'(addr), data);
+          end
           rsp = 0;
+        end
+        DRV_REFUSE: begin
+          refuse_prod = 1'b1;
+          rsp         = 0;
         end
         DRV_WAIT_IRQ: begin
           int unsigned n;
@@ -224,15 +241,16 @@ class jice_test_driver extends jice_test_base;
 
   // The jobs of a case on queue 0: c = 1 the lost record (six 64-byte encryptions, an error
   // response to the record write of index 1 of the ring), c = 2 the flush (sixteen jobs of 1,000
-  // to 2,000 bytes, then forty of up to 256 bytes); returns their number (0: the case is off)
+  // to 2,000 bytes, then forty of up to 256 bytes), c = 3 the refused doorbell (one 64-byte
+  // encryption); returns their number (0: the cases are off)
   function int unsigned case_begin(int unsigned c);
     int unsigned n;
     if (cases == 0) return 0;
-    n = (c == 1) ? 6 : 56;
+    n = (c == 1) ? 6 : (c == 2) ? 56 : 1;
     for (int unsigned i = 0; i < n; i++) begin
       jice_job j;
       int unsigned len;
-      len = (c == 1) ? 64 : (i < 16) ? $urandom_range(2000, 1000) : $urandom_range(256, 1);
+      len = (c != 2) ? 64 : (i < 16) ? $urandom_range(2000, 1000) : $urandom_range(256, 1);
       j   = new_job(0, 8'($urandom_range(7)), 1'b0, 12, 16, len);
       j.irq = 1'b1;
       j.build(env.mem, env.alloc);

@@ -47,6 +47,8 @@ module tb_jice_wdma;
     .jres_i         (u_port_if.jres),
     .cpl_evt_valid_o(u_port_if.cpl_evt_valid),
     .cpl_evt_o      (u_port_if.cpl_evt),
+    .rec_req_valid_o(),                       // counted by the scheduler (top-level tests)
+    .rec_req_qid_o  (),
     .aw_valid_o     (u_axi_if.aw_valid),
     .aw_ready_i     (u_axi_if.aw_ready),
     .aw_o           (u_axi_if.aw),
