@@ -544,6 +544,18 @@ dv/top/top_inline_sl (_bc)         SecTAG short length: secure data of 0, 1, 2, 
                                    SL octets that do not fit (one off, 0 for a short frame, 48, a
                                    reserved bit, a frame cut in its ICV: MALFORMED; SL lowered by
                                    one: ICV_FAIL); fails without a padded frame
+dv/top/top_inline_latency          first-beat latency of every protected frame in back-to-back
+                                   streams (AES-256, 32-bit PNs, egress always ready, no
+                                   look-aside job, INL_LA_SHARE 0): 30 frames of 21 to 40 bytes
+                                   (AAD_LEN 20, INL_INTEGRITY or INL_CONF); trains of 16 equal
+                                   frames per length 21 to 200 bytes and mode; a validated
+                                   600-byte frame then ten protected ones of 60 to 600 bytes;
+                                   random streams (length, mode, CONF_OFFSET, AAD_LEN 20 to 64),
+                                   half with validated frames mixed in; tvalid checked high
+                                   through each stream, every frame's bytes and status checked;
+                                   fails when a protected frame's first egress beat follows its
+                                   accepted first beat by more than 72 cycles; worst per stream
+                                   as PERF lines (INFO)
 dv/top/top_inline_share            the look-aside minimum share (INL_LA_SHARE.N 0, 1, 4, 12, 0)
                                    under a saturating stream of 64-byte protected frames with
                                    AES-256 look-aside jobs waiting: look-aside and inline shares

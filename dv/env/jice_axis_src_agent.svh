@@ -148,7 +148,8 @@ class jice_axis_src_agent;
       if (b != 0) f.in_stalls += waited - 1;
       if (waited - 1 > f.max_stall) f.max_stall = waited - 1;
       if (b == 0) begin
-        f.in_first     = vif.src_cb.cycle;
+        f.in_first      = vif.src_cb.cycle;
+        f.in_first_wait = waited - 1;
         f.back_to_back = (last_ctx == int'(f.sb.ctx)) && (frames_sent != 0) &&
                          (f.in_first == last_beat_cycle + 1);
       end

@@ -50,6 +50,7 @@ class jice_inl_frame;
   int unsigned     src_gaps;
   int unsigned     in_stalls;
   int unsigned     max_stall;  // longest run of tready low on one offered beat, first included
+  int unsigned     in_first_wait;  // cycles the first beat was offered before it was taken
   // Back to back with the frame before it on one context (first beat in the cycle after its
   // last one)
   bit              back_to_back;
@@ -76,6 +77,7 @@ class jice_inl_frame;
     src_gaps    = 0;
     in_stalls   = 0;
     max_stall   = 0;
+    in_first_wait = 0;
     back_to_back = 1'b0;
     checked     = 1'b0;
     failed      = 1'b0;
