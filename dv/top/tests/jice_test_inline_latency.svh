@@ -34,6 +34,7 @@ class jice_test_inline_latency extends jice_test_inline_base;
   int unsigned n_protected;  // protected frames measured
   int unsigned n_over;  // of them, over the bound
   string over_streams[$];  // streams with a frame over the bound
+  longint unsigned stalls0;  // egress stall cycles of the sink at the stream's start
 
   function new(jice_env env);
     super.new("top_inline_latency", env);
@@ -118,6 +119,7 @@ class jice_test_inline_latency extends jice_test_inline_base;
     stream_q.delete();
     env.inl_sb.perf.delete();
     env.inl_sb.keep_perf = 1'b1;
+    stalls0 = env.snk.stall_cycles;
   endtask
 
   // Queue a frame of the stream (predicted now, in ingress order; it must leave good)
@@ -126,10 +128,10 @@ class jice_test_inline_latency extends jice_test_inline_base;
     stream_q.push_back(f);
   endfunction
 
-  // Wait until the stream has left and check it: every frame measured, offered back to back,
-  // every protected frame within the bound. worst: the stream's worst protected latency, over:
-  // its protected frames over the bound; with report set such a stream is listed for the error
-  // at the end of the test (else the caller lists it).
+  // Wait until the stream has left and check it: the egress ready throughout, every frame
+  // measured, offered back to back, every protected frame within the bound. worst: the
+  // stream's worst protected latency, over: its protected frames over the bound; with report
+  // set such a stream is listed for the error at the end of the test (else the caller lists it).
   task stream_end(string what, output longint unsigned worst, output int unsigned over,
                   input bit report = 1'b1);
     int unsigned     prot;
@@ -137,6 +139,10 @@ class jice_test_inline_latency extends jice_test_inline_base;
     longint unsigned offered;
     env.wait_frames();
     env.inl_sb.keep_perf = 1'b0;
+    if (env.snk.stall_cycles != stalls0) begin
+      jice_env_report::error(
+        $sformatf("%s: %0d cycles of egress tready low", what, env.snk.stall_cycles - stalls0));
+    end
     worst   = 0;
     worst_f = null;
     over    = 0;
