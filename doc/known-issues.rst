@@ -115,16 +115,19 @@ Failing tests
   analysed further). ``make coverage`` reports the two bins as known misses
   (``KNOWN_MISSED_BINS`` of ``dv/bin/run_coverage``: the run ends as a known failure, not a
   pass); the zonal-gateway test (``top_err_next``) reaches all three.
-* ``top_inline_share_bound`` and ``top_inline_share_bound_bc`` (KNOWN_FAIL): with
-  ``INL_LA_SHARE.N`` > 0 a look-aside job's wait under a back-to-back stream of protected 64-byte
-  frames is not bounded ("Crypto core", "Look-aside minimum share"). The share serves only the
-  AES input: a job's last GHASH blocks wait at the multiplier, which takes an inline block
-  whenever one issues, and at the iterative AES the held J0 cycle may be one in which the AES
-  takes no input. Zonal-gateway, N = 1, 4 and 12: the fourth of four jobs writes its record
-  about 2,450 cycles after the doorbell, 87 cycles after the stream's last ingress beat (bounds
-  of the test 1,182 to 1,974); body-controller: no record before about 300 cycles after the
-  stream's end.
 * ``top_perf_next`` (KNOWN_FAIL): the eight-message CMAC line above is a MISSED line of the test.
+* ``top_inline_latency`` (KNOWN_FAIL): protected frames of back-to-back AES-256 streams (egress
+  always ready, no look-aside job, ``INL_LA_SHARE`` 0) leave their first egress beat more than 72
+  cycles after the port accepted their first beat (target 72, requirements). Worst figures
+  (``dv/bin/run_test dv/top/top_inline_latency``, seed 73; the intake counts one crypto-core slot
+  per ingress beat, while a frame of one or two beats gives the core more: the AAD block cut at
+  AAD_LEN, the text block and LEN; a protected frame behind a validated one waits for the validated
+  frame's later release; a bound with slot and egress horizons, kept on the repository's branch
+  ``intake`` and not merged, gives a worst of 78 and costs a cycle per frame on 1,514-byte validate
+  streams, 97 against 96): 79 in 30 frames of 21 to 40 bytes (AAD_LEN 20); trains of 16 equal
+  frames: 79 to 80 (INL_INTEGRITY) and 74 to 81 (INL_CONF) at every length from 21 to 48 bytes, at
+  most 72 from 49 to 200; 76 to 77 for every protected frame after a validated 600-byte frame;
+  random streams 73 to 74, and 77 to 78 with validated frames mixed in.
 
 Verification and sign-off not run yet
 =====================================
