@@ -269,6 +269,8 @@ bool case_queue(Program& p, unsigned log2) {
 void case_lost_record(Program& p) {
   if (!case_queue(p, 2) || tb_case_begin(1) == 0) return;
   jice_queue* q = &p.queues[0];
+  // the set-up takes the queue's indices where the engine left them: job i has index base + i
+  const uint16_t base = q->done;
   for (unsigned i = 0; i < 4; i++) {
     if (!post_next(p, q)) return;
   }
@@ -291,9 +293,9 @@ void case_lost_record(Program& p) {
   ring(q);
   request(kWait, 0, 200);
   if (!serve_irq(p, &st)) return;
-  if (q->done != 5) {
-    error("lost record: %u completions taken with the descriptor of index 5 unread (4 due)",
-          unsigned(uint16_t(q->done)));
+  if (uint16_t(q->done - base) != 5) {
+    error("lost record: %u completions taken with the descriptor of job 5 unread (5 due)",
+          unsigned(uint16_t(q->done - base)));
   }
   request(kHoldRd, 0, 0);
   while (p.outstanding != 0) {
