@@ -301,9 +301,10 @@ make target is named:
 * ``make lint`` and ``make elab``: clean.
 * ``make formal`` files, each run alone with a 1,500 s bound (``sby`` in the build folder, not
   through ``make formal``): ``cmac_chain_slot`` (AesSlot_A, AesHold_A) proved by abc pdr in
-  7 s; ``cmac_chain_mac`` (MacLive_A) and ``cmac_chain_count`` (Blocks_A), each alone, were
-  left undecided by abc pdr after 1,500 s on the loaded machine (TIMEOUT): listed known
-  failures (``doc/known-issues.rst``); ``make formal`` gives each 120 s.
+  7 s. ``cmac_chain_count`` (Blocks_A) and ``cmac_chain_mac`` (MacLive_A) prove with inductive
+  lemmas in their wrappers: the block count by abc pdr at a pool of 8 (17 s of CPU time), the
+  MAC property by 3-step k-induction at a pool of 4, the smallest the unit allows (8 s); at a
+  pool of 8 its induction step was not decided in 10 minutes (``formal.rst``).
 
 Not run: ``make perf`` as a whole (only its CMAC and XPN folders ``top_perf_next`` and
 ``top_perf_next_bc``), ``make coverage``, ``make mutants``, synthesis of the unit or of the
