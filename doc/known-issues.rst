@@ -132,6 +132,11 @@ Failing tests
 Verification and sign-off not run yet
 =====================================
 
+* The new doorbell, driver and lost-record/flush cases (``top_doorbell(_bc)``,
+  ``top_driver_slow(_bc)``, the added cases of ``top_driver(_bc)``) pass on this RTL, but their
+  runs on the RTL and driver before the doorbell check and the slot rewrite were not completed
+  (the model builds did not finish on the loaded machine), so it is not shown that each fails
+  without its mend.
 * CI time on 2 cores: ``bash .ci/run`` took 150 min of CPU time for lint, elab, formal and
   ``test-rest`` alone (51 min 14 s of wall time on 8 shared cores), so on a 2-core machine those
   phases need at least 75 minutes and the whole run with ``coverage`` and ``mutants`` is expected
@@ -158,11 +163,16 @@ Verification and sign-off not run yet
   placed figure for the units not in the table. Laid out: ``aes``, ``tag`` and ``ghash``; not
   yet: ``ctx``, ``regs``, ``sched``, ``rdma``, ``wdma``, ``fmt``, ``inl`` (about 3 hours each on
   this machine, one at a time). The ``tag`` row is of the RTL before the AES-CMAC join and the
-  job tag per entry: the unit changed after it and is to be laid out again.
+  job tag per entry: the unit changed after it and is to be laid out again. Every row of that
+  table was laid out with the SDC before its minimum port delays: the hold checks at the ports
+  then could not fail, so none of those rows signs off hold at the ports. Layouts of ``aes``,
+  ``ghash`` and ``tag`` with the present SDC were started; ``aes`` and ``ghash`` were stopped
+  unfinished (the machine ran short of memory), ``tag``: see ``doc/synthesis.rst``, "Layout
+  results". The doorbell check changed ``sched``, ``regs`` and ``wdma``, which have no layout.
 * Gate-level: ``make gatesim`` has not run on a netlist of this RTL (the synthesis of
-  body-controller was stopped unfinished on the loaded machine), so the requirement that the
-  netlist leaves reset from X with every control output known is not shown. The netlist runs
-  only the reset test from X in Icarus; no top-level test has run on the netlist (``tb_jice_top`` reads internal
+  body-controller was stopped unfinished on the loaded machine), so the requirement that the netlist
+  leaves reset from X with every control output known is not shown. The netlist runs only the reset
+  test from X in Icarus; no top-level test has run on the netlist (``tb_jice_top`` reads internal
   signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and the
   platform's flop models are UDP tables that Verilator does not read).
 * The check of the paths between the two clocks (``syn/sta.tcl``) ran once, in ``make synth

@@ -53,9 +53,14 @@ Measured by `make test` (unit and top-level tests) unless another target is name
   queue), compact and gather/scatter descriptors, completion records written after their data
   with a PHASE bit that flips on every ring wrap (software finds completions without a register
   read), status codes for every malformed field, bus errors that end only their own job; the
-  register file refuses (PSLVERR) a doorbell that would overrun the ring, ring registers of a
-  queue that is not idle, and enabling or ringing a queue while its flush is pending
-  (`top_rings`, `top_rings_bc`).
+  register file refuses (PSLVERR) a doorbell that would overrun the ring (counted against the
+  records whose write the engine has requested, so a slot whose record software took by PHASE
+  is free at once, before the record's write response), ring registers of a queue that is not
+  idle, and enabling or ringing a queue while its flush is pending (`top_rings`, `top_rings_bc`,
+  `top_doorbell`, `top_doorbell_bc`). The driver (`sw/`) reports a refused doorbell
+  (`-JICE_EBUSY`, the descriptors stay posted) and rewrites the completion slot of every index
+  that gets no record (a failed record write, a descriptor dropped by a flush) before it posts
+  into it again (`top_driver`, `top_driver_slow` and their body-controller runs).
 - AXI4 read DMA with 16 outstanding ID-tagged bursts, a reorder buffer and unaligned gather
   realignment; AXI4 write DMA with unaligned scatter, byte strobes, tag and completion writes.
 - Crypto core: unrolled AES pipeline with four stages per round (three for a composite-field
@@ -143,15 +148,16 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | What | Target | Measured | Make target |
 |------|--------|----------|-------------|
 | AES-256-GCM, 4 KiB jobs, 32 B AAD, 50-cycle memory | >= 0.92 output beats/cycle | 0.963 | `make perf` |
-| 64 B jobs, 16 B AAD, key change on every job, 8 queues | <= 10 cycles/job | 9.111 | `make perf` |
+| 64 B jobs, 16 B AAD, key change on every job, 8 queues, 960 jobs | <= 10 cycles/job | encryptions, queue weights 1 to 4: 9.506; encryptions, every queue at its reset WEIGHT: 9.907; reset WEIGHT, every other job a decryption: 11.180 (missed: the 16 read IDs and the read bus bind, each decryption reads its tag as a tenth R beat, `doc/known-issues.rst`) | `make perf` (`top_perf`) |
 | AES-CMAC, 16 B messages, 4 B MAC, key change on every job, 8 queues | <= 10 cycles/job | 5.884 | `make perf` (`top_perf_next`) |
 | AES-CMAC, 64 B messages, AES-256 keys, key change on every job, 8 queues | <= 16 cycles/job | 9.937 | `make perf` (`top_perf_next`) |
 | AES-CMAC, one 4 KiB message alone (INFO) | one block per AES latency | 0.988 blocks per 57 cycles (doorbell to completion record; the chaining unit alone: 57.004 cycles per block, `dv/unit/cmac`) | `make perf` (`top_perf_next`) |
 | AES-CMAC, eight 4 KiB messages on eight queues | >= 8 blocks per AES latency | 6.957 (missed, `doc/known-issues.rst`) | `make perf` (`top_perf_next`) |
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
 | Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
-| Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (protect 97, validate 96); <= 72 cycles for every protected frame | protect 6.000 and 96.000 cycles/frame, validate 6.000 and 96.000, AES-128 and AES-256; worst first-beat latency 72 over every protected frame, also under look-aside saturation; validate first beat 79 (no target) | `make perf` (`top_perf`) |
-| Look-aside minimum share under a saturating stream of 64-byte protected frames (`INL_LA_SHARE.N`, INFO) | none (0 keeps strict priority) | look-aside share of the core's input cycles 0.000 with N = 0, 0.143 with N = 1 and 4 (one cycle per frame), 0.077 with N = 12; worst first beat 72 with N = 0, 73 with N > 0; the stream at N = 4 under look-aside load 7.000 cycles/frame (`doc/core.rst`, "Look-aside minimum share") | `make test` (`top_inline_share`), `make perf` |
+| Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (protect 97, validate 96); <= 72 cycles for every protected frame | protect 6.000 and 96.000 cycles/frame, validate 6.000 and 96.000, AES-128 and AES-256; worst first-beat latency 72 over every protected frame of these streams, also under look-aside saturation; validate first beat 79 (no target) | `make perf` (`top_perf`) |
+| Inline first-beat latency of every protected frame in streams of short and mixed frames (AES-256, egress always ready) | <= 72 cycles | missed: 79 in 30 back-to-back frames of 21 to 40 bytes, 74 to 81 in trains of 16 equal frames of 21 to 48 bytes (72 from 49 bytes on), 76 to 77 after a validated 600-byte frame, 73 to 78 in random streams (`doc/known-issues.rst`) | `make test` (`top_inline_latency`, a listed known failure) |
+| Look-aside minimum share under a saturating stream of 64-byte protected frames (`INL_LA_SHARE.N`, INFO) | none (0 keeps strict priority); with N > 0 every look-aside job completes within the bound of `doc/core.rst`, "Look-aside minimum share" | look-aside share of the core's input cycles 0.000 with N = 0, 0.143 with N = 1 and 4, 0.077 with N = 12; worst first beat 72 with N = 0, 73 with N > 0 (`top_inline_share`); four 64-byte AES-256 jobs posted into a stream of 400 frames: the last record 408 cycles after the doorbell with N = 1 and 4, 588 with N = 12, all inside the stream; with N = 0 after the stream (2,448); body-controller: 2,598 (N = 1) and 4,961 (N = 12) cycles, inside streams of 9,905 and 20,897 (`top_inline_share_bound`, `top_inline_share_bound_bc`) | `make test` |
 | Inline XPN (GCM-AES-XPN-256) protect: first ingress beat to first egress beat, ICV delay, back-to-back 64 B and 1,514 B streams | <= 72 cycles, <= 16 cycles, 6 and egress beats + 1 cycles/frame | 72 alone and worst over both streams, ICV 1, 6.000 and 97.000 cycles/frame (PNs across 2^32) | `make perf` (`top_perf_next`) |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 413 passed, 0 failed at zonal-gateway and at body-controller (58 of the cases padded short frames, SL nonzero) | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
