@@ -262,9 +262,10 @@ number is in INL_PN_CTX; clearing the bit lets the next pending context in";
     jice_wait_write = true;
     jice_rw_f N[7:0] = 0;
     N->desc = "0: strict priority of the inline port (an inline slot always goes first). 1 to
-255: once N inline slots have entered the crypto core while a look-aside item waited, the next
-inline frame start (its J0 slot) waits one cycle and the look-aside item takes that cycle; a
-frame in progress is never cut";
+255: once N inline slots have entered the crypto core while look-aside work waited (an item, or a
+hash whose last block has entered), the next inline frame start (its J0 slot) waits one AES input
+cycle, which goes to the look-aside path; a frame in progress is never cut. A look-aside job then
+completes within the bound of the crypto core specification, section Look-aside minimum share";
   } INL_LA_SHARE @ 0x04C;
 
   reg {
