@@ -57,18 +57,17 @@ Targets
 =======
 
 * 64-byte jobs with 16 bytes of AAD, the key changing on every job across eight queues (target
-  10 cycles per job; ``top_perf``, 960 jobs, a steady window of 623 job periods, met only below
-  the target by more than one period over the window): 9.523 with queue weights 1 to 4 and
-  encryptions (met), 9.986 with every queue at its reset WEIGHT (missed: within one period of
-  the target) and 11.177 at the reset WEIGHT with half of the jobs decryptions (missed), seed
-  17, the key-change part of the test run alone. The 16 read bus IDs bound these jobs: each
-  burst holds its ID for the 50-cycle read latency plus its beats and any wait for the R
-  channel, and 15.5 to 15.7 IDs were busy on average with the next burst waiting for an ID in
-  70 % of the cycles. At the reset WEIGHT the scheduler reads descriptors two per burst (half a
-  burst per job); a decryption adds its expected-tag burst and R beat (3 bursts and 9.5 beats
-  per job on average), which leaves the 16 IDs no room at 10 cycles per job. Reads of four
-  descriptors per burst (a quarter of a burst per job) are not built or measured.
-  ``top_perf`` is a listed known failure for these two lines.
+  10 cycles per job; ``make perf``, ``top_perf``, 960 jobs, a steady window of 623 job periods,
+  met only below the target by more than one period over the window): 9.506 with queue weights
+  1 to 4 and encryptions and 9.907 with every queue at its reset WEIGHT (both met), 11.180 at the
+  reset WEIGHT with every other job of a queue a decryption (missed). The 16 read bus IDs bound
+  these jobs: each burst holds its ID for the 50-cycle read latency plus its beats and any wait
+  for the R channel; in a trace of the key-change part run alone, 15.5 to 15.7 IDs were busy on
+  average and the next burst waited for an ID in 70 % of the cycles. At the reset WEIGHT the
+  scheduler reads descriptors two per burst (half a burst per job); a decryption adds its
+  expected-tag burst and R beat (3 bursts and 9.5 R beats per job on average), which leaves the
+  16 IDs no room at 10 cycles per job. Reads of four descriptors per burst (a quarter of a burst
+  per job) are not built. ``top_perf`` is a listed known failure for the decryption line.
 * AES-CMAC, eight 4 KiB messages on eight queues (``make perf``, ``top_perf_next``,
   ``cmac_4k_x8_blocks_per_aes_latency``): 6.957 blocks per AES-256 latency of 57 cycles (target
   8; before the chaining unit's block pool about 1, one message after the other). The formatter
