@@ -271,7 +271,7 @@ routed design with its extracted parasitics (``syn/pnr_corners.tcl``), table pri
 Unit      Commit   Cells   Macros  Area um^2  Util %  WC setup    WC hold    BC setup    BC hold    DRC  Grid  Routed
 ========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 aes-bc    a7f0601  14,488  0       1,871.1    52.4    +522.5/0.0  +39.0/0.0  +969.9/0.0  +8.4/0.0   0    ok    yes
-tag-bc    060ced2  5,394   0       714.8      55.3    +392.3/0.0  +62.2/0.0  +588.2/0.0  +23.0/0.0  0    ok    yes
+tag-bc    243a9cd  8,073   0       932.1      57.4    +213.4/0.0  +53.9/0.0  +508.8/0.0  +11.1/0.0  0    ok    yes
 ghash-bc  3de7114  36,783  0       4,884.6    52.5    +97.9/0.0   +70.9/0.0  +501.6/0.0  +25.6/0.0  0    ok    yes
 ========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 
@@ -285,12 +285,13 @@ left +39.0 and +8.4 ps). The unit's RTL (``rtl/aes``) is unchanged from that com
 release; the packages it reads changed only in fields it does not use (the configuration's
 ``InlFrameBytes`` and the inline egress status).
 
-``tag`` at body-controller: the main line's RTL at commit 060ced2 with the ``syn/`` files of
-the release before this one; routed with no DRC violation and no negative slack at either
-corner, power grid connected. Its detailed routing was killed once when the machine ran out of
-memory and was resumed from the global route. ``rtl/tag`` changed after that run (the AES-CMAC
-join and the job tag checked per entry): the row stands for the earlier RTL and the unit is to
-be laid out again (``known-issues.rst``).
+``tag`` at body-controller: commit 243a9cd, the RTL of this release (``rtl/tag`` and the
+packages it reads are the same in this release but for fields it does not use) with the SDC's
+minimum port delays taken from a flop's clock pin; routed with no router DRC violation and no
+negative setup or hold slack at either corner, power grid connected; clock tree synthesis
+inserted 435 hold buffers. ``aes`` and ``ghash`` were laid out with the SDC before its minimum
+port delays (their rows), where an input's or output's hold check could not fail; their runs
+with the present SDC were stopped unfinished (``known-issues.rst``).
 
 ``ghash`` at body-controller: the main line at commit 3de7114 (``rtl/ghash`` and the common cells
 it uses are the same in this release; the ``syn/`` changes since then are in the two-clock part
