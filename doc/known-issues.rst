@@ -155,19 +155,17 @@ Verification and sign-off not run yet
   only); no make target measures installs under inline traffic at body-controller
   (``top_inline_install`` runs at zonal-gateway).
 
-* ``make pnr`` (layout of body-controller, unit by unit: ``doc/synthesis.rst``, "Layout") has
-  laid out only the units of the table there; the crypto core's glue (``core``) and the top-level
-  glue (``top``) need the laid-out units as blocks with abstracts, which the flow setup does not
-  produce, so ``syn/run_pnr`` stops on them and they are not laid out. The README quotes no
-  placed figure for the units not in the table. Laid out: ``aes``, ``tag`` and ``ghash``; not
-  yet: ``ctx``, ``regs``, ``sched``, ``rdma``, ``wdma``, ``fmt``, ``inl`` (about 3 hours each on
-  this machine, one at a time). The ``tag`` row is of the RTL before the AES-CMAC join and the
-  job tag per entry: the unit changed after it and is to be laid out again. Every row of that
-  table was laid out with the SDC before its minimum port delays: the hold checks at the ports
-  then could not fail, so none of those rows signs off hold at the ports. Layouts of ``aes``,
-  ``ghash`` and ``tag`` with the present SDC were started; ``aes`` and ``ghash`` were stopped
-  unfinished (the machine ran short of memory), ``tag``: see ``doc/synthesis.rst``, "Layout
-  results". The doorbell check changed ``sched``, ``regs`` and ``wdma``, which have no layout.
+* ``make pnr`` (layout of body-controller, unit by unit: ``doc/synthesis.rst``, "Layout") has laid
+  out only the units of the table there; the crypto core's glue (``core``) and the top-level glue
+  (``top``) need the laid-out units as blocks with abstracts, which the flow setup does not produce,
+  so ``syn/run_pnr`` stops on them and they are not laid out. The README quotes no placed figure for
+  the units not in the table. Laid out: ``aes``, ``tag`` and ``ghash``; not yet: ``ctx``, ``regs``,
+  ``sched``, ``rdma``, ``wdma``, ``fmt``, ``inl`` (about 3 hours each on this machine, one at a
+  time). The ``aes`` and ``ghash`` rows were laid out with the SDC before its minimum port delays:
+  the hold checks at their ports then could not fail, so those rows do not sign off hold at the
+  ports; their layouts with the present SDC were started and stopped unfinished (the machine ran
+  short of memory). ``tag`` is laid out with the present SDC. The doorbell check changed ``sched``,
+  ``regs`` and ``wdma``, which have no layout.
 * Gate-level: ``make gatesim`` has not run on a netlist of this RTL (the synthesis of
   body-controller was stopped unfinished on the loaded machine), so the requirement that the netlist
   leaves reset from X with every control output known is not shown. The netlist runs only the reset
