@@ -263,14 +263,16 @@ bool case_queue(Program& p, unsigned log2) {
   return rc == 0;
 }
 
-// A record write that fails (index 1 of a ring of 4): jobs 0 to 3, taken by PHASE and, for
-// index 1, through jice_take_lost; job 4; then job 5 into slot 1 with descriptor reads held, and
-// the interrupt of job 4 served: nothing may be taken for index 5 before its descriptor is read
+// A record write that fails in a ring of 4, that of job 1: jobs 0 to 3, taken by PHASE and, for
+// job 1, through jice_take_lost; job 4; then job 5 into job 1's slot with descriptor reads held,
+// and the interrupt of job 4 served: nothing may be taken for job 5 before its descriptor is read
 void case_lost_record(Program& p) {
-  if (!case_queue(p, 2) || tb_case_begin(1) == 0) return;
+  if (!case_queue(p, 2)) return;
   jice_queue* q = &p.queues[0];
-  // the set-up takes the queue's indices where the engine left them: job i has index base + i
+  // the set-up takes the queue's indices where the engine left them: job i has index base + i,
+  // so job 1's record is in ring slot (base + 1) mod 4, the slot job 5 is posted into
   const uint16_t base = q->done;
+  if (tb_case_begin(1, (base + 1u) & 3u) == 0) return;
   for (unsigned i = 0; i < 4; i++) {
     if (!post_next(p, q)) return;
   }
@@ -321,7 +323,7 @@ bool poll_one(Program& p, jice_queue* q) {
 // A flush that drops descriptors (ring of 16, sixteen jobs), then forty jobs one at a time
 // after jice_queue_enable
 void case_flush(Program& p) {
-  if (!case_queue(p, 4) || tb_case_begin(2) == 0) return;
+  if (!case_queue(p, 4) || tb_case_begin(2, 0) == 0) return;
   jice_queue* q = &p.queues[0];
   for (unsigned i = 0; i < 16; i++) {
     if (!post_next(p, q)) return;
@@ -353,7 +355,7 @@ void case_flush(Program& p) {
 // ends with PSLVERR): jice_doorbell returns -JICE_EBUSY and keeps the job posted, and the next
 // jice_doorbell rings it
 void case_refused_doorbell(Program& p) {
-  if (tb_case_begin(3) == 0) return;
+  if (tb_case_begin(3, 0) == 0) return;
   jice_queue* q = &p.queues[0];
   uint16_t prod = q->prod;
   if (!post_next(p, q)) return;

@@ -65,6 +65,7 @@ class jice_test_driver extends jice_test_base;
   bit ring_mix;
   int unsigned cases;
   int unsigned saved_ar_pct;
+  int unsigned err_slot;  // ring slot of the failing record write of the lost-record case
   bit refuse_prod;
 
   function new(jice_env env);
@@ -240,10 +241,10 @@ class jice_test_driver extends jice_test_base;
   endfunction
 
   // The jobs of a case on queue 0: c = 1 the lost record (six 64-byte encryptions, an error
-  // response to the record write of index 1 of the ring), c = 2 the flush (sixteen jobs of 1,000
+  // response to the record write of ring slot slot_i), c = 2 the flush (sixteen jobs of 1,000
   // to 2,000 bytes, then forty of up to 256 bytes), c = 3 the refused doorbell (one 64-byte
   // encryption); returns their number (0: the cases are off)
-  function int unsigned case_begin(int unsigned c);
+  function int unsigned case_begin(int unsigned c, int unsigned slot_i);
     int unsigned n;
     if (cases == 0) return 0;
     n = (c == 1) ? 6 : (c == 2) ? 56 : 1;
@@ -256,7 +257,10 @@ class jice_test_driver extends jice_test_base;
       j.build(env.mem, env.alloc);
       jobs.push_back(j);
     end
-    if (c == 1) env.mem.add_wr_err(cbase[0] + CplBytes, CplBytes);
+    if (c == 1) begin
+      err_slot = slot_i;
+      env.mem.add_wr_err(cbase[0] + CplBytes * err_slot, CplBytes);
+    end
     avail = jobs.size();
     return n;
   endfunction
@@ -265,7 +269,7 @@ class jice_test_driver extends jice_test_base;
   // lost-record case, before the driver posts into that slot again
   function void case_reads(bit hold);
     if (hold) begin
-      env.mem.remove_errs_at(cbase[0] + CplBytes);
+      env.mem.remove_errs_at(cbase[0] + CplBytes * err_slot);
       saved_ar_pct         = env.slv.ar_ready_pct;
       env.slv.ar_ready_pct = 0;
     end else begin
@@ -456,8 +460,8 @@ function automatic void tb_case_ring(input int unsigned log2, output longint uns
   drv_test.case_ring(log2, dbase, cbase);
 endfunction
 
-function automatic int unsigned tb_case_begin(input int unsigned c);
-  return drv_test.case_begin(c);
+function automatic int unsigned tb_case_begin(input int unsigned c, input int unsigned slot);
+  return drv_test.case_begin(c, slot);
 endfunction
 
 function automatic void tb_dropped(input int unsigned q, input int unsigned first,
