@@ -1,6 +1,7 @@
 // Attaches the GHASH stream checker (jice_ghash_take_sva) to both streams of every jice_ghash
 // instance, the inline one with the take check (testbench only; listed by the test folders of
-// dv/formal/ghash_take, which run the crypto core unit test with it).
+// dv/formal/ghash_take and by the crypto core unit tests, which share one model per
+// configuration with it: the checker only reads the streams).
 bind jice_ghash jice_ghash_take_sva #(
   .HpowBits($bits(hpow_i[jice_ghash_pkg::StreamInline]))
 ) u_take_sva (
