@@ -18,18 +18,25 @@ lists and flags of its tests' ``test.conf`` with the flags of ``dv/bin/run_test`
 =============  ================  ===============================================================
 Build          Configuration     Tests
 =============  ================  ===============================================================
-``zgw``        zonal-gateway     top_smoke, top_directed, top_random, top_errors, top_flush,
-                                 top_reset, top_lists, top_vectors, top_regs, top_wrr,
-                                 top_driver, top_rings, top_inline_vectors, top_inline_random,
-                                 top_inline_errors, top_inline_replay, top_inline_cross,
-                                 top_inline_upstream, top_inline_xpn, top_keys_rotate,
-                                 top_keys_hpow, top_keys_policy, top_keys_ecc,
-                                 top_keys_zeroize, top_inline_ecc, top_inline_install,
-                                 top_reset_domain, top_cmac_vectors, top_cmac_random
-``bc``         body-controller   the same tests (``_bc`` directories, ``top_keys_hpow_bc``
-                                 among them) but top_vectors (its vector file has AES-192
-                                 cases, which body-controller does not build) and
-                                 top_inline_install (a zonal-gateway test only)
+``zgw``        zonal-gateway     every zonal-gateway test of ``dv/top`` but the ``_macro`` ones:
+                                 top_smoke, top_smoke_seeded_init, top_directed, top_random,
+                                 top_errors, top_err_next, top_flush, top_reset, top_lists,
+                                 top_vectors, top_regs, top_wrr, top_secure, top_driver,
+                                 top_driver_slow, top_doorbell, top_rings, top_perf,
+                                 top_perf_next, top_inline_vectors, top_inline_random,
+                                 top_inline_errors, top_inline_errors_steps,
+                                 top_inline_replay, top_inline_cross, top_inline_upstream,
+                                 top_inline_xpn, top_inline_xpn_thresh, top_inline_latency,
+                                 top_inline_continuity, top_inline_sl, top_inline_share,
+                                 top_inline_share_bound, top_keys_rotate, top_keys_hpow,
+                                 top_keys_policy, top_keys_ecc, top_keys_zeroize,
+                                 top_inline_ecc, top_inline_install, top_reset_domain,
+                                 top_cmac_vectors, top_cmac_random
+``bc``         body-controller   the same tests (``_bc`` directories) but top_vectors (its
+                                 vector file has AES-192 cases, which body-controller does not
+                                 build), top_smoke_seeded_init, top_inline_errors_steps,
+                                 top_inline_latency, top_inline_share and top_inline_install
+                                 (zonal-gateway tests only)
 ``zgw_macro``  zonal-gateway     top_smoke_macro, top_random_macro, top_keys_ecc_macro
 ``bc_macro``   body-controller   top_smoke_macro_bc, top_random_macro_bc, top_keys_ecc_macro_bc
 =============  ================  ===============================================================
@@ -41,24 +48,19 @@ with the ASAP7 mappings cannot: ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS`` s
 bodies of the RAM wrappers and of the clock gate at compile time (the macro grids of
 ``jice_ram_1p_asap7`` and ``jice_ram_2p_asap7``, which the plain builds do not compile, and
 the ICG cell in place of the latch gate), so they get a model of their own per configuration.
-The builds add ``dv/top/jice_cov_dpi.cpp`` and ``+define+JICE_TB_COVERAGE`` (see below). Not
-run: the mid-range tests (``top_smoke_mid``, ``top_directed_mid``; not a shipped
-configuration), ``top_smoke_seeded_init`` (the smoke test again from another initial state),
-``top_inline_errors_steps`` (``top_inline_errors`` again with more counter reads; a known
-failure),
-``top_perf(_bc)`` (a run with them showed no line, branch or bin that only they hit, so they
-would add about 45 s of test time for nothing), ``top_perf_next(_bc)`` (the AES-CMAC and XPN
-performance figures) and ``top_inline_continuity(_bc)`` (380,000 cycles at body-controller);
-whether these last two hit a line, branch or bin that the list misses was not measured. The
-AES-CMAC tests (``top_cmac_vectors``, ``top_cmac_random``), ``top_inline_xpn``,
-``top_inline_upstream`` and ``top_rings`` (and their ``_bc`` directories) joined the lists with
-the cover points of the AES-CMAC status and detail codes and of the design events.
+The builds add ``dv/top/jice_cov_dpi.cpp`` and ``+define+JICE_TB_COVERAGE`` (see below), which
+count and write coverage and change no cycle of the design. So ``make check`` runs every
+top-level test of the two shipped configurations here, once, for its verdict and its coverage,
+and builds no plain ``tb_jice_top`` of those configurations; ``make test`` runs the same tests
+on plain models. Not run here: the mid-range tests (``top_smoke_mid``, ``top_directed_mid``;
+not a shipped configuration, run by ``test-rest``) and the unit testbenches (``dv/unit``).
 
-The four builds and all tests share a pool of ``COV_JOBS`` slots (``TEST_JOBS`` when only it is
-set; half the cores, 1 to 4, by default), and the builds take one more token each, so at most one
-model builds at a time: a model is built as soon as the build token and a slot are free and its
-tests are queued behind it, so the tests of one build run while the next model builds. Each build
-runs ``VERILATOR_JOBS`` C++ jobs (default: the cores divided by the slots). The tests run with the
+The four models are built one after the other in the order of the table by one builder, which
+holds one of ``COV_JOBS`` slots (``TEST_JOBS`` when only it is set; by default one per core, 1 to
+8, as a simulation runs on one core); the tests take the other slots (at least one), each
+model's tests queued as soon as it is built, so the tests of one build run while the next model
+builds, and after the last build the builder's slot goes to the tests. Each build runs
+``VERILATOR_JOBS`` C++ jobs (default: every core). The tests run with the
 plusargs of their own ``test.conf``, ``+verilator+rand+reset+2`` and ``+verilator+seed+N`` (N the
 test's ``+seed``, as ``dv/bin/run_test``), longest first, each writing
 ``build/cov/<test>/coverage.dat``; the wall-clock limit of each is twice that of its ``test.conf``.

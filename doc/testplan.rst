@@ -737,6 +737,63 @@ body-controller only 0.01 (0.024 measured: the iterative AES serves the inline s
 as INFO lines (the targets are zonal-gateway's; the look-aside targets are not run there).
 ``make perf`` runs both.
 
+Continuous integration
+======================
+
+``bash .ci/run`` runs ``make check``: ``lint``, ``elab``, ``formal``, ``test-rest``,
+``coverage`` and ``mutants``, one after the other. Each of the 143 test directories runs once
+in it, by the pass rule of ``dv/bin/run_test``:
+
+* the 86 top-level tests of the two shipped configurations on the four coverage models of
+  ``make coverage`` (coverage document, "What is run"), which give their verdicts and their
+  coverage; so ``make check`` builds no plain ``tb_jice_top`` of zonal-gateway or
+  body-controller. Coverage counting changes no cycle: on the coverage model ``top_perf``
+  printed the ``make perf`` figures of the README (0.963 beats per cycle, 9.506, 9.907 and
+  11.180 cycles per job, 72 cycles);
+* ``test-rest`` (``dv/bin/run_tests`` with ``TEST_EXCLUDE``): the other 57, the unit
+  testbenches, the Verilator runs of the formal properties and the mid-range tests, on plain
+  models at -Os but ``ram`` at -O0 (``CI_O0_TESTS`` of the Makefile); the crypto core unit
+  tests and ``formal_ghash_take_sva(_bc)`` share one model per configuration, as the GHASH take
+  checker only reads the streams;
+* ``mutants``: each mutant's test on its copy at -O0, the top-level baseline runs at -O0 too.
+
+``make test`` runs all 143 on plain models at -Os. Each result line of ``dv/bin/run_test``
+gives the wall time and the CPU time (user plus system) of the model build and of the run;
+``run_tests`` closes with their sums, ``run_coverage`` prints them per build and test.
+
+Measured on this tree (CPU time from ``time`` and the result lines; "2 cores": pinned with
+``taskset -c 0,1`` to two cores kept free of other work; "shared": on the six other cores of
+the eight-core machine, loaded by other builds):
+
+=======================  =================  ==============================================
+Phase                    Wall, CPU time     Largest items (CPU time)
+=======================  =================  ==============================================
+``make lint``            2 min 59 s, 164 s  shared
+``make elab``            4 min 17 s, 232 s  shared
+``make formal``          15 min 21 s,       shared, ``FORMAL_JOBS=2``; 29 proved, 24 cover
+                         869 s              runs reached, 0 failed
+``make test-rest``       not timed whole    builds below; runs of the 57 tests short (the
+                                            longest: core 31 s, core_share 30 s,
+                                            ``top_directed_mid`` 28 s)
+``make coverage``        82 min 52 s,       2 cores; builds 3,678 s (zonal-gateway 1,695,
+                         9,250 s            body-controller 853, ASAP7 724 and 406); runs
+                                            5,530 s (``top_cmac_vectors`` 771,
+                                            ``top_cmac_vectors_bc`` 462, ``top_perf`` 263,
+                                            ``top_inline_random`` 206,
+                                            ``top_inline_continuity`` 201)
+``make mutants``         not run whole      ``run_mutants c08 c02`` (shared,
+                                            ``MUTANT_JOBS=1``): 8 min 2 s, 621 s, both
+                                            killed; baseline ``top_smoke_bc`` at -O0 218 s
+                                            build, 1.6 s run, ``aes_bc`` reused; copies:
+                                            ``top_smoke_bc`` 279 s, ``aes_bc`` 53 s
+=======================  =================  ==============================================
+
+Other builds measured (``dv/bin/run_test``, shared cores): a plain ``tb_jice_top`` at the
+mid-range configuration at -Os 699 s (``make check`` built five more plain ``tb_jice_top`` at
+zonal-gateway and body-controller before their tests moved to the coverage models), the crypto
+core unit model 594 s at zonal-gateway and 194 s at body-controller, ``ram`` 463 s at -Os for a
+3 s run against 239 s at -O0 for a 12 s run (2 cores).
+
 Vectors
 =======
 
@@ -797,12 +854,9 @@ Not covered yet
   completion record write (observable events), not by its context read: a job posted before a
   request but read after the write may use the new key, which the programming model allows, so
   it is admitted with both versions.
-* ``make coverage`` runs the top-level tests of both shipped configurations but the mid-range
-  tests (``top_smoke_mid``, ``top_directed_mid``: not a shipped configuration),
-  ``top_smoke_seeded_init`` (the smoke test again, from another initial state),
-  ``top_inline_errors_steps``, ``top_perf(_bc)``, ``top_perf_next(_bc)`` and
-  ``top_inline_continuity(_bc)`` (coverage document, "What is run"); the unit testbenches
-  (``dv/unit``) are not part of it.
+* ``make coverage`` runs every top-level test of both shipped configurations; the mid-range
+  tests (``top_smoke_mid``, ``top_directed_mid``: not a shipped configuration) and the unit
+  testbenches (``dv/unit``) are not part of it (coverage document, "What is run").
 * A reset of one input alone resets both domains (integration guide); ``top_reset_domain`` and
   ``top_reset_domain_bc`` pulse each input alone under jobs and APB traffic. A reset of one
   domain's logic alone cannot happen in ``jice_top`` and is not tested.

@@ -190,23 +190,31 @@ the same files under every version):
     bash .ci/run  # the tests: checks every tool first, installs the Python packages into
                   # build/venv, then make check
 
-`make check` runs `lint`, `elab`, `formal`, `test-rest`, `coverage` and `mutants`: the top-level
-tests of the coverage lists (64 of the 135 test directories) run once, on the coverage models,
-which give both their verdicts and the coverage; `test-rest` runs the other 71, and `make test`
-runs all of them. `make perf`, `make vectors VECTORS=FILE`, `make regress [SEED=N]`,
-`make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]`, `make pnr UNIT=... [CONFIG=bc]`
-with `make pnr-report`, and `make gatesim` are described in the Makefile header. A failing seed
+`make check` runs `lint`, `elab`, `formal`, `test-rest`, `coverage` and `mutants`: every
+top-level test of the two shipped configurations (86 of the 143 test directories) runs once, on
+the coverage models, which give both its verdict and its coverage; `test-rest` runs the other 57
+(unit tests, the Verilator runs of the formal properties, the two mid-range top-level tests), and
+`make test` runs all of them on plain models. `make perf`, `make vectors VECTORS=FILE`,
+`make regress [SEED=N]`, `make synth UNIT=aes|ghash|tag|core|ctx|top [CONFIG=zgw|bc|mid]`,
+`make pnr UNIT=... [CONFIG=bc]` with `make pnr-report`, and `make gatesim` are described in the
+Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
-CI time. `bash .ci/run` on a clean clone with an empty HOME, on the eight-core machine shared
-with other builds (`time`): lint, elab, formal and `test-rest` took 51 min 14 s of wall time and
-150 min of CPU time (user plus system); `coverage` and `mutants` were not timed on this tree.
-The previous release's tree (fewer tests and proofs) passed the landing CI in 1,786 s. No
-2-core run (`taskset -c 0,1`) was completed (one was stopped when the disk filled); from the CPU
-time alone the phases before coverage need at least 75 minutes on 2 cores, so the whole run on
-2 cores is expected to exceed 120 minutes (`doc/known-issues.rst`). The test, coverage
-and mutant runners start half as many jobs as the machine has cores (1 to 4), each build with
-the cores shared among them; the formal runner starts one proof file per core.
+CI time. Measured on this tree phase by phase (`time`, CPU time = user plus system), not as one
+`bash .ci/run`: `make coverage` on two cores kept free of other work (`taskset -c 0,1`) took
+82 min 52 s of wall time and 154 min of CPU time (the four coverage builds 61 min: zonal-gateway
+1,695 s, body-controller 853 s, their ASAP7 builds 724 s and 406 s; the 86 runs 92 min, of
+which `top_cmac_vectors` 771 s and `top_cmac_vectors_bc` 462 s); `make test-rest` was not timed
+whole (its model builds are in `doc/testplan.rst`); on the other six cores, shared with other builds: `make lint`
+164 s of CPU time (2 min 59 s), `make elab` 232 s (4 min 17 s), `make formal` with
+`FORMAL_JOBS=2` 869 s (15 min 21 s). `make mutants` was not run whole on this tree (two
+mutants: 621 s). Lint, elab, formal and coverage alone add up to 175 min of CPU time; with
+test-rest and mutants the whole run is expected to need more than the 240 CPU-minutes that a
+2-core machine has in 120 minutes, so it is still expected to exceed 120 minutes there
+(`doc/known-issues.rst`). Per test and model the costs are in `doc/testplan.rst` ("Continuous
+integration"); `dv/bin/run_test` prints them in its result line. The test and mutant runners
+start one job per core (1 to 4), the coverage runner one per core (1 to 8) with one model build
+at a time; the formal runner starts one proof file per core.
 
 The vector generator uses the Python `cryptography` package (pinned in `dv/requirements.txt`) and
 OpenSSL's libcrypto through ctypes for IV lengths that `AESGCM` rejects.
