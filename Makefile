@@ -46,13 +46,14 @@ all: check
 check: lint elab formal test-rest coverage mutants
 
 # test-rest: the tests of the costliest models start first (CPU time of the build at -Os,
-# measured with dv/bin/run_test: top_directed_mid 699 s, core 594 s, ram 463 s, core_bc 194 s),
-# one test per model before the tests that share it, so that no long build is left to run alone
-# at the end and no job waits for a model that another is building. The models of CI_O0_TESTS
-# are built without C++ optimization (TEST_CXX_OPT=-O0): each costs more to build at -Os than
-# its tests' runs save (ram: 463 s of build for a 3 s run). make test builds all at -Os.
-CI_FIRST_TESTS = top_directed_mid core ram core_bc top_smoke_mid core_share ghash_take/zgw \
-                 core_share_bc ghash_take
+# measured with dv/bin/run_test: cmac 822 s, top_directed_mid 699 s, core 594 s, ram 463 s,
+# cmac_bc 236 s, core_bc 194 s), one test per model before the tests that share it, so that no
+# long build is left to run alone at the end and no job waits for a model that another builds.
+# The models of CI_O0_TESTS are built without C++ optimization (TEST_CXX_OPT=-O0): each costs
+# more to build at -Os than its tests' runs save (ram: 463 s of build and a 3 s run at -Os,
+# 239 s and 12 s at -O0). make test builds all at -Os.
+CI_FIRST_TESTS = cmac top_directed_mid core ram cmac_bc core_bc top_smoke_mid core_share \
+                 ghash_take/zgw core_share_bc ghash_take
 CI_O0_TESTS    = ram
 test-rest:
 	@python3 dv/vectors/gen_vectors.py --check

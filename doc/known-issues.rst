@@ -138,7 +138,7 @@ Verification and sign-off not run yet
   without its mend.
 * CI time on 2 cores: lint, elab, formal and coverage take 175 min of CPU time on this tree;
   ``test-rest`` and ``make mutants`` were not timed whole, but the test-rest builds measured
-  (39 min) and the six top-level mutant copies (about 280 s each, 28 min) already take the run
+  (over 60 min, ``cmac`` 822 s the largest) and the six top-level mutant copies (about 280 s each, 28 min) already take the run
   past the 240 CPU-minutes that two cores give in 120 minutes, so a 2-core machine is expected
   to exceed 120 minutes. ``make coverage`` alone took 82 min 52 s and 154 min of CPU time on
   two cores (``taskset -c 0,1``). No whole ``bash .ci/run`` was timed, on 2 cores or on 8. The

@@ -791,7 +791,8 @@ Phase                    Wall, CPU time     Largest items (CPU time)
 Other builds measured (``dv/bin/run_test``, shared cores): a plain ``tb_jice_top`` at the
 mid-range configuration at -Os 699 s (``make check`` built five more plain ``tb_jice_top`` at
 zonal-gateway and body-controller before their tests moved to the coverage models), the crypto
-core unit model 594 s at zonal-gateway and 194 s at body-controller, ``ram`` 463 s at -Os for a
+core unit model 594 s at zonal-gateway and 194 s at body-controller, the AES-CMAC chaining
+unit's ``cmac`` 822 s and ``cmac_bc`` 236 s (2 cores), ``ram`` 463 s at -Os for a
 3 s run against 239 s at -O0 for a 12 s run (2 cores).
 
 Vectors
