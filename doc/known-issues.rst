@@ -136,14 +136,14 @@ Verification and sign-off not run yet
   runs on the RTL and driver before the doorbell check and the slot rewrite were not completed
   (the model builds did not finish on the loaded machine), so it is not shown that each fails
   without its mend.
-* CI time on 2 cores: lint, elab, formal and coverage take 175 min of CPU time on this tree;
-  ``test-rest`` and ``make mutants`` were not timed whole, but the test-rest builds measured (over
-  60 min, ``cmac`` 822 s the largest) and the six top-level mutant copies (about 280 s each, 28
-  min) already take the run past the 240 CPU-minutes that two cores give in 120 minutes, so a
-  2-core machine is expected to exceed 120 minutes. ``make coverage`` alone took 82 min 52 s and
-  154 min of CPU time on two cores (``taskset -c 0,1``). No whole ``bash .ci/run`` was timed, on 2
-  cores or on 8. The largest items left: the coverage runs of ``top_cmac_vectors`` and
-  ``top_cmac_vectors_bc`` (771 s and 462 s), the four coverage builds (3,678 s) and the mutant
+* CI time on 2 cores: lint, elab, formal, ``test-rest`` and coverage take 284 min of CPU time on
+  this tree, more than the 240 CPU-minutes that two cores give in 120 minutes, and ``make
+  mutants`` (not timed whole; about 280 s for each of its six top-level copies) adds to it, so a
+  2-core machine is expected to exceed 120 minutes. On two cores (``taskset -c 0,1``) ``make
+  coverage`` took 82 min 52 s and 154 min of CPU time, ``make test-rest`` 54 min 49 s and 108 min.
+  No whole ``bash .ci/run`` was timed, on 2 cores or on 8. The largest items left: the test-rest
+  model builds at -Os (6,017 s against 472 s of runs), the coverage runs of ``top_cmac_vectors``
+  and ``top_cmac_vectors_bc`` (771 s and 462 s), the four coverage builds (3,678 s) and the mutant
   copies (test plan, "Continuous integration").
 * The crypto core's H-power table gives the zeroing of taken entries priority over writes during
   a key purge (``la_flush_q``, assertion ``FlushZeroes_A``), but no test fails without it: the

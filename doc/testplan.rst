@@ -772,9 +772,10 @@ Phase                    Wall, CPU time     Largest items (CPU time)
 ``make elab``            4 min 17 s, 232 s  shared
 ``make formal``          15 min 21 s,       shared, ``FORMAL_JOBS=2``; 29 proved, 24 cover
                          869 s              runs reached, 0 failed
-``make test-rest``       not timed whole    builds below; runs of the 57 tests short (the
-                                            longest: core 31 s, core_share 30 s,
-                                            ``top_directed_mid`` 28 s)
+``make test-rest``       54 min 49 s,       2 cores; 57 passed; builds 6,017 s (``cmac``
+                         6,502 s            822, ``top_directed_mid`` 694, ``core`` 669,
+                                            ``core_bc`` 257, ``ram`` at -O0 239,
+                                            ``cmac_bc`` 236); runs 472 s
 ``make coverage``        82 min 52 s,       2 cores; builds 3,678 s (zonal-gateway 1,695,
                          9,250 s            body-controller 853, ASAP7 724 and 406); runs
                                             5,530 s (``top_cmac_vectors`` 771,

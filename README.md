@@ -201,20 +201,19 @@ Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
 CI time. Measured on this tree phase by phase (`time`, CPU time = user plus system), not as one
-`bash .ci/run`: `make coverage` on two cores kept free of other work (`taskset -c 0,1`) took
-82 min 52 s of wall time and 154 min of CPU time (the four coverage builds 61 min: zonal-gateway
-1,695 s, body-controller 853 s, their ASAP7 builds 724 s and 406 s; the 86 runs 92 min, of
-which `top_cmac_vectors` 771 s and `top_cmac_vectors_bc` 462 s); `make test-rest` was not timed
-whole (its model builds are in `doc/testplan.rst`); on the other six cores, shared with other builds: `make lint`
-164 s of CPU time (2 min 59 s), `make elab` 232 s (4 min 17 s), `make formal` with
-`FORMAL_JOBS=2` 869 s (15 min 21 s). `make mutants` was not run whole on this tree (two
-mutants: 621 s). Lint, elab, formal and coverage alone add up to 175 min of CPU time; with
-test-rest and mutants the whole run is expected to need more than the 240 CPU-minutes that a
-2-core machine has in 120 minutes, so it is still expected to exceed 120 minutes there
-(`doc/known-issues.rst`). Per test and model the costs are in `doc/testplan.rst` ("Continuous
-integration"); `dv/bin/run_test` prints them in its result line. The test and mutant runners
-start one job per core (1 to 4), the coverage runner one per core (1 to 8) with one model build
-at a time; the formal runner starts one proof file per core.
+`bash .ci/run`: `make coverage` on two cores kept free of other work (`taskset -c 0,1`) took 82 min
+52 s of wall time and 154 min of CPU time (the four coverage builds 61 min: zonal-gateway 1,695 s,
+body-controller 853 s, their ASAP7 builds 724 s and 406 s; the 86 runs 92 min, of which
+`top_cmac_vectors` 771 s and `top_cmac_vectors_bc` 462 s); `make test-rest` on the same two cores
+54 min 49 s and 108 min (57 passed; model builds 6,017 s, runs 472 s); on the other six cores,
+shared with other builds: `make lint` 164 s of CPU time (2 min 59 s), `make elab` 232 s (4 min 17
+s), `make formal` with `FORMAL_JOBS=2` 869 s (15 min 21 s). `make mutants` was not run whole on
+this tree (two mutants: 621 s). Lint, elab, formal, test-rest and coverage add up to 284 min of CPU
+time, more than the 240 CPU-minutes that a 2-core machine has in 120 minutes, so the whole run is
+still expected to exceed 120 minutes there (`doc/known-issues.rst`). Per test and model the costs
+are in `doc/testplan.rst` ("Continuous integration"); `dv/bin/run_test` prints them in its result
+line. The test and mutant runners start one job per core (1 to 4), the coverage runner one per core
+(1 to 8) with one model build at a time; the formal runner starts one proof file per core.
 
 The vector generator uses the Python `cryptography` package (pinned in `dv/requirements.txt`) and
 OpenSSL's libcrypto through ctypes for IV lengths that `AESGCM` rejects.
