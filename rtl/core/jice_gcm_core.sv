@@ -124,12 +124,20 @@ module jice_gcm_core
   localparam int unsigned JobDepth = Cfg.MaxJobs;
   // Inline tag-unit entries and job infos: the frames of MinFrameItems items that enter while a
   // frame holds its entry credit (its items, the AES, the look-ahead, the multiplier, the tag)
-  localparam int unsigned InlFrameDepth = (AesInFlight + Lanes + MulStages + 2 +
-                                           2 * MinFrameItems - 1) / MinFrameItems;
+  localparam int unsigned InlFrameLoop = (AesInFlight + Lanes + MulStages + 2 +
+                                          2 * MinFrameItems - 1) / MinFrameItems;
   // Inline H-power sets: the frames that enter while one frame's set waits, from its push (up to
   // two cycles before its J0) to its first block leaving the look-ahead, plus one
-  localparam int unsigned InlHpowSlots = (AesInFlight + Lanes + 3 + MinFrameItems - 1) /
-                                         MinFrameItems + 1;
+  localparam int unsigned InlHpowLoop = (AesInFlight + Lanes + 3 + MinFrameItems - 1) /
+                                        MinFrameItems + 1;
+  // With the unrolled AES (first-beat latency bound) at least one of each per frame the inline
+  // port holds (inl_max_frames): shorter frames than MinFrameItems items then never wait for an
+  // entry or a set; with the iterative AES a wait only slows a stream stored and forwarded
+  localparam int unsigned InlFrames = inl_max_frames(Cfg);
+  localparam int unsigned InlFrameDepth = (Cfg.AesUnrolled && (InlFrames > InlFrameLoop)) ?
+                                          InlFrames : InlFrameLoop;
+  localparam int unsigned InlHpowSlots = (Cfg.AesUnrolled && (InlFrames > InlHpowLoop)) ?
+                                         InlFrames : InlHpowLoop;
   // GHASH pending FIFO (look-aside): a lent slot is granted while it holds fewer than
   // LendBurst + 1 blocks; the inline stream's drain after its last block adds at most q - 1
   localparam int unsigned PendDepth = LendBurst + 1 + Lanes;

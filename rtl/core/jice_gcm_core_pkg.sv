@@ -1,11 +1,12 @@
-// Definitions of the crypto core (jice_gcm_core) that do not depend on the configuration: the
-// idle time of the clock gate, the lent-slot burst, the item count of the shortest inline frame,
-// the lent-slot identifiers and the entry of the lent-slot register.
+// Definitions of the crypto core (jice_gcm_core): the idle time of the clock gate, the lent-slot
+// burst, the item count of the shortest inline frame, the inline frames in flight (shared with
+// the inline port's frame credits), the lent-slot identifiers and the lent-slot register entry.
 //
 // The depths that follow from the configuration (AES latency, job tags, lanes) are localparams
 // of jice_gcm_core (crypto core document, section "Credits and FIFO depths").
 package jice_gcm_core_pkg;
 
+  import jice_cfg_pkg::*;
   import jice_pkg::*;
 
   // Quiet cycles before the AES and GHASH clock is gated off
@@ -16,6 +17,18 @@ package jice_gcm_core_pkg;
   // Slots of the shortest inline frame the buffers are sized for (60 bytes without FCS): two AAD
   // blocks, two text blocks and LEN; J0 rides the first AAD slot and the expected ICV the LEN
   localparam int unsigned MinFrameItems = 5;
+
+  // Inline frames in flight at most: the inline port's frame credits, one held by each frame
+  // from its first ingress beat to its last egress beat. A frame holds its inline tag-unit entry,
+  // job info and H-power set of the core only inside that span (J0 after the first beat, the
+  // result taken no later than the last beat), so where the core has at least this many of each
+  // (the unrolled AES, whose inline frames have a first-beat latency bound) its inline credits
+  // and H-power ring never stop an inline slot, whatever the frames' lengths.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the data width matters
+  function automatic int unsigned inl_max_frames(jice_cfg_t cfg);
+    return (cfg.DataWidth == 128) ? 16 : 8;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lent GHASH slot identifiers on the shared lend port
   localparam logic LendIdIvh = 1'b0;  // formatter IV hash

@@ -98,7 +98,8 @@ module jice_inl
 
   localparam int unsigned BufDepth = inl_egress_depth(Cfg, EndRspLatency);
   localparam int unsigned WinCntWidth = $clog2(BlockBytes + DataBytes + 1);
-  localparam int unsigned MaxFrames = inl_max_frames(Cfg);
+  // Frames in the port at most (frame credits), the crypto core's inline capacity
+  localparam int unsigned MaxFrames = jice_gcm_core_pkg::inl_max_frames(Cfg);
   localparam int unsigned ProtectDelay = inl_hold_protect(Cfg);
   localparam int unsigned ValidateDelay = inl_hold_validate(Cfg, EndRspLatency);
 
@@ -143,13 +144,16 @@ module jice_inl
   logic [WinCntWidth-1:0] asm_avail;
   logic           asm_open;
   logic           asm_stall;
+  logic           end_taken;  // the context store takes a frame end
   logic           result_idle;
   logic           egress_idle;
 
   jice_inl_ingress #(
-    .Cfg      (Cfg),
-    .BufDepth (BufDepth),
-    .MaxFrames(MaxFrames)
+    .Cfg          (Cfg),
+    .BufDepth     (BufDepth),
+    .MaxFrames    (MaxFrames),
+    .ProtectDelay (ProtectDelay),
+    .ValidateDelay(ValidateDelay)
   ) u_ingress (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -173,6 +177,7 @@ module jice_inl
     .asm_avail_i      (asm_avail),
     .asm_open_i       (asm_open),
     .asm_stall_i      (asm_stall),
+    .end_taken_i      (end_taken),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),
     .asm_beat_o       (asm_beat),
@@ -190,6 +195,8 @@ module jice_inl
     .credits_empty_o  (credits_empty),
     .idle_o           (ingress_idle)
   );
+
+  assign end_taken = ctx_end_req_valid_o && ctx_end_req_ready_i;
 
   // The context response is taken one cycle after the ingress (start error) or the assembler
   // (J0) used it, from a register, so that no path runs from the store's response back to its

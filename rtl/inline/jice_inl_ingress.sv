@@ -30,6 +30,9 @@ module jice_inl_ingress
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   parameter int unsigned BufDepth = 128,  // egress buffer entries (beat credits)
   parameter int unsigned MaxFrames = 16,  // frames in the port (frame credits)
+  // cycles from a J0 slot taken by the core to the frame's first egress beat (egress hold)
+  parameter int unsigned ProtectDelay = 67,
+  parameter int unsigned ValidateDelay = 73,
   localparam type jice_inl_beat_t = `JICE_INL_BEAT_T(Cfg),
   localparam type jice_inl_intake_t = `JICE_INL_INTAKE_T(Cfg),
   localparam int unsigned DataWidth = Cfg.DataWidth,
@@ -62,6 +65,7 @@ module jice_inl_ingress
   input  logic [WinCntWidth-1:0]   asm_avail_i,  // assembler: bytes of its open frame
   input  logic                     asm_open_i,  // assembler: frame open, no AAD cut ahead
   input  logic                     asm_stall_i,  // assembler: item register full
+  input  logic                     end_taken_i,  // the context store took a frame end
   output logic                     asm_valid_o,
   input  logic                     asm_ready_i,
   output jice_inl_beat_t           asm_beat_o,
@@ -110,9 +114,11 @@ module jice_inl_ingress
   logic             intake_idle;
 
   jice_inl_intake #(
-    .Cfg      (Cfg),
-    .BufDepth (BufDepth),
-    .MaxFrames(MaxFrames)
+    .Cfg          (Cfg),
+    .BufDepth     (BufDepth),
+    .MaxFrames    (MaxFrames),
+    .ProtectDelay (ProtectDelay),
+    .ValidateDelay(ValidateDelay)
   ) u_intake (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -134,6 +140,7 @@ module jice_inl_ingress
     .asm_avail_i      (asm_avail_i),
     .asm_open_i       (asm_open_i),
     .asm_stall_i      (asm_stall_i),
+    .end_taken_i      (end_taken_i),
     .beat_done_i      (beat_done_i),
     .frame_done_i     (frame_done_i),
     .credits_empty_o  (credits_empty_o),

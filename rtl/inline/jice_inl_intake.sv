@@ -1,22 +1,21 @@
 // Intake of the inline port's ingress: AXI4-Stream beats into the intake FIFO, the beat and frame
 // credits of the egress, the sideband checks and the frame start requests to the context store.
 // A beat is taken only with a credit of the egress buffer and, on a first beat, a frame credit
-// and room for its context request, so every beat behind the intake has its egress entry. A
-// first beat is taken only when the blocks still due for earlier frames (the assembler's window
-// and the intake FIFO's beats, counted exactly when the FIFO holds just the rest of the window's
-// frame) leave before it reaches the window: at most 3 for a protected frame (intake FIFO,
-// context read), 4 for a validated one (the head stage's ICV strip holds each beat one cycle
-// more). An accepted first beat so never queues behind an earlier frame and its J0 enters the
-// core at a fixed distance, which the 72-cycle latency bound counts on. s_axis_tready_o depends
-// on registers and, on a first beat, on the offered sideband's DIR bit (a select after the
-// registered comparisons). A first beat's sideband is checked here (MALFORMED start error); a
-// frame without that error sends its request {ctx, dir} when its first beat is taken (request
-// FIFO, out one cycle later). tkeep: a beat before the last counts DataBytes bytes, the last
-// beat up to its highest set bit (at least one); a byte whose tkeep is clear is taken as zero,
-// and any other tkeep than the contiguous bytes of the count marks the beat (keep_bad: MALFORMED).
-// Beat credits return when a beat leaves the egress buffer or the ICV strip drops it
-// (strip_drops_i with head_ready_i); frame credits when a frame leaves.
-// Latency: a beat on the port is at the FIFO output one cycle later.
+// and room for its context request, so every beat behind the intake has its egress entry.
+// Protected first beats (unrolled AES, 128-bit beats): horizons counted from the beats taken give
+// the cycle in which the assembler's window is free for a new frame and the cycle after the last
+// egress beat of the frames taken; a protected first beat is taken only when its frame enters
+// the window EntryProtect cycles later and its first egress beat (J0 + ProtectDelay) finds the
+// egress free. Validated first beats, and all first beats where no horizon is kept: the blocks
+// still due for earlier frames (window and intake FIFO, exact when the FIFO holds just the rest
+// of the window's frame) are at most 4 (validate) or 3. s_axis_tready_o depends on registers and,
+// on a first beat, on the offered DIR bit (a select after the registered comparisons). The
+// sideband is checked here (MALFORMED start error); a frame without that error sends {ctx, dir}
+// when its first beat is taken (request FIFO, out one cycle later). tkeep: a beat before the last
+// counts DataBytes bytes, the last beat up to its highest set bit; a byte whose tkeep is clear is
+// taken as zero, any other tkeep than the count's contiguous bytes marks the beat (MALFORMED).
+// Beat credits return when a beat leaves the egress buffer or the ICV strip drops it; frame
+// credits when a frame leaves. Latency: a beat is at the FIFO output one cycle later.
 // Handshakes: valid/ready on s_axis, start_req and the intake FIFO output (head).
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -29,6 +28,9 @@ module jice_inl_intake
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   parameter int unsigned BufDepth = 128,  // egress buffer entries (beat credits)
   parameter int unsigned MaxFrames = 16,  // frames in the port (frame credits)
+  // cycles from a J0 slot taken by the core to the frame's first egress beat (egress hold)
+  parameter int unsigned ProtectDelay = 67,
+  parameter int unsigned ValidateDelay = 73,
   localparam type jice_inl_intake_t = `JICE_INL_INTAKE_T(Cfg),
   localparam int unsigned DataWidth = Cfg.DataWidth,
   localparam int unsigned DataBytes = jice_data_bytes(Cfg),
@@ -62,6 +64,9 @@ module jice_inl_intake
   // the assembler's item register is full (a slot waited at the core): every block one cycle
   // later (register)
   input  logic                 asm_stall_i,
+  // the context store took a frame end in this cycle: its PN write two cycles later keeps the
+  // store from taking a frame start in that cycle
+  input  logic                 end_taken_i,
   // credit returns: a beat left the egress buffer, a frame left the egress
   input  logic                 beat_done_i,
   input  logic                 frame_done_i,
@@ -84,6 +89,24 @@ module jice_inl_intake
   // validated frame sits outside the window and the intake FIFO)
   localparam bit ExactCount = (DataWidth == 128);
   localparam bit CountStall = Cfg.AesUnrolled;
+  // Horizons for protected first beats: the fixed-latency AES with 128-bit beats, where the
+  // first-beat bound applies and a beat holds at most one block boundary besides the AAD cut
+  localparam bit HorizonAdmit = Cfg.AesUnrolled && (DataWidth == 128);
+  // Cycles from a first beat taken to its frame's first beat in the assembler's window (intake
+  // FIFO, context read; a validated frame's first data beat waits for the next beat in the ICV
+  // strip), and from the window to the J0 slot taken by the core (item register)
+  localparam int unsigned EntryProtect = 3;
+  localparam int unsigned EntryValidate = EntryProtect + 1;
+  localparam int unsigned EntryToJ0 = 2;
+  // Cycles from a frame's first beat in the window (its context response taken) to the next
+  // frame's: the context store takes the next frame start once its response register is free,
+  // two cycles after the response was used (taken from a register a cycle after use), and
+  // answers two cycles later; the window itself needs 3 (the J0 slot taken), 4 for a frame
+  // without data blocks (its LEN carries the J0)
+  localparam int unsigned WinMinCycles = 4;
+  // The horizons saturate far above their largest true value (the beats in the port)
+  localparam int unsigned HzWidth = 10;
+  localparam logic [HzWidth-1:0] HzMax = '1;
   localparam int unsigned RemWidth = $clog2(BlockBytes + DataBytes + IntakeDepth * DataBytes + 16);
   localparam int unsigned BufCntWidth = $clog2(BufDepth + 1);
   localparam int unsigned FrmCntWidth = $clog2(MaxFrames + 1);
@@ -173,6 +196,181 @@ module jice_inl_intake
     keep_bad = (s_axis_tkeep_i != keep_expect);
   end
 
+  // -----------------------------------------------------------------------------------------------
+  // Horizons of the protected first-beat admission. Each counts cycles from the current cycle and
+  // falls by one per cycle; they assume that the core takes every inline slot when offered and
+  // that the egress is always ready. A cycle in which the item register is full (a slot waited
+  // at the core) moves every later slot, J0 and release by one: the horizons stay (freeze). So
+  // does the egress horizon in a cycle without a beat inside a frame (an ingress pause delays
+  // the frame's items and its release).
+  //   emit_hz:   the last data block of the beats taken leaves the window
+  //   free_hz:   the window takes the next frame's first beat (the LEN cycle of the last frame)
+  //   entry_hz:  the open frame's first beat entered the window (or will)
+  //   egress_hz: the cycle after the last egress beat of the frames taken
+  // Per beat taken: a first beat enters the window at max(free_hz, Entry); the beats give one
+  // data block each and the last beat one more where the AAD cut leaves a block of its own
+  // (below), each block a cycle after the last one or two cycles after its beat is taken; a
+  // validated frame's first beat gives none (the ICV strip shifts its data by one beat, whose
+  // last data beat has the last beat's count). The frame's J0 follows its entry by EntryToJ0,
+  // its first egress beat its J0 by the hold's delay, and its egress beats are one per ingress
+  // beat, plus the ICV beat when protecting. A frame without a start error and, when validated,
+  // without padding is counted exactly; a start error, a MALFORMED end or padding only makes the
+  // count larger (its frame gives fewer blocks and beats), which may hold a later protected first
+  // beat longer than needed, never shorter.
+  // -----------------------------------------------------------------------------------------------
+  logic                         p_dir_q;  // direction of the frame open at the port
+  logic                         p_has_text_q;  // its mode has text after the AAD region
+  logic [3:0]                   p_cut_q;  // the AAD region's end within its block
+  logic [7:0]                   p_aad_rem_q;  // AAD bytes from the next data beat on, saturating
+  logic                         cur_dir;
+  logic                         cur_has_text;
+  logic [3:0]                   cur_cut;
+  logic [7:0]                   cur_aad_rem;  // AAD bytes from the data beat this beat gives
+  logic [7:0]                   first_text_start;
+  logic                         cut_block;  // the last beat gives a block of its own at the cut
+  logic [1:0]                   beat_blocks;
+  logic [HzWidth-1:0]           emit_hz_q;
+  logic [HzWidth-1:0]           free_hz_q;
+  logic [HzWidth-1:0]           entry_hz_q;
+  logic [HzWidth-1:0]           egress_hz_q;
+  logic [HzWidth-1:0]           emit_hz_d;
+  logic [HzWidth-1:0]           free_hz_d;
+  logic [HzWidth-1:0]           entry_hz_d;
+  logic [HzWidth-1:0]           egress_hz_d;
+  logic [HzWidth:0]             emit_now;  // the horizons as seen in this cycle
+  logic [HzWidth:0]             free_now;
+  logic [HzWidth:0]             entry_now;
+  logic [HzWidth:0]             egress_now;
+  logic [HzWidth:0]             egress_at;  // egress_now at a first beat
+  logic [HzWidth:0]             entry_new;
+  logic [HzWidth:0]             emit_new;
+  logic [HzWidth:0]             free_new;
+  logic [HzWidth:0]             egress_new;
+  logic [HzWidth:0]             release_at;  // the first egress beat of a frame starting here
+  logic                         slot_stall;  // no block leaves the window in this cycle
+  logic                         port_pause;  // no beat in this cycle inside a frame
+  logic                         hz_admit;
+  logic                         end_taken_q;  // the store took a frame end in the last cycle
+
+  function automatic logic [HzWidth:0] hz_max(logic [HzWidth:0] a, logic [HzWidth:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // One cycle on: down by one, at least zero; at most HzMax
+  function automatic logic [HzWidth-1:0] hz_next(logic [HzWidth:0] x);
+    logic [HzWidth:0] y;
+    y = (x == '0) ? '0 : x - 1'b1;
+    return (y > (HzWidth + 1)'(HzMax)) ? HzMax : HzWidth'(y);
+  endfunction
+
+  assign first_text_start = s_axis_tuser_i.aad_len +
+                            ((s_axis_tuser_i.mode == INL_CONF_OFS) ?
+                             8'(s_axis_tuser_i.conf_offset) : 8'd0);
+  assign cur_dir          = at_first_q ? s_axis_tuser_i.dir : p_dir_q;
+  assign cur_has_text     = at_first_q ? ((s_axis_tuser_i.mode == INL_CONF) ||
+                                          (s_axis_tuser_i.mode == INL_CONF_OFS)) : p_has_text_q;
+  assign cur_cut          = at_first_q ? first_text_start[3:0] : p_cut_q;
+  assign cur_aad_rem      = at_first_q ? first_text_start : p_aad_rem_q;
+
+  // The frame's data blocks are ceil(R/16) + ceil((N-R)/16) with R the AAD region (text start)
+  // and N the data length, one per data beat plus one exactly when R ends inside a block
+  // (R mod 16 = r > 0), text follows (N > R) and the last data beat holds more than r bytes.
+  assign cut_block   = s_axis_tlast_i && cur_has_text && (cur_cut != '0) &&
+                       (cur_aad_rem < 8'(port_cnt)) && (port_cnt > BeatCntWidth'(cur_cut));
+  always_comb begin : p_beat_blocks
+    beat_blocks = 2'd1 + 2'(cut_block);
+    if (at_first_q && (cur_dir == InlDirValidate)) begin
+      // held by the ICV strip; a single beat shorter than the ICV leaves unstripped
+      beat_blocks = 2'(s_axis_tlast_i && (port_cnt != BeatCntWidth'(DataBytes)));
+    end
+  end
+
+  assign slot_stall = CountStall && asm_stall_i;
+  assign port_pause = !at_first_q && !take;
+  assign emit_now   = (HzWidth + 1)'(emit_hz_q) + (HzWidth + 1)'(slot_stall);
+  assign free_now   = (HzWidth + 1)'(free_hz_q) + (HzWidth + 1)'(slot_stall);
+  assign entry_now  = (HzWidth + 1)'(entry_hz_q) + (HzWidth + 1)'(slot_stall);
+  assign egress_now = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(slot_stall || port_pause);
+  // A protected first beat enters the window at EntryProtect and its first egress beat finds the
+  // egress free: comparisons of registers and the registered stall (a first beat is offered
+  // outside a frame, where no pause is counted)
+  assign egress_at  = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(slot_stall);
+  // A frame end taken in the previous cycle writes its PN word in the cycle after this one,
+  // when the store would take this frame's start request: the start would wait a cycle
+  assign hz_admit   = (free_now <= (HzWidth + 1)'(EntryProtect)) &&
+                      (egress_at <= (HzWidth + 1)'(EntryProtect + EntryToJ0 + ProtectDelay)) &&
+                      !end_taken_q;
+
+  always_comb begin : p_horizons
+    entry_new  = entry_now;
+    emit_new   = emit_now;
+    free_new   = free_now;
+    egress_new = egress_now;
+    release_at = '0;
+    if (take) begin
+      if (at_first_q) begin
+        entry_new  = hz_max(free_now, (HzWidth + 1)'((cur_dir == InlDirValidate) ?
+                                                     EntryValidate : EntryProtect));
+        emit_new   = entry_new + (HzWidth + 1)'(beat_blocks);
+        release_at = entry_new + (HzWidth + 1)'(EntryToJ0) +
+                     (HzWidth + 1)'((cur_dir == InlDirValidate) ? ValidateDelay : ProtectDelay);
+        egress_new = hz_max(egress_now, release_at) + 1'b1;
+      end else begin
+        emit_new   = hz_max(emit_now, (HzWidth + 1)'(1)) + (HzWidth + 1)'(beat_blocks);
+        egress_new = egress_now + 1'b1;
+      end
+      if (s_axis_tlast_i) begin
+        free_new = hz_max(emit_new + 1'b1, entry_new + (HzWidth + 1)'(WinMinCycles));
+        if (cur_dir == InlDirProtect) begin
+          egress_new = egress_new + 1'b1;
+        end
+      end
+    end
+    emit_hz_d   = hz_next(emit_new);
+    free_hz_d   = hz_next(free_new);
+    entry_hz_d  = hz_next(entry_new);
+    egress_hz_d = hz_next(egress_new);
+    if (!HorizonAdmit) begin
+      // no horizon kept: the counts above hold for 128-bit beats only
+      emit_hz_d   = '0;
+      free_hz_d   = '0;
+      entry_hz_d  = '0;
+      egress_hz_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_dir_q      <= 1'b0;
+      p_has_text_q <= 1'b0;
+      p_cut_q      <= '0;
+      p_aad_rem_q  <= '0;
+      emit_hz_q    <= '0;
+      free_hz_q    <= '0;
+      entry_hz_q   <= '0;
+      egress_hz_q  <= '0;
+      end_taken_q  <= 1'b0;
+    end else begin
+      end_taken_q <= end_taken_i;
+      emit_hz_q   <= emit_hz_d;
+      free_hz_q   <= free_hz_d;
+      entry_hz_q  <= entry_hz_d;
+      egress_hz_q <= egress_hz_d;
+      if (take) begin
+        p_dir_q      <= cur_dir;
+        p_has_text_q <= cur_has_text;
+        p_cut_q      <= cur_cut;
+        // the next data beat: beat 1 of a protected frame, beat 0 of a validated one (given by
+        // the next ingress beat)
+        if (!at_first_q || (cur_dir == InlDirProtect)) begin
+          p_aad_rem_q <= (cur_aad_rem > 8'(DataBytes)) ? cur_aad_rem - 8'(DataBytes) : 8'd0;
+        end else begin
+          p_aad_rem_q <= cur_aad_rem;
+        end
+      end
+    end
+  end
+
   assign beat_cred_avail  = (beat_cred_q != '0);
   assign frame_cred_avail = (frame_cred_q != '0);
   // A first beat waits until the earlier frames' blocks leave the assembler before it reaches
@@ -199,7 +397,8 @@ module jice_inl_intake
   // stalls its items by nature and its frames leave by store and forward).
   assign blocks_due       = (exact_ok ? blocks_exact : blocks_bound) +
                             $bits(blocks_due)'(CountStall && asm_stall_i);
-  assign admit_protect    = (blocks_due <= $bits(blocks_due)'(AdmitBlocks));
+  assign admit_protect    = HorizonAdmit ? hz_admit :
+                            (blocks_due <= $bits(blocks_due)'(AdmitBlocks));
   assign admit_validate   = (blocks_due <= $bits(blocks_due)'(AdmitBlocksValidate));
   assign first_admit      = (s_axis_tuser_i.dir == InlDirValidate) ? admit_validate :
                                                                      admit_protect;
@@ -335,5 +534,35 @@ module jice_inl_intake
   // waits for a beat, and the last beats in the intake FIFO are among its beats
   `JICE_ASSERT(ExactBelowBound_A, exact_ok |-> (blocks_exact <= blocks_bound + 1'b1))
   `JICE_ASSERT(LastsRange_A, lasts_q <= intake_count)
+  // Horizons: never at their saturation value (far above the port's contents), the window free
+  // no earlier than the last block, and an open frame's entry no later than its blocks
+  `JICE_ASSERT(HorizonRange_A,
+               (emit_hz_q != HzMax) && (free_hz_q != HzMax) && (egress_hz_q != HzMax))
+  `JICE_ASSERT(FreeAfterEmit_A, at_first_q |-> (free_hz_q > emit_hz_q) || (free_hz_q == '0))
+  `JICE_ASSERT(EntryBeforeEmit_A, !at_first_q |-> (entry_hz_q <= emit_hz_q))
+  // A protected first beat taken under the horizons reaches the head stage of the ingress (the
+  // window, or the start-error decision) exactly EntryProtect cycles later, unless a slot waited
+  // at the core meanwhile (J0 slot held for a lent slot or the look-aside share, credits)
+  logic [EntryProtect-1:0] due_q;  // bit i: a protected first beat is due at the head in i cycles
+  logic [EntryProtect-1:0] due_d;
+  logic                    prot_first_take;
+  logic                    prot_first_head;
+  assign prot_first_take = HorizonAdmit && take && at_first_q &&
+                           (s_axis_tuser_i.dir == InlDirProtect);
+  assign prot_first_head = head_pop && head_o.first && (head_o.sb.dir == InlDirProtect);
+  always_comb begin : p_due
+    due_d = (due_q >> 1) | (prot_first_take ? EntryProtect'(1) << (EntryProtect - 1) : '0);
+    if (asm_stall_i) begin
+      due_d = '0;
+    end
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= '0;
+    end else begin
+      due_q <= due_d;
+    end
+  end
+  `JICE_ASSERT(AdmitOnTime_A, due_q[0] && !asm_stall_i |-> prot_first_head)
 
 endmodule : jice_inl_intake

@@ -181,12 +181,6 @@ package jice_inl_pkg;
     end
     return depth;
   endfunction
-
-  // Frames in the port at most (frame records, results): a frame of the minimum four items per
-  // four cycles over the egress delay needs about 18 at 128 bits; 8 at 64 bits
-  function automatic int unsigned inl_max_frames(jice_cfg_t cfg);
-    return (cfg.DataWidth == 128) ? 16 : 8;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage : jice_inl_pkg
