@@ -7,9 +7,10 @@
 // core's text blocks and frame results return to the egress, through jice_inl_result for the
 // replay read-modify-write of validated frames. Frames leave in ingress order.
 // Latency (zonal-gateway, AES-256 bound LA = 56, q = L = 4, frame result LA + q + L after LEN):
-// first ingress beat -> J0 item 4 cycles; J0 taken -> first egress beat ProtectDelay = 68
-// (protect) or ValidateDelay = 73 cycles (validate, EndRspLatency = 4); the ICV leaves with the
-// last payload beat or on the next cycle. inl_busy_o keeps the core's clock gate open.
+// first ingress beat taken -> J0 slot taken 5 cycles (protect, admitted so by the intake) or 6;
+// J0 taken -> first egress beat ProtectDelay = 67 (protect) or ValidateDelay = 73 cycles
+// (validate, EndRspLatency = 4); the ICV leaves with the last payload beat or on the next cycle.
+// inl_busy_o keeps the core's clock gate open.
 // key_purge_i (end of a zeroize or install) clears the assembler's key and H registers that hold
 // no frame's work.
 // Handshakes: valid/ready everywhere; a context response is taken one cycle after the ingress

@@ -541,18 +541,23 @@ module jice_inl_intake
   `JICE_ASSERT(FreeAfterEmit_A, at_first_q |-> (free_hz_q > emit_hz_q) || (free_hz_q == '0))
   `JICE_ASSERT(EntryBeforeEmit_A, !at_first_q |-> (entry_hz_q <= emit_hz_q))
   // A protected first beat taken under the horizons reaches the head stage of the ingress (the
-  // window, or the start-error decision) exactly EntryProtect cycles later, unless a slot waited
-  // at the core meanwhile (J0 slot held for a lent slot or the look-aside share, credits)
+  // window, or the start-error decision) at most EntryProtect cycles later (earlier with a
+  // sideband MALFORMED, which needs no context read), unless a slot waited at the core meanwhile
+  // (J0 slot held for a lent slot or the look-aside share, credits) or the context store held its
+  // start request (a key-load operation of the store). Frames reach the head in order: a
+  // protected first beat there ends the oldest wait.
   logic [EntryProtect-1:0] due_q;  // bit i: a protected first beat is due at the head in i cycles
   logic [EntryProtect-1:0] due_d;
+  logic [EntryProtect-1:0] due_left;  // the waits not ended in this cycle
   logic                    prot_first_take;
   logic                    prot_first_head;
   assign prot_first_take = HorizonAdmit && take && at_first_q &&
                            (s_axis_tuser_i.dir == InlDirProtect);
   assign prot_first_head = head_pop && head_o.first && (head_o.sb.dir == InlDirProtect);
   always_comb begin : p_due
-    due_d = (due_q >> 1) | (prot_first_take ? EntryProtect'(1) << (EntryProtect - 1) : '0);
-    if (asm_stall_i) begin
+    due_left = prot_first_head ? (due_q & (due_q - 1'b1)) : due_q;
+    due_d    = (due_left >> 1) | (prot_first_take ? EntryProtect'(1) << (EntryProtect - 1) : '0);
+    if (asm_stall_i || (start_req_valid_o && !start_req_ready_i)) begin
       due_d = '0;
     end
   end
@@ -563,6 +568,8 @@ module jice_inl_intake
       due_q <= due_d;
     end
   end
-  `JICE_ASSERT(AdmitOnTime_A, due_q[0] && !asm_stall_i |-> prot_first_head)
+  `JICE_ASSERT(
+    AdmitOnTime_A,
+    due_q[0] && !asm_stall_i && !(start_req_valid_o && !start_req_ready_i) |-> prot_first_head)
 
 endmodule : jice_inl_intake
