@@ -98,25 +98,27 @@ port", sections "Latency and priority" and "Microarchitecture") and the crypto c
 core", section "Inline slots"): context read, the frame's first beat into the assembler with the
 context response at cycle 3, J0 riding the frame's first AAD slot into the crypto core at cycle 5,
 and the egress holding a frame's first beat until its tail (ICV, status) is sure to be ready, 67
-cycles after the J0 slot. The bound is kept for every frame of a back-to-back stream because the
-intake accepts a frame's first beat only when the earlier frames' blocks still due leave the
-assembler within the three cycles the new beat needs to reach it. Measured by ``make perf``
+cycles after the J0 slot. The bound is kept for every protected frame of any stream because the
+intake takes a protected first beat only when its horizons, counted exactly from the beats taken,
+give the window free for it 3 cycles later (the earlier frames' data blocks and LEN slots, the
+context store's frame-start spacing of 4 cycles) and the egress free of the earlier frames when
+its first beat is released 72 cycles after it; the crypto core holds an inline entry and H-power
+set for every frame the port can hold, so no J0 slot waits for a credit. ``top_inline_latency``
+(``make test``) checks every protected frame of back-to-back streams of short, mixed and random
+frames, with validated frames among them: 72 at most. Measured by ``make perf``
 (README, "Measured results"): 72
 cycles from the first ingress beat to the first egress beat of a protected AES-256 frame, idle and
 under look-aside AES-256 saturation, against the target of 72: met, with no cycle to spare (73
-before the hold followed the crypto core's shorter result latency); 78 cycles for a validated frame
-(INFO, ``top_perf`` on the current RTL; 76 in an earlier run).
+before the hold followed the crypto core's shorter result latency); 79 cycles for a validated frame
+(INFO, ``top_perf`` on this RTL).
 
 Back-to-back streams (``make perf``, ``top_perf``, lines ``inline_<dir>_<bytes>b_<key>_*``):
 48 frames of 64 bytes or 12 of 1,514 bytes queued at once, the egress always ready, AES-128 and
-AES-256, the AES-256 protect streams also under look-aside saturation. Before the inline slots
-(every item an AES slot, no first-beat admission): protect 64 bytes 7.000 cycles per frame and a
-worst first-beat latency of 83, validate 64 bytes 8.000 (latency 90), protect 1,514 bytes 97.000
-(latency 78), validate 1,514 bytes 98.000 (latency 84). With them: protect 64 bytes 6.000
-cycles per frame (target 6), 1,514 bytes 97.000 (target 97), the first-beat latency 72 for every
-frame of every protect stream, idle and under look-aside saturation (target 72), the ICV 1 cycle
-after the last payload beat (target 16); validate 64 bytes 7.000 (target 6: missed) and 1,514
-bytes 98.000 (target 96: missed), latency 78 for every frame (INFO), listed in "Known issues".
+AES-256, the AES-256 protect streams also under look-aside saturation, on this RTL: protect 64
+bytes 6.000 cycles per frame (target 6) and 1,514 bytes 96.000 (target 97), validate 6.000 and
+96.000 (targets 6 and 96), the first-beat latency 72 for every frame of every protect stream, idle
+and under look-aside saturation (target 72), the ICV 1 cycle after the last payload beat (target
+16), the validated frames' first beat 79 (INFO).
 
 What the crypto core contributes, measured by ``dv/unit/core`` (``make test``; zonal-gateway,
 look-aside items offered in every cycle): every inline item enters the AES in the cycle it is

@@ -412,8 +412,8 @@ tag from before its job's push until after its job's result, so an entry is neve
 before its hash has started and the table needs no credit and no ready beyond one cycle; and the
 tag lets assertions follow each entry (written once while free, its first block seen once after
 the write, taken once). Cost at zonal-gateway: 32 x 512 bits of register-file macros for the
-look-aside table and 12 x 512 for the inline ring, against 10 + 12 entries of RAM and 2 x 3 x 512
-flops of output stage for the two FIFOs before.
+look-aside table and 16 x 512 for the inline ring (its depth in "Credits and FIFO depths"),
+against 10 + 12 entries of RAM and 2 x 3 x 512 flops of output stage for the two FIFOs before.
 
 Key change. A set is the copy of H^1..H^q that the job's own context response carried: the formatter
 writes it when that response arrives (the same response gives the job's key, which travels with
@@ -533,8 +533,10 @@ its credit is out.
 
 Every depth is a localparam of ``jice_gcm_core`` computed from ``Cfg``: the AES variant's blocks
 in flight B (``jice_aes_max_in_flight``: LA = 56 for the unrolled AES-256 pipeline, 4 for the
-iterative unit, whatever its latency), q, L, ``Cfg.MaxJobs`` and the shortest inline frame
-(MinFrameItems = 5 slots: a 60-byte frame without FCS, two AAD, two text blocks and LEN).
+iterative unit, whatever its latency), q, L, ``Cfg.MaxJobs``, the shortest inline frame the
+buffers are sized for by rate (MinFrameItems = 5 slots: a 60-byte frame without FCS, two AAD,
+two text blocks and LEN) and, with the unrolled AES, the inline frames in flight
+(``inl_max_frames``).
 
 =====================  ===========  ===========  ==============================================
 Buffer                 zonal-gw.    body-ctrl.   Depth and why
@@ -555,15 +557,30 @@ entries, job infos     (info: RAM)               stop the formatter below the jo
                                                  32 x 128 = 4,096 bits of entries stay flops
                                                  (the flow's limit is over 4,096), each with
                                                  its own clock gate
-inline tag-unit        15, flops    3, flops     frames of five slots that enter while one frame
-entries, job infos                               holds its entry: ceil((B + q + L + 2 + 5) / 5)
+inline tag-unit        16, flops    3, flops     unrolled AES: one per frame the inline port
+entries, job infos                               holds (``inl_max_frames`` of
+                                                 ``jice_gcm_core_pkg``, the port's frame
+                                                 credits: 16 at 128 bits); a frame holds its
+                                                 entry and info only between its first ingress
+                                                 beat and its last egress beat, inside its
+                                                 frame credit, so no inline J0 or LEN slot
+                                                 waits for one whatever the frame lengths (the
+                                                 first-beat bound of "Inline stream port"
+                                                 counts on it); at least the frames of five
+                                                 slots that enter while one frame holds its
+                                                 entry, ceil((B + q + L + 2 + 5) / 5) (15 at
+                                                 zonal-gateway, 3 with the iterative AES,
+                                                 which has no first-beat bound)
 look-aside H-power     32 x 512,    8 x 256,     MaxJobs: indexed by job tag (see "H powers by
 table                  RAM          flops        reference"), no credit
 first-block tags       14 x 5 bits  10 x 3 bits  PendDepth + q: first blocks wait only in the
                                                  pending FIFO and the look-ahead
-inline H-power ring    14 x 512,    3 x 256,     five-slot frames from the push (one cycle
-                       RAM          flops        before the J0 slot) to the first block leaving
-                                                 the look-ahead (B + q + 3 cycles), + 1
+inline H-power ring    16 x 512,    3 x 256,     unrolled AES: one per frame the inline port
+                       RAM          flops        holds, as the inline entries; at least the
+                                                 five-slot frames from the push (one cycle
+                                                 before the J0 slot) to the first block leaving
+                                                 the look-ahead (B + q + 3 cycles), + 1 (14 at
+                                                 zonal-gateway, 3 with the iterative AES)
 GHASH pending          10           8            LendBurst + 1 + q, no credit, see below
 =====================  ===========  ===========  ==============================================
 
@@ -588,8 +605,10 @@ them into a three-entry flop stage; an entry that finds the RAM empty bypasses i
 next cycle, otherwise three cycles through the RAM), so the delay FIFO head is ready at the AES
 output (AES latency >= 4, checked at elaboration) and an output block leaves LA + 1 cycles after
 its item entered. A job's info is needed only with its hash. Inline frames shorter than 64 bytes
-(the inline port accepts down to the AAD length) are served too, at a rate the inline credits
-bound.
+(the inline port accepts down to the AAD length) are served too: with the unrolled AES the
+inline entries and H-power sets cover every frame the port holds, so the port's frame credits
+and the context store's frame-start rate (one per 4 cycles), not these buffers, bound their
+rate; with the iterative AES the inline credits bound it.
 
 GHASH pending FIFO (look-aside): C blocks, PendDepth = LendBurst + 1 + q entries (LendBurst = 5). A
 lent slot is offered to GHASH only while C < LendBurst + 1; a slot offered and kept waiting by

@@ -303,19 +303,20 @@ Budget (AES-256, LA = 56, q = 4, L = 4), counted from the cycle the first beat i
 the port (0): intake FIFO output 1, context read 2 (request, RAM output register), the window
 takes the first beat with the response at 3 (key, IV || 1 and H powers into registers), the
 first block into the item register at 4, the J0 slot (J0 riding the first AAD block) into the
-core at 5: E(K,J0) starts at 5. The intake accepts a first beat only when the blocks still due
-for earlier frames (the assembler's window bound plus one per beat in the intake FIFO, or the
-exact count of the window's frame when the intake holds just its rest) are at most 3, so every
-frame of a back-to-back stream keeps this budget; a validated frame's first beat, which the ICV
-strip holds one cycle more (J0 at 6), is accepted with up to 4 ("Crypto core", section "Inline
-slots").
-Validate streams: with the limit of 3 for both directions, a validated frame's first beat
-waited one cycle more than its window needed, and the core's input stood without an inline slot
-in the cycle before its J0 slot: 7.065 cycles per 64-byte frame and 98.000 per 1,514-byte frame
-(``make perf``), the cause found in a cycle trace of the admission, the head stage, the window and
-the item port ("Crypto core", "Inline slots"). With the limit of 4 for validated first beats and
-the exact count of the window's frame: 6.000 and 96.000 at AES-128 and AES-256 (targets 6 and 96),
-and the protected 1,514-byte streams 96.000 (97.000 before, target 97).
+core at 5: E(K,J0) starts at 5. The intake takes a protected first beat only when its frame
+keeps this budget and its first egress beat finds the egress free (section "Microarchitecture",
+Ingress: the window and egress horizons), so every protected frame whose first beat the port
+takes leaves its first egress beat 72 cycles later, in any stream of frames of any legal length
+and either direction, as long as the crypto core takes each inline slot when it is offered and
+the egress is ready (the exceptions are listed in "Known issues": a slot held for a key
+install's lent slot, a waiting lent GHASH slot or the look-aside share, a key-load operation of
+the context store); where the window or the egress is not free yet, the port holds ``tready``
+low before the first beat. A validated frame's first beat, which the ICV strip holds one cycle
+more (J0 at 6), is taken while the blocks still due for earlier frames (the assembler's window
+bound plus one per beat in the intake FIFO, or the exact count of the window's frame when the
+intake holds just its rest) are at most 4 ("Crypto core", section "Inline slots"); with that
+limit the validate streams run at 6.000 cycles per 64-byte frame and 96.000 per 1,514-byte frame
+(``make perf``, targets 6 and 96).
 Tail: the last text block leaves the AES at t, the length block at t + 1, the GHASH
 look-ahead drains the frame's last q blocks by t + 5, the last product is out at t + 9, the hash
 and E(K,J0) combine in the tag unit's output register (the frame result LA + q + L = 64 cycles
@@ -545,11 +546,44 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   flags (MALFORMED, RX_ERR) of the whole frame. Frames with a start error are not delayed. The intake
   FIFO of 8 beats absorbs the context read of a frame (3 beats) and the slots of a frame that take
   no beat (LEN, the block split at the text start), so a frame alone in the port is taken at one
-  beat per cycle. A first beat is taken only when the assembler's registered bound of the blocks
-  its window still gives (``win_blocks_o``, into ``asm_blocks_i`` of the intake) plus the beats in
-  the intake FIFO is at most 3: a frame's first beat never queues behind an earlier frame, so its
-  J0 slot reaches the core 5 cycles after the beat was accepted (section "Latency and priority");
-  the port holds ``tready`` low before the first beat instead.
+  beat per cycle.
+
+  First-beat admission of a protected frame (unrolled AES, 128-bit beats). The intake keeps four
+  horizons in registers, each a count of cycles from the current one that falls by one per
+  cycle, computed from the beats it takes (the offered beat's ``tkeep`` count and ``tlast``, the
+  sideband's DIR, MODE, AAD_LEN and CONF_OFFSET): ``emit_hz_q``, the cycle in which the last data
+  block of the beats taken leaves the window; ``free_hz_q``, the cycle in which the window can
+  take the next frame's first beat; ``entry_hz_q``, the window entry of the open frame;
+  ``egress_hz_q``, the cycle after the last egress beat of the frames taken. Per beat: a first
+  beat enters the window at max(``free_hz_q``, 3), 4 for a validated frame (the ICV strip holds
+  its first beat until the next); each beat gives one data block and the last beat one more
+  exactly when the AAD region (AAD_LEN + CONF_OFFSET, R) ends inside a block, text follows and
+  the last data beat holds more than R mod 16 bytes (so a frame gives ceil(R/16) +
+  ceil((N-R)/16) blocks, N its data bytes), each block one cycle after the previous one and at
+  least two cycles after its beat was taken; a validated frame's first beat gives none (its data
+  is one beat behind, the last data beat with the last beat's count). At the last beat the
+  window is free for the next frame after the frame's LEN, and no earlier than 4 cycles after the
+  frame's entry: the context store takes the next frame start only once its response register
+  is free (two cycles after the window used the response) and answers two cycles later, and a
+  frame whose LEN carries its J0 holds the window as long. The frame's J0 follows its entry by 2
+  cycles and its first egress beat the J0 by the hold's delay (67 protect, 73 validate); its
+  egress beats are one per ingress beat, and the ICV beat when protecting. A protected first beat
+  is taken only when ``free_hz_q`` is at most 3 (its J0 at 5), ``egress_hz_q`` at most 72 (its
+  first egress beat at 72 finds the egress free) and the context store took no frame end in the
+  cycle before (that end's PN write would keep the store from taking this frame's start in the
+  next cycle). A cycle in which the assembler's item register is full (a slot waited at the
+  core) freezes the horizons, as it moves every later slot, J0 and release by one cycle, and a
+  cycle without a beat inside a frame freezes the egress horizon (an ingress pause delays that
+  frame's release). Frames without a start error and, when validated, without padding after the
+  ICV are counted exactly; a start error, a MALFORMED end or padding gives fewer blocks or beats
+  than counted, which can only hold a later protected first beat longer. The horizons saturate
+  at 1,023, far above the beats the port can hold (asserted never reached). ``AdmitOnTime_A``
+  checks that a protected first beat so taken reaches the head stage exactly 3 cycles later
+  unless a slot waited at the core meanwhile. Validated first beats, and every first beat at
+  64 bits or with the iterative AES, are taken when the assembler's registered bound of the
+  blocks its window still gives (``win_blocks_o``, into ``asm_blocks_i`` of the intake) plus the
+  beats in the intake FIFO (or the exact count of the window's frame when the intake holds just
+  its rest) is at most 4 (validate) or 3 (protect).
 
 Assembler (``jice_inl_asm``)
   The data beats of one frame enter a window of 16 + DataBytes bytes, the newest beat on top;

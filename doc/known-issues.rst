@@ -91,13 +91,25 @@ Targets
   slot waits, starts one cycle later, so its first egress beat can follow its first ingress beat
   by 73 cycles (target 72; from the design of the hold rule, not measured). Only frames that meet
   an install or a waiting lent GHASH slot (an IV hash of a look-aside job with a non-96-bit IV)
-  are affected, one cycle each.
-* Inline first-beat admission, found by reading (not seen in a test): where the intake FIFO
-  holds more than the rest of the assembler's frame, the intake's bound of the blocks due does
-  not count the cycle in which a window with less than a block waits for its frame's next beat
-  (after an ingress pause inside that frame), so a protected frame offered behind it could
-  start one cycle late (first egress beat 73 cycles after its first ingress beat, target 72).
-  The exact count used when the FIFO holds just the rest of the frame includes that cycle.
+  are affected, one cycle each. Likewise, by reading the context store's start rule (not
+  measured): the store takes no frame start while a key-load write of the PN word is due or
+  running (install, zeroize, PN set) or zeroize all sweeps; a protected frame whose start request
+  meets one is answered later and its first egress beat is as many cycles later (the intake's
+  ``AdmitOnTime_A`` does not count such a frame).
+* Inline first-beat admission after an ingress pause inside a frame (outside the MAC contract,
+  ``s_axis_tvalid_i`` high from a frame's first beat to its last): the intake's horizons count
+  each beat's blocks from the cycle the beat was taken and hold the egress horizon through the
+  pause (which delays that frame's own release), so a protected frame offered behind it keeps
+  the 72 cycles by their derivation; no test pauses inside a frame of a measured stream (not
+  measured). The paused frame itself can leave later than 72 cycles after its first beat.
+* Inline first-beat admission, count above the exact one: a frame with a start error (its beats
+  pass without blocks), a protected frame with a MALFORMED end (no ICV beat) and a validated
+  frame with padding after the ICV give fewer blocks and egress beats than the intake's horizons
+  count for them, so a protected first beat behind such frames can be held a few cycles longer
+  than needed (throughput only, not measured); the count of every other frame is exact. Without
+  a protected frame in between, the surplus of a long run of such validated frames adds up in
+  the window horizon (up to its saturation at 1,023, asserted never reached), and the next
+  protected first beat waits for it once.
 * Inline first-beat latency with the look-aside minimum share set (``INL_LA_SHARE.N`` > 0, reset
   value 0): a frame whose J0 slot gives its cycle to waiting look-aside work starts one cycle
   later, so its first egress beat follows its first ingress beat by 73 cycles (target 72), at most
@@ -115,18 +127,6 @@ Failing tests
   (``KNOWN_MISSED_BINS`` of ``dv/bin/run_coverage``: the run ends as a known failure, not a
   pass); the zonal-gateway test (``top_err_next``) reaches all three.
 * ``top_perf_next`` (KNOWN_FAIL): the eight-message CMAC line above is a MISSED line of the test.
-* ``top_inline_latency`` (KNOWN_FAIL): protected frames of back-to-back AES-256 streams (egress
-  always ready, no look-aside job, ``INL_LA_SHARE`` 0) leave their first egress beat more than 72
-  cycles after the port accepted their first beat (target 72, requirements). Worst figures
-  (``dv/bin/run_test dv/top/top_inline_latency``, seed 73; the intake counts one crypto-core slot
-  per ingress beat, while a frame of one or two beats gives the core more: the AAD block cut at
-  AAD_LEN, the text block and LEN; a protected frame behind a validated one waits for the validated
-  frame's later release; a bound with slot and egress horizons, kept on the repository's branch
-  ``intake`` and not merged, gives a worst of 78 and costs a cycle per frame on 1,514-byte validate
-  streams, 97 against 96): 79 in 30 frames of 21 to 40 bytes (AAD_LEN 20); trains of 16 equal
-  frames: 79 to 80 (INL_INTEGRITY) and 74 to 81 (INL_CONF) at every length from 21 to 48 bytes, at
-  most 72 from 49 to 200; 76 to 77 for every protected frame after a validated 600-byte frame;
-  random streams 73 to 74, and 77 to 78 with validated frames mixed in.
 
 Verification and sign-off not run yet
 =====================================

@@ -156,9 +156,9 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
 | Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
 | Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (protect 97, validate 96); <= 72 cycles for every protected frame | protect 6.000 and 96.000 cycles/frame, validate 6.000 and 96.000, AES-128 and AES-256; worst first-beat latency 72 over every protected frame of these streams, also under look-aside saturation; validate first beat 79 (no target) | `make perf` (`top_perf`) |
-| Inline first-beat latency of every protected frame in streams of short and mixed frames (AES-256, egress always ready) | <= 72 cycles | missed: 79 in 30 back-to-back frames of 21 to 40 bytes, 74 to 81 in trains of 16 equal frames of 21 to 48 bytes (72 from 49 bytes on), 76 to 77 after a validated 600-byte frame, 73 to 78 in random streams (`doc/known-issues.rst`) | `make test` (`top_inline_latency`, a listed known failure) |
+| Inline first-beat latency of every protected frame in streams of short and mixed frames (AES-256, egress always ready) | <= 72 cycles | 72 at most for every protected frame: 30 back-to-back frames of 21 to 40 bytes, trains of 16 equal frames of 21 to 200 bytes in both modes, ten protected frames after a validated 600-byte frame, random streams with validated frames mixed in (0 of 6,153 frames over 72 at the test's seed 73; also at seeds 5 and 1234); the port holds `tready` low before a first beat that would queue; corner cases with a key install, a waiting lent GHASH slot, the look-aside share or a key-load operation of the context store in `doc/known-issues.rst` | `make test` (`top_inline_latency`) |
 | Look-aside minimum share under a saturating stream of 64-byte protected frames (`INL_LA_SHARE.N`, INFO) | none (0 keeps strict priority); with N > 0 every look-aside job completes within the bound of `doc/core.rst`, "Look-aside minimum share" | look-aside share of the core's input cycles 0.000 with N = 0, 0.143 with N = 1 and 4, 0.077 with N = 12; worst first beat 72 with N = 0, 73 with N > 0 (`top_inline_share`); four 64-byte AES-256 jobs posted into a stream of 400 frames: the last record 408 cycles after the doorbell with N = 1 and 4, 588 with N = 12, all inside the stream; with N = 0 after the stream (2,448); body-controller: 2,598 (N = 1) and 4,961 (N = 12) cycles, inside streams of 9,905 and 20,897 (`top_inline_share_bound`, `top_inline_share_bound_bc`) | `make test` |
-| Inline XPN (GCM-AES-XPN-256) protect: first ingress beat to first egress beat, ICV delay, back-to-back 64 B and 1,514 B streams | <= 72 cycles, <= 16 cycles, 6 and egress beats + 1 cycles/frame | 72 alone and worst over both streams, ICV 1, 6.000 and 97.000 cycles/frame (PNs across 2^32) | `make perf` (`top_perf_next`) |
+| Inline XPN (GCM-AES-XPN-256) protect: first ingress beat to first egress beat, ICV delay, back-to-back 64 B and 1,514 B streams | <= 72 cycles, <= 16 cycles, 6 and egress beats + 1 cycles/frame | 72 alone and worst over both streams, ICV 1, 6.000 and 96.000 cycles/frame (PNs across 2^32) | `make perf` (`top_perf_next`) |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
 | MACsec vectors (scapy and cryptography), both directions | all match | 413 passed, 0 failed at zonal-gateway and at body-controller (58 of the cases padded short frames, SL nonzero) | `make test` (`top_inline_vectors`, `top_inline_vectors_bc`) |
 | Independent look-aside vectors (cryptography's AESGCM, libcrypto for short IVs) | all match | 124 passed, 0 failed | `make test` (`top_vectors`) |
