@@ -174,18 +174,20 @@ register), the assembler's window takes the first beat with the context response
 IV || 1 and H powers into registers), the first block leaves into the item register at 4 and the
 core takes the J0 slot at 5. The first egress beat leaves EgressDelay = LA + q + L + 3 = 67
 cycles after that slot ("Inline stream port", section "EgressDelay"): 72 cycles. The bound holds
-for every frame only if the J0 slot is never later than cycle 5, so the intake accepts a frame's
-first beat only when the data blocks still due for earlier frames are at most 3: the assembler's
+for every frame only if the J0 slot is never later than cycle 5 and the egress is free when the
+frame is released. With the unrolled AES at 128 bits the intake takes a protected first beat only
+when its window and egress horizons, counted exactly from the beats it took, allow both ("Inline
+stream port", "Microarchitecture", Ingress); this core's part is to take every inline slot in the
+cycle it is offered (strict priority, its own credits, an inline entry and H-power set for every
+frame the port holds: "Credits and FIFO depths") except for the one-cycle hold of a J0 slot
+below. The port holds ``s_axis_tready_o`` low before such a first beat, never after it (the
+requirement allows the former), and frames still follow each other without a free slot (the
+64-byte stream: the next first beat is taken in the cycle the previous frame's last beat enters
+the window). Validated first beats, and every first beat where no horizon is kept, are taken when
+the data blocks still due for earlier frames are at most 4 (validate) or 3: the assembler's
 registered bound for its window (``win_blocks_o``: up to 16 bytes one block, more two, one more
 while the AAD-to-text cut is ahead) plus one per beat in the intake FIFO (``asm_blocks_i`` and the
-FIFO count of ``jice_inl_intake``, both registers). At one block per cycle they leave by cycle 2,
-the window is free at 3, when the new first beat arrives with its context response: it never
-queues behind an earlier frame, and frames still follow each other without a free slot (the
-64-byte stream: the next first beat is accepted in the cycle the previous frame's last beat
-enters the window). The port holds
-``s_axis_tready_o`` low before such a first beat, never after it (the requirement allows the
-former). The core takes an inline slot in the cycle it is offered (strict priority, its own
-credits) except for the one-cycle hold of a J0 slot below.
+FIFO count of ``jice_inl_intake``, both registers).
 
 Three refinements of that count make validated frames and long frames run at the slot bound
 and keep the bound for a frame behind a held one:

@@ -161,13 +161,17 @@ Rate and stall contract of the ingress
   * A frame alone in the port is taken at one beat per cycle from its first beat to its last,
     padding included (padding beats are taken and dropped at one per cycle).
   * ``s_axis_tready_o`` comes from registers, except on a frame's first beat, where the offered
-    sideband's DIR bit selects between two registered admission checks (a validated frame may
-    be taken with one more earlier block due): one gate level from ``s_axis_tuser_i`` to
-    ``s_axis_tready_o``, to be timed with the MAC's output and input delays.
+    sideband's DIR bit selects between two registered admission checks (a protected frame
+    against the intake's window and egress horizons, a validated one against the blocks still
+    due): one gate level from ``s_axis_tuser_i`` to ``s_axis_tready_o``, to be timed with the
+    MAC's output and input delays.
   * Frames back to back are taken at the rate of the crypto core's items: a frame of B beats at
-    128 bits needs up to B + 2 item cycles (LEN, a block split at the text start), so
+    128 bits needs up to B + 2 item cycles (LEN, a block split at the text start), and frames
+    start at most once per 4 cycles (the context store's frame-start rate), so
     ``s_axis_tready_o`` goes low between and inside frames of a stream of short frames, also
-    with the egress always ready. The port holds ``tready`` low before a frame's first beat
+    with the egress always ready; a protected frame behind a validated one also waits until its
+    first egress beat will find the egress free (a validated frame leaves 6 cycles later after
+    its J0 than a protected one). The port holds ``tready`` low before a frame's first beat
     rather than accept it and queue it past the first-beat bound. Longest run of ``tready``
     low with the egress free, measured by ``top_inline_continuity`` and
     ``top_inline_continuity_bc`` (``make test``, their PERF lines; streams of 200 frames each):

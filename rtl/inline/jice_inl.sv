@@ -146,6 +146,7 @@ module jice_inl
   logic           asm_open;
   logic           asm_stall;
   logic           end_taken;  // the context store takes a frame end
+  logic           core_wait;  // checks: the core leaves an offered item or H-power set waiting
   logic           result_idle;
   logic           egress_idle;
 
@@ -179,6 +180,7 @@ module jice_inl
     .asm_open_i       (asm_open),
     .asm_stall_i      (asm_stall),
     .end_taken_i      (end_taken),
+    .core_wait_i      (core_wait),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),
     .asm_beat_o       (asm_beat),
@@ -198,6 +200,8 @@ module jice_inl
   );
 
   assign end_taken = ctx_end_req_valid_o && ctx_end_req_ready_i;
+  assign core_wait = (inl_item_valid_o && !inl_item_ready_i) ||
+                     (inl_hpow_valid_o && !inl_hpow_ready_i);
 
   // The context response is taken one cycle after the ingress (start error) or the assembler
   // (J0) used it, from a register, so that no path runs from the store's response back to its

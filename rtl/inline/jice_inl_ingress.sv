@@ -66,6 +66,7 @@ module jice_inl_ingress
   input  logic                     asm_open_i,  // assembler: frame open, no AAD cut ahead
   input  logic                     asm_stall_i,  // assembler: item register full
   input  logic                     end_taken_i,  // the context store took a frame end
+  input  logic                     core_wait_i,  // checks: the core left an item waiting
   output logic                     asm_valid_o,
   input  logic                     asm_ready_i,
   output jice_inl_beat_t           asm_beat_o,
@@ -112,6 +113,7 @@ module jice_inl_ingress
   jice_inl_intake_t head;
   logic [1:0]       drops;  // beats of a validated frame that leave no egress entry
   logic             intake_idle;
+  logic             head_rsp_wait;  // checks: a first beat waits at the head for its response
 
   jice_inl_intake #(
     .Cfg          (Cfg),
@@ -141,6 +143,8 @@ module jice_inl_ingress
     .asm_open_i       (asm_open_i),
     .asm_stall_i      (asm_stall_i),
     .end_taken_i      (end_taken_i),
+    .core_wait_i      (core_wait_i),
+    .head_rsp_wait_i  (head_rsp_wait),
     .beat_done_i      (beat_done_i),
     .frame_done_i     (frame_done_i),
     .credits_empty_o  (credits_empty_o),
@@ -484,6 +488,7 @@ module jice_inl_ingress
   logic head_go_ok;
 
   assign head_go_ok = head_valid && (!is_first || !need_rsp || rsp_ok);
+  assign head_rsp_wait = head_valid && is_first && need_rsp && !rsp_ok;
   assign go         = !drain_q && head_go_ok && (!out_valid || !cur_crypto || asm_ready_i);
   assign head_pop   = go;
 

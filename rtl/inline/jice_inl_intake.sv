@@ -67,6 +67,10 @@ module jice_inl_intake
   // the context store took a frame end in this cycle: its PN write two cycles later keeps the
   // store from taking a frame start in that cycle
   input  logic                 end_taken_i,
+  // checks only: the core left an offered inline item or H-power set waiting; the head stage
+  // holds a first beat for its context response
+  input  logic                 core_wait_i,
+  input  logic                 head_rsp_wait_i,
   // credit returns: a beat left the egress buffer, a frame left the egress
   input  logic                 beat_done_i,
   input  logic                 frame_done_i,
@@ -542,34 +546,41 @@ module jice_inl_intake
   `JICE_ASSERT(EntryBeforeEmit_A, !at_first_q |-> (entry_hz_q <= emit_hz_q))
   // A protected first beat taken under the horizons reaches the head stage of the ingress (the
   // window, or the start-error decision) at most EntryProtect cycles later (earlier with a
-  // sideband MALFORMED, which needs no context read), unless a slot waited at the core meanwhile
-  // (J0 slot held for a lent slot or the look-aside share, credits) or the context store held its
-  // start request (a key-load operation of the store). Frames reach the head in order: a
-  // protected first beat there ends the oldest wait.
+  // sideband MALFORMED, which needs no context read); frames reach the head in order, so a
+  // protected first beat there ends the oldest wait. The horizons assume the core and the
+  // context store of this engine: the check rests from a deviation of either (a slot or H-power
+  // set left waiting at the core, an item register full, a start request not taken, a first
+  // beat held more than 2 cycles for its response, as a key-load operation of the store or a
+  // validated frame started early causes) until the port is idle.
   logic [EntryProtect-1:0] due_q;  // bit i: a protected first beat is due at the head in i cycles
   logic [EntryProtect-1:0] due_d;
   logic [EntryProtect-1:0] due_left;  // the waits not ended in this cycle
   logic                    prot_first_take;
   logic                    prot_first_head;
+  logic [1:0]              rsp_wait_q;  // cycles the head's first beat has waited, saturating
+  logic                    deviation;
+  logic                    rest_q;  // the check rests
   assign prot_first_take = HorizonAdmit && take && at_first_q &&
                            (s_axis_tuser_i.dir == InlDirProtect);
   assign prot_first_head = head_pop && head_o.first && (head_o.sb.dir == InlDirProtect);
+  assign deviation       = asm_stall_i || core_wait_i ||
+                           (start_req_valid_o && !start_req_ready_i) ||
+                           (head_rsp_wait_i && (rsp_wait_q == 2'd2));
   always_comb begin : p_due
     due_left = prot_first_head ? (due_q & (due_q - 1'b1)) : due_q;
     due_d    = (due_left >> 1) | (prot_first_take ? EntryProtect'(1) << (EntryProtect - 1) : '0);
-    if (asm_stall_i || (start_req_valid_o && !start_req_ready_i)) begin
-      due_d = '0;
-    end
   end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      due_q <= '0;
+      due_q      <= '0;
+      rsp_wait_q <= '0;
+      rest_q     <= 1'b0;
     end else begin
-      due_q <= due_d;
+      due_q      <= due_d;
+      rsp_wait_q <= !head_rsp_wait_i ? 2'd0 : (rsp_wait_q == 2'd3) ? 2'd3 : rsp_wait_q + 1'b1;
+      rest_q     <= deviation || (rest_q && !idle_o);
     end
   end
-  `JICE_ASSERT(
-    AdmitOnTime_A,
-    due_q[0] && !asm_stall_i && !(start_req_valid_o && !start_req_ready_i) |-> prot_first_head)
+  `JICE_ASSERT(AdmitOnTime_A, due_q[0] && !rest_q && !deviation |-> prot_first_head)
 
 endmodule : jice_inl_intake
