@@ -578,12 +578,14 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   ICV are counted exactly; a start error, a MALFORMED end or padding gives fewer blocks or beats
   than counted, which can only hold a later protected first beat longer. The horizons saturate
   at 1,023, far above the beats the port can hold (asserted never reached). ``AdmitOnTime_A``
-  checks that a protected first beat so taken reaches the head stage exactly 3 cycles later
-  unless a slot waited at the core meanwhile. Validated first beats, and every first beat at
-  64 bits or with the iterative AES, are taken when the assembler's registered bound of the
-  blocks its window still gives (``win_blocks_o``, into ``asm_blocks_i`` of the intake) plus the
-  beats in the intake FIFO (or the exact count of the window's frame when the intake holds just
-  its rest) is at most 4 (validate) or 3 (protect).
+  checks that a protected first beat so taken reaches the head stage at most 3 cycles later
+  (earlier with a sideband MALFORMED); it rests from a deviation of the core or the context store
+  seen at the port (a slot or H-power set left waiting, the item register full, a start request
+  not taken, a first beat held more than 2 cycles for its response) until the port is idle.
+  Validated first beats, and every first beat at 64 bits or with the iterative AES, are taken
+  when the assembler's registered bound of the blocks its window still gives (``win_blocks_o``,
+  into ``asm_blocks_i`` of the intake) plus the beats in the intake FIFO (or the exact count of
+  the window's frame when the intake holds just its rest) is at most 4 (validate) or 3 (protect).
 
 Assembler (``jice_inl_asm``)
   The data beats of one frame enter a window of 16 + DataBytes bytes, the newest beat on top;
