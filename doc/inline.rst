@@ -581,7 +581,8 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   checks that a protected first beat so taken reaches the head stage at most 3 cycles later
   (earlier with a sideband MALFORMED); it rests from a deviation of the core or the context store
   seen at the port (a slot or H-power set left waiting, the item register full, a start request
-  not taken, a first beat held more than 2 cycles for its response) until the port is idle.
+  not taken, a first beat at the head without its response two cycles after the store took the
+  last request) until the port is idle.
   Validated first beats, and every first beat at 64 bits or with the iterative AES, are taken
   when the assembler's registered bound of the blocks its window still gives (``win_blocks_o``,
   into ``asm_blocks_i`` of the intake) plus the beats in the intake FIFO (or the exact count of

@@ -550,14 +550,14 @@ module jice_inl_intake
   // protected first beat there ends the oldest wait. The horizons assume the core and the
   // context store of this engine: the check rests from a deviation of either (a slot or H-power
   // set left waiting at the core, an item register full, a start request not taken, a first
-  // beat held more than 2 cycles for its response, as a key-load operation of the store or a
-  // validated frame started early causes) until the port is idle.
+  // beat at the head without its response two cycles after the store took the last request, as
+  // a key-load operation of the store causes) until the port is idle.
   logic [EntryProtect-1:0] due_q;  // bit i: a protected first beat is due at the head in i cycles
   logic [EntryProtect-1:0] due_d;
   logic [EntryProtect-1:0] due_left;  // the waits not ended in this cycle
   logic                    prot_first_take;
   logic                    prot_first_head;
-  logic [1:0]              rsp_wait_q;  // cycles the head's first beat has waited, saturating
+  logic [1:0]              since_req_q;  // cycles since the cycle after a request was taken
   logic                    deviation;
   logic                    rest_q;  // the check rests
   assign prot_first_take = HorizonAdmit && take && at_first_q &&
@@ -565,20 +565,21 @@ module jice_inl_intake
   assign prot_first_head = head_pop && head_o.first && (head_o.sb.dir == InlDirProtect);
   assign deviation       = asm_stall_i || core_wait_i ||
                            (start_req_valid_o && !start_req_ready_i) ||
-                           (head_rsp_wait_i && (rsp_wait_q == 2'd2));
+                           (head_rsp_wait_i && !start_req_valid_o && (since_req_q != 2'd0));
   always_comb begin : p_due
     due_left = prot_first_head ? (due_q & (due_q - 1'b1)) : due_q;
     due_d    = (due_left >> 1) | (prot_first_take ? EntryProtect'(1) << (EntryProtect - 1) : '0);
   end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      due_q      <= '0;
-      rsp_wait_q <= '0;
-      rest_q     <= 1'b0;
+      due_q       <= '0;
+      since_req_q <= '0;
+      rest_q      <= 1'b0;
     end else begin
-      due_q      <= due_d;
-      rsp_wait_q <= !head_rsp_wait_i ? 2'd0 : (rsp_wait_q == 2'd3) ? 2'd3 : rsp_wait_q + 1'b1;
-      rest_q     <= deviation || (rest_q && !idle_o);
+      due_q       <= due_d;
+      since_req_q <= (start_req_valid_o && start_req_ready_i) ? 2'd0 :
+                     (since_req_q == 2'd3) ? 2'd3 : since_req_q + 1'b1;
+      rest_q      <= deviation || (rest_q && !idle_o);
     end
   end
   `JICE_ASSERT(AdmitOnTime_A, due_q[0] && !rest_q && !deviation |-> prot_first_head)
