@@ -1090,26 +1090,27 @@ ICV beat inverted (the sink's status-word check on the first frames).
 coverage; ``make synth`` of the port was not run after the SL logic (its paths were not
 timed).
 
-First-beat admission (validated first beats with 4 blocks due, the exact count of the window's
-frame, the full item register counted) and the look-aside minimum share, this RTL,
-``dv/bin/run_test`` on each folder: at zonal-gateway ``dv/unit/inline`` (first beat 72 for every
-isolated protected frame, 78 to 79 validated), ``top_perf`` (no MISSED line: the figures of
-"Latency and priority"), ``top_inline_share``, ``top_inline_errors``,
-``top_inline_errors_steps``, ``top_inline_vectors``, ``top_inline_continuity``,
-``top_inline_install`` (installs answered after 90 to 94 cycles, bound 169, inline items 95 % of
-the core's input cycles; "Crypto core" gives 98 to 99 % on an earlier RTL: with the count of a
-full item register a frame behind a J0 slot held for a lent slot is accepted a cycle later
-instead of starting late; not measured apart),
-``top_inline_upstream``, ``top_inline_replay``, ``top_inline_cross``,
-``top_regs``, ``dv/unit/inline_mid``, ``dv/unit/core`` and ``dv/unit/core_share`` pass; at
-body-controller ``top_inline_vectors_bc``, ``top_inline_continuity_bc``, ``top_inline_errors_bc``,
-``top_perf_bc`` (INFO lines), ``top_regs_bc``, ``dv/unit/inline_bc`` and ``dv/unit/core_bc`` pass.
-``top_inline_random``, ``top_inline_xpn`` and ``top_inline_xpn_bc`` pass (the first XPN one after a
-change of its mixed phase:
-its random draw, which follows the engine's timing, asked the transmitter model for validated
-frames of an exhausted 32-bit context). ``top_inline_ecc`` fails, as on the tree before these
-changes (known issues, "Failing tests").
-Without the count of a full item register, ``top_inline_share`` measured 74 cycles to the first
-egress beat with N = 1 and 4 (its check allows 73). Not run on this RTL: ``inline_macro``,
-``top_inline_random_bc``, ``top_inline_ecc_bc``, ``top_inline_replay_bc`` (time), formal proofs
-and coverage.
+First-beat admission with the window and egress horizons (protected frames), the inline depths
+of the crypto core at 16, and ``AdmitOnTime_A``, this RTL, ``dv/bin/run_test`` on each folder:
+``top_inline_latency`` passes at its seed 73 and at seeds 5 and 1234 (worst 72 cycles over every
+stream, 0 of 6,153, 6,149 and 6,162 protected frames over 72; before: 79 in stream (a), 79 to 81
+in the trains of 21 to 48 bytes, 76 to 77 after a validated 600-byte frame, 73 to 78 in the
+random streams); ``top_perf`` (the figures of "Latency and priority", every line MET but the
+listed half-decryption line of the key-change jobs) and ``top_perf_next`` (every line MET but
+the listed eight-message CMAC line; XPN protect 72 alone and over both streams, 6.000 and
+96.000 cycles per frame) are known failures for those lines only; ``top_inline_vectors`` (413
+of 413), ``top_inline_errors_steps``, ``top_inline_errors``, ``top_inline_install`` (installs
+answered after 90 to 93 cycles, bound 169), ``top_inline_share`` (72 with N = 0, 73 with N > 0,
+as before), ``top_inline_share_bound``, ``top_inline_continuity`` (longest ``tready`` low with
+the egress free 2, 2 and 12 cycles), ``top_inline_random``, ``top_inline_sl``,
+``top_inline_cross``, ``top_inline_xpn``, ``top_inline_xpn_thresh``, ``top_inline_replay``,
+``top_inline_upstream``, ``top_inline_ecc``, ``top_keys_rotate``, ``dv/unit/inline`` (8,804
+frames out in 182,414 cycles), ``dv/unit/inline_mid`` and ``dv/unit/core`` pass at
+zonal-gateway and the mid configuration; ``top_inline_vectors_bc``, ``top_inline_continuity_bc``
+(101, 45 and 53 cycles), ``dv/unit/inline_bc`` and ``dv/unit/core_bc`` at body-controller. Of
+these, the zonal-gateway top-level tests, ``dv/unit/inline_mid`` and ``dv/unit/core`` ran on the
+RTL before the last change of ``AdmitOnTime_A``'s rest condition (a check only, which made
+``dv/unit/inline`` pass; the design and the figures do not depend on it), the others on this
+RTL. Not run on this RTL: ``inline_macro``, the
+other body-controller inline tests, formal proofs, coverage, mutants and ``make synth`` (the
+horizons' adders and the 16-entry inline buffers of the core are not timed).

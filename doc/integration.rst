@@ -177,7 +177,7 @@ Rate and stall contract of the ingress
     ``top_inline_continuity_bc`` (``make test``, their PERF lines; streams of 200 frames each):
     at zonal-gateway 2 cycles in a stream of 64-byte protected frames, 2 in a stream of 64-byte
     validated frames and 12 in a stream of 21-byte protected frames (AAD_LEN 20, one octet of
-    user data); at body-controller (iterative AES, store and forward) 101, 51 and 53 cycles in
+    user data); at body-controller (iterative AES, store and forward) 101, 45 and 53 cycles in
     the same three streams (both runs on this RTL). No
     analytic bound is given; the receive MAC's FIFO must hold at least the longest run (plus its
     own latency) at line rate.
