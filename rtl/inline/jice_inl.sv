@@ -7,9 +7,10 @@
 // core's text blocks and frame results return to the egress, through jice_inl_result for the
 // replay read-modify-write of validated frames. Frames leave in ingress order.
 // Latency (zonal-gateway, AES-256 bound LA = 56, q = L = 4, frame result LA + q + L after LEN):
-// first ingress beat -> J0 item 4 cycles; J0 taken -> first egress beat ProtectDelay = 68
-// (protect) or ValidateDelay = 73 cycles (validate, EndRspLatency = 4); the ICV leaves with the
-// last payload beat or on the next cycle. inl_busy_o keeps the core's clock gate open.
+// first ingress beat taken -> J0 slot taken 5 cycles (protect, admitted so by the intake) or 6;
+// J0 taken -> first egress beat ProtectDelay = 67 (protect) or ValidateDelay = 73 cycles
+// (validate, EndRspLatency = 4); the ICV leaves with the last payload beat or on the next cycle.
+// inl_busy_o keeps the core's clock gate open.
 // key_purge_i (end of a zeroize or install) clears the assembler's key and H registers that hold
 // no frame's work.
 // Handshakes: valid/ready everywhere; a context response is taken one cycle after the ingress
@@ -98,7 +99,8 @@ module jice_inl
 
   localparam int unsigned BufDepth = inl_egress_depth(Cfg, EndRspLatency);
   localparam int unsigned WinCntWidth = $clog2(BlockBytes + DataBytes + 1);
-  localparam int unsigned MaxFrames = inl_max_frames(Cfg);
+  // Frames in the port at most (frame credits), the crypto core's inline capacity
+  localparam int unsigned MaxFrames = jice_gcm_core_pkg::inl_max_frames(Cfg);
   localparam int unsigned ProtectDelay = inl_hold_protect(Cfg);
   localparam int unsigned ValidateDelay = inl_hold_validate(Cfg, EndRspLatency);
 
@@ -143,13 +145,17 @@ module jice_inl
   logic [WinCntWidth-1:0] asm_avail;
   logic           asm_open;
   logic           asm_stall;
+  logic           end_taken;  // the context store takes a frame end
+  logic           core_wait;  // checks: the core leaves an offered item or H-power set waiting
   logic           result_idle;
   logic           egress_idle;
 
   jice_inl_ingress #(
-    .Cfg      (Cfg),
-    .BufDepth (BufDepth),
-    .MaxFrames(MaxFrames)
+    .Cfg          (Cfg),
+    .BufDepth     (BufDepth),
+    .MaxFrames    (MaxFrames),
+    .ProtectDelay (ProtectDelay),
+    .ValidateDelay(ValidateDelay)
   ) u_ingress (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -173,6 +179,8 @@ module jice_inl
     .asm_avail_i      (asm_avail),
     .asm_open_i       (asm_open),
     .asm_stall_i      (asm_stall),
+    .end_taken_i      (end_taken),
+    .core_wait_i      (core_wait),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),
     .asm_beat_o       (asm_beat),
@@ -190,6 +198,10 @@ module jice_inl
     .credits_empty_o  (credits_empty),
     .idle_o           (ingress_idle)
   );
+
+  assign end_taken = ctx_end_req_valid_o && ctx_end_req_ready_i;
+  assign core_wait = (inl_item_valid_o && !inl_item_ready_i) ||
+                     (inl_hpow_valid_o && !inl_hpow_ready_i);
 
   // The context response is taken one cycle after the ingress (start error) or the assembler
   // (J0) used it, from a register, so that no path runs from the store's response back to its
