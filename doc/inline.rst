@@ -1111,6 +1111,7 @@ zonal-gateway and the mid configuration; ``top_inline_vectors_bc``, ``top_inline
 these, the zonal-gateway top-level tests, ``dv/unit/inline_mid`` and ``dv/unit/core`` ran on the
 RTL before the last change of ``AdmitOnTime_A``'s rest condition (a check only, which made
 ``dv/unit/inline`` pass; the design and the figures do not depend on it), the others on this
-RTL. Not run on this RTL: ``inline_macro``, the
+RTL; ``top_inline_latency`` (seed 73: the same figures), ``top_inline_errors_steps`` and
+``top_inline_install`` passed again on this RTL. Not run on this RTL: ``inline_macro``, the
 other body-controller inline tests, formal proofs, coverage, mutants and ``make synth`` (the
 horizons' adders and the 16-entry inline buffers of the core are not timed).
