@@ -162,12 +162,16 @@ reached every cover point. The zonal-gateway pending-FIFO proof varies most: 76,
 634 s of CPU time in three runs (abc pdr), within the 1,200 s of ``FORMAL_TIMEOUT`` but the
 longest file of the suite.
 
-``make formal`` on this tree (``FORMAL_JOBS=4``, load average about 30 to 50): 49 runs ended
-with PASS (every proof of the table and every cover run but two, the three ``cmac_chain`` proofs
-among them); ``c15_cover`` and ``pend_room_cover`` ended at the 1,200 s limit and
-``pend_room_zgw`` at its 3,600 s limit, which the runner counts as failures; the run was ended
-before its closing lines were printed, so no closing line of this tree is quoted.
-``cmac_chain_cover`` was run alone (``COVERED``).
+``make formal`` on commit 1ec1d45 (the RTL before the inline intake's horizons, which changed
+the crypto core's package that the pending-FIFO proofs read), ``taskset -c 0-3`` (4 files at a
+time) on the shared machine: closing lines ``24 cover runs reached all their cover points``, ``0
+listed undecided proofs`` and ``29 proved, 0 failed``, 34 min 51 s of wall time; the longest
+proof ``pend_room_zgw`` 2,076 s (sby's elapsed time; its file's limit is 3,600 s), then ``c10``
+zonal-gateway 177 s, ``sched_wrr`` n3 70 s, ``c10`` body-controller 49 s, ``cmac_chain`` count
+37 s and MAC 10 s; the longest cover run ``c15_cover`` 405 s.
+On this tree, inside a whole ``bash .ci/run`` on a clean clone (eight cores, one layout running
+beside it): the same closing lines, ``29 proved, 0 failed``, in about 14 min 30 s of wall time
+(the phase's start and end times of the run's folders).
 
 Closing line: ``19 proved, 0 failed`` (again after the two cells became one each with the
 ``ClockGate`` parameter and ``clear_i`` on both spill register variants). The 17 cover runs (FIFO

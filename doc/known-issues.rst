@@ -131,11 +131,6 @@ Failing tests
 Verification and sign-off not run yet
 =====================================
 
-* The new doorbell, driver and lost-record/flush cases (``top_doorbell(_bc)``,
-  ``top_driver_slow(_bc)``, the added cases of ``top_driver(_bc)``) pass on this RTL, but their
-  runs on the RTL and driver before the doorbell check and the slot rewrite were not completed
-  (the model builds did not finish on the loaded machine), so it is not shown that each fails
-  without its mend.
 * CI time on 2 cores: lint, elab, formal, ``test-rest`` and coverage take 284 min of CPU time on
   this tree, more than the 240 CPU-minutes that two cores give in 120 minutes, and ``make
   mutants`` (not timed whole; about 280 s for each of its six top-level copies) adds to it, so a
@@ -149,9 +144,17 @@ Verification and sign-off not run yet
   a key purge (``la_flush_q``, assertion ``FlushZeroes_A``), but no test fails without it: the
   unit test's traffic leaves cycles without a write right after each purge, where the lazy
   zeroing alone clears the entries.
-* ``make synth`` was not run after the lazy H-power zeroing (two 32-bit entry-state vectors and
-  two 32-entry priority encoders at zonal-gateway), the PPROT check and Q_PROT (ARPROT and AWPROT
-  per queue, three flops per write-DMA job slot): the README's area and slack figures predate them.
+* ``make synth UNIT=top CONFIG=bc`` on the delivered RTL (before placement, ideal clocks, no
+  buffering): worst register-to-register setup slack at the slow corner -546.2 ps (target:
+  positive slack). The path runs from the iterative AES's round output through the AES-CMAC
+  chaining unit's pick logic into the output stage of its free-index FIFO and ends in one net of
+  81 loads that synthesis leaves unbuffered (1,317 ps in its AO21x2 driver; the 830 ps of logic
+  before it would fit). The fast corner's hold with ideal clocks is -10.2 ps (at the list RAM
+  macro's write data input of the scheduler), which clock tree synthesis repairs in a layout. A
+  probe with OpenROAD's ``repair_design`` on the unplaced netlist (no make target) resized 173
+  cells and left the path as it was; the engine is not placed (``core`` and ``top`` are not laid
+  out), so the path is not shown to close, and no RTL change was made for it. The zonal-gateway
+  engine was not resynthesized (its README figures are of commit 4577b1e).
 * Install under inline traffic at the iterative AES: no bound is derived (the context store
   specification's formula counts one item per cycle at the AES input, true at the unrolled AES
   only); no make target measures installs under inline traffic at body-controller
@@ -168,12 +171,11 @@ Verification and sign-off not run yet
   ports; their layouts with the present SDC were started and stopped unfinished (the machine ran
   short of memory). ``tag`` is laid out with the present SDC. The doorbell check changed ``sched``,
   ``regs`` and ``wdma``, which have no layout.
-* Gate-level: ``make gatesim`` has not run on a netlist of this RTL (the synthesis of
-  body-controller was stopped unfinished on the loaded machine), so the requirement that the netlist
-  leaves reset from X with every control output known is not shown. The netlist runs only the reset
-  test from X in Icarus; no top-level test has run on the netlist (``tb_jice_top`` reads internal
-  signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and the
-  platform's flop models are UDP tables that Verilator does not read).
+* Gate-level: the body-controller netlist runs only the reset test from X in Icarus (``make
+  gatesim``, passed on this RTL); no top-level test has run on the netlist (``tb_jice_top`` reads
+  internal signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and
+  the platform's flop models are UDP tables that Verilator does not read). With every input idle
+  no valid rises in the reset test, so its payload checks judge nothing there.
 * The check of the paths between the two clocks (``syn/sta.tcl``) ran once, in ``make synth
   UNIT=top CONFIG=bc`` (0 paths outside the crossings' data words and the reset synchronizers);
   the zonal-gateway engine was not resynthesized with it, and the layout flow (``make pnr``)

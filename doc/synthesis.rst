@@ -270,28 +270,23 @@ routed design with its extracted parasitics (``syn/pnr_corners.tcl``), table pri
 ========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 Unit      Commit   Cells   Macros  Area um^2  Util %  WC setup    WC hold    BC setup    BC hold    DRC  Grid  Routed
 ========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
-aes-bc    a7f0601  14,488  0       1,871.1    52.4    +522.5/0.0  +39.0/0.0  +969.9/0.0  +8.4/0.0   0    ok    yes
+aes-bc    1ec1d45  15,141  0       1,920.3    53.7    +313.1/0.0  +44.1/0.0  +862.4/0.0  +8.9/0.0   0    ok    yes
 tag-bc    243a9cd  8,073   0       932.1      57.4    +213.4/0.0  +53.9/0.0  +508.8/0.0  +11.1/0.0  0    ok    yes
 ghash-bc  3de7114  36,783  0       4,884.6    52.5    +97.9/0.0   +70.9/0.0  +501.6/0.0  +25.6/0.0  0    ok    yes
 ========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 
-``aes`` at body-controller: routed with no router DRC violation, no negative setup or hold slack
-at either corner, power grid VDD and VSS connected. The run took three attempts in the same
-folder: the first two were killed in detailed routing when the machine ran out of memory (other
-builds), after 56 and 29 minutes; the third resumed from the global route and ended. It ran with
-the SDC of this release and the flow settings before the fixed macro placement and the hold
-margin of 20 ps, which do not apply to a unit without macros (its hold repair aimed at 0 and
-left +39.0 and +8.4 ps). The unit's RTL (``rtl/aes``) is unchanged from that commit to this
-release; the packages it reads changed only in fields it does not use (the configuration's
-``InlFrameBytes`` and the inline egress status).
+``aes`` at body-controller: commit 1ec1d45 (``rtl/aes`` and the packages and common cells it
+reads are the same in this release), with the SDC's minimum port delays taken from a flop's
+clock pin and the hold margin of 20 ps; 15,141 cells, routed with no router DRC violation and
+no negative setup or hold slack at either corner, power grids VDD and VSS connected; clock tree
+synthesis inserted 616 hold buffers (``make pnr UNIT=aes``, 3 threads, on the eight-core machine
+shared with another layout and test builds: 2 hours 7 minutes to the corner report).
 
 ``tag`` at body-controller: commit 243a9cd, the RTL of this release (``rtl/tag`` and the
 packages it reads are the same in this release but for fields it does not use) with the SDC's
 minimum port delays taken from a flop's clock pin; routed with no router DRC violation and no
 negative setup or hold slack at either corner, power grid connected; clock tree synthesis
-inserted 435 hold buffers. ``aes`` and ``ghash`` were laid out with the SDC before its minimum
-port delays (their rows), where an input's or output's hold check could not fail; their runs
-with the present SDC were stopped unfinished (``known-issues.rst``).
+inserted 435 hold buffers.
 
 ``ghash`` at body-controller: the main line at commit 3de7114 (``rtl/ghash`` and the common cells
 it uses are the same in this release; the ``syn/`` changes since then are in the two-clock part
@@ -338,12 +333,15 @@ so in this test the payload checks judge nothing; they bind only once traffic ru
 ``TEST PASSED`` line, no ``ERROR`` or ``TEST FAILED`` line and no port-width warning; it is not
 part of ``make check``.
 
-Not run on a netlist for this release: ``make synth UNIT=top CONFIG=bc`` (RTL of commit
-12a15e9) was still in its ABC mapping after about two hours on a machine with a load average of
-about 45 and was stopped, so no netlist of this RTL exists to simulate. The bench was built in
-Icarus against a stand-in of ``jice_top`` with the RTL's port list: no warning, and with the
-stand-in's outputs undriven it fails (2,085 unknown control outputs), so its checks can fail.
-No top-level test (``tb_jice_top``) runs on the netlist: see the known issues.
+Run on the netlist of this release's RTL (commit a6e6ee5, ``make synth UNIT=top CONFIG=bc``
+then ``make gatesim``): ``PASS gatesim: body-controller netlist leaves reset with every control
+output known``, 200 core cycles checked after the release, 0 payload checks (no valid rose). On the netlist of commit 1ec1d45 (the RTL before the
+inline intake's horizons) it passed too: 200 core cycles checked after the release, 0 payload
+checks (no valid rose), the Icarus build 47 s and the run 43 s. Icarus prints three ``sorry:
+ifnone with an edge-sensitive path is not supported`` lines for the specify block of the cell
+library's ``DFFASRHQNx1`` model, which carry timing paths only, not the cell's function. A copy of
+the bench that never asserts reset (a build folder, not a target) fails with 1,651 unknown
+control outputs, the first ``m_axi_wvalid_o`` at 9,000 ps, so its checks can fail.
 
 Figures of the report
 =====================
@@ -400,8 +398,9 @@ Q_PROT, and the AES-CMAC chaining unit's block pool; with the RAM wrappers' macr
 delivered RTL holds 423 macro instances at zonal-gateway (4 fakeram7_256x256, 3 fakeram_256x64,
 7 fakeregfile_128x64, 407 fakeregfile_32x46, 2 fakeregfile_64x64) against the 95 below, and 124
 at body-controller (3 fakeram7_64x256, 1 fakeregfile_128x64, 120 fakeregfile_32x46) against 24,
-counted on the design elaborated by Yosys with the macro mapping, not synthesized): the area and
-timing of the delivered RTL have not been measured, and these tables do not describe it.
+counted on the design elaborated by Yosys with the macro mapping): these tables do not describe
+the delivered RTL. The delivered RTL is synthesized at body-controller only (after the whole
+engine's table); its zonal-gateway engine and its units are not.
 
 Measured on: the whole engine, both configurations, commit 4577b1e; the units ``aes`` and
 ``ghash`` commit 8b3953e; ``core`` and ``tag`` commit 6cc658c; ``ctx`` commit 487cd00.
@@ -436,6 +435,19 @@ Yosys run time                                      25 min 37 s                 
 ==================================================  ==========================  ==========================
 
 The Yosys run times are those of a machine shared with other builds.
+
+Body-controller on the delivered RTL (commit a6e6ee5, ``make synth UNIT=top CONFIG=bc``, the
+present SDC: 50 ps clock uncertainty, minimum port delays; Yosys run time 20 min 8 s on the
+shared machine): 341,203 cells, 61,932.0 um^2 (standard cells 47,215.0, 539.7 kGE; macros
+14,717.0: 3 fakeram7_64x256, 1 fakeregfile_128x64, 120 fakeregfile_32x46), 76,011 flops (3,678
+with asynchronous reset), 577 ICG cells, 6,319 flops with an enable and no ICG, no latch. Slow
+corner: register to register core_clk -546.2 ps (missed), apb_clk +9,327.6 ps, crossings
++1,832.5 ps, 0 timed paths between the clocks outside the crossings and synchronizers, hold
++44.1 ps; fast corner: setup +922.9 ps, hold -10.2 ps with ideal clocks. The worst setup path
+runs from the iterative AES's round output through the AES-CMAC chaining unit's pick logic to
+the output stage of its free-index FIFO; 830 ps of it is logic and 1,317 ps one AO21x2 gate
+driving a net of 81 loads, which synthesis does not buffer (``known-issues.rst``). The same run
+on commit 1ec1d45 gave the same slacks (341,345 cells).
 
 Area by top-level submodule (with its submodules), in percent of the whole:
 

@@ -640,8 +640,8 @@ dv/gate/tb_jice_gate_reset         the body-controller netlist of ``make synth U
 =================================  =============================================================
 
 None of these was run for this document; the list was read from the test directories and the
-headers of their tests. ``make gatesim`` has not run on a netlist of this RTL (synthesis document, "Gate-level
-simulation").
+headers of their tests. ``make gatesim`` runs outside ``make check``; its runs are in the
+synthesis document, "Gate-level simulation".
 
 Registers scanned after a zeroize
 =================================

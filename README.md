@@ -169,10 +169,10 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.961 and 0.919 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
 | Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
 | Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | on the RTL of commit 4577b1e (the delivered RTL not measured, `doc/synthesis.rst`, "Results"): register to register +296.6 ps (worst: crypto core delay-FIFO read pointer into the H-power table macro's read address); 555,574 cells; 95,694.9 um^2 (848.8 kGE standard cells, macros 21,443.9 um^2); 101,860 flops, 732 ICGs, 10,285 flops with an enable and no ICG | `make synth UNIT=top` |
-| Whole engine, body-controller | positive slack | on the RTL of commit 4577b1e (the delivered RTL not measured): register to register +512.2 ps; 295,495 cells; 47,740.4 um^2 (471.7 kGE standard cells); 67,235 flops, 522 ICGs, 5,448 flops with an enable and no ICG | `make synth UNIT=top CONFIG=bc` |
+| Whole engine, body-controller | positive slack | delivered RTL (commit a6e6ee5): register to register -546.2 ps (missed before placement: the worst path ends in an unbuffered net of 81 loads in the AES-CMAC chaining unit, 1,317 ps in one gate, `doc/known-issues.rst`); apb_clk +9,327.6 ps; 341,203 cells; 61,932.0 um^2 (539.7 kGE standard cells, macros 14,717.0 um^2); 76,011 flops, 577 ICGs, 6,319 flops with an enable and no ICG; fast corner hold -10.2 ps with ideal clocks; the netlist leaves reset from X with every control output known (`make gatesim`: PASS) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
 | Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | on the RTL of earlier commits (named in `doc/synthesis.rst`, "Results"; the delivered RTL not measured): all positive, worst the crypto core at zonal-gateway +303.1 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack, with delays on all ports | `jice_aes` (SDC without minimum port delays: hold at the ports not signed off): 14,488 cells, routed, 0 DRC, WC setup +522.5 ps, hold +39.0 ps; BC setup +969.9 ps, hold +8.4 ps; `jice_tag` (this RTL, with the minimum port delays): 8,073 cells, routed, 0 DRC, WC +213.4 / +53.9 ps, BC +508.8 / +11.1 ps; `jice_ghash` (likewise without minimum port delays): 36,783 cells, routed, 0 DRC, WC +97.9 / +70.9 ps, BC +501.6 / +25.6 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=tag`, `make pnr UNIT=ghash` |
-| Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | previous tree: 27 proved, 0 failed, 23 cover runs reached, the chaining unit's MAC and block-count properties undecided; this tree: both of those proved (block count by abc pdr at a pool of 8, MAC by 3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper) and a chaining-unit cover run reached; an undecided proof no longer passes as listed, a counterexample or a broken wrapper always fails; the whole `make formal` not completed on this tree (three long runs stopped by their time limits on the loaded machine, `doc/formal.rst`) | `make formal` |
+| Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 29 proved, 0 failed, 24 cover runs reached every cover point, 0 listed undecided (inside a whole `bash .ci/run`); among them the chaining unit's block count (abc pdr at a pool of 8) and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
 | Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | previous tree: 34 killed, 0 survived, 2 waived; this tree: the two former waivers proved equivalent by SymbiYosys miters (`make formal`, `dv/mutants/run_mutants c10 c15`: 2 proved equivalent), c11 moved with its line and killed (`dv/unit/ctx_bc`); the whole `make mutants` not rerun on this tree | `make mutants` |
 | RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | one run during this release's work, before its last fixes (seven tests then failed or did not build): line 99.6 % / branch 99.4 % merged, zonal-gateway 99.1 / 98.8 %, body-controller 99.6 / 99.2 %; 861 of 923 cover-point bins hit (design-event cover points included), 58 excluded with reasons, 4 missed (two of them the listed known misses of `top_err_next_bc`); not rerun on this tree | `make coverage` |
