@@ -174,27 +174,14 @@ No other line, branch, file, unit or bin is excluded.
 Results
 =======
 
-One run of ``make coverage`` with ``TEST_JOBS=2 VERILATOR_JOBS=2`` (two slots, one model build
-at a time), on the tree of the design-event cover points (the RTL unchanged from the branch
-point), on the eight-core machine at a load of 25 to 37 from other builds: the builds took 730 s
-(``zgw``), 506 s (``bc``) and 355 s (``bc_macro``), the whole run 3,284 s, and it ended with
-``COVERAGE FAILED`` (exit code 1). Of the 64 tests of ``dv/bin/run_coverage --list``, 57 passed
-(six of them listed as known failures that passed: top_cmac_random(_bc),
-top_cmac_vectors(_bc), top_inline_errors, top_keys_rotate_bc) and these did not:
-
-* the ``zgw_macro`` model did not build (``dv/top/tests/jice_ecc_bind.sv`` names
-  ``g_m3`` in the context store's PN RAM macro grid, which the zonal-gateway ASAP7 mapping does
-  not have), so top_smoke_macro, top_random_macro and top_keys_ecc_macro did not run and the
-  zonal-gateway figures below have no ASAP7 data;
-* top_inline_ecc and top_inline_ecc_bc failed (a validated frame on a corrupt PN word ended
-  with CTX_ERR where the test expects REPLAY_FAIL) and stopped at the error limit, so their
-  coverage is lost;
-* top_err_next failed on a fault of the test (it read ERR_INFO after every error job without
-  clearing it; fixed after this run) and lost its coverage; top_err_next_bc failed on the same
-  fault (coverage kept). After the fix, ``dv/bin/run_test``: top_err_next passes (next hash
-  started while the error job's hash was in flight: 9 of 10 jobs with the error on the last
-  text beat, 9 on the last AAD beat, 8 on the expected tag); top_err_next_bc is a known failure
-  (3 of 10 on the last text beat, none on the AAD or the tag).
+The run of ``make coverage`` inside a whole ``bash .ci/run`` on a clean clone of this tree, on
+the eight-core machine with one layout beside it (one job per core, one model build at a time):
+the coverage builds took 466 s (``zgw``, 1,529 s of CPU time), 446 s (``bc``, 947 s), 433 s
+(``zgw_macro``, 788 s) and 220 s (``bc_macro``, 614 s). All 86 tests of the four lists ran: every
+one passed but the listed known failures ``top_perf`` (the half-decryption line),
+``top_perf_next`` (the eight-message AES-CMAC line) and ``top_err_next_bc``; every goal is met,
+and the run ends as a known failure (exit code 2) for those tests and for the two bins below
+that ``top_err_next_bc`` leaves unhit.
 
 Line and branch coverage of ``rtl/``, both configurations merged (``UNIT`` and ``COVERAGE``
 lines):
@@ -203,69 +190,62 @@ lines):
 Unit    Line                Branch
 ======  ==================  ==================
 aes     100.0 % (345/345)   100.0 % (245/245)
-cmac    100.0 % (146/146)   100.0 % (63/63)
-common  98.0 % (199/203)    97.5 % (233/239)
-core    100.0 % (296/296)   100.0 % (250/250)
-ctx     97.5 % (620/636)    97.0 % (230/237)
-dma     99.7 % (682/684)    100.0 % (224/224)
-fmt     100.0 % (568/568)   100.0 % (210/210)
+cmac    100.0 % (175/175)   100.0 % (72/72)
+common  98.0 % (199/203)    97.6 % (241/247)
+core    100.0 % (356/356)   100.0 % (283/283)
+ctx     98.7 % (661/670)    98.5 % (259/263)
+dma     99.7 % (696/698)    100.0 % (228/228)
+fmt     100.0 % (571/571)   100.0 % (210/210)
 ghash   100.0 % (274/274)   100.0 % (177/177)
-inline  100.0 % (649/649)   100.0 % (585/585)
-regs    100.0 % (537/537)   99.1 % (109/110)
-sched   100.0 % (664/664)   99.6 % (270/271)
+inline  100.0 % (821/821)   99.9 % (796/797)
+regs    100.0 % (609/609)   99.2 % (119/120)
+sched   100.0 % (674/674)   99.6 % (272/273)
 tag     100.0 % (75/75)     100.0 % (97/97)
 top     100.0 % (1/1)       100.0 % (2/2)
-Total   99.6 % (5056/5078)  99.4 % (2695/2710)
+Total   99.7 % (5457/5472)  99.6 % (3001/3014)
 ======  ==================  ==================
 
-The same for each configuration alone (``CONFIG zgw ...``, ``CONFIG bc ...`` lines; zgw is
-zonal-gateway without its ASAP7 build, bc body-controller with it):
+The same for each configuration alone (``CONFIG zgw ...``, ``CONFIG bc ...`` lines; each with
+its ASAP7 build):
 
 ======  ==================  ==================  ==================  ==================
 Unit    Line, zgw           Branch, zgw         Line, bc            Branch, bc
 ======  ==================  ==================  ==================  ==================
 aes     100.0 % (290/290)   100.0 % (215/215)   100.0 % (345/345)   100.0 % (105/105)
-cmac    100.0 % (146/146)   98.4 % (62/63)      100.0 % (146/146)   100.0 % (63/63)
-common  97.8 % (179/183)    97.3 % (215/221)    98.0 % (199/203)    97.5 % (233/239)
-core    100.0 % (296/296)   100.0 % (155/155)   100.0 % (296/296)   100.0 % (155/155)
-ctx     95.9 % (610/636)    95.2 % (200/210)    97.5 % (620/636)    95.7 % (201/210)
-dma     99.7 % (677/679)    100.0 % (220/220)   99.7 % (682/684)    100.0 % (224/224)
-fmt     100.0 % (541/541)   100.0 % (202/202)   100.0 % (568/568)   100.0 % (210/210)
+cmac    100.0 % (175/175)   100.0 % (72/72)     100.0 % (175/175)   100.0 % (72/72)
+common  98.0 % (199/203)    97.6 % (241/247)    98.0 % (199/203)    97.5 % (233/239)
+core    100.0 % (356/356)   100.0 % (175/175)   100.0 % (356/356)   100.0 % (175/175)
+ctx     97.9 % (656/670)    97.4 % (228/234)    98.7 % (661/670)    97.9 % (229/234)
+dma     99.7 % (691/693)    100.0 % (224/224)   99.7 % (696/698)    100.0 % (228/228)
+fmt     100.0 % (544/544)   100.0 % (202/202)   100.0 % (571/571)   100.0 % (210/210)
 ghash   100.0 % (274/274)   100.0 % (139/139)   100.0 % (254/254)   100.0 % (129/129)
-inline  98.5 % (637/647)    97.7 % (254/260)    100.0 % (601/601)   100.0 % (372/372)
-regs    100.0 % (537/537)   99.1 % (109/110)    100.0 % (537/537)   99.1 % (109/110)
-sched   99.5 % (657/660)    99.6 % (223/224)    100.0 % (664/664)   99.6 % (225/226)
+inline  98.2 % (804/819)    97.3 % (327/336)    100.0 % (773/773)   99.6 % (745/748)
+regs    100.0 % (609/609)   99.2 % (119/120)    100.0 % (609/609)   99.2 % (119/120)
+sched   99.6 % (667/670)    99.6 % (225/226)    100.0 % (674/674)   99.6 % (227/228)
 tag     100.0 % (75/75)     100.0 % (97/97)     100.0 % (75/75)     100.0 % (97/97)
 top     100.0 % (1/1)       100.0 % (2/2)       100.0 % (1/1)       100.0 % (2/2)
-Total   99.1 % (4920/4965)  98.8 % (2093/2118)  99.6 % (4988/5010)  99.2 % (2125/2142)
+Total   99.3 % (5341/5379)  99.0 % (2266/2289)  99.7 % (5389/5404)  99.4 % (2571/2587)
 ======  ==================  ==================  ==================  ==================
 
-Every total meets the 90 % target (merged, zonal-gateway and body-controller; without the
-lost coverage of top_err_next, top_inline_ecc(_bc) and the zonal-gateway ASAP7 tests). The
-lines and branches not hit were not itemized in this run (``build/cov/merged.info`` and the
-per-configuration files list every record).
+Every total meets the 90 % target (merged, zonal-gateway and body-controller). The lines and
+branches not hit were not itemized (``build/cov/merged.info`` and the per-configuration files
+list every record).
 
-Cover points: 861 of 923 bins hit, 58 excluded, 4 missed (``COVERAGE user 93.3``):
+Cover points: 862 of 923 bins hit, 59 excluded (the exclusions above), 2 known misses, none
+missed otherwise (``COVERAGE user 93.4``):
 
-* missed: ``zgw:cg_err_next.cp_err_next.last_aad`` (only top_err_next reaches it, and its
-  coverage was lost in this run; the fixed test reaches it alone, above),
-  ``bc:cg_err_next.cp_err_next.last_aad`` and ``bc:cg_err_next.cp_err_next.expected_tag`` (not
-  reached at body-controller: top_err_next_bc, a known failure),
-  ``zgw:cg_cmac_mal.cp_cmac_detail.d4`` (the AES-CMAC detail 4, context number, cannot occur
-  with 256 contexts, as for cg_status; the exclusion was added after this run);
-* design-event groups: at zonal-gateway cg_core_lengths 47/47, cg_core_kinds 6/6, cg_ctr_wrap
-  2/2, cg_hpow_busy 3/3, cg_iv_slots 2/2, cg_err_next 2/3, cg_bus_err 15/15; at
-  body-controller 27/27, 6/6, 2/2, 3/3, 2/2, 1/3, 15/15;
-* job-sampled groups: at zonal-gateway cg_crypto 76/76, cg_lengths 64/64, cg_iv 19/19,
-  cg_layout 16/16, cg_status 36/38 (2 excluded: detail 4 and ST_JOB_ERR; ST_POLICY and
-  ST_CTX_ERR hit), cg_cmac 44/44, cg_cmac_mal 7/8, cg_keyload 5/5, cg_hpow 3/3, cg_inl_frame
-  159/159, cg_inl_flags 8/8, cg_inl_events 2/2; at body-controller cg_crypto, cg_iv, cg_cmac
-  and cg_inl_frame every bin but the excluded AES-192 bins, cg_lengths 48/48, cg_layout 16/16,
-  cg_status 31/32 (ST_JOB_ERR excluded), cg_cmac_mal 8/8, cg_keyload 4/4, cg_hpow 3/3,
-  cg_inl_flags 8/8, cg_inl_events 2/2.
-
-The earlier runs (1,058 s and 788 s, before the AES-CMAC, XPN and design-event work) are
-superseded; their figures are not repeated.
+* known misses: ``bc:cg_err_next.cp_err_next.last_aad`` and
+  ``bc:cg_err_next.cp_err_next.expected_tag`` (not reached at body-controller:
+  ``top_err_next_bc``, a listed known failure);
+* design-event groups: at zonal-gateway cg_core_lengths 47/47, cg_core_kinds 6/6, cg_ctr_wrap 2/2,
+  cg_hpow_busy 3/3, cg_iv_slots 2/2, cg_err_next 3/3, cg_bus_err 15/15; at body-controller
+  cg_core_lengths 27/27, cg_core_kinds 6/6, cg_ctr_wrap 2/2, cg_hpow_busy 3/3, cg_iv_slots 2/2,
+  cg_err_next 1/3, cg_bus_err 15/15;
+* job-sampled groups: at zonal-gateway cg_crypto 76/76, cg_lengths 64/64, cg_iv 19/19, cg_layout
+  16/16, cg_status 36/38, cg_cmac 44/44, cg_cmac_mal 7/8, cg_keyload 5/5, cg_hpow 3/3, cg_inl_frame
+  159/159, cg_inl_flags 8/8, cg_inl_events 2/2; at body-controller cg_crypto 54/76, cg_lengths
+  48/48, cg_iv 14/19, cg_layout 16/16, cg_status 31/32, cg_cmac 41/44, cg_cmac_mal 8/8, cg_keyload
+  4/4, cg_hpow 3/3, cg_inl_frame 60/85, cg_inl_flags 8/8, cg_inl_events 2/2.
 
 What is not measured
 ====================

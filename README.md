@@ -175,7 +175,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 29 proved, 0 failed, 24 cover runs reached every cover point, 0 listed undecided (inside a whole `bash .ci/run`); among them the chaining unit's block count (abc pdr at a pool of 8) and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
 | Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | previous tree: 34 killed, 0 survived, 2 waived; this tree: the two former waivers proved equivalent by SymbiYosys miters (`make formal`, `dv/mutants/run_mutants c10 c15`: 2 proved equivalent), c11 moved with its line and killed (`dv/unit/ctx_bc`); the whole `make mutants` not rerun on this tree | `make mutants` |
-| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | one run during this release's work, before its last fixes (seven tests then failed or did not build): line 99.6 % / branch 99.4 % merged, zonal-gateway 99.1 / 98.8 %, body-controller 99.6 / 99.2 %; 861 of 923 cover-point bins hit (design-event cover points included), 58 excluded with reasons, 4 missed (two of them the listed known misses of `top_err_next_bc`); not rerun on this tree | `make coverage` |
+| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | this tree, every top-level test of both shipped configurations (inside a whole `bash .ci/run`): line 99.7 % / branch 99.6 % merged, zonal-gateway 99.3 / 99.0 %, body-controller 99.7 / 99.4 %; 862 of 923 cover-point bins hit (design-event cover points included), the rest excluded with reasons or the listed known misses of `top_err_next_bc`; the run ends as a listed known failure (`top_perf`, `top_perf_next`, `top_err_next_bc`) | `make coverage` |
 
 Layout (`make pnr`): the units laid out so far are in `doc/synthesis.rst` ("Layout results");
 what is not laid out is in `doc/known-issues.rst`.
