@@ -166,11 +166,9 @@ Verification and sign-off not run yet
   so ``syn/run_pnr`` stops on them and they are not laid out. The README quotes no placed figure for
   the units not in the table. Laid out: ``aes``, ``tag`` and ``ghash``; not yet: ``ctx``, ``regs``,
   ``sched``, ``rdma``, ``wdma``, ``fmt``, ``inl`` (about 3 hours each on this machine, one at a
-  time). The ``aes`` and ``ghash`` rows were laid out with the SDC before its minimum port delays:
-  the hold checks at their ports then could not fail, so those rows do not sign off hold at the
-  ports; their layouts with the present SDC were started and stopped unfinished (the machine ran
-  short of memory). ``tag`` is laid out with the present SDC. The doorbell check changed ``sched``,
-  ``regs`` and ``wdma``, which have no layout.
+  time). The three are laid out with the present SDC (minimum port delays), on RTL that this tree
+  keeps unchanged in those units. The inline port, the crypto core's glue, the scheduler, the
+  register file and the write DMA, which later changes touched, have no layout.
 * Gate-level: the body-controller netlist runs only the reset test from X in Icarus (``make
   gatesim``, passed on this RTL); no top-level test has run on the netlist (``tb_jice_top`` reads
   internal signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and

@@ -272,7 +272,7 @@ Unit      Commit   Cells   Macros  Area um^2  Util %  WC setup    WC hold    BC 
 ========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 aes-bc    1ec1d45  15,141  0       1,920.3    53.7    +313.1/0.0  +44.1/0.0  +862.4/0.0  +8.9/0.0   0    ok    yes
 tag-bc    243a9cd  8,073   0       932.1      57.4    +213.4/0.0  +53.9/0.0  +508.8/0.0  +11.1/0.0  0    ok    yes
-ghash-bc  3de7114  36,783  0       4,884.6    52.5    +97.9/0.0   +70.9/0.0  +501.6/0.0  +25.6/0.0  0    ok    yes
+ghash-bc  1ec1d45  39,420  0       5,076.8    54.6    +55.9/0.0   +54.2/0.0  +465.8/0.0  +8.2/0.0   0    ok    yes
 ========  =======  ======  ======  =========  ======  ==========  =========  ==========  =========  ===  ====  ======
 
 ``aes`` at body-controller: commit 1ec1d45 (``rtl/aes`` and the packages and common cells it
@@ -288,19 +288,17 @@ minimum port delays taken from a flop's clock pin; routed with no router DRC vio
 negative setup or hold slack at either corner, power grid connected; clock tree synthesis
 inserted 435 hold buffers.
 
-``ghash`` at body-controller: the main line at commit 3de7114 (``rtl/ghash`` and the common cells
-it uses are the same in this release; the ``syn/`` changes since then are in the two-clock part
-of the SDC, which a one-clock unit does not read, and a configuration field the unit does not
-use); 36,783 cells, routed with no router DRC violation and no negative setup or hold slack at
-either corner, power grids VDD and VSS connected (``make pnr UNIT=ghash``, 4 threads, on a
-machine shared with other builds: about 3 hours to the routed database). The final report stage
-first stopped when the disk filled (other builds) and was run again on the routed database
-(the same flow targets, then ``syn/pnr_corners.tcl``). The slow-corner setup slack, +97.9 ps, is
-the smallest of the laid-out units.
+``ghash`` at body-controller: commit 1ec1d45 (``rtl/ghash`` and the packages and common cells
+it reads are the same in this release), with the SDC's minimum port delays taken from a flop's
+clock pin and the hold margin of 20 ps; 39,420 cells (36,783 before the minimum port delays),
+routed with no router DRC violation and no negative setup or hold slack at either corner, power
+grids VDD and VSS connected; clock tree synthesis inserted 2,583 hold buffers (``make pnr
+UNIT=ghash``, 4 threads, on the eight-core machine shared with another layout and test builds:
+4 hours 7 minutes to the corner report, detailed routing in four passes). The slow-corner setup
+slack, +55.9 ps, is the smallest of the laid-out units.
 
-Not run: ``ghash`` (35,881 cells), ``ctx`` (33,670 cells, the first run of the fixed macro
-placement and the hold margin) and the units of 35,000 cells and more, which take 3 to 4 hours
-and 11 to 14 GB each (more than the machine had free); ``regs``, ``sched``, ``rdma``, ``wdma``,
+Not run: ``ctx`` (33,670 cells, the first run of the fixed macro placement and the hold margin)
+and the other units of over 30,000 cells, which take 3 to 4 hours and 11 to 14 GB each; ``regs``, ``sched``, ``rdma``, ``wdma``,
 ``fmt``, ``inl`` were not started; ``core`` and ``top`` cannot run (above). The macro placement
 script has therefore not yet run in a layout: the pin-edge placement, the power-grid check of
 the macros and the fast-corner hold at the macros are unverified.
