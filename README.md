@@ -174,7 +174,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack, with delays on all ports | with the minimum port delays, on RTL that `rtl/aes`, `rtl/ghash` and `rtl/tag` keep unchanged in this tree: `jice_aes` 15,141 cells, routed, 0 DRC, WC setup +313.1 ps, hold +44.1 ps; BC setup +862.4 ps, hold +8.9 ps; `jice_ghash` 39,420 cells, routed, 0 DRC, WC +55.9 / +54.2 ps, BC +465.8 / +8.2 ps; `jice_tag` 8,073 cells, routed, 0 DRC, WC +213.4 / +53.9 ps, BC +508.8 / +11.1 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=ghash`, `make pnr UNIT=tag` |
 | Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 29 proved, 0 failed, 24 cover runs reached every cover point, 0 listed undecided (inside a whole `bash .ci/run`); among them the chaining unit's block count (abc pdr at a pool of 8) and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
-| Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | previous tree: 34 killed, 0 survived, 2 waived; this tree: the two former waivers proved equivalent by SymbiYosys miters (`make formal`, `dv/mutants/run_mutants c10 c15`: 2 proved equivalent), c11 moved with its line and killed (`dv/unit/ctx_bc`); the whole `make mutants` not rerun on this tree | `make mutants` |
+| Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | this tree (inside a whole `bash .ci/run`): 34 killed, 0 survived, 0 waived, 2 proved equivalent by SymbiYosys miters (c10, c15; `make formal`) | `make mutants` |
 | RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | this tree, every top-level test of both shipped configurations (inside a whole `bash .ci/run`): line 99.7 % / branch 99.6 % merged, zonal-gateway 99.3 / 99.0 %, body-controller 99.7 / 99.4 %; 862 of 923 cover-point bins hit (design-event cover points included), the rest excluded with reasons or the listed known misses of `top_err_next_bc`; the run ends as a listed known failure (`top_perf`, `top_perf_next`, `top_err_next_bc`) | `make coverage` |
 
 Layout (`make pnr`): the units laid out so far are in `doc/synthesis.rst` ("Layout results");
@@ -200,20 +200,24 @@ the coverage models, which give both its verdict and its coverage; `test-rest` r
 Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
-CI time. Measured on this tree phase by phase (`time`, CPU time = user plus system), not as one
-`bash .ci/run`: `make coverage` on two cores kept free of other work (`taskset -c 0,1`) took 82 min
-52 s of wall time and 154 min of CPU time (the four coverage builds 61 min: zonal-gateway 1,695 s,
-body-controller 853 s, their ASAP7 builds 724 s and 406 s; the 86 runs 92 min, of which
-`top_cmac_vectors` 771 s and `top_cmac_vectors_bc` 462 s); `make test-rest` on the same two cores
-54 min 49 s and 108 min (57 passed; model builds 6,017 s, runs 472 s); on the other six cores,
-shared with other builds: `make lint` 164 s of CPU time (2 min 59 s), `make elab` 232 s (4 min 17
-s), `make formal` with `FORMAL_JOBS=2` 869 s (15 min 21 s). `make mutants` was not run whole on
-this tree (two mutants: 621 s). Lint, elab, formal, test-rest and coverage add up to 284 min of CPU
-time, more than the 240 CPU-minutes that a 2-core machine has in 120 minutes, so the whole run is
-still expected to exceed 120 minutes there (`doc/known-issues.rst`). Per test and model the costs
-are in `doc/testplan.rst` ("Continuous integration"); `dv/bin/run_test` prints them in its result
-line. The test and mutant runners start one job per core (1 to 4), the coverage runner one per core
-(1 to 8) with one model build at a time; the formal runner starts one proof file per core.
+CI time. A whole `bash .ci/run` on a clean clone of this tree with an empty HOME, on the eight-core
+machine with a layout (4 threads) beside it: passed in 5,911 s (98.5 min; lint and elab with the
+venv about 8 min, formal 14.5, test-rest 18.5, coverage about 31, mutants 26.6). Phase by phase, on
+this tree before its inline intake change (`time`, CPU time = user plus system): `make coverage` on
+two cores kept free of other work (`taskset -c 0,1`) took 82 min 52 s of wall time and 154 min of
+CPU time (the four coverage builds 61 min: zonal-gateway 1,695 s, body-controller 853 s, their ASAP7
+builds 724 s and 406 s; the 86 runs 92 min, of which `top_cmac_vectors` 771 s and
+`top_cmac_vectors_bc` 462 s); `make test-rest` on the same two cores 54 min 49 s and 108 min (57
+passed; model builds 6,017 s, runs 472 s); on the other six cores, shared with other builds: `make
+lint` 164 s of CPU time (2 min 59 s), `make elab` 232 s (4 min 17 s), `make formal` with
+`FORMAL_JOBS=2` 869 s (15 min 21 s). `make mutants` ran whole only in the CI run above (1,597 s of
+wall time, four at a time; its CPU time was not measured). Lint, elab, formal, test-rest and
+coverage add up to 284 min of CPU time, more than the 240 CPU-minutes that a 2-core machine has in
+120 minutes, so the whole run is still expected to exceed 120 minutes there
+(`doc/known-issues.rst`). Per test and model the costs are in `doc/testplan.rst` ("Continuous
+integration"); `dv/bin/run_test` prints them in its result line. The test and mutant runners start
+one job per core (1 to 4), the coverage runner one per core (1 to 8) with one model build at a time;
+the formal runner starts one proof file per core.
 
 The vector generator uses the Python `cryptography` package (pinned in `dv/requirements.txt`) and
 OpenSSL's libcrypto through ctypes for IV lengths that `AESGCM` rejects.
