@@ -42,8 +42,16 @@ all: check
 
 # The test command of the README and of CI. The top-level tests of the coverage lists run once,
 # on the coverage models of make coverage, which judges each with run_test's pass rule (a failing
-# test fails make coverage); test-rest runs every other test. make test runs them all.
-check: lint elab formal test-rest coverage mutants
+# test fails make coverage); test-rest runs every other test. make test runs them all. The
+# parts run one after the other, each ending with its wall time; the first that fails stops it.
+CHECK_PARTS = lint elab formal test-rest coverage mutants
+check:
+	@for part in $(CHECK_PARTS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$part; rc=$$?; \
+	  echo "check: make $$part ended with exit code $$rc after $$(( $$(date +%s) - start )) s"; \
+	  [ $$rc -eq 0 ] || exit $$rc; \
+	done
 
 # test-rest: the tests of the costliest models start first (CPU time of the build at -Os,
 # measured with dv/bin/run_test: cmac 822 s, top_directed_mid 699 s, core 594 s, ram 463 s,
@@ -66,12 +74,20 @@ test-rest:
 
 lint: lint-verilator lint-slang lint-format
 
+# The two tops of lint-verilator and of elab run side by side (each is single-threaded); each
+# log is printed whole once both have ended, and a failure of either fails the target.
 lint-verilator:
-	@set -e; for t in $(LINT_TOPS); do \
-	  echo "lint: verilator -Wall, top $${t%%:*}"; \
-	  verilator --lint-only -Wall $(RTL_INC) lint/verilator.vlt -f rtl/jice.f $${t#*:} \
-	    --top-module $${t%%:*}; \
-	done
+	@mkdir -p build/lint; rm -f build/lint/*.rc; pids=""; for t in $(LINT_TOPS); do \
+	  top=$${t%%:*}; \
+	  ( verilator --lint-only -Wall $(RTL_INC) lint/verilator.vlt -f rtl/jice.f $${t#*:} \
+	      --top-module $$top > build/lint/$$top.log 2>&1; echo $$? > build/lint/$$top.rc ) & \
+	  pids="$$pids $$!"; \
+	done; wait $$pids; fail=0; for t in $(LINT_TOPS); do \
+	  top=$${t%%:*}; \
+	  echo "lint: verilator -Wall, top $$top"; cat build/lint/$$top.log; \
+	  [ "$$(cat build/lint/$$top.rc 2>/dev/null)" = 0 ] || { echo "lint: top $$top failed"; \
+	    fail=1; }; \
+	done; exit $$fail
 
 lint-slang:
 	@set -e; for t in $(LINT_TOPS); do \
@@ -97,14 +113,19 @@ lint-format:
 	exit $$fail
 
 elab:
-	@set -e; mkdir -p build/elab; for t in $(LINT_TOPS); do \
+	@mkdir -p build/elab; rm -f build/elab/*.rc; pids=""; for t in $(LINT_TOPS); do \
+	  top=$${t%%:*}; \
+	  ( yosys -q -l build/elab/$$top.log -p "read_slang -DJICE_NO_ASSERT $(RTL_INC) \
+	      -f rtl/jice.f $${t#*:} --top $$top; hierarchy -check -top $$top; proc; \
+	      check -assert" > /dev/null 2>&1; echo $$? > build/elab/$$top.rc ) & \
+	  pids="$$pids $$!"; \
+	done; wait $$pids; fail=0; for t in $(LINT_TOPS); do \
 	  top=$${t%%:*}; \
 	  echo "elab: yosys read_slang, hierarchy, proc, check -assert, top $$top"; \
-	  yosys -q -l build/elab/$$top.log -p "read_slang -DJICE_NO_ASSERT $(RTL_INC) \
-	    -f rtl/jice.f $${t#*:} --top $$top; hierarchy -check -top $$top; proc; \
-	    check -assert" >/dev/null; \
-	  echo "elab: top $$top clean"; \
-	done
+	  if [ "$$(cat build/elab/$$top.rc 2>/dev/null)" = 0 ]; then echo "elab: top $$top clean"; \
+	  else echo "elab: top $$top failed (log: build/elab/$$top.log)"; tail -20 build/elab/$$top.log; \
+	    fail=1; fi; \
+	done; exit $$fail
 
 test:
 	@python3 dv/vectors/gen_vectors.py --check
