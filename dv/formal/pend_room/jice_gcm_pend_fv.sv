@@ -14,9 +14,10 @@
 // (gate_en_i high: the core's gate is open while the pending FIFO holds a block, a slot is
 // offered or a block is in flight, "Clock gating"; a closed gate is a cycle in which nothing of
 // this logic moves); per stream the H powers of a hash are offered no later than its first block
-// at GHASH and held while refused (HpowAhead_M, HpowHold_M, asserted in simulation for the
-// inline stream by dv/formal/ghash_take, for the look-aside stream by the core's H-power order
-// checks). Claim (PendRoom_A): a look-aside block never finds the pending FIFO full.
+// at GHASH and their valid held while refused (HpowAhead_M, HpowHold_M, asserted in simulation
+// for the inline stream by dv/formal/ghash_take, for the look-aside stream by the core's H-power
+// order checks); their data are free in every cycle, as they reach only the multipliers. Claim
+// (PendRoom_A): a look-aside block never finds the pending FIFO full.
 `include "jice_cfg_types.svh"
 module jice_gcm_pend_fv
   import jice_cfg_pkg::*;
@@ -141,7 +142,6 @@ module jice_gcm_pend_fv
   logic [NumStreams-1:0] hpow_wait;
   logic [NumStreams-1:0] hpow_wait_q;
   logic [           3:0] firsts_q    [NumStreams];
-  jice_hpow_t            hpow_q      [NumStreams];
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_env
     assign first_take[s] = gh_blk_valid[s] && gh_blk_ready[s] && gh_blk[s].first;
@@ -152,11 +152,9 @@ module jice_gcm_pend_fv
       if (!rst_ni) begin
         firsts_q[s]    <= '0;
         hpow_wait_q[s] <= 1'b0;
-        hpow_q[s]      <= '0;
       end else begin
         firsts_q[s]    <= firsts_q[s] + 4'(first_take[s]) - 4'(hpow_take[s]);
         hpow_wait_q[s] <= hpow_wait[s];
-        hpow_q[s]      <= gh_hpow[s];
       end
     end
   end
@@ -177,10 +175,8 @@ module jice_gcm_pend_fv
   always_comb begin
     if (!init_q && rst_ni) begin
       OneArrival_M : assume (!(la_arr_i && inl_arr_i));
-      HpowHoldLa_M : assume (!hpow_wait_q[StreamLookaside] ||
-                             (hpow_valid_i[StreamLookaside] && hpow_la_i == hpow_q[0]));
-      HpowHoldInl_M : assume (!hpow_wait_q[StreamInline] ||
-                              (hpow_valid_i[StreamInline] && hpow_inl_i == hpow_q[1]));
+      HpowHoldLa_M : assume (!hpow_wait_q[StreamLookaside] || hpow_valid_i[StreamLookaside]);
+      HpowHoldInl_M : assume (!hpow_wait_q[StreamInline] || hpow_valid_i[StreamInline]);
       HpowAheadLa_M : assume (!((gh_blk_valid[StreamLookaside] && pend_out.first) ||
                                 (firsts_q[StreamLookaside] != '0)) ||
                               hpow_valid_i[StreamLookaside]);
