@@ -1,7 +1,12 @@
+# formal-timeout: 1200
 # Equivalence of the mutant c10 of dv/mutants/mutants.tsv (jice_ctx_hpow: reset value of issued_q
 # 1 instead of 0) with the original, at body-controller (bc, the configuration of its test) and
 # zonal-gateway (zgw): a miter of the two copies from one reset (complete: abc pdr, unbounded).
-# The power registers are clock-gated, so the clock is a free input (multiclock on).
+# The power registers are clock-gated, so the clock is a free input (multiclock on). "pdr -l"
+# toggles off the anytime schedule that sby selects, whose wall-clock slices make the run time
+# follow the load (formal proofs document, "Method"): 85 s of CPU time at zonal-gateway on the
+# model of this file, against 139 s on the anytime schedule. Among the longest files: the
+# header line above, the default limit, makes dv/formal/run_formal start it first.
 # dv/formal/run_formal writes the mutated copy first (make_copies).
 [tasks]
 bc
@@ -12,7 +17,7 @@ mode prove
 multiclock on
 
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 bc: read_slang -DJICE_NO_ASSERT -I. jice_cfg_pkg.sv jice_pkg.sv jice_clk_gate.sv jice_ctx_hpow.sv c10.sv jice_ctx_hpow_eq_fv.sv
