@@ -36,11 +36,12 @@ ended by itself, are failures. A ``.sby`` file with a line ``# known-undecided: 
 proof listed in the known issues as undecided: only an undecided result of it prints
 ``KNOWN-UNDECIDED`` and leaves the run passing (counted in the line ``N listed undecided
 proofs``); its FAIL or ERROR fails the run like any other. No file of the suite carries the
-line at present. ``FORMAL_TIMEOUT`` (seconds, default 1200) bounds each ``.sby``; up to ``FORMAL_JOBS``
-(default: the number of cores) ``.sby`` files run at once (those whose header gives a longer
-limit, ``# formal-timeout: SECONDS``, start first: the zonal-gateway pending-FIFO proof has
-3,600 s), and the lines are printed in file order once all have ended (with 4 at once, the whole suite took 7 min 29 s of wall time and
-11 min 16 s of CPU time on a loaded machine).
+line at present. ``FORMAL_TIMEOUT`` (seconds of wall time, default 1200) bounds each ``.sby``;
+a header line ``# formal-timeout: SECONDS`` replaces it for that file. Up to ``FORMAL_JOBS``
+(default: the number of cores) ``.sby`` files run at once, those with such a header line first
+(``c10`` and ``pend_room_cover``, the two longest, carry the default 1,200 s so that they start
+first), and the lines are printed in file order once all have ended. The longest file takes
+168 s of CPU time (section "Results"), a seventh of the limit.
 ``dv/formal/run_formal NAME...`` runs only the named ``.sby`` files (base names). Before any
 file of ``dv/formal/mutant_eq`` runs, ``dv/formal/mutant_eq/make_copies`` writes the mutated
 copies it compares into ``build/formal/mutant_eq/`` (a failure to write one fails the run).
@@ -88,6 +89,16 @@ Method
   inductive invariant and gives an unbounded, complete proof, except ``c15`` and
   ``cmac_chain_mac``: k-induction (``smtbmc yices``), complete as well once the base case and
   the induction step both pass; no result below is a bounded one.
+  ``sby`` runs ABC's ``pdr`` with ``-v -l``: ``-l`` selects ABC's anytime schedule, which ends a
+  pass of pdr when a slice of ABC's clock is used up and starts the next one from the clauses
+  found so far. ABC's clock counts wall-clock time (its pdr reported 80 to 204 s for runs of
+  about 32 s of CPU time on a loaded machine), so on that schedule the work a run does, and its
+  CPU time, change with the load. A file whose engine line is ``abc ... pdr -l`` gives ``-l``
+  once more, which toggles the anytime schedule off: pdr then takes the same steps in every run.
+  ``abc scorr; dc2; pdr -l`` (the pending-FIFO proofs) first merges registers that are
+  sequentially equivalent (ABC's signal correspondence, proved by induction) and rewrites the
+  logic (``dc2``); both keep the property's truth, and a counterexample is still written for the
+  model ``sby`` built (the fault check below produced one).
   ``smtbmc yices`` in prove mode (k-induction, depth 20) was tried on the FIFO, spill register and
   both arbiters and returned UNKNOWN: through the ports only, the properties are not k-inductive
   without invariants on the cells' internal registers, which the wrappers do not read.
@@ -100,7 +111,8 @@ Method
   as the last holder without credit it has waited for no grant. With it, every property is
   proved at N = 2 and 3.
 * **Non-vacuity.** A cover run per cell (``*_cover.sby``, ``smtbmc yices``, bounded to the given
-  depth) must reach every cover point under the same assumptions: full levels, a tracked word
+  depth; it stops once every cover point is reached, so the depth bounds only a run that fails)
+  must reach every cover point under the same assumptions: full levels, a tracked word
   behind Depth - 1 entries leaving, the longest allowed wait, a lock blocking another input, a full
   weighted turn, two words across the CDC and a word across it after a reset.
 * **Fault check.** Each property set was also run once against copies of the cells with planted
@@ -129,24 +141,29 @@ gated_spill_reg                ClockGate 1, clock free         abc pdr   PROVED 
 rr_arb_n2_lock0 .. n3_lock1    N 2, 3; Lock 0, 1; T 8 bits     abc pdr   PROVED (4)    1-2 s
 wrr_arb_n3_w2                  N 3, WeightWidth 2              abc pdr   PROVED        1 s
 wrr_arb_n3_w2_stable           as above, CheckStable 1         abc pdr   PROVED        1 s
-sched_wrr_n2, sched_wrr_n3     jice_sched_wrr, N 2, 3          abc pdr   PROVED (2)    2, 57 s
+sched_wrr_n2, sched_wrr_n3     jice_sched_wrr, N 2, 3          abc pdr   PROVED (2)    5, 48 s
+                                                               (n3: -l)                (2, 16 s
+                                                                                       CPU)
 hs_cdc                         T 8 bits, two free clocks       abc pdr   PROVED        6 s
 ghash_take_bc, _zgw            jice_ghash, body-controller,    abc pdr   PROVED (2)    12, 37 s
                                zonal-gateway; clock free
-pend_room_bc                   pending FIFO, jice_gcm_lend,    abc pdr   PROVED        21 s
-                               jice_ghash; body-controller
-pend_room_zgw_zgw              as above, zonal-gateway         abc pdr   PROVED        80-1,124 s
-                                                                                       (76-634 s
+pend_room_bc                   pending FIFO, jice_gcm_lend,    abc       PROVED        17 s
+                               jice_ghash; body-controller     scorr,                  (5 s CPU)
+                                                               pdr -l
+pend_room_zgw_zgw              as above, zonal-gateway         as above  PROVED        99-230 s
+                                                                                       (38-45 s
                                                                                        CPU)
-c10_bc, c10_zgw                mutant miter, jice_ctx_hpow     abc pdr   PROVED (2)    21, 60 s
+c10_bc, c10_zgw                mutant miter, jice_ctx_hpow     abc pdr   PROVED (2)    84, 290 s
+                                                               -l                      (24, 106 s
+                                                                                       CPU)
 c15                            mutant miter, jice_wdma_agen,   smtbmc    PROVED        15 s
                                body-controller                 yices,
                                                                k-ind. 4
 cmac_chain_slot                jice_cmac_chain, body-          abc pdr   PROVED        16 s
                                controller, Slots 2, pool 8;                            (2 s CPU)
                                clock free
-cmac_chain_count               as above, with lemmas           abc pdr   PROVED        123 s
-                                                                                       (17 s CPU)
+cmac_chain_count               as above, with lemmas           abc pdr   PROVED        27 s
+                                                               -l                      (9 s CPU)
 cmac_chain_mac                 as above, pool 4, with lemmas   smtbmc    PROVED        50 s
                                                                yices,                  (8 s CPU)
                                                                k-ind. 3
@@ -158,20 +175,25 @@ each with its cover run) and in ``make formal`` (below); their cover runs (``gha
 bc and zgw 24 steps, ``pend_room_cover`` bc and zgw 60 steps, ``c10_cover`` 40, ``c15_cover``
 20) reached every cover point. The three ``cmac_chain`` times are of ``make formal`` at a load
 average of about 30 (``cmac_chain_count`` alone: 16 s); ``cmac_chain_cover`` (40 steps, 18 s)
-reached every cover point. The zonal-gateway pending-FIFO proof varies most: 76, 254 and
-634 s of CPU time in three runs (abc pdr), within the 1,200 s of ``FORMAL_TIMEOUT`` but the
-longest file of the suite.
+reached every cover point. The rows of ``sched_wrr``, ``pend_room``, ``c10`` and
+``cmac_chain_count`` are
+of the engines they have now (``-l``: pdr's fixed schedule, section "Method"), measured in the
+``make formal`` run below (``pend_room_zgw``: that run and five runs of the file alone, each
+with the same invariant of 496 clauses at frame 31; wall times on two cores shared with up to
+five other proof runs). On the anytime schedule, with the H-power register in its wrapper, the
+zonal-gateway pending-FIFO proof took 76 to 987 s of CPU time, and a run stopped after 242 s of
+CPU time had no result.
 
-``make formal`` on commit 1ec1d45 (the RTL before the inline intake's horizons, which changed
-the crypto core's package that the pending-FIFO proofs read), ``taskset -c 0-3`` (4 files at a
-time) on the shared machine: closing lines ``24 cover runs reached all their cover points``, ``0
-listed undecided proofs`` and ``29 proved, 0 failed``, 34 min 51 s of wall time; the longest
-proof ``pend_room_zgw`` 2,076 s (sby's elapsed time; its file's limit is 3,600 s), then ``c10``
-zonal-gateway 177 s, ``sched_wrr`` n3 70 s, ``c10`` body-controller 49 s, ``cmac_chain`` count
-37 s and MAC 10 s; the longest cover run ``c15_cover`` 405 s.
-On this tree, inside a whole ``bash .ci/run`` on a clean clone (eight cores, one layout running
-beside it): the same closing lines, ``29 proved, 0 failed``, in about 14 min 30 s of wall time
-(the phase's start and end times of the run's folders).
+``dv/formal/run_formal`` (what ``make formal`` runs) on this tree with ``FORMAL_JOBS=2`` under
+``taskset -c 3,4``, the two cores shared during the whole run with a second formal run of two
+files at a time: closing lines ``24 cover runs reached all their cover points``, ``0 listed
+undecided proofs`` and ``29 proved, 0 failed``, in 12 min 43 s of wall time and 592 s of CPU
+time (user plus system, ``/usr/bin/time``). The longest files, CPU time (sby's process time)
+and wall time: ``pend_room_cover`` zonal-gateway 168 s (500 s) and body-controller 15 s,
+``c10`` zonal-gateway 106 s (290 s) and body-controller 24 s, ``c15`` 41 s, ``pend_room_zgw``
+38 s (108 s), ``gated_fifo_d4`` 36 s, ``ghash_take_zgw`` 26 s, ``sched_wrr_n3`` 16 s; every
+other file under 15 s (``c15_cover`` 9 s). The default limit of 1,200 s is seven times the
+longest CPU time and more than twice the longest wall time of this shared run.
 
 Closing line: ``19 proved, 0 failed`` (again after the two cells became one each with the
 ``ClockGate`` parameter and ``clear_i`` on both spill register variants). The 17 cover runs (FIFO
@@ -367,7 +389,10 @@ Pending-FIFO room (``dv/formal/pend_room``, ``jice_gcm_pend_fv``)
   Free: a block leaving the AES for one stream per cycle at most (``OneArrival_M``: the AES
   output is one block per cycle, and the core sends it to one stream by the delay entry's stream
   bit), blocks and flags, both streams' H powers, both lenders' requests, the purge. Assumptions:
-  reset first; ``HpowHold_M`` and ``HpowAhead_M`` for each stream; the GHASH clock runs in every
+  reset first; ``HpowHold_M`` (valid only: a refused offer stays valid; the H-power data are
+  free in every cycle, which assumes less than the core guarantees, as the data reach only the
+  multipliers, which the property does not read) and ``HpowAhead_M`` for each stream; the GHASH
+  clock runs in every
   cycle (``gate_en_i`` high: the core keeps its gate open while the pending FIFO holds a block, a
   slot is offered or a block is in flight, crypto core document "Clock gating", and a closed gate
   is a cycle in which none of this logic moves). Claim: ``PendRoom_A``, a look-aside block never
@@ -375,7 +400,17 @@ Pending-FIFO room (``dv/formal/pend_room``, ``jice_gcm_pend_fv``)
   allowed up to a full FIFO (LendLimit = PendDepth) fails in 35 steps; one entry less
   (PendDepth = LendBurst + q with LendLimit kept at LendBurst + 1) fails in 39 steps, so the
   depth is tight; PendDepth 1 or 2 smaller with LendLimit = PendDepth - q still proves (the
-  bound is LendLimit + q - 1 blocks).
+  bound is LendLimit + q - 1 blocks). With the H-power data free and the engine of
+  ``pend_room_zgw.sby`` (``abc scorr; dc2; pdr -l``) the first two faults were run again at
+  zonal-gateway on copies in ``build/``: both end ``FAIL`` with ``PendRoom_A`` failed at step
+  41 of the counterexample that ``sby`` replays (31 and 27 s of CPU time).
+  Model: yosys keeps none of the GHASH datapath in the proof's model (the multipliers, the
+  accumulators and the data bits of the FIFO and look-ahead entries drive nothing the
+  property or the assumptions read, and ``opt_clean`` removes them): at zonal-gateway the
+  AIGER model (``model/design_aiger.aig``) has 166 latches (83 registers; the free clock
+  doubles them), and ``scorr`` leaves 135. With a register of the last H powers in the
+  wrapper, as the hold assumption had compared them, it had 2,214 latches, 2,048 of them for
+  the 1,024 bits of that register, and pdr's run time spread over 76 to 987 s of CPU time.
 Simulation of the assumptions (``dv/formal/ghash_take/jice_ghash_take_sva.sv``)
   The checker is bound to both streams of every ``jice_ghash`` instance
   (``jice_ghash_take_bind.sv``) and asserts, as concurrent SVA, ``HpowHold_A`` and
@@ -465,7 +500,14 @@ c15 (``jice_wdma_agen``, default of ``split_left_d`` 0 instead of ``split_left_q
   ``u_split_pos_cg``, opened by the two branches that assign it. Body-controller (the flop build
   of the segment FIFO), k-induction (``smtbmc yices``, depth 4). Cover: a burst of a multi-burst
   segment leaves, and a burst is held under backpressure with the copies' ``split_left_d``
-  different.
+  different (steps 7 and 15 of 20). The cover run assumes the miter's assertions
+  (``chformal -assert -assert2assume`` in ``c15_cover.sby``), which ``c15.sby`` proves on the
+  same wrapper and files: an invariant of every reachable state removes no reachable trace, so
+  each cover point is reached exactly when it is reached without them, provided ``c15`` is
+  proved as well (``make formal`` runs both and fails otherwise; ``run_formal c15_cover`` alone
+  does not run ``c15``). With the assertions left as they were, yices took 48, 114 and 213 s of
+  wall time for steps 11, 12 and 13 on a loaded machine (the file took 405 to 447 s in whole
+  ``make formal`` runs); with them assumed, the run took 7 s of CPU time.
 
 Fault check (copies in ``build/`` only): a c10 copy that also keeps ``issued_q`` outside HP_MUL
 fails ``EqIssued_A`` in 3 steps; a c15 copy whose clock gate is always open

@@ -131,7 +131,7 @@ Failing tests
 Verification and sign-off not run yet
 =====================================
 
-* CI time on 2 cores: lint, elab, formal, ``test-rest`` and coverage take 284 min of CPU time on
+* CI time on 2 cores: lint, elab, formal, ``test-rest`` and coverage take 279 min of CPU time on
   this tree, more than the 240 CPU-minutes that two cores give in 120 minutes, and ``make
   mutants`` (not timed whole; about 280 s for each of its six top-level copies) adds to it, so a
   2-core machine is expected to exceed 120 minutes. On two cores (``taskset -c 0,1``) ``make
@@ -209,10 +209,7 @@ Verification and sign-off not run yet
   (``dv/formal/pend_room``, ``dv/formal/ghash_take``) restate the core's connections and depth
   formulas in their wrapper rather than reading ``jice_gcm_core``, and take the GHASH clock as
   always running; the H-power timing they assume is asserted in the crypto core unit tests
-  (``formal_ghash_take_sva``, ``formal_ghash_take_sva_bc``), not proved. The zonal-gateway
-  pending-FIFO proof took 76 to 634 s of CPU time in three runs (abc pdr); on a machine loaded
-  enough to stretch it past ``FORMAL_TIMEOUT`` (1,200 s wall) it ends UNDECIDED and fails
-  ``make formal``.
+  (``formal_ghash_take_sva``, ``formal_ghash_take_sva_bc``), not proved.
 * ``make formal`` proves the scheduler's round robin ``jice_sched_wrr`` with two and three
   queues only: the proof with four queues was undecided after 20 minutes (15 of 23 properties
   proved) and is not in the suite; eight queues are covered by simulation (``top_wrr``).

@@ -770,8 +770,11 @@ Phase                    Wall, CPU time     Largest items (CPU time)
 =======================  =================  ==============================================
 ``make lint``            2 min 59 s, 164 s  shared
 ``make elab``            4 min 17 s, 232 s  shared
-``make formal``          15 min 21 s,       shared, ``FORMAL_JOBS=2``; 29 proved, 24 cover
-                         869 s              runs reached, 0 failed
+``make formal``          12 min 43 s,       ``taskset -c 3,4`` shared with another formal
+                         592 s              run, ``FORMAL_JOBS=2``; 29 proved, 24 cover
+                                            runs reached, 0 failed (``pend_room_cover``
+                                            183, ``c10`` 130, ``c15`` 41, ``pend_room_zgw``
+                                            38)
 ``make test-rest``       54 min 49 s,       2 cores; 57 passed; builds 6,017 s (``cmac``
                          6,502 s            822, ``top_directed_mid`` 694, ``core`` 669,
                                             ``core_bc`` 257, ``ram`` at -O0 239,

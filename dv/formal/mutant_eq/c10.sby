@@ -4,9 +4,9 @@
 # zonal-gateway (zgw): a miter of the two copies from one reset (complete: abc pdr, unbounded).
 # The power registers are clock-gated, so the clock is a free input (multiclock on). "pdr -l"
 # toggles off the anytime schedule that sby selects, whose wall-clock slices make the run time
-# follow the load (formal proofs document, "Method"): 85 s of CPU time at zonal-gateway on the
-# model of this file, against 139 s on the anytime schedule. Among the longest files: the
-# header line above, the default limit, makes dv/formal/run_formal start it first.
+# follow the load (formal proofs document, "Method"): at zonal-gateway the file took 106 s of
+# CPU time, against 139 s on the anytime schedule. Among the longest files: the header line
+# above, the default limit, makes dv/formal/run_formal start it first.
 # dv/formal/run_formal writes the mutated copy first (make_copies).
 [tasks]
 bc

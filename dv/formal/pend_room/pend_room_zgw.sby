@@ -4,8 +4,9 @@
 # and dc2, both preserving the property, then pdr on its fixed schedule: sby adds "-v -l" to
 # pdr, and the "-l" given here toggles ABC's anytime schedule off again. That schedule times out
 # and restarts pdr passes on ABC's clock, which counts wall-clock time, so the work done and the
-# run time changed with the load (76 to 987 s of CPU time; one CI run past a 3,600 s limit). On
-# the fixed schedule every run takes the same steps (an invariant of 496 clauses at frame 31).
+# run time changed with the load (76 to 987 s of CPU time with 2,214 latches, before the wrapper
+# left the H-power data free; one CI run past a 3,600 s limit). On the fixed schedule every run
+# takes the same steps (an invariant of 496 clauses at frame 31): 38 to 45 s of CPU time.
 # The FIFO entries, look-ahead entries and lent-slot register are clock-gated, so the clock is a
 # free input (multiclock on).
 # Run from this directory (dv/formal/run_formal does): [files] paths are relative to it.

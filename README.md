@@ -209,10 +209,11 @@ CPU time (the four coverage builds 61 min: zonal-gateway 1,695 s, body-controlle
 builds 724 s and 406 s; the 86 runs 92 min, of which `top_cmac_vectors` 771 s and
 `top_cmac_vectors_bc` 462 s); `make test-rest` on the same two cores 54 min 49 s and 108 min (57
 passed; model builds 6,017 s, runs 472 s); on the other six cores, shared with other builds: `make
-lint` 164 s of CPU time (2 min 59 s), `make elab` 232 s (4 min 17 s), `make formal` with
-`FORMAL_JOBS=2` 869 s (15 min 21 s). `make mutants` ran whole only in the CI run above (1,597 s of
-wall time, four at a time; its CPU time was not measured). Lint, elab, formal, test-rest and
-coverage add up to 284 min of CPU time, more than the 240 CPU-minutes that a 2-core machine has in
+lint` 164 s of CPU time (2 min 59 s), `make elab` 232 s (4 min 17 s); on this tree, the formal
+runner with `FORMAL_JOBS=2` on two cores shared with another formal run 592 s (12 min 43 s).
+`make mutants` ran whole only in the CI run above (1,597 s of wall time, four at a time; its CPU
+time was not measured). Lint, elab, formal, test-rest and
+coverage add up to 279 min of CPU time, more than the 240 CPU-minutes that a 2-core machine has in
 120 minutes, so the whole run is still expected to exceed 120 minutes there
 (`doc/known-issues.rst`). Per test and model the costs are in `doc/testplan.rst` ("Continuous
 integration"); `dv/bin/run_test` prints them in its result line. The test and mutant runners start
