@@ -193,7 +193,10 @@ and wall time: ``pend_room_cover`` zonal-gateway 168 s (500 s) and body-controll
 ``c10`` zonal-gateway 106 s (290 s) and body-controller 24 s, ``c15`` 41 s, ``pend_room_zgw``
 38 s (108 s), ``gated_fifo_d4`` 36 s, ``ghash_take_zgw`` 26 s, ``sched_wrr_n3`` 16 s; every
 other file under 15 s (``c15_cover`` 9 s). The default limit of 1,200 s is seven times the
-longest CPU time and more than twice the longest wall time of this shared run.
+longest CPU time and more than twice the longest wall time of this shared run. A second run,
+the two cores shared with one other proof: the same closing lines in 10 min 53 s of wall time
+and 526 s of CPU time (``pend_room_cover`` zonal-gateway 133 s, ``c10`` zonal-gateway 97 s,
+``pend_room_zgw`` 43 s).
 
 Closing line: ``19 proved, 0 failed`` (again after the two cells became one each with the
 ``ClockGate`` parameter and ``clear_i`` on both spill register variants). The 17 cover runs (FIFO

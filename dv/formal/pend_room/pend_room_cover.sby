@@ -2,7 +2,7 @@
 # Cover run of the pending-FIFO wrapper (jice_gcm_pend_fv): the pending FIFO one entry below
 # full (PendDepth - 1 blocks, the most the bound allows), at body-controller and zonal-gateway
 # (bounded, smtbmc yices, 60 steps; reached in step 21 and step 33). The longest file of the
-# suite (zonal-gateway 136 to 168 s of CPU time): the header line above, the default limit, makes
+# suite (zonal-gateway 133 to 168 s of CPU time): the header line above, the default limit, makes
 # dv/formal/run_formal start it first.
 # Run from this directory (dv/formal/run_formal does): [files] paths are relative to it.
 [tasks]
