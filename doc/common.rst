@@ -237,7 +237,13 @@ need a multiplexer per row to pick the written one, so it would save clock power
 Rows of fewer than 8 bits keep write enables on ``clk_i`` (an ICG is about three NAND2
 equivalents and a flop's enable multiplexer about one, and every gate is one more branch of the
 clock tree; the read DMA's 1-bit error-flag RAM is the one such array). Gates per flop-mapped
-wrapper of rows of 8 bits or more: Depth + 1. The macro grids (``jice_ram_1p_asap7``,
+wrapper of rows of 8 bits or more: Depth + 1. An array over 4,096 bits maps to macros in every
+build that maps to the technology (the flow refuses such an array as flops), so its flop mapping
+is only the macros' simulation model: its rows and read-data register keep write and read
+enables on ``clk_i`` (no gates), which load them at the same edges as gates opened by the same
+conditions would (``test_en_i``, which opens the gates for scan, loads nothing there), and
+spare the simulator a clock domain per row (6,144 of them for the block pool of the CMAC unit
+at zonal-gateway). The macro grids (``jice_ram_1p_asap7``,
 ``jice_ram_2p_asap7``) gate their hold register (one gate); the contract of every mapping is
 unchanged. ``test_en_i`` opens every gate (scan only). A backdoor of the flop mapping reaches
 row r at ``g_flops.g_row[r].u_row.bank_q``, and the rows as read at ``g_flops.mem[r]``.

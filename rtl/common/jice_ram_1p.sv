@@ -4,9 +4,10 @@
 // next read; a write returns no data and leaves rdata_o unchanged. Every mapping keeps this
 // contract. With JICE_ASAP7_MACROS defined, arrays over 4,096 bits map to a grid of the ASAP7
 // single-port macros with a hold register on its output (jice_ram_1p_asap7); otherwise, and for
-// smaller arrays, a flop array. Each row of the flop array (rows of 8 bits or more), its
-// read-data register and the grid's hold register are clock-gated banks (jice_clk_gate) opened
-// by their load conditions (a row by a write of it), with no feedback multiplexer; rst_ni (the
+// smaller arrays, a flop array. Each row of the flop array (rows of 8 bits or more, arrays of
+// at most 4,096 bits), its read-data register and the grid's hold register are clock-gated banks
+// (jice_clk_gate) opened by their load conditions (a row by a write of it), with no feedback
+// multiplexer; a larger flop array (the macros' simulation model) keeps enables; rst_ni (the
 // user's reset) resets the grid's read flag and qualifies the assertions: a port driven in reset
 // is not checked, as the storage holds nothing of meaning then. The contents are not reset;
 // nothing may rely on them before they are written, nor on rdata_o before the first read.
@@ -63,7 +64,13 @@ module jice_ram_1p #(
     // equivalents and a flop's enable multiplexer about one, and each gate is one more branch
     // of the clock tree
     localparam int unsigned GateMinWidth = 8;
-    localparam bit GateBanks = (Width >= GateMinWidth);
+    // An array over MacroMinBits is a macro grid in every build that maps to the technology
+    // (the flow refuses such an array as flops), so without the macro mapping these flops are
+    // only the macro's simulation model: its rows and read register keep enables on clk_i, with
+    // the same load at every edge as the gated banks, since each gated clock is one more clock
+    // domain for the simulator (thousands for the block pool of the CMAC unit)
+    localparam int unsigned MacroMinBits = 4096;
+    localparam bit GateBanks = (Width >= GateMinWidth) && (Depth * Width <= MacroMinBits);
 
     logic [Width-1:0] mem       [Depth];  // the rows, read at addr_i
     logic [Width-1:0] rdata_q;

@@ -8,7 +8,8 @@
 // macros with a hold register on its output (jice_ram_2p_asap7); otherwise, and for smaller
 // arrays, a flop array. Flop array of rows of 8 bits or more: each row is clocked through its own
 // jice_clk_gate opened by a write of that row, and the read-data register through one opened by
-// the read, so no bank has a feedback multiplexer; narrower rows keep enables. The grid's hold
+// the read, so no bank has a feedback multiplexer; narrower rows, and the rows of an array over
+// 4,096 bits (the macros' simulation model), keep enables. The grid's hold
 // register is gated likewise. The contents are not reset. rst_ni is the reset of the RAM's user:
 // it resets the grid's read flag and qualifies the assertions (the storage holds nothing of
 // meaning in reset, so a port driven from the user's control state in reset is not checked;
@@ -63,7 +64,13 @@ module jice_ram_2p #(
     // equivalents and a flop's enable multiplexer about one, and each gate is one more branch
     // of the clock tree
     localparam int unsigned GateMinWidth = 8;
-    localparam bit GateBanks = (Width >= GateMinWidth);
+    // An array over MacroMinBits is a macro grid in every build that maps to the technology
+    // (the flow refuses such an array as flops), so without the macro mapping these flops are
+    // only the macro's simulation model: its rows and read register keep enables on clk_i, with
+    // the same load at every edge as the gated banks, since each gated clock is one more clock
+    // domain for the simulator (thousands for the block pool of the CMAC unit)
+    localparam int unsigned MacroMinBits = 4096;
+    localparam bit GateBanks = (Width >= GateMinWidth) && (Depth * Width <= MacroMinBits);
 
     logic [Width-1:0] mem       [Depth];  // the rows, read at rd_addr_i
     logic [Width-1:0] rd_data_q;
