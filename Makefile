@@ -24,6 +24,15 @@
 
 SHELL    := bash
 NPROC    := $(shell nproc)
+# Model builds compile Verilator's runtime files (verilated.cpp and its siblings, the same in
+# every model: 18 s of CPU time at -Os per model, 28 s with the constraint solver's interface)
+# through ccache when it is installed, with the cache in build/ccache (a clean clone starts
+# with an empty one), so a run compiles them once; a model's own files are compiled directly
+# (dv/bin/objcache says why). Verilator's makefile reads OBJCACHE; make OBJCACHE= turns it off.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   := $(CURDIR)/dv/bin/objcache
+export CCACHE_DIR := $(CURDIR)/build/ccache
+endif
 # One RTL file list for every configuration. Lint and elaboration tops: jice_top with its default
 # configuration (zonal-gateway), and dv/elab/jice_elab_multi.sv with a zonal-gateway, a
 # body-controller and a mid-range engine side by side (each top: name and extra sources).
@@ -46,15 +55,26 @@ all: check
 check: lint elab formal test-rest coverage mutants
 
 # test-rest: the tests of the costliest models start first (CPU time of the build at -Os,
-# measured with dv/bin/run_test: cmac 822 s, top_directed_mid 699 s, core 594 s, ram 463 s,
-# cmac_bc 236 s, core_bc 194 s), one test per model before the tests that share it, so that no
+# measured with dv/bin/run_test: cmac 641 s, top_directed_mid 661 s, core 644 s, ram 463 s,
+# cmac_bc 179 s, core_bc 178 s), one test per model before the tests that share it, so that no
 # long build is left to run alone at the end and no job waits for a model that another builds.
-# The models of CI_O0_TESTS are built without C++ optimization (TEST_CXX_OPT=-O0): each costs
-# more to build at -Os than its tests' runs save (ram: 463 s of build and a 3 s run at -Os,
-# 239 s and 12 s at -O0). make test builds all at -Os.
+# C++ optimization per model (CI_CXX_OPT, and CI_OS_TESTS at -Os): a build at -O0 costs about
+# half the CPU time of one at -Os (cmac_bc: 93 s against 179 s; -O1 costs as much as -Os) and
+# its runs about four and a half times as much, so a model is built at -O0 unless its tests'
+# runs at -Os cost more than about a sixth of its -Os build. CI_OS_TESTS are those models (the
+# runs at -Os): the crypto core's at body-controller (58 s of runs for a 178 s build), inline_bc
+# (42 s, 89 s), inline_mid (16 s, 71 s) and the DMA units' (7 to 11 s for 30 to 64 s). Tests
+# that share a model are listed together. make test builds all at -Os. make mutants runs its
+# baselines of unit tests at the same levels, on the models that test-rest built.
 CI_FIRST_TESTS = cmac top_directed_mid core ram cmac_bc core_bc top_smoke_mid core_share \
                  ghash_take/zgw core_share_bc ghash_take
-CI_O0_TESTS    = ram
+CI_CXX_OPT     = -O0
+CI_OS_TESTS    = core_bc core_share_bc ghash_take inline_bc inline_mid rdma rdma_bc rdma_macro \
+                 wdma wdma/cpl_page wdma_bc wdma_bc/cpl_page wdma_macro
+# The C++ optimization of the mutants' copies (dv/mutants/run_mutants): -O0, but -Os for
+# inline_bc, whose run at -O0 (about 190 s) costs more than its build saves (about 45 s)
+CI_MUTANT_OS   = inline_bc
+CI_OPT_ENV     = TEST_CXX_OPT="$(CI_CXX_OPT)" TEST_OS="$(CI_OS_TESTS)"
 test-rest:
 	@python3 dv/vectors/gen_vectors.py --check
 	@python3 dv/vectors/gen_macsec.py --check
@@ -62,7 +82,7 @@ test-rest:
 	@python3 dv/vectors/gen_macsec_xpn.py --check
 	@dv/bin/gen_regs --check
 	@TEST_EXCLUDE="$$(dv/bin/run_coverage --list)" TEST_FIRST="$(CI_FIRST_TESTS)" \
-	  TEST_O0="$(CI_O0_TESTS)" dv/bin/run_tests dv
+	  $(CI_OPT_ENV) dv/bin/run_tests dv
 
 lint: lint-verilator lint-slang lint-format
 
@@ -129,7 +149,7 @@ formal:
 	@dv/formal/run_formal
 
 mutants:
-	@dv/mutants/run_mutants
+	@$(CI_OPT_ENV) MUTANT_OS="$(CI_MUTANT_OS)" dv/mutants/run_mutants
 
 # Exit code 2 of run_coverage: the goals are met and a test of its lists is a listed known
 # failure, which does not fail the run (as in run_tests); any other non-zero code does
