@@ -137,7 +137,7 @@ Verification and sign-off not run yet
   2-core machine is expected to exceed 120 minutes. On two cores (``taskset -c 0,1``) ``make
   coverage`` took 82 min 52 s and 154 min of CPU time, ``make test-rest`` 54 min 49 s and 108 min.
   No whole ``bash .ci/run`` was timed on 2 cores; on 8 (a layout beside it) it took 5,911 s. The largest items left: the test-rest
-  model builds at -Os (6,017 s against 472 s of runs), the coverage runs of ``top_cmac_vectors``
+  model builds (3,441 s against 1,617 s of runs with most models at -O0, on shared cores), the coverage runs of ``top_cmac_vectors``
   and ``top_cmac_vectors_bc`` (771 s and 462 s), the four coverage builds (3,678 s) and the mutant
   copies (test plan, "Continuous integration").
 * The crypto core's H-power table gives the zeroing of taken entries priority over writes during

@@ -17,14 +17,22 @@ Rules of the run:
   of the testbench, an assertion (of the testbench or of the RTL) or the testbench's cycle
   watchdog. A passing test, a build error, a wall-clock time-out, a crash, a run without a
   verdict, a known failure and an old text not found exactly once are not kills.
-* Baseline: each test of the table runs first on the unmutated tree (the repository itself, so
-  the models of ``make test`` are reused), printed as a ``BASELINE`` line; a mutant whose test
-  fails there is not judged (not a kill), and a failing baseline fails the run.
-* Each copy builds its model without C++ optimization (``MUTANT_CXX_OPT``, default ``-O0``, passed
-  to ``dv/bin/run_test`` as ``TEST_CXX_OPT``, which then allows five times the test's wall-clock
-  limit): a copy's model runs one short test, and the model of ``top_smoke_bc`` built and ran in
-  186 s of CPU time at ``-O0`` against 452 s at ``-Os`` (measured once on a loaded machine).
-* Up to ``MUTANT_JOBS`` mutants (default: half the cores, 1 to 4) run at once, each test with
+* Baseline: each test of the table runs first on the unmutated tree (the repository itself),
+  printed as a ``BASELINE`` line; a mutant whose test fails there is not judged (not a kill),
+  and a failing baseline fails the run. A unit test's baseline runs at the C++ optimization
+  that ``make test-rest`` gives its model (``TEST_CXX_OPT`` and ``TEST_OS``, which the Makefile
+  passes to both), so that ``make check`` reuses the models that test-rest built; a top-level
+  test's at the copies' level.
+* Each copy builds its model without C++ optimization (``MUTANT_CXX_OPT``, default ``-O0``,
+  passed to ``dv/bin/run_test`` as ``TEST_CXX_OPT``, which then allows five times the test's
+  wall-clock limit): a copy's model runs one short test, and the model of ``top_smoke_bc``
+  built and ran in 186 s of CPU time at ``-O0`` against 452 s at ``-Os`` (measured once on a
+  loaded machine). The tests of ``MUTANT_OS`` (the Makefile's ``CI_MUTANT_OS``: ``inline_bc``,
+  whose run takes 42 s at ``-Os``) are built at ``-Os``, as their runs at ``-O0`` would cost more
+  than the build saves.
+* The copies of top-level tests start first, then those of the crypto core unit tests (the
+  largest builds), so that no long build is left to run alone at the end.
+* Up to ``MUTANT_JOBS`` mutants (default: one per core, 1 to 4) run at once, each test with
   ``VERILATOR_JOBS=2``;
   ``dv/mutants/run_mutants ID...`` runs only the rows named. Each copy keeps its test logs under
   ``build/mutants/<id>/build/tests/``; its model build is removed after the run.
@@ -32,7 +40,8 @@ Rules of the run:
   the proof and its cover run); it counts as equivalent only when every one is proved and every
   cover point reached, otherwise (failed, undecided, not run) as survived.
 * The run prints one line per mutant (``KILLED``, ``SURVIVED``, ``EQUIVALENT`` or ``WAIVED``)
-  and closes with ``N killed, N survived, N waived, N proved equivalent``. It fails on any
+  and closes with the sums of the CPU times of the baselines' and copies' model builds and
+  runs, the wall time and ``N killed, N survived, N waived, N proved equivalent``. It fails on any
   survivor that is neither proved equivalent nor waived and when more than two are waived.
 * Each test is the fastest one that should catch the fault in the smallest configuration that
   has the line: a unit test at body-controller where the unit has one (the common cells: their

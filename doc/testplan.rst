@@ -752,10 +752,30 @@ in it, by the pass rule of ``dv/bin/run_test``:
   11.180 cycles per job, 72 cycles);
 * ``test-rest`` (``dv/bin/run_tests`` with ``TEST_EXCLUDE``): the other 57, the unit
   testbenches, the Verilator runs of the formal properties and the mid-range tests, on plain
-  models at -Os but ``ram`` at -O0 (``CI_O0_TESTS`` of the Makefile); the crypto core unit
-  tests and ``formal_ghash_take_sva(_bc)`` share one model per configuration, as the GHASH take
-  checker only reads the streams;
-* ``mutants``: each mutant's test on its copy at -O0, the top-level baseline runs at -O0 too.
+  models at -O0 (``CI_CXX_OPT`` of the Makefile) but those of ``CI_OS_TESTS`` at -Os: the
+  crypto core's at body-controller, ``inline_bc``, ``inline_mid`` and the DMA units', whose
+  runs at -Os take more than about a sixth of their -Os build. A build at -O0 costs about half
+  the CPU time of one at -Os and its runs about four and a half times as much (``cmac_bc``,
+  ``dv/bin/run_test``: build 93 s at -O0 and 178 s at -O1 on the shared eight-core machine,
+  179 s at -Os in the last whole CI run; -O1 saves nothing and is not used). The
+  crypto core unit tests and
+  ``formal_ghash_take_sva(_bc)`` share one model per configuration, as the GHASH take checker
+  only reads the streams;
+* ``mutants``: each mutant's test on its copy at -O0 but ``inline_bc`` at -Os
+  (``CI_MUTANT_OS``; its run at -O0 would cost more than the build saves); the baselines of the
+  top-level tests at -O0 too, those of the unit tests at test-rest's levels, on the models that
+  test-rest built.
+
+When ccache is installed (``.ci/run`` installs it), the Makefile sets Verilator's ``OBJCACHE``
+to ``dv/bin/objcache``, which compiles Verilator's own runtime files (``verilated.cpp`` and its
+siblings, the same for every model: 18 s of CPU time at -Os per model, 28 s with the
+constraint solver's interface) through ccache, with the cache in ``build/ccache``, and a
+model's own files directly. So each run compiles the runtime files once per set of flags
+(plain and coverage models) instead of once per model. A model's own files are not cached:
+within ``make check`` no model is built twice, and a mutant's copy changes the precompiled
+header that every file of its model includes. ccache stores no failed compilation, and a hit
+gives the object that the compiler gives (compared byte for byte on ``verilated.cpp``), so no
+verdict depends on it; ``make OBJCACHE=`` builds without it.
 
 ``make test`` runs all 143 on plain models at -Os. Each result line of ``dv/bin/run_test``
 gives the wall time and the CPU time (user plus system) of the model build and of the run;
@@ -788,6 +808,17 @@ Phase                    Wall, CPU time     Largest items (CPU time)
                                             build, 1.6 s run, ``aes_bc`` reused; copies:
                                             ``top_smoke_bc`` 279 s, ``aes_bc`` 53 s
 =======================  =================  ==============================================
+
+The table above is of this tree before the per-model optimization levels and the cache. With
+them, ``make test-rest`` ran whole once, on five pinned cores of the eight-core machine shared
+with two other builds (load 12 to 17): 57 passed, 0 failed; model builds 3,441 s and runs
+1,617 s of CPU time by the result lines (5,070 s by ``time``, 58 min 21 s of wall time),
+against 5,066 s and 375 s in the last whole CI run (eight cores, a layout beside it). The
+shared cores inflate every CPU figure: the models built at -Os in both runs took 774 s of build
+and 253 s of runs against 641 s and 171 s (about 1.45 times; their build saved the runtime
+files through the cache). The models moved to -O0 took 2,668 s of build and 1,364 s of runs
+against 4,425 s and 204 s at -Os. No whole ``make test-rest`` was run with these settings on two
+cores kept free of other work, and ``make mutants`` was not run whole with them.
 
 Other builds measured (``dv/bin/run_test``, shared cores): a plain ``tb_jice_top`` at the
 mid-range configuration at -Os 699 s (``make check`` built five more plain ``tb_jice_top`` at
