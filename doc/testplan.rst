@@ -818,7 +818,11 @@ shared cores inflate every CPU figure: the models built at -Os in both runs took
 and 253 s of runs against 641 s and 171 s (about 1.45 times; their build saved the runtime
 files through the cache). The models moved to -O0 took 2,668 s of build and 1,364 s of runs
 against 4,425 s and 204 s at -Os. No whole ``make test-rest`` was run with these settings on two
-cores kept free of other work, and ``make mutants`` was not run whole with them.
+cores kept free of other work, and ``make mutants`` was not run whole with them;
+``dv/mutants/run_mutants c13 c02`` with the settings of ``make mutants`` after that run: both
+killed, both baselines on the models of test-rest (0.2 s of build each), the copies' builds
+97.6 s (``inline_bc`` at -Os, killed after a 6.7 s run) and 37.6 s (``aes_bc`` at -O0), their
+runtime files from the cache.
 
 Other builds measured (``dv/bin/run_test``, shared cores): a plain ``tb_jice_top`` at the
 mid-range configuration at -Os 699 s (``make check`` built five more plain ``tb_jice_top`` at
