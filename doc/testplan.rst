@@ -889,7 +889,10 @@ port", POLICY bits 14:13) and NIST SP 800-38B; expected MACs come from the model
   complete block, one partial block, several ending complete or partial) by direction, both
   verify outcomes, every CMAC detail code.
 * ``top_cmac_vectors`` / ``_bc``: every vector as generate and verify on a CMAC-only context,
-  compact and gather; directed: every CMAC detail alone and in order, the policy modes (CMAC on
+  compact and gather, in batches of up to eight cases on eight contexts (installed while the
+  engine is idle, then the batch's sixteen jobs posted on two queues and waited for at once, so
+  that their messages chain side by side; a scoreboard error fails every case of its batch);
+  directed: every CMAC detail alone and in order, the policy modes (CMAC on
   a GCM-only key and on a key with no mode, GCM on a CMAC-only key and on a key with no mode,
   both on a key with both), the direction bits, ``gmac_only`` with CMAC, the empty message with
   an unusable message pointer, CMAC and GCM jobs back to back on one queue. At zonal-gateway

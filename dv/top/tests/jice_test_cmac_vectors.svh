@@ -6,12 +6,18 @@
 // configuration does not build are skipped, each with a SKIP line, as are cases whose message is
 // longer than +cmac_max_message=N bytes when that is given (top_cmac_vectors at zonal-gateway
 // leaves the 65,535-byte cases to top_cmac_vectors_bc: one such case chains 4,097 blocks twice,
-// most of the run's cycles on the larger model). Compact and gather forms
-// alternate. Then directed jobs: every CMAC detail code of ST_MALFORMED alone and in the
-// specification's order, the policy modes (CMAC on a GCM-only key, GCM on a CMAC-only key, a
-// key with neither), the direction bits of the policy for generate and verify, the empty
-// message with an unusable message pointer (it is not read), and a GCM job between CMAC jobs on
-// one queue. One line per case, then "N passed, N failed".
+// most of the run's cycles on the larger model). The cases run in batches of up to eight, case i
+// on context i mod 8 (a batch closes before a context would repeat): the batch's contexts are
+// installed while the engine is idle, then the generate and the verify job of every case of the
+// batch are posted on queue i mod 2 and the batch is waited for once, so that the messages chain
+// side by side. Compact and gather forms alternate, as do aligned and unaligned buffers. A case
+// fails on a wrong MAC, and every case of a batch fails when the scoreboard or the driver
+// reported an error while the batch ran (the error lines name the job). Then directed jobs:
+// every CMAC detail code of ST_MALFORMED alone and in the specification's order, the policy
+// modes (CMAC on a GCM-only key, GCM on a CMAC-only key, a key with neither), the direction bits
+// of the policy for generate and verify, the empty message with an unusable message pointer (it
+// is not read), and a GCM job between CMAC jobs on one queue. One line per case, then
+// "N passed, N failed".
 class jice_test_cmac_vectors extends jice_test_cmac_base;
 
   function new(jice_env env);
@@ -28,6 +34,8 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
     int unsigned    skipped;
     int unsigned    timeout;  // the environment's watchdog, restored after the vectors
     int unsigned    max_message;  // longest message run (bytes): +cmac_max_message, else all
+    int unsigned    batch[$];  // indices of the cases of the batch being collected
+    bit             ctx_used;  // the next case's context is taken in the batch
     jice_env_report::max_errors = 100000;  // every case runs and reports
     path = "dv/tests/cases/cmac.jsonl";
     void'($value$plusargs("cmac_vectors=%s", path));
@@ -47,13 +55,7 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
     skipped = 0;
     timeout = env.sw.wait_timeout;
     foreach (vecs[i]) begin
-      jice_ref_vector  v;
-      jice_job         g;
-      jice_job         k;
-      bit [7:0]        ctx;
-      int unsigned     errs;
-      string           why;
-      jice_ref_bytes_t got;
+      jice_ref_vector v;
       v = vecs[i];
       if (!SpecAesKeySizes[int'(v.key_size())]) begin
         skipped++;
@@ -67,32 +69,81 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
                  v.message.size(), max_message);
         continue;
       end
-      ctx  = 8'(i % 8);
-      errs = jice_env_report::errors;
-      // The watchdog allows the chained message's own time (CMAC chaining unit document,
-      // "Latency": one block per AES latency plus one cycle, at most 57 core cycles at either
-      // configuration), counted as one APB cycle per core cycle, beyond the default wait
-      env.sw.wait_timeout = timeout + 57 * (v.message.size() / 16 + 1);
-      why  = "";
-      install_modes(ctx, v.key_size(), v.key_field(), jice_ref_spec::UseCmacOnly);
+      ctx_used = 1'b0;
+      foreach (batch[b]) if (batch[b] % 8 == i % 8) ctx_used = 1'b1;
+      if (ctx_used) run_batch(vecs, batch, timeout, passed, failed);
+      batch.push_back(i);
+      if (batch.size() == 8) run_batch(vecs, batch, timeout, passed, failed);
+    end
+    if (batch.size() != 0) run_batch(vecs, batch, timeout, passed, failed);
+    env.sw.wait_timeout = timeout;
+    directed(passed, failed);
+    env.sw.check_irq();
+    jice_env_report::info($sformatf("top_cmac_vectors: %0d cases skipped", skipped));
+    $display("%0d passed, %0d failed", passed, failed);
+  endtask
+
+  // The cases of a batch (indices into vecs, contexts all different): install their contexts,
+  // post the generate and the verify job of each, wait for all of them, check each MAC and
+  // count each case; the batch is emptied
+  task run_batch(const ref jice_ref_vector vecs[$], ref int unsigned batch[$],
+                 input int unsigned timeout, inout int unsigned passed,
+                 inout int unsigned failed);
+    jice_job     gen[$];
+    int unsigned errs;
+    int unsigned blocks;
+    errs   = jice_env_report::errors;
+    blocks = 0;
+    foreach (batch[b]) begin
+      jice_ref_vector v;
+      v = vecs[batch[b]];
+      install_modes(8'(batch[b] % 8), v.key_size(), v.key_field(), jice_ref_spec::UseCmacOnly);
+    end
+    foreach (batch[b]) begin
+      jice_ref_vector v;
+      jice_job        g;
+      jice_job        k;
+      int unsigned    i;
+      bit [7:0]       ctx;
+      i   = batch[b];
+      v   = vecs[i];
+      ctx = 8'(i % 8);
       // generate
       g         = cmac_job(i % 2, ctx, 1'b0, 0, v.mac.size(), i[1]);
       g.text    = v.message;
       g.name    = v.name;
       g.aligned = i[2];
       g.expect_status(ST_OK);
-      run_one(g);
-      got = env.mem.read_bytes(g.tag_addr, v.mac.size());
-      if (v.expect_pass && !jice_ref_util::bytes_equal(got, v.mac)) why = {why, " MAC"};
-      if (!v.expect_pass && jice_ref_util::bytes_equal(got, v.mac)) why = {why, " forged MAC"};
+      g.build(env.mem, env.alloc);
+      env.sw.post(g);
+      gen.push_back(g);
       // verify the file's MAC
       k        = cmac_job(i % 2, ctx, 1'b1, 0, v.mac.size(), !i[1]);
       k.text   = v.message;
       k.tag_in = v.mac;
       k.name   = v.name;
       k.expect_status(v.expect_pass ? ST_OK : ST_AUTH_FAIL);
-      run_one(k);
-      if (jice_env_report::errors != errs) why = {why, " (scoreboard)"};
+      k.build(env.mem, env.alloc);
+      env.sw.post(k);
+      blocks += 2 * (v.message.size() / 16 + 1);
+    end
+    // The watchdog allows the chained messages' own time (CMAC chaining unit document,
+    // "Latency": one block per AES latency plus one cycle, at most 57 core cycles at either
+    // configuration) as if they chained one after the other, counted as one APB cycle per core
+    // cycle, beyond the default wait
+    env.sw.wait_timeout = timeout + 57 * blocks;
+    env.sw.wait_all();
+    env.sw.wait_timeout = timeout;
+    foreach (batch[b]) begin
+      jice_ref_vector  v;
+      jice_ref_bytes_t got;
+      string           why;
+      v   = vecs[batch[b]];
+      why = "";
+      got = env.mem.read_bytes(gen[b].tag_addr, v.mac.size());
+      if (v.expect_pass && !jice_ref_util::bytes_equal(got, v.mac)) why = {why, " MAC"};
+      if (!v.expect_pass && jice_ref_util::bytes_equal(got, v.mac)) why = {why, " forged MAC"};
+      if (jice_env_report::errors != errs) why = {why, " (scoreboard, in its batch)"};
       if (why == "") begin
         passed++;
         $display("VECTOR %s: PASS (message %0d, MAC %0d, key %0d, %s)", v.name, v.message.size(),
@@ -103,11 +154,7 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
         if (jice_env_report::errors == errs) jice_env_report::errors++;
       end
     end
-    env.sw.wait_timeout = timeout;
-    directed(passed, failed);
-    env.sw.check_irq();
-    jice_env_report::info($sformatf("top_cmac_vectors: %0d cases skipped", skipped));
-    $display("%0d passed, %0d failed", passed, failed);
+    batch.delete();
   endtask
 
   // One directed job (built here unless built is set): run it, count it
