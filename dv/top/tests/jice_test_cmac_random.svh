@@ -239,10 +239,13 @@ class jice_test_cmac_random extends jice_test_cmac_base;
     end
   endtask
 
-  // New keys with random modes on contexts in use, every few thousand cycles
+  // New keys with random modes on contexts in use, every few thousand cycles; the wait ends as
+  // soon as the jobs are done, so the end of the test does not wait out the gap
   task rotate_keys();
     while (!done) begin
-      repeat ($urandom_range(6000, 1500)) @(posedge env.rst_vif.clk);
+      for (int unsigned k = $urandom_range(6000, 1500); k != 0 && !done; k--) begin
+        @(posedge env.rst_vif.clk);
+      end
       if (done) break;
       install_random(8'($urandom_range(n_ctx - 1)));
       rotations++;

@@ -61,12 +61,15 @@ class jice_test_random extends jice_test_base;
     jice_env_report::info($sformatf("top_random: %0d key installs under traffic", rotations));
   endtask
 
-  // Install new keys (random sizes) on contexts in use, every few thousand cycles
+  // Install new keys (random sizes) on contexts in use, every few thousand cycles; the wait ends
+  // as soon as every job has completed, so the end of the test does not wait out the gap
   task rotate_keys();
     while (!done) begin
       jice_key_size_e ks;
       bit [7:0]       c;
-      repeat ($urandom_range(6000, 1500)) @(posedge env.rst_vif.clk);
+      for (int unsigned k = $urandom_range(6000, 1500); k != 0 && !done; k--) begin
+        @(posedge env.rst_vif.clk);
+      end
       if (done) break;
       c  = 8'($urandom_range(n_ctx - 1));
       ks = jice_env::rand_key_size();
