@@ -10,9 +10,10 @@
 // on context i mod 8 (a batch closes before a context would repeat): the batch's contexts are
 // installed while the engine is idle, then the generate and the verify job of every case of the
 // batch are posted on queue i mod 2 and the batch is waited for once, so that the messages chain
-// side by side. Compact and gather forms alternate, as do aligned and unaligned buffers. A case
-// fails on a wrong MAC, and every case of a batch fails when the scoreboard or the driver
-// reported an error while the batch ran (the error lines name the job). Then directed jobs:
+// side by side. Compact and gather forms alternate, and the generate jobs take aligned and
+// unaligned buffers in turn. A case fails on a wrong MAC, and every case of a batch fails when
+// the scoreboard or the driver reported an error while the batch ran (the error lines name the
+// job). Then directed jobs:
 // every CMAC detail code of ST_MALFORMED alone and in the specification's order, the policy
 // modes (CMAC on a GCM-only key, GCM on a CMAC-only key, a key with neither), the direction bits
 // of the policy for generate and verify, the empty message with an unusable message pointer (it
@@ -87,8 +88,7 @@ class jice_test_cmac_vectors extends jice_test_cmac_base;
   // post the generate and the verify job of each, wait for all of them, check each MAC and
   // count each case; the batch is emptied
   task run_batch(const ref jice_ref_vector vecs[$], ref int unsigned batch[$],
-                 input int unsigned timeout, inout int unsigned passed,
-                 inout int unsigned failed);
+                 input int unsigned timeout, inout int unsigned passed, inout int unsigned failed);
     jice_job     gen[$];
     int unsigned errs;
     int unsigned blocks;
