@@ -183,7 +183,12 @@ write, the output is undefined. The macro grid therefore carries a hold register
 
 Macro choice: among the candidates the grid with the fewest bits (rows = ceil(Depth / macro
 depth), columns = ceil(Width / macro width)), then the grid with the fewest macros, then the
-first in the list. Columns split the width (the last one zero-padded), rows split the depth
+first in the list. A ``jice_ram_2p`` (or ``jice_ram_fifo``) with ``FewestMacros`` set takes the
+grid with the fewest macros first, then the fewest bits: every macro of a grid is one more load
+on each address and data bit, and synthesis leaves the nets into macro pins unbuffered, so a RAM
+whose address settles late in the cycle needs a small grid (the AES-CMAC chaining unit's block
+pool, link RAM and free FIFO: 512 x 129 on 12 ``fakeregfile_128x64`` rather than 48
+``fakeregfile_32x46`` at body-controller, ``cmac.rst``). Columns split the width (the last one zero-padded), rows split the depth
 (the top one may be partly used); only the addressed row has its chip, read or write enable
 high, except for reads of a ``jice_ram_1p`` with ``ReadAllRows`` set (the context store's key
 RAM): every row then reads the same row address, so that no macro output keeps a word read

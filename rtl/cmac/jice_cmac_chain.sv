@@ -147,6 +147,8 @@ module jice_cmac_chain
   logic                   pick;
   logic                   pick_fast;
   slot_t                  pick_slot;
+  pidx_t                  pick_head;    // head entry of the picked slot
+  logic                   pick_cnt2;    // the picked slot holds two or more pending blocks
   logic                   aes_take;
   logic                   i_valid_d;
   logic                   i_valid_q;
@@ -193,6 +195,12 @@ module jice_cmac_chain
   assign pick_fast = r_adv && ret_cont;
   assign pick      = r_adv && (ret_cont || rr_valid);
   assign pick_slot = ret_cont ? slot_t'(ret_meta_i.slot) : rr_slot;
+  // The head entry and the count test are read for both candidates from registers, and
+  // ret_cont (from the AES's output valid, late in the cycle) selects only the results: the
+  // head entry is the block and link RAMs' read address and the free FIFO's input
+  assign pick_head = ret_cont ? head_q[slot_t'(ret_meta_i.slot)] : head_q[rr_slot];
+  assign pick_cnt2 = ret_cont ? (cnt_q[slot_t'(ret_meta_i.slot)] >= CntWidth'(2)) :
+                                (cnt_q[rr_slot] >= CntWidth'(2));
 
   always_comb begin : p_rr_prio
     rr_prio_d = rr_prio_q;
@@ -245,7 +253,7 @@ module jice_cmac_chain
   assign blk_wr_addr      = alloc_idx;
   assign blk_wr_data.last = in_item_i.hash_last;
   assign blk_wr_data.data = in_item_i.data;
-  assign blk_rd_addr      = head_q[pick_slot];
+  assign blk_rd_addr      = pick_head;
 
   // The key row of a first block, or the zeroing of a freed slot's row (never in one cycle)
   assign key_wr      = (in_take && in_first) || scrub_q;
@@ -263,9 +271,14 @@ module jice_cmac_chain
   assign chain_wr = ret_valid_i && !ret_meta_i.last;
   assign chain_rd = pick && !pick_fast;
 
+  // The pool's RAMs (block RAM, link RAM, free FIFO) take the macro grid of fewest macros in the
+  // ASAP7 build: the picked head entry (pick_head) is their read address and the free FIFO's
+  // input; it settles after the AES's output valid, and every macro of a grid is one more load
+  // on each of its bits, a net that synthesis does not buffer
   jice_ram_2p #(
-    .Depth(PoolBlocks),
-    .Width($bits(blk_word_t))
+    .Depth       (PoolBlocks),
+    .Width       ($bits(blk_word_t)),
+    .FewestMacros(1'b1)
   ) u_blk_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
@@ -353,15 +366,16 @@ module jice_cmac_chain
   end
 
   jice_ram_fifo #(
-    .T    (pidx_t),
-    .Depth(PoolBlocks)
+    .T           (pidx_t),
+    .Depth       (PoolBlocks),
+    .FewestMacros(1'b1)
   ) u_free_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .test_en_i  (test_en_i),
     .in_valid_i (free_push),
     .in_ready_o (free_room),
-    .in_data_i  (head_q[pick_slot]),
+    .in_data_i  (pick_head),
     .out_valid_o(free_valid),
     .out_ready_i(free_pop),
     .out_data_o (free_idx),
@@ -371,11 +385,12 @@ module jice_cmac_chain
   // The tail's link names the new block when the slot already holds one
   assign link_wr      = in_take && (cnt_q[in_slot] != '0);
   assign link_wr_addr = tail_q[in_slot];
-  assign link_rd      = pick && (cnt_q[pick_slot] >= CntWidth'(2));
+  assign link_rd      = pick && pick_cnt2;
 
   jice_ram_2p #(
-    .Depth(PoolBlocks),
-    .Width(PoolAddrWidth)
+    .Depth       (PoolBlocks),
+    .Width       (PoolAddrWidth),
+    .FewestMacros(1'b1)
   ) u_link_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
@@ -384,7 +399,7 @@ module jice_cmac_chain
     .wr_addr_i(link_wr_addr),
     .wr_data_i(alloc_idx),
     .rd_en_i  (link_rd),
-    .rd_addr_i(head_q[pick_slot]),
+    .rd_addr_i(pick_head),
     .rd_data_o(link_rd_data)
   );
 

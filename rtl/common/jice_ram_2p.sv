@@ -12,10 +12,15 @@
 // register is gated likewise. The contents are not reset. rst_ni is the reset of the RAM's user:
 // it resets the grid's read flag and qualifies the assertions (the storage holds nothing of
 // meaning in reset, so a port driven from the user's control state in reset is not checked;
-// every access outside reset is).
+// every access outside reset is). FewestMacros picks the macro grid with the fewest macros: each
+// macro is one more load on the address and data nets, which synthesis does not buffer.
 module jice_ram_2p #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
+  // macro grid: the fewest macros rather than the fewest bits; not used by the flop mapping
+  /* verilator lint_off UNUSEDPARAM */
+  parameter bit FewestMacros = 1'b0,
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
@@ -44,8 +49,9 @@ module jice_ram_2p #(
   if (UseMacro) begin : g_macro
 `ifdef JICE_ASAP7_MACROS
     jice_ram_2p_asap7 #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth       (Depth),
+      .Width       (Width),
+      .FewestMacros(FewestMacros)
     ) u_macro (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

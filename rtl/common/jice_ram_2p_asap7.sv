@@ -2,8 +2,10 @@
 //
 // Used with JICE_ASAP7_MACROS (synthesis, and simulation with the macro models). The macro (one
 // read and one write port, both on clk_i) is chosen at elaboration: the grid that wastes the
-// fewest bits, then the one with the fewest macros. Columns split the width, rows split the
-// depth; only the addressed rows have their read or write enable high; the write mask is all ones.
+// fewest bits, then the one with the fewest macros (FewestMacros: the other way round, for a RAM
+// whose address comes late in its cycle, as every macro of the grid loads each address bit).
+// Columns split the width, rows split the depth; only the addressed rows have their read or
+// write enable high; the write mask is all ones.
 // Latency and contract as jice_ram_2p: rd_data_o is valid the cycle after rd_en_i and holds until
 // the next read. A macro's output is undefined after an edge without a read, so the grid output is
 // taken in the cycle after a read only: rd_data_o shows it then and hold_q (loaded in that cycle,
@@ -14,6 +16,7 @@
 module jice_ram_2p_asap7 #(
   parameter int unsigned Depth = 128,
   parameter int unsigned Width = 128,
+  parameter bit FewestMacros = 1'b0,  // order of the grid choice: macros before bits
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
@@ -44,7 +47,8 @@ module jice_ram_2p_asap7 #(
     return ceil_div(Depth, macro_depth) * ceil_div(Width, macro_width);
   endfunction
 
-  // Fewest bits in the grid; among equal grids the fewest macros; then the first in the list
+  // Fewest bits in the grid; among equal grids the fewest macros; then the first in the list.
+  // FewestMacros: fewest macros, then fewest bits.
   function automatic int unsigned pick_macro();
     int unsigned best = 0;
     int unsigned best_macros = grid_macros(MacroDepth[0], MacroWidth[0]);
@@ -52,7 +56,11 @@ module jice_ram_2p_asap7 #(
     for (int unsigned i = 1; i < NumMacros; i++) begin
       int unsigned macros = grid_macros(MacroDepth[i], MacroWidth[i]);
       int unsigned bits = macros * MacroDepth[i] * MacroWidth[i];
-      if ((bits < best_bits) || ((bits == best_bits) && (macros < best_macros))) begin
+      logic fewer_bits;
+      logic fewer_macros;
+      fewer_bits   = (bits < best_bits) || ((bits == best_bits) && (macros < best_macros));
+      fewer_macros = (macros < best_macros) || ((macros == best_macros) && (bits < best_bits));
+      if (FewestMacros ? fewer_macros : fewer_bits) begin
         best        = i;
         best_macros = macros;
         best_bits   = bits;

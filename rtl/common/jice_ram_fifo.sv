@@ -10,12 +10,14 @@
 // its own jice_clk_gate; narrower entries keep enables, as in jice_ram_2p.
 // Latency: an entry written on cycle t is at the output on t+1 (bypass or flop build) or t+3
 // (through the RAM). in_ready_o depends on registers only.
-// Handshakes: valid/ready on both sides; count_o is the number of entries held.
+// Handshakes: valid/ready on both sides; count_o is the number of entries held. FewestMacros
+// goes to the RAM (its macro grid choice).
 module jice_ram_fifo #(
   parameter type          T            = logic,
   parameter int unsigned  Depth        = 64,
   parameter int unsigned  FlopMaxDepth = 16,
   parameter int unsigned  FlopMaxBits  = 4096,
+  parameter bit           FewestMacros = 1'b0,
   localparam int unsigned CntWidth     = $clog2(Depth + 4)
 ) (
   input  logic                clk_i,
@@ -127,8 +129,9 @@ module jice_ram_fifo #(
 
     // A read addresses only entries written in earlier cycles (ram_cnt_q counts them)
     jice_ram_2p #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth       (Depth),
+      .Width       (Width),
+      .FewestMacros(FewestMacros)
     ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
