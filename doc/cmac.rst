@@ -137,7 +137,8 @@ its key RAM row is zeroed in the next cycle, which the key RAM's write port give
 zeroing (a first block waits in that cycle); the slot is free after it.
 
 Storage (``jice_ram_2p``, one write and one read port each; arrays over 4,096 bits map to the
-register-file macros in the ASAP7 build):
+register-file macros in the ASAP7 build; the three pool RAMs set ``FewestMacros``, section
+"Timing"):
 
 ===================  ===============================  =================  =====================
 RAM                  Words x bits                     zonal-gateway      body-controller
@@ -149,15 +150,23 @@ key RAM              Slots x 258 (key and size)       24 x 258           6 x 258
 chain RAM            Slots x 128                      24 x 128           6 x 128
 ===================  ===============================  =================  =====================
 
+Macros in the ASAP7 build: at body-controller the block RAM is 12 ``fakeregfile_128x64`` (4 rows
+of 3), the link RAM and the free FIFO 4 each, the key and chain RAMs flops (as synthesized,
+section "Timing"). At zonal-gateway the wrapper's rule gives 48, 16 and 16
+``fakeregfile_128x64`` and 6 ``fakeregfile_32x46`` for the key RAM (counted from the rule, not
+elaborated or synthesized).
+
 Sizing (``jice_cmac_pkg``; the parameters ``Slots`` and ``PoolBlocks`` of ``jice_cmac_chain``
 default to ``jice_cmac_slots(Cfg)`` and ``jice_cmac_pool_blocks(Cfg)``, the formal proof sets 2
 and 8). ``PoolBlocks`` = 256 per queue (``NumQueues`` x 256): a 4 KiB message on every queue at
 once (the eight-message target) fits whole, so the formatter reaches the eighth message after
 about 2,048 read cycles rather than after the seven before it have chained. The pool is the
 unit's largest storage (about 264,000 bits in the block RAM at zonal-gateway, 66,000 at
-body-controller); its area was not synthesized (``doc/known-issues.rst``). ``Slots``: a
-message of n blocks holds its slot for 1 + n (LA + 1) cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56): 16-byte messages at
-10 cycles per job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15
+body-controller); at body-controller the unit synthesizes to 7,290.6 um^2, of which the block
+RAM's macro grid (macros and hold register) takes 3,482.3, the link RAM's and the free FIFO's
+1,115.9 each (section "Timing"; zonal-gateway not synthesized). ``Slots``: a message of n blocks holds its slot for
+1 + n (LA + 1) cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56):
+16-byte messages at 10 cycles per job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15
 slots. ``Slots`` = 24 at zonal-gateway leaves room for the cycles a slot waits for the AES input
 under GCM and inline traffic. Body-controller (iterative AES, four blocks in its loop): 6 slots,
 four messages in the loop and two ready to follow.
@@ -185,6 +194,39 @@ CMAC jobs open), which is not built (``doc/known-issues.rst``).
 Body-controller: the iterative AES takes a block when its loop has a free slot; a block takes
 4 Nr cycles plus its wait, so a slot's next block follows its previous one after the AES's
 ``in_ready`` allows it.
+
+Timing
+======
+
+The path of the unit that settles last runs from the AES's output valid (at body-controller the
+iterative AES's retire test, from the round counter of its fourth stage) through ``ret_cont``
+(the returning slot continues) to the picked head entry ``pick_head``, which is the read address
+of the block RAM and of the link RAM and the input of the free FIFO, in the same cycle: the fast
+path picks the returning slot in its return cycle, so that a message's next block enters the AES
+one cycle after the previous one leaves it (section "Latency"). Two measures keep it short:
+
+* The head entry and the count test (two or more pending blocks: read the link RAM) are formed
+  for both candidates, the returning slot and the round-robin slot, from registers alone;
+  ``ret_cont`` selects only the results.
+* The three pool RAMs take the macro grid of fewest macros (``FewestMacros`` of ``jice_ram_2p``
+  and ``jice_ram_fifo``) rather than that of fewest bits. Each macro of a grid is one more load
+  on every address bit, and synthesis does not buffer a net into macro pins (ABC sees it as one
+  output): on the grids of fewest bits (``fakeregfile_32x46``: 48 for the block RAM, 16 each for
+  the link RAM and the free FIFO at body-controller) the head entry's bits had 80 macro pins and
+  the free FIFO's output stage as loads. The grids of fewest macros are also smaller here
+  (body-controller: 5,714.1 um^2 for the three grids, macros and hold registers, against
+  7,086.7 um^2).
+
+``make synth UNIT=top CONFIG=bc`` (slow corner, 2.0 ns core clock, before placement, ideal
+clocks): the chaining unit's worst setup path is this one, +616.5 ps: 404 ps from the AES's
+round counter to the unit's port, 222 ps of pick logic, 657 ps in the NAND2x1 that drives the
+20 macro pins of one address bit (100 fF), 50 ps of macro setup; the whole engine's worst
+register-to-register path, +405.0 ps, lies in the context store. With the grids of fewest bits
+the same path was -546.2 ps (1,317 ps in an AO21x2 driving 81 loads). At zonal-gateway the
+pool has four times the entries: 48 + 16 + 16 = 80 macro pins per address bit on the grids of
+fewest macros, the load that failed at body-controller, behind the unrolled AES's registered
+output valid; not synthesized. A pool address from a register, or a buffer tree that the flow
+builds only at placement, would be needed there.
 
 Handshakes and assertions
 =========================
