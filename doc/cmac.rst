@@ -286,8 +286,8 @@ Verification
 What was run
 ============
 
-On this RTL (the block pool of section "Microarchitecture"), with ``dv/bin/run_test`` unless a
-make target is named:
+On the RTL before the timing change of section "Timing" (the block pool of section
+"Microarchitecture"), with ``dv/bin/run_test`` unless a make target is named:
 
 * ``cmac_zgw`` and ``cmac_bc`` (``dv/unit/cmac``, ``dv/unit/cmac_bc``): passed, every MAC
   matched (zonal-gateway 3,346 jobs and 12 appendix D MACs, body-controller 1,767 jobs and 8).
@@ -348,6 +348,31 @@ make target is named:
   MAC property by 3-step k-induction at a pool of 4, the smallest the unit allows (8 s); at a
   pool of 8 its induction step was not decided in 10 minutes (``formal.rst``).
 
-Not run: ``make perf`` as a whole (only its CMAC and XPN folders ``top_perf_next`` and
-``top_perf_next_bc``), ``make coverage``, ``make mutants``, synthesis of the unit or of the
-engine with the block pool (its area and timing are not measured).
+After the timing change (the pick's head candidates and the pool RAMs' macro grids):
+
+* Equivalence of the unit before and after the change, flop mapping (Yosys ``read_slang``,
+  ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``; not a make target) at
+  body-controller with ``Slots`` = 6 and ``PoolBlocks`` = 16: all 24,176 ``$equiv`` cells
+  proved. Outside the ASAP7 build the unit is cycle for cycle the one measured above.
+* ``cmac_zgw`` and ``cmac_bc``: passed, every MAC matched (zonal-gateway 3,354 jobs and 12
+  appendix D MACs, body-controller 1,775 jobs and 8), with the figures above except, at
+  body-controller, the 16-byte figure: 12.623 cycles per job (the list above gives 3,346 and
+  1,767 jobs and 12.675 cycles, measured on an earlier commit; with the unit proved equivalent
+  the difference lies in other files changed since, not traced).
+* ``core_macro``: passed (the pool's three RAMs on the ``fakeregfile_128x64`` grid models).
+* ``dv/formal/run_formal cmac_chain_slot cmac_chain_count cmac_chain_mac cmac_chain_cover``:
+  three proved (3, 26 and 9 s), the cover file reached all its cover points (10 s).
+* ``top_perf_next``: the same figures as above, ``cmac16_mac4_key_change_cycles_per_job`` 5.884
+  (met), ``cmac64_aes256_key_change_cycles_per_job`` 9.937 (met),
+  ``cmac_4k_alone_blocks_per_aes_latency`` 0.988 (INFO), ``cmac_4k_x8_blocks_per_aes_latency``
+  6.957 (target 8, missed: the listed known failure), ``inline_xpn_first_beat_latency`` 72
+  (met); KNOWN-FAIL on that one MISSED line.
+* ``make lint``: clean.
+* ``make synth UNIT=top CONFIG=bc``: section "Timing".
+
+Not run after the timing change: ``top_cmac_random``, ``top_cmac_random_bc``,
+``top_cmac_vectors_bc``, ``top_perf_next_bc``, ``core_zgw``, ``core_bc``, ``core_share`` and
+``core_share_bc``, and a wrapper test (``dv/unit/ram_asap7``) of a grid with ``FewestMacros``.
+Not run at all: ``make perf`` as a whole (only its CMAC and XPN folders ``top_perf_next`` and
+``top_perf_next_bc``), ``make coverage``, ``make mutants``, synthesis of the unit alone and of
+the zonal-gateway engine with the block pool (its area and timing there are not measured).
