@@ -137,7 +137,8 @@ its key RAM row is zeroed in the next cycle, which the key RAM's write port give
 zeroing (a first block waits in that cycle); the slot is free after it.
 
 Storage (``jice_ram_2p``, one write and one read port each; arrays over 4,096 bits map to the
-register-file macros in the ASAP7 build):
+register-file macros in the ASAP7 build; the three pool RAMs set ``FewestMacros``, section
+"Timing"):
 
 ===================  ===============================  =================  =====================
 RAM                  Words x bits                     zonal-gateway      body-controller
@@ -149,15 +150,23 @@ key RAM              Slots x 258 (key and size)       24 x 258           6 x 258
 chain RAM            Slots x 128                      24 x 128           6 x 128
 ===================  ===============================  =================  =====================
 
+Macros in the ASAP7 build: at body-controller the block RAM is 12 ``fakeregfile_128x64`` (4 rows
+of 3), the link RAM and the free FIFO 4 each, the key and chain RAMs flops (as synthesized,
+section "Timing"). At zonal-gateway the wrapper's rule gives 48, 16 and 16
+``fakeregfile_128x64`` and 6 ``fakeregfile_32x46`` for the key RAM (counted from the rule, not
+elaborated or synthesized).
+
 Sizing (``jice_cmac_pkg``; the parameters ``Slots`` and ``PoolBlocks`` of ``jice_cmac_chain``
 default to ``jice_cmac_slots(Cfg)`` and ``jice_cmac_pool_blocks(Cfg)``, the formal proof sets 2
 and 8). ``PoolBlocks`` = 256 per queue (``NumQueues`` x 256): a 4 KiB message on every queue at
 once (the eight-message target) fits whole, so the formatter reaches the eighth message after
 about 2,048 read cycles rather than after the seven before it have chained. The pool is the
 unit's largest storage (about 264,000 bits in the block RAM at zonal-gateway, 66,000 at
-body-controller); its area was not synthesized (``doc/known-issues.rst``). ``Slots``: a
-message of n blocks holds its slot for 1 + n (LA + 1) cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56): 16-byte messages at
-10 cycles per job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15
+body-controller); at body-controller the unit synthesizes to 7,290.6 um^2, of which the block
+RAM's macro grid (macros and hold register) takes 3,482.3, the link RAM's and the free FIFO's
+1,115.9 each (section "Timing"; zonal-gateway not synthesized). ``Slots``: a message of n blocks holds its slot for
+1 + n (LA + 1) cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56):
+16-byte messages at 10 cycles per job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15
 slots. ``Slots`` = 24 at zonal-gateway leaves room for the cycles a slot waits for the AES input
 under GCM and inline traffic. Body-controller (iterative AES, four blocks in its loop): 6 slots,
 four messages in the loop and two ready to follow.
@@ -185,6 +194,39 @@ CMAC jobs open), which is not built (``doc/known-issues.rst``).
 Body-controller: the iterative AES takes a block when its loop has a free slot; a block takes
 4 Nr cycles plus its wait, so a slot's next block follows its previous one after the AES's
 ``in_ready`` allows it.
+
+Timing
+======
+
+The path of the unit that settles last runs from the AES's output valid (at body-controller the
+iterative AES's retire test, from the round counter of its fourth stage) through ``ret_cont``
+(the returning slot continues) to the picked head entry ``pick_head``, which is the read address
+of the block RAM and of the link RAM and the input of the free FIFO, in the same cycle: the fast
+path picks the returning slot in its return cycle, so that a message's next block enters the AES
+one cycle after the previous one leaves it (section "Latency"). Two measures keep it short:
+
+* The head entry and the count test (two or more pending blocks: read the link RAM) are formed
+  for both candidates, the returning slot and the round-robin slot, from registers alone;
+  ``ret_cont`` selects only the results.
+* The three pool RAMs take the macro grid of fewest macros (``FewestMacros`` of ``jice_ram_2p``
+  and ``jice_ram_fifo``) rather than that of fewest bits. Each macro of a grid is one more load
+  on every address bit, and synthesis does not buffer a net into macro pins (ABC sees it as one
+  output): on the grids of fewest bits (``fakeregfile_32x46``: 48 for the block RAM, 16 each for
+  the link RAM and the free FIFO at body-controller) the head entry's bits had 80 macro pins and
+  the free FIFO's output stage as loads. The grids of fewest macros are also smaller here
+  (body-controller: 5,714.1 um^2 for the three grids, macros and hold registers, against
+  7,086.7 um^2).
+
+``make synth UNIT=top CONFIG=bc`` (slow corner, 2.0 ns core clock, before placement, ideal
+clocks): the chaining unit's worst setup path is this one, +616.5 ps: 404 ps from the AES's
+round counter to the unit's port, 222 ps of pick logic, 657 ps in the NAND2x1 that drives the
+20 macro pins of one address bit (100 fF), 50 ps of macro setup; the whole engine's worst
+register-to-register path, +405.0 ps, lies in the context store. With the grids of fewest bits
+the same path was -546.2 ps (1,317 ps in an AO21x2 driving 81 loads). At zonal-gateway the
+pool has four times the entries: 48 + 16 + 16 = 80 macro pins per address bit on the grids of
+fewest macros, the load that failed at body-controller, behind the unrolled AES's registered
+output valid; not synthesized. A pool address from a register, or a buffer tree that the flow
+builds only at placement, would be needed there.
 
 Handshakes and assertions
 =========================
@@ -244,8 +286,8 @@ Verification
 What was run
 ============
 
-On this RTL (the block pool of section "Microarchitecture"), with ``dv/bin/run_test`` unless a
-make target is named:
+On the RTL before the timing change of section "Timing" (the block pool of section
+"Microarchitecture"), with ``dv/bin/run_test`` unless a make target is named:
 
 * ``cmac_zgw`` and ``cmac_bc`` (``dv/unit/cmac``, ``dv/unit/cmac_bc``): passed, every MAC
   matched (zonal-gateway 3,346 jobs and 12 appendix D MACs, body-controller 1,767 jobs and 8).
@@ -306,6 +348,31 @@ make target is named:
   MAC property by 3-step k-induction at a pool of 4, the smallest the unit allows (8 s); at a
   pool of 8 its induction step was not decided in 10 minutes (``formal.rst``).
 
-Not run: ``make perf`` as a whole (only its CMAC and XPN folders ``top_perf_next`` and
-``top_perf_next_bc``), ``make coverage``, ``make mutants``, synthesis of the unit or of the
-engine with the block pool (its area and timing are not measured).
+After the timing change (the pick's head candidates and the pool RAMs' macro grids):
+
+* Equivalence of the unit before and after the change, flop mapping (Yosys ``read_slang``,
+  ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``; not a make target) at
+  body-controller with ``Slots`` = 6 and ``PoolBlocks`` = 16: all 24,176 ``$equiv`` cells
+  proved. Outside the ASAP7 build the unit is cycle for cycle the one measured above.
+* ``cmac_zgw`` and ``cmac_bc``: passed, every MAC matched (zonal-gateway 3,354 jobs and 12
+  appendix D MACs, body-controller 1,775 jobs and 8), with the figures above except, at
+  body-controller, the 16-byte figure: 12.623 cycles per job (the list above gives 3,346 and
+  1,767 jobs and 12.675 cycles, measured on an earlier commit; with the unit proved equivalent
+  the difference lies in other files changed since, not traced).
+* ``core_macro``: passed (the pool's three RAMs on the ``fakeregfile_128x64`` grid models).
+* ``dv/formal/run_formal cmac_chain_slot cmac_chain_count cmac_chain_mac cmac_chain_cover``:
+  three proved (3, 26 and 9 s), the cover file reached all its cover points (10 s).
+* ``top_perf_next``: the same figures as above, ``cmac16_mac4_key_change_cycles_per_job`` 5.884
+  (met), ``cmac64_aes256_key_change_cycles_per_job`` 9.937 (met),
+  ``cmac_4k_alone_blocks_per_aes_latency`` 0.988 (INFO), ``cmac_4k_x8_blocks_per_aes_latency``
+  6.957 (target 8, missed: the listed known failure), ``inline_xpn_first_beat_latency`` 72
+  (met); KNOWN-FAIL on that one MISSED line.
+* ``make lint``: clean.
+* ``make synth UNIT=top CONFIG=bc``: section "Timing".
+
+Not run after the timing change: ``top_cmac_random``, ``top_cmac_random_bc``,
+``top_cmac_vectors_bc``, ``top_perf_next_bc``, ``core_zgw``, ``core_bc``, ``core_share`` and
+``core_share_bc``, and a wrapper test (``dv/unit/ram_asap7``) of a grid with ``FewestMacros``.
+Not run at all: ``make perf`` as a whole (only its CMAC and XPN folders ``top_perf_next`` and
+``top_perf_next_bc``), ``make coverage``, ``make mutants``, synthesis of the unit alone and of
+the zonal-gateway engine with the block pool (its area and timing there are not measured).
