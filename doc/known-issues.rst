@@ -238,12 +238,14 @@ Weaknesses found by review and by the unit checks
   removes).
 * The block pool (``PoolBlocks`` = 256 x ``NumQueues`` entries: 2,048 x 129 bits with a
   2,048 x 11 link RAM and free FIFO at zonal-gateway, 512 entries at body-controller) is far
-  larger than the rest of the chaining unit. In the ASAP7 build ``jice_ram_2p`` picks the grid
-  of fewest bits, here the 32 x 46 register file: 192 macros for the block RAM and 64 each for
-  the link RAM and the free FIFO at zonal-gateway (320), which no floorplan would take; a pool
-  on single-port macros in two banks, or a smaller pool that gives up part of the eight-message
-  figure, is the way out. Area and timing were not synthesized (``make synth`` not run);
-  ``core_macro`` passed with the pool on the macro models.
+  larger than the rest of the chaining unit. In the ASAP7 build its three RAMs take the grid of
+  fewest macros (``FewestMacros``), the 128 x 64 register file: 48 macros for the block RAM and
+  16 each for the link RAM and the free FIFO at zonal-gateway (80, counted from the wrapper's
+  rule), 12 + 4 + 4 at body-controller (``make synth UNIT=top CONFIG=bc``: 21 fakeregfile_128x64
+  in the engine). Eighty macros for one unit is a floorplan problem of its own; a pool on
+  single-port macros in two banks, or a smaller pool that gives up part of the eight-message
+  figure, is the way out. ``core_macro`` passed with the pool on the macro models; no unit test
+  of ``dv/unit/ram_asap7`` builds a grid with ``FewestMacros`` set.
 * The context store takes the frame end's PN as the 64-bit PN of that frame's start response
   (the inline port's contract; the replay candidate is queued at the start). The assertion
   ``EndPnOfStart_A`` of ``jice_ctx_pn`` forms the candidate again from the end's PN and the
@@ -286,7 +288,7 @@ Weaknesses found by review and by the unit checks
   ``gather_compact_64b_cycles_per_job`` 23.7 against 21.6 for gather jobs alone, INFO).
 * Clock gating: the wide register banks of the AES, GHASH, crypto core, formatter, DMA engines,
   scheduler and inline port, the rows and read registers of the flop builds of ``jice_ram_1p`` and
-  ``jice_ram_2p`` (rows of 8 bits or more), the macro grids' hold registers and the entries of
+  ``jice_ram_2p`` (rows of 8 bits or more, arrays of at most 4,096 bits), the macro grids' hold registers and the entries of
   ``jice_ram_fifo`` are clocked through ``jice_clk_gate``; the APB register file, narrow control,
   RAM rows under 8 bits (the read DMA's error flags) and the FIFOs built with ``ClockGate = 0``
   keep enables that synthesis builds as feedback multiplexers. Among the latter, some entries are
@@ -399,13 +401,19 @@ Weaknesses found by review and by the unit checks
   previous frame end's response and PN write (once) in that test; with 4 it passes.
 * Read DMA at body-controller: 0.915 words per cycle for a long stream at a 50-cycle latency,
   limited by its four outstanding bursts (unit benchmark of ``dv/unit/rdma_bc``).
+* ``top_cmac_vectors(_bc)`` runs its cases in batches of up to eight: a wrong MAC fails only its
+  case, but a scoreboard or driver error while a batch runs fails every case of the batch (the
+  scoreboard keeps no error count per job; its error lines name the job).
 * For jobs that end with ST_NO_KEY, ST_POLICY, ST_CTX_ERR or ST_MALFORMED the scoreboard checks
   only the guard bytes around the output and tag buffers, not what the engine wrote inside them
   (the programming model does not define those bytes).
 * Names: the GHASH look-ahead (``hsel``) keeps short local names, and the write DMA address
   generator and the PN pipeline of the context store name signals by stage prefixes (``g_``,
   ``p_``, ``b_``; ``c_``, ``w_``) explained only in their headers.
-* The RAM wrappers' flop builds in Verilator: a zonal-gateway flop build has a gated clock per
-  RAM row (for example 256 rows of the context store's key RAM, 256 of the reorder buffer), which
-  adds a clock domain per row to the simulation model; build and run times of the flop-mapped
-  tests were not compared with those of the RAMs with enables.
+* The RAM wrappers' flop mapping of an array over 4,096 bits (which every ASAP7 build maps to
+  macros, so the flop form is only their simulation model) loads its rows and read register
+  through enables, not gated clocks: the simulations of those arrays no longer run
+  ``jice_clk_gate``'s ``GatedEdgeEnabled_A`` nor the scan enable's opening of their rows (the
+  clock gate's own unit tests and the arrays of at most 4,096 bits still do). Arrays of at most
+  4,096 bits keep a gated clock per row of 8 bits or more, each a clock domain of the
+  simulation model (838 clock triggers remain in the zonal-gateway ``tb_jice_top`` model).
