@@ -331,11 +331,11 @@ so in this test the payload checks judge nothing; they bind only once traffic ru
 ``TEST PASSED`` line, no ``ERROR`` or ``TEST FAILED`` line and no port-width warning; it is not
 part of ``make check``.
 
-Run on the netlist of this release's RTL (commit a6e6ee5, ``make synth UNIT=top CONFIG=bc``
-then ``make gatesim``): ``PASS gatesim: body-controller netlist leaves reset with every control
-output known``, 200 core cycles checked after the release, 0 payload checks (no valid rose). On the netlist of commit 1ec1d45 (the RTL before the
-inline intake's horizons) it passed too: 200 core cycles checked after the release, 0 payload
-checks (no valid rose), the Icarus build 47 s and the run 43 s. Icarus prints three ``sorry:
+Run on the netlist of the delivered RTL (``make synth UNIT=top CONFIG=bc`` then ``make
+gatesim``): ``PASS gatesim: body-controller netlist leaves reset with every control output
+known``, 200 core cycles checked after the release, 0 payload checks (no valid rose). On the
+netlists of two earlier commits (before the inline intake's horizons, and before the AES-CMAC
+pool's grids of fewest macros) it passed too, with the same counts. Icarus prints three ``sorry:
 ifnone with an edge-sensitive path is not supported`` lines for the specify block of the cell
 library's ``DFFASRHQNx1`` model, which carry timing paths only, not the cell's function. A copy of
 the bench that never asserts reset (a build folder, not a target) fails with 1,651 unknown
@@ -434,18 +434,19 @@ Yosys run time                                      25 min 37 s                 
 
 The Yosys run times are those of a machine shared with other builds.
 
-Body-controller on the delivered RTL (commit a6e6ee5, ``make synth UNIT=top CONFIG=bc``, the
-present SDC: 50 ps clock uncertainty, minimum port delays; Yosys run time 20 min 8 s on the
-shared machine): 341,203 cells, 61,932.0 um^2 (standard cells 47,215.0, 539.7 kGE; macros
-14,717.0: 3 fakeram7_64x256, 1 fakeregfile_128x64, 120 fakeregfile_32x46), 76,011 flops (3,678
-with asynchronous reset), 577 ICG cells, 6,319 flops with an enable and no ICG, no latch. Slow
-corner: register to register core_clk -546.2 ps (missed), apb_clk +9,327.6 ps, crossings
-+1,832.5 ps, 0 timed paths between the clocks outside the crossings and synchronizers, hold
-+44.1 ps; fast corner: setup +922.9 ps, hold -10.2 ps with ideal clocks. The worst setup path
-runs from the iterative AES's round output through the AES-CMAC chaining unit's pick logic to
-the output stage of its free-index FIFO; 830 ps of it is logic and 1,317 ps one AO21x2 gate
-driving a net of 81 loads, which synthesis does not buffer (``known-issues.rst``). The same run
-on commit 1ec1d45 gave the same slacks (341,345 cells).
+Body-controller on the delivered RTL (``make synth UNIT=top CONFIG=bc``, the present SDC: 50 ps
+clock uncertainty, minimum port delays; Yosys run time 18 min 49 s on the shared machine):
+338,437 cells, 60,574.9 um^2 (standard cells 46,947.2, 536.7 kGE; macros 13,627.7: 3
+fakeram7_64x256, 21 fakeregfile_128x64, 40 fakeregfile_32x46), 76,005 flops (3,678 with
+asynchronous reset), 577 ICG cells, 6,313 flops with an enable and no ICG, no latch. Slow
+corner: register to register core_clk +405.0 ps, apb_clk +9,327.6 ps, crossings +1,832.5 ps, 0
+timed paths between the clocks outside the crossings and synchronizers, hold +44.1 ps; fast
+corner: setup +1,107.4 ps, hold -10.2 ps with ideal clocks (at the scheduler's list RAM macro's
+write data input, which clock tree synthesis repairs in a layout). The worst setup path runs
+from the context store's key RAM read flag through its ECC decode into a frame mark of the PN
+unit (``u_ctx.u_pn.u_frames``). The AES-CMAC chaining unit's pool address path, which failed
+here (-546.2 ps, 1,317 ps in one gate driving 81 unbuffered loads) while its RAMs took the grids
+of fewest bits, is +616.5 ps on the grids of fewest macros (``cmac.rst``, "Timing").
 
 Area by top-level submodule (with its submodules), in percent of the whole:
 
