@@ -57,7 +57,7 @@ CHECK_PARTS = lint elab formal test-rest coverage mutants
 check:
 	@for part in $(CHECK_PARTS); do \
 	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$part; rc=$$?; \
+	  $(MAKE) --no-print-directory $$part MUTANT_BASELINE_COV=build/cov; rc=$$?; \
 	  echo "check: make $$part ended with exit code $$rc after $$(( $$(date +%s) - start )) s"; \
 	  [ $$rc -eq 0 ] || exit $$rc; \
 	done
@@ -169,8 +169,11 @@ perf:
 formal:
 	@dv/formal/run_formal
 
+# make check passes MUTANT_BASELINE_COV=build/cov: the top-level tests that its coverage part
+# has just passed are the mutants' baselines of those tests (dv/mutants/run_mutants)
 mutants:
-	@$(CI_OPT_ENV) MUTANT_OS="$(CI_MUTANT_OS)" dv/mutants/run_mutants
+	@$(CI_OPT_ENV) MUTANT_OS="$(CI_MUTANT_OS)" MUTANT_BASELINE_COV="$(MUTANT_BASELINE_COV)" \
+	  dv/mutants/run_mutants
 
 # Exit code 2 of run_coverage: the goals are met and a test of its lists is a listed known
 # failure, which does not fail the run (as in run_tests); any other non-zero code does
