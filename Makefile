@@ -62,27 +62,26 @@ check:
 	  [ $$rc -eq 0 ] || exit $$rc; \
 	done
 
-# test-rest: the tests of the costliest models start first (CPU time of the build at -Os,
-# measured with dv/bin/run_test: cmac 641 s, top_directed_mid 661 s, core 644 s, ram 463 s,
-# cmac_bc 179 s, core_bc 178 s), one test per model before the tests that share it, so that no
-# long build is left to run alone at the end and no job waits for a model that another builds.
-# C++ optimization per model (CI_CXX_OPT, and CI_OS_TESTS at -Os): a build at -O0 costs about
-# half the CPU time of one at -Os (cmac_bc: 93 s against 179 s; -O1 costs as much as -Os) and
-# its runs about four and a half times as much, so a model is built at -O0 unless its tests'
-# runs at -Os cost more than about a sixth of its -Os build. CI_OS_TESTS are those models (the
-# runs at -Os): the crypto core's at body-controller (58 s of runs for a 178 s build), inline_bc
-# (42 s, 89 s), inline_mid (16 s, 71 s) and the DMA units' (7 to 11 s for 30 to 64 s). Tests
-# that share a model are listed together. make test builds all at -Os. make mutants runs its
+# test-rest: the tests of the costliest models start first, one test per model before the tests
+# that share it, so that no long build is left to run alone at the end and no job waits for a
+# model that another builds.
+# C++ optimization per model (CI_CXX_OPT, and CI_O1_TESTS at -O1): a build at -O0 costs about
+# half the CPU time of one at -O1 (cmac_bc: 93 s against 178 s) and its runs about five to ten
+# times as much, so a model is built at -O0 unless its tests' runs at -O1 cost more than about a
+# sixth of its build. CI_O1_TESTS are those models: the crypto core's at body-controller (58 s
+# of runs for a 178 s build), inline_bc (22 s, 97 s; 226 s of runs at -O0), inline_mid (16 s,
+# 71 s) and the DMA units' (7 to 11 s for 30 to 64 s). Tests that share a model are listed
+# together. make test builds all at -O1 (dv/bin/run_test's default). make mutants runs its
 # baselines of unit tests at the same levels, on the models that test-rest built.
 CI_FIRST_TESTS = cmac top_directed_mid core ram cmac_bc core_bc top_smoke_mid core_share \
                  ghash_take/zgw core_share_bc ghash_take
 CI_CXX_OPT     = -O0
-CI_OS_TESTS    = core_bc core_share_bc ghash_take inline_bc inline_mid rdma rdma_bc rdma_macro \
+CI_O1_TESTS    = core_bc core_share_bc ghash_take inline_bc inline_mid rdma rdma_bc rdma_macro \
                  wdma wdma/cpl_page wdma_bc wdma_bc/cpl_page wdma_macro
-# The C++ optimization of the mutants' copies (dv/mutants/run_mutants): -O0, but -Os for
-# inline_bc, whose run at -O0 (about 190 s) costs more than its build saves (about 45 s)
-CI_MUTANT_OS   = inline_bc
-CI_OPT_ENV     = TEST_CXX_OPT="$(CI_CXX_OPT)" TEST_OS="$(CI_OS_TESTS)"
+# The C++ optimization of the mutants' copies (dv/mutants/run_mutants): -O0, but -O1 for
+# inline_bc, whose run at -O0 (about 200 s) costs more than its build saves (about 25 s)
+CI_MUTANT_O1   = inline_bc
+CI_OPT_ENV     = TEST_CXX_OPT="$(CI_CXX_OPT)" TEST_O1="$(CI_O1_TESTS)"
 test-rest:
 	@python3 dv/vectors/gen_vectors.py --check
 	@python3 dv/vectors/gen_macsec.py --check
@@ -172,7 +171,7 @@ formal:
 # make check passes MUTANT_BASELINE_COV=build/cov: the top-level tests that its coverage part
 # has just passed are the mutants' baselines of those tests (dv/mutants/run_mutants)
 mutants:
-	@$(CI_OPT_ENV) MUTANT_OS="$(CI_MUTANT_OS)" MUTANT_BASELINE_COV="$(MUTANT_BASELINE_COV)" \
+	@$(CI_OPT_ENV) MUTANT_O1="$(CI_MUTANT_O1)" MUTANT_BASELINE_COV="$(MUTANT_BASELINE_COV)" \
 	  dv/mutants/run_mutants
 
 # Exit code 2 of run_coverage: the goals are met and a test of its lists is a listed known

@@ -20,16 +20,18 @@ Rules of the run:
 * Baseline: each test of the table runs first on the unmutated tree (the repository itself),
   printed as a ``BASELINE`` line; a mutant whose test fails there is not judged (not a kill),
   and a failing baseline fails the run. A unit test's baseline runs at the C++ optimization
-  that ``make test-rest`` gives its model (``TEST_CXX_OPT`` and ``TEST_OS``, which the Makefile
+  that ``make test-rest`` gives its model (``TEST_CXX_OPT`` and ``TEST_O1``, which the Makefile
   passes to both), so that ``make check`` reuses the models that test-rest built; a top-level
-  test's at the copies' level.
+  test's at the copies' level, unless ``MUTANT_BASELINE_COV`` names the folder of a coverage run
+  of the same checkout (``make check`` passes ``build/cov``, its coverage part having just run
+  every top-level test): a PASS there is the test's baseline, printed with the folder's name.
 * Each copy builds its model without C++ optimization (``MUTANT_CXX_OPT``, default ``-O0``,
   passed to ``dv/bin/run_test`` as ``TEST_CXX_OPT``, which then allows five times the test's
   wall-clock limit): a copy's model runs one short test, and the model of ``top_smoke_bc``
   built and ran in 186 s of CPU time at ``-O0`` against 452 s at ``-Os`` (measured once on a
-  loaded machine). The tests of ``MUTANT_OS`` (the Makefile's ``CI_MUTANT_OS``: ``inline_bc``,
-  whose run takes 42 s at ``-Os``) are built at ``-Os``, as their runs at ``-O0`` would cost more
-  than the build saves.
+  loaded machine). The tests of ``MUTANT_O1`` (the Makefile's ``CI_MUTANT_O1``: ``inline_bc``,
+  whose run takes 22 s at ``-O1`` and 226 s at ``-O0``) are built at ``-O1``, as their runs at
+  ``-O0`` would cost more than the build saves.
 * The copies of top-level tests start first, then those of the crypto core unit tests (the
   largest builds), so that no long build is left to run alone at the end.
 * Up to ``MUTANT_JOBS`` mutants (default: one per core, 1 to 4) run at once, each test with

@@ -752,19 +752,22 @@ in it, by the pass rule of ``dv/bin/run_test``:
   11.180 cycles per job, 72 cycles);
 * ``test-rest`` (``dv/bin/run_tests`` with ``TEST_EXCLUDE``): the other 57, the unit
   testbenches, the Verilator runs of the formal properties and the mid-range tests, on plain
-  models at -O0 (``CI_CXX_OPT`` of the Makefile) but those of ``CI_OS_TESTS`` at -Os: the
+  models at -O0 (``CI_CXX_OPT`` of the Makefile) but those of ``CI_O1_TESTS`` at -O1: the
   crypto core's at body-controller, ``inline_bc``, ``inline_mid`` and the DMA units', whose
-  runs at -Os take more than about a sixth of their -Os build. A build at -O0 costs about half
-  the CPU time of one at -Os and its runs about four and a half times as much (``cmac_bc``,
-  ``dv/bin/run_test``: build 93 s at -O0 and 178 s at -O1 on the shared eight-core machine,
-  179 s at -Os in the last whole CI run; -O1 saves nothing and is not used). The
+  runs at -O1 take more than about a sixth of their build. A build at -O0 costs about half
+  the CPU time of one at -O1 and its runs five to ten times as much (``cmac_bc``,
+  ``dv/bin/run_test``: build 93 s at -O0 and 178 s at -O1 on the shared eight-core machine;
+  ``inline_bc``: build 72 s and run 226 s at -O0, 97 s and 22 s at -O1). Verilator's default
+  level, -Os, is not used anywhere: it took 585 s of CPU time to build ``inline_bc``. The
   crypto core unit tests and
   ``formal_ghash_take_sva(_bc)`` share one model per configuration, as the GHASH take checker
   only reads the streams;
-* ``mutants``: each mutant's test on its copy at -O0 but ``inline_bc`` at -Os
-  (``CI_MUTANT_OS``; its run at -O0 would cost more than the build saves); the baselines of the
-  top-level tests at -O0 too, those of the unit tests at test-rest's levels, on the models that
-  test-rest built.
+* ``mutants``: each mutant's test on its copy at -O0 but ``inline_bc`` at -O1
+  (``CI_MUTANT_O1``; its run at -O0 would cost more than the build saves); the baselines of the
+  unit tests at test-rest's levels, on the models that test-rest built; a top-level test's
+  baseline is its PASS in the coverage part just before (``MUTANT_BASELINE_COV=build/cov``), so
+  no plain top-level model is built for it (``make mutants`` alone runs it at -O0).
+* the coverage models' hot code at -O1 (``COV_CXX_OPT`` of ``dv/bin/run_coverage``).
 
 When ccache is installed (``.ci/run`` installs it), the Makefile sets Verilator's ``OBJCACHE``
 to ``dv/bin/objcache``, which compiles Verilator's own runtime files (``verilated.cpp`` and its
@@ -777,7 +780,7 @@ header that every file of its model includes. ccache stores no failed compilatio
 gives the object that the compiler gives (compared byte for byte on ``verilated.cpp``), so no
 verdict depends on it; ``make OBJCACHE=`` builds without it.
 
-``make test`` runs all 143 on plain models at -Os. Each result line of ``dv/bin/run_test``
+``make test`` runs all 143 on plain models at -O1. Each result line of ``dv/bin/run_test``
 gives the wall time and the CPU time (user plus system) of the model build and of the run;
 ``run_tests`` closes with their sums, ``run_coverage`` prints them per build and test.
 
