@@ -225,8 +225,9 @@ register-to-register path, +405.0 ps, lies in the context store. With the grids 
 the same path was -546.2 ps (1,317 ps in an AO21x2 driving 81 loads). At zonal-gateway the
 pool has four times the entries: 48 + 16 + 16 = 80 macro pins per address bit on the grids of
 fewest macros, the load that failed at body-controller, behind the unrolled AES's registered
-output valid; not synthesized. A pool address from a register, or a buffer tree that the flow
-builds only at placement, would be needed there.
+output valid: ``make synth UNIT=top`` gives -2,124.2 ps on it (2,604 ps in one AND4x1 of 81
+loads after 778 ps of logic from the slot counts; ``known-issues.rst``). A pool address from a
+register, or a buffer tree that the flow builds only at placement, is needed there.
 
 Handshakes and assertions
 =========================

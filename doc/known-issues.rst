@@ -144,17 +144,19 @@ Verification and sign-off not run yet
   a key purge (``la_flush_q``, assertion ``FlushZeroes_A``), but no test fails without it: the
   unit test's traffic leaves cycles without a write right after each purge, where the lazy
   zeroing alone clears the entries.
-* ``make synth UNIT=top CONFIG=bc`` on the delivered RTL (before placement, ideal clocks, no
-  buffering): worst register-to-register setup slack at the slow corner -546.2 ps (target:
-  positive slack). The path runs from the iterative AES's round output through the AES-CMAC
-  chaining unit's pick logic into the output stage of its free-index FIFO and ends in one net of
-  81 loads that synthesis leaves unbuffered (1,317 ps in its AO21x2 driver; the 830 ps of logic
-  before it would fit). The fast corner's hold with ideal clocks is -10.2 ps (at the list RAM
-  macro's write data input of the scheduler), which clock tree synthesis repairs in a layout. A
-  probe with OpenROAD's ``repair_design`` on the unplaced netlist (no make target) resized 173
-  cells and left the path as it was; the engine is not placed (``core`` and ``top`` are not laid
-  out), so the path is not shown to close, and no RTL change was made for it. The zonal-gateway
-  engine was not resynthesized (its README figures are of commit 4577b1e).
+* ``make synth UNIT=top`` (zonal-gateway) on the delivered RTL (before placement, ideal clocks,
+  no buffering): worst register-to-register setup slack at the slow corner -2,124.2 ps (target:
+  positive slack; fast corner setup +357.1 ps, hold -5.4 ps with ideal clocks). Every failing
+  path ends at the AES-CMAC chaining unit's pool: the picked head entry, the address of the
+  block and link RAMs and the free FIFO's input, drives 80 macro pins per bit (48 + 16 + 16
+  fakeregfile_128x64 on the grids of fewest macros) that synthesis leaves unbuffered: 2,604 ps
+  in one AND4x1 gate of 81 loads after 778 ps of logic from the slot counts. No endpoint outside
+  the chaining unit has less than +300 ps (an STA query on the same netlist, no make target).
+  The body-controller pool (20 macro pins per bit) passes (+616.5 ps on that path, +405.0 ps
+  for the engine). The flow buffers such nets only at placement, which the whole engine does
+  not run (``core`` and ``top`` are not laid out); a pool address taken from a register (the
+  head of each slot read one cycle ahead) is the RTL way out and is not built. On the RTL before
+  the pool's grids of fewest macros the same run gave -17,578.2 ps (321 loads on that net).
 * Install under inline traffic at the iterative AES: no bound is derived (the context store
   specification's formula counts one item per cycle at the AES input, true at the unrolled AES
   only); no make target measures installs under inline traffic at body-controller

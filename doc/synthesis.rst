@@ -392,13 +392,13 @@ flow (4,096 bits). Each figure was measured by the make target named in its row,
 an earlier commit of the main line, named below for each table; the SDC then had no clock
 uncertainty, input drive, output load or minimum port delay. The RTL delivered now differs from
 those commits (among the changes: the lazy zeroing of the H-power table, the PPROT check and
-Q_PROT, and the AES-CMAC chaining unit's block pool; with the RAM wrappers' macro mapping the
-delivered RTL holds 423 macro instances at zonal-gateway (4 fakeram7_256x256, 3 fakeram_256x64,
-7 fakeregfile_128x64, 407 fakeregfile_32x46, 2 fakeregfile_64x64) against the 95 below, and 124
-at body-controller (3 fakeram7_64x256, 1 fakeregfile_128x64, 120 fakeregfile_32x46) against 24,
-counted on the design elaborated by Yosys with the macro mapping): these tables do not describe
-the delivered RTL. The delivered RTL is synthesized at body-controller only (after the whole
-engine's table); its zonal-gateway engine and its units are not.
+Q_PROT, and the AES-CMAC chaining unit's block pool; the delivered RTL holds 183 macro
+instances at zonal-gateway (4 fakeram7_256x256, 3 fakeram_256x64, 87 fakeregfile_128x64, 87
+fakeregfile_32x46, 2 fakeregfile_64x64) against the 95 below, and 64 at body-controller (3
+fakeram7_64x256, 21 fakeregfile_128x64, 40 fakeregfile_32x46) against 24, as ``make synth
+UNIT=top`` counts them): these tables do not describe the delivered RTL. The delivered RTL is
+synthesized as a whole engine at both configurations (after the whole engine's table); its
+units are not.
 
 Measured on: the whole engine, both configurations, commit 4577b1e; the units ``aes`` and
 ``ghash`` commit 8b3953e; ``core`` and ``tag`` commit 6cc658c; ``ctx`` commit 487cd00.
@@ -433,6 +433,18 @@ Yosys run time                                      25 min 37 s                 
 ==================================================  ==========================  ==========================
 
 The Yosys run times are those of a machine shared with other builds.
+
+Zonal-gateway on the delivered RTL (``make synth UNIT=top``, the present SDC; Yosys run time 43
+min 47 s on the shared machine): 633,150 cells, 128,767.0 um^2 (standard cells 84,125.6, 961.7
+kGE; macros 44,641.4), 114,394 flops (9,957 with asynchronous reset), 807 ICG cells, 13,002
+flops with an enable and no ICG, no latch. Slow corner: register to register core_clk
+-2,124.2 ps (missed), apb_clk +9,305.7 ps, crossings +1,831.8 ps, 0 timed paths between the
+clocks outside the crossings and synchronizers, hold +52.6 ps; fast corner: setup +357.1 ps,
+hold -5.4 ps with ideal clocks. Every failing path ends at the AES-CMAC chaining unit's pool
+RAMs and free FIFO: the picked head entry drives 80 macro pins per bit, unbuffered before
+placement (2,604 ps in one AND4x1 of 81 loads after 778 ps of logic, ``known-issues.rst``);
+an STA query on the same netlist (no make target) found no endpoint outside the chaining unit
+under +300 ps.
 
 Body-controller on the delivered RTL (``make synth UNIT=top CONFIG=bc``, the present SDC: 50 ps
 clock uncertainty, minimum port delays; Yosys run time 18 min 49 s on the shared machine):

@@ -168,7 +168,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.203 and 12.923 cycles per job (12-byte IV: 9.198) | `make perf` |
 | Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.961 and 0.919 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
 | Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
-| Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | on the RTL of commit 4577b1e (the delivered RTL not measured, `doc/synthesis.rst`, "Results"): register to register +296.6 ps (worst: crypto core delay-FIFO read pointer into the H-power table macro's read address); 555,574 cells; 95,694.9 um^2 (848.8 kGE standard cells, macros 21,443.9 um^2); 101,860 flops, 732 ICGs, 10,285 flops with an enable and no ICG | `make synth UNIT=top` |
+| Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | delivered RTL: register to register -2,124.2 ps (missed before placement: every failing path ends at the AES-CMAC chaining unit's pool RAMs, whose address net of 80 macro pins per bit synthesis leaves unbuffered, 2,604 ps in one gate; no endpoint elsewhere under +300 ps; `doc/known-issues.rst`); apb_clk +9,305.7 ps; 633,150 cells; 128,767.0 um^2 (961.7 kGE standard cells, macros 44,641.4 um^2); 114,394 flops, 807 ICGs, 13,002 flops with an enable and no ICG | `make synth UNIT=top` |
 | Whole engine, body-controller | positive slack | delivered RTL: register to register +405.0 ps (worst: context store key RAM read through its ECC decode into a PN frame mark); apb_clk +9,327.6 ps; 338,437 cells; 60,574.9 um^2 (536.7 kGE standard cells, macros 13,627.7 um^2); 76,005 flops, 577 ICGs, 6,313 flops with an enable and no ICG; fast corner hold -10.2 ps with ideal clocks; the netlist leaves reset from X with every control output known (`make gatesim`: PASS) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
 | Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | on the RTL of earlier commits (named in `doc/synthesis.rst`, "Results"; the delivered RTL not measured): all positive, worst the crypto core at zonal-gateway +303.1 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack, with delays on all ports | with the minimum port delays, on RTL that `rtl/aes`, `rtl/ghash` and `rtl/tag` keep unchanged in this tree: `jice_aes` 15,141 cells, routed, 0 DRC, WC setup +313.1 ps, hold +44.1 ps; BC setup +862.4 ps, hold +8.9 ps; `jice_ghash` 39,420 cells, routed, 0 DRC, WC +55.9 / +54.2 ps, BC +465.8 / +8.2 ps; `jice_tag` 8,073 cells, routed, 0 DRC, WC +213.4 / +53.9 ps, BC +508.8 / +11.1 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=ghash`, `make pnr UNIT=tag` |
