@@ -174,10 +174,10 @@ No other line, branch, file, unit or bin is excluded.
 Results
 =======
 
-The run of ``make coverage`` inside a whole ``bash .ci/run`` on a clean clone of this tree, on
-the eight-core machine with one layout beside it (one job per core, one model build at a time):
-the coverage builds took 466 s (``zgw``, 1,529 s of CPU time), 446 s (``bc``, 947 s), 433 s
-(``zgw_macro``, 788 s) and 220 s (``bc_macro``, 614 s). All 86 tests of the four lists ran: every
+The run of ``make coverage`` inside a whole ``bash .ci/run`` on a clean clone of this tree's
+code, pinned to six cores of the eight-core machine (one job per core, one model build at a
+time; models at -O1): the coverage builds took 331 s (``zgw``, 1,012 s of CPU time), 289 s
+(``bc``, 1,731 s), 240 s (``zgw_macro``, 590 s) and 154 s (``bc_macro``, 1,366 s). All 86 tests of the four lists ran: every
 one passed but the listed known failures ``top_perf`` (the half-decryption line),
 ``top_perf_next`` (the eight-message AES-CMAC line) and ``top_err_next_bc``; every goal is met,
 and the run ends as a known failure (exit code 2) for those tests and for the two bins below
@@ -190,7 +190,7 @@ lines):
 Unit    Line                Branch
 ======  ==================  ==================
 aes     100.0 % (345/345)   100.0 % (245/245)
-cmac    100.0 % (175/175)   100.0 % (72/72)
+cmac    100.0 % (178/178)   100.0 % (76/76)
 common  98.0 % (199/203)    97.6 % (241/247)
 core    100.0 % (356/356)   100.0 % (283/283)
 ctx     98.7 % (661/670)    98.5 % (259/263)
@@ -202,7 +202,7 @@ regs    100.0 % (609/609)   99.2 % (119/120)
 sched   100.0 % (674/674)   99.6 % (272/273)
 tag     100.0 % (75/75)     100.0 % (97/97)
 top     100.0 % (1/1)       100.0 % (2/2)
-Total   99.7 % (5457/5472)  99.6 % (3001/3014)
+Total   99.7 % (5460/5475)  99.6 % (3005/3018)
 ======  ==================  ==================
 
 The same for each configuration alone (``CONFIG zgw ...``, ``CONFIG bc ...`` lines; each with
@@ -212,7 +212,7 @@ its ASAP7 build):
 Unit    Line, zgw           Branch, zgw         Line, bc            Branch, bc
 ======  ==================  ==================  ==================  ==================
 aes     100.0 % (290/290)   100.0 % (215/215)   100.0 % (345/345)   100.0 % (105/105)
-cmac    100.0 % (175/175)   100.0 % (72/72)     100.0 % (175/175)   100.0 % (72/72)
+cmac    100.0 % (178/178)   100.0 % (76/76)     100.0 % (178/178)   100.0 % (76/76)
 common  98.0 % (199/203)    97.6 % (241/247)    98.0 % (199/203)    97.5 % (233/239)
 core    100.0 % (356/356)   100.0 % (175/175)   100.0 % (356/356)   100.0 % (175/175)
 ctx     97.9 % (656/670)    97.4 % (228/234)    98.7 % (661/670)    97.9 % (229/234)
@@ -224,7 +224,7 @@ regs    100.0 % (609/609)   99.2 % (119/120)    100.0 % (609/609)   99.2 % (119/
 sched   99.6 % (667/670)    99.6 % (225/226)    100.0 % (674/674)   99.6 % (227/228)
 tag     100.0 % (75/75)     100.0 % (97/97)     100.0 % (75/75)     100.0 % (97/97)
 top     100.0 % (1/1)       100.0 % (2/2)       100.0 % (1/1)       100.0 % (2/2)
-Total   99.3 % (5341/5379)  99.0 % (2266/2289)  99.7 % (5389/5404)  99.4 % (2571/2587)
+Total   99.3 % (5344/5382)  99.0 % (2270/2293)  99.7 % (5392/5407)  99.4 % (2575/2591)
 ======  ==================  ==================  ==================  ==================
 
 Every total meets the 90 % target (merged, zonal-gateway and body-controller). The lines and

@@ -131,15 +131,15 @@ Failing tests
 Verification and sign-off not run yet
 =====================================
 
-* CI time on 2 cores: lint, elab, formal, ``test-rest`` and coverage take 279 min of CPU time on
-  this tree, more than the 240 CPU-minutes that two cores give in 120 minutes, and ``make
-  mutants`` (not timed whole; about 280 s for each of its six top-level copies) adds to it, so a
-  2-core machine is expected to exceed 120 minutes. On two cores (``taskset -c 0,1``) ``make
-  coverage`` took 82 min 52 s and 154 min of CPU time, ``make test-rest`` 54 min 49 s and 108 min.
-  No whole ``bash .ci/run`` was timed on 2 cores; on 8 (a layout beside it) it took 5,911 s. The largest items left: the test-rest
-  model builds (3,441 s against 1,617 s of runs with most models at -O0, on shared cores), the coverage runs of ``top_cmac_vectors``
-  and ``top_cmac_vectors_bc`` (771 s and 462 s), the four coverage builds (3,678 s) and the mutant
-  copies (test plan, "Continuous integration").
+* CI time on 2 cores: no whole ``bash .ci/run`` of this tree was timed on two cores. On two
+  cores (``taskset -c 0,1``), on the tree before the -O1 levels and the mutants' coverage-run
+  baselines, lint, elab and formal took 513 s and ``make test-rest`` 2,166 s (4,264 s of CPU
+  time); that run was stopped in its coverage part. The whole run of this tree's code on six
+  cores (``taskset -c 0-5``) took 3,289 s and CPU time of about 14,300 s in test-rest,
+  coverage and mutants (test plan, "Continuous integration"); at two CPU-seconds per second that
+  is an estimate (not measured) of about 130 minutes on two cores, so a 2-core machine may
+  take longer than 120 minutes. The largest items left: the four coverage builds (4,698 s), the
+  test-rest model builds (2,748 s), the coverage runs (2,036 s) and the mutant copies.
 * The crypto core's H-power table gives the zeroing of taken entries priority over writes during
   a key purge (``la_flush_q``, assertion ``FlushZeroes_A``), but no test fails without it: the
   unit test's traffic leaves cycles without a write right after each purge, where the lazy

@@ -395,8 +395,7 @@ c10 (``jice_ctx_hpow``: reset value of ``issued_q`` 1 instead of 0), proved equi
   equal at every step, the multiply payload whenever it is offered, at body-controller and
   zonal-gateway (``abc pdr``, complete).
 
-c15 (``jice_wdma_agen``: default ``split_left_d = '0`` instead of holding ``split_left_q``),
-proved equivalent
+c15 (``jice_wdma_agen``: ``split_left_d`` defaults to ``'0``, not ``split_left_q``), proved equivalent
   ``split_left_q`` is clocked only through ``u_split_pos_cg``, which opens on
   ``split_load || split_step``, the two branches that assign ``split_left_d``, so the default is
   never captured while ``test_en_i`` is low. eqy compares the register's D input and does not

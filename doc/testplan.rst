@@ -784,58 +784,39 @@ verdict depends on it; ``make OBJCACHE=`` builds without it.
 gives the wall time and the CPU time (user plus system) of the model build and of the run;
 ``run_tests`` closes with their sums, ``run_coverage`` prints them per build and test.
 
-Measured on this tree (CPU time from ``time`` and the result lines; "2 cores": pinned with
-``taskset -c 0,1`` to two cores kept free of other work; "shared": on the six other cores of
-the eight-core machine, loaded by other builds):
+Measured on this tree. "2 cores": a whole ``bash .ci/run`` on a clean clone with an empty HOME,
+pinned with ``taskset -c 0,1`` to two cores kept free of other work, on the tree before the -O1
+levels, the coverage-run baselines of the mutants and the last RTL change of the AES-CMAC
+chaining unit; it was stopped in its coverage part (its -Os coverage build of the zonal-gateway
+model had run 25 minutes). "6 cores": a whole ``bash .ci/run`` of this tree's code on a clean
+clone with an empty HOME, pinned with ``taskset -c 0-5`` (the other two cores ran a synthesis
+for part of the time). CPU times are the sums of the result lines.
 
-=======================  =================  ==============================================
-Phase                    Wall, CPU time     Largest items (CPU time)
-=======================  =================  ==============================================
-``make lint``            2 min 59 s, 164 s  shared
-``make elab``            4 min 17 s, 232 s  shared
-``make formal``          12 min 43 s,       ``taskset -c 3,4`` shared with another formal
-                         592 s              run, ``FORMAL_JOBS=2``; 29 proved, 24 cover
-                                            runs reached, 0 failed (``pend_room_cover``
-                                            183, ``c10`` 130, ``c15`` 41, ``pend_room_zgw``
-                                            38)
-``make test-rest``       54 min 49 s,       2 cores; 57 passed; builds 6,017 s (``cmac``
-                         6,502 s            822, ``top_directed_mid`` 694, ``core`` 669,
-                                            ``core_bc`` 257, ``ram`` at -O0 239,
-                                            ``cmac_bc`` 236); runs 472 s
-``make coverage``        82 min 52 s,       2 cores; builds 3,678 s (zonal-gateway 1,695,
-                         9,250 s            body-controller 853, ASAP7 724 and 406); runs
-                                            5,530 s (``top_cmac_vectors`` 771,
-                                            ``top_cmac_vectors_bc`` 462, ``top_perf`` 263,
-                                            ``top_inline_random`` 206,
-                                            ``top_inline_continuity`` 201)
-``make mutants``         not run whole      ``run_mutants c08 c02`` (shared,
-                                            ``MUTANT_JOBS=1``): 8 min 2 s, 621 s, both
-                                            killed; baseline ``top_smoke_bc`` at -O0 218 s
-                                            build, 1.6 s run, ``aes_bc`` reused; copies:
-                                            ``top_smoke_bc`` 279 s, ``aes_bc`` 53 s
-=======================  =================  ==============================================
+=======================  ==================  ==================  ==============================
+Part of ``make check``   2 cores             6 cores             CPU time (6 cores) and largest
+                                                                 items
+=======================  ==================  ==================  ==============================
+``make lint``            137 s               133 s               the two tops side by side
+``make elab``            159 s               220 s               the two tops side by side
+``make formal``          217 s               167 s               29 proved, 24 cover runs
+``make test-rest``       2,166 s (4,264 s    789 s               3,797 s: builds 2,748 s
+                         of CPU time)                            (``top_directed_mid`` 226,
+                                                                 ``ram`` 182, ``core`` 156,
+                                                                 ``core_bc`` 130), runs 1,049 s
+``make coverage``        not reached         1,097 s             6,734 s: builds 4,698 s
+                                                                 (zonal-gateway 1,012,
+                                                                 body-controller 1,731, ASAP7
+                                                                 590 and 1,366), 86 runs
+                                                                 2,036 s (``top_cmac_vectors_bc``
+                                                                 177, ``top_perf`` 100)
+``make mutants``         not reached         856 s               3,777 s: builds 2,812 s,
+                                                                 runs 965 s; 34 killed, 2
+                                                                 proved equivalent
+=======================  ==================  ==================  ==============================
 
-The table above is of this tree before the per-model optimization levels and the cache. With
-them, ``make test-rest`` ran whole once, on five pinned cores of the eight-core machine shared
-with two other builds (load 12 to 17): 57 passed, 0 failed; model builds 3,441 s and runs
-1,617 s of CPU time by the result lines (5,070 s by ``time``, 58 min 21 s of wall time),
-against 5,066 s and 375 s in the last whole CI run (eight cores, a layout beside it). The
-shared cores inflate every CPU figure: the models built at -Os in both runs took 774 s of build
-and 253 s of runs against 641 s and 171 s (about 1.45 times; their build saved the runtime
-files through the cache). The models moved to -O0 took 2,668 s of build and 1,364 s of runs
-against 4,425 s and 204 s at -Os. No whole ``make test-rest`` was run with these settings on two
-cores kept free of other work, and ``make mutants`` was not run whole with them;
-``dv/mutants/run_mutants c13 c02`` with the settings of ``make mutants`` after that run: both
-killed, both baselines on the models of test-rest (0.2 s of build each), the copies' builds
-97.6 s (``inline_bc`` at -Os, killed after a 6.7 s run) and 37.6 s (``aes_bc`` at -O0), their
-runtime files from the cache.
-
-Other builds measured (``dv/bin/run_test``, shared cores): a plain ``tb_jice_top`` at the
-mid-range configuration at -Os 699 s (``make check`` built five more plain ``tb_jice_top`` at
-zonal-gateway and body-controller before their tests moved to the coverage models), the crypto
-core unit model 594 s at zonal-gateway and 194 s at body-controller, the AES-CMAC chaining
-unit's ``cmac`` 822 s and ``cmac_bc`` 236 s (2 cores), ``ram`` 463 s at -Os for a
-3 s run against 239 s at -O0 for a 12 s run (2 cores).
+The coverage builds at -O1 cost more CPU time than at -Os at body-controller (1,731 s against
+853 s in the last two-core run at -Os, on the RTL before the RAM wrappers' enables) and less at
+zonal-gateway (1,012 s against 1,695 s); the level is not chosen per configuration.
 
 Vectors
 =======

@@ -200,22 +200,14 @@ the coverage models, which give both its verdict and its coverage; `test-rest` r
 Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
-CI time. A whole `bash .ci/run` on a clean clone of this tree with an empty HOME, on the eight-core
-machine with a layout (4 threads) beside it: passed in 5,911 s (98.5 min; lint and elab with the
-venv about 8 min, formal 14.5, test-rest 18.5, coverage about 31, mutants 26.6). Phase by phase, on
-this tree before its inline intake change (`time`, CPU time = user plus system): `make coverage` on
-two cores kept free of other work (`taskset -c 0,1`) took 82 min 52 s of wall time and 154 min of
-CPU time (the four coverage builds 61 min: zonal-gateway 1,695 s, body-controller 853 s, their ASAP7
-builds 724 s and 406 s; the 86 runs 92 min, of which `top_cmac_vectors` 771 s and
-`top_cmac_vectors_bc` 462 s); `make test-rest` on the same two cores 54 min 49 s and 108 min (57
-passed; model builds 6,017 s, runs 472 s); on the other six cores, shared with other builds: `make
-lint` 164 s of CPU time (2 min 59 s), `make elab` 232 s (4 min 17 s); on this tree, the formal
-runner with `FORMAL_JOBS=2` on two cores shared with another formal run 592 s (12 min 43 s).
-`make mutants` ran whole only in the CI run above (1,597 s of wall time, four at a time; its CPU
-time was not measured). Lint, elab, formal, test-rest and
-coverage add up to 279 min of CPU time, more than the 240 CPU-minutes that a 2-core machine has in
-120 minutes, so the whole run is still expected to exceed 120 minutes there
-(`doc/known-issues.rst`). Per test and model the costs are in `doc/testplan.rst` ("Continuous
+CI time. A whole `bash .ci/run` of this tree's code on a clean clone with an empty HOME, pinned to
+six cores of the eight-core machine (`taskset -c 0-5`): passed in 3,289 s (lint 133 s, elab
+220 s, formal 167 s, test-rest 789 s, coverage 1,097 s, mutants 856 s; `make check` prints each
+part's time). On two cores (`taskset -c 0,1`), on the tree before its last build-level and
+mutant-baseline changes, lint, elab and formal took 513 s and test-rest 2,166 s; that run was
+stopped in coverage, so no whole run was timed on two cores, and from the CPU time of the
+six-core run a 2-core machine is estimated (not measured) at about 130 minutes
+(`doc/known-issues.rst`). Per part and model the costs are in `doc/testplan.rst` ("Continuous
 integration"); `dv/bin/run_test` prints them in its result line. The test and mutant runners start
 one job per core (1 to 4), the coverage runner one per core (1 to 8) with one model build at a time;
 the formal runner starts one proof file per core.
