@@ -3,7 +3,11 @@
 
 Reads the hierarchical netlist that Yosys wrote (1_2_yosys.v) with the cell areas of the Liberty
 files, the "figure" lines of syn/sta.tcl and the flow's synth_stat.txt (whose total area and cell
-count must agree with the netlist's), and writes the report. Exits 1 when a figure is missing.
+count must agree with the netlist's), and writes the report. Exits 1 when a figure is missing, and 2 (after writing the report, which
+then ends with the failing figures) when a setup slack is negative: register to register at
+either clock, the crossings' bound, any path with port delays, or the fast corner's register to
+register paths. Hold slack before placement, with ideal clocks, is reported and does not fail
+the run (clock tree synthesis sets the skew that decides it).
 
 Flops with an enable are counted from the netlist's flop names: the flow names each flop after
 its register and the Yosys cell type it had before flop mapping, and $_DFFE_, $_SDFFE_ and
@@ -241,8 +245,19 @@ def main():
             own.cells += 1
     lines.append(f"  {'(logic of ' + args.top + ' itself)':<40} {own.area:>12.1f} "
                  f"{100.0 * own.area / total.area:5.1f} %  {own.cells} cells")
+    setup = [("slow corner, register to register, core_clk", figures["reg2reg_core_clk"]),
+             ("slow corner, register to register, apb_clk", figures["reg2reg_apb_clk"]),
+             ("slow corner, crossings' bound", figures["cdc"]),
+             ("slow corner, all paths with port delays", worst_all),
+             ("fast corner, register to register, core_clk", fast["reg2reg_core_clk"])]
+    failing = [f"{what}: {value} ps" for what, value in setup
+               if value != "none" and float(value) < 0.0]
+    lines.append("setup check (every setup slack at least 0): "
+                 + ("FAIL, " + "; ".join(failing) if failing else "PASS"))
     with open(args.out, "w") as f:
         f.write("\n".join(lines) + "\n")
+    if failing:
+        sys.exit(2)
 
 
 if __name__ == "__main__":
