@@ -32,8 +32,9 @@ Features not built
   latency, ICV and protect stream lines only).
 * The top-level environment applies no PN operation to its scoreboard or inline model: a test
   that issues KL_SET_TX_PN or KL_SET_RX_PN updates the inline model itself between frames of the
-  context (``top_inline_xpn_thresh``); the key-load response's PN fields are not checked at the
-  top level (the unit test checks them).
+  context (``top_inline_xpn_thresh``, ``top_inline_latency_kl``); the key-load response's PN
+  fields are checked at the top level only by ``top_inline_latency_kl``, on 32-bit-PN contexts
+  without frames in the port (the unit test checks them in full).
 * PN read-back and set are on the key-load port only (the programming model's choice); no APB
   register returns a context's PN.
 

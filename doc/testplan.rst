@@ -556,6 +556,27 @@ dv/top/top_inline_latency          first-beat latency of every protected frame i
                                    fails when a protected frame's first egress beat follows its
                                    accepted first beat by more than 72 cycles; worst per stream
                                    as PERF lines (INFO)
+dv/top/top_inline_latency_kl       first-beat latency of every protected frame while key-load
+                                   operations run on other contexts: streams of 300 back-to-back
+                                   64-byte frames of one context (AES-256, 32-bit PNs, AAD_LEN 28
+                                   with the SCI, egress always ready, no look-aside job,
+                                   INL_LA_SHARE 0), each operation taken and answered inside its
+                                   stream, its phase (cycles from the latest first beat taken to
+                                   the cycle the request was taken) recorded; (a) KL_READ_PN of
+                                   context 7 (NEXT_PN 1000, window 16), of context 0 and of the
+                                   highest context, one stream per phase 0 to 5, and one in a
+                                   stream of INL_INTEGRITY frames at phase 3; (b) every 20 to 120
+                                   cycles KL_READ_PN, KL_SET_TX_PN and KL_SET_RX_PN with rising
+                                   values, KL_ZERO_ONE, of contexts 7 or 9, 0 and the highest;
+                                   (c) KL_INSTALL (AES-256) of context 9 and of the highest
+                                   context in INL_INTEGRITY streams; every frame's bytes and
+                                   status and every key-load response (status; PN state against
+                                   the inline model, zero for installs and zeroizes) checked;
+                                   fails when a protected frame's first egress beat follows its
+                                   accepted first beat by more than 72 cycles (73 in (c) for a
+                                   first beat taken from the install's acceptance to its
+                                   response); per case a PERF line (INFO) with the worst latency
+                                   and the frames at each latency above 70
 dv/top/top_inline_share            the look-aside minimum share (INL_LA_SHARE.N 0, 1, 4, 12, 0)
                                    under a saturating stream of 64-byte protected frames with
                                    AES-256 look-aside jobs waiting: look-aside and inline shares
@@ -741,10 +762,10 @@ Continuous integration
 ======================
 
 ``bash .ci/run`` runs ``make check``: ``lint``, ``elab``, ``formal``, ``test-rest``,
-``coverage`` and ``mutants``, one after the other. Each of the 143 test directories runs once
+``coverage`` and ``mutants``, one after the other. Each of the 144 test directories runs once
 in it, by the pass rule of ``dv/bin/run_test``:
 
-* the 86 top-level tests of the two shipped configurations on the four coverage models of
+* the 87 top-level tests of the two shipped configurations on the four coverage models of
   ``make coverage`` (coverage document, "What is run"), which give their verdicts and their
   coverage; so ``make check`` builds no plain ``tb_jice_top`` of zonal-gateway or
   body-controller. Coverage counting changes no cycle: on the coverage model ``top_perf``
@@ -780,7 +801,7 @@ header that every file of its model includes. ccache stores no failed compilatio
 gives the object that the compiler gives (compared byte for byte on ``verilated.cpp``), so no
 verdict depends on it; ``make OBJCACHE=`` builds without it.
 
-``make test`` runs all 143 on plain models at -O1. Each result line of ``dv/bin/run_test``
+``make test`` runs all 144 on plain models at -O1. Each result line of ``dv/bin/run_test``
 gives the wall time and the CPU time (user plus system) of the model build and of the run;
 ``run_tests`` closes with their sums, ``run_coverage`` prints them per build and test.
 

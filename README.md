@@ -191,7 +191,7 @@ the same files under every version):
                   # build/venv, then make check
 
 `make check` runs `lint`, `elab`, `formal`, `test-rest`, `coverage` and `mutants`: every
-top-level test of the two shipped configurations (86 of the 143 test directories) runs once, on
+top-level test of the two shipped configurations (87 of the 144 test directories) runs once, on
 the coverage models, which give both its verdict and its coverage; `test-rest` runs the other 57
 (unit tests, the Verilator runs of the formal properties, the two mid-range top-level tests), and
 `make test` runs all of them on plain models. `make perf`, `make vectors VECTORS=FILE`,
