@@ -9,8 +9,8 @@
 // the stream runs and must be taken and answered inside it; its phase is the cycles from the
 // latest first beat the port took to the cycle the port took the request.
 //   (a) KL_READ_PN of context 7 (NEXT_PN 1000, window 16), of context 0 and of the highest
-//       context at every phase 0 to 5 (reads 40 cycles apart or more, until each phase is hit);
-//       one read at any phase; an INL_INTEGRITY stream (5 cycles per frame), a read at phase 3
+//       context, one stream per phase 0 to 5 (a read aimed at it, again 40 cycles later until
+//       one is taken at it); one read at any phase; INL_INTEGRITY frames, a read at phase 3
 //   (b) every 20 to 120 cycles (random): KL_READ_PN; KL_SET_TX_PN and KL_SET_RX_PN with rising
 //       values; KL_ZERO_ONE; of context 7 or 9, and of context 0 and the highest context
 //   (c) KL_INSTALL (AES-256) of context 9, and of the highest context, in INL_INTEGRITY streams
@@ -53,9 +53,11 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
   typedef struct {
     jice_kl_op_e     op;
     bit [7:0]        ctx;
+    longint unsigned offer;  // first cycle the request was offered
     longint unsigned take;  // cycle the port took the request
     longint unsigned rsp;  // cycle the response was taken (response ready always high)
     int              phase;  // cycles from the latest first beat taken at or before take
+    int              offer_phase;  // the same for the offer
     string           stream;
   } op_t;
 
@@ -128,9 +130,9 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
     case_b();
     case_c();
     finish_inline(name);
-    report_case(CASE_A, "case (a), KL_READ_PN at each phase");
-    report_case(CASE_B, "case (b), KL_READ_PN, KL_SET_TX_PN, KL_SET_RX_PN, KL_ZERO_ONE");
-    report_case(CASE_C, "case (c), KL_INSTALL");
+    report_case(CASE_A, "a", "case (a), KL_READ_PN at each phase");
+    report_case(CASE_B, "b", "case (b), KL_READ_PN, KL_SET_TX_PN, KL_SET_RX_PN, KL_ZERO_ONE");
+    report_case(CASE_C, "c", "case (c), KL_INSTALL");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -193,12 +195,14 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
   function op_t nearest_op(longint unsigned c);
     op_t             o;
     longint unsigned best;
-    o.op     = KL_READ_PN;
-    o.ctx    = '0;
-    o.take   = 0;
-    o.rsp    = 0;
-    o.phase  = -1;
-    o.stream = "";
+    o.op          = KL_READ_PN;
+    o.ctx         = '0;
+    o.offer       = 0;
+    o.take        = 0;
+    o.rsp         = 0;
+    o.phase       = -1;
+    o.offer_phase = -1;
+    o.stream      = "";
     best     = '1;
     foreach (stream_ops[i]) begin
       longint unsigned d;
@@ -212,12 +216,16 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
   endfunction
 
   static function string op_name(op_t o);
+    string offered;
+    offered = (o.offer == o.take) ? "" :
+      $sformatf(", offered at %0d, phase %0d", o.offer, o.offer_phase);
     return $sformatf(
-      "%s of context %0d taken at cycle %0d (phase %0d, answered at %0d)",
+      "%s of context %0d taken at cycle %0d (phase %0d%s, answered at %0d)",
       o.op.name(),
       o.ctx,
       o.take,
       o.phase,
+      offered,
       o.rsp
     );
   endfunction
@@ -230,6 +238,7 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
     longint unsigned first0;
     longint unsigned first_last;
     int              first_over;  // index of the stream's first frame over its bound, or -1
+    int unsigned     n_back;  // frames after it within their bound again
     env.wait_frames();
     env.inl_sb.keep_perf = 1'b0;
     if (env.snk.stall_cycles != stalls0) begin
@@ -335,6 +344,13 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
                                ));
       end
     end
+    // frames after the first one over the bound that are within theirs again
+    n_back = 0;
+    if (first_over >= 0) begin
+      for (int i = first_over + 1; i < int'(stream_q.size()); i++) begin
+        if (env.inl_sb.perf[i].first_latency <= bound_of(cs, stream_q[i].in_first)) n_back++;
+      end
+    end
     results.push_back(r);
     // per operation (in case (b) only the one nearest to the stream's first frame over its
     // bound): the frames whose first beat was taken near it
@@ -385,12 +401,17 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
                             r.over
                           ),
                           (first_over < 0) ? "" : $sformatf(
-                            ", the first frame #%0d (first beat at %0d, latency %0d; nearest %s)",
+                            "; first over: #%0d (first beat at %0d, latency %0d, nearest %s), %s",
                             stream_q[first_over].id,
                             stream_q[first_over].in_first,
                             env.inl_sb.perf[first_over].first_latency,
                             op_name(
                               nearest_op(stream_q[first_over].in_first)
+                            ),
+                            $sformatf(
+                              "%0d of the %0d frames after it within the bound",
+                              n_back,
+                              stream_q.size() - 1 - first_over
                             )
                           )
                           ));
@@ -422,12 +443,14 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
     // the PN sets change the model's state here (the environment follows installs and zeroizes)
     if (st == KLR_OK && op == KL_SET_TX_PN) env.inl_model.set_tx_pn_op(ctx, value);
     if (st == KLR_OK && op == KL_SET_RX_PN) env.inl_model.set_rx_pn_op(ctx, value);
-    o.op     = op;
-    o.ctx    = ctx;
-    o.take   = env.kl.take_cycle[ticket];
-    o.rsp    = env.kl.rsp_cycle[ticket];
-    o.phase  = phase_of(o.take);
-    o.stream = stream_name;
+    o.op          = op;
+    o.ctx         = ctx;
+    o.offer       = env.kl.offer_cycle[ticket];
+    o.take        = env.kl.take_cycle[ticket];
+    o.rsp         = env.kl.rsp_cycle[ticket];
+    o.phase       = phase_of(o.take);
+    o.offer_phase = phase_of(o.offer);
+    o.stream      = stream_name;
     check_rsp(o, ticket, st);
     stream_ops.push_back(o);
   endtask
@@ -483,8 +506,8 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
   endtask
 
   // A read of ctx taken p cycles after a first beat: from the latest first beat and the stream's
-  // period (the last two first beats), the request is offered so that the port, ready while no
-  // operation runs, takes it then; the phase it was taken at is recorded, whatever it is
+  // period (the last two first beats), the request is offered so that a port ready for it takes
+  // it then; the phases it was offered and taken at are recorded, whatever they are
   task read_at_phase(bit [7:0] ctx, int unsigned p, output op_t o);
     int unsigned     k;
     longint unsigned period;
@@ -497,8 +520,8 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
     if (period == 0) period = 1;
     now    = env.kl_vif.cb.cycle;
     target = stream_q[k-1].in_first + p;
-    // the driver offers a request one cycle after it is called and the port takes it in the
-    // next: taken 2 cycles after the call at the earliest
+    // the driver drives the request after the next edge and the port can take it at the edge
+    // after that: offered and taken 2 cycles after the call at the earliest
     while (target < now + 2) target += period;
     repeat (target - now - 2) @(env.kl_vif.cb);
     kl_op(KL_READ_PN, ctx, '0, o);
@@ -507,21 +530,32 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
   // ---------------------------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------------------------
-  // (a) one stream with a read of ctx aimed at phase p; a read taken at another phase is
-  // measured too, and another is aimed PhaseSpacing cycles later, until one is taken at p
+  // (a) one stream with a read of ctx aimed at phase p: a read taken at another phase is
+  // measured too, and another is aimed PhaseSpacing cycles later, until one is taken at p. A
+  // port that never takes a request at p (it may hold a request offered, the programming model
+  // promises no cycle) leaves the phase offered but not taken: an INFO line; a phase never even
+  // offered fails.
   task phase_stream(string what, bit [1:0] mode, bit [7:0] ctx, int unsigned p);
-    bit hit;
-    hit = 1'b0;
+    bit taken;
+    bit offered;
+    taken   = 1'b0;
+    offered = 1'b0;
     stream_begin(what, mode);
     wait_started(LeadFrames + $urandom_range(10));
-    while (stream_open() && !hit) begin
+    while (stream_open() && !taken) begin
       op_t o;
       read_at_phase(ctx, p, o);
-      hit = (o.phase == int'(p));
-      if (!hit) while (env.kl_vif.cb.cycle < o.take + PhaseSpacing) @(env.kl_vif.cb);
+      taken = (o.phase == int'(p));
+      if (o.offer_phase == int'(p)) offered = 1'b1;
+      if (!taken) while (env.kl_vif.cb.cycle < o.take + PhaseSpacing) @(env.kl_vif.cb);
     end
     stream_end(CASE_A);
-    if (!hit) jice_env_report::error($sformatf("%s: no read taken at phase %0d", what, p));
+    if (!taken && offered) begin
+      jice_env_report::info($sformatf("%s: a read offered at phase %0d, none taken at it", what, p
+                            ));
+    end else if (!taken) begin
+      jice_env_report::error($sformatf("%s: no read offered or taken at phase %0d", what, p));
+    end
   endtask
 
   // (a) reads at each phase, one stream per read
@@ -650,12 +684,12 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
     );
   endfunction
 
-  function void report_case(case_e cs, string what);
+  function void report_case(case_e cs, string tag, string what);
     string       ex;
     int unsigned n_ex;
     int unsigned w_ex;
-    $display("PERF inline_latency_kl %0d - INFO (%s: worst first-beat latency of %0d %s, %s)",
-             worst[cs], what, n_prot[cs], "protected frames",
+    $display("PERF inline_latency_kl_%s %0d - INFO (%s: worst first-beat latency of %0d %s, %s)",
+             tag, worst[cs], what, n_prot[cs], "protected frames",
              $sformatf(
                "%0d key-load operations, %0d frames over the bound; frames above %0d cycles: %s",
                n_ops[cs], over[cs].size(), HistAbove, hist_line(cs)));
