@@ -574,8 +574,9 @@ dv/top/top_inline_latency_kl       first-beat latency of every protected frame w
                                    the inline model, zero for installs and zeroizes) checked;
                                    fails when a protected frame's first egress beat follows its
                                    accepted first beat by more than 72 cycles (73 in (c) for a
-                                   first beat taken from the install's acceptance to its
-                                   response); per case a PERF line (INFO) with the worst latency
+                                   frame whose J0 slot, 5 cycles after its first beat, comes
+                                   from the install's acceptance to its response); per case a
+                                   PERF line (INFO) with the worst latency
                                    and the frames at each latency above 70
 dv/top/top_inline_share            the look-aside minimum share (INL_LA_SHARE.N 0, 1, 4, 12, 0)
                                    under a saturating stream of 64-byte protected frames with

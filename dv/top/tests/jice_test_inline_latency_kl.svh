@@ -15,13 +15,18 @@
 //       values; KL_ZERO_ONE; of context 7 or 9, and of context 0 and the highest context
 //   (c) KL_INSTALL (AES-256) of context 9, and of the highest context, in INL_INTEGRITY streams
 // Checks: every frame by the inline scoreboard; every key-load status and PN state against the
-// inline model; first-beat latency at most 72 cycles, in (c) 73 for a frame whose first beat is
-// taken from the install's acceptance to its response ("Known issues"). Per case one PERF line
+// inline model; first-beat latency at most 72 cycles, in (c) 73 for a frame whose J0 slot (its
+// first beat + 5) or first beat falls from the install's acceptance to its response ("Known
+// issues"). Per case one PERF line
 // (INFO: worst, frames at each latency above 70) and, with frames over the bound, one error line.
 class jice_test_inline_latency_kl extends jice_test_inline_base;
 
   localparam int unsigned BoundCycles = 72;
-  localparam int unsigned InstallBoundCycles = 73;  // (c): first beat taken during the install
+  localparam int unsigned InstallBoundCycles = 73;  // (c): J0 slot taken during the install
+  // Cycles from a protected first beat taken to its J0 slot at the crypto core ("Latency and
+  // priority", budget): a frame whose J0 slot comes at or after the install's acceptance can
+  // meet its lent AES slot
+  localparam int unsigned J0SlotCycles = 5;
   localparam int unsigned StreamFrames = 300;
   localparam int unsigned AadBytes = 28;  // DA, SA, SecTAG with the SCI
   localparam int unsigned UserBytes = 36;
@@ -87,7 +92,7 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
   int unsigned hist[Cases][longint unsigned];  // frames per latency above HistAbove
   over_t over[Cases][$];
   int unsigned n_ops[Cases];
-  int unsigned n_window[Cases];  // (c): frames whose first beat was taken during an install
+  int unsigned n_window[Cases];  // (c): frames whose J0 slot or first beat fell in an install
   stream_res_t results[$];  // of every stream, in order
 
   // The stream being run
@@ -184,7 +189,8 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
   function int unsigned bound_of(case_e cs, longint unsigned c);
     if (cs == CASE_C) begin
       foreach (stream_ops[i]) begin
-        if (stream_ops[i].op == KL_INSTALL && c >= stream_ops[i].take && c <= stream_ops[i].rsp)
+        if (stream_ops[i].op == KL_INSTALL && c + J0SlotCycles >= stream_ops[i].take &&
+            c <= stream_ops[i].rsp)
           return InstallBoundCycles;
       end
     end
@@ -695,7 +701,7 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
                n_ops[cs], over[cs].size(), HistAbove, hist_line(cs)));
     if (cs == CASE_C) begin
       jice_env_report::info($sformatf(
-                            "%s: %0d frames with a first beat taken during an install (bound %0d)",
+                            "%s: %0d frames with a J0 slot during an install (bound %0d)",
                             what,
                             n_window[cs],
                             InstallBoundCycles
