@@ -5,18 +5,20 @@
 // (jice_ctx_drain). This module sequences the key-load operations.
 //
 // Key-load requests run one at a time; responses in request order; no read is ever held.
-// Install: H and its powers are computed while the context serves its old key; one write,
-// announced two cycles ahead, stores key word and PN word; then the store waits for the jobs and
+// Install: H and its powers are computed while the context serves its old key; one write, in a
+// cycle whose PN port has no W write (the PN pipeline's C stage empty the cycle before; a wait of
+// at most 2 cycles), stores key word and PN word; then the store waits for the jobs and
 // frames that read the context before the write (a snapshot of the formatter's job tags; the
 // marked entries of the open-frame FIFO; the marked validated frames until their frame end), a
 // RAM read after the write replaces the RAM output, key_purge_o pulses, KLR_OK follows. Zeroize
 // one and zeroize all end the same way. PN operations only pass through the PN pipeline.
 // Latency (idle engine, request to response): install LA + ceil(log2 q) LM + q + 7 cycles (LA,
 // LM: lent AES and multiply latency); zeroize one 7; zeroize all NumContexts + 6; PN operations
-// 6; under traffic until the jobs and frames that read before the write are done (document
-// "Context store", "Cycles from request to response"). Reset sweep: NumContexts + 4 cycles,
-// ending like a zeroize without a response. Context reads (one per cycle), frame starts and
-// frame ends: response 2 cycles after the request.
+// 6 (up to 2 more behind frame starts and ends); under traffic until the jobs and frames that
+// read before the write are done (document "Context store", "Cycles from request to response").
+// Reset sweep: NumContexts + 4 cycles, ending like a zeroize without a response. Context reads
+// (one per cycle), frame starts and frame ends: response 2 cycles after the request;
+// inl_start_hold_o (registers) announces every cycle in which no frame start is taken.
 // Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hkey_aes, hkey_mul, pn_event.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
@@ -64,6 +66,10 @@ module jice_ctx
   input  logic                   inl_start_rsp_ready_i,
   output jice_inl_start_rsp_t    inl_start_rsp_o,
   output jice_ctx_t              inl_start_rsp_ctx_o,
+  // no frame start is taken in the next cycle for a key-load operation or a W write of the PN
+  // pipeline (from registers); the other refusals are the start pipeline's own (one start per
+  // 3 cycles, the response register) and full frame FIFOs
+  output logic                   inl_start_hold_o,
   input  logic                   inl_end_req_valid_i,
   output logic                   inl_end_req_ready_o,
   input  jice_inl_end_req_t      inl_end_req_i,
@@ -130,7 +136,7 @@ module jice_ctx
                       "InlFrames must be 4..256")
 
   typedef enum logic [3:0] {
-    CS_PN_ANNOUNCE,  // PN operation: announced to the PN unit
+    CS_PN_TAKEN,     // PN operation: the cycle after the request
     CS_PN_ISSUE,     // PN operation in the PN pipeline's R slot
     CS_PN_WAIT,      // PN operation decided (C)
     CS_PN_RESULT,    // PN operation's word in W: the response is loaded
@@ -139,8 +145,8 @@ module jice_ctx
     CS_INIT_PURGE,  // key purge pulse of the reset sweep; no response
     CS_IDLE,
     CS_HPOW,      // install: H powers computed, the context still serves its old key
-    CS_ZERO_ONE,  // zeroize one: the write is announced to the PN unit
-    CS_PREP,      // the PN RAM port is kept free of writes for the next cycle (also PN operations)
+    CS_ZERO_ONE,  // zeroize one: the cycle after the request
+    CS_PREP,      // waits for an empty C stage: the next cycle's PN port has no W write
     CS_WRITE,     // key word and PN word written (install: new words, zeroize one: zero)
     CS_SWEEP,     // zeroize all: zero words written, reads answered with zero
     CS_SNAP,      // snapshot of the jobs and frames that read before the write
@@ -197,7 +203,7 @@ module jice_ctx
   logic stale_pending;  // validated frames that started before the write wait for their end
   logic drained;
   logic write_now;  // the install or zeroize-one write of this cycle
-  logic set_soon;  // that write comes in two cycles
+  logic pn_c_busy;  // the PN pipeline's C stage holds an operation
   logic key_purge;
   logic init_phase;  // the reset sweep and its purge
 
@@ -308,11 +314,12 @@ module jice_ctx
   end
 
   assign sweeping   = (state_q == CS_INIT) || (state_q == CS_SWEEP);
-  // The key-load write of an install or zeroize one reads the PN word it replaces, so its cycle
-  // has no PN RAM write: two cycles ahead the PN unit takes no request (CS_PREP in between)
+  // The key-load write of an install or zeroize one reads the PN word it replaces, and a PN
+  // operation reads its word, so their cycle (R slot) has no PN RAM write: CS_PREP issues them
+  // only after a cycle with an empty C stage, whose operation would write W in the next cycle.
+  // Requests keep being taken meanwhile; C holds at most a start and an end in any 3 cycles, so
+  // CS_PREP lasts at most 3 cycles (asserted).
   assign write_now  = (state_q == CS_WRITE);
-  assign set_soon   = ((state_q == CS_HPOW) && hp_done) || (state_q == CS_ZERO_ONE) ||
-                      (state_q == CS_PN_ANNOUNCE);
   assign pn_result  = (state_q == CS_PN_RESULT);
   assign key_purge  = (state_q == CS_PURGE) || (state_q == CS_INIT_PURGE);
   assign init_phase = (state_q == CS_INIT) || (state_q == CS_INIT_READ) ||
@@ -381,7 +388,7 @@ module jice_ctx
                 rsp_d.status = KLR_BAD_CTX;
                 rsp_valid_d  = 1'b1;
               end else begin
-                state_d = CS_PN_ANNOUNCE;
+                state_d = CS_PN_TAKEN;
               end
             end
             default: begin
@@ -399,11 +406,13 @@ module jice_ctx
       CS_ZERO_ONE: begin
         state_d = CS_PREP;
       end
-      CS_PN_ANNOUNCE: begin
+      CS_PN_TAKEN: begin
         state_d = CS_PREP;
       end
       CS_PREP: begin
-        state_d = pn_op_q ? CS_PN_ISSUE : CS_WRITE;
+        if (!pn_c_busy) begin
+          state_d = pn_op_q ? CS_PN_ISSUE : CS_WRITE;
+        end
       end
       CS_PN_ISSUE: begin
         state_d = CS_PN_WAIT;
@@ -697,7 +706,6 @@ module jice_ctx
     .key_word_iv_base_i(inl_word_iv_base),
     .key_word_policy_i(inl_word_policy),
     .key_word_uncorr_i(inl_word_uncorr),
-    .set_soon_i        (set_soon),
     .set_valid_i      (set_valid),
     .set_op_i         (set_op),
     .set_ctx_i        (ctx_q),
@@ -718,6 +726,9 @@ module jice_ctx
     .crypto_start_o   (crypto_start),
     .crypto_start_ctx_o(crypto_start_ctx),
     .open_room_i       (open_room),
+    .c_busy_o          (pn_c_busy),
+    .kl_prep_i         (state_q == CS_PREP),
+    .start_hold_o      (inl_start_hold_o),
     .stale_pending_o   (stale_pending),
     .ecc_corr_o        (pn_ecc_corr),
     .ecc_uncorr_o      (pn_ecc_uncorr),
@@ -813,5 +824,16 @@ module jice_ctx
   // The PN operation's result is in W in the cycle the response takes it
   `JICE_ASSERT(PnResultInW_A, pn_result |-> op_rsp_valid)
   `JICE_ASSERT(PnOpNoKeyWrite_A, pn_op_q && (state_q != CS_IDLE) && !init_phase |-> !wr_valid)
+  // CS_PREP waits at most 2 cycles for an empty C stage (a start and an end in C)
+  logic [1:0] prep_cycles_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_cycles_q <= '0;
+    end else begin
+      prep_cycles_q <= (state_q != CS_PREP) ? 2'd0 :
+                       (prep_cycles_q == 2'd3) ? 2'd3 : prep_cycles_q + 2'd1;
+    end
+  end
+  `JICE_ASSERT(PrepWaitBound_A, (state_q == CS_PREP) |-> (prep_cycles_q < 2'd3))
 
 endmodule : jice_ctx

@@ -16,6 +16,8 @@
 // a key-load operation in R at t is in W (result) at t + 2.
 // Handshakes: valid/ready; requests are taken while the response register is free and the
 // pipeline holds no request of the same kind, so one start and one end per 3 cycles at most.
+// c_busy_o (C holds an operation: a W write may follow) lets the sequencer issue a key-load
+// operation only into an R slot without a W write, and forms the start hold of the inline port.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_ctx_pn
@@ -61,9 +63,8 @@ module jice_ctx_pn
   input  jice_policy_t           key_word_policy_i,
   input  logic [CtxEccWords-1:0] key_word_uncorr_i,
   // key-load operations: install or zeroize one (PN_OP_SET with the whole word), the PN sets
-  // (value already at least 1) and the read, announced two cycles ahead by set_soon_i so that
-  // their cycle has no W write; zeroize all (every open validated frame marked); sweep writes
-  input  logic                   set_soon_i,
+  // (value already at least 1) and the read, offered only in a cycle after c_busy_o was low, so
+  // that their cycle has no W write; zeroize all (every open validated frame marked); sweep writes
   input  logic                   set_valid_i,
   input  jice_ctx_pn_op_e        set_op_i,
   input  logic [CtxIdxWidth-1:0] set_ctx_i,
@@ -89,6 +90,12 @@ module jice_ctx_pn
   output logic                   crypto_start_o,
   output logic [CtxIdxWidth-1:0] crypto_start_ctx_o,
   input  logic                   open_room_i,
+  // an operation is in C: its W write, if any, comes in the next cycle (register); the
+  // sequencer waits to issue a key-load operation (the R slot follows an empty C); no frame
+  // start is taken in the next cycle (for the inline port's admission)
+  output logic                   c_busy_o,
+  input  logic                   kl_prep_i,
+  output logic                   start_hold_o,
   // validated frames that started before the last key-load write still wait for their end
   output logic                   stale_pending_o,
   // PN RAM reads of this cycle (C) whose word was used: corrected, uncorrectable (with the
@@ -123,7 +130,7 @@ module jice_ctx_pn
   logic end_take;
   logic end_stale;  // the frame started before the last key-load write of its context
   logic frame_room;
-  logic r_slot_taken;  // a key-load write or the mark of zeroize all takes the R slot
+  logic r_slot_taken;  // a key-load operation or the mark of zeroize all takes the R slot
   logic frames_head_valid;
   logic [CtxIdxWidth-1:0] frames_head_ctx;
   logic frames_push;
@@ -183,14 +190,17 @@ module jice_ctx_pn
   assign c_set         = c_valid_q && (c_op_q == PN_OP_SET);
   assign c_kl          = c_valid_q && (c_op_q != PN_OP_START) && (c_op_q != PN_OP_END);
 
-  // A key-load write of the PN word and the first cycle of zeroize all take the R slot; then
-  // frame starts go first (their ready depends on registers and the request only, so the key
-  // RAM port decision for the formatter stays short); a read needs the PN port free of W
-  // writes and of the sweep. Each kind takes at most one request per 3 cycles, so a frame end
-  // waits at most one cycle behind a frame start. No request is taken two cycles before a
-  // key-load write (set_soon_i), so the write finds the PN port free for its read.
-  assign r_slot_taken      = set_valid_i || mark_all_i || set_soon_i;
-  assign start_req_ready_o = !r_slot_taken && !start_rsp_valid_q && !c_start && frame_room &&
+  // A key-load operation takes the R slot; the first cycle of zeroize all takes it from frame
+  // ends (their mark would miss the frame being popped; a start in that cycle is answered from
+  // zero words and reads nothing). Then frame starts go first (their ready depends on registers
+  // and the request only, so the key RAM port decision for the formatter stays short); a read
+  // needs the PN port free of W writes and of the sweep. Each kind takes at most one request
+  // per 3 cycles, so a frame end waits at most one cycle behind a frame start. A key-load
+  // operation is issued only in a cycle whose previous cycle had an empty C (c_busy_o low), so
+  // it finds the PN port free of W writes for its read; the starts refused for it and for a W
+  // write are all foreseen a cycle ahead from registers (the store's start hold).
+  assign r_slot_taken      = set_valid_i || mark_all_i;
+  assign start_req_ready_o = !set_valid_i && !start_rsp_valid_q && !c_start && frame_room &&
                              open_room_i && (force_zero_i || !key_busy_i) &&
                              (!start_pn_rd || (!w_write_q && !sweep_wr_i));
   assign start_take        = start_req_valid_i && start_req_ready_o;
@@ -665,6 +675,14 @@ module jice_ctx_pn
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign c_busy_o           = c_valid_q;
+  // Frame starts are refused in the R slot of a key-load operation (it follows kl_prep_i with
+  // an empty C, with the key RAM write of an install or zeroize one) and in a W write (an
+  // operation in C: a protect start, a frame end, an ECC write-back, a key-load operation).
+  // kl_prep_i announces the slot also while the sequencer waits, so the hold is a decode of
+  // registers. The inline port takes no protected first beat while it is high, and the start
+  // request of a first beat taken finds the store ready in the next cycle.
+  assign start_hold_o       = kl_prep_i || c_valid_q;
   assign crypto_start_o     = c_start && crypto;
   assign crypto_start_ctx_o = c_ctx_q;
   assign ecc_corr_o         = pn_corr;
@@ -777,7 +795,13 @@ module jice_ctx_pn
   // One user of the PN port per cycle; no W write during the sweep; a key-load write reads
   `JICE_ASSERT(PnPortOneUser_A, !(pn_we && pn_rd))
   `JICE_ASSERT(SetPortFree_A, set_valid_i |-> !w_write_q && !sweep_wr_i)
-  `JICE_ASSERT(SetAnnounced_A, set_valid_i |-> $past(set_soon_i, 2))
+  `JICE_ASSERT(SetAfterEmptyC_A, set_valid_i |-> $past(kl_prep_i && !c_valid_q))
+  // Every frame start refused was announced the cycle before, or is refused by the start
+  // pipeline itself (a start in C, the response register not yet free) or a full frame FIFO
+  `JICE_ASSERT(StartHoldAnnounced_A, start_req_wait |-> $past(start_hold_o)
+                                     || c_start || start_rsp_valid_q || !frame_room || !open_room_i)
+  // A start taken in the first cycle of zeroize all reads nothing and gets no key
+  `JICE_ASSERT(MarkAllStartForced_A, start_take && mark_all_i |-> force_zero_i)
   `JICE_ASSERT(SweepAfterWrites_A, sweep_wr_i |-> !w_write_q && !set_valid_i)
   `JICE_ASSERT(SetNotForced_A, set_valid_i |-> !force_zero_i && !sweep_wr_i)
   // An operation in C that uses the PN word has read it; responses wait for free registers

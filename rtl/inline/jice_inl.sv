@@ -64,6 +64,8 @@ module jice_inl
   output logic                 ctx_start_rsp_ready_o,
   input  jice_inl_start_rsp_t  ctx_start_rsp_i,
   input  jice_ctx_t            ctx_start_rsp_ctx_i,
+  // the store takes no frame start in the next cycle (a decode of its registers)
+  input  logic                 ctx_start_hold_i,
   output logic                 ctx_end_req_valid_o,
   input  logic                 ctx_end_req_ready_i,
   output jice_inl_end_req_t    ctx_end_req_o,
@@ -145,8 +147,7 @@ module jice_inl
   logic [WinCntWidth-1:0] asm_avail;
   logic           asm_open;
   logic           asm_stall;
-  logic           end_taken;  // the context store takes a frame end
-  logic           core_wait;  // checks: the core leaves an offered item or H-power set waiting
+  logic           core_wait;  // the core leaves an offered item or H-power set waiting
   logic           result_idle;
   logic           egress_idle;
 
@@ -179,7 +180,7 @@ module jice_inl
     .asm_avail_i      (asm_avail),
     .asm_open_i       (asm_open),
     .asm_stall_i      (asm_stall),
-    .end_taken_i      (end_taken),
+    .start_hold_i     (ctx_start_hold_i),
     .core_wait_i      (core_wait),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),
@@ -199,7 +200,8 @@ module jice_inl
     .idle_o           (ingress_idle)
   );
 
-  assign end_taken = ctx_end_req_valid_o && ctx_end_req_ready_i;
+  // Every later slot waits with an item or H-power set that the core leaves waiting: the
+  // intake's horizons stay in this cycle (the core's ready is a few gates from its registers)
   assign core_wait = (inl_item_valid_o && !inl_item_ready_i) ||
                      (inl_hpow_valid_o && !inl_hpow_ready_i);
 

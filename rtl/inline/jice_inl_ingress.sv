@@ -65,8 +65,8 @@ module jice_inl_ingress
   input  logic [WinCntWidth-1:0]   asm_avail_i,  // assembler: bytes of its open frame
   input  logic                     asm_open_i,  // assembler: frame open, no AAD cut ahead
   input  logic                     asm_stall_i,  // assembler: item register full
-  input  logic                     end_taken_i,  // the context store took a frame end
-  input  logic                     core_wait_i,  // checks: the core left an item waiting
+  input  logic                     start_hold_i,  // the store takes no frame start next cycle
+  input  logic                     core_wait_i,  // the core leaves an item waiting this cycle
   output logic                     asm_valid_o,
   input  logic                     asm_ready_i,
   output jice_inl_beat_t           asm_beat_o,
@@ -142,7 +142,7 @@ module jice_inl_ingress
     .asm_avail_i      (asm_avail_i),
     .asm_open_i       (asm_open_i),
     .asm_stall_i      (asm_stall_i),
-    .end_taken_i      (end_taken_i),
+    .start_hold_i     (start_hold_i),
     .core_wait_i      (core_wait_i),
     .head_rsp_wait_i  (head_rsp_wait),
     .beat_done_i      (beat_done_i),

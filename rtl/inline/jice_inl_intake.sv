@@ -64,12 +64,13 @@ module jice_inl_intake
   // the assembler's item register is full (a slot waited at the core): every block one cycle
   // later (register)
   input  logic                 asm_stall_i,
-  // the context store took a frame end in this cycle: its PN write two cycles later keeps the
-  // store from taking a frame start in that cycle
-  input  logic                 end_taken_i,
-  // checks only: the core left an offered inline item or H-power set waiting; the head stage
-  // holds a first beat for its context response
+  // the context store takes no frame start in the next cycle (a key-load operation or a PN
+  // write of its pipeline; a decode of the store's registers)
+  input  logic                 start_hold_i,
+  // the core leaves an offered inline item or H-power set waiting in this cycle: every later
+  // slot, J0 and release one cycle later (from the core's registers and the item register)
   input  logic                 core_wait_i,
+  // checks only: the head stage holds a first beat for its context response
   input  logic                 head_rsp_wait_i,
   // credit returns: a beat left the egress buffer, a frame left the egress
   input  logic                 beat_done_i,
@@ -202,11 +203,16 @@ module jice_inl_intake
 
   // -----------------------------------------------------------------------------------------------
   // Horizons of the protected first-beat admission. Each counts cycles from the current cycle and
-  // falls by one per cycle; they assume that the core takes every inline slot when offered and
-  // that the egress is always ready. A cycle in which the item register is full (a slot waited
-  // at the core) moves every later slot, J0 and release by one: the horizons stay (freeze). So
-  // does the egress horizon in a cycle without a beat inside a frame (an ingress pause delays
-  // the frame's items and its release).
+  // falls by one per cycle; they assume that the core takes every inline slot when offered, that
+  // the context store takes each start request in the cycle after its first beat and that the
+  // egress is always ready. A cycle in which the core leaves a slot waiting moves every later
+  // slot, J0 and release by one: the horizons stay (freeze) in that very cycle, so a first beat
+  // offered in it is judged with the delay (the item register fills one cycle later). A start
+  // request refused by the store moves its frame and every later one by one: the horizons stay
+  // in the next cycle (registered), in which, as in the refusal's cycle, no protected first beat
+  // can be due (the refused frame's window entry is at least 5 cycles ahead). The egress horizon
+  // also stays in a cycle without a beat inside a frame (an ingress pause delays the frame's
+  // items and its release).
   //   emit_hz:   the last data block of the beats taken leaves the window
   //   free_hz:   the window takes the next frame's first beat (the LEN cycle of the last frame)
   //   entry_hz:  the open frame's first beat entered the window (or will)
@@ -251,10 +257,12 @@ module jice_inl_intake
   logic [HzWidth:0]             free_new;
   logic [HzWidth:0]             egress_new;
   logic [HzWidth:0]             release_at;  // the first egress beat of a frame starting here
-  logic                         slot_stall;  // no block leaves the window in this cycle
+  logic                         slot_stall;  // a slot waits at the core in this cycle
+  logic                         start_wait;  // the store refuses the start request at its output
+  logic                         start_wait_q;  // it did so in the last cycle
+  logic                         hz_hold;  // the horizons stay in this cycle
   logic                         port_pause;  // no beat in this cycle inside a frame
   logic                         hz_admit;
-  logic                         end_taken_q;  // the store took a frame end in the last cycle
 
   function automatic logic [HzWidth:0] hz_max(logic [HzWidth:0] a, logic [HzWidth:0] b);
     return (a > b) ? a : b;
@@ -289,21 +297,25 @@ module jice_inl_intake
     end
   end
 
-  assign slot_stall = CountStall && asm_stall_i;
+  assign slot_stall = CountStall && core_wait_i;
+  assign start_wait = start_req_valid_o && !start_req_ready_i;
+  assign hz_hold    = slot_stall || start_wait_q;
   assign port_pause = !at_first_q && !take;
-  assign emit_now   = (HzWidth + 1)'(emit_hz_q) + (HzWidth + 1)'(slot_stall);
-  assign free_now   = (HzWidth + 1)'(free_hz_q) + (HzWidth + 1)'(slot_stall);
-  assign entry_now  = (HzWidth + 1)'(entry_hz_q) + (HzWidth + 1)'(slot_stall);
-  assign egress_now = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(slot_stall || port_pause);
+  assign emit_now   = (HzWidth + 1)'(emit_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign free_now   = (HzWidth + 1)'(free_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign entry_now  = (HzWidth + 1)'(entry_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign egress_now = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(hz_hold || port_pause);
   // A protected first beat enters the window at EntryProtect and its first egress beat finds the
-  // egress free: comparisons of registers and the registered stall (a first beat is offered
-  // outside a frame, where no pause is counted)
-  assign egress_at  = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(slot_stall);
-  // A frame end taken in the previous cycle writes its PN word in the cycle after this one,
-  // when the store would take this frame's start request: the start would wait a cycle
+  // egress free: comparisons of registers, selected by the hold of the cycle (the core's wait
+  // is a few gates from its registers and the item register's; a first beat is offered outside
+  // a frame, where no pause is counted)
+  assign egress_at  = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(hz_hold);
+  // The store announces the cycles in which it takes no frame start: a first beat taken now
+  // sends its start request in the next cycle, so it waits at the port instead (not counted in
+  // its latency) and its start is then taken on time
   assign hz_admit   = (free_now <= (HzWidth + 1)'(EntryProtect)) &&
                       (egress_at <= (HzWidth + 1)'(EntryProtect + EntryToJ0 + ProtectDelay)) &&
-                      !end_taken_q;
+                      !start_hold_i;
 
   always_comb begin : p_horizons
     entry_new  = entry_now;
@@ -353,9 +365,9 @@ module jice_inl_intake
       free_hz_q    <= '0;
       entry_hz_q   <= '0;
       egress_hz_q  <= '0;
-      end_taken_q  <= 1'b0;
+      start_wait_q <= 1'b0;
     end else begin
-      end_taken_q <= end_taken_i;
+      start_wait_q <= start_wait;
       emit_hz_q   <= emit_hz_d;
       free_hz_q   <= free_hz_d;
       entry_hz_q  <= entry_hz_d;
@@ -547,41 +559,65 @@ module jice_inl_intake
   // A protected first beat taken under the horizons reaches the head stage of the ingress (the
   // window, or the start-error decision) at most EntryProtect cycles later (earlier with a
   // sideband MALFORMED, which needs no context read); frames reach the head in order, so a
-  // protected first beat there ends the oldest wait. The horizons assume the core and the
-  // context store of this engine: the check rests from a deviation of either (a slot or H-power
-  // set left waiting at the core, an item register full, a start request not taken, a first
-  // beat at the head without its response two cycles after the store took the last request, as
-  // a key-load operation of the store causes) until the port is idle.
+  // protected first beat there ends the oldest wait. The horizons count the store's refusals
+  // (announced ahead) and the core's waits (in their cycle), so the check holds for every such
+  // first beat except those taken before a wait of the core that delays them (a J0 slot held for
+  // a key install's lent AES slot, a lent GHASH slot or the look-aside share): those already
+  // taken are then excused (counted as late), and every later one is checked. A start response
+  // later than 2 cycles after its request (not made by this engine's store) is not counted by
+  // the horizons: the check rests from it until the port is idle.
+  localparam int unsigned LateWidth = $clog2(MaxFrames + 1);
   logic [EntryProtect-1:0] due_q;  // bit i: a protected first beat is due at the head in i cycles
   logic [EntryProtect-1:0] due_d;
   logic [EntryProtect-1:0] due_left;  // the waits not ended in this cycle
+  logic [LateWidth-1:0]    late_q;  // excused first beats not yet at the head
+  logic [LateWidth-1:0]    late_d;
+  logic                    late_pop;  // the first beat at the head is an excused one
   logic                    prot_first_take;
   logic                    prot_first_head;
   logic [1:0]              since_req_q;  // cycles since the cycle after a request was taken
-  logic                    deviation;
+  logic                    deviation;  // a wait that delays the first beats already taken
+  logic                    rsp_late;  // a first beat at the head waits for a late response
   logic                    rest_q;  // the check rests
   assign prot_first_take = HorizonAdmit && take && at_first_q &&
                            (s_axis_tuser_i.dir == InlDirProtect);
   assign prot_first_head = head_pop && head_o.first && (head_o.sb.dir == InlDirProtect);
-  assign deviation       = asm_stall_i || core_wait_i ||
-                           (start_req_valid_o && !start_req_ready_i) ||
-                           (head_rsp_wait_i && !start_req_valid_o && (since_req_q != 2'd0));
+  assign rsp_late        = head_rsp_wait_i && !start_req_valid_o && (since_req_q != 2'd0);
+  assign deviation       = core_wait_i || rsp_late;
+  assign late_pop        = prot_first_head && (late_q != '0);
   always_comb begin : p_due
-    due_left = prot_first_head ? (due_q & (due_q - 1'b1)) : due_q;
-    due_d    = (due_left >> 1) | (prot_first_take ? EntryProtect'(1) << (EntryProtect - 1) : '0);
+    due_left = (prot_first_head && !late_pop) ? (due_q & (due_q - 1'b1)) : due_q;
+    late_d   = late_q - LateWidth'(late_pop);
+    due_d    = (due_left >> 1);
+    if (deviation) begin
+      late_d = late_d + LateWidth'($countones(due_left));
+      due_d  = '0;
+    end
+    if (prot_first_take) begin
+      due_d = due_d | (EntryProtect'(1) << (EntryProtect - 1));
+    end
   end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q       <= '0;
+      late_q      <= '0;
       since_req_q <= '0;
       rest_q      <= 1'b0;
     end else begin
       due_q       <= due_d;
+      late_q      <= late_d;
+      rest_q      <= rsp_late || (rest_q && !idle_o);
       since_req_q <= (start_req_valid_o && start_req_ready_i) ? 2'd0 :
                      (since_req_q == 2'd3) ? 2'd3 : since_req_q + 1'b1;
-      rest_q      <= deviation || (rest_q && !idle_o);
     end
   end
-  `JICE_ASSERT(AdmitOnTime_A, due_q[0] && !rest_q && !deviation |-> prot_first_head)
+  `JICE_ASSERT(AdmitOnTime_A, due_q[0] && !deviation && !rest_q |-> prot_first_head && !late_pop)
+  `JICE_ASSERT(LateRange_A, 32'(late_q) <= MaxFrames)
+  // The start request of a protected first beat taken under the horizons is taken by the store
+  // in the next cycle (the store announced every other cycle), and no such first beat is taken
+  // while a start request waits (the horizons are then far from due)
+  `JICE_ASSERT(StartOnTime_A,
+               prot_first_take && req_push |=> start_req_valid_o && start_req_ready_i)
+  `JICE_ASSERT(NoAdmitInStartWait_A, prot_first_take |-> !start_wait && !start_wait_q)
 
 endmodule : jice_inl_intake

@@ -350,6 +350,7 @@ module jice_top
   logic                inl_start_rsp_ready;
   jice_inl_start_rsp_t inl_start_rsp;
   jice_ctx_t           inl_start_rsp_ctx;
+  logic                inl_start_hold;  // the store takes no frame start in the next cycle
   logic                inl_end_req_valid;
   logic                inl_end_req_ready;
   jice_inl_end_req_t   inl_end_req;
@@ -654,6 +655,7 @@ module jice_top
     .inl_start_rsp_ready_i(inl_start_rsp_ready),
     .inl_start_rsp_o      (inl_start_rsp),
     .inl_start_rsp_ctx_o  (inl_start_rsp_ctx),
+    .inl_start_hold_o     (inl_start_hold),
     .inl_end_req_valid_i  (inl_end_req_valid),
     .inl_end_req_ready_o  (inl_end_req_ready),
     .inl_end_req_i        (inl_end_req),
@@ -864,6 +866,7 @@ module jice_top
     .ctx_start_rsp_ready_o(inl_start_rsp_ready),
     .ctx_start_rsp_i      (inl_start_rsp),
     .ctx_start_rsp_ctx_i  (inl_start_rsp_ctx),
+    .ctx_start_hold_i     (inl_start_hold),
     .ctx_end_req_valid_o  (inl_end_req_valid),
     .ctx_end_req_ready_i  (inl_end_req_ready),
     .ctx_end_req_o        (inl_end_req),

@@ -61,6 +61,7 @@ interface jice_tb_ctx_if (
   logic                   start_rsp_ready;
   jice_inl_start_rsp_t    start_rsp;
   jice_ctx_t              start_rsp_ctx;
+  logic                   start_hold;  // the store takes no frame start in the next cycle
   logic                   end_req_valid;
   logic                   end_req_ready;
   jice_inl_end_req_t      end_req;

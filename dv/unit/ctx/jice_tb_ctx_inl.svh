@@ -17,6 +17,11 @@
 // all, or one that reads an uncorrectable PN word, fails and updates nothing. A protect with
 // crypto work whose PN reaches the threshold of its suite expects the threshold event of its
 // version (once per version, doc/ctx.rst "PN threshold events").
+// Start hold (doc/ctx.rst, "Inline frame start and frame end"): a start request is refused only
+// in a cycle announced by the start hold in the cycle before, in the cycle after a start was
+// taken, or while the start response has not been taken (the stand-in keeps fewer frames open
+// than the store's frame FIFOs hold). The cycles in which a start or an end was taken are kept
+// for the key-load agent (the R slot of a key-load operation follows a cycle with an empty C).
 class jice_tb_ctx_inl;
 
   typedef struct {
@@ -107,6 +112,11 @@ class jice_tb_ctx_inl;
   longint unsigned n_zero_all_fail = 0;
   longint unsigned n_ctx_err = 0;
   longint unsigned n_ecc_end = 0;
+  bit took_q[longint];  // cycles in which a frame start or a frame end was taken
+  bit start_took_q;  // a start was taken in the last cycle
+  bit hold_q;  // the start hold of the last cycle
+  longint unsigned n_hold = 0;  // cycles of start hold
+  longint unsigned n_refused = 0;  // start requests refused
   bit [63:0] pn_log[$];  // PNs given to protected frames of log_ctx
   bit [63:0] rx_log[$];  // PNs given to validated frames of log_ctx
   int log_ctx = -1;
@@ -117,6 +127,9 @@ class jice_tb_ctx_inl;
   endfunction
 
   function void reset();
+    took_q.delete();
+    start_took_q = 1'b0;
+    hold_q       = 1'b0;
     start_pend.delete();
     start_taken.delete();
     frames.delete();
@@ -142,8 +155,29 @@ class jice_tb_ctx_inl;
     return 1'b0;
   endfunction
 
+  // A frame start or end was taken in cycle t
+  function bit took(longint t);
+    return took_q.exists(t);
+  endfunction
+
   // Rising edge: the handshakes of cycle t
   function void sample (longint t);
+    if (vif.start_req_valid && !vif.start_req_ready) begin
+      n_refused++;
+      if (!hold_q && !start_took_q && !vif.start_rsp_valid) begin
+        jice_tb_report::fail(
+          $sformatf("inline stand-in: start request refused in cycle %0d without a hold", t));
+      end
+    end
+    start_took_q = vif.start_req_valid && vif.start_req_ready;
+    hold_q       = vif.start_hold;
+    n_hold += vif.start_hold;
+    if ((vif.start_req_valid && vif.start_req_ready) || (vif.end_req_valid && vif.end_req_ready))
+      begin
+      took_q[t] = 1'b1;
+    end
+    // kept as long as the frame history: a key-load response can follow its R slot by as long
+    if (took_q.exists(t - HistoryMax)) took_q.delete(t - HistoryMax);
     if (vif.start_req_valid && vif.start_req_ready) begin
       start_t s;
       s   = start_pend.pop_front();

@@ -9,15 +9,18 @@
 // * PN operations (set transmit PN, set lowest acceptable PN, read): the state after the
 //   operation (max of the old value and the set value, at least 1), KLR_BAD_PN for a set of
 //   2^32 or more on a context of 32-bit PNs, KLR_ECC_ERR for an uncorrectable PN word, the
-//   response 6 cycles after the request whatever the traffic, no key purge; the test runs them
-//   with no frame of the context in flight;
-// * the cycle of the response: install max(X + 7, R + 4, D + 3, E + 3), X the last lent-slot
-//   result of the install (write W = X + 3); zeroize one max(t + 7, R + 4, D + 3, E + 3) (write
-//   W = t + 3); zeroize all max(t + N + 6, R + 4, D + 3, E + 3); t the request cycle, R the last
-//   release of a job that read the context before W (zeroize all: any job that read in or
-//   before t + 1), D the last result of a frame with crypto work of the context (zeroize
-//   all: of any context) that started before W (zeroize all: in or before t), E the last frame
-//   end of such a validated frame;
+//   response 3 cycles after its R slot, no key purge; the test runs them with no frame of the
+//   context in flight;
+// * the R slot of a PN operation, install or zeroize one: the first cycle from its idle cycle on
+//   (PN operation and zeroize one t + 3, install X + 3) two cycles after a cycle in which no
+//   frame start or frame end was taken (the C stage empty in the cycle before the slot);
+// * the cycle of the response: install and zeroize one max(W + 4, R + 4, D + 3, E + 3), W
+//   their R slot (the write; X the last lent-slot result of the install); zeroize all
+//   max(t + N + 6, R + 4, D + 3, E + 3); t the request cycle, R the last release of a job that
+//   read the context before W (zeroize all: any job that read in or before t + 1), D the last
+//   result of a frame with crypto work of the context (zeroize all: of any context) that
+//   started before W (zeroize all: in or before t), E the last frame end of such a validated
+//   frame;
 // * the key purge pulse: one cycle, in the cycle before the response of every operation that
 //   answers KLR_OK, and in the last cycle of the reset sweep, at no other time;
 // * the reset sweep ("Context store", "Key-load operations"): kl_busy high for NumContexts + 4
@@ -258,6 +261,15 @@ class jice_tb_ctx_kl;
     exp_rx  = (cur.exp == KLR_OK) ? v.rx_lowest : '0;
   endfunction
 
+  // The R slot of a key-load operation whose slot is w0 on an idle engine: the first cycle from
+  // w0 on two cycles after a cycle in which no frame start or end was taken
+  function longint r_slot(longint w0);
+    longint w;
+    w = w0;
+    while (inl.took(w - 2)) w++;
+    return w;
+  endfunction
+
   function void responded(longint t);
     longint exp_t;
     longint r;
@@ -292,7 +304,7 @@ class jice_tb_ctx_kl;
     e            = -1;
     if (is_pn_op(cur.req) && int'(cur.req.ctx) < NumContexts && cur.req.op <= KL_READ_PN) begin
       n_pn_ops++;
-      exp_t = t_req + 6;
+      exp_t = r_slot(t_req + 3) + 3;
       if (n_purge != 0) jice_tb_report::fail("key purge pulse for a PN operation");
       if (vif.kl_rsp.xpn != exp_xpn || vif.kl_rsp.tx_next_pn != exp_tx ||
           vif.kl_rsp.rx_lowest_pn != exp_rx) begin
@@ -338,17 +350,17 @@ class jice_tb_ctx_kl;
         e     = inl.last_end(-1, t_req);
         exp_t = t_req + NumContexts + 6;
       end else if (cur.req.op == KL_ZERO_ONE) begin
-        w     = t_req + 3;
+        w     = r_slot(t_req + 3);
         r     = fmt.last_release(c, cur_ver[0].idx, w - 1);
         d     = inl.last_done(c, w - 1);
         e     = inl.last_end(c, w - 1);
-        exp_t = t_req + 7;
+        exp_t = w + 4;
       end else begin
-        w     = slots.last_result + 3;
+        w     = r_slot(slots.last_result + 3);
         r     = fmt.last_release(c, cur_ver[0].idx, w - 1);
         d     = inl.last_done(c, w - 1);
         e     = inl.last_end(c, w - 1);
-        exp_t = slots.last_result + 7;
+        exp_t = w + 4;
       end
       if (r >= 0 && r + 4 > exp_t) exp_t = r + 4;
       if (d >= 0 && d + 3 > exp_t) exp_t = d + 3;

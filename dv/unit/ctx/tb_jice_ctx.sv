@@ -54,6 +54,7 @@ module tb_jice_ctx;
     .inl_start_rsp_ready_i(u_if.start_rsp_ready),
     .inl_start_rsp_o      (u_if.start_rsp),
     .inl_start_rsp_ctx_o  (u_if.start_rsp_ctx),
+    .inl_start_hold_o     (u_if.start_hold),
     .inl_end_req_valid_i  (u_if.end_req_valid),
     .inl_end_req_ready_o  (u_if.end_req_ready),
     .inl_end_req_i        (u_if.end_req),

@@ -8,7 +8,9 @@
 // otherwise nothing is written. Frame end: the request {ctx, pn, ok} is one read-modify-write of
 // the receive state when it is taken (replay check; update only when ok and the check passes),
 // answered end_latency cycles later; every validated frame that passed its start sends exactly one
-// frame end, in order (checked: the store pairs frame ends with frame starts). A context error
+// frame end, in order (checked: the store pairs frame ends with frame starts). A start request
+// is refused only in a cycle that the start hold announced in the cycle before (doc/inline.rst,
+// "Interfaces"), as the store does. A context error
 // answers as ctx.rst, section "ECC", says (CTX_ERR, the record's ecc_error set, installed clear,
 // no SCI) but leaves the key and H powers in the record, so that a port that used them would be
 // seen; a context marked ecc_only gives the error in the record's ecc_error alone. A key-load
@@ -40,7 +42,7 @@ class jice_tb_inl_ctx;
   jice_hpow_t hpow[256];
   int unsigned start_latency = 2;
   int unsigned end_latency = 2;
-  int unsigned pct_req_stall = 0;  // chance of a request ready low
+  int unsigned pct_req_stall = 0;  // chance of a request ready low (a start one announced)
   int unsigned max_extra_delay = 0;  // random extra response delay
   start_rsp_t start_q[$];
   end_rsp_t end_q[$];
@@ -50,6 +52,7 @@ class jice_tb_inl_ctx;
   int unsigned n_start_req = 0;
   int unsigned n_end_req = 0;
   bit start_req_ready = 1'b1;
+  bit start_hold = 1'b0;  // announced in this cycle: no start taken in the next
   bit end_req_ready = 1'b1;
   longint unsigned last_start_due = 0;
   longint unsigned last_end_due = 0;
@@ -68,6 +71,7 @@ class jice_tb_inl_ctx;
     end_q.delete();
     open_q.delete();
     replaced.delete();
+    start_hold = 1'b0;
   endfunction
 
   // Key-load write of context ctx: the validated frames of the context past their start are
@@ -117,9 +121,11 @@ class jice_tb_inl_ctx;
   endfunction
 
   function void drive();
-    start_req_ready = !jice_tb_inl_util::chance(pct_req_stall);
+    start_req_ready = !start_hold;
+    start_hold      = jice_tb_inl_util::chance(pct_req_stall);
     end_req_ready   = !jice_tb_inl_util::chance(pct_req_stall);
     vif.start_req_ready = start_req_ready;
+    vif.start_hold      = start_hold;
     vif.end_req_ready   = end_req_ready;
     vif.start_rsp_valid = (start_q.size() != 0) && (start_q[0].due <= jice_tb_inl_util::cycle);
     if (start_q.size() != 0) begin

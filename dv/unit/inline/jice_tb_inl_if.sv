@@ -53,6 +53,7 @@ interface jice_tb_inl_if (
   // context store
   logic                       start_req_valid;
   logic                       start_req_ready;
+  logic                       start_hold;  // no start taken in the next cycle
   jice_inl_start_req_t        start_req;
   logic                       start_rsp_valid;
   logic                       start_rsp_ready;

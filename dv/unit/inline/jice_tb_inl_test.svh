@@ -263,6 +263,7 @@ class jice_tb_inl_test;
       vif.s_tvalid        = 1'b0;
       vif.m_tready        = 1'b0;
       vif.start_req_ready = 1'b0;
+      vif.start_hold      = 1'b0;
       vif.start_rsp_valid = 1'b0;
       vif.end_req_ready   = 1'b0;
       vif.end_rsp_valid   = 1'b0;

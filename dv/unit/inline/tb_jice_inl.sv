@@ -47,6 +47,7 @@ module tb_jice_inl;
     .ctx_start_rsp_ready_o(u_if.start_rsp_ready),
     .ctx_start_rsp_i      (u_if.start_rsp),
     .ctx_start_rsp_ctx_i  (u_if.start_rsp_ctx),
+    .ctx_start_hold_i     (u_if.start_hold),
     .ctx_end_req_valid_o  (u_if.end_req_valid),
     .ctx_end_req_ready_i  (u_if.end_req_ready),
     .ctx_end_req_o        (u_if.end_req),
