@@ -11,21 +11,22 @@
 // last item has entered waits for its result), the next J0 slot waits for one cycle in which
 // the AES can take an input (once), so the frame leaves one AES input cycle free and, after the
 // AES, one cycle without an inline block at GHASH; no frame is cut by a gap between its slots.
-// N = 0 keeps strict inline priority.
+// N = 0 keeps strict inline priority. No protected J0 slot waits for a lent GHASH slot where the
+// inline port leaves that free cycle before each protected frame (inl_port_gaps).
 // An admitted item also enters the delay FIFO with its stream and J0 flag. inl_item_ready_o
 // depends on registers (gate, AES, credits, lent waits, share) and on the inline slot's kind and
 // flags; item_ready_o and hkey_aes_ready_o also on inl_item_valid_i.
 // CMAC: the chained-block requests of jice_cmac_chain share the last place with the look-aside
 // items in turn (after a contention the loser goes first); la_hold_i stops a look-aside item
 // whose CMAC side cannot take it in this cycle (a marker enters only with its block).
-// Latency: none (combinational selection into the AES input). Handshakes: valid/ready on the
-// four sources.
+// Latency: none (combinational selection into the AES input). Handshakes: valid/ready (4 inputs).
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_gcm_admit
   import jice_cfg_pkg::*;
   import jice_pkg::*;
   import jice_ghash_pkg::*;
+  import jice_gcm_core_pkg::*;
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   localparam type jice_item_t = `JICE_ITEM_T(Cfg)
@@ -105,12 +106,16 @@ module jice_gcm_admit
   logic       share_due_q;
   logic       j0_hold_cycle;  // the first cycle of a J0 hold in which the AES can take an input
   logic       share_served;   // the look-aside side had its AES input cycle
+  logic       lend_hold;      // a lent GHASH slot holds this J0 slot
+
+  localparam bit InlPortGaps = inl_port_gaps(Cfg);
 
   // in_ready of the AES comes from registers: the AES sees a valid only when it can take it.
   // A waiting lent slot holds back an inline J0 slot only, and only for one cycle: the slots of
   // a frame enter back to back, as the egress hold of the inline port counts from the J0 slot.
+  assign lend_hold        = lend_wait_i && !(InlPortGaps && (inl_item_i.dir == ItemDirEncrypt));
   assign inl_hold         = inl_j0_i && (lent_wait_q ||
-                                         ((lend_wait_i || share_due_q) && !j0_held_q));
+                                         ((lend_hold || share_due_q) && !j0_held_q));
   assign inl_ok           = gate_en_i && inl_cred_ok_i && !inl_hold;
   assign inl_go           = inl_ok && inl_item_valid_i;
   assign hk_sel           = gate_en_i && hkey_aes_valid_i && !inl_go;

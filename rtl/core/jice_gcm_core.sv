@@ -98,6 +98,9 @@ module jice_gcm_core
   output jice_jres_t    inl_res_o,
   // the inline port holds a frame: keep the clock gate open for its items
   input  logic          inl_busy_i,
+  // a lent GHASH slot needs a cycle without an inline block: the inline port leaves a free AES
+  // input cycle before each protected frame while it is high (inl_port_gaps; from registers)
+  output logic          inl_gap_req_o,
   // look-aside minimum share: after la_share_i inline slots with a look-aside item waiting, the
   // next inline J0 slot waits one cycle for it (0: strict inline priority)
   input  logic [7:0]    la_share_i,
@@ -554,8 +557,9 @@ module jice_gcm_core
   logic [LendSoonWidth-1:0] lend_soon_q;
 
   // A lent GHASH slot waits at the multiplier, or an install's H-power products are due: the
-  // AES input then holds the next inline J0 slot once per frame, so that frame leaves GHASH a
-  // cycle without an inline block AES latency later. The products of an install follow its
+  // AES input then holds the next inline J0 slot once per frame (where the inline port leaves
+  // the gap, inl_port_gaps: a validated one; the port delays the next protected first beat by
+  // a cycle), so that frame leaves GHASH a cycle without an inline block AES latency later. The products of an install follow its
   // lent AES slot by LA to LA + LendSoonCycles cycles (context store specification, "Cycles
   // from request to response"), so the holds start with that slot and reach GHASH in time.
   assign lend_wait_d = lend_valid && !gh_lend_ready;
@@ -580,6 +584,10 @@ module jice_gcm_core
   end
 
   assign lend_hold = lend_wait_q || (lend_soon_q != '0);
+  // Where the inline port leaves the gaps, the request reaches it from registers; a protected
+  // frame whose first beat it took before the request rose gives no gap (its J0 slot is not
+  // held either), the next one does
+  assign inl_gap_req_o = inl_port_gaps(Cfg) && lend_hold;
 
   jice_gcm_lend #(
     .LendLimit   (LendLimit),

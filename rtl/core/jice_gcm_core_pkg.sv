@@ -30,6 +30,18 @@ package jice_gcm_core_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The inline port times every protected first beat (the unrolled AES with 128-bit beats, where
+  // it keeps its first-beat horizons): while the core asks for a gap for a lent GHASH slot, it
+  // leaves a free AES input cycle before each protected frame's first slot (it takes the first
+  // beat one cycle later, before the frame's latency counts), so the core holds no protected J0
+  // slot for the lent slot; validated frames' J0 slots are held as everywhere else
+  function automatic bit inl_port_gaps(jice_cfg_t cfg);
+    return cfg.AesUnrolled && (cfg.DataWidth == 128);
+  endfunction
+
+  // Direction of an item (dir): 0 encrypt (inline: protect), 1 decrypt (inline: validate)
+  localparam logic ItemDirEncrypt = 1'b0;
+
   // Lent GHASH slot identifiers on the shared lend port
   localparam logic LendIdIvh = 1'b0;  // formatter IV hash
   localparam logic LendIdMul = 1'b1;  // H-power unit raw product

@@ -2,9 +2,8 @@
 // formatter's context reads, the inline port's frame start and frame end, on two single-port
 // SECDED-coded RAMs: key words (jice_ctx_ram) and PN words (jice_ctx_pn), with the H-power unit
 // (jice_ctx_hpow), the PN threshold events (jice_ctx_pn_event) and the sweep and drain control
-// (jice_ctx_drain). This module sequences the key-load operations.
-//
-// Key-load requests run one at a time; responses in request order; no read is ever held.
+// (jice_ctx_drain). This module sequences the key-load operations, one at a time, responses in
+// request order; no read is ever held.
 // Install: H and its powers are computed while the context serves its old key; one write, in a
 // cycle whose PN port has no W write (the PN pipeline's C stage empty the cycle before; a wait of
 // at most 2 cycles), stores key word and PN word; then the store waits for the jobs and
@@ -14,12 +13,11 @@
 // one and zeroize all end the same way. PN operations only pass through the PN pipeline.
 // Latency (idle engine, request to response): install LA + ceil(log2 q) LM + q + 7 cycles (LA,
 // LM: lent AES and multiply latency); zeroize one 7; zeroize all NumContexts + 6; PN operations
-// 6 (up to 2 more behind frame starts and ends); under traffic until the jobs and frames that
-// read before the write are done (document "Context store", "Cycles from request to response").
-// Reset sweep: NumContexts + 4 cycles, ending like a zeroize without a response. Context reads
-// (one per cycle), frame starts and frame ends: response 2 cycles after the request;
-// inl_start_hold_o (registers) announces every cycle in which no frame start is taken.
-// Handshakes: valid/ready on kl_req, kl_rsp, ctx_req, ctx_rsp, inl_*, hkey_aes, hkey_mul, pn_event.
+// 6 (the writes and PN operations up to 2 later behind frame starts and ends); under traffic until
+// the jobs and frames that read before the write are done (document "Context store", "Cycles
+// from request to response"). Reset sweep: NumContexts + 4 cycles, a zeroize with no response.
+// Reads, frame starts and ends: response 2 cycles after the request; inl_start_hold_o (registers)
+// announces every cycle in which no frame start is taken. Handshakes: valid/ready everywhere.
 `include "jice_assert.svh"
 `include "jice_cfg_types.svh"
 module jice_ctx

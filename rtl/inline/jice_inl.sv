@@ -89,6 +89,9 @@ module jice_inl
   output logic                 inl_res_ready_o,
   input  jice_jres_t           inl_res_i,
   output logic                 inl_busy_o,  // a frame is in the port: keep the core's clock on
+  // a lent GHASH slot of the core needs a cycle without an inline block: a free AES input cycle
+  // before each protected frame (where the intake times its first beats; core registers)
+  input  logic                 inl_gap_req_i,
   // register file: frame counters (wrapping)
   output logic [31:0]          cnt_protected_o,
   output logic [31:0]          cnt_validated_o,
@@ -181,6 +184,7 @@ module jice_inl
     .asm_open_i       (asm_open),
     .asm_stall_i      (asm_stall),
     .start_hold_i     (ctx_start_hold_i),
+    .gap_req_i        (inl_gap_req_i),
     .core_wait_i      (core_wait),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),

@@ -66,6 +66,7 @@ module jice_inl_ingress
   input  logic                     asm_open_i,  // assembler: frame open, no AAD cut ahead
   input  logic                     asm_stall_i,  // assembler: item register full
   input  logic                     start_hold_i,  // the store takes no frame start next cycle
+  input  logic                     gap_req_i,  // the core asks for a free slot before a frame
   input  logic                     core_wait_i,  // the core leaves an item waiting this cycle
   output logic                     asm_valid_o,
   input  logic                     asm_ready_i,
@@ -143,6 +144,7 @@ module jice_inl_ingress
     .asm_open_i       (asm_open_i),
     .asm_stall_i      (asm_stall_i),
     .start_hold_i     (start_hold_i),
+    .gap_req_i        (gap_req_i),
     .core_wait_i      (core_wait_i),
     .head_rsp_wait_i  (head_rsp_wait),
     .beat_done_i      (beat_done_i),

@@ -5,11 +5,12 @@
 // Protected first beats (unrolled AES, 128-bit beats): horizons counted from the beats taken give
 // the cycle in which the assembler's window is free for a new frame and the cycle after the last
 // egress beat of the frames taken; a protected first beat is taken only when its frame enters
-// the window EntryProtect cycles later and its first egress beat (J0 + ProtectDelay) finds the
-// egress free. Validated first beats, and all first beats where no horizon is kept: the blocks
-// still due for earlier frames (window and intake FIFO, exact when the FIFO holds just the rest
-// of the window's frame) are at most 4 (validate) or 3. s_axis_tready_o depends on registers and,
-// on a first beat, on the offered DIR bit (a select after the registered comparisons). The
+// the window EntryProtect cycles later, its first egress beat (J0 + ProtectDelay) finds the
+// egress free, the store takes its start in the next cycle (start hold) and, on the core's gap
+// request, a free cycle precedes it. Validated first beats, and all first beats where no horizon
+// is kept: the blocks still due for earlier frames (window and intake FIFO, exact when the FIFO
+// holds just the rest of the window's frame) are at most 4 (validate) or 3. s_axis_tready_o
+// depends on registers, the core's slot ready and, on a first beat, the offered DIR bit. The
 // sideband is checked here (MALFORMED start error); a frame without that error sends {ctx, dir}
 // when its first beat is taken (request FIFO, out one cycle later). tkeep: a beat before the last
 // counts DataBytes bytes, the last beat up to its highest set bit; a byte whose tkeep is clear is
@@ -67,6 +68,9 @@ module jice_inl_intake
   // the context store takes no frame start in the next cycle (a key-load operation or a PN
   // write of its pipeline; a decode of the store's registers)
   input  logic                 start_hold_i,
+  // the core asks for a cycle without an inline slot for a lent GHASH slot (its registers):
+  // a protected first beat is taken only after a cycle in which the window was free for it
+  input  logic                 gap_req_i,
   // the core leaves an offered inline item or H-power set waiting in this cycle: every later
   // slot, J0 and release one cycle later (from the core's registers and the item register)
   input  logic                 core_wait_i,
@@ -120,6 +124,9 @@ module jice_inl_intake
                       "Cfg.DataWidth must be 64 or 128")
   `JICE_STATIC_ASSERT(BufDepthCheck_A, BufDepth >= 16, "BufDepth must be at least 16")
   `JICE_STATIC_ASSERT(MaxFramesCheck_A, MaxFrames >= 2, "MaxFrames must be at least 2")
+  // The core leaves the lent GHASH gaps of protected frames to the port where it times them
+  `JICE_STATIC_ASSERT(GapsCheck_A, HorizonAdmit == jice_gcm_core_pkg::inl_port_gaps(Cfg),
+                      "the core's inl_port_gaps must match the intake's timed admission")
 
   logic                    at_first_q;  // the next beat on the port starts a frame
   logic                    at_first_d;
@@ -262,7 +269,10 @@ module jice_inl_intake
   logic                         start_wait_q;  // it did so in the last cycle
   logic                         hz_hold;  // the horizons stay in this cycle
   logic                         port_pause;  // no beat in this cycle inside a frame
+  logic                         hz_open;  // the window and the egress are free for a first beat
   logic                         hz_admit;
+  logic                         gap_left_q;  // a cycle without a slot precedes the next frame
+  logic                         gap_left_d;
 
   function automatic logic [HzWidth:0] hz_max(logic [HzWidth:0] a, logic [HzWidth:0] b);
     return (a > b) ? a : b;
@@ -312,10 +322,25 @@ module jice_inl_intake
   assign egress_at  = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(hz_hold);
   // The store announces the cycles in which it takes no frame start: a first beat taken now
   // sends its start request in the next cycle, so it waits at the port instead (not counted in
-  // its latency) and its start is then taken on time
-  assign hz_admit   = (free_now <= (HzWidth + 1)'(EntryProtect)) &&
-                      (egress_at <= (HzWidth + 1)'(EntryProtect + EntryToJ0 + ProtectDelay)) &&
-                      !start_hold_i;
+  // its latency) and its start is then taken on time. While the core asks for a gap (a lent
+  // GHASH slot needs a cycle without an inline block at GHASH), a protected first beat is taken
+  // only after a cycle in which the window could have taken it and did not, so one cycle
+  // without a slot precedes its frame's J0 slot at the core; the core holds no protected J0
+  // slot for the lent slot, and the frame's latency counts from the first beat, as before.
+  assign hz_open    = (free_now <= (HzWidth + 1)'(EntryProtect)) &&
+                      (egress_at <= (HzWidth + 1)'(EntryProtect + EntryToJ0 + ProtectDelay));
+  assign hz_admit   = hz_open && !start_hold_i && (!gap_req_i || gap_left_q);
+
+  // A free window at a first-beat position without a first beat taken: the next frame enters
+  // the window at least one cycle after it is free
+  always_comb begin : p_gap_left
+    gap_left_d = gap_left_q;
+    if (take && at_first_q) begin
+      gap_left_d = 1'b0;
+    end else if (at_first_q && (free_now <= (HzWidth + 1)'(EntryProtect))) begin
+      gap_left_d = 1'b1;
+    end
+  end
 
   always_comb begin : p_horizons
     entry_new  = entry_now;
@@ -366,8 +391,10 @@ module jice_inl_intake
       entry_hz_q   <= '0;
       egress_hz_q  <= '0;
       start_wait_q <= 1'b0;
+      gap_left_q   <= 1'b0;
     end else begin
       start_wait_q <= start_wait;
+      gap_left_q   <= HorizonAdmit && gap_left_d;
       emit_hz_q   <= emit_hz_d;
       free_hz_q   <= free_hz_d;
       entry_hz_q  <= entry_hz_d;

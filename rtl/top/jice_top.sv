@@ -351,6 +351,7 @@ module jice_top
   jice_inl_start_rsp_t inl_start_rsp;
   jice_ctx_t           inl_start_rsp_ctx;
   logic                inl_start_hold;  // the store takes no frame start in the next cycle
+  logic                inl_gap_req;  // the core asks for a free AES input cycle before a frame
   logic                inl_end_req_valid;
   logic                inl_end_req_ready;
   jice_inl_end_req_t   inl_end_req;
@@ -743,6 +744,7 @@ module jice_top
     .inl_res_ready_i   (inl_res_ready),
     .inl_res_o         (inl_res),
     .inl_busy_i        (inl_busy),
+    .inl_gap_req_o     (inl_gap_req),
     .la_share_i        (la_share),
     .idle_o            (core_idle)
   );
@@ -889,6 +891,7 @@ module jice_top
     .inl_res_ready_o      (inl_res_ready),
     .inl_res_i            (inl_res),
     .inl_busy_o           (inl_busy),
+    .inl_gap_req_i        (inl_gap_req),
     .cnt_protected_o      (inl_cnt_protected),
     .cnt_validated_o      (inl_cnt_validated),
     .cnt_icv_fail_o       (inl_cnt_icv_fail),

@@ -5,7 +5,8 @@
 // "Interfaces"): look-aside jobs (any IV length through J0, AAD and text, encryption, GMAC and
 // decryption with forged tags, every tag length, read errors, no key, END items) and inline
 // frames (96-bit IV, 16-byte tag, protect and validate). The H powers of each hash go ahead of
-// its first hash item. Lent slots at random: AES slots (hkey_aes), raw products (hkey_mul) and IV
+// its first hash item. Where the core asks the inline port for gaps (inl_port_gaps), a
+// protected frame's first slot follows a cycle without an inline slot while the request is up. Lent slots at random: AES slots (hkey_aes), raw products (hkey_mul) and IV
 // hashes (iv_hash). Random gaps, random priority collisions, random backpressure on the four
 // outputs, idle periods that close the clock gate. Expected output blocks, results and lent
 // results come from the reference model (jice_ref_gcm, jice_ref_ghash, jice_ref_gf128), never
@@ -90,6 +91,7 @@ module tb_jice_gcm_core;
   logic          inl_res_ready;
   jice_jres_t    inl_res;
   logic          inl_busy;
+  logic          inl_gap_req;
   logic          idle;
   logic          key_purge;
   logic [$bits(item.job)-1:0] hpow_job;
@@ -156,6 +158,7 @@ module tb_jice_gcm_core;
     .inl_res_ready_i   (inl_res_ready),
     .inl_res_o         (inl_res),
     .inl_busy_i        (inl_busy),
+    .inl_gap_req_o     (inl_gap_req),
     .la_share_i        (la_share),
     .idle_o            (idle)
   );
@@ -341,6 +344,11 @@ module tb_jice_gcm_core;
           drop_item(s);
           if (gap) repeat ($urandom_range(3, 1)) @(posedge clk_i);
           while (j.has_hash && i == j.first_hash && !j.hpow_done) @(posedge clk_i);
+        end
+        if (s == Inl && j.j0s[i] && (j.items[i].dir == 1'b0) && inl_gap_req) begin
+          // the inline port's gap before a protected frame
+          drop_item(s);
+          @(posedge clk_i);
         end
         drive_item(s, j.items[i], j.ops[i], j.j0s[i], j.icvs[i]);
         @(posedge clk_i);

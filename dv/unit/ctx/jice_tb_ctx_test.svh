@@ -1099,8 +1099,8 @@ class jice_tb_ctx_test;
     inl.ready_pct = 80;
   endtask
 
-  // Section 5 (PN operations under traffic): reads and sets of c answer 6 cycles after the
-  // request while frames and reads of other contexts run
+  // Section 5 (PN operations under traffic): reads and sets of c answer 3 cycles after their R
+  // slot (6 to 8 cycles after the request) while frames and reads of other contexts run
   task pn_op_traffic(int unsigned c);
     int unsigned save_hot[$];
     save_hot = inl.hot;

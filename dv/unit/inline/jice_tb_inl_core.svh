@@ -7,8 +7,11 @@
 // and GHASH come from the reference model classes (jice_ref_gcm: the frame's key, H and E(K, J0)).
 // Input stalls: random item and H-power ready low, a cap of items in flight per AES latency
 // (an iterative AES), and one cycle of ready low for the first item after an idle period (the
-// core's clock gate, kept open while the port reports a frame inside). The expected J0 and key
-// of every frame with crypto work are queued by the test, in frame order.
+// core's clock gate, kept open while the port reports a frame inside). Gap requests (a lent
+// GHASH slot of the core waiting, doc/core.rst): raised at random and held 1 to 24 cycles; the
+// J0 slots of protected frames that follow a cycle without a slot while one was up are counted.
+// The expected J0 and key of every frame with crypto work are queued by the test, in frame
+// order.
 class jice_tb_inl_core;
 
   typedef struct {
@@ -33,6 +36,11 @@ class jice_tb_inl_core;
   int unsigned slots = 0;  // items in flight per AES latency, 0: no cap
   int unsigned pct_item_stall = 0;
   int unsigned pct_hpow_stall = 0;
+  int unsigned pct_gap_req = 0;  // chance per cycle of a gap request rising
+  int unsigned gap_left = 0;  // cycles the gap request stays up
+  bit gap_req = 1'b0;
+  bit slot_free_q = 1'b0;  // no slot was offered in the last cycle
+  int unsigned n_gap_j0 = 0;  // protected J0 slots after a free cycle with a gap request up
   bit gate = 1'b1;  // one cycle of ready low after an idle period
   int unsigned gate_idle = 5;
   longint unsigned accepts[$];
@@ -81,7 +89,8 @@ class jice_tb_inl_core;
     exp_j0.delete();
     exp_key.delete();
     exp_size.delete();
-    state = CS_IDLE;
+    state    = CS_IDLE;
+    gap_left = 0;
   endfunction
 
   function void expect_frame(bit [127:0] j0, bit [255:0] k, key_size_e size);
@@ -107,7 +116,14 @@ class jice_tb_inl_core;
       // the clock gate is closed: it opens one cycle after an item is offered
       item_ready = 1'b0;
     end
-    hpow_ready          = !jice_tb_inl_util::chance(pct_hpow_stall);
+    hpow_ready = !jice_tb_inl_util::chance(pct_hpow_stall);
+    if (gap_left != 0) begin
+      gap_left--;
+    end else if (jice_tb_inl_util::chance(pct_gap_req)) begin
+      gap_left = $urandom_range(24, 1);
+    end
+    gap_req             = (gap_left != 0);
+    vif.gap_req         = gap_req;
     vif.item_ready      = item_ready;
     vif.hpow_ready      = hpow_ready;
     vif.oblk_valid      = (oblk_q.size() != 0) && (oblk_q[0].due <= now);
@@ -123,6 +139,11 @@ class jice_tb_inl_core;
       last_accept = jice_tb_inl_util::cycle;
     end
     if (vif.hpow_valid && hpow_ready) hpow_q.push_back(vif.hpow);
+    if (vif.item_valid && item_ready && vif.item_j0 && (vif.item.dir == 1'b0) && gap_req &&
+        slot_free_q) begin
+      n_gap_j0++;
+    end
+    slot_free_q = !vif.item_valid;
     if (vif.item_valid && item_ready) begin
       accepts.push_back(jice_tb_inl_util::cycle);
       last_accept = jice_tb_inl_util::cycle;

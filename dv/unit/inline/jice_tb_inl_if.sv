@@ -54,6 +54,7 @@ interface jice_tb_inl_if (
   logic                       start_req_valid;
   logic                       start_req_ready;
   logic                       start_hold;  // no start taken in the next cycle
+  logic                       gap_req;  // the core asks for a cycle without a slot
   jice_inl_start_req_t        start_req;
   logic                       start_rsp_valid;
   logic                       start_rsp_ready;

@@ -264,6 +264,7 @@ class jice_tb_inl_test;
       vif.m_tready        = 1'b0;
       vif.start_req_ready = 1'b0;
       vif.start_hold      = 1'b0;
+      vif.gap_req         = 1'b0;
       vif.start_rsp_valid = 1'b0;
       vif.end_req_ready   = 1'b0;
       vif.end_rsp_valid   = 1'b0;
@@ -372,6 +373,7 @@ class jice_tb_inl_test;
     sink.pct_ready       = ready_pct;
     core.pct_item_stall  = stall_pct;
     core.pct_hpow_stall  = stall_pct;
+    core.pct_gap_req     = stall_pct;
     ctx.pct_req_stall    = stall_pct;
     ctx.max_extra_delay  = delay;
   endfunction
@@ -1105,6 +1107,9 @@ class jice_tb_inl_test;
                            ctx.n_start_req,
                            ctx.n_end_req
                            ));
+    jice_tb_inl_util::info(
+      $sformatf("%0d protected J0 slots after a cycle without a slot, gap requested", core.n_gap_j0
+      ));
   endfunction
 
 endclass : jice_tb_inl_test

@@ -70,6 +70,7 @@ module tb_jice_inl;
     .inl_res_ready_o      (u_if.res_ready),
     .inl_res_i            (u_if.res),
     .inl_busy_o           (u_if.busy),
+    .inl_gap_req_i        (u_if.gap_req),
     .cnt_protected_o      (u_if.cnt_protected),
     .cnt_validated_o      (u_if.cnt_validated),
     .cnt_icv_fail_o       (u_if.cnt_icv_fail),
