@@ -228,21 +228,30 @@ and keep the bound for a frame behind a held one:
   ``win_stall_o`` (item register full) adds that cycle to the count (unrolled AES only). Without
   it a frame accepted in that cycle started one cycle late: with the look-aside share at N = 1
   and 4, ``top_inline_share`` measured 74 cycles to the first egress beat, the frame's own held
-  J0 slot and the previous frame's.
+  J0 slot and the previous frame's. The protected first-beat horizons count the wait in the
+  cycle the core leaves the slot waiting (its ready, a few gates from registers), so a first
+  beat offered in that cycle is already judged with it.
 
 Lent slots under inline traffic
 -------------------------------
 
 With the overlapped slots a stream of frames offers GHASH an inline block in every cycle, so a
 waiting lent GHASH slot (an IV hash, an H-power product of an install) would wait for the end of
-the stream. The bound: while a lent GHASH slot waits (registered, ``lend_wait_q``) the next
+the stream. The bound: while a lent GHASH slot waits (registered, ``lend_wait_q``), or for
+``LendSoonCycles`` cycles after an install's lent AES slot (its products are due), the next
 inline J0 slot is held for one cycle in which the AES can take an input, once per frame
 (``j0_held_q`` of ``jice_gcm_admit``); the
 free AES input cycle becomes, AES latency later, a cycle without an inline block at GHASH, and
 the lent slot is taken by the q-th such cycle (argument below). Held frames are shifted whole
-by one cycle, so the egress hold, which counts from the J0 slot, is not cut; such a frame can
-leave its first egress beat 73 cycles after its first ingress beat (listed in the known
-issues with the lent AES case below). The text that follows describes the J0 item of the
+by one cycle, so the egress hold, which counts from the J0 slot, is not cut. Where the inline
+port times its protected first beats (``inl_port_gaps`` of ``jice_gcm_core_pkg``: the unrolled
+AES with 128-bit beats) the core holds no protected J0 slot for a lent GHASH slot: it raises
+``inl_gap_req_o`` (the same registered condition) and the port takes each protected frame's
+first beat one cycle after its window could have taken it, so the same free AES input cycle
+precedes the frame's J0 slot and the frame's latency, counted from its first beat, keeps its
+72 cycles; a protected frame whose first beat the port took before the request rose gives no
+free cycle (nor is its J0 held), the next one does. Validated frames' J0 slots (no first-beat
+bound), and every J0 slot at the other configurations (whole-frame release), are held as above. The text that follows describes the J0 item of the
 formatter's look-aside jobs and the inline J0 slot alike.
 
 The inline stream has strict priority, and an inline frame has more items than ingress beats (a
@@ -271,8 +280,9 @@ the whole stream, and the key-load port would not answer. The bounds:
   progress).
 * GHASH: an inline block issues ahead of a lent slot. Inline slots all carry a GHASH block, so
   the cycles without one at GHASH are those the AES input gave to something else: the J0 slot
-  held once per frame while a lent GHASH slot waits (section "Inline slots"), a lent AES slot,
-  a look-aside item or an idle cycle. The inline look-ahead holds at most q - 1 blocks. While an
+  held once per frame while a lent GHASH slot waits, or the free cycle the inline port leaves
+  before a protected frame instead (above), a lent AES slot, a look-aside item or an idle
+  cycle. The inline look-ahead holds at most q - 1 blocks. While an
   offered lent slot waits, an inline block issues in every cycle, each from
   the look-ahead or arriving in that cycle, so at most q - 1 of those cycles lack an arriving
   inline block: the slot is taken no later than the q-th cycle without an inline block at

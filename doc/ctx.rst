@@ -37,6 +37,7 @@ start and their result, and validated frames between their frame start and their
   input  inl_start_req_valid_i, output inl_start_req_ready_o, input jice_inl_start_req_t ...,
   output inl_start_rsp_valid_o, input inl_start_rsp_ready_i, output jice_inl_start_rsp_t ...,
   output jice_ctx_t inl_start_rsp_ctx_o,
+  output inl_start_hold_o,        // no frame start is taken in the next cycle (from registers)
   input  inl_end_req_valid_i, output inl_end_req_ready_o, input jice_inl_end_req_t ...,
   output inl_end_rsp_valid_o, input inl_end_rsp_ready_i, output jice_inl_end_rsp_t ...,
   input  inl_res_done_i,          // an inline frame result left the crypto core (its handshake)
@@ -415,7 +416,8 @@ The PN unit runs a three-stage read-modify-write pipeline on the PN RAM:
   (priority over the formatter; during a sweep a start is answered from zero words without
   either read); a frame end reads the PN word. A key-load PN operation (install, zeroize one,
   KL_SET_TX_PN, KL_SET_RX_PN, KL_READ_PN) enters here too and reads the PN word it replaces or
-  reports; it is announced two cycles ahead, and no frame start or end is taken in that cycle,
+  reports; the sequencer issues it only in a cycle whose previous cycle had no operation in C
+  (``CS_PREP`` waits for that, at most 2 cycles, while frame starts and ends keep being taken),
   so its own cycle has no W write.
 * C (next cycle): both words are at the RAM outputs and decoded (section "ECC"); the start
   errors, the PN (the transmit next PN, or the PN recovered from the SecTAG's 32 bits), the IV,
@@ -436,6 +438,19 @@ Frame start (response 2 cycles after the request; at most one per 3 cycles; like
 it is not taken in a cycle with a W write or a sweep write of the PN RAM, so it can wait one
 cycle behind the write of an earlier start or end): the response carries the IV, the frame's
 64-bit PN and the start errors, beside the key record.
+
+Start hold (``inl_start_hold_o``): high in every cycle after which the store takes no frame
+start for a reason outside the start pipeline, that is while ``CS_PREP`` waits to issue a
+key-load operation (the operation's R slot follows it, with the key RAM write of an install or
+zeroize one) and while C holds an operation (a W write may follow: a protect start's transmit
+PN, a frame end's update, an ECC write-back, a key-load operation's word). It is a decode of
+registers (the sequencer's state and C's valid bit), so the inline port can use it in its ready
+path: it takes no protected first beat while the hold is high, and the start request of a first
+beat it takes finds the store ready in the next cycle. The other refusals are the start
+pipeline's own (a start in C, the response register not yet taken) and full frame FIFOs, which
+the port's count of its own frames foresees (``StartHoldAnnounced_A``). The first cycle of
+zeroize all refuses frame ends only (their mark would miss the frame being popped); a start
+taken in it is answered from zero words like every start during the sweep.
 
 * CTX_ERR alone when the key word or the PN word has an uncorrectable error (section "ECC"),
   in both directions (a validated frame needs the PN word for its suite and its recovery);
@@ -529,9 +544,10 @@ Install (cycle 0: request taken):
    receives them in order, so the products of a round are in the pipelined multiplier together
    (q = 4: H^2; then H^3 and H^4 together; q = 8: H^5..H^8 in the third round). ceil(log2 q)
    rounds, q - 1 products.
-3. The cycle after the powers are done announces the write to the PN unit (no frame start or end
-   is taken in it); the next cycle keeps the port free; write cycle W, three cycles after the
-   last product: the key word (key, powers, IV base, policy, installed, key size, check bits)
+3. The cycle after the powers are done, the cycle after it (``CS_PREP``) waits until the PN
+   pipeline's C stage is empty, so that the next cycle has no W write (at most 2 cycles:
+   C holds at most a start and an end in any 3 cycles); write cycle W, three cycles after the
+   last product on an idle engine, up to two more behind frame starts and ends: the key word (key, powers, IV base, policy, installed, key size, check bits)
    into the key RAM, the PN word (section "Context word layout") into the PN pipeline, which
    reads the replaced PN word; the queued validated frames of the context are marked; the
    context's threshold flag is cleared and, when P is at or above the threshold of the suite,
@@ -539,8 +555,9 @@ Install (cycle 0: request taken):
    the new word.
 4. Drain (below) from W + 1; the key purge pulse, then KLR_OK.
 
-Zeroize one: the announcement in cycle 1, the write of a zero key word and a zero PN word in
-cycle 3 (W), the frames marked, the context's threshold flag and pending event cleared, then
+Zeroize one: the request registered in cycle 1, ``CS_PREP`` in cycle 2, the write of a zero key
+word and a zero PN word in cycle 3 (W; up to cycle 5 behind frame starts and ends), the frames
+marked, the context's threshold flag and pending event cleared, then
 the drain. Jobs and frames that read the context before the
 write finish with their copy of the key; reads after it return installed = 0 (jobs end with
 ST_NO_KEY, frames with NO_KEY).
@@ -562,19 +579,20 @@ instead), then one cycle of ``key_purge_o``. The sweep takes N + 4 cycles from t
 edge after reset release (260 at 256 contexts, 20 at 16); ``kl_busy_o`` is high during it and no
 key-load request is taken, so the first key-load response comes after this key purge.
 
-PN operations (KL_SET_TX_PN, KL_SET_RX_PN, KL_READ_PN): the announcement in cycle 1, the
-port kept free in cycle 2, the operation enters the PN pipeline in cycle 3 (R), is decided in
-cycle 4 (C) and its word is in W in cycle 5, from where the response takes the PN state; the
-response is valid from cycle 6. No key word is written, nothing is marked, no drain and no key
-purge: frames and jobs keep flowing (a frame start or end waits at most one cycle for the
-announcement and one for the operation's R slot). A KL_SET_TX_PN that leaves T at or above the
+PN operations (KL_SET_TX_PN, KL_SET_RX_PN, KL_READ_PN): the request registered in cycle 1,
+``CS_PREP`` in cycle 2, the operation enters the PN pipeline in cycle 3 (R; up to cycle 5 when
+C held a frame start or end, see above), is decided in R + 1 (C) and its word is in W in R + 2,
+from where the response takes the PN state; the response is valid from R + 3 (cycle 6 on an
+idle engine, at most 8). No key word is written, nothing is marked, no drain and no key purge:
+frames and jobs keep flowing (a frame start or end waits one cycle for the operation's R slot,
+and a start or end one more for its W write). A KL_SET_TX_PN that leaves T at or above the
 suite's threshold raises the threshold event at once if the context has not had it since its
 install.
 
-A PN operation and the frames of its own context are ordered by the operation's R slot (cycle
-3), as in any read-modify-write of the pipeline: a frame start or end taken in cycle 2 or before
-is applied first (its W write reaches the operation's C stage through the forwarding), one taken
-in cycle 4 or later sees the operation's word (no request is taken in cycles 1 and 3). So a
+A PN operation and the frames of its own context are ordered by the operation's R slot, as in
+any read-modify-write of the pipeline: a frame start or end taken before the R slot is applied
+first (its W write reaches the operation's C stage through the forwarding, or was written before
+the slot), one taken after it sees the operation's word (none is taken in the slot). So a
 protect start taken before the slot takes T and a KL_SET_TX_PN then leaves max(T + 1, V); one
 taken after it takes max(T, V). A frame end before the slot checks against L and may raise it to
 K, and a KL_SET_RX_PN then leaves max(L, K, V); one after it checks against max(L, V) (the final
@@ -642,8 +660,11 @@ Cycles from request to response
 Cycle 0 is the request transfer, the bound is the first cycle of ``kl_rsp_valid_o``. LA is the
 lent AES slot latency (transfer to ``hkey_aes_res_valid_i``), LM the lent multiply latency
 (transfer to ``hkey_mul_res_valid_i``), X the last lent-slot result of the install, W the write
-cycle (install X + 3, zeroize one 3), R the release of the last job of the context that read
-before W (zeroize all: of any context, read in or before cycle 1), D the result of the last
+cycle (its R slot: install X + 3, zeroize one 3 on an idle engine, 1 or 2 cycles later when
+the PN pipeline's C stage held a frame start or end in the cycle before, section "Key-load
+operations"; likewise the R slot of a PN operation), R the release of the last job of the
+context that read before W (zeroize all: of any context, read in or before cycle 1), D the
+result of the last
 frame with crypto work of the context that started before W (zeroize all: of any context,
 started in or before cycle 0), E the frame-end transfer of the last such validated frame.
 
@@ -651,10 +672,10 @@ started in or before cycle 0), E the frame-end transfer of the last such validat
 Operation       Idle engine, slots ready                    Under traffic
 ==============  ==========================================  ====================================
 refused         1                                           1
-install         LA + ceil(log2 q) LM + q + 7                max(X + 7, R + 4, D + 3, E + 3)
-zeroize one     7                                           max(7, R + 4, D + 3, E + 3)
+install         LA + ceil(log2 q) LM + q + 7                max(W + 4, R + 4, D + 3, E + 3)
+zeroize one     7                                           max(W + 4, R + 4, D + 3, E + 3)
 zeroize all     N + 6 (262 at 256 contexts, 22 at 16)       max(N + 6, R + 4, D + 3, E + 3)
-PN operation    6 (KLR_BAD_PN and KLR_ECC_ERR too)           6
+PN operation    6 (KLR_BAD_PN and KLR_ECC_ERR too)          R slot + 3: 6 to 8
 ==============  ==========================================  ====================================
 
 Under traffic X is later than in the idle case by the cycles the crypto core takes to grant the
@@ -668,10 +689,10 @@ count one inline item per cycle at the AES input, which holds at the unrolled AE
 under inline traffic of any kind, with no look-aside job of the context in flight, an install
 answers within
 
-  (idle figure) + (F - 1) + (q - 1) q F  cycles (2 (q - 1) q F with IV hashes waiting)
+  (idle figure) + (F - 1) + (q - 1) q F + 2  cycles (2 (q - 1) q F with IV hashes waiting)
 
-at zonal-gateway: 79 + 6 + 84 = 169 cycles for back-to-back 64-byte protected frames (F = 7), about
-13,400 for frames of 16,383 bytes. At the iterative AES an item enters only when a slot of the round
+(the 2 for the write's wait for an empty C stage) at zonal-gateway: 79 + 6 + 84 + 2 = 171 cycles
+for back-to-back 64-byte protected frames (F = 7), about 13,400 for frames of 16,383 bytes. At the iterative AES an item enters only when a slot of the round
 unit is free, so the waits last longer than the formula's cycles, and no bound is derived for it:
 installs at body-controller under back-to-back 64-byte protected frames (idle figure 69, F = 7, q =
 2, where the formula gives 89) answered after 95 to 128 cycles in a run outside the project's tests;
@@ -683,9 +704,11 @@ E are bounded by the remaining time of the longest job or frame of the context i
 write: a job of 64 KiB AAD and 64 KiB text streams for about 8,200 items plus its read and core
 latency, longer when the write DMA is back-pressured; a 16,383-byte frame takes about 1,024 beats
 plus the inline latency (about 72 cycles at zonal-gateway) and its frame end a few cycles more.
-Nothing else waits: the write never waits for a read (the two cycles before it hold frame starts and
-ends for one cycle at most), and reads never wait for an operation. The unit test checks every
-response against these formulas exactly.
+Nothing else waits: the write waits only for an empty C stage (at most 2 cycles, behind the
+frame starts and ends taken before it; ``PrepWaitBound_A``), it holds frame starts and ends for
+its R slot and frame starts for its W write (both announced by the start hold), and reads never
+wait for an operation. The unit test checks every response against these formulas exactly,
+with the R slot found from the cycles in which the store took a frame start or end.
 
 The lent AES request (``hkey_aes_valid_o``) rises in cycle 1, from the H-power unit's state
 register. In cycle 0, the cycle the install is taken, ``hkey_aes_soon_o`` announces it to the
@@ -861,7 +884,11 @@ underflow, zero working registers between operations, every request taken (key-l
 start, frame end) in the PN pipeline slot the next cycle as itself, address ranges, and one key-load
 operation at a time; PN pipeline: every key-load operation in C the cycle after R with its
 operation code, the result of a PN operation in W two cycles after R and in the response cycle,
-no key RAM write during a PN operation, a replay candidate queued for every validated frame and
+no key RAM write during a PN operation, a key-load operation issued only after a cycle with an
+empty C stage and ``CS_PREP`` at most 3 cycles long (``SetAfterEmptyC_A``, ``PrepWaitBound_A``),
+every refused frame start announced by the start hold in the cycle before or refused by the start
+pipeline itself (``StartHoldAnnounced_A``), a start taken in the first cycle of zeroize all
+answered from zero words, a replay candidate queued for every validated frame and
 present at its frame end (the candidate FIFO never full at a push), a frame end's PN that of its
 start (``EndPnOfStart_A``: the queued candidate formed again from the end's PN and the window, a
 frame not marked stale, exact while PN + 1 > window); frame FIFOs: a push only into the free
@@ -910,7 +937,8 @@ specification) and at the top epoch 0xFFFF_FFFF_0000_0010 (no epoch above: the f
 PN operations (a zeroized context reads zero, sets below the current value change nothing, 0
 counts as 1, 2^32 refused on a 32-bit-PN context, 2^32 - 1 and 2^64 - 1 accepted, a set on an
 exhausted context, refused contexts and operations, a corrected and an uncorrectable PN word)
-and 40 PN operations answered in 6 cycles while frames of four other contexts run; threshold
+and 40 PN operations answered 3 cycles after their R slot (6 to 8 cycles) while frames of four
+other contexts run; threshold
 events at 0x1000 (32-bit PNs) and 2^33 (XPN) once per key, a set above the threshold once, eight
 installs above it pending while the register file takes none, then all reported; frames in flight across an install of their context
 (checked against the replaced state); an install of one context while long frames of another are

@@ -308,10 +308,15 @@ keeps this budget and its first egress beat finds the egress free (section "Micr
 Ingress: the window and egress horizons), so every protected frame whose first beat the port
 takes leaves its first egress beat 72 cycles later, in any stream of frames of any legal length
 and either direction, as long as the crypto core takes each inline slot when it is offered and
-the egress is ready (the exceptions are listed in "Known issues": a slot held for a key
-install's lent slot, a waiting lent GHASH slot or the look-aside share, a key-load operation of
-the context store); where the window or the egress is not free yet, the port holds ``tready``
-low before the first beat. A validated frame's first beat, which the ICV strip holds one cycle
+the egress is ready (the exceptions are listed in "Known issues": a J0 slot held one cycle
+behind a key install's lent AES slot, or for the look-aside share); where the window or the
+egress is not free yet, where the context store announces that it takes no frame start in the
+next cycle (a key-load operation's PN slot, a PN write of its pipeline), or while the crypto core
+asks for a free cycle for a lent GHASH slot (an install's H-power products, a look-aside IV
+hash), the port holds ``tready`` low before the first beat, which does not count in the frame's
+latency. Key-load operations of other contexts (PN read and set, zeroize one, install) and lent
+GHASH slots therefore cost a protected frame no cycle after its first beat
+(``top_inline_latency_kl``). A validated frame's first beat, which the ICV strip holds one cycle
 more (J0 at 6), is taken while the blocks still due for earlier frames (the assembler's window
 bound plus one per beat in the intake FIFO, or the exact count of the window's frame when the
 intake holds just its rest) are at most 4 ("Crypto core", section "Inline slots"); with that
@@ -391,6 +396,12 @@ Inline port to context store (``jice_ctx``; the inline port has priority on the 
   the policy); the port applies their precedence (above). One request per frame, responses in
   request order. The replay window is not part of the response: the replay check is the store's
   frame-end read-modify-write, and the port never needs the window.
+* Start hold (``ctx_start_hold_i``, from the store's registers, ``ctx.rst``, "Inline frame
+  start and frame end"): high in a cycle after which the store takes no frame start for a
+  reason of its own (a key-load operation's PN slot, a W write of its PN pipeline). The store
+  refuses a start request only in a cycle the hold announced, one cycle after it took a start,
+  while its start response has not been taken, or with a full frame FIFO; the port takes no
+  protected first beat (timed admission) while the hold is high.
 * Frames in flight (the drain of an install or zeroize, ``ctx.rst``, section "Drain after the
   write"): the port has no drain port of its own. Every frame whose start response has no start
   error (a frame with crypto work, the only ones that receive a key) gives exactly one frame
@@ -458,6 +469,11 @@ Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
 * ``inl_oblk`` (``jice_oblk_t``, valid/ready): the text output blocks of the frames in order.
 * ``inl_res`` (``jice_jres_t``, valid/ready): one result per frame in order: protect, the ICV in
   ``tag`` (16 bytes, bus order); validate, ST_OK or ST_AUTH_FAIL from the constant-time compare.
+* ``inl_gap_req_i`` (from the core's registers, where the port times its protected first beats:
+  the unrolled AES with 128-bit beats): a lent GHASH slot waits, or an install's products are
+  due; the port leaves one AES input cycle without a slot before each protected frame's first
+  slot while it is high (above, "Microarchitecture"), and the core holds no protected J0 slot for
+  the lent slot.
 * ``inl_busy_o`` (register): a frame is in the port. The core keeps its clock gate open while it
   is high, so that a frame's J0 item does not wait for the gate to open (one cycle after an idle
   period).
@@ -466,8 +482,9 @@ Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
   ``jice_aes_latency`` of ``jice_aes_pkg``; the frame end response
   ``EndRspLatency`` cycles (a parameter of ``jice_inl``, 4) after the port offered the request:
   the store's read-modify-write answers 2 cycles after it takes a request, and it takes none in
-  a cycle with a frame start or a PN write of an earlier operation, which can hold a request for
-  two cycles (``ctx.rst``, "Inline frame start and frame end"). With 2, three validated frames
+  a cycle with a frame start, a PN write of an earlier operation or a key-load operation's R
+  slot, which can hold a request for two cycles (up to four next to a key-load operation: its R
+  slot, a frame start, the operation's and the start's W writes) (``ctx.rst``, "Inline frame start and frame end"). With 2, three validated frames
   of the top-level vector test paused for one cycle; with 4 none does. A slower answer
   only makes the egress pause inside a frame; a faster one shortens nothing.
   The port always takes ``inl_oblk`` (its text buffer has room by construction); it takes
@@ -569,22 +586,37 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   cycles and its first egress beat the J0 by the hold's delay (67 protect, 73 validate); its
   egress beats are one per ingress beat, and the ICV beat when protecting. A protected first beat
   is taken only when ``free_hz_q`` is at most 3 (its J0 at 5), ``egress_hz_q`` at most 72 (its
-  first egress beat at 72 finds the egress free) and the context store took no frame end in the
-  cycle before (that end's PN write would keep the store from taking this frame's start in the
-  next cycle). A cycle in which the assembler's item register is full (a slot waited at the
-  core) freezes the horizons, as it moves every later slot, J0 and release by one cycle, and a
-  cycle without a beat inside a frame freezes the egress horizon (an ingress pause delays that
-  frame's release). Frames without a start error and, when validated, without padding after the
+  first egress beat at 72 finds the egress free) and the context store's start hold
+  (``ctx_start_hold_i``, a decode of the store's registers) is low: in a cycle after which the
+  store takes no frame start (a key-load operation's R slot, a W write of its PN pipeline: a
+  protect start, a frame end, an ECC write-back or a key-load operation's word) the first beat
+  waits at the port, so the start request that it sends in the next cycle is always taken at
+  once (``StartOnTime_A``). While the crypto core asks for a gap (``inl_gap_req_i``, a lent
+  GHASH slot needs a cycle without an inline block at GHASH), a protected first beat is taken
+  only after a cycle at the first-beat position in which the window horizon allowed one and
+  none was taken (``gap_left_q``): the frame enters the window a cycle after it is free, and one
+  AES input cycle without an inline slot precedes its J0 slot, which the core then never holds
+  for the lent slot ("Crypto core", section "Lent slots under inline traffic"). A cycle in which
+  the core leaves an offered slot or H-power set waiting (``core_wait``, a few gates from the
+  core's registers and the item register's) freezes the horizons in that cycle, as it moves
+  every later slot, J0 and release by one cycle: a first beat offered in it is judged with the
+  delay. A start request that the store refuses freezes them in the next cycle (registered;
+  then, as in the refusal's cycle, no protected first beat can be due, asserted by
+  ``NoAdmitInStartWait_A``), and a cycle without a beat inside a frame freezes the egress
+  horizon (an ingress pause delays that frame's release). Frames without a start error and, when validated, without padding after the
   ICV are counted exactly; a start error, a MALFORMED end or padding gives fewer blocks or beats
   than counted, which can only hold a later protected first beat longer. The horizons saturate
   at 1,023, far above the beats the port can hold (asserted never reached). ``AdmitOnTime_A``
   checks that a protected first beat so taken reaches the head stage at most 3 cycles later
-  (earlier with a sideband MALFORMED); it rests from a deviation of the core or the context store
-  seen at the port (a slot or H-power set left waiting, the item register full, a start request
-  not taken, a first beat at the head without its response two cycles after the store took the
-  last request) until the port is idle.
-  Validated first beats, and every first beat at 64 bits or with the iterative AES, are taken
-  when the assembler's registered bound of the blocks its window still gives (``win_blocks_o``,
+  (earlier with a sideband MALFORMED). The horizons count every wait of the store and of the
+  core, so the check excuses only the first beats already taken when the core leaves a slot
+  waiting (a J0 slot held for a lent AES slot or the look-aside share; counted as late until they
+  reach the head), and rests until the port is idle after a first beat at the head without its
+  response two cycles after the store took the last request (a late response, which this
+  engine's store never gives; the unit test's stand-in does).
+  Validated first beats (their J0 slots are held at the core for a lent GHASH slot), and every
+  first beat at 64 bits or with the iterative AES, are taken when the assembler's registered
+  bound of the blocks its window still gives (``win_blocks_o``,
   into ``asm_blocks_i`` of the intake) plus the beats in the intake FIFO (or the exact count of
   the window's frame when the intake holds just its rest) is at most 4 (validate) or 3 (protect).
 
