@@ -258,7 +258,8 @@ module jice_inl_intake
   logic [HzWidth:0]             free_now;
   logic [HzWidth:0]             entry_now;
   logic [HzWidth:0]             egress_now;
-  logic [HzWidth:0]             egress_at;  // egress_now at a first beat
+  logic                         open_run;  // window and egress free, no hold in this cycle
+  logic                         open_held;  // the same, with a hold in this cycle
   logic [HzWidth:0]             entry_new;
   logic [HzWidth:0]             emit_new;
   logic [HzWidth:0]             free_new;
@@ -316,10 +317,14 @@ module jice_inl_intake
   assign entry_now  = (HzWidth + 1)'(entry_hz_q) + (HzWidth + 1)'(hz_hold);
   assign egress_now = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(hz_hold || port_pause);
   // A protected first beat enters the window at EntryProtect and its first egress beat finds the
-  // egress free: comparisons of registers, selected by the hold of the cycle (the core's wait
+  // egress free: comparisons of registers, selected by the hold of the cycle (free_now at most
+  // EntryProtect, the egress horizon plus the hold at most the release bound; the core's wait
   // is a few gates from its registers and the item register's; a first beat is offered outside
   // a frame, where no pause is counted)
-  assign egress_at  = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign open_run   = (free_hz_q <= HzWidth'(EntryProtect)) &&
+                      (egress_hz_q <= HzWidth'(EntryProtect + EntryToJ0 + ProtectDelay));
+  assign open_held  = (free_hz_q <= HzWidth'(EntryProtect - 1)) &&
+                      (egress_hz_q <= HzWidth'(EntryProtect + EntryToJ0 + ProtectDelay - 1));
   // The store announces the cycles in which it takes no frame start: a first beat taken now
   // sends its start request in the next cycle, so it waits at the port instead (not counted in
   // its latency) and its start is then taken on time. While the core asks for a gap (a lent
@@ -327,8 +332,7 @@ module jice_inl_intake
   // only after a cycle in which the window could have taken it and did not, so one cycle
   // without a slot precedes its frame's J0 slot at the core; the core holds no protected J0
   // slot for the lent slot, and the frame's latency counts from the first beat, as before.
-  assign hz_open    = (free_now <= (HzWidth + 1)'(EntryProtect)) &&
-                      (egress_at <= (HzWidth + 1)'(EntryProtect + EntryToJ0 + ProtectDelay));
+  assign hz_open    = hz_hold ? open_held : open_run;
   assign hz_admit   = hz_open && !start_hold_i && (!gap_req_i || gap_left_q);
 
   // A free window at a first-beat position without a first beat taken: the next frame enters
@@ -579,6 +583,13 @@ module jice_inl_intake
   `JICE_ASSERT(LastsRange_A, lasts_q <= intake_count)
   // Horizons: never at their saturation value (far above the port's contents), the window free
   // no earlier than the last block, and an open frame's entry no later than its blocks
+  // The admission's select equals the comparison of the horizons as seen in this cycle
+  logic [HzWidth:0] egress_held;
+  logic             open_now;
+  assign egress_held = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign open_now    = (free_now <= (HzWidth + 1)'(EntryProtect)) &&
+                       (egress_held <= (HzWidth + 1)'(EntryProtect + EntryToJ0 + ProtectDelay));
+  `JICE_ASSERT(OpenSelect_A, hz_open == open_now)
   `JICE_ASSERT(HorizonRange_A,
                (emit_hz_q != HzMax) && (free_hz_q != HzMax) && (egress_hz_q != HzMax))
   `JICE_ASSERT(FreeAfterEmit_A, at_first_q |-> (free_hz_q > emit_hz_q) || (free_hz_q == '0))
