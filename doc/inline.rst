@@ -839,7 +839,11 @@ buffer, frame, tail, result and answer FIFOs), on the one-hot item select, on th
 (data only after J0, H powers before the first hash item), on the window (a beat enters only over
 a consumed beat, pointer range), on the result order (a result only with its tail record, an
 answer only for a request), on the text blocks (none after a frame's last one, the last one
-taken by the frame's last beat) and on the hold counts.
+taken by the frame's last beat), on the hold counts, and on the protected first-beat admission:
+its start request taken by the store in the next cycle (``StartOnTime_A``), none taken while a
+start request waits (``NoAdmitInStartWait_A``), the select of the admission equal to the
+comparison of the horizons as seen in the cycle (``OpenSelect_A``), the first beat at the head
+on time (``AdmitOnTime_A``, above).
 
 Key material
 ============

@@ -559,9 +559,10 @@ module jice_gcm_core
   // A lent GHASH slot waits at the multiplier, or an install's H-power products are due: the
   // AES input then holds the next inline J0 slot once per frame (where the inline port leaves
   // the gap, inl_port_gaps: a validated one; the port delays the next protected first beat by
-  // a cycle), so that frame leaves GHASH a cycle without an inline block AES latency later. The products of an install follow its
-  // lent AES slot by LA to LA + LendSoonCycles cycles (context store specification, "Cycles
-  // from request to response"), so the holds start with that slot and reach GHASH in time.
+  // a cycle), so that frame leaves GHASH a cycle without an inline block AES latency later.
+  // The products of an install follow its lent AES slot by LA to LA + LendSoonCycles cycles
+  // (context store specification, "Cycles from request to response"), so the holds start with
+  // that slot and reach GHASH in time.
   assign lend_wait_d = lend_valid && !gh_lend_ready;
 
   always_comb begin : p_lend_soon

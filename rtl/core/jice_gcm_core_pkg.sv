@@ -35,9 +35,11 @@ package jice_gcm_core_pkg;
   // leaves a free AES input cycle before each protected frame's first slot (it takes the first
   // beat one cycle later, before the frame's latency counts), so the core holds no protected J0
   // slot for the lent slot; validated frames' J0 slots are held as everywhere else
+  /* verilator lint_off UNUSEDSIGNAL */  // only the AES form and the data width matter
   function automatic bit inl_port_gaps(jice_cfg_t cfg);
     return cfg.AesUnrolled && (cfg.DataWidth == 128);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Direction of an item (dir): 0 encrypt (inline: protect), 1 decrypt (inline: validate)
   localparam logic ItemDirEncrypt = 1'b0;

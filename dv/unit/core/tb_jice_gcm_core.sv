@@ -6,8 +6,9 @@
 // decryption with forged tags, every tag length, read errors, no key, END items) and inline
 // frames (96-bit IV, 16-byte tag, protect and validate). The H powers of each hash go ahead of
 // its first hash item. Where the core asks the inline port for gaps (inl_port_gaps), a
-// protected frame's first slot follows a cycle without an inline slot while the request is up. Lent slots at random: AES slots (hkey_aes), raw products (hkey_mul) and IV
-// hashes (iv_hash). Random gaps, random priority collisions, random backpressure on the four
+// protected frame's first slot follows a cycle without an inline slot while the request is up.
+// Lent slots at random: AES slots (hkey_aes), raw products (hkey_mul) and IV hashes (iv_hash).
+// Random gaps, random priority collisions, random backpressure on the four
 // outputs, idle periods that close the clock gate. Expected output blocks, results and lent
 // results come from the reference model (jice_ref_gcm, jice_ref_ghash, jice_ref_gf128), never
 // from the design. Sections measure, with the look-aside stream saturating the core: the wait of
