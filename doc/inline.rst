@@ -964,6 +964,26 @@ With the gated buffers (RAM FIFOs) and the exact count: ``dv/unit/inline``, ``in
 ``inline_macro`` pass, the last with 52 ICG cell models below the port as the clock-gate table
 gives; ``inline_mid`` was not rerun.
 
+With the store's start hold and the core's gap request (this RTL; the stand-ins announce their
+start-request stalls a cycle ahead and raise gap requests in the stall phases): PASS at all four
+builds, ``dv/unit/inline`` 8,801 frames out in 178,335 cycles (217 protected J0 slots after a
+cycle without a slot while a gap was requested), ``inline_bc`` 8,081 in 1,632,706,
+``inline_mid`` 6,157 in 915,495, ``inline_macro`` 7,800 in 136,793 (at body-controller and
+mid, where no horizon is kept, the port ignores the stand-in's gap requests). At the top level
+(zonal-gateway): ``top_inline_latency_kl`` (back-to-back 64-byte protected streams with
+key-load operations of other contexts) PASS: KL_READ_PN at every phase 0 of 6,000 protected
+frames over 72, the PN reads, sets and zeroize one of case (b) 0 of 1,800, the installs of case
+(c) 2 of 600 at 73 (each the frame whose J0 slot waits behind the install's lent AES slot), the
+others at 72; the RTL before gave 1,920 of 6,000 and 1,581 of 1,800 frames at 73, and in case
+(c) 22 frames at 74 and 8 at 73. ``top_inline_latency`` 0 of 6,150 protected frames over 72,
+``top_inline_install`` responses after 89 to 95 cycles, ``top_perf``'s 48 inline lines as
+before (6.000 and 96.000 cycles per frame, worst first beat 72, validate 79). Planted faults on
+copies of this RTL: the start hold left out of the admission (``top_inline_latency_kl``:
+``StartOnTime_A`` fires) and ``CS_PREP`` issuing without waiting for an empty C stage
+(``dv/unit/ctx``: ``SetAfterEmptyC_A`` fires) are caught; protected J0 slots held again for
+lent GHASH slots is not (``top_inline_latency_kl`` passes with 8 frames of case (c) at 73, which
+its bound of 73 for frames whose J0 slot falls inside an install allows).
+
 Planted faults, each on a copy of the tree in the build folder, all caught. On this RTL: the key
 put on every item again with ``OperandOnlyCipher_A`` removed (``dv/unit/inline``: the core
 stand-in reports AAD items that carry an AES operand); INL_ERR counting MALFORMED frames alone
