@@ -64,6 +64,8 @@ module jice_inl
   output logic                 ctx_start_rsp_ready_o,
   input  jice_inl_start_rsp_t  ctx_start_rsp_i,
   input  jice_ctx_t            ctx_start_rsp_ctx_i,
+  // the store takes no frame start in the next cycle (a decode of its registers)
+  input  logic                 ctx_start_hold_i,
   output logic                 ctx_end_req_valid_o,
   input  logic                 ctx_end_req_ready_i,
   output jice_inl_end_req_t    ctx_end_req_o,
@@ -87,6 +89,9 @@ module jice_inl
   output logic                 inl_res_ready_o,
   input  jice_jres_t           inl_res_i,
   output logic                 inl_busy_o,  // a frame is in the port: keep the core's clock on
+  // a lent GHASH slot of the core needs a cycle without an inline block: a free AES input cycle
+  // before each protected frame (where the intake times its first beats; core registers)
+  input  logic                 inl_gap_req_i,
   // register file: frame counters (wrapping)
   output logic [31:0]          cnt_protected_o,
   output logic [31:0]          cnt_validated_o,
@@ -145,8 +150,7 @@ module jice_inl
   logic [WinCntWidth-1:0] asm_avail;
   logic           asm_open;
   logic           asm_stall;
-  logic           end_taken;  // the context store takes a frame end
-  logic           core_wait;  // checks: the core leaves an offered item or H-power set waiting
+  logic           core_wait;  // the core leaves an offered item or H-power set waiting
   logic           result_idle;
   logic           egress_idle;
 
@@ -179,7 +183,8 @@ module jice_inl
     .asm_avail_i      (asm_avail),
     .asm_open_i       (asm_open),
     .asm_stall_i      (asm_stall),
-    .end_taken_i      (end_taken),
+    .start_hold_i     (ctx_start_hold_i),
+    .gap_req_i        (inl_gap_req_i),
     .core_wait_i      (core_wait),
     .asm_valid_o      (asm_valid),
     .asm_ready_i      (asm_ready),
@@ -199,7 +204,8 @@ module jice_inl
     .idle_o           (ingress_idle)
   );
 
-  assign end_taken = ctx_end_req_valid_o && ctx_end_req_ready_i;
+  // Every later slot waits with an item or H-power set that the core leaves waiting: the
+  // intake's horizons stay in this cycle (the core's ready is a few gates from its registers)
   assign core_wait = (inl_item_valid_o && !inl_item_ready_i) ||
                      (inl_hpow_valid_o && !inl_hpow_ready_i);
 

@@ -5,11 +5,12 @@
 // Protected first beats (unrolled AES, 128-bit beats): horizons counted from the beats taken give
 // the cycle in which the assembler's window is free for a new frame and the cycle after the last
 // egress beat of the frames taken; a protected first beat is taken only when its frame enters
-// the window EntryProtect cycles later and its first egress beat (J0 + ProtectDelay) finds the
-// egress free. Validated first beats, and all first beats where no horizon is kept: the blocks
-// still due for earlier frames (window and intake FIFO, exact when the FIFO holds just the rest
-// of the window's frame) are at most 4 (validate) or 3. s_axis_tready_o depends on registers and,
-// on a first beat, on the offered DIR bit (a select after the registered comparisons). The
+// the window EntryProtect cycles later, its first egress beat (J0 + ProtectDelay) finds the
+// egress free, the store takes its start in the next cycle (start hold) and, on the core's gap
+// request, a free cycle precedes it. Validated first beats, and all first beats where no horizon
+// is kept: the blocks still due for earlier frames (window and intake FIFO, exact when the FIFO
+// holds just the rest of the window's frame) are at most 4 (validate) or 3. s_axis_tready_o
+// depends on registers, the core's slot ready and, on a first beat, the offered DIR bit. The
 // sideband is checked here (MALFORMED start error); a frame without that error sends {ctx, dir}
 // when its first beat is taken (request FIFO, out one cycle later). tkeep: a beat before the last
 // counts DataBytes bytes, the last beat up to its highest set bit; a byte whose tkeep is clear is
@@ -64,12 +65,16 @@ module jice_inl_intake
   // the assembler's item register is full (a slot waited at the core): every block one cycle
   // later (register)
   input  logic                 asm_stall_i,
-  // the context store took a frame end in this cycle: its PN write two cycles later keeps the
-  // store from taking a frame start in that cycle
-  input  logic                 end_taken_i,
-  // checks only: the core left an offered inline item or H-power set waiting; the head stage
-  // holds a first beat for its context response
+  // the context store takes no frame start in the next cycle (a key-load operation or a PN
+  // write of its pipeline; a decode of the store's registers)
+  input  logic                 start_hold_i,
+  // the core asks for a cycle without an inline slot for a lent GHASH slot (its registers):
+  // a protected first beat is taken only after a cycle in which the window was free for it
+  input  logic                 gap_req_i,
+  // the core leaves an offered inline item or H-power set waiting in this cycle: every later
+  // slot, J0 and release one cycle later (from the core's registers and the item register)
   input  logic                 core_wait_i,
+  // checks only: the head stage holds a first beat for its context response
   input  logic                 head_rsp_wait_i,
   // credit returns: a beat left the egress buffer, a frame left the egress
   input  logic                 beat_done_i,
@@ -119,6 +124,9 @@ module jice_inl_intake
                       "Cfg.DataWidth must be 64 or 128")
   `JICE_STATIC_ASSERT(BufDepthCheck_A, BufDepth >= 16, "BufDepth must be at least 16")
   `JICE_STATIC_ASSERT(MaxFramesCheck_A, MaxFrames >= 2, "MaxFrames must be at least 2")
+  // The core leaves the lent GHASH gaps of protected frames to the port where it times them
+  `JICE_STATIC_ASSERT(GapsCheck_A, HorizonAdmit == jice_gcm_core_pkg::inl_port_gaps(Cfg),
+                      "the core's inl_port_gaps must match the intake's timed admission")
 
   logic                    at_first_q;  // the next beat on the port starts a frame
   logic                    at_first_d;
@@ -202,11 +210,16 @@ module jice_inl_intake
 
   // -----------------------------------------------------------------------------------------------
   // Horizons of the protected first-beat admission. Each counts cycles from the current cycle and
-  // falls by one per cycle; they assume that the core takes every inline slot when offered and
-  // that the egress is always ready. A cycle in which the item register is full (a slot waited
-  // at the core) moves every later slot, J0 and release by one: the horizons stay (freeze). So
-  // does the egress horizon in a cycle without a beat inside a frame (an ingress pause delays
-  // the frame's items and its release).
+  // falls by one per cycle; they assume that the core takes every inline slot when offered, that
+  // the context store takes each start request in the cycle after its first beat and that the
+  // egress is always ready. A cycle in which the core leaves a slot waiting moves every later
+  // slot, J0 and release by one: the horizons stay (freeze) in that very cycle, so a first beat
+  // offered in it is judged with the delay (the item register fills one cycle later). A start
+  // request refused by the store moves its frame and every later one by one: the horizons stay
+  // in the next cycle (registered), in which, as in the refusal's cycle, no protected first beat
+  // can be due (the refused frame's window entry is at least 5 cycles ahead). The egress horizon
+  // also stays in a cycle without a beat inside a frame (an ingress pause delays the frame's
+  // items and its release).
   //   emit_hz:   the last data block of the beats taken leaves the window
   //   free_hz:   the window takes the next frame's first beat (the LEN cycle of the last frame)
   //   entry_hz:  the open frame's first beat entered the window (or will)
@@ -245,16 +258,22 @@ module jice_inl_intake
   logic [HzWidth:0]             free_now;
   logic [HzWidth:0]             entry_now;
   logic [HzWidth:0]             egress_now;
-  logic [HzWidth:0]             egress_at;  // egress_now at a first beat
+  logic                         open_run;  // window and egress free, no hold in this cycle
+  logic                         open_held;  // the same, with a hold in this cycle
   logic [HzWidth:0]             entry_new;
   logic [HzWidth:0]             emit_new;
   logic [HzWidth:0]             free_new;
   logic [HzWidth:0]             egress_new;
   logic [HzWidth:0]             release_at;  // the first egress beat of a frame starting here
-  logic                         slot_stall;  // no block leaves the window in this cycle
+  logic                         slot_stall;  // a slot waits at the core in this cycle
+  logic                         start_wait;  // the store refuses the start request at its output
+  logic                         start_wait_q;  // it did so in the last cycle
+  logic                         hz_hold;  // the horizons stay in this cycle
   logic                         port_pause;  // no beat in this cycle inside a frame
+  logic                         hz_open;  // the window and the egress are free for a first beat
   logic                         hz_admit;
-  logic                         end_taken_q;  // the store took a frame end in the last cycle
+  logic                         gap_left_q;  // a cycle without a slot precedes the next frame
+  logic                         gap_left_d;
 
   function automatic logic [HzWidth:0] hz_max(logic [HzWidth:0] a, logic [HzWidth:0] b);
     return (a > b) ? a : b;
@@ -289,21 +308,43 @@ module jice_inl_intake
     end
   end
 
-  assign slot_stall = CountStall && asm_stall_i;
+  assign slot_stall = CountStall && core_wait_i;
+  assign start_wait = start_req_valid_o && !start_req_ready_i;
+  assign hz_hold    = slot_stall || start_wait_q;
   assign port_pause = !at_first_q && !take;
-  assign emit_now   = (HzWidth + 1)'(emit_hz_q) + (HzWidth + 1)'(slot_stall);
-  assign free_now   = (HzWidth + 1)'(free_hz_q) + (HzWidth + 1)'(slot_stall);
-  assign entry_now  = (HzWidth + 1)'(entry_hz_q) + (HzWidth + 1)'(slot_stall);
-  assign egress_now = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(slot_stall || port_pause);
+  assign emit_now   = (HzWidth + 1)'(emit_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign free_now   = (HzWidth + 1)'(free_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign entry_now  = (HzWidth + 1)'(entry_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign egress_now = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(hz_hold || port_pause);
   // A protected first beat enters the window at EntryProtect and its first egress beat finds the
-  // egress free: comparisons of registers and the registered stall (a first beat is offered
-  // outside a frame, where no pause is counted)
-  assign egress_at  = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(slot_stall);
-  // A frame end taken in the previous cycle writes its PN word in the cycle after this one,
-  // when the store would take this frame's start request: the start would wait a cycle
-  assign hz_admit   = (free_now <= (HzWidth + 1)'(EntryProtect)) &&
-                      (egress_at <= (HzWidth + 1)'(EntryProtect + EntryToJ0 + ProtectDelay)) &&
-                      !end_taken_q;
+  // egress free: comparisons of registers, selected by the hold of the cycle (free_now at most
+  // EntryProtect, the egress horizon plus the hold at most the release bound; the core's wait
+  // is a few gates from its registers and the item register's; a first beat is offered outside
+  // a frame, where no pause is counted)
+  assign open_run   = (free_hz_q <= HzWidth'(EntryProtect)) &&
+                      (egress_hz_q <= HzWidth'(EntryProtect + EntryToJ0 + ProtectDelay));
+  assign open_held  = (free_hz_q <= HzWidth'(EntryProtect - 1)) &&
+                      (egress_hz_q <= HzWidth'(EntryProtect + EntryToJ0 + ProtectDelay - 1));
+  // The store announces the cycles in which it takes no frame start: a first beat taken now
+  // sends its start request in the next cycle, so it waits at the port instead (not counted in
+  // its latency) and its start is then taken on time. While the core asks for a gap (a lent
+  // GHASH slot needs a cycle without an inline block at GHASH), a protected first beat is taken
+  // only after a cycle in which the window could have taken it and did not, so one cycle
+  // without a slot precedes its frame's J0 slot at the core; the core holds no protected J0
+  // slot for the lent slot, and the frame's latency counts from the first beat, as before.
+  assign hz_open    = hz_hold ? open_held : open_run;
+  assign hz_admit   = hz_open && !start_hold_i && (!gap_req_i || gap_left_q);
+
+  // A free window at a first-beat position without a first beat taken: the next frame enters
+  // the window at least one cycle after it is free
+  always_comb begin : p_gap_left
+    gap_left_d = gap_left_q;
+    if (take && at_first_q) begin
+      gap_left_d = 1'b0;
+    end else if (at_first_q && (free_now <= (HzWidth + 1)'(EntryProtect))) begin
+      gap_left_d = 1'b1;
+    end
+  end
 
   always_comb begin : p_horizons
     entry_new  = entry_now;
@@ -353,9 +394,11 @@ module jice_inl_intake
       free_hz_q    <= '0;
       entry_hz_q   <= '0;
       egress_hz_q  <= '0;
-      end_taken_q  <= 1'b0;
+      start_wait_q <= 1'b0;
+      gap_left_q   <= 1'b0;
     end else begin
-      end_taken_q <= end_taken_i;
+      start_wait_q <= start_wait;
+      gap_left_q   <= HorizonAdmit && gap_left_d;
       emit_hz_q   <= emit_hz_d;
       free_hz_q   <= free_hz_d;
       entry_hz_q  <= entry_hz_d;
@@ -540,6 +583,13 @@ module jice_inl_intake
   `JICE_ASSERT(LastsRange_A, lasts_q <= intake_count)
   // Horizons: never at their saturation value (far above the port's contents), the window free
   // no earlier than the last block, and an open frame's entry no later than its blocks
+  // The admission's select equals the comparison of the horizons as seen in this cycle
+  logic [HzWidth:0] egress_held;
+  logic             open_now;
+  assign egress_held = (HzWidth + 1)'(egress_hz_q) + (HzWidth + 1)'(hz_hold);
+  assign open_now    = (free_now <= (HzWidth + 1)'(EntryProtect)) &&
+                       (egress_held <= (HzWidth + 1)'(EntryProtect + EntryToJ0 + ProtectDelay));
+  `JICE_ASSERT(OpenSelect_A, hz_open == open_now)
   `JICE_ASSERT(HorizonRange_A,
                (emit_hz_q != HzMax) && (free_hz_q != HzMax) && (egress_hz_q != HzMax))
   `JICE_ASSERT(FreeAfterEmit_A, at_first_q |-> (free_hz_q > emit_hz_q) || (free_hz_q == '0))
@@ -547,41 +597,65 @@ module jice_inl_intake
   // A protected first beat taken under the horizons reaches the head stage of the ingress (the
   // window, or the start-error decision) at most EntryProtect cycles later (earlier with a
   // sideband MALFORMED, which needs no context read); frames reach the head in order, so a
-  // protected first beat there ends the oldest wait. The horizons assume the core and the
-  // context store of this engine: the check rests from a deviation of either (a slot or H-power
-  // set left waiting at the core, an item register full, a start request not taken, a first
-  // beat at the head without its response two cycles after the store took the last request, as
-  // a key-load operation of the store causes) until the port is idle.
+  // protected first beat there ends the oldest wait. The horizons count the store's refusals
+  // (announced ahead) and the core's waits (in their cycle), so the check holds for every such
+  // first beat except those taken before a wait of the core that delays them (a J0 slot held for
+  // a key install's lent AES slot, a lent GHASH slot or the look-aside share): those already
+  // taken are then excused (counted as late), and every later one is checked. A start response
+  // later than 2 cycles after its request (not made by this engine's store) is not counted by
+  // the horizons: the check rests from it until the port is idle.
+  localparam int unsigned LateWidth = $clog2(MaxFrames + 1);
   logic [EntryProtect-1:0] due_q;  // bit i: a protected first beat is due at the head in i cycles
   logic [EntryProtect-1:0] due_d;
   logic [EntryProtect-1:0] due_left;  // the waits not ended in this cycle
+  logic [LateWidth-1:0]    late_q;  // excused first beats not yet at the head
+  logic [LateWidth-1:0]    late_d;
+  logic                    late_pop;  // the first beat at the head is an excused one
   logic                    prot_first_take;
   logic                    prot_first_head;
   logic [1:0]              since_req_q;  // cycles since the cycle after a request was taken
-  logic                    deviation;
+  logic                    deviation;  // a wait that delays the first beats already taken
+  logic                    rsp_late;  // a first beat at the head waits for a late response
   logic                    rest_q;  // the check rests
   assign prot_first_take = HorizonAdmit && take && at_first_q &&
                            (s_axis_tuser_i.dir == InlDirProtect);
   assign prot_first_head = head_pop && head_o.first && (head_o.sb.dir == InlDirProtect);
-  assign deviation       = asm_stall_i || core_wait_i ||
-                           (start_req_valid_o && !start_req_ready_i) ||
-                           (head_rsp_wait_i && !start_req_valid_o && (since_req_q != 2'd0));
+  assign rsp_late        = head_rsp_wait_i && !start_req_valid_o && (since_req_q != 2'd0);
+  assign deviation       = core_wait_i || rsp_late;
+  assign late_pop        = prot_first_head && (late_q != '0);
   always_comb begin : p_due
-    due_left = prot_first_head ? (due_q & (due_q - 1'b1)) : due_q;
-    due_d    = (due_left >> 1) | (prot_first_take ? EntryProtect'(1) << (EntryProtect - 1) : '0);
+    due_left = (prot_first_head && !late_pop) ? (due_q & (due_q - 1'b1)) : due_q;
+    late_d   = late_q - LateWidth'(late_pop);
+    due_d    = (due_left >> 1);
+    if (deviation) begin
+      late_d = late_d + LateWidth'($countones(due_left));
+      due_d  = '0;
+    end
+    if (prot_first_take) begin
+      due_d = due_d | (EntryProtect'(1) << (EntryProtect - 1));
+    end
   end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q       <= '0;
+      late_q      <= '0;
       since_req_q <= '0;
       rest_q      <= 1'b0;
     end else begin
       due_q       <= due_d;
+      late_q      <= late_d;
+      rest_q      <= rsp_late || (rest_q && !idle_o);
       since_req_q <= (start_req_valid_o && start_req_ready_i) ? 2'd0 :
                      (since_req_q == 2'd3) ? 2'd3 : since_req_q + 1'b1;
-      rest_q      <= deviation || (rest_q && !idle_o);
     end
   end
-  `JICE_ASSERT(AdmitOnTime_A, due_q[0] && !rest_q && !deviation |-> prot_first_head)
+  `JICE_ASSERT(AdmitOnTime_A, due_q[0] && !deviation && !rest_q |-> prot_first_head && !late_pop)
+  `JICE_ASSERT(LateRange_A, 32'(late_q) <= MaxFrames)
+  // The start request of a protected first beat taken under the horizons is taken by the store
+  // in the next cycle (the store announced every other cycle), and no such first beat is taken
+  // while a start request waits (the horizons are then far from due)
+  `JICE_ASSERT(StartOnTime_A,
+               prot_first_take && req_push |=> start_req_valid_o && start_req_ready_i)
+  `JICE_ASSERT(NoAdmitInStartWait_A, prot_first_take |-> !start_wait && !start_wait_q)
 
 endmodule : jice_inl_intake
