@@ -301,15 +301,16 @@ the install's write, since the install's drain waits for that job ("Context stor
 Measured by ``top_inline_install`` (``dv/bin/run_test``, zonal-gateway, seed 61): 160 64-byte
 protected frames back to back per install, inline items in 98 to 99 % of the core's input
 cycles during each of eight installs of contexts that no frame uses: responses after 88 to 98
-cycles (idle figure 79, bound 169 from the context store specification), every frame correct.
+cycles (idle figure 79, bound 169 from the context store specification of that RTL), every
+frame correct.
 The same test on the RTL without the lent-slot wait (a copy of the tree) failed: 1,158 to 1,164
 cycles, each install answered only after the 160 frames had gone. ``make perf`` (``top_perf``)
 gave the same figures before and after the change: 72 cycles to the first inline egress beat
 idle and under look-aside saturation (target 72), the ICV 1 cycle after the last payload beat.
 On this RTL (the free cycle before a protected first beat instead of the held J0 slot, and the
 context store's start hold): inline items in 93 % of the core's input cycles during each
-install, responses after 89 to 95 cycles (the test's bound 169; the context store document's
-bound is now 171, its write waiting up to 2 cycles for an empty C stage); ``top_perf``'s 48
+install, responses after 89 to 95 cycles (bound 171 from the context store specification, its
+write waiting up to 2 cycles for an empty C stage); ``top_perf``'s 48
 inline lines are the same as before the change; ``top_inline_latency_kl``: 2 protected frames
 of 600 at 73 cycles in its install case (each the frame whose J0 slot waits behind the lent
 AES slot), the others at 72, where the RTL before gave 22 frames at 74 and 8 at 73.

@@ -304,7 +304,7 @@ Weaknesses found by review and by the unit checks
   a job. A key install's lent slots have a bound instead ("Context store", install under
   traffic): the lent AES request goes ahead of the next inline J0 item, the lent multiplies take
   the J0 cycles of later frames, so an install answers within the idle figure plus
-  (F - 1) + (q - 1) q F cycles, F the items of the longest frame: 169 cycles with back-to-back
+  (F - 1) + (q - 1) q F + 2 cycles, F the items of the longest frame: 171 cycles with back-to-back
   64-byte frames (measured 88 to 98, ``top_inline_install``), about 13,400 with 16,383-byte
   frames. The frame behind a forced lent slot starts one cycle later (see "Targets").
 * The crossing checker ``jice_hs_cdc_chk`` (``top_reset_domain``) was not seen to fire on the

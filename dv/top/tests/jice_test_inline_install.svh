@@ -6,7 +6,8 @@
 // traffic bound of the context store specification ("Cycles from request to response"): the
 // idle figure LA + ceil(log2 q) LM + q + 7, plus the rest of one frame for the lent AES slot
 // (F - 1 cycles, F the items of a frame) and, for each of the q - 1 lent multiplies, q frames
-// (the cycles up to the q-th one without an inline block at GHASH, one J0 per frame). The test
+// (the cycles up to the q-th one without an inline block at GHASH, one J0 per frame), plus the
+// write's wait of up to 2 cycles for an empty C stage of the PN pipeline. The test
 // fails when the inline items did not take at least 80 % of the core's input cycles during an
 // install (the case the bound is about was not reached), and every frame is checked by the
 // inline scoreboard, so the slots lent to the installs cost the frames nothing but time.
@@ -24,8 +25,9 @@ class jice_test_inline_install extends jice_test_inline_base;
   ) * (SpecGhashMulStages + 2) + SpecGhashLanes + 7;
   localparam int unsigned LentAesWait = FrameItems - 1;
   localparam int unsigned LentMulWait = SpecGhashLanes * FrameItems;
+  localparam int unsigned PrepWait = 2;
   localparam int unsigned BoundCycles = IdleInstallCycles + LentAesWait +
-      (SpecGhashLanes - 1) * LentMulWait;
+      (SpecGhashLanes - 1) * LentMulWait + PrepWait;
   localparam int unsigned MinBusyPct = 80;
 
   function new(jice_env env);

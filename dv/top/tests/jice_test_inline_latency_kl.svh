@@ -17,7 +17,8 @@
 // Checks: every frame by the inline scoreboard; every key-load status and PN state against the
 // inline model; first-beat latency at most 72 cycles, in (c) 73 for a frame whose J0 slot (its
 // first beat + 5) or first beat falls from the install's acceptance to its response ("Known
-// issues"). Per case one PERF line
+// issues"), at most one such frame per install (the install's one lent AES slot holds one J0
+// slot). Per case one PERF line
 // (INFO: worst, frames at each latency above 70) and, with frames over the bound, one error line.
 class jice_test_inline_latency_kl extends jice_test_inline_base;
 
@@ -27,6 +28,8 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
   // priority", budget): a frame whose J0 slot comes at or after the install's acceptance can
   // meet its lent AES slot
   localparam int unsigned J0SlotCycles = 5;
+  // (c): frames above BoundCycles per install, one: its lent AES slot holds one J0 slot
+  localparam int unsigned InstallLateFrames = 1;
   localparam int unsigned StreamFrames = 300;
   localparam int unsigned AadBytes = 28;  // DA, SA, SecTAG with the SCI
   localparam int unsigned UserBytes = 36;
@@ -347,6 +350,27 @@ class jice_test_inline_latency_kl extends jice_test_inline_base;
                                op_name(
                                  ov.near
                                )
+                               ));
+      end
+    end
+    // (c): at most InstallLateFrames frames above BoundCycles per install
+    if (cs == CASE_C) begin
+      int unsigned n_late;
+      int unsigned n_inst;
+      n_late = 0;
+      n_inst = 0;
+      foreach (stream_ops[k]) if (stream_ops[k].op == KL_INSTALL) n_inst++;
+      foreach (stream_q[i]) begin
+        if (env.inl_sb.perf[i].first_latency > BoundCycles) n_late++;
+      end
+      if (n_late > InstallLateFrames * n_inst) begin
+        jice_env_report::error($sformatf(
+                               "%s: %0d frames above %0d cycles for %0d installs (%0d each)",
+                               stream_name,
+                               n_late,
+                               BoundCycles,
+                               n_inst,
+                               InstallLateFrames
                                ));
       end
     end
