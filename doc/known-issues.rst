@@ -86,17 +86,16 @@ Targets
   hand-offs tag output to result bypass to egress go, GHASH hash output to the tag units and
   context response to J0 are not built for that reason (each would cost one cycle: 73; "Inline
   stream port", "Registered hand-offs on the inline path"), and no cycle was found elsewhere.
-* Inline first-beat latency, corner cases outside ``make perf``: a frame whose J0 slot waits one
-  cycle at the crypto core's input, behind a key install's lent AES slot, during the 16 cycles
-  after it (the install's H-power products are due: ``LendSoonCycles``) or while a lent GHASH
-  slot waits, starts one cycle later, so its first egress beat can follow its first ingress beat
-  by 73 cycles (target 72; from the design of the hold rule, not measured). Only frames that meet
-  an install or a waiting lent GHASH slot (an IV hash of a look-aside job with a non-96-bit IV)
-  are affected, one cycle each. Likewise, by reading the context store's start rule (not
-  measured): the store takes no frame start while a key-load write of the PN word is due or
-  running (install, zeroize, PN set) or zeroize all sweeps; a protected frame whose start request
-  meets one is answered later and its first egress beat is as many cycles later (the intake's
-  ``AdmitOnTime_A`` does not count such a frame).
+* Inline first-beat latency next to a key install: the protected frame whose J0 slot meets the
+  install's lent AES slot at the crypto core's input waits one cycle there, so its first egress
+  beat follows its first ingress beat by 73 cycles (target 72), one frame per install
+  (``top_inline_latency_kl``, case (c): 2 of 600 frames at 73 for two installs, the others at
+  72). The install's lent AES request reaches the core's input within the five cycles from a
+  first beat already taken to that frame's J0 slot, so the port cannot leave the free cycle
+  before the first beat, as it does for lent GHASH slots. Key-load
+  operations of other contexts (PN read and set, zeroize one, the install's write)
+  and lent GHASH slots cost no protected frame a cycle after its first beat (cases (a) and (b):
+  0 of 7,800 over 72).
 * Inline first-beat admission after an ingress pause inside a frame (outside the MAC contract,
   ``s_axis_tvalid_i`` high from a frame's first beat to its last): the intake's horizons count
   each beat's blocks from the cycle the beat was taken and hold the egress horizon through the
@@ -145,19 +144,6 @@ Verification and sign-off not run yet
   a key purge (``la_flush_q``, assertion ``FlushZeroes_A``), but no test fails without it: the
   unit test's traffic leaves cycles without a write right after each purge, where the lazy
   zeroing alone clears the entries.
-* ``make synth UNIT=top`` (zonal-gateway) on the delivered RTL (before placement, ideal clocks,
-  no buffering): worst register-to-register setup slack at the slow corner -2,124.2 ps (target:
-  positive slack; fast corner setup +357.1 ps, hold -5.4 ps with ideal clocks). Every failing
-  path ends at the AES-CMAC chaining unit's pool: the picked head entry, the address of the
-  block and link RAMs and the free FIFO's input, drives 80 macro pins per bit (48 + 16 + 16
-  fakeregfile_128x64 on the grids of fewest macros) that synthesis leaves unbuffered: 2,604 ps
-  in one AND4x1 gate of 81 loads after 778 ps of logic from the slot counts. No endpoint outside
-  the chaining unit has less than +300 ps (an STA query on the same netlist, no make target).
-  The body-controller pool (20 macro pins per bit) passes (+616.5 ps on that path, +405.0 ps
-  for the engine). The flow buffers such nets only at placement, which the whole engine does
-  not run (``core`` and ``top`` are not laid out); a pool address taken from a register (the
-  head of each slot read one cycle ahead) is the RTL way out and is not built. On the RTL before
-  the pool's grids of fewest macros the same run gave -17,578.2 ps (321 loads on that net).
 * Install under inline traffic at the iterative AES: no bound is derived (the context store
   specification's formula counts one item per cycle at the AES input, true at the unrolled AES
   only); no make target measures installs under inline traffic at body-controller
@@ -177,12 +163,11 @@ Verification and sign-off not run yet
   internal signals of the RTL and passes the ``Cfg`` parameter, which a netlist does not have, and
   the platform's flop models are UDP tables that Verilator does not read). With every input idle
   no valid rises in the reset test, so its payload checks judge nothing there.
-* The check of the paths between the two clocks (``syn/sta.tcl``) ran once, in ``make synth
-  UNIT=top CONFIG=bc`` (0 paths outside the crossings' data words and the reset synchronizers);
-  the zonal-gateway engine was not resynthesized with it, and the layout flow (``make pnr``)
-  reads the scoped SDC but does not run the check. The check lists one path per end point, so
-  a second path from the other clock into a crossing's destination data flop, behind its
-  data-word path, would not be seen.
+* The check of the paths between the two clocks (``syn/sta.tcl``) runs in ``make synth UNIT=top``
+  at both configurations (0 paths outside the crossings' data words and the reset synchronizers
+  at both); the layout flow (``make pnr``) reads the scoped SDC but does not run the check. The
+  check lists one path per end point, so a second path from the other clock into a crossing's
+  destination data flop, behind its data-word path, would not be seen.
 * ``make mutants``: the two drawn faults that survive their tests, c10 and c15, are proved
   equivalent by SymbiYosys miters (``dv/formal/mutant_eq``) with ``test_en_i`` low, not by eqy
   (its register-by-register comparison takes neither the valid qualification of c10 nor the
@@ -191,9 +176,11 @@ Verification and sign-off not run yet
   is mechanical (a word list), so a few lines sit in a class a designer would not choose (the
   scheduler's list index counts as datapath), and some drawn lines feed only assertions.
 * Synthesis (``make synth``) is timed before placement only (both corners; the fast corner's hold
-  with ideal clocks); the unit and whole-engine figures of ``doc/synthesis.rst`` were measured
-  before the SDC gained clock uncertainty, input drive and output load and were not rerun. The worst register-to-register path of the whole engine at
-  zonal-gateway (+296.6 ps) runs from the crypto core's delay FIFO through the GHASH issue
+  with ideal clocks); the unit figures of ``doc/synthesis.rst`` were measured before the SDC
+  gained clock uncertainty, input drive and output load and were not rerun (the whole engine's
+  were, at both configurations). The worst register-to-register path of the whole engine at
+  zonal-gateway (+203.9 ps, ``make synth UNIT=top``) runs from the crypto core's delay FIFO
+  through the GHASH issue
   decision and the H-power take into the read address of the look-aside H-power table's macro,
   and ends in a small gate driving twelve macro inputs; with placement and wires it is the path
   to watch (reading the table one cycle ahead would take it apart).

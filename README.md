@@ -156,7 +156,8 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
 | Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
 | Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (protect 97, validate 96); <= 72 cycles for every protected frame | protect 6.000 and 96.000 cycles/frame, validate 6.000 and 96.000, AES-128 and AES-256; worst first-beat latency 72 over every protected frame of these streams, also under look-aside saturation; validate first beat 79 (no target) | `make perf` (`top_perf`) |
-| Inline first-beat latency of every protected frame in streams of short and mixed frames (AES-256, egress always ready) | <= 72 cycles | 72 at most for every protected frame: 30 back-to-back frames of 21 to 40 bytes, trains of 16 equal frames of 21 to 200 bytes in both modes, ten protected frames after a validated 600-byte frame, random streams with validated frames mixed in (0 of 6,153 frames over 72 at the test's seed 73; also at seeds 5 and 1234); the port holds `tready` low before a first beat that would queue; corner cases with a key install, a waiting lent GHASH slot, the look-aside share or a key-load operation of the context store in `doc/known-issues.rst` | `make test` (`top_inline_latency`) |
+| Inline first-beat latency of every protected frame in streams of short and mixed frames (AES-256, egress always ready) | <= 72 cycles | 72 at most for every protected frame: 30 back-to-back frames of 21 to 40 bytes, trains of 16 equal frames of 21 to 200 bytes in both modes, ten protected frames after a validated 600-byte frame, random streams with validated frames mixed in (0 of 6,153 frames over 72 at the test's seed 73; also at seeds 5 and 1234); the port holds `tready` low before a first beat that would queue; corner cases with a key install's lent AES slot or the look-aside share in `doc/known-issues.rst` | `make test` (`top_inline_latency`) |
+| Inline first-beat latency of every protected frame while key-load operations of other contexts run (AES-256, 300 back-to-back 64-byte frames per stream, egress always ready) | <= 72 cycles | PN reads at each phase 0 to 5 after a first beat, PN sets and zeroize one, on contexts 7, 9, 0 and 255: 72 at most, 0 of 7,800 frames over 72; installs of context 9 and 255 under INL_INTEGRITY streams: 598 of 600 frames at 72, one frame per install at 73 (missed by one cycle: the frame whose J0 slot meets the install's lent AES slot, `doc/known-issues.rst`) | `make test` (`top_inline_latency_kl`) |
 | Look-aside minimum share under a saturating stream of 64-byte protected frames (`INL_LA_SHARE.N`, INFO) | none (0 keeps strict priority); with N > 0 every look-aside job completes within the bound of `doc/core.rst`, "Look-aside minimum share" | look-aside share of the core's input cycles 0.000 with N = 0, 0.143 with N = 1 and 4, 0.077 with N = 12; worst first beat 72 with N = 0, 73 with N > 0 (`top_inline_share`); four 64-byte AES-256 jobs posted into a stream of 400 frames: the last record 408 cycles after the doorbell with N = 1 and 4, 588 with N = 12, all inside the stream; with N = 0 after the stream (2,448); body-controller: 2,598 (N = 1) and 4,961 (N = 12) cycles, inside streams of 9,905 and 20,897 (`top_inline_share_bound`, `top_inline_share_bound_bc`) | `make test` |
 | Inline XPN (GCM-AES-XPN-256) protect: first ingress beat to first egress beat, ICV delay, back-to-back 64 B and 1,514 B streams | <= 72 cycles, <= 16 cycles, 6 and egress beats + 1 cycles/frame | 72 alone and worst over both streams, ICV 1, 6.000 and 96.000 cycles/frame (PNs across 2^32) | `make perf` (`top_perf_next`) |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
@@ -168,8 +169,8 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.203 and 12.923 cycles per job (12-byte IV: 9.198) | `make perf` |
 | Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.961 and 0.919 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
 | Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
-| Whole engine on ASAP7, slow corner, 2.0 ns, before placement | positive slack | delivered RTL: register to register -2,124.2 ps (missed before placement: every failing path ends at the AES-CMAC chaining unit's pool RAMs, whose address net of 80 macro pins per bit synthesis leaves unbuffered, 2,604 ps in one gate; no endpoint elsewhere under +300 ps; `doc/known-issues.rst`); apb_clk +9,305.7 ps; 633,150 cells; 128,767.0 um^2 (961.7 kGE standard cells, macros 44,641.4 um^2); 114,394 flops, 807 ICGs, 13,002 flops with an enable and no ICG | `make synth UNIT=top` |
-| Whole engine, body-controller | positive slack | delivered RTL: register to register +405.0 ps (worst: context store key RAM read through its ECC decode into a PN frame mark); apb_clk +9,327.6 ps; 338,437 cells; 60,574.9 um^2 (536.7 kGE standard cells, macros 13,627.7 um^2); 76,005 flops, 577 ICGs, 6,313 flops with an enable and no ICG; fast corner hold -10.2 ps with ideal clocks; the netlist leaves reset from X with every control output known (`make gatesim`: PASS) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
+| Whole engine on ASAP7, slow corner, 2.0 ns and 10 ns, before placement | positive setup slack | delivered RTL: register to register core_clk +203.9 ps (worst: the crypto core's delay FIFO read pointer through the GHASH issue decision into the look-aside H-power table's read flag), apb_clk +9,363.4 ps, crossings +1,831.8 ps, 0 other timed paths between the clocks, every path with port delays +203.9 ps; fast corner setup +1,070.7 ps, hold -5.3 ps with ideal clocks; 637,523 cells; 129,236.3 um^2 (967.0 kGE standard cells, macros 44,641.4 um^2); 114,877 flops, 820 ICGs, 13,287 flops with an enable and no ICG | `make synth UNIT=top` |
+| Whole engine, body-controller | positive setup slack | delivered RTL: register to register core_clk +405.5 ps (worst: the scheduler's decode FIFO read pointer into the list RAM's read register), apb_clk +9,358.9 ps, crossings +1,832.5 ps, 0 other timed paths between the clocks, every path with port delays +405.5 ps; fast corner setup +1,109.6 ps, hold -10.2 ps with ideal clocks; 339,181 cells; 60,670.5 um^2 (537.8 kGE standard cells, macros 13,627.7 um^2); 75,998 flops, 589 ICGs, 6,317 flops with an enable and no ICG; the netlist leaves reset from X with every control output known (`make gatesim`: GATESIM_RESULT) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
 | Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | on the RTL of earlier commits (named in `doc/synthesis.rst`, "Results"; the delivered RTL not measured): all positive, worst the crypto core at zonal-gateway +303.1 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack, with delays on all ports | with the minimum port delays, on RTL that `rtl/aes`, `rtl/ghash` and `rtl/tag` keep unchanged in this tree: `jice_aes` 15,141 cells, routed, 0 DRC, WC setup +313.1 ps, hold +44.1 ps; BC setup +862.4 ps, hold +8.9 ps; `jice_ghash` 39,420 cells, routed, 0 DRC, WC +55.9 / +54.2 ps, BC +465.8 / +8.2 ps; `jice_tag` 8,073 cells, routed, 0 DRC, WC +213.4 / +53.9 ps, BC +508.8 / +11.1 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=ghash`, `make pnr UNIT=tag` |
 | Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 29 proved, 0 failed, 24 cover runs reached every cover point, 0 listed undecided (inside a whole `bash .ci/run`); among them the chaining unit's block count (abc pdr at a pool of 8) and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
