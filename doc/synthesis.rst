@@ -434,52 +434,54 @@ Yosys run time                                      25 min 37 s                 
 
 The Yosys run times are those of a machine shared with other builds.
 
-Zonal-gateway on the delivered RTL (``make synth UNIT=top``, the present SDC; Yosys run time 43
-min 47 s on the shared machine): 633,150 cells, 128,767.0 um^2 (standard cells 84,125.6, 961.7
-kGE; macros 44,641.4), 114,394 flops (9,957 with asynchronous reset), 807 ICG cells, 13,002
-flops with an enable and no ICG, no latch. Slow corner: register to register core_clk
--2,124.2 ps (missed), apb_clk +9,305.7 ps, crossings +1,831.8 ps, 0 timed paths between the
-clocks outside the crossings and synchronizers, hold +52.6 ps; fast corner: setup +357.1 ps,
-hold -5.4 ps with ideal clocks. Every failing path ends at the AES-CMAC chaining unit's pool
-RAMs and free FIFO: the picked head entry drives 80 macro pins per bit, unbuffered before
-placement (2,604 ps in one AND4x1 of 81 loads after 778 ps of logic, ``known-issues.rst``);
-an STA query on the same netlist (no make target) found no endpoint outside the chaining unit
-under +300 ps.
+Zonal-gateway on the delivered RTL (``make synth UNIT=top``, the present SDC: 50 ps clock
+uncertainty, minimum port delays; Yosys run time 39 min 16 s on the shared machine): 637,523
+cells, 129,236.3 um^2 (standard cells 84,595.0, 967.0 kGE; macros 44,641.4), 114,877 flops
+(10,025 with asynchronous reset), 820 ICG cells, 13,287 flops with an enable and no ICG, no
+latch. Slow corner: register to register core_clk +203.9 ps, apb_clk +9,363.4 ps, crossings
++1,831.8 ps, 0 timed paths between the clocks outside the crossings and synchronizers, every
+path with port delays +203.9 ps, hold +52.6 ps; fast corner: setup +1,070.7 ps, hold -5.3 ps
+with ideal clocks. The AES-CMAC chaining unit's pool RAMs take their read addresses from
+registers (``cmac.rst``, "Timing"); on the RTL before that change the same run gave -2,124.2 ps,
+every failing path at the pool's address net of 80 macro pins per bit, and ``make synth``
+failed on it.
 
-Body-controller on the delivered RTL (``make synth UNIT=top CONFIG=bc``, the present SDC: 50 ps
-clock uncertainty, minimum port delays; Yosys run time 18 min 49 s on the shared machine):
-338,437 cells, 60,574.9 um^2 (standard cells 46,947.2, 536.7 kGE; macros 13,627.7: 3
-fakeram7_64x256, 21 fakeregfile_128x64, 40 fakeregfile_32x46), 76,005 flops (3,678 with
-asynchronous reset), 577 ICG cells, 6,313 flops with an enable and no ICG, no latch. Slow
-corner: register to register core_clk +405.0 ps, apb_clk +9,327.6 ps, crossings +1,832.5 ps, 0
-timed paths between the clocks outside the crossings and synchronizers, hold +44.1 ps; fast
-corner: setup +1,107.4 ps, hold -10.2 ps with ideal clocks (at the scheduler's list RAM macro's
-write data input, which clock tree synthesis repairs in a layout). The worst setup path runs
-from the context store's key RAM read flag through its ECC decode into a frame mark of the PN
-unit (``u_ctx.u_pn.u_frames``). The AES-CMAC chaining unit's pool address path, which failed
-here (-546.2 ps, 1,317 ps in one gate driving 81 unbuffered loads) while its RAMs took the grids
-of fewest bits, is +616.5 ps on the grids of fewest macros (``cmac.rst``, "Timing").
+Body-controller on the delivered RTL (``make synth UNIT=top CONFIG=bc``, the same SDC; Yosys
+run time 19 min 1 s on the shared machine): 339,181 cells, 60,670.5 um^2 (standard cells
+47,042.8, 537.8 kGE; macros 13,627.7: 3 fakeram7_64x256, 21 fakeregfile_128x64, 40
+fakeregfile_32x46), 75,998 flops (3,687 with asynchronous reset), 589 ICG cells, 6,317 flops
+with an enable and no ICG, no latch. Slow corner: register to register core_clk +405.5 ps,
+apb_clk +9,358.9 ps, crossings +1,832.5 ps, 0 timed paths between the clocks outside the
+crossings and synchronizers, every path with port delays +405.5 ps, hold +44.1 ps; fast corner:
+setup +1,109.6 ps, hold -10.2 ps with ideal clocks (at the scheduler's list RAM macro's write
+data input, which clock tree synthesis repairs in a layout). The netlist leaves reset from X
+with every control output known (``make gatesim``: PASS).
+
+``make synth`` fails (exit code 1, after printing the report, whose last line names the failing
+figures) when a setup slack is negative: register to register at either clock, the crossings'
+bound, any path with port delays at the slow corner, or register to register at the fast
+corner. Hold before placement, with ideal clocks, is reported and does not fail it.
 
 Area by top-level submodule (with its submodules), in percent of the whole:
 
 ============================================  =============  ===============
 Submodule                                     zonal-gateway  body-controller
 ============================================  =============  ===============
-crypto core ``u_core``                        46.1           26.8
-context store ``u_ctx``                       18.4           19.3
-formatter ``u_fmt``                           6.6            10.6
-write DMA job table ``u_wdma.u_job``          5.9            5.1
-inline egress ``u_inl.u_egress``              4.1            6.4
-read DMA ``u_rdma``                           3.3            6.0
-scheduler prefetch RAM ``u_sched.u_pf_ram``   0.7            4.1
+crypto core ``u_core``                        56.6           34.1
+context store ``u_ctx``                       16.0           19.1
+formatter ``u_fmt``                           5.0            8.7
+write DMA job table ``u_wdma.u_job``          4.4            4.1
+inline egress ``u_inl.u_egress``              3.1            8.1
+read DMA ``u_rdma``                           2.4            4.7
+scheduler prefetch RAM ``u_sched.u_pf_ram``   0.5            3.3
 ============================================  =============  ===============
 
 Worst register-to-register paths (``sta.log``): at zonal-gateway, the read pointer of the
 crypto core's delay FIFO output stage (``u_core.u_dly_fifo``) through the GHASH issue decision
 and the H-power take into the read address of the look-aside H-power table's register-file
 macro (``u_core.u_hpow.u_la_table``); its last gate, a small AOI driving twelve macro inputs
-without placement buffering, takes 585 ps of the 1,653 ps. At body-controller the same chain
-ends in the table's flop read register. The ``asynchronous`` path group (the recovery checks of
+without placement buffering. At body-controller the scheduler's decode FIFO read pointer into
+the read register of the list RAM's high part (``u_sched.u_list.u_high_ram``). The ``asynchronous`` path group (the recovery checks of
 the unbuffered reset net, thousands of loads) is left out of these figures, as the report says.
 
 The flops with an enable and no ICG that remain are the APB register file, narrow control, RAM

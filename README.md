@@ -170,7 +170,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.961 and 0.919 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
 | Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
 | Whole engine on ASAP7, slow corner, 2.0 ns and 10 ns, before placement | positive setup slack | delivered RTL: register to register core_clk +203.9 ps (worst: the crypto core's delay FIFO read pointer through the GHASH issue decision into the look-aside H-power table's read flag), apb_clk +9,363.4 ps, crossings +1,831.8 ps, 0 other timed paths between the clocks, every path with port delays +203.9 ps; fast corner setup +1,070.7 ps, hold -5.3 ps with ideal clocks; 637,523 cells; 129,236.3 um^2 (967.0 kGE standard cells, macros 44,641.4 um^2); 114,877 flops, 820 ICGs, 13,287 flops with an enable and no ICG | `make synth UNIT=top` |
-| Whole engine, body-controller | positive setup slack | delivered RTL: register to register core_clk +405.5 ps (worst: the scheduler's decode FIFO read pointer into the list RAM's read register), apb_clk +9,358.9 ps, crossings +1,832.5 ps, 0 other timed paths between the clocks, every path with port delays +405.5 ps; fast corner setup +1,109.6 ps, hold -10.2 ps with ideal clocks; 339,181 cells; 60,670.5 um^2 (537.8 kGE standard cells, macros 13,627.7 um^2); 75,998 flops, 589 ICGs, 6,317 flops with an enable and no ICG; the netlist leaves reset from X with every control output known (`make gatesim`: GATESIM_RESULT) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
+| Whole engine, body-controller | positive setup slack | delivered RTL: register to register core_clk +405.5 ps (worst: the scheduler's decode FIFO read pointer into the list RAM's read register), apb_clk +9,358.9 ps, crossings +1,832.5 ps, 0 other timed paths between the clocks, every path with port delays +405.5 ps; fast corner setup +1,109.6 ps, hold -10.2 ps with ideal clocks; 339,181 cells; 60,670.5 um^2 (537.8 kGE standard cells, macros 13,627.7 um^2); 75,998 flops, 589 ICGs, 6,317 flops with an enable and no ICG; the netlist leaves reset from X with every control output known (`make gatesim`: PASS) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
 | Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | on the RTL of earlier commits (named in `doc/synthesis.rst`, "Results"; the delivered RTL not measured): all positive, worst the crypto core at zonal-gateway +303.1 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack, with delays on all ports | with the minimum port delays, on RTL that `rtl/aes`, `rtl/ghash` and `rtl/tag` keep unchanged in this tree: `jice_aes` 15,141 cells, routed, 0 DRC, WC setup +313.1 ps, hold +44.1 ps; BC setup +862.4 ps, hold +8.9 ps; `jice_ghash` 39,420 cells, routed, 0 DRC, WC +55.9 / +54.2 ps, BC +465.8 / +8.2 ps; `jice_tag` 8,073 cells, routed, 0 DRC, WC +213.4 / +53.9 ps, BC +508.8 / +11.1 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=ghash`, `make pnr UNIT=tag` |
 | Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 29 proved, 0 failed, 24 cover runs reached every cover point, 0 listed undecided (inside a whole `bash .ci/run`); among them the chaining unit's block count (abc pdr at a pool of 8) and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
