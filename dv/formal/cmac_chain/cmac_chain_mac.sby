@@ -1,10 +1,10 @@
 # Proof of the MAC property of jice_cmac_chain (MacLive_A) at body-controller with Slots = 2 and
 # a pool of 4 blocks (PoolBlocks, the smallest the unit allows), with its inductive form as
-# lemmas: a ghost record per pool entry ties the slots' lists, the free FIFO, the jobs and the
-# last blocks together (Rank_A .. Last_A). Complete: k-induction (smtbmc yices, 3 solver steps,
-# base case and induction step both pass), unbounded. The clock gates of the RAM rows and
-# registers are the latch and AND model of jice_clk_gate, so the clock is a free input
-# (multiclock on).
+# lemmas: a ghost record per pool entry ties the slots' lists, the free FIFO and the allocation
+# register, the jobs, the last blocks and stage R together (Rank_A .. Pick_A). Complete:
+# k-induction (smtbmc yices, 3 solver steps, base case and induction step both pass), unbounded.
+# The clock gates of the RAM rows and registers are the latch and AND model of jice_clk_gate, so
+# the clock is a free input (multiclock on).
 # Run from this directory (dv/formal/run_formal does).
 [options]
 mode prove
@@ -15,7 +15,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -DJICE_NO_ASSERT -G PoolBlocks=4 -DJICE_FV_COUNT -DJICE_FV_MAC -I. jice_cfg_pkg.sv jice_pkg.sv jice_cmac_pkg.sv jice_clk_gate.sv jice_gated_reg.sv jice_ram_2p.sv jice_fifo.sv jice_ram_fifo.sv jice_cmac_chain.sv jice_cmac_chain_fv.sv
+read_slang -DJICE_NO_ASSERT -G PoolBlocks=4 -DJICE_FV_COUNT -DJICE_FV_MAC -DJICE_FV_LEMMAS -I. jice_cfg_pkg.sv jice_pkg.sv jice_aes_pkg.sv jice_cmac_pkg.sv jice_clk_gate.sv jice_gated_reg.sv jice_ram_2p.sv jice_fifo.sv jice_ram_fifo.sv jice_cmac_chain.sv jice_cmac_chain_fv.sv
 prep -top jice_cmac_chain_fv
 memory_map
 
@@ -24,6 +24,7 @@ memory_map
 ../../../rtl/pkg/jice_cfg_types.svh
 ../../../rtl/pkg/jice_cfg_pkg.sv
 ../../../rtl/pkg/jice_pkg.sv
+../../../rtl/aes/jice_aes_pkg.sv
 ../../../rtl/cmac/jice_cmac_pkg.sv
 ../../../rtl/common/jice_clk_gate.sv
 ../../../rtl/common/jice_gated_reg.sv

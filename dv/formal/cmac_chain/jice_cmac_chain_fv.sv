@@ -1,20 +1,21 @@
 // Formal wrapper of jice_cmac_chain (body-controller configuration, Slots = 2, a pool of 8
-// blocks) for SymbiYosys through the read_slang frontend: the in-flight bookkeeping of the
-// chaining unit.
+// blocks unless the proof sets PoolBlocks) for SymbiYosys through the read_slang frontend: the
+// in-flight bookkeeping of the chaining unit.
 //
 // JICE_FV_COUNT undefined: the request properties (cmac_chain_slot.sby); defined: with
 // JICE_FV_MAC the MAC property (cmac_chain_mac.sby), else the block count
-// (cmac_chain_count.sby). Every input is free. Assumptions: reset in the first cycle only (no
-// reset under traffic is proved); CMAC items only; a first block names a job tag with no
-// message in progress, a later block one whose message is open; the AES returns only a slot
-// that has a block in the AES, with the last flag it was issued with (a record per slot, set by
-// each AES request taken). Assertions, one expression each (a register of the last cycle
-// instead of |=>): a request names a slot below Slots with no block in the AES; a refused
-// request is held; a MAC ends a complete message in progress; the blocks taken and not yet
-// requested fit the pool and stage I. As concurrent SVA in Verilator (dv/unit/cmac*):
+// (cmac_chain_count.sby). JICE_FV_LEMMAS adds the inductive lemmas that the three proofs share.
+// Every input is free. Assumptions: reset in the first cycle only (no reset under traffic is
+// proved); CMAC items only; a first block names a job tag with no message in progress, a later
+// block one whose message is open; the AES returns only a slot that has a block in the AES, with
+// the last flag it was issued with (a record per slot, set by each AES request taken), at any
+// time (the iterative AES's varying latency). Assertions, one expression each (a register of
+// the last cycle instead of |=>): a request names a slot below Slots with no block in the AES; a
+// refused request is held; a MAC ends a complete message in progress; the blocks taken and not
+// yet requested fit the pool and stage I. As concurrent SVA in Verilator (dv/unit/cmac*):
 // AesStable_A, RetInFlight_A, MacLive_A, InFlightCount_A, PendRange_A of jice_cmac_chain.
-// The MAC and block-count claims are not inductive through the ports: their lemmas, asserted
-// and proved with them, read the unit's registers by hierarchical name (lists, pool, stage I).
+// The claims are not inductive through the ports: the lemmas, asserted and proved with them,
+// read the unit's registers by hierarchical name (lists, pool, allocation, stage R, stage I).
 `include "jice_cfg_types.svh"
 module jice_cmac_chain_fv
   import jice_cfg_pkg::*;
@@ -133,7 +134,6 @@ module jice_cmac_chain_fv
     aes_meta_q <= aes_meta;
   end
 
-`ifdef JICE_FV_COUNT
   // Lemma terms, read from the chaining unit's registers: blocks pending in the slots' lists,
   // pool entries not yet handed out since reset
   logic [7:0] pend_sum;
@@ -145,10 +145,9 @@ module jice_cmac_chain_fv
     end
   end
   assign init_held = u_dut.init_left_q ? 8'(PoolBlocks) - 8'(u_dut.init_idx_q) : 8'd0;
-`endif
 
-`ifdef JICE_FV_MAC
-  // Lemmas of the MAC property. A ghost record per pool entry (pending in a slot's list, the
+`ifdef JICE_FV_LEMMAS
+  // Lemmas of the three proofs. A ghost record per pool entry (pending in a slot's list, the
   // slot, the position in the list) follows the unit's takes and picks; the lemmas tie it to
   // the unit's lists (head, tail, count, links), to the free FIFO and to the slots' jobs, and
   // state where a message's last block can be: pending, in stage I or in the AES
@@ -184,17 +183,28 @@ module jice_cmac_chain_fv
     end
   end
 
-  // The last bit of an entry's block, the free FIFO's window
+  // The last bit of an entry's block (bit 128 of the block RAM word, in the unit's third slice
+  // of 43 bits), the free FIFO's window
+  localparam int unsigned SliceBits = 43;
+  localparam int unsigned LastSlice = 128 / SliceBits;
+  localparam int unsigned LastBit = 128 % SliceBits;
   logic [PoolBlocks-1:0] blk_last;
   logic [PoolBlocks-1:0] fifo_used;   // FIFO position p holds a free entry
   entry_t                fifo_entry[PoolBlocks];
   entry_t                fifo_rd_ptr;
   entry_t                fifo_wr_ptr;
   for (genvar e = 0; e < PoolBlocks; e++) begin : g_entry
-    assign blk_last[e]   = u_dut.u_blk_ram.g_flops.mem[e][128];
+    assign blk_last[e]   = u_dut.g_blk_slice[LastSlice].u_blk_ram.g_flops.mem[e][LastBit];
     assign fifo_entry[e] = u_dut.u_free_fifo.g_flops.u_fifo.mem[e];
     assign fifo_used[e]  = ((e + PoolBlocks - 32'(fifo_rd_ptr)) % PoolBlocks) <
                            32'(u_dut.free_count);
+  end
+  // An entry's link: the one written in this cycle (the unit writes a link a cycle after the
+  // append), else the link RAM's
+  entry_t link_of[PoolBlocks];
+  for (genvar e = 0; e < PoolBlocks; e++) begin : g_link
+    assign link_of[e] = (u_dut.lw_valid_q && (u_dut.lw_addr_q == entry_t'(e))) ? u_dut.lw_data_q :
+                        u_dut.u_link_ram.g_flops.mem[e];
   end
   assign fifo_rd_ptr = u_dut.u_free_fifo.g_flops.u_fifo.rd_ptr_q;
   assign fifo_wr_ptr = u_dut.u_free_fifo.g_flops.u_fifo.wr_ptr_q;
@@ -204,12 +214,14 @@ module jice_cmac_chain_fv
   logic count_ok;    // a slot's pending entries number its count
   logic ends_ok;     // head and tail of a slot with blocks are its first and last entries
   logic link_ok;     // a pending entry other than the last links to the next one
-  logic free_ok;     // entries not handed out and entries in the free FIFO are not pending,
-                     // and each entry is in the FIFO at most once
+  logic free_ok;     // entries not handed out, entries in the free FIFO and the entry in the
+                     // allocation register are not pending, each is in one of these places at
+                     // most once, and the register's copies agree
   logic flight_ok;   // stage I and the AES hold at most one block per slot, of a busy slot
   logic job_ok;      // a busy slot's job is live and maps to it; a live job's slot holds it
   logic last_ok;     // a last block belongs to a busy slot whose message is complete, and
                      // nothing follows it
+  logic pick_ok;     // stage R's slot is ready and its address registers hold the slot's head
   always_comb begin : p_lemmas
     logic [7:0] n;
     logic       has_last;
@@ -222,6 +234,7 @@ module jice_cmac_chain_fv
     flight_ok = 1'b1;
     job_ok    = 1'b1;
     last_ok   = 1'b1;
+    pick_ok   = 1'b1;
     for (int unsigned e = 0; e < PoolBlocks; e++) begin
       if (g_pend_q[e]) begin
         rank_ok &= g_rank_q[e] < 8'(u_dut.cnt_q[g_own_q[e]]);
@@ -231,9 +244,8 @@ module jice_cmac_chain_fv
           end
         end
         if (g_rank_q[e] + 8'd1 < 8'(u_dut.cnt_q[g_own_q[e]])) begin
-          link_ok &= g_pend_q[u_dut.u_link_ram.g_flops.mem[e]] &&
-                     (g_own_q[u_dut.u_link_ram.g_flops.mem[e]] == g_own_q[e]) &&
-                     (g_rank_q[u_dut.u_link_ram.g_flops.mem[e]] == g_rank_q[e] + 8'd1);
+          link_ok &= g_pend_q[link_of[e]] && (g_own_q[link_of[e]] == g_own_q[e]) &&
+                     (g_rank_q[link_of[e]] == g_rank_q[e] + 8'd1);
         end
         // a pending last block is its slot's last entry
         if (blk_last[e]) begin
@@ -249,6 +261,7 @@ module jice_cmac_chain_fv
       if (fifo_used[e]) begin
         free_ok &= !g_pend_q[fifo_entry[e]];
         free_ok &= !(u_dut.init_left_q && (fifo_entry[e] >= u_dut.init_idx_q));
+        free_ok &= !(u_dut.alloc_valid_q && (fifo_entry[e] == u_dut.alloc_idx));
         for (int unsigned f = 0; f < PoolBlocks; f++) begin
           if ((f != e) && fifo_used[f]) free_ok &= fifo_entry[f] != fifo_entry[e];
         end
@@ -320,6 +333,22 @@ module jice_cmac_chain_fv
       job_ok &= u_dut.busy_q[u_dut.scrub_slot_q] && !u_dut.fly_q[u_dut.scrub_slot_q] &&
                 (u_dut.cnt_q[u_dut.scrub_slot_q] == '0);
     end
+    if (u_dut.alloc_valid_q) begin
+      free_ok &= !g_pend_q[u_dut.alloc_idx];
+      free_ok &= !(u_dut.init_left_q && (u_dut.alloc_idx >= u_dut.init_idx_q));
+      for (int unsigned b = 0; b < 3; b++) begin
+        free_ok &= u_dut.blk_wr_addr[b] == u_dut.alloc_idx;
+      end
+    end
+    if (u_dut.r_valid_q) begin
+      pick_ok &= u_dut.ready_vec[u_dut.r_slot_q] &&
+                 !(u_dut.head_upd_q && (u_dut.head_upd_slot_q == u_dut.r_slot_q)) &&
+                 (u_dut.r_head_link_q == u_dut.head_q[u_dut.r_slot_q]) &&
+                 (u_dut.r_head_free_q == u_dut.head_q[u_dut.r_slot_q]);
+      for (int unsigned b = 0; b < 3; b++) begin
+        pick_ok &= u_dut.r_head_blk_q[b] == u_dut.head_q[u_dut.r_slot_q];
+      end
+    end
   end
 `endif
 
@@ -336,6 +365,22 @@ module jice_cmac_chain_fv
       InFirst_M : assume (!in_valid_i || !in_item_i.hash_first || !live_q[in_item_i.job]);
       InLater_M : assume (!in_valid_i || in_item_i.hash_first || open_q[in_item_i.job]);
       RetSlot_M : assume (!ret_valid_i || ret_slot_ok);
+`ifdef JICE_FV_LEMMAS
+      // Lemmas (inductive form, above): every pool entry is pending, in the free FIFO, in the
+      // allocation register or not yet handed out; the lists, the pool, the jobs, the blocks in
+      // flight and stage R as the ghost record describes them
+      PoolEntries_A : assert (pend_sum + 8'(u_dut.free_count) + init_held +
+                              8'(u_dut.alloc_valid_q) == 8'(PoolBlocks));
+      Rank_A : assert (rank_ok);
+      Count_A : assert (count_ok);
+      Ends_A : assert (ends_ok);
+      Link_A : assert (link_ok);
+      Free_A : assert (free_ok);
+      Flight_A : assert (flight_ok);
+      Job_A : assert (job_ok);
+      Last_A : assert (last_ok);
+      Pick_A : assert (pick_ok);
+`endif
 `ifndef JICE_FV_COUNT
       // One block in flight per slot, slot in range
       AesSlot_A : assert (!aes_valid || ((32'(aes_meta.slot) < Slots) &&
@@ -345,33 +390,21 @@ module jice_cmac_chain_fv
 `elsif JICE_FV_MAC
       // A MAC ends a complete message in progress
       MacLive_A : assert (!mac_valid || (live_q[mac_job] && !open_q[mac_job]));
-      // Lemmas (inductive form, above)
-      PoolEntries_A : assert (pend_sum + 8'(u_dut.free_count) + init_held == 8'(PoolBlocks));
-      Rank_A : assert (rank_ok);
-      Count_A : assert (count_ok);
-      Ends_A : assert (ends_ok);
-      Link_A : assert (link_ok);
-      Free_A : assert (free_ok);
-      Flight_A : assert (flight_ok);
-      Job_A : assert (job_ok);
-      Last_A : assert (last_ok);
 `else
       // The blocks taken and not yet in the AES fit the regions and stage I: no block is
       // lost from the count and none is issued twice
       Blocks_A : assert (blocks_q <= 8'(PoolBlocks + 1));
-      // Lemmas (inductive form): those blocks are the slots' pending counts and stage I, and
-      // every pool entry is pending, in the free FIFO or not yet handed out
+      // Lemma (inductive form): those blocks are the slots' pending counts and stage I
       BlocksPending_A : assert (blocks_q == pend_sum + 8'(u_dut.i_valid_q));
-      PoolEntries_A : assert (pend_sum + 8'(u_dut.free_count) + init_held == 8'(PoolBlocks));
 `endif
 `ifdef JICE_FV_COVER
       // Non-vacuity (cmac_chain_cover.sby): a MAC; both slots with pending blocks; the fast
       // path; every pool entry pending and a block refused for want of one; an entry reused
       MacOut_C : cover (mac_valid);
       TwoSlots_C : cover ((u_dut.cnt_q[0] != '0) && (u_dut.cnt_q[1] != '0));
-      FastPick_C : cover (u_dut.pick_fast);
-      PoolFull_C : cover (!u_dut.init_left_q && (u_dut.free_count == '0) && in_valid_i &&
-                          !in_ready);
+      ContPick_C : cover (u_dut.pick && u_dut.r_cont_q);
+      PoolFull_C : cover (!u_dut.init_left_q && (u_dut.free_count == '0) &&
+                          !u_dut.alloc_valid_q && in_valid_i && !in_ready);
       Reuse_C : cover (u_dut.free_pop);
 `endif
     end
