@@ -98,37 +98,65 @@ entries, whether the chain value is still C_0. A table indexed by job tag gives 
 message in progress.
 
 Block pool. The pending blocks of all slots share one block RAM of ``PoolBlocks`` entries (the
-block and its ``hash_last`` flag), so one message may hold any number of them: the formatter
-sends each message whole, at the read rate, and goes on to the next message while the earlier
-ones chain, one block per AES latency each. Each slot's blocks form a linked list: a link RAM
-holds the successor of each entry, written when the successor is appended at the tail (the
-tail's link, when the slot holds a block), read when the entry is picked while it has a
-successor (a count of 2 or more, so the entry's link is never the one written in that cycle);
-the head register takes the link one cycle after the pick, when the slot has its block in
-flight and cannot be picked again. The entries are handed out first in address order after
-reset (a counter), then from the free FIFO (``jice_ram_fifo`` of ``PoolBlocks`` entries), into
-which every pick returns its head entry: the block RAM has read that entry in the pick's cycle
-and its read register holds the block for stage I, and the entry is written again at the
-earliest in the next cycle.
+block and its ``hash_last`` flag, in three slices of 43 bits, section "Timing"), so one message
+may hold any number of them: the formatter sends each message whole, at the read rate, and goes
+on to the next message while the earlier ones chain, one block per AES latency each. Each slot's
+blocks form a linked list: a link RAM holds the successor of each entry. The tail's link is
+written in the cycle after the successor is appended (when the slot holds a block), from two
+registers (the tail and the new entry); it is read when the entry is picked while it has a
+successor (a count of 2 or more), and a read of the entry whose link is written in that same
+cycle takes the value from the write register instead of the RAM. The head register takes the
+link one cycle after the pick, when the slot has its block in flight and cannot be picked again.
+The entries are handed out first in address order after reset (a counter), then from the free
+FIFO (``jice_ram_fifo`` of ``PoolBlocks`` entries), into which every pick returns its head
+entry: the block RAM has read that entry in the pick's cycle and its read register holds the
+block for stage I, and the entry is written again at the earliest in the next cycle. The entry
+the next block takes waits in the allocation register (the block RAM's write address and the
+link's data), refilled in the cycle it is taken: from the counter, else from the free FIFO, else
+(free FIFO empty) with the entry that this cycle's pick frees, which then passes the FIFO by; so
+a returned entry can be taken in the next cycle, as from the FIFO's own bypass.
 
 Input (``in_valid_i`` / ``in_ready_o``, one block per cycle). A ``hash_first`` block takes the
 lowest free slot (writes the key RAM row and the job-tag table); any other block the slot of its
 job tag. The block takes a pool entry and is appended to the slot's list. ``in_ready_o`` is set
-when a pool entry is free and, for a first block, a free slot exists and the key RAM's write
-port is not taken by a zeroing; it depends on registers and on the item's ``hash_first``. Only
-a pool full of pending blocks stops the input: a message longer than the pool (or messages
-whose pending blocks fill it) stops the look-aside stream until the chains free entries, one
-per block issued.
+when the allocation register holds an entry and, for a first block, a free slot exists and the
+key RAM's write port is not taken by a zeroing; it depends on registers and on the item's
+``hash_first``. Only a pool full of pending blocks stops the input: a message longer than the
+pool (or messages whose pending blocks fill it) stops the look-aside stream until the chains
+free entries, one per block issued.
 
-Issue. A slot is ready when it is busy, has no block in flight and has a pending block. Stage R
-picks one slot per cycle (the slot whose block leaves the AES in this cycle first, so a message
-continues without a gap; otherwise the ready slots in round robin) and reads its key, its next
-block and its chain value (the AES output itself for the slot just leaving, C_0 = 0 for a first
-block). Stage I holds the request: AES input C_(i-1) XOR M_i with the slot's key, meta {chain,
-slot, last}. The admission takes it below the inline items and the lent AES slot, sharing
-with the look-aside items in turn (the one that lost the last contention goes first); while
-the request waits, stage R stops and the slots that leave the AES meanwhile keep their chain
-value in the chain RAM and become ready.
+Issue. A slot is ready when it is busy, has no block in flight and has a pending block. The
+pick rule: the continuing slot first (its block leaves the AES and it has a pending block, so a
+message continues without a gap), otherwise the ready slots in round robin. Stage R picks one
+slot per cycle, when stage I is free or is taken in that cycle, and reads its key, its next block
+and its chain value (the AES output itself for the slot whose block leaves in that cycle, C_0 =
+0 for a first block). The slot and its head entry come from registers: stage P, in the cycle
+before, applies the pick rule to the state that the slot registers take at its edge (this
+cycle's block taken at the input, this cycle's pick, return and zeroing included) and loads the
+choice into stage R's registers: the slot, whether it continues, and the head entry in five
+copies (the read addresses of the three block RAM slices and of the link RAM, and the entry the
+pick returns to the free FIFO). Two signals of stage P's cycle come late, from the AES
+admission: the pick (through the AES input's ready) and the block taken at the input (through
+the marker's admission); stage P forms the round robin's choice without them, for both outcomes
+of the pick, and they select among the prepared results in front of stage R's registers (the
+taken block's slot goes first when it precedes the round robin's choice). The continuing slot
+depends on the AES:
+
+* unrolled (fixed latency LA): a delay line of LA - 1 stages follows the chained requests
+  that the AES takes (slot, and not a last block), so stage P knows the slot whose block leaves
+  the AES in the next cycle; stage R picks it in the cycle its block leaves, with the AES output
+  as the chain value (the fast path);
+* iterative (latency from 4 Nr up to 4 Nmax, the loop's order): no return is known a cycle
+  ahead; the continuing slot is the one whose block leaves the AES in stage P's cycle, its chain
+  value is written to the chain RAM in that cycle, and stage R picks it and reads the chain RAM
+  in the next.
+
+Stage I holds the request: AES input C_(i-1) XOR M_i with the slot's key, meta {chain, slot,
+last}. The admission takes it below the inline items and the lent AES slot, sharing with the
+look-aside items in turn (the one that lost the last contention goes first). While the request
+waits, stage R does not pick; stage P chooses again in every cycle, so stage R always holds the
+choice of the rule on the registers of its own cycle, and the slots that leave the AES meanwhile
+keep their chain value in the chain RAM and become ready.
 
 AES output with the chain meta bit: not the last block: the output is C_i, written to the chain
 RAM; the slot has no block in flight. The last block: C_n is the MAC, given to the tag unit on
@@ -137,48 +165,52 @@ its key RAM row is zeroed in the next cycle, which the key RAM's write port give
 zeroing (a first block waits in that cycle); the slot is free after it.
 
 Storage (``jice_ram_2p``, one write and one read port each; arrays over 4,096 bits map to the
-register-file macros in the ASAP7 build; the three pool RAMs set ``FewestMacros``, section
+register-file macros in the ASAP7 build; the pool RAMs set ``FewestMacros``, section
 "Timing"):
 
 ===================  ===============================  =================  =====================
 RAM                  Words x bits                     zonal-gateway      body-controller
 ===================  ===============================  =================  =====================
-block RAM (pool)     PoolBlocks x 129                 2,048 x 129        512 x 129
+block RAM (pool)     3 slices, PoolBlocks x 43 each   3 x 2,048 x 43     3 x 512 x 43
 link RAM             PoolBlocks x log2(PoolBlocks)    2,048 x 11         512 x 9
 free FIFO (RAM)      PoolBlocks x log2(PoolBlocks)    2,048 x 11         512 x 9
 key RAM              Slots x 258 (key and size)       24 x 258           6 x 258
 chain RAM            Slots x 128                      24 x 128           6 x 128
 ===================  ===============================  =================  =====================
 
-Macros in the ASAP7 build: at body-controller the block RAM is 12 ``fakeregfile_128x64`` (4 rows
-of 3), the link RAM and the free FIFO 4 each, the key and chain RAMs flops (as synthesized,
-section "Timing"). At zonal-gateway the wrapper's rule gives 48, 16 and 16
-``fakeregfile_128x64`` and 6 ``fakeregfile_32x46`` for the key RAM (counted from the rule, not
-elaborated or synthesized).
+Macros in the ASAP7 build (``fakeregfile_128x64``, one column of rows per RAM): zonal-gateway 16
+per block RAM slice (48), 16 for the link RAM and 16 for the free FIFO, 80 in all, and the key
+RAM on 6 ``fakeregfile_32x46`` (the rule's count; ``make synth UNIT=core`` gives 80
+``fakeregfile_128x64`` in the crypto core, all in this unit); body-controller 4 per slice (12), 4
+and 4, the key and chain RAMs flops. The slices take as many macros as one grid of three
+columns would.
 
 Sizing (``jice_cmac_pkg``; the parameters ``Slots`` and ``PoolBlocks`` of ``jice_cmac_chain``
-default to ``jice_cmac_slots(Cfg)`` and ``jice_cmac_pool_blocks(Cfg)``, the formal proof sets 2
-and 8). ``PoolBlocks`` = 256 per queue (``NumQueues`` x 256): a 4 KiB message on every queue at
-once (the eight-message target) fits whole, so the formatter reaches the eighth message after
-about 2,048 read cycles rather than after the seven before it have chained. The pool is the
-unit's largest storage (about 264,000 bits in the block RAM at zonal-gateway, 66,000 at
-body-controller); at body-controller the unit synthesizes to 7,290.6 um^2, of which the block
-RAM's macro grid (macros and hold register) takes 3,482.3, the link RAM's and the free FIFO's
-1,115.9 each (section "Timing"; zonal-gateway not synthesized). ``Slots``: a message of n blocks holds its slot for
-1 + n (LA + 1) cycles (section "Latency"). The targets need, at zonal-gateway (LA = 56):
-16-byte messages at 10 cycles per job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15
-slots. ``Slots`` = 24 at zonal-gateway leaves room for the cycles a slot waits for the AES input
-under GCM and inline traffic. Body-controller (iterative AES, four blocks in its loop): 6 slots,
-four messages in the loop and two ready to follow.
+default to ``jice_cmac_slots(Cfg)`` and ``jice_cmac_pool_blocks(Cfg)``, the formal proofs set 2
+and 4, their cover run 2 and 8; ``AesFixedLatency`` defaults to the unrolled AES's latency, and
+to 0, no fixed latency, for the iterative AES). ``PoolBlocks`` = 256 per queue (``NumQueues`` x
+256): a 4 KiB message on every queue at once (the eight-message target) fits whole, so the
+formatter reaches the eighth message after about 2,048 read cycles rather than after the seven
+before it have chained. The pool is the unit's largest storage (about 264,000 bits in the block
+RAM at zonal-gateway, 66,000 at body-controller); the unit synthesizes to 26,184.7 um^2 at
+zonal-gateway and 7,306.1 um^2 at body-controller, most of it the pool's macro grids (section
+"Timing"). ``Slots``: a message of n blocks holds its slot for 1 + n (LA + 1) cycles (section
+"Latency"). The targets need, at zonal-gateway (LA = 56): 16-byte messages at 10 cycles per
+job, 58 / 10 = 6 slots; 64-byte messages at 16 cycles per job, 229 / 16 = 15 slots. ``Slots`` =
+24 at zonal-gateway leaves room for the cycles a slot waits for the AES input under GCM and
+inline traffic. Body-controller (iterative AES, four blocks in its loop): 6 slots, four messages
+in the loop and two ready to follow.
 
 Latency
 =======
 
 Zonal-gateway, unrolled AES of latency LA = 56, AES input free:
 
-* first block taken at t: ready at t + 1 (R), stage I at t + 2, enters the AES at t + 2;
+* first block taken at t: stage P chooses it at t (it is ready after that edge), stage R reads
+  it at t + 1, stage I at t + 2, enters the AES at t + 2;
 * each block leaves the AES at t_out; the next block of the slot, when it is pending, is picked
-  in the same cycle and enters the AES at t_out + 1: LA + 1 = 57 cycles per block;
+  in the same cycle (chosen by stage P at t_out - 1 from the delay line) and enters the AES at
+  t_out + 1: LA + 1 = 57 cycles per block;
 * MAC of an n-block message: ``mac_valid_o`` at t + 1 + 57 n; the tag unit writes it into the
   entry at the next edge and joins it with the job info when that is at the head.
 
@@ -192,42 +224,63 @@ messages read interleaved (the formatter's read requests and item generator keep
 CMAC jobs open), which is not built (``doc/known-issues.rst``).
 
 Body-controller: the iterative AES takes a block when its loop has a free slot; a block takes
-4 Nr cycles plus its wait, so a slot's next block follows its previous one after the AES's
-``in_ready`` allows it.
+4 Nr cycles plus its wait for older blocks, so the cycle a block leaves is not known in the
+cycle before. Stage R picks the slot in the cycle after its block leaves, and the next block is
+requested two cycles after the previous one left, entering when the AES's ``in_ready`` allows
+it: one message alone takes 4 Nr + 2 cycles per block (AES-256: 58, measured 58.000 by
+``dv/unit/cmac_bc``), where a pick in the return cycle would take 4 Nr + 1; with the AES's loop
+full of chained blocks the extra cycle is not seen (a freed loop slot comes back to the input
+four cycles after it leaves).
 
 Timing
 ======
 
-The path of the unit that settles last runs from the AES's output valid (at body-controller the
-iterative AES's retire test, from the round counter of its fourth stage) through ``ret_cont``
-(the returning slot continues) to the picked head entry ``pick_head``, which is the read address
-of the block RAM and of the link RAM and the input of the free FIFO, in the same cycle: the fast
-path picks the returning slot in its return cycle, so that a message's next block enters the AES
-one cycle after the previous one leaves it (section "Latency"). Two measures keep it short:
+Every macro of a grid is one more load on each address and data bit of the grid, a net that
+synthesis leaves unbuffered before placement (ABC sees the macro pins as one output). So the pool
+RAMs' wide pins come from registers, each driving one column of macros (16 at zonal-gateway, 4 at
+body-controller) through the flop's output inverter:
 
-* The head entry and the count test (two or more pending blocks: read the link RAM) are formed
-  for both candidates, the returning slot and the round-robin slot, from registers alone;
-  ``ret_cont`` selects only the results.
-* The three pool RAMs take the macro grid of fewest macros (``FewestMacros`` of ``jice_ram_2p``
-  and ``jice_ram_fifo``) rather than that of fewest bits. Each macro of a grid is one more load
-  on every address bit, and synthesis does not buffer a net into macro pins (ABC sees it as one
-  output): on the grids of fewest bits (``fakeregfile_32x46``: 48 for the block RAM, 16 each for
-  the link RAM and the free FIFO at body-controller) the head entry's bits had 80 macro pins and
-  the free FIFO's output stage as loads. The grids of fewest macros are also smaller here
-  (body-controller: 5,714.1 um^2 for the three grids, macros and hold registers, against
-  7,086.7 um^2).
+* read side: stage R's head entry, chosen by stage P a cycle ahead (section "Microarchitecture",
+  "Issue"), in five copies: the read addresses of the three block RAM slices and of the link RAM,
+  and the free FIFO's input. The block RAM is split into three slices of 43 bits so that no
+  address register drives more than one column; the slices take the macros of one grid of three
+  columns. The copies are banks behind their own clock gates, which synthesis keeps apart (it
+  merges identical flops on one clock). The key RAM's read address is stage R's slot register.
+* write side: the block RAM's write address is the allocation register (a copy per slice); the
+  link RAM's write address and data are the registers of the link written a cycle after its
+  append.
+* formed in the cycle of use, each with few macro pins: the row enables (a gate per row of
+  macros, one macro pin each), from the pick, the block taken and the free FIFO's push, all late
+  in the cycle through the AES admission; the block RAM's write data is the item input, a
+  register in the formatter (16 macro pins per bit at zonal-gateway).
 
-``make synth UNIT=top CONFIG=bc`` (slow corner, 2.0 ns core clock, before placement, ideal
-clocks): the chaining unit's worst setup path is this one, +616.5 ps: 404 ps from the AES's
-round counter to the unit's port, 222 ps of pick logic, 657 ps in the NAND2x1 that drives the
-20 macro pins of one address bit (100 fF), 50 ps of macro setup; the whole engine's worst
-register-to-register path, +405.0 ps, lies in the context store. With the grids of fewest bits
-the same path was -546.2 ps (1,317 ps in an AO21x2 driving 81 loads). At zonal-gateway the
-pool has four times the entries: 48 + 16 + 16 = 80 macro pins per address bit on the grids of
-fewest macros, the load that failed at body-controller, behind the unrolled AES's registered
-output valid: ``make synth UNIT=top`` gives -2,124.2 ps on it (2,604 ps in one AND4x1 of 81
-loads after 778 ps of logic from the slot counts; ``known-issues.rst``). A pool address from a
-register, or a buffer tree that the flow builds only at placement, is needed there.
+The pool RAMs keep the grid of fewest macros (``FewestMacros`` of ``jice_ram_2p`` and
+``jice_ram_fifo``): fewer loads per bit than the grid of fewest bits (``fakeregfile_32x46``), and
+less area.
+
+Measured by ``make synth UNIT=core`` (the crypto core with this unit; slow corner, 2.0 ns core
+clock, before placement, ideal clocks, port delays 30 % of the period), worst setup slack in ps:
+
+==========================  ======================================  ============================
+Paths                       zonal-gateway                           body-controller
+==========================  ======================================  ============================
+core, register to register  +248.5 (H-power table read)             +429.7 (AES round counter
+                                                                    to the H-power table)
+core, with port delays      +177.3 (in this unit, next line)        +132.6 (item input to the
+                                                                    AES)
+unit, with port delays      +177.3 (inline item input, admission,   not queried
+                            pick, free FIFO write pointer)
+unit, register to register  +596.5 (a slot's busy flag, in_ready,   +834.9 (AES round counter,
+                            admission, pick, free FIFO pointer)     return, pending count)
+pool RAM address and data   +1,291.8 to +1,309.9 (a flop and its    +1,648.8 to +1,692.6
+                            INVx1 into 16 macro pins, 525 ps)
+block RAM read enables      +332.0 (from the inline item input)     +640.6
+==========================  ======================================  ============================
+
+The whole engine (``make synth UNIT=top``) was not run on this RTL. Area of this unit in the same
+runs: 26,184.7 um^2 at zonal-gateway, 7,306.1 um^2 at body-controller, of which the block RAM
+slices take 3 x 4,536.1 and 3 x 1,161.7 um^2 (macros and hold registers) and the link RAM's and
+the free FIFO's grids 4,442.8 and 1,115.9 um^2 each.
 
 Handshakes and assertions
 =========================
@@ -242,11 +295,21 @@ Handshakes and assertions
   per slot, a free slot holds nothing (``FreeEmpty_A``), the blocks in flight counted two ways
   agree (``InFlightCount_A``), a MAC names a live message of its slot (``MacLive_A``), a zeroed
   key row belongs to an idle slot (``ScrubIdle_A``).
-* Pool credits: every entry is pending in a slot, in the free FIFO or not yet handed out
-  (``PoolCredits_A``); the free FIFO has room for every return and an entry for every take
-  (``FreePushRoom_A``, ``FreePopValid_A``), and its count agrees with pushes minus pops
-  (``FreeCount_A``); no pick of the slot whose head is reloaded from the link RAM
-  (``HeadUpdNoPick_A``).
+* Pool credits: every entry is pending in a slot, in the free FIFO, in the allocation register
+  or not yet handed out (``PoolCredits_A``); the free FIFO has room for every return and an
+  entry for every take (``FreePushRoom_A``, ``FreePopValid_A``), and its count agrees with
+  pushes minus pops (``FreeCount_A``); no pick of the slot whose head is reloaded from the link
+  RAM (``HeadUpdNoPick_A``).
+* Stage R, in every cycle: its address registers hold the head entry of its slot, never one
+  reloaded from the link RAM in that cycle (``PickHead_A``, ``HeadNext_A``); a slot chosen by
+  the round robin is the choice of the round robin on that cycle's registers, and stage R is
+  empty only when no slot is ready (``PickRr_A``, ``PickNone_A``). Unrolled: the continuing slot
+  is exactly the slot whose block leaves the AES in that cycle with a pending block
+  (``PickFast_A``, ``PickFastSlot_A``), and the delay line names every chained block that is not
+  a last one in the cycle before it leaves (``RetLead_A``, ``RetLeadBack_A``: the AES's fixed
+  latency, as the unit relies on it). Iterative: the slot whose block left in the cycle before
+  with a pending block is stage R's, and only it continues (``PickCont_A``,
+  ``PickContBack_A``).
 
 Key material
 ============
@@ -280,100 +343,72 @@ Verification
 * ``dv/unit/core``: from its random sections on, 30 % of the look-aside jobs are CMAC jobs
   (generate and verify, MAC lengths 1 to 16, forged MACs, read errors), mixed with GCM jobs and
   inline frames, expected results from SP 800-38B written in that testbench.
-* ``make formal``: ``dv/formal/cmac_chain`` at body-controller with ``Slots`` = 2, reset in the
-  first cycle only (see "What was run"). The concurrent forms of its properties are the
-  unit's assertions, run by the unit tests above.
+* ``make formal``: ``dv/formal/cmac_chain`` at body-controller (iterative AES: the AES returns
+  a slot with a block in it at any time) with ``Slots`` = 2, a pool of 4 blocks, reset in the
+  first cycle only: the request, block-count and MAC properties by k-induction with the
+  wrapper's lemmas (a ghost record per pool entry: lists, free entries and the allocation
+  register, jobs, last blocks, stage R), the cover run at a pool of 8 (see "What was run"). The
+  fast path of the unrolled AES (the delay line) is not in a proof; its checks are the unit's
+  assertions above, run by ``dv/unit/cmac``. The concurrent forms of the proofs' properties are
+  the unit's assertions, run by the unit tests above.
 
 What was run
 ============
 
-On the RTL before the timing change of section "Timing" (the block pool of section
-"Microarchitecture"), with ``dv/bin/run_test`` unless a make target is named:
+On this RTL (the registered pick of section "Microarchitecture", "Issue", and the pool of
+section "Timing"), with ``dv/bin/run_test`` unless a make target is named:
 
-* ``cmac_zgw`` and ``cmac_bc`` (``dv/unit/cmac``, ``dv/unit/cmac_bc``): passed, every MAC
-  matched (zonal-gateway 3,346 jobs and 12 appendix D MACs, body-controller 1,767 jobs and 8).
-  Printed by the unit test (the chaining unit alone, AES input free): one 4 KiB message alone
-  57.004 cycles per block at both configurations (LA + 1 = 57); eight 4 KiB messages interleaved
-  in round robin 7.996 blocks per 57 cycles at zonal-gateway, 3.831 at body-controller (the
-  iterative AES's four blocks in its loop are the limit); 16-byte messages back to back 3.502
-  and 12.675 cycles per job; 64-byte AES-256 messages 10.170 and 56.057 cycles per job, all
-  slots busy. Eight 4 KiB messages sent whole one after the other, as the formatter sends
-  them (zonal-gateway; the test requires at least 6.5): 7.125 blocks per 57 cycles, the pool's
-  figure (each message starts when its first block is in, 256 cycles after the one before).
-* ``make perf`` folder ``top_perf_next`` (zonal-gateway, 50-cycle reads; on this RTL before a
-  whitespace-only edit of ``jice_cmac_chain.sv``): ``cmac16_mac4_key_change_cycles_per_job``
-  5.884 (target 10, met), ``cmac64_aes256_key_change_cycles_per_job`` 9.937 (target 16, met),
-  ``cmac_4k_alone_blocks_per_aes_latency`` 0.988 blocks per 57 cycles (INFO: one block per
-  AES latency, the window from the doorbell to the completion record), and
-  ``cmac_4k_x8_blocks_per_aes_latency`` 6.957 (target 8, missed: listed,
-  ``doc/known-issues.rst``); ``inline_xpn_first_beat_latency`` 72 (met) in the same run. The
-  test ends KNOWN-FAIL on that one MISSED line.
-* ``top_cmac_random`` (zonal-gateway, seed 33): passed: 167 CMAC and 181 GCM jobs, 31 with bus
-  errors, 15 key installs under traffic, 6 flush rounds, every job matched the reference model,
-  engine idle at the end. Longest wait of a queue for its next completion 15,168 cycles (the
-  watchdog's limit 43,947), longest gap without a write burst while the formatter held a job
-  8,064 cycles; the run took 247,728 ns of simulated time. On the RTL before the block pool the
-  same seed took 687,378 ns, its longest gap without a write burst was 13,360 cycles (one
-  4 KiB message chaining while the item stream stood), and the software's own wait on queue 0
-  failed ("no completion within 20000 APB cycles"): the stall of the known problem, whose cause
-  was each CMAC message of more than four blocks holding the formatter's item stream for its
-  whole chain (one block per 57 cycles) while every queue's jobs waited behind it. The new
-  per-queue watchdog was not run on that RTL.
-* ``top_cmac_random_bc`` (body-controller, seed 34): passed: 184 CMAC and 151 GCM jobs, 38 with
-  bus errors, 42 key installs, 6 flush rounds, every job matched, engine idle at the end;
-  longest wait of a queue 12,352 cycles (limit 43,947), longest gap without a write burst
-  10,048; 432,228 ns of simulated time (737,888 ns on the RTL before the pool).
-* ``top_cmac_vectors_bc``: passed: 204 vectors of the cryptography package's CMAC matched (101
-  AES-192 vectors skipped, not built at body-controller) and the directed malformed-descriptor
-  cases.
-* ``top_perf_next_bc`` (body-controller, INFO lines): 23.549 cycles per 16-byte job, 81.686 per
-  64-byte AES-256 job, one 4 KiB message 0.987 blocks per 57 cycles, two 4 KiB messages on
-  the two queues 1.901; passed.
-* ``top_cmac_vectors`` (zonal-gateway): passed: all 305 vectors of the cryptography package's
-  CMAC (every key size, messages of 0 to 65,535 bytes, every MAC length, forged MACs) and the
-  directed cases, 330 checks; its first run was stopped by the wall-clock limit of 900 s on the
-  loaded machine, the rerun took 1,085 s (the folder's limit is now 1,800 s). Since then the
-  zonal-gateway run skips the two 65,535-byte cases (``+cmac_max_message=9216``), which
-  ``top_cmac_vectors_bc`` runs (test plan).
-* ``core_zgw`` and ``core_bc`` (the crypto core's unit tests, CMAC jobs among their random
-  sections): passed.
-* ``core_macro`` (the crypto core's unit test with the ASAP7 macro and clock-gate models, so the
-  pool, link RAM and free FIFO on the register-file macro models): passed. On the RTL before the pool, the full run of every test gave
-  ``top_cmac_vectors_bc`` passed and ``top_cmac_random_bc`` with every job matched but one
-  error, the idle probe missing from its build (now in its file list).
-* ``make lint`` and ``make elab``: clean.
-* ``make formal`` files, each run alone with a 1,500 s bound (``sby`` in the build folder, not
-  through ``make formal``): ``cmac_chain_slot`` (AesSlot_A, AesHold_A) proved by abc pdr in
-  7 s. ``cmac_chain_count`` (Blocks_A) and ``cmac_chain_mac`` (MacLive_A) prove with inductive
-  lemmas in their wrappers: the block count by abc pdr at a pool of 8 (17 s of CPU time), the
-  MAC property by 3-step k-induction at a pool of 4, the smallest the unit allows (8 s); at a
-  pool of 8 its induction step was not decided in 10 minutes (``formal.rst``).
-
-After the timing change (the pick's head candidates and the pool RAMs' macro grids):
-
-* Equivalence of the unit before and after the change, flop mapping (Yosys ``read_slang``,
-  ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``; not a make target) at
-  body-controller with ``Slots`` = 6 and ``PoolBlocks`` = 16: all 24,176 ``$equiv`` cells
-  proved. Outside the ASAP7 build the unit is cycle for cycle the one measured above.
-* ``cmac_zgw`` and ``cmac_bc``: passed, every MAC matched (zonal-gateway 3,354 jobs and 12
-  appendix D MACs, body-controller 1,775 jobs and 8), with the figures above except, at
-  body-controller, the 16-byte figure: 12.623 cycles per job (the list above gives 3,346 and
-  1,767 jobs and 12.675 cycles, measured on an earlier commit; with the unit proved equivalent
-  the difference lies in other files changed since, not traced).
-* ``core_macro``: passed (the pool's three RAMs on the ``fakeregfile_128x64`` grid models).
+* ``cmac_zgw`` (``dv/unit/cmac``, seed 71): passed, 3,354 jobs and the 12 appendix D MACs matched,
+  every assertion of the unit on (among them ``PickRr_A``, ``PickFast_A`` and ``RetLead_A``:
+  stage R held the pick rule's choice on its own cycle's registers in every cycle, the fast path
+  included). Printed (the chaining unit alone, AES input free): one 4 KiB message alone 57.004
+  cycles per block (LA + 1 = 57); eight 4 KiB messages interleaved in round robin 7.996 blocks
+  per 57 cycles; eight sent whole one after the other, as the formatter sends them (the test
+  requires at least 6.5), 7.125; 16-byte messages back to back 3.502 cycles per job; 64-byte
+  AES-256 messages 10.170 cycles per job, all 24 slots busy. The same test on the RTL before the
+  registered pick gave the same figures and job counts.
+* ``cmac_bc`` (``dv/unit/cmac_bc``, seed 72): passed, 1,775 jobs and 8 appendix D MACs matched.
+  One 4 KiB message alone 58.000 cycles per block (the iterative AES's 4 Nr + 2, section
+  "Latency"); eight interleaved 3.864 blocks per 57 cycles (the iterative AES's four blocks in
+  its loop are the limit); eight sent whole 3.618; 16-byte messages 12.662 cycles per job;
+  64-byte AES-256 messages 56.057. On the RTL before the registered pick the same seed gave
+  57.004, 3.831, 3.593, 12.623 and 56.057 (from the first figure on the cycles differ, and with
+  them the random draws, here the mix of key sizes, of the later phases).
+* ``make perf`` folder ``top_perf_next`` (zonal-gateway, 50-cycle reads):
+  ``cmac16_mac4_key_change_cycles_per_job`` 5.884 (target 10, met),
+  ``cmac64_aes256_key_change_cycles_per_job`` 9.937 (target 16, met),
+  ``cmac_4k_alone_blocks_per_aes_latency`` 0.988 blocks per 57 cycles (INFO: one block per AES
+  latency, the window from the doorbell to the completion record) and
+  ``cmac_4k_x8_blocks_per_aes_latency`` 6.957 (target 8, missed: listed in the known issues);
+  ``inline_xpn_first_beat_latency`` 72 (met). The test ends KNOWN-FAIL on that one MISSED line.
+* ``top_perf_next_bc`` (body-controller, INFO lines): 23.549 cycles per 16-byte job, 80.020 per
+  64-byte AES-256 job, one 4 KiB message 0.971 blocks per 57 cycles, two 4 KiB messages on the
+  two queues 1.871; passed. On the RTL before the registered pick: 23.549, 81.686, 0.987 and
+  1.901.
+* ``top_cmac_random`` (zonal-gateway, seed 33): passed: 151 CMAC and 201 GCM jobs, 28 with bus
+  errors, 9 key installs under traffic, 6 flush rounds, every job matched the reference model,
+  engine idle at the end; longest wait of a queue for its next completion 14,528 cycles (the
+  watchdog's limit 43,947), longest gap without a write burst while a job was held 8,960
+  cycles; 102,229 core cycles. Its log matches line for line that of the RTL before the
+  registered pick.
+* ``top_cmac_random_bc`` (body-controller, seed 34): passed: 167 CMAC and 175 GCM jobs, 44 with
+  bus errors, 40 key installs, 6 flush rounds, every job matched, engine idle at the end;
+  longest wait of a queue 14,848 cycles (limit 43,947), longest gap without a write burst 9,472;
+  248,874 core cycles.
+* ``top_cmac_vectors`` (zonal-gateway): passed, 328 passed, 0 failed: the cryptography package's
+  CMAC vectors (305, the two 65,535-byte cases skipped by ``+cmac_max_message=9216``) and the
+  directed cases; 126,799 core cycles.
+* ``top_cmac_vectors_bc``: passed, 231 passed, 0 failed (101 cases skipped: AES-192, not built
+  at body-controller), the two 65,535-byte cases among them; 855,279 core cycles.
 * ``dv/formal/run_formal cmac_chain_slot cmac_chain_count cmac_chain_mac cmac_chain_cover``:
-  three proved (3, 26 and 9 s), the cover file reached all its cover points (10 s).
-* ``top_perf_next``: the same figures as above, ``cmac16_mac4_key_change_cycles_per_job`` 5.884
-  (met), ``cmac64_aes256_key_change_cycles_per_job`` 9.937 (met),
-  ``cmac_4k_alone_blocks_per_aes_latency`` 0.988 (INFO), ``cmac_4k_x8_blocks_per_aes_latency``
-  6.957 (target 8, missed: the listed known failure), ``inline_xpn_first_beat_latency`` 72
-  (met); KNOWN-FAIL on that one MISSED line.
+  three proved by k-induction (6, 7 and 7 s), the cover file reached all its cover points
+  (10 s). At a pool of 8 with abc pdr, as these proofs ran before the registered pick, the
+  request and block-count proofs were not decided in 1,200 s (the limit of ``make formal``);
+  with the lemmas at a pool of 8, k-induction and abc pdr were not decided in 900 s either.
+* ``make synth UNIT=core`` and ``make synth UNIT=core CONFIG=bc``: passed, section "Timing".
 * ``make lint``: clean.
-* ``make synth UNIT=top CONFIG=bc``: section "Timing".
 
-Not run after the timing change: ``top_cmac_random``, ``top_cmac_random_bc``,
-``top_cmac_vectors_bc``, ``top_perf_next_bc``, ``core_zgw``, ``core_bc``, ``core_share`` and
-``core_share_bc``, and a wrapper test (``dv/unit/ram_asap7``) of a grid with ``FewestMacros``.
-Not run at all: ``make perf`` as a whole (only its CMAC and XPN folders ``top_perf_next`` and
-``top_perf_next_bc``), ``make coverage``, ``make mutants``, synthesis of the unit alone and of
-the zonal-gateway engine with the block pool (its area and timing there are not measured).
+Not run on this RTL: ``make synth UNIT=top`` (either configuration) and ``make gatesim``,
+``make perf`` as a whole (only its CMAC and XPN folders), ``make coverage``, ``make mutants``,
+``core_share`` and ``core_share_bc``, the other top-level tests; no proof covers the fast path of
+the unrolled AES (the delay line), which the unit test's assertions check.
