@@ -343,14 +343,15 @@ Verification
 * ``dv/unit/core``: from its random sections on, 30 % of the look-aside jobs are CMAC jobs
   (generate and verify, MAC lengths 1 to 16, forged MACs, read errors), mixed with GCM jobs and
   inline frames, expected results from SP 800-38B written in that testbench.
-* ``make formal``: ``dv/formal/cmac_chain`` at body-controller (iterative AES: the AES returns
-  a slot with a block in it at any time) with ``Slots`` = 2, a pool of 4 blocks, reset in the
-  first cycle only: the request, block-count and MAC properties by k-induction with the
-  wrapper's lemmas (a ghost record per pool entry: lists, free entries and the allocation
-  register, jobs, last blocks, stage R), the cover run at a pool of 8 (see "What was run"). The
-  fast path of the unrolled AES (the delay line) is not in a proof; its checks are the unit's
-  assertions above, run by ``dv/unit/cmac``. The concurrent forms of the proofs' properties are
-  the unit's assertions, run by the unit tests above.
+* ``make formal``: ``dv/formal/cmac_chain`` at body-controller with ``Slots`` = 2, a pool of 4
+  blocks, reset in the first cycle only, by k-induction with the wrapper's lemmas (a ghost
+  record per pool entry: lists, free entries and the allocation register, jobs, last blocks,
+  stage R): the request, block-count and MAC properties with the AES returning a slot that has
+  a block in it at any time (the iterative AES), and all three at once with the AES returning
+  every request 3 cycles after it was taken (``cmac_chain_fixed``: ``AesFixedLatency`` = 3, the
+  delay line and the fast path, its lemma tying the AES's pipeline to the delay line); a cover
+  run of each kind at a pool of 8 (see "What was run"). The concurrent forms of the proofs'
+  properties are the unit's assertions, run by the unit tests above.
 
 What was run
 ============
@@ -400,15 +401,22 @@ section "Timing"), with ``dv/bin/run_test`` unless a make target is named:
   directed cases; 126,799 core cycles.
 * ``top_cmac_vectors_bc``: passed, 231 passed, 0 failed (101 cases skipped: AES-192, not built
   at body-controller), the two 65,535-byte cases among them; 855,279 core cycles.
-* ``dv/formal/run_formal cmac_chain_slot cmac_chain_count cmac_chain_mac cmac_chain_cover``:
-  three proved by k-induction (6, 7 and 7 s), the cover file reached all its cover points
-  (10 s). At a pool of 8 with abc pdr, as these proofs ran before the registered pick, the
-  request and block-count proofs were not decided in 1,200 s (the limit of ``make formal``);
-  with the lemmas at a pool of 8, k-induction and abc pdr were not decided in 900 s either.
+* ``dv/formal/run_formal cmac_chain_slot cmac_chain_count cmac_chain_mac cmac_chain_cover
+  cmac_chain_fixed cmac_chain_fixed_cover``: four proved by k-induction (7, 6, 7 and 8 s), both
+  cover files reached all their cover points (10 and 14 s; the fixed-latency one includes a pick
+  in the cycle the slot's block leaves the AES, with a successor to read). On this RTL at a pool
+  of 8 blocks the request and block-count proofs were not decided in 1,200 s (the limit of
+  ``make formal``) by abc pdr without the lemmas, nor in 900 s with them (abc pdr, k-induction).
+  Two faults planted in copies of the unit (the delay line one stage short; stage R's choice
+  taken as if no pick happened) fail ``cmac_chain_fixed``: a base-case trace at step 1, and a
+  bounded check at step 7.
+* ``core_zgw``, ``core_bc`` (the crypto core's unit tests, CMAC jobs among their random
+  sections), ``core_macro`` (the crypto core on the ASAP7 macro and clock-gate models, so the
+  pool's slices, link RAM and free FIFO on the ``fakeregfile_128x64`` grid models) and
+  ``cmac_tag``: passed.
 * ``make synth UNIT=core`` and ``make synth UNIT=core CONFIG=bc``: passed, section "Timing".
 * ``make lint``: clean.
 
 Not run on this RTL: ``make synth UNIT=top`` (either configuration) and ``make gatesim``,
 ``make perf`` as a whole (only its CMAC and XPN folders), ``make coverage``, ``make mutants``,
-``core_share`` and ``core_share_bc``, the other top-level tests; no proof covers the fast path of
-the unrolled AES (the delay line), which the unit test's assertions check.
+``core_share`` and ``core_share_bc``, the other top-level tests.

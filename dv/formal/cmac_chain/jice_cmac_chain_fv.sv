@@ -24,6 +24,8 @@ module jice_cmac_chain_fv
 #(
   parameter int unsigned Slots = 2,
   parameter int unsigned PoolBlocks = 8,
+  // the AES's fixed latency of JICE_FV_FIXED (the unit's fast path), 0 otherwise
+  parameter int unsigned AesFixedLatency = 0,
   localparam jice_cfg_t Cfg = JiceCfgBodyController,
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
   localparam int unsigned JobTagWidth = jice_job_tag_width(Cfg),
@@ -51,9 +53,10 @@ module jice_cmac_chain_fv
   logic                   busy;
 
   jice_cmac_chain #(
-    .Cfg       (Cfg),
-    .Slots     (Slots),
-    .PoolBlocks(PoolBlocks)
+    .Cfg            (Cfg),
+    .Slots          (Slots),
+    .PoolBlocks     (PoolBlocks),
+    .AesFixedLatency(AesFixedLatency)
   ) u_dut (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -121,6 +124,28 @@ module jice_cmac_chain_fv
       blocks_q <= blocks_q + 8'(in_take) - 8'(aes_take);
     end
   end
+
+`ifdef JICE_FV_FIXED
+  // Fixed latency: the requests taken, by the cycles since; the last stage returns now
+  localparam int unsigned Lat = AesFixedLatency;
+  logic [Lat-1:0]       pipe_valid_q;
+  logic [Lat-1:0]       pipe_last_q;
+  logic [SlotWidth-1:0] pipe_slot_q[Lat];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= Lat'({pipe_valid_q, aes_take});
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    pipe_last_q    <= Lat'({pipe_last_q, aes_meta.last});
+    pipe_slot_q[0] <= SlotWidth'(aes_meta.slot);
+    for (int unsigned k = 1; k < Lat; k++) begin
+      pipe_slot_q[k] <= pipe_slot_q[k-1];
+    end
+  end
+`endif
 
   /* verilator lint_off PROCASSINIT */  // read_slang takes an initial state only this way
   logic init_q = 1'b1;
@@ -340,9 +365,46 @@ module jice_cmac_chain_fv
         free_ok &= u_dut.blk_wr_addr[b] == u_dut.alloc_idx;
       end
     end
+`ifdef JICE_FV_FIXED
+    // the AES's pipeline: a slot's block in it once, as the unit's delay line names it (blocks
+    // that are not a message's last)
+    for (int unsigned k = 0; k < Lat; k++) begin
+      if (pipe_valid_q[k]) begin
+        pick_ok &= issued_q[pipe_slot_q[k]] && (issued_last_q[pipe_slot_q[k]] == pipe_last_q[k]);
+        for (int unsigned m = 0; m < Lat; m++) begin
+          if ((m != k) && pipe_valid_q[m]) pick_ok &= pipe_slot_q[m] != pipe_slot_q[k];
+        end
+      end
+      if (k + 1 < Lat) begin
+        pick_ok &= u_dut.g_lead.lead_valid_q[k] == (pipe_valid_q[k] && !pipe_last_q[k]);
+        if (pipe_valid_q[k] && !pipe_last_q[k]) begin
+          pick_ok &= u_dut.g_lead.lead_slot_q[k] == pipe_slot_q[k];
+        end
+      end
+    end
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (issued_q[s]) begin
+        n = '0;
+        for (int unsigned k = 0; k < Lat; k++) begin
+          if (pipe_valid_q[k] && (pipe_slot_q[k] == slot_t'(s))) n = n + 8'd1;
+        end
+        pick_ok &= n == 8'd1;
+      end
+    end
+    // stage R's continuing slot is the one whose block returns now, with a pending block
+    if (u_dut.r_cont_q) begin
+      pick_ok &= u_dut.r_valid_q && pipe_valid_q[Lat-1] && !pipe_last_q[Lat-1] &&
+                 (pipe_slot_q[Lat-1] == u_dut.r_slot_q) && u_dut.busy_q[u_dut.r_slot_q] &&
+                 (u_dut.cnt_q[u_dut.r_slot_q] != '0);
+    end
+`endif
     if (u_dut.r_valid_q) begin
-      pick_ok &= u_dut.ready_vec[u_dut.r_slot_q] &&
-                 !(u_dut.head_upd_q && (u_dut.head_upd_slot_q == u_dut.r_slot_q)) &&
+`ifdef JICE_FV_FIXED
+      if (!u_dut.r_cont_q) pick_ok &= u_dut.ready_vec[u_dut.r_slot_q];
+`else
+      pick_ok &= u_dut.ready_vec[u_dut.r_slot_q];
+`endif
+      pick_ok &= !(u_dut.head_upd_q && (u_dut.head_upd_slot_q == u_dut.r_slot_q)) &&
                  (u_dut.r_head_link_q == u_dut.head_q[u_dut.r_slot_q]) &&
                  (u_dut.r_head_free_q == u_dut.head_q[u_dut.r_slot_q]);
       for (int unsigned b = 0; b < 3; b++) begin
@@ -365,6 +427,12 @@ module jice_cmac_chain_fv
       InFirst_M : assume (!in_valid_i || !in_item_i.hash_first || !live_q[in_item_i.job]);
       InLater_M : assume (!in_valid_i || in_item_i.hash_first || open_q[in_item_i.job]);
       RetSlot_M : assume (!ret_valid_i || ret_slot_ok);
+`ifdef JICE_FV_FIXED
+      // The AES returns each request a fixed number of cycles after it was taken
+      RetFixed_M : assume ((ret_valid_i == pipe_valid_q[Lat-1]) &&
+                           (!ret_valid_i || ((SlotWidth'(ret_meta_i.slot) == pipe_slot_q[Lat-1]) &&
+                                             (ret_meta_i.last == pipe_last_q[Lat-1]))));
+`endif
 `ifdef JICE_FV_LEMMAS
       // Lemmas (inductive form, above): every pool entry is pending, in the free FIFO, in the
       // allocation register or not yet handed out; the lists, the pool, the jobs, the blocks in
@@ -381,28 +449,41 @@ module jice_cmac_chain_fv
       Last_A : assert (last_ok);
       Pick_A : assert (pick_ok);
 `endif
-`ifndef JICE_FV_COUNT
-      // One block in flight per slot, slot in range
+`ifdef JICE_FV_FIXED
+      // The fixed latency (cmac_chain_fixed.sby): all the claims below at once
       AesSlot_A : assert (!aes_valid || ((32'(aes_meta.slot) < Slots) &&
                                          !issued_q[SlotWidth'(aes_meta.slot)]));
-      // A refused request is held (meta; the operands come from RAM read registers)
       AesHold_A : assert (!aes_wait_q || (aes_valid && aes_meta == aes_meta_q));
+      MacLive_A : assert (!mac_valid || (live_q[mac_job] && !open_q[mac_job]));
+      Blocks_A : assert (blocks_q <= 8'(PoolBlocks + 1));
+      BlocksPending_A : assert (blocks_q == pend_sum + 8'(u_dut.i_valid_q));
 `elsif JICE_FV_MAC
       // A MAC ends a complete message in progress
       MacLive_A : assert (!mac_valid || (live_q[mac_job] && !open_q[mac_job]));
-`else
+`elsif JICE_FV_COUNT
       // The blocks taken and not yet in the AES fit the regions and stage I: no block is
       // lost from the count and none is issued twice
       Blocks_A : assert (blocks_q <= 8'(PoolBlocks + 1));
       // Lemma (inductive form): those blocks are the slots' pending counts and stage I
       BlocksPending_A : assert (blocks_q == pend_sum + 8'(u_dut.i_valid_q));
+`else
+      // One block in flight per slot, slot in range
+      AesSlot_A : assert (!aes_valid || ((32'(aes_meta.slot) < Slots) &&
+                                         !issued_q[SlotWidth'(aes_meta.slot)]));
+      // A refused request is held (meta; the operands come from RAM read registers)
+      AesHold_A : assert (!aes_wait_q || (aes_valid && aes_meta == aes_meta_q));
 `endif
 `ifdef JICE_FV_COVER
-      // Non-vacuity (cmac_chain_cover.sby): a MAC; both slots with pending blocks; the fast
-      // path; every pool entry pending and a block refused for want of one; an entry reused
+      // Non-vacuity (cmac_chain_cover.sby, cmac_chain_fixed_cover.sby): a MAC; both slots with
+      // pending blocks; a pick of the continuing slot (fixed latency: also in the cycle its block
+      // leaves the AES, with a successor to read); every pool entry pending and a block refused
+      // for want of one; an entry reused
       MacOut_C : cover (mac_valid);
       TwoSlots_C : cover ((u_dut.cnt_q[0] != '0) && (u_dut.cnt_q[1] != '0));
       ContPick_C : cover (u_dut.pick && u_dut.r_cont_q);
+`ifdef JICE_FV_FIXED
+      FastPick_C : cover (u_dut.pick_fast && (u_dut.cnt_q[u_dut.r_slot_q] >= 2));
+`endif
       PoolFull_C : cover (!u_dut.init_left_q && (u_dut.free_count == '0) &&
                           !u_dut.alloc_valid_q && in_valid_i && !in_ready);
       Reuse_C : cover (u_dut.free_pop);
