@@ -334,8 +334,9 @@ Verification
   to 1,000 bytes), messages back to back and interleaved (up to ``Slots`` open), filler slots
   that take the AES input ahead of the chain at 0, 30 and 80 % of the cycles, gaps. Checked:
   every MAC by job tag against the testbench's CMAC, one MAC per message, every slot busy at
-  least once, chain requests that lost the AES input, ``busy_o`` low at the end, all assertions
-  of the unit on.
+  least once, chain requests that lost the AES input, the pool's fast path (unrolled AES), a
+  link read in the cycle the link is written and (body-controller) an entry handed out past the
+  empty free FIFO each taken, ``busy_o`` low at the end, all assertions of the unit on.
 * ``dv/unit/cmac_tag``: the tag unit's joins (GCM and CMAC entries in one job order, MACs out of
   order, a MAC arriving while its info waits, truncation to 1, 9, 12 and 16 bytes, a forged
   verify) and the job check (another job's tag, a LEN info on a CMAC entry, a CMAC info on a
@@ -366,13 +367,17 @@ section "Timing"), with ``dv/bin/run_test`` unless a make target is named:
   cycles per block (LA + 1 = 57); eight 4 KiB messages interleaved in round robin 7.996 blocks
   per 57 cycles; eight sent whole one after the other, as the formatter sends them (the test
   requires at least 6.5), 7.125; 16-byte messages back to back 3.502 cycles per job; 64-byte
-  AES-256 messages 10.170 cycles per job, all 24 slots busy. The same test on the RTL before the
-  registered pick gave the same figures and job counts.
+  AES-256 messages 10.170 cycles per job, all 24 slots busy; 19,691 picks in the cycle the
+  block leaves the AES, 196 link reads served from the link being written (the test requires
+  both). The same test on the RTL before the registered pick gave the same figures and job
+  counts.
 * ``cmac_bc`` (``dv/unit/cmac_bc``, seed 72): passed, 1,775 jobs and 8 appendix D MACs matched.
   One 4 KiB message alone 58.000 cycles per block (the iterative AES's 4 Nr + 2, section
   "Latency"); eight interleaved 3.864 blocks per 57 cycles (the iterative AES's four blocks in
   its loop are the limit); eight sent whole 3.618; 16-byte messages 12.662 cycles per job;
-  64-byte AES-256 messages 56.057. On the RTL before the registered pick the same seed gave
+  64-byte AES-256 messages 56.057; 31 link reads served from the link being written, 2,452
+  returned entries handed out past the empty free FIFO (the eight messages fill the pool of 512;
+  the test requires both). On the RTL before the registered pick the same seed gave
   57.004, 3.831, 3.593, 12.623 and 56.057 (from the first figure on the cycles differ, and with
   them the random draws, here the mix of key sizes, of the later phases).
 * ``make perf`` folder ``top_perf_next`` (zonal-gateway, 50-cycle reads):
@@ -403,8 +408,10 @@ section "Timing"), with ``dv/bin/run_test`` unless a make target is named:
   at body-controller), the two 65,535-byte cases among them; 855,279 core cycles.
 * ``dv/formal/run_formal cmac_chain_slot cmac_chain_count cmac_chain_mac cmac_chain_cover
   cmac_chain_fixed cmac_chain_fixed_cover``: four proved by k-induction (7, 6, 7 and 8 s), both
-  cover files reached all their cover points (10 and 14 s; the fixed-latency one includes a pick
-  in the cycle the slot's block leaves the AES, with a successor to read). On this RTL at a pool
+  cover files reached all their cover points (11 and 17 s), among them a link read in the cycle
+  the link is written, an entry handed out past the empty free FIFO while a block waits, and,
+  at the fixed latency, a pick in the cycle the slot's block leaves the AES with a successor to
+  read. On this RTL at a pool
   of 8 blocks the request and block-count proofs were not decided in 1,200 s (the limit of
   ``make formal``) by abc pdr without the lemmas, nor in 900 s with them (abc pdr, k-induction).
   Two faults planted in copies of the unit (the delay line one stage short; stage R's choice

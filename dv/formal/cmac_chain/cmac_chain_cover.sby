@@ -1,7 +1,8 @@
 # Cover run of the jice_cmac_chain proofs (the wrapper's JICE_FV_COVER points) at
 # body-controller with Slots = 2 and a pool of 8 blocks, under the proofs' assumptions: a MAC,
 # both slots with pending blocks, a pick of the slot whose block left the AES, the pool full
-# with a block refused, an entry reused (bounded: smtbmc yices, 40 solver steps).
+# with a block refused, an entry reused, a link read as it is written, a returned entry handed
+# out past the empty free FIFO (bounded: smtbmc yices, 40 solver steps).
 # Run from this directory (dv/formal/run_formal does).
 [options]
 mode cover

@@ -1,8 +1,9 @@
 # Cover run of the fast-path proof of jice_cmac_chain (cmac_chain_fixed.sby) at body-controller
 # with Slots = 2, a pool of 8 blocks and an AES latency of 3 cycles, under its assumptions: a
 # MAC, both slots with pending blocks, a pick of a slot in the cycle its block leaves the AES
-# with a successor to read, the pool full with a block refused, an entry reused (bounded: smtbmc
-# yices, 40 solver steps).
+# with a successor to read, the pool full with a block refused, an entry reused, a link read as
+# it is written, a returned entry handed out past the empty free FIFO (bounded: smtbmc yices, 40
+# solver steps).
 # Run from this directory (dv/formal/run_formal does).
 [options]
 mode cover

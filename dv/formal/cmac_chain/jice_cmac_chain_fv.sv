@@ -477,7 +477,8 @@ module jice_cmac_chain_fv
       // Non-vacuity (cmac_chain_cover.sby, cmac_chain_fixed_cover.sby): a MAC; both slots with
       // pending blocks; a pick of the continuing slot (fixed latency: also in the cycle its block
       // leaves the AES, with a successor to read); every pool entry pending and a block refused
-      // for want of one; an entry reused
+      // for want of one; an entry reused; a link read in the cycle the link is written; an
+      // entry freed by a pick handed out past the empty free FIFO while a block waits
       MacOut_C : cover (mac_valid);
       TwoSlots_C : cover ((u_dut.cnt_q[0] != '0) && (u_dut.cnt_q[1] != '0));
       ContPick_C : cover (u_dut.pick && u_dut.r_cont_q);
@@ -487,6 +488,8 @@ module jice_cmac_chain_fv
       PoolFull_C : cover (!u_dut.init_left_q && (u_dut.free_count == '0) &&
                           !u_dut.alloc_valid_q && in_valid_i && !in_ready);
       Reuse_C : cover (u_dut.free_pop);
+      LinkByp_C : cover (u_dut.link_rd && u_dut.link_byp);
+      AllocByp_C : cover (u_dut.alloc_byp && in_valid_i);
 `endif
     end
   end

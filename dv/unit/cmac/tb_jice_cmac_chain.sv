@@ -14,7 +14,8 @@
 // alone (cycles per block, LA + 1 at zonal-gateway required), eight 4 KiB messages interleaved
 // and sent whole in turn (blocks per LA + 1 cycles; at least 7.5 and 6.5), 16-byte and 64-byte
 // AES-256 messages back to back (cycles per job). Every job must end with one MAC; busy_o low at
-// the end. Watchdog on every wait.
+// the end; the pool's fast path (unrolled), link read from the link write and, body-controller,
+// free FIFO bypass each taken. Watchdog on every wait.
 // Plusargs: +seed=N, +jobs=N (random jobs), +max_cycles=N.
 `include "jice_assert.svh"
 module tb_jice_cmac_chain;
@@ -138,6 +139,9 @@ module tb_jice_cmac_chain;
   int unsigned     n_partial = 0;
   int unsigned     n_empty = 0;
   int unsigned     max_busy = 0;    // most slots busy at once
+  int unsigned     n_fast = 0;      // picks of a slot in the cycle its block leaves the AES
+  int unsigned     n_link_byp = 0;  // link reads of the link written in the same cycle
+  int unsigned     n_alloc_byp = 0;  // returned entries handed out past the empty free FIFO
   longint unsigned max_cycles;
   longint unsigned last_mac_cycle = 0;
   longint unsigned start_cycle = 0;
@@ -228,6 +232,9 @@ module tb_jice_cmac_chain;
         $display("@%0d block in: job tag %0d first %0d last %0d", cycle, in_item.job,
                  in_item.hash_first, in_item.hash_last);
       end
+      if (u_dut.pick_fast) n_fast++;
+      if (u_dut.link_rd && u_dut.link_byp) n_link_byp++;
+      if (u_dut.alloc_byp) n_alloc_byp++;
       nb = $countones(u_dut.busy_q);
       if (nb > max_busy) max_busy = nb;
       if (mac_valid) begin
@@ -656,6 +663,14 @@ module tb_jice_cmac_chain;
              max_busy);
     $display("jobs by key: AES-128 %0d, AES-192 %0d, AES-256 %0d; %0d empty, %0d partial",
              n_size[0], n_size[1], n_size[2], n_empty, n_partial);
+    $display("fast picks %0d, link reads of the link being written %0d, free FIFO passed by %0d",
+             n_fast, n_link_byp, n_alloc_byp);
+    // The pool's paths that the registered pick adds: the fast path (unrolled AES), a link read
+    // in the cycle the link is written, a returned entry handed out at once (pool empty: the
+    // eight 4 KiB messages fill the body-controller pool of 512 entries)
+    if (SpecAesUnrolled && (n_fast == 0)) fail("no pick in the cycle a block leaves the AES");
+    if (n_link_byp == 0) fail("no link read in the cycle the link was written");
+    if (!SpecAesUnrolled && (n_alloc_byp == 0)) fail("no entry handed out past the free FIFO");
     if (n_macs != n_jobs) fail($sformatf("%0d jobs but %0d MACs", n_jobs, n_macs));
     if (busy) fail("busy_o set at the end");
     if (max_busy < jice_cmac_slots(TbCfg)) begin
