@@ -18,7 +18,7 @@ reload cycle, a refused grant held, credit rising only at a reload, the waiting 
 top-level test runs.
 
 Beyond the cells, three proofs cover crypto core logic whose correctness rested on a written
-argument (section "Crypto core: inline GHASH take and pending-FIFO room"), three the
+argument (section "Crypto core: inline GHASH take and pending-FIFO room"), four the
 bookkeeping of the AES-CMAC chaining unit ``jice_cmac_chain`` (section "AES-CMAC chaining
 unit"), and two equivalence proofs compare RTL modules with their copies carrying a mutant of
 the mutant table (section "Equivalent mutants"; deliberate test bugs document).
@@ -86,8 +86,8 @@ Method
   (``TrackedInside_A``) and be at the output with its data once nothing is ahead
   (``TrackedHead_A``). As the solver may pick every word, this holds for all words.
 * **Engine.** Every proof uses ``abc pdr`` (property-directed reachability), which finds an
-  inductive invariant and gives an unbounded, complete proof, except ``c15`` and
-  ``cmac_chain_mac``: k-induction (``smtbmc yices``), complete as well once the base case and
+  inductive invariant and gives an unbounded, complete proof, except ``c15`` and the four
+  ``cmac_chain`` proofs: k-induction (``smtbmc yices``), complete as well once the base case and
   the induction step both pass; no result below is a bounded one.
   ``sby`` runs ABC's ``pdr`` with ``-v -l``: ``-l`` selects ABC's anytime schedule, which ends a
   pass of pdr when a slice of ABC's clock is used up and starts the next one from the clauses
@@ -159,24 +159,22 @@ c10_bc, c10_zgw                mutant miter, jice_ctx_hpow     abc pdr   PROVED 
 c15                            mutant miter, jice_wdma_agen,   smtbmc    PROVED        15 s
                                body-controller                 yices,
                                                                k-ind. 4
-cmac_chain_slot                jice_cmac_chain, body-          abc pdr   PROVED        16 s
-                               controller, Slots 2, pool 8;                            (2 s CPU)
-                               clock free
-cmac_chain_count               as above, with lemmas           abc pdr   PROVED        27 s
-                                                               -l                      (9 s CPU)
-cmac_chain_mac                 as above, pool 4, with lemmas   smtbmc    PROVED        50 s
-                                                               yices,                  (8 s CPU)
-                                                               k-ind. 3
+cmac_chain_slot                jice_cmac_chain, body-          smtbmc    PROVED        20 s
+                               controller, Slots 2, pool 4,    yices,
+                               with lemmas; clock free         k-ind. 3
+cmac_chain_count               as above                        as above  PROVED        23 s
+cmac_chain_mac                 as above                        as above  PROVED        22 s
+cmac_chain_fixed               as above, AesFixedLatency 3:    as above  PROVED        23 s
+                               all three claims at once
 =============================  ==============================  ========  ============  =======
 
 The proofs below hs_cdc were run one by one (``sby`` on each file, times on a machine with a
 load average of about 25), inside ``dv/mutants/run_mutants c10 c15`` (``EQUIVALENT`` for both,
 each with its cover run) and in ``make formal`` (below); their cover runs (``ghash_take_cover``
 bc and zgw 24 steps, ``pend_room_cover`` bc and zgw 60 steps, ``c10_cover`` 40, ``c15_cover``
-20) reached every cover point. The three ``cmac_chain`` times are of ``make formal`` at a load
-average of about 30 (``cmac_chain_count`` alone: 16 s); ``cmac_chain_cover`` (40 steps, 18 s)
-reached every cover point. The rows of ``sched_wrr``, ``pend_room``, ``c10`` and
-``cmac_chain_count`` are
+20) reached every cover point. The four ``cmac_chain`` times are of one ``make formal`` run on
+this RTL; ``cmac_chain_cover`` and ``cmac_chain_fixed_cover`` (pool of 8) reached every cover
+point. The rows of ``sched_wrr``, ``pend_room`` and ``c10`` are
 of the engines they have now (``-l``: pdr's fixed schedule, section "Method"), measured in the
 ``make formal`` run below (``pend_room_zgw``: that run and five runs of the file alone, each
 with the same invariant of 496 clauses at frame 31; wall times on two cores shared with up to
@@ -435,46 +433,29 @@ AES-CMAC chaining unit
 ======================
 
 ``dv/formal/cmac_chain`` proves the in-flight bookkeeping of ``jice_cmac_chain`` (AES-CMAC
-document) at body-controller with ``Slots`` = 2, the clock free and the clock gates of its RAM
-rows modelled (``jice_cmac_chain_fv``). Every input is free. Assumptions: reset in the first
-cycle only (no reset under traffic is proved); CMAC items only; a first block names a job tag
-with no message in progress, a later block one whose message is open; the AES returns only a
-slot that has a block in the AES, with the last flag it was issued with.
+document, "Verification", which lists the lemmas) at body-controller with ``Slots`` = 2 and a
+pool of 4 blocks (the smallest the unit allows), the clock free and the clock gates of its RAM
+rows modelled (``jice_cmac_chain_fv``), by k-induction with lemmas that read the unit's
+registers by hierarchical name (asserted and proved with the claims, never assumed). Every
+input is free. Assumptions: reset in the first cycle only (no reset under traffic is proved);
+CMAC items only; a first block names a job tag with no message in progress, a later block one
+whose message is open; the AES returns only a slot that has a block in the AES, with the last
+flag it was issued with, at any time (the iterative AES), or, in ``cmac_chain_fixed``
+(``AesFixedLatency`` = 3, the delay line and the pick in the cycle a block leaves the AES),
+exactly 3 cycles after the request was taken.
 
-cmac_chain_slot (pool of 8 blocks)
-  ``AesSlot_A`` (a request names a slot below ``Slots`` with no block in the AES) and
-  ``AesHold_A`` (a refused request is held).
-cmac_chain_count (pool of 8 blocks)
-  ``Blocks_A``: the blocks taken and not yet requested fit the pool and stage I. Lemmas:
-  ``BlocksPending_A`` (those blocks are the slots' pending counts plus stage I) and
-  ``PoolEntries_A`` (pending blocks, free FIFO entries and entries not yet handed out since
-  reset number ``PoolBlocks``).
-cmac_chain_mac (pool of 4 blocks, the smallest the unit allows)
-  ``MacLive_A``: a MAC ends a complete message in progress (its job's first and last blocks
-  were taken, no MAC of it yet). Lemmas: a ghost record per pool entry (pending, slot, position
-  in the slot's list) follows the unit's takes and picks; ``Rank_A`` and ``Count_A`` (a slot's
-  pending entries hold the positions 0 to count - 1), ``Ends_A`` (head and tail registers name
-  the first and last of them; during the cycle the head is reloaded, the link RAM's read
-  register does), ``Link_A`` (each pending entry but the last links to the next),
-  ``PoolEntries_A`` and ``Free_A`` (entries not yet handed out and the free FIFO's window hold
-  no pending entry, the window no entry twice, its write pointer is the read pointer plus its
-  count), ``Flight_A`` (stage I and the AES hold at most one block per slot, of a busy slot),
-  ``Job_A`` (a busy slot's job is live and maps to it, a live job's slot holds it) and
-  ``Last_A`` (a last block, pending, in stage I or in the AES, belongs to a busy slot whose
-  message is no longer open, and no block follows it).
+* ``cmac_chain_slot``: ``AesSlot_A`` (a request names a slot below ``Slots`` with no block in
+  the AES) and ``AesHold_A`` (a refused request is held).
+* ``cmac_chain_count``: ``Blocks_A``, the blocks taken and not yet requested fit the pool and
+  stage I.
+* ``cmac_chain_mac``: ``MacLive_A``, a MAC ends a complete message in progress (its job's first
+  and last blocks were taken, no MAC of it yet).
+* ``cmac_chain_fixed``: the three claims at once at the fixed latency.
 
-Through the ports alone neither claim is inductive (abc pdr left each undecided after 1,500 s),
-so their lemmas read the unit's registers by hierarchical name (lists, pool, FIFO, stage I);
-the lemmas are asserted and proved with the claim, never assumed. At a pool of 8 the MAC proof's
-induction step was still open after 10 minutes (yices and boolector, load average about 45), so
-it runs at the smallest pool. ``cmac_chain_cover`` (``smtbmc yices``, 40 steps) reaches a MAC,
-both slots with pending blocks, the fast path (a slot's next block picked in the cycle its
-previous one leaves the AES), the pool full with a block refused, and an entry reused.
-
-Fault check (copies outside the tree, BMC of 40 steps): ``in_ready_o`` without the pool check
-fails ``PoolEntries_A`` at step 21 and, with the lemmas removed, ``Blocks_A`` at step 21; the
-MAC's job taken from slot 0 fails ``MacLive_A`` at step 9; the link written at the slot's head
-instead of its tail fails ``Link_A`` at step 9.
+At a pool of 8 blocks the request and block-count proofs were not decided in 1,200 s by abc pdr
+without the lemmas, nor in 900 s with them (abc pdr, k-induction), so every proof runs at the
+smallest pool; the cover runs (``smtbmc yices``) use a pool of 8. Faults planted in copies of the
+unit (AES-CMAC document, "What was run") fail ``cmac_chain_fixed``.
 
 Equivalent mutants
 ==================
@@ -531,7 +512,7 @@ Not proved
   needs both clocks to keep running); the cover run shows that words do cross.
 * Only the configurations in the table; other Depth, N, Lock and WeightWidth values and payload
   types other than 8 bits (see Data above) are not proved. ``jice_cmac_chain`` is proved at two
-  slots with pools of 8 and 4 blocks (the MAC property at 4 only), with reset in the first
+  slots with a pool of 4 blocks, with reset in the first
   cycle only; the shipped sizes (6 and 24 slots, pools of 512 and 2,048 blocks) rest on the unit
   and top-level CMAC tests. ``jice_sched_wrr`` is proved at N = 2,
   3 and 4; the shipped configurations use N = 8 (zonal-gateway) and 2 (body-controller), so

@@ -173,7 +173,7 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Whole engine, body-controller | positive setup slack | delivered RTL: register to register core_clk +405.5 ps (worst: the scheduler's decode FIFO read pointer into the list RAM's read register), apb_clk +9,358.9 ps, crossings +1,832.5 ps, 0 other timed paths between the clocks, every path with port delays +405.5 ps; fast corner setup +1,109.6 ps, hold -10.2 ps with ideal clocks; 339,181 cells; 60,670.5 um^2 (537.8 kGE standard cells, macros 13,627.7 um^2); 75,998 flops, 589 ICGs, 6,317 flops with an enable and no ICG; the netlist leaves reset from X with every control output known (`make gatesim`: PASS) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
 | Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | on the RTL of earlier commits (named in `doc/synthesis.rst`, "Results"; the delivered RTL not measured): all positive, worst the crypto core at zonal-gateway +303.1 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack, with delays on all ports | with the minimum port delays, on RTL that `rtl/aes`, `rtl/ghash` and `rtl/tag` keep unchanged in this tree: `jice_aes` 15,141 cells, routed, 0 DRC, WC setup +313.1 ps, hold +44.1 ps; BC setup +862.4 ps, hold +8.9 ps; `jice_ghash` 39,420 cells, routed, 0 DRC, WC +55.9 / +54.2 ps, BC +465.8 / +8.2 ps; `jice_tag` 8,073 cells, routed, 0 DRC, WC +213.4 / +53.9 ps, BC +508.8 / +11.1 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=ghash`, `make pnr UNIT=tag` |
-| Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 29 proved, 0 failed, 24 cover runs reached every cover point, 0 listed undecided (inside a whole `bash .ci/run`); among them the chaining unit's block count (abc pdr at a pool of 8) and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
+| Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 30 proved, 0 failed, 25 cover runs reached every cover point, 0 listed undecided (`make formal` alone; the tree before the chaining unit's fixed-latency proof: 29 and 24 inside a whole `bash .ci/run`); among them the chaining unit's requests, block count and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper, with the iterative AES's returns at any time and, in one proof, the unrolled AES's fixed latency and the delay line of its pick); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
 | Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | this tree (inside a whole `bash .ci/run`): 34 killed, 0 survived, 0 waived, 2 proved equivalent by SymbiYosys miters (c10, c15; `make formal`) | `make mutants` |
 | RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | this tree, every top-level test of both shipped configurations (inside a whole `bash .ci/run`): line 99.7 % / branch 99.6 % merged, zonal-gateway 99.3 / 99.0 %, body-controller 99.7 / 99.4 %; 862 of 923 cover-point bins hit (design-event cover points included), the rest excluded with reasons or the listed known misses of `top_err_next_bc`; the run ends as a listed known failure (`top_perf`, `top_perf_next`, `top_err_next_bc`) | `make coverage` |
