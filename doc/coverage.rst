@@ -174,10 +174,11 @@ No other line, branch, file, unit or bin is excluded.
 Results
 =======
 
-The run of ``make coverage`` inside a whole ``bash .ci/run`` on a clean clone of this tree's
-code, pinned to six cores of the eight-core machine (one job per core, one model build at a
-time; models at -O1): the coverage builds took 331 s (``zgw``, 1,012 s of CPU time), 289 s
-(``bc``, 1,731 s), 240 s (``zgw_macro``, 590 s) and 154 s (``bc_macro``, 1,366 s). All 86 tests of the four lists ran: every
+The run of ``make coverage`` inside the whole ``bash .ci/run`` of the README's "CI time" (this
+tree's RTL and top-level tests), pinned to six cores of the eight-core machine (one job per
+core, one model build at a time; models at -O1): the coverage builds took 262 s (``zgw``, 818 s
+of CPU time), 208 s (``bc``, 502 s), 213 s (``zgw_macro``, 458 s) and 196 s (``bc_macro``, 2,313
+s). All 87 tests of the four lists ran: every
 one passed but the listed known failures ``top_perf`` (the half-decryption line),
 ``top_perf_next`` (the eight-message AES-CMAC line) and ``top_err_next_bc``; every goal is met,
 and the run ends as a known failure (exit code 2) for those tests and for the two bins below
@@ -190,19 +191,19 @@ lines):
 Unit    Line                Branch
 ======  ==================  ==================
 aes     100.0 % (345/345)   100.0 % (245/245)
-cmac    100.0 % (178/178)   100.0 % (76/76)
+cmac    100.0 % (221/221)   100.0 % (100/100)
 common  98.0 % (199/203)    97.6 % (241/247)
 core    100.0 % (356/356)   100.0 % (283/283)
-ctx     98.7 % (661/670)    98.5 % (259/263)
+ctx     98.8 % (669/677)    98.5 % (268/272)
 dma     99.7 % (696/698)    100.0 % (228/228)
 fmt     100.0 % (571/571)   100.0 % (210/210)
 ghash   100.0 % (274/274)   100.0 % (177/177)
-inline  100.0 % (821/821)   99.9 % (796/797)
+inline  100.0 % (838/838)   99.9 % (817/818)
 regs    100.0 % (609/609)   99.2 % (119/120)
 sched   100.0 % (674/674)   99.6 % (272/273)
 tag     100.0 % (75/75)     100.0 % (97/97)
 top     100.0 % (1/1)       100.0 % (2/2)
-Total   99.7 % (5460/5475)  99.6 % (3005/3018)
+Total   99.7 % (5528/5542)  99.6 % (3059/3072)
 ======  ==================  ==================
 
 The same for each configuration alone (``CONFIG zgw ...``, ``CONFIG bc ...`` lines; each with
@@ -212,19 +213,19 @@ its ASAP7 build):
 Unit    Line, zgw           Branch, zgw         Line, bc            Branch, bc
 ======  ==================  ==================  ==================  ==================
 aes     100.0 % (290/290)   100.0 % (215/215)   100.0 % (345/345)   100.0 % (105/105)
-cmac    100.0 % (178/178)   100.0 % (76/76)     100.0 % (178/178)   100.0 % (76/76)
+cmac    100.0 % (221/221)   98.0 % (98/100)     100.0 % (216/216)   98.0 % (96/98)
 common  98.0 % (199/203)    97.6 % (241/247)    98.0 % (199/203)    97.5 % (233/239)
 core    100.0 % (356/356)   100.0 % (175/175)   100.0 % (356/356)   100.0 % (175/175)
-ctx     97.9 % (656/670)    97.4 % (228/234)    98.7 % (661/670)    97.9 % (229/234)
+ctx     98.1 % (664/677)    97.5 % (237/243)    98.7 % (668/677)    97.5 % (237/243)
 dma     99.7 % (691/693)    100.0 % (224/224)   99.7 % (696/698)    100.0 % (228/228)
 fmt     100.0 % (544/544)   100.0 % (202/202)   100.0 % (571/571)   100.0 % (210/210)
 ghash   100.0 % (274/274)   100.0 % (139/139)   100.0 % (254/254)   100.0 % (129/129)
-inline  98.2 % (804/819)    97.3 % (327/336)    100.0 % (773/773)   99.6 % (745/748)
+inline  98.2 % (821/836)    97.4 % (335/344)    99.9 % (789/790)    99.3 % (764/769)
 regs    100.0 % (609/609)   99.2 % (119/120)    100.0 % (609/609)   99.2 % (119/120)
 sched   99.6 % (667/670)    99.6 % (225/226)    100.0 % (674/674)   99.6 % (227/228)
 tag     100.0 % (75/75)     100.0 % (97/97)     100.0 % (75/75)     100.0 % (97/97)
 top     100.0 % (1/1)       100.0 % (2/2)       100.0 % (1/1)       100.0 % (2/2)
-Total   99.3 % (5344/5382)  99.0 % (2270/2293)  99.7 % (5392/5407)  99.4 % (2575/2591)
+Total   99.3 % (5412/5449)  98.9 % (2309/2334)  99.7 % (5453/5469)  99.2 % (2622/2643)
 ======  ==================  ==================  ==================  ==================
 
 Every total meets the 90 % target (merged, zonal-gateway and body-controller). The lines and

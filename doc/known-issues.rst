@@ -134,12 +134,13 @@ Verification and sign-off not run yet
 * CI time on 2 cores: no whole ``bash .ci/run`` of this tree was timed on two cores. On two
   cores (``taskset -c 0,1``), on the tree before the -O1 levels and the mutants' coverage-run
   baselines, lint, elab and formal took 513 s and ``make test-rest`` 2,166 s (4,264 s of CPU
-  time); that run was stopped in its coverage part. The whole run of this tree's code on six
-  cores (``taskset -c 0-5``) took 3,289 s and CPU time of about 14,300 s in test-rest,
-  coverage and mutants (test plan, "Continuous integration"); at two CPU-seconds per second that
-  is an estimate (not measured) of about 130 minutes on two cores, so a 2-core machine may
-  take longer than 120 minutes. The largest items left: the four coverage builds (4,698 s), the
-  test-rest model builds (2,748 s), the coverage runs (2,036 s) and the mutant copies.
+  time); that run was stopped in its coverage part. The whole run of this tree's RTL and
+  top-level tests on six cores (``taskset -c 0-5``) took 2,961 s and CPU time of about 12,300 s
+  in test-rest, coverage and mutants (test plan, "Continuous integration"); at two CPU-seconds
+  per second that is an estimate (not measured) of about 110 minutes on two cores, close to the
+  limit of 120. The largest items left: the four coverage builds (4,091 s, of which the
+  body-controller ASAP7 model 2,313 s), the mutant copies (2,430 s) and the test-rest model
+  builds (2,209 s).
 * The crypto core's H-power table gives the zeroing of taken entries priority over writes during
   a key purge (``la_flush_q``, assertion ``FlushZeroes_A``), but no test fails without it: the
   unit test's traffic leaves cycles without a write right after each purge, where the lazy

@@ -810,35 +810,36 @@ Measured on this tree. "2 cores": a whole ``bash .ci/run`` on a clean clone with
 pinned with ``taskset -c 0,1`` to two cores kept free of other work, on the tree before the -O1
 levels, the coverage-run baselines of the mutants and the last RTL change of the AES-CMAC
 chaining unit; it was stopped in its coverage part (its -Os coverage build of the zonal-gateway
-model had run 25 minutes). "6 cores": a whole ``bash .ci/run`` of this tree's code on a clean
-clone with an empty HOME, pinned with ``taskset -c 0-5`` (the other two cores ran a synthesis
-for part of the time). CPU times are the sums of the result lines.
+model had run 25 minutes). "6 cores": a whole ``bash .ci/run`` of this tree's RTL and top-level
+tests on a clean clone with an empty HOME (the tree before the AES-CMAC chaining unit's
+fixed-latency proof and its unit test's path checks), pinned with ``taskset -c 0-5`` (the other
+two cores ran a helper's tests for part of the time). CPU times are the sums of the result
+lines.
 
 =======================  ==================  ==================  ==============================
 Part of ``make check``   2 cores             6 cores             CPU time (6 cores) and largest
                                                                  items
 =======================  ==================  ==================  ==============================
-``make lint``            137 s               133 s               the two tops side by side
-``make elab``            159 s               220 s               the two tops side by side
-``make formal``          217 s               167 s               29 proved, 24 cover runs
-``make test-rest``       2,166 s (4,264 s    789 s               3,797 s: builds 2,748 s
-                         of CPU time)                            (``top_directed_mid`` 226,
-                                                                 ``ram`` 182, ``core`` 156,
-                                                                 ``core_bc`` 130), runs 1,049 s
-``make coverage``        not reached         1,097 s             6,734 s: builds 4,698 s
-                                                                 (zonal-gateway 1,012,
-                                                                 body-controller 1,731, ASAP7
-                                                                 590 and 1,366), 86 runs
-                                                                 2,036 s (``top_cmac_vectors_bc``
-                                                                 177, ``top_perf`` 100)
-``make mutants``         not reached         856 s               3,777 s: builds 2,812 s,
-                                                                 runs 965 s; 34 killed, 2
+``make lint``            137 s               106 s               the two tops side by side
+``make elab``            159 s               256 s               the two tops side by side
+``make formal``          217 s               112 s               29 proved, 24 cover runs
+``make test-rest``       2,166 s (4,264 s    716 s               3,048 s: builds 2,209 s,
+                         of CPU time)                            runs 839 s
+``make coverage``        not reached         941 s               about 6,000 s: builds 4,091 s
+                                                                 (zonal-gateway 818,
+                                                                 body-controller 502, ASAP7
+                                                                 458 and 2,313), 87 runs
+                                                                 about 1,910 s (``top_perf``
+                                                                 100)
+``make mutants``         not reached         803 s               3,243 s: builds 2,430 s,
+                                                                 runs 813 s; 34 killed, 2
                                                                  proved equivalent
 =======================  ==================  ==================  ==============================
 
-The coverage builds at -O1 cost more CPU time than at -Os at body-controller (1,731 s against
-853 s in the last two-core run at -Os, on the RTL before the RAM wrappers' enables) and less at
-zonal-gateway (1,012 s against 1,695 s); the level is not chosen per configuration.
+The coverage builds at -O1 cost more CPU time than at -Os at body-controller with the ASAP7
+models (2,313 s in the six-core run above; the plain body-controller model 502 s) and less at
+zonal-gateway (818 s against 1,695 s at -Os in an earlier two-core run); the level is not chosen
+per configuration.
 
 Vectors
 =======

@@ -175,8 +175,8 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack, with delays on all ports | with the minimum port delays, on RTL that `rtl/aes`, `rtl/ghash` and `rtl/tag` keep unchanged in this tree: `jice_aes` 15,141 cells, routed, 0 DRC, WC setup +313.1 ps, hold +44.1 ps; BC setup +862.4 ps, hold +8.9 ps; `jice_ghash` 39,420 cells, routed, 0 DRC, WC +55.9 / +54.2 ps, BC +465.8 / +8.2 ps; `jice_tag` 8,073 cells, routed, 0 DRC, WC +213.4 / +53.9 ps, BC +508.8 / +11.1 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=ghash`, `make pnr UNIT=tag` |
 | Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 30 proved, 0 failed, 25 cover runs reached every cover point, 0 listed undecided (`make formal` alone; the tree before the chaining unit's fixed-latency proof: 29 and 24 inside a whole `bash .ci/run`); among them the chaining unit's requests, block count and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper, with the iterative AES's returns at any time and, in one proof, the unrolled AES's fixed latency and the delay line of its pick); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
-| Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | this tree (inside a whole `bash .ci/run`): 34 killed, 0 survived, 0 waived, 2 proved equivalent by SymbiYosys miters (c10, c15; `make formal`) | `make mutants` |
-| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | this tree, every top-level test of both shipped configurations (inside a whole `bash .ci/run`): line 99.7 % / branch 99.6 % merged, zonal-gateway 99.3 / 99.0 %, body-controller 99.7 / 99.4 %; 862 of 923 cover-point bins hit (design-event cover points included), the rest excluded with reasons or the listed known misses of `top_err_next_bc`; the run ends as a listed known failure (`top_perf`, `top_perf_next`, `top_err_next_bc`) | `make coverage` |
+| Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | this tree's RTL (inside the whole `bash .ci/run` named under "CI time"): 34 killed, 0 survived, 0 waived, 2 proved equivalent by SymbiYosys miters (c10, c15; `make formal`) | `make mutants` |
+| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | this tree's RTL, every top-level test of both shipped configurations (inside the whole `bash .ci/run` named under "CI time"): line 99.7 % / branch 99.6 % merged, zonal-gateway 99.3 / 98.9 %, body-controller 99.7 / 99.2 %; 862 of 923 cover-point bins hit (design-event cover points included), the rest excluded with reasons or the listed known misses of `top_err_next_bc`; the run ends as a listed known failure (`top_perf`, `top_perf_next`, `top_err_next_bc`) | `make coverage` |
 
 Layout (`make pnr`): the units laid out so far are in `doc/synthesis.rst` ("Layout results");
 what is not laid out is in `doc/known-issues.rst`.
@@ -201,13 +201,14 @@ the coverage models, which give both its verdict and its coverage; `test-rest` r
 Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
-CI time. A whole `bash .ci/run` of this tree's code on a clean clone with an empty HOME, pinned to
-six cores of the eight-core machine (`taskset -c 0-5`): passed in 3,289 s (lint 133 s, elab
-220 s, formal 167 s, test-rest 789 s, coverage 1,097 s, mutants 856 s; `make check` prints each
-part's time). On two cores (`taskset -c 0,1`), on the tree before its last build-level and
-mutant-baseline changes, lint, elab and formal took 513 s and test-rest 2,166 s; that run was
-stopped in coverage, so no whole run was timed on two cores, and from the CPU time of the
-six-core run a 2-core machine is estimated (not measured) at about 130 minutes
+CI time. A whole `bash .ci/run` of this tree's RTL and top-level tests on a clean clone with an
+empty HOME (the tree before the AES-CMAC chaining unit's fixed-latency proof and its unit test's
+path checks), pinned to six cores of the eight-core machine (`taskset -c 0-5`): passed in
+2,961 s (lint 106 s, elab 256 s, formal 112 s, test-rest 716 s, coverage 941 s, mutants 803 s;
+`make check` prints each part's time). On two cores (`taskset -c 0,1`), on an earlier tree,
+lint, elab and formal took 513 s and test-rest 2,166 s; that run was stopped in coverage, so no
+whole run was timed on two cores, and from the CPU time of the six-core run a 2-core machine is
+estimated (not measured) at about 110 minutes
 (`doc/known-issues.rst`). Per part and model the costs are in `doc/testplan.rst` ("Continuous
 integration"); `dv/bin/run_test` prints them in its result line. The test and mutant runners start
 one job per core (1 to 4), the coverage runner one per core (1 to 8) with one model build at a time;
