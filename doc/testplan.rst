@@ -813,7 +813,7 @@ chaining unit; it was stopped in its coverage part (its -Os coverage build of th
 model had run 25 minutes). "6 cores": a whole ``bash .ci/run`` of this tree's RTL and top-level
 tests on a clean clone with an empty HOME (the tree before the AES-CMAC chaining unit's
 fixed-latency proof and its unit test's path checks), pinned with ``taskset -c 0-5`` (the other
-two cores ran a helper's tests for part of the time). CPU times are the sums of the result
+two cores ran other tests for part of the time). CPU times are the sums of the result
 lines.
 
 =======================  ==================  ==================  ==============================
