@@ -277,8 +277,10 @@ pool RAM address and data   +1,291.8 to +1,309.9 (a flop and its    +1,648.8 to 
 block RAM read enables      +332.0 (from the inline item input)     +640.6
 ==========================  ======================================  ============================
 
-The whole engine (``make synth UNIT=top``) was not run on this RTL. Area of this unit in the same
-runs: 26,184.7 um^2 at zonal-gateway, 7,306.1 um^2 at body-controller, of which the block RAM
+The whole engine on this RTL: ``make synth UNIT=top`` +203.9 ps and ``make synth UNIT=top
+CONFIG=bc`` +405.5 ps register to register, the worst paths outside this unit (synthesis
+document, "Results"); the unit there takes 26,197.0 and 7,311.6 um^2. Area of this unit in the
+``make synth UNIT=core`` runs: 26,184.7 um^2 at zonal-gateway, 7,306.1 um^2 at body-controller, of which the block RAM
 slices take 3 x 4,536.1 and 3 x 1,161.7 um^2 (macros and hold registers) and the link RAM's and
 the free FIFO's grids 4,442.8 and 1,115.9 um^2 each.
 
