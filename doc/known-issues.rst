@@ -237,6 +237,11 @@ Weaknesses found by review and by the unit checks
   single-port macros in two banks, or a smaller pool that gives up part of the eight-message
   figure, is the way out. ``core_macro`` passed with the pool on the macro models; no unit test
   of ``dv/unit/ram_asap7`` builds a grid with ``FewestMacros`` set.
+* The chaining unit's proofs (``make formal``) run at two slots and a pool of 4 blocks, and the
+  one of the unrolled AES's pick (``cmac_chain_fixed``) at an AES latency of 3 cycles, not at
+  the shipped sizes (24 slots, 2,048 blocks, latency 56 at zonal-gateway): at a pool of 8 the
+  request and block-count proofs were not decided in 1,200 s. The shipped sizes rest on the unit
+  and top-level CMAC tests, whose assertions include the properties of the proofs.
 * The context store takes the frame end's PN as the 64-bit PN of that frame's start response
   (the inline port's contract; the replay candidate is queued at the start). The assertion
   ``EndPnOfStart_A`` of ``jice_ctx_pn`` forms the candidate again from the end's PN and the
