@@ -241,7 +241,7 @@ Weaknesses found by review and by the unit checks
   the iterative AES (whose return is not known a cycle ahead): 4 Nr + 2 cycles per chained block
   where the AES's loop has a free place, one more than before the registered pool address
   (``top_perf_next_bc``, INFO lines: one 4 KiB message 0.971 blocks per AES latency, was 0.987;
-  two messages 1.871, was 1.901; 64-byte jobs 80.020 cycles, was 81.686). Knowing the return a
+  two messages 1.871, was 1.901). Knowing the return a
   cycle ahead would need an output of the AES unit, which is laid out and was not changed.
 * The chaining unit's proofs (``make formal``) run at two slots and a pool of 4 blocks, and the
   one of the unrolled AES's pick (``cmac_chain_fixed``) at an AES latency of 3 cycles, not at
