@@ -14,8 +14,8 @@
 // W also carries the PN-operation result and the PN of the threshold compare (jice_ctx_pn_event).
 // Latency: frame start taken at t, response at t + 2; frame end taken at t, response at t + 2;
 // a key-load operation in R at t is in W (result) at t + 2.
-// Handshakes: valid/ready; requests are taken while the response register is free and the
-// pipeline holds no request of the same kind, so one start and one end per 3 cycles at most.
+// Handshakes: valid/ready; one start and one end per 3 cycles at most (response register free,
+// none of the kind in C); a frame end taken at most InlEndWaitMax (4) cycles after it is offered.
 // c_busy_o (C holds an operation: a W write may follow) lets the sequencer issue a key-load
 // operation only into an R slot without a W write, and forms the start hold of the inline port.
 `include "jice_assert.svh"
@@ -131,6 +131,9 @@ module jice_ctx_pn
   logic end_stale;  // the frame started before the last key-load write of its context
   logic frame_room;
   logic r_slot_taken;  // a key-load operation or the mark of zeroize all takes the R slot
+  logic end_slot_free;  // nothing but a frame start keeps a frame end from the R slot
+  logic end_first;  // a frame end refused in the previous cycle goes before a frame start
+  logic end_wait_q;
   logic frames_head_valid;
   logic [CtxIdxWidth-1:0] frames_head_ctx;
   logic frames_push;
@@ -192,21 +195,38 @@ module jice_ctx_pn
 
   // A key-load operation takes the R slot; the first cycle of zeroize all takes it from frame
   // ends (their mark would miss the frame being popped; a start in that cycle is answered from
-  // zero words and reads nothing). Then frame starts go first (their ready depends on registers
-  // and the request only, so the key RAM port decision for the formatter stays short); a read
-  // needs the PN port free of W writes and of the sweep. Each kind takes at most one request
-  // per 3 cycles, so a frame end waits at most one cycle behind a frame start. A key-load
-  // operation is issued only in a cycle whose previous cycle had an empty C (c_busy_o low), so
-  // it finds the PN port free of W writes for its read; the starts refused for it and for a W
-  // write are all foreseen a cycle ahead from registers (the store's start hold).
+  // zero words and reads nothing). A read needs the PN port free of W writes and of the sweep
+  // (a frame end of a frame marked stale reads nothing). A key-load operation is issued only in
+  // a cycle whose previous cycle had an empty C (c_busy_o low), so it finds the PN port free of
+  // W writes for its read.
+  // Frame starts go first in the first cycle of a frame end; a frame end refused once goes
+  // before a start (end_first). Otherwise a start, a key-load operation's R slot, the W writes
+  // of both and the next start would hold a frame end for five cycles in a row, past the
+  // inline port's validate hold. With it the worst is a start taken as the end is offered, the
+  // key-load operation's R slot, the start's W write and the operation's: taken after 4 cycles
+  // (InlEndWaitMax, asserted below). Each kind takes at most one request per 3 cycles.
+  // Every start refused is foreseen a cycle ahead from registers (the store's start hold): a
+  // key-load operation's R slot (kl_prep_i), a W write (an operation in C) and end_first (a
+  // frame end offered in the previous cycle: the port's request register).
   assign r_slot_taken      = set_valid_i || mark_all_i;
+  assign end_slot_free     = !r_slot_taken && !end_rsp_valid_q && !c_end &&
+                             (end_stale || (!w_write_q && !sweep_wr_i));
+  assign end_first         = end_wait_q && end_slot_free;
   assign start_req_ready_o = !set_valid_i && !start_rsp_valid_q && !c_start && frame_room &&
-                             open_room_i && (force_zero_i || !key_busy_i) &&
+                             open_room_i && (force_zero_i || !key_busy_i) && !end_first &&
                              (!start_pn_rd || (!w_write_q && !sweep_wr_i));
   assign start_take        = start_req_valid_i && start_req_ready_o;
-  assign end_req_ready_o   = !r_slot_taken && !start_take && !end_rsp_valid_q && !c_end &&
-                             (end_stale || (!w_write_q && !sweep_wr_i));
+  assign end_req_ready_o   = end_slot_free && !start_take;
   assign end_take          = end_req_valid_i && end_req_ready_o;
+
+  // The request stays offered until taken (EndReqStable_A)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_wait_q <= 1'b0;
+    end else begin
+      end_wait_q <= end_req_valid_i && !end_req_ready_o;
+    end
+  end
 
   assign key_rd_o     = start_take;
   assign key_rd_ctx_o = start_ctx;
@@ -677,12 +697,13 @@ module jice_ctx_pn
 
   assign c_busy_o           = c_valid_q;
   // Frame starts are refused in the R slot of a key-load operation (it follows kl_prep_i with
-  // an empty C, with the key RAM write of an install or zeroize one) and in a W write (an
-  // operation in C: a protect start, a frame end, an ECC write-back, a key-load operation).
-  // kl_prep_i announces the slot also while the sequencer waits, so the hold is a decode of
-  // registers. The inline port takes no protected first beat while it is high, and the start
-  // request of a first beat taken finds the store ready in the next cycle.
-  assign start_hold_o       = kl_prep_i || c_valid_q;
+  // an empty C, with the key RAM write of an install or zeroize one), in a W write (an
+  // operation in C: a protect start, a frame end, an ECC write-back, a key-load operation) and
+  // behind a frame end refused in the cycle before (offered now). kl_prep_i announces the slot
+  // also while the sequencer waits, so the hold is a decode of registers (the frame end request
+  // is the inline port's register). The inline port takes no protected first beat while it is
+  // high, and the start request of a first beat taken finds the store ready in the next cycle.
+  assign start_hold_o       = kl_prep_i || c_valid_q || end_req_valid_i;
   assign crypto_start_o     = c_start && crypto;
   assign crypto_start_ctx_o = c_ctx_q;
   assign ecc_corr_o         = pn_corr;
@@ -776,6 +797,28 @@ module jice_ctx_pn
 
   `JICE_ASSERT(StartReqStable_A, start_req_wait |=> start_req_valid_i && $stable(start_req_i))
   `JICE_ASSERT(EndReqStable_A, end_req_wait |=> end_req_valid_i && $stable(end_req_i))
+  // The frame end bound of the inline port's validate hold: a frame end is taken at most
+  // InlEndWaitMax cycles after it is offered, and answered 2 cycles after it is taken. A cycle
+  // in which the requester leaves the previous answer waiting is its own (the inline port takes
+  // every answer at once) and is not counted.
+`ifndef JICE_NO_ASSERT
+  logic [3:0] end_wait_cnt_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_wait_cnt_q <= '0;
+    end else if (!end_req_wait) begin
+      end_wait_cnt_q <= '0;
+    end else if (!end_rsp_wait) begin
+      end_wait_cnt_q <= end_wait_cnt_q + 1'b1;
+    end
+  end
+  `JICE_ASSERT(EndWaitBound_A, end_req_wait |-> 32'(end_wait_cnt_q) < InlEndWaitMax)
+`endif
+  `JICE_ASSERT(EndRspAfterTake_A, end_take |=> ##1 end_rsp_valid_o)
+  // The bound assumes the inline port's request register: no frame end offered in the cycle
+  // after one was taken
+  `JICE_ASSERT(EndOfferSpacing_A, end_take |=> !end_req_valid_i)
+  `JICE_ASSERT(EndFirstStartRefused_A, end_first |-> !start_take && !end_req_wait)
   `JICE_ASSERT(StartRspStable_A, start_rsp_wait |=> start_rsp_valid_o && $stable(start_rsp_o)
                                  && $stable(start_rsp_ctx_o))
   `JICE_ASSERT(EndRspStable_A, end_rsp_wait |=> end_rsp_valid_o && $stable(end_rsp_o))

@@ -8,8 +8,8 @@
 // replay read-modify-write of validated frames. Frames leave in ingress order.
 // Latency (zonal-gateway, AES-256 bound LA = 56, q = L = 4, frame result LA + q + L after LEN):
 // first ingress beat taken -> J0 slot taken 5 cycles (protect, admitted so by the intake) or 6;
-// J0 taken -> first egress beat ProtectDelay = 67 (protect) or ValidateDelay = 73 cycles
-// (validate, EndRspLatency = 4); the ICV leaves with the last payload beat or on the next cycle.
+// J0 taken -> first egress beat ProtectDelay = 67 (protect) or ValidateDelay = 74 cycles
+// (validate, EndRspLatency = 6); the ICV leaves with the last payload beat or on the next cycle.
 // inl_busy_o keeps the core's clock gate open.
 // key_purge_i (end of a zeroize or install) clears the assembler's key and H registers that hold
 // no frame's work.
@@ -25,10 +25,8 @@ module jice_inl
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   // Cycles from a frame end request offered to the context store to its response, as the
-  // validate hold assumes: the store's read-modify-write (2) and up to 2 cycles in which it takes
-  // no request (behind a frame start and the PN write of an earlier operation, jice_ctx); a
-  // slower store only makes the egress pause
-  parameter int unsigned EndRspLatency = 4,
+  // validate hold assumes: the store's bound (jice_inl_pkg, InlEndRspLatency; asserted here)
+  parameter int unsigned EndRspLatency = InlEndRspLatency,
   localparam type jice_item_t = `JICE_ITEM_T(Cfg),
   localparam type jice_hpow_t = `JICE_HPOW_T(Cfg),
   localparam type jice_jres_t = `JICE_JRES_T(Cfg),
@@ -258,8 +256,9 @@ module jice_inl
   );
 
   jice_inl_result #(
-    .Cfg      (Cfg),
-    .MaxFrames(MaxFrames)
+    .Cfg          (Cfg),
+    .MaxFrames    (MaxFrames),
+    .EndRspLatency(EndRspLatency)
   ) u_result (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

@@ -135,21 +135,25 @@ package jice_inl_pkg;
     return jice_aes_latency(cfg.AesUnrolled, cfg.AesKeySizes) + cfg.GhashLanes + cfg.GhashMulStages;
   endfunction
 
+  // Frame end of a validated frame in the context store (jice_ctx_pn): taken at most
+  // InlEndWaitMax cycles after the port offers it (a frame start taken in that cycle, a
+  // key-load operation's R slot, the W writes of both), answered 2 cycles after it is taken
+  localparam int unsigned InlEndWaitMax = 4;
+  localparam int unsigned InlEndRspLatency = InlEndWaitMax + 2;
+
   // Egress delay: cycles from the J0 slot taken by the core (J0 rides the frame's first hash
   // slot) to the frame's first egress beat, so that every later beat is ready when its turn
   // comes (fixed-latency AES only). Protect: the ICV is needed in the egress beat that holds the
   // frame's byte N, whose index trails the slots from J0 to LEN by at most 2 cycles, and it
   // reaches the port one cycle after the result. Validate: the status waits for the replay
-  // read-modify-write (one request register and end_rsp_latency cycles in the store) and trails
-  // by at most 3 cycles, then one cycle to the port, plus one cycle of margin: the store takes
-  // no frame end in a cycle in which it takes a frame start or writes a PN word, so the answer
-  // to the frame end of a short validated frame that follows another can come one cycle late.
+  // read-modify-write (one request register and at most end_rsp_latency cycles in the store)
+  // and trails by at most 3 cycles, then one cycle to the port.
   function automatic int unsigned inl_hold_protect(jice_cfg_t cfg);
     return inl_res_latency(cfg) + 3;
   endfunction
 
   function automatic int unsigned inl_hold_validate(jice_cfg_t cfg, int unsigned end_rsp_latency);
-    return inl_res_latency(cfg) + end_rsp_latency + 5;
+    return inl_res_latency(cfg) + end_rsp_latency + 4;
   endfunction
 
   // Egress buffer and text buffer entries (beats), a power of two: the whole frame of

@@ -25,6 +25,9 @@ module jice_inl_result
 #(
   parameter jice_cfg_t Cfg = JiceCfgZonalGateway,
   parameter int unsigned MaxFrames = 16,  // frames in the port: tail and answer FIFO depth
+  // the context store's answer to a frame end, at most this many cycles after the request
+  // (the premise of the validate hold, asserted)
+  parameter int unsigned EndRspLatency = InlEndRspLatency,
   localparam type jice_jres_t = `JICE_JRES_T(Cfg)
 ) (
   input  logic              clk_i,
@@ -280,5 +283,23 @@ module jice_inl_result
   `JICE_ASSERT(PopValid_A, out_pop_i |-> out_valid_o)
   // Protect results carry the ICV with status ST_OK (the port sends no job with an error status)
   `JICE_ASSERT(ProtectOk_A, res_take && !is_validate |-> res_i.status == ST_OK)
+  // Premises of the validate hold (jice_inl_pkg, inl_hold_validate): a validated frame's result
+  // goes into the request register in the cycle it arrives, unless egress backpressure fills the
+  // result FIFO; the store answers the request at most EndRspLatency cycles after it is offered
+  // (the request register holds it until then, so an answer is due while it is valid)
+`ifndef JICE_NO_ASSERT
+  logic [4:0] req_age_q;  // cycles the request has been offered before this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_age_q <= '0;
+    end else if (req_valid_q && !end_req_ready_i) begin
+      req_age_q <= (req_age_q == '1) ? req_age_q : req_age_q + 1'b1;
+    end else begin
+      req_age_q <= '0;
+    end
+  end
+  `JICE_ASSERT(EndRspInTime_A, req_valid_q |-> 32'(req_age_q) + 2 <= EndRspLatency)
+  `JICE_ASSERT(EndRspTwoAfter_A, end_req_valid_o && end_req_ready_i |=> ##1 end_rsp_valid_i)
+`endif
 
 endmodule : jice_inl_result
