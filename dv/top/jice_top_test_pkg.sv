@@ -37,6 +37,7 @@ package jice_top_test_pkg;
   `include "jice_test_inline_share_bound.svh"
   `include "jice_test_inline_latency.svh"
   `include "jice_test_inline_latency_kl.svh"
+  `include "jice_test_inline_kl_continuity.svh"
   `include "jice_test_regs.svh"
   `include "jice_test_secure.svh"
   `include "jice_test_wrr.svh"
@@ -85,6 +86,7 @@ package jice_top_test_pkg;
     jice_test_inline_share_bound t_inl_share_bound;
     jice_test_inline_latency t_inl_latency;
     jice_test_inline_latency_kl t_inl_latency_kl;
+    jice_test_inline_kl_continuity t_inl_kl_continuity;
     jice_test_reset_domain t_reset_domain;
     jice_test_regs t_regs;
     jice_test_secure t_secure;
@@ -161,6 +163,10 @@ package jice_top_test_pkg;
       "top_inline_latency_kl": begin
         t_inl_latency_kl = new(env);
         return t_inl_latency_kl;
+      end
+      "top_inline_kl_continuity": begin
+        t_inl_kl_continuity = new(env);
+        return t_inl_kl_continuity;
       end
       "top_vectors": begin
         t_vectors = new(env);

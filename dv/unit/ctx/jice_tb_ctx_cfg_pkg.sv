@@ -96,6 +96,12 @@ package jice_tb_ctx_cfg_pkg;
   localparam bit [31:0] XpnMaxWindow = 32'h4000_0000;
   localparam bit [31:0] SpecPnThreshReset = 32'hC000_0000;
   localparam bit [63:0] SpecXpnThreshReset = 64'hC000_0000_0000_0000;
+  // Frame end of a validated frame (doc/ctx.rst, "Inline frame start and frame end"): taken at
+  // most InlEndWaitMax cycles after the port first offers it, answered EndRspCycles cycles after
+  // it is taken; the store takes at most one per EndRspCycles + 1 cycles and none while its end
+  // response is not taken
+  localparam int unsigned InlEndWaitMax = 4;
+  localparam int unsigned EndRspCycles = 2;
 
   // Address fold of the check bits (doc/ctx.rst, "ECC"): code word w of context c is stored
   // with its seven Hamming check bits XOR F = (c >> (w mod 2)) XOR w, its parity bit XOR the

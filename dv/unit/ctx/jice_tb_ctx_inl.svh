@@ -22,6 +22,14 @@
 // taken, or while the start response has not been taken (the stand-in keeps fewer frames open
 // than the store's frame FIFOs hold). The cycles in which a start or an end was taken are kept
 // for the key-load agent (the R slot of a key-load operation follows a cycle with an empty C).
+// Frame-end bound (doc/ctx.rst, "Inline frame start and frame end"): every frame end request is
+// taken at most InlEndWaitMax cycles after it is first offered, and answered (end response
+// valid) exactly EndRspCycles cycles after it was taken. The store takes no frame end while its
+// end response is not taken, so the cycles in which the stand-in holds that response (valid,
+// not ready) while the next end is offered are the port's own and do not count; every other
+// cycle from the first offer does, those of the end before included. The waits are counted
+// (0 to InlEndWaitMax and over), and so are the first offers by cycles since the last frame
+// start taken and those made while the end before was in flight.
 class jice_tb_ctx_inl;
 
   typedef struct {
@@ -52,6 +60,9 @@ class jice_tb_ctx_inl;
     longint             t;
     bit                 pass;  // replay_ok decided when the end was taken
     int unsigned        st;    // staleness when taken
+    longint             t_offer;   // first cycle the request was offered
+    int unsigned        held;      // cycles offered while the stand-in held an end response
+    bit                 rsp_seen;  // its response was valid (or found missing)
   } end_t;
 
   typedef struct {
@@ -90,6 +101,7 @@ class jice_tb_ctx_inl;
   int unsigned start_pct = 30;
   int unsigned validate_pct = 50;
   int unsigned ready_pct = 80;
+  int end_ready_pct = -1;  // end responses taken at this rate; below 0: ready_pct
   int unsigned done_min = 0;  // frame result delay, done_min..done_max cycles
   int unsigned done_max = 80;
   int unsigned ok_pct = 85;
@@ -117,6 +129,22 @@ class jice_tb_ctx_inl;
   bit hold_q;  // the start hold of the last cycle
   longint unsigned n_hold = 0;  // cycles of start hold
   longint unsigned n_refused = 0;  // start requests refused
+  // Frame-end bound: the cycle after the response of the last end taken (end before in flight
+  // until then); frame ends by their wait (0..InlEndWaitMax, last bin over it); first offers by
+  // cycles since the last frame start taken (0..2, last bin 3 or more), and those made while
+  // the end before was in flight
+  longint end_free = 0;
+  longint last_start_t = -1000;
+  // The inline port offers a frame end no earlier than 2 cycles after the one before was taken
+  // (its request register is reloaded from the next result in the cycle after the take), the
+  // contract the store's bound assumes (doc/ctx.rst, "Inline frame start and frame end")
+  longint last_end_take_t = -1000;
+  longint last_end_t = -1000;
+  longint unsigned end_wait_hist[InlEndWaitMax+2];
+  longint unsigned end_phase_hist[4];
+  longint unsigned n_end_behind = 0;
+  longint end_wait_worst = 0;
+  longint end_offer_worst = 0;  // the longest wait with the held cycles counted too
   bit [63:0] pn_log[$];  // PNs given to protected frames of log_ctx
   bit [63:0] rx_log[$];  // PNs given to validated frames of log_ctx
   int log_ctx = -1;
@@ -124,6 +152,7 @@ class jice_tb_ctx_inl;
   function new(virtual jice_tb_ctx_if vif_i, jice_tb_ctx_model model_i);
     vif   = vif_i;
     model = model_i;
+    void'($value$plusargs("end_rsp_ready_pct=%d", end_ready_pct));
   endfunction
 
   function void reset();
@@ -135,6 +164,9 @@ class jice_tb_ctx_inl;
     frames.delete();
     end_pend.delete();
     end_taken.delete();
+    end_free     = 0;
+    last_start_t = -1000;
+    last_end_t   = -1000;
   endfunction
 
   function bit idle();
@@ -196,14 +228,27 @@ class jice_tb_ctx_inl;
         s.rec[model.versions[s.ctx][i].idx] = model.versions[s.ctx][i].recover(s.pn);
       end
       start_taken.push_back(s);
+      last_start_t = t;
     end
     if (vif.start_rsp_valid && vif.start_rsp_ready) check_start(t);
     if (vif.res_done) frame_done(t);
+    end_rsp_timing(t);
+    if (vif.end_req_valid && end_pend.size() != 0 && end_pend[0].t_offer < 0) begin
+      end_pend[0].t_offer = t;
+      if (t - last_start_t > 3) end_phase_hist[3]++;
+      else end_phase_hist[t-last_start_t]++;
+      if (end_free > t) n_end_behind++;
+    end
+    if (vif.end_req_valid && end_pend.size() != 0 && vif.end_rsp_valid && !vif.end_rsp_ready) begin
+      end_pend[0].held++;
+    end
     if (vif.end_req_valid && vif.end_req_ready) begin
       end_t      e;
       end_hist_t h;
+      last_end_take_t = t;
       e   = end_pend.pop_front();
       e.t = t;
+      end_wait(e);
       decide_end(e);
       end_taken.push_back(e);
       h.ctx     = e.ctx;
@@ -406,7 +451,80 @@ class jice_tb_ctx_inl;
       e.t       = -1;
       e.pn      = f.pn;
       e.ok      = f.ok;
+      e.t_offer = -1;
+      e.held = 0;
+      e.rsp_seen = 1'b0;
       end_pend.push_back(e);
+    end
+  endfunction
+
+  // Frame-end bound of a frame end taken in cycle e.t: its wait from its first offer, less the
+  // cycles in which the stand-in held the end response of the end before
+  function void end_wait(end_t e);
+    longint      w;
+    int unsigned bin;
+    w = e.t - e.t_offer - longint'(e.held);
+    if (e.t_offer < 0 || w < 0) begin
+      jice_tb_report::fail($sformatf(
+                           "frame end ctx %0d taken in cycle %0d before it was offered (cycle %0d)",
+                           e.ctx,
+                           e.t,
+                           e.t_offer
+                           ));
+      return;
+    end
+    bin = (w > longint'(InlEndWaitMax)) ? InlEndWaitMax + 1 : int'(w);
+    end_wait_hist[bin]++;
+    if (w > end_wait_worst) end_wait_worst = w;
+    if (e.t - e.t_offer > end_offer_worst) end_offer_worst = e.t - e.t_offer;
+    if (w > InlEndWaitMax) begin
+      jice_tb_report::fail($sformatf(
+                           {
+                             "frame end ctx %0d pn %016h: offered in cycle %0d, taken in ",
+                             "cycle %0d (%0d cycles of them with an end response held by the ",
+                             "port): %0d cycles, the specification allows %0d (InlEndWaitMax); ",
+                             "the end before was taken in cycle %0d, the last start in cycle %0d"
+                           },
+                           e.ctx,
+                           e.pn,
+                           e.t_offer,
+                           e.t,
+                           e.held,
+                           w,
+                           InlEndWaitMax,
+                           last_end_t,
+                           last_start_t
+                           ));
+    end
+    last_end_t = e.t;
+    // in flight until the cycle after its response was taken (check_end)
+    end_free = e.t + EndRspCycles + 1;
+  endfunction
+
+  // The end response of the oldest frame end taken is valid first exactly EndRspCycles cycles
+  // after the end was taken, neither before nor after
+  function void end_rsp_timing(longint t);
+    if (vif.end_rsp_valid && end_taken.size() == 0) begin
+      jice_tb_report::fail($sformatf(
+                           "frame end response valid in cycle %0d without a frame end taken", t));
+      return;
+    end
+    if (end_taken.size() == 0 || end_taken[0].rsp_seen) return;
+    if (vif.end_rsp_valid || t >= end_taken[0].t + EndRspCycles) begin
+      end_taken[0].rsp_seen = 1'b1;
+      if (!vif.end_rsp_valid || t != end_taken[0].t + EndRspCycles) begin
+        jice_tb_report::fail($sformatf(
+                             {
+                               "frame end ctx %0d taken in cycle %0d: end response %0s in cycle ",
+                               "%0d, the specification gives cycle %0d"
+                             },
+                             end_taken[0].ctx,
+                             end_taken[0].t,
+                             vif.end_rsp_valid ? "first valid" : "not valid",
+                             t,
+                             end_taken[0].t + EndRspCycles
+                             ));
+      end
     end
   endfunction
 
@@ -440,6 +558,7 @@ class jice_tb_ctx_inl;
     end
     e   = end_taken.pop_front();
     got = vif.end_rsp.replay_ok;
+    if (t + 1 > end_free) end_free = t + 1;
     n_end++;
     if (e.st == 1) n_stale++;
     if (e.st == 2) n_undecided++;
@@ -499,6 +618,8 @@ class jice_tb_ctx_inl;
   function void drive(longint t);
     jice_inl_start_req_t sr;
     jice_inl_end_req_t   er;
+    int unsigned         end_pct;
+    end_pct = (end_ready_pct < 0) ? ready_pct : end_ready_pct;
     sr = '0;
     er = '0;
     if (start_pend.size() != 0) begin
@@ -515,9 +636,9 @@ class jice_tb_ctx_inl;
     vif.start_req       <= sr;
     vif.start_rsp_ready <= ($urandom_range(99) < ready_pct);
     vif.res_done        <= (frames.size() != 0) && (frames[0].due <= t);
-    vif.end_req_valid   <= (end_pend.size() != 0);
+    vif.end_req_valid   <= (end_pend.size() != 0) && (t >= last_end_take_t + 2);
     vif.end_req         <= er;
-    vif.end_rsp_ready   <= ($urandom_range(99) < ready_pct);
+    vif.end_rsp_ready   <= ($urandom_range(99) < end_pct);
   endfunction
 
 endclass : jice_tb_ctx_inl

@@ -25,14 +25,21 @@
 //    through the storage array of the RAM mapping built: corrected reads bit-exact and counted,
 //    uncorrectable reads answered with ecc_error / CTX_ERR / a failed frame end, counted as
 //    such, never written back; single errors in the PN word scrubbed by the next access;
-// 9. zeroize one and zeroize all under traffic;
+// 9. zeroize one and zeroize all under traffic; then the frame-end bound: frame starts back to
+//    back on four contexts with frame ends of validated frames offered at every phase relative
+//    to the starts, while PN operations, zeroize one and install of a fifth context run back to
+//    back, and at the end a zeroize all with frames open (every frame end's wait and response
+//    cycle checked by the inline stand-in; the waits are reported);
 // 10. warm reset under traffic: reads and frames on installed contexts and an install computing
 //    its powers when reset comes; reads during the new sweep; the sweep ends with one key purge
 //    pulse and no old key in the store's holding registers (checked by the key-load agent); the
 //    next operation answers after it. Then every counter that shows a case was reached must be
 //    nonzero.
-// Plusargs: +ops=N (random operations of section 3), +stall_limit=N (cycles without progress),
-// +aes_latency=N and +mul_latency=N (lent slots), +no_time_check (response cycles not checked).
+// Plusargs: +ops=N (random operations of section 3), +end_ops=N (key-load operations of the
+// frame-end bound), +stall_limit=N (cycles without progress), +aes_latency=N and
+// +mul_latency=N (lent slots), +no_time_check (response cycles not checked), +max_errors=N
+// (errors before the test stops), +end_rsp_ready_pct=N (frame end responses taken at this
+// rate; else at the rate of the start responses).
 class jice_tb_ctx_test;
 
   virtual jice_tb_ctx_if        vif;
@@ -43,6 +50,7 @@ class jice_tb_ctx_test;
   jice_tb_ctx_kl                kl;
   longint                       cycle                         = 0;
   int unsigned                  n_rand_ops                    = 300;
+  int unsigned                  n_end_ops                     = 300;
   longint                       stall_limit                   = 50000;
   // ECC events seen on the store's outputs
   longint unsigned              n_key_corr                    = 0;
@@ -57,6 +65,7 @@ class jice_tb_ctx_test;
   int unsigned                  rand_flips     [NumContexts];
   longint unsigned              n_rand_flips                  = 0;
   int unsigned                  event_ready_pct               = 50;
+  int unsigned                  max_errors                    = 0;
 
   function new(virtual jice_tb_ctx_if vif_i);
     vif   = vif_i;
@@ -66,6 +75,8 @@ class jice_tb_ctx_test;
     slots = new(vif);
     kl    = new(vif, model, fmt, inl, slots);
     void'($value$plusargs("ops=%d", n_rand_ops));
+    void'($value$plusargs("end_ops=%d", n_end_ops));
+    if ($value$plusargs("max_errors=%d", max_errors)) jice_tb_report::max_errors = max_errors;
     void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("aes_latency=%d", slots.aes_latency));
     void'($value$plusargs("mul_latency=%d", slots.mul_latency));
@@ -1243,9 +1254,134 @@ class jice_tb_ctx_test;
     fmt.enable = 1'b0;
     inl.enable = 1'b0;
     wait_drained("end");
+    end_bound_sequence();
     // Section 10
     warm_reset();
     report();
+  endtask
+
+  // The next key-load operation of the frame-end bound on context c (no frame of c in flight):
+  // a PN operation, a zeroize one or an install of either suite
+  function kl_req_t end_bound_op(int unsigned c);
+    int unsigned k;
+    bit [31:0]   v;
+    k = $urandom_range(99);
+    v = 32'($urandom_range(32'h000F_FFFF));
+    if (k < 25) return pn_req(KL_SET_TX_PN, c, 64'(v));
+    if (k < 50) return pn_req(KL_SET_RX_PN, c, 64'(v));
+    if (k < 75) return pn_req(KL_READ_PN, c, 0);
+    if (k < 87) return simple_req(KL_ZERO_ONE, c);
+    if (k < 94) return install_req(c, size_rand(), policy_all(), $urandom_range(8), v);
+    return xpn_req(c, size_rand(), policy_all(), $urandom_range(8), 64'(v));
+  endfunction
+
+  // A frame start of the frame-end bound: protect or validate, the SecTAG PN near the lowest
+  // acceptable PN of the context's version
+  function jice_tb_ctx_inl::start_t end_bound_start(int unsigned c);
+    jice_tb_ctx_inl::start_t s;
+    s.ctx = c;
+    s.dir = ($urandom_range(99) < 60);
+    s.pn  = inl.rand_pn(model.current(c));
+    s.ok  = ($urandom_range(99) < 85);
+    s.t   = -1;
+    return s;
+  endfunction
+
+  // Section 9 (continued): the frame-end bound (doc/ctx.rst, "Inline frame start and frame
+  // end"). Frame starts on four contexts are offered back to back (every start response and
+  // end response taken at once, so the store takes them as fast as it can), with frame results
+  // 0 to 12 cycles after the start response, so that the frame ends of the validated frames are
+  // first offered at every phase relative to the starts. Key-load operations on a fifth context
+  // (PN operations, zeroize one, install) run back to back meanwhile, each request offered in
+  // the cycle after the response before it was taken, so that their R slots and W writes meet
+  // the starts' W writes and the frame ends. At the end a zeroize all is taken with frames open.
+  // The inline stand-in checks every frame end's wait and response cycle; the frame ends of
+  // this section are reported by their wait.
+  task end_bound_sequence();
+    int unsigned     fc[$];
+    int unsigned     oc;
+    int unsigned     keep_inl;
+    int unsigned     keep_kl;
+    int unsigned     keep_slots;
+    int unsigned     n_ops;
+    longint          t0;
+    longint unsigned h0  [InlEndWaitMax+2];
+    longint unsigned p0  [4];
+    longint unsigned b0;
+    longint unsigned e0;
+    string           hist;
+    for (int unsigned c = 0; c < 4; c++) begin
+      fc.push_back(c);
+      kl.push(install_req(c, size_rand(), policy_all(), $urandom_range(8), $urandom_range(7)));
+    end
+    oc = 5;
+    kl.push(install_req(oc, size_rand(), policy_all(), 0, 0));
+    wait_kl("frame-end bound: installs");
+    keep_inl        = inl.ready_pct;
+    keep_kl         = kl.ready_pct;
+    keep_slots      = slots.ready_pct;
+    inl.ready_pct   = 100;
+    kl.ready_pct    = 100;
+    slots.ready_pct = 100;
+    inl.done_min    = 0;
+    inl.done_max    = 12;
+    h0              = inl.end_wait_hist;
+    p0              = inl.end_phase_hist;
+    b0              = inl.n_end_behind;
+    e0              = inl.n_end;
+    n_ops           = 0;
+    t0              = cycle;
+    // Operations back to back, then the zeroize all, while the starts keep coming
+    while (n_ops <= n_end_ops || !kl.idle()) begin
+      @(posedge vif.clk_i);
+      if (kl.ops.size() == 0 && n_ops < n_end_ops) begin
+        kl.push(end_bound_op(oc));
+        n_ops++;
+      end else if (kl.ops.size() == 0 && n_ops == n_end_ops) begin
+        kl.push(simple_req(KL_ZERO_ALL, 0));
+        n_ops++;
+      end
+      if (inl.start_script.size() < 2 && inl.start_pend.size() + inl.start_taken.size() +
+          inl.frames.size() + inl.end_pend.size() < 16) begin
+        inl.start_script.push_back(end_bound_start(fc[$urandom_range(fc.size()-1)]));
+      end
+      if (cycle - t0 > stall_limit * 4) begin
+        jice_tb_report::fail("frame-end bound: key-load operations not done");
+        break;
+      end
+    end
+    wait_drained("frame-end bound", 1'b1);
+    inl.ready_pct   = keep_inl;
+    kl.ready_pct    = keep_kl;
+    slots.ready_pct = keep_slots;
+    inl.done_max    = 80;
+    hist            = "";
+    for (int unsigned w = 0; w <= InlEndWaitMax + 1; w++) begin
+      hist = {
+        hist,
+        (w == 0) ? "" : ", ",
+        (w > InlEndWaitMax) ? $sformatf(">%0d", InlEndWaitMax) : $sformatf("%0d", w),
+        $sformatf(": %0d", inl.end_wait_hist[w] - h0[w])
+      };
+    end
+    $display("INFO: frame-end bound: %0d frame ends in %0d cycles with %0d key-load operations",
+             inl.n_end - e0, cycle - t0, n_ops);
+    $display("INFO: frame-end bound: frame ends by wait in cycles {%s}", hist);
+    $display(
+      "%s",
+      $sformatf(
+        {"INFO: frame-end bound: worst wait of the test %0d (%0d with the cycles of held end ",
+         "responses); %0d first offered while the end before was in flight; first offers ",
+         "0/1/2/3+ cycles after a start taken: %0d/%0d/%0d/%0d"}, inl.end_wait_worst,
+          inl.end_offer_worst, inl.n_end_behind - b0, inl.end_phase_hist[0] - p0[0],
+          inl.end_phase_hist[1] - p0[1], inl.end_phase_hist[2] - p0[2],
+          inl.end_phase_hist[3] - p0[3]));
+    for (int unsigned p = 0; p < 3; p++) begin
+      if (inl.end_phase_hist[p] == p0[p]) begin
+        jice_tb_report::fail(
+          $sformatf("frame-end bound: no frame end first offered %0d cycles after a start", p));
+      end
+    end
   endtask
 
   // Section 10: reset while installed keys are read and an install computes its powers

@@ -66,6 +66,12 @@ package jice_tb_inl_cfg_pkg;
   // the testbench lengthens it at body-controller), output block LA + 1 after its item, frame
   // result LA + q + L + 1 after the LEN item (doc/inline.rst, "Latency and priority")
   localparam int unsigned SpecAes256Latency = 56;
+  // Context store (doc/ctx.rst, "Inline frame start and frame end"): a frame start is answered
+  // 2 cycles after it is taken; a frame end is taken at most EndWaitMax cycles after the port
+  // first offers it and answered exactly 2 cycles after it is taken
+  localparam int unsigned SpecStartRspCycles = 2;
+  localparam int unsigned SpecEndWaitMax = 4;
+  localparam int unsigned SpecEndRspCycles = 2;
 
 endpackage : jice_tb_inl_cfg_pkg
 /* verilator lint_on UNUSEDPARAM */

@@ -22,6 +22,7 @@ class jice_tb_inl_core;
   typedef struct {
     longint unsigned due;
     jice_jres_t      res;
+    bit              validate;  // the result of a validated frame
   } res_e_t;
 
   typedef enum {
@@ -163,6 +164,7 @@ class jice_tb_inl_core;
     res_e_t e;
     e.due        = (d < last_res_due) ? last_res_due : d;
     e.res        = r;
+    e.validate   = dir;
     last_res_due = e.due;
     res_q.push_back(e);
   endfunction
@@ -316,6 +318,15 @@ class jice_tb_inl_core;
     if ((it.data & ~mask_of(it.nbytes)) != '0) begin
       fail($sformatf("%s block has data past its %0d bytes", it.kind.name(), it.nbytes));
     end
+  endfunction
+
+  // Cycle from which the next validated frame's result is offered (the last cycle if none is
+  // queued); a result already due is offered now
+  function longint unsigned next_validate_due();
+    foreach (res_q[i]) begin
+      if (res_q[i].validate) return res_q[i].due;
+    end
+    return '1;
   endfunction
 
   function bit quiet();

@@ -1,24 +1,22 @@
 // Context-store stand-in of the inline port test: a table of contexts (its own copy) behind the
-// frame start and frame end interfaces of doc/inline.rst, section "Interfaces". Frame start: the
-// request {ctx, dir} is answered start_latency cycles later, in order, with the SCI, the PN and the
-// start-error flags (CTX_ERR, NO_KEY, POLICY_FAIL from the policy, PN_EXHAUST), each as it applies
-// without precedence, which the port must apply, beside the key record (installed, key size, key,
-// H^1..H^q). For a protect that can use its PN (key installed, no context error, not exhausted,
-// policy allows inline protect) the next PN is written back as PN + 1 when the request is taken;
-// otherwise nothing is written. Frame end: the request {ctx, pn, ok} is one read-modify-write of
-// the receive state when it is taken (replay check; update only when ok and the check passes),
-// answered end_latency cycles later; every validated frame that passed its start sends exactly one
-// frame end, in order (checked: the store pairs frame ends with frame starts). A start request
-// is refused only in a cycle that the start hold announced in the cycle before (doc/inline.rst,
-// "Interfaces"), as the store does. A context error
-// answers as ctx.rst, section "ECC", says (CTX_ERR, the record's ecc_error set, installed clear,
-// no SCI) but leaves the key and H powers in the record, so that a port that used them would be
-// seen; a context marked ecc_only gives the error in the record's ecc_error alone. A key-load
-// write (install, zeroize) while frames are in flight follows ctx.rst, "Frames in flight across a
-// key-load write": the validated frames of the context past their start are marked, and their
-// frame ends are checked against, and update, the replaced receive state. Optional random
-// stalls of the request ready and extra response delays. Handshakes are driven on the falling edge
-// (drive) and sampled before the rising edge (sample).
+// frame start and frame end interfaces of doc/inline.rst, "Interfaces". Frame start: {ctx, dir}
+// answered 2 cycles after the take, in order, with the SCI, PN and raw start-error flags
+// (CTX_ERR, NO_KEY, POLICY_FAIL, PN_EXHAUST; the port applies their precedence) beside the key
+// record; a protect that can use its PN writes PN + 1 back at the take. Frame end: {ctx, pn, ok}
+// is one read-modify-write of the receive state at the take (replay check; update only when ok
+// and the check passes), answered exactly 2 cycles after it; one per validated frame past its
+// start, in order (checked). Refusals keep the store's contract (ctx.rst, "Inline frame start
+// and frame end"): a start only in a cycle the start hold announced the cycle before, the cycle
+// after a take and while a start response waits (the store's start pipeline); a frame end for
+// at most EndWaitMax consecutive cycles (random within that, or always the full bound). No
+// answer comes later: the port asserts the contract, so a later one is no legal environment. A
+// context error answers as ctx.rst, "ECC", says but leaves the key and H powers in the record
+// (a port that used them is seen); ecc_only gives the error in the record's ecc_error alone. A
+// key-load write marks the context's validated frames past their start; their frame ends use,
+// and update, the replaced receive state ("Frames in flight across a key-load write").
+// Handshakes are driven on the falling edge (drive) and sampled before the rising edge (sample).
+typedef class jice_tb_inl_core;
+
 class jice_tb_inl_ctx;
 
   typedef struct {
@@ -40,10 +38,26 @@ class jice_tb_inl_ctx;
   virtual jice_tb_inl_if vif;
   jice_tb_inl_sa sa[256];
   jice_hpow_t hpow[256];
-  int unsigned start_latency = 2;
-  int unsigned end_latency = 2;
-  int unsigned pct_req_stall = 0;  // chance of a request ready low (a start one announced)
-  int unsigned max_extra_delay = 0;  // random extra response delay
+  int unsigned start_latency = SpecStartRspCycles;
+  int unsigned end_latency = SpecEndRspCycles;
+  int unsigned pct_start_hold = 0;  // chance per cycle of a start hold (a refusal announced)
+  bit start_pipe = 1'b1;  // refuse a start after a take until its response is taken
+  int unsigned pct_end_stall = 0;  // chance that an offered frame end waits (1..EndWaitMax)
+  bit end_stall_full = 1'b0;  // every frame end waits the full EndWaitMax cycles
+  int unsigned end_wait = 0;  // cycles the offered frame end has been refused
+  int unsigned end_budget = 0;  // cycles the offered frame end is to be refused
+  int unsigned end_wait_max_seen = 0;
+  int unsigned n_end_full_wait = 0;  // frame ends taken after the full EndWaitMax cycles
+  bit start_taken_q = 1'b0;  // a start was taken in the last cycle
+  // The port also assumes that a frame end is taken before the next validated frame's result
+  // arrives (ValResTaken_A of jice_inl_result), which the per-request bound alone does not give
+  // (a wait of 3 or 4 cycles on the frame end of a long validated frame whose short successor's
+  // result follows 4 cycles later). With keep_up (the default; +end_wait_literal clears it) a
+  // frame end is refused only while the core stand-in's next validated result is at least 2
+  // cycles away; without it the waits follow the per-request bound alone.
+  jice_tb_inl_core core;  // the core stand-in: when the next validated result arrives
+  bit keep_up = 1'b1;
+  int unsigned n_end_kept_up = 0;  // frame ends taken early to keep up
   start_rsp_t start_q[$];
   end_rsp_t end_q[$];
   open_t open_q[$];  // validated frames past their start
@@ -71,7 +85,10 @@ class jice_tb_inl_ctx;
     end_q.delete();
     open_q.delete();
     replaced.delete();
-    start_hold = 1'b0;
+    start_hold    = 1'b0;
+    start_taken_q = 1'b0;
+    end_wait      = 0;
+    end_budget    = 0;
   endfunction
 
   // Key-load write of context ctx: the validated frames of the context past their start are
@@ -113,17 +130,43 @@ class jice_tb_inl_ctx;
     end
   endfunction
 
+  // The answer is due a fixed number of cycles after the take; it stays behind an earlier one
+  // that the port has not taken yet (responses in request order)
   function longint unsigned due(longint unsigned lat, longint unsigned last);
     longint unsigned d;
-    d = jice_tb_inl_util::cycle + lat + $urandom_range(max_extra_delay, 0);
-    // responses stay in request order
+    d = jice_tb_inl_util::cycle + lat;
     return (d < last) ? last : d;
+  endfunction
+
+  // Refusals of an offered frame end: a budget drawn when it is first offered, at most
+  // EndWaitMax cycles
+  function void end_refusal();
+    if (!vif.end_req_valid) begin
+      end_wait      = 0;
+      end_req_ready = 1'b1;
+      return;
+    end
+    if (end_wait == 0) begin
+      if (end_stall_full) end_budget = SpecEndWaitMax;
+      else if (jice_tb_inl_util::chance(pct_end_stall))
+        end_budget = $urandom_range(SpecEndWaitMax, 1);
+      else end_budget = 0;
+    end
+    end_req_ready = (end_wait >= end_budget);
+    // refusing now moves the take to the next cycle at the earliest: the register must be free
+    // in the cycle the next validated result arrives
+    if (!end_req_ready && keep_up && core != null &&
+        jice_tb_inl_util::cycle + 2 > core.next_validate_due()) begin
+      end_req_ready = 1'b1;
+      n_end_kept_up++;
+    end
   endfunction
 
   function void drive();
     start_req_ready = !start_hold;
-    start_hold      = jice_tb_inl_util::chance(pct_req_stall);
-    end_req_ready   = !jice_tb_inl_util::chance(pct_req_stall);
+    if (start_pipe && (start_taken_q || start_q.size() != 0)) start_req_ready = 1'b0;
+    start_hold = jice_tb_inl_util::chance(pct_start_hold);
+    end_refusal();
     vif.start_req_ready = start_req_ready;
     vif.start_hold      = start_hold;
     vif.end_req_ready   = end_req_ready;
@@ -137,8 +180,16 @@ class jice_tb_inl_ctx;
   endfunction
 
   function void sample ();
+    start_taken_q = vif.start_req_valid && start_req_ready;
     if (vif.start_req_valid && start_req_ready) on_start(vif.start_req);
-    if (vif.end_req_valid && end_req_ready) on_end(vif.end_req);
+    if (vif.end_req_valid && end_req_ready) begin
+      if (end_wait > end_wait_max_seen) end_wait_max_seen = end_wait;
+      if (end_wait == SpecEndWaitMax) n_end_full_wait++;
+      end_wait = 0;
+      on_end(vif.end_req);
+    end else if (vif.end_req_valid) begin
+      end_wait++;
+    end
     if (vif.start_rsp_valid && vif.start_rsp_ready) void'(start_q.pop_front());
     if (vif.end_rsp_valid && vif.end_rsp_ready) void'(end_q.pop_front());
   endfunction

@@ -22,6 +22,7 @@ class jice_tb_inl_sink;
   bit [7:0] got[$];
   longint unsigned beat_cycles[$];
   int unsigned bubbles = 0;
+  longint unsigned bubble_first = 0;  // cycle of the first idle egress cycle inside the frame
   bit ready_low = 1'b0;  // tready was low during the frame
   longint unsigned first_valid_cycle = 0;
   bit first_valid_seen = 1'b0;
@@ -77,7 +78,10 @@ class jice_tb_inl_sink;
       first_valid_seen  = 1'b1;
       first_valid_cycle = now;
     end
-    if (busy && ready && !vif.m_tvalid) bubbles++;
+    if (busy && ready && !vif.m_tvalid) begin
+      if (bubbles == 0) bubble_first = now;
+      bubbles++;
+    end
     if (busy && !ready) ready_low = 1'b1;
     if (!(vif.m_tvalid && ready)) return;
     last_beat_cycle = now;
@@ -161,9 +165,21 @@ class jice_tb_inl_sink;
         (SpecAesUnrolled || f.ingress.size() <= SpecInlFrameBytes)) begin
       n_continuity++;
       if (bubbles != 0) begin
-        jice_tb_inl_util::fail(
-          $sformatf(
-          "%s: %0d idle egress cycles with tready high inside the frame", f.describe(), bubbles));
+        jice_tb_inl_util::fail({
+                               $sformatf(
+                                 "%s: %0d idle egress cycles with tready high inside ",
+                                 f.describe(),
+                                 bubbles
+                               ),
+                               $sformatf("the frame, the first at cycle %0d; ", bubble_first),
+                               $sformatf(
+                                 "ingress cycles %0d..%0d, egress %0d..%0d",
+                                 f.in_first_cycle,
+                                 f.in_last_cycle,
+                                 f.out_first_cycle,
+                                 f.out_last_cycle
+                               )
+                               });
       end
     end
     measure(f);

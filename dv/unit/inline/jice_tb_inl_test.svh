@@ -1,17 +1,20 @@
 // The inline port test: contexts, frame builders and the phases.
 // Phases: isolated frames (latency), a sweep of every mode, direction, offset and AAD length
-// over lengths 1..sweep_len and larger ones, back to back and with gaps; random traffic with
-// ingress gaps, egress backpressure and stalls of the stand-ins; start and end errors; forged
-// and replayed frames and PN exhaustion; back-to-back frames of one context; jumbo frames; long
-// egress backpressure; reset under traffic; rekey with frames in flight; policy and context
-// errors among traffic; key purge. After each phase the port drains and its
-// frame counters must equal the model's. Watchdogs: a cycle limit and an egress stall limit
-// (cycles with tready high and no egress beat while frames are expected). Key purge pulses come
-// at random through every phase (purge_pm per mille of the cycles): frames in flight belong to
-// contexts that are not purged and must pass unchanged; the last phase checks that a purge in
-// an idle port zeroes every key and H register named in doc/inline.rst, "Key material".
+// over lengths 1..sweep_len and larger ones, back to back and with gaps; the context store at
+// its frame-end bound; random traffic with ingress gaps, egress backpressure and stalls of the
+// stand-ins; start and end errors; forged and replayed frames and PN exhaustion; back-to-back
+// frames of one context; jumbo frames; long egress backpressure; reset under traffic; rekey
+// with frames in flight; policy and context errors among traffic; key purge. The stand-ins keep
+// the contracts of the core and the store in every phase, so continuity is checked in all of
+// them. After each phase the port drains and its frame counters must equal the model's.
+// Watchdogs: a cycle limit and an egress stall limit (cycles with tready high and no egress
+// beat while frames are expected). Key purge pulses come at random through every phase
+// (purge_pm per mille of the cycles): frames in flight belong to contexts that are not purged
+// and must pass unchanged; the last phase checks that a purge in an idle port zeroes every key
+// and H register named in doc/inline.rst, "Key material".
 // Plusargs: +seed=N (top), +frames=N (random phase), +sweep_len=N, +jumbo=N, +max_cycles=N,
-// +stall_limit=N, +core_latency=N, +core_slots=N, +purge_pm=N, +rekey=N, +policy_frames=N.
+// +stall_limit=N, +core_latency=N, +core_slots=N, +purge_pm=N, +rekey=N, +policy_frames=N,
+// +end_wait_literal (the store stand-in's frame-end waits by the per-request bound alone).
 class jice_tb_inl_test;
 
   virtual jice_tb_inl_if vif;
@@ -36,6 +39,12 @@ class jice_tb_inl_test;
   int unsigned n_policy = 240;  // frames of the policy and context-error phase
   int unsigned purge_pm = 5;  // key purge pulses per thousand cycles
   bit purge_on = 1'b1;
+  // frames out and frames checked for continuity, per drained phase
+  string phase_names[$];
+  int unsigned phase_out[string];
+  int unsigned phase_cont[string];
+  int unsigned seen_out = 0;
+  int unsigned seen_cont = 0;
   int unsigned n_purges = 0;
   // contexts: 0..7 good, then one of each start error and PN state
   localparam int unsigned NumGood = 8;
@@ -66,6 +75,8 @@ class jice_tb_inl_test;
     ctx        = new(vif);
     core       = new(vif, la);
     core.slots = slots;
+    ctx.core   = core;
+    if ($test$plusargs("end_wait_literal")) ctx.keep_up = 1'b0;
     src        = new(vif);
     sink       = new(vif);
     if (SpecAesKeySizes[0]) sizes.push_back(KEY_128);
@@ -357,25 +368,52 @@ class jice_tb_inl_test;
       jice_tb_inl_util::fail(
         $sformatf("%s: %0d validated frames without a frame end", phase, ctx.open_q.size()));
     end
+    if (!phase_out.exists(phase)) begin
+      phase_names.push_back(phase);
+      phase_out[phase]  = 0;
+      phase_cont[phase] = 0;
+    end
+    phase_out[phase] += sink.n_frames - seen_out;
+    phase_cont[phase] += sink.n_continuity - seen_cont;
+    seen_out  = sink.n_frames;
+    seen_cont = sink.n_continuity;
     jice_tb_inl_util::info(
       $sformatf(
       "%s done: %0d frames out, %0d checked for continuity", phase, sink.n_frames, sink.n_continuity
       ));
   endfunction
 
-  // Traffic knobs: egress ready chance, stand-in stalls and delays. The hold (unrolled AES)
-  // makes up for item and H-power stalls before a frame starts (the core stand-in never stalls
-  // a started frame's items, as the core); a validated frame also needs its replay answer at
-  // the fixed latency, which request stalls and extra delays of the context store stand-in
-  // break. The whole-frame hold (iterative AES) always keeps continuity.
-  function void knobs(int unsigned ready_pct, int unsigned stall_pct, int unsigned delay);
-    sink.check_continuity = !SpecAesUnrolled || (stall_pct == 0 && delay == 0);
-    sink.pct_ready       = ready_pct;
-    core.pct_item_stall  = stall_pct;
-    core.pct_hpow_stall  = stall_pct;
-    core.pct_gap_req     = stall_pct;
-    ctx.pct_req_stall    = stall_pct;
-    ctx.max_extra_delay  = delay;
+  // Traffic knobs: egress ready chance, stalls of the core stand-in (items, H powers, gap
+  // requests) and of the context store stand-in (start holds, frame-end refusals within the
+  // store's bound, or always the full bound). Continuity is checked in every phase: the hold
+  // (unrolled AES) makes up for item and H-power stalls before a frame starts (the core never
+  // stalls a started frame's items) and for frame-end answers at the store's bound; the
+  // whole-frame hold (iterative AES) keeps it by construction.
+  function void knobs(int unsigned ready_pct, int unsigned core_stall_pct,
+                      int unsigned store_stall_pct, bit end_full = 1'b0);
+    sink.check_continuity = 1'b1;
+    sink.pct_ready        = ready_pct;
+    core.pct_item_stall   = core_stall_pct;
+    core.pct_hpow_stall   = core_stall_pct;
+    core.pct_gap_req      = core_stall_pct;
+    ctx.pct_start_hold    = store_stall_pct;
+    ctx.pct_end_stall     = store_stall_pct;
+    ctx.end_stall_full    = end_full;
+  endfunction
+
+  // Random knobs of a chunk of traffic: a quarter without stalls, a quarter with core stalls
+  // alone, a quarter with store refusals alone, a quarter with both; one chunk in four of those
+  // with store refusals keeps every frame end at the store's bound
+  function void random_knobs(int unsigned ready_min, int unsigned core_max, int unsigned store_max);
+    int unsigned k;
+    int unsigned core_pct;
+    int unsigned store_pct;
+    bit          full;
+    k         = $urandom_range(3, 0);
+    core_pct  = k[0] ? $urandom_range(core_max, 1) : 0;
+    store_pct = k[1] ? $urandom_range(store_max, 1) : 0;
+    full      = k[1] && jice_tb_inl_util::chance(25);
+    knobs($urandom_range(100, ready_min), core_pct, store_pct, full);
   endfunction
 
   // -----------------------------------------------------------------------------------------------
@@ -465,10 +503,9 @@ class jice_tb_inl_test;
     for (int unsigned i = 0; i < n; i++) begin
       jice_tb_inl_frame f;
       if (i % 100 == 0) begin
-        // each chunk runs with its own knobs: half of them without stand-in stalls
+        // each chunk runs with its own knobs (random_knobs)
         while (!all_quiet()) cycle();
-        if (jice_tb_inl_util::chance(50)) knobs($urandom_range(100, 50), 0, 0);
-        else knobs($urandom_range(100, 50), $urandom_range(20, 1), $urandom_range(3, 0));
+        random_knobs(50, 20, 40);
       end
       f            = random_frame(max_len);
       f.kind       = name;
@@ -478,6 +515,61 @@ class jice_tb_inl_test;
       while (src.q.size() > 16) cycle();
     end
     drain(name);
+  endtask
+
+  // Context store at its bound: every frame end waits the full EndWaitMax cycles and is answered
+  // 2 cycles after its take, with start holds at random; validated frames of every mode, both
+  // AAD lengths and lengths 1..sweep_len, each followed by a protected frame (its slots keep the
+  // next validated result behind the take of this frame end, the port's premise
+  // ValResTaken_A), first alone, then with stalls of the core stand-in. Every gap-free frame is
+  // checked for continuity: a validate hold one cycle short of the store's bound makes a
+  // validated frame pause here.
+  task automatic phase_store_bound();
+    int unsigned extra[6] = '{127, 128, 129, 256, 512, 1500};
+    int unsigned lens[$];
+    int unsigned c;
+    int unsigned full0;
+    int unsigned end0;
+    for (int unsigned l = 1; l <= sweep_len; l++) lens.push_back(l);
+    foreach (extra[i]) lens.push_back(extra[i]);
+    c     = 0;
+    full0 = ctx.n_end_full_wait;
+    end0  = ctx.n_end_req;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      string name;
+      name = (pass == 0) ? "store bound" : "store bound, core stalls";
+      knobs(100, (pass == 0) ? 0 : 10, 10, 1'b1);
+      for (int unsigned m = 0; m < 4; m++) begin
+        inl_mode_e   mode;
+        int unsigned ofs;
+        mode = (m == 0) ? INL_INTEGRITY : (m == 1) ? INL_CONF : INL_CONF_OFS;
+        ofs  = (m == 3) ? 30 : 0;
+        for (int unsigned a = 0; a < 2; a++) begin
+          foreach (lens[i]) begin
+            jice_tb_inl_frame f;
+            f      = validate_frame(c, mode, ofs, a ? 28 : 20, lens[i]);
+            f.kind = name;
+            submit(f);
+            f      = protect_frame(c, random_mode(), 0, 20, $urandom_range(120, 21));
+            f.kind = name;
+            submit(f);
+            c = (c + 1) % NumGood;
+            while (src.q.size() > 32) cycle();
+          end
+        end
+      end
+      drain(name);
+    end
+    // the phase is void unless every frame end waited the full bound
+    if (ctx.n_end_req == end0 || ctx.n_end_full_wait - full0 != ctx.n_end_req - end0) begin
+      jice_tb_inl_util::fail($sformatf(
+                             "store bound: %0d of %0d frame ends waited %0d cycles",
+                             ctx.n_end_full_wait - full0,
+                             ctx.n_end_req - end0,
+                             SpecEndWaitMax
+                             ));
+    end
+    knobs(100, 0, 0);
   endtask
 
   // Start errors and end errors
@@ -698,7 +790,7 @@ class jice_tb_inl_test;
 
   // Long egress backpressure in the middle of traffic
   task automatic phase_backpressure();
-    knobs(90, 5, 1);
+    knobs(90, 5, 10);
     for (int unsigned i = 0; i < 60; i++) begin
       jice_tb_inl_frame f;
       f      = random_frame();
@@ -714,7 +806,7 @@ class jice_tb_inl_test;
   endtask
 
   task automatic phase_reset();
-    knobs(80, 5, 1);
+    knobs(80, 5, 10);
     for (int unsigned i = 0; i < 30; i++) begin
       jice_tb_inl_frame f;
       f      = random_frame(400);
@@ -758,7 +850,7 @@ class jice_tb_inl_test;
       w     = model.sa[c].window;
       size  = model.sa[c].key_size;
       if (r % 4 < 2) knobs(100, 0, 0);
-      else knobs($urandom_range(100, 70), $urandom_range(10, 1), $urandom_range(2, 0));
+      else knobs($urandom_range(100, 70), $urandom_range(10, 1), $urandom_range(30, 1));
       target = ctx.n_start_req;
       old_p  = rx_pn[c];
       for (int unsigned k = 0; k < 6; k++) begin
@@ -851,8 +943,7 @@ class jice_tb_inl_test;
       jice_tb_inl_frame f;
       if (i % 60 == 0) begin
         while (!all_quiet()) cycle();
-        if (jice_tb_inl_util::chance(50)) knobs(100, 0, 0);
-        else knobs($urandom_range(100, 60), $urandom_range(10, 1), $urandom_range(2, 0));
+        random_knobs(60, 10, 30);
       end
       if (jice_tb_inl_util::chance(35)) begin
         int unsigned    c;
@@ -887,7 +978,7 @@ class jice_tb_inl_test;
     // meets a frame whose LEN and TAG wait, whose key and SCI it must leave in place
     pm       = purge_pm;
     purge_pm = 200;
-    knobs(100, 40, 0);
+    knobs(100, 40, 20);
     for (int unsigned i = 0; i < 200; i++) begin
       f            = random_frame(200);
       f.kind       = "purges under core stalls";
@@ -899,7 +990,6 @@ class jice_tb_inl_test;
     purge_pm = pm;
     purge_on = 1'b0;
     knobs(100, 0, 0);
-    sink.check_continuity = 1'b0;  // the stall below makes the frame pause
     slots      = core.slots;
     core.slots = 0;  // no other stall of the items after the one below
     f = protect_frame(ctx256, INL_CONF, 0, 20, 100);
@@ -1024,6 +1114,7 @@ class jice_tb_inl_test;
     phase_latency();
     phase_sweep(1'b0);
     phase_sweep(1'b1);
+    phase_store_bound();
     phase_errors();
     phase_forge_replay();
     phase_short_length();
@@ -1097,9 +1188,24 @@ class jice_tb_inl_test;
         end
       end
     end
+    foreach (phase_names[i]) begin
+      $display("CONTINUITY %s: %0d of %0d frames out checked", phase_names[i],
+               phase_cont[phase_names[i]], phase_out[phase_names[i]]);
+    end
     jice_tb_inl_util::info(
       $sformatf("%0d frames, %0d beats in; %0d frames out", src.n_frames, src.n_beats, sink.n_frames
       ));
+    jice_tb_inl_util::info($sformatf(
+                           {
+                             "frame ends: longest wait %0d cycles, %0d at the bound of %0d, ",
+                             "%0d taken early %s"
+                           },
+                           ctx.end_wait_max_seen,
+                           ctx.n_end_full_wait,
+                           SpecEndWaitMax,
+                           ctx.n_end_kept_up,
+                           "to keep up with the next validated result"
+                           ));
     jice_tb_inl_util::info($sformatf(
                            "%0d items, %0d core frames; %0d start, %0d end requests",
                            core.n_items,
