@@ -442,15 +442,39 @@ cycle behind the write of an earlier start or end): the response carries the IV,
 Start hold (``inl_start_hold_o``): high in every cycle after which the store takes no frame
 start for a reason outside the start pipeline, that is while ``CS_PREP`` waits to issue a
 key-load operation (the operation's R slot follows it, with the key RAM write of an install or
-zeroize one) and while C holds an operation (a W write may follow: a protect start's transmit
-PN, a frame end's update, an ECC write-back, a key-load operation's word). It is a decode of
-registers (the sequencer's state and C's valid bit), so the inline port can use it in its ready
-path: it takes no protected first beat while the hold is high, and the start request of a first
-beat it takes finds the store ready in the next cycle. The other refusals are the start
-pipeline's own (a start in C, the response register not yet taken) and full frame FIFOs, which
-the port's count of its own frames foresees (``StartHoldAnnounced_A``). The first cycle of
-zeroize all refuses frame ends only (their mark would miss the frame being popped); a start
-taken in it is answered from zero words like every start during the sweep.
+zeroize one), while C holds an operation (a W write may follow: a protect start's transmit
+PN, a frame end's update, an ECC write-back, a key-load operation's word) and while a frame end
+request is offered (a frame end refused in one cycle goes before a frame start in the next,
+below). It is a decode of registers (the sequencer's state, C's valid bit and the inline port's
+request register), so the inline port can use it in its ready path: it takes no protected first
+beat while the hold is high, and the start request of a first beat it takes finds the store
+ready in the next cycle. The other refusals are the start pipeline's own (a start in C, the
+response register not yet taken) and full frame FIFOs, which the port's count of its own frames
+foresees (``StartHoldAnnounced_A``). The first cycle of zeroize all refuses frame ends only
+(their mark would miss the frame being popped); a start taken in it is answered from zero words
+like every start during the sweep.
+
+Frame end (response 2 cycles after it is taken, taken at most ``InlEndWaitMax`` = 4 cycles after
+the port first offers it, so answered at most ``InlEndRspLatency`` = 6 cycles after the request;
+both constants in ``jice_inl_pkg``, the premise of the inline port's validate hold, "Inline
+stream port", section "EgressDelay"). The store refuses a frame end in the R slot of a key-load
+operation or the first cycle of zeroize all, in a W write or sweep write of the PN RAM (unless
+the frame is marked stale: it reads nothing), while the previous frame end is in C or its
+response is not taken, and in a cycle in which it takes a frame start. Frame starts go first in
+the first cycle a frame end is offered (their ready stays a decode of registers and the request
+for the formatter's key RAM port); a frame end refused once goes before a frame start
+(``end_first``). The bound, for the port's requests (its request register offers the next frame
+end no earlier than 2 cycles after the previous one was taken, ``EndOfferSpacing_A``): let the
+request be offered first in cycle t. The previous frame end refuses it only in t (its response,
+its W write). From t + 1 on no frame start is taken while the end could be, so a take in a cycle
+from t + 1 on is the end itself or a key-load operation; the sequencer issues those only after a
+cycle with an empty C and at least 5 cycles apart (a PN operation's R slot to a zeroize all's
+mark; 7 between two R slots). W writes in t + 1 and t + 2 come from takes in t - 1 and t; one in
+t + 3 or t + 4 would need a key-load operation taken in t + 1 or t + 2. The longest run is a
+frame start taken in t, the operation's R slot in t + 1, the start's W write in t + 2 and the
+operation's in t + 3: the end is taken in t + 4 (``EndWaitBound_A`` in ``jice_ctx_pn``,
+``EndRspInTime_A`` in the port). Without the rule, the next frame start after those writes
+would hold the end once more, and further starts between later key-load operations longer.
 
 * CTX_ERR alone when the key word or the PN word has an uncorrectable error (section "ECC"),
   in both directions (a validated frame needs the PN word for its suite and its recovery);

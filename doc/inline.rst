@@ -277,8 +277,9 @@ Egress
     never be whole in the buffer, is released when its beats fill it (no credit left while the
     head frame is incomplete means exactly that).
   - Validated frames also need the context store's frame-end answer within ``EndRspLatency``
-    cycles (4) of the request (premise of the validate delay, section "Interfaces"); a later
-    answer makes the frame's last beat wait.
+    cycles (6) of the request, which the store gives beside key-load operations of every kind
+    and frame starts (its bound, ``ctx.rst``, "Inline frame start and frame end"; asserted on
+    both sides, section "Latency and priority").
 
   A frame with a start error is not held (its beats are zero and it has no result). The hold is
   counted from the J0 item, not from a ready egress beat: a frame's first beats are header bytes
@@ -338,7 +339,7 @@ first beat precedes by floor(N/16) cycles; ceil(A/16) + ceil(T/16) - floor(N/16)
 payload byte or the next one. ``make perf``
 (``top_perf``) measures both targets in ``jice_top``, idle and under AES-256 look-aside
 saturation: 72 and 72 cycles to the first egress beat (``inline_first_beat_latency``,
-``inline_first_beat_latency_under_lookaside``; ``top_perf`` run on this RTL), 78 for a
+``inline_first_beat_latency_under_lookaside``; ``top_perf`` run on this RTL), 80 for a
 validated frame
 (``inline_validate_first_beat_latency``, INFO), the ICV 1 cycle after the last payload beat. The
 unit test (``dv/unit/inline``) runs with a
@@ -396,9 +397,10 @@ Inline port to context store (``jice_ctx``; the inline port has priority on the 
   the policy); the port applies their precedence (above). One request per frame, responses in
   request order. The replay window is not part of the response: the replay check is the store's
   frame-end read-modify-write, and the port never needs the window.
-* Start hold (``ctx_start_hold_i``, from the store's registers, ``ctx.rst``, "Inline frame
-  start and frame end"): high in a cycle after which the store takes no frame start for a
-  reason of its own (a key-load operation's PN slot, a W write of its PN pipeline). The store
+* Start hold (``ctx_start_hold_i``, from the store's registers and the port's frame end request
+  register, ``ctx.rst``, "Inline frame start and frame end"): high in a cycle after which the
+  store takes no frame start for a reason of its own (a key-load operation's PN slot, a W write
+  of its PN pipeline, a frame end refused once, which goes before a frame start). The store
   refuses a start request only in a cycle the hold announced, one cycle after it took a start,
   while its start response has not been taken, or with a full frame FIFO; the port takes no
   protected first beat (timed admission) while the hold is high.
@@ -479,14 +481,14 @@ Inline port to crypto core (``jice_gcm_core``), beside the formatter's ports:
   period).
 * Latencies the egress hold assumes (fixed-latency AES): an output block LA + 1 cycles after its
   TEXT item was taken, a frame result LA + q + L cycles after its LEN item, where LA is
-  ``jice_aes_latency`` of ``jice_aes_pkg``; the frame end response
-  ``EndRspLatency`` cycles (a parameter of ``jice_inl``, 4) after the port offered the request:
-  the store's read-modify-write answers 2 cycles after it takes a request, and it takes none in
-  a cycle with a frame start, a PN write of an earlier operation or a key-load operation's R
-  slot, which can hold a request for two cycles (up to four next to a key-load operation: its R
-  slot, a frame start, the operation's and the start's W writes) (``ctx.rst``, "Inline frame start and frame end"). With 2, three validated frames
-  of the top-level vector test paused for one cycle; with 4 none does. A slower answer
-  only makes the egress pause inside a frame; a faster one shortens nothing.
+  ``jice_aes_latency`` of ``jice_aes_pkg``; the frame end response at most ``EndRspLatency``
+  cycles (a parameter of ``jice_inl``, by default ``InlEndRspLatency`` = 6 of ``jice_inl_pkg``)
+  after the port offered the request: the store takes a frame end at most ``InlEndWaitMax`` = 4
+  cycles after it is offered (a frame start taken in that cycle, a key-load operation's R slot,
+  the W writes of both; a frame end refused once goes before a frame start) and answers 2
+  cycles after it takes it (``ctx.rst``, "Inline frame start and frame end"). Both sides assert
+  it: ``EndWaitBound_A`` and ``EndOfferSpacing_A`` in ``jice_ctx_pn``, ``EndRspInTime_A`` and
+  ``EndRspTwoAfter_A`` in ``jice_inl_result``.
   The port always takes ``inl_oblk`` (its text buffer has room by construction); it takes
   ``inl_res`` while its four-entry result FIFO has room, which only fails under egress
   backpressure (the core then holds the inline results and stops inline items, never the
@@ -583,7 +585,7 @@ Ingress (``jice_inl_ingress`` with ``jice_inl_intake``)
   frame's entry: the context store takes the next frame start only once its response register
   is free (two cycles after the window used the response) and answers two cycles later, and a
   frame whose LEN carries its J0 holds the window as long. The frame's J0 follows its entry by 2
-  cycles and its first egress beat the J0 by the hold's delay (67 protect, 73 validate); its
+  cycles and its first egress beat the J0 by the hold's delay (67 protect, 74 validate); its
   egress beats are one per ingress beat, and the ICV beat when protecting. A protected first beat
   is taken only when ``free_hz_q`` is at most 3 (its J0 at 5), ``egress_hz_q`` at most 72 (its
   first egress beat at 72 finds the egress free) and the context store's start hold
@@ -724,15 +726,13 @@ EgressDelay
     frame); at 64 bits by at most the last data beat's index + 2 (blocks wait for beats). The first
     ICV byte is in egress beat floor(N/DataBytes); the result reaches the port one cycle after it
     arrives. The largest difference is 2, so R + 1 + 2.
-  * validate: R + EndRspLatency + 5: the same count against the last data beat, plus the request
-    register and the store's answer, plus one cycle of margin: the store takes no frame end in
-    a cycle in which it takes a frame start or writes a PN word, so the answer to the frame end
-    of a short validated frame right behind another can come one cycle after EndRspLatency
-    (``top_inline_errors_steps`` paused two validated frames of 42 and 43 bytes without it).
+  * validate: R + EndRspLatency + 4: the same count against the last data beat, plus the request
+    register and the store's answer.
 
   Text blocks need less: a block is on the port LA + 3 cycles after its item, at most 61 cycles
   after J0 at zonal-gateway. Both values are exact: one cycle less makes a frame of the unit test
-  pause (planted fault, below), and the validate value is one more for the margin above. A frame
+  pause (planted faults on copies: protect below; validate with the store stand-in at its bound,
+  phase "store bound" of ``dv/unit/inline``). A frame
 of one slot (a validated frame of 16 bytes, whose J0 rides its LEN item) has no item phase in
 the hold: it enters its direction's delay line at age 0 in the cycle of that slot. The iterative
 AES has no EgressDelay (whole-frame release).
@@ -740,7 +740,7 @@ AES has no EgressDelay (whole-frame release).
 =====================  ===============  ===============  ===============================
 Size                   zonal-gateway    body-controller  mid (128-bit, iterative AES-128)
 =====================  ===============  ===============  ===============================
-EgressDelay P / V      67 / 73          (whole frame)    (whole frame)
+EgressDelay P / V      67 / 74          (whole frame)    (whole frame)
 BufDepth (beats)       128              256              128
 beat buffer bits       128 x 136        256 x 71         128 x 136
 text buffer bits       128 x 129        256 x 129        128 x 129
@@ -957,8 +957,8 @@ in the port at the eight key-load writes, 13 frame ends served by a replaced sta
 (zonal-gateway with ``JICE_ASAP7_MACROS`` and ``JICE_ASAP7_CELLS``: the platform macro and ICG
 cell models, 44 ICG instances in the port before the buffers' gates) 7,083 frames in 131,099 cycles
 (1,306; 22 and 12).
-First ingress beat to first egress beat at zonal-gateway 72 cycles (protect, target 72) and 78
-(validate, EndRspLatency 4), the last ICV byte one beat after the last payload byte (target 16),
+First ingress beat to first egress beat at zonal-gateway 72 cycles (protect, target 72) and 78 to
+80 (validate, EndRspLatency 6), the last ICV byte one beat after the last payload byte (target 16),
 with the core stand-in's frame result at LA + q + L.
 With the gated buffers (RAM FIFOs) and the exact count: ``dv/unit/inline``, ``inline_bc`` and
 ``inline_macro`` pass, the last with 52 ICG cell models below the port as the clock-gate table
@@ -983,6 +983,23 @@ copies of this RTL: the start hold left out of the admission (``top_inline_laten
 (``dv/unit/ctx``: ``SetAfterEmptyC_A`` fires) are caught; protected J0 slots held again for
 lent GHASH slots is not (``top_inline_latency_kl`` passes with 8 frames of case (c) at 73, which
 its bound of 73 for frames whose J0 slot falls inside an install allows).
+
+Frame ends beside key-load operations (the context store's frame-end rule: a frame end refused
+once goes before a frame start; ``EndRspLatency`` 6; validate hold R + EndRspLatency + 4 = 74):
+``top_inline_kl_continuity`` failed on the tree before the rule, 57 error lines at its seed 4242
+and 74 at seed 99, every one a validated frame with a gap of 1 to 5 cycles within 0 to 8 cycles
+of a key-load operation (frames with a gap per stream at seed 4242: 5, 3, 0, 0, 8, 8 and 2); on
+this RTL 0 frames with a gap in 11,509. ``dv/unit/ctx`` with its frame-end check failed on the
+tree before the rule (the check's first form, whose stand-in could offer a frame end in the
+cycle after a take): 89 of 1,009 frame ends waited 5 to 8 cycles; on this RTL it passes, waits
+{0: 212, 1: 572, 2: 133, 3: 42, 4: 12}, and so does ``ctx_bc``. ``dv/unit/inline`` fails on a
+copy with the validate hold one cycle shorter (phase "store bound": validated frames of 37 to
+48 bytes pause). Passed on this RTL (``dv/bin/run_test``): ``top_inline_vectors``,
+``top_inline_errors_steps``, ``top_inline_latency_kl``, ``top_inline_continuity``,
+``top_inline_install``, ``dv/unit/inline``, ``inline_bc``, ``inline_mid``; ``inline_macro`` is
+a listed known failure; ``top_perf`` (a listed known failure for a look-aside line alone):
+protected first beat 72, streams 6.000 and 96.000 cycles per frame in both directions,
+validated first beat 80 alone and 79 (64 bytes) and 80 (1,514 bytes) in the streams.
 
 Planted faults, each on a copy of the tree in the build folder, all caught. On this RTL: the key
 put on every item again with ``OperandOnlyCipher_A`` removed (``dv/unit/inline``: the core
@@ -1047,25 +1064,21 @@ REPLAY_FAIL).
 * The frame counters are compared whenever the port has drained in ``top_inline_replay``,
   ``top_inline_ecc`` and the drain points of ``top_inline_random``, and at the end of every
   test. ``top_inline_errors_steps`` is ``top_inline_errors`` with the counters compared after
-  each of its drained steps (``+step_counters``). Both pass at seed 35 on the RTL with the
-  one-slot frame of the hold, the validate margin and the intake's admission of "Latency and
-  priority" (``dv/bin/run_test``; the runs that stopped on ``LastInPhase_A`` were on the RTL
-  before the one-slot frame). Earlier, the wait and the register reads shifted the later frames
-  against the egress backpressure pattern, and two short validated frames back to back
-  (MALFORMED, 38 and 39 bytes) paused in the egress with ``tready`` high: a frame-end answer of
-  the store later than EndRspLatency (the validate margin of "EgressDelay" covers it).
+  each of its drained steps (``+step_counters``). Both pass at seed 35 on this RTL
+  (``dv/bin/run_test``).
 
 Continuity and end errors (``dv/bin/run_test`` on each folder, this RTL, the hold that counts
 progress, store and forward, RX_ERR and ``tkeep``): ``dv/unit/inline``, ``inline_bc`` and
-``inline_mid`` pass (zonal-gateway 7,270 frames checked for continuity, now also every protected
-frame under the core stand-in's item and H-power stalls and every frame the port stalled at its
-ingress; first-beat latency 72 protect and 78 validate as before; body-controller 1,500-byte
-frames 1,609 cycles to the first egress beat, store and forward). ``top_inline_continuity``
-(zonal-gateway): 960 frames, all 960 checked for continuity, 685 of them stalled at the
-ingress by the port, 93 long egress stalls; longest ``tready`` low with the egress free 2
-cycles (64-byte streams) and 11 (21-byte stream; 14 on the RTL with the intake's count of a
-full item register, ``top_inline_continuity`` rerun). ``top_inline_continuity_bc``: 960 frames, 912
-checked (the 48 longer than ``InlFrameBytes`` are not owed continuity), 895 of them stalled at
+``inline_mid`` pass (zonal-gateway: continuity checked in every phase, also under the crypto-core
+stand-in's item and H-power stalls and with the store stand-in holding frame ends up to its
+bound, 11,959 of 12,193 frames out checked, the others paused by the source inside or in the port
+at a reset; first-beat latency 72 protect and 78 to 80 validate; body-controller 139 to 1,553
+cycles protect and 144 to 1,558 validate, store and forward); ``inline_macro`` is a listed known
+failure (``known-issues.rst``). ``top_inline_continuity``
+(zonal-gateway): 960 frames, all 960 checked for continuity, 252 of them stalled at the
+ingress by the port, 96 long egress stalls; longest ``tready`` low with the egress free 2
+cycles (64-byte streams) and 12 (21-byte stream). ``top_inline_continuity_bc`` (on the RTL before the frame-end rule of the
+context store, not rerun for this paragraph): 960 frames, 912 checked (the 48 longer than ``InlFrameBytes`` are not owed continuity), 895 of them stalled at
 the ingress; longest ``tready`` low with the egress free 51 to 52 cycles.
 ``top_inline_upstream`` (362 frames, 74 with RX_ERR, 72 with a ``tkeep`` violation) and
 ``top_inline_upstream_bc`` (242, 50, 48) pass, and at body-controller ``top_inline_vectors_bc``,
@@ -1096,8 +1109,8 @@ The two paragraphs above describe the egress rework and the inline slots each on
 On the merged RTL the hold gained the one-slot frame (the first merged runs of
 ``dv/unit/inline`` and ``inline_macro`` stopped on ``LastInPhase_A``, a validated 16-byte frame's
 LEN item carrying its J0) and the validate margin of one cycle (``top_inline_errors_steps``
-paused two validated frames); validated frames now leave 79 cycles after their first ingress
-beat. The merged tree's runs are those of ``make check`` (``bash .ci/run``) and the figures of
+paused two validated frames); validated frames then left 79 cycles after their first ingress
+beat (80 since the store's frame-end bound, paragraph "Frame ends beside key-load operations"). The merged tree's runs are those of ``make check`` (``bash .ci/run``) and the figures of
 ``make perf`` (``top_perf``).
 
 Short length, padding and the status word (``dv/bin/run_test DIR`` on each folder, this RTL,

@@ -170,7 +170,7 @@ Rate and stall contract of the ingress
     start at most once per 4 cycles (the context store's frame-start rate), so
     ``s_axis_tready_o`` goes low between and inside frames of a stream of short frames, also
     with the egress always ready; a protected frame behind a validated one also waits until its
-    first egress beat will find the egress free (a validated frame leaves 6 cycles later after
+    first egress beat will find the egress free (a validated frame leaves 7 cycles later after
     its J0 than a protected one). The port holds ``tready`` low before a frame's first beat
     rather than accept it and queue it past the first-beat bound. Longest run of ``tready``
     low with the egress free, measured by ``top_inline_continuity`` and
@@ -186,8 +186,9 @@ Rate and stall contract of the ingress
     ingress for as long as it lasts.
   * Continuity of the egress (``inline.rst``, "Egress"): once a frame's first beat has left,
     every later beat of it is ready whenever ``m_axis_tready_i`` is high, for every frame the
-    ingress offered without a pause of its own, also one the port stalled; with the iterative
-    AES for frames up to ``InlFrameBytes`` (store and forward), longer frames may pause. A MAC
+    ingress offered without a pause of its own, also one the port stalled and while key-load
+    operations of any kind run beside the stream; with the iterative AES for frames up to
+    ``InlFrameBytes`` (store and forward), longer frames may pause. A MAC
     transmit path that must not underrun can therefore start sending on the first beat. A
     validated frame's padding arrives after its last egress byte is due, so its first egress
     beat leaves later by the padding's beats (the hold counts no progress while they pass).

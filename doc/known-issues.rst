@@ -134,11 +134,11 @@ Verification and sign-off not run yet
 * CI time on 2 cores: no whole ``bash .ci/run`` of this tree was timed on two cores. On two
   cores (``taskset -c 0,1``), on the tree before the -O1 levels and the mutants' coverage-run
   baselines, lint, elab and formal took 513 s and ``make test-rest`` 2,166 s (4,264 s of CPU
-  time); that run was stopped in its coverage part. The whole run of this tree's RTL and
-  top-level tests on six cores (``taskset -c 0-5``) took 2,961 s and CPU time of about 12,300 s
-  in test-rest, coverage and mutants (test plan, "Continuous integration"); at two CPU-seconds
-  per second that is an estimate (not measured) of about 110 minutes on two cores, close to the
-  limit of 120. The largest items left: the four coverage builds (4,091 s, of which the
+  time); that run was stopped in its coverage part. The whole run of this tree on six cores
+  (``taskset -c 2-7``, beside two synthesis runs) took 2,076 s and 8,681 s of CPU time (user and
+  system, the whole run); at two CPU-seconds per second that is an estimate (not measured) of
+  about 75 minutes on two cores, inside the limit of 120. On an earlier tree the largest items
+  were: the four coverage builds (4,091 s, of which the
   body-controller ASAP7 model 2,313 s), the mutant copies (2,430 s) and the test-rest model
   builds (2,209 s).
 * The crypto core's H-power table gives the zeroing of taken entries priority over writes during
@@ -391,16 +391,38 @@ Weaknesses found by review and by the unit checks
 * Inline continuity rests on two premises outside the port, each asserted: the crypto core takes
   the items of a frame that has started to leave in the cycle they are offered
   (``StartedItemTaken_A`` in ``jice_inl``; the unit test's core stand-in obeys it through a probe),
-  and the context store answers a validated frame's frame end within ``EndRspLatency`` (4)
-  cycles of the request (not asserted: a key-load write's reserved R slots and a zeroize all's
-  sweep can hold a frame end longer, and that frame's last beat then waits; the store reserves no
-  slot for frame ends). Cause of the pause once seen in ``top_inline_errors_steps`` (then with an
-  allowance of 2 cycles): the store takes no frame end in a cycle in which it takes a frame start
-  or writes the PN word of the previous operation, so a frame end of two short validated frames
-  back to back was answered 3 cycles after its request and its last beat waited one cycle. A
-  probe on a copy of this RTL with the allowance set to 2 (build folder, not a target) saw frame
-  ends held one cycle behind a frame start taken in the same cycle (four times) and behind the
-  previous frame end's response and PN write (once) in that test; with 4 it passes.
+  and the context store answers a validated frame's frame end within ``EndRspLatency`` (6)
+  cycles of the request (``EndWaitBound_A``, ``EndRspInTime_A``). The bound is argued in
+  ``ctx.rst`` ("Inline frame start and frame end") and asserted in every simulation; it is not
+  proved formally.
+* The validate hold counts the frame end from the port's request, and the port's request
+  register holds one request: a validated frame's result that arrives while the previous
+  frame's request still waits for the store stays in the crypto core until the register is free,
+  and its answer then comes later than its result + 1 + ``EndRspLatency``. With key-load
+  operations back to back beside a stream of the shortest validated frames the PN RAM port is
+  fully used (a start's read per frame, a frame end's read and write, two cycles per key-load
+  operation), so a frame end queued that way may not catch up. No bound from a result's arrival
+  to its answer is derived or asserted. At the top level no frame paused
+  (``top_inline_kl_continuity``: 37-byte validated frames back to back with key-load operations;
+  ``top_inline_errors_steps``). ``dv/unit/inline`` with ``+end_wait_literal`` (the store stand-in
+  holds every frame end the full 4 cycles the store's bound allows) pauses a validated 60-byte
+  frame for one cycle (random phase, cycle 141,728): the case is reachable within the store's
+  contract. By default the unit test's store stand-in takes a frame end before the next
+  validated result arrives, an assumption of the stand-in that the store does not guarantee.
+  Not mended: the port needs to queue a second request and the store to take frame ends in
+  consecutive cycles (or the hold to allow the queued case).
+* ``dv/unit/inline_macro`` (listed known failure; ``dv/unit/inline`` at seed 44 too), with the
+  crypto-core stand-in's item stalls and the store stand-in at its bound (phase "store bound,
+  core stalls"): a validated 1,516-byte frame paused one cycle
+  before its last egress beat. The hold released the frame from its counter and the stand-in
+  stalled one of the frame's items in the cycle the frame started to leave; ``phase_started_o``
+  rises one cycle after the start, so ``StartedItemTaken_A`` does not cover that cycle and the
+  hold counted no progress for the stall. Whether the crypto core can leave an item waiting in
+  that cycle was not checked; not mended.
+* The inline reference model (``jice_ref_inline``) gives a transmit next PN and a lowest
+  acceptable PN of 1 for a context after a zeroize, where the programming model and the RTL give
+  zero; ``top_inline_kl_continuity`` keeps that state itself to check the key-load responses.
+  The model is not corrected.
 * Read DMA at body-controller: 0.915 words per cycle for a long stream at a 50-cycle latency,
   limited by its four outstanding bursts (unit benchmark of ``dv/unit/rdma_bc``).
 * ``top_cmac_vectors(_bc)`` runs its cases in batches of up to eight: a wrong MAC fails only its

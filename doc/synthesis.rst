@@ -435,25 +435,27 @@ Yosys run time                                      25 min 37 s                 
 The Yosys run times are those of a machine shared with other builds.
 
 Zonal-gateway on the delivered RTL (``make synth UNIT=top``, the present SDC: 50 ps clock
-uncertainty, minimum port delays; Yosys run time 39 min 16 s on the shared machine): 637,523
-cells, 129,236.3 um^2 (standard cells 84,595.0, 967.0 kGE; macros 44,641.4), 114,877 flops
-(10,025 with asynchronous reset), 820 ICG cells, 13,287 flops with an enable and no ICG, no
-latch. Slow corner: register to register core_clk +203.9 ps, apb_clk +9,363.4 ps, crossings
-+1,831.8 ps, 0 timed paths between the clocks outside the crossings and synchronizers, every
-path with port delays +203.9 ps, hold +52.6 ps; fast corner: setup +1,070.7 ps, hold -5.3 ps
-with ideal clocks. The AES-CMAC chaining unit's pool RAMs take their read addresses from
+uncertainty, minimum port delays; Yosys run time 21 min 42 s on the shared machine; both runs
+of this section on a copy whose RTL differed from the delivered one only in comments and in
+assertion code, which synthesis leaves out): 637,825 cells, 129,263.8 um^2 (standard cells
+84,622.4, 967.3 kGE; macros 44,641.4), 114,879 flops (10,027 with asynchronous reset), 820 ICG
+cells, 13,287 flops with an enable and no ICG, no latch. Slow corner: register to register
+core_clk +203.9 ps (the crypto core's delay FIFO read pointer into the look-aside H-power
+table's read flag), apb_clk +9,363.4 ps, crossings +1,831.8 ps, 0 timed paths between the
+clocks outside the crossings and synchronizers, every path with port delays +203.9 ps, hold
++52.6 ps; fast corner: setup +1,079.9 ps, hold -5.3 ps with ideal clocks. The AES-CMAC chaining unit's pool RAMs take their read addresses from
 registers (``cmac.rst``, "Timing"); on the RTL before that change the same run gave -2,124.2 ps,
 every failing path at the pool's address net of 80 macro pins per bit, and ``make synth``
 failed on it.
 
 Body-controller on the delivered RTL (``make synth UNIT=top CONFIG=bc``, the same SDC; Yosys
-run time 19 min 1 s on the shared machine): 339,181 cells, 60,670.5 um^2 (standard cells
-47,042.8, 537.8 kGE; macros 13,627.7: 3 fakeram7_64x256, 21 fakeregfile_128x64, 40
-fakeregfile_32x46), 75,998 flops (3,687 with asynchronous reset), 589 ICG cells, 6,317 flops
+run time 9 min 43 s on the shared machine): 339,173 cells, 60,661.8 um^2 (standard cells
+47,034.1, 537.7 kGE; macros 13,627.7: 3 fakeram7_64x256, 21 fakeregfile_128x64, 40
+fakeregfile_32x46), 75,999 flops (3,688 with asynchronous reset), 589 ICG cells, 6,317 flops
 with an enable and no ICG, no latch. Slow corner: register to register core_clk +405.5 ps,
 apb_clk +9,358.9 ps, crossings +1,832.5 ps, 0 timed paths between the clocks outside the
 crossings and synchronizers, every path with port delays +405.5 ps, hold +44.1 ps; fast corner:
-setup +1,109.6 ps, hold -10.2 ps with ideal clocks (at the scheduler's list RAM macro's write
+setup +1,115.5 ps, hold -10.2 ps with ideal clocks (at the scheduler's list RAM macro's write
 data input, which clock tree synthesis repairs in a layout). The netlist leaves reset from X
 with every control output known (``make gatesim``: PASS).
 

@@ -578,6 +578,21 @@ dv/top/top_inline_latency_kl       first-beat latency of every protected frame w
                                    from the install's acceptance to its response); per case a
                                    PERF line (INFO) with the worst latency
                                    and the frames at each latency above 70
+dv/top/top_inline_kl_continuity    egress continuity of every frame while key-load operations of
+                                   every kind run beside the stream (inline port specification,
+                                   "Egress", Continuity): streams of 200 protected frames of 29
+                                   to 90 bytes, then 800 validated frames (each a protected
+                                   output offered once) with protected frames mixed in, tvalid
+                                   high throughout (checked), egress always ready; AES-128 with
+                                   XPN and AES-256 with 32-bit PNs twice each; 37-byte validated
+                                   frames back to back; a stream with KL_ZERO_ALL among the
+                                   operations. Beside each stream KL_SET_TX_PN, KL_SET_RX_PN,
+                                   KL_READ_PN, KL_ZERO_ONE and KL_INSTALL of another context, each
+                                   offered when the one before was answered. Fails on any cycle
+                                   without a beat between a frame's first and last egress beat
+                                   (named with the nearest key-load operation), and on any frame
+                                   or key-load response the model does not predict; a PERF line
+                                   per stream (INFO)
 dv/top/top_inline_share            the look-aside minimum share (INL_LA_SHARE.N 0, 1, 4, 12, 0)
                                    under a saturating stream of 64-byte protected frames with
                                    AES-256 look-aside jobs waiting: look-aside and inline shares
@@ -605,8 +620,14 @@ top_random_macro (_bc)             wrappers over 4,096 bits on the macro models,
 dv/unit/ctx (_bc, _macro,          ``jice_ctx`` key-load operations with stand-ins of the
 _bc_macro, _mid_macro)             formatter, the inline port and the lent slots, from their
                                    interface contracts, with the design's assertions; ECC
-                                   errors injected through the RAM model; ``_macro`` builds on
-                                   the ASAP7 macro and ICG models
+                                   errors injected through the RAM model; every frame end
+                                   taken at most 4 cycles after its first offer (cycles in which
+                                   the stand-in leaves an answer waiting not counted) and
+                                   answered 2 cycles after the take, with a phase of frame starts
+                                   back to back, frame ends at every phase after a start and
+                                   key-load operations of every kind back to back beside them
+                                   (histogram of the waits); ``_macro`` builds on the ASAP7
+                                   macro and ICG models
 dv/unit/core (_bc)                 ``jice_gcm_core`` with the look-aside and inline item streams
                                    as their senders give them, against the reference model
 dv/unit/core_share                 dv/unit/core with the look-aside minimum share set
@@ -620,7 +641,11 @@ _macro)                            crypto core; every egress frame against a mod
                                    among good traffic, key purges while the core stalls, and the
                                    SecTAG short length (SL 1..47 and 0, padding after the ICV, SL
                                    octets that do not fit); the status word's context and direction
-                                   on every frame; ``_macro`` on the ASAP7 macro and ICG models
+                                   on every frame; continuity of every frame in every phase,
+                                   under the core stand-in's stalls and with the store stand-in
+                                   holding frame ends up to its bound (phase "store bound": every
+                                   frame end at the full 4 cycles); ``_macro`` on the ASAP7 macro
+                                   and ICG models (a listed known failure)
 dv/unit/aes (_bc, _mid, _asap7),   the AES and GHASH units at each configuration, with key
 ghash (_bc, _mid, _asap7)          purges in traffic and idle (every idle bank zero after each
                                    edge); ``_asap7`` on the platform's ICG cell model, counting
@@ -763,10 +788,10 @@ Continuous integration
 ======================
 
 ``bash .ci/run`` runs ``make check``: ``lint``, ``elab``, ``formal``, ``test-rest``,
-``coverage`` and ``mutants``, one after the other. Each of the 144 test directories runs once
+``coverage`` and ``mutants``, one after the other. Each of the 145 test directories runs once
 in it, by the pass rule of ``dv/bin/run_test``:
 
-* the 87 top-level tests of the two shipped configurations on the four coverage models of
+* the 88 top-level tests of the two shipped configurations on the four coverage models of
   ``make coverage`` (coverage document, "What is run"), which give their verdicts and their
   coverage; so ``make check`` builds no plain ``tb_jice_top`` of zonal-gateway or
   body-controller. Coverage counting changes no cycle: on the coverage model ``top_perf``
@@ -802,7 +827,7 @@ header that every file of its model includes. ccache stores no failed compilatio
 gives the object that the compiler gives (compared byte for byte on ``verilated.cpp``), so no
 verdict depends on it; ``make OBJCACHE=`` builds without it.
 
-``make test`` runs all 144 on plain models at -O1. Each result line of ``dv/bin/run_test``
+``make test`` runs all 145 on plain models at -O1. Each result line of ``dv/bin/run_test``
 gives the wall time and the CPU time (user plus system) of the model build and of the run;
 ``run_tests`` closes with their sums, ``run_coverage`` prints them per build and test.
 

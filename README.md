@@ -154,10 +154,11 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | AES-CMAC, one 4 KiB message alone (INFO) | one block per AES latency | 0.988 blocks per 57 cycles (doorbell to completion record; the chaining unit alone: 57.004 cycles per block, `dv/unit/cmac`) | `make perf` (`top_perf_next`) |
 | AES-CMAC, eight 4 KiB messages on eight queues | >= 8 blocks per AES latency | 6.957 (missed, `doc/known-issues.rst`) | `make perf` (`top_perf_next`) |
 | WRR shares under saturation, weights 5 to 15 | within 5 % of the weight ratio | checked on all eight queues (zonal-gateway) and both (body-controller) | `make test` (`top_wrr`, `top_wrr_bc`) |
-| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 79 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
-| Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (protect 97, validate 96); <= 72 cycles for every protected frame | protect 6.000 and 96.000 cycles/frame, validate 6.000 and 96.000, AES-128 and AES-256; worst first-beat latency 72 over every protected frame of these streams, also under look-aside saturation; validate first beat 79 (no target) | `make perf` (`top_perf`) |
+| Inline: first ingress beat to first egress beat, AES-256 protect, idle and under look-aside load | <= 72 cycles | 72 idle and 72 under look-aside AES-256 load (met, no cycle to spare); validate 80 (no target); body-controller 797 idle and 835 loaded measured before store and forward (frames up to 1,514 bytes, INFO; not rerun, `doc/known-issues.rst`) | `make perf` |
+| Inline streams, back to back, egress never stalled: cycles per frame and worst first-beat latency over every frame | 64 B: 6 cycles/frame; 1,514 B: egress beats + 1 (protect 97, validate 96); <= 72 cycles for every protected frame | protect 6.000 and 96.000 cycles/frame, validate 6.000 and 96.000, AES-128 and AES-256; worst first-beat latency 72 over every protected frame of these streams, also under look-aside saturation; validate first beat 79 (64 B) and 80 (1,514 B) (no target) | `make perf` (`top_perf`) |
 | Inline first-beat latency of every protected frame in streams of short and mixed frames (AES-256, egress always ready) | <= 72 cycles | 72 at most for every protected frame: 30 back-to-back frames of 21 to 40 bytes, trains of 16 equal frames of 21 to 200 bytes in both modes, ten protected frames after a validated 600-byte frame, random streams with validated frames mixed in (0 of 6,153 frames over 72 at the test's seed 73; also at seeds 5 and 1234); the port holds `tready` low before a first beat that would queue; corner cases with a key install's lent AES slot or the look-aside share in `doc/known-issues.rst` | `make test` (`top_inline_latency`) |
 | Inline first-beat latency of every protected frame while key-load operations of other contexts run (AES-256, 300 back-to-back 64-byte frames per stream, egress always ready) | <= 72 cycles | PN reads at each phase 0 to 5 after a first beat, PN sets and zeroize one, on contexts 7, 9, 0 and 255: 72 at most, 0 of 7,800 frames over 72; installs of context 9 and 255 under INL_INTEGRITY streams: 598 of 600 frames at 72, one frame per install at 73 (missed by one cycle: the frame whose J0 slot meets the install's lent AES slot, `doc/known-issues.rst`) | `make test` (`top_inline_latency_kl`) |
+| Inline egress continuity while key-load operations of every kind run beside the stream (zonal-gateway, egress always ready, tvalid high throughout) | every beat after a frame's first egress beat leaves in the next cycle with tready high | 0 frames with a gap: 4 streams of 800 validated frames of 29 to 90 bytes among protected ones (AES-128 with XPN, AES-256 with 32-bit PNs), 2 streams of 37-byte validated frames back to back, 1 with KL_ZERO_ALL; 11,509 frames, 3,440 key-load operations (PN sets and reads, zeroize one, install); frame ends taken at most 4 cycles after the request (asserted) | `make test` (`top_inline_kl_continuity`) |
 | Look-aside minimum share under a saturating stream of 64-byte protected frames (`INL_LA_SHARE.N`, INFO) | none (0 keeps strict priority); with N > 0 every look-aside job completes within the bound of `doc/core.rst`, "Look-aside minimum share" | look-aside share of the core's input cycles 0.000 with N = 0, 0.143 with N = 1 and 4, 0.077 with N = 12; worst first beat 72 with N = 0, 73 with N > 0 (`top_inline_share`); four 64-byte AES-256 jobs posted into a stream of 400 frames: the last record 408 cycles after the doorbell with N = 1 and 4, 588 with N = 12, all inside the stream; with N = 0 after the stream (2,448); body-controller: 2,598 (N = 1) and 4,961 (N = 12) cycles, inside streams of 9,905 and 20,897 (`top_inline_share_bound`, `top_inline_share_bound_bc`) | `make test` |
 | Inline XPN (GCM-AES-XPN-256) protect: first ingress beat to first egress beat, ICV delay, back-to-back 64 B and 1,514 B streams | <= 72 cycles, <= 16 cycles, 6 and egress beats + 1 cycles/frame | 72 alone and worst over both streams, ICV 1, 6.000 and 96.000 cycles/frame (PNs across 2^32) | `make perf` (`top_perf_next`) |
 | ICV after the last payload beat | <= 16 cycles | 1 cycle, idle and loaded; body-controller 2 | `make perf` |
@@ -169,14 +170,14 @@ Zonal-gateway unless noted. Targets are the requirements' figures.
 | 64 B jobs with 13- and 64-byte IVs (INFO) | none | 9.203 and 12.923 cycles per job (12-byte IV: 9.198) | `make perf` |
 | Read DMA at 100- and 200-cycle read latency, peak outstanding 16-beat reads (INFO) | 16 outstanding | 0.961 and 0.919 R beats/cycle on 4 KiB jobs; 16 outstanding at both; the read DMA unit benchmark gives 1.000 words/cycle at 50, 100 and 200 cycles (`dv/unit/rdma`) | `make perf` |
 | Write DMA, long job | 1 beat/cycle | 0.985 beats/cycle (the span ends one B round trip after the data) | `make test` (`dv/unit/wdma`) |
-| Whole engine on ASAP7, slow corner, 2.0 ns and 10 ns, before placement | positive setup slack | delivered RTL: register to register core_clk +203.9 ps (worst: the crypto core's delay FIFO read pointer through the GHASH issue decision into the look-aside H-power table's read flag), apb_clk +9,363.4 ps, crossings +1,831.8 ps, 0 other timed paths between the clocks, every path with port delays +203.9 ps; fast corner setup +1,070.7 ps, hold -5.3 ps with ideal clocks; 637,523 cells; 129,236.3 um^2 (967.0 kGE standard cells, macros 44,641.4 um^2); 114,877 flops, 820 ICGs, 13,287 flops with an enable and no ICG | `make synth UNIT=top` |
-| Whole engine, body-controller | positive setup slack | delivered RTL: register to register core_clk +405.5 ps (worst: the scheduler's decode FIFO read pointer into the list RAM's read register), apb_clk +9,358.9 ps, crossings +1,832.5 ps, 0 other timed paths between the clocks, every path with port delays +405.5 ps; fast corner setup +1,109.6 ps, hold -10.2 ps with ideal clocks; 339,181 cells; 60,670.5 um^2 (537.8 kGE standard cells, macros 13,627.7 um^2); 75,998 flops, 589 ICGs, 6,317 flops with an enable and no ICG; the netlist leaves reset from X with every control output known (`make gatesim`: PASS) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
+| Whole engine on ASAP7, slow corner, 2.0 ns and 10 ns, before placement | positive setup slack | delivered RTL: register to register core_clk +203.9 ps (worst: the crypto core's delay FIFO read pointer through the GHASH issue decision into the look-aside H-power table's read flag), apb_clk +9,363.4 ps, crossings +1,831.8 ps, 0 other timed paths between the clocks, every path with port delays +203.9 ps; fast corner setup +1,079.9 ps, hold -5.3 ps with ideal clocks; 637,825 cells; 129,263.8 um^2 (967.3 kGE standard cells, macros 44,641.4 um^2); 114,879 flops, 820 ICGs, 13,287 flops with an enable and no ICG | `make synth UNIT=top` |
+| Whole engine, body-controller | positive setup slack | delivered RTL: register to register core_clk +405.5 ps (worst: the scheduler's decode FIFO read pointer into the list RAM's read register), apb_clk +9,358.9 ps, crossings +1,832.5 ps, 0 other timed paths between the clocks, every path with port delays +405.5 ps; fast corner setup +1,115.5 ps, hold -10.2 ps with ideal clocks; 339,173 cells; 60,661.8 um^2 (537.7 kGE standard cells, macros 13,627.7 um^2); 75,999 flops, 589 ICGs, 6,317 flops with an enable and no ICG; the netlist leaves reset from X with every control output known (`make gatesim`: PASS) | `make synth UNIT=top CONFIG=bc`, `make gatesim` |
 | Units on ASAP7 (AES, GHASH, crypto core, context store, tag unit) | positive slack | on the RTL of earlier commits (named in `doc/synthesis.rst`, "Results"; the delivered RTL not measured): all positive, worst the crypto core at zonal-gateway +303.1 ps (`doc/synthesis.rst`, "Units") | `make synth UNIT=...` |
 | Layout of body-controller, unit by unit (stock OpenROAD flow, ASAP7, 2.0 ns / 10 ns, both corners, after routing) | every net routed, 0 DRC, no negative setup or hold slack, with delays on all ports | with the minimum port delays, on RTL that `rtl/aes`, `rtl/ghash` and `rtl/tag` keep unchanged in this tree: `jice_aes` 15,141 cells, routed, 0 DRC, WC setup +313.1 ps, hold +44.1 ps; BC setup +862.4 ps, hold +8.9 ps; `jice_ghash` 39,420 cells, routed, 0 DRC, WC +55.9 / +54.2 ps, BC +465.8 / +8.2 ps; `jice_tag` 8,073 cells, routed, 0 DRC, WC +213.4 / +53.9 ps, BC +508.8 / +11.1 ps; power grids connected. The other units are not laid out yet (`doc/known-issues.rst`) | `make pnr UNIT=aes`, `make pnr UNIT=ghash`, `make pnr UNIT=tag` |
-| Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 30 proved, 0 failed, 25 cover runs reached every cover point, 0 listed undecided (`make formal` alone; the tree before the chaining unit's fixed-latency proof: 29 and 24 inside a whole `bash .ci/run`); among them the chaining unit's requests, block count and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper, with the iterative AES's returns at any time and, in one proof, the unrolled AES's fixed latency and the delay line of its pick); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
+| Proofs of FIFOs, spill registers, arbiters, the scheduler's round robin (2 and 3 queues), handshake CDC, the crypto core's pending-FIFO room bound and inline GHASH take (both configurations), the AES-CMAC chaining unit's slot bookkeeping, the equivalence of the two mutants that no test can catch | proved | this tree: 30 proved, 0 failed, 25 cover runs reached every cover point, 0 listed undecided (inside the whole `bash .ci/run` named under "CI time"); among them the chaining unit's requests, block count and MAC (3-step k-induction at a pool of 4, the smallest legal, with inductive lemmas in the wrapper, with the iterative AES's returns at any time and, in one proof, the unrolled AES's fixed latency and the delay line of its pick); an undecided proof fails unless its file lists it, a counterexample or a broken wrapper always fails (`doc/formal.rst`) | `make formal` |
 | Random look-aside jobs against the reference model | all match | 10,000 of 10,000 matched, 611 key installs under traffic | `make regress` |
 | Deliberate test bugs on copies: 30 drawn with shuf across the units (half in control logic) and 6 chosen by hand | caught | this tree's RTL (inside the whole `bash .ci/run` named under "CI time"): 34 killed, 0 survived, 0 waived, 2 proved equivalent by SymbiYosys miters (c10, c15; `make formal`) | `make mutants` |
-| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | this tree's RTL, every top-level test of both shipped configurations (inside the whole `bash .ci/run` named under "CI time"): line 99.7 % / branch 99.6 % merged, zonal-gateway 99.3 / 98.9 %, body-controller 99.7 / 99.2 %; 862 of 923 cover-point bins hit (design-event cover points included), the rest excluded with reasons or the listed known misses of `top_err_next_bc`; the run ends as a listed known failure (`top_perf`, `top_perf_next`, `top_err_next_bc`) | `make coverage` |
+| RTL line and branch coverage, top-level tests of both configurations | 90 % and every cover point | this tree's RTL, every top-level test of both shipped configurations (inside the whole `bash .ci/run` named under "CI time"): line 99.7 % / branch 99.5 % merged, zonal-gateway 99.3 / 98.8 %, body-controller 99.7 / 99.1 %; 862 of 923 cover-point bins hit (design-event cover points included), the rest excluded with reasons or the listed known misses of `top_err_next_bc`; the run ends as a listed known failure (`top_perf`, `top_perf_next`, `top_err_next_bc`) | `make coverage` |
 
 Layout (`make pnr`): the units laid out so far are in `doc/synthesis.rst` ("Layout results");
 what is not laid out is in `doc/known-issues.rst`.
@@ -192,7 +193,7 @@ the same files under every version):
                   # build/venv, then make check
 
 `make check` runs `lint`, `elab`, `formal`, `test-rest`, `coverage` and `mutants`: every
-top-level test of the two shipped configurations (87 of the 144 test directories) runs once, on
+top-level test of the two shipped configurations (88 of the 145 test directories) runs once, on
 the coverage models, which give both its verdict and its coverage; `test-rest` runs the other 57
 (unit tests, the Verilator runs of the formal properties, the two mid-range top-level tests), and
 `make test` runs all of them on plain models. `make perf`, `make vectors VECTORS=FILE`,
@@ -201,14 +202,13 @@ the coverage models, which give both its verdict and its coverage; `test-rest` r
 Makefile header. A failing seed
 is repeated with `dv/bin/run_test DIR +seed=N` (`doc/testplan.rst`).
 
-CI time. A whole `bash .ci/run` of this tree's RTL and top-level tests on a clean clone with an
-empty HOME (the tree before the AES-CMAC chaining unit's fixed-latency proof and its unit test's
-path checks), pinned to six cores of the eight-core machine (`taskset -c 0-5`): passed in
-2,961 s (lint 106 s, elab 256 s, formal 112 s, test-rest 716 s, coverage 941 s, mutants 803 s;
-`make check` prints each part's time). On two cores (`taskset -c 0,1`), on an earlier tree,
+CI time. A whole `bash .ci/run` of this tree's RTL and tests on a clean clone with an empty HOME
+(before the last documents), pinned to six cores of the eight-core machine (`taskset -c 2-7`)
+while two synthesis runs used the others: passed in 2,076 s (lint 103 s, elab 144 s, formal 54 s,
+test-rest 476 s, coverage 707 s, mutants 574 s; `make check` prints each part's time). On two cores (`taskset -c 0,1`), on an earlier tree,
 lint, elab and formal took 513 s and test-rest 2,166 s; that run was stopped in coverage, so no
-whole run was timed on two cores, and from the CPU time of the six-core run a 2-core machine is
-estimated (not measured) at about 110 minutes
+whole run was timed on two cores; from the CPU time of the six-core run (8,681 s, user and
+system) a 2-core machine is estimated (not measured) at about 75 minutes
 (`doc/known-issues.rst`). Per part and model the costs are in `doc/testplan.rst` ("Continuous
 integration"); `dv/bin/run_test` prints them in its result line. The test and mutant runners start
 one job per core (1 to 4), the coverage runner one per core (1 to 8) with one model build at a time;
